@@ -294,14 +294,14 @@
 // TIMEOUT DEFAULTS AND CLAMPS (cycles)
 `define MHN_TO_W                    12
 `define MHN_TO_MIN                  12'd16
-`define MHN_TO_SNP_DEFAULT          12'd256
-`define MHN_TO_SNP_MAX              12'd256
-`define MHN_TO_WDATA_DEFAULT        12'd128
-`define MHN_TO_WDATA_MAX            12'd128
-`define MHN_TO_COMPACK_DEFAULT      12'd128
-`define MHN_TO_COMPACK_MAX          12'd128
-`define MHN_TO_PULL_DEFAULT         12'd128
-`define MHN_TO_PULL_MAX             12'd128
+`define MHN_TO_SNP_DEFAULT          12'd96
+`define MHN_TO_SNP_MAX              12'd96
+`define MHN_TO_WDATA_DEFAULT        12'd64
+`define MHN_TO_WDATA_MAX            12'd64
+`define MHN_TO_COMPACK_DEFAULT      12'd64
+`define MHN_TO_COMPACK_MAX          12'd64
+`define MHN_TO_PULL_DEFAULT         12'd64
+`define MHN_TO_PULL_MAX             12'd64
 `define MHN_TO_CREDIT_DEFAULT       12'd512
 `define MHN_TO_CREDIT_MAX           12'd1024
 `define MHN_QUAR_THRESHOLD_DEFAULT  8'd8

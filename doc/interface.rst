@@ -1,0 +1,2698 @@
+Manresa-HN interface specification
+==================================
+
+Manresa-HN is one home node slice. It is the point of coherence and the point
+of ordering for the lines whose address hashes to its ``slice_id``. It keeps
+an inclusive snoop filter over the caching requesters, serializes every
+request to a line, sends snoops, and reads and writes memory over AXI4.
+Requesters reach it over four credit-flowed channels (REQ, RSP, SNP, DAT),
+software reaches it over APB4.
+
+This document specifies what the ports and registers show. Everything a
+reference model or a test needs is stated here once. The protocol is our own. Its
+transaction names and meanings follow the reference documents *CHI
+transaction classes: read and dataless*, *CHI advanced features: stashing,
+DVM and I/O release* and *CHI transaction summary tables*, and its encodings
+are ours. We do not claim compatibility with any other protocol.
+
+Terms used throughout:
+
+* A *line* is 64 bytes, addressed by PA[47:6].
+* *R* is the requester of a transaction, *S* a stash target, *O* the owner
+  recorded in the filter, *P* the presence vector recorded in the filter.
+* A *caching slot* is a node-table slot 0 to 15, an *I/O slot* is 16 to 31.
+  Only caching slots have presence bits.
+* Cycle numbers count clock periods. Cycle 0 is the period that ends with
+  the first rising edge at which ``rst_n`` is sampled high, and a port value
+  "in cycle *t*" is the one sampled at the edge that ends cycle *t*. The
+  CYCLE register reads *t* in cycle *t*.
+
+Ports, clocking and reset
+-------------------------
+
+The slice has one clock and one reset. Every port is synchronous to ``clk``
+(400 MHz), sampled on its rising edge. ``rst_n`` is synchronous and active
+low, and the SoC synchronizes it, so the slice has no reset synchronizer and
+no clock crossing.
+
+Clock, reset, straps and interrupt
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 6 6 70
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``clk``
+     - in
+     - 1
+     - clock, 400 MHz
+   * - ``rst_n``
+     - in
+     - 1
+     - synchronous reset, active low, shared with every link partner and the
+       AXI slave
+   * - ``home_nid``
+     - in
+     - 11
+     - node ID of this slice (SrcID of everything it sends), static
+   * - ``slice_id``
+     - in
+     - 3
+     - which of the eight slices this is, static
+   * - ``irq``
+     - out
+     - 1
+     - level interrupt, high while any enabled IRQ_STATUS bit is set
+
+Flit channels
+~~~~~~~~~~~~~
+
+Each channel carries one flit a cycle with a valid bit and a link-credit
+return pulse in the opposite direction. ``s_`` channels come into the slice,
+``m_`` channels leave it. Flit layouts are in the next section.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 6 6 70
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``s_req_flitv``
+     - in
+     - 1
+     - REQ flit valid
+   * - ``s_req_flit``
+     - in
+     - 129
+     - REQ flit
+   * - ``s_req_lcrdv``
+     - out
+     - 1
+     - one REQ link credit granted to the partner
+   * - ``s_rsp_flitv``
+     - in
+     - 1
+     - RSP flit valid
+   * - ``s_rsp_flit``
+     - in
+     - 71
+     - RSP flit
+   * - ``s_rsp_lcrdv``
+     - out
+     - 1
+     - one RSP link credit granted to the partner
+   * - ``s_dat_flitv``
+     - in
+     - 1
+     - DAT flit valid
+   * - ``s_dat_flit``
+     - in
+     - 362
+     - DAT flit
+   * - ``s_dat_lcrdv``
+     - out
+     - 1
+     - one DAT link credit granted to the partner
+   * - ``m_rsp_flitv``
+     - out
+     - 1
+     - RSP flit valid
+   * - ``m_rsp_flit``
+     - out
+     - 71
+     - RSP flit
+   * - ``m_rsp_lcrdv``
+     - in
+     - 1
+     - one RSP link credit granted to the slice
+   * - ``m_snp_flitv``
+     - out
+     - 1
+     - SNP flit valid
+   * - ``m_snp_flit``
+     - out
+     - 113
+     - SNP flit
+   * - ``m_snp_lcrdv``
+     - in
+     - 1
+     - one SNP link credit granted to the slice
+   * - ``m_dat_flitv``
+     - out
+     - 1
+     - DAT flit valid
+   * - ``m_dat_flit``
+     - out
+     - 362
+     - DAT flit
+   * - ``m_dat_lcrdv``
+     - in
+     - 1
+     - one DAT link credit granted to the slice
+
+AXI4 master
+~~~~~~~~~~~
+
+The memory port is an AXI4 master with 256-bit data, 48-bit addresses and
+6-bit IDs. The values it drives on the attribute signals and the meaning of
+the USER signals are in the AXI4 mapping section.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 6 6 58
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``m_axi_awvalid``, ``m_axi_awready``
+     - out, in
+     - 1
+     - write address handshake
+   * - ``m_axi_awid``
+     - out
+     - 6
+     - write ID
+   * - ``m_axi_awaddr``
+     - out
+     - 48
+     - line address, PA[5:0] zero
+   * - ``m_axi_awlen``, ``m_axi_awsize``, ``m_axi_awburst``
+     - out
+     - 8, 3, 2
+     - burst shape, fixed
+   * - ``m_axi_awlock``, ``m_axi_awcache``, ``m_axi_awprot``,
+       ``m_axi_awqos``
+     - out
+     - 1, 4, 3, 4
+     - attributes, fixed
+   * - ``m_axi_wvalid``, ``m_axi_wready``
+     - out, in
+     - 1
+     - write data handshake
+   * - ``m_axi_wdata``
+     - out
+     - 256
+     - write data beat
+   * - ``m_axi_wstrb``
+     - out
+     - 32
+     - byte strobes
+   * - ``m_axi_wlast``
+     - out
+     - 1
+     - last beat
+   * - ``m_axi_wuser``
+     - out
+     - 4
+     - poison, one bit per 64 data bits
+   * - ``m_axi_bvalid``, ``m_axi_bready``
+     - in, out
+     - 1
+     - write response handshake
+   * - ``m_axi_bid``, ``m_axi_bresp``
+     - in
+     - 6, 2
+     - write response ID and status
+   * - ``m_axi_arvalid``, ``m_axi_arready``
+     - out, in
+     - 1
+     - read address handshake
+   * - ``m_axi_arid``
+     - out
+     - 6
+     - read ID
+   * - ``m_axi_araddr``
+     - out
+     - 48
+     - line address, PA[5:0] zero
+   * - ``m_axi_arlen``, ``m_axi_arsize``, ``m_axi_arburst``
+     - out
+     - 8, 3, 2
+     - burst shape, fixed
+   * - ``m_axi_arlock``, ``m_axi_arcache``, ``m_axi_arprot``,
+       ``m_axi_arqos``
+     - out
+     - 1, 4, 3, 4
+     - attributes, fixed
+   * - ``m_axi_rvalid``, ``m_axi_rready``
+     - in, out
+     - 1
+     - read data handshake
+   * - ``m_axi_rid``, ``m_axi_rresp``, ``m_axi_rlast``
+     - in
+     - 6, 2, 1
+     - read ID, status, last beat
+   * - ``m_axi_rdata``
+     - in
+     - 256
+     - read data beat
+   * - ``m_axi_ruser``
+     - in
+     - 4
+     - poison, one bit per 64 data bits
+
+APB4 slave
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 6 6 58
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``s_apb_psel``, ``s_apb_penable``, ``s_apb_pwrite``
+     - in
+     - 1
+     - APB4 transfer control
+   * - ``s_apb_paddr``
+     - in
+     - 12
+     - byte address, word aligned
+   * - ``s_apb_pwdata``, ``s_apb_pstrb``
+     - in
+     - 32, 4
+     - write data and strobes
+   * - ``s_apb_pprot``
+     - in
+     - 3
+     - ignored
+   * - ``s_apb_pready``
+     - out
+     - 1
+     - high whenever ``rst_n`` is high (no wait states)
+   * - ``s_apb_prdata``
+     - out
+     - 32
+     - read data
+   * - ``s_apb_pslverr``
+     - out
+     - 1
+     - error on an unmapped or unaligned address
+
+Reset
+~~~~~
+
+``rst_n`` resets the slice, its link partners on the six flit channels, the
+requesters behind them and the AXI slave together, as AXI requires. It must
+be held low for at least one rising edge. There is no reset of part of the
+slice, so a reset of the clock domain is a reset of everything described
+here.
+
+While ``rst_n`` is low the slice accepts no transfer on any port. Every
+output valid (``m_*_flitv``, ``m_axi_awvalid``, ``m_axi_wvalid``,
+``m_axi_arvalid``), every credit pulse (``s_*_lcrdv``), ``m_axi_rready``,
+``m_axi_bready``, ``s_apb_pready`` and ``irq`` are low.
+
+After reset:
+
+* Control state, tracker entries, credit counters, AXI ID pools, the
+  syndrome log, every counter and every register return to their reset
+  values. The node table resets to all slots invalid, so software must
+  program it before any requester sends traffic. APB transfers complete from
+  cycle 0.
+* The filter runs its init sweep, which writes every set invalid. It takes
+  512 cycles (4,096 sets, eight banks at once). STATUS.INIT_DONE reads 0
+  until the sweep ends.
+* No input link credit is granted before the sweep ends. The first credit
+  pulse on ``s_req_lcrdv``, ``s_rsp_lcrdv`` and ``s_dat_lcrdv`` comes no
+  earlier than cycle 512 and no later than cycle 520. Each channel then gets
+  one pulse a cycle until it has granted all its input slots (4 REQ, 8 RSP,
+  8 DAT). STATUS.INIT_DONE is 1 from the cycle of the first pulse.
+* The slice holds no output credit after reset. The partners may pulse
+  ``m_rsp_lcrdv``, ``m_snp_lcrdv`` and ``m_dat_lcrdv`` from cycle 0, and
+  the slice counts those pulses even during the init sweep.
+* A REQ flit may be sent in the cycle after the first REQ credit pulse, and
+  it is served like any other. An APB access may start in cycle 0 and sees
+  the reset values.
+
+A reset in mid-traffic abandons everything in flight. Flits on the links,
+tracker entries, posted writes, outstanding AXI transactions and the
+contents of the filter are all dropped. Because every partner is reset in the
+same cycle, no side keeps a credit the other side has forgotten, and no
+response to an abandoned transaction can arrive afterwards. The requesters
+must come out of reset holding no line of this slice, since the filter is
+empty after the sweep. Memory keeps its contents, with one exception that
+the reference model must follow: a line that had a posted write, an AXI
+write outstanding or a dirty copy in a requester at the reset holds
+unknown data afterwards, until it is written again.
+
+Flit formats
+------------
+
+Bit positions are given inside each flit, bit 0 first. Every flit starts with
+TgtID, SrcID and TxnID. Fields a message does not use are driven 0 by the
+slice and ignored by it on input. The slice does not check TgtID on input,
+because routing belongs to the interconnect.
+
+REQ flit (129 bits)
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 8 60
+
+   * - field
+     - bits
+     - width
+     - meaning
+   * - TgtID
+     - 10:0
+     - 11
+     - ignored
+   * - SrcID
+     - 21:11
+     - 11
+     - requester node ID, looked up in the node table
+   * - TxnID
+     - 33:22
+     - 12
+     - requester's transaction ID, returned in every response
+   * - Opcode
+     - 40:34
+     - 7
+     - request opcode (table below)
+   * - Addr
+     - 88:41
+     - 48
+     - physical address
+   * - Size
+     - 91:89
+     - 3
+     - 2\ :sup:`Size` bytes, 7 is reserved
+   * - MemAttr
+     - 95:92
+     - 4
+     - field bit 0 EWA, bit 1 Device, bit 2 Cacheable, bit 3 Allocate
+   * - SnpAttr
+     - 96
+     - 1
+     - snoopable
+   * - ExpCompAck
+     - 97
+     - 1
+     - requester will send CompAck
+   * - AllowRetry
+     - 98
+     - 1
+     - 0 means the request uses a granted protocol credit
+   * - PCrdType
+     - 102:99
+     - 4
+     - must be 0
+   * - StashNID
+     - 113:103
+     - 11
+     - stash target node
+   * - StashNIDValid
+     - 114
+     - 1
+     - StashNID is valid
+   * - StashLPID
+     - 119:115
+     - 5
+     - logical processor inside the stash target
+   * - StashLPIDValid
+     - 120
+     - 1
+     - StashLPID is valid
+   * - StashGroupID
+     - 128:121
+     - 8
+     - group of a StashOnceSep request, PGroupID of a
+       CleanSharedPersistSep, ignored otherwise
+
+RSP flit (71 bits)
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 8 60
+
+   * - field
+     - bits
+     - width
+     - meaning
+   * - TgtID
+     - 10:0
+     - 11
+     - destination node
+   * - SrcID
+     - 21:11
+     - 11
+     - sending node
+   * - TxnID
+     - 33:22
+     - 12
+     - see the field-use table
+   * - Opcode
+     - 38:34
+     - 5
+     - response opcode
+   * - RespErr
+     - 40:39
+     - 2
+     - response error
+   * - Resp
+     - 43:41
+     - 3
+     - cache state (granted state, or the snoopee's final state)
+   * - FwdState
+     - 46:44
+     - 3
+     - in SnpRespFwded the state the owner gave the requester; in SnpResp
+       bit 44 is DataPull and bits 46:45 are 0
+   * - DBID
+     - 58:47
+     - 12
+     - slice's tracker index; in a SnpResp with DataPull the stashee's
+       TxnID for its data
+   * - PCrdType
+     - 62:59
+     - 4
+     - 0 in RetryAck and PCrdGrant
+   * - GRP
+     - 70:63
+     - 8
+     - StashGroupID in StashDone, PGroupID in Persist
+
+SNP flit (113 bits)
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 8 60
+
+   * - field
+     - bits
+     - width
+     - meaning
+   * - TgtID
+     - 10:0
+     - 11
+     - snooped node
+   * - SrcID
+     - 21:11
+     - 11
+     - ``home_nid``
+   * - TxnID
+     - 33:22
+     - 12
+     - tracker index (bits 11:7 are 0)
+   * - Opcode
+     - 38:34
+     - 5
+     - snoop opcode
+   * - Addr
+     - 80:39
+     - 42
+     - line address PA[47:6]
+   * - FwdNID
+     - 91:81
+     - 11
+     - requester node, forwarding snoops only
+   * - FwdTxnID
+     - 103:92
+     - 12
+     - requester TxnID, forwarding snoops only
+   * - RetToSrc
+     - 104
+     - 1
+     - always 0
+   * - DoNotGoToSD
+     - 105
+     - 1
+     - set on every snoop that does not allow the final state SD
+   * - DoNotDataPull
+     - 106
+     - 1
+     - 0 on stash snoops, 1 on every other snoop
+   * - StashLPID
+     - 111:107
+     - 5
+     - stash snoops: the request's StashLPID
+   * - StashLPIDValid
+     - 112
+     - 1
+     - stash snoops: the request's StashLPIDValid
+
+DAT flit (362 bits)
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 8 60
+
+   * - field
+     - bits
+     - width
+     - meaning
+   * - TgtID
+     - 10:0
+     - 11
+     - destination node
+   * - SrcID
+     - 21:11
+     - 11
+     - sending node
+   * - TxnID
+     - 33:22
+     - 12
+     - see the field-use table
+   * - Opcode
+     - 37:34
+     - 4
+     - data opcode
+   * - RespErr
+     - 39:38
+     - 2
+     - response error
+   * - Resp
+     - 42:40
+     - 3
+     - cache state
+   * - FwdState
+     - 45:43
+     - 3
+     - in SnpRespDataFwded the state the owner gave the requester; bit 43
+       is DataPull in other snoop data and must be 0 there
+   * - HomeNID
+     - 56:46
+     - 11
+     - slice node ID, so the receiver of forwarded data knows where to
+       send CompAck
+   * - DBID
+     - 68:57
+     - 12
+     - tracker index, the TxnID of the CompAck that follows
+   * - DataID
+     - 69
+     - 1
+     - beat: 0 carries line bytes 0 to 31, 1 carries bytes 32 to 63
+   * - BE
+     - 101:70
+     - 32
+     - byte enable, bit *j* for data bits 8\ *j*\ +7 to 8\ *j*
+   * - Data
+     - 357:102
+     - 256
+     - data beat
+   * - Poison
+     - 361:358
+     - 4
+     - poison, bit *i* for data bits 64\ *i*\ +63 to 64\ *i*
+
+Encodings
+~~~~~~~~~
+
+REQ opcodes (7 bits). Every value not listed is reserved.
+
+=====================  ======  =====================  ======
+opcode                 value   opcode                 value
+=====================  ======  =====================  ======
+ReadNoSnp              0x01    StashOnceShared        0x18
+ReadOnce               0x02    StashOnceUnique        0x19
+ReadOnceCleanInvalid   0x03    StashOnceSepShared     0x1A
+ReadOnceMakeInvalid    0x04    StashOnceSepUnique     0x1B
+ReadClean              0x05    WriteNoSnpPtl          0x20
+ReadNotSharedDirty     0x06    WriteNoSnpFull         0x21
+ReadShared             0x07    WriteUniquePtl         0x22
+ReadUnique             0x08    WriteUniqueFull        0x23
+ReadPreferUnique       0x09    WriteUniquePtlStash    0x24
+MakeReadUnique         0x0A    WriteUniqueFullStash   0x25
+CleanUnique            0x10    WriteBackPtl           0x26
+MakeUnique             0x11    WriteBackFull          0x27
+Evict                  0x12    WriteCleanFull         0x28
+CleanShared            0x13    WriteEvictFull         0x29
+CleanSharedPersist     0x14    WriteEvictOrEvict      0x2A
+CleanSharedPersistSep  0x15    AtomicStore            0x30-0x37
+CleanInvalid           0x16    AtomicLoad             0x38-0x3F
+MakeInvalid            0x17    AtomicSwap             0x40
+\                              AtomicCompare          0x41
+=====================  ======  =====================  ======
+
+The low three bits of AtomicStore and AtomicLoad select the operation:
+0 ADD, 1 CLR, 2 EOR, 3 SET, 4 SMAX, 5 SMIN, 6 UMAX, 7 UMIN.
+
+RSP opcodes (5 bits): 0x01 SnpResp, 0x02 CompAck, 0x03 RetryAck, 0x04 Comp,
+0x05 CompDBIDResp, 0x06 DBIDResp, 0x07 PCrdGrant, 0x08 ReadReceipt (never
+sent, unexpected on input), 0x09 SnpRespFwded, 0x0A StashDone, 0x0B Persist.
+
+SNP opcodes (5 bits):
+
+======================  ======  ======================  ======
+opcode                  value   opcode                  value
+======================  ======  ======================  ======
+SnpShared               0x01    SnpMakeInvalid          0x0A
+SnpClean                0x02    SnpStashUnique          0x0B
+SnpOnce                 0x03    SnpStashShared          0x0C
+SnpNotSharedDirty       0x04    SnpPreferUnique         0x0D
+SnpUniqueStash          0x05    SnpSharedFwd            0x11
+SnpMakeInvalidStash     0x06    SnpCleanFwd             0x12
+SnpUnique               0x07    SnpOnceFwd              0x13
+SnpCleanShared          0x08    SnpNotSharedDirtyFwd    0x14
+SnpCleanInvalid         0x09    SnpPreferUniqueFwd      0x15
+\                               SnpUniqueFwd            0x17
+======================  ======  ======================  ======
+
+DAT opcodes (4 bits): 0x1 SnpRespData, 0x2 CopyBackWrData, 0x3
+NonCopyBackWrData, 0x4 CompData, 0x5 SnpRespDataPtl, 0x6 SnpRespDataFwded,
+0x7 WriteDataCancel.
+
+Resp and FwdState (3 bits). In a grant (Comp, CompData) the value is the
+state the receiver ends in. In a snoop answer it is the snoopee's final
+state, and a _PD value says the answer passes dirty data to its receiver.
+In CopyBackWrData it is the writer's state when it sends the data.
+
+=====  =====  =========================================================
+value  name   meaning
+=====  =====  =========================================================
+0      I      invalid
+1      SC     shared clean
+2      UC     unique clean (UCE in a dataless grant to a node that has
+              lost its copy)
+3      SD     shared dirty
+4      I_PD   invalid, dirty data passed
+5      SC_PD  shared clean, dirty data passed
+6      UC_PD  in a grant: unique dirty (UD); in a snoop answer: unique
+              clean after passing dirty data
+7      SD_PD  in CopyBackWrData: shared dirty data written back
+=====  =====  =========================================================
+
+RespErr (2 bits): 0 OK, 1 EXOK (never sent), 2 DERR (data error, data
+unusable), 3 NDERR (non-data error, the request had no effect).
+
+Field use
+~~~~~~~~~
+
+Messages the slice sends always carry SrcID = ``home_nid``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 16 20 42
+
+   * - message
+     - TgtID
+     - TxnID
+     - other fields
+   * - Comp, CompDBIDResp, DBIDResp
+     - R
+     - R's request TxnID
+     - DBID = tracker index (0 in a rejection), Resp = grant (I unless
+       stated)
+   * - RetryAck
+     - R
+     - R's request TxnID
+     - PCrdType 0, DBID 0
+   * - PCrdGrant
+     - the owed source
+     - 0
+     - PCrdType 0
+   * - StashDone
+     - R
+     - R's request TxnID
+     - GRP = request's StashGroupID
+   * - Persist
+     - R
+     - R's request TxnID
+     - GRP = request's StashGroupID field (PGroupID), RespErr
+   * - CompData from the slice
+     - R, or S for a DataPull
+     - R's request TxnID, or the DBID of S's DataPull answer
+     - HomeNID = ``home_nid``, DBID = tracker index, BE all set, Resp =
+       grant
+   * - SNP
+     - snooped node
+     - tracker index
+     - FwdNID, FwdTxnID = R's SrcID and TxnID on forwarding snoops
+
+Messages the slice receives:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 48
+
+   * - message
+     - TxnID must be
+     - notes
+   * - SnpResp, SnpRespFwded
+     - the snoop's TxnID
+     - SrcID is the snooped node; DataPull and DBID in stash answers
+   * - SnpRespData, SnpRespDataPtl, SnpRespDataFwded
+     - the snoop's TxnID
+     - two beats, same Opcode and Resp on both
+   * - CompAck
+     - the DBID of the grant (tracker index)
+     - SrcID is R, or S after a DataPull
+   * - CopyBackWrData, NonCopyBackWrData, WriteDataCancel
+     - the DBID of the DBIDResp or CompDBIDResp
+     - SrcID is R; beat count in the per-opcode rules
+   * - CompData sent by an owner to R
+     - FwdTxnID of the snoop
+     - goes to R, not to the slice; it carries HomeNID = the slice and
+       DBID = the snoop's TxnID, and Resp = the FwdState it reports
+
+Link credits
+------------
+
+Every channel is credit-flowed. The receiver pulses its ``lcrdv`` for one
+cycle per free input slot, at most one pulse a cycle. The sender holds a
+count of credits, spends one per flit, and never sends a flit without one.
+A credit pulsed in cycle *t* may be spent from cycle *t* + 1.
+
+* The slice has 4 REQ, 8 RSP and 8 DAT input slots. It returns a credit
+  when the flit leaves its input slot.
+* The slice keeps up to 15 credits on each output channel (RSP, SNP, DAT).
+  A partner must never hold more than 15 of the slice's credits unused.
+* A partner that sends a flit without a credit breaks the link contract.
+  The slice drops that flit, and the testbench checker flags it. Link
+  faults are not logged, because the interconnect is trusted at this layer.
+* The slice drains RSP and DAT input whatever any tracker is doing, so a
+  silent or flooding node never holds back the answers of other nodes.
+* Channels are independent. A SNP flit may overtake an RSP or DAT flit sent
+  earlier to the same node, and the protocol below never relies on order
+  between channels.
+
+Request checks
+--------------
+
+The ingress checks every REQ flit before it takes a tracker. A request that
+fails a check is *rejected*: it gets exactly one Comp with RespErr NDERR and
+Resp I, it changes no state, and no other message follows. The checks run in
+the order below, and the first that fails gives the fault class that is
+logged.
+
+#. SrcID matches no valid node-table slot: UNKNOWN_SRC. The Comp goes to
+   the SrcID anyway.
+#. The source slot is quarantined: QUARANTINED.
+#. Opcode is reserved: BAD_OPCODE.
+#. Opcode is not allowed from the source's slot kind (table below):
+   BAD_ATTR.
+#. Stash fields break the valid-bit rules: BAD_STASH.
+#. MemAttr Device is set, or the XOR fold of PA[47:6] in 3-bit groups
+   (PA[8:6] ^ PA[11:9] ^ ... ^ PA[47:45]) differs from ``slice_id``:
+   BAD_ADDR.
+#. Size, alignment, SnpAttr, Cacheable, ExpCompAck or PCrdType break the
+   table below: BAD_ATTR.
+#. AllowRetry is 0 and the source holds no unused protocol credit:
+   NO_CREDIT.
+
+A credited request (AllowRetry 0) that fails checks 2 to 7 spends its credit.
+
+Per-opcode fields
+~~~~~~~~~~~~~~~~~
+
+"C" is a caching slot, "IO" an I/O slot. "Snp" means SnpAttr 1 and
+MemAttr Cacheable 1 are both required. "NoSnp" means SnpAttr 0 is
+required and Cacheable may take either value. EWA and Allocate are never
+checked. For Size 6 the address bits PA[5:0] are ignored.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 10 12 16 14 14
+
+   * - opcode
+     - sources
+     - ExpCompAck
+     - Size
+     - attributes
+     - stash fields
+   * - ReadNoSnp
+     - C, IO
+     - 0 or 1
+     - 6
+     - NoSnp
+     - none
+   * - ReadOnce, ReadOnceCleanInvalid, ReadOnceMakeInvalid
+     - C, IO
+     - 0 or 1
+     - 6
+     - Snp
+     - none
+   * - ReadClean, ReadNotSharedDirty, ReadShared, ReadUnique,
+       ReadPreferUnique, MakeReadUnique
+     - C
+     - 1
+     - 6
+     - Snp
+     - none
+   * - CleanUnique, MakeUnique
+     - C
+     - 1
+     - 6
+     - Snp
+     - none
+   * - Evict
+     - C
+     - 0
+     - 6
+     - Snp
+     - none
+   * - CleanShared, CleanSharedPersist, CleanSharedPersistSep,
+       CleanInvalid, MakeInvalid
+     - C, IO
+     - 0
+     - 6
+     - Snp
+     - none
+   * - StashOnceShared, StashOnceUnique, StashOnceSepShared,
+       StashOnceSepUnique
+     - C, IO
+     - 0
+     - 6
+     - Snp
+     - stash
+   * - WriteNoSnpPtl, WriteNoSnpFull
+     - C, IO
+     - 0
+     - 6
+     - NoSnp
+     - none
+   * - WriteUniquePtl, WriteUniqueFull
+     - C, IO
+     - 0
+     - 6
+     - Snp
+     - none
+   * - WriteUniquePtlStash, WriteUniqueFullStash
+     - C, IO
+     - 0
+     - 6
+     - Snp
+     - stash
+   * - WriteBackPtl, WriteBackFull, WriteCleanFull, WriteEvictFull,
+       WriteEvictOrEvict
+     - C
+     - 0
+     - 6
+     - Snp
+     - none
+   * - AtomicStore, AtomicLoad, AtomicSwap
+     - C, IO
+     - 0
+     - 0 to 3, PA aligned to 2\ :sup:`Size`
+     - Snp
+     - none
+   * - AtomicCompare
+     - C, IO
+     - 0
+     - 1 to 5, PA aligned to 2\ :sup:`Size`
+     - Snp
+     - none
+
+PCrdType must be 0 on every request.
+
+Stash fields. On an opcode marked "none", StashNIDValid and StashLPIDValid
+must both be 0. On a stash opcode the pair (StashNIDValid, StashLPIDValid)
+may be (0,0) no target, (1,0) a node, or (1,1) a node and a logical
+processor. The pair (0,1) is reserved. Either violation is BAD_STASH. A
+stash target is *usable* when StashNIDValid is 1, StashNID is the NID of a
+valid caching slot that is not quarantined and is not R, and (decided at
+L4) that slot is not in P. A stash without a usable target is served as the
+plain request (StashOnce family: Comp, plus StashDone for the Sep forms;
+WriteUnique*Stash: the WriteUnique without the stash). StashGroupID is
+never checked.
+
+What a requester must hold
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The slice cannot see a requester's cache, so the table and the answer sets
+below assume the following. A requester that breaks them can lose its own
+data or keep a stale copy, but the filter checks keep the damage to that
+requester.
+
+* ReadNoSnp and the ReadOnce family leave R without a cached copy.
+* ReadClean, ReadNotSharedDirty, ReadShared and ReadPreferUnique are sent
+  from I. ReadUnique is sent from I or SC. A copy R had earlier was dropped
+  clean, so when the filter names R as owner of a line R reads, the slice
+  takes R's copy as gone.
+* MakeReadUnique is sent from SC or SD, and R keeps that copy until the
+  grant arrives unless a snoop takes it. A requester that has dropped its
+  copy sends ReadUnique instead.
+* CleanUnique is sent from SC, SD or I (copy lost). MakeUnique may be sent
+  from any state, and R then writes the whole line.
+* Evict follows a silent drop of UC, UCE or SC.
+* WriteBackFull is sent from UD, SD or UC, WriteBackPtl from UDP,
+  WriteCleanFull from UD or SD, WriteEvictFull and WriteEvictOrEvict from
+  UC.
+* A caching requester sends WriteUnique*, WriteNoSnp*, CleanInvalid and
+  MakeInvalid holding the line in I, and the CleanShared family holding it
+  clean or in I.
+* Atomics and stashes may be sent from any state.
+* Software never mixes snoopable and non-snoopable accesses to one line.
+  ReadNoSnp and WriteNoSnp are ordered with the other requests to their line
+  but never snoop.
+
+Message sequences
+~~~~~~~~~~~~~~~~~
+
+What R sees for each opcode, in order. "CompData x2" means the two beats of
+one line. Beats of one line may arrive in either order and interleaved with
+other data, and both carry the same Resp. RespErr is per beat.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 36 30
+
+   * - opcode
+     - R receives
+     - R then sends
+   * - ReadNoSnp, ReadOnceCleanInvalid, ReadOnceMakeInvalid
+     - CompData x2 (Resp I) from the slice
+     - CompAck if ExpCompAck
+   * - ReadOnce
+     - CompData x2 (Resp I) from the slice or the owner
+     - CompAck if ExpCompAck
+   * - ReadClean, ReadNotSharedDirty, ReadShared, ReadUnique,
+       ReadPreferUnique
+     - CompData x2 from the slice or the owner
+     - CompAck
+   * - MakeReadUnique
+     - Comp (Resp UC or UC_PD) when R's copy is still recorded, else
+       CompData x2
+     - CompAck
+   * - CleanUnique, MakeUnique
+     - Comp (Resp UC)
+     - CompAck
+   * - Evict, CleanShared, CleanSharedPersist, CleanInvalid, MakeInvalid
+     - Comp (Resp I)
+     - nothing
+   * - CleanSharedPersistSep
+     - Comp, then Persist
+     - nothing
+   * - StashOnceShared, StashOnceUnique
+     - Comp
+     - nothing
+   * - StashOnceSepShared, StashOnceSepUnique
+     - Comp, then StashDone
+     - nothing
+   * - WriteNoSnp*, WriteUnique*, WriteUnique*Stash
+     - DBIDResp, then Comp after the slice has R's data
+     - NonCopyBackWrData x2 (or WriteDataCancel x2) after DBIDResp
+   * - WriteBack*, WriteCleanFull, WriteEvictFull, WriteEvictOrEvict
+     - CompDBIDResp
+     - CopyBackWrData x2
+   * - AtomicStore
+     - DBIDResp, then Comp
+     - NonCopyBackWrData x1 after DBIDResp
+   * - AtomicLoad, AtomicSwap, AtomicCompare
+     - DBIDResp, then CompData x2 (old line), which may come before or
+       after R's operand
+     - NonCopyBackWrData x1 after DBIDResp
+   * - any, when rejected
+     - Comp (RespErr NDERR)
+     - nothing
+   * - any with AllowRetry 1, when retried
+     - RetryAck, later PCrdGrant
+     - the request again with AllowRetry 0
+
+What a snooped node sees and sends:
+
+* Non-forwarding snoop: SnpResp on RSP, or SnpRespData x2, or
+  SnpRespDataPtl x2 on DAT.
+* Forwarding snoop: CompData x2 to R and SnpRespFwded to the slice, or
+  CompData x2 to R and SnpRespDataFwded x2 to the slice. An owner that
+  cannot forward (it no longer holds the line, or holds it partial) answers
+  as to the matching non-forwarding snoop instead, and the slice then sends
+  R its data.
+* Stash snoop (SnpStashShared, SnpStashUnique, SnpUniqueStash,
+  SnpMakeInvalidStash): SnpResp with DataPull 0, or with DataPull 1 and DBID
+  set to the TxnID it wants for the data. After a DataPull it receives
+  CompData x2 from the slice and sends CompAck.
+
+Write data rules
+~~~~~~~~~~~~~~~~
+
+* Every write sends two beats (DataID 0 and 1) with one opcode, except an
+  atomic, which sends one beat with DataID = PA[5] and BE set exactly on
+  the operand bytes.
+* Full opcodes should set every byte enable. Bytes whose enable is clear are
+  not written, which is not a fault. A Ptl opcode may clear any enables,
+  including all of a beat.
+* WriteDataCancel is allowed for WriteNoSnpPtl, WriteUniquePtl and
+  WriteUniquePtlStash, sent as both beats. Nothing from R is written and the
+  transaction completes normally.
+* CopyBackWrData Resp must be one of: WriteBackFull UC_PD, SD_PD, UC, SC or
+  I; WriteBackPtl UC_PD or I; WriteCleanFull UC_PD, SD_PD or I;
+  WriteEvictFull and WriteEvictOrEvict UC or I. Resp I means R lost the line
+  to a snoop after sending the request. Its data is dropped and BE is
+  ignored.
+* A beat that repeats a DataID, that arrives before the DBIDResp or
+  CompDBIDResp, or whose opcode or Resp differs from the other beat is
+  UNEXP_DAT. The beat is dropped, and a write whose two beats disagree is
+  treated as cancelled (a copy-back as Resp I).
+* The opcode must match the request: CopyBackWrData for the copy-backs,
+  NonCopyBackWrData (or WriteDataCancel) for the rest. Otherwise UNEXP_DAT.
+
+Request table
+-------------
+
+Every request that passes the checks takes a tracker entry. Requests to one
+line are served one at a time in arrival order (see Ordering). When a request
+becomes the active one for its line it looks the line up in the filter, and
+at the end of the lookup (stage L4) the slice decides, from the request and
+the filter state, which snoops to send, what to grant, what to write into the
+filter and what to do with memory. The filter is written exactly once per
+transaction, at L4. The only exception is a stash that is pulled, which looks
+the line up a second time to record the stashee.
+
+Filter state and terms
+~~~~~~~~~~~~~~~~~~~~~~
+
+A filter entry holds a presence bit for each caching slot and an optional
+owner slot. The owner is the only node that may hold the line in UC, UCE,
+UD, UDP or SD. Every other present node holds SC or I. With no owner, the
+newest whole posted line, or else memory, holds the current data. The entry
+is a superset. A present node may already have dropped a clean copy, and a
+recorded owner may by now hold SC or I.
+
+At L4 the slice works with:
+
+* P: the presence vector with quarantined slots removed.
+* Oth: P without R (R's own slot is never snooped, except by an atomic).
+* Ow: the owner if it is valid, not quarantined and not R, else none.
+* Sh: Oth without Ow. These nodes hold the line clean or not at all.
+* Fwd(X): the forwarding form of snoop X, sent to Ow, when Ow is trusted
+  and, for SnpUniqueFwd and SnpPreferUniqueFwd, Sh is empty. Otherwise the
+  non-forwarding X is sent to Ow.
+
+Two rules apply before the table:
+
+* When the recorded owner is quarantined, the slice first posts a write of
+  the whole line with every poison bit set and clears the owner (fault
+  OWNER_LOST). The request then proceeds with Ow none and sees that poisoned
+  line as its memory data.
+* When ReadClean, ReadNotSharedDirty, ReadShared, ReadUnique or
+  ReadPreferUnique finds the owner equal to R, the owner is cleared and R's
+  presence is kept. R's copy is taken as dropped clean. MakeReadUnique keeps
+  an owner equal to R, because R may hold SD.
+
+*Line data* is where the slice gets the line it sends or merges: snoop data
+of this transaction, else the newest posted line if it is whole, else memory.
+Memory is read only after every posted write to the line has its B response
+when the newest posted line is partial (see Ordering). When a snoop goes
+to Ow and the answer may carry data, the memory read waits for Ow's answer
+and is made only if that answer carries no data and was not forwarded. When
+only Sh is snooped, memory is read at L4.
+
+Reads
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 17 20 17 15 13
+
+   * - request
+     - condition at L4
+     - snoops
+     - grant to R
+     - filter written at L4
+     - memory
+   * - ReadNoSnp
+     - any
+     - none
+     - CompData I
+     - no change
+     - read line data
+   * - ReadOnce
+     - Ow valid
+     - Fwd(SnpOnce) to Ow
+     - CompData I (from Ow if forwarded)
+     - no change
+     - read if no data, PD data written
+   * -
+     - Ow none
+     - none
+     - CompData I
+     - no change
+     - read line data
+   * - ReadOnceCleanInvalid
+     - any
+     - SnpCleanInvalid to Oth
+     - CompData I
+     - Oth cleared, owner cleared unless it is R
+     - read if no data, PD data written
+   * - ReadOnceMakeInvalid
+     - any
+     - SnpUnique to Ow, SnpMakeInvalid to Sh
+     - CompData I
+     - Oth cleared, owner cleared unless it is R
+     - read if no data; PD data goes to R and is never written
+   * - ReadClean, ReadNotSharedDirty, ReadShared
+     - Ow valid
+     - Fwd(X) to Ow, X = SnpClean, SnpNotSharedDirty, SnpShared
+     - CompData SC (from Ow if forwarded)
+     - R added, owner kept
+     - read if no data, PD data written
+   * -
+     - Ow none, Oth not empty
+     - none
+     - CompData SC
+     - R added
+     - read line data
+   * -
+     - Oth empty
+     - none
+     - CompData UC if R is trusted, else SC
+     - P = {R}, owner R if UC granted
+     - read line data
+   * - ReadUnique
+     - Oth empty
+     - none
+     - CompData UC
+     - P = {R}, owner R
+     - read line data
+   * -
+     - Oth not empty
+     - Fwd(SnpUnique) to Ow, SnpUnique to Sh
+     - CompData UC, or UC_PD when dirty data passed (from Ow if forwarded)
+     - P = {R}, owner R
+     - read if no data, never written
+   * - ReadPreferUnique
+     - Sh empty
+     - as ReadUnique with SnpPreferUnique(Fwd)
+     - as ReadUnique, also to an untrusted R
+     - P = {R}, owner R
+     - as ReadUnique
+   * -
+     - Sh not empty
+     - as ReadShared
+     - CompData SC
+     - as ReadShared
+     - as ReadShared
+   * - MakeReadUnique
+     - R in P
+     - SnpUnique to Oth
+     - Comp UC, or UC_PD when dirty data passed
+     - P = {R}, owner R
+     - none, dirty data dropped
+   * -
+     - R not in P
+     - as ReadUnique
+     - as ReadUnique (CompData)
+     - P = {R}, owner R
+     - as ReadUnique
+
+A dataless Comp UC leaves R unique with its own dirtiness (SC becomes UC,
+SD becomes UD, no copy becomes UCE). Comp UC_PD makes R's copy UD. R's SC
+copy in MakeReadUnique equals the owner's data, so the dirty data the owner
+passes is dropped and R takes over the duty to write it back.
+
+Dataless requests
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 22 22 18 18
+
+   * - request
+     - snoops
+     - response to R
+     - filter written at L4
+     - memory
+   * - CleanUnique
+     - SnpCleanInvalid to Oth
+     - Comp UC
+     - P = {R}, owner R
+     - PD data written
+   * - MakeUnique
+     - SnpMakeInvalid to Oth
+     - Comp UC
+     - P = {R}, owner R
+     - none, dirty data discarded
+   * - Evict
+     - none
+     - Comp I
+     - R removed, owner cleared if it is R
+     - none
+   * - CleanShared
+     - SnpCleanShared to Oth
+     - Comp once any write is posted
+     - no change
+     - PD data written
+   * - CleanSharedPersist
+     - SnpCleanShared to Oth
+     - Comp once the persist condition holds, with its RespErr
+     - no change
+     - PD data written
+   * - CleanSharedPersistSep
+     - SnpCleanShared to Oth
+     - Comp once any write is posted, then Persist once the persist
+       condition holds, with its RespErr
+     - no change
+     - PD data written
+   * - CleanInvalid
+     - SnpCleanInvalid to Oth
+     - Comp once any write is posted
+     - line removed
+     - PD data written
+   * - MakeInvalid
+     - SnpMakeInvalid to Oth
+     - Comp after every answer
+     - line removed
+     - none, dirty data discarded
+
+The persist condition: every snoop answer is in, and the write this
+transaction posted (if any) and every posted write to the line older than the
+request have their B response. RespErr is OK, or DERR when any of those B
+responses was SLVERR, or NDERR when any was DECERR (NDERR wins). Poisoned
+data does not change RespErr. It is written with its poison and stays
+poisoned in memory.
+
+When a line is removed, or a request leaves P empty, the filter way is
+freed.
+
+Stash requests
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 18 22 20 20
+
+   * - request
+     - condition at L4
+     - messages
+     - filter
+     - memory
+   * - StashOnceShared, StashOnceUnique (and the Sep forms)
+     - target unusable, or S in P
+     - Comp (and StashDone) at L4
+     - no change
+     - none
+   * -
+     - target usable
+     - Comp at L4, then SnpStashShared or SnpStashUnique to S
+     - no change at L4 (the declined state), way held for the line
+     - read only on a pull
+   * - WriteUniqueFullStash, WriteUniquePtlStash
+     - target unusable
+     - as WriteUniqueFull, WriteUniquePtl
+     - as those
+     - as those
+   * -
+     - target usable
+     - as WriteUniqueFull, WriteUniquePtl, and at L4 also
+       SnpMakeInvalidStash (Full) or SnpUniqueStash (Ptl) to S
+     - line removed at L4 (the declined state), way held for the line
+     - posted if declined, never written if pulled
+
+StashOnce. The stash ends when S declines (DataPull 0), when S's answer is
+outside its set, when the stash snoop times out, or when a pull completes.
+On DataPull the tracker entry looks the line up again as an implicit
+ReadShared (StashOnce*Shared) or ReadUnique (StashOnce*Unique) with S as
+its requester, following the read table above, including Fwd, the trusted
+rule and the writes into the filter. The CompData goes to S with TxnID =
+the DBID of S's answer, and S answers with CompAck. The Sep forms send
+StashDone when the stash ends: at the decline, the stash snoop timeout, or
+S's CompAck (or its timeout).
+
+WriteUnique*Stash. The line is removed at L4, and the write is completed
+exactly as the plain WriteUnique until the data is ready. On DataPull, once
+every snoop answer and R's data are in and the line is whole (snoop data,
+newest whole posted line, or memory), the entry looks the line up again,
+records P = {S} and owner S, and sends S CompData UC_PD. Nothing is written
+to memory. R gets its Comp when the CompData to S is sent. A declined or
+timed-out offer posts the line as the plain WriteUnique would. When R
+cancels its data, a pull gets the current line. When the memory read that
+makes the line whole fails, S still gets the line, with RespErr DERR and
+every chunk that needed memory bytes poisoned.
+
+Writes
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 22 18 20
+
+   * - request
+     - snoops
+     - response to R
+     - filter written at L4
+     - memory
+   * - WriteNoSnpFull, WriteNoSnpPtl
+     - none
+     - DBIDResp at L4, Comp once the write is posted
+     - no change (no lookup result used)
+     - R's enabled bytes written
+   * - WriteUniqueFull
+     - SnpMakeInvalid to Oth
+     - DBIDResp at L4, Comp once the write is posted
+     - line removed
+     - R's enabled bytes written
+   * - WriteUniquePtl
+     - SnpCleanInvalid to Oth
+     - DBIDResp at L4, Comp once the write is posted
+     - line removed
+     - R's bytes over any snoop data, written with WSTRB of the valid bytes
+   * - WriteBackFull, WriteBackPtl, WriteCleanFull
+     - none
+     - CompDBIDResp at L4
+     - WriteBack: R removed, owner cleared if it is R; WriteClean: no change
+     - PD data written when R was the owner at L4
+   * - WriteEvictFull, WriteEvictOrEvict
+     - none
+     - CompDBIDResp at L4
+     - R removed, owner cleared if it is R
+     - UC data written when R was the owner at L4
+
+Copy-back data with Resp I, or clean data (UC, SC) of WriteBack and
+WriteClean, is dropped without a fault. PD data from a writer that was not
+the owner at L4, and UC data of WriteEvict* from a writer that was not the
+owner, is a contradicted dirty claim (DIRTY_CLAIM) and is dropped.
+
+A WriteUniqueFull whose SnpMakeInvalid reached an owner has discarded that
+owner's data. When R's data then leaves bytes unwritten (enables clear, or
+a write-data timeout), every 64-bit chunk that is not fully written is
+written to memory poisoned.
+
+Atomics
+~~~~~~~
+
+An atomic sends SnpUnique to every node in P, R included, removes the line
+from the filter at L4, and sends DBIDResp at L4. It takes the old line from
+dirty snoop data, else the newest whole posted line, else memory. It then
+performs the operation, returns the old line (AtomicLoad, AtomicSwap,
+AtomicCompare send CompData x2 with Resp I) or Comp (AtomicStore), and
+posts the new line.
+
+* All data is little-endian. The operand is 2\ :sup:`Size` bytes at PA for
+  AtomicStore, AtomicLoad and AtomicSwap.
+* AtomicCompare carries N = 2\ :sup:`Size` bytes at PA (N from 2 to 32),
+  the compare value in the lower N/2 bytes and the swap value in the upper
+  N/2 bytes. The target is the N/2 bytes at PA. When the target equals the
+  compare value it is replaced by the swap value, otherwise memory is
+  unchanged. The old line is returned either way.
+* ADD adds, CLR clears the operand's set bits, EOR is exclusive OR, SET is
+  OR, SMAX and SMIN compare signed, UMAX and UMIN compare unsigned, and
+  AtomicSwap replaces the target with the operand. Sums wrap.
+* When any 64-bit chunk that holds target bytes is poisoned in the old line,
+  or any operand chunk is poisoned, the operation is not performed: the
+  response carries RespErr DERR (CompData still returns the old line), and
+  the old line is posted unchanged if it came from dirty snoop data.
+* When the memory read fails, the operation is not performed, the response
+  carries DERR (SLVERR) or NDERR (DECERR), and dirty snoop data, if any, is
+  posted.
+
+Back-invalidation
+~~~~~~~~~~~~~~~~~
+
+When a lookup needs a way and takes a valid victim line, the victim's
+presence and owner move into a back-invalidation entry at L4. It sends
+SnpCleanInvalid to every node in the victim's P (owner included), posts any
+PD data, and ends when every answer is in and the write is posted. A
+quarantined owner gives a poisoned write instead (OWNER_LOST). The filter
+together with the back-invalidation entries is a superset of the holders at
+every cycle.
+
+Completion after snoops
+~~~~~~~~~~~~~~~~~~~~~~~
+
+When every snoop of a transaction has been answered or has timed out, the
+merged outcome decides the rest:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - outcome
+     - action
+   * - Ow forwarded (SnpRespFwded or SnpRespDataFwded)
+     - the slice sends R no data; PD data from SnpRespDataFwded is written
+   * - PD data received
+     - ReadUnique, unique ReadPreferUnique and MakeReadUnique: passed to R
+       as UC_PD, never written. ReadOnceMakeInvalid: sent to R, never
+       written. Atomics: used as the old line. Every other request: written
+       to memory, and sent to R as line data where R gets data
+   * - clean snoop data received
+     - used as line data, not written
+   * - partial PD data (SnpRespDataPtl)
+     - merged under memory data to make the line whole; otherwise handled as
+       PD data
+   * - no data
+     - line data from the newest whole posted line or memory
+   * - the owner timed out, or its answer was outside its set
+     - the line is posted with every poison bit set (OWNER_LOST), and that
+       poisoned line is the line data
+   * - a non-owner timed out, or its answer was outside its set
+     - taken as I without data
+   * - the stashee asked for data
+     - the pull flow of the stash tables above
+
+Release
+~~~~~~~
+
+The active entry of a line *releases* the line when every one of these holds:
+
+* the CompAck has arrived, when the request has ExpCompAck set (or the
+  stashee's CompAck after a pull);
+* every snoop answer and all of its data are in, or timed out;
+* every memory write the transaction causes is posted, meaning its data is
+  complete in the entry's buffer line and handed to the memory interface;
+* the last response to R has been sent (for the persist CMOs, the Comp or
+  Persist that waits for the persist condition), and a stash has ended (and
+  sent StashDone in the Sep forms).
+
+A CompAck may arrive before the owner's SnpRespFwded or its dirty data, and
+is accepted then. The line stays held until the owner's data is posted. An
+entry that posted a write stays in the address CAM as *posted* until its B
+response, and then retires. Every other entry retires when it releases.
+
+Snoop answers
+-------------
+
+Each snoop allows a fixed set of answers. The sets are chosen so that the
+filter state written at L4 stays a superset of the holders, and names the
+owner, whatever answer comes back. Ownership moves only where L4 records it:
+to R on a unique grant (or on UC to a lone trusted reader), and to S when a
+stash is pulled. Forwarded data is clean unless L4 made R the owner.
+
+Notation: "Resp X" is SnpResp with Resp X (no data). "Data X" is
+SnpRespData x2 with Resp X. "Ptl I_PD" is SnpRespDataPtl x2 with Resp I_PD
+and the valid bytes enabled. "Fwded X/F" is SnpRespFwded with Resp X and
+FwdState F, after the owner sent R CompData x2 with Resp F. "DataFwded X/F"
+is SnpRespDataFwded x2 with Resp X and FwdState F, after the same CompData.
+A PD answer carries the newest data and passes the duty to write it back to
+the slice (or to R, where the tables say so).
+
+Answers from the owner
+~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - snoop sent to Ow
+     - allowed answers
+   * - SnpOnce
+     - Resp I, SC, UC; Data I, SC, UC, SD, I_PD, SC_PD; Ptl I_PD
+   * - SnpOnceFwd
+     - as SnpOnce, or Fwded I/I, SC/I, UC/I, SD/I, or DataFwded I_PD/I,
+       SC_PD/I
+   * - SnpClean, SnpShared, SnpNotSharedDirty
+     - Resp I, SC; Data I, SC, SD, I_PD, SC_PD; Ptl I_PD
+   * - SnpCleanFwd, SnpSharedFwd, SnpNotSharedDirtyFwd
+     - as the non-forwarding snoop, or Fwded I/SC, SC/SC, SD/SC, or
+       DataFwded I_PD/SC, SC_PD/SC
+   * - SnpUnique, SnpPreferUnique, SnpCleanInvalid
+     - Resp I; Data I, I_PD; Ptl I_PD
+   * - SnpUniqueFwd, SnpPreferUniqueFwd
+     - as SnpUnique, or Fwded I/UC, I/UC_PD
+   * - SnpMakeInvalid
+     - Resp I
+   * - SnpCleanShared
+     - Resp I, SC, UC; Data I, SC, UC, I_PD, SC_PD, UC_PD; Ptl I_PD
+
+Answers from other nodes
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+* A present node that is not the owner holds the line clean or not at all.
+  It answers Resp I to every snoop, or Resp SC to SnpCleanShared. It never
+  sends data.
+* A stashee is never in P when it is snooped. It answers SnpStashShared,
+  SnpStashUnique, SnpUniqueStash and SnpMakeInvalidStash with Resp I and
+  DataPull 0 or 1. DataPull 1 also sets DBID to the TxnID it wants on its
+  CompData.
+* DataPull may be set only in an answer to a stash snoop. Every other snoop
+  carries DoNotDataPull 1, and a DataPull in its answer is BAD_DATAPULL and
+  is ignored (the rest of the answer counts). A SnpResp with DataPull from a
+  node that was not sent a stash snoop by that tracker is BAD_DATAPULL and
+  is dropped.
+
+Why the record holds
+~~~~~~~~~~~~~~~~~~~~
+
+* SnpOnce and SnpOnceFwd never raise a state, so the unchanged entry still
+  covers the owner and the sharers.
+* The SnpClean, SnpShared and SnpNotSharedDirty family leaves the owner in
+  SC, SD or I, and R gets SC. Keeping the owner and adding R covers every
+  answer. When the owner passes dirty data, the slice writes it before the
+  line is released.
+* The unique and invalidating snoops leave every target in I, so the entry
+  keeps only R (or nothing).
+* SnpCleanShared leaves every target clean or in I, and the owner may keep
+  UC, so the entry is unchanged.
+* The stashee is not in P and stays in I unless it pulls, and a pull is
+  recorded by the second lookup before any data is sent.
+
+Answers outside the set
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Every answer is checked on arrival against the presence and owner recorded
+when the snoop was sent. An answer outside its set, including PD or data
+from a node that was not the owner, a wrong FwdState, or two beats that
+disagree, is a contradicted dirty claim (DIRTY_CLAIM), logged at once. Its
+data is neither written nor forwarded, and it counts as Resp I without data.
+When it came from the owner the owner's data is taken as lost, as for a
+timeout (see Completion after snoops). A stashee's bad answer counts as a
+decline.
+
+A second answer from the same node to the same snoop is DUP_SNPRESP while the
+tracker is still waiting for answers, and is dropped.
+
+A node with a copy-back (WriteBack*, WriteCleanFull, WriteEvict*) outstanding
+for the line still answers snoops from the state it holds. Its later
+CopyBackWrData carries the state it holds at that time, which is I after an
+invalidating snoop.
+
+Ordering
+--------
+
+The slice orders requests per line and nowhere else. The REQ port takes one
+flit a cycle, so arrival order at the port is a total order. For one line the
+slice behaves as if it served the requests one at a time in that order,
+except where a request is retried or rejected (it then has no place) and
+except for the posted writes described below.
+
+Hazard chain
+~~~~~~~~~~~~
+
+A line has at most one *active* (non-posted) tracker entry. A request whose
+line already has a non-posted entry is linked behind the last one and waits
+without a lookup. When the active entry releases the line, the next entry
+becomes active and looks the line up, so it sees the filter state and posted
+data left by every earlier request. When a release and a new link to the same
+line fall in the same cycle, the new entry becomes active at once. No entry
+is ever left behind one that has gone.
+
+A back-invalidation enters the chain of its victim line ahead of every entry
+that has not yet looked the line up: right behind the active entry when one
+exists, else as the active entry. The entries behind it find the line absent
+from the filter and its dirty data posted.
+
+Meeting points
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - requests meet on
+     - outcome
+   * - one line, any two requests
+     - served in arrival order; each sees the complete effect of the one
+       before (filter, posted data, discarded data)
+   * - different lines, from any sources, including lines in one filter set
+     - order is free; responses may come back in any order
+   * - a grant to R and a later snoop to R for the same line
+     - the snoop is sent only after R's CompAck (the line is held until
+       then), so R always has its grant before the snoop arrives; a node
+       has at most one snoop outstanding per line
+   * - a CompAck and the owner's forwarded answer or dirty data
+     - either may arrive first; the line is released only when both are in
+       and the dirty data is posted
+   * - R's copy-back request and an earlier request that snoops R
+     - R answers from its current state; the earlier request takes R's
+       dirty data (written or passed on per the table); the copy-back is
+       served later with CompDBIDResp, and R's CopyBackWrData with Resp I is
+       dropped. Memory ends with R's data exactly once
+   * - R's copy-back and a back-invalidation of the same line
+     - as above when the back-invalidation is first: it collects R's dirty
+       data and posts it; the copy-back then finds the line absent and its
+       Resp I data is dropped. When the copy-back is active first, a
+       back-invalidation of the line waits behind it and snoops only the
+       holders the copy-back left in the filter
+   * - ReadOnceMakeInvalid with dirty data, then another read of the line
+     - the dirty data goes to the ReadOnceMakeInvalid requester only; the
+       later read gets memory (the data from before the discarded writes)
+   * - MakeInvalid or MakeUnique and older posted writes
+     - posted writes are never cancelled by a discard; they reach memory
+   * - a read and an older posted write of the same line
+     - the read takes the newest posted line when it is whole; when it is
+       partial the read waits for the B of every posted write to the line
+       and then reads memory. No read passes a write
+   * - two posted writes of the same line
+     - applied to memory in posting order; at most one AXI transaction per
+       line is outstanding at any time (see Writeback collapse)
+   * - a persist CMO and older posted writes of the line
+     - the persist response waits for their B responses and reports their
+       errors; from the persist's lookup on, those writes owe a response and
+       are never cancelled by collapse
+   * - a write error and later writes of the line
+     - the poisoned rewrite is issued right after the failing B and before
+       any newer write of the line
+   * - a stash and later requests to the line
+     - the stash's Comp is sent at L4, and every later request waits in the
+       chain until the stash ends, so the stash is ordered first
+   * - a request from a node and that node's quarantine
+     - a request checked at the ingress after the quarantine is rejected; an
+       accepted request that reaches L4 after it completes with one Comp
+       NDERR and no other effect; a transaction past L4 stops waiting on the
+       node at once
+   * - the release sweep and requests to the same set
+     - order is free; a line the sweep poisons is poisoned before any later
+       lookup of it returns data
+   * - a register write and traffic
+     - timeout changes apply at once, also to running timers; TRUSTED
+       changes apply from the next L4 decision; NID and VALID may be changed
+       only while the slot is invalid or quarantined
+   * - messages of one transaction
+     - as listed under Message sequences (DBIDResp before Comp, Comp before
+       Persist and StashDone); across transactions the order on each
+       channel is free
+
+Writeback collapse
+~~~~~~~~~~~~~~~~~~
+
+When a write is posted and an older posted write of the same line has not
+yet issued its AW and owes no response, the newer line takes the older
+line's bytes wherever its own byte valid bits are clear, and the older write
+is cancelled without reaching AXI. A write owes a response when a persist
+CMO posted it or waits for it. Such a write is never cancelled. Memory
+therefore always ends with the in-order merge of every posted write, while
+the number of AXI writes may be smaller than the number of posted lines.
+The reference model checks memory contents and never counts AXI writes.
+
+Forwarding from posted lines
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A posted line is used as line data only when it is the newest posted line of
+its line and every byte of it is valid. It is not freed or cancelled while
+data is being read from it. A partial posted line is never forwarded, so
+every line the slice gives a requester or a stashee is whole.
+
+Retry and protocol credits
+--------------------------
+
+The slice has 128 tracker entries and eight atomic operand slots. Four
+entries are kept for back-invalidations. A request sent with AllowRetry 1
+may be refused for lack of resources with a RetryAck, after which its source
+is owed one protocol credit. A request sent with AllowRetry 0 must spend a
+credit the slice has granted, and is never retried.
+
+When a request is retried
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A request with AllowRetry 1 that passes the checks gets RetryAck (TxnID =
+its TxnID, PCrdType 0) and takes no lasting resource when, at the ingress:
+
+* the free entries, less the four kept for back-invalidations and less one
+  for every unused grant, are none;
+* its line already has four or more non-posted entries (active or waiting,
+  back-invalidations included);
+* it is an atomic and the free operand slots, less one for every unused
+  grant, are none;
+
+or when, at L4, it needs a new filter way (a ReadClean, ReadNotSharedDirty,
+ReadShared, ReadUnique, ReadPreferUnique, MakeReadUnique, CleanUnique or
+MakeUnique whose line is absent) and every way of the set is pinned, or no
+entry is free for the victim's back-invalidation. A way is pinned while its
+line has an active entry that has finished its lookup. A request retried at
+L4 frees its entry, and the next entry of its chain becomes active.
+
+A stash with a usable target also holds a way of its set from L4 until it
+ends, and a way held by a stash is never a victim. A stash may hold a way
+only when at most ten other ways of its set are held by stashes and a way
+can be had without a retry. Otherwise it is served as the plain request and
+nothing is retried.
+
+A credited request that needs a way is never retried. When every way is
+pinned it takes the pseudo-LRU way among those not held by a stash, and the
+victim's back-invalidation enters that line's chain right behind its active
+entry. When no entry is free for the back-invalidation, the credited request
+looks up again later, ahead of every other replay and new request.
+
+Atomics hold their operand slot from acceptance to release, so DBIDResp is
+sent at L4 without waiting for a slot.
+
+Credits
+~~~~~~~
+
+* Every RetryAck adds one to the source slot's owed count (saturating at
+  255).
+* The slice sends PCrdGrant (TgtID = the slot's NID, TxnID 0, PCrdType 0)
+  to slots with a nonzero owed count in round-robin order of slot number,
+  starting after the last slot granted. A grant is sent only when fewer than
+  two grants count against the limit, a request entry is free beyond the
+  back-invalidation reserve and the entries already reserved for grants, and
+  an operand slot is free beyond the slots already reserved. Each grant
+  reserves one entry and one operand slot, and moves one credit from the
+  owed count to the slot's unused count.
+* A request with AllowRetry 0 spends the oldest unused credit of its slot.
+  It takes the reserved entry, and the reserved operand slot if it is an
+  atomic (else that slot is freed). A request with AllowRetry 0 from a slot
+  with no unused credit is rejected (NO_CREDIT).
+* A grant counts against the limit of two from the PCrdGrant until its
+  credited request has finished its lookup as the active entry of its line,
+  or is rejected, or the grant times out. Counting until the lookup, not
+  until arrival, keeps any chain short: when an entry joins a chain there
+  are at most five entries ahead of it (the active entry, at most three that
+  passed the cap check, and one other credited request).
+* An unused credit expires CREDIT_TIMEOUT cycles after its PCrdGrant. The
+  reservations are freed, the fault CREDIT_UNUSED is logged against the
+  slot, and the owed count is not restored. Credits are not returned any
+  other way.
+
+Errors and containment
+----------------------
+
+Some requesters are third-party accelerators, so the slice checks every
+message it receives and assumes nothing about a node's behaviour. Whatever a
+node sends, the slice never hangs, never lets a bad message change another
+node's data, and leaves a trace of every fault.
+
+Fault classes
+~~~~~~~~~~~~~
+
+"Counts" says whether the fault adds to the source slot's NODE_FAULTS
+counter, which drives quarantine. Every fault adds to CLASS_COUNT.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 17 27 33 8 10
+
+   * - code
+     - class
+     - detected when
+     - slice action, what the requester sees
+     - counts
+     - channel
+   * - 1
+     - BAD_OPCODE
+     - REQ opcode reserved
+     - rejected: Comp NDERR
+     - yes
+     - REQ
+   * - 2
+     - BAD_ATTR
+     - REQ breaks the per-opcode table or the source-kind rule
+     - rejected: Comp NDERR
+     - yes
+     - REQ
+   * - 3
+     - BAD_STASH
+     - REQ breaks the stash valid-bit rules
+     - rejected: Comp NDERR
+     - yes
+     - REQ
+   * - 4
+     - UNKNOWN_SRC
+     - SrcID matches no valid slot
+     - REQ rejected (Comp NDERR to SrcID); RSP and DAT dropped
+     - no slot
+     - any
+   * - 5
+     - BAD_ADDR
+     - Device attribute, or address of another slice
+     - rejected: Comp NDERR
+     - yes
+     - REQ
+   * - 6
+     - NO_CREDIT
+     - AllowRetry 0 without an unused credit
+     - rejected: Comp NDERR
+     - yes
+     - REQ
+   * - 7
+     - CREDIT_UNUSED
+     - a grant expires unused
+     - reservations freed
+     - yes
+     - none
+   * - 8
+     - QUARANTINED
+     - any flit from a quarantined slot
+     - REQ rejected (Comp NDERR); RSP and DAT dropped
+     - yes
+     - any
+   * - 9
+     - UNEXP_RSP
+     - RSP that no tracker expects: TxnID of no active entry, wrong phase,
+       wrong source, or an opcode a requester never sends to the home
+     - dropped
+     - yes
+     - RSP
+   * - 10
+     - UNEXP_DAT
+     - DAT that no tracker expects, or that breaks the write data rules
+     - dropped (a write whose beats disagree is cancelled)
+     - yes
+     - DAT
+   * - 11
+     - DUP_COMPACK
+     - a second CompAck for a transaction that already has one
+     - dropped
+     - yes
+     - RSP
+   * - 12
+     - DUP_SNPRESP
+     - a second answer from one node to one snoop
+     - dropped
+     - yes
+     - RSP, DAT
+   * - 13
+     - DIRTY_CLAIM
+     - snoop answer outside its set, or copy-back dirty or unique data from
+       a node that was not the owner
+     - data neither written nor forwarded; the answer counts as Resp I
+     - yes
+     - RSP, DAT
+   * - 14
+     - BAD_DATAPULL
+     - DataPull not allowed for that snoop, or from a node not sent a stash
+       snoop
+     - DataPull ignored
+     - yes
+     - RSP, DAT
+   * - 15
+     - SNP_TIMEOUT
+     - a snoop is not fully answered within SNP_TIMEOUT
+     - target taken as Resp I without data; owner's line poisoned; target
+       quarantined
+     - yes
+     - none
+   * - 16
+     - WDATA_TIMEOUT
+     - write data not complete within WDATA_TIMEOUT
+     - see below; R quarantined
+     - yes
+     - none
+   * - 17
+     - COMPACK_TIMEOUT
+     - CompAck not received within COMPACK_TIMEOUT
+     - line released as if received; R quarantined
+     - yes
+     - none
+   * - 18
+     - PULL_TIMEOUT
+     - stashee's CompAck not received within PULL_TIMEOUT
+     - line released, StashDone sent; stashee quarantined
+     - yes
+     - none
+   * - 19
+     - AXI_RD_ERR
+     - RRESP SLVERR or DECERR
+     - RespErr DERR or NDERR on the data that used the beat
+     - no
+     - none
+   * - 20
+     - AXI_WR_ERR
+     - BRESP SLVERR or DECERR
+     - line written again with every poison bit set; irq
+     - no
+     - none
+   * - 21
+     - AXI_WR_LOST
+     - BRESP error on that poisoned rewrite
+     - nothing more is tried; the line holds unknown data; irq
+     - no
+     - none
+   * - 22
+     - OWNER_LOST
+     - a line is written poisoned because its owner's data cannot be had
+     - see Poison
+     - no
+     - none
+   * - 23
+     - QUARANTINE
+     - a node is quarantined
+     - see Quarantine; irq
+     - no
+     - none
+
+A fault names a *source* node: the SrcID of the flit for channel faults, the
+node that was waited on for a timeout, the slot for CREDIT_UNUSED and
+QUARANTINE, the owner for OWNER_LOST, and none for the AXI faults.
+
+Duplicate CompAck. The CompAck that ends a transaction usually frees its
+entry, so a duplicate is DUP_COMPACK while the entry has not been given to
+another transaction, and UNEXP_RSP after that. A reference model, which
+cannot see entry reuse, accepts either class for a duplicate CompAck unless
+it has already seen that DBID in a newer transaction, when only UNEXP_RSP
+is right. A duplicate that matches a newer transaction of the same source
+with the same DBID is taken as that transaction's CompAck. It can only harm
+the sender, because the filter checks its later copy-backs.
+
+Timeouts
+~~~~~~~~
+
+Timers start and stop on port events, so a test can predict them. A wait of
+T cycles that starts in cycle *s* is met by a flit valid at the port in cycle
+*s* + T or earlier, and otherwise expires after cycle *s* + T.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - register
+     - starts
+     - stops
+   * - SNP_TIMEOUT
+     - the SNP flit is valid at ``m_snp``
+     - the answer and all its data beats are in
+   * - WDATA_TIMEOUT
+     - the DBIDResp or CompDBIDResp flit is valid at ``m_rsp``
+     - the last write beat (or WriteDataCancel beat) is in
+   * - COMPACK_TIMEOUT
+     - the last beat of the CompData (or the dataless grant) leaves the
+       slice, or the owner's SnpRespFwded or SnpRespDataFwded arrives
+     - the CompAck is in
+   * - PULL_TIMEOUT
+     - the last beat of the CompData to the stashee leaves the slice
+     - the stashee's CompAck is in
+   * - CREDIT_TIMEOUT
+     - the PCrdGrant flit is valid at ``m_rsp``
+     - the source's credited request arrives
+
+A flit that arrives after its wait expired finds its node quarantined and is
+logged as QUARANTINED.
+
+Write data timeout:
+
+* WriteNoSnp*, WriteUnique* and WriteUnique*Stash complete as if R had sent
+  WriteDataCancel, and R's Comp carries NDERR. A WriteUniqueFull that
+  discarded an owner's data poisons the chunks R did not write (see
+  Writes).
+* WriteBack* and WriteCleanFull are taken as Resp I. When R was the owner
+  at L4 the line is posted with every poison bit set (OWNER_LOST), because
+  R may have held the only dirty copy. WriteEvict* are taken as Resp I.
+* An atomic is not performed. Dirty snoop data, if any, is posted. The
+  response carries NDERR (Comp, or CompData with the old line when it has
+  not already been sent).
+
+Quarantine
+~~~~~~~~~~
+
+A node is quarantined when its NODE_FAULTS count reaches QUAR_THRESHOLD (a
+threshold of 0 turns this off), or at once when a timeout blames it. The
+QUARANTINE fault is logged and QUAR_STATUS shows the slot within 64 cycles
+of the fault that caused it. While a node is quarantined:
+
+* its requests are rejected and its RSP and DAT flits dropped (QUARANTINED);
+* its presence bits are masked out of every lookup, so it is never snooped,
+  never forwarded to and never a stash target;
+* every wait on it ends at once with no further fault record: a pending
+  snoop counts as Resp I without data (poisoning the line if it was the
+  owner), awaited write data as a write data timeout, an awaited CompAck as
+  received;
+* an accepted request of its own that reaches L4 completes with one Comp
+  NDERR and no other effect;
+* the first lookup that finds it as a line's owner posts that line with
+  every poison bit set and clears the owner (OWNER_LOST).
+
+Release. Software resets the node, then writes QUAR_RELEASE with the slot
+and GO set. The slice sweeps the whole filter through the lookup pipeline.
+For every line the node still owns it posts the line poisoned (OWNER_LOST)
+and clears the owner, and it clears the node's presence bit everywhere. The
+sweep takes at least one lookup slot in every four cycles, so it ends within
+20,480 cycles of the write under any traffic. At the end the slot leaves
+quarantine, its NODE_FAULTS count is cleared, QUAR_RELEASE.DONE sets and
+IRQ_STATUS.RELEASE_DONE sets. The node stays quarantined until then. One
+sweep runs at a time. A release write while a sweep runs, or for a slot that
+is not quarantined, is ignored.
+
+Poison
+~~~~~~
+
+Poison marks data that is known to be wrong. It is kept per 64-bit chunk,
+carried unchanged through DAT (Poison), the data buffer and AXI (RUSER,
+WUSER), and is data rather than an error: a read of a poisoned line returns
+it with RespErr OK, a CMO writes it back unchanged, and a persist CMO over
+it completes with OK.
+
+* Merging. A chunk written by one source takes that source's poison bit. A
+  chunk whose bytes come from several sources (a partial write over snoop or
+  memory data) is poisoned when any of them is.
+* The slice poisons every chunk of a line when the owner's data is lost: an
+  owner snoop timeout, an owner answer outside its set, a quarantined owner
+  found by a lookup or by the release sweep, and a write data timeout on a
+  copy-back from the owner. The poisoned line is posted to memory and is the
+  line data of the transaction that found the loss.
+* A WriteUniqueFull that discarded an owner's data and then gets an
+  incomplete line poisons the chunks not fully written. A stash pull whose
+  make-whole read fails poisons the chunks that needed memory bytes.
+* An atomic whose target or operand touches a poisoned chunk is not
+  performed and answers DERR.
+* Write error. On a B response with SLVERR or DECERR the slice logs
+  AXI_WR_ERR, sets IRQ_STATUS.AXI_WR_ERR, and writes the same line again
+  with WSTRB all set and every WUSER bit set, before any newer write of the
+  line. A failure of that rewrite is AXI_WR_LOST and sets
+  IRQ_STATUS.UNRECOVERABLE. A read ordered after the failed write sees
+  either the written data (when it was forwarded from the posted line before
+  the B came back) or every chunk poisoned.
+* Memory (the testbench model and any real controller) keeps poison per
+  chunk: a fully strobed chunk takes the WUSER bit, a partly strobed chunk
+  ORs it into the bit it had.
+
+Logging
+~~~~~~~
+
+Every fault adds one to CLASS_COUNT of its class, and to NODE_FAULTS of its
+source slot where the table says it counts. Every fault is written to the
+syndrome log as one record, or, when the log holds 32 records, counted in
+LOG_STATUS.OVERFLOW_COUNT with LOG_STATUS.OVERFLOW and
+IRQ_STATUS.LOG_OVERFLOW set. Either happens within 64 cycles of the cycle
+the faulty flit was valid at its port, or of the cycle the timer expired, or
+of the AXI response. The record's CYCLE field is the CYCLE register value
+when it was written, so a test checks the bound as CYCLE minus the port
+cycle. IRQ_STATUS.FAULT sets with every record. Handling a fault never
+stalls another node's traffic. The record layout is in the register map.
+
+Timeouts and tracker life
+-------------------------
+
+Every tracker entry must retire within 4,096 cycles of its REQ flit, whatever
+the other nodes do. A test observes an entry's life as the time from the
+cycle its REQ flit is valid at the port to the later of its last flit (sent
+or received) and the B response of any write it posted. Back-invalidations
+have no REQ flit, and their life starts at the victim's lookup.
+
+Settings
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 14 14 44
+
+   * - register
+     - minimum
+     - maximum
+     - symbol in the derivation
+   * - SNP_TIMEOUT
+     - 16
+     - 96
+     - S
+   * - WDATA_TIMEOUT
+     - 16
+     - 64
+     - W
+   * - COMPACK_TIMEOUT
+     - 16
+     - 64
+     - A
+   * - PULL_TIMEOUT
+     - 16
+     - 64
+     - P
+   * - CREDIT_TIMEOUT
+     - 16
+     - 1,024
+     - not part of any entry's life
+
+A register write is clamped to [minimum, maximum], and a read returns the
+clamped value, so no setting can break the bound below. The reset values
+(register map) of the four waits equal their maxima, the largest settings the
+bound allows.
+
+Assumptions
+~~~~~~~~~~~
+
+* Memory service bound M = 64 cycles: from the cycle an access to a line
+  may start (no other access to that line outstanding) to its last R beat or
+  its B response, including the wait for an AXI ID. The 40-cycle testbench
+  memory meets it while fewer than 12 line reads queue for the R channel.
+* Activation overhead O = 32 cycles per active entry: replay through the
+  lookup pipeline (6), same-set stall (3), waits behind other replays, and
+  output arbitration and link credits for up to two beats. The link partners
+  return credits without waiting on any requester.
+* No AXI error responses. Each error on a line's write adds at most M to the
+  life of every later entry of that line, because the poisoned rewrite goes
+  first.
+
+Building blocks
+~~~~~~~~~~~~~~~
+
+Let H be the time from the cycle an entry becomes active to the cycle it
+releases its line, and T the time from release to retirement.
+
+* Posted drain D = 2M. When a request becomes active, at most two posted
+  writes of its line are outstanding: one in flight, and one queued that
+  owes nothing (collapse merges any others). Writes that owe a response
+  exist only while a persist CMO is active, and it releases after their B.
+* Tail T = 2M. An entry's own posted write waits for the one in flight and
+  then takes M.
+* A back-invalidation has H = S + O = 128.
+* A credited request may wait for an entry for its back-invalidation. That
+  wait ends when a back-invalidation retires, within S + O + T = 256. It
+  never waits for a way, because a credited request takes a pinned way and a
+  stash holds a way only while at most ten other ways of its set are held by
+  stashes.
+
+Per flow, with the defaults:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 44 12
+
+   * - flow
+     - sequential waits in H
+     - H
+   * - read with an owner snoop, CompAck
+     - max(S, D) + M + A + O
+     - 288
+   * - read, data forwarded by the owner
+     - S + A + O
+     - 192
+   * - CleanUnique, MakeUnique, MakeReadUnique (dataless)
+     - S + A + O
+     - 192
+   * - CleanShared, CleanInvalid, MakeInvalid
+     - S + O
+     - 128
+   * - persist CMO
+     - max(S, D) + M + O
+     - 224
+   * - WriteUnique, WriteNoSnp
+     - max(W, S) + O
+     - 128
+   * - copy-back
+     - W + O
+     - 96
+   * - atomic
+     - max(W, S, D) + M + O
+     - 224
+   * - WriteUnique*Stash, pulled
+     - max(W, S, D) + M + O + P + O
+     - 320
+   * - StashOnce*, pulled (stash answer, second lookup, implicit read)
+     - S + O + max(S, D - S - O) + M + P + O
+     - 384
+   * - back-invalidation
+     - S + O
+     - 128
+
+So H\ :sub:`max` = 384 (the pulled StashOnceUnique). In the stash flows the
+answer to the stash snoop and the invalidating snoops of the implicit read
+are two sequential timed waits, the only flow with two.
+
+Worst case
+~~~~~~~~~~
+
+An entry E joins its line's chain with at most five entries ahead of it
+(Retry and protocol credits). A back-invalidation can enter ahead of E only
+while the line is in the filter, and the line leaves the filter with each
+one, so at most one enters per lookup made by an entry ahead of E, plus one
+for the line as E found it: at most six. At most two entries of the chain
+hold credits whose grants still count, and only they can wait for a
+back-invalidation entry. Therefore:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 56 20 24
+
+   * - term
+     - formula
+     - cycles
+   * - entries ahead at join
+     - 5 x H\ :sub:`max`
+     - 1,920
+   * - back-invalidations entering ahead
+     - 6 x (S + O)
+     - 768
+   * - credited waits for a back-invalidation entry
+     - 2 x (S + O + T)
+     - 512
+   * - E's own activation
+     - H\ :sub:`max`
+     - 384
+   * - E's tail
+     - T
+     - 128
+   * - total
+     -
+     - 3,712
+
+The bound is 3,712 cycles, within 4,096 with 384 cycles to spare. Every
+added cycle of M adds at most 24 cycles to it (three M in each of six
+activations, and two in each wait and the tail), so it holds up to M = 80.
+A memory slower than that, or AXI errors, can stretch a life past 4,096
+cycles, and the fault tests run with memory inside M.
+
+AXI4 mapping
+------------
+
+Every memory access is one whole-line burst:
+
+=============  ==========  ===========================================
+signal         value       note
+=============  ==========  ===========================================
+AxADDR         PA[47:6]    PA[5:0] zero
+AxLEN          1           two beats
+AxSIZE         5           32 bytes a beat
+AxBURST        01          INCR; beat 0 carries bytes 0 to 31
+AxLOCK         0
+AxCACHE        0010        normal, non-cacheable, non-bufferable
+AxPROT         000
+AxQOS          0
+=============  ==========  ===========================================
+
+AxCACHE is non-bufferable so that a B response means the data has reached
+memory, which the persist rule relies on.
+
+* IDs. A read takes a free ID from 0 to 63 and holds it until its RLAST
+  beat, a write takes a free write ID until its B. No ID is reused while
+  outstanding, so the slice never relies on same-ID ordering. R beats of
+  different IDs may interleave. ``m_axi_rready`` and ``m_axi_bready`` stay
+  high outside reset.
+* One line, one access. At most one AXI transaction (read or write) per
+  line is outstanding at any time. Between lines the order is free.
+* W channel. The W beats of a write are sent only after its AW has been
+  accepted, and writes send their W beats in AW order. WLAST is set on beat
+  1.
+* WSTRB bit *j* of a beat is the valid bit of byte *j* of that beat in the
+  posted line. A line with no valid byte makes no AXI write. A poisoned
+  rewrite sets every strobe.
+* USER. WUSER bit *i* of a beat is the poison bit of bytes 8\ *i* to
+  8\ *i*\ +7 of that beat, and RUSER the same on reads. Poison from RUSER
+  goes unchanged into the line and onto DAT.
+* Read errors. RRESP SLVERR on a beat becomes RespErr DERR on the CompData
+  beat that carries it, DECERR becomes NDERR, and OKAY or EXOKAY become OK.
+  The data is passed on as received. The fault AXI_RD_ERR is logged once per
+  burst, and memory is not changed. A read error on a line that is not sent
+  straight to a requester (atomic, stash make-whole, partial merge) is
+  handled as the tables say.
+* Write errors. BRESP SLVERR or DECERR logs AXI_WR_ERR and triggers the
+  poisoned rewrite (see Poison). A persist CMO waiting for that B reports
+  DERR (SLVERR) or NDERR (DECERR).
+
+Data output arbitration
+~~~~~~~~~~~~~~~~~~~~~~~
+
+R beats that go straight to a requester (cut-through) and buffered beats
+(from snoop data, posted lines, or R beats that could not go straight out)
+share ``m_dat``. Cut-through is preferred, so an unloaded read does not pay
+for a buffer write and read. A buffered beat that has waited four cycles in
+which DAT out had a credit takes DAT out in the next such cycle, and the R
+beat arriving in that cycle goes to its own buffer line. ``m_axi_rready``
+stays high. Buffered beats leave oldest first, so under a continuous R
+stream each buffered beat waits at most 4 + 5k cycles with credits, where k
+is the number of buffered beats ahead of it.
+
+Registers
+---------
+
+The registers sit on APB4 with 32-bit data and 12-bit byte addresses. Every
+transfer completes with no wait state. A transfer to an address that is not
+listed, or not word aligned, completes with PSLVERR, reads 0 and changes
+nothing. Writes honour PSTRB per byte, except where a register says "any
+write". PPROT is ignored. Reserved bits read 0 and ignore writes. Access
+types: RO read only, RW read and write, W1C write 1 to clear, WO write only
+(reads 0).
+
+Register map
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 18 7 10 29
+
+   * - offset
+     - register
+     - bits
+     - field
+     - access
+     - reset
+     - meaning
+   * - 0x000
+     - ID
+     - 31:0
+     - ID
+     - RO
+     - 0x4D484E01
+     - block identifier and version
+   * - 0x004
+     - STATUS
+     - 0
+     - INIT_DONE
+     - RO
+     - 0
+     - the filter init sweep has ended and input credits are granted
+   * -
+     -
+     - 1
+     - RELEASE_BUSY
+     - RO
+     - 0
+     - a node release is pending or its sweep is running
+   * - 0x010
+     - IRQ_STATUS
+     - 0
+     - FAULT
+     - W1C
+     - 0
+     - a fault other than QUARANTINE was detected
+   * -
+     -
+     - 1
+     - LOG_OVERFLOW
+     - W1C
+     - 0
+     - a fault was counted as log overflow
+   * -
+     -
+     - 2
+     - AXI_WR_ERR
+     - W1C
+     - 0
+     - an AXI write got an error response
+   * -
+     -
+     - 3
+     - UNRECOVERABLE
+     - W1C
+     - 0
+     - a poisoned rewrite failed (AXI_WR_LOST)
+   * -
+     -
+     - 4
+     - QUARANTINE
+     - W1C
+     - 0
+     - a node was quarantined
+   * -
+     -
+     - 5
+     - RELEASE_DONE
+     - W1C
+     - 0
+     - a node release has completed
+   * - 0x014
+     - IRQ_ENABLE
+     - 5:0
+     - ENABLE
+     - RW
+     - 0
+     - ``irq`` is high while any IRQ_STATUS bit with its enable set is 1
+   * - 0x020
+     - SNP_TIMEOUT
+     - 11:0
+     - CYCLES
+     - RW
+     - 96
+     - snoop answer timeout, clamped (see Timeouts and tracker life)
+   * - 0x024
+     - WDATA_TIMEOUT
+     - 11:0
+     - CYCLES
+     - RW
+     - 64
+     - write data timeout, clamped (see Timeouts and tracker life)
+   * - 0x028
+     - COMPACK_TIMEOUT
+     - 11:0
+     - CYCLES
+     - RW
+     - 64
+     - CompAck timeout, clamped (see Timeouts and tracker life)
+   * - 0x02C
+     - PULL_TIMEOUT
+     - 11:0
+     - CYCLES
+     - RW
+     - 64
+     - stashee CompAck timeout, clamped (see Timeouts and tracker life)
+   * - 0x030
+     - CREDIT_TIMEOUT
+     - 11:0
+     - CYCLES
+     - RW
+     - 512
+     - unused credit timeout, clamped (see Timeouts and tracker life)
+   * - 0x034
+     - QUAR_THRESHOLD
+     - 7:0
+     - COUNT
+     - RW
+     - 8
+     - NODE_FAULTS count that quarantines a node; 0 turns it off
+   * - 0x038
+     - QUAR_STATUS
+     - 31:0
+     - SLOTS
+     - RO
+     - 0
+     - bit *s* set while slot *s* is quarantined
+   * - 0x03C
+     - QUAR_RELEASE
+     - 4:0
+     - SLOT
+     - WO
+     - \-
+     - a write with PSTRB[0] set asks to release slot SLOT (see below)
+   * - 0x040
+     - LOG_STATUS
+     - 5:0
+     - COUNT
+     - RO
+     - 0
+     - records in the log, 0 to 32
+   * -
+     -
+     - 8
+     - OVERFLOW
+     - W1C
+     - 0
+     - a fault was not logged; clearing it also clears OVERFLOW_COUNT
+   * -
+     -
+     - 31:16
+     - OVERFLOW_COUNT
+     - RO
+     - 0
+     - faults not logged, saturating at 0xFFFF
+   * - 0x044
+     - LOG_POP
+     - \-
+     - \-
+     - WO
+     - \-
+     - any write removes the oldest record; no effect when empty
+   * - 0x050
+     - LOG_W0
+     - 31:0
+     - record word 0
+     - RO
+     - 0
+     - oldest record (layout below), 0 when the log is empty
+   * - 0x054
+     - LOG_W1
+     - 31:0
+     - record word 1
+     - RO
+     - 0
+     - as LOG_W0
+   * - 0x058
+     - LOG_W2
+     - 31:0
+     - record word 2
+     - RO
+     - 0
+     - as LOG_W0
+   * - 0x05C
+     - LOG_W3
+     - 31:0
+     - record word 3
+     - RO
+     - 0
+     - as LOG_W0
+   * - 0x060
+     - CYCLE
+     - 31:0
+     - CYCLE
+     - RO
+     - 0
+     - cycle number since reset, wraps at 2\ :sup:`32`
+   * - 0x080 + 4c
+     - CLASS_COUNT[c]
+     - 31:0
+     - COUNT
+     - RO, any write clears
+     - 0
+     - faults of class *c* (c = 0 to 31), saturating; classes 0 and 24
+       to 31 always read 0
+   * - 0x100 + 4s
+     - NODE[s]
+     - 10:0
+     - NID
+     - RW
+     - 0
+     - node ID of slot *s* (s = 0 to 31; 0 to 15 caching, 16 to 31 I/O)
+   * -
+     -
+     - 16
+     - VALID
+     - RW
+     - 0
+     - the slot is in use
+   * -
+     -
+     - 17
+     - TRUSTED
+     - RW
+     - 0
+     - forwarding snoops and UC on shared reads are allowed
+   * - 0x180 + 4s
+     - NODE_FAULTS[s]
+     - 15:0
+     - COUNT
+     - RO, any write clears
+     - 0
+     - counted faults of slot *s*, saturating at 0xFFFF; also cleared when
+       a release of the slot completes
+
+Software rules:
+
+* Program the node table before traffic. Valid slots must have distinct
+  NIDs. When two valid slots share a NID, the lower slot number matches. NID
+  and VALID may change only while the slot is invalid or quarantined.
+  TRUSTED may change at any time.
+* Release. Write QUAR_RELEASE with the slot number after the node has been
+  reset. The request is ignored when the slot is not quarantined or already
+  waiting. Requests wait in slot order, and one sweep runs at a time. An I/O
+  slot has no filter state, so its release completes at once without a
+  sweep. RELEASE_BUSY reads 1 until no release is waiting or running. Each
+  completed release clears the slot's QUAR_STATUS bit and NODE_FAULTS and
+  sets IRQ_STATUS.RELEASE_DONE.
+* Drain the log by reading LOG_W0 to LOG_W3 and then writing LOG_POP while
+  LOG_STATUS.COUNT is nonzero.
+
+Syndrome log record
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 10 18 62
+
+   * - word
+     - bits
+     - field
+     - meaning
+   * - W0
+     - 4:0
+     - CLASS
+     - fault class code
+   * -
+     - 6:5
+     - CHANNEL
+     - 0 none (timer, AXI, sweep), 1 REQ, 2 RSP, 3 DAT
+   * -
+     - 7
+     - TRK_VALID
+     - the fault belongs to an active tracker entry
+   * -
+     - 14:8
+     - TRK
+     - that entry's index (its DBID), 0 when TRK_VALID is 0
+   * -
+     - 21:15
+     - OPCODE
+     - the flit's opcode (CHANNEL 1 to 3), else the request opcode of the
+       entry when TRK_VALID, else 0
+   * -
+     - 31:22
+     - LINE_HI
+     - PA[47:38]
+   * - W1
+     - 11:0
+     - TXNID
+     - the flit's TxnID (CHANNEL 1 to 3), else the requester's TxnID of the
+       entry when TRK_VALID, else 0
+   * -
+     - 22:12
+     - SRC_NID
+     - the source node of the fault
+   * -
+     - 23
+     - SRC_VALID
+     - the fault has a source node (0 for the AXI faults)
+   * -
+     - 31:24
+     - reserved
+     - 0
+   * - W2
+     - 31:0
+     - LINE_LO
+     - PA[37:6]
+   * - W3
+     - 31:0
+     - CYCLE
+     - CYCLE register value when the record was written
+
+The address is the line of the flit for REQ faults, and the line of the
+entry when TRK_VALID is 1. It is 0 when neither applies.
+
+Performance measurement
+-----------------------
+
+The targets are fixed here before any measurement and are never changed to
+match a result. A figure reported for them names the make target and test
+that measured it.
+
+Unloaded latency
+~~~~~~~~~~~~~~~~
+
+Latency is the number of cycles from the cycle a REQ flit is valid at
+``s_req`` (cycle *r*) to the first cycle ``m_axi_arvalid`` is 1 for its line
+(cycle *a*), that is *a* - *r*. It is measured on an idle slice: no entry
+active for 100 cycles, every output credit held, no posted write, and
+``m_axi_arready`` high. The request is a ReadShared (and, separately, a
+ReadNoSnp) to a line absent from the filter. The target is at most 6
+cycles. The pipeline plans 5 (the flit is captured in L0 at *r*, the AR is
+registered in L5). The test is lat_unloaded under ``make test``.
+
+Throughput workload
+~~~~~~~~~~~~~~~~~~~
+
+The data-output target is 0.9 DAT-out beats a cycle (90% of one line per two
+cycles), with this workload (test tput_mixed under ``make test``):
+
+* Requesters. 16 caching requester models on slots 0 to 15, all trusted,
+  each keeping up to eight requests outstanding and issuing a new one
+  whenever it has fewer, so the offered load saturates the slice. A retried
+  request is sent again with its credit when the PCrdGrant arrives.
+* Mix, by count of requests issued: ReadShared 30%, ReadClean 10%, ReadUnique
+  10%, ReadOnce 10% (reads 60%); CleanShared 25%, CleanInvalid 10%,
+  CleanSharedPersist 5% (CMOs 40%). Each request draws its opcode
+  independently.
+* Addresses. Lines of this slice whose set index has PA[20:18] = 0 (512
+  sets, spread over all eight banks), with 96 tags per set: 49,152 lines,
+  eight times the 6,144 filter entries of those sets. A read picks a line
+  uniformly. A CMO picks, with probability 0.9, a line held by another
+  model (a model drawn uniformly among those holding lines, then one of its
+  lines), else a uniform line, so a CMO finds about one holder.
+* Caches. Each model holds up to 384 lines of this slice (SC or UC, never
+  dirty) with random replacement, and drops clean lines silently, with no
+  Evict and no copy-back. Stale presence bits therefore fill the filter,
+  and allocating misses cause back-invalidations.
+* Model timing. A snoop is answered 8 cycles after it arrives, with the
+  allowed answer for the model's state. A trusted owner forwards when asked.
+  CompAck goes 2 cycles after the last data beat.
+* Interconnect. No added latency. It returns every output credit of the
+  slice in the cycle after the flit, and sends a model's REQ flit as soon as
+  a REQ credit is free, round robin over the models.
+* Memory. ARREADY, AWREADY and WREADY always 1. The first R beat comes 40
+  cycles after the AR handshake and beats follow back to back, one a cycle
+  on the R channel, in AR order. B comes 40 cycles after WLAST.
+* Warm-up and window. The first 40,000 cycles after the first REQ credit are
+  warm-up (long enough to fill the filter). The next 40,000 cycles are the
+  window.
+* Figure. DAT-out beats a cycle = the number of window cycles with
+  ``m_dat_flitv`` = 1, divided by 40,000. Data that an owner forwards goes
+  from owner to requester and is not counted.
+* Also reported from the same window, each per cycle: requests accepted,
+  RetryAcks, back-invalidation snoops (SnpCleanInvalid for a line with no
+  CleanInvalid outstanding), and the flits on RSP in, SNP out and RSP out. A
+  channel above 0.9 is named as the limit.
+
+Fault workload
+~~~~~~~~~~~~~~
+
+The containment targets use the same workload with four of the models
+(slots 12 to 15) untrusted and faulty (test flt_mixed_1pct under ``make
+test``). Each message they send is malformed with probability 4%, so 1% of
+all messages are malformed. The faults are drawn evenly from: a bad
+attribute combination, reserved stash valid bits, a response to a
+transaction not outstanding, a duplicate CompAck, a dirty claim the filter
+contradicts, a DataPull in an answer to a non-stash snoop, and silence on a
+snoop. QUAR_THRESHOLD is 0, so a faulty model is quarantined only when it
+goes silent. The test then resets it and releases it over APB. The test
+checks that every fault is logged within 64 cycles, that every entry's life
+is within 4,096 cycles, and that the DAT-out beats to models 0 to 11 are at
+least 90% of what the same models get in tput_mixed.
