@@ -273,6 +273,76 @@ module mhn_slice (
   wire [`MHN_DATA_W-1:0]            at_bwr_data;
   wire [`MHN_BE_W-1:0]              at_bwr_be;
 
+  // PROTOCOL ENGINE
+  wire                              trk_pe_valid;
+  wire [`MHN_TRK_W-1:0]             trk_pe_trk;
+  wire [`MHN_REQ_OP_W-1:0]          trk_pe_opcode;
+  wire [`MHN_SLOT_W-1:0]            trk_pe_slot;
+  wire                              trk_pe_trusted;
+  wire                              trk_pe_bi_free;
+  wire                              trk_pe_bi_valid;
+  wire [`MHN_TRK_W-1:0]             trk_pe_bi_trk;
+  wire                              pe_redo;
+  wire                              pe_upd_valid;
+  wire                              pe_upd_line_valid;
+  wire [`MHN_CSLOT_N-1:0]           pe_upd_presence;
+  wire                              pe_upd_owner_valid;
+  wire [`MHN_CSLOT_W-1:0]           pe_upd_owner;
+  wire                              pe_bi_valid;
+  wire                              pe_snp_valid;
+  wire [`MHN_SNP_OP_W-1:0]          pe_snp_opcode;
+  wire [`MHN_CSLOT_N-1:0]           pe_snp_targets;
+  wire                              pe_snp_fwd;
+  wire                              pe_wd_valid;
+  wire [1:0]                        pe_wd_mode;
+  wire                              pe_r_owner;
+  wire                              pe_rsp_valid;
+  wire [`MHN_RSP_OP_W-1:0]          pe_rsp_opcode;
+  wire [`MHN_ST_W-1:0]              pe_rsp_resp;
+  wire                              pe_l4_valid;
+  wire                              pe_l4_ds;
+  wire                              pe_l4_rd;
+  wire                              pe_l4_mw;
+  wire                              pe_l4_pz;
+  wire [`MHN_ST_W-1:0]              pe_l4_grant;
+  wire                              pe_l4_rsp_valid;
+  wire [`MHN_RSP_OP_W-1:0]          pe_l4_rsp_opcode;
+  wire [`MHN_ST_W-1:0]              pe_l4_rsp_resp;
+  wire                              pe_l4_fu_valid;
+  wire [`MHN_RSP_OP_W-1:0]          pe_l4_fu_opcode;
+  wire [1:0]                        pe_l4_fu_cond;
+  wire                              pe_cmp_valid;
+  wire [`MHN_TRK_W-1:0]             pe_cmp_trk;
+  wire                              pe_cmp_ds;
+  wire                              pe_cmp_rd;
+  wire                              pe_cmp_mw;
+  wire                              pe_cmp_pz;
+  wire [`MHN_ST_W-1:0]              pe_cmp_grant;
+  wire                              pe_cmp_rsp_valid;
+  wire [`MHN_RSP_OP_W-1:0]          pe_cmp_rsp_opcode;
+  wire [`MHN_ST_W-1:0]              pe_cmp_rsp_resp;
+  wire                              pe_cmp_fu_valid;
+  wire [`MHN_RSP_OP_W-1:0]          pe_cmp_fu_opcode;
+  wire [1:0]                        pe_cmp_fu_cond;
+
+  // STASH UNIT
+  wire                              trk_st_valid;
+  wire [`MHN_TRK_W-1:0]             trk_st_trk;
+  wire [`MHN_REQ_OP_W-1:0]          trk_st_opcode;
+  wire                              trk_st_ok;
+  wire [`MHN_CSLOT_W-1:0]           trk_st_slot;
+  wire                              st_rsp_valid;
+  wire                              st_snp_valid;
+  wire [`MHN_SNP_OP_W-1:0]          st_snp_opcode;
+  wire [`MHN_CSLOT_N-1:0]           st_snp_targets;
+  wire                              st_fu_valid;
+  wire                              st_cmp_valid;
+  wire [`MHN_TRK_W-1:0]             st_cmp_trk;
+  wire                              st_cmp_pull;
+  wire [`MHN_REQ_OP_W-1:0]          st_cmp_pull_opcode;
+  wire                              st_cmp_fu_valid;
+  wire [1:0]                        st_cmp_fu_cond;
+
   // REQUEST INGRESS
   mhn_req_ingress u_req_ingress (
       .clk              (clk),
@@ -430,11 +500,174 @@ module mhn_slice (
       .at_done_valid            (at_done_valid),
       .at_done_trk              (at_done_trk),
       .at_done_poison           (at_done_poison),
+      .trk_pe_valid(trk_pe_valid),
+      .trk_pe_trk(trk_pe_trk),
+      .trk_pe_opcode(trk_pe_opcode),
+      .trk_pe_slot(trk_pe_slot),
+      .trk_pe_trusted(trk_pe_trusted),
+      .trk_pe_bi_free(trk_pe_bi_free),
+      .trk_pe_bi_valid(trk_pe_bi_valid),
+      .trk_pe_bi_trk(trk_pe_bi_trk),
+      .pe_redo(pe_redo),
+      .pe_upd_valid(pe_upd_valid),
+      .pe_upd_line_valid(pe_upd_line_valid),
+      .pe_upd_presence(pe_upd_presence),
+      .pe_upd_owner_valid(pe_upd_owner_valid),
+      .pe_upd_owner(pe_upd_owner),
+      .pe_bi_valid(pe_bi_valid),
+      .pe_snp_valid(pe_snp_valid),
+      .pe_snp_opcode(pe_snp_opcode),
+      .pe_snp_targets(pe_snp_targets),
+      .pe_snp_fwd(pe_snp_fwd),
+      .pe_wd_valid(pe_wd_valid),
+      .pe_wd_mode(pe_wd_mode),
+      .pe_r_owner(pe_r_owner),
+      .pe_rsp_valid(pe_rsp_valid),
+      .pe_rsp_opcode(pe_rsp_opcode),
+      .pe_rsp_resp(pe_rsp_resp),
+      .pe_l4_valid(pe_l4_valid),
+      .pe_l4_ds(pe_l4_ds),
+      .pe_l4_rd(pe_l4_rd),
+      .pe_l4_mw(pe_l4_mw),
+      .pe_l4_pz(pe_l4_pz),
+      .pe_l4_grant(pe_l4_grant),
+      .pe_l4_rsp_valid(pe_l4_rsp_valid),
+      .pe_l4_rsp_opcode(pe_l4_rsp_opcode),
+      .pe_l4_rsp_resp(pe_l4_rsp_resp),
+      .pe_l4_fu_valid(pe_l4_fu_valid),
+      .pe_l4_fu_opcode(pe_l4_fu_opcode),
+      .pe_l4_fu_cond(pe_l4_fu_cond),
+      .pe_cmp_valid(pe_cmp_valid),
+      .pe_cmp_trk(pe_cmp_trk),
+      .pe_cmp_ds(pe_cmp_ds),
+      .pe_cmp_rd(pe_cmp_rd),
+      .pe_cmp_mw(pe_cmp_mw),
+      .pe_cmp_pz(pe_cmp_pz),
+      .pe_cmp_grant(pe_cmp_grant),
+      .pe_cmp_rsp_valid(pe_cmp_rsp_valid),
+      .pe_cmp_rsp_opcode(pe_cmp_rsp_opcode),
+      .pe_cmp_rsp_resp(pe_cmp_rsp_resp),
+      .pe_cmp_fu_valid(pe_cmp_fu_valid),
+      .pe_cmp_fu_opcode(pe_cmp_fu_opcode),
+      .pe_cmp_fu_cond(pe_cmp_fu_cond),
+      .trk_st_valid(trk_st_valid),
+      .trk_st_trk(trk_st_trk),
+      .trk_st_opcode(trk_st_opcode),
+      .trk_st_ok(trk_st_ok),
+      .trk_st_slot(trk_st_slot),
+      .st_rsp_valid(st_rsp_valid),
+      .st_snp_valid(st_snp_valid),
+      .st_snp_opcode(st_snp_opcode),
+      .st_snp_targets(st_snp_targets),
+      .st_fu_valid(st_fu_valid),
+      .st_cmp_valid(st_cmp_valid),
+      .st_cmp_trk(st_cmp_trk),
+      .st_cmp_pull(st_cmp_pull),
+      .st_cmp_pull_opcode(st_cmp_pull_opcode),
+      .st_cmp_fu_valid(st_cmp_fu_valid),
+      .st_cmp_fu_cond(st_cmp_fu_cond),
       .m_rsp_flitv              (m_rsp_flitv),
       .m_rsp_flit               (m_rsp_flit),
       .m_rsp_lcrdv              (m_rsp_lcrdv),
       .trk_flt_valid            (trk_flt_valid),
       .trk_flt                  (trk_flt)
+  );
+
+  // PROTOCOL ENGINE
+  mhn_proto_engine u_proto_engine (
+      .clk(clk),
+      .rst_n(rst_n),
+      .er_node_trusted(er_node_trusted),
+      .sf_res_hit(sf_res_hit),
+      .sf_res_presence(sf_res_presence),
+      .sf_res_owner_valid(sf_res_owner_valid),
+      .sf_res_owner(sf_res_owner),
+      .sf_res_owner_quar(sf_res_owner_quar),
+      .sf_res_alloc_ok(sf_res_alloc_ok),
+      .sf_res_victim_valid(sf_res_victim_valid),
+      .trk_pe_valid(trk_pe_valid),
+      .trk_pe_trk(trk_pe_trk),
+      .trk_pe_opcode(trk_pe_opcode),
+      .trk_pe_slot(trk_pe_slot),
+      .trk_pe_trusted(trk_pe_trusted),
+      .trk_pe_bi_free(trk_pe_bi_free),
+      .trk_pe_bi_valid(trk_pe_bi_valid),
+      .trk_pe_bi_trk(trk_pe_bi_trk),
+      .pe_redo(pe_redo),
+      .pe_upd_valid(pe_upd_valid),
+      .pe_upd_line_valid(pe_upd_line_valid),
+      .pe_upd_presence(pe_upd_presence),
+      .pe_upd_owner_valid(pe_upd_owner_valid),
+      .pe_upd_owner(pe_upd_owner),
+      .pe_bi_valid(pe_bi_valid),
+      .pe_snp_valid(pe_snp_valid),
+      .pe_snp_opcode(pe_snp_opcode),
+      .pe_snp_targets(pe_snp_targets),
+      .pe_snp_fwd(pe_snp_fwd),
+      .pe_wd_valid(pe_wd_valid),
+      .pe_wd_mode(pe_wd_mode),
+      .pe_r_owner(pe_r_owner),
+      .pe_rsp_valid(pe_rsp_valid),
+      .pe_rsp_opcode(pe_rsp_opcode),
+      .pe_rsp_resp(pe_rsp_resp),
+      .pe_l4_valid(pe_l4_valid),
+      .pe_l4_ds(pe_l4_ds),
+      .pe_l4_rd(pe_l4_rd),
+      .pe_l4_mw(pe_l4_mw),
+      .pe_l4_pz(pe_l4_pz),
+      .pe_l4_grant(pe_l4_grant),
+      .pe_l4_rsp_valid(pe_l4_rsp_valid),
+      .pe_l4_rsp_opcode(pe_l4_rsp_opcode),
+      .pe_l4_rsp_resp(pe_l4_rsp_resp),
+      .pe_l4_fu_valid(pe_l4_fu_valid),
+      .pe_l4_fu_opcode(pe_l4_fu_opcode),
+      .pe_l4_fu_cond(pe_l4_fu_cond),
+      .pe_cmp_valid(pe_cmp_valid),
+      .pe_cmp_trk(pe_cmp_trk),
+      .pe_cmp_ds(pe_cmp_ds),
+      .pe_cmp_rd(pe_cmp_rd),
+      .pe_cmp_mw(pe_cmp_mw),
+      .pe_cmp_pz(pe_cmp_pz),
+      .pe_cmp_grant(pe_cmp_grant),
+      .pe_cmp_rsp_valid(pe_cmp_rsp_valid),
+      .pe_cmp_rsp_opcode(pe_cmp_rsp_opcode),
+      .pe_cmp_rsp_resp(pe_cmp_rsp_resp),
+      .pe_cmp_fu_valid(pe_cmp_fu_valid),
+      .pe_cmp_fu_opcode(pe_cmp_fu_opcode),
+      .pe_cmp_fu_cond(pe_cmp_fu_cond),
+      .se_done_valid(se_done_valid),
+      .se_done_trk(se_done_trk),
+      .se_done_data(se_done_data),
+      .se_done_dirty(se_done_dirty),
+      .se_done_fwded(se_done_fwded),
+      .se_done_owner_lost(se_done_owner_lost)
+  );
+
+  // STASH UNIT
+  mhn_stash_unit u_stash_unit (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sf_res_hit(sf_res_hit),
+      .sf_res_presence(sf_res_presence),
+      .trk_st_valid(trk_st_valid),
+      .trk_st_trk(trk_st_trk),
+      .trk_st_opcode(trk_st_opcode),
+      .trk_st_ok(trk_st_ok),
+      .trk_st_slot(trk_st_slot),
+      .st_rsp_valid(st_rsp_valid),
+      .st_snp_valid(st_snp_valid),
+      .st_snp_opcode(st_snp_opcode),
+      .st_snp_targets(st_snp_targets),
+      .st_fu_valid(st_fu_valid),
+      .se_done_valid(se_done_valid),
+      .se_done_trk(se_done_trk),
+      .se_done_pull(se_done_pull),
+      .st_cmp_valid(st_cmp_valid),
+      .st_cmp_trk(st_cmp_trk),
+      .st_cmp_pull(st_cmp_pull),
+      .st_cmp_pull_opcode(st_cmp_pull_opcode),
+      .st_cmp_fu_valid(st_cmp_fu_valid),
+      .st_cmp_fu_cond(st_cmp_fu_cond)
   );
 
   // SNOOP FILTER

@@ -1,0 +1,65 @@
+// Bound checker of the protocol engine: forwarding rules and decision shape.
+
+`include "mhn_defs.vh"
+
+module mhn_proto_engine_sva (
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic [  `MHN_SLOT_N-1:0] er_node_trusted,
+    input logic                     trk_pe_valid,
+    input logic [  `MHN_SLOT_W-1:0] trk_pe_slot,
+    input logic                     sf_res_hit,
+    input logic [ `MHN_CSLOT_N-1:0] sf_res_presence,
+    input logic                     sf_res_owner_valid,
+    input logic [ `MHN_CSLOT_W-1:0] sf_res_owner,
+    input logic                     pe_redo,
+    input logic                     pe_upd_valid,
+    input logic                     pe_upd_owner_valid,
+    input logic [ `MHN_CSLOT_N-1:0] pe_upd_presence,
+    input logic [ `MHN_CSLOT_W-1:0] pe_upd_owner,
+    input logic                     pe_bi_valid,
+    input logic                     pe_snp_valid,
+    input logic [`MHN_SNP_OP_W-1:0] pe_snp_opcode,
+    input logic [ `MHN_CSLOT_N-1:0] pe_snp_targets,
+    input logic                     pe_snp_fwd,
+    input logic                     pe_l4_valid,
+    input logic                     pe_cmp_valid,
+    input logic                     se_done_valid
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  wire [`MHN_CSLOT_N-1:0] r_bit = (trk_pe_slot < `MHN_CSLOT_N) ?
+      (16'h1 << trk_pe_slot[`MHN_CSLOT_W-1:0]) : '0;
+  wire [`MHN_CSLOT_N-1:0] others = sf_res_presence & ~r_bit;
+  wire unique_fwd = (pe_snp_opcode == `MHN_SNP_UNIQUE_FWD) ||
+      (pe_snp_opcode == `MHN_SNP_PREFER_UNIQUE_FWD);
+
+  a_outputs_need_valid :
+  assert property ((pe_upd_valid || pe_snp_valid || pe_bi_valid ||
+                                           pe_l4_valid || pe_redo) |-> trk_pe_valid);
+  a_redo_quiet :
+  assert property (pe_redo |-> !pe_upd_valid && !pe_snp_valid && !pe_bi_valid && !pe_l4_valid);
+  a_snp_targets_nonzero :
+  assert property (pe_snp_valid |-> pe_snp_targets != '0);
+  a_snp_not_requester :
+  assert property (pe_snp_valid |-> (pe_snp_targets & r_bit) == '0);
+  a_snp_in_presence :
+  assert property (pe_snp_valid |-> sf_res_hit && ((pe_snp_targets & ~sf_res_presence) == '0));
+  a_fwd_owner_only :
+  assert property (pe_snp_valid && pe_snp_fwd |->
+      sf_res_owner_valid && (pe_snp_targets == (16'h1 << sf_res_owner)));
+  a_fwd_trusted :
+  assert property (pe_snp_valid && pe_snp_fwd |-> er_node_trusted[{1'b0, sf_res_owner}]);
+  a_fwd_unique_sole :
+  assert property (pe_snp_valid && pe_snp_fwd && unique_fwd |-> others == (16'h1 << sf_res_owner));
+  a_owner_in_presence :
+  assert property (pe_upd_valid && pe_upd_owner_valid |-> pe_upd_presence[pe_upd_owner]);
+  a_cmp_needs_done :
+  assert property (pe_cmp_valid |-> se_done_valid);
+
+endmodule
+
+bind mhn_proto_engine mhn_proto_engine_sva u_sva (.*);

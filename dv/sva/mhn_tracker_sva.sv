@@ -1,0 +1,180 @@
+// Bound checker of the tracker: handshakes, chain shape, per-entry outstanding work and tracker life.
+
+`include "mhn_defs.vh"
+
+module mhn_tracker_sva (
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    ing_req_valid,
+    input logic                    trk_req_accept,
+    input logic                    trk_req_retry,
+    input logic [    `MHN_TRK_W:0] trk_free_count,
+    input logic                    trk_lk_valid,
+    input logic                    sf_lk_ready,
+    input logic                    sf_res_valid,
+    input logic [  `MHN_TRK_W-1:0] sf_res_trk,
+    input logic                    lk4_v_reg,
+    input logic [  `MHN_TRK_W-1:0] lk4_trk_reg,
+    input logic                    trk_upd_valid,
+    input logic                    trk_snp_valid,
+    input logic [  `MHN_TRK_W-1:0] trk_snp_trk,
+    input logic                    trk_snp_fwd,
+    input logic [`MHN_CSLOT_N-1:0] trk_snp_targets,
+    input logic                    trk_mr_valid,
+    input logic [  `MHN_TRK_W-1:0] trk_mr_trk,
+    input logic                    trk_mw_valid,
+    input logic [  `MHN_TRK_W-1:0] trk_mw_trk,
+    input logic                    trk_ds_valid,
+    input logic [  `MHN_TRK_W-1:0] trk_ds_trk,
+    input logic                    trk_rin_take,
+    input logic                    se_rin_valid,
+    input logic [  `MHN_RSP_W-1:0] se_rin_flit,
+    input logic                    trk_din_take,
+    input logic                    db_din_valid,
+    input logic                    trk_flt_valid,
+    input logic [  `MHN_FLT_W-1:0] trk_flt,
+    input logic                    trk_pz_ready,
+    input logic                    sf_pz_valid,
+    input logic [  `MHN_TRK_N-1:0] valid_reg,
+    input logic [  `MHN_TRK_N-1:0] active_reg,
+    input logic [  `MHN_TRK_N-1:0] head_reg,
+    input logic [  `MHN_TRK_N-1:0] nextv_reg,
+    input logic [  `MHN_TRK_N-1:0] snp_reg,
+    input logic [  `MHN_TRK_N-1:0] mro_reg,
+    input logic [  `MHN_TRK_N-1:0] mwo_reg,
+    input logic [  `MHN_TRK_N-1:0] dso_reg,
+    input logic [  `MHN_TRK_N-1:0] lkbusy_reg,
+    input logic [  `MHN_TRK_W-1:0] next_reg       [0:`MHN_TRK_N-1],
+    input logic [ `MHN_LINE_W-1:0] addr_reg       [0:`MHN_TRK_N-1]
+);
+
+  localparam int N = `MHN_TRK_N;
+  localparam int LIFE_MAX = 4096;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // INGRESS HANDSHAKE
+  a_accept_retry_excl :
+  assert property (!(trk_req_accept && trk_req_retry));
+  a_answer_needs_valid :
+  assert property ((trk_req_accept || trk_req_retry) |-> ing_req_valid);
+  a_free_count_range :
+  assert property (trk_free_count <= N);
+
+  // LOOKUP PIPELINE
+  a_res_matches_l4 :
+  assert property (sf_res_valid |-> lk4_v_reg && (sf_res_trk == lk4_trk_reg));
+  a_l4_has_res :
+  assert property (lk4_v_reg |-> sf_res_valid);
+  a_upd_in_l4 :
+  assert property (trk_upd_valid |-> sf_res_valid);
+  a_pz_handshake :
+  assert property (trk_pz_ready && sf_pz_valid |-> !lk4_v_reg);
+
+  // ONE OUTSTANDING ITEM PER TRACKER INDEX
+  a_snp_one_job :
+  assert property (trk_snp_valid |-> !snp_reg[trk_snp_trk]);
+  a_snp_fwd_one_target :
+  assert property (trk_snp_valid && trk_snp_fwd |-> $onehot(trk_snp_targets));
+  a_snp_targets :
+  assert property (trk_snp_valid |-> trk_snp_targets != '0);
+  a_mr_one :
+  assert property (trk_mr_valid |-> !mro_reg[trk_mr_trk] && valid_reg[trk_mr_trk]);
+  a_mw_one :
+  assert property (trk_mw_valid |-> !mwo_reg[trk_mw_trk] && valid_reg[trk_mw_trk]);
+  a_ds_one :
+  assert property (trk_ds_valid |-> !dso_reg[trk_ds_trk] && valid_reg[trk_ds_trk]);
+
+  // INPUT TAKES
+  a_rin_take :
+  assert property (trk_rin_take |-> se_rin_valid &&
+                                (se_rin_flit[`MHN_RSP_OPCODE] == `MHN_RSP_COMP_ACK));
+  a_din_take :
+  assert property (trk_din_take |-> db_din_valid);
+  a_flt_class :
+  assert property (trk_flt_valid |-> trk_flt[`MHN_FLT_CLASS] != `MHN_FC_NONE);
+
+  // CHAIN SHAPE
+  // Every link points at a live chain member of the same line, and a line has
+  // one head among its active entries.
+  logic chain_bad;
+  logic dup_head;
+  always_comb begin
+    chain_bad = 1'b0;
+    dup_head  = 1'b0;
+    for (int i = 0; i < N; i++) begin
+      if (valid_reg[i] && active_reg[i] && nextv_reg[i]) begin
+        if (!valid_reg[next_reg[i]] || !active_reg[next_reg[i]] || head_reg[next_reg[i]] ||
+            (addr_reg[next_reg[i]] != addr_reg[i])) begin
+          chain_bad = 1'b1;
+        end
+      end
+      if (valid_reg[i] && active_reg[i] && head_reg[i]) begin
+        for (int j = i + 1; j < N; j++) begin
+          if (valid_reg[j] && active_reg[j] && head_reg[j] && (addr_reg[j] == addr_reg[i])) begin
+            dup_head = 1'b1;
+          end
+        end
+      end
+    end
+  end
+  a_chain_links :
+  assert property (!chain_bad);
+  a_one_head_per_line :
+  assert property (!dup_head);
+  a_busy_is_head :
+  assert property ((lkbusy_reg & ~(valid_reg & active_reg & head_reg)) == '0);
+
+  // TRACKER LIFE
+  int age[N];
+  logic too_old;
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < N; i++) begin
+      if (!rst_n || !valid_reg[i]) age[i] <= 0;
+      else age[i] <= age[i] + 1;
+    end
+  end
+  always_comb begin
+    too_old = 1'b0;
+    for (int i = 0; i < N; i++) if (age[i] > LIFE_MAX) too_old = 1'b1;
+  end
+  a_tracker_life :
+  assert property (!too_old);
+
+endmodule
+
+module mhn_tracker_rsp_arb_sva (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  trk_valid,
+    input logic                  trk_ready,
+    input logic                  ing_valid,
+    input logic                  ing_ready,
+    input logic                  m_rsp_lcrdv,
+    input logic [`MHN_CRD_W-1:0] crd_reg,
+    input logic                  send
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n); a_ready_excl :
+  assert property (!(trk_ready && ing_ready));
+  a_trk_ready_valid :
+  assert property (trk_ready |-> trk_valid);
+  a_ing_ready_valid :
+  assert property (ing_ready |-> ing_valid);
+  a_send_has_credit :
+  assert property (send |-> crd_reg != '0);
+  a_credit_max :
+  assert property (crd_reg <= `MHN_OUT_CRD_MAX);
+  a_no_credit_overflow :
+  assert property (crd_reg == `MHN_OUT_CRD_MAX && !send |-> !m_rsp_lcrdv);
+  a_ing_progress :
+  assert property (ing_valid && crd_reg != '0 |-> ##[0:1] ing_ready);
+
+endmodule
+
+bind mhn_tracker mhn_tracker_sva u_sva (.*);
+bind mhn_tracker_rsp_arb mhn_tracker_rsp_arb_sva u_sva (.*);

@@ -1,0 +1,1206 @@
+// Unit testbench of the tracker with the protocol engine and the stash unit.
+
+`timescale 1ns / 1ps
+`include "mhn_defs.vh"
+
+module tb_tracker;
+
+  localparam int N = `MHN_TRK_N;
+  localparam logic [10:0] HOME = 11'h7f0;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  // NODE TABLE: caching slots 0-15 have NID 0x100+slot, slots 0-7 trusted
+  logic [`MHN_SLOT_N*`MHN_NID_W-1:0] er_node_nid;
+  logic [`MHN_SLOT_N-1:0] er_node_valid = '1;
+  logic [`MHN_SLOT_N-1:0] er_node_trusted = 32'h0000_00ff;
+  logic [`MHN_SLOT_N-1:0] er_quarantined = '0;
+  logic [`MHN_TO_W-1:0] er_to_wdata = 12'd40;
+  logic [`MHN_TO_W-1:0] er_to_compack = 12'd40;
+  logic [`MHN_TO_W-1:0] er_to_pull = 12'd40;
+  for (genvar s = 0; s < `MHN_SLOT_N; s++) begin : g_nid
+    assign er_node_nid[s*`MHN_NID_W+:`MHN_NID_W] = 11'h100 + s;
+  end
+  function automatic logic [10:0] nid_of(int slot);
+    return 11'h100 + slot;
+  endfunction
+
+  // DUT SIGNALS
+  logic ing_req_valid = 1'b0;
+  logic [`MHN_RQ_W-1:0] ing_req = '0;
+  logic [1:0] ing_pcrd_reserve = '0;
+  logic trk_req_accept, trk_req_retry, trk_pcrd_head;
+  logic [`MHN_TRK_W:0] trk_free_count;
+  logic ing_rsp_valid = 1'b0;
+  logic [`MHN_RSP_W-1:0] ing_rsp_flit = '0;
+  logic trk_ing_rsp_ready;
+  logic trk_lk_valid, sf_lk_ready;
+  logic [`MHN_TRK_W-1:0] trk_lk_trk;
+  logic [`MHN_LINE_W-1:0] trk_lk_addr;
+  logic [`MHN_SF_SET_W-1:0] sf_pin_set = '0;
+  logic [`MHN_SF_WAYS-1:0] trk_pin_ways;
+  logic sf_res_valid;
+  logic [`MHN_TRK_W-1:0] sf_res_trk;
+  logic [`MHN_LINE_W-1:0] sf_res_addr;
+  logic sf_res_hit;
+  logic [`MHN_SF_WAY_W-1:0] sf_res_way;
+  logic [`MHN_CSLOT_N-1:0] sf_res_presence;
+  logic sf_res_owner_valid;
+  logic [`MHN_CSLOT_W-1:0] sf_res_owner;
+  logic sf_res_owner_quar;
+  logic sf_res_alloc_ok;
+  logic sf_res_victim_valid;
+  logic [`MHN_LINE_W-1:0] sf_res_victim_addr;
+  logic [`MHN_CSLOT_N-1:0] sf_res_victim_presence;
+  logic sf_res_victim_owner_valid;
+  logic [`MHN_CSLOT_W-1:0] sf_res_victim_owner;
+  logic trk_upd_valid, trk_upd_line_valid, trk_upd_owner_valid;
+  logic [`MHN_CSLOT_N-1:0] trk_upd_presence;
+  logic [`MHN_CSLOT_W-1:0] trk_upd_owner;
+  logic sf_pz_valid = 1'b0;
+  logic [`MHN_LINE_W-1:0] sf_pz_addr = '0;
+  logic trk_pz_ready;
+  logic trk_snp_valid, trk_snp_fwd, trk_snp_ret_to_src, trk_snp_dngtsd, trk_snp_dndp;
+  logic [`MHN_TRK_W-1:0] trk_snp_trk;
+  logic [`MHN_SNP_OP_W-1:0] trk_snp_opcode;
+  logic [`MHN_CSLOT_N-1:0] trk_snp_targets, trk_snp_presence;
+  logic [`MHN_LINE_W-1:0] trk_snp_addr;
+  logic [ `MHN_NID_W-1:0] trk_snp_fwd_nid;
+  logic [ `MHN_TXN_W-1:0] trk_snp_fwd_txn;
+  logic [`MHN_LPID_W-1:0] trk_snp_lpid;
+  logic trk_snp_lpid_valid, trk_snp_owner_valid;
+  logic [`MHN_CSLOT_W-1:0] trk_snp_owner;
+  logic se_done_valid = 1'b0;
+  logic [`MHN_TRK_W-1:0] se_done_trk = '0;
+  logic se_done_data = 1'b0, se_done_dirty = 1'b0, se_done_fwded = 1'b0;
+  logic [`MHN_ST_W-1:0] se_done_fwd_state = '0;
+  logic se_done_pull = 1'b0, se_done_timeout = 1'b0, se_done_owner_lost = 1'b0;
+  logic se_rin_valid = 1'b0;
+  logic [`MHN_RSP_W-1:0] se_rin_flit = '0;
+  logic trk_rin_take;
+  logic db_din_valid = 1'b0;
+  logic [`MHN_DAT_W-1:0] db_din_flit = '0;
+  logic trk_din_take, trk_din_to_alu;
+  logic trk_alloc_valid;
+  logic [`MHN_TRK_W-1:0] trk_alloc_trk;
+  logic trk_ds_valid;
+  logic [`MHN_TRK_W-1:0] trk_ds_trk, trk_ds_line;
+  logic [1:0] trk_ds_beats;
+  logic [`MHN_NID_W-1:0] trk_ds_tgt;
+  logic [`MHN_TXN_W-1:0] trk_ds_txn;
+  logic [`MHN_DAT_OP_W-1:0] trk_ds_opcode;
+  logic [`MHN_ST_W-1:0] trk_ds_resp;
+  logic [1:0] trk_ds_resp_err;
+  logic db_ds_done_valid = 1'b0;
+  logic [`MHN_TRK_W-1:0] db_ds_done_trk = '0;
+  logic trk_mr_valid, trk_mr_ct;
+  logic [`MHN_TRK_W-1:0] trk_mr_trk;
+  logic [`MHN_LINE_W-1:0] trk_mr_addr;
+  logic [`MHN_NID_W-1:0] trk_mr_tgt;
+  logic [`MHN_TXN_W-1:0] trk_mr_txn;
+  logic [`MHN_ST_W-1:0] trk_mr_resp;
+  logic mi_mr_done_valid = 1'b0;
+  logic [`MHN_TRK_W-1:0] mi_mr_done_trk = '0;
+  logic [1:0] mi_mr_done_err = '0, mi_mr_done_sent = '0;
+  logic trk_mw_valid, trk_mw_poison_all, trk_mw_owes_resp;
+  logic [`MHN_TRK_W-1:0] trk_mw_trk;
+  logic [`MHN_LINE_W-1:0] trk_mw_addr;
+  logic mi_mw_done_valid = 1'b0;
+  logic [`MHN_TRK_W-1:0] mi_mw_done_trk = '0;
+  logic [1:0] mi_mw_done_err = '0;
+  logic mi_mw_done_cancelled = 1'b0;
+  logic trk_at_alloc_valid, trk_at_exec_valid;
+  logic [`MHN_TRK_W-1:0] trk_at_alloc_trk, trk_at_exec_trk;
+  logic [`MHN_REQ_OP_W-1:0] trk_at_opcode;
+  logic [5:0] trk_at_offset;
+  logic [2:0] trk_at_size;
+  logic m_rsp_flitv;
+  logic [`MHN_RSP_W-1:0] m_rsp_flit;
+  logic m_rsp_lcrdv;
+  logic trk_flt_valid;
+  logic [`MHN_FLT_W-1:0] trk_flt;
+  logic [`MHN_NID_W-1:0] home_nid = HOME;
+  logic sf_init_done = 1'b1;
+  logic at_slot_avail = 1'b0;
+  logic at_done_valid = 1'b0;
+  logic [`MHN_TRK_W-1:0] at_done_trk = '0;
+  logic at_done_poison = 1'b0;
+
+  // engine wires
+  logic trk_pe_valid, trk_pe_trusted, trk_pe_bi_free, trk_pe_bi_valid;
+  logic [`MHN_TRK_W-1:0] trk_pe_trk, trk_pe_bi_trk;
+  logic [`MHN_REQ_OP_W-1:0] trk_pe_opcode;
+  logic [  `MHN_SLOT_W-1:0] trk_pe_slot;
+  logic pe_redo, pe_upd_valid, pe_upd_line_valid, pe_upd_owner_valid, pe_bi_valid;
+  logic [`MHN_CSLOT_N-1:0] pe_upd_presence, pe_snp_targets;
+  logic [`MHN_CSLOT_W-1:0] pe_upd_owner;
+  logic pe_snp_valid, pe_snp_fwd, pe_wd_valid, pe_r_owner, pe_rsp_valid;
+  logic [`MHN_SNP_OP_W-1:0] pe_snp_opcode;
+  logic [1:0] pe_wd_mode;
+  logic [`MHN_RSP_OP_W-1:0] pe_rsp_opcode;
+  logic [`MHN_ST_W-1:0] pe_rsp_resp;
+  logic pe_l4_valid, pe_l4_ds, pe_l4_rd, pe_l4_mw, pe_l4_pz, pe_l4_rsp_valid, pe_l4_fu_valid;
+  logic [`MHN_ST_W-1:0] pe_l4_grant, pe_l4_rsp_resp;
+  logic [`MHN_RSP_OP_W-1:0] pe_l4_rsp_opcode, pe_l4_fu_opcode;
+  logic [1:0] pe_l4_fu_cond;
+  logic pe_cmp_valid, pe_cmp_ds, pe_cmp_rd, pe_cmp_mw, pe_cmp_pz, pe_cmp_rsp_valid, pe_cmp_fu_valid;
+  logic [`MHN_TRK_W-1:0] pe_cmp_trk;
+  logic [`MHN_ST_W-1:0] pe_cmp_grant, pe_cmp_rsp_resp;
+  logic [`MHN_RSP_OP_W-1:0] pe_cmp_rsp_opcode, pe_cmp_fu_opcode;
+  logic [1:0] pe_cmp_fu_cond;
+  logic trk_st_valid, trk_st_ok;
+  logic [`MHN_TRK_W-1:0] trk_st_trk, st_cmp_trk;
+  logic [`MHN_REQ_OP_W-1:0] trk_st_opcode, st_cmp_pull_opcode;
+  logic [`MHN_CSLOT_W-1:0] trk_st_slot;
+  logic st_rsp_valid, st_snp_valid, st_fu_valid, st_cmp_valid, st_cmp_pull, st_cmp_fu_valid;
+  logic [`MHN_SNP_OP_W-1:0] st_snp_opcode;
+  logic [`MHN_CSLOT_N-1:0] st_snp_targets;
+  logic [1:0] st_cmp_fu_cond;
+
+  mhn_tracker u_tracker (.*);
+
+  mhn_proto_engine u_proto_engine (.*);
+
+  mhn_stash_unit u_stash_unit (.*);
+
+  // SCOREBOARD
+  int n_pass = 0;
+  int n_fail = 0;
+  task automatic check(input bit cond, input string what);
+    if (cond) begin
+      n_pass++;
+    end else begin
+      n_fail++;
+      $display("FAIL at %0t: %s", $time, what);
+    end
+  endtask
+
+  // FILTER MODEL
+  // Three-stage pipeline from the L1 handshake to the L4 result, and a table of
+  // lines with presence and owner. A victim can be armed for the next miss.
+  typedef struct packed {
+    logic [15:0] pres;
+    logic ov;
+    logic [3:0] own;
+  } sf_line_t;
+  sf_line_t sf_tab[logic [`MHN_LINE_W-1:0]];
+  logic sf_stall = 1'b0;
+  logic vic_arm = 1'b0;
+  logic [`MHN_LINE_W-1:0] vic_addr = '0;
+  logic [15:0] vic_pres = '0;
+  logic p2_v = 0, p3_v = 0, p4_v = 0;
+  logic [`MHN_TRK_W-1:0] p2_t, p3_t, p4_t;
+  logic [`MHN_LINE_W-1:0] p2_a, p3_a, p4_a;
+  int lk_count [logic [`MHN_TRK_W-1:0]];
+  int lk_cycle;
+  int cyc = 0;
+  always @(posedge clk) cyc <= cyc + 1;
+
+  assign sf_lk_ready = ~sf_stall;
+  always @(posedge clk) begin
+    p2_v <= trk_lk_valid & sf_lk_ready;
+    p2_t <= trk_lk_trk;
+    p2_a <= trk_lk_addr;
+    p3_v <= p2_v;
+    p3_t <= p2_t;
+    p3_a <= p2_a;
+    p4_v <= p3_v;
+    p4_t <= p3_t;
+    p4_a <= p3_a;
+    if (trk_lk_valid & sf_lk_ready) begin
+      lk_count[trk_lk_trk] = lk_count.exists(trk_lk_trk) ? lk_count[trk_lk_trk] + 1 : 1;
+      lk_cycle = cyc;
+    end
+  end
+  always_comb begin
+    sf_res_valid = p4_v;
+    sf_res_trk = p4_t;
+    sf_res_addr = p4_a;
+    sf_res_hit = p4_v && sf_tab.exists(p4_a);
+    sf_res_way = 4'd3;
+    sf_res_presence = sf_res_hit ? sf_tab[p4_a].pres : '0;
+    sf_res_owner_valid = sf_res_hit ? sf_tab[p4_a].ov : 1'b0;
+    sf_res_owner = sf_res_hit ? sf_tab[p4_a].own : '0;
+    sf_res_owner_quar = 1'b0;
+    sf_res_alloc_ok = 1'b1;
+    sf_res_victim_valid = vic_arm && !sf_res_hit;
+    sf_res_victim_addr = vic_addr;
+    sf_res_victim_presence = vic_pres;
+    sf_res_victim_owner_valid = 1'b0;
+    sf_res_victim_owner = '0;
+  end
+  logic upd_seen = 0;
+  logic [15:0] upd_pres;
+  logic upd_ov;
+  logic [3:0] upd_own;
+  logic upd_lv;
+  always @(posedge clk) begin
+    if (sf_res_valid && trk_upd_valid) begin
+      upd_seen <= 1'b1;
+      upd_pres <= trk_upd_presence;
+      upd_ov   <= trk_upd_owner_valid;
+      upd_own  <= trk_upd_owner;
+      upd_lv   <= trk_upd_line_valid;
+      if (trk_upd_line_valid) begin
+        sf_tab[sf_res_addr] = '{trk_upd_presence, trk_upd_owner_valid, trk_upd_owner};
+      end else begin
+        sf_tab.delete(sf_res_addr);
+      end
+    end
+    if (sf_res_valid && sf_res_victim_valid && trk_upd_valid) begin
+      vic_arm <= 1'b0;
+      sf_tab.delete(vic_addr);
+    end
+  end
+
+  // OUTPUT MONITORS
+  typedef struct {
+    int cyc;
+    logic [6:0] trk;
+    logic [4:0] op;
+    logic [15:0] tg;
+    logic fwd;
+    logic [10:0] fnid;
+    logic [11:0] ftxn;
+    logic [41:0] addr;
+  } snp_t;
+  typedef struct {
+    int cyc;
+    logic [6:0] trk;
+    logic ct;
+    logic [10:0] tgt;
+    logic [11:0] txn;
+    logic [2:0] resp;
+    logic [41:0] addr;
+  } mr_t;
+  typedef struct {
+    int cyc;
+    logic [6:0] trk;
+    logic pz;
+    logic owes;
+  } mw_t;
+  typedef struct {
+    int cyc;
+    logic [6:0] trk;
+    logic [1:0] beats;
+    logic [10:0] tgt;
+    logic [11:0] txn;
+    logic [2:0] resp;
+    logic [1:0] err;
+  } ds_t;
+  snp_t snp_q[$];
+  mr_t mr_q[$];
+  mw_t mw_q[$];
+  ds_t ds_q[$];
+  logic [`MHN_RSP_W-1:0] rsp_q[$];
+  logic [`MHN_FLT_W-1:0] flt_q[$];
+  int pcrd_heads = 0;
+  logic rsp_credit_return = 1'b0;
+  logic rsp_credit_init = 1'b0;
+  assign m_rsp_lcrdv = rsp_credit_return | rsp_credit_init;
+  int mr_lat = 2;  // cycles from AR to done
+  logic mw_hold = 0;  // hold B responses
+  int mw_pending[$];
+
+  always @(posedge clk) begin
+    if (trk_snp_valid)
+      snp_q.push_back('{cyc, trk_snp_trk, trk_snp_opcode, trk_snp_targets, trk_snp_fwd,
+                      trk_snp_fwd_nid, trk_snp_fwd_txn, trk_snp_addr});
+    if (trk_mr_valid)
+      mr_q.push_back('{cyc, trk_mr_trk, trk_mr_ct, trk_mr_tgt, trk_mr_txn, trk_mr_resp, trk_mr_addr
+                     });
+    if (trk_mw_valid) begin
+      mw_q.push_back('{cyc, trk_mw_trk, trk_mw_poison_all, trk_mw_owes_resp});
+      mw_pending.push_back(trk_mw_trk);
+    end
+    if (trk_ds_valid)
+      ds_q.push_back('{cyc, trk_ds_trk, trk_ds_beats, trk_ds_tgt, trk_ds_txn, trk_ds_resp,
+                     trk_ds_resp_err});
+    if (m_rsp_flitv) rsp_q.push_back(m_rsp_flit);
+    rsp_credit_return <= m_rsp_flitv;
+    if (trk_flt_valid) flt_q.push_back(trk_flt);
+    if (trk_pcrd_head) pcrd_heads++;
+  end
+
+  // MEMORY AND DATA BUFFER MODELS
+  // Read done after mr_lat cycles with both beats sent when cut-through;
+  // data sends done two cycles after issue; B after one cycle unless held.
+  always @(posedge clk) begin
+    if (trk_mr_valid) begin
+      automatic logic [6:0] t = trk_mr_trk;
+      automatic logic c = trk_mr_ct;
+      fork
+        begin
+          repeat (mr_lat) @(posedge clk);
+          @(negedge clk);
+          mi_mr_done_valid = 1'b1;
+          mi_mr_done_trk   = t;
+          mi_mr_done_sent  = c ? 2'b11 : 2'b00;
+          @(negedge clk);
+          mi_mr_done_valid = 1'b0;
+        end
+      join_none
+    end
+    if (trk_ds_valid) begin
+      automatic logic [6:0] t = trk_ds_trk;
+      fork
+        begin
+          repeat (2) @(posedge clk);
+          @(negedge clk);
+          db_ds_done_valid = 1'b1;
+          db_ds_done_trk   = t;
+          @(negedge clk);
+          db_ds_done_valid = 1'b0;
+        end
+      join_none
+    end
+  end
+  always @(negedge clk) begin
+    mi_mw_done_valid <= 1'b0;
+    if (!mw_hold && mw_pending.size() > 0) begin
+      mi_mw_done_valid <= 1'b1;
+      mi_mw_done_trk   <= mw_pending.pop_front();
+    end
+  end
+
+  // STIMULUS HELPERS
+  function automatic logic [`MHN_LINE_W-1:0] line(int n);
+    return `MHN_LINE_W'(n) << 3 | 42'h1000;  // distinct sets
+  endfunction
+
+  logic last_accept;
+  int   last_trk;
+  task automatic req(input logic [6:0] op, input logic [41:0] ln, input int slot,
+                     input logic [11:0] txn, input bit expack, input bit credited = 0,
+                     input int stash_slot = -1, input logic [7:0] grp = 8'h0);
+    logic [`MHN_RQ_W-1:0] r;
+    r = '0;
+    r[`MHN_RQ_OPCODE] = op;
+    r[`MHN_RQ_ADDR] = {ln, 6'd0};
+    r[`MHN_RQ_SIZE] = 3'd6;
+    r[`MHN_RQ_SRCNID] = nid_of(slot);
+    r[`MHN_RQ_TXN] = txn;
+    r[`MHN_RQ_SRCSLOT] = slot[4:0];
+    r[`MHN_RQ_EXPCOMPACK] = expack;
+    r[`MHN_RQ_CREDITED] = credited;
+    r[`MHN_RQ_TRUSTED] = er_node_trusted[slot];
+    r[`MHN_RQ_CACHING] = (slot < 16);
+    if (stash_slot >= 0) begin
+      r[`MHN_RQ_STASHOK]   = 1'b1;
+      r[`MHN_RQ_STASHSLOT] = stash_slot[3:0];
+      r[`MHN_RQ_STASHNID]  = nid_of(stash_slot);
+    end
+    r[`MHN_RQ_STASHGRP] = grp;
+    @(negedge clk);
+    ing_req = r;
+    ing_req_valid = 1'b1;
+    forever begin
+      @(posedge clk);
+      if (trk_req_accept || trk_req_retry) break;
+    end
+    last_accept = trk_req_accept;
+    last_trk = u_tracker.al_idx;
+    @(negedge clk);
+    ing_req_valid = 1'b0;
+  endtask
+
+  task automatic compack(input int trk, input int slot);
+    @(negedge clk);
+    se_rin_flit = '0;
+    se_rin_flit[`MHN_RSP_OPCODE] = `MHN_RSP_COMP_ACK;
+    se_rin_flit[`MHN_RSP_SRC] = nid_of(slot);
+    se_rin_flit[`MHN_RSP_TGT] = HOME;
+    se_rin_flit[`MHN_RSP_TXN] = 12'(trk);
+    se_rin_valid = 1'b1;
+    @(negedge clk);
+    se_rin_valid = 1'b0;
+  endtask
+
+  logic took;
+  task automatic wdata(input int trk, input int slot, input logic [3:0] op, input logic [2:0] resp,
+                       input int beat);
+    @(negedge clk);
+    db_din_flit = '0;
+    db_din_flit[`MHN_DAT_OPCODE] = op;
+    db_din_flit[`MHN_DAT_SRC] = nid_of(slot);
+    db_din_flit[`MHN_DAT_TXN] = 12'(trk);
+    db_din_flit[`MHN_DAT_RESP] = resp;
+    db_din_flit[`MHN_DAT_DATAID] = beat[0];
+    db_din_valid = 1'b1;
+    #1 took = trk_din_take;
+    @(negedge clk);
+    db_din_valid = 1'b0;
+  endtask
+
+  task automatic snoop_done(input int trk, input bit data, input bit dirty, input bit fwded,
+                            input bit pull = 0);
+    @(negedge clk);
+    se_done_valid = 1'b1;
+    se_done_trk   = 7'(trk);
+    se_done_data  = data;
+    se_done_dirty = dirty;
+    se_done_fwded = fwded;
+    se_done_pull  = pull;
+    @(negedge clk);
+    se_done_valid = 1'b0;
+  endtask
+
+  task automatic idle(input int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  function automatic bit entry_free(int t);
+    return !u_tracker.valid_reg[t];
+  endfunction
+
+  function automatic int rsp_find(logic [4:0] op, logic [11:0] txn);
+    foreach (rsp_q[k]) begin
+      if (rsp_q[k][`MHN_RSP_OPCODE] == op && rsp_q[k][`MHN_RSP_TXN] == txn) return k;
+    end
+    return -1;
+  endfunction
+
+  function automatic int flt_find(logic [4:0] cls);
+    foreach (flt_q[k]) if (flt_q[k][`MHN_FLT_CLASS] == cls) return k;
+    return -1;
+  endfunction
+
+  task automatic clear_qs();
+    snp_q.delete();
+    mr_q.delete();
+    mw_q.delete();
+    ds_q.delete();
+    rsp_q.delete();
+    flt_q.delete();
+  endtask
+
+
+  // RANDOM TRAFFIC
+  // Requester, snooped-node and memory models answer on their own: snoop jobs
+  // end after a random delay, write data follows DBIDResp, and CompAck follows
+  // the data or the Comp. The run ends when every request has retired.
+  typedef struct {
+    int at;
+    logic [6:0] trk;
+    int slot;
+  } ack_t;
+  typedef struct {
+    int at;
+    logic [6:0] trk;
+    bit data;
+    bit dirty;
+    bit fwded;
+  } sd_t;
+  typedef struct {
+    int at;
+    logic [6:0] trk;
+    int slot;
+    logic [2:0] resp;
+    int beat;
+  } wd_t;
+  ack_t ack_pend[$];
+  sd_t sd_pend[$];
+  wd_t wd_pend[$];
+  bit rnd_on = 0;
+  bit rnd_expack[N];
+  int rnd_slot[N];
+  bit rnd_live[N];
+  int rnd_done = 0;
+  int rnd_issued = 0;
+  int rnd_retried = 0;
+
+  function automatic bit is_read_ack(int t);
+    return rnd_expack[t];
+  endfunction
+
+  always @(posedge clk) begin
+    if (rnd_on) begin
+      // snoop jobs end after a random delay
+      if (trk_snp_valid) begin
+        automatic bit d = $urandom_range(0, 1);
+        automatic bit dirty = d && trk_snp_owner_valid && trk_snp_targets[trk_snp_owner];
+        sd_pend.push_back('{cyc + $urandom_range(1, 12), trk_snp_trk, d && !trk_snp_fwd, dirty,
+                          trk_snp_fwd});
+        if (trk_snp_fwd && rnd_live[trk_snp_trk] && rnd_expack[trk_snp_trk])
+          ack_pend.push_back('{cyc + $urandom_range(2, 20), trk_snp_trk, rnd_slot[trk_snp_trk]});
+      end
+      // data to requesters
+      if (mi_mr_done_valid && mi_mr_done_sent == 2'b11 && rnd_live[mi_mr_done_trk] &&
+          rnd_expack[mi_mr_done_trk] && !u_tracker.mrpz_reg[mi_mr_done_trk])
+        ack_pend.push_back('{cyc + $urandom_range(1, 10), mi_mr_done_trk, rnd_slot[mi_mr_done_trk]
+                           });
+      if (db_ds_done_valid && rnd_live[db_ds_done_trk] && rnd_expack[db_ds_done_trk])
+        ack_pend.push_back('{cyc + $urandom_range(1, 10), db_ds_done_trk, rnd_slot[db_ds_done_trk]
+                           });
+      // write data after DBIDResp
+      if (m_rsp_flitv && (m_rsp_flit[`MHN_RSP_OPCODE] == `MHN_RSP_COMP_DBID_RESP ||
+                          m_rsp_flit[`MHN_RSP_OPCODE] == `MHN_RSP_DBID_RESP)) begin
+        automatic logic [6:0] t = m_rsp_flit[`MHN_RSP_DBID];
+        automatic logic [2:0] r = u_tracker.rowner_reg[t] ? `MHN_ST_UC_PD : `MHN_ST_I;
+        automatic int d0 = cyc + $urandom_range(1, 8);
+        if (u_tracker.wmode_reg[t] == 2'd2) r = `MHN_ST_I;
+        wd_pend.push_back('{d0, t, rnd_slot[t], r, 0});
+        wd_pend.push_back('{d0 + 1, t, rnd_slot[t], r, 1});
+      end
+      // dataless grants with CompAck
+      if (m_rsp_flitv && m_rsp_flit[`MHN_RSP_OPCODE] == `MHN_RSP_COMP) begin
+        automatic logic [6:0] t = m_rsp_flit[`MHN_RSP_DBID];
+        if (rnd_live[t] && rnd_expack[t])
+          ack_pend.push_back('{cyc + $urandom_range(1, 10), t, rnd_slot[t]});
+      end
+    end
+  end
+
+  // one driver per input channel
+  always @(negedge clk) begin
+    if (rnd_on) begin
+      se_done_valid = 1'b0;
+      se_rin_valid  = 1'b0;
+      db_din_valid  = 1'b0;
+      foreach (sd_pend[k]) begin
+        if (sd_pend[k].at <= cyc) begin
+          se_done_valid = 1'b1;
+          se_done_trk = sd_pend[k].trk;
+          se_done_data = sd_pend[k].data;
+          se_done_dirty = sd_pend[k].dirty;
+          se_done_fwded = sd_pend[k].fwded;
+          se_done_pull = 1'b0;
+          se_done_owner_lost = 1'b0;
+          sd_pend.delete(k);
+          break;
+        end
+      end
+      foreach (ack_pend[k]) begin
+        if (ack_pend[k].at <= cyc) begin
+          se_rin_flit = '0;
+          se_rin_flit[`MHN_RSP_OPCODE] = `MHN_RSP_COMP_ACK;
+          se_rin_flit[`MHN_RSP_SRC] = nid_of(ack_pend[k].slot);
+          se_rin_flit[`MHN_RSP_TXN] = 12'(ack_pend[k].trk);
+          se_rin_valid = 1'b1;
+          ack_pend.delete(k);
+          break;
+        end
+      end
+      foreach (wd_pend[k]) begin
+        if (wd_pend[k].at <= cyc) begin
+          db_din_flit = '0;
+          db_din_flit[`MHN_DAT_OPCODE] = (u_tracker.wmode_reg[wd_pend[k].trk] == 2'd2) ?
+              `MHN_DAT_NON_COPY_BACK_WR_DATA : `MHN_DAT_COPY_BACK_WR_DATA;
+          db_din_flit[`MHN_DAT_SRC] = nid_of(wd_pend[k].slot);
+          db_din_flit[`MHN_DAT_TXN] = 12'(wd_pend[k].trk);
+          db_din_flit[`MHN_DAT_RESP] = wd_pend[k].resp;
+          db_din_flit[`MHN_DAT_DATAID] = wd_pend[k].beat[0];
+          db_din_valid = 1'b1;
+          wd_pend.delete(k);
+          break;
+        end
+      end
+    end
+  end
+
+  // retirements of random requests
+  always @(posedge clk) begin
+    if (rnd_on) begin
+      for (int t = 0; t < N; t++) begin
+        if (rnd_live[t] && !u_tracker.valid_reg[t]) begin
+          rnd_live[t] = 0;
+          rnd_done++;
+        end
+      end
+    end
+  end
+
+  task automatic rand_run();
+    logic [6:0] ops[8];
+    int slot, op_i, wait_n, lnum;
+    bit ea;
+    int seed;
+    ops[0] = `MHN_OP_READ_SHARED;
+    ops[1] = `MHN_OP_READ_UNIQUE;
+    ops[2] = `MHN_OP_READ_NO_SNP;
+    ops[3] = `MHN_OP_READ_ONCE;
+    ops[4] = `MHN_OP_CLEAN_SHARED;
+    ops[5] = `MHN_OP_WRITE_BACK_FULL;
+    ops[6] = `MHN_OP_WRITE_NO_SNP_FULL;
+    ops[7] = `MHN_OP_CLEAN_UNIQUE;
+    seed   = 26;
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
+    sf_tab.delete();
+    rnd_on = 1;
+    for (int n = 0; n < 400; n++) begin
+      op_i = $urandom_range(0, 7);
+      slot = $urandom_range(0, 9);
+      lnum = $urandom_range(0, 3);
+      if (ops[op_i] == `MHN_OP_WRITE_NO_SNP_FULL || ops[op_i] == `MHN_OP_READ_NO_SNP) slot = 20;
+      ea = (ops[op_i] == `MHN_OP_READ_SHARED) || (ops[op_i] == `MHN_OP_READ_UNIQUE) ||
+          (ops[op_i] == `MHN_OP_CLEAN_UNIQUE);
+      req(ops[op_i], line(60 + lnum), slot, 12'(n), ea);
+      if (last_accept) begin
+        rnd_issued++;
+        rnd_expack[last_trk] = ea;
+        rnd_slot[last_trk]   = slot;
+        rnd_live[last_trk]   = 1;
+      end else begin
+        rnd_retried++;
+      end
+      wait_n = $urandom_range(0, 3);
+      if (wait_n > 0) idle(wait_n);
+    end
+    for (int w = 0; w < 3000 && rnd_done < rnd_issued; w++) idle(1);
+    idle(20);
+    rnd_on = 0;
+    @(negedge clk);
+    se_done_valid = 0;
+    se_rin_valid  = 0;
+    db_din_valid  = 0;
+    $display("random: %0d accepted, %0d retried, %0d retired", rnd_issued, rnd_retried, rnd_done);
+    check(rnd_issued > 100, "random requests flow");
+    check(rnd_done == rnd_issued, "every random request retired");
+    check(u_tracker.valid_reg == '0, "tracker empty after random traffic");
+    check(trk_free_count == N, "free count back to full");
+    k = 0;
+    foreach (flt_q[j]) begin
+      if (flt_q[j][`MHN_FLT_CLASS] != `MHN_FC_DIRTY_CLAIM) k++;
+    end
+    check(k == 0, "no timeout or refused CompAck in random traffic");
+  endtask
+
+  // TESTS
+  int t0, t1, t2, t3, t4, k;
+
+  initial begin
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    // link credits for RSP out
+    repeat (15) begin
+      @(negedge clk);
+      rsp_credit_init = 1'b1;
+    end
+    @(negedge clk);
+    rsp_credit_init = 1'b0;
+    idle(2);
+    check(trk_free_count == N, "free count after reset");
+
+    // 1. ReadShared miss: trusted alone gets UC, memory read with cut-through at L4
+    $display("test 1: ReadShared miss");
+    clear_qs();
+    req(`MHN_OP_READ_SHARED, line(1), 2, 12'h011, 1);
+    t0 = last_trk;
+    check(last_accept, "ReadShared accepted");
+    idle(6);
+    check(mr_q.size() == 1, "one memory read");
+    if (mr_q.size() == 1) begin
+      check(mr_q[0].trk == t0 && mr_q[0].ct && mr_q[0].tgt == nid_of(2) && mr_q[0].txn == 12'h011,
+            "memory read fields");
+      check(mr_q[0].resp == `MHN_ST_UC, "trusted lone reader granted UC");
+      check(mr_q[0].cyc - lk_cycle == 3, "memory read issued in L4");
+      check(mr_q[0].addr == line(1), "memory read address");
+    end
+    check(sf_tab.exists(line(1)) && sf_tab[line(1)].pres == 16'h0004 && sf_tab[line(1
+          )].ov && sf_tab[line(1)].own == 4'd2, "filter records requester as owner");
+    check(snp_q.size() == 0, "no snoop on a miss");
+    check(!entry_free(t0), "entry held until CompAck");
+    @(negedge clk);
+    sf_pin_set = line(1) [14:3];
+    #1 check(trk_pin_ways == 12'h008, "way of the finished head is pinned");
+    sf_pin_set = line(2) [14:3];
+    #1 check(trk_pin_ways == 12'h000, "no pin in another set");
+    compack(t0, 2);
+    idle(3);
+    check(entry_free(t0), "entry released on CompAck");
+    sf_pin_set = line(1) [14:3];
+    #1 check(trk_pin_ways == 12'h000, "pin dropped at release");
+    check(flt_q.size() == 0, "no fault");
+
+    // 2. ReadNoSnp without CompAck releases after the data
+    $display("test 2: ReadNoSnp");
+    clear_qs();
+    req(`MHN_OP_READ_NO_SNP, line(2), 20, 12'h022, 0);
+    t0 = last_trk;
+    idle(8);
+    check(mr_q.size() == 1 && mr_q[0].resp == `MHN_ST_I && mr_q[0].ct, "ReadNoSnp reads memory");
+    check(!sf_tab.exists(line(2)), "ReadNoSnp leaves the filter alone");
+    check(entry_free(t0), "ReadNoSnp released after data");
+
+    // 3. ReadUnique with two sharers and an untrusted owner: SnpUnique, data from the slice
+    $display("test 3: ReadUnique over sharers");
+    clear_qs();
+    sf_tab[line(3)] = '{16'h0300, 1'b1, 4'd9};  // slots 8 and 9, owner 9 untrusted
+    req(`MHN_OP_READ_UNIQUE, line(3), 1, 12'h033, 1);
+    t0 = last_trk;
+    idle(6);
+    check(snp_q.size() == 1, "one snoop job");
+    if (snp_q.size() == 1) begin
+      check(snp_q[0].op == `MHN_SNP_UNIQUE && snp_q[0].tg == 16'h0300 && !snp_q[0].fwd,
+            "SnpUnique to both holders, not forwarded");
+    end
+    check(sf_tab[line(3)].pres == 16'h0002 && sf_tab[line(3)].own == 4'd1, "filter P={R}, O=R");
+    check(mr_q.size() == 0, "no memory read before snoops");
+    snoop_done(t0, 1, 1, 0);
+    idle(4);
+    check(
+        ds_q.size() == 1 && ds_q[0].resp == `MHN_ST_UC_PD && ds_q[0].beats == 2'b11 &&
+          ds_q[0].tgt == nid_of(
+        1) && ds_q[0].txn == 12'h033, "CompData UD from snoop data");
+    check(mw_q.size() == 0, "dirty data passed, not written");
+    check(!entry_free(t0), "held for CompAck");
+    compack(t0, 1);
+    idle(3);
+    check(entry_free(t0), "released");
+
+    // 4. ReadShared with a trusted owner: forwarded snoop, no data from the slice
+    $display("test 4: forwarded ReadShared");
+    clear_qs();
+    sf_tab[line(4)] = '{16'h0020, 1'b1, 4'd5};
+    req(`MHN_OP_READ_SHARED, line(4), 3, 12'h044, 1);
+    t0 = last_trk;
+    idle(6);
+    check(
+        snp_q.size() == 1 && snp_q[0].op == `MHN_SNP_SHARED_FWD && snp_q[0].fwd &&
+          snp_q[0].tg == 16'h0020 && snp_q[0].fnid == nid_of(
+        3) && snp_q[0].ftxn == 12'h044,
+        "SnpSharedFwd to the trusted owner with requester identity");
+    check(sf_tab[line(4)].pres == 16'h0028 && sf_tab[line(4)].own == 4'd5,
+          "filter adds requester, keeps owner");
+    // CompAck overtakes the snoop response: the line must stay held
+    compack(t0, 3);
+    idle(3);
+    check(!entry_free(t0), "held until the snoop response");
+    snoop_done(t0, 1, 1, 1);
+    idle(4);
+    check(ds_q.size() == 0 && mr_q.size() == 0, "no slice data on a forwarded read");
+    check(mw_q.size() == 1 && mw_q[0].trk == t0, "owner's dirty copy written to memory");
+    idle(3);
+    check(entry_free(t0), "released after write posted and B");
+
+    // 5. WriteBackFull from the owner
+    $display("test 5: WriteBackFull");
+    clear_qs();
+    sf_tab[line(5)] = '{16'h0040, 1'b1, 4'd6};
+    req(`MHN_OP_WRITE_BACK_FULL, line(5), 6, 12'h055, 0);
+    t0 = last_trk;
+    idle(8);
+    k = rsp_find(`MHN_RSP_COMP_DBID_RESP, 12'h055);
+    check(k >= 0, "CompDBIDResp sent");
+    if (k >= 0) begin
+      check(rsp_q[k][`MHN_RSP_DBID] == 12'(t0) && rsp_q[k][`MHN_RSP_TGT] == nid_of(6
+            ) && rsp_q[k][`MHN_RSP_SRC] == HOME, "CompDBIDResp fields");
+    end
+    check(!sf_tab.exists(line(5)), "line freed in the filter");
+    wdata(t0, 6, `MHN_DAT_COPY_BACK_WR_DATA, `MHN_ST_UC_PD, 0);
+    check(took, "beat 0 taken");
+    wdata(t0, 6, `MHN_DAT_COPY_BACK_WR_DATA, `MHN_ST_UC_PD, 1);
+    check(took, "beat 1 taken");
+    wdata(t0, 6, `MHN_DAT_COPY_BACK_WR_DATA, `MHN_ST_UC_PD, 1);
+    check(!took, "duplicate beat refused");
+    idle(4);
+    check(mw_q.size() == 1 && mw_q[0].trk == t0 && !mw_q[0].pz, "posted write");
+    idle(3);
+    check(entry_free(t0), "WriteBack retired after B");
+
+    // 6. WriteBack whose data says I is dropped
+    $display("test 6: WriteBack with I data");
+    clear_qs();
+    req(`MHN_OP_WRITE_BACK_FULL, line(6), 6, 12'h066, 0);
+    t0 = last_trk;
+    idle(8);
+    wdata(t0, 6, `MHN_DAT_COPY_BACK_WR_DATA, `MHN_ST_I, 0);
+    wdata(t0, 6, `MHN_DAT_COPY_BACK_WR_DATA, `MHN_ST_I, 1);
+    idle(4);
+    check(mw_q.size() == 0, "I data not written");
+    check(entry_free(t0), "retired");
+
+    // 7. Hazard chain: second request waits, replays after CompAck
+    $display("test 7: hazard chain");
+    clear_qs();
+    lk_count.delete();
+    req(`MHN_OP_READ_SHARED, line(7), 2, 12'h071, 1);
+    t0 = last_trk;
+    req(`MHN_OP_READ_SHARED, line(7), 3, 12'h072, 1);
+    t1 = last_trk;
+    check(last_accept, "chained request accepted");
+    idle(8);
+    check(lk_count.exists(t0) && !lk_count.exists(t1), "chained entry does no lookup");
+    check(mr_q.size() == 1, "only the head reads memory");
+    compack(t0, 2);
+    idle(8);
+    check(lk_count.exists(t1), "successor replays after release");
+    check(mr_q.size() == 1, "successor reads no memory");
+    check(
+        snp_q.size() == 1 && snp_q[0].trk == t1 && snp_q[0].op == `MHN_SNP_SHARED_FWD &&
+          snp_q[0].tg == 16'h0004,
+        "successor snoops the first reader, now owner");
+    check(sf_tab[line(7)].pres == 16'h000c, "both sharers recorded");
+    snoop_done(t1, 0, 0, 1);
+    compack(t1, 3);
+    idle(3);
+    check(entry_free(t0) && entry_free(t1), "chain drained");
+
+    // 8. Chain cap: fifth plain request retried, credited one accepted
+    $display("test 8: chain cap");
+    clear_qs();
+    lk_count.delete();
+    req(`MHN_OP_READ_NO_SNP, line(8), 1, 12'h081, 1);
+    t0 = last_trk;
+    req(`MHN_OP_READ_NO_SNP, line(8), 2, 12'h082, 1);
+    t1 = last_trk;
+    req(`MHN_OP_READ_NO_SNP, line(8), 3, 12'h083, 1);
+    t2 = last_trk;
+    req(`MHN_OP_READ_NO_SNP, line(8), 4, 12'h084, 1);
+    t3 = last_trk;
+    check(last_accept, "fourth accepted");
+    req(`MHN_OP_READ_NO_SNP, line(8), 5, 12'h085, 1);
+    check(!last_accept, "fifth retried");
+    req(`MHN_OP_READ_NO_SNP, line(8), 5, 12'h086, 1, 1);
+    t4 = last_trk;
+    check(last_accept, "credited request accepted past the cap");
+    idle(6);
+    compack(t0, 1);
+    idle(7);
+    compack(t1, 2);
+    idle(7);
+    compack(t2, 3);
+    idle(7);
+    compack(t3, 4);
+    idle(7);
+    check(pcrd_heads == 1, "credited entry reported at the head once");
+    compack(t4, 5);
+    idle(4);
+    check(entry_free(t4), "credited entry retired");
+
+    // 9. CompAck faults: duplicate and unexpected
+    $display("test 9: CompAck faults");
+    clear_qs();
+    compack(t4, 5);
+    idle(3);
+    check(flt_find(`MHN_FC_DUP_COMPACK) >= 0 || flt_find(`MHN_FC_UNEXP_RSP) >= 0,
+          "CompAck to a retired entry logged");
+    req(`MHN_OP_READ_SHARED, line(9), 2, 12'h091, 1);
+    t0 = last_trk;
+    idle(6);
+    compack(t0, 7);
+    idle(2);
+    check(flt_find(`MHN_FC_UNEXP_RSP) >= 0, "CompAck from the wrong node logged");
+    check(!entry_free(t0), "wrong-node CompAck not taken");
+    compack(t0, 2);
+    idle(3);
+    check(entry_free(t0), "right CompAck taken");
+
+    // 10. CompAck timeout
+    $display("test 10: CompAck timeout");
+    clear_qs();
+    req(`MHN_OP_READ_SHARED, line(10), 2, 12'h0a1, 1);
+    t0 = last_trk;
+    idle(60);
+    k = flt_find(`MHN_FC_COMPACK_TIMEOUT);
+    check(k >= 0, "CompAck timeout logged");
+    if (k >= 0) begin
+      check(flt_q[k][`MHN_FLT_NID] == nid_of(2
+            ) && flt_q[k][`MHN_FLT_TRK] == t0 && flt_q[k][`MHN_FLT_TRKV],
+            "timeout record names node and tracker");
+    end
+    check(entry_free(t0), "entry released after CompAck timeout");
+
+    // 11. WriteNoSnp: DBIDResp, data, posted write, then Comp
+    $display("test 11: WriteNoSnpFull");
+    clear_qs();
+    mw_hold = 1;
+    req(`MHN_OP_WRITE_NO_SNP_FULL, line(11), 20, 12'h0b1, 0);
+    t0 = last_trk;
+    idle(8);
+    check(rsp_find(`MHN_RSP_DBID_RESP, 12'h0b1) >= 0, "DBIDResp");
+    check(rsp_find(`MHN_RSP_COMP, 12'h0b1) < 0, "no Comp before data");
+    wdata(t0, 20, `MHN_DAT_NON_COPY_BACK_WR_DATA, `MHN_ST_I, 0);
+    wdata(t0, 20, `MHN_DAT_NON_COPY_BACK_WR_DATA, `MHN_ST_I, 1);
+    idle(6);
+    check(mw_q.size() == 1, "write posted");
+    check(rsp_find(`MHN_RSP_COMP, 12'h0b1) >= 0, "Comp after the write is posted");
+
+    // 12. CleanSharedPersist waits for B of the older posted write
+    $display("test 12: CleanSharedPersist after a posted write");
+    req(`MHN_OP_CLEAN_SHARED_PERSIST, line(11), 21, 12'h0c1, 0);
+    t1 = last_trk;
+    idle(10);
+    check(rsp_find(`MHN_RSP_COMP, 12'h0c1) < 0, "persist Comp held while B is outstanding");
+    mw_hold = 0;
+    idle(10);
+    check(rsp_find(`MHN_RSP_COMP, 12'h0c1) >= 0, "persist Comp after B");
+    check(entry_free(t0) && entry_free(t1), "both retired");
+
+    // 13. Reads wait for B of a posted write to the line
+    $display("test 13: read after posted write");
+    clear_qs();
+    mw_hold = 1;
+    req(`MHN_OP_WRITE_NO_SNP_FULL, line(13), 20, 12'h0d1, 0);
+    t0 = last_trk;
+    idle(6);
+    wdata(t0, 20, `MHN_DAT_NON_COPY_BACK_WR_DATA, `MHN_ST_I, 0);
+    wdata(t0, 20, `MHN_DAT_NON_COPY_BACK_WR_DATA, `MHN_ST_I, 1);
+    idle(6);
+    req(`MHN_OP_READ_NO_SNP, line(13), 21, 12'h0d2, 0);
+    t1 = last_trk;
+    idle(10);
+    check(mr_q.size() == 0, "read held behind the posted write");
+    mw_hold = 0;
+    idle(8);
+    check(mr_q.size() == 1 && mr_q[0].trk == t1, "read issued after B");
+    idle(4);
+    check(entry_free(t1), "read retired");
+
+    // 14. Back-invalidation of a victim on a new allocation
+    $display("test 14: back-invalidation");
+    clear_qs();
+    lk_count.delete();
+    vic_arm = 1;
+    vic_addr = line(40);
+    vic_pres = 16'h0101;
+    sf_tab[line(40)] = '{16'h0101, 1'b0, 4'd0};
+    req(`MHN_OP_READ_SHARED, line(14), 2, 12'h0e1, 1);
+    t0 = last_trk;
+    idle(8);
+    k = -1;
+    foreach (snp_q[j]) if (snp_q[j].op == `MHN_SNP_CLEAN_INVALID) k = j;
+    check(k >= 0, "back-invalidation snoop issued");
+    if (k >= 0) begin
+      check(snp_q[k].tg == 16'h0101 && snp_q[k].addr == line(40) && snp_q[k].trk != t0,
+            "SnpCleanInvalid to the victim holders from its own entry");
+      t1 = snp_q[k].trk;
+      // a request to the victim line waits behind the back-invalidation
+      req(`MHN_OP_READ_SHARED, line(40), 3, 12'h0e2, 1);
+      t2 = last_trk;
+      idle(6);
+      check(!lk_count.exists(t2), "victim-line request chained behind back-invalidation");
+      snoop_done(t1, 1, 1, 0);
+      idle(6);
+      check(mw_q.size() >= 1 && mw_q[0].trk == t1, "dirty victim data written");
+      idle(8);
+      check(lk_count.exists(t2), "victim-line request replays after back-invalidation");
+      compack(t2, 3);
+    end
+    compack(t0, 2);
+    idle(6);
+    check(entry_free(t0) && entry_free(t1), "back-invalidation and request retired");
+
+    // 15. StashOnceSepShared with a pull
+    $display("test 15: StashOnceSepShared with DataPull");
+    clear_qs();
+    lk_count.delete();
+    req(`MHN_OP_STASH_ONCE_SEP_SHARED, line(15), 20, 12'h0f1, 0, 0, 4, 8'h5a);
+    t0 = last_trk;
+    idle(8);
+    check(rsp_find(`MHN_RSP_COMP, 12'h0f1) >= 0, "Comp first");
+    check(snp_q.size() == 1 && snp_q[0].op == `MHN_SNP_STASH_SHARED && snp_q[0].tg == 16'h0010,
+          "SnpStashShared to the stashee");
+    snoop_done(t0, 0, 0, 0, 1);
+    idle(8);
+    check(lk_count.exists(t0) && lk_count[t0] == 2, "pull replays a lookup");
+    check(mr_q.size() == 1 && mr_q[0].tgt == nid_of(4) && mr_q[0].txn == 12'(t0),
+          "stashee gets CompData with TxnID = tracker index");
+    check(sf_tab.exists(line(15)) && sf_tab[line(15)].pres[4], "stashee recorded in the filter");
+    check(rsp_find(`MHN_RSP_STASH_DONE, 12'h0f1) < 0, "StashDone waits for the stashee");
+    compack(t0, 4);
+    idle(6);
+    k = rsp_find(`MHN_RSP_STASH_DONE, 12'h0f1);
+    check(k >= 0, "StashDone sent");
+    if (k >= 0) check(rsp_q[k][`MHN_RSP_GRP] == 8'h5a, "StashDone carries the group");
+    check(entry_free(t0), "stash retired");
+
+    // 16. StashOnceUnique declined
+    $display("test 16: declined stash");
+    clear_qs();
+    req(`MHN_OP_STASH_ONCE_UNIQUE, line(16), 20, 12'h101, 0, 0, 5);
+    t0 = last_trk;
+    idle(8);
+    check(snp_q.size() == 1 && snp_q[0].op == `MHN_SNP_STASH_UNIQUE, "SnpStashUnique");
+    snoop_done(t0, 0, 0, 0, 0);
+    idle(4);
+    check(mr_q.size() == 0, "no memory read on a declined pull");
+    check(entry_free(t0), "declined stash retired");
+
+    // 17. WriteBack data timeout
+    $display("test 17: write data timeout");
+    clear_qs();
+    req(`MHN_OP_WRITE_BACK_FULL, line(17), 6, 12'h111, 0);
+    t0 = last_trk;
+    idle(60);
+    check(flt_find(`MHN_FC_WDATA_TIMEOUT) >= 0, "write data timeout logged");
+    check(mw_q.size() == 0 && entry_free(t0), "nothing written, entry retired");
+
+    // 18. CleanUnique with a sharer: SnpCleanInvalid, Comp UC, release on CompAck
+    $display("test 18: CleanUnique");
+    clear_qs();
+    sf_tab[line(18)] = '{16'h0006, 1'b0, 4'd0};
+    req(`MHN_OP_CLEAN_UNIQUE, line(18), 1, 12'h121, 1);
+    t0 = last_trk;
+    idle(6);
+    check(snp_q.size() == 1 && snp_q[0].op == `MHN_SNP_CLEAN_INVALID && snp_q[0].tg == 16'h0004,
+          "SnpCleanInvalid to the other sharer only");
+    snoop_done(t0, 0, 0, 0);
+    idle(5);
+    k = rsp_find(`MHN_RSP_COMP, 12'h121);
+    check(k >= 0 && rsp_q[k][`MHN_RSP_RESP] == `MHN_ST_UC, "Comp UC");
+    check(!entry_free(t0), "held until CompAck");
+    compack(t0, 1);
+    idle(3);
+    check(entry_free(t0), "released");
+
+    // 19. Release and link in one cycle: a same-line request meets the CompAck
+    $display("test 19: release and link in the same cycle");
+    for (int off = -2; off <= 2; off++) begin
+      clear_qs();
+      req(`MHN_OP_READ_NO_SNP, line(19), 2, 12'h131, 1);
+      t0 = last_trk;
+      idle(8);
+      fork
+        begin
+          if (off > 0) idle(off);
+          compack(t0, 2);
+        end
+        begin
+          if (off < 0) idle(-off);
+          req(`MHN_OP_READ_NO_SNP, line(19), 3, 12'h132, 1);
+          t1 = last_trk;
+        end
+      join
+      idle(12);
+      check(mr_q.size() == 2 && mr_q[1].trk == t1, $sformatf("successor served, offset %0d", off));
+      compack(t1, 3);
+      idle(4);
+      check(entry_free(t0) && entry_free(t1), $sformatf("both retired, offset %0d", off));
+    end
+
+    // 20. ReadOnceMakeInvalid takes dirty data to the requester and drops it
+    $display("test 20: ReadOnceMakeInvalid");
+    clear_qs();
+    sf_tab[line(20)] = '{16'h0200, 1'b1, 4'd9};
+    req(`MHN_OP_READ_ONCE_MAKE_INV, line(20), 21, 12'h141, 0);
+    t0 = last_trk;
+    idle(6);
+    check(snp_q.size() == 1 && snp_q[0].op == `MHN_SNP_UNIQUE && snp_q[0].tg == 16'h0200,
+          "SnpUnique to the holder");
+    check(!sf_tab.exists(line(20)), "line cleared in the filter");
+    snoop_done(t0, 1, 1, 0);
+    idle(6);
+    check(ds_q.size() == 1 && ds_q[0].resp == `MHN_ST_I, "CompData I from snoop data");
+    check(mw_q.size() == 0, "dirty data discarded");
+    check(entry_free(t0), "retired");
+
+    // 21. MakeInvalid discards dirty data
+    $display("test 21: MakeInvalid");
+    clear_qs();
+    sf_tab[line(21)] = '{16'h0300, 1'b1, 4'd8};
+    req(`MHN_OP_MAKE_INVALID, line(21), 22, 12'h151, 0);
+    t0 = last_trk;
+    idle(6);
+    check(snp_q.size() == 1 && snp_q[0].op == `MHN_SNP_MAKE_INVALID && snp_q[0].tg == 16'h0300,
+          "SnpMakeInvalid to all holders");
+    snoop_done(t0, 0, 0, 0);
+    idle(5);
+    check(rsp_find(`MHN_RSP_COMP, 12'h151) >= 0 && mw_q.size() == 0 && mr_q.size() == 0,
+          "Comp, no memory traffic");
+    check(entry_free(t0), "retired");
+
+    // 22. WriteUniquePtl with a holder: snoop and data both before the write
+    $display("test 22: WriteUniquePtl");
+    clear_qs();
+    sf_tab[line(22)] = '{16'h0010, 1'b1, 4'd4};
+    req(`MHN_OP_WRITE_UNIQUE_PTL, line(22), 20, 12'h161, 0);
+    t0 = last_trk;
+    idle(6);
+    check(snp_q.size() == 1 && snp_q[0].op == `MHN_SNP_CLEAN_INVALID && snp_q[0].tg == 16'h0010,
+          "SnpCleanInvalid to the holder");
+    check(rsp_find(`MHN_RSP_DBID_RESP, 12'h161) >= 0, "DBIDResp");
+    wdata(t0, 20, `MHN_DAT_NON_COPY_BACK_WR_DATA, `MHN_ST_I, 0);
+    wdata(t0, 20, `MHN_DAT_NON_COPY_BACK_WR_DATA, `MHN_ST_I, 1);
+    idle(4);
+    check(mw_q.size() == 0, "write waits for the snoop data");
+    snoop_done(t0, 1, 1, 0);
+    idle(6);
+    check(mw_q.size() == 1 && mw_q[0].trk == t0, "merged line written once");
+    check(rsp_find(`MHN_RSP_COMP, 12'h161) >= 0, "Comp after posting");
+    idle(3);
+    check(entry_free(t0), "retired");
+
+    // 23. CleanSharedPersistSep: Comp after snoops, Persist after B
+    $display("test 23: CleanSharedPersistSep");
+    clear_qs();
+    mw_hold = 1;
+    sf_tab[line(23)] = '{16'h0040, 1'b1, 4'd6};
+    req(`MHN_OP_CLEAN_SHARED_PERSIST_SEP, line(23), 21, 12'h171, 0, 0, -1, 8'h33);
+    t0 = last_trk;
+    idle(6);
+    check(snp_q.size() == 1 && snp_q[0].op == `MHN_SNP_CLEAN_SHARED, "SnpCleanShared");
+    snoop_done(t0, 1, 1, 0);
+    idle(8);
+    check(rsp_find(`MHN_RSP_COMP, 12'h171) >= 0, "Comp after snoops");
+    check(mw_q.size() == 1 && mw_q[0].owes, "dirty data written, write owes the persist");
+    check(rsp_find(`MHN_RSP_PERSIST, 12'h171) < 0, "Persist held until B");
+    mw_hold = 0;
+    idle(8);
+    k = rsp_find(`MHN_RSP_PERSIST, 12'h171);
+    check(k >= 0 && rsp_q[k][`MHN_RSP_GRP] == 8'h33, "Persist with its group after B");
+    check(entry_free(t0), "retired");
+
+    // 24. Evict removes the requester
+    $display("test 24: Evict");
+    clear_qs();
+    sf_tab[line(24)] = '{16'h0006, 1'b1, 4'd2};
+    req(`MHN_OP_EVICT, line(24), 2, 12'h181, 0);
+    t0 = last_trk;
+    idle(8);
+    check(rsp_find(`MHN_RSP_COMP, 12'h181) >= 0, "Comp");
+    check(sf_tab[line(24)].pres == 16'h0002 && !sf_tab[line(24)].ov, "requester and owner cleared");
+    check(entry_free(t0), "retired");
+
+    // 25. Owner lost on a snoop: line read, rewritten poisoned, then read for the requester
+    $display("test 25: owner lost");
+    clear_qs();
+    sf_tab[line(25)] = '{16'h0800, 1'b1, 4'd11};
+    req(`MHN_OP_READ_SHARED, line(25), 1, 12'h191, 1);
+    t0 = last_trk;
+    idle(6);
+    @(negedge clk);
+    se_done_valid = 1'b1;
+    se_done_trk = 7'(t0);
+    se_done_data = 0;
+    se_done_dirty = 0;
+    se_done_fwded = 0;
+    se_done_owner_lost = 1;
+    @(negedge clk);
+    se_done_valid = 1'b0;
+    se_done_owner_lost = 0;
+    idle(20);
+    check(mr_q.size() == 2 && !mr_q[0].ct && mr_q[1].ct, "poison read, then requester read");
+    check(mw_q.size() == 1 && mw_q[0].pz, "line rewritten with poison");
+    if (mr_q.size() == 2 && mw_q.size() == 1) begin
+      check(mr_q[1].cyc > mw_q[0].cyc, "requester read after the poison write");
+    end
+    compack(t0, 1);
+    idle(3);
+    check(entry_free(t0), "retired");
+
+    // 26. Random traffic on four lines with self-driving requester models
+    $display("test 26: random traffic");
+    clear_qs();
+    rand_run();
+
+    idle(5);
+    if (n_fail == 0) $display("PASS");
+    else $display("FAIL");
+    $display("%0d passed, %0d failed", n_pass, n_fail);
+    $finish;
+  end
+
+  // WATCHDOG
+  initial begin
+    repeat (20000) @(posedge clk);
+    $display("FAIL: watchdog");
+    $display("%0d passed, %0d failed", n_pass, n_fail + 1);
+    $finish;
+  end
+
+endmodule
