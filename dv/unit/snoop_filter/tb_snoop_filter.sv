@@ -1,0 +1,671 @@
+// Unit testbench of the snoop filter against a behavioral reference filter.
+
+`include "mhn_defs.vh"
+
+module tb_snoop_filter;
+
+  localparam int Sets = `MHN_SF_SETS;
+  localparam int Ways = `MHN_SF_WAYS;
+  localparam int Slots = `MHN_CSLOT_N;
+  localparam int LineW = `MHN_LINE_W;
+  localparam int TagW = `MHN_SF_TAG_W;
+  localparam int HotSets = 24;
+  localparam int HotTags = 18;
+  localparam int StallLimit = 32;
+
+  // DUT PORTS
+  logic                     clk = 1'b0;
+  logic                     rst_n = 1'b0;
+  logic [              2:0] slice_id = 3'd5;
+  logic [ `MHN_CSLOT_N-1:0] er_quarantined = '0;
+  logic                     sf_init_done;
+  logic                     trk_lk_valid = 1'b0;
+  logic                     sf_lk_ready;
+  logic [   `MHN_TRK_W-1:0] trk_lk_trk = '0;
+  logic [        LineW-1:0] trk_lk_addr = '0;
+  logic [`MHN_SF_SET_W-1:0] sf_pin_set;
+  logic [ `MHN_SF_WAYS-1:0] trk_pin_ways;
+  logic                     sf_res_valid;
+  logic [   `MHN_TRK_W-1:0] sf_res_trk;
+  logic [        LineW-1:0] sf_res_addr;
+  logic                     sf_res_hit;
+  logic [`MHN_SF_WAY_W-1:0] sf_res_way;
+  logic [ `MHN_CSLOT_N-1:0] sf_res_presence;
+  logic                     sf_res_owner_valid;
+  logic [ `MHN_CSLOT_W-1:0] sf_res_owner;
+  logic                     sf_res_owner_quar;
+  logic                     sf_res_alloc_ok;
+  logic                     sf_res_victim_valid;
+  logic [        LineW-1:0] sf_res_victim_addr;
+  logic [ `MHN_CSLOT_N-1:0] sf_res_victim_presence;
+  logic                     sf_res_victim_owner_valid;
+  logic [ `MHN_CSLOT_W-1:0] sf_res_victim_owner;
+  logic                     trk_upd_valid = 1'b0;
+  logic                     trk_upd_line_valid = 1'b0;
+  logic [ `MHN_CSLOT_N-1:0] trk_upd_presence = '0;
+  logic                     trk_upd_owner_valid = 1'b0;
+  logic [ `MHN_CSLOT_W-1:0] trk_upd_owner = '0;
+  logic                     er_rel_valid = 1'b0;
+  logic [ `MHN_CSLOT_W-1:0] er_rel_slot = '0;
+  logic                     sf_rel_busy;
+  logic                     sf_rel_done;
+  logic                     sf_pz_valid;
+  logic [        LineW-1:0] sf_pz_addr;
+  logic                     trk_pz_ready = 1'b0;
+
+  always #5 clk = ~clk;
+
+  mhn_snoop_filter dut (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .slice_id                 (slice_id),
+      .er_quarantined           (er_quarantined),
+      .sf_init_done             (sf_init_done),
+      .trk_lk_valid             (trk_lk_valid),
+      .sf_lk_ready              (sf_lk_ready),
+      .trk_lk_trk               (trk_lk_trk),
+      .trk_lk_addr              (trk_lk_addr),
+      .sf_pin_set               (sf_pin_set),
+      .trk_pin_ways             (trk_pin_ways),
+      .sf_res_valid             (sf_res_valid),
+      .sf_res_trk               (sf_res_trk),
+      .sf_res_addr              (sf_res_addr),
+      .sf_res_hit               (sf_res_hit),
+      .sf_res_way               (sf_res_way),
+      .sf_res_presence          (sf_res_presence),
+      .sf_res_owner_valid       (sf_res_owner_valid),
+      .sf_res_owner             (sf_res_owner),
+      .sf_res_owner_quar        (sf_res_owner_quar),
+      .sf_res_alloc_ok          (sf_res_alloc_ok),
+      .sf_res_victim_valid      (sf_res_victim_valid),
+      .sf_res_victim_addr       (sf_res_victim_addr),
+      .sf_res_victim_presence   (sf_res_victim_presence),
+      .sf_res_victim_owner_valid(sf_res_victim_owner_valid),
+      .sf_res_victim_owner      (sf_res_victim_owner),
+      .trk_upd_valid            (trk_upd_valid),
+      .trk_upd_line_valid       (trk_upd_line_valid),
+      .trk_upd_presence         (trk_upd_presence),
+      .trk_upd_owner_valid      (trk_upd_owner_valid),
+      .trk_upd_owner            (trk_upd_owner),
+      .er_rel_valid             (er_rel_valid),
+      .er_rel_slot              (er_rel_slot),
+      .sf_rel_busy              (sf_rel_busy),
+      .sf_rel_done              (sf_rel_done),
+      .sf_pz_valid              (sf_pz_valid),
+      .sf_pz_addr               (sf_pz_addr),
+      .trk_pz_ready             (trk_pz_ready)
+  );
+
+  // PINNED WAYS (tracker stand-in, answers in the same cycle)
+  logic [Ways-1:0] pin_tab[Sets];
+  assign trk_pin_ways = pin_tab[sf_pin_set];
+
+  // REFERENCE FILTER
+  logic [ TagW-1:0] m_tag      [Sets] [Ways];
+  logic             m_val      [Sets] [Ways];
+  logic [Slots-1:0] m_pres     [Sets] [Ways];
+  logic             m_ownv     [Sets] [Ways];
+  logic [      3:0] m_own      [Sets] [Ways];
+  logic [ Ways-1:0] m_nru      [Sets];
+
+  // SCOREBOARD
+  int               pass_n = 0;
+  int               fail_n = 0;
+  int               cyc = 0;
+  int               seed = 1;
+
+  task automatic check(input bit cond, input string what);
+    if (cond) pass_n++;
+    else begin
+      fail_n++;
+      if (fail_n <= 25) $display("FAIL cycle %0d: %s", cyc, what);
+    end
+  endtask
+
+  always @(posedge clk) cyc <= cyc + 1;
+
+  // COVERAGE COUNTS (reported only, never used as expected values)
+  int cov_forward = 0;
+  int cov_wq_max = 0;
+  int cov_sweep_steps = 0;
+  always @(posedge clk) begin
+    if (rst_n && dut.l2_valid_reg && dut.l2_fwd_reg) cov_forward <= cov_forward + 1;
+    if (rst_n && int'(dut.wq_count) > cov_wq_max) cov_wq_max <= int'(dut.wq_count);
+    if (rst_n && dut.sweep_fire) cov_sweep_steps <= cov_sweep_steps + 1;
+  end
+
+  // ADDRESS HELPERS
+  function automatic logic [2:0] hash_low(input logic [TagW-1:0] tag, input logic [11:0] set);
+    logic [LineW-1:0] upper;
+    logic [2:0] fold;
+    upper = {tag, set, 3'b000};
+    fold  = slice_id;
+    for (int group = 1; group < LineW / 3; group++) fold ^= upper[group*3+:3];
+    return fold;
+  endfunction
+
+  function automatic logic [LineW-1:0] make_line(input logic [TagW-1:0] tag,
+                                                 input logic [11:0] set);
+    return {tag, set, hash_low(tag, set)};
+  endfunction
+
+  function automatic logic [2:0] bank_of(input logic [11:0] set);
+    return set[2:0] ^ set[5:3] ^ set[8:6] ^ set[11:9];
+  endfunction
+
+  function automatic logic [11:0] set_of(input logic [LineW-1:0] line);
+    return line[14:3];
+  endfunction
+
+  function automatic logic [TagW-1:0] tag_of(input logic [LineW-1:0] line);
+    return line[41:15];
+  endfunction
+
+  function automatic int urand(input int n);
+    return int'($urandom % n);
+  endfunction
+
+  // HOT ADDRESS POOL
+  logic [    11:0] hot_set           [HotSets];
+  logic [TagW-1:0] hot_tag           [HotSets] [HotTags];
+  bit              one_bank_mode = 0;
+
+  // mode 0: random sets, 1: sets of one bank, 2: consecutive sets
+  task automatic make_pool(input int mode);
+    logic [11:0] set;
+    logic [11:0] base;
+    base = 12'($urandom);
+    for (int i = 0; i < HotSets; i++) begin
+      do begin
+        set = 12'($urandom);
+      end while (mode == 1 && bank_of(
+          set
+      ) != 3'd2);
+      if (mode == 2) set = base + 12'(i);
+      hot_set[i] = set;
+      for (int t = 0; t < HotTags; t++) hot_tag[i][t] = TagW'($urandom);
+    end
+  endtask
+
+  // MODEL RESET
+  task automatic model_clear();
+    for (int s = 0; s < Sets; s++) begin
+      m_nru[s]   = '0;
+      pin_tab[s] = '0;
+      for (int w = 0; w < Ways; w++) begin
+        m_val[s][w]  = 1'b0;
+        m_tag[s][w]  = '0;
+        m_pres[s][w] = '0;
+        m_ownv[s][w] = 1'b0;
+        m_own[s][w]  = '0;
+      end
+    end
+  endtask
+
+  // EXPECTED LOOKUP RESULT
+  typedef struct {
+    bit               hit;
+    int               way;
+    logic [Slots-1:0] presence;
+    bit               owner_valid;
+    logic [3:0]       owner;
+    bit               owner_quar;
+    bit               alloc_ok;
+    bit               victim_valid;
+    logic [LineW-1:0] victim_addr;
+    logic [Slots-1:0] victim_presence;
+    bit               victim_owner_valid;
+    logic [3:0]       victim_owner;
+  } result_t;
+
+  function automatic result_t expect_result(
+      input logic [LineW-1:0] line, input logic [Ways-1:0] pins, input logic [Slots-1:0] quar);
+    result_t r;
+    int s;
+    int pick;
+    s = int'(set_of(line));
+    r = '{default: 0};
+    r.way = -1;
+    for (int w = 0; w < Ways; w++) begin
+      if (m_val[s][w] && m_tag[s][w] == tag_of(line)) begin
+        r.hit = 1;
+        r.way = w;
+      end
+    end
+    if (r.hit) begin
+      r.alloc_ok = 1;
+      r.presence = m_pres[s][r.way] & ~quar;
+      if (m_ownv[s][r.way]) begin
+        r.owner = m_own[s][r.way];
+        r.owner_quar = quar[m_own[s][r.way]];
+        r.owner_valid = !r.owner_quar;
+      end
+      return r;
+    end
+    // replacement: invalid way, then not recently used, then any, never pinned
+    pick = -1;
+    for (int w = 0; w < Ways && pick < 0; w++) if (!pins[w] && !m_val[s][w]) pick = w;
+    for (int w = 0; w < Ways && pick < 0; w++) if (!pins[w] && !m_nru[s][w]) pick = w;
+    for (int w = 0; w < Ways && pick < 0; w++) if (!pins[w]) pick = w;
+    r.alloc_ok = pick >= 0;
+    r.way = pick;
+    if (pick >= 0 && m_val[s][pick]) begin
+      r.victim_valid = 1;
+      r.victim_addr = make_line(m_tag[s][pick], 12'(s));
+      r.victim_presence = m_pres[s][pick] & ~quar;
+      r.victim_owner_valid = m_ownv[s][pick];
+      r.victim_owner = m_ownv[s][pick] ? m_own[s][pick] : 4'd0;
+    end
+    return r;
+  endfunction
+
+  // MODEL UPDATE
+  task automatic model_write(input logic [LineW-1:0] line, input int way, input bit line_valid,
+                             input logic [Slots-1:0] presence, input bit owner_valid,
+                             input logic [3:0] owner);
+    int s;
+    logic [Ways-1:0] touched;
+    s = int'(set_of(line));
+    m_tag[s][way] = tag_of(line);
+    m_val[s][way] = line_valid;
+    m_pres[s][way] = presence;
+    m_ownv[s][way] = owner_valid;
+    m_own[s][way] = owner;
+    if (!line_valid) m_nru[s][way] = 1'b0;
+    else begin
+      touched = m_nru[s];
+      touched[way] = 1'b1;
+      if (touched == '1) begin
+        touched = '0;
+        touched[way] = 1'b1;
+      end
+      m_nru[s] = touched;
+    end
+  endtask
+
+  // PENDING LOOKUPS
+  typedef struct {
+    int               start;
+    logic [6:0]       trk;
+    logic [LineW-1:0] line;
+    logic [Ways-1:0]  pins;
+  } lookup_t;
+
+  lookup_t             pending           [$];
+  logic    [Slots-1:0] quar_ring         [4];
+  bit                  hs_valid          [4];
+  logic    [     11:0] hs_set            [4];
+  int                  stall = 0;
+  int                  lookups = 0;
+  int                  hits = 0;
+  int                  victims = 0;
+  int                  no_alloc = 0;
+  int                  quar_owner = 0;
+  int                  ready_low = 0;
+
+  // TRAFFIC CONTROLS
+  int                  p_lookup = 70;
+  int                  p_pin = 2;
+  int                  p_quar = 1;
+  int                  p_pz_ready = 60;
+  bit                  exclude = 0;
+  int                  owner_bias = -1;
+  int                  dense_slot = 0;
+  logic    [      3:0] rel_slot = 0;
+  bit                  rel_running = 0;
+  int                  rel_done_seen = 0;
+  int                  pz_expected       [logic [LineW-1:0]];
+  int                  pz_taken = 0;
+
+  function automatic bit set_touches_slot(input int s, input logic [3:0] slot);
+    for (int w = 0; w < Ways; w++) begin
+      if (m_val[s][w] && (m_pres[s][w][slot] || (m_ownv[s][w] && m_own[s][w] == slot))) return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic logic [Slots-1:0] random_presence();
+    logic [Slots-1:0] p;
+    int n;
+    p = '0;
+    n = 1 + urand(3);
+    for (int i = 0; i < n; i++) p[urand(Slots)] = 1'b1;
+    if (exclude) p[rel_slot] = 1'b0;
+    if (p == '0) p[exclude?rel_slot+4'd1 : 4'd0] = 1'b1;
+    return p;
+  endfunction
+
+  function automatic logic [LineW-1:0] random_line();
+    int h;
+    if (urand(100) < 85) begin
+      h = urand(HotSets);
+      return make_line(hot_tag[h][urand(HotTags)], hot_set[h]);
+    end
+    return make_line(TagW'($urandom), 12'($urandom));
+  endfunction
+
+  // RESULT CHECK AND TRACKER UPDATE
+  task automatic take_result();
+    lookup_t lk;
+    result_t r;
+    logic [Slots-1:0] presence;
+    bit owner_valid;
+    logic [3:0] owner;
+    int choice;
+    if (pending.size() == 0) begin
+      check(0, "result with no lookup in flight");
+      return;
+    end
+    lk = pending.pop_front();
+    check(lk.start + 3 == cyc, $sformatf("result %0d cycles after its handshake", cyc - lk.start));
+    check(sf_res_trk == lk.trk, "result tracker index");
+    check(sf_res_addr == lk.line, "result address");
+    r = expect_result(lk.line, lk.pins, quar_ring[(cyc-1)%4]);
+    check(sf_res_hit == r.hit, $sformatf("hit %0d expected %0d line %h", sf_res_hit, r.hit, lk.line
+          ));
+    check(sf_res_alloc_ok == r.alloc_ok, "alloc_ok");
+    if (r.alloc_ok)
+      check(int'(sf_res_way) == r.way, $sformatf("way %0d expected %0d", sf_res_way, r.way));
+    check(sf_res_presence == r.presence, $sformatf(
+          "presence %h expected %h", sf_res_presence, r.presence));
+    check(sf_res_owner_valid == r.owner_valid, "owner_valid");
+    check(sf_res_owner_quar == r.owner_quar, "owner_quar");
+    if (r.owner_valid || r.owner_quar) check(sf_res_owner == r.owner, "owner slot");
+    check(sf_res_victim_valid == r.victim_valid, "victim_valid");
+    if (r.victim_valid) begin
+      check(sf_res_victim_addr == r.victim_addr, $sformatf(
+            "victim addr %h expected %h", sf_res_victim_addr, r.victim_addr));
+      check(sf_res_victim_presence == r.victim_presence, "victim presence");
+      check(sf_res_victim_owner_valid == r.victim_owner_valid, "victim owner_valid");
+      if (r.victim_owner_valid) check(sf_res_victim_owner == r.victim_owner, "victim owner");
+    end
+    lookups++;
+    if (r.hit) hits++;
+    if (r.victim_valid) victims++;
+    if (!r.alloc_ok) no_alloc++;
+    if (r.owner_quar) quar_owner++;
+
+    // choose an update as a tracker would, from the expected result
+    choice = urand(100);
+    presence = random_presence();
+    owner_valid = urand(100) < 40;
+    owner = '0;
+    if (owner_bias >= 0 && urand(100) < 80) begin
+      owner_valid = 1'b1;
+      owner = 4'(owner_bias);
+      presence[owner] = 1'b1;
+    end else if (owner_valid) begin
+      do owner = 4'(urand(Slots)); while (!presence[owner]);
+    end
+    if (r.hit && choice >= 20) begin
+      trk_upd_valid = 1'b1;
+      trk_upd_line_valid = choice >= 30;
+    end else if (!r.hit && r.alloc_ok && choice < 75) begin
+      trk_upd_valid = 1'b1;
+      trk_upd_line_valid = 1'b1;
+    end
+    if (trk_upd_valid) begin
+      if (!trk_upd_line_valid) begin
+        presence = '0;
+        owner_valid = 1'b0;
+        owner = '0;
+      end
+      trk_upd_presence = presence;
+      trk_upd_owner_valid = owner_valid;
+      trk_upd_owner = owner;
+      model_write(lk.line, r.way, trk_upd_line_valid, presence, owner_valid, owner);
+    end
+  endtask
+
+  // ONE CYCLE OF STIMULUS, CALLED AT THE FALLING EDGE
+  task automatic step();
+    logic [LineW-1:0] line;
+    bit found;
+    bit ready_idle;
+
+    trk_upd_valid = 1'b0;
+    trk_upd_line_valid = 1'b0;
+    trk_upd_presence = '0;
+    trk_upd_owner_valid = 1'b0;
+    trk_upd_owner = '0;
+    er_rel_valid = 1'b0;
+
+    // results
+    if (sf_res_valid) take_result();
+    else if (pending.size() != 0 && pending[0].start + 3 <= cyc) begin
+      check(0, "result missing");
+      void'(pending.pop_front());
+    end
+
+    // pins and quarantine change between lookups
+    if (urand(100) < p_pin) begin
+      int h;
+      h = urand(HotSets);
+      case (urand(
+          4
+      ))
+        0: pin_tab[hot_set[h]] = '1;
+        1: pin_tab[hot_set[h]] = '0;
+        default: pin_tab[hot_set[h]] = Ways'($urandom) & Ways'($urandom);
+      endcase
+    end
+    if (urand(1000) < p_quar) er_quarantined[urand(Slots)] ^= 1'b1;
+    quar_ring[cyc%4] = er_quarantined;
+    foreach (pending[i]) begin
+      if (pending[i].start == cyc - 1) pending[i].pins = pin_tab[set_of(pending[i].line)];
+    end
+
+    // poison hand-off
+    trk_pz_ready = urand(100) < p_pz_ready;
+    if (sf_pz_valid) check(rel_running, "poison hand-off outside a release sweep");
+    if (sf_pz_valid && trk_pz_ready) begin
+      pz_taken++;
+      if (pz_expected.exists(sf_pz_addr) && pz_expected[sf_pz_addr] > 0) begin
+        pz_expected[sf_pz_addr]--;
+        check(1, "");
+      end else check(0, $sformatf("unexpected poison hand-off %h", sf_pz_addr));
+    end
+    if (sf_rel_done) rel_done_seen++;
+
+    // new lookup
+    trk_lk_valid = 1'b0;
+    found = 0;
+    if (urand(100) < p_lookup) begin
+      for (int tries = 0; tries < 8 && !found; tries++) begin
+        line  = random_line();
+        found = !(exclude && set_touches_slot(int'(set_of(line)), rel_slot));
+      end
+    end
+    if (found) begin
+      trk_lk_addr = line;
+      trk_lk_trk  = 7'(urand(`MHN_TRK_N));
+      #1;
+      ready_idle   = sf_lk_ready;
+      trk_lk_valid = 1'b1;
+      #1;
+      check(sf_lk_ready == ready_idle, "sf_lk_ready changed with trk_lk_valid");
+      if (sf_lk_ready) begin
+        for (int back = 1; back <= 3; back++) begin
+          if (hs_valid[(cyc-back)%4] && hs_set[(cyc-back)%4] == set_of(line))
+            check(0, $sformatf("same-set lookup accepted %0d cycles behind", back));
+        end
+        pending.push_back('{start: cyc, trk: trk_lk_trk, line: line, pins: '0});
+        stall = 0;
+      end else begin
+        ready_low++;
+        if (sf_init_done) stall++;
+        if (stall == StallLimit) check(0, "lookup stalled past the limit");
+      end
+    end else begin
+      #2;
+    end
+    hs_valid[cyc%4] = trk_lk_valid && sf_lk_ready;
+    hs_set[cyc%4]   = set_of(trk_lk_addr);
+  endtask
+
+  task automatic run(input int cycles);
+    repeat (cycles) begin
+      @(negedge clk);
+      step();
+    end
+  endtask
+
+  // RESET AND INIT SWEEP
+  task automatic reset_and_init(input int hold, input bit first_cycle_lookup);
+    int start;
+    int waited;
+    @(negedge clk);
+    rst_n = 1'b0;
+    trk_lk_valid = 1'b0;
+    trk_upd_valid = 1'b0;
+    er_rel_valid = 1'b0;
+    repeat (hold) @(negedge clk);
+    model_clear();
+    pending.delete();
+    pz_expected.delete();
+    rel_running = 0;
+    exclude = 0;
+    for (int i = 0; i < 4; i++) hs_valid[i] = 0;
+    rst_n = 1'b1;
+    start = cyc;
+    if (first_cycle_lookup) begin
+      trk_lk_valid = 1'b1;
+      trk_lk_addr  = random_line();
+    end
+    waited = 0;
+    while (!sf_init_done && waited < 2000) begin
+      #1;
+      check(!sf_lk_ready, "ready during the init sweep");
+      check(!sf_res_valid, "result during the init sweep");
+      check(!sf_rel_busy && !sf_pz_valid, "release activity during the init sweep");
+      @(negedge clk);
+      waited++;
+    end
+    check(cyc - start == 512, $sformatf("init sweep took %0d cycles", cyc - start));
+    trk_lk_valid = 1'b0;
+    stall = 0;
+  endtask
+
+  // RELEASE SWEEP
+  task automatic run_release(input logic [3:0] slot, input int abort_after);
+    int waited;
+    exclude  = 1;
+    rel_slot = slot;
+    run(6);
+    pz_expected.delete();
+    for (int s = 0; s < Sets; s++) begin
+      for (int w = 0; w < Ways; w++) begin
+        if (m_val[s][w] && m_ownv[s][w] && m_own[s][w] == slot) begin
+          logic [LineW-1:0] line;
+          line = make_line(m_tag[s][w], 12'(s));
+          if (pz_expected.exists(line)) pz_expected[line]++;
+          else pz_expected[line] = 1;
+        end
+      end
+    end
+    $display("release of slot %0d: %0d owned lines expected", slot, pz_expected.size());
+    @(negedge clk);
+    step();
+    er_rel_valid = 1'b1;
+    er_rel_slot = slot;
+    rel_running = 1;
+    rel_done_seen = 0;
+    pz_taken = 0;
+    @(negedge clk);
+    check(sf_rel_busy, "sf_rel_busy after er_rel_valid");
+    step();
+    waited = 0;
+    while (sf_rel_busy && waited < 100000 && (abort_after == 0 || waited < abort_after)) begin
+      @(negedge clk);
+      step();
+      waited++;
+    end
+    if (abort_after != 0) return;
+    check(!sf_rel_busy, "release sweep finished");
+    check(rel_done_seen == 1, $sformatf("sf_rel_done pulses %0d", rel_done_seen));
+    foreach (pz_expected[line]) begin
+      check(pz_expected[line] == 0, $sformatf("owned line %h not handed off", line));
+    end
+    $display("release took %0d cycles, %0d lines handed off", waited, pz_taken);
+    // the sweep's effect on the reference filter
+    for (int s = 0; s < Sets; s++) begin
+      for (int w = 0; w < Ways; w++) begin
+        if (m_val[s][w]) begin
+          m_pres[s][w][slot] = 1'b0;
+          if (m_ownv[s][w] && m_own[s][w] == slot) m_ownv[s][w] = 1'b0;
+          if (m_pres[s][w] == '0 && !m_ownv[s][w]) m_val[s][w] = 1'b0;
+        end
+      end
+    end
+    rel_running = 0;
+    exclude = 0;
+  endtask
+
+  // WATCHDOG
+  initial begin
+    #20000000;
+    $display("FAIL cycle watchdog expired");
+    $display("%0d passed, %0d failed", pass_n, fail_n + 1);
+    $finish;
+  end
+
+  initial begin
+    if ($value$plusargs("seed=%d", seed)) $display("seed %0d", seed);
+    void'($urandom(seed));
+    make_pool(0);
+    model_clear();
+
+    // init after power-up, with a lookup offered in the first cycle
+    repeat (3) @(negedge clk);
+    reset_and_init(4, 1);
+
+    // random traffic over the hot sets
+    run(30000);
+    $display("random: %0d lookups, %0d hits, %0d victims, %0d all pinned, %0d quarantined owners",
+             lookups, hits, victims, no_alloc, quar_owner);
+
+    // release sweep under traffic with backpressure on the hand-off
+    run_release(4'(urand(Slots)), 0);
+    run(5000);
+    run_release(4'(urand(Slots)), 0);
+    run(3000);
+
+    // dense ownership in consecutive sets, hand-off mostly refused
+    make_pool(2);
+    dense_slot = urand(Slots);
+    owner_bias = dense_slot;
+    run(8000);
+    owner_bias = -1;
+    p_pz_ready = 10;
+    run_release(4'(dense_slot), 0);
+    p_pz_ready = 60;
+    run(3000);
+
+    // reset in mid-traffic, then one bank only so the write queue backs up
+    reset_and_init(3, 1);
+    make_pool(1);
+    p_lookup = 95;
+    run(20000);
+    p_lookup = 70;
+
+    // reset during a release sweep, then a full sweep
+    run_release(4'(urand(Slots)), 700);
+    reset_and_init(2, 0);
+    check(!sf_rel_busy, "release sweep cleared by reset");
+    make_pool(0);
+    run(15000);
+    run_release(4'(urand(Slots)), 0);
+    run(3000);
+
+    $display(
+        "total: %0d lookups, %0d hits, %0d victims, %0d all pinned, %0d quarantined owners, %0d stalls",
+        lookups, hits, victims, no_alloc, quar_owner, ready_low);
+    $display("coverage: %0d forwarded rows, write queue peak %0d, %0d sweep steps", cov_forward,
+             cov_wq_max, cov_sweep_steps);
+    if (fail_n == 0) $display("PASS");
+    else $display("FAIL");
+    $display("%0d passed, %0d failed", pass_n, fail_n);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,450 @@
+// Inclusive snoop filter: eight banked set RAMs behind an L1 to L4 lookup pipeline.
+
+`include "mhn_defs.vh"
+`include "mhn_sf_row.vh"
+
+module mhn_snoop_filter (
+    input  wire                     clk,
+    input  wire                     rst_n,
+    input  wire [              2:0] slice_id,
+    input  wire [ `MHN_CSLOT_N-1:0] er_quarantined,
+    output wire                     sf_init_done,
+    // lookup (L1)
+    input  wire                     trk_lk_valid,
+    output wire                     sf_lk_ready,
+    input  wire [   `MHN_TRK_W-1:0] trk_lk_trk,
+    input  wire [  `MHN_LINE_W-1:0] trk_lk_addr,
+    // pinned ways (L2)
+    output wire [`MHN_SF_SET_W-1:0] sf_pin_set,
+    input  wire [ `MHN_SF_WAYS-1:0] trk_pin_ways,
+    // result (L4)
+    output wire                     sf_res_valid,
+    output wire [   `MHN_TRK_W-1:0] sf_res_trk,
+    output wire [  `MHN_LINE_W-1:0] sf_res_addr,
+    output wire                     sf_res_hit,
+    output wire [`MHN_SF_WAY_W-1:0] sf_res_way,
+    output wire [ `MHN_CSLOT_N-1:0] sf_res_presence,
+    output wire                     sf_res_owner_valid,
+    output wire [ `MHN_CSLOT_W-1:0] sf_res_owner,
+    output wire                     sf_res_owner_quar,
+    output wire                     sf_res_alloc_ok,
+    output wire                     sf_res_victim_valid,
+    output wire [  `MHN_LINE_W-1:0] sf_res_victim_addr,
+    output wire [ `MHN_CSLOT_N-1:0] sf_res_victim_presence,
+    output wire                     sf_res_victim_owner_valid,
+    output wire [ `MHN_CSLOT_W-1:0] sf_res_victim_owner,
+    // update (L4)
+    input  wire                     trk_upd_valid,
+    input  wire                     trk_upd_line_valid,
+    input  wire [ `MHN_CSLOT_N-1:0] trk_upd_presence,
+    input  wire                     trk_upd_owner_valid,
+    input  wire [ `MHN_CSLOT_W-1:0] trk_upd_owner,
+    // release sweep
+    input  wire                     er_rel_valid,
+    input  wire [ `MHN_CSLOT_W-1:0] er_rel_slot,
+    output wire                     sf_rel_busy,
+    output wire                     sf_rel_done,
+    output wire                     sf_pz_valid,
+    output wire [  `MHN_LINE_W-1:0] sf_pz_addr,
+    input  wire                     trk_pz_ready
+);
+
+  localparam integer Banks = `MHN_SF_BANKS;
+  localparam integer BankW = `MHN_SF_BANK_W;
+  localparam integer RowW = `MHN_SF_ROW_W;
+  localparam integer SetW = `MHN_SF_SET_W;
+  localparam integer TagW = `MHN_SF_TAG_W;
+  localparam integer Ways = `MHN_SF_WAYS;
+  localparam integer WayW = `MHN_SF_WAY_W;
+  localparam integer RamW = `MHN_SF_RAM_W;
+  localparam integer EntryW = `MHN_SF_E_W;
+  localparam integer LineW = `MHN_LINE_W;
+  localparam integer CntW = `MHN_SF_WQ_CNT_W;
+  localparam integer IdxW = `MHN_SF_WQ_IDX_W;
+  localparam [CntW-1:0] WqEntries = `MHN_SF_WQ_N;
+
+  // INIT SWEEP
+  reg [RowW-1:0] init_row_reg;
+  reg [RowW-1:0] init_row_next;
+  reg            init_done_reg;
+  reg            init_done_next;
+
+  always @* begin
+    init_row_next  = init_row_reg;
+    init_done_next = init_done_reg;
+    if (!init_done_reg) begin
+      init_row_next = init_row_reg + 1'b1;
+      if (init_row_reg == {RowW{1'b1}}) begin
+        init_done_next = 1'b1;
+      end
+    end
+  end
+
+  assign sf_init_done = init_done_reg;
+
+  // PIPELINE REGISTERS
+  reg                     l2_valid_reg;
+  reg                     l2_sweep_reg;
+  reg  [  `MHN_TRK_W-1:0] l2_trk_reg;
+  reg  [       LineW-1:0] l2_addr_reg;
+  reg  [       BankW-1:0] l2_bank_reg;
+  reg                     l2_fwd_reg;
+  reg  [        IdxW-1:0] l2_fwd_idx_reg;
+
+  reg                     l3_valid_reg;
+  reg                     l3_sweep_reg;
+  reg  [  `MHN_TRK_W-1:0] l3_trk_reg;
+  reg  [       LineW-1:0] l3_addr_reg;
+  reg  [        RamW-1:0] l3_row_reg;
+  reg  [        Ways-1:0] l3_hit_ways_reg;
+  reg  [        Ways-1:0] l3_pinned_reg;
+
+  reg                     l4_valid_reg;
+  reg                     l4_sweep_reg;
+  reg  [  `MHN_TRK_W-1:0] l4_trk_reg;
+  reg  [       LineW-1:0] l4_addr_reg;
+  reg  [        RamW-1:0] l4_row_reg;
+  reg                     l4_owned_reg;
+  reg                     res_hit_reg;
+  reg  [        WayW-1:0] res_way_reg;
+  reg  [`MHN_CSLOT_N-1:0] res_presence_reg;
+  reg                     res_owner_valid_reg;
+  reg  [`MHN_CSLOT_W-1:0] res_owner_reg;
+  reg                     res_owner_quar_reg;
+  reg                     res_alloc_ok_reg;
+  reg                     res_victim_valid_reg;
+  reg  [       LineW-1:0] res_victim_addr_reg;
+  reg  [`MHN_CSLOT_N-1:0] res_victim_presence_reg;
+  reg                     res_victim_owner_valid_reg;
+  reg  [`MHN_CSLOT_W-1:0] res_victim_owner_reg;
+
+  wire [        SetW-1:0] l2_set;
+  wire [        SetW-1:0] l3_set;
+  wire [        SetW-1:0] l4_set;
+
+  assign l2_set = l2_addr_reg[`MHN_SF_LINE_SET];
+  assign l3_set = l3_addr_reg[`MHN_SF_LINE_SET];
+  assign l4_set = l4_addr_reg[`MHN_SF_LINE_SET];
+
+  // WRITE QUEUE SIGNALS
+  wire                    wq_cmp_hit;
+  wire [        IdxW-1:0] wq_cmp_idx;
+  wire [        RamW-1:0] wq_fwd_row;
+  wire                    wq_drain_valid;
+  wire [       BankW-1:0] wq_drain_bank;
+  wire [        RowW-1:0] wq_drain_row;
+  wire [        RamW-1:0] wq_drain_data;
+  wire [        CntW-1:0] wq_count;
+  wire                    wq_enq_valid;
+  wire [        RamW-1:0] l4_new_row;
+
+  // RELEASE SWEEP SIGNALS
+  wire                    sweep_req;
+  wire [        SetW-1:0] sweep_set;
+  wire [`MHN_CSLOT_W-1:0] sweep_slot;
+  wire                    sweep_changed;
+  wire [        Ways-1:0] sweep_owned;
+
+  // L1 ADMISSION
+  // A lookup enters L1 only when no lookup to its set is in L2, L3 or L4 and
+  // the write queue has room for the update of every lookup in flight. The
+  // room check ignores drains in this cycle, so sf_lk_ready depends only on
+  // trk_lk_addr and registered state.
+  wire [        SetW-1:0] lk_set;
+  wire                    lk_conflict;
+  wire                    sweep_conflict;
+  wire [        CntW-1:0] in_flight;
+  wire                    wq_room;
+  wire                    lk_fire;
+  wire                    sweep_fire;
+  wire                    l1_fire;
+  wire [        SetW-1:0] l1_set;
+  wire [       BankW-1:0] l1_bank;
+  wire [       LineW-1:0] l1_addr;
+  wire [       Banks-1:0] bank_read;
+
+  assign lk_set = trk_lk_addr[`MHN_SF_LINE_SET];
+  assign lk_conflict = (l2_valid_reg && l2_set == lk_set) ||
+      (l3_valid_reg && l3_set == lk_set) || (l4_valid_reg && l4_set == lk_set);
+  assign sweep_conflict = (l2_valid_reg && l2_set == sweep_set) ||
+      (l3_valid_reg && l3_set == sweep_set) || (l4_valid_reg && l4_set == sweep_set);
+  assign in_flight = {{(CntW - 1) {1'b0}}, l2_valid_reg} +
+      {{(CntW - 1) {1'b0}}, l3_valid_reg} + {{(CntW - 1) {1'b0}}, l4_valid_reg};
+  assign wq_room = wq_count + in_flight < WqEntries;
+
+  assign sf_lk_ready = init_done_reg && !lk_conflict && wq_room;
+  assign lk_fire = trk_lk_valid && sf_lk_ready;
+
+  // The sweep takes L1 only in a cycle with no tracker lookup offered.
+  assign sweep_fire = sweep_req && !trk_lk_valid && init_done_reg && !sweep_conflict && wq_room;
+  assign l1_fire = lk_fire || sweep_fire;
+  assign l1_set = lk_fire ? lk_set : sweep_set;
+  assign l1_addr = lk_fire ? trk_lk_addr : {{TagW{1'b0}}, sweep_set, {`MHN_SF_LOW_W{1'b0}}};
+  assign l1_bank = l1_set[2:0] ^ l1_set[5:3] ^ l1_set[8:6] ^ l1_set[11:9];
+  assign bank_read = l1_fire ? ({{(Banks - 1) {1'b0}}, 1'b1} << l1_bank) : {Banks{1'b0}};
+
+  // BANK RAMS
+  // During the init sweep every bank writes an invalid row each cycle.
+  // Otherwise the L1 read takes its bank and the queue drains to another.
+  wire [Banks*RamW-1:0] bank_rdata;
+  wire [      RamW-1:0] bank_wdata;
+
+  assign bank_wdata = init_done_reg ? wq_drain_data : {RamW{1'b0}};
+
+  genvar bank;
+  generate
+    for (bank = 0; bank < Banks; bank = bank + 1) begin : g_bank
+      wire            read_here;
+      wire            write_here;
+      wire [RowW-1:0] addr_here;
+
+      assign read_here = bank_read[bank];
+      assign write_here = !init_done_reg || (wq_drain_valid && wq_drain_bank == bank[BankW-1:0]);
+      assign addr_here = !init_done_reg ? init_row_reg :
+          read_here ? l1_set[`MHN_SF_SET_ROW] : wq_drain_row;
+
+      mhn_ram_sp #(
+          .WIDTH (RamW),
+          .DEPTH (1 << RowW),
+          .ADDR_W(RowW)
+      ) u_bank (
+          .clk  (clk),
+          .en   (read_here || write_here),
+          .we   (write_here),
+          .addr (addr_here),
+          .wdata(bank_wdata),
+          .rdata(bank_rdata[bank*RamW+:RamW])
+      );
+    end
+  endgenerate
+
+  // WRITE QUEUE
+  mhn_sf_wq u_wq (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .enq_valid  (wq_enq_valid),
+      .enq_set    (l4_set),
+      .enq_row    (l4_new_row),
+      .cmp_set    (l1_set),
+      .cmp_hit    (wq_cmp_hit),
+      .cmp_idx    (wq_cmp_idx),
+      .fwd_idx    (l2_fwd_idx_reg),
+      .fwd_row    (wq_fwd_row),
+      .bank_read  (bank_read),
+      .drain_valid(wq_drain_valid),
+      .drain_bank (wq_drain_bank),
+      .drain_row  (wq_drain_row),
+      .drain_data (wq_drain_data),
+      .count      (wq_count)
+  );
+
+  // L2 ROW AND TAG COMPARE
+  // The queue compare ran in L1. The matching entry cannot drain in L1
+  // because its bank is being read, and it cannot be rewritten in L2 because
+  // of the same-set rule, so the index registered in L1 still names the row.
+  wire    [RamW-1:0] l2_row;
+  reg     [Ways-1:0] l2_hit_ways;
+  integer            hit_way;
+  integer            owned_way;
+
+  assign l2_row = l2_fwd_reg ? wq_fwd_row : bank_rdata[l2_bank_reg*RamW+:RamW];
+
+  always @* begin
+    for (hit_way = 0; hit_way < Ways; hit_way = hit_way + 1) begin
+      l2_hit_ways[hit_way] = !l2_sweep_reg && l2_row[hit_way*EntryW+`MHN_SF_E_VALID] &&
+          l2_row[hit_way*EntryW+:TagW] == l2_addr_reg[`MHN_SF_LINE_TAG];
+    end
+  end
+
+  assign sf_pin_set = l2_set;
+
+  // L3 RESOLUTION
+  wire                    l3_hit;
+  wire [        WayW-1:0] l3_way;
+  wire [`MHN_CSLOT_N-1:0] l3_presence;
+  wire                    l3_owner_valid;
+  wire [`MHN_CSLOT_W-1:0] l3_owner;
+  wire                    l3_owner_quar;
+  wire                    l3_alloc_ok;
+  wire                    l3_victim_valid;
+  wire [       LineW-1:0] l3_victim_addr;
+  wire [`MHN_CSLOT_N-1:0] l3_victim_presence;
+  wire                    l3_victim_owner_valid;
+  wire [`MHN_CSLOT_W-1:0] l3_victim_owner;
+  reg                     l3_owned;
+
+  mhn_sf_resolve u_resolve (
+      .slice_id          (slice_id),
+      .quarantined       (er_quarantined),
+      .set               (l3_set),
+      .row               (l3_row_reg),
+      .hit_ways          (l3_hit_ways_reg),
+      .pinned_ways       (l3_pinned_reg),
+      .hit               (l3_hit),
+      .way               (l3_way),
+      .presence          (l3_presence),
+      .owner_valid       (l3_owner_valid),
+      .owner             (l3_owner),
+      .owner_quar        (l3_owner_quar),
+      .alloc_ok          (l3_alloc_ok),
+      .victim_valid      (l3_victim_valid),
+      .victim_addr       (l3_victim_addr),
+      .victim_presence   (l3_victim_presence),
+      .victim_owner_valid(l3_victim_owner_valid),
+      .victim_owner      (l3_victim_owner)
+  );
+
+  // Sweep steps that will hand lines to the tracker
+  always @* begin
+    l3_owned = 1'b0;
+    for (owned_way = 0; owned_way < Ways; owned_way = owned_way + 1) begin
+      if (l3_row_reg[owned_way*EntryW+`MHN_SF_E_VALID] && l3_row_reg[owned_way*EntryW+`MHN_SF_E_OWNV] &&
+          l3_row_reg[owned_way*EntryW+`MHN_SF_E_OWNER_LSB+:`MHN_CSLOT_W] == sweep_slot) begin
+        l3_owned = 1'b1;
+      end
+    end
+  end
+
+  // L4 UPDATE
+  wire l4_lookup;
+
+  assign l4_lookup = l4_valid_reg && !l4_sweep_reg;
+
+  mhn_sf_row_update u_row_update (
+      .row          (l4_row_reg),
+      .way          (res_way_reg),
+      .tag          (l4_addr_reg[`MHN_SF_LINE_TAG]),
+      .line_valid   (trk_upd_line_valid),
+      .presence     (trk_upd_presence),
+      .owner_valid  (trk_upd_owner_valid),
+      .owner        (trk_upd_owner),
+      .sweep        (l4_sweep_reg),
+      .sweep_slot   (sweep_slot),
+      .new_row      (l4_new_row),
+      .sweep_changed(sweep_changed),
+      .sweep_owned  (sweep_owned)
+  );
+
+  assign wq_enq_valid = l4_valid_reg && (l4_sweep_reg ? sweep_changed : trk_upd_valid);
+
+  // RELEASE SWEEP
+  mhn_sf_release u_release (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .slice_id      (slice_id),
+      .er_rel_valid  (er_rel_valid),
+      .er_rel_slot   (er_rel_slot),
+      .sf_rel_busy   (sf_rel_busy),
+      .sf_rel_done   (sf_rel_done),
+      .sweep_slot    (sweep_slot),
+      .sweep_req     (sweep_req),
+      .sweep_set     (sweep_set),
+      .sweep_fire    (sweep_fire),
+      .l2_sweep      (l2_valid_reg && l2_sweep_reg),
+      .l3_sweep      (l3_valid_reg && l3_sweep_reg),
+      .l3_sweep_owned(l3_valid_reg && l3_sweep_reg && l3_owned),
+      .l4_sweep      (l4_valid_reg && l4_sweep_reg),
+      .l4_sweep_owned(l4_valid_reg && l4_sweep_reg && l4_owned_reg),
+      .l4_owned      (sweep_owned),
+      .l4_set        (l4_set),
+      .l4_row        (l4_row_reg),
+      .sf_pz_valid   (sf_pz_valid),
+      .sf_pz_addr    (sf_pz_addr),
+      .trk_pz_ready  (trk_pz_ready)
+  );
+
+  // CONTROL REGISTERS
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      init_row_reg               <= {RowW{1'b0}};
+      init_done_reg              <= 1'b0;
+      l2_valid_reg               <= 1'b0;
+      l2_sweep_reg               <= 1'b0;
+      l2_trk_reg                 <= {`MHN_TRK_W{1'b0}};
+      l2_addr_reg                <= {LineW{1'b0}};
+      l2_bank_reg                <= {BankW{1'b0}};
+      l2_fwd_reg                 <= 1'b0;
+      l2_fwd_idx_reg             <= {IdxW{1'b0}};
+      l3_valid_reg               <= 1'b0;
+      l3_sweep_reg               <= 1'b0;
+      l3_trk_reg                 <= {`MHN_TRK_W{1'b0}};
+      l3_addr_reg                <= {LineW{1'b0}};
+      l3_hit_ways_reg            <= {Ways{1'b0}};
+      l3_pinned_reg              <= {Ways{1'b0}};
+      l4_valid_reg               <= 1'b0;
+      l4_sweep_reg               <= 1'b0;
+      l4_trk_reg                 <= {`MHN_TRK_W{1'b0}};
+      l4_addr_reg                <= {LineW{1'b0}};
+      l4_owned_reg               <= 1'b0;
+      res_hit_reg                <= 1'b0;
+      res_way_reg                <= {WayW{1'b0}};
+      res_presence_reg           <= {`MHN_CSLOT_N{1'b0}};
+      res_owner_valid_reg        <= 1'b0;
+      res_owner_reg              <= {`MHN_CSLOT_W{1'b0}};
+      res_owner_quar_reg         <= 1'b0;
+      res_alloc_ok_reg           <= 1'b0;
+      res_victim_valid_reg       <= 1'b0;
+      res_victim_addr_reg        <= {LineW{1'b0}};
+      res_victim_presence_reg    <= {`MHN_CSLOT_N{1'b0}};
+      res_victim_owner_valid_reg <= 1'b0;
+      res_victim_owner_reg       <= {`MHN_CSLOT_W{1'b0}};
+    end else begin
+      init_row_reg               <= init_row_next;
+      init_done_reg              <= init_done_next;
+      l2_valid_reg               <= l1_fire;
+      l2_sweep_reg               <= !lk_fire;
+      l2_trk_reg                 <= trk_lk_trk;
+      l2_addr_reg                <= l1_addr;
+      l2_bank_reg                <= l1_bank;
+      l2_fwd_reg                 <= wq_cmp_hit;
+      l2_fwd_idx_reg             <= wq_cmp_idx;
+      l3_valid_reg               <= l2_valid_reg;
+      l3_sweep_reg               <= l2_sweep_reg;
+      l3_trk_reg                 <= l2_trk_reg;
+      l3_addr_reg                <= l2_addr_reg;
+      l3_hit_ways_reg            <= l2_hit_ways;
+      l3_pinned_reg              <= trk_pin_ways;
+      l4_valid_reg               <= l3_valid_reg;
+      l4_sweep_reg               <= l3_sweep_reg;
+      l4_trk_reg                 <= l3_trk_reg;
+      l4_addr_reg                <= l3_addr_reg;
+      l4_owned_reg               <= l3_owned;
+      res_hit_reg                <= l3_hit;
+      res_way_reg                <= l3_way;
+      res_presence_reg           <= l3_presence;
+      res_owner_valid_reg        <= l3_owner_valid;
+      res_owner_reg              <= l3_owner;
+      res_owner_quar_reg         <= l3_owner_quar;
+      res_alloc_ok_reg           <= l3_alloc_ok;
+      res_victim_valid_reg       <= l3_victim_valid;
+      res_victim_addr_reg        <= l3_victim_addr;
+      res_victim_presence_reg    <= l3_victim_presence;
+      res_victim_owner_valid_reg <= l3_victim_owner_valid;
+      res_victim_owner_reg       <= l3_victim_owner;
+    end
+  end
+
+  // Set rows are only used under the stage valid bits, so they have no reset.
+  always @(posedge clk) begin
+    l3_row_reg <= l2_row;
+    l4_row_reg <= l3_row_reg;
+  end
+
+  // RESULTS
+  assign sf_res_valid              = l4_lookup;
+  assign sf_res_trk                = l4_trk_reg;
+  assign sf_res_addr               = l4_addr_reg;
+  assign sf_res_hit                = res_hit_reg;
+  assign sf_res_way                = res_way_reg;
+  assign sf_res_presence           = res_presence_reg;
+  assign sf_res_owner_valid        = res_owner_valid_reg;
+  assign sf_res_owner              = res_owner_reg;
+  assign sf_res_owner_quar         = res_owner_quar_reg;
+  assign sf_res_alloc_ok           = res_alloc_ok_reg;
+  assign sf_res_victim_valid       = res_victim_valid_reg;
+  assign sf_res_victim_addr        = res_victim_addr_reg;
+  assign sf_res_victim_presence    = res_victim_presence_reg;
+  assign sf_res_victim_owner_valid = res_victim_owner_valid_reg;
+  assign sf_res_victim_owner       = res_victim_owner_reg;
+
+endmodule
