@@ -1,0 +1,166 @@
+// Bound checker of mhn_snoop_engine.
+
+`include "mhn_defs.vh"
+
+module mhn_snoop_engine_sva (
+    input wire                    clk,
+    input wire                    rst_n,
+    input wire [  `MHN_NID_W-1:0] home_nid,
+    input wire                    sf_init_done,
+    input wire                    s_rsp_flitv,
+    input wire                    s_rsp_lcrdv,
+    input wire                    m_snp_flitv,
+    input wire [  `MHN_SNP_W-1:0] m_snp_flit,
+    input wire                    m_snp_lcrdv,
+    input wire                    trk_snp_valid,
+    input wire [  `MHN_TRK_W-1:0] trk_snp_trk,
+    input wire [`MHN_CSLOT_N-1:0] trk_snp_targets,
+    input wire                    trk_snp_fwd,
+    input wire                    se_done_valid,
+    input wire [  `MHN_TRK_W-1:0] se_done_trk,
+    input wire                    se_done_data,
+    input wire                    se_done_dirty,
+    input wire                    se_done_owner_lost,
+    input wire                    se_rin_valid,
+    input wire [  `MHN_RSP_W-1:0] se_rin_flit,
+    input wire                    trk_rin_take,
+    input wire                    db_din_valid,
+    input wire                    se_din_take,
+    input wire                    se_din_write,
+    input wire                    se_flt_valid,
+    input wire [  `MHN_FLT_W-1:0] se_flt,
+    input wire                    rin_head_valid,
+    input wire                    fault_room,
+    input wire                    dat_fault,
+    input wire                    rsp_fault,
+    input wire                    timer_fire
+);
+
+  localparam integer CS_N = `MHN_CSLOT_N;
+  localparam integer FAULT_DEPTH = 8;
+  localparam integer HOLD_MAX = 32;
+
+  wire [             `MHN_TRK_N-1:0] active_reg = u_jobs.active_reg;
+  wire [`MHN_TRK_N*`MHN_CSLOT_N-1:0] unsent_reg = u_jobs.unsent_reg;
+  wire [`MHN_TRK_N*`MHN_CSLOT_N-1:0] waiting_reg = u_jobs.waiting_reg;
+  wire [`MHN_TRK_N*`MHN_CSLOT_N-1:0] half_reg = u_jobs.half_reg;
+  wire [             `MHN_CRD_W-1:0] credit_reg = u_send.credit_reg;
+  wire                               send_go = u_send.send_go;
+  localparam [`MHN_CRD_W-1:0] CRD_MAX = `MHN_OUT_CRD_MAX;
+
+  // SNP OUTPUT CREDITS
+  // The checker keeps its own count of credits held from the port pulses.
+  integer held;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      held <= 0;
+    end else begin
+      held <= held + (m_snp_lcrdv ? 1 : 0) - (m_snp_flitv ? 1 : 0);
+    end
+  end
+
+  a_snp_credit_held :
+  assert property (@(posedge clk) disable iff (!rst_n) m_snp_flitv |-> held > 0);
+  a_snp_credit_max :
+  assert property (@(posedge clk) disable iff (!rst_n) held <= `MHN_OUT_CRD_MAX);
+  a_snp_credit_counter :
+  assert property (@(posedge clk) disable iff (!rst_n) send_go |-> credit_reg != 0);
+  a_partner_credit_max :
+  assert property (@(posedge clk) disable iff (!rst_n) m_snp_lcrdv |-> credit_reg != CRD_MAX);
+
+  // SNP FLIT FIELDS
+  a_snp_src :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_snp_flitv |-> m_snp_flit[`MHN_SNP_SRC] == home_nid);
+  a_snp_txn :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_snp_flitv |-> m_snp_flit[`MHN_SNP_TXN] < `MHN_TRK_N);
+
+  // RSP INPUT CREDITS AND QUEUE
+  a_rsp_credit_after_init :
+  assert property (@(posedge clk) disable iff (!rst_n) s_rsp_lcrdv |-> $past(sf_init_done));
+  a_rsp_flit_with_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_rsp_flitv |-> u_rsp_queue.granted_reg != 0);
+  a_rsp_queue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_rsp_queue.count_reg + u_rsp_queue.granted_reg <= `MHN_RSP_IN_CRD);
+  a_rin_take :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_rin_take |-> se_rin_valid && se_rin_flit[`MHN_RSP_OPCODE] == `MHN_RSP_COMP_ACK);
+
+  // JOBS
+  reg [`MHN_TRK_N-1:0] active_past;
+  always @(posedge clk) active_past <= active_reg;
+
+  a_job_free_on_issue :
+  assert property (@(posedge clk) disable iff (!rst_n) trk_snp_valid |-> !active_reg[trk_snp_trk]);
+  a_fwd_one_target :
+  assert property (@(posedge clk) disable iff (!rst_n) trk_snp_valid && trk_snp_fwd |-> $onehot(
+      trk_snp_targets
+  ));
+  a_done_was_active :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      se_done_valid |-> active_past[se_done_trk] && !active_reg[se_done_trk]);
+  a_done_data_or_lost :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      se_done_valid |-> !((se_done_data || se_done_dirty) && se_done_owner_lost));
+
+  genvar g;
+  generate
+    for (g = 0; g < `MHN_TRK_N; g = g + 1) begin : g_job
+      a_unsent_waiting :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (unsent_reg[g*CS_N+:CS_N] & ~waiting_reg[g*CS_N+:CS_N]) == 0);
+      a_half_waiting :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (half_reg[g*CS_N+:CS_N] & ~waiting_reg[g*CS_N+:CS_N]) == 0);
+      a_idle_clear :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !active_reg[g] |-> waiting_reg[g*CS_N+:CS_N] == 0);
+    end
+  endgenerate
+
+  // DAT INPUT
+  a_din_take :
+  assert property (@(posedge clk) disable iff (!rst_n) se_din_take |-> db_din_valid);
+  a_din_write :
+  assert property (@(posedge clk) disable iff (!rst_n) se_din_write |-> se_din_take);
+
+  // FAULTS
+  // Every write finds a free place, so no record is ever lost.
+  wire [3:0] fault_writes = {3'd0, dat_fault} + {3'd0, rsp_fault} + {3'd0, timer_fire};
+  a_fault_queue_no_loss :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(u_fault_queue.count_reg) + int'(fault_writes) <=
+      FAULT_DEPTH + (u_fault_queue.head_valid ? 1 : 0));
+  a_fault_queue_drains :
+  assert property (@(posedge clk) disable iff (!rst_n) u_fault_queue.head_valid |=> se_flt_valid);
+  a_rsp_waits_for_room :
+  assert property (@(posedge clk) disable iff (!rst_n) (rsp_fault || timer_fire) |-> fault_room);
+  a_fault_class :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      se_flt_valid |-> se_flt[`MHN_FLT_CLASS] inside {`MHN_FC_UNKNOWN_SRC, `MHN_FC_QUARANTINED,
+      `MHN_FC_UNEXP_RSP, `MHN_FC_DUP_SNPRESP, `MHN_FC_DIRTY_CLAIM, `MHN_FC_BAD_DATAPULL,
+      `MHN_FC_SNP_TIMEOUT});
+
+  // The logging bound rests on the RSP head never waiting long for fault room.
+  integer hold;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hold <= 0;
+    end else begin
+      hold <= (rin_head_valid && !fault_room) ? hold + 1 : 0;
+    end
+  end
+
+  a_rsp_hold_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) hold < HOLD_MAX);
+
+  // TIMER
+  a_timer_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) u_timer.count <= 256);
+
+endmodule
+
+bind mhn_snoop_engine mhn_snoop_engine_sva u_sva (.*);

@@ -1,0 +1,101 @@
+// SNP output: link credits, snoop flit build and output register.
+
+`include "mhn_defs.vh"
+
+module mhn_se_send (
+    input  wire                               clk,
+    input  wire                               rst_n,
+    input  wire [             `MHN_NID_W-1:0] home_nid,
+    input  wire [`MHN_CSLOT_N*`MHN_NID_W-1:0] er_node_nid,
+    input  wire                               m_snp_lcrdv,
+    output wire                               m_snp_flitv,
+    output wire [             `MHN_SNP_W-1:0] m_snp_flit,
+    // pick from the job table
+    input  wire                               send_any,
+    input  wire [             `MHN_TRK_W-1:0] send_trk,
+    input  wire [           `MHN_CSLOT_W-1:0] send_slot,
+    input  wire                               timer_room,
+    output wire                               send_go,
+    // S1 stage, read back from the job table
+    output reg                                s1_valid_reg,
+    output reg  [             `MHN_TRK_W-1:0] s1_trk_reg,
+    output reg  [           `MHN_CSLOT_W-1:0] s1_slot_reg,
+    input  wire [          `MHN_SNP_OP_W-1:0] s1_opcode,
+    input  wire [            `MHN_LINE_W-1:0] s1_addr,
+    input  wire [             `MHN_NID_W-1:0] s1_fwd_nid,
+    input  wire [             `MHN_TXN_W-1:0] s1_fwd_txn,
+    input  wire                               s1_ret_to_src,
+    input  wire                               s1_dngtsd,
+    input  wire                               s1_dndp,
+    input  wire [            `MHN_LPID_W-1:0] s1_lpid,
+    input  wire                               s1_lpid_valid
+);
+
+  localparam integer TRK_W = `MHN_TRK_W;
+  localparam integer CS_W = `MHN_CSLOT_W;
+  localparam integer NID_W = `MHN_NID_W;
+  localparam integer CRD_W = `MHN_CRD_W;
+
+  // CREDITS
+  reg [CRD_W-1:0] credit_reg;
+  reg [CRD_W-1:0] credit_next;
+
+  assign send_go = send_any && (credit_reg != {CRD_W{1'b0}}) && timer_room;
+
+  always @* begin
+    credit_next = credit_reg;
+    if (m_snp_lcrdv && (credit_reg != `MHN_OUT_CRD_MAX)) begin
+      credit_next = credit_next + {{(CRD_W - 1) {1'b0}}, 1'b1};
+    end
+    if (send_go) begin
+      credit_next = credit_next - {{(CRD_W - 1) {1'b0}}, 1'b1};
+    end
+  end
+
+  // SNP FLIT
+  reg                  snp_valid_reg;
+  reg [`MHN_SNP_W-1:0] snp_flit_reg;
+  reg [`MHN_SNP_W-1:0] snp_flit_next;
+
+  always @* begin
+    snp_flit_next                      = {`MHN_SNP_W{1'b0}};
+    snp_flit_next[`MHN_SNP_TGT]        = er_node_nid[s1_slot_reg*NID_W+:NID_W];
+    snp_flit_next[`MHN_SNP_SRC]        = home_nid;
+    snp_flit_next[`MHN_SNP_TXN]        = {{(`MHN_TXN_W - TRK_W) {1'b0}}, s1_trk_reg};
+    snp_flit_next[`MHN_SNP_OPCODE]     = s1_opcode;
+    snp_flit_next[`MHN_SNP_ADDR]       = s1_addr;
+    snp_flit_next[`MHN_SNP_FWDNID]     = s1_fwd_nid;
+    snp_flit_next[`MHN_SNP_FWDTXN]     = s1_fwd_txn;
+    snp_flit_next[`MHN_SNP_RETTOSRC]   = s1_ret_to_src;
+    snp_flit_next[`MHN_SNP_DNGTSD]     = s1_dngtsd;
+    snp_flit_next[`MHN_SNP_DNDP]       = s1_dndp;
+    snp_flit_next[`MHN_SNP_STASHLPID]  = s1_lpid;
+    snp_flit_next[`MHN_SNP_STASHLPIDV] = s1_lpid_valid;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      credit_reg    <= {CRD_W{1'b0}};
+      s1_valid_reg  <= 1'b0;
+      s1_trk_reg    <= {TRK_W{1'b0}};
+      s1_slot_reg   <= {CS_W{1'b0}};
+      snp_valid_reg <= 1'b0;
+      snp_flit_reg  <= {`MHN_SNP_W{1'b0}};
+    end else begin
+      credit_reg    <= credit_next;
+      s1_valid_reg  <= send_go;
+      snp_valid_reg <= s1_valid_reg;
+      if (send_go) begin
+        s1_trk_reg  <= send_trk;
+        s1_slot_reg <= send_slot;
+      end
+      if (s1_valid_reg) begin
+        snp_flit_reg <= snp_flit_next;
+      end
+    end
+  end
+
+  assign m_snp_flitv = snp_valid_reg;
+  assign m_snp_flit  = snp_flit_reg;
+
+endmodule

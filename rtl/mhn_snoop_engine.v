@@ -1,0 +1,597 @@
+// Snoop engine: SNP output, RSP input, answer checks, merge and snoop timeouts.
+
+`include "mhn_defs.vh"
+
+module mhn_snoop_engine (
+    input  wire                              clk,
+    input  wire                              rst_n,
+    input  wire [            `MHN_NID_W-1:0] home_nid,
+    input  wire                              sf_init_done,
+    input  wire [`MHN_SLOT_N*`MHN_NID_W-1:0] er_node_nid,
+    input  wire [           `MHN_SLOT_N-1:0] er_node_valid,
+    input  wire [           `MHN_SLOT_N-1:0] er_quarantined,
+    input  wire [             `MHN_TO_W-1:0] er_to_snp,
+    input  wire                              s_rsp_flitv,
+    input  wire [            `MHN_RSP_W-1:0] s_rsp_flit,
+    output wire                              s_rsp_lcrdv,
+    output wire                              m_snp_flitv,
+    output wire [            `MHN_SNP_W-1:0] m_snp_flit,
+    input  wire                              m_snp_lcrdv,
+    input  wire                              trk_snp_valid,
+    input  wire [            `MHN_TRK_W-1:0] trk_snp_trk,
+    input  wire [         `MHN_SNP_OP_W-1:0] trk_snp_opcode,
+    input  wire [          `MHN_CSLOT_N-1:0] trk_snp_targets,
+    input  wire [           `MHN_LINE_W-1:0] trk_snp_addr,
+    input  wire                              trk_snp_fwd,
+    input  wire [            `MHN_NID_W-1:0] trk_snp_fwd_nid,
+    input  wire [            `MHN_TXN_W-1:0] trk_snp_fwd_txn,
+    input  wire                              trk_snp_ret_to_src,
+    input  wire                              trk_snp_dngtsd,
+    input  wire                              trk_snp_dndp,
+    input  wire [           `MHN_LPID_W-1:0] trk_snp_lpid,
+    input  wire                              trk_snp_lpid_valid,
+    input  wire [          `MHN_CSLOT_N-1:0] trk_snp_presence,
+    input  wire                              trk_snp_owner_valid,
+    input  wire [          `MHN_CSLOT_W-1:0] trk_snp_owner,
+    output wire                              se_done_valid,
+    output wire [            `MHN_TRK_W-1:0] se_done_trk,
+    output wire                              se_done_data,
+    output wire                              se_done_dirty,
+    output wire                              se_done_fwded,
+    output wire [             `MHN_ST_W-1:0] se_done_fwd_state,
+    output wire                              se_done_pull,
+    output wire                              se_done_timeout,
+    output wire                              se_done_owner_lost,
+    output wire                              se_rin_valid,
+    output wire [            `MHN_RSP_W-1:0] se_rin_flit,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // CompAcks belong to the tracker; only the bound checker looks at its take.
+    input  wire                              trk_rin_take,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire                              db_din_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the header is read here; the data buffer takes the payload.
+    input  wire [            `MHN_DAT_W-1:0] db_din_flit,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire                              se_din_take,
+    output wire                              se_din_write,
+    output wire                              se_flt_valid,
+    output wire [            `MHN_FLT_W-1:0] se_flt
+);
+
+  localparam integer TRK_W = `MHN_TRK_W;
+  localparam integer TXN_W = `MHN_TXN_W;
+  localparam integer CS_N = `MHN_CSLOT_N;
+  localparam integer CS_W = `MHN_CSLOT_W;
+  localparam integer SLOT_N = `MHN_SLOT_N;
+  localparam integer SLOT_W = `MHN_SLOT_W;
+  localparam integer NID_W = `MHN_NID_W;
+  localparam integer OP_W = `MHN_SNP_OP_W;
+  localparam integer LINE_W = `MHN_LINE_W;
+  localparam integer ST_W = `MHN_ST_W;
+  localparam integer SEQ_W = 13;
+  localparam integer TIMER_DEPTH = 256;
+  localparam integer TIMER_INDEX_W = 8;
+
+  // answer kinds, shared with mhn_se_check
+  localparam [2:0] KIND_RESP = 3'd0;
+  localparam [2:0] KIND_RESP_FWDED = 3'd1;
+  localparam [2:0] KIND_DATA = 3'd2;
+  localparam [2:0] KIND_DATA_PTL = 3'd3;
+  localparam [2:0] KIND_DATA_FWDED = 3'd4;
+
+  integer                  idx1;
+
+  // PENDING QUARANTINE
+  // A snoop timeout quarantines its target, but the error unit shows that a
+  // few cycles later. Until then the slot is treated here as quarantined, so
+  // a late answer is logged QUARANTINED and other waits on it end at once.
+  reg     [      CS_N-1:0] timed_out_reg;
+  wire    [      CS_N-1:0] quarantined = er_quarantined[CS_N-1:0] | timed_out_reg;
+
+  // RSP INPUT
+  wire                     rin_head_valid;
+  wire    [`MHN_RSP_W-1:0] rin_flit;
+  wire    [ `MHN_TO_W-1:0] rin_time;
+  wire    [ `MHN_TO_W-1:0] now;
+  wire                     fault_room;
+  wire                     rin_show = rin_head_valid && fault_room;
+
+  mhn_se_rsp_queue u_rsp_queue (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .sf_init_done(sf_init_done),
+      .s_rsp_flitv (s_rsp_flitv),
+      .s_rsp_flit  (s_rsp_flit),
+      .s_rsp_lcrdv (s_rsp_lcrdv),
+      .now         (now),
+      .pop         (rin_show),
+      .head_valid  (rin_head_valid),
+      .head_flit   (rin_flit),
+      .head_time   (rin_time)
+  );
+
+  assign se_rin_valid = rin_show;
+  assign se_rin_flit  = rin_flit;
+
+  // SOURCE LOOKUP
+  // The lowest valid slot whose NID matches names the source.
+  reg               rsp_src_hit;
+  reg  [SLOT_W-1:0] rsp_src_slot;
+  reg               dat_src_hit;
+  reg  [SLOT_W-1:0] dat_src_slot;
+
+  wire [ NID_W-1:0] rsp_src = rin_flit[`MHN_RSP_SRC];
+  wire [ NID_W-1:0] dat_src = db_din_flit[`MHN_DAT_SRC];
+
+  always @* begin
+    rsp_src_hit  = 1'b0;
+    rsp_src_slot = {SLOT_W{1'b0}};
+    dat_src_hit  = 1'b0;
+    dat_src_slot = {SLOT_W{1'b0}};
+    for (idx1 = SLOT_N - 1; idx1 >= 0; idx1 = idx1 - 1) begin
+      if (er_node_valid[idx1] && (er_node_nid[idx1*NID_W+:NID_W] == rsp_src)) begin
+        rsp_src_hit  = 1'b1;
+        rsp_src_slot = idx1[SLOT_W-1:0];
+      end
+      if (er_node_valid[idx1] && (er_node_nid[idx1*NID_W+:NID_W] == dat_src)) begin
+        dat_src_hit  = 1'b1;
+        dat_src_slot = idx1[SLOT_W-1:0];
+      end
+    end
+  end
+
+  // JOB TABLE PORTS
+  wire rsp_active;
+  wire rsp_sent;
+  wire rsp_waiting;
+  wire rsp_half;
+  wire rsp_is_owner;
+  wire rsp_in_presence;
+  wire rsp_dndp;
+  wire [OP_W-1:0] rsp_snp_opcode;
+  wire [LINE_W-1:0] rsp_addr;
+  wire dat_active;
+  wire dat_sent;
+  wire dat_waiting;
+  wire dat_half;
+  wire dat_is_owner;
+  wire dat_in_presence;
+  wire dat_dndp;
+  wire dat_accepted;
+  wire dat_same_header;
+  wire [OP_W-1:0] dat_snp_opcode;
+  wire [LINE_W-1:0] dat_addr;
+  wire timer_active;
+  wire timer_waiting;
+  wire [SEQ_W-1:0] timer_issue_seq;
+  wire [OP_W-1:0] timer_snp_opcode;
+  wire [LINE_W-1:0] timer_addr;
+
+  // RSP DECODE
+  wire [`MHN_RSP_OP_W-1:0] rsp_opcode = rin_flit[`MHN_RSP_OPCODE];
+  wire [TXN_W-1:0] rsp_txn = rin_flit[`MHN_RSP_TXN];
+  wire [TRK_W-1:0] rsp_trk = rsp_txn[TRK_W-1:0];
+  wire [CS_W-1:0] rsp_cslot = rsp_src_slot[CS_W-1:0];
+  wire [ST_W-1:0] rsp_fwd_field = rin_flit[`MHN_RSP_FWDSTATE];
+  wire rsp_fwded_op = (rsp_opcode == `MHN_RSP_SNP_RESP_FWDED);
+  wire rsp_is_snoop = (rsp_opcode == `MHN_RSP_SNP_RESP) || rsp_fwded_op;
+  wire rsp_is_ack = (rsp_opcode == `MHN_RSP_COMP_ACK);
+  wire rsp_caching = rsp_src_hit && !rsp_src_slot[SLOT_W-1];
+  wire timer_fire;
+  wire [CS_W-1:0] timer_slot;
+  // A flit from the slot whose wait expires in this cycle is late.
+  wire rsp_quar = rsp_src_hit && (er_quarantined[rsp_src_slot] ||
+      (rsp_caching && (quarantined[rsp_cslot] || (timer_fire && (timer_slot == rsp_cslot)))));
+  wire rsp_job = rsp_active && (rsp_txn[TXN_W-1:TRK_W] == {(TXN_W - TRK_W) {1'b0}});
+  wire rsp_target = rsp_job && rsp_caching && rsp_sent;
+  // bits 46:45 of a SnpResp are reserved and ignored
+  wire rsp_pull_field = !rsp_fwded_op && rsp_fwd_field[0];
+  wire rsp_allowed;
+  wire rsp_pull_ok;
+  wire rsp_pull_bad;
+
+  mhn_se_check u_rsp_check (
+      .snp_opcode (rsp_snp_opcode),
+      .kind       (rsp_fwded_op ? KIND_RESP_FWDED : KIND_RESP),
+      .resp       (rin_flit[`MHN_RSP_RESP]),
+      .fwd_state  (rsp_fwd_field),
+      .pull_bit   (rsp_fwd_field[0]),
+      .is_owner   (rsp_is_owner),
+      .in_presence(rsp_in_presence),
+      .dndp       (rsp_dndp),
+      .allowed    (rsp_allowed),
+      .pull_ok    (rsp_pull_ok),
+      .pull_bad   (rsp_pull_bad)
+  );
+
+  // DAT DECODE
+  wire [`MHN_DAT_OP_W-1:0] dat_opcode = db_din_flit[`MHN_DAT_OPCODE];
+  wire [TXN_W-1:0] dat_txn = db_din_flit[`MHN_DAT_TXN];
+  wire [TRK_W-1:0] dat_trk = dat_txn[TRK_W-1:0];
+  wire [CS_W-1:0] dat_cslot = dat_src_slot[CS_W-1:0];
+  wire dat_beat = db_din_flit[`MHN_DAT_DATAID];
+  wire [ST_W-1:0] dat_resp = db_din_flit[`MHN_DAT_RESP];
+  wire [ST_W-1:0] dat_fwd_field = db_din_flit[`MHN_DAT_FWDSTATE];
+  wire                     dat_is_snoop = (dat_opcode == `MHN_DAT_SNP_RESP_DATA) ||
+      (dat_opcode == `MHN_DAT_SNP_RESP_DATA_PTL) || (dat_opcode == `MHN_DAT_SNP_RESP_DATA_FWDED);
+  wire [2:0] dat_kind = (dat_opcode == `MHN_DAT_SNP_RESP_DATA_PTL) ? KIND_DATA_PTL :
+      (dat_opcode == `MHN_DAT_SNP_RESP_DATA_FWDED) ? KIND_DATA_FWDED : KIND_DATA;
+  wire dat_valid = db_din_valid && dat_is_snoop;
+  wire dat_caching = dat_src_hit && !dat_src_slot[SLOT_W-1];
+  wire dat_quar = dat_src_hit && (er_quarantined[dat_src_slot] || (dat_caching && quarantined[dat_cslot]));
+  wire dat_job = dat_active && (dat_txn[TXN_W-1:TRK_W] == {(TXN_W - TRK_W) {1'b0}});
+  wire dat_target = dat_job && dat_caching && dat_sent;
+  wire dat_allowed;
+  wire dat_pull_bad;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Data answers never carry an allowed DataPull.
+  wire dat_pull_ok;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  mhn_se_check u_dat_check (
+      .snp_opcode (dat_snp_opcode),
+      .kind       (dat_kind),
+      .resp       (dat_resp),
+      .fwd_state  (dat_fwd_field),
+      .pull_bit   (dat_fwd_field[0]),
+      .is_owner   (dat_is_owner),
+      .in_presence(dat_in_presence),
+      .dndp       (dat_dndp),
+      .allowed    (dat_allowed),
+      .pull_ok    (dat_pull_ok),
+      .pull_bad   (dat_pull_bad)
+  );
+
+  // DAT OUTCOME
+  // The first beat is checked against the answer set, the second against the
+  // first. A rejected answer still swallows its second beat without a record.
+  // Snoop data that belongs to no snoop of ours is left to the data buffer,
+  // which logs it as UNEXP_DAT.
+  wire dat_unknown = dat_valid && !dat_src_hit;
+  wire dat_quar_flit = dat_valid && dat_quar;
+  wire dat_live = dat_valid && dat_src_hit && !dat_quar && dat_target;
+  wire dat_first = dat_live && !dat_half && dat_waiting;
+  wire dat_first_ok = dat_first && dat_allowed;
+  wire dat_claim = dat_first && !dat_allowed;
+  wire dat_bad_pull = dat_first_ok && dat_pull_bad;
+  wire dat_second = dat_live && dat_half;
+  wire dat_second_checked = dat_second && dat_accepted && dat_is_owner;
+  wire dat_second_ok = dat_second_checked && dat_same_header;
+  wire dat_mismatch = dat_second_checked && !dat_same_header;
+  wire dat_dup = dat_live && !dat_half && !dat_waiting;
+  wire dat_lost = (dat_claim && dat_is_owner) || dat_mismatch;
+
+  assign se_din_take  = dat_valid && (!dat_src_hit || dat_quar || dat_target);
+  assign se_din_write = dat_first_ok || dat_second_ok;
+
+  // RSP OUTCOME
+  // A DAT answer from the same target in the same cycle wins, and the RSP
+  // answer counts as a duplicate.
+  wire dat_touch = dat_live && (dat_trk == rsp_trk) && (dat_cslot == rsp_cslot);
+  wire rsp_open = rsp_waiting && !rsp_half && !dat_touch;
+  wire rsp_unknown = rin_show && !rsp_is_ack && !rsp_src_hit;
+  wire rsp_quar_flit = rin_show && !rsp_is_ack && rsp_quar;
+  wire rsp_live = rin_show && rsp_is_snoop && rsp_src_hit && !rsp_quar;
+  wire rsp_answer = rsp_live && rsp_target && rsp_open;
+  wire rsp_accept = rsp_answer && rsp_allowed;
+  wire rsp_claim = rsp_answer && !rsp_allowed;
+  wire rsp_bad_pull = rsp_accept && rsp_pull_bad;
+  wire rsp_dup = rsp_live && rsp_target && !rsp_open;
+  wire rsp_stray = rsp_live && !rsp_target;
+  wire rsp_other = rin_show && !rsp_is_snoop && !rsp_is_ack && rsp_src_hit && !rsp_quar;
+
+  // TIMEOUTS
+  wire timer_expired;
+  wire [TRK_W-1:0] timer_trk;
+  wire [`MHN_TO_W-1:0] timer_time;
+  wire [SEQ_W-1:0] timer_seq;
+  wire [SEQ_W-1:0] timer_next_seq;
+  wire timer_room;
+  wire s1_valid;
+  wire [TRK_W-1:0] s1_trk;
+  wire [CS_W-1:0] s1_slot;
+
+  // An entry from before the job was issued has a negative age and is stale.
+  wire [SEQ_W-1:0] timer_age = timer_seq - timer_issue_seq;
+  wire timer_current = !timer_age[SEQ_W-1];
+  // The RSP queue keeps arrival order, so once its head came after the
+  // deadline no answer that met it is left. Snoop data carries no port
+  // cycle, so a data beat shown in the expiry cycle still counts.
+  wire [`MHN_TO_W-1:0] rin_wait = rin_time - timer_time;
+  wire rin_early = rin_head_valid && (rin_wait <= er_to_snp) && !rin_wait[`MHN_TO_W-1];
+  wire timer_touch = dat_live && (dat_trk == timer_trk) && (dat_cslot == timer_slot);
+  wire timer_due = timer_expired && timer_active && timer_current && timer_waiting &&
+      !quarantined[timer_slot];
+  wire timer_pop = timer_expired && !timer_touch && !rin_early && (fault_room || !timer_due);
+  assign timer_fire = timer_pop && timer_due;
+
+  mhn_se_timer #(
+      .DEPTH  (TIMER_DEPTH),
+      .INDEX_W(TIMER_INDEX_W),
+      .SEQ_W  (SEQ_W)
+  ) u_timer (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .er_to_snp   (er_to_snp),
+      .push        (s1_valid),
+      .push_trk    (s1_trk),
+      .push_slot   (s1_slot),
+      .pop         (timer_pop),
+      .head_expired(timer_expired),
+      .head_trk    (timer_trk),
+      .head_slot   (timer_slot),
+      .head_seq    (timer_seq),
+      .next_seq    (timer_next_seq),
+      .head_time   (timer_time),
+      .now         (now),
+      .room        (timer_room)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      timed_out_reg <= {CS_N{1'b0}};
+    end else begin
+      timed_out_reg <= (timed_out_reg & ~er_quarantined[CS_N-1:0] & er_node_valid[CS_N-1:0]) |
+          ({CS_N{timer_fire}} & ({{(CS_N - 1) {1'b0}}, 1'b1} << timer_slot));
+    end
+  end
+
+  // JOB TABLE
+  wire send_any;
+  wire [TRK_W-1:0] send_trk;
+  wire [CS_W-1:0] send_slot;
+  wire send_go;
+  wire [OP_W-1:0] s1_opcode;
+  wire [LINE_W-1:0] s1_addr;
+  wire [NID_W-1:0] s1_fwd_nid;
+  wire [TXN_W-1:0] s1_fwd_txn;
+  wire s1_ret_to_src;
+  wire s1_dngtsd;
+  wire s1_dndp;
+  wire [`MHN_LPID_W-1:0] s1_lpid;
+  wire s1_lpid_valid;
+
+  mhn_se_jobs #(
+      .SEQ_W(SEQ_W)
+  ) u_jobs (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .quarantined        (quarantined),
+      .trk_snp_valid      (trk_snp_valid),
+      .trk_snp_trk        (trk_snp_trk),
+      .trk_snp_opcode     (trk_snp_opcode),
+      .trk_snp_targets    (trk_snp_targets),
+      .trk_snp_addr       (trk_snp_addr),
+      .trk_snp_fwd        (trk_snp_fwd),
+      .trk_snp_fwd_nid    (trk_snp_fwd_nid),
+      .trk_snp_fwd_txn    (trk_snp_fwd_txn),
+      .trk_snp_ret_to_src (trk_snp_ret_to_src),
+      .trk_snp_dngtsd     (trk_snp_dngtsd),
+      .trk_snp_dndp       (trk_snp_dndp),
+      .trk_snp_lpid       (trk_snp_lpid),
+      .trk_snp_lpid_valid (trk_snp_lpid_valid),
+      .trk_snp_presence   (trk_snp_presence),
+      .trk_snp_owner_valid(trk_snp_owner_valid),
+      .trk_snp_owner      (trk_snp_owner),
+      .issue_seq          (timer_next_seq),
+      .send_any           (send_any),
+      .send_trk           (send_trk),
+      .send_slot          (send_slot),
+      .send_go            (send_go),
+      .rsp_trk            (rsp_trk),
+      .rsp_slot           (rsp_cslot),
+      .rsp_answer         (rsp_answer),
+      .rsp_accept         (rsp_accept),
+      .rsp_fwded          (rsp_fwded_op),
+      .rsp_fwd_state      (rsp_fwd_field),
+      .rsp_pull           (rsp_pull_ok),
+      .rsp_lost           (rsp_claim && rsp_is_owner),
+      .rsp_active         (rsp_active),
+      .rsp_sent           (rsp_sent),
+      .rsp_waiting        (rsp_waiting),
+      .rsp_half           (rsp_half),
+      .rsp_is_owner       (rsp_is_owner),
+      .rsp_in_presence    (rsp_in_presence),
+      .rsp_dndp           (rsp_dndp),
+      .rsp_snp_opcode     (rsp_snp_opcode),
+      .rsp_addr           (rsp_addr),
+      .dat_trk            (dat_trk),
+      .dat_slot           (dat_cslot),
+      .dat_first          (dat_first),
+      .dat_first_ok       (dat_first_ok),
+      .dat_opcode         (dat_opcode),
+      .dat_resp           (dat_resp),
+      .dat_fwd_state      (dat_fwd_field),
+      .dat_beat           (dat_beat),
+      .dat_finish         (dat_second),
+      .dat_second_ok      (dat_second_ok),
+      .dat_lost           (dat_lost),
+      .dat_active         (dat_active),
+      .dat_sent           (dat_sent),
+      .dat_waiting        (dat_waiting),
+      .dat_half           (dat_half),
+      .dat_is_owner       (dat_is_owner),
+      .dat_in_presence    (dat_in_presence),
+      .dat_dndp           (dat_dndp),
+      .dat_accepted       (dat_accepted),
+      .dat_same_header    (dat_same_header),
+      .dat_snp_opcode     (dat_snp_opcode),
+      .dat_addr           (dat_addr),
+      .timer_trk          (timer_trk),
+      .timer_slot         (timer_slot),
+      .timer_fire         (timer_fire),
+      .timer_active       (timer_active),
+      .timer_waiting      (timer_waiting),
+      .timer_issue_seq    (timer_issue_seq),
+      .timer_snp_opcode   (timer_snp_opcode),
+      .timer_addr         (timer_addr),
+      .s1_trk             (s1_trk),
+      .s1_opcode          (s1_opcode),
+      .s1_addr            (s1_addr),
+      .s1_fwd_nid         (s1_fwd_nid),
+      .s1_fwd_txn         (s1_fwd_txn),
+      .s1_ret_to_src      (s1_ret_to_src),
+      .s1_dngtsd          (s1_dngtsd),
+      .s1_dndp            (s1_dndp),
+      .s1_lpid            (s1_lpid),
+      .s1_lpid_valid      (s1_lpid_valid),
+      .se_done_valid      (se_done_valid),
+      .se_done_trk        (se_done_trk),
+      .se_done_data       (se_done_data),
+      .se_done_dirty      (se_done_dirty),
+      .se_done_fwded      (se_done_fwded),
+      .se_done_fwd_state  (se_done_fwd_state),
+      .se_done_pull       (se_done_pull),
+      .se_done_timeout    (se_done_timeout),
+      .se_done_owner_lost (se_done_owner_lost)
+  );
+
+  // SNP OUTPUT
+  mhn_se_send u_send (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .home_nid     (home_nid),
+      .er_node_nid  (er_node_nid[CS_N*NID_W-1:0]),
+      .m_snp_lcrdv  (m_snp_lcrdv),
+      .m_snp_flitv  (m_snp_flitv),
+      .m_snp_flit   (m_snp_flit),
+      .send_any     (send_any),
+      .send_trk     (send_trk),
+      .send_slot    (send_slot),
+      .timer_room   (timer_room),
+      .send_go      (send_go),
+      .s1_valid_reg (s1_valid),
+      .s1_trk_reg   (s1_trk),
+      .s1_slot_reg  (s1_slot),
+      .s1_opcode    (s1_opcode),
+      .s1_addr      (s1_addr),
+      .s1_fwd_nid   (s1_fwd_nid),
+      .s1_fwd_txn   (s1_fwd_txn),
+      .s1_ret_to_src(s1_ret_to_src),
+      .s1_dngtsd    (s1_dngtsd),
+      .s1_dndp      (s1_dndp),
+      .s1_lpid      (s1_lpid),
+      .s1_lpid_valid(s1_lpid_valid)
+  );
+
+  // FAULT CLASSES
+  // One record per flit. A DataPull that is ignored is logged only when the
+  // rest of the answer is in its set.
+  reg [`MHN_FC_W-1:0] dat_class;
+  reg [`MHN_FC_W-1:0] rsp_class;
+
+  always @* begin
+    dat_class = `MHN_FC_BAD_DATAPULL;
+    if (dat_unknown) begin
+      dat_class = `MHN_FC_UNKNOWN_SRC;
+    end else if (dat_quar_flit) begin
+      dat_class = `MHN_FC_QUARANTINED;
+    end else if (dat_dup) begin
+      dat_class = `MHN_FC_DUP_SNPRESP;
+    end else if (dat_claim || dat_mismatch) begin
+      dat_class = `MHN_FC_DIRTY_CLAIM;
+    end
+    rsp_class = `MHN_FC_UNEXP_RSP;
+    if (rsp_unknown) begin
+      rsp_class = `MHN_FC_UNKNOWN_SRC;
+    end else if (rsp_quar_flit) begin
+      rsp_class = `MHN_FC_QUARANTINED;
+    end else if (rsp_stray && rsp_pull_field) begin
+      rsp_class = `MHN_FC_BAD_DATAPULL;
+    end else if (rsp_dup) begin
+      rsp_class = `MHN_FC_DUP_SNPRESP;
+    end else if (rsp_claim) begin
+      rsp_class = `MHN_FC_DIRTY_CLAIM;
+    end else if (rsp_bad_pull) begin
+      rsp_class = `MHN_FC_BAD_DATAPULL;
+    end
+  end
+
+  // FAULT RECORDS
+  // A record names the tracker entry when the flit came from one of its
+  // snoop targets.
+  reg  [`MHN_FLT_W-1:0] dat_record;
+  reg  [`MHN_FLT_W-1:0] rsp_record;
+  reg  [`MHN_FLT_W-1:0] timer_record;
+  wire                  dat_in_job = dat_live;
+  wire                  rsp_in_job = rsp_live && rsp_target;
+
+  always @* begin
+    dat_record                  = {`MHN_FLT_W{1'b0}};
+    dat_record[`MHN_FLT_CLASS]  = dat_class;
+    dat_record[`MHN_FLT_NID]    = dat_src;
+    dat_record[`MHN_FLT_TXN]    = dat_txn;
+    dat_record[`MHN_FLT_OPCODE] = {{(`MHN_REQ_OP_W - `MHN_DAT_OP_W) {1'b0}}, dat_opcode};
+    dat_record[`MHN_FLT_TRKV]   = dat_in_job;
+    if (dat_in_job) begin
+      dat_record[`MHN_FLT_ADDR] = {dat_addr, 6'b0};
+      dat_record[`MHN_FLT_TRK]  = dat_trk;
+    end
+
+    rsp_record                  = {`MHN_FLT_W{1'b0}};
+    rsp_record[`MHN_FLT_CLASS]  = rsp_class;
+    rsp_record[`MHN_FLT_NID]    = rsp_src;
+    rsp_record[`MHN_FLT_TXN]    = rsp_txn;
+    rsp_record[`MHN_FLT_OPCODE] = {{(`MHN_REQ_OP_W - `MHN_RSP_OP_W) {1'b0}}, rsp_opcode};
+    rsp_record[`MHN_FLT_TRKV]   = rsp_in_job;
+    if (rsp_in_job) begin
+      rsp_record[`MHN_FLT_ADDR] = {rsp_addr, 6'b0};
+      rsp_record[`MHN_FLT_TRK]  = rsp_trk;
+    end
+
+    timer_record                  = {`MHN_FLT_W{1'b0}};
+    timer_record[`MHN_FLT_CLASS]  = `MHN_FC_SNP_TIMEOUT;
+    timer_record[`MHN_FLT_NID]    = er_node_nid[timer_slot*NID_W+:NID_W];
+    timer_record[`MHN_FLT_TXN]    = {{(TXN_W - TRK_W) {1'b0}}, timer_trk};
+    timer_record[`MHN_FLT_OPCODE] = {{(`MHN_REQ_OP_W - OP_W) {1'b0}}, timer_snp_opcode};
+    timer_record[`MHN_FLT_ADDR]   = {timer_addr, 6'b0};
+    timer_record[`MHN_FLT_TRK]    = timer_trk;
+    timer_record[`MHN_FLT_TRKV]   = 1'b1;
+  end
+
+  // FAULT QUEUE
+  // The fault port takes one record a cycle. DAT cannot wait, so it always
+  // writes, while RSP and the timer run only while three places are free.
+  // A record then waits at most eight cycles in the queue. Without snoop data
+  // faults the RSP head is held at most two cycles per pop, so an RSP flit
+  // (at most seven ahead of it) reaches se_flt within about 35 cycles of its
+  // port cycle. Each faulty snoop data flit in that time adds a cycle, so a
+  // node sending bad snoop data every cycle holds RSP back for as long as it
+  // does. The bound checker flags a head held for 32 cycles.
+  wire                  dat_fault = dat_unknown || dat_quar_flit || dat_dup || dat_claim ||
+      dat_mismatch || dat_bad_pull;
+  wire                  rsp_fault = rsp_unknown || rsp_quar_flit || rsp_stray || rsp_other ||
+      rsp_dup || rsp_claim || rsp_bad_pull;
+  wire fault_head_valid;
+  wire [`MHN_FLT_W-1:0] fault_head;
+  reg flt_valid_reg;
+  reg [`MHN_FLT_W-1:0] flt_reg;
+
+  mhn_se_fault_queue u_fault_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .wr_valid  ({timer_fire, rsp_fault, dat_fault}),
+      .wr_rec    ({timer_record, rsp_record, dat_record}),
+      .pop       (fault_head_valid),
+      .head_valid(fault_head_valid),
+      .head_rec  (fault_head),
+      .room      (fault_room)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      flt_valid_reg <= 1'b0;
+      flt_reg       <= {`MHN_FLT_W{1'b0}};
+    end else begin
+      flt_valid_reg <= fault_head_valid;
+      if (fault_head_valid) begin
+        flt_reg <= fault_head;
+      end
+    end
+  end
+
+  assign se_flt_valid = flt_valid_reg;
+  assign se_flt       = flt_reg;
+
+endmodule
