@@ -90,8 +90,6 @@
 /* LOG RECORD WORD 0 */
 #define MHN_LOG_W0_CLASS_SHIFT          0u
 #define MHN_LOG_W0_CLASS_MASK           0x1Fu
-#define MHN_LOG_W0_CHANNEL_SHIFT        5u
-#define MHN_LOG_W0_CHANNEL_MASK         0x3u
 #define MHN_LOG_W0_TRK_VALID            7u    /* bit number */
 #define MHN_LOG_W0_TRK_SHIFT            8u
 #define MHN_LOG_W0_TRK_MASK             0x7Fu
@@ -106,12 +104,6 @@
 #define MHN_LOG_W1_SRC_NID_SHIFT        12u
 #define MHN_LOG_W1_SRC_NID_MASK         0x7FFu
 #define MHN_LOG_W1_SRC_VALID            23u   /* bit number */
-
-/* LOG RECORD CHANNELS */
-#define MHN_LOG_CH_NONE                 0u
-#define MHN_LOG_CH_REQ                  1u
-#define MHN_LOG_CH_RSP                  2u
-#define MHN_LOG_CH_DAT                  3u
 
 /* Word 2 holds PA[37:6] and word 3 the cycle the record was written. */
 #define MHN_LOG_PA(w0, w2) \

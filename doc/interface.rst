@@ -2570,8 +2570,8 @@ Syndrome log record
      - fault class code
    * -
      - 6:5
-     - CHANNEL
-     - 0 none (timer, AXI, sweep), 1 REQ, 2 RSP, 3 DAT
+     - reserved
+     - 0
    * -
      - 7
      - TRK_VALID
@@ -2583,8 +2583,8 @@ Syndrome log record
    * -
      - 21:15
      - OPCODE
-     - the flit's opcode (CHANNEL 1 to 3), else the request opcode of the
-       entry when TRK_VALID, else 0
+     - the opcode of the flit that shows the fault, else the request opcode
+       of the entry when TRK_VALID, else 0
    * -
      - 31:22
      - LINE_HI
@@ -2592,8 +2592,8 @@ Syndrome log record
    * - W1
      - 11:0
      - TXNID
-     - the flit's TxnID (CHANNEL 1 to 3), else the requester's TxnID of the
-       entry when TRK_VALID, else 0
+     - the TxnID of the flit that shows the fault, else the requester's
+       TxnID of the entry when TRK_VALID, else 0
    * -
      - 22:12
      - SRC_NID

@@ -55,15 +55,7 @@ module mhn_err_regs (
   localparam integer NODE_CNT_W = 16;
   localparam integer OVF_CNT_W = 16;
   localparam integer LOG_REC_W = 120;
-  localparam [2:0] UNIT_ING = 3'd0;  // arbiter sources, one per fault port
-  localparam [2:0] UNIT_TRK = 3'd1;
-  localparam [2:0] UNIT_SE = 3'd2;
-  localparam [2:0] UNIT_DB = 3'd3;
-  localparam [2:0] UNIT_ERR = 3'd5;
-  localparam [1:0] CHAN_NONE = 2'd0;  // CHANNEL field of a log record
-  localparam [1:0] CHAN_REQ = 2'd1;
-  localparam [1:0] CHAN_RSP = 2'd2;
-  localparam [1:0] CHAN_DAT = 2'd3;
+  localparam [2:0] UNIT_ERR = 3'd5;  // arbiter source of the quarantine records
   localparam [2:0] SRC_LAST = UNIT_ERR;  // the quarantine records are the last source
   localparam [CLASS_CNT_W-1:0] CLASS_CNT_MAX = {CLASS_CNT_W{1'b1}};
   localparam [NODE_CNT_W-1:0] NODE_CNT_MAX = {NODE_CNT_W{1'b1}};
@@ -201,7 +193,6 @@ module mhn_err_regs (
   // STAGE B: SOURCE SLOT LOOKUP
   reg                    b_valid_reg;
   reg  [ `MHN_FLT_W-1:0] b_flt_reg;
-  reg  [            2:0] b_unit_reg;
   reg                    b_slot_found;
   reg  [`MHN_SLOT_W-1:0] b_slot;
 
@@ -219,7 +210,6 @@ module mhn_err_regs (
   // STAGE C: COUNT, QUARANTINE AND LOG
   reg c_valid_reg;
   reg [`MHN_FLT_W-1:0] c_flt_reg;
-  reg [2:0] c_unit_reg;
   reg c_slot_found_reg;
   reg [`MHN_SLOT_W-1:0] c_slot_reg;
 
@@ -240,24 +230,6 @@ module mhn_err_regs (
       c_node_cnt_new >= {{(NODE_CNT_W - 8) {1'b0}}, quar_thr_reg};
   wire c_quarantine = c_node_fault && (c_timeout || c_threshold_hit) && !quar_reg[c_slot_reg];
 
-  // The fault record carries no channel, so it follows from the port and the class. A timer,
-  // credit, AXI or quarantine fault has none.
-  reg [1:0] c_channel;
-
-  always @(*) begin
-    if (c_class == `MHN_FC_CREDIT_UNUSED || c_class >= `MHN_FC_SNP_TIMEOUT) begin
-      c_channel = CHAN_NONE;
-    end else begin
-      case (c_unit_reg)
-        UNIT_ING: c_channel = CHAN_REQ;
-        UNIT_TRK: c_channel = (c_class == `MHN_FC_UNEXP_DAT) ? CHAN_DAT : CHAN_RSP;
-        UNIT_SE:  c_channel = CHAN_RSP;
-        UNIT_DB:  c_channel = CHAN_DAT;
-        default:  c_channel = CHAN_NONE;
-      endcase
-    end
-  end
-
   // LOG RECORD
   /* verilator lint_off UNUSEDSIGNAL */  // PA[5:0] is not logged, records hold the line
   wire [`MHN_PA_W-1:0] c_addr = c_flt_reg[`MHN_FLT_ADDR];
@@ -273,7 +245,7 @@ module mhn_err_regs (
     c_flt_reg[`MHN_FLT_OPCODE],
     c_flt_reg[`MHN_FLT_TRK],
     c_flt_reg[`MHN_FLT_TRKV],
-    c_channel,
+    2'b00,
     c_class
   };
 
@@ -618,9 +590,7 @@ module mhn_err_regs (
   // FAULT PIPELINE DATA
   always @(posedge clk) begin
     b_flt_reg        <= arb_flt;
-    b_unit_reg       <= arb_pick;
     c_flt_reg        <= b_flt_reg;
-    c_unit_reg       <= b_unit_reg;
     c_slot_found_reg <= b_slot_found;
     c_slot_reg       <= b_slot;
   end
