@@ -1,0 +1,210 @@
+// Bound checkers for the data buffer: DAT credits, queues, bank use, read ports and sends.
+
+`include "mhn_defs.vh"
+
+module mhn_data_buffer_sva (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  sf_init_done,
+    input logic                  s_dat_flitv,
+    input logic                  s_dat_lcrdv,
+    input logic                  db_din_valid,
+    input logic                  trk_din_take,
+    input logic                  se_din_take,
+    input logic                  trk_ds_valid,
+    input logic [           1:0] trk_ds_beats,
+    input logic                  mi_fill_valid,
+    input logic                  mi_brd_valid,
+    input logic                  db_brd_ready,
+    input logic [`MHN_TRK_W-1:0] mi_brd_line,
+    input logic                  mi_brd_beat,
+    input logic                  db_brd_rvalid,
+    input logic                  at_brd_valid,
+    input logic                  db_at_brd_ready,
+    input logic                  db_at_brd_rvalid,
+    input logic                  at_bwr_valid,
+    input logic                  db_at_bwr_ready,
+    input logic                  db_flt_valid,
+    // internal state
+    input logic [           3:0] dinq_count_reg,
+    input logic [           3:0] din_crd_owed_reg,
+    input logic                  fs_valid_reg,
+    input logic                  fs_live_reg,
+    input logic                  fs_killed,
+    input logic [          31:0] fill_mask,
+    input logic                  fill_use,
+    input logic                  din_show,
+    input logic                  ds_go,
+    input logic                  mi_go,
+    input logic                  at_go,
+    input logic                  bwr_go,
+    input logic                  din_wr,
+    input logic [           1:0] fs_bank,
+    input logic [           1:0] dh_bank,
+    input logic [           1:0] ds_bank,
+    input logic [           1:0] mi_bank,
+    input logic [           1:0] at_bank,
+    input logic [           1:0] bwr_bank
+);
+
+  localparam int SLOTS = `MHN_DAT_IN_CRD;
+
+  // DAT IN CREDITS AND QUEUE
+  a_no_credit_in_reset :
+  assert property (@(posedge clk) !rst_n |=> !s_dat_lcrdv);
+
+  a_no_credit_before_init :
+  assert property (@(posedge clk) disable iff (!rst_n) s_dat_lcrdv |-> $past(sf_init_done));
+
+  a_slots_conserved :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(din_crd_owed_reg) + int'(dinq_count_reg) <= SLOTS);
+
+  a_din_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) s_dat_flitv |-> int'(dinq_count_reg) < SLOTS);
+
+  a_din_one_taker :
+  assert property (@(posedge clk) disable iff (!rst_n) db_din_valid |-> !(trk_din_take && se_din_take));
+
+  a_din_take_only_shown :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (trk_din_take || se_din_take) |-> db_din_valid);
+
+  a_unexp_logged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      db_din_valid && !trk_din_take && !se_din_take |=> db_flt_valid);
+
+  // FILLS
+  // The fill stage holds one R beat and is reloaded every cycle: a beat that still has bytes
+  // to fill must be written in its stage cycle, or the next beat would overwrite it.
+  a_fill_never_lost :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fs_valid_reg && fs_live_reg && !fs_killed && fill_mask != '0 |-> fill_use);
+
+  a_fill_owns_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_use |-> !(din_show && din_wr && dh_bank == fs_bank) && !(ds_go && ds_bank == fs_bank) &&
+      !(mi_go && mi_bank == fs_bank) && !(at_go && at_bank == fs_bank) &&
+      !(bwr_go && bwr_bank == fs_bank));
+
+  a_fill_staged :
+  assert property (@(posedge clk) disable iff (!rst_n) mi_fill_valid |=> fs_valid_reg);
+
+  // BANK USE
+  // Every bank does at most one operation a cycle.
+  function automatic int bank_users(input int bank);
+    int n;
+    n = (fill_use && int'(fs_bank) == bank) ? 1 : 0;
+    if (din_show && din_wr && int'(dh_bank) == bank) n++;
+    if (ds_go && int'(ds_bank) == bank) n++;
+    if (mi_go && int'(mi_bank) == bank) n++;
+    if (at_go && int'(at_bank) == bank) n++;
+    if (bwr_go && int'(bwr_bank) == bank) n++;
+    return n;
+  endfunction
+
+  a_bank0_single :
+  assert property (@(posedge clk) disable iff (!rst_n) bank_users(0) <= 1);
+  a_bank1_single :
+  assert property (@(posedge clk) disable iff (!rst_n) bank_users(1) <= 1);
+  a_bank2_single :
+  assert property (@(posedge clk) disable iff (!rst_n) bank_users(2) <= 1);
+  a_bank3_single :
+  assert property (@(posedge clk) disable iff (!rst_n) bank_users(3) <= 1);
+
+  // READ PORTS
+  a_brd_return :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mi_brd_valid && db_brd_ready |=> db_brd_rvalid);
+
+  a_brd_no_spurious :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(mi_brd_valid && db_brd_ready) |=> !db_brd_rvalid);
+
+  a_brd_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mi_brd_valid && !db_brd_ready |=> mi_brd_valid && $stable(
+      mi_brd_line
+  ) && $stable(
+      mi_brd_beat
+  ));
+
+  a_at_brd_return :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      at_brd_valid && db_at_brd_ready |=> db_at_brd_rvalid);
+
+  a_ext_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) mi_brd_valid |-> ##[0:8] db_brd_ready);
+
+  a_bwr_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) at_bwr_valid |-> ##[0:8] db_at_bwr_ready);
+
+  // SENDS
+  a_send_has_beats :
+  assert property (@(posedge clk) disable iff (!rst_n) trk_ds_valid |-> trk_ds_beats != 2'b00);
+
+endmodule
+
+module mhn_db_dat_out_sva (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  trk_ds_valid,
+    input logic                  mi_ct_valid,
+    input logic                  db_ct_ready,
+    input logic                  m_dat_lcrdv,
+    input logic                  m_dat_flitv,
+    input logic [`MHN_CRD_W-1:0] crd_count_reg,
+    input logic [  `MHN_TRK_W:0] sq_count_reg,
+    input logic [           1:0] st_count_reg,
+    input logic                  st_aged,
+    input logic [           2:0] st_wait_reg,
+    input logic                  st_head_valid,
+    input logic                  st_push,
+    input logic                  buf_go,
+    input logic                  ct_go,
+    input logic                  fl_valid_reg,
+    input logic                  ds_land_valid
+);
+
+  // OUTPUT CREDITS
+  a_send_with_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) (ct_go || buf_go) |-> crd_count_reg != 0);
+
+  a_credit_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_dat_lcrdv |-> crd_count_reg < `MHN_OUT_CRD_MAX || ct_go || buf_go);
+
+  a_one_flit :
+  assert property (@(posedge clk) disable iff (!rst_n) !(ct_go && buf_go));
+
+  a_out_reset :
+  assert property (@(posedge clk) !rst_n |=> !m_dat_flitv);
+
+  // ARBITRATION
+  a_aged_blocks_ct :
+  assert property (@(posedge clk) disable iff (!rst_n) st_aged |-> !db_ct_ready);
+
+  // A buffered head beat leaves at its fifth cycle with a credit, whatever cut-through offers.
+  a_buffered_progress :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      st_head_valid && crd_count_reg != 0 && st_wait_reg == 3'd4 |-> buf_go);
+
+  // QUEUES
+  a_send_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) trk_ds_valid |-> sq_count_reg < `MHN_TRK_N);
+
+  a_stage_room :
+  assert property (@(posedge clk) disable iff (!rst_n) st_push |-> st_count_reg < 3 || buf_go);
+
+  a_land_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) ds_land_valid == fl_valid_reg);
+
+  a_ct_ready_needs_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) db_ct_ready |-> crd_count_reg != 0);
+
+  c_aged_win :
+  cover property (@(posedge clk) disable iff (!rst_n) st_aged && mi_ct_valid && buf_go);
+
+endmodule
+
+bind mhn_data_buffer mhn_data_buffer_sva u_sva (.*);
+bind mhn_db_dat_out mhn_db_dat_out_sva u_sva (.*);

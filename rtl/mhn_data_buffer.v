@@ -1,0 +1,503 @@
+// Data buffer: 128 lines in four banks, byte valid and poison bits, DAT input and output.
+
+`include "mhn_defs.vh"
+
+module mhn_data_buffer (
+    input  wire                     clk,
+    input  wire                     rst_n,
+    input  wire [   `MHN_NID_W-1:0] home_nid,
+    input  wire                     sf_init_done,
+    // DAT in
+    input  wire                     s_dat_flitv,
+    input  wire [   `MHN_DAT_W-1:0] s_dat_flit,
+    output wire                     s_dat_lcrdv,
+    // DAT out
+    output wire                     m_dat_flitv,
+    output wire [   `MHN_DAT_W-1:0] m_dat_flit,
+    input  wire                     m_dat_lcrdv,
+    // DAT input bus
+    output wire                     db_din_valid,
+    output wire [   `MHN_DAT_W-1:0] db_din_flit,
+    input  wire                     trk_din_take,
+    input  wire                     trk_din_to_alu,
+    input  wire                     se_din_take,
+    input  wire                     se_din_write,
+    // line allocation
+    input  wire                     trk_alloc_valid,
+    input  wire [   `MHN_TRK_W-1:0] trk_alloc_trk,
+    // data sends
+    input  wire                     trk_ds_valid,
+    input  wire [   `MHN_TRK_W-1:0] trk_ds_trk,
+    input  wire [   `MHN_TRK_W-1:0] trk_ds_line,
+    input  wire [              1:0] trk_ds_beats,
+    input  wire [   `MHN_NID_W-1:0] trk_ds_tgt,
+    input  wire [   `MHN_TXN_W-1:0] trk_ds_txn,
+    input  wire [`MHN_DAT_OP_W-1:0] trk_ds_opcode,
+    input  wire [    `MHN_ST_W-1:0] trk_ds_resp,
+    input  wire [              1:0] trk_ds_resp_err,
+    output wire                     db_ds_done_valid,
+    output wire [   `MHN_TRK_W-1:0] db_ds_done_trk,
+    // cut-through
+    input  wire                     mi_ct_valid,
+    input  wire [   `MHN_DAT_W-1:0] mi_ct_flit,
+    output wire                     db_ct_ready,
+    // memory fills
+    input  wire                     mi_fill_valid,
+    input  wire [   `MHN_TRK_W-1:0] mi_fill_line,
+    input  wire                     mi_fill_beat,
+    input  wire [  `MHN_DATA_W-1:0] mi_fill_data,
+    input  wire [`MHN_POISON_W-1:0] mi_fill_poison,
+    // memory interface read port
+    input  wire                     mi_brd_valid,
+    output wire                     db_brd_ready,
+    input  wire [   `MHN_TRK_W-1:0] mi_brd_line,
+    input  wire                     mi_brd_beat,
+    output wire                     db_brd_rvalid,
+    output wire [  `MHN_DATA_W-1:0] db_brd_data,
+    output wire [    `MHN_BE_W-1:0] db_brd_be,
+    output wire [`MHN_POISON_W-1:0] db_brd_poison,
+    // atomics read port
+    input  wire                     at_brd_valid,
+    output wire                     db_at_brd_ready,
+    input  wire [   `MHN_TRK_W-1:0] at_brd_line,
+    input  wire                     at_brd_beat,
+    output wire                     db_at_brd_rvalid,
+    output wire [  `MHN_DATA_W-1:0] db_at_brd_data,
+    output wire [`MHN_POISON_W-1:0] db_at_brd_poison,
+    // atomics write port
+    input  wire                     at_bwr_valid,
+    output wire                     db_at_bwr_ready,
+    input  wire [   `MHN_TRK_W-1:0] at_bwr_line,
+    input  wire                     at_bwr_beat,
+    input  wire [  `MHN_DATA_W-1:0] at_bwr_data,
+    input  wire [    `MHN_BE_W-1:0] at_bwr_be,
+    // faults
+    output wire                     db_flt_valid,
+    output wire [   `MHN_FLT_W-1:0] db_flt
+);
+
+  localparam integer ROW_N = 2 * `MHN_TRK_N;  // one row per beat
+  localparam integer ROW_W = `MHN_TRK_W + 1;
+  localparam integer BANK_N = 4;
+  localparam integer BANK_W = 2;
+  localparam integer BROW_N = ROW_N / BANK_N;
+  localparam integer BROW_W = ROW_W - BANK_W;
+  localparam integer DINQ_N = `MHN_DAT_IN_CRD;
+  localparam integer DINQ_W = $clog2(`MHN_DAT_IN_CRD);
+
+  // BANK MAPPING
+  // Bank {line[0], beat} keeps a line's beats apart and alternates banks on an unbroken R stream.
+  function [BANK_W-1:0] bank_of;
+    input line_lsb;
+    input beat;
+    begin
+      bank_of = {line_lsb, beat};
+    end
+  endfunction
+
+  function [3:0] onehot4;
+    input [BANK_W-1:0] bank;
+    begin
+      onehot4 = 4'b0001 << bank;
+    end
+  endfunction
+
+  // chunk poison: replaced by a write covering the chunk, merged by a partial one
+  function [`MHN_POISON_W-1:0] poison_merge;
+    input [`MHN_POISON_W-1:0] old_poison;
+    input [`MHN_POISON_W-1:0] new_poison;
+    input [`MHN_BE_W-1:0] mask;
+    integer c;
+    begin
+      for (c = 0; c < `MHN_POISON_W; c = c + 1) begin
+        if (&mask[8*c+:8]) begin
+          poison_merge[c] = new_poison[c];
+        end else if (|mask[8*c+:8]) begin
+          poison_merge[c] = old_poison[c] | new_poison[c];
+        end else begin
+          poison_merge[c] = old_poison[c];
+        end
+      end
+    end
+  endfunction
+
+  // BYTE VALID AND POISON BITS
+  reg [`MHN_BE_W-1:0] valid_reg[0:ROW_N-1];
+  reg [`MHN_POISON_W-1:0] poison_reg[0:ROW_N-1];
+
+  // DAT INPUT QUEUE AND CREDITS
+  reg [`MHN_DAT_W-1:0] dinq_reg[0:DINQ_N-1];
+  reg [DINQ_W-1:0] dinq_rd_ptr_reg;
+  reg [DINQ_W-1:0] dinq_wr_ptr_reg;
+  reg [DINQ_W:0] dinq_count_reg;
+  reg [DINQ_W:0] din_crd_owed_reg;  // free slots not yet granted
+  reg lcrdv_reg;
+
+  wire dinq_nonempty = (dinq_count_reg != {(DINQ_W + 1) {1'b0}});
+  wire dinq_push = s_dat_flitv && (dinq_count_reg != DINQ_N[DINQ_W:0]);
+  wire crd_grant = sf_init_done && (din_crd_owed_reg != {(DINQ_W + 1) {1'b0}});
+
+  wire [`MHN_DAT_W-1:0] dh_flit = dinq_reg[dinq_rd_ptr_reg];
+  wire [`MHN_TXN_W-1:0] dh_txn = dh_flit[`MHN_DAT_TXN];
+  wire [`MHN_TRK_W-1:0] dh_line = dh_txn[`MHN_TRK_W-1:0];
+  wire dh_beat = dh_flit[`MHN_DAT_DATAID];
+  wire [ROW_W-1:0] dh_row = {dh_line, dh_beat};
+  wire [BANK_W-1:0] dh_bank = bank_of(dh_line[0], dh_beat);
+  wire [`MHN_BE_W-1:0] dh_be = dh_flit[`MHN_DAT_BE];
+  wire [`MHN_BE_W-1:0] dh_old = valid_reg[dh_row];
+
+  // FILL STAGE
+  // Every RAM write takes one cycle (byte-lane enables) and a fill owns its bank, so each R
+  // beat is written in the cycle after it arrives. One stage is therefore enough and it is
+  // reloaded every cycle, whatever the order of R beats across IDs and banks.
+  reg fs_valid_reg;
+  reg fs_live_reg;
+  reg [`MHN_TRK_W-1:0] fs_line_reg;
+  reg fs_beat_reg;
+  reg [`MHN_DATA_W-1:0] fs_data_reg;
+  reg [`MHN_POISON_W-1:0] fs_poison_reg;
+
+  wire [ROW_W-1:0] fs_row = {fs_line_reg, fs_beat_reg};
+  wire [BANK_W-1:0] fs_bank = bank_of(fs_line_reg[0], fs_beat_reg);
+  wire [`MHN_BE_W-1:0] fs_old = valid_reg[fs_row];
+  wire [`MHN_BE_W-1:0] fill_mask = ~fs_old;
+  wire fs_killed = trk_alloc_valid && (trk_alloc_trk == fs_line_reg);
+  wire fill_use = fs_valid_reg && fs_live_reg && !fs_killed && (fill_mask != {`MHN_BE_W{1'b0}});
+
+  // READ RETURNS
+  reg brd_rvalid_reg;
+  reg [BANK_W-1:0] brd_bank_reg;
+  reg [`MHN_BE_W-1:0] brd_be_reg;
+  reg [`MHN_POISON_W-1:0] brd_poison_reg;
+  reg atr_rvalid_reg;
+  reg [BANK_W-1:0] atr_bank_reg;
+  reg [`MHN_POISON_W-1:0] atr_poison_reg;
+  reg dsr_rvalid_reg;
+  reg [BANK_W-1:0] dsr_bank_reg;
+  reg [`MHN_POISON_W-1:0] dsr_poison_reg;
+
+  // starvation guards
+  reg ext_starved_reg;
+  reg ds_starved_reg;
+
+  wire [`MHN_DATA_W-1:0] ram_rdata[0:BANK_N-1];
+
+  // DATA SEND REQUESTS
+  wire ds_rd_valid;
+  wire [`MHN_TRK_W-1:0] ds_rd_line;
+  wire ds_rd_beat;
+  wire [ROW_W-1:0] ds_row = {ds_rd_line, ds_rd_beat};
+  wire [BANK_W-1:0] ds_bank = bank_of(ds_rd_line[0], ds_rd_beat);
+
+  // external ports
+  wire [ROW_W-1:0] mi_row = {mi_brd_line, mi_brd_beat};
+  wire [BANK_W-1:0] mi_bank = bank_of(mi_brd_line[0], mi_brd_beat);
+  wire [ROW_W-1:0] at_row = {at_brd_line, at_brd_beat};
+  wire [BANK_W-1:0] at_bank = bank_of(at_brd_line[0], at_brd_beat);
+  wire [ROW_W-1:0] bwr_row = {at_bwr_line, at_bwr_beat};
+  wire [BANK_W-1:0] bwr_bank = bank_of(at_bwr_line[0], at_bwr_beat);
+
+  // pending fill to a row: reads of that row wait until it is written
+  wire [ROW_W-1:0] in_fill_row = {mi_fill_line, mi_fill_beat};
+  wire ds_fill_hit = (mi_fill_valid && (in_fill_row == ds_row)) ||
+      (fs_valid_reg && (fs_row == ds_row));
+  wire mi_fill_hit = (mi_fill_valid && (in_fill_row == mi_row)) ||
+      (fs_valid_reg && (fs_row == mi_row));
+  wire at_fill_hit = (mi_fill_valid && (in_fill_row == at_row)) ||
+      (fs_valid_reg && (fs_row == at_row));
+
+  // BANK SCHEDULE
+  // Order: fill, then DAT in and sends, then the external ports.
+  // A refused external port blocks DAT in and sends for a cycle so it cannot starve.
+  wire [3:0] taken_a = fill_use ? onehot4(fs_bank) : 4'b0000;
+
+  wire din_ok = dinq_nonempty && !taken_a[dh_bank] && !ext_starved_reg;
+  wire ds_ok = ds_rd_valid && !taken_a[ds_bank] && !ds_fill_hit && !ext_starved_reg;
+  wire din_show = ds_starved_reg ? (din_ok && !(ds_ok && (ds_bank == dh_bank))) : din_ok;
+  wire ds_go = ds_starved_reg ? ds_ok : (ds_ok && !(din_ok && (ds_bank == dh_bank)));
+  wire [3:0] taken_b = taken_a | (din_show ? onehot4(
+      dh_bank
+  ) : 4'b0000) | (ds_go ? onehot4(
+      ds_bank
+  ) : 4'b0000);
+
+  assign db_brd_ready = !taken_b[mi_bank] && !mi_fill_hit;
+  wire mi_go = mi_brd_valid && db_brd_ready;
+  wire [3:0] taken_c = taken_b | (mi_go ? onehot4(mi_bank) : 4'b0000);
+
+  assign db_at_brd_ready = !taken_c[at_bank] && !at_fill_hit;
+  wire at_go = at_brd_valid && db_at_brd_ready;
+  wire [3:0] taken_d = taken_c | (at_go ? onehot4(at_bank) : 4'b0000);
+
+  assign db_at_bwr_ready = !taken_d[bwr_bank];
+  wire bwr_go = at_bwr_valid && db_at_bwr_ready;
+
+  wire ext_refused = (mi_brd_valid && !db_brd_ready) || (at_brd_valid && !db_at_brd_ready) ||
+      (at_bwr_valid && !db_at_bwr_ready);
+
+  // DAT IN DISPOSITION
+  wire din_trk = din_show && trk_din_take && !trk_din_to_alu;
+  wire din_se = din_show && !trk_din_take && se_din_take && se_din_write;
+  wire din_unexp = din_show && !trk_din_take && !se_din_take;
+  wire [`MHN_BE_W-1:0] din_mask = din_trk ? dh_be : (din_se ? (dh_be & ~dh_old) : {`MHN_BE_W{1'b0}});
+  wire din_wr = (din_mask != {`MHN_BE_W{1'b0}});
+
+  wire bwr_wr = bwr_go && (at_bwr_be != {`MHN_BE_W{1'b0}});
+
+  // RAM PORTS
+  reg [BANK_N-1:0] ram_en;
+  reg [BANK_N-1:0] ram_we;
+  reg [BROW_W-1:0] ram_addr[0:BANK_N-1];
+  reg [`MHN_DATA_W-1:0] ram_wdata[0:BANK_N-1];
+  reg [`MHN_BE_W-1:0] ram_mask[0:BANK_N-1];
+  integer b;
+
+  always @(*) begin
+    for (b = 0; b < BANK_N; b = b + 1) begin
+      ram_en[b]    = 1'b0;
+      ram_we[b]    = 1'b0;
+      ram_addr[b]  = {BROW_W{1'b0}};
+      ram_wdata[b] = {`MHN_DATA_W{1'b0}};
+      ram_mask[b]  = {`MHN_BE_W{1'b0}};
+      if (fill_use && (fs_bank == b[BANK_W-1:0])) begin
+        ram_en[b]    = 1'b1;
+        ram_we[b]    = 1'b1;
+        ram_addr[b]  = fs_line_reg[`MHN_TRK_W-1:1];
+        ram_wdata[b] = fs_data_reg;
+        ram_mask[b]  = fill_mask;
+      end else if (din_show && (dh_bank == b[BANK_W-1:0])) begin
+        ram_en[b]    = din_wr;
+        ram_we[b]    = 1'b1;
+        ram_addr[b]  = dh_line[`MHN_TRK_W-1:1];
+        ram_wdata[b] = dh_flit[`MHN_DAT_DATA];
+        ram_mask[b]  = din_mask;
+      end else if (ds_go && (ds_bank == b[BANK_W-1:0])) begin
+        ram_en[b]   = 1'b1;
+        ram_addr[b] = ds_rd_line[`MHN_TRK_W-1:1];
+      end else if (mi_go && (mi_bank == b[BANK_W-1:0])) begin
+        ram_en[b]   = 1'b1;
+        ram_addr[b] = mi_brd_line[`MHN_TRK_W-1:1];
+      end else if (at_go && (at_bank == b[BANK_W-1:0])) begin
+        ram_en[b]   = 1'b1;
+        ram_addr[b] = at_brd_line[`MHN_TRK_W-1:1];
+      end else if (bwr_go && (bwr_bank == b[BANK_W-1:0])) begin
+        ram_en[b]    = bwr_wr;
+        ram_we[b]    = 1'b1;
+        ram_addr[b]  = at_bwr_line[`MHN_TRK_W-1:1];
+        ram_wdata[b] = at_bwr_data;
+        ram_mask[b]  = at_bwr_be;
+      end
+    end
+  end
+
+  // BANK RAMS
+  // Each bank is one RAM per byte lane, so a masked write needs no read of the old row.
+  genvar g;
+  genvar l;
+  generate
+    for (g = 0; g < BANK_N; g = g + 1) begin : g_bank
+      for (l = 0; l < `MHN_BE_W; l = l + 1) begin : g_lane
+        mhn_ram_sp #(
+            .WIDTH (8),
+            .DEPTH (BROW_N),
+            .ADDR_W(BROW_W)
+        ) u_ram (
+            .clk  (clk),
+            .en   (ram_en[g] && (!ram_we[g] || ram_mask[g][l])),
+            .we   (ram_we[g]),
+            .addr (ram_addr[g]),
+            .wdata(ram_wdata[g][8*l+:8]),
+            .rdata(ram_rdata[g][8*l+:8])
+        );
+      end
+    end
+  endgenerate
+
+  // VALID AND POISON UPDATE
+  // Bits change when a write is issued, so later decisions see them before the RAM does.
+  integer r;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (r = 0; r < ROW_N; r = r + 1) begin
+        valid_reg[r]  <= {`MHN_BE_W{1'b0}};
+        poison_reg[r] <= {`MHN_POISON_W{1'b0}};
+      end
+    end else begin
+      for (r = 0; r < ROW_N; r = r + 1) begin
+        if (trk_alloc_valid && (trk_alloc_trk == r[ROW_W-1:1])) begin
+          valid_reg[r]  <= {`MHN_BE_W{1'b0}};
+          poison_reg[r] <= {`MHN_POISON_W{1'b0}};
+        end else if (fill_use && (fs_row == r[ROW_W-1:0])) begin
+          valid_reg[r]  <= valid_reg[r] | fill_mask;
+          poison_reg[r] <= poison_merge(poison_reg[r], fs_poison_reg, fill_mask);
+        end else if (din_wr && (dh_row == r[ROW_W-1:0])) begin
+          valid_reg[r]  <= valid_reg[r] | din_mask;
+          poison_reg[r] <= poison_merge(poison_reg[r], dh_flit[`MHN_DAT_POISON], din_mask);
+        end else if (bwr_wr && (bwr_row == r[ROW_W-1:0])) begin
+          valid_reg[r]  <= valid_reg[r] | at_bwr_be;
+          poison_reg[r] <= poison_merge(poison_reg[r], {`MHN_POISON_W{1'b0}}, at_bwr_be);
+        end
+      end
+    end
+  end
+
+  // DAT INPUT QUEUE
+  always @(posedge clk) begin
+    if (dinq_push) begin
+      dinq_reg[dinq_wr_ptr_reg] <= s_dat_flit;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dinq_rd_ptr_reg  <= {DINQ_W{1'b0}};
+      dinq_wr_ptr_reg  <= {DINQ_W{1'b0}};
+      dinq_count_reg   <= {(DINQ_W + 1) {1'b0}};
+      din_crd_owed_reg <= DINQ_N[DINQ_W:0];
+      lcrdv_reg        <= 1'b0;
+    end else begin
+      if (dinq_push) begin
+        dinq_wr_ptr_reg <= dinq_wr_ptr_reg + 1'b1;
+      end
+      if (din_show) begin
+        dinq_rd_ptr_reg <= dinq_rd_ptr_reg + 1'b1;
+      end
+      if (dinq_push && !din_show) begin
+        dinq_count_reg <= dinq_count_reg + 1'b1;
+      end else if (din_show && !dinq_push) begin
+        dinq_count_reg <= dinq_count_reg - 1'b1;
+      end
+      if (crd_grant && !din_show) begin
+        din_crd_owed_reg <= din_crd_owed_reg - 1'b1;
+      end else if (din_show && !crd_grant) begin
+        din_crd_owed_reg <= din_crd_owed_reg + 1'b1;
+      end
+      lcrdv_reg <= crd_grant;
+    end
+  end
+
+  // FILL STAGE UPDATE
+  always @(posedge clk) begin
+    if (mi_fill_valid) begin
+      fs_line_reg   <= mi_fill_line;
+      fs_beat_reg   <= mi_fill_beat;
+      fs_data_reg   <= mi_fill_data;
+      fs_poison_reg <= mi_fill_poison;
+    end
+  end
+
+  // A new allocation of a line kills a fill still staged for its previous owner.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fs_valid_reg <= 1'b0;
+      fs_live_reg  <= 1'b0;
+    end else begin
+      fs_valid_reg <= mi_fill_valid;
+      fs_live_reg  <= mi_fill_valid && !(trk_alloc_valid && (trk_alloc_trk == mi_fill_line));
+    end
+  end
+
+  // READ RETURN REGISTERS
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      brd_rvalid_reg  <= 1'b0;
+      atr_rvalid_reg  <= 1'b0;
+      dsr_rvalid_reg  <= 1'b0;
+      ext_starved_reg <= 1'b0;
+      ds_starved_reg  <= 1'b0;
+    end else begin
+      brd_rvalid_reg  <= mi_go;
+      atr_rvalid_reg  <= at_go;
+      dsr_rvalid_reg  <= ds_go;
+      ext_starved_reg <= ext_refused && !ext_starved_reg;
+      ds_starved_reg  <= ds_rd_valid && !ds_go;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (mi_go) begin
+      brd_bank_reg   <= mi_bank;
+      brd_be_reg     <= valid_reg[mi_row];
+      brd_poison_reg <= poison_reg[mi_row];
+    end
+    if (at_go) begin
+      atr_bank_reg   <= at_bank;
+      atr_poison_reg <= poison_reg[at_row];
+    end
+    if (ds_go) begin
+      dsr_bank_reg   <= ds_bank;
+      dsr_poison_reg <= poison_reg[ds_row];
+    end
+  end
+
+  assign db_brd_rvalid    = brd_rvalid_reg;
+  assign db_brd_data      = ram_rdata[brd_bank_reg];
+  assign db_brd_be        = brd_be_reg;
+  assign db_brd_poison    = brd_poison_reg;
+  assign db_at_brd_rvalid = atr_rvalid_reg;
+  assign db_at_brd_data   = ram_rdata[atr_bank_reg];
+  assign db_at_brd_poison = atr_poison_reg;
+
+  // UNEXPECTED DATA FAULT
+  reg                  flt_valid_reg;
+  reg [`MHN_FLT_W-1:0] flt_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      flt_valid_reg <= 1'b0;
+    end else begin
+      flt_valid_reg <= din_unexp;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (din_unexp) begin
+      flt_reg <= {`MHN_FLT_W{1'b0}};
+      flt_reg[`MHN_FLT_CLASS] <= `MHN_FC_UNEXP_DAT;
+      flt_reg[`MHN_FLT_NID] <= dh_flit[`MHN_DAT_SRC];
+      flt_reg[`MHN_FLT_TXN] <= dh_txn;
+      flt_reg[`MHN_FLT_OPCODE] <= {
+        {(`MHN_REQ_OP_W - `MHN_DAT_OP_W) {1'b0}}, dh_flit[`MHN_DAT_OPCODE]
+      };
+    end
+  end
+
+  assign db_flt_valid = flt_valid_reg;
+  assign db_flt       = flt_reg;
+
+  assign s_dat_lcrdv  = lcrdv_reg;
+  assign db_din_valid = din_show;
+  assign db_din_flit  = dh_flit;
+
+  // DAT OUTPUT
+  mhn_db_dat_out u_dat_out (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .home_nid        (home_nid),
+      .trk_ds_valid    (trk_ds_valid),
+      .trk_ds_trk      (trk_ds_trk),
+      .trk_ds_line     (trk_ds_line),
+      .trk_ds_beats    (trk_ds_beats),
+      .trk_ds_tgt      (trk_ds_tgt),
+      .trk_ds_txn      (trk_ds_txn),
+      .trk_ds_opcode   (trk_ds_opcode),
+      .trk_ds_resp     (trk_ds_resp),
+      .trk_ds_resp_err (trk_ds_resp_err),
+      .db_ds_done_valid(db_ds_done_valid),
+      .db_ds_done_trk  (db_ds_done_trk),
+      .ds_rd_valid     (ds_rd_valid),
+      .ds_rd_line      (ds_rd_line),
+      .ds_rd_beat      (ds_rd_beat),
+      .ds_rd_go        (ds_go),
+      .ds_land_valid   (dsr_rvalid_reg),
+      .ds_land_data    (ram_rdata[dsr_bank_reg]),
+      .ds_land_poison  (dsr_poison_reg),
+      .mi_ct_valid     (mi_ct_valid),
+      .mi_ct_flit      (mi_ct_flit),
+      .db_ct_ready     (db_ct_ready),
+      .m_dat_flitv     (m_dat_flitv),
+      .m_dat_flit      (m_dat_flit),
+      .m_dat_lcrdv     (m_dat_lcrdv)
+  );
+
+endmodule

@@ -1,0 +1,242 @@
+// Memory interface: AXI4 master for line reads and posted line writes.
+
+`include "mhn_defs.vh"
+
+module mhn_mem_if (
+    input  wire                     clk,
+    input  wire                     rst_n,
+    input  wire [   `MHN_NID_W-1:0] home_nid,
+    // line reads
+    input  wire                     trk_mr_valid,
+    input  wire [   `MHN_TRK_W-1:0] trk_mr_trk,
+    input  wire [  `MHN_LINE_W-1:0] trk_mr_addr,
+    input  wire                     trk_mr_ct,
+    input  wire [   `MHN_NID_W-1:0] trk_mr_tgt,
+    input  wire [   `MHN_TXN_W-1:0] trk_mr_txn,
+    input  wire [    `MHN_ST_W-1:0] trk_mr_resp,
+    output wire                     mi_mr_done_valid,
+    output wire [   `MHN_TRK_W-1:0] mi_mr_done_trk,
+    output wire [              1:0] mi_mr_done_err,
+    output wire [              1:0] mi_mr_done_sent,
+    // posted writes
+    input  wire                     trk_mw_valid,
+    input  wire [   `MHN_TRK_W-1:0] trk_mw_trk,
+    input  wire [  `MHN_LINE_W-1:0] trk_mw_addr,
+    input  wire                     trk_mw_poison_all,
+    input  wire                     trk_mw_owes_resp,
+    output wire                     mi_mw_done_valid,
+    output wire [   `MHN_TRK_W-1:0] mi_mw_done_trk,
+    output wire [              1:0] mi_mw_done_err,
+    output wire                     mi_mw_done_cancelled,
+    // cut-through
+    output wire                     mi_ct_valid,
+    output wire [   `MHN_DAT_W-1:0] mi_ct_flit,
+    input  wire                     db_ct_ready,
+    // buffer fills
+    output wire                     mi_fill_valid,
+    output wire [   `MHN_TRK_W-1:0] mi_fill_line,
+    output wire                     mi_fill_beat,
+    output wire [  `MHN_DATA_W-1:0] mi_fill_data,
+    output wire [`MHN_POISON_W-1:0] mi_fill_poison,
+    // buffer reads
+    output wire                     mi_brd_valid,
+    input  wire                     db_brd_ready,
+    output wire [   `MHN_TRK_W-1:0] mi_brd_line,
+    output wire                     mi_brd_beat,
+    input  wire                     db_brd_rvalid,
+    input  wire [  `MHN_DATA_W-1:0] db_brd_data,
+    input  wire [    `MHN_BE_W-1:0] db_brd_be,
+    input  wire [`MHN_POISON_W-1:0] db_brd_poison,
+    // AXI4 master
+    output wire                     m_axi_awvalid,
+    input  wire                     m_axi_awready,
+    output wire [`MHN_AXI_ID_W-1:0] m_axi_awid,
+    output wire [    `MHN_PA_W-1:0] m_axi_awaddr,
+    output wire [              7:0] m_axi_awlen,
+    output wire [              2:0] m_axi_awsize,
+    output wire [              1:0] m_axi_awburst,
+    output wire                     m_axi_awlock,
+    output wire [              3:0] m_axi_awcache,
+    output wire [              2:0] m_axi_awprot,
+    output wire [              3:0] m_axi_awqos,
+    output wire                     m_axi_wvalid,
+    input  wire                     m_axi_wready,
+    output wire [  `MHN_DATA_W-1:0] m_axi_wdata,
+    output wire [    `MHN_BE_W-1:0] m_axi_wstrb,
+    output wire                     m_axi_wlast,
+    output wire [`MHN_POISON_W-1:0] m_axi_wuser,
+    input  wire                     m_axi_bvalid,
+    output wire                     m_axi_bready,
+    input  wire [`MHN_AXI_ID_W-1:0] m_axi_bid,
+    input  wire [              1:0] m_axi_bresp,
+    output wire                     m_axi_arvalid,
+    input  wire                     m_axi_arready,
+    output wire [`MHN_AXI_ID_W-1:0] m_axi_arid,
+    output wire [    `MHN_PA_W-1:0] m_axi_araddr,
+    output wire [              7:0] m_axi_arlen,
+    output wire [              2:0] m_axi_arsize,
+    output wire [              1:0] m_axi_arburst,
+    output wire                     m_axi_arlock,
+    output wire [              3:0] m_axi_arcache,
+    output wire [              2:0] m_axi_arprot,
+    output wire [              3:0] m_axi_arqos,
+    input  wire                     m_axi_rvalid,
+    output wire                     m_axi_rready,
+    input  wire [`MHN_AXI_ID_W-1:0] m_axi_rid,
+    input  wire [  `MHN_DATA_W-1:0] m_axi_rdata,
+    input  wire [              1:0] m_axi_rresp,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // The burst is always two beats and the beat count per ID ends it; rlast is only checked.
+    input  wire                     m_axi_rlast,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [`MHN_POISON_W-1:0] m_axi_ruser,
+    // faults
+    output wire                     mi_flt_valid,
+    output wire [   `MHN_FLT_W-1:0] mi_flt
+);
+
+  // FIXED BURST FORM
+  // Every line is one INCR burst of two 32-byte beats.
+  localparam [7:0] AXI_LEN = 8'd1;
+  localparam [2:0] AXI_SIZE = 3'd5;
+  localparam [1:0] AXI_BURST_INCR = 2'b01;
+  localparam [3:0] AXI_CACHE = 4'b0010;  // normal, non-cacheable, non-bufferable
+  localparam [2:0] AXI_PROT = 3'b000;  // data, secure, unprivileged
+  localparam [3:0] AXI_QOS = 4'd0;
+
+  assign m_axi_awlen   = AXI_LEN;
+  assign m_axi_awsize  = AXI_SIZE;
+  assign m_axi_awburst = AXI_BURST_INCR;
+  assign m_axi_awlock  = 1'b0;
+  assign m_axi_awcache = AXI_CACHE;
+  assign m_axi_awprot  = AXI_PROT;
+  assign m_axi_awqos   = AXI_QOS;
+  assign m_axi_arlen   = AXI_LEN;
+  assign m_axi_arsize  = AXI_SIZE;
+  assign m_axi_arburst = AXI_BURST_INCR;
+  assign m_axi_arlock  = 1'b0;
+  assign m_axi_arcache = AXI_CACHE;
+  assign m_axi_arprot  = AXI_PROT;
+  assign m_axi_arqos   = AXI_QOS;
+
+  wire                  rd_flt_valid;
+  wire [`MHN_FLT_W-1:0] rd_flt;
+  wire                  wr_flt_valid;
+  wire [`MHN_FLT_W-1:0] wr_flt;
+  wire                  rd_flt_take;
+  wire                  wr_flt_take;
+
+  // READ PATH
+  mhn_mi_read u_read (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .home_nid        (home_nid),
+      .trk_mr_valid    (trk_mr_valid),
+      .trk_mr_trk      (trk_mr_trk),
+      .trk_mr_addr     (trk_mr_addr),
+      .trk_mr_ct       (trk_mr_ct),
+      .trk_mr_tgt      (trk_mr_tgt),
+      .trk_mr_txn      (trk_mr_txn),
+      .trk_mr_resp     (trk_mr_resp),
+      .mi_mr_done_valid(mi_mr_done_valid),
+      .mi_mr_done_trk  (mi_mr_done_trk),
+      .mi_mr_done_err  (mi_mr_done_err),
+      .mi_mr_done_sent (mi_mr_done_sent),
+      .mi_ct_valid     (mi_ct_valid),
+      .mi_ct_flit      (mi_ct_flit),
+      .db_ct_ready     (db_ct_ready),
+      .mi_fill_valid   (mi_fill_valid),
+      .mi_fill_line    (mi_fill_line),
+      .mi_fill_beat    (mi_fill_beat),
+      .mi_fill_data    (mi_fill_data),
+      .mi_fill_poison  (mi_fill_poison),
+      .m_axi_arvalid   (m_axi_arvalid),
+      .m_axi_arready   (m_axi_arready),
+      .m_axi_arid      (m_axi_arid),
+      .m_axi_araddr    (m_axi_araddr),
+      .m_axi_rvalid    (m_axi_rvalid),
+      .m_axi_rready    (m_axi_rready),
+      .m_axi_rid       (m_axi_rid),
+      .m_axi_rdata     (m_axi_rdata),
+      .m_axi_rresp     (m_axi_rresp),
+      .m_axi_ruser     (m_axi_ruser),
+      .rd_flt_valid    (rd_flt_valid),
+      .rd_flt          (rd_flt),
+      .rd_flt_take     (rd_flt_take)
+  );
+
+  // WRITE PATH
+  mhn_mi_write u_write (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .trk_mw_valid        (trk_mw_valid),
+      .trk_mw_trk          (trk_mw_trk),
+      .trk_mw_addr         (trk_mw_addr),
+      .trk_mw_poison_all   (trk_mw_poison_all),
+      .trk_mw_owes_resp    (trk_mw_owes_resp),
+      .mi_mw_done_valid    (mi_mw_done_valid),
+      .mi_mw_done_trk      (mi_mw_done_trk),
+      .mi_mw_done_err      (mi_mw_done_err),
+      .mi_mw_done_cancelled(mi_mw_done_cancelled),
+      .mi_brd_valid        (mi_brd_valid),
+      .db_brd_ready        (db_brd_ready),
+      .mi_brd_line         (mi_brd_line),
+      .mi_brd_beat         (mi_brd_beat),
+      .db_brd_rvalid       (db_brd_rvalid),
+      .db_brd_data         (db_brd_data),
+      .db_brd_be           (db_brd_be),
+      .db_brd_poison       (db_brd_poison),
+      .m_axi_awvalid       (m_axi_awvalid),
+      .m_axi_awready       (m_axi_awready),
+      .m_axi_awid          (m_axi_awid),
+      .m_axi_awaddr        (m_axi_awaddr),
+      .m_axi_wvalid        (m_axi_wvalid),
+      .m_axi_wready        (m_axi_wready),
+      .m_axi_wdata         (m_axi_wdata),
+      .m_axi_wstrb         (m_axi_wstrb),
+      .m_axi_wlast         (m_axi_wlast),
+      .m_axi_wuser         (m_axi_wuser),
+      .m_axi_bvalid        (m_axi_bvalid),
+      .m_axi_bready        (m_axi_bready),
+      .m_axi_bid           (m_axi_bid),
+      .m_axi_bresp         (m_axi_bresp),
+      .wr_flt_valid        (wr_flt_valid),
+      .wr_flt              (wr_flt),
+      .wr_flt_take         (wr_flt_take)
+  );
+
+  // FAULT OUTPUT
+  // Pending faults wait in the ID tables of both paths; read and write take turns.
+  reg                  flt_turn_reg;  // write side first when both wait
+  reg                  flt_valid_reg;
+  reg [`MHN_FLT_W-1:0] flt_reg;
+
+  assign rd_flt_take = rd_flt_valid && !(wr_flt_valid && flt_turn_reg);
+  assign wr_flt_take = wr_flt_valid && !rd_flt_take;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      flt_turn_reg  <= 1'b0;
+      flt_valid_reg <= 1'b0;
+    end else begin
+      flt_valid_reg <= rd_flt_take || wr_flt_take;
+      if (rd_flt_take) begin
+        flt_turn_reg <= 1'b1;
+      end else if (wr_flt_take) begin
+        flt_turn_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rd_flt_take) begin
+      flt_reg <= rd_flt;
+    end else if (wr_flt_take) begin
+      flt_reg <= wr_flt;
+    end
+  end
+
+  assign mi_flt_valid = flt_valid_reg;
+  assign mi_flt       = flt_reg;
+
+endmodule

@@ -1,0 +1,382 @@
+// Memory interface read path: read queue, AR channel, read IDs, R fills and cut-through.
+
+`include "mhn_defs.vh"
+
+module mhn_mi_read (
+    input  wire                     clk,
+    input  wire                     rst_n,
+    input  wire [   `MHN_NID_W-1:0] home_nid,
+    // line reads from the tracker
+    input  wire                     trk_mr_valid,
+    input  wire [   `MHN_TRK_W-1:0] trk_mr_trk,
+    input  wire [  `MHN_LINE_W-1:0] trk_mr_addr,
+    input  wire                     trk_mr_ct,
+    input  wire [   `MHN_NID_W-1:0] trk_mr_tgt,
+    input  wire [   `MHN_TXN_W-1:0] trk_mr_txn,
+    input  wire [    `MHN_ST_W-1:0] trk_mr_resp,
+    output wire                     mi_mr_done_valid,
+    output wire [   `MHN_TRK_W-1:0] mi_mr_done_trk,
+    output wire [              1:0] mi_mr_done_err,
+    output wire [              1:0] mi_mr_done_sent,
+    // cut-through and fills
+    output wire                     mi_ct_valid,
+    output wire [   `MHN_DAT_W-1:0] mi_ct_flit,
+    input  wire                     db_ct_ready,
+    output wire                     mi_fill_valid,
+    output wire [   `MHN_TRK_W-1:0] mi_fill_line,
+    output wire                     mi_fill_beat,
+    output wire [  `MHN_DATA_W-1:0] mi_fill_data,
+    output wire [`MHN_POISON_W-1:0] mi_fill_poison,
+    // AXI AR and R
+    output wire                     m_axi_arvalid,
+    input  wire                     m_axi_arready,
+    output wire [`MHN_AXI_ID_W-1:0] m_axi_arid,
+    output wire [    `MHN_PA_W-1:0] m_axi_araddr,
+    input  wire                     m_axi_rvalid,
+    output wire                     m_axi_rready,
+    input  wire [`MHN_AXI_ID_W-1:0] m_axi_rid,
+    input  wire [  `MHN_DATA_W-1:0] m_axi_rdata,
+    input  wire [              1:0] m_axi_rresp,
+    input  wire [`MHN_POISON_W-1:0] m_axi_ruser,
+    // read error faults
+    output wire                     rd_flt_valid,
+    output wire [   `MHN_FLT_W-1:0] rd_flt,
+    input  wire                     rd_flt_take
+);
+
+  localparam integer ID_N = `MHN_AXI_ID_N;
+  localparam integer ID_W = `MHN_AXI_ID_W;
+  localparam integer RQ_N = `MHN_TRK_N;
+  localparam integer RQ_W = `MHN_TRK_W;
+  localparam integer PRM_W = `MHN_LINE_W + 1 + `MHN_NID_W + `MHN_TXN_W + `MHN_ST_W;
+  localparam [1:0] AXI_SLVERR = 2'b10;
+  localparam [1:0] AXI_DECERR = 2'b11;
+
+  function [1:0] map_rresp;
+    input [1:0] resp;
+    begin
+      if (resp == AXI_SLVERR) begin
+        map_rresp = `MHN_ERR_DERR;
+      end else if (resp == AXI_DECERR) begin
+        map_rresp = `MHN_ERR_NDERR;
+      end else begin
+        map_rresp = `MHN_ERR_OK;
+      end
+    end
+  endfunction
+
+  // READ PARAMETERS
+  // {addr, ct, tgt, txn, resp}
+  wire [PRM_W-1:0] mr_params = {trk_mr_addr, trk_mr_ct, trk_mr_tgt, trk_mr_txn, trk_mr_resp};
+
+  // READ QUEUE
+  // Queued reads keep their parameters in a table indexed by tracker and their order here.
+  reg [RQ_W-1:0] rq_trk_reg[0:RQ_N-1];
+  reg [RQ_W-1:0] rq_rd_ptr_reg;
+  reg [RQ_W-1:0] rq_wr_ptr_reg;
+  reg [RQ_W:0] rq_count_reg;
+  wire rq_empty = (rq_count_reg == {(RQ_W + 1) {1'b0}});
+  wire [RQ_W-1:0] rq_head = rq_trk_reg[rq_rd_ptr_reg];
+
+  reg land_pend_reg;  // table read in flight
+  reg [RQ_W-1:0] land_trk_reg;
+  reg pre_valid_reg;  // queued read waiting for the AR stage or an ID
+  reg [RQ_W-1:0] pre_trk_reg;
+  reg [PRM_W-1:0] pre_params_reg;
+  wire [PRM_W-1:0] table_rdata;
+
+  // AR STAGE AND ID POOL
+  reg ar_valid_reg;
+  reg [ID_W-1:0] ar_id_reg;
+  reg [`MHN_LINE_W-1:0] ar_line_reg;
+  reg [ID_N-1:0] id_busy_reg;
+
+  reg [ID_W-1:0] id_pick;
+  reg id_avail;
+  integer i;
+  integer ii;
+  always @(*) begin
+    id_pick  = {ID_W{1'b0}};
+    id_avail = 1'b0;
+    for (i = ID_N - 1; i >= 0; i = i - 1) begin
+      if (!id_busy_reg[i]) begin
+        id_pick  = i[ID_W-1:0];
+        id_avail = 1'b1;
+      end
+    end
+  end
+
+  wire ar_free = !ar_valid_reg || m_axi_arready;
+  wire ar_open = ar_free && id_avail;
+
+  wire fast = trk_mr_valid && rq_empty && !land_pend_reg && !pre_valid_reg && ar_open;
+  wire push = trk_mr_valid && !fast;
+  wire deq = !rq_empty && !trk_mr_valid && !land_pend_reg && !pre_valid_reg;
+  wire land_go = land_pend_reg && ar_open;
+  wire pre_go = pre_valid_reg && ar_open;
+  wire ar_load = fast || land_go || pre_go;
+
+  reg [RQ_W-1:0] ld_trk;
+  reg [PRM_W-1:0] ld_params;
+  always @(*) begin
+    if (fast) begin
+      ld_trk    = trk_mr_trk;
+      ld_params = mr_params;
+    end else if (land_pend_reg) begin
+      ld_trk    = land_trk_reg;
+      ld_params = table_rdata;
+    end else begin
+      ld_trk    = pre_trk_reg;
+      ld_params = pre_params_reg;
+    end
+  end
+
+  mhn_ram_sp #(
+      .WIDTH (PRM_W),
+      .DEPTH (RQ_N),
+      .ADDR_W(RQ_W)
+  ) u_read_table (
+      .clk  (clk),
+      .en   (push || deq),
+      .we   (push),
+      .addr (push ? trk_mr_trk : rq_head),
+      .wdata(mr_params),
+      .rdata(table_rdata)
+  );
+
+  always @(posedge clk) begin
+    if (push) begin
+      rq_trk_reg[rq_wr_ptr_reg] <= trk_mr_trk;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rq_rd_ptr_reg <= {RQ_W{1'b0}};
+      rq_wr_ptr_reg <= {RQ_W{1'b0}};
+      rq_count_reg  <= {(RQ_W + 1) {1'b0}};
+      land_pend_reg <= 1'b0;
+      land_trk_reg  <= {RQ_W{1'b0}};
+      pre_valid_reg <= 1'b0;
+      ar_valid_reg  <= 1'b0;
+    end else begin
+      if (push) begin
+        rq_wr_ptr_reg <= rq_wr_ptr_reg + 1'b1;
+      end
+      if (deq) begin
+        rq_rd_ptr_reg <= rq_rd_ptr_reg + 1'b1;
+      end
+      if (push && !deq) begin
+        rq_count_reg <= rq_count_reg + 1'b1;
+      end else if (deq && !push) begin
+        rq_count_reg <= rq_count_reg - 1'b1;
+      end
+      land_pend_reg <= deq;
+      if (deq) begin
+        land_trk_reg <= rq_head;
+      end
+      if (land_pend_reg && !land_go) begin
+        pre_valid_reg <= 1'b1;
+      end else if (pre_go) begin
+        pre_valid_reg <= 1'b0;
+      end
+      if (ar_load) begin
+        ar_valid_reg <= 1'b1;
+      end else if (m_axi_arready) begin
+        ar_valid_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (land_pend_reg && !land_go) begin
+      pre_trk_reg    <= land_trk_reg;
+      pre_params_reg <= table_rdata;
+    end
+    if (ar_load) begin
+      ar_id_reg   <= id_pick;
+      ar_line_reg <= ld_params[PRM_W-1-:`MHN_LINE_W];
+    end
+  end
+
+  assign m_axi_arvalid = ar_valid_reg;
+  assign m_axi_arid    = ar_id_reg;
+  assign m_axi_araddr  = {ar_line_reg, 6'b000000};
+
+  // ID TABLE
+  reg [       RQ_W-1:0] id_trk_reg                                              [0:ID_N-1];
+  reg                   id_ct_reg                                               [0:ID_N-1];
+  reg [ `MHN_NID_W-1:0] id_tgt_reg                                              [0:ID_N-1];
+  reg [ `MHN_TXN_W-1:0] id_txn_reg                                              [0:ID_N-1];
+  reg [  `MHN_ST_W-1:0] id_resp_reg                                             [0:ID_N-1];
+  reg [`MHN_LINE_W-1:0] id_line_reg                                             [0:ID_N-1];
+  reg [       ID_N-1:0] id_beat_reg;
+  reg [       ID_N-1:0] id_sent_reg;
+  reg [            1:0] id_err_reg                                              [0:ID_N-1];
+  reg [       ID_N-1:0] id_flt_reg;  // burst ended with an error not yet logged
+
+  always @(posedge clk) begin
+    if (ar_load) begin
+      id_trk_reg[id_pick]  <= ld_trk;
+      id_line_reg[id_pick] <= ld_params[PRM_W-1-:`MHN_LINE_W];
+      id_ct_reg[id_pick]   <= ld_params[`MHN_NID_W+`MHN_TXN_W+`MHN_ST_W];
+      id_tgt_reg[id_pick]  <= ld_params[`MHN_TXN_W+`MHN_ST_W+:`MHN_NID_W];
+      id_txn_reg[id_pick]  <= ld_params[`MHN_ST_W+:`MHN_TXN_W];
+      id_resp_reg[id_pick] <= ld_params[`MHN_ST_W-1:0];
+    end
+  end
+
+  // R STAGE
+  reg                     rready_reg;
+  reg                     r_valid_reg;
+  reg [         ID_W-1:0] r_id_reg;
+  reg [  `MHN_DATA_W-1:0] r_data_reg;
+  reg [              1:0] r_resp_reg;
+  reg [`MHN_POISON_W-1:0] r_user_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rready_reg  <= 1'b0;
+      r_valid_reg <= 1'b0;
+    end else begin
+      rready_reg  <= 1'b1;
+      r_valid_reg <= m_axi_rvalid && rready_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (m_axi_rvalid && rready_reg) begin
+      r_id_reg   <= m_axi_rid;
+      r_data_reg <= m_axi_rdata;
+      r_resp_reg <= m_axi_rresp;
+      r_user_reg <= m_axi_ruser;
+    end
+  end
+
+  assign m_axi_rready = rready_reg;
+
+  // A beat for an ID not in use is dropped; the bound checker flags it.
+  wire                  r_live = r_valid_reg && id_busy_reg[r_id_reg] && !id_flt_reg[r_id_reg];
+  wire [      RQ_W-1:0] r_trk = id_trk_reg[r_id_reg];
+  wire                  r_beat = id_beat_reg[r_id_reg];
+  wire [           1:0] r_err = map_rresp(r_resp_reg);
+  wire                  r_ct = r_live && id_ct_reg[r_id_reg];
+  wire                  r_sent = r_ct && db_ct_ready;
+  wire                  r_done = r_live && r_beat;
+  wire [           1:0] r_err_prev = id_err_reg[r_id_reg];
+  wire [           1:0] r_err_line = (r_err > r_err_prev) ? r_err : r_err_prev;
+
+  reg  [`MHN_DAT_W-1:0] ct_flit;
+  always @(*) begin
+    ct_flit                   = {`MHN_DAT_W{1'b0}};
+    ct_flit[`MHN_DAT_TGT]     = id_tgt_reg[r_id_reg];
+    ct_flit[`MHN_DAT_SRC]     = home_nid;
+    ct_flit[`MHN_DAT_TXN]     = id_txn_reg[r_id_reg];
+    ct_flit[`MHN_DAT_OPCODE]  = `MHN_DAT_COMP_DATA;
+    ct_flit[`MHN_DAT_RESPERR] = r_err;
+    ct_flit[`MHN_DAT_RESP]    = id_resp_reg[r_id_reg];
+    ct_flit[`MHN_DAT_HOMENID] = home_nid;
+    ct_flit[`MHN_DAT_DBID]    = {{(`MHN_TXN_W - `MHN_TRK_W) {1'b0}}, r_trk};
+    ct_flit[`MHN_DAT_DATAID]  = r_beat;
+    ct_flit[`MHN_DAT_BE]      = {`MHN_BE_W{1'b1}};
+    ct_flit[`MHN_DAT_DATA]    = r_data_reg;
+    ct_flit[`MHN_DAT_POISON]  = r_user_reg;
+  end
+
+  assign mi_ct_valid    = r_ct;
+  assign mi_ct_flit     = ct_flit;
+  assign mi_fill_valid  = r_live;
+  assign mi_fill_line   = r_trk;
+  assign mi_fill_beat   = r_beat;
+  assign mi_fill_data   = r_data_reg;
+  assign mi_fill_poison = r_user_reg;
+
+  // FAULT PICK
+  // A burst with an error keeps its ID, and so its record, until the fault is taken.
+  reg [ID_W-1:0] flt_pick;
+  integer ip;
+  always @(*) begin
+    flt_pick = {ID_W{1'b0}};
+    for (ip = ID_N - 1; ip >= 0; ip = ip - 1) begin
+      if (id_flt_reg[ip]) begin
+        flt_pick = ip[ID_W-1:0];
+      end
+    end
+  end
+  wire r_flt = r_done && (r_err_line != `MHN_ERR_OK);
+
+  // ID STATE
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      id_busy_reg <= {ID_N{1'b0}};
+      id_beat_reg <= {ID_N{1'b0}};
+      id_sent_reg <= {ID_N{1'b0}};
+      id_flt_reg  <= {ID_N{1'b0}};
+    end else begin
+      for (ii = 0; ii < ID_N; ii = ii + 1) begin
+        if (ar_load && (id_pick == ii[ID_W-1:0])) begin
+          id_busy_reg[ii] <= 1'b1;
+          id_beat_reg[ii] <= 1'b0;
+          id_sent_reg[ii] <= 1'b0;
+        end else if (r_live && (r_id_reg == ii[ID_W-1:0])) begin
+          id_beat_reg[ii] <= 1'b1;
+          id_sent_reg[ii] <= r_sent;
+          if (r_beat) begin
+            id_busy_reg[ii] <= r_flt;
+            id_flt_reg[ii]  <= r_flt;
+          end
+        end else if (rd_flt_take && (flt_pick == ii[ID_W-1:0])) begin
+          id_busy_reg[ii] <= 1'b0;
+          id_flt_reg[ii]  <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (r_live && !r_beat) begin
+      id_err_reg[r_id_reg] <= r_err;
+    end
+  end
+
+  // READ DONE
+  reg                  done_valid_reg;
+  reg [      RQ_W-1:0] done_trk_reg;
+  reg [           1:0] done_err_reg;
+  reg [           1:0] done_sent_reg;
+  reg [`MHN_FLT_W-1:0] flt_rec;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      done_valid_reg <= 1'b0;
+    end else begin
+      done_valid_reg <= r_done;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (r_done) begin
+      done_trk_reg  <= r_trk;
+      done_err_reg  <= r_err_line;
+      done_sent_reg <= {r_sent, id_sent_reg[r_id_reg]};
+    end
+  end
+
+  always @(*) begin
+    flt_rec                 = {`MHN_FLT_W{1'b0}};
+    flt_rec[`MHN_FLT_CLASS] = `MHN_FC_AXI_RD_ERR;
+    flt_rec[`MHN_FLT_NID]   = id_tgt_reg[flt_pick];
+    flt_rec[`MHN_FLT_TXN]   = id_txn_reg[flt_pick];
+    flt_rec[`MHN_FLT_ADDR]  = {id_line_reg[flt_pick], 6'b000000};
+    flt_rec[`MHN_FLT_TRK]   = id_trk_reg[flt_pick];
+    flt_rec[`MHN_FLT_TRKV]  = 1'b1;
+  end
+
+  assign mi_mr_done_valid = done_valid_reg;
+  assign mi_mr_done_trk   = done_trk_reg;
+  assign mi_mr_done_err   = done_err_reg;
+  assign mi_mr_done_sent  = done_sent_reg;
+  assign rd_flt_valid     = (id_flt_reg != {ID_N{1'b0}});
+  assign rd_flt           = flt_rec;
+
+endmodule
