@@ -1,0 +1,37 @@
+# UNIT TESTBENCHES
+# Included by the top Makefile. Every output goes under build/unit/.
+
+UNIT_DIR   := build/unit
+UNIT_NAMES := tracker snoop_filter snoop_engine mem_if
+UNIT_FLAGS := --binary --timing --assert -j 0 --x-assign unique --x-initial unique \
+	--timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style -Irtl -Idv
+UNIT_SVA   := $(wildcard dv/sva/*.sv)
+
+unit_rtl_tracker      := $(wildcard rtl/mhn_tracker*.v) rtl/mhn_proto_engine.v rtl/mhn_stash_unit.v
+unit_rtl_snoop_filter := rtl/mhn_ram_sp.v $(wildcard rtl/mhn_sf_*.v) rtl/mhn_snoop_filter.v
+unit_rtl_snoop_engine := $(wildcard rtl/mhn_se_*.v) rtl/mhn_snoop_engine.v
+unit_rtl_mem_if       := rtl/mhn_ram_sp.v $(wildcard rtl/mhn_mi_*.v) rtl/mhn_mem_if.v \
+	rtl/mhn_data_buffer.v rtl/mhn_db_dat_out.v
+
+.PHONY: test-unit
+
+.SECONDEXPANSION:
+$(UNIT_DIR)/%/tb: dv/unit/%/tb_$$*.sv $(UNIT_SVA) rtl/mhn_defs.vh $(wildcard rtl/*.v)
+	mkdir -p $(UNIT_DIR)/$*
+	verilator $(UNIT_FLAGS) --top-module tb_$* -Mdir $(UNIT_DIR)/$*/obj -o ../tb \
+		$(unit_rtl_$*) $(UNIT_SVA) $< > $(UNIT_DIR)/$*/build.log 2>&1 \
+		|| { tail -30 $(UNIT_DIR)/$*/build.log; exit 1; }
+
+unit-%: $(UNIT_DIR)/%/tb
+	cd $(UNIT_DIR)/$* && ./tb +verilator+rand+reset+2 +verilator+seed+1 +seed=1 > run.log 2>&1; \
+		rc=$$?; tail -3 run.log; \
+		if [ $$rc -eq 0 ] && grep -Eq '^[0-9]+ passed, 0 failed' run.log; then \
+			echo "unit $*: PASS"; else echo "unit $*: FAIL (rc $$rc)"; exit 1; fi
+
+test-unit:
+	@pass=0; fail=0; \
+	for u in $(UNIT_NAMES); do \
+		if $(MAKE) --no-print-directory unit-$$u; then pass=$$((pass+1)); else fail=$$((fail+1)); fi; \
+	done; \
+	echo "unit testbenches: $$pass passed, $$fail failed"; \
+	[ $$fail -eq 0 ]
