@@ -104,7 +104,7 @@ module mhn_proto_engine (
   localparam [CL_W-1:0] CL_MI = 4'd11;
   localparam [CL_W-1:0] CL_WU = 4'd12;
   localparam [CL_W-1:0] CL_EVICT = 4'd13;
-  localparam [CL_W-1:0] CL_ATOMIC_NS = 4'd14;
+  localparam [CL_W-1:0] CL_ATOMIC = 4'd14;
   localparam [CL_W-1:0] CL_BI = 4'd15;
 
   // REQUESTER AND FILTER TERMS
@@ -294,13 +294,17 @@ module mhn_proto_engine (
       end
 
       default: begin
-        // Atomics are not executed: the operand is taken and dropped, and the
-        // request completes with NDERR.
-        cls     = CL_ATOMIC_NS;
+        // Atomics snoop every holder, the requester included, and take the
+        // line out of the filter. DBIDResp waits for the operand slot.
+        cls     = CL_ATOMIC;
         wd_v    = 1'b1;
         wd_mode = WD_DISCARD;
-        rsp_v   = 1'b1;
-        rsp_op  = `MHN_RSP_DBID_RESP;
+        snp_v   = |presence;
+        snp_tg  = presence;
+        snp_op  = `MHN_SNP_UNIQUE;
+        upd_v   = sf_res_hit;
+        upd_p   = {`MHN_CSLOT_N{1'b0}};
+        upd_ov  = 1'b0;
       end
     endcase
 
@@ -513,10 +517,12 @@ module mhn_proto_engine (
         CL_EVICT: begin
           f_rsp_v = 1'b1;
         end
-        CL_WU, CL_ATOMIC_NS: begin
-          f_pz      = f_lost & (f_cls == CL_WU);
+        CL_WU: begin
           f_fu_v    = 1'b1;
           f_fu_cond = FU_POSTED;
+        end
+        CL_ATOMIC: begin
+          f_rd = ~f_data | f_lost;
         end
         CL_BI: begin
           f_mw = f_dirty;
@@ -530,7 +536,7 @@ module mhn_proto_engine (
     end
   endfunction
 
-  wire [ACT_W-1:0] l4_act = act(cls, grant, 1'b0, 1'b0, 1'b0, owner_quar);
+  wire [ACT_W-1:0] l4_act = act(cls, grant, 1'b0, 1'b0, 1'b0, 1'b0);
   wire [ACT_W-1:0] cmp_act = act(
       cls_reg[se_done_trk],
       grant_reg[se_done_trk],

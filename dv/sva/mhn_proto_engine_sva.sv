@@ -8,6 +8,7 @@ module mhn_proto_engine_sva (
     input logic [  `MHN_SLOT_N-1:0] er_node_trusted,
     input logic                     trk_pe_valid,
     input logic [  `MHN_SLOT_W-1:0] trk_pe_slot,
+    input logic [`MHN_REQ_OP_W-1:0] trk_pe_opcode,
     input logic                     sf_res_hit,
     input logic [ `MHN_CSLOT_N-1:0] sf_res_presence,
     input logic                     sf_res_owner_valid,
@@ -44,8 +45,14 @@ module mhn_proto_engine_sva (
   assert property (pe_redo |-> !pe_upd_valid && !pe_snp_valid && !pe_bi_valid && !pe_l4_valid);
   a_snp_targets_nonzero :
   assert property (pe_snp_valid |-> pe_snp_targets != '0);
+  // Only an atomic snoops its own requester.
   a_snp_not_requester :
-  assert property (pe_snp_valid |-> (pe_snp_targets & r_bit) == '0);
+  assert property (pe_snp_valid && (trk_pe_opcode < `MHN_OP_ATOMIC_STORE) |->
+                   (pe_snp_targets & r_bit) == '0);
+  a_atomic_snp_unique :
+  assert property (pe_snp_valid && (trk_pe_opcode >= `MHN_OP_ATOMIC_STORE) |->
+                   (pe_snp_opcode == `MHN_SNP_UNIQUE) && !pe_snp_fwd &&
+                   (pe_snp_targets == sf_res_presence));
   a_snp_in_presence :
   assert property (pe_snp_valid |-> sf_res_hit && ((pe_snp_targets & ~sf_res_presence) == '0));
   a_fwd_owner_only :

@@ -3,53 +3,78 @@
 `include "mhn_defs.vh"
 
 module mhn_tracker_sva (
-    input logic                    clk,
-    input logic                    rst_n,
-    input logic                    ing_req_valid,
-    input logic                    trk_req_accept,
-    input logic                    trk_req_retry,
-    input logic [    `MHN_TRK_W:0] trk_free_count,
-    input logic                    trk_lk_valid,
-    input logic                    sf_lk_ready,
-    input logic                    sf_res_valid,
-    input logic [  `MHN_TRK_W-1:0] sf_res_trk,
-    input logic                    lk4_v_reg,
-    input logic [  `MHN_TRK_W-1:0] lk4_trk_reg,
-    input logic                    trk_upd_valid,
-    input logic                    trk_snp_valid,
-    input logic [  `MHN_TRK_W-1:0] trk_snp_trk,
-    input logic                    trk_snp_fwd,
-    input logic [`MHN_CSLOT_N-1:0] trk_snp_targets,
-    input logic                    trk_mr_valid,
-    input logic [  `MHN_TRK_W-1:0] trk_mr_trk,
-    input logic                    trk_mw_valid,
-    input logic [  `MHN_TRK_W-1:0] trk_mw_trk,
-    input logic                    trk_ds_valid,
-    input logic [  `MHN_TRK_W-1:0] trk_ds_trk,
-    input logic                    trk_rin_take,
-    input logic                    se_rin_valid,
-    input logic [  `MHN_RSP_W-1:0] se_rin_flit,
-    input logic                    trk_din_take,
-    input logic                    db_din_valid,
-    input logic                    trk_flt_valid,
-    input logic [  `MHN_FLT_W-1:0] trk_flt,
-    input logic                    trk_pz_ready,
-    input logic                    sf_pz_valid,
-    input logic [  `MHN_TRK_N-1:0] valid_reg,
-    input logic [  `MHN_TRK_N-1:0] active_reg,
-    input logic [  `MHN_TRK_N-1:0] head_reg,
-    input logic [  `MHN_TRK_N-1:0] nextv_reg,
-    input logic [  `MHN_TRK_N-1:0] snp_reg,
-    input logic [  `MHN_TRK_N-1:0] mro_reg,
-    input logic [  `MHN_TRK_N-1:0] mwo_reg,
-    input logic [  `MHN_TRK_N-1:0] dso_reg,
-    input logic [  `MHN_TRK_N-1:0] lkbusy_reg,
-    input logic [  `MHN_TRK_W-1:0] next_reg       [0:`MHN_TRK_N-1],
-    input logic [ `MHN_LINE_W-1:0] addr_reg       [0:`MHN_TRK_N-1]
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic                              ing_req_valid,
+    input logic                              trk_req_accept,
+    input logic                              trk_req_retry,
+    input logic [              `MHN_TRK_W:0] trk_free_count,
+    input logic                              trk_lk_valid,
+    input logic                              sf_lk_ready,
+    input logic                              sf_res_valid,
+    input logic [            `MHN_TRK_W-1:0] sf_res_trk,
+    input logic                              lk4_v_reg,
+    input logic [            `MHN_TRK_W-1:0] lk4_trk_reg,
+    input logic                              trk_upd_valid,
+    input logic                              trk_snp_valid,
+    input logic [            `MHN_TRK_W-1:0] trk_snp_trk,
+    input logic                              trk_snp_fwd,
+    input logic [          `MHN_CSLOT_N-1:0] trk_snp_targets,
+    input logic                              trk_mr_valid,
+    input logic [            `MHN_TRK_W-1:0] trk_mr_trk,
+    input logic                              trk_mw_valid,
+    input logic [            `MHN_TRK_W-1:0] trk_mw_trk,
+    input logic                              trk_ds_valid,
+    input logic [            `MHN_TRK_W-1:0] trk_ds_trk,
+    input logic                              trk_rin_take,
+    input logic                              se_rin_valid,
+    input logic [            `MHN_RSP_W-1:0] se_rin_flit,
+    input logic                              trk_din_take,
+    input logic                              db_din_valid,
+    input logic                              trk_flt_valid,
+    input logic [            `MHN_FLT_W-1:0] trk_flt,
+    input logic                              trk_pz_ready,
+    input logic                              sf_pz_valid,
+    input logic [            `MHN_TRK_N-1:0] valid_reg,
+    input logic [            `MHN_TRK_N-1:0] active_reg,
+    input logic [            `MHN_TRK_N-1:0] head_reg,
+    input logic [            `MHN_TRK_N-1:0] nextv_reg,
+    input logic [            `MHN_TRK_N-1:0] snp_reg,
+    input logic [            `MHN_TRK_N-1:0] mro_reg,
+    input logic [            `MHN_TRK_N-1:0] mwo_reg,
+    input logic [            `MHN_TRK_N-1:0] dso_reg,
+    input logic [            `MHN_TRK_N-1:0] lkbusy_reg,
+    input logic [ `MHN_TRK_N*`MHN_TRK_W-1:0] next_flat,
+    input logic [`MHN_TRK_N*`MHN_LINE_W-1:0] addr_flat,
+    input logic                              trk_din_to_alu,
+    input logic [         `MHN_SNP_OP_W-1:0] trk_snp_opcode,
+    input logic                              trk_snp_dndp,
+    input logic                              at_slot_avail,
+    input logic                              trk_at_alloc_valid,
+    input logic [            `MHN_TRK_W-1:0] trk_at_alloc_trk,
+    input logic                              trk_at_exec_valid,
+    input logic [            `MHN_TRK_W-1:0] trk_at_exec_trk,
+    input logic                              at_done_valid,
+    input logic [            `MHN_TRK_W-1:0] at_done_trk,
+    input logic [            `MHN_TRK_N-1:0] isat_reg,
+    input logic [            `MHN_TRK_N-1:0] atq_reg,
+    input logic [            `MHN_TRK_N-1:0] atx_reg,
+    input logic [            `MHN_TRK_N-1:0] atw_reg,
+    input logic [            `MHN_TRK_N-1:0] ld_reg,
+    input logic [            `MHN_TRK_N-1:0] wd_reg
 );
 
   localparam int N = `MHN_TRK_N;
   localparam int LIFE_MAX = 4096;
+
+  logic [ `MHN_TRK_W-1:0] next_reg[N];
+  logic [`MHN_LINE_W-1:0] addr_reg[N];
+  always_comb begin
+    for (int i = 0; i < N; i++) begin
+      next_reg[i] = next_flat[i*`MHN_TRK_W+:`MHN_TRK_W];
+      addr_reg[i] = addr_flat[i*`MHN_LINE_W+:`MHN_LINE_W];
+    end
+  end
 
   default clocking cb @(posedge clk);
   endclocking
@@ -95,6 +120,29 @@ module mhn_tracker_sva (
   assert property (trk_din_take |-> db_din_valid);
   a_flt_class :
   assert property (trk_flt_valid |-> trk_flt[`MHN_FLT_CLASS] != `MHN_FC_NONE);
+
+  // DoNotDataPull is clear exactly on stash snoops
+  a_snp_dndp :
+  assert property (trk_snp_valid |-> trk_snp_dndp == !((trk_snp_opcode == `MHN_SNP_STASH_SHARED) ||
+                   (trk_snp_opcode == `MHN_SNP_STASH_UNIQUE) ||
+                   (trk_snp_opcode == `MHN_SNP_UNIQUE_STASH) ||
+                   (trk_snp_opcode == `MHN_SNP_MAKE_INVALID_STASH)));
+
+  // ATOMICS
+  // A slot is taken only when one is free, once per atomic, and the operation
+  // starts only after the slot, the operand wait and the old line.
+  a_at_alloc_avail :
+  assert property (trk_at_alloc_valid |-> at_slot_avail);
+  a_at_alloc_once :
+  assert property (trk_at_alloc_valid |-> atq_reg[trk_at_alloc_trk] && isat_reg[trk_at_alloc_trk]);
+  a_at_exec_ready :
+  assert property (trk_at_exec_valid |-> isat_reg[trk_at_exec_trk] && atx_reg[trk_at_exec_trk] &&
+                   !atq_reg[trk_at_exec_trk] && !wd_reg[trk_at_exec_trk] &&
+                   ld_reg[trk_at_exec_trk]);
+  a_at_done_expected :
+  assert property (at_done_valid |-> atw_reg[at_done_trk]);
+  a_din_to_alu_taken :
+  assert property (trk_din_to_alu |-> trk_din_take);
 
   // CHAIN SHAPE
   // Every link points at a live chain member of the same line, and a line has

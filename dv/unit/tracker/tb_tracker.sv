@@ -220,10 +220,10 @@ module tb_tracker;
     sf_res_addr = p4_a;
     sf_res_hit = p4_v && sf_tab.exists(p4_a);
     sf_res_way = 4'd3;
-    sf_res_presence = sf_res_hit ? sf_tab[p4_a].pres : '0;
-    sf_res_owner_valid = sf_res_hit ? sf_tab[p4_a].ov : 1'b0;
+    sf_res_presence = sf_res_hit ? sf_tab[p4_a].pres & ~er_quarantined[15:0] : '0;
     sf_res_owner = sf_res_hit ? sf_tab[p4_a].own : '0;
-    sf_res_owner_quar = 1'b0;
+    sf_res_owner_quar = sf_res_hit && sf_tab[p4_a].ov && er_quarantined[sf_tab[p4_a].own];
+    sf_res_owner_valid = sf_res_hit ? sf_tab[p4_a].ov && !sf_res_owner_quar : 1'b0;
     sf_res_alloc_ok = 1'b1;
     sf_res_victim_valid = vic_arm && !sf_res_hit;
     sf_res_victim_addr = vic_addr;
@@ -290,6 +290,20 @@ module tb_tracker;
     logic [2:0] resp;
     logic [1:0] err;
   } ds_t;
+  typedef struct {
+    int cyc;
+    logic [6:0] trk;
+    logic [6:0] op;
+    logic [5:0] off;
+    logic [2:0] size;
+  } ata_t;
+  typedef struct {
+    int cyc;
+    logic [6:0] trk;
+  } atx_t;
+  ata_t ata_q[$];
+  atx_t atx_q[$];
+  int ds_done_cyc[logic [6:0]];
   snp_t snp_q[$];
   mr_t mr_q[$];
   mw_t mw_q[$];
@@ -301,6 +315,7 @@ module tb_tracker;
   logic rsp_credit_init = 1'b0;
   assign m_rsp_lcrdv = rsp_credit_return | rsp_credit_init;
   int mr_lat = 2;  // cycles from AR to done
+  logic [1:0] mr_err = 2'b00;  // RespErr of the model's read done
   logic mw_hold = 0;  // hold B responses
   int mw_pending[$];
 
@@ -322,6 +337,10 @@ module tb_tracker;
     rsp_credit_return <= m_rsp_flitv;
     if (trk_flt_valid) flt_q.push_back(trk_flt);
     if (trk_pcrd_head) pcrd_heads++;
+    if (trk_at_alloc_valid)
+      ata_q.push_back('{cyc, trk_at_alloc_trk, trk_at_opcode, trk_at_offset, trk_at_size});
+    if (trk_at_exec_valid) atx_q.push_back('{cyc, trk_at_exec_trk});
+    if (db_ds_done_valid) ds_done_cyc[db_ds_done_trk] = cyc;
   end
 
   // MEMORY AND DATA BUFFER MODELS
@@ -338,8 +357,10 @@ module tb_tracker;
           mi_mr_done_valid = 1'b1;
           mi_mr_done_trk   = t;
           mi_mr_done_sent  = c ? 2'b11 : 2'b00;
+          mi_mr_done_err   = mr_err;
           @(negedge clk);
           mi_mr_done_valid = 1'b0;
+          mi_mr_done_err   = 2'b00;
         end
       join_none
     end
@@ -374,12 +395,13 @@ module tb_tracker;
   int   last_trk;
   task automatic req(input logic [6:0] op, input logic [41:0] ln, input int slot,
                      input logic [11:0] txn, input bit expack, input bit credited = 0,
-                     input int stash_slot = -1, input logic [7:0] grp = 8'h0);
+                     input int stash_slot = -1, input logic [7:0] grp = 8'h0,
+                     input logic [5:0] offset = 6'd0, input logic [2:0] size = 3'd6);
     logic [`MHN_RQ_W-1:0] r;
     r = '0;
     r[`MHN_RQ_OPCODE] = op;
-    r[`MHN_RQ_ADDR] = {ln, 6'd0};
-    r[`MHN_RQ_SIZE] = 3'd6;
+    r[`MHN_RQ_ADDR] = {ln, offset};
+    r[`MHN_RQ_SIZE] = size;
     r[`MHN_RQ_SRCNID] = nid_of(slot);
     r[`MHN_RQ_TXN] = txn;
     r[`MHN_RQ_SRCSLOT] = slot[4:0];
@@ -474,6 +496,47 @@ module tb_tracker;
     ds_q.delete();
     rsp_q.delete();
     flt_q.delete();
+    ata_q.delete();
+    atx_q.delete();
+    ds_done_cyc.delete();
+  endtask
+
+  // one operand beat of an atomic
+  task automatic operand(input int trk, input int slot, input int beat,
+                         input logic [31:0] be = 32'h0000_00ff, input logic [3:0] poison = 4'h0);
+    @(negedge clk);
+    db_din_flit = '0;
+    db_din_flit[`MHN_DAT_OPCODE] = `MHN_DAT_NON_COPY_BACK_WR_DATA;
+    db_din_flit[`MHN_DAT_SRC] = nid_of(slot);
+    db_din_flit[`MHN_DAT_TXN] = 12'(trk);
+    db_din_flit[`MHN_DAT_DATAID] = beat[0];
+    db_din_flit[`MHN_DAT_BE] = be;
+    db_din_flit[`MHN_DAT_POISON] = poison;
+    db_din_valid = 1'b1;
+    #1 took = trk_din_take && trk_din_to_alu;
+    @(negedge clk);
+    db_din_valid = 1'b0;
+  endtask
+
+  task automatic alu_done(input int trk, input bit poison);
+    @(negedge clk);
+    at_done_valid  = 1'b1;
+    at_done_trk    = 7'(trk);
+    at_done_poison = poison;
+    @(negedge clk);
+    at_done_valid  = 1'b0;
+    at_done_poison = 1'b0;
+  endtask
+
+  task automatic mem_read_err(input int trk, input logic [1:0] err);
+    @(negedge clk);
+    mi_mr_done_valid = 1'b1;
+    mi_mr_done_trk   = 7'(trk);
+    mi_mr_done_err   = err;
+    mi_mr_done_sent  = 2'b00;
+    @(negedge clk);
+    mi_mr_done_valid = 1'b0;
+    mi_mr_done_err   = 2'b00;
   endtask
 
 
@@ -540,7 +603,7 @@ module tb_tracker;
         automatic logic [6:0] t = m_rsp_flit[`MHN_RSP_DBID];
         automatic logic [2:0] r = u_tracker.rowner_reg[t] ? `MHN_ST_UC_PD : `MHN_ST_I;
         automatic int d0 = cyc + $urandom_range(1, 8);
-        if (u_tracker.wmode_reg[t] == 2'd2) r = `MHN_ST_I;
+        if (u_tracker.u_work.wmode_reg[t] == 2'd2) r = `MHN_ST_I;
         wd_pend.push_back('{d0, t, rnd_slot[t], r, 0});
         wd_pend.push_back('{d0 + 1, t, rnd_slot[t], r, 1});
       end
@@ -586,7 +649,7 @@ module tb_tracker;
       foreach (wd_pend[k]) begin
         if (wd_pend[k].at <= cyc) begin
           db_din_flit = '0;
-          db_din_flit[`MHN_DAT_OPCODE] = (u_tracker.wmode_reg[wd_pend[k].trk] == 2'd2) ?
+          db_din_flit[`MHN_DAT_OPCODE] = (u_tracker.u_work.wmode_reg[wd_pend[k].trk] == 2'd2) ?
               `MHN_DAT_NON_COPY_BACK_WR_DATA : `MHN_DAT_COPY_BACK_WR_DATA;
           db_din_flit[`MHN_DAT_SRC] = nid_of(wd_pend[k].slot);
           db_din_flit[`MHN_DAT_TXN] = 12'(wd_pend[k].trk);
@@ -1183,8 +1246,260 @@ module tb_tracker;
     idle(3);
     check(entry_free(t0), "retired");
 
-    // 26. Random traffic on four lines with self-driving requester models
-    $display("test 26: random traffic");
+    // 26. AtomicLoad over a dirty owner: SnpUnique to every holder, requester included
+    $display("test 26: AtomicLoad with dirty snoop data");
+    clear_qs();
+    at_slot_avail = 1'b0;
+    sf_tab[line(26)] = '{16'h0024, 1'b1, 4'd5};
+    req(`MHN_OP_ATOMIC_LOAD, line(26), 2, 12'h1a1, 0, 0, -1, 8'h0, 6'h28, 3'd3);
+    t0 = last_trk;
+    idle(6);
+    check(
+        snp_q.size() == 1 && snp_q[0].op == `MHN_SNP_UNIQUE && snp_q[0].tg == 16'h0024 &&
+          !snp_q[0].fwd,
+        "SnpUnique to owner and requester");
+    check(!sf_tab.exists(line(26)), "line removed from the filter at L4");
+    check(ata_q.size() == 0, "no slot while none is free");
+    check(rsp_find(`MHN_RSP_DBID_RESP, 12'h1a1) < 0, "no DBIDResp before the slot is held");
+    operand(t0, 2, 1);
+    check(!took, "operand before DBIDResp refused");
+    at_slot_avail = 1'b1;
+    idle(4);
+    check(ata_q.size() == 1, "operand slot taken once");
+    if (ata_q.size() == 1) begin
+      check(
+          ata_q[0].trk == t0 && ata_q[0].op == `MHN_OP_ATOMIC_LOAD && ata_q[0].off == 6'h28 &&
+            ata_q[0].size == 3'd3,
+          "slot request fields");
+    end
+    k = rsp_find(`MHN_RSP_DBID_RESP, 12'h1a1);
+    check(k >= 0 && rsp_q[k][`MHN_RSP_DBID] == 12'(t0), "DBIDResp after the slot");
+    operand(t0, 2, 0);
+    check(!took, "operand with the wrong DataID refused");
+    operand(t0, 2, 1);
+    check(took, "operand beat to the ALU");
+    idle(3);
+    check(ds_q.size() == 0 && atx_q.size() == 0, "nothing before the old line is in");
+    snoop_done(t0, 1, 1, 0);
+    idle(8);
+    check(mr_q.size() == 0, "no memory read with dirty snoop data");
+    check(ds_q.size() == 1, "old line returned");
+    if (ds_q.size() == 1) begin
+      check(
+          ds_q[0].trk == t0 && ds_q[0].beats == 2'b11 && ds_q[0].resp == `MHN_ST_I &&
+            ds_q[0].tgt == nid_of(
+          2) && ds_q[0].txn == 12'h1a1 && ds_q[0].err == `MHN_ERR_OK, "CompData I of the old line");
+    end
+    check(atx_q.size() == 1 && ds_done_cyc.exists(t0) && atx_q[0].cyc > ds_done_cyc[t0],
+          "execution after the CompData left");
+    check(mw_q.size() == 0, "nothing posted before the ALU is done");
+    alu_done(t0, 0);
+    idle(4);
+    check(mw_q.size() == 1 && mw_q[0].trk == t0 && !mw_q[0].pz, "new line posted");
+    check(rsp_find(`MHN_RSP_COMP, 12'h1a1) < 0, "no Comp for AtomicLoad");
+    idle(3);
+    check(entry_free(t0), "AtomicLoad retired");
+
+    // 27. AtomicStore on a miss: memory read without cut-through, Comp after posting
+    $display("test 27: AtomicStore from memory");
+    clear_qs();
+    req(`MHN_OP_ATOMIC_STORE, line(27), 20, 12'h1b1, 0, 0, -1, 8'h0, 6'h04, 3'd2);
+    t0 = last_trk;
+    idle(8);
+    check(snp_q.size() == 0, "no snoop on a miss");
+    check(mr_q.size() == 1 && mr_q[0].trk == t0 && !mr_q[0].ct, "memory read, no cut-through");
+    check(rsp_find(`MHN_RSP_DBID_RESP, 12'h1b1) >= 0, "DBIDResp");
+    idle(4);
+    check(atx_q.size() == 0, "no execution before the operand");
+    operand(t0, 20, 0, 32'h0000_00f0);
+    check(took, "operand taken");
+    idle(4);
+    check(ds_q.size() == 0, "no CompData for AtomicStore");
+    check(atx_q.size() == 1 && atx_q[0].trk == t0, "executed");
+    check(rsp_find(`MHN_RSP_COMP, 12'h1b1) < 0, "Comp waits for the ALU");
+    alu_done(t0, 0);
+    idle(6);
+    check(mw_q.size() == 1 && mw_q[0].trk == t0, "new line posted");
+    k = rsp_find(`MHN_RSP_COMP, 12'h1b1);
+    check(k >= 0 && rsp_q[k][`MHN_RSP_RESPERR] == `MHN_ERR_OK, "Comp OK");
+    idle(3);
+    check(entry_free(t0), "AtomicStore retired");
+
+    // 28. AtomicStore on a poisoned target: not performed, DERR, nothing posted
+    $display("test 28: AtomicStore not performed");
+    clear_qs();
+    req(`MHN_OP_ATOMIC_STORE, line(28), 20, 12'h1c1, 0, 0, -1, 8'h0, 6'h00, 3'd3);
+    t0 = last_trk;
+    idle(6);
+    operand(t0, 20, 0);
+    idle(4);
+    check(atx_q.size() == 1, "executed");
+    alu_done(t0, 1);
+    idle(4);
+    check(mw_q.size() == 0, "memory unchanged");
+    k = rsp_find(`MHN_RSP_COMP, 12'h1c1);
+    check(k >= 0 && rsp_q[k][`MHN_RSP_RESPERR] == `MHN_ERR_DERR, "Comp DERR");
+    check(entry_free(t0), "retired");
+
+    // 29. AtomicCompare with a poisoned operand chunk: CompData DERR, not posted
+    $display("test 29: AtomicCompare with poisoned operand");
+    clear_qs();
+    req(`MHN_OP_ATOMIC_COMPARE, line(29), 20, 12'h1d1, 0, 0, -1, 8'h0, 6'h30, 3'd4);
+    t0 = last_trk;
+    idle(6);
+    operand(t0, 20, 1, 32'hffff_0000, 4'b1000);
+    check(took, "operand taken");
+    idle(6);
+    check(ds_q.size() == 1 && ds_q[0].err == `MHN_ERR_DERR && ds_q[0].resp == `MHN_ST_I,
+          "CompData DERR");
+    idle(2);
+    check(atx_q.size() == 1, "executed to free the slot");
+    alu_done(t0, 1);
+    idle(4);
+    check(mw_q.size() == 0, "nothing posted");
+    check(entry_free(t0), "retired");
+
+    // 30. AtomicSwap without operand: write data timeout, NDERR, dirty data still posted
+    $display("test 30: AtomicSwap write data timeout");
+    clear_qs();
+    sf_tab[line(30)] = '{16'h0080, 1'b1, 4'd7};
+    req(`MHN_OP_ATOMIC_SWAP, line(30), 20, 12'h1e1, 0, 0, -1, 8'h0, 6'h08, 3'd3);
+    t0 = last_trk;
+    idle(6);
+    snoop_done(t0, 1, 1, 0);
+    idle(60);
+    check(flt_find(`MHN_FC_WDATA_TIMEOUT) >= 0, "write data timeout logged");
+    check(ds_q.size() == 1 && ds_q[0].err == `MHN_ERR_NDERR, "CompData NDERR with the old line");
+    check(atx_q.size() == 1, "executed to free the slot");
+    alu_done(t0, 1);
+    idle(4);
+    check(mw_q.size() == 1 && mw_q[0].trk == t0, "dirty snoop data posted");
+    idle(3);
+    check(entry_free(t0), "retired");
+
+    // 31. AtomicLoad whose memory read fails: not performed, DERR, nothing posted
+    $display("test 31: AtomicLoad with a read error");
+    clear_qs();
+    mr_err = `MHN_ERR_DERR;
+    req(`MHN_OP_ATOMIC_LOAD, line(31), 20, 12'h1f1, 0, 0, -1, 8'h0, 6'h00, 3'd0);
+    t0 = last_trk;
+    idle(6);
+    mr_err = `MHN_ERR_OK;
+    operand(t0, 20, 0, 32'h0000_0001);
+    idle(8);
+    check(ds_q.size() == 1 && ds_q[0].err == `MHN_ERR_DERR, "CompData DERR");
+    check(atx_q.size() == 1, "executed to free the slot");
+    alu_done(t0, 0);
+    idle(4);
+    check(mw_q.size() == 0, "nothing posted after a failed read");
+    check(entry_free(t0), "retired");
+
+    // 32. Quarantined requester at L4: one Comp NDERR and nothing else
+    $display("test 32: request of a quarantined node at L4");
+    clear_qs();
+    sf_tab[line(32)]  = '{16'h0300, 1'b0, 4'd0};
+    er_quarantined[3] = 1'b1;
+    req(`MHN_OP_READ_UNIQUE, line(32), 3, 12'h201, 1);
+    t0 = last_trk;
+    idle(8);
+    k = rsp_find(`MHN_RSP_COMP, 12'h201);
+    check(k >= 0 && rsp_q[k][`MHN_RSP_RESPERR] == `MHN_ERR_NDERR, "Comp NDERR");
+    check(rsp_q.size() == 1 && snp_q.size() == 0 && mr_q.size() == 0 && ds_q.size() == 0,
+          "no other message");
+    check(sf_tab[line(32)].pres == 16'h0300, "filter unchanged");
+    check(entry_free(t0) && flt_q.size() == 0, "retired without a fault");
+    er_quarantined[3] = 1'b0;
+
+    // 33. Quarantine ends the waits for CompAck and write data at once
+    $display("test 33: quarantine ends waits");
+    clear_qs();
+    req(`MHN_OP_READ_SHARED, line(33), 4, 12'h211, 1);
+    t0 = last_trk;
+    req(`MHN_OP_WRITE_NO_SNP_FULL, line(34), 21, 12'h212, 0);
+    t1 = last_trk;
+    idle(8);
+    check(!entry_free(t0) && !entry_free(t1), "both waiting");
+    er_quarantined[4]  = 1'b1;
+    er_quarantined[21] = 1'b1;
+    idle(6);
+    check(entry_free(t0), "CompAck wait ended");
+    k = rsp_find(`MHN_RSP_COMP, 12'h212);
+    check(k >= 0 && rsp_q[k][`MHN_RSP_RESPERR] == `MHN_ERR_NDERR, "write completes with NDERR");
+    check(mw_q.size() == 0, "nothing written");
+    check(entry_free(t1), "write retired");
+    check(flt_q.size() == 0, "no timeout record");
+    er_quarantined[4]  = 1'b0;
+    er_quarantined[21] = 1'b0;
+
+    // 34. Owner quarantined during its WriteBack: line posted poisoned, OWNER_LOST
+    $display("test 34: quarantined copy-back owner");
+    clear_qs();
+    sf_tab[line(35)] = '{16'h0040, 1'b1, 4'd6};
+    req(`MHN_OP_WRITE_BACK_FULL, line(35), 6, 12'h221, 0);
+    t0 = last_trk;
+    idle(8);
+    er_quarantined[6] = 1'b1;
+    idle(16);
+    check(mr_q.size() == 1 && !mr_q[0].ct, "line read for the poisoned write");
+    check(mw_q.size() == 1 && mw_q[0].pz, "line written with every poison bit");
+    k = flt_find(`MHN_FC_OWNER_LOST);
+    check(k >= 0 && flt_q[k][`MHN_FLT_NID] == nid_of(6), "OWNER_LOST names the owner");
+    check(flt_find(`MHN_FC_WDATA_TIMEOUT) < 0, "no timeout record");
+    check(entry_free(t0), "retired");
+    er_quarantined[6] = 1'b0;
+
+    // 35. Quarantined owner found at L4: poisoned write first, then the read
+    $display("test 35: quarantined owner at L4");
+    clear_qs();
+    mw_hold = 1;
+    sf_tab[line(36)] = '{16'h0a00, 1'b1, 4'd11};  // owner 11 quarantined, sharer 9
+    er_quarantined[11] = 1'b1;
+    req(`MHN_OP_READ_UNIQUE, line(36), 1, 12'h231, 1);
+    t0 = last_trk;
+    idle(6);
+    check(snp_q.size() == 1 && snp_q[0].tg == 16'h0200 && snp_q[0].op == `MHN_SNP_UNIQUE,
+          "only the live sharer is snooped");
+    check(sf_tab[line(36)].pres == 16'h0002 && sf_tab[line(36)].own == 4'd1,
+          "owner replaced by the requester");
+    snoop_done(t0, 0, 0, 0);
+    idle(10);
+    check(mr_q.size() == 1 && !mr_q[0].ct, "poison read only");
+    check(mw_q.size() == 1 && mw_q[0].pz, "poisoned write of the line");
+    k = flt_find(`MHN_FC_OWNER_LOST);
+    check(k >= 0 && flt_q[k][`MHN_FLT_NID] == nid_of(11), "OWNER_LOST names the owner");
+    mw_hold = 0;
+    idle(10);
+    check(mr_q.size() == 2 && mr_q[1].ct && mr_q[1].resp == `MHN_ST_UC,
+          "requester reads the poisoned line after its B");
+    compack(t0, 1);
+    idle(3);
+    check(entry_free(t0), "retired");
+    er_quarantined[11] = 1'b0;
+
+    // 36. Release sweep line: poisoned write, and a read of the line waits for its B
+    $display("test 36: release sweep poison entry");
+    clear_qs();
+    mw_hold = 1;
+    @(negedge clk);
+    sf_pz_valid = 1'b1;
+    sf_pz_addr  = line(37);
+    @(posedge clk);
+    while (!trk_pz_ready) @(posedge clk);
+    @(negedge clk);
+    sf_pz_valid = 1'b0;
+    req(`MHN_OP_READ_NO_SNP, line(37), 20, 12'h241, 0);
+    t1 = last_trk;
+    idle(10);
+    check(mw_q.size() == 1 && mw_q[0].pz && mr_q.size() == 1 && !mr_q[0].ct,
+          "sweep line read and written poisoned");
+    check(mr_q.size() == 1, "read of the line held");
+    mw_hold = 0;
+    idle(10);
+    check(mr_q.size() == 2 && mr_q[1].trk == t1 && mr_q[1].ct, "read after the poisoned B");
+    check(entry_free(t1) && u_tracker.valid_reg == '0, "sweep entry and read retired");
+
+    // 37. Random traffic on four lines with self-driving requester models
+    $display("test 37: random traffic");
     clear_qs();
     rand_run();
 

@@ -1,0 +1,39 @@
+rtl/mhn_atomic_alu.v
+rtl/mhn_data_buffer.v
+rtl/mhn_db_dat_out.v
+rtl/mhn_err_log.v
+rtl/mhn_err_portq.v
+rtl/mhn_err_regs.v
+rtl/mhn_mem_if.v
+rtl/mhn_mi_read.v
+rtl/mhn_mi_write.v
+rtl/mhn_proto_engine.v
+rtl/mhn_ram_sp.v
+rtl/mhn_req_credit.v
+rtl/mhn_req_decode.v
+rtl/mhn_req_ingress.v
+rtl/mhn_se_check.v
+rtl/mhn_se_fault_queue.v
+rtl/mhn_se_jobs.v
+rtl/mhn_se_rr_pick.v
+rtl/mhn_se_rsp_queue.v
+rtl/mhn_se_send.v
+rtl/mhn_se_timer.v
+rtl/mhn_sf_line_addr.v
+rtl/mhn_sf_release.v
+rtl/mhn_sf_resolve.v
+rtl/mhn_sf_row_update.v
+rtl/mhn_sf_wq.v
+rtl/mhn_snoop_engine.v
+rtl/mhn_snoop_filter.v
+rtl/mhn_stash_unit.v
+rtl/mhn_tracker.v
+rtl/mhn_tracker_cam.v
+rtl/mhn_tracker_chain.v
+rtl/mhn_tracker_front.v
+rtl/mhn_tracker_in.v
+rtl/mhn_tracker_out.v
+rtl/mhn_tracker_pick.v
+rtl/mhn_tracker_rsp_arb.v
+rtl/mhn_tracker_work.v
+rtl/mhn_slice.v
