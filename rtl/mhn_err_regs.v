@@ -276,8 +276,9 @@ module mhn_err_regs (
   wire [31:0] log_w3 = log_head_valid ? log_head[119:88] : 32'd0;
 
   // APB DECODE
-  // The access completes in its first access cycle, so pready is tied high.
-  wire apb_access = s_apb_psel && s_apb_penable;
+  // An access completes in its first access cycle, except in the first cycle after reset.
+  reg apb_live_reg;
+  wire apb_access = s_apb_psel && s_apb_penable && apb_live_reg;
   wire apb_write = apb_access && s_apb_pwrite;
   wire [`MHN_APB_ADDR_W-1:0] addr = s_apb_paddr;
   wire word_aligned = addr[1:0] == 2'd0;
@@ -303,7 +304,15 @@ module mhn_err_regs (
     endcase
   end
 
-  assign s_apb_pready  = 1'b1;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      apb_live_reg <= 1'b0;
+    end else begin
+      apb_live_reg <= 1'b1;
+    end
+  end
+
+  assign s_apb_pready  = apb_live_reg;
   assign s_apb_pslverr = apb_access && !mapped;
 
   // APB WRITE STROBES

@@ -32,8 +32,11 @@ module mhn_err_regs_sva (
 );
 
   // APB
-  a_pready :
-  assert property (@(posedge clk) s_apb_pready);
+  a_pready_in_reset :
+  assert property (@(posedge clk) !rst_n |=> !s_apb_pready);
+
+  a_pready_live :
+  assert property (@(posedge clk) rst_n && $past(rst_n) |-> s_apb_pready);
 
   a_pslverr_access_only :
   assert property (@(posedge clk) s_apb_pslverr |-> s_apb_psel && s_apb_penable);
