@@ -1,0 +1,50 @@
+# TOP-LEVEL SIMULATION
+# Included by the top Makefile. Every output goes under build/sim/.
+
+SIM_DIR       := build/sim
+SIM_RTL_F     ?= rtl/mhn_slice.f
+SIM_JOBS      ?= $(shell nproc)
+SIM_REF       ?= 0
+SIM_REF_SRCS  ?= dv/model/mhn_ref_pkg.sv dv/model/mhn_ref_checker.sv
+SIM_TB_SRCS   := dv/tb/mhn_tb_pkg.sv dv/tb/mhn_tb_top.sv
+SIM_TB_DEPS   := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tests/*.svh)
+SIM_BIN       := $(SIM_DIR)/obj/mhn_tb_top
+SELF_BIN      := $(SIM_DIR)/self/mhn_tb_selftest
+
+# Testbench warnings do not stop the build; the lint target covers the RTL.
+SIM_VFLAGS := --binary --timing --assert -j 0 \
+	--x-assign unique --x-initial unique --timescale 1ns/1ps \
+	-Wno-fatal -Wno-WIDTH -Wno-UNUSED -Wno-TIMESCALEMOD \
+	-Irtl -Idv/tb -Idv/tests
+
+ifeq ($(SIM_REF),1)
+SIM_VFLAGS += +define+MHN_REF_CHECKER -Idv/model
+SIM_EXTRA  := $(SIM_REF_SRCS)
+SIM_TB_DEPS += $(wildcard dv/model/*.sv dv/model/*.svh)
+endif
+
+.PHONY: sim-build test-top sim-selftest test-tb
+
+sim-build: $(SIM_BIN)
+
+$(SIM_BIN): $(SIM_TB_DEPS) $(SIM_RTL_F) $(shell cat $(SIM_RTL_F) 2>/dev/null) rtl/mhn_defs.vh
+	mkdir -p $(SIM_DIR)/obj
+	verilator $(SIM_VFLAGS) --top-module mhn_tb_top -Mdir $(SIM_DIR)/obj -o mhn_tb_top \
+		-f $(SIM_RTL_F) $(SIM_EXTRA) $(SIM_TB_SRCS) > $(SIM_DIR)/build.log 2>&1 \
+		|| { tail -40 $(SIM_DIR)/build.log; exit 1; }
+
+test-top: $(SIM_BIN)
+	dv/tests/run_tests.sh $(SIM_BIN) dv/tests/top_tests.txt dv/tests/known_fail.txt \
+		$(SIM_DIR)/logs $(SIM_JOBS)
+
+# Testbench self-tests: the models against small drivers, no RTL
+sim-selftest: $(SELF_BIN)
+
+$(SELF_BIN): $(SIM_TB_DEPS) dv/tb/mhn_tb_selftest.sv rtl/mhn_defs.vh
+	mkdir -p $(SIM_DIR)/self
+	verilator $(SIM_VFLAGS) --top-module mhn_tb_selftest -Mdir $(SIM_DIR)/self \
+		-o mhn_tb_selftest dv/tb/mhn_tb_pkg.sv dv/tb/mhn_tb_selftest.sv \
+		> $(SIM_DIR)/self_build.log 2>&1 || { tail -40 $(SIM_DIR)/self_build.log; exit 1; }
+
+test-tb: $(SELF_BIN)
+	dv/tests/run_tests.sh $(SELF_BIN) dv/tests/tb_tests.txt /dev/null $(SIM_DIR)/self_logs $(SIM_JOBS)

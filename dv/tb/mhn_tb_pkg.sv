@@ -1,0 +1,17 @@
+`include "mhn_defs.vh"
+
+package mhn_tb_pkg;
+
+  `include "mhn_tb_base.svh"
+  `include "mhn_tb_golden.svh"
+  `include "mhn_tb_cfg.svh"
+  `include "mhn_tb_agent.svh"
+  `include "mhn_tb_agent_snoop.svh"
+  `include "mhn_tb_agent_traffic.svh"
+  `include "mhn_tb_icn.svh"
+  `include "mhn_tb_axi_mem.svh"
+  `include "mhn_tb_env.svh"
+  `include "mhn_tb_tasks.svh"
+  `include "mhn_top_tests.svh"
+
+endpackage

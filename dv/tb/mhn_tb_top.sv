@@ -1,0 +1,418 @@
+`timescale 1ns / 1ps
+
+`include "mhn_defs.vh"
+
+module mhn_tb_top;
+  import mhn_tb_pkg::*;
+
+  // CLOCK AND RESET
+  bit clk;
+  bit rst_n;
+  bit [31:0] cycle;
+  bit [`MHN_NID_W-1:0] home_nid;
+  bit [2:0] slice_id;
+
+  always #1.25 clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // SLICE PORTS
+  bit s_req_flitv;
+  bit [`MHN_REQ_W-1:0] s_req_flit;
+  wire s_req_lcrdv;
+  bit s_rsp_flitv;
+  bit [`MHN_RSP_W-1:0] s_rsp_flit;
+  wire s_rsp_lcrdv;
+  bit s_dat_flitv;
+  bit [`MHN_DAT_W-1:0] s_dat_flit;
+  wire s_dat_lcrdv;
+  wire m_rsp_flitv;
+  wire [`MHN_RSP_W-1:0] m_rsp_flit;
+  bit m_rsp_lcrdv;
+  wire m_snp_flitv;
+  wire [`MHN_SNP_W-1:0] m_snp_flit;
+  bit m_snp_lcrdv;
+  wire m_dat_flitv;
+  wire [`MHN_DAT_W-1:0] m_dat_flit;
+  bit m_dat_lcrdv;
+  wire m_axi_awvalid;
+  bit m_axi_awready;
+  wire [`MHN_AXI_ID_W-1:0] m_axi_awid;
+  wire [`MHN_PA_W-1:0] m_axi_awaddr;
+  wire [7:0] m_axi_awlen;
+  wire [2:0] m_axi_awsize;
+  wire [1:0] m_axi_awburst;
+  wire m_axi_awlock;
+  wire [3:0] m_axi_awcache;
+  wire [2:0] m_axi_awprot;
+  wire [3:0] m_axi_awqos;
+  wire m_axi_wvalid;
+  bit m_axi_wready;
+  wire [`MHN_DATA_W-1:0] m_axi_wdata;
+  wire [`MHN_BE_W-1:0] m_axi_wstrb;
+  wire m_axi_wlast;
+  wire [`MHN_POISON_W-1:0] m_axi_wuser;
+  bit m_axi_bvalid;
+  wire m_axi_bready;
+  bit [`MHN_AXI_ID_W-1:0] m_axi_bid;
+  bit [1:0] m_axi_bresp;
+  wire m_axi_arvalid;
+  bit m_axi_arready;
+  wire [`MHN_AXI_ID_W-1:0] m_axi_arid;
+  wire [`MHN_PA_W-1:0] m_axi_araddr;
+  wire [7:0] m_axi_arlen;
+  wire [2:0] m_axi_arsize;
+  wire [1:0] m_axi_arburst;
+  wire m_axi_arlock;
+  wire [3:0] m_axi_arcache;
+  wire [2:0] m_axi_arprot;
+  wire [3:0] m_axi_arqos;
+  bit m_axi_rvalid;
+  wire m_axi_rready;
+  bit [`MHN_AXI_ID_W-1:0] m_axi_rid;
+  bit [`MHN_DATA_W-1:0] m_axi_rdata;
+  bit [1:0] m_axi_rresp;
+  bit m_axi_rlast;
+  bit [`MHN_POISON_W-1:0] m_axi_ruser;
+  bit s_apb_psel;
+  bit s_apb_penable;
+  bit s_apb_pwrite;
+  bit [`MHN_APB_ADDR_W-1:0] s_apb_paddr;
+  bit [31:0] s_apb_pwdata;
+  bit [3:0] s_apb_pstrb;
+  bit [2:0] s_apb_pprot;
+  wire s_apb_pready;
+  wire [31:0] s_apb_prdata;
+  wire s_apb_pslverr;
+  wire irq;
+
+  mhn_slice u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .home_nid(home_nid),
+      .slice_id(slice_id),
+      .s_req_flitv(s_req_flitv),
+      .s_req_flit(s_req_flit),
+      .s_req_lcrdv(s_req_lcrdv),
+      .s_rsp_flitv(s_rsp_flitv),
+      .s_rsp_flit(s_rsp_flit),
+      .s_rsp_lcrdv(s_rsp_lcrdv),
+      .s_dat_flitv(s_dat_flitv),
+      .s_dat_flit(s_dat_flit),
+      .s_dat_lcrdv(s_dat_lcrdv),
+      .m_rsp_flitv(m_rsp_flitv),
+      .m_rsp_flit(m_rsp_flit),
+      .m_rsp_lcrdv(m_rsp_lcrdv),
+      .m_snp_flitv(m_snp_flitv),
+      .m_snp_flit(m_snp_flit),
+      .m_snp_lcrdv(m_snp_lcrdv),
+      .m_dat_flitv(m_dat_flitv),
+      .m_dat_flit(m_dat_flit),
+      .m_dat_lcrdv(m_dat_lcrdv),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_awid(m_axi_awid),
+      .m_axi_awaddr(m_axi_awaddr),
+      .m_axi_awlen(m_axi_awlen),
+      .m_axi_awsize(m_axi_awsize),
+      .m_axi_awburst(m_axi_awburst),
+      .m_axi_awlock(m_axi_awlock),
+      .m_axi_awcache(m_axi_awcache),
+      .m_axi_awprot(m_axi_awprot),
+      .m_axi_awqos(m_axi_awqos),
+      .m_axi_wvalid(m_axi_wvalid),
+      .m_axi_wready(m_axi_wready),
+      .m_axi_wdata(m_axi_wdata),
+      .m_axi_wstrb(m_axi_wstrb),
+      .m_axi_wlast(m_axi_wlast),
+      .m_axi_wuser(m_axi_wuser),
+      .m_axi_bvalid(m_axi_bvalid),
+      .m_axi_bready(m_axi_bready),
+      .m_axi_bid(m_axi_bid),
+      .m_axi_bresp(m_axi_bresp),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_arid(m_axi_arid),
+      .m_axi_araddr(m_axi_araddr),
+      .m_axi_arlen(m_axi_arlen),
+      .m_axi_arsize(m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst),
+      .m_axi_arlock(m_axi_arlock),
+      .m_axi_arcache(m_axi_arcache),
+      .m_axi_arprot(m_axi_arprot),
+      .m_axi_arqos(m_axi_arqos),
+      .m_axi_rvalid(m_axi_rvalid),
+      .m_axi_rready(m_axi_rready),
+      .m_axi_rid(m_axi_rid),
+      .m_axi_rdata(m_axi_rdata),
+      .m_axi_rresp(m_axi_rresp),
+      .m_axi_rlast(m_axi_rlast),
+      .m_axi_ruser(m_axi_ruser),
+      .s_apb_psel(s_apb_psel),
+      .s_apb_penable(s_apb_penable),
+      .s_apb_pwrite(s_apb_pwrite),
+      .s_apb_paddr(s_apb_paddr),
+      .s_apb_pwdata(s_apb_pwdata),
+      .s_apb_pstrb(s_apb_pstrb),
+      .s_apb_pprot(s_apb_pprot),
+      .s_apb_pready(s_apb_pready),
+      .s_apb_prdata(s_apb_prdata),
+      .s_apb_pslverr(s_apb_pslverr),
+      .irq(irq)
+  );
+
+`ifdef MHN_REF_CHECKER
+  mhn_ref_checker u_ref (
+      .clk(clk),
+      .rst_n(rst_n),
+      .home_nid(home_nid),
+      .slice_id(slice_id),
+      .s_req_flitv(s_req_flitv),
+      .s_req_flit(s_req_flit),
+      .s_req_lcrdv(s_req_lcrdv),
+      .s_rsp_flitv(s_rsp_flitv),
+      .s_rsp_flit(s_rsp_flit),
+      .s_rsp_lcrdv(s_rsp_lcrdv),
+      .s_dat_flitv(s_dat_flitv),
+      .s_dat_flit(s_dat_flit),
+      .s_dat_lcrdv(s_dat_lcrdv),
+      .m_rsp_flitv(m_rsp_flitv),
+      .m_rsp_flit(m_rsp_flit),
+      .m_rsp_lcrdv(m_rsp_lcrdv),
+      .m_snp_flitv(m_snp_flitv),
+      .m_snp_flit(m_snp_flit),
+      .m_snp_lcrdv(m_snp_lcrdv),
+      .m_dat_flitv(m_dat_flitv),
+      .m_dat_flit(m_dat_flit),
+      .m_dat_lcrdv(m_dat_lcrdv),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_awid(m_axi_awid),
+      .m_axi_awaddr(m_axi_awaddr),
+      .m_axi_awlen(m_axi_awlen),
+      .m_axi_awsize(m_axi_awsize),
+      .m_axi_awburst(m_axi_awburst),
+      .m_axi_awlock(m_axi_awlock),
+      .m_axi_awcache(m_axi_awcache),
+      .m_axi_awprot(m_axi_awprot),
+      .m_axi_awqos(m_axi_awqos),
+      .m_axi_wvalid(m_axi_wvalid),
+      .m_axi_wready(m_axi_wready),
+      .m_axi_wdata(m_axi_wdata),
+      .m_axi_wstrb(m_axi_wstrb),
+      .m_axi_wlast(m_axi_wlast),
+      .m_axi_wuser(m_axi_wuser),
+      .m_axi_bvalid(m_axi_bvalid),
+      .m_axi_bready(m_axi_bready),
+      .m_axi_bid(m_axi_bid),
+      .m_axi_bresp(m_axi_bresp),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_arid(m_axi_arid),
+      .m_axi_araddr(m_axi_araddr),
+      .m_axi_arlen(m_axi_arlen),
+      .m_axi_arsize(m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst),
+      .m_axi_arlock(m_axi_arlock),
+      .m_axi_arcache(m_axi_arcache),
+      .m_axi_arprot(m_axi_arprot),
+      .m_axi_arqos(m_axi_arqos),
+      .m_axi_rvalid(m_axi_rvalid),
+      .m_axi_rready(m_axi_rready),
+      .m_axi_rid(m_axi_rid),
+      .m_axi_rdata(m_axi_rdata),
+      .m_axi_rresp(m_axi_rresp),
+      .m_axi_rlast(m_axi_rlast),
+      .m_axi_ruser(m_axi_ruser),
+      .s_apb_psel(s_apb_psel),
+      .s_apb_penable(s_apb_penable),
+      .s_apb_pwrite(s_apb_pwrite),
+      .s_apb_paddr(s_apb_paddr),
+      .s_apb_pwdata(s_apb_pwdata),
+      .s_apb_pstrb(s_apb_pstrb),
+      .s_apb_pprot(s_apb_pprot),
+      .s_apb_pready(s_apb_pready),
+      .s_apb_prdata(s_apb_prdata),
+      .s_apb_pslverr(s_apb_pslverr),
+      .irq(irq),
+      .cycle(cycle)
+  );
+`endif
+
+  // MODELS
+  mhn_cfg cfg;
+  mhn_env env;
+  bit env_ready;
+
+  // Every model runs once per rising edge on the values of the cycle that
+  // ends there, and its outputs reach the slice through the nonblocking
+  // assignments below, like flops.
+  always @(posedge clk) begin
+    if (env_ready) begin
+      mhn_ports p;
+      p = env.p;
+      mhn_log::cycle = int'(cycle);
+      p.s_req_lcrdv = s_req_lcrdv;
+      p.s_rsp_lcrdv = s_rsp_lcrdv;
+      p.s_dat_lcrdv = s_dat_lcrdv;
+      p.m_rsp_flitv = m_rsp_flitv;
+      p.m_rsp_flit = m_rsp_flit;
+      p.m_snp_flitv = m_snp_flitv;
+      p.m_snp_flit = m_snp_flit;
+      p.m_dat_flitv = m_dat_flitv;
+      p.m_dat_flit = m_dat_flit;
+      p.awvalid = m_axi_awvalid;
+      p.awid = m_axi_awid;
+      p.awaddr = m_axi_awaddr;
+      p.awlen = m_axi_awlen;
+      p.awsize = m_axi_awsize;
+      p.awburst = m_axi_awburst;
+      p.awlock = m_axi_awlock;
+      p.awcache = m_axi_awcache;
+      p.awprot = m_axi_awprot;
+      p.awqos = m_axi_awqos;
+      p.wvalid = m_axi_wvalid;
+      p.wdata = m_axi_wdata;
+      p.wstrb = m_axi_wstrb;
+      p.wlast = m_axi_wlast;
+      p.wuser = m_axi_wuser;
+      p.bready = m_axi_bready;
+      p.arvalid = m_axi_arvalid;
+      p.arid = m_axi_arid;
+      p.araddr = m_axi_araddr;
+      p.arlen = m_axi_arlen;
+      p.arsize = m_axi_arsize;
+      p.arburst = m_axi_arburst;
+      p.arlock = m_axi_arlock;
+      p.arcache = m_axi_arcache;
+      p.arprot = m_axi_arprot;
+      p.arqos = m_axi_arqos;
+      p.rready = m_axi_rready;
+      p.irq = irq;
+      if (!rst_n && env.was_in_reset &&
+          (s_apb_pready || m_axi_rready || m_axi_bready || irq))
+        mhn_log::error($sformatf("high during reset: PREADY %0d RREADY %0d BREADY %0d IRQ %0d",
+                                 s_apb_pready, m_axi_rready, m_axi_bready, irq));
+
+      env.tick(rst_n);
+
+      s_req_flitv <= p.s_req_flitv;
+      s_req_flit <= p.s_req_flit;
+      s_rsp_flitv <= p.s_rsp_flitv;
+      s_rsp_flit <= p.s_rsp_flit;
+      s_dat_flitv <= p.s_dat_flitv;
+      s_dat_flit <= p.s_dat_flit;
+      m_rsp_lcrdv <= p.m_rsp_lcrdv;
+      m_snp_lcrdv <= p.m_snp_lcrdv;
+      m_dat_lcrdv <= p.m_dat_lcrdv;
+      m_axi_awready <= p.awready;
+      m_axi_wready <= p.wready;
+      m_axi_bvalid <= p.bvalid;
+      m_axi_bid <= p.bid;
+      m_axi_bresp <= p.bresp;
+      m_axi_arready <= p.arready;
+      m_axi_rvalid <= p.rvalid;
+      m_axi_rid <= p.rid;
+      m_axi_rdata <= p.rdata;
+      m_axi_rresp <= p.rresp;
+      m_axi_rlast <= p.rlast;
+      m_axi_ruser <= p.ruser;
+    end
+  end
+
+  // TEST STEPS, APB AND RESET
+  always @(negedge clk) if (env_ready) ->tb_negedge;
+
+  mhn_apb_req apb_cur;
+  bit [1:0] apb_phase;
+
+  always @(posedge clk) begin
+    if (reset_request > 0) begin
+      rst_n <= 0;
+      s_apb_psel <= 0;
+      s_apb_penable <= 0;
+      apb_phase <= 0;
+      reset_request = reset_request - 1;
+    end else begin
+      rst_n <= 1;
+      case (apb_phase)
+        2'd0:
+        if (apb_queue.size() != 0) begin
+          apb_cur = apb_queue.pop_front();
+          s_apb_psel <= 1;
+          s_apb_penable <= 0;
+          s_apb_pwrite <= apb_cur.write;
+          s_apb_paddr <= apb_cur.addr;
+          s_apb_pwdata <= apb_cur.wdata;
+          s_apb_pstrb <= apb_cur.write ? 4'hF : 4'h0;
+          apb_phase <= 2'd1;
+        end
+        2'd1: begin
+          s_apb_penable <= 1;
+          apb_phase <= 2'd2;
+        end
+        default:
+        if (s_apb_pready) begin
+          apb_cur.rdata = s_apb_prdata;
+          apb_cur.slverr = s_apb_pslverr;
+          apb_cur.done = 1;
+          s_apb_psel <= 0;
+          s_apb_penable <= 0;
+          s_apb_pwrite <= 0;
+          apb_phase <= 2'd0;
+        end
+      endcase
+    end
+  end
+
+  // WATCHDOG
+  always @(posedge clk) begin
+    if (env_ready && int'(cycle) >= cfg.watchdog) begin
+      mhn_log::error($sformatf("watchdog: %0d cycles", cfg.watchdog));
+      finish_test();
+    end
+    if (env_ready && mhn_log::stop_request) begin
+      mhn_log::info("too many errors, stopping");
+      finish_test();
+    end
+  end
+
+  // TEST RUNNER
+  mhn_top_tests lib;
+  string test_name;
+  bit finished;
+
+  task automatic finish_test();
+    int ref_errors = 0;
+    if (finished) return;
+    finished = 1;
+`ifdef MHN_REF_CHECKER
+    ref_errors = u_ref.report();
+`endif
+    if (mhn_log::errors == 0 && ref_errors == 0 && lib.n_checks > 0)
+      $display("PASS %s seed=%0d cycles=%0d checks=%0d data_checks=%0d", test_name, cfg.seed,
+               cycle, lib.n_checks, env.golden.checks);
+    else
+      $display("FAIL %s seed=%0d cycles=%0d errors=%0d reference_errors=%0d checks=%0d",
+               test_name, cfg.seed, cycle, mhn_log::errors, ref_errors, lib.n_checks);
+    $finish;
+  endtask
+
+  initial begin
+    cfg = new;
+    cfg.plusargs();
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
+    lib = new(cfg);
+    lib.test_name = test_name;
+    lib.configure_test(test_name);
+    home_nid = cfg.home_nid;
+    slice_id = cfg.slice_id;
+    s_apb_pprot = 3'b000;
+    env = new(cfg);
+    lib.env = env;
+    env_ready = 1;
+    mhn_log::info($sformatf("test %s seed %0d", test_name, cfg.seed));
+    lib.run_test(test_name);
+    finish_test();
+  end
+endmodule

@@ -1,0 +1,1967 @@
+// TOP-LEVEL TESTS
+class mhn_top_tests extends mhn_test_base;
+  function new(mhn_cfg c);
+    super.new(c);
+  endfunction
+
+// KNOBS PER TEST
+// Runs before the models are built; the test body may change more later.
+function void configure_test(string name);
+  cfg.n_cache = 4;
+  cfg.n_io = 2;
+  cfg.set_all_delays(1, 1);
+  if (name == "tput_mixed" || name == "flt_mixed_1pct") begin
+    cfg.n_cache = 16;
+    cfg.n_io = 0;
+    cfg.tput_mode = 1;
+    cfg.snoop_delay = 8;
+    cfg.compack_delay = 2;
+    cfg.set_all_delays(0, 0);
+    cfg.icn_round_robin = 1;
+    cfg.mem_ooo = 0;
+    cfg.watchdog = 400000;
+    if (name == "flt_mixed_1pct") begin
+      cfg.untrusted = 32'h0000_F000;
+      cfg.faulty = 32'h0000_F000;
+      cfg.msg_fault_pct = 4;
+    end
+  end
+  if (name.substr(0, 4) == "rand_") begin
+    cfg.n_cache = 6;
+    cfg.n_io = 3;
+    cfg.set_all_delays(1, 6);
+    cfg.set_backpressure(20);
+    cfg.bp_stall_pct = 1;
+    cfg.bp_stall_max = 20;
+    cfg.arready_pct = 80;
+    cfg.awready_pct = 80;
+    cfg.wready_pct = 80;
+    cfg.rgap_pct = 10;
+    cfg.bgap_pct = 10;
+    cfg.lat_jitter = 10;
+    cfg.mem_interleave = 1;
+    cfg.untrusted = 32'h0000_0024;
+    cfg.issue_pct = 30;
+    cfg.max_out = 4;
+    cfg.silent_drop_pct = 5;
+  end
+endfunction
+
+// DIRECTED HELPERS
+function void force_ans(int slot, laddr_t l, cstate_e fin, bit data, bit pd,
+                                  bit fwd = 0, bit [2:0] fwd_resp = 0);
+  env.agents[slot].add_forced(l, mk_ans(fin, data, pd, 0, fwd, fwd_resp));
+endfunction
+
+function void expect_snoops(int slot, int opcode, laddr_t l, int since, int n,
+                                      string what);
+  int got = snoops_seen(slot, opcode, l, since);
+  check(got == n, $sformatf("%s: slot %0d got %0d %s (expected %0d)", what, slot, got,
+                            snp_op_name(5'(opcode)), n));
+endfunction
+
+function void expect_no_snoops(laddr_t l, int since, string what);
+  int got = any_snoops(l, since);
+  check(got == 0, $sformatf("%s: %0d snoops for line %011h (expected none)", what, got, l));
+endfunction
+
+function void expect_state(int slot, laddr_t l, cstate_e s, string what);
+  cstate_e got = env.agents[slot].state(l);
+  check(got == s, $sformatf("%s: slot %0d holds %s (expected %s)", what, slot, st_name(got),
+                            st_name(s)));
+endfunction
+
+function void expect_grant(mhn_txn t, bit [2:0] resp, int from_slot, string what);
+  nid_t src = (from_slot < 0) ? cfg.home_nid : cfg.slot_nid[from_slot];
+  check(t.done && !t.rejected, {what, ": completed"});
+  check(t.rresp == resp, $sformatf("%s: granted %s (expected %s)", what, resp_name(t.rresp),
+                                   resp_name(resp)));
+  check(t.rsrc == src, $sformatf("%s: data from %03h (expected %03h)", what, t.rsrc, src));
+  check(t.rresperr == `MHN_ERR_OK, $sformatf("%s: RespErr %0d", what, t.rresperr));
+endfunction
+
+function void expect_data(mhn_txn t, line_t v, string what);
+  check(t.rdata == v, $sformatf("%s: data %0h... (expected %0h...)", what, t.rdata[63:0],
+                                v[63:0]));
+endfunction
+
+function line_t mem_line(laddr_t l);
+  return env.mem.read_line(l);
+endfunction
+
+// Takes a line to a state at one agent with stored data it returns
+task own_dirty(int slot, laddr_t l, output line_t v);
+  mhn_txn t;
+  req(slot, `MHN_OP_READ_UNIQUE, l, t);
+  v = env.rng.line();
+  if (st_unique(env.agents[slot].state(l))) env.agents[slot].store(l, v, '1);
+  v = env.agents[slot].line(l).data;
+  expect_state(slot, l, ST_UD, "setup dirty owner");
+endtask
+
+// Waits until the memory and the links have been quiet for a while, so
+// that posted writes have reached memory
+task mem_settle(int limit = 4000);
+  int n = 0;
+  int calm = 0;
+  while (calm < 150 && n < limit) begin
+    step(1);
+    n++;
+    if (env.mem.idle() && env.icn.idle() && !env.p.awvalid && !env.p.arvalid) calm++;
+    else calm = 0;
+  end
+endtask
+
+// SYNDROME LOG
+typedef struct {
+  int cls;
+  int chan;
+  bit trk_valid;
+  int trk;
+  int opcode;
+  bit [47:0] addr;
+  txn_t txn;
+  nid_t src;
+  bit src_valid;
+  int cyc;
+  int read_cycle;
+} log_rec_t;
+
+log_rec_t log_recs[$];
+
+task pop_log(output int n);
+  bit [31:0] st;
+  bit [31:0] w[4];
+  apb_read(`MHN_REG_LOG_STATUS, st);
+  n = st[5:0];
+  for (int i = 0; i < n; i++) begin
+    log_rec_t r;
+    for (int k = 0; k < 4; k++) apb_read(`MHN_REG_LOG_W0 + 12'(4 * k), w[k]);
+    apb_write(`MHN_REG_LOG_POP, 0);
+    r.cls = w[0][4:0];
+    r.chan = w[0][6:5];
+    r.trk_valid = w[0][7];
+    r.trk = w[0][14:8];
+    r.opcode = w[0][21:15];
+    r.addr = {w[0][31:22], w[2], 6'd0};
+    r.txn = w[1][11:0];
+    r.src = w[1][22:12];
+    r.src_valid = w[1][23];
+    r.cyc = w[3];
+    r.read_cycle = mhn_log::cycle;
+    log_recs.push_back(r);
+    mhn_log::debug($sformatf("log class %0d chan %0d src %03h txn %03h op %02h addr %012h cycle %0d",
+                             r.cls, r.chan, r.src, r.txn, r.opcode, r.addr, r.cyc));
+  end
+  if (st[8]) mhn_log::error($sformatf("syndrome log overflowed (%0d faults not logged)", st[31:16]));
+endtask
+
+task drain_log();
+  int n;
+  do pop_log(n); while (n != 0);
+endtask
+
+// Spec cycle numbers count from the first edge with rst_n high
+function int spec_cycle(int tb_cycle);
+  return tb_cycle - env.icn.reset_release_cycle;
+endfunction
+
+// Matches every injected fault to a record of its class and source logged
+// within 64 cycles. A duplicate CompAck may be logged as UNEXP_RSP, and a
+// node that may have been quarantined logs QUARANTINED instead.
+function void match_faults(string what);
+  int missing = 0;
+  int late = 0;
+  int worst = 0;
+  bit used[int];
+  foreach (env.faults[i]) begin
+    mhn_fault_rec f = env.faults[i];
+    mhn_agent a = env.agent_by_nid(f.src);
+    int best = -1;
+    if (f.port_cycle < 0) continue;  // never reached the slice (reset, or still queued)
+    foreach (log_recs[j]) begin
+      log_rec_t r = log_recs[j];
+      bit cls_ok = r.cls == f.fclass || f.fclass == `MHN_FC_DUP_COMPACK && r.cls == `MHN_FC_UNEXP_RSP ||
+          a != null && a.dead && r.cls == `MHN_FC_QUARANTINED;
+      if (used.exists(j) || !cls_ok || !r.src_valid || r.src != f.src) continue;
+      if (!f.timer && f.fclass != `MHN_FC_CREDIT_UNUSED && r.chan != 0 && r.txn != f.txn &&
+          f.fclass != `MHN_FC_DIRTY_CLAIM && f.fclass != `MHN_FC_BAD_DATAPULL)
+        continue;
+      if (r.cyc < spec_cycle(f.port_cycle) - 1) continue;
+      if (best < 0 || r.cyc < log_recs[best].cyc) best = j;
+    end
+    if (best < 0) begin
+      missing++;
+      if (missing <= 10)
+        mhn_log::error($sformatf("%s: fault class %0d from %03h txn %03h at cycle %0d never logged",
+                                 what, f.fclass, f.src, f.txn, spec_cycle(f.port_cycle)));
+    end else begin
+      int lat = log_recs[best].cyc - spec_cycle(f.port_cycle);
+      used[best] = 1;
+      if (lat > worst) worst = lat;
+      if (lat > 64) begin
+        late++;
+        if (late <= 10)
+          mhn_log::error($sformatf("%s: fault class %0d from %03h logged %0d cycles after it", what,
+                                   f.fclass, f.src, lat));
+      end
+    end
+  end
+  mhn_log::info($sformatf("%s: %0d faults injected, %0d records, worst log latency %0d cycles",
+                          what, env.faults.size(), log_recs.size(), worst));
+  check(missing == 0 && late == 0, $sformatf("%s: every fault logged within 64 cycles", what));
+endfunction
+
+// READ CLASSES ON A MISS
+task test_read_miss();
+  mhn_txn t;
+  laddr_t l;
+  int since;
+  bit [6:0] alloc_ops[5] = '{`MHN_OP_READ_CLEAN, `MHN_OP_READ_NOT_SHARED_DIRTY,
+                             `MHN_OP_READ_SHARED, `MHN_OP_READ_UNIQUE, `MHN_OP_READ_PREFER_UNIQUE};
+  bit [6:0] once_ops[3] = '{`MHN_OP_READ_ONCE, `MHN_OP_READ_ONCE_CLEAN_INV,
+                            `MHN_OP_READ_ONCE_MAKE_INV};
+  cfg.untrusted[1] = 1;
+  env.configure_agents();
+  bring_up();
+
+  // allocating reads from a trusted node: alone, so UC
+  foreach (alloc_ops[i]) begin
+    string what = {req_op_name(alloc_ops[i]), " miss"};
+    l = fresh_line();
+    since = mhn_log::cycle;
+    req(0, alloc_ops[i], l, t);
+    expect_grant(t, `MHN_ST_UC, -1, what);
+    expect_data(t, mem_line(l), what);
+    expect_state(0, l, ST_UC, what);
+    expect_no_snoops(l, since, what);
+    check(env.mem.reads_to(l) == 1, {what, ": one memory read"});
+  end
+
+  // shared reads from an untrusted node: SC; unique ones still UC
+  foreach (alloc_ops[i]) begin
+    string what = {req_op_name(alloc_ops[i]), " miss, untrusted"};
+    bit uniq = alloc_ops[i] == `MHN_OP_READ_UNIQUE || alloc_ops[i] == `MHN_OP_READ_PREFER_UNIQUE;
+    l = fresh_line();
+    req(1, alloc_ops[i], l, t);
+    expect_grant(t, uniq ? `MHN_ST_UC : `MHN_ST_SC, -1, what);
+    expect_data(t, mem_line(l), what);
+  end
+
+  // non-allocating reads, from a caching and an I/O node, with and without CompAck
+  foreach (once_ops[i]) begin
+    for (int s = 0; s < 2; s++) begin
+      string what = $sformatf("%s miss from slot %0d", req_op_name(once_ops[i]), s ? 16 : 0);
+      mhn_req_opts o = opts();
+      o.expcompack = s;
+      l = fresh_line();
+      since = mhn_log::cycle;
+      req(s ? 16 : 0, once_ops[i], l, t, o);
+      expect_grant(t, `MHN_ST_I, -1, what);
+      expect_data(t, mem_line(l), what);
+      expect_no_snoops(l, since, what);
+    end
+  end
+
+  // ReadNoSnp on a non-snoopable line
+  l = fresh_nosnp_line();
+  req(16, `MHN_OP_READ_NO_SNP, l, t);
+  expect_grant(t, `MHN_ST_I, -1, "ReadNoSnp");
+  expect_data(t, mem_line(l), "ReadNoSnp");
+
+  // MakeReadUnique from SC with no other holder: dataless Comp UC
+  l = fresh_line();
+  req(1, `MHN_OP_READ_SHARED, l, t);
+  expect_state(1, l, ST_SC, "untrusted ReadShared");
+  req(1, `MHN_OP_MAKE_READ_UNIQUE, l, t);
+  check(t.got_comp && t.beats == 0 && t.comp_resp == `MHN_ST_UC,
+        "MakeReadUnique with the copy recorded gets a dataless Comp UC");
+  expect_state(1, l, ST_UC, "MakeReadUnique");
+  drain();
+  check_memory();
+endtask
+
+// READ CLASSES ON A LINE OWNED BY ANOTHER CLUSTER
+// The owner holds the line dirty; trusted owners get forwarding snoops,
+// untrusted ones the plain snoop and the slice sends the data.
+task read_owned(bit trusted_owner);
+  mhn_txn t;
+  laddr_t l;
+  line_t v;
+  int since;
+  string tag = trusted_owner ? "trusted owner" : "untrusted owner";
+  bit [6:0] ops[7] = '{`MHN_OP_READ_ONCE, `MHN_OP_READ_CLEAN, `MHN_OP_READ_NOT_SHARED_DIRTY,
+                       `MHN_OP_READ_SHARED, `MHN_OP_READ_UNIQUE, `MHN_OP_READ_PREFER_UNIQUE,
+                       `MHN_OP_READ_ONCE_CLEAN_INV};
+  int fwd_op[7] = '{`MHN_SNP_ONCE_FWD, `MHN_SNP_CLEAN_FWD, `MHN_SNP_NOT_SHARED_DIRTY_FWD,
+                    `MHN_SNP_SHARED_FWD, `MHN_SNP_UNIQUE_FWD, `MHN_SNP_PREFER_UNIQUE_FWD, -1};
+  int plain_op[7] = '{`MHN_SNP_ONCE, `MHN_SNP_CLEAN, `MHN_SNP_NOT_SHARED_DIRTY, `MHN_SNP_SHARED,
+                      `MHN_SNP_UNIQUE, `MHN_SNP_PREFER_UNIQUE, `MHN_SNP_CLEAN_INVALID};
+  cfg.untrusted[1] = !trusted_owner;
+  env.configure_agents();
+  bring_up();
+
+  foreach (ops[i]) begin
+    string what = $sformatf("%s, %s", req_op_name(ops[i]), tag);
+    bit fwd = trusted_owner && fwd_op[i] >= 0;
+    bit uniq = ops[i] == `MHN_OP_READ_UNIQUE || ops[i] == `MHN_OP_READ_PREFER_UNIQUE;
+    l = fresh_line();
+    own_dirty(1, l, v);
+    since = mhn_log::cycle;
+    req(0, ops[i], l, t);
+    expect_snoops(1, fwd ? fwd_op[i] : plain_op[i], l, since, 1, what);
+    check(any_snoops(l, since) == 1, {what, ": one snoop in all"});
+    expect_data(t, v, what);
+    check(t.rsrc == (fwd ? cfg.slot_nid[1] : cfg.home_nid),
+          $sformatf("%s: data from %03h", what, t.rsrc));
+    if (uniq) begin
+      check(t.rresp == `MHN_ST_UC_PD, {what, ": dirty line passed as UC_PD"});
+      expect_state(1, l, ST_I, what);
+    end
+    if (ops[i] == `MHN_OP_READ_ONCE_CLEAN_INV) begin
+      expect_state(1, l, ST_I, what);
+      mem_settle();
+      check(mem_line(l) == v, {what, ": dirty data written to memory"});
+    end
+    if (ops[i] == `MHN_OP_READ_CLEAN || ops[i] == `MHN_OP_READ_NOT_SHARED_DIRTY ||
+        ops[i] == `MHN_OP_READ_SHARED)
+      check(t.rresp == `MHN_ST_SC, {what, ": shared read granted SC"});
+  end
+
+  // ReadOnceMakeInvalid: the owner gets SnpUnique, the dirty data goes to R
+  // and never to memory
+  begin
+    line_t old;
+    l = fresh_line();
+    old = mem_line(l);
+    own_dirty(1, l, v);
+    since = mhn_log::cycle;
+    req(16, `MHN_OP_READ_ONCE_MAKE_INV, l, t);
+    expect_snoops(1, `MHN_SNP_UNIQUE, l, since, 1, "ReadOnceMakeInvalid");
+    expect_data(t, v, "ReadOnceMakeInvalid");
+    expect_state(1, l, ST_I, "ReadOnceMakeInvalid");
+    mem_settle();
+    check(env.mem.writes_to(l) == 0 && mem_line(l) == old,
+          "ReadOnceMakeInvalid: dirty data never written");
+  end
+
+  // MakeReadUnique: R in SC, the owner kept SD after a forwarded snoop
+  begin
+    l = fresh_line();
+    own_dirty(1, l, v);
+    if (trusted_owner) force_ans(1, l, ST_SD, 0, 0, 1, `MHN_ST_SC);
+    else force_ans(1, l, ST_SD, 1, 0);
+    req(0, `MHN_OP_READ_SHARED, l, t);
+    expect_state(1, l, ST_SD, "owner kept SD");
+    expect_state(0, l, ST_SC, "reader SC");
+    since = mhn_log::cycle;
+    req(0, `MHN_OP_MAKE_READ_UNIQUE, l, t);
+    expect_snoops(1, `MHN_SNP_UNIQUE, l, since, 1, "MakeReadUnique");
+    check(t.got_comp && t.beats == 0 && t.comp_resp == `MHN_ST_UC_PD,
+          "MakeReadUnique: dataless Comp UC_PD after the owner passed dirty data");
+    expect_state(0, l, ST_UD, "MakeReadUnique");
+    mem_settle();
+    check(env.mem.writes_to(l) == 0, "MakeReadUnique: passed dirty data not written");
+  end
+  drain();
+  check_memory();
+endtask
+
+// READS WITH CLEAN SHARERS AND NO OWNER
+task test_read_sharers();
+  mhn_txn t;
+  laddr_t l;
+  int since;
+  cfg.untrusted[1] = 1;
+  cfg.untrusted[2] = 1;
+  env.configure_agents();
+  bring_up();
+
+  // two untrusted sharers, no owner
+  l = fresh_line();
+  req(1, `MHN_OP_READ_SHARED, l, t);
+  req(2, `MHN_OP_READ_SHARED, l, t);
+  expect_state(1, l, ST_SC, "sharer 1");
+  expect_state(2, l, ST_SC, "sharer 2");
+
+  since = mhn_log::cycle;
+  req(0, `MHN_OP_READ_CLEAN, l, t);
+  expect_grant(t, `MHN_ST_SC, -1, "ReadClean with sharers");
+  expect_no_snoops(l, since, "ReadClean with sharers");
+  req(0, `MHN_OP_EVICT, l, t);
+
+  since = mhn_log::cycle;
+  req(0, `MHN_OP_READ_PREFER_UNIQUE, l, t);
+  expect_grant(t, `MHN_ST_SC, -1, "ReadPreferUnique with sharers");
+  expect_no_snoops(l, since, "ReadPreferUnique with sharers");
+  req(0, `MHN_OP_EVICT, l, t);
+
+  since = mhn_log::cycle;
+  req(0, `MHN_OP_READ_UNIQUE, l, t);
+  expect_grant(t, `MHN_ST_UC, -1, "ReadUnique with sharers");
+  expect_snoops(1, `MHN_SNP_UNIQUE, l, since, 1, "ReadUnique with sharers");
+  expect_snoops(2, `MHN_SNP_UNIQUE, l, since, 1, "ReadUnique with sharers");
+  expect_state(1, l, ST_I, "ReadUnique invalidates");
+  expect_state(2, l, ST_I, "ReadUnique invalidates");
+
+  // ReadUnique from SC: the requester's own copy is not snooped
+  l = fresh_line();
+  req(1, `MHN_OP_READ_SHARED, l, t);
+  req(0, `MHN_OP_READ_SHARED, l, t);
+  since = mhn_log::cycle;
+  req(0, `MHN_OP_READ_UNIQUE, l, t);
+  check(t.done && (t.rresp == `MHN_ST_UC || t.rresp == `MHN_ST_UC_PD), "ReadUnique from SC");
+  expect_snoops(0, -1, l, since, 0, "ReadUnique from SC");
+  expect_snoops(1, `MHN_SNP_UNIQUE, l, since, 1, "ReadUnique from SC");
+  drain();
+  check_memory();
+endtask
+
+// WRITEBACKS AND EVICTIONS
+task test_writebacks();
+  mhn_txn t;
+  laddr_t l;
+  line_t v;
+  int since;
+  bring_up();
+
+  // WriteBackFull from UD: memory takes the line, the filter drops R
+  l = fresh_line();
+  own_dirty(0, l, v);
+  req(0, `MHN_OP_WRITE_BACK_FULL, l, t);
+  check(t.done && t.got_dbid && t.wresp == `MHN_ST_UC_PD, "WriteBackFull from UD");
+  expect_state(0, l, ST_I, "WriteBackFull");
+  mem_settle();
+  check(mem_line(l) == v, "WriteBackFull: memory holds the line");
+  since = mhn_log::cycle;
+  req(1, `MHN_OP_READ_UNIQUE, l, t);
+  expect_no_snoops(l, since, "after WriteBackFull");
+  expect_data(t, v, "read after WriteBackFull");
+
+  // WriteBackPtl from UDP: only the valid bytes reach memory
+  begin
+    line_t old_line;
+    bemask_t be = byte_range_mask(8, 20);
+    l = fresh_line();
+    old_line = mem_line(l);
+    req(0, `MHN_OP_CLEAN_UNIQUE, l, t);
+    expect_state(0, l, ST_UCE, "CleanUnique from I");
+    v = env.rng.line();
+    env.agents[0].store(l, v, be);
+    expect_state(0, l, ST_UDP, "partial store");
+    req(0, `MHN_OP_WRITE_BACK_PTL, l, t);
+    mem_settle();
+    check(mem_line(l) == merge_bytes(old_line, v, be), "WriteBackPtl merges the valid bytes");
+  end
+
+  // WriteCleanFull keeps a clean copy and the ownership
+  l = fresh_line();
+  own_dirty(0, l, v);
+  req(0, `MHN_OP_WRITE_CLEAN_FULL, l, t);
+  expect_state(0, l, ST_UC, "WriteCleanFull");
+  mem_settle();
+  check(mem_line(l) == v, "WriteCleanFull: memory holds the line");
+  since = mhn_log::cycle;
+  req(1, `MHN_OP_READ_SHARED, l, t);
+  expect_snoops(0, `MHN_SNP_SHARED_FWD, l, since, 1, "owner after WriteCleanFull");
+
+  // WriteEvictFull and WriteEvictOrEvict from UC, Evict from SC
+  begin
+    bit [6:0] ops[2] = '{`MHN_OP_WRITE_EVICT_FULL, `MHN_OP_WRITE_EVICT_OR_EVICT};
+    foreach (ops[i]) begin
+      l = fresh_line();
+      req(0, `MHN_OP_READ_UNIQUE, l, t);
+      req(0, ops[i], l, t);
+      check(t.done && t.wresp == `MHN_ST_UC, {req_op_name(ops[i]), " from UC"});
+      expect_state(0, l, ST_I, req_op_name(ops[i]));
+      since = mhn_log::cycle;
+      req(1, `MHN_OP_READ_UNIQUE, l, t);
+      expect_no_snoops(l, since, {"after ", req_op_name(ops[i])});
+    end
+  end
+  l = fresh_line();
+  req(0, `MHN_OP_READ_UNIQUE, l, t);
+  req(1, `MHN_OP_READ_SHARED, l, t);
+  if (env.agents[0].state(l) != ST_I) begin
+    req(0, `MHN_OP_EVICT, l, t);
+    check(t.done && t.comp_resp == `MHN_ST_I, "Evict gets Comp I");
+  end
+  since = mhn_log::cycle;
+  req(2, `MHN_OP_READ_UNIQUE, l, t);
+  expect_snoops(0, -1, l, since, 0, "evicted node not snooped");
+  expect_snoops(1, `MHN_SNP_UNIQUE, l, since, 1, "remaining sharer snooped");
+  drain();
+  check_memory();
+endtask
+
+// CACHE MAINTENANCE
+task test_cmos();
+  mhn_txn t;
+  laddr_t l;
+  line_t v;
+  int since;
+  bring_up();
+
+  // CleanShared: owner cleaned, data in memory, owner keeps a clean copy or none
+  l = fresh_line();
+  own_dirty(1, l, v);
+  since = mhn_log::cycle;
+  req(16, `MHN_OP_CLEAN_SHARED, l, t);
+  expect_snoops(1, `MHN_SNP_CLEAN_SHARED, l, since, 1, "CleanShared");
+  check(!st_dirty(env.agents[1].state(l)), "CleanShared leaves the owner clean");
+  mem_settle();
+  check(mem_line(l) == v, "CleanShared: dirty data written");
+
+  // CleanSharedPersist: Comp only after the write has its B
+  l = fresh_line();
+  own_dirty(1, l, v);
+  req(16, `MHN_OP_CLEAN_SHARED_PERSIST, l, t);
+  check(t.done && t.comp_err == `MHN_ERR_OK, "CleanSharedPersist completes OK");
+  check(env.mem.writes_to(l) == 1, "CleanSharedPersist: one write");
+  begin
+    int b = -1;
+    foreach (env.mem.wr_log[i]) if (env.mem.wr_log[i].addr[47:6] == l) b = env.mem.wr_log[i].b_cycle;
+    check(b >= 0 && t.comp_cycle > b, $sformatf("CleanSharedPersist: Comp at %0d after B at %0d",
+                                                t.comp_cycle, b));
+  end
+
+  // CleanSharedPersistSep: Comp, then Persist with the group after the B
+  begin
+    mhn_req_opts o = opts();
+    int b = -1;
+    o.grp = 8'h5A;
+    l = fresh_line();
+    own_dirty(1, l, v);
+    req(16, `MHN_OP_CLEAN_SHARED_PERSIST_SEP, l, t, o);
+    check(t.done && t.got_persist && t.persist_err == `MHN_ERR_OK,
+          "CleanSharedPersistSep gets Comp and Persist");
+    foreach (env.mem.wr_log[i]) if (env.mem.wr_log[i].addr[47:6] == l) b = env.mem.wr_log[i].b_cycle;
+    check(b >= 0 && t.persist_cycle > b, "CleanSharedPersistSep: Persist after the B");
+  end
+
+  // CleanInvalid: every copy gone, data in memory, line leaves the filter
+  l = fresh_line();
+  own_dirty(1, l, v);
+  req(2, `MHN_OP_READ_SHARED, l, t);
+  since = mhn_log::cycle;
+  req(16, `MHN_OP_CLEAN_INVALID, l, t);
+  check(t.done && t.comp_resp == `MHN_ST_I, "CleanInvalid Comp I");
+  expect_state(1, l, ST_I, "CleanInvalid");
+  expect_state(2, l, ST_I, "CleanInvalid");
+  mem_settle();
+  check(mem_line(l) == v, "CleanInvalid: dirty data written");
+  since = mhn_log::cycle;
+  req(3, `MHN_OP_READ_UNIQUE, l, t);
+  expect_no_snoops(l, since, "after CleanInvalid");
+
+  // MakeInvalid: dirty data discarded, memory keeps the old line
+  begin
+    line_t old;
+    l = fresh_line();
+    old = mem_line(l);
+    own_dirty(1, l, v);
+    since = mhn_log::cycle;
+    req(16, `MHN_OP_MAKE_INVALID, l, t);
+    expect_snoops(1, `MHN_SNP_MAKE_INVALID, l, since, 1, "MakeInvalid");
+    expect_state(1, l, ST_I, "MakeInvalid");
+    mem_settle();
+    check(env.mem.writes_to(l) == 0, "MakeInvalid writes nothing");
+    req(16, `MHN_OP_READ_ONCE, l, t);
+    expect_data(t, old, "read after MakeInvalid returns the old memory line");
+  end
+
+  // CleanUnique from SC with a dirty SD owner: owner's data written
+  l = fresh_line();
+  own_dirty(1, l, v);
+  force_ans(1, l, ST_SD, 0, 0, 1, `MHN_ST_SC);
+  req(0, `MHN_OP_READ_SHARED, l, t);
+  since = mhn_log::cycle;
+  req(0, `MHN_OP_CLEAN_UNIQUE, l, t);
+  expect_snoops(1, `MHN_SNP_CLEAN_INVALID, l, since, 1, "CleanUnique");
+  check(t.comp_resp == `MHN_ST_UC, "CleanUnique Comp UC");
+  expect_state(0, l, ST_UC, "CleanUnique");
+  expect_state(1, l, ST_I, "CleanUnique");
+  mem_settle();
+  check(mem_line(l) == v, "CleanUnique: owner's dirty data written");
+
+  // MakeUnique from SC with an SD owner: owner's data discarded
+  begin
+    line_t old;
+    l = fresh_line();
+    old = mem_line(l);
+    own_dirty(1, l, v);
+    force_ans(1, l, ST_SD, 0, 0, 1, `MHN_ST_SC);
+    req(0, `MHN_OP_READ_SHARED, l, t);
+    since = mhn_log::cycle;
+    req(0, `MHN_OP_MAKE_UNIQUE, l, t);
+    expect_snoops(1, `MHN_SNP_MAKE_INVALID, l, since, 1, "MakeUnique");
+    expect_state(0, l, ST_UD, "MakeUnique then full write");
+    mem_settle();
+    check(env.mem.writes_to(l) == 0 && mem_line(l) == old, "MakeUnique writes nothing");
+  end
+  drain();
+  check_memory();
+endtask
+
+// WRITEBACK CROSSING A SNOOP
+// B's ReadUnique snoops A while A's WriteBackFull waits behind it: A answers
+// from UD, its CopyBackWrData then says I, and memory gets A's data once.
+task test_wb_cross_snoop();
+  mhn_txn t;
+  mhn_txn tb;
+  mhn_txn tw;
+  laddr_t l;
+  line_t v;
+  int n = 0;
+  nid_t a_nid;
+  bring_up();
+  a_nid = cfg.slot_nid[0];
+  for (int round = 0; round < 2; round++) begin
+    l = fresh_line();
+    own_dirty(0, l, v);
+    env.icn.hold_node[a_nid] = 1;
+    env.icn.hold_node_ch[a_nid] = 1 << CH_SNP;
+    tb = env.agents[1].issue(round ? `MHN_OP_READ_SHARED : `MHN_OP_READ_UNIQUE, pa_of(l));
+    n = 0;
+    while (snoops_pending(a_nid) == 0 && n < 500) begin
+      step(1);
+      n++;
+    end
+    check(snoops_pending(a_nid) != 0, "snoop to the writer is held");
+    tw = env.agents[0].issue(`MHN_OP_WRITE_BACK_FULL, pa_of(l));
+    step(20);
+    env.icn.hold_node[a_nid] = 0;
+    wait_done(tb);
+    wait_done(tw);
+    expect_data(tb, v, "reader gets the writer's dirty data");
+    if (round == 0) check(tw.wresp == `MHN_ST_I, "CopyBackWrData after the snoop says I");
+    mem_settle();
+    if (round == 0) check(env.mem.writes_to(l) <= 1, "memory written at most once");
+  end
+  drain();
+  check_memory();
+endtask
+
+function int snoops_pending(nid_t n);
+  int c = 0;
+  foreach (env.icn.node_q[i]) if (env.icn.node_q[i].tgt == n && env.icn.node_q[i].ch == CH_SNP) c++;
+  return c;
+endfunction
+
+// SAME-LINE CHAIN
+// Requests to one line reach the port one per cycle and are served in that
+// order; each requester stores its slot number into the line.
+task test_chain_order();
+  mhn_txn t[6];
+  laddr_t l;
+  int order[$];
+  cfg.n_cache = 6;
+  env.configure_agents();
+  bring_up();
+  l = fresh_line();
+  for (int round = 0; round < 3; round++) begin
+    int ports[6];
+    for (int s = 0; s < 6; s++) begin
+      t[s] = env.agents[s].issue(round == 1 && s % 2 ? `MHN_OP_READ_SHARED : `MHN_OP_READ_UNIQUE,
+                                 pa_of(l));
+      step(1);
+    end
+    for (int s = 0; s < 6; s++) wait_done(t[s], 10000);
+    for (int s = 0; s < 6; s++) ports[s] = t[s].sent_cycle;
+    for (int s = 1; s < 6; s++) begin
+      check(ports[s] > ports[s-1], "requests reached the port in issue order");
+      check(t[s].done_cycle >= t[s-1].done_cycle || t[s].op == `MHN_OP_READ_SHARED &&
+            t[s-1].op == `MHN_OP_READ_SHARED,
+            $sformatf("round %0d: slot %0d completed after slot %0d", round, s, s - 1));
+    end
+    for (int s = 0; s < 6; s++)
+      if (st_unique(env.agents[s].state(l))) env.agents[s].store(l, {64{8'(s + 1)}}, '1);
+    // the last unique requester wrote last
+    for (int s = 0; s < 6; s++) if (t[s].op == `MHN_OP_READ_UNIQUE) check(t[s].done, "done");
+  end
+  drain();
+  check_memory();
+endtask
+
+// STASHING
+task test_stash();
+  mhn_txn t;
+  laddr_t l;
+  int since;
+  int reads;
+  mhn_req_opts o;
+  bring_up();
+
+  // StashOnceShared pulled: the stashee gets the line, the requester Comp
+  l = fresh_line();
+  env.agents[1].pull_policy = 1;
+  o = opts();
+  o.stash_slot = 1;
+  o.lpid = 5'd9;
+  o.lpid_valid = 1;
+  since = mhn_log::cycle;
+  req(16, `MHN_OP_STASH_ONCE_SHARED, l, t, o);
+  check(t.got_comp && !t.rejected, "StashOnceShared Comp");
+  wait_quiet();
+  expect_snoops(1, `MHN_SNP_STASH_SHARED, l, since, 1, "StashOnceShared");
+  check(env.agents[1].rx.size() != 0, "stashee saw the snoop");
+  foreach (env.agents[1].rx[i])
+    if (env.agents[1].rx[i].ch == CH_SNP && env.agents[1].rx[i].line == l)
+      check(env.agents[1].rx[i].snp.stashlpidv && env.agents[1].rx[i].snp.stashlpid == 5'd9,
+            "stash snoop carries the LPID");
+  check(env.agents[1].state(l) == ST_SC || env.agents[1].state(l) == ST_UC,
+        "pulled StashOnceShared leaves the stashee SC or UC");
+
+  // StashOnceSepUnique pulled: StashDone with the group after the pull
+  l = fresh_line();
+  o = opts();
+  o.stash_slot = 2;
+  o.grp = 8'hA7;
+  env.agents[2].pull_policy = 1;
+  req(16, `MHN_OP_STASH_ONCE_SEP_UNIQUE, l, t, o);
+  check(t.got_stashdone, "StashOnceSepUnique gets StashDone");
+  wait_quiet();
+  check(st_unique(env.agents[2].state(l)), "pulled StashOnceSepUnique leaves the stashee unique");
+
+  // declined: no memory read, StashDone, the line then serves a later read
+  l = fresh_line();
+  env.agents[1].pull_policy = 2;
+  o = opts();
+  o.stash_slot = 1;
+  o.grp = 8'h11;
+  reads = env.mem.reads_to(l);
+  req(16, `MHN_OP_STASH_ONCE_SEP_SHARED, l, t, o);
+  check(t.got_stashdone, "declined StashOnceSepShared gets StashDone");
+  wait_quiet();
+  expect_state(1, l, ST_I, "declining stashee stays I");
+  check(env.mem.reads_to(l) == reads, "a declined stash reads no memory");
+  req(0, `MHN_OP_READ_SHARED, l, t);
+  expect_data(t, mem_line(l), "read after a declined stash");
+
+  // unusable targets: the requester itself, or a node already holding the line
+  l = fresh_line();
+  o = opts();
+  o.stash_slot = 0;
+  since = mhn_log::cycle;
+  req(0, `MHN_OP_STASH_ONCE_SHARED, l, t, o);
+  check(t.got_comp, "stash to itself completes");
+  req(1, `MHN_OP_READ_SHARED, l, t);
+  o = opts();
+  o.stash_slot = 1;
+  req(16, `MHN_OP_STASH_ONCE_SEP_SHARED, l, t, o);
+  check(t.got_comp && t.got_stashdone, "stash to a holder completes as plain");
+  expect_snoops(1, `MHN_SNP_STASH_SHARED, l, since, 0, "no stash snoop to a holder");
+
+  // WriteUniqueFullStash pulled: the stashee gets the written line dirty, no memory write
+  begin
+    line_t v = env.rng.line();
+    l = fresh_line();
+    env.agents[3].pull_policy = 1;
+    o = opts();
+    o.stash_slot = 3;
+    o.has_data = 1;
+    o.data = v;
+    since = mhn_log::cycle;
+    req(17, `MHN_OP_WRITE_UNIQUE_FULL_STASH, l, t, o);
+    wait_quiet();
+    expect_snoops(3, `MHN_SNP_MAKE_INVALID_STASH, l, since, 1, "WriteUniqueFullStash offer");
+    expect_state(3, l, ST_UD, "pulled write stash");
+    check(env.agents[3].line(l).data == v, "stashee holds the written line");
+    check(env.mem.writes_to(l) == 0, "pulled write stash writes no memory");
+  end
+
+  // WriteUniquePtlStash declined: the line is made whole and posted
+  begin
+    line_t v = env.rng.line();
+    line_t old;
+    bemask_t be = byte_range_mask(16, 12);
+    l = fresh_line();
+    old = mem_line(l);
+    env.agents[3].pull_policy = 2;
+    o = opts();
+    o.stash_slot = 3;
+    o.has_data = 1;
+    o.data = v;
+    o.be = be;
+    since = mhn_log::cycle;
+    req(17, `MHN_OP_WRITE_UNIQUE_PTL_STASH, l, t, o);
+    wait_quiet();
+    expect_snoops(3, `MHN_SNP_UNIQUE_STASH, l, since, 1, "WriteUniquePtlStash offer");
+    mem_settle();
+    check(mem_line(l) == merge_bytes(old, v, be), "declined partial write stash reaches memory");
+  end
+  drain();
+  check_memory();
+endtask
+
+// ATOMICS
+task atomic_case(int slot, bit [6:0] op, laddr_t l, int off, int bytes,
+                           bit [127:0] operand, bit [127:0] swap_value, string what);
+  mhn_txn t;
+  mhn_req_opts o = opts();
+  line_t old = env.golden.last_value(l);
+  line_t expect_line;
+  line_t pay;
+  bemask_t be;
+  o.atomic_bytes = bytes;
+  o.operand = operand;
+  o.swap = swap_value;
+  t = env.agents[slot].issue(op, pa_of(l) + 48'(off), o);
+  wait_done(t);
+  atomic_fill(op, off, bytes, operand, swap_value, pay, be);
+  expect_line = atomic_result(op, off, bytes, old, pay);
+  check(t.done && !t.rejected && t.got_dbid, {what, ": DBIDResp and completion"});
+  if (!op_is_atomic_store(op)) begin
+    check(t.rresp == `MHN_ST_I && t.rresperr == `MHN_ERR_OK, {what, ": CompData I OK"});
+    expect_data(t, old, {what, " returns the old line"});
+  end
+  mem_settle();
+  req(16, `MHN_OP_READ_ONCE, l, t);
+  expect_data(t, expect_line, {what, ": line after the operation"});
+endtask
+
+task test_atomics();
+  laddr_t l;
+  line_t v;
+  line_t cur;
+  bring_up();
+  l = fresh_line();
+  atomic_case(16, `MHN_OP_ATOMIC_LOAD + `MHN_AOP_ADD, l, 8, 8, 128'h1234_5678_9ABC_DEF0,
+              0, "AtomicLoad ADD 8 bytes");
+  atomic_case(16, `MHN_OP_ATOMIC_LOAD + `MHN_AOP_SMAX, l, 4, 4, 128'h8000_0001, 0,
+              "AtomicLoad SMAX 4 bytes");
+  atomic_case(17, `MHN_OP_ATOMIC_STORE + `MHN_AOP_EOR, l, 33, 1, 128'hA5, 0, "AtomicStore EOR");
+  atomic_case(16, `MHN_OP_ATOMIC_SWAP, l, 16, 2, 128'hBEEF, 0, "AtomicSwap 2 bytes");
+  cur = env.golden.last_value(l);
+  atomic_case(16, `MHN_OP_ATOMIC_COMPARE, l, 32, 16, 128'(cur >> 256), 128'h0F0F_0F0F,
+              "AtomicCompare 16 bytes, match");
+  atomic_case(16, `MHN_OP_ATOMIC_COMPARE, l, 0, 32, 128'h1, 128'h2, "AtomicCompare 32 bytes, mismatch");
+  // an atomic on a line owned dirty elsewhere takes the owner's data
+  l = fresh_line();
+  own_dirty(1, l, v);
+  atomic_case(16, `MHN_OP_ATOMIC_LOAD + `MHN_AOP_UMIN, l, 0, 8, 128'h1, 0,
+              "AtomicLoad UMIN on a dirty line");
+  expect_state(1, l, ST_I, "atomic invalidates the owner");
+  // from a caching node holding the line: R is snooped too
+  l = fresh_line();
+  begin
+    mhn_txn t;
+    req(0, `MHN_OP_READ_SHARED, l, t);
+  end
+  atomic_case(0, `MHN_OP_ATOMIC_LOAD + `MHN_AOP_SET, l, 40, 8, 128'hFF00, 0,
+              "AtomicLoad SET from a holder");
+  expect_state(0, l, ST_I, "atomic snoops its own requester");
+  drain();
+  check_memory();
+endtask
+
+// REJECTION AND THE SYNDROME LOG
+task test_reject_logged();
+  mhn_txn t;
+  laddr_t l;
+  mhn_req_opts o;
+  bit [31:0] w;
+  int since;
+  bring_up();
+  apb_read(`MHN_REG_LOG_STATUS, w);
+  check(w[5:0] == 0, "log empty after reset");
+  l = fresh_line();
+
+  // reserved opcode from an I/O node
+  o = opts();
+  o.expect_reject = 1;
+  o.fault_class = `MHN_FC_BAD_OPCODE;
+  since = mhn_log::cycle;
+  req(16, 7'h0B, l, t, o);
+  check(t.rejected && t.comp_err == `MHN_ERR_NDERR && t.comp_resp == `MHN_ST_I,
+        "reserved opcode rejected with Comp NDERR, Resp I");
+  step(100);
+  check(rx_count(16, CH_RSP, `MHN_RSP_COMP, since) == 1 && rx_count(16, CH_DAT,
+        `MHN_DAT_COMP_DATA, since) == 0, "exactly one Comp and nothing else");
+  expect_no_snoops(l, since, "rejected request");
+  pop_log(since);
+  check(log_recs.size() == 1, $sformatf("one log record (%0d)", log_recs.size()));
+  if (log_recs.size() != 0) begin
+    log_rec_t r = log_recs[0];
+    check(r.cls == `MHN_FC_BAD_OPCODE, $sformatf("record class %0d", r.cls));
+    check(r.chan == 1, $sformatf("record channel REQ (%0d)", r.chan));
+    check(r.opcode == 7'h0B, "record opcode");
+    check(r.txn == t.txnid, "record TxnID");
+    check(r.src_valid && r.src == cfg.slot_nid[16], "record source");
+    check(r.addr == pa_of(l), $sformatf("record address %012h", r.addr));
+    check(!r.trk_valid, "no tracker for a rejected request");
+    check(r.cyc - spec_cycle(t.sent_cycle) <= 64 && r.cyc >= spec_cycle(t.sent_cycle),
+          $sformatf("logged %0d cycles after the request", r.cyc - spec_cycle(t.sent_cycle)));
+  end
+  apb_read(`MHN_REG_CLASS_COUNT + 12'(4 * `MHN_FC_BAD_OPCODE), w);
+  check(w == 1, "CLASS_COUNT of BAD_OPCODE is 1");
+  apb_read(`MHN_REG_NODE_FAULTS + 12'(4 * 16), w);
+  check(w == 1, "NODE_FAULTS of the source is 1");
+  apb_read(`MHN_REG_IRQ_STATUS, w);
+  check(w[`MHN_IRQ_FAULT], "IRQ_STATUS.FAULT set");
+
+  // each request check in turn, from the spec's order
+  log_recs.delete();
+  env.faults.delete();
+  begin
+    o = opts();
+    o.expect_reject = 1;
+    o.fault_class = `MHN_FC_BAD_ATTR;
+    req(16, `MHN_OP_READ_SHARED, l, t, o);  // caching-only opcode from an I/O slot
+    o = opts();
+    o.expect_reject = 1;
+    o.fault_class = `MHN_FC_BAD_STASH;
+    o.lpid_valid = 1;
+    req(16, `MHN_OP_STASH_ONCE_SHARED, l, t, o);  // (0,1) reserved
+    o = opts();
+    o.expect_reject = 1;
+    o.fault_class = `MHN_FC_BAD_ADDR;
+    o.memattr = 4'b0110;
+    req(0, `MHN_OP_READ_ONCE, l, t, o);  // Device
+    o = opts();
+    o.expect_reject = 1;
+    o.fault_class = `MHN_FC_BAD_ADDR;
+    t = env.agents[0].issue(`MHN_OP_READ_ONCE, fix_slice(pa_of(l), cfg.slice_id + 3'd2), o);
+    wait_done(t);
+    o = opts();
+    o.expect_reject = 1;
+    o.fault_class = `MHN_FC_BAD_ATTR;
+    o.expcompack = 0;
+    req(0, `MHN_OP_READ_UNIQUE, l, t, o);
+    o = opts();
+    o.expect_reject = 1;
+    o.fault_class = `MHN_FC_BAD_ATTR;
+    o.atomic_bytes = 4;
+    t = env.agents[16].issue(`MHN_OP_ATOMIC_SWAP, pa_of(l) + 48'd2, o);  // misaligned
+    wait_done(t);
+    o = opts();
+    o.expect_reject = 1;
+    o.fault_class = `MHN_FC_NO_CREDIT;
+    o.allowretry = 0;
+    req(17, `MHN_OP_READ_ONCE, l, t, o);
+  end
+  step(100);
+  drain_log();
+  match_faults("request checks");
+  drain();
+  check_memory();
+endtask
+
+// RESET IN MID-TRAFFIC
+// Random traffic, a reset while it runs, then an access in the first cycle
+// the slice accepts one. The requesters, the interconnect and the memory
+// model reset with the slice.
+task test_reset_mid_traffic();
+  mhn_txn t;
+  laddr_t fresh;
+  bit [31:0] w;
+  int first;
+  cfg.issue_pct = 40;
+  cfg.max_out = 6;
+  cfg.set_all_delays(1, 4);
+  bring_up();
+  apb_write(`MHN_REG_SNP_TIMEOUT, 32);
+  env.add_lines(16, 0);
+  env.add_lines(2, 1);
+  env.traffic_on = 1;
+  step(1500 + env.rng.range(0, 400));
+  check(env.outstanding() > 0, "traffic in flight at the reset");
+  env.traffic_on = 0;
+  do_reset(3);
+  step(1);
+
+  // APB works from cycle 0 and shows the reset values
+  apb_read(`MHN_REG_ID, w);
+  check(w == `MHN_ID_VALUE, "ID readable right after reset");
+  apb_read(`MHN_REG_SNP_TIMEOUT, w);
+  check(w == 96, $sformatf("SNP_TIMEOUT back to its reset value (%0d)", w));
+  apb_read(`MHN_REG_STATUS, w);
+  check(!w[0], "INIT_DONE clear during the sweep");
+  program_nodes();
+
+  // queued before the first credit, so it goes in the cycle after it
+  fresh = fresh_line();
+  t = env.agents[0].issue(`MHN_OP_READ_SHARED, pa_of(fresh));
+  wait_done(t, 3000);
+  first = env.icn.first_credit_cycle[CH_REQ];
+  check(spec_cycle(first) >= 512 && spec_cycle(first) <= 520,
+        $sformatf("first REQ credit in cycle %0d, within 512 to 520", spec_cycle(first)));
+  check(t.first_sent_cycle == first + 1,
+        $sformatf("request sent in cycle %0d, the cycle after the first credit (%0d)",
+                  spec_cycle(t.first_sent_cycle), spec_cycle(first)));
+  expect_grant(t, `MHN_ST_UC, -1, "first request after reset");
+  expect_data(t, mem_line(fresh), "first request after reset");
+  apb_read(`MHN_REG_STATUS, w);
+  check(w[0], "INIT_DONE set after the sweep");
+  for (int c = CH_REQ; c <= CH_DAT; c++)
+    if (c != CH_SNP) check(env.icn.first_credit_cycle[c] >= 0, "every input channel has credits");
+
+  // the slice serves traffic again
+  env.traffic_on = 1;
+  step(2000);
+  drain();
+  check_memory();
+endtask
+
+// UNLOADED LATENCY
+task lat_case(bit [6:0] op, laddr_t l, output int lat);
+  mhn_txn t;
+  int a = -1;
+  wait_idle_credits();
+  t = env.agents[op == `MHN_OP_READ_NO_SNP ? 16 : 0].issue(op, pa_of(l));
+  wait_done(t);
+  foreach (env.mem.rd_log[i]) if (env.mem.rd_log[i].addr[47:6] == l && a < 0) a = env.mem.rd_log[i].valid_cycle;
+  lat = a - t.sent_cycle;
+  $display("latency req_to_arvalid=%0d target<=6 (%s)", lat, req_op_name(op));
+  check(a >= 0 && lat <= 6, $sformatf("%s REQ to ARVALID %0d cycles, target 6", req_op_name(op),
+                                      lat));
+endtask
+
+// idle for 100 cycles with every output credit held
+task wait_idle_credits();
+  int calm = 0;
+  int n = 0;
+  while (calm < 100 && n < 5000) begin
+    step(1);
+    n++;
+    if (env.all_idle() && env.icn.crd_out[CH_RSP] == 15 && env.icn.crd_out[CH_SNP] == 15 &&
+        env.icn.crd_out[CH_DAT] == 15)
+      calm++;
+    else calm = 0;
+  end
+  check(calm >= 100, "slice idle with every output credit held");
+endtask
+
+task test_lat_unloaded();
+  int lat;
+  bring_up();
+  lat_case(`MHN_OP_READ_SHARED, fresh_line(), lat);
+  lat_case(`MHN_OP_READ_NO_SNP, fresh_nosnp_line(), lat);
+endtask
+
+// CORNER: ReadOnceMakeInvalid drops dirty data while a ReadShared waits
+task test_corner_romi_dirty();
+  mhn_txn t1;
+  mhn_txn t2;
+  laddr_t l;
+  line_t v;
+  line_t old;
+  bring_up();
+  l = fresh_line();
+  old = mem_line(l);
+  own_dirty(1, l, v);
+  t1 = env.agents[16].issue(`MHN_OP_READ_ONCE_MAKE_INV, pa_of(l));
+  step(1);
+  t2 = env.agents[2].issue(`MHN_OP_READ_SHARED, pa_of(l));
+  wait_done(t1);
+  wait_done(t2);
+  check(t1.sent_cycle < t2.sent_cycle, "ReadOnceMakeInvalid reached the port first");
+  expect_data(t1, v, "ReadOnceMakeInvalid gets the dirty data");
+  expect_data(t2, old, "the waiting ReadShared gets the data from before the discarded writes");
+  expect_state(1, l, ST_I, "owner invalidated");
+  mem_settle();
+  check(env.mem.writes_to(l) == 0, "discarded dirty data never written");
+  drain();
+  check_memory();
+endtask
+
+// CORNER: a filter back-invalidation crosses a writeback from the same node
+// Twelve lines of one set fill its ways at node 0, dirty. A read of a
+// thirteenth line of the set picks a victim; node 0's snoops are held while
+// it sends WriteBackFull for all twelve, so the victim's writeback crosses
+// the back-invalidation whichever way is chosen.
+task test_corner_backinv_wb();
+  mhn_txn t;
+  mhn_txn wb[$];
+  laddr_t set_lines[$];
+  line_t vals[laddr_t];
+  nid_t a_nid;
+  int set = 12'h2C3;
+  int n = 0;
+  int since;
+  bring_up();
+  a_nid = cfg.slot_nid[0];
+  env.add_lines(13, 0, set);
+  for (int i = 0; i < 13; i++) set_lines.push_back(env.coh_lines[env.coh_lines.size() - 13 + i]);
+  for (int i = 0; i < 12; i++) begin
+    line_t v;
+    own_dirty(0, set_lines[i], v);
+    vals[set_lines[i]] = v;
+  end
+  env.icn.hold_node[a_nid] = 1;
+  env.icn.hold_node_ch[a_nid] = 1 << CH_SNP;
+  since = mhn_log::cycle;
+  t = env.agents[1].issue(`MHN_OP_READ_SHARED, pa_of(set_lines[12]));
+  while (snoops_pending(a_nid) == 0 && n < 1000) begin
+    step(1);
+    n++;
+  end
+  check(snoops_pending(a_nid) == 1, "one back-invalidation snoop to the holder");
+  for (int i = 0; i < 12; i++) wb.push_back(env.agents[0].issue(`MHN_OP_WRITE_BACK_FULL,
+                                                                 pa_of(set_lines[i])));
+  step(30);
+  env.icn.hold_node[a_nid] = 0;
+  wait_done(t);
+  foreach (wb[i]) wait_done(wb[i]);
+  begin
+    int n_bi = 0;
+    foreach (set_lines[i]) n_bi += snoops_seen(0, `MHN_SNP_CLEAN_INVALID, set_lines[i], since);
+    check(n_bi == 1, $sformatf("the holder got one SnpCleanInvalid for the victim (%0d)", n_bi));
+  end
+  begin
+    int crossed = 0;
+    foreach (wb[i]) if (wb[i].wresp == `MHN_ST_I) crossed++;
+    check(crossed == 1, $sformatf("exactly one writeback crossed the back-invalidation (%0d)",
+                                  crossed));
+  end
+  mem_settle();
+  for (int i = 0; i < 12; i++)
+    check(mem_line(set_lines[i]) == vals[set_lines[i]],
+          $sformatf("line %0d of the set holds the writer's data in memory", i));
+  drain();
+  check_memory();
+endtask
+
+// CORNER: the stashee declines the DataPull
+task test_corner_stash_decline();
+  mhn_txn t;
+  mhn_txn t2;
+  laddr_t l;
+  mhn_req_opts o;
+  int since;
+  bring_up();
+  l = fresh_line();
+  env.agents[1].pull_policy = 2;
+  o = opts();
+  o.stash_slot = 1;
+  o.grp = 8'h42;
+  since = mhn_log::cycle;
+  t = env.agents[16].issue(`MHN_OP_STASH_ONCE_SEP_UNIQUE, pa_of(l), o);
+  step(2);
+  t2 = env.agents[2].issue(`MHN_OP_READ_UNIQUE, pa_of(l));
+  wait_done(t);
+  wait_done(t2);
+  expect_snoops(1, `MHN_SNP_STASH_UNIQUE, l, since, 1, "stash snoop");
+  check(t.got_comp && t.got_stashdone, "Comp and StashDone");
+  check(t2.done_cycle > t.comp_cycle, "the later read completes after the stash's Comp");
+  expect_state(1, l, ST_I, "stashee declined");
+  check(env.mem.reads_to(l) == 1, "only the later read reads memory");
+  expect_grant(t2, `MHN_ST_UC, -1, "read after the declined stash");
+  expect_snoops(1, -1, l, since, 1, "stashee snooped only by the stash");
+  drain();
+  check_memory();
+endtask
+
+// CORNER: MakeReadUnique after the requester's shared copy was snooped away
+task test_corner_mru_after_snoop();
+  mhn_txn tb;
+  mhn_txn ta;
+  laddr_t l;
+  cfg.untrusted[0] = 1;
+  cfg.untrusted[1] = 1;
+  env.configure_agents();
+  bring_up();
+  l = fresh_line();
+  req(0, `MHN_OP_READ_SHARED, l, tb);
+  req(1, `MHN_OP_READ_SHARED, l, tb);
+  expect_state(0, l, ST_SC, "A shares");
+  expect_state(1, l, ST_SC, "B shares");
+  tb = env.agents[1].issue(`MHN_OP_READ_UNIQUE, pa_of(l));
+  step(1);
+  ta = env.agents[0].issue(`MHN_OP_MAKE_READ_UNIQUE, pa_of(l));
+  wait_done(tb);
+  wait_done(ta);
+  check(tb.sent_cycle < ta.sent_cycle, "ReadUnique reached the port first");
+  check(ta.beats == 2'b11, "MakeReadUnique after losing its copy gets CompData");
+  check(ta.rresp == `MHN_ST_UC || ta.rresp == `MHN_ST_UC_PD, "and a unique grant");
+  check(st_unique(env.agents[0].state(l)), "A ends unique");
+  expect_state(1, l, ST_I, "B invalidated by A's request");
+  drain();
+  check_memory();
+endtask
+
+// CORNER: CleanSharedPersist on poisoned data
+// The line is poisoned in memory in one chunk; the owner reads it, writes
+// another chunk, and the persist CMO writes it back with its poison and
+// completes OK.
+task test_corner_csp_poison();
+  mhn_txn t;
+  laddr_t l;
+  line_t v;
+  poison_t pz;
+  bring_up();
+  l = fresh_line();
+  env.mem.write_line(l, env.mem.read_line(l), '1, 8'b0000_0100);
+  env.golden.h.delete(l);
+  req(1, `MHN_OP_READ_UNIQUE, l, t);
+  check(t.rpoison == 8'b0000_0100, $sformatf("poison delivered with the data (%02h)", t.rpoison));
+  check(t.rresperr == `MHN_ERR_OK, "poisoned read completes OK");
+  env.agents[1].store(l, env.rng.line(), byte_range_mask(48, 8));
+  v = env.agents[1].line(l).data;
+  req(16, `MHN_OP_CLEAN_SHARED_PERSIST, l, t);
+  check(t.done && t.comp_err == `MHN_ERR_OK, "CleanSharedPersist over poison completes OK");
+  mem_settle();
+  pz = env.mem.read_poison(l);
+  check(pz == 8'b0000_0100, $sformatf("memory keeps the poison of chunk 2 only (%02h)", pz));
+  check(mem_line(l) == v, "memory holds the owner's line");
+  drain();
+endtask
+
+// RACE: SNP faster than RSP, MakeUnique or CleanUnique against ReadUnique
+// The single-writer check over every agent is the oracle.
+task test_race_unique_snp_fast();
+  mhn_txn ta;
+  mhn_txn tb;
+  laddr_t l;
+  cfg.node_dly_min[CH_SNP] = 1;
+  cfg.node_dly_max[CH_SNP] = 1;
+  cfg.node_dly_min[CH_RSP] = 12;
+  cfg.node_dly_max[CH_RSP] = 20;
+  cfg.node_dly_min[CH_DAT] = 12;
+  cfg.node_dly_max[CH_DAT] = 20;
+  bring_up();
+  for (int i = 0; i < 24; i++) begin
+    bit [6:0] op = (i % 2) ? `MHN_OP_CLEAN_UNIQUE : `MHN_OP_MAKE_UNIQUE;
+    int gap = i / 2 - 6;
+    l = fresh_line();
+    req(0, `MHN_OP_READ_SHARED, l, ta);
+    req(1, `MHN_OP_READ_SHARED, l, ta);
+    if (gap >= 0) begin
+      ta = env.agents[0].issue(op, pa_of(l));
+      step(gap);
+      tb = env.agents[2].issue(`MHN_OP_READ_UNIQUE, pa_of(l));
+    end else begin
+      tb = env.agents[2].issue(`MHN_OP_READ_UNIQUE, pa_of(l));
+      step(-gap);
+      ta = env.agents[0].issue(op, pa_of(l));
+    end
+    wait_done(ta);
+    wait_done(tb);
+    if (st_unique(env.agents[0].state(l))) env.agents[0].store(l, env.rng.line(), '1);
+    if (st_unique(env.agents[2].state(l))) env.agents[2].store(l, env.rng.line(), '1);
+    step(50);
+  end
+  check(n_checks > 0 && mhn_log::errors == 0, "no two writers in any of the races");
+  drain();
+  check_memory();
+endtask
+
+// RACE: CompAck arrival swept against a same-line request, cycle by cycle
+task test_race_compack_sweep();
+  mhn_txn tb;
+  mhn_txn tc;
+  laddr_t l;
+  bring_up();
+  for (int d = -6; d <= 6; d++) begin
+    line_t v;
+    l = fresh_line();
+    env.agents[0].hold_compack = 1;
+    tb = env.agents[0].issue(`MHN_OP_READ_UNIQUE, pa_of(l));
+    while (tb.beats != 2'b11) step(1);
+    v = env.rng.line();
+    env.agents[0].store(l, v, '1);
+    step(10);
+    if (d < 0) begin
+      env.agents[0].hold_compack = 0;
+      step(-d);
+      tc = env.agents[1].issue(`MHN_OP_READ_SHARED, pa_of(l));
+    end else begin
+      tc = env.agents[1].issue(`MHN_OP_READ_SHARED, pa_of(l));
+      step(d);
+      env.agents[0].hold_compack = 0;
+    end
+    wait_done(tb);
+    wait_done(tc);
+    check(tc.done, $sformatf("offset %0d: the chained request completes", d));
+    expect_data(tc, v, $sformatf("offset %0d: the chained read sees the store", d));
+  end
+  drain();
+  check_memory();
+endtask
+
+// POSTED WRITES: a partial posted line is never forwarded; a whole one is
+task test_posted_partial_read();
+  mhn_txn tw;
+  mhn_txn tr;
+  laddr_t l;
+  mhn_req_opts o;
+  line_t old;
+  line_t v;
+  bemask_t be = byte_range_mask(4, 8);
+  bring_up();
+
+  l = fresh_line();
+  old = mem_line(l);
+  v = env.rng.line();
+  env.mem.hold_aw = 1;
+  o = opts();
+  o.has_data = 1;
+  o.data = v;
+  o.be = be;
+  req(16, `MHN_OP_WRITE_UNIQUE_PTL, l, tw, o);
+  tr = env.agents[0].issue(`MHN_OP_READ_SHARED, pa_of(l));
+  step(300);
+  check(!tr.done, "a read behind a partial posted write waits for its B");
+  env.mem.hold_aw = 0;
+  wait_done(tr);
+  expect_data(tr, merge_bytes(old, v, be), "read sees the partial write merged into memory");
+  begin
+    int b = -1;
+    foreach (env.mem.wr_log[i]) if (env.mem.wr_log[i].addr[47:6] == l) b = env.mem.wr_log[i].b_cycle;
+    check(b >= 0 && tr.done_cycle > b, "the read completed after the write's B");
+  end
+
+  // a whole posted line is forwarded while its AW is still held
+  l = fresh_line();
+  v = env.rng.line();
+  env.mem.hold_aw = 1;
+  o = opts();
+  o.has_data = 1;
+  o.data = v;
+  req(16, `MHN_OP_WRITE_UNIQUE_FULL, l, tw, o);
+  req(0, `MHN_OP_READ_SHARED, l, tr, o, 1000);
+  check(tr.done, "a read of a whole posted line does not wait for memory");
+  expect_data(tr, v, "read takes the newest posted line");
+  check(env.mem.reads_to(l) == 0, "no memory read for a forwarded posted line");
+  env.mem.hold_aw = 0;
+  drain();
+  check_memory();
+endtask
+
+// PERSIST AGAINST WRITEBACK COLLAPSE
+task test_persist_collapse();
+  mhn_txn tp;
+  mhn_txn tw;
+  laddr_t l;
+  line_t v;
+  line_t w;
+  mhn_req_opts o;
+  int b_first = -1;
+  bring_up();
+  l = fresh_line();
+  own_dirty(1, l, v);
+  env.mem.hold_aw = 1;
+  o = opts();
+  o.grp = 8'h3C;
+  tp = env.agents[16].issue(`MHN_OP_CLEAN_SHARED_PERSIST_SEP, pa_of(l), o);
+  step(60);
+  w = env.rng.line();
+  o = opts();
+  o.has_data = 1;
+  o.data = w;
+  tw = env.agents[17].issue(`MHN_OP_WRITE_UNIQUE_FULL, pa_of(l), o);
+  step(100);
+  check(!tp.got_persist, "Persist waits for the B");
+  env.mem.hold_aw = 0;
+  wait_done(tp);
+  wait_done(tw);
+  mem_settle();
+  check(env.mem.writes_to(l) == 2, $sformatf("the persisted write was not collapsed (%0d writes)",
+                                             env.mem.writes_to(l)));
+  foreach (env.mem.wr_log[i])
+    if (env.mem.wr_log[i].addr[47:6] == l && b_first < 0) begin
+      b_first = env.mem.wr_log[i].b_cycle;
+      check(env.mem.wr_log[i].data == v, "the first write carries the owner's data");
+    end
+  check(tp.persist_cycle > b_first, "Persist after the B of the persisted write");
+  check(tp.persist_err == `MHN_ERR_OK, "Persist OK");
+  check(mem_line(l) == w, "memory ends with the newer write");
+  drain();
+  check_memory();
+endtask
+
+// AXI ERRORS
+task test_axi_errors();
+  mhn_txn t;
+  laddr_t l;
+  line_t v;
+  bit [31:0] w;
+  int n;
+  bring_up();
+  apb_write(`MHN_REG_IRQ_ENABLE, 32'h3F);
+
+  // read errors: SLVERR gives DERR, DECERR gives NDERR, memory unchanged
+  l = fresh_line();
+  env.mem.rd_err_once[l] = 2'b10;
+  req(0, `MHN_OP_READ_SHARED, l, t);
+  check(t.rresperr == `MHN_ERR_DERR, "RRESP SLVERR gives CompData DERR");
+  req(0, `MHN_OP_EVICT, l, t);
+  l = fresh_line();
+  env.mem.rd_err_once[l] = 2'b11;
+  req(16, `MHN_OP_READ_ONCE, l, t);
+  check(t.rresperr == `MHN_ERR_NDERR, "RRESP DECERR gives CompData NDERR");
+  step(100);
+  drain_log();
+  n = 0;
+  foreach (log_recs[i]) if (log_recs[i].cls == `MHN_FC_AXI_RD_ERR && !log_recs[i].src_valid) n++;
+  check(n == 2, $sformatf("AXI_RD_ERR logged once per burst (%0d)", n));
+
+  // write error: the line is rewritten with every poison bit set
+  l = fresh_line();
+  own_dirty(0, l, v);
+  env.mem.wr_err_once[l] = 2'b10;
+  req(0, `MHN_OP_WRITE_BACK_FULL, l, t);
+  env.golden.make_unknown(l, 1);
+  mem_settle();
+  check(env.mem.writes_to(l) == 2, "failed write followed by the poisoned rewrite");
+  check(env.mem.read_poison(l) == 8'hFF, "memory line poisoned after the write error");
+  apb_read(`MHN_REG_IRQ_STATUS, w);
+  check(w[`MHN_IRQ_AXI_WR_ERR], "IRQ_STATUS.AXI_WR_ERR");
+  check(env.p.irq, "env.p.irq raised");
+  req(1, `MHN_OP_READ_SHARED, l, t);
+  check(t.rpoison == 8'hFF && t.rresperr == `MHN_ERR_OK, "later read sees every chunk poisoned");
+
+  // the rewrite fails too: AXI_WR_LOST and UNRECOVERABLE
+  l = fresh_line();
+  own_dirty(0, l, v);
+  env.mem.wr_err_once[l] = 2'b11;
+  req(0, `MHN_OP_WRITE_BACK_FULL, l, t);
+  env.golden.make_unknown(l, 1);
+  while (env.mem.writes_to(l) < 1) step(1);
+  env.mem.wr_err_once[l] = 2'b10;
+  mem_settle();
+  apb_read(`MHN_REG_IRQ_STATUS, w);
+  check(w[`MHN_IRQ_UNRECOVERABLE], "IRQ_STATUS.UNRECOVERABLE after the rewrite fails");
+  drain_log();
+  n = 0;
+  foreach (log_recs[i]) if (log_recs[i].cls == `MHN_FC_AXI_WR_LOST) n++;
+  check(n == 1, "AXI_WR_LOST logged");
+  apb_write(`MHN_REG_IRQ_STATUS, 32'h3F);
+  apb_read(`MHN_REG_IRQ_STATUS, w);
+  check(w == 0, "IRQ_STATUS clears by writing ones");
+  step(2);
+  check(!env.p.irq, "env.p.irq low once cleared");
+  drain();
+endtask
+
+// QUARANTINE OF A SILENT OWNER, AND ITS RELEASE
+task test_quarantine_owner();
+  mhn_txn t;
+  laddr_t l;
+  line_t v;
+  bit [31:0] w;
+  int n = 0;
+  int since;
+  cfg.n_cache = 4;
+  bring_up();
+  apb_write(`MHN_REG_IRQ_ENABLE, 32'h3F);
+  l = fresh_line();
+  own_dirty(1, l, v);
+  env.agents[1].silent = 1;
+  env.leave_checks(env.agents[1]);
+  since = mhn_log::cycle;
+  req(0, `MHN_OP_READ_SHARED, l, t, null, 3000);
+  check(t.done && t.rpoison == 8'hFF && t.rresperr == `MHN_ERR_OK,
+        "reader of a timed-out owner's line gets it with every chunk poisoned");
+  check(t.done_cycle - since >= 96, "the reader waited for the snoop timeout");
+  apb_read(`MHN_REG_QUAR_STATUS, w);
+  check(w[1], "owner quarantined");
+  apb_read(`MHN_REG_IRQ_STATUS, w);
+  check(w[`MHN_IRQ_QUARANTINE], "IRQ_STATUS.QUARANTINE");
+  drain_log();
+  n = 0;
+  foreach (log_recs[i])
+    if (log_recs[i].src == cfg.slot_nid[1] && (log_recs[i].cls == `MHN_FC_SNP_TIMEOUT ||
+                                                log_recs[i].cls == `MHN_FC_QUARANTINE))
+      n++;
+  check(n >= 2, "SNP_TIMEOUT and QUARANTINE logged against the owner");
+
+  // its requests are now rejected
+  env.agents[1].reset();
+  env.agents[1].silent = 0;
+  begin
+    mhn_req_opts o = opts();
+    o.expect_reject = 1;
+    req(1, `MHN_OP_READ_SHARED, fresh_line(), t, o);
+    check(t.rejected, "quarantined node's request rejected");
+  end
+
+  // release: the sweep ends, the slot leaves quarantine
+  apb_write(`MHN_REG_QUAR_RELEASE, 1);
+  n = 0;
+  do begin
+    step(200);
+    apb_read(`MHN_REG_QUAR_STATUS, w);
+    n += 200;
+  end while (w[1] && n < 25000);
+  check(!w[1], $sformatf("release done within the sweep bound (%0d cycles)", n));
+  apb_read(`MHN_REG_IRQ_STATUS, w);
+  check(w[`MHN_IRQ_RELEASE_DONE], "IRQ_STATUS.RELEASE_DONE");
+  apb_read(`MHN_REG_NODE_FAULTS + 12'(4 * 1), w);
+  check(w == 0, "NODE_FAULTS cleared by the release");
+  env.agents[1].dead = 0;
+  env.agents[1].faults_total = 0;
+  req(2, `MHN_OP_READ_SHARED, l, t);
+  check(t.rpoison == 8'hFF, "the line stays poisoned after the release");
+  req(1, `MHN_OP_READ_SHARED, fresh_line(), t);
+  check(t.done && !t.rejected, "the released node is served again");
+  drain();
+endtask
+
+// RETRY AND PROTOCOL CREDITS
+task test_retry_credit();
+  mhn_txn ts[$];
+  laddr_t l;
+  int retries = 0;
+  cfg.n_cache = 8;
+  cfg.n_io = 4;
+  env.configure_agents();
+  bring_up();
+  cfg.rd_lat = 1500;
+  // many reads to distinct lines while memory is slow fill the trackers
+  for (int k = 0; k < 200; k++) begin
+    int s = (k % 12 < 8) ? k % 12 : 16 + k % 12 - 8;
+    ts.push_back(env.agents[s].issue(s < 16 ? `MHN_OP_READ_SHARED : `MHN_OP_READ_ONCE,
+                                     pa_of(fresh_line())));
+    if (k % 4 == 3) step(1);
+  end
+  // and a burst to one line runs into the chain cap
+  l = fresh_line();
+  for (int s = 0; s < 8; s++) ts.push_back(env.agents[s].issue(`MHN_OP_READ_ONCE, pa_of(l)));
+  step(400);
+  cfg.rd_lat = 40;
+  foreach (ts[i]) wait_done(ts[i], 20000);
+  foreach (env.agents[i]) retries += env.agents[i].n_retry;
+  check(retries > 0, $sformatf("requests were retried (%0d RetryAcks)", retries));
+  check(env.max_grants_out <= 2, $sformatf("at most two grants outstanding (%0d)",
+                                           env.max_grants_out));
+  foreach (ts[i]) check(ts[i].done, "every retried request completed with its credit");
+  drain();
+  check_memory();
+endtask
+
+// RANDOM TRAFFIC
+task run_random(int cycles, int hot, int lines, int nosnp_lines, int same_set = -1);
+  bring_up();
+  if (same_set >= 0) begin
+    env.add_lines(lines, 0, same_set);
+    env.add_lines(lines, 0, same_set + 1);
+  end else env.add_lines(lines, 0);
+  env.add_lines(nosnp_lines, 1);
+  env.hot_n = hot;
+  env.hot_pct = 30;
+  env.traffic_on = 1;
+  step(cycles);
+  drain(40000);
+  check_memory();
+  check_lives();
+  begin
+    int done = 0;
+    foreach (env.agents[i]) done += env.agents[i].n_done;
+    mhn_log::info($sformatf("%0d requests completed", done));
+    check(done > cycles / 40, "random traffic made progress");
+  end
+endtask
+
+task test_rand_coh();
+  cfg.node_dly_min[CH_SNP] = 1;
+  cfg.node_dly_max[CH_SNP] = 2;
+  cfg.node_dly_min[CH_RSP] = 2;
+  cfg.node_dly_max[CH_RSP] = 10;
+  run_random(20000, 6, 40, 4);
+endtask
+
+task test_rand_conflict();
+  cfg.n_cache = 8;
+  env.configure_agents();
+  run_random(20000, 4, 20, 2, 12'h155);
+endtask
+
+task test_rand_reorder();
+  cfg.reorder = 1;
+  cfg.set_all_delays(1, 12);
+  run_random(15000, 4, 24, 4);
+endtask
+
+task test_rand_io();
+  cfg.n_cache = 3;
+  cfg.n_io = 6;
+  env.configure_agents();
+  run_random(15000, 4, 16, 8);
+endtask
+
+// Random traffic with faulty nodes: every fault logged within 64 cycles,
+// every request done within the life bound
+task test_rand_faults();
+  bit stop = 0;
+  cfg.faulty = 32'h0002_0008;  // caching slot 3 and I/O slot 17
+  cfg.untrusted = cfg.untrusted | cfg.faulty;
+  cfg.fault_pm = 10;
+  cfg.fault_kinds = 16'hFFFF & ~(16'(1) << F_SILENT);
+  env.configure_agents();
+  bring_up();
+  apb_write(`MHN_REG_QUAR_THRESHOLD, 0);
+  env.add_lines(30, 0);
+  env.add_lines(4, 1);
+  env.traffic_on = 1;
+  fork
+    begin
+      int n;
+      while (!stop) pop_log(n);
+    end
+  join_none
+  step(20000);
+  drain(40000);
+  step(200);
+  stop = 1;
+  step(100);
+  drain_log();
+  match_faults("random faults");
+  check_lives();
+  check_memory();
+endtask
+
+// THROUGHPUT WORKLOAD
+// Warm-up 40,000 cycles from the first REQ credit, then a 40,000-cycle window
+longint tput_good_beats;
+
+task tput_run(string name, bit faults);
+  longint beats0;
+  longint req0;
+  longint retry0;
+  longint bi0;
+  longint rsp_in0;
+  longint snp_out0;
+  longint rsp_out0;
+  longint good0;
+  int w0;
+  real rate;
+  int window = 40000;
+  bit stop = 0;
+  bring_up();
+  if (faults) apb_write(`MHN_REG_QUAR_THRESHOLD, 0);
+  env.traffic_on = 1;
+  if (faults)
+    fork
+      begin
+        int n;
+        while (!stop) begin
+          pop_log(n);
+          quarantine_service();
+        end
+      end
+    join_none
+  while (mhn_log::cycle - env.icn.first_credit_cycle[CH_REQ] < 40000) step(100);
+  beats0 = env.dat_out_beats;
+  good0 = env.dat_out_good;
+  req0 = env.req_in;
+  retry0 = env.retry_count;
+  bi0 = env.backinv_count;
+  rsp_in0 = env.icn.n_in[CH_RSP];
+  snp_out0 = env.icn.n_out[CH_SNP];
+  rsp_out0 = env.icn.n_out[CH_RSP];
+  w0 = mhn_log::cycle;
+  step(window);
+  rate = real'(env.dat_out_beats - beats0) / window;
+  tput_good_beats = env.dat_out_good - good0;
+  $display("%s dat_out_beats_per_cycle=%0.3f target>=0.90 (make test)", name, rate);
+  $display("%s good_models_dat_out_beats=%0d", name, tput_good_beats);
+  $display("%s per cycle: requests %0.3f retries %0.3f back_invalidations %0.3f rsp_in %0.3f snp_out %0.3f rsp_out %0.3f",
+           name, real'(env.req_in - req0) / window, real'(env.retry_count - retry0) / window,
+           real'(env.backinv_count - bi0) / window, real'(env.icn.n_in[CH_RSP] - rsp_in0) / window,
+           real'(env.icn.n_out[CH_SNP] - snp_out0) / window,
+           real'(env.icn.n_out[CH_RSP] - rsp_out0) / window);
+  begin
+    real ch_rate[3];
+    string ch_name[3] = '{"RSP in", "SNP out", "RSP out"};
+    ch_rate[0] = real'(env.icn.n_in[CH_RSP] - rsp_in0) / window;
+    ch_rate[1] = real'(env.icn.n_out[CH_SNP] - snp_out0) / window;
+    ch_rate[2] = real'(env.icn.n_out[CH_RSP] - rsp_out0) / window;
+    foreach (ch_rate[i])
+      if (ch_rate[i] > 0.9) $display("%s limit: %s at %0.3f flits a cycle", name, ch_name[i], ch_rate[i]);
+  end
+  if (!faults) check(rate >= 0.9, $sformatf("DAT-out %0.3f beats a cycle, target 0.9", rate));
+  env.traffic_on = 0;
+  wait_quiet(40000);
+  stop = 1;
+  step(200);
+  if (faults) drain_log();
+  check_lives();
+endtask
+
+// Resets a quarantined faulty model and releases it
+task quarantine_service();
+  bit [31:0] w;
+  apb_read(`MHN_REG_QUAR_STATUS, w);
+  for (int s = 0; s < 16; s++) begin
+    if (!w[s]) continue;
+    if (!env.agents[s].awaiting_release && !env.agents[s].dead)
+      mhn_log::error($sformatf("slot %0d quarantined without a fault of its own", s));
+    if (env.agents[s].release_asked) continue;
+    env.agents[s].reset();
+    env.agents[s].silent = 1;
+    env.agents[s].awaiting_release = 1;
+    env.agents[s].release_asked = 1;
+    apb_write(`MHN_REG_QUAR_RELEASE, s);
+  end
+  for (int s = 0; s < 16; s++)
+    if (env.agents[s].release_asked && !w[s]) begin
+      env.agents[s].release_asked = 0;
+      env.agents[s].silent = 0;
+      env.agents[s].awaiting_release = 0;
+    end
+endtask
+
+task test_tput_mixed();
+  tput_run("tput_mixed", 0);
+endtask
+
+task test_flt_mixed_1pct();
+  string path;
+  int fd;
+  longint ref_beats = -1;
+  tput_run("flt_mixed_1pct", 1);
+  match_faults("flt_mixed_1pct");
+  if ($value$plusargs("TPUT_LOG=%s", path)) begin
+    string line;
+    fd = $fopen(path, "r");
+    if (fd != 0) begin
+      while ($fgets(line, fd)) begin
+        longint v;
+        if ($sscanf(line, "tput_mixed good_models_dat_out_beats=%d", v) == 1) ref_beats = v;
+      end
+      $fclose(fd);
+    end
+  end
+  check(ref_beats > 0, "tput_mixed figure for the good models available");
+  if (ref_beats > 0)
+    check(tput_good_beats * 10 >= ref_beats * 9,
+          $sformatf("good models keep %0d of %0d DAT-out beats (at least 90%%)", tput_good_beats,
+                    ref_beats));
+endtask
+
+// DISPATCH
+task run_test(string name);
+  case (name)
+    "smoke": test_smoke();
+    "read_miss": test_read_miss();
+    "read_owned_trusted": read_owned(1);
+    "read_owned_untrusted": read_owned(0);
+    "read_sharers": test_read_sharers();
+    "writebacks": test_writebacks();
+    "cmos": test_cmos();
+    "wb_cross_snoop": test_wb_cross_snoop();
+    "chain_order": test_chain_order();
+    "stash": test_stash();
+    "atomics": test_atomics();
+    "reject_logged": test_reject_logged();
+    "reset_mid_traffic": test_reset_mid_traffic();
+    "lat_unloaded": test_lat_unloaded();
+    "corner_romi_dirty": test_corner_romi_dirty();
+    "corner_backinv_wb": test_corner_backinv_wb();
+    "corner_stash_decline": test_corner_stash_decline();
+    "corner_mru_after_snoop": test_corner_mru_after_snoop();
+    "corner_csp_poison": test_corner_csp_poison();
+    "race_unique_snp_fast": test_race_unique_snp_fast();
+    "race_compack_sweep": test_race_compack_sweep();
+    "posted_partial_read": test_posted_partial_read();
+    "persist_collapse": test_persist_collapse();
+    "axi_errors": test_axi_errors();
+    "quarantine_owner": test_quarantine_owner();
+    "retry_credit": test_retry_credit();
+    "rand_coh": test_rand_coh();
+    "rand_conflict": test_rand_conflict();
+    "rand_reorder": test_rand_reorder();
+    "rand_io": test_rand_io();
+    "rand_faults": test_rand_faults();
+    "tput_mixed": test_tput_mixed();
+    "flt_mixed_1pct": test_flt_mixed_1pct();
+    "case": test_case_file();
+    default: mhn_log::error({"unknown test ", name});
+  endcase
+endtask
+
+// SMOKE: one read and one writeback end to end
+task test_smoke();
+  mhn_txn t;
+  laddr_t l;
+  line_t v;
+  bring_up();
+  l = fresh_line();
+  req(0, `MHN_OP_READ_SHARED, l, t);
+  expect_grant(t, `MHN_ST_UC, -1, "ReadShared miss");
+  expect_data(t, mem_line(l), "ReadShared miss");
+  v = env.rng.line();
+  env.agents[0].store(l, v, '1);
+  req(0, `MHN_OP_WRITE_BACK_FULL, l, t);
+  mem_settle();
+  check(mem_line(l) == v, "WriteBackFull reaches memory");
+  drain();
+  check_memory();
+endtask
+
+// STIMULUS FILES
+// One command a line, at a cycle counted from the end of bring-up:
+//   <cycle> <slot> <Opcode> <line> [key=value ...]   request
+//   <cycle> <slot> store <line> [fill=<byte>] [be=<hex>]
+//   <cycle> <slot> answer <line> <state> [data=1] [pd=1] [fwd=1] [fwdresp=<Resp>]
+//   <cycle> <slot> pull always|never|random
+//   <cycle> <slot> hold snp|rsp|dat|off      hold flits to the node
+//   <cycle> <slot> expect <line> <state>
+//   <cycle> wait                            until every request is done
+//   <cycle> expectmem <line>                memory holds the newest value
+//   <cycle> untrusted <slot>                applied before bring-up
+// A line is a name (A, B, ...) for a fresh line of this slice; S0 to S15
+// are lines of one filter set. Request keys: expcompack, stash, lpid, grp,
+// be, fill, bytes, off, reject.
+function laddr_t case_line(string name, ref laddr_t names[string], ref int set_used);
+  if (!names.exists(name)) begin
+    if (name.substr(0, 0) == "S") begin
+      env.add_lines(1, 0, 12'h0A5);
+      names[name] = env.coh_lines[env.coh_lines.size()-1];
+    end else names[name] = fresh_line();
+  end
+  return names[name];
+endfunction
+
+function cstate_e state_from_name(string n);
+  for (int s = 0; s < 7; s++) if (st_name(cstate_e'(s)) == n) return cstate_e'(s);
+  mhn_log::error({"unknown state ", n});
+  return ST_I;
+endfunction
+
+function int resp_from_name(string n);
+  for (int r = 0; r < 8; r++) if (resp_name(3'(r)) == n) return r;
+  return 0;
+endfunction
+
+task test_case_file();
+  string path;
+  int fd;
+  string lines[$];
+  string text;
+  laddr_t names[string];
+  int set_used = 0;
+  int t0;
+  if (!$value$plusargs("CASE=%s", path)) begin
+    mhn_log::error("+CASE=<file> not given");
+    return;
+  end
+  fd = $fopen(path, "r");
+  if (fd == 0) begin
+    mhn_log::error({"cannot open ", path});
+    return;
+  end
+  while ($fgets(text, fd)) lines.push_back(text);
+  $fclose(fd);
+  mhn_log::info($sformatf("case %s: %0d lines", path, lines.size()));
+
+  // words of each line
+  begin
+    string words[$][$];
+    foreach (lines[i]) begin
+      string w[$];
+      string cur = "";
+      for (int c = 0; c < lines[i].len(); c++) begin
+        byte ch = lines[i][c];
+        if (ch == "#") break;
+        if (ch == " " || ch == "\t" || ch == "\n" || ch == "\r") begin
+          if (cur != "") w.push_back(cur);
+          cur = "";
+        end else cur = {cur, string'(ch)};
+      end
+      if (cur != "") w.push_back(cur);
+      if (w.size() != 0) words.push_back(w);
+    end
+
+    foreach (words[i])
+      if (words[i].size() >= 3 && words[i][1] == "untrusted") cfg.untrusted[words[i][2].atoi()] = 1;
+    env.configure_agents();
+    bring_up();
+    t0 = mhn_log::cycle;
+
+    foreach (words[i]) begin
+      string w[$] = words[i];
+      int at = w[0].atoi();
+      while (mhn_log::cycle - t0 < at) step(1);
+      if (w.size() < 2) continue;
+      if (w[1] == "untrusted") continue;
+      if (w[1] == "wait") begin
+        wait_quiet();
+        continue;
+      end
+      if (w[1] == "expectmem") begin
+        laddr_t l = case_line(w[2], names, set_used);
+        mem_settle();
+        check(mem_line(l) == env.golden.last_value(l), {"memory holds line ", w[2]});
+        continue;
+      end
+      begin
+        int slot = w[1].atoi();
+        string verb = w[2];
+        mhn_agent a = env.agents[slot];
+        if (verb == "store") begin
+          laddr_t l = case_line(w[3], names, set_used);
+          line_t v = env.rng.line();
+          bemask_t be = '1;
+          for (int k = 4; k < w.size(); k++) begin
+            if (w[k].substr(0, 4) == "fill=") v = {64{8'(w[k].substr(5, w[k].len() - 1).atohex())}};
+            if (w[k].substr(0, 2) == "be=") be = w[k].substr(3, w[k].len() - 1).atohex();
+          end
+          a.store(l, v, be);
+        end else if (verb == "answer") begin
+          laddr_t l = case_line(w[3], names, set_used);
+          snp_ans_t ans = mk_ans(state_from_name(w[4]), 0, 0);
+          for (int k = 5; k < w.size(); k++) begin
+            if (w[k] == "data=1") ans.data = 1;
+            if (w[k] == "pd=1") ans.pd = 1;
+            if (w[k] == "fwd=1") ans.fwd = 1;
+            if (w[k].substr(0, 7) == "fwdresp=") ans.fwd_resp = 3'(resp_from_name(w[k].substr(8, w[k].len() - 1)));
+          end
+          a.add_forced(l, ans);
+        end else if (verb == "pull") begin
+          a.pull_policy = (w[3] == "always") ? 1 : (w[3] == "never") ? 2 : 0;
+        end else if (verb == "hold") begin
+          a.env.icn.hold_node[a.nid] = w[3] != "off";
+          a.env.icn.hold_node_ch[a.nid] = (w[3] == "snp") ? (1 << CH_SNP) : (w[3] == "rsp") ?
+              (1 << CH_RSP) : (1 << CH_DAT);
+        end else if (verb == "expect") begin
+          laddr_t l = case_line(w[3], names, set_used);
+          expect_state(slot, l, state_from_name(w[4]), {"line ", w[3]});
+        end else begin
+          int op = req_op_from_name(verb);
+          laddr_t l = case_line(w[3], names, set_used);
+          mhn_req_opts o = opts();
+          int off = 0;
+          if (op < 0) begin
+            mhn_log::error({"unknown command ", verb});
+            continue;
+          end
+          for (int k = 4; k < w.size(); k++) begin
+            string key;
+            string val;
+            int eq = -1;
+            for (int c = 0; c < w[k].len(); c++) if (w[k][c] == "=") eq = c;
+            if (eq < 0) continue;
+            key = w[k].substr(0, eq - 1);
+            val = w[k].substr(eq + 1, w[k].len() - 1);
+            case (key)
+              "expcompack": o.expcompack = val.atoi();
+              "stash": o.stash_slot = val.atoi();
+              "lpid": begin
+                o.lpid = 5'(val.atoi());
+                o.lpid_valid = 1;
+              end
+              "grp": o.grp = 8'(val.atohex());
+              "be": o.be = val.atohex();
+              "fill": begin
+                o.has_data = 1;
+                o.data = {64{8'(val.atohex())}};
+              end
+              "bytes": o.atomic_bytes = val.atoi();
+              "off": off = val.atoi();
+              "operand": o.operand = 128'(val.atohex());
+              "reject": o.expect_reject = val.atoi();
+              default: mhn_log::error({"unknown key ", key});
+            endcase
+          end
+          void'(a.issue(7'(op), pa_of(l) + 48'(off), o));
+        end
+      end
+    end
+  end
+  wait_quiet();
+  drain();
+  check_memory();
+endtask
+endclass
