@@ -1681,8 +1681,8 @@ every line the slice gives a requester or a stashee is whole.
 Retry and protocol credits
 --------------------------
 
-The slice has 128 tracker entries and eight atomic operand slots. Four
-entries are kept for back-invalidations. A request sent with AllowRetry 1
+The slice has 128 tracker entries, four of them kept for
+back-invalidations, and eight atomic operand slots. A request sent with AllowRetry 1
 may be refused for lack of resources with a RetryAck, after which its source
 is owed one protocol credit. A request sent with AllowRetry 0 must spend a
 credit the slice has granted, and is never retried.
@@ -1691,36 +1691,26 @@ When a request is retried
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A request with AllowRetry 1 that passes the checks gets RetryAck (TxnID =
-its TxnID, PCrdType 0) and takes no lasting resource when, at the ingress:
+its TxnID, PCrdType 0) and takes no resource when, at the ingress:
 
 * the free entries, less the four kept for back-invalidations and less one
-  for every unused grant, are none;
-* its line already has four or more non-posted entries (active or waiting,
-  back-invalidations included);
-* it is an atomic and the free operand slots, less one for every unused
-  grant, are none;
+  for every grant whose credited request has not arrived, are none;
+* its line already has four or more non-posted entries (active or waiting).
 
-or when, at L4, it needs a new filter way (a ReadClean, ReadNotSharedDirty,
-ReadShared, ReadUnique, ReadPreferUnique, MakeReadUnique, CleanUnique or
-MakeUnique whose line is absent) and every way of the set is pinned, or no
-entry is free for the victim's back-invalidation. A way is pinned while its
-line has an active entry that has finished its lookup. A request retried at
-L4 frees its entry, and the next entry of its chain becomes active.
+A request with AllowRetry 0 that holds a credit is never retried: it takes
+the entry its grant reserved.
 
-A stash with a usable target also holds a way of its set from L4 until it
-ends, and a way held by a stash is never a victim. A stash may hold a way
-only when at most ten other ways of its set are held by stashes and a way
-can be had without a retry. Otherwise it is served as the plain request and
-nothing is retried.
+At L4, a request that needs a new filter way (a ReadClean,
+ReadNotSharedDirty, ReadShared, ReadUnique, ReadPreferUnique,
+MakeReadUnique, CleanUnique or MakeUnique whose line is absent) finds no
+way it may take when every way of the set is pinned, or when no entry is
+free for the victim's back-invalidation. It then writes nothing and looks
+the line up again later, ahead of new requests. A way is pinned while its
+line has a chain head that has finished its lookup, so a pinned way frees
+as soon as that transaction releases its line.
 
-A credited request that needs a way is never retried. When every way is
-pinned it takes the pseudo-LRU way among those not held by a stash, and the
-victim's back-invalidation enters that line's chain right behind its active
-entry. When no entry is free for the back-invalidation, the credited request
-looks up again later, ahead of every other replay and new request.
-
-Atomics hold their operand slot from acceptance to release, so DBIDResp is
-sent at L4 without waiting for a slot.
+An atomic waits for a free operand slot after L4, and its DBIDResp is sent
+only once it holds one. Atomics are never retried for lack of a slot.
 
 Credits
 ~~~~~~~
@@ -1730,25 +1720,23 @@ Credits
 * The slice sends PCrdGrant (TgtID = the slot's NID, TxnID 0, PCrdType 0)
   to slots with a nonzero owed count in round-robin order of slot number,
   starting after the last slot granted. A grant is sent only when fewer than
-  two grants count against the limit, a request entry is free beyond the
-  back-invalidation reserve and the entries already reserved for grants, and
-  an operand slot is free beyond the slots already reserved. Each grant
-  reserves one entry and one operand slot, and moves one credit from the
-  owed count to the slot's unused count.
-* A request with AllowRetry 0 spends the oldest unused credit of its slot.
-  It takes the reserved entry, and the reserved operand slot if it is an
-  atomic (else that slot is freed). A request with AllowRetry 0 from a slot
-  with no unused credit is rejected (NO_CREDIT).
+  two grants count against the limit and a request entry is free beyond the
+  back-invalidation reserve and the entries already reserved for grants.
+  Each grant reserves one entry and moves one credit from the owed count to
+  the slot's unused count.
+* A request with AllowRetry 0 spends the oldest unused credit of its slot
+  and takes the reserved entry. A request with AllowRetry 0 from a slot with
+  no unused credit is rejected (NO_CREDIT).
 * A grant counts against the limit of two from the PCrdGrant until its
-  credited request has finished its lookup as the active entry of its line,
-  or is rejected, or the grant times out. Counting until the lookup, not
-  until arrival, keeps any chain short: when an entry joins a chain there
-  are at most five entries ahead of it (the active entry, at most three that
-  passed the cap check, and one other credited request).
-* An unused credit expires CREDIT_TIMEOUT cycles after its PCrdGrant. The
-  reservations are freed, the fault CREDIT_UNUSED is logged against the
-  slot, and the owed count is not restored. Credits are not returned any
-  other way.
+  credited request becomes the head of its line's chain, or is rejected, or
+  the grant times out. Counting until the head, not until arrival, keeps
+  any chain short: when an entry joins a chain there are at most five
+  entries ahead of it (the head, at most three that passed the cap check,
+  and one other credited request).
+* An unused credit expires CREDIT_TIMEOUT cycles after its grant is handed
+  to the RSP output arbiter. The reservation is freed, the fault
+  CREDIT_UNUSED is logged against the slot, and the owed count is not
+  restored. Credits are not returned any other way.
 
 Errors and containment
 ----------------------
@@ -2124,16 +2112,19 @@ releases its line, and T the time from release to retirement.
 
 * Posted drain D = 2M. When a request becomes active, at most two posted
   writes of its line are outstanding: one in flight, and one queued that
-  owes nothing (collapse merges any others). Writes that owe a response
+  owes nothing (collapse merges any others). The RTL collapses only onto a
+  whole newer line, so a run of partial writes to one line can queue more
+  than two (see the known issues). Writes that owe a response
   exist only while a persist CMO is active, and it releases after their B.
 * Tail T = 2M. An entry's own posted write waits for the one in flight and
   then takes M.
 * A back-invalidation has H = S + O = 128.
-* A credited request may wait for an entry for its back-invalidation. That
-  wait ends when a back-invalidation retires, within S + O + T = 256. It
-  never waits for a way, because a credited request takes a pinned way and a
-  stash holds a way only while at most ten other ways of its set are held by
-  stashes.
+* A request may wait for an entry for its back-invalidation. That wait ends
+  when a back-invalidation retires, within S + O + T = 256.
+* A request whose set has every way pinned waits until one of the pinning
+  transactions releases its line. That wait is bounded by the life of the
+  pinning entries, which this derivation does not add up (see the known
+  issues).
 
 Per flow, with the defaults:
 

@@ -884,7 +884,7 @@ task test_reject_logged();
   if (log_recs.size() != 0) begin
     log_rec_t r = log_recs[0];
     check(r.cls == `MHN_FC_BAD_OPCODE, $sformatf("record class %0d", r.cls));
-    check(r.chan == 1, $sformatf("record channel REQ (%0d)", r.chan));
+    check(r.chan == 0, $sformatf("record reserved bits 6:5 are 0 (%0d)", r.chan));
     check(r.opcode == 7'h0B, "record opcode");
     check(r.txn == t.txnid, "record TxnID");
     check(r.src_valid && r.src == cfg.slot_nid[16], "record source");
