@@ -6,8 +6,9 @@ SIM_RTL_F     ?= rtl/mhn_slice.f
 SIM_JOBS      ?= $(shell nproc)
 SIM_REF       ?= 0
 SIM_REF_SRCS  ?= dv/model/mhn_ref_pkg.sv dv/model/mhn_ref_checker.sv
-SIM_TB_SRCS   := dv/tb/mhn_tb_pkg.sv dv/tb/mhn_tb_top.sv
-SIM_TB_DEPS   := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tests/*.svh)
+SIM_SVA_SRCS  := $(wildcard dv/sva/*.sv)
+SIM_TB_SRCS   := $(SIM_SVA_SRCS) dv/tb/mhn_tb_pkg.sv dv/tb/mhn_tb_top.sv
+SIM_TB_DEPS   := $(wildcard dv/tb/*.sv dv/tb/*.svh dv/tests/*.svh dv/sva/*.sv)
 SIM_BIN       := $(SIM_DIR)/obj/mhn_tb_top
 SELF_BIN      := $(SIM_DIR)/self/mhn_tb_selftest
 

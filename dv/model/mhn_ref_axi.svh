@@ -1,0 +1,419 @@
+// AXI STATE
+rm_axr rd_q[int][$];
+rm_axw aw_q[$];
+rm_axw b_q[int][$];
+int axw_tag;
+bit arv_prev;
+int unsigned c_arv_rise;
+
+function automatic bit axi_idle();
+  foreach (rd_q[i]) if (rd_q[i].size() != 0) return 0;
+  foreach (b_q[i]) if (b_q[i].size() != 0) return 0;
+  return aw_q.size() == 0;
+endfunction
+
+function automatic void axi_reset();
+  rd_q.delete();
+  aw_q.delete();
+  b_q.delete();
+  arv_prev = 0;
+endfunction
+
+function automatic string axi_shape(bit [47:0] addr, bit [7:0] len, bit [2:0] size, bit [1:0] burst,
+                                    bit lock, bit [3:0] cache, bit [2:0] prot, bit [3:0] qos);
+  if (addr[5:0] != 0) return $sformatf("address %h not line aligned", addr);
+  if (len != 8'd1 || size != 3'd5 || burst != 2'b01)
+    return $sformatf("burst LEN %0d SIZE %0d BURST %0d", len, size, burst);
+  if (lock != 0 || cache != 4'b0010 || prot != 0 || qos != 0)
+    return $sformatf("attributes LOCK %0d CACHE %b PROT %0d QOS %0d", lock, cache, prot, qos);
+  return "";
+endfunction
+
+// A read that fills the bytes of a poisoned rewrite not yet issued: the
+// slice may take them from memory, since every chunk is poisoned anyway
+function automatic bit fill_read(rm_line L);
+  foreach (L.wq[i]) if (L.wq[i].any_data && !L.wq[i].covered && !L.wq[i].rewrite) return 1;
+  if (L.own_v && quar[L.own]) return 1;
+  return 0;
+endfunction
+
+// The request a memory read of line L belongs to
+function automatic rm_txn mem_reader(rm_line L, string what);
+  foreach (L.q[i]) begin
+    rm_txn c = L.q[i];
+    if (c.st == TS_DONE || c.st == TS_RETRIED || c.st == TS_REJECT) continue;
+    if (c.planned) begin
+      if (c.child != null && c.child.st == TS_ACCEPT && c.child.need_data && !c.child.ar_seen)
+        return c.child;
+      return c;
+    end
+    plan_compute(c, L);
+    if (c.need_data || c.credited) begin
+      start_service(c, what);
+      if (c.q_reject) requalify(c);
+      return c;
+    end
+  end
+  return null;
+endfunction
+
+function automatic void axi_ar(int id, bit [47:0] addr, bit [7:0] len, bit [2:0] size,
+                               bit [1:0] burst, bit lock, bit [3:0] cache, bit [2:0] prot,
+                               bit [3:0] qos);
+  rm_line L = get_line(addr[47:6]);
+  rm_axr  a = new;
+  rm_txn  t;
+  string  shape = axi_shape(addr, len, size, burst, lock, cache, prot, qos);
+  string  what = $sformatf("AXI read ID %0d of line %h", id, addr[47:6]);
+  n_axi_r++;
+  if (shape != "") fail("AXI", {what, ": ", shape});
+  if (rd_q.exists(id) && rd_q[id].size() != 0) fail("AXI", {what, ": ID already outstanding"});
+  if (L.ar_open != 0 || L.aw_open != 0)
+    fail("AXI_ORDER", {what, ": another access to the line is outstanding"});
+  a.id   = id;
+  a.line = L.line;
+  a.c_ar = cyc;
+  L.ar_open++;
+  rd_q[id].push_back(a);
+  if (fill_read(L)) return;
+  t = mem_reader(L, what);
+  if (t == null) begin
+    fail("UNCLASSIFIED", {
+         what,
+         ": no request to the line needs memory data; chain:",
+         chain_str(L),
+         "; history:",
+         L.history()
+         });
+    return;
+  end
+  a.t = t;
+  if (posted_open(L, t.id))
+    fail("MEMORY_ORDER", {what, ": a posted write of the line has no B response yet"});
+  if (!t.need_data)
+    fail("MEMORY", $sformatf("%s for %s, which needs no memory data", what, tname(t)));
+  else if (t.ar_seen) fail("DUPLICATE", $sformatf("%s: second memory read for %s", what, tname(t)));
+  else if (t.fwded)
+    fail("MEMORY", $sformatf("%s for %s after the owner forwarded the data", what, tname(t)));
+  else if (t.got_sdata && !t.ptl_fill)
+    fail("MEMORY", $sformatf("%s for %s, which has snoop data", what, tname(t)));
+  else if (t.lost_data && posted_open(L))
+    fail("MEMORY", $sformatf(
+         "%s for %s, whose line data is the posted poisoned line", what, tname(t)));
+  else if (t.gate_slot >= 0 && t.tgt[t.gate_slot] &&
+             !(t.ans[t.gate_slot] && t.sbeats[t.gate_slot] == 2'b11))
+    fail("ORDER", $sformatf("%s for %s before the owner's answer", what, tname(t)));
+  t.ar_seen = 1;
+  // request-to-ARVALID latency
+  if (!t.pull) begin
+    int unsigned lat = c_arv_rise - t.c_req;
+    lat_all_n++;
+    if (lat > lat_all_max) lat_all_max = lat;
+    if (t.unloaded) begin
+      if (lat_n == 0 || lat < lat_min) lat_min = lat;
+      if (lat > lat_max) lat_max = lat;
+      lat_sum += lat;
+      lat_n++;
+    end
+  end
+endfunction
+
+// Learn memory contents from an OKAY read beat
+function automatic void learn_mem(rm_line L, bit beat, bit [255:0] data, bit [3:0] user,
+                                  string what);
+  for (int i = 0; i < 32; i++) begin
+    int j = beat * 32 + i;
+    bit [7:0] b = data[i*8+:8];
+    if (L.memk[j]) begin
+      if (L.mem[j*8+:8] != b) begin
+        fail("MEMORY_IMAGE", $sformatf(
+             "%s: byte %0d reads %02h, memory was written %02h", what, j, b, L.mem[j*8+:8]));
+        L.mem[j*8+:8] = b;
+      end
+    end else begin
+      L.mem[j*8+:8] = b;
+      L.memk[j] = 1;
+      if (!L.msk[j]) begin
+        L.ms[j*8+:8] = b;
+        L.msk[j] = 1;
+      end
+      if (!L.vk[j]) begin
+        L.val[j*8+:8] = b;
+        L.vk[j] = 1;
+      end
+    end
+  end
+  for (int c = 0; c < 4; c++) begin
+    int k = beat * 4 + c;
+    if (L.memp[8+k] && L.memp[k] != user[c])
+      fail("MEMORY_IMAGE", $sformatf(
+           "%s: chunk %0d reads poison %0d, memory holds %0d", what, k, user[c], L.memp[k]));
+    L.memp[k]   = user[c];
+    L.memp[8+k] = 1;
+    if (!L.msp[8+k]) begin
+      L.msp[k]   = user[c];
+      L.msp[8+k] = 1;
+    end
+    if (!L.vp[8+k]) begin
+      L.vp[k]   = user[c];
+      L.vp[8+k] = 1;
+    end
+  end
+endfunction
+
+function automatic void axi_r(int id, bit [255:0] data, bit [1:0] resp, bit last, bit [3:0] user);
+  rm_axr a;
+  rm_line L;
+  int beat;
+  string what;
+  if (!rd_q.exists(id) || rd_q[id].size() == 0) begin
+    fail("AXI", $sformatf("R beat with ID %0d and no read outstanding", id));
+    return;
+  end
+  a = rd_q[id][0];
+  L = get_line(a.line);
+  beat = a.beats;
+  what = $sformatf("AXI R beat %0d of line %h", beat, a.line);
+  if (last != (beat == 1)) fail("STIMULUS", {what, ": RLAST on the wrong beat"});
+  if (resp[1]) begin
+    a.err  = 1;
+    a.code = (resp == 2'b11) ? `MHN_ERR_NDERR : `MHN_ERR_DERR;
+    if (a.t != null) a.t.mem_beat_err[beat] = a.code;
+  end else learn_mem(L, beat[0], data, user, what);
+  a.beats++;
+  if (beat == 0) return;
+  void'(rd_q[id].pop_front());
+  L.ar_open--;
+  if (a.err) begin
+    rm_fault f = predict(`MHN_FC_AXI_RD_ERR, 0, 0, 0, what);
+    f.nid_known = 1;
+  end
+  if (a.t != null) begin
+    a.t.ar_done = 1;
+    if (a.err) begin
+      a.t.mem_err = 1;
+      a.t.mem_err_code = (a.t.mem_beat_err[0] == `MHN_ERR_NDERR || a.t.mem_beat_err[1] == `MHN_ERR_NDERR) ?
+            `MHN_ERR_NDERR : `MHN_ERR_DERR;
+    end
+    progress(a.t);
+    if (a.t.parent != null) progress(a.t.parent);
+    for (int i = 0; i < L.q.size(); i++) if (L.q[i].stash_slot >= 0) wu_stash_step(L.q[i]);
+  end
+endfunction
+
+function automatic void axi_aw(int id, bit [47:0] addr, bit [7:0] len, bit [2:0] size,
+                               bit [1:0] burst, bit lock, bit [3:0] cache, bit [2:0] prot,
+                               bit [3:0] qos);
+  rm_line L = get_line(addr[47:6]);
+  rm_axw  w = new;
+  string  shape = axi_shape(addr, len, size, burst, lock, cache, prot, qos);
+  string  what = $sformatf("AXI write ID %0d of line %h", id, addr[47:6]);
+  n_axi_w++;
+  if (shape != "") fail("AXI", {what, ": ", shape});
+  if (b_q.exists(id) && b_q[id].size() != 0) fail("AXI", {what, ": ID already outstanding"});
+  if (L.ar_open != 0 || L.aw_open != 0)
+    fail("AXI_ORDER", {what, ": another access to the line is outstanding"});
+  w.id   = id;
+  w.tag  = axw_tag++;
+  w.line = L.line;
+  w.c_aw = cyc;
+  L.aw_open++;
+  aw_q.push_back(w);
+  b_q[id].push_back(w);
+endfunction
+
+function automatic void axi_w(bit [255:0] data, bit [31:0] strb, bit last, bit [3:0] user);
+  rm_axw w;
+  bit beat;
+  if (aw_q.size() == 0) begin
+    fail("AXI", "W beat with no AW accepted before it");
+    return;
+  end
+  w = aw_q[0];
+  beat = w.beats[0];
+  if (last != beat)
+    fail("AXI", $sformatf("AXI write of line %h: WLAST %0d on beat %0d", w.line, last, beat));
+  w.d[beat*256+:256] = data;
+  w.strb[beat*32+:32] = strb;
+  w.p[beat*4+:4] = user;
+  w.beats++;
+  if (beat == 0) return;
+  void'(aw_q.pop_front());
+  match_write(w);
+endfunction
+
+// An AXI write must carry a version of the line the slice owes memory,
+// never older than a version already written
+function automatic void match_write(rm_axw w);
+  rm_line L = get_line(w.line);
+  rm_wver best = null;
+  string what = $sformatf("AXI write of line %h (WSTRB %016h)", w.line, w.strb);
+  rm_chunk_t full = '0;
+  rm_chunk_t touched = rm_chunks(w.strb);
+  for (int c = 0; c < 8; c++) full[c] = w.strb[c*8+:8] == 8'hFF;
+  if (w.strb == 0) fail("AXI", {what, ": no byte strobed"});
+  for (int i = L.wq.size() - 1; i >= 0; i--) begin
+    rm_wver v = L.wq[i];
+    if (v.covered) continue;
+    if ((w.strb & v.need) != v.need) continue;
+    if (!v.any_data && rm_diff(w.d, v.d, w.strb & v.k) != 0) continue;
+    if (((w.p ^ v.p[7:0]) & full & v.p[15:8]) != 0) continue;
+    if (v.rewrite && w.strb != '1) continue;
+    best = v;
+    break;
+  end
+  if (best == null && L.own_v && quar[L.own] && w.strb == '1 && w.p == '1) begin
+    // eviction of a line owned by a quarantined node: no snoop shows it
+    rm_fault f = predict(
+        `MHN_FC_OWNER_LOST, 0, nt_nid[L.own], 1, "victim line owned by a quarantined node"
+    );
+    f.c_fault = cyc > 200 ? cyc - 200 : 0;
+    f.window  = 200 + LOG_WINDOW;
+    lose_line(L, "quarantined owner evicted");
+    L.own_v = 0;
+    L.pres = '0;
+    best = L.wq[$];
+    best.c_req = 0;
+  end
+  if (best == null) begin
+    string s = {what, ": matches no line value the slice owes memory"};
+    if (L.wq.size() == 0) s = {s, " (none owed)"};
+    else begin
+      rm_wver   v = L.wq[$];
+      rm_mask_t dm = rm_diff(w.d, v.d, w.strb & v.k);
+      s = {
+        s,
+        $sformatf(
+            "; newest owed: need %016h poison %02h, data differs at %016h:%s; seen:%s",
+            v.need,
+            v.p,
+            dm,
+            rm_hex_bytes(
+                v.d, dm
+            ),
+            rm_hex_bytes(
+                w.d, dm
+            )
+        )
+      };
+    end
+    fail("MEMORY_WRITE", s);
+  end else begin
+    for (int j = 0; j < 64; j++)
+    if (w.strb[j]) begin
+      if (L.wlast[j] > best.seq)
+        fail("MEMORY_WRITE", $sformatf("%s: byte %0d goes back to an older value", what, j));
+      L.wlast[j] = best.seq;
+    end
+    best.covered = 1;
+    best.aw_tag  = w.tag;
+    w.vers.push_back(best);
+    w.rewrite = best.rewrite;
+    foreach (L.wq[i]) begin
+      rm_wver v = L.wq[i];
+      bit done = 1;
+      if (v.covered || v.seq > best.seq) continue;
+      for (int j = 0; j < 64; j++) if (v.need[j] && L.wlast[j] < v.seq) done = 0;
+      if (done) begin
+        v.covered = 1;
+        v.aw_tag  = w.tag;
+        w.vers.push_back(v);
+      end
+    end
+    if (best.any_data && best == L.wq[$]) begin
+      // a rewrite's bytes are known once written
+      L.ms = rm_merge(L.ms, w.d, w.strb & ~L.msk);
+      L.msk |= w.strb;
+    end
+  end
+  // memory image
+  L.mem = rm_merge(L.mem, w.d, w.strb);
+  L.memk |= w.strb;
+  for (int c = 0; c < 8; c++)
+  if (full[c]) begin
+    L.memp[c]   = w.p[c];
+    L.memp[8+c] = 1;
+  end else if (touched[c] && w.p[c]) rm_set_pois(L.memp, c);
+endfunction
+
+function automatic void axi_b(int id, bit [1:0] resp);
+  rm_axw  w;
+  rm_line L;
+  string  what;
+  if (!b_q.exists(id) || b_q[id].size() == 0) begin
+    fail("STIMULUS", $sformatf("B response with ID %0d and no write outstanding", id));
+    return;
+  end
+  w = b_q[id][0];
+  if (w.beats < 2) begin
+    fail("STIMULUS", $sformatf("B response with ID %0d before the write data", id));
+    return;
+  end
+  void'(b_q[id].pop_front());
+  L = get_line(w.line);
+  L.aw_open--;
+  what = $sformatf("AXI B of line %h", w.line);
+  foreach (w.vers[i]) begin
+    rm_wver v = w.vers[i];
+    if (!v.b_done) n_ver_open--;
+    v.b_done = 1;
+    if (resp[1]) begin
+      v.b_err  = 1;
+      v.b_code = (resp == 2'b11) ? `MHN_ERR_NDERR : `MHN_ERR_DERR;
+    end
+    if (v.c_req != 0 && cyc > v.c_req + LIFE_MAX)
+      fail("PROGRESS", $sformatf(
+           "%s: the request that posted it arrived %0d cycles before", what, cyc - v.c_req));
+  end
+  if (resp[1]) write_error(L, w, what);
+  // drop acknowledged versions, keeping the newest few for persist checks
+  while (L.wq.size() > 8 && L.wq[0].b_done) void'(L.wq.pop_front());
+  foreach (active[i]) if (active[i].line == L.line) progress(active[i]);
+endfunction
+
+function automatic void write_error(rm_line L, rm_axw w, string what);
+  rm_fault f;
+  int top = 0;
+  bit newer_v = 0;
+  rm_chunk_t covered_c = '0;
+  if (w.rewrite) begin
+    f = predict(`MHN_FC_AXI_WR_LOST, 0, 0, 0, what);
+    f.addr = {L.line, 6'd0};
+    // the line holds unknown data from now on
+    L.memk = '0;
+    L.memp = '0;
+    if (!posted_open(L)) begin
+      L.msk = '0;
+      L.msp = '0;
+      if (!L.newer) begin
+        L.vk = '0;
+        L.vp = '0;
+      end
+    end
+    return;
+  end
+  f = predict(`MHN_FC_AXI_WR_ERR, 0, 0, 0, what);
+  foreach (w.vers[i]) if (w.vers[i].seq > top) top = w.vers[i].seq;
+  begin
+    rm_wver v = new;
+    v.seq = top;
+    v.any_data = 1;
+    v.rewrite = 1;
+    v.p = '1;
+    v.need = '1;
+    v.c_made = cyc;
+    n_ver_open++;
+    foreach (L.wq[i])
+    if (L.wq[i].seq > top) begin
+      newer_v = 1;
+      covered_c |= rm_chunks(L.wq[i].need) & ~rm_chunks(~L.wq[i].need);
+    end
+    L.wq.push_front(v);
+  end
+  // later readers see every chunk no newer write replaces as poisoned
+  for (int c = 0; c < 8; c++)
+  if (!(newer_v && covered_c[c])) begin
+    rm_set_pois(L.msp, c);
+    if (!L.newer) rm_set_pois(L.vp, c);
+  end
+endfunction

@@ -1,0 +1,7 @@
+`include "mhn_ref_state.svh"
+`include "mhn_ref_flow.svh"
+`include "mhn_ref_data.svh"
+`include "mhn_ref_ports.svh"
+`include "mhn_ref_axi.svh"
+`include "mhn_ref_regs.svh"
+`include "mhn_ref_top.svh"

@@ -1,0 +1,420 @@
+// REGISTER STATE
+bit [31:0] log_w[4];
+bit [3:0] log_w_read;
+int unsigned c_drain;  // last cycle LOG_STATUS.COUNT read 0
+bit drained;
+int unsigned n_log_unread_pop;
+int unsigned overflow_seen;
+int unsigned c_class_clear[32];
+int unsigned c_node_clear[32];
+bit [5:0] irq_en;
+int unsigned c_irq_en;
+int unsigned c_fault_clear;
+bit init_done;
+localparam int RELEASE_MAX = 20480;
+
+function automatic void apb_reset();
+  log_w_read = '0;
+  drained = 0;
+  irq_en = '0;
+  c_irq_en = 0;
+  c_fault_clear = 0;
+  init_done = 0;
+  for (int i = 0; i < 32; i++) begin
+    c_class_clear[i] = 0;
+    c_node_clear[i]  = 0;
+  end
+endfunction
+
+function automatic bit apb_mapped(bit [11:0] a);
+  if (a[1:0] != 0) return 0;
+  if (a inside {`MHN_REG_ID, `MHN_REG_STATUS, `MHN_REG_IRQ_STATUS, `MHN_REG_IRQ_ENABLE, `MHN_REG_SNP_TIMEOUT,
+                  `MHN_REG_WDATA_TIMEOUT, `MHN_REG_COMPACK_TIMEOUT, `MHN_REG_PULL_TIMEOUT, `MHN_REG_CREDIT_TIMEOUT,
+                  `MHN_REG_QUAR_THRESHOLD, `MHN_REG_QUAR_STATUS, `MHN_REG_QUAR_RELEASE, `MHN_REG_LOG_STATUS,
+                  `MHN_REG_LOG_POP, `MHN_REG_LOG_W0, `MHN_REG_LOG_W1, `MHN_REG_LOG_W2, `MHN_REG_LOG_W3,
+                  `MHN_REG_CYCLE})
+    return 1;
+  return a >= `MHN_REG_CLASS_COUNT && a < `MHN_REG_NODE_FAULTS + 12'h80;
+endfunction
+
+function automatic int clamp_to(bit [31:0] v, int mx);
+  int c = v[11:0];
+  if (c < `MHN_TO_MIN) c = `MHN_TO_MIN;
+  if (c > mx) c = mx;
+  return c;
+endfunction
+
+function automatic bit [31:0] strb_merge(bit [31:0] old_v, bit [31:0] new_v, bit [3:0] strb);
+  bit [31:0] r = old_v;
+  for (int i = 0; i < 4; i++) if (strb[i]) r[i*8+:8] = new_v[i*8+:8];
+  return r;
+endfunction
+
+function automatic bit [31:0] node_word(int s);
+  return {14'd0, nt_trusted[s], nt_valid[s], 5'd0, nt_nid[s]};
+endfunction
+
+// Release sweep of a quarantined caching slot: every line it owns is
+// posted poisoned, its presence goes everywhere
+function automatic void release_slot(int s);
+  releasing[s] = 1;
+  if (s >= 16) begin
+    release_done(s);
+    return;
+  end
+  foreach (lines[l]) begin
+    rm_line L = lines[l];
+    if (L.own_v && L.own == s) begin
+      rm_fault f = predict(
+          `MHN_FC_OWNER_LOST, 0, nt_nid[s], 1, "release sweep found the node as owner"
+      );
+      f.addr   = {L.line, 6'd0};
+      f.window = RELEASE_MAX + LOG_WINDOW;
+      lose_line(L, "release sweep");
+      L.own_v = 0;
+    end
+    L.pres[s] = 0;
+    L.cst[s]  = RM_I;
+  end
+endfunction
+
+function automatic void release_done(int s);
+  quar[s] = 0;
+  releasing[s] = 0;
+  node_fault_n[s] = 0;
+  c_node_clear[s] = cyc;
+endfunction
+
+function automatic void apb_write(bit [11:0] a, bit [31:0] wd, bit [3:0] strb);
+  int s;
+  if (a >= `MHN_REG_NODE && a < `MHN_REG_NODE + 12'h80) begin
+    bit [31:0] nw;
+    s  = (a - `MHN_REG_NODE) >> 2;
+    nw = strb_merge(node_word(s), wd, strb);
+    if ((nw[10:0] != nt_nid[s] || nw[16] != nt_valid[s]) && nt_valid[s] && !quar[s])
+      fail("STIMULUS", $sformatf(
+           "NODE[%0d] NID or VALID changed while the slot is valid and not quarantined", s));
+    nt_nid[s] = nw[10:0];
+    nt_valid[s] = nw[16];
+    nt_trusted[s] = nw[17];
+    return;
+  end
+  if (a >= `MHN_REG_CLASS_COUNT && a < `MHN_REG_NODE) begin
+    s = (a - `MHN_REG_CLASS_COUNT) >> 2;
+    class_n[s] = 0;
+    c_class_clear[s] = cyc;
+    return;
+  end
+  if (a >= `MHN_REG_NODE_FAULTS) begin
+    s = (a - `MHN_REG_NODE_FAULTS) >> 2;
+    node_fault_n[s] = 0;
+    c_node_clear[s] = cyc;
+    return;
+  end
+  case (a)
+    `MHN_REG_SNP_TIMEOUT:
+    if (strb[0] || strb[1]) to_snp = clamp_to(strb_merge(to_snp, wd, strb), `MHN_TO_SNP_MAX);
+    `MHN_REG_WDATA_TIMEOUT:
+    if (strb[0] || strb[1]) to_wdata = clamp_to(strb_merge(to_wdata, wd, strb), `MHN_TO_WDATA_MAX);
+    `MHN_REG_COMPACK_TIMEOUT:
+    if (strb[0] || strb[1])
+      to_compack = clamp_to(strb_merge(to_compack, wd, strb), `MHN_TO_COMPACK_MAX);
+    `MHN_REG_PULL_TIMEOUT:
+    if (strb[0] || strb[1]) to_pull = clamp_to(strb_merge(to_pull, wd, strb), `MHN_TO_PULL_MAX);
+    `MHN_REG_CREDIT_TIMEOUT:
+    if (strb[0] || strb[1])
+      to_credit = clamp_to(strb_merge(to_credit, wd, strb), `MHN_TO_CREDIT_MAX);
+    `MHN_REG_QUAR_THRESHOLD: if (strb[0]) quar_thr = wd[7:0];
+    `MHN_REG_QUAR_RELEASE: begin
+      s = wd[4:0];
+      if (strb[0] && quar[s] && !releasing[s]) release_slot(s);
+    end
+    `MHN_REG_LOG_POP: log_pop();
+    `MHN_REG_IRQ_STATUS: if (strb[0] && wd[`MHN_IRQ_FAULT]) c_fault_clear = cyc;
+    `MHN_REG_IRQ_ENABLE:
+    if (strb[0]) begin
+      irq_en   = wd[5:0];
+      c_irq_en = cyc;
+    end
+    `MHN_REG_LOG_STATUS: ;
+    default: ;
+  endcase
+endfunction
+
+// Bounds on a counter read at this cycle: faults logged for certain, and
+// faults that may have been logged
+function automatic void count_bounds(bit by_class, int idx, output int lo, output int hi);
+  lo = 0;
+  hi = 0;
+  foreach (faults[i]) begin
+    rm_fault f = faults[i];
+    bit mine;
+    bit maybe;
+    if (by_class) begin
+      if (f.c_fault < c_class_clear[idx]) continue;
+      mine  = f.fc == idx && f.alt == 0;
+      maybe = f.fc == idx || f.alt[idx];
+    end else begin
+      if (f.c_fault < c_node_clear[idx] || !fc_counts(
+              f.fc
+          ) || !f.src_valid || slot_of(
+              f.nid
+          ) != idx)
+        continue;
+      mine  = 1;
+      maybe = 1;
+    end
+    if (maybe) hi++;
+    if (mine && !f.optional && cyc > f.c_fault + f.window) lo++;
+  end
+endfunction
+
+function automatic void apb_read(bit [11:0] a, bit [31:0] rd);
+  int s;
+  int lo;
+  int hi;
+  if (a >= `MHN_REG_NODE && a < `MHN_REG_NODE + 12'h80) begin
+    s = (a - `MHN_REG_NODE) >> 2;
+    if (rd != node_word(s))
+      fail("REGISTER", $sformatf("NODE[%0d] reads %h, written %h", s, rd, node_word(s)));
+    return;
+  end
+  if (a >= `MHN_REG_CLASS_COUNT && a < `MHN_REG_NODE) begin
+    s = (a - `MHN_REG_CLASS_COUNT) >> 2;
+    count_bounds(1, s, lo, hi);
+    if (s == 0 || s >= 24) begin
+      if (rd != 0) fail("REGISTER", $sformatf("CLASS_COUNT[%0d] reads %0d, must read 0", s, rd));
+    end else if (rd < lo || rd > hi)
+      fail("COUNTER", $sformatf(
+           "CLASS_COUNT[%0d] (%s) reads %0d, model expects %0d to %0d", s, rm_fc_name(s), rd, lo, hi
+           ));
+    return;
+  end
+  if (a >= `MHN_REG_NODE_FAULTS) begin
+    s = (a - `MHN_REG_NODE_FAULTS) >> 2;
+    if (releasing[s]) return;
+    count_bounds(0, s, lo, hi);
+    if (rd[31:16] != 0 || rd < lo || rd > hi)
+      fail("COUNTER", $sformatf(
+           "NODE_FAULTS[%0d] reads %0d, model expects %0d to %0d", s, rd, lo, hi));
+    return;
+  end
+  case (a)
+    `MHN_REG_ID: if (rd != `MHN_ID_VALUE) fail("REGISTER", $sformatf("ID reads %h", rd));
+    `MHN_REG_STATUS: begin
+      if (rd[0] != init_done)
+        fail("REGISTER", $sformatf("STATUS.INIT_DONE reads %0d, model %0d", rd[0], init_done));
+      if (!rd[1]) for (int i = 0; i < 32; i++) if (releasing[i]) release_done(i);
+    end
+    `MHN_REG_SNP_TIMEOUT:
+    if (rd != to_snp)
+      fail("REGISTER", $sformatf("SNP_TIMEOUT reads %0d, expected %0d", rd, to_snp));
+    `MHN_REG_WDATA_TIMEOUT:
+    if (rd != to_wdata)
+      fail("REGISTER", $sformatf("WDATA_TIMEOUT reads %0d, expected %0d", rd, to_wdata));
+    `MHN_REG_COMPACK_TIMEOUT:
+    if (rd != to_compack)
+      fail("REGISTER", $sformatf("COMPACK_TIMEOUT reads %0d, expected %0d", rd, to_compack));
+    `MHN_REG_PULL_TIMEOUT:
+    if (rd != to_pull)
+      fail("REGISTER", $sformatf("PULL_TIMEOUT reads %0d, expected %0d", rd, to_pull));
+    `MHN_REG_CREDIT_TIMEOUT:
+    if (rd != to_credit)
+      fail("REGISTER", $sformatf("CREDIT_TIMEOUT reads %0d, expected %0d", rd, to_credit));
+    `MHN_REG_QUAR_THRESHOLD:
+    if (rd != quar_thr)
+      fail("REGISTER", $sformatf("QUAR_THRESHOLD reads %0d, expected %0d", rd, quar_thr));
+    `MHN_REG_IRQ_ENABLE:
+    if (rd != irq_en) fail("REGISTER", $sformatf("IRQ_ENABLE reads %h, expected %h", rd, irq_en));
+    `MHN_REG_QUAR_STATUS: begin
+      for (int i = 0; i < 32; i++) begin
+        if (releasing[i]) begin
+          if (!rd[i]) release_done(i);
+        end else if (!quar[i] && rd[i])
+          fail("QUARANTINE", $sformatf(
+               "QUAR_STATUS shows slot %0d, which the model never quarantined", i));
+        else if (quar[i] && !rd[i] && cyc > c_quar[i] + LOG_WINDOW)
+          fail("QUARANTINE", $sformatf(
+               "QUAR_STATUS misses slot %0d, quarantined at cycle %0d", i, c_quar[i]));
+      end
+    end
+    `MHN_REG_LOG_STATUS: begin
+      if (rd[5:0] > `MHN_LOG_N || rd[15:9] != 0 || rd[7:6] != 0)
+        fail("REGISTER", $sformatf("LOG_STATUS reads %h", rd));
+      if (rd[5:0] == 0) begin
+        drained = 1;
+        c_drain = cyc;
+      end
+      if (rd[31:16] > overflow_seen) overflow_seen = rd[31:16];
+    end
+    `MHN_REG_LOG_W0: begin
+      log_w[0] = rd;
+      log_w_read[0] = 1;
+    end
+    `MHN_REG_LOG_W1: begin
+      log_w[1] = rd;
+      log_w_read[1] = 1;
+    end
+    `MHN_REG_LOG_W2: begin
+      log_w[2] = rd;
+      log_w_read[2] = 1;
+    end
+    `MHN_REG_LOG_W3: begin
+      log_w[3] = rd;
+      log_w_read[3] = 1;
+    end
+    `MHN_REG_CYCLE:
+    if (rd > cyc || rd + 2 < cyc)
+      fail("REGISTER", $sformatf("CYCLE reads %0d in cycle %0d", rd, cyc));
+    default: ;
+  endcase
+endfunction
+
+function automatic void apb_step(bit psel, bit penable, bit pwrite, bit [11:0] paddr,
+                                 bit [31:0] pwdata, bit [3:0] pstrb, bit pready, bit [31:0] prdata,
+                                 bit pslverr);
+  bit [11:0] a = paddr;
+  if (!(psel && penable && pready)) return;
+  if (!apb_mapped(a)) begin
+    if (!pslverr)
+      fail("REGISTER", $sformatf("APB access to unmapped address %h without PSLVERR", a));
+    if (!pwrite && prdata != 0)
+      fail("REGISTER", $sformatf("APB read of unmapped address %h returns %h", a, prdata));
+    return;
+  end
+  if (pslverr) begin
+    if (!(pwrite && pstrb != 4'hF))
+      fail("REGISTER", $sformatf("PSLVERR on a %s of %h", pwrite ? "write" : "read", a));
+    return;
+  end
+  if (pwrite) apb_write(a, pwdata, pstrb);
+  else apb_read(a, prdata);
+endfunction
+
+// LOG RECORDS
+
+function automatic bit rec_match(rm_fault f, int cls, int chan, bit trkv, int trk_i, bit [6:0] op,
+                                 rm_line_t line, rm_txn_t txn, rm_nid_t nid, bit srcv,
+                                 int unsigned rc, output string diff);
+  diff = "";
+  if (!(f.fc == cls || f.alt[cls])) diff = {diff, " class"};
+  if (f.chan >= 0 && f.chan != chan) diff = {diff, " channel"};
+  if (f.nid_known && (f.src_valid != srcv || (srcv && f.nid != nid))) diff = {diff, " source"};
+  if (f.txn_known && f.txn != txn) diff = {diff, " TxnID"};
+  if (f.op_known && f.op != op) diff = {diff, " opcode"};
+  if (f.trk_known) begin
+    int et = (f.tx != null) ? f.tx.trk : f.trk;
+    if (f.tx != null && et < 0) et = -2;  // tracker never seen: not compared
+    if (et == -1 && trkv) diff = {diff, " tracker"};
+    if (et >= 0 && (!trkv || trk_i != et)) diff = {diff, " tracker"};
+  end
+  if (f.line_known && line != f.addr[47:6]) diff = {diff, " line"};
+  if (rc < f.c_fault || rc > f.c_fault + f.window) diff = {diff, " cycle"};
+  return diff == "";
+endfunction
+
+function automatic void log_pop();
+  int cls;
+  int chan;
+  bit trkv;
+  int trk_i;
+  bit [6:0] op;
+  rm_line_t line;
+  rm_txn_t txn;
+  rm_nid_t nid;
+  bit srcv;
+  int unsigned rc;
+  string best_diff;
+  int best = -1;
+  int best_n = 99;
+  if (log_w_read != 4'hF) begin
+    if (log_w_read != 0 || log_w[0] != 0) n_log_unread_pop++;
+    log_w_read = '0;
+    return;
+  end
+  log_w_read = '0;
+  if (log_w[0] == 0 && log_w[1] == 0 && log_w[2] == 0 && log_w[3] == 0) return;  // empty log
+  cls = log_w[0][4:0];
+  chan = log_w[0][6:5];
+  trkv = log_w[0][7];
+  trk_i = log_w[0][14:8];
+  op = log_w[0][21:15];
+  line = {log_w[0][31:22], log_w[2]};
+  txn = log_w[1][11:0];
+  nid = log_w[1][22:12];
+  srcv = log_w[1][23];
+  rc = log_w[3];
+  log_seen++;
+  if (log_w[1][31:24] != 0 || (!trkv && trk_i != 0))
+    fail(
+        "LOG", $sformatf(
+        "record %h %h %h %h has reserved or unused bits set", log_w[0], log_w[1], log_w[2], log_w[3]
+        ));
+  if (rc > cyc)
+    fail("LOG", $sformatf("record CYCLE %0d is later than the read in cycle %0d", rc, cyc));
+  foreach (faults[i]) begin
+    string d;
+    int n;
+    if (faults[i].matched) continue;
+    if (rec_match(faults[i], cls, chan, trkv, trk_i, op, line, txn, nid, srcv, rc, d)) begin
+      faults[i].matched = 1;
+      return;
+    end
+    n = 0;
+    foreach (d[j]) if (d[j] == " ") n++;
+    if (faults[i].fc == cls && n < best_n) begin
+      best_n = n;
+      best = i;
+      best_diff = d;
+    end
+  end
+  log_unpredicted++;
+  fail("LOG", $sformatf(
+       "record %s channel %0d src %0h/%0d TxnID %0h opcode %0h trk %0d/%0d line %h cycle %0d matches no predicted fault%s",
+       rm_fc_name(
+           cls
+       ),
+       chan,
+       nid,
+       srcv,
+       txn,
+       op,
+       trk_i,
+       trkv,
+       line,
+       rc,
+       best < 0 ? "" : $sformatf(
+           "; nearest (%s, cycle %0d, %s) differs in%s",
+           rm_fc_name(
+               faults[best].fc
+           ),
+           faults[best].c_fault,
+           faults[best].why,
+           best_diff
+       )
+       ));
+endfunction
+
+// Faults that must have been logged, counted after the log was drained
+function automatic int missing_faults(bit report);
+  int n = 0;
+  if (!drained) return 0;
+  foreach (faults[i]) begin
+    rm_fault f = faults[i];
+    if (f.matched || f.optional || f.c_fault + f.window >= c_drain) continue;
+    n++;
+    if (report && n > overflow_seen) begin
+      fail("LOG_MISSING", $sformatf(
+           "%s of %0h at cycle %0d (%s) was never read from the log",
+           rm_fc_name(
+               f.fc
+           ),
+           f.nid,
+           f.c_fault,
+           f.why
+           ));
+      f.optional = 1;
+    end
+  end
+  return n;
+endfunction
