@@ -283,8 +283,8 @@ module mhn_proto_engine (
         wd_mode = WD_ALWAYS;
         rsp_v = 1'b1;
         rsp_op = `MHN_RSP_DBID_RESP;
-        snp_v = |presence;
-        snp_tg = presence;
+        snp_v = any_others;
+        snp_tg = others;
         snp_op  = ((trk_pe_opcode == `MHN_OP_WRITE_UNIQUE_FULL) ||
                    (trk_pe_opcode == `MHN_OP_WRITE_UNIQUE_FULL_STASH)) ?
             `MHN_SNP_MAKE_INVALID : `MHN_SNP_CLEAN_INVALID;
@@ -440,6 +440,7 @@ module mhn_proto_engine (
     input f_dirty;
     input f_fwded;
     input f_lost;
+    input f_ptl;
     reg f_ds;
     reg f_rd;
     reg f_mw;
@@ -476,7 +477,14 @@ module mhn_proto_engine (
               f_mw = f_dirty & (f_cls != CL_READ_OMI);
             end
           end else begin
+            // partial dirty data is merged under memory data in the line and
+            // posted now with its own byte strobes, so memory gets it first
             f_rd = 1'b1;
+            if (f_cls == CL_READ_UQ) begin
+              f_gr = f_ptl ? `MHN_ST_UC_PD : f_grant;
+            end else begin
+              f_mw = f_ptl & (f_cls != CL_READ_OMI);
+            end
           end
         end
         CL_MRU_DL: begin
@@ -484,7 +492,7 @@ module mhn_proto_engine (
           f_rsp_resp = f_dirty ? `MHN_ST_UC_PD : `MHN_ST_UC;
         end
         CL_CU: begin
-          f_mw       = f_dirty;
+          f_mw       = f_dirty | f_ptl;
           f_rsp_v    = 1'b1;
           f_rsp_resp = `MHN_ST_UC;
         end
@@ -494,17 +502,17 @@ module mhn_proto_engine (
           f_rsp_resp = `MHN_ST_UC;
         end
         CL_CS: begin
-          f_mw      = f_dirty;
+          f_mw      = f_dirty | f_ptl;
           f_fu_v    = 1'b1;
           f_fu_cond = FU_POSTED;
         end
         CL_CSP: begin
-          f_mw      = f_dirty;
+          f_mw      = f_dirty | f_ptl;
           f_fu_v    = 1'b1;
           f_fu_cond = FU_B;
         end
         CL_CSPS: begin
-          f_mw      = f_dirty;
+          f_mw      = f_dirty | f_ptl;
           f_rsp_v   = 1'b1;
           f_fu_v    = 1'b1;
           f_fu_op   = `MHN_RSP_PERSIST;
@@ -525,7 +533,7 @@ module mhn_proto_engine (
           f_rd = ~f_data | f_lost;
         end
         CL_BI: begin
-          f_mw = f_dirty;
+          f_mw = f_dirty | f_ptl;
         end
         default: begin
         end
@@ -536,14 +544,15 @@ module mhn_proto_engine (
     end
   endfunction
 
-  wire [ACT_W-1:0] l4_act = act(cls, grant, 1'b0, 1'b0, 1'b0, 1'b0);
+  wire [ACT_W-1:0] l4_act = act(cls, grant, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0);
   wire [ACT_W-1:0] cmp_act = act(
       cls_reg[se_done_trk],
       grant_reg[se_done_trk],
       se_done_data,
       se_done_data & se_done_dirty,
       se_done_fwded,
-      se_done_owner_lost
+      se_done_owner_lost,
+      se_done_dirty & ~se_done_data & ~se_done_owner_lost
   );
 
   assign pe_l4_valid = go & ~snp_v;

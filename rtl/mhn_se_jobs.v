@@ -39,6 +39,7 @@ module mhn_se_jobs #(
     input  wire                     rsp_fwded,
     input  wire [    `MHN_ST_W-1:0] rsp_fwd_state,
     input  wire                     rsp_pull,
+    input  wire [   `MHN_TXN_W-1:0] rsp_pull_txn,
     input  wire                     rsp_lost,
     output wire                     rsp_active,
     output wire                     rsp_sent,
@@ -100,6 +101,7 @@ module mhn_se_jobs #(
     output wire                     se_done_fwded,
     output wire [    `MHN_ST_W-1:0] se_done_fwd_state,
     output wire                     se_done_pull,
+    output wire [   `MHN_TXN_W-1:0] se_done_pull_txn,
     output wire                     se_done_timeout,
     output wire                     se_done_owner_lost
 );
@@ -133,6 +135,7 @@ module mhn_se_jobs #(
   reg     [       TRK_N-1:0] out_fwded_reg;
   reg     [  TRK_N*ST_W-1:0] out_fwd_state_reg;
   reg     [       TRK_N-1:0] out_pull_reg;
+  reg     [ TRK_N*TXN_W-1:0] out_pull_txn_reg;  // stashee's TxnID for the pulled data
   reg     [       TRK_N-1:0] out_timeout_reg;
   reg     [       TRK_N-1:0] out_owner_lost_reg;
 
@@ -146,6 +149,7 @@ module mhn_se_jobs #(
   reg     [       TRK_N-1:0] out_fwded_next;
   reg     [  TRK_N*ST_W-1:0] out_fwd_state_next;
   reg     [       TRK_N-1:0] out_pull_next;
+  reg     [ TRK_N*TXN_W-1:0] out_pull_txn_next;
   reg     [       TRK_N-1:0] out_timeout_next;
   reg     [       TRK_N-1:0] out_owner_lost_next;
 
@@ -276,6 +280,7 @@ module mhn_se_jobs #(
   reg             done_fwded_reg;
   reg [ ST_W-1:0] done_fwd_state_reg;
   reg             done_pull_reg;
+  reg [TXN_W-1:0] done_pull_txn_reg;
   reg             done_timeout_reg;
   reg             done_owner_lost_reg;
 
@@ -290,6 +295,7 @@ module mhn_se_jobs #(
       done_fwded_reg      <= 1'b0;
       done_fwd_state_reg  <= {ST_W{1'b0}};
       done_pull_reg       <= 1'b0;
+      done_pull_txn_reg   <= {TXN_W{1'b0}};
       done_timeout_reg    <= 1'b0;
       done_owner_lost_reg <= 1'b0;
     end else begin
@@ -305,6 +311,7 @@ module mhn_se_jobs #(
         done_fwded_reg      <= out_fwded_reg[done_trk];
         done_fwd_state_reg  <= out_fwd_state_reg[done_trk*ST_W+:ST_W];
         done_pull_reg       <= out_pull_reg[done_trk];
+        done_pull_txn_reg   <= out_pull_txn_reg[done_trk*TXN_W+:TXN_W];
         done_timeout_reg    <= out_timeout_reg[done_trk];
         done_owner_lost_reg <= out_owner_lost_reg[done_trk];
       end
@@ -318,6 +325,7 @@ module mhn_se_jobs #(
   assign se_done_fwded      = done_fwded_reg;
   assign se_done_fwd_state  = done_fwd_state_reg;
   assign se_done_pull       = done_pull_reg;
+  assign se_done_pull_txn   = done_pull_txn_reg;
   assign se_done_timeout    = done_timeout_reg;
   assign se_done_owner_lost = done_owner_lost_reg;
 
@@ -345,6 +353,7 @@ module mhn_se_jobs #(
     out_fwded_next      = out_fwded_reg;
     out_fwd_state_next  = out_fwd_state_reg;
     out_pull_next       = out_pull_reg;
+    out_pull_txn_next   = out_pull_txn_reg;
     out_timeout_next    = out_timeout_reg;
     out_owner_lost_next = out_owner_lost_reg;
     clear               = {CS_N{1'b0}};
@@ -353,18 +362,19 @@ module mhn_se_jobs #(
     for (idx3 = 0; idx3 < TRK_N; idx3 = idx3 + 1) begin
       if (trk_snp_valid && (trk_snp_trk == idx3[TRK_W-1:0])) begin
         // quarantined targets count as answered I at once
-        active_next[idx3]                   = 1'b1;
-        unsent_next[idx3*CS_N+:CS_N]        = trk_snp_targets & ~quarantined;
-        waiting_next[idx3*CS_N+:CS_N]       = trk_snp_targets & ~quarantined;
-        half_next[idx3*CS_N+:CS_N]          = {CS_N{1'b0}};
-        accepted_next[idx3]                 = 1'b0;
-        out_data_next[idx3]                 = 1'b0;
-        out_dirty_next[idx3]                = 1'b0;
-        out_fwded_next[idx3]                = 1'b0;
-        out_fwd_state_next[idx3*ST_W+:ST_W] = {ST_W{1'b0}};
-        out_pull_next[idx3]                 = 1'b0;
-        out_timeout_next[idx3]              = 1'b0;
-        out_owner_lost_next[idx3]           = trk_snp_owner_valid && |(issue_quar & issue_owner);
+        active_next[idx3]                    = 1'b1;
+        unsent_next[idx3*CS_N+:CS_N]         = trk_snp_targets & ~quarantined;
+        waiting_next[idx3*CS_N+:CS_N]        = trk_snp_targets & ~quarantined;
+        half_next[idx3*CS_N+:CS_N]           = {CS_N{1'b0}};
+        accepted_next[idx3]                  = 1'b0;
+        out_data_next[idx3]                  = 1'b0;
+        out_dirty_next[idx3]                 = 1'b0;
+        out_fwded_next[idx3]                 = 1'b0;
+        out_fwd_state_next[idx3*ST_W+:ST_W]  = {ST_W{1'b0}};
+        out_pull_next[idx3]                  = 1'b0;
+        out_pull_txn_next[idx3*TXN_W+:TXN_W] = {TXN_W{1'b0}};
+        out_timeout_next[idx3]               = 1'b0;
+        out_owner_lost_next[idx3]            = trk_snp_owner_valid && |(issue_quar & issue_owner);
       end else if (active_reg[idx3]) begin
         clear     = quarantined;
         owner_bit = one << owner_reg[idx3*CS_W+:CS_W];
@@ -392,7 +402,8 @@ module mhn_se_jobs #(
             out_fwd_state_next[idx3*ST_W+:ST_W] = rsp_fwd_state;
           end
           if (rsp_accept && rsp_pull) begin
-            out_pull_next[idx3] = 1'b1;
+            out_pull_next[idx3]                  = 1'b1;
+            out_pull_txn_next[idx3*TXN_W+:TXN_W] = rsp_pull_txn;
           end
         end
 
@@ -447,6 +458,7 @@ module mhn_se_jobs #(
       out_fwded_reg      <= {TRK_N{1'b0}};
       out_fwd_state_reg  <= {(TRK_N * ST_W) {1'b0}};
       out_pull_reg       <= {TRK_N{1'b0}};
+      out_pull_txn_reg   <= {(TRK_N * TXN_W) {1'b0}};
       out_timeout_reg    <= {TRK_N{1'b0}};
       out_owner_lost_reg <= {TRK_N{1'b0}};
     end else begin
@@ -460,6 +472,7 @@ module mhn_se_jobs #(
       out_fwded_reg      <= out_fwded_next;
       out_fwd_state_reg  <= out_fwd_state_next;
       out_pull_reg       <= out_pull_next;
+      out_pull_txn_reg   <= out_pull_txn_next;
       out_timeout_reg    <= out_timeout_next;
       out_owner_lost_reg <= out_owner_lost_next;
     end

@@ -182,6 +182,7 @@ module mhn_slice (
   wire                              se_done_fwded;
   wire [`MHN_ST_W-1:0]              se_done_fwd_state;
   wire                              se_done_pull;
+  wire [`MHN_TXN_W-1:0]             se_done_pull_txn;
   wire                              se_done_timeout;
   wire                              se_done_owner_lost;
   wire                              se_rin_valid;
@@ -447,6 +448,7 @@ module mhn_slice (
       .se_done_fwded            (se_done_fwded),
       .se_done_fwd_state        (se_done_fwd_state),
       .se_done_pull             (se_done_pull),
+      .se_done_pull_txn         (se_done_pull_txn),
       .se_done_timeout          (se_done_timeout),
       .se_done_owner_lost       (se_done_owner_lost),
       .se_rin_valid             (se_rin_valid),
@@ -751,6 +753,7 @@ module mhn_slice (
       .se_done_fwded      (se_done_fwded),
       .se_done_fwd_state  (se_done_fwd_state),
       .se_done_pull       (se_done_pull),
+      .se_done_pull_txn   (se_done_pull_txn),
       .se_done_timeout    (se_done_timeout),
       .se_done_owner_lost (se_done_owner_lost),
       .se_rin_valid       (se_rin_valid),

@@ -40,6 +40,7 @@ module mhn_snoop_engine (
     output wire                              se_done_fwded,
     output wire [             `MHN_ST_W-1:0] se_done_fwd_state,
     output wire                              se_done_pull,
+    output wire [            `MHN_TXN_W-1:0] se_done_pull_txn,
     output wire                              se_done_timeout,
     output wire                              se_done_owner_lost,
     output wire                              se_rin_valid,
@@ -386,6 +387,7 @@ module mhn_snoop_engine (
       .rsp_fwded          (rsp_fwded_op),
       .rsp_fwd_state      (rsp_fwd_field),
       .rsp_pull           (rsp_pull_ok),
+      .rsp_pull_txn       (rin_flit[`MHN_RSP_DBID]),
       .rsp_lost           (rsp_claim && rsp_is_owner),
       .rsp_active         (rsp_active),
       .rsp_sent           (rsp_sent),
@@ -443,6 +445,7 @@ module mhn_snoop_engine (
       .se_done_fwded      (se_done_fwded),
       .se_done_fwd_state  (se_done_fwd_state),
       .se_done_pull       (se_done_pull),
+      .se_done_pull_txn   (se_done_pull_txn),
       .se_done_timeout    (se_done_timeout),
       .se_done_owner_lost (se_done_owner_lost)
   );

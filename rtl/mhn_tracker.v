@@ -79,6 +79,7 @@ module mhn_tracker (
     input  wire                              se_done_fwded,
     input  wire [             `MHN_ST_W-1:0] se_done_fwd_state,
     input  wire                              se_done_pull,
+    input  wire [            `MHN_TXN_W-1:0] se_done_pull_txn,
     input  wire                              se_done_timeout,
     input  wire                              se_done_owner_lost,
     input  wire                              se_rin_valid,
@@ -259,6 +260,16 @@ module mhn_tracker (
   wire                                chk_fire;
   wire [              `MHN_TRK_W-1:0] chk_idx;
   wire                                chk_is_rd;
+  wire                                chk_fwd;
+  wire [              `MHN_TRK_W-1:0] chk_src;
+  wire [              `MHN_TRK_N-1:0] cam_post;
+  wire [              `MHN_TRK_N-1:0] newest_reg;
+  wire [              `MHN_TRK_N-1:0] whole;
+  wire [              `MHN_TRK_N-1:0] nofwd_reg;
+  wire [              `MHN_TRK_N-1:0] keep_reg;
+  wire [              `MHN_TRK_N-1:0] dslv_reg;
+  wire [   `MHN_TRK_N*`MHN_TRK_W-1:0] dsl_flat;
+  wire                                wdi_full;
   wire [              `MHN_TRK_W-1:0] ds_idx;
   wire                                ds_valid;
   wire [            `MHN_TRK_N*2-1:0] dsbeats_flat;
@@ -378,20 +389,33 @@ module mhn_tracker (
       .victim_addr (sf_res_victim_addr),
       .look_addr   (look_addr),
       .check_addr  (check_addr),
+      .post_addr   (trk_mw_addr),
       .pin_set     (sf_pin_set),
       .req_match   (cam_req),
       .victim_match(cam_vic),
       .look_match  (cam_look),
       .check_match (cam_chk),
+      .post_match  (cam_post),
       .set_match   (cam_set)
   );
+
+  // STASHEE TXNID
+  // Taken from the DBID of the accepted DataPull answer and qualified by
+  // pull_reg, which is set from the same snoop outcome.
+  reg [XW-1:0] pulltxn_reg[0:N-1];
+
+  always @(posedge clk) begin
+    if (se_done_valid && se_done_pull) begin
+      pulltxn_reg[se_done_trk] <= se_done_pull_txn;
+    end
+  end
 
   // DATA TARGET (the stashee while a pull is served)
   genvar g;
   generate
     for (g = 0; g < N; g = g + 1) begin : g_target
       assign dt_nid_flat[g*NW+:NW] = pull_reg[g] ? stnid_flat[g*NW+:NW] : nid_flat[g*NW+:NW];
-      assign dt_txn_flat[g*XW+:XW] = pull_reg[g] ? g[XW-1:0] : txn_flat[g*XW+:XW];
+      assign dt_txn_flat[g*XW+:XW] = pull_reg[g] ? pulltxn_reg[g] : txn_flat[g*XW+:XW];
     end
   endgenerate
 
@@ -559,6 +583,7 @@ module mhn_tracker (
       .st_cmp_pull_opcode       (st_cmp_pull_opcode),
       .rel                      (rel),
       .mwo_reg                  (mwo_reg),
+      .fwd_keep                 (keep_reg),
       .mi_mw_done_valid         (mi_mw_done_valid),
       .mi_mw_done_trk           (mi_mw_done_trk),
       .pc_valid                 (pc_valid),
@@ -697,6 +722,10 @@ module mhn_tracker (
       .chk_idx                  (chk_idx),
       .chk_is_rd                (chk_is_rd),
       .chk_clear                (chk_clear),
+      .chk_fwd                  (chk_fwd),
+      .chk_src                  (chk_src),
+      .post_match               (cam_post),
+      .wdi_full                 (wdi_full),
       .ds_valid                 (ds_valid),
       .ds_idx                   (ds_idx),
       .db_ds_done_valid         (db_ds_done_valid),
@@ -753,7 +782,13 @@ module mhn_tracker (
       .atcd_reg                 (atcd_reg),
       .atx_reg                  (atx_reg),
       .atw_reg                  (atw_reg),
-      .ld_reg                   (ld_reg)
+      .ld_reg                   (ld_reg),
+      .newest_reg               (newest_reg),
+      .whole                    (whole),
+      .nofwd_reg                (nofwd_reg),
+      .keep_reg                 (keep_reg),
+      .dslv_reg                 (dslv_reg),
+      .dsl_flat                 (dsl_flat)
   );
 
   mhn_tracker_in u_in (
@@ -820,6 +855,7 @@ module mhn_tracker (
       .wdi_write     (wdi_write),
       .wdi_claim     (wdi_claim),
       .wdi_opz       (wdi_opz),
+      .wdi_full      (wdi_full),
       .wq_end        (wq_end),
       .tmr_run       (tmr_run),
       .tmr_exp       (tmr_exp),
@@ -913,6 +949,13 @@ module mhn_tracker (
       .pz_alloc           (pz_alloc),
       .sf_pz_addr         (sf_pz_addr),
       .wr_settled         (wr_settled),
+      .mi_mw_done_valid   (mi_mw_done_valid),
+      .mi_mw_done_trk     (mi_mw_done_trk),
+      .newest_reg         (newest_reg),
+      .whole              (whole),
+      .nofwd_reg          (nofwd_reg),
+      .dslv_reg           (dslv_reg),
+      .dsl_flat           (dsl_flat),
       .valid_reg          (valid_reg),
       .bownv_reg          (bownv_reg),
       .lpidv_reg          (lpidv_reg),
@@ -936,6 +979,7 @@ module mhn_tracker (
       .rdq_reg            (rdq_reg),
       .pzq_reg            (pzq_reg),
       .mro_reg            (mro_reg),
+      .mrpz_reg           (mrpz_reg),
       .dsp_reg            (dsp_reg),
       .dsbeats_flat       (dsbeats_flat),
       .dso_reg            (dso_reg),
@@ -962,6 +1006,8 @@ module mhn_tracker (
       .chk_idx            (chk_idx),
       .chk_is_rd          (chk_is_rd),
       .chk_clear          (chk_clear),
+      .chk_fwd            (chk_fwd),
+      .chk_src            (chk_src),
       .mw_valid           (mw_valid),
       .mw_idx             (mw_idx),
       .ds_valid           (ds_valid),

@@ -50,6 +50,7 @@ module mhn_tracker_chain (
     input  wire [           `MHN_REQ_OP_W-1:0] st_cmp_pull_opcode,
     input  wire [              `MHN_TRK_N-1:0] rel,
     input  wire [              `MHN_TRK_N-1:0] mwo_reg,
+    input  wire [              `MHN_TRK_N-1:0] fwd_keep,
     input  wire                                mi_mw_done_valid,
     input  wire [              `MHN_TRK_W-1:0] mi_mw_done_trk,
     input  wire                                pc_valid,
@@ -152,6 +153,7 @@ module mhn_tracker_chain (
   reg [`MHN_CSLOT_W-1:0] bown_next[0:N-1];
   reg [N-1:0] pull_next;
   reg [N-1:0] pcrdp_next;  // credited entry became head, not yet reported
+  reg [N-1:0] keep_reg;  // fwd_keep of the last cycle
 
   // REQUEST FIELDS
   wire [`MHN_PA_W-1:0] rq_pa = ing_req[`MHN_RQ_ADDR];
@@ -230,7 +232,12 @@ module mhn_tracker_chain (
         nextv_next[i]  = 1'b0;
         lkdone_next[i] = 1'b0;
         wayv_next[i]   = 1'b0;
-        valid_next[i]  = mwo_reg[i];
+        valid_next[i]  = mwo_reg[i] | fwd_keep[i];
+      end
+
+      // A posted line being forwarded outlives its B and retires when the send ends.
+      if (keep_reg[i] && !fwd_keep[i] && valid_reg[i] && !active_reg[i] && !mwo_reg[i]) begin
+        valid_next[i] = 1'b0;
       end
 
       // L1 replay launch
@@ -386,7 +393,7 @@ module mhn_tracker_chain (
 
       // retirement of a posted entry on its B
       if (mi_mw_done_valid && (mi_mw_done_trk == i[TW-1:0])) begin
-        if (!active_reg[i] || rel[i]) begin
+        if ((!active_reg[i] || rel[i]) && !fwd_keep[i]) begin
           valid_next[i] = 1'b0;
         end
       end
@@ -424,6 +431,7 @@ module mhn_tracker_chain (
       bownv_reg    <= {N{1'b0}};
       pull_reg     <= {N{1'b0}};
       pcrdp_reg    <= {N{1'b0}};
+      keep_reg     <= {N{1'b0}};
       expack_reg   <= {N{1'b0}};
       credited_reg <= {N{1'b0}};
       trusted_reg  <= {N{1'b0}};
@@ -447,6 +455,7 @@ module mhn_tracker_chain (
       bownv_reg    <= bownv_next;
       pull_reg     <= pull_next;
       pcrdp_reg    <= pcrdp_next;
+      keep_reg     <= fwd_keep;
       expack_reg   <= expack_next;
       credited_reg <= credited_next;
       trusted_reg  <= trusted_next;

@@ -77,6 +77,7 @@ module mhn_tracker_in (
     output reg                                 wdi_write,
     output reg                                 wdi_claim,
     output wire                                wdi_opz,
+    output wire                                wdi_full,
     output reg  [              `MHN_TRK_N-1:0] wq_end,
     output reg  [              `MHN_TRK_N-1:0] tmr_run,
     output reg  [              `MHN_TRK_N-1:0] tmr_exp,
@@ -179,7 +180,8 @@ module mhn_tracker_in (
       wdi_chunk[c] = |wdi_be[c*8+:8];
     end
   end
-  assign wdi_opz = |(wdi_poison & wdi_chunk);
+  assign wdi_opz  = |(wdi_poison & wdi_chunk);
+  assign wdi_full = &wdi_be;
   wire wdi_pd = wdi_resp[2];
   always @(*) begin : comb_2
     wdi_claim = 1'b0;

@@ -91,6 +91,14 @@ module mhn_tracker_out (
     input  wire                                pz_alloc,
     input  wire [             `MHN_LINE_W-1:0] sf_pz_addr,
     input  wire [              `MHN_TRK_N-1:0] wr_settled,
+    input  wire                                mi_mw_done_valid,
+    input  wire [              `MHN_TRK_W-1:0] mi_mw_done_trk,
+    // forwarding from posted lines
+    input  wire [              `MHN_TRK_N-1:0] newest_reg,
+    input  wire [              `MHN_TRK_N-1:0] whole,
+    input  wire [              `MHN_TRK_N-1:0] nofwd_reg,
+    input  wire [              `MHN_TRK_N-1:0] dslv_reg,
+    input  wire [   `MHN_TRK_N*`MHN_TRK_W-1:0] dsl_flat,
     // entry state
     input  wire [              `MHN_TRK_N-1:0] valid_reg,
     input  wire [              `MHN_TRK_N-1:0] bownv_reg,
@@ -115,6 +123,7 @@ module mhn_tracker_out (
     input  wire [              `MHN_TRK_N-1:0] rdq_reg,
     input  wire [              `MHN_TRK_N-1:0] pzq_reg,
     input  wire [              `MHN_TRK_N-1:0] mro_reg,
+    input  wire [              `MHN_TRK_N-1:0] mrpz_reg,
     input  wire [              `MHN_TRK_N-1:0] dsp_reg,
     input  wire [            `MHN_TRK_N*2-1:0] dsbeats_flat,
     input  wire [              `MHN_TRK_N-1:0] dso_reg,
@@ -142,6 +151,8 @@ module mhn_tracker_out (
     output wire [              `MHN_TRK_W-1:0] chk_idx,
     output wire                                chk_is_rd,
     output wire                                chk_clear,
+    output wire                                chk_fwd,
+    output reg  [              `MHN_TRK_W-1:0] chk_src,
     output wire                                mw_valid,
     output wire [              `MHN_TRK_W-1:0] mw_idx,
     output wire                                ds_valid,
@@ -180,6 +191,7 @@ module mhn_tracker_out (
   wire [`MHN_RSP_OP_W-1:0] rspop_of[0:N-1];
   wire [`MHN_ST_W-1:0] rspres_of[0:N-1];
   wire [2-1:0] fucond_of[0:N-1];
+  wire [TW-1:0] dsl_of[0:N-1];
   genvar g;
   generate
     for (g = 0; g < N; g = g + 1) begin : g_unflat
@@ -201,6 +213,7 @@ module mhn_tracker_out (
       assign rspop_of[g] = rspop_flat[g*`MHN_RSP_OP_W+:`MHN_RSP_OP_W];
       assign rspres_of[g] = rspres_flat[g*`MHN_ST_W+:`MHN_ST_W];
       assign fucond_of[g] = fucond_flat[g*2+:2];
+      assign dsl_of[g] = dsl_flat[g*TW+:TW];
     end
   endgenerate
 
@@ -260,10 +273,10 @@ module mhn_tracker_out (
   // A poison rewrite waits only for issued writes, a read also for queued
   // poison rewrites.
   wire chk_pz = pzq_reg[chk_idx];
-  assign chk_clear = ~|(cam_chk & (chk_pz ? wr_any : rd_block)) &
-      ~(pz_alloc & (check_addr == sf_pz_addr));
+  wire chk_pz_new = pz_alloc & (check_addr == sf_pz_addr);
+  assign chk_clear = ~|(cam_chk & (chk_pz ? wr_any : rd_block)) & ~chk_pz_new;
   assign chk_is_rd = rd_want[chk_idx];
-  assign chk_fire = chk_valid & (~chk_is_rd | ~l4_mr);
+  assign chk_fire  = chk_valid & (~chk_is_rd | ~l4_mr);
   mhn_tracker_pick #(
       .N(N),
       .W(TW)
@@ -277,6 +290,27 @@ module mhn_tracker_out (
   );
   assign check_addr = addr_of[chk_idx];
   wire chk_mr = chk_fire & chk_is_rd & chk_clear;
+
+  // FORWARDING FROM A POSTED LINE
+  // A read blocked only by issued writes takes the newest of them when it is
+  // whole, instead of waiting for the B. A poisoned post is never a source,
+  // because its buffer line carries no poison bits. A source whose B arrives
+  // in this cycle is retiring, so the read waits and then goes to memory.
+  wire [N-1:0] fwd_src = valid_reg & mwo_reg & newest_reg & whole & ~mwpz_reg;
+  wire [N-1:0] wr_prep = valid_reg & (mwp_reg | pzq_reg | (mro_reg & mrpz_reg));
+  wire [N-1:0] chk_src_vec = cam_chk & fwd_src;
+  always @(*) begin : comb_3
+    integer i3;
+    chk_src = {TW{1'b0}};
+    for (i3 = N - 1; i3 >= 0; i3 = i3 - 1) begin
+      if (chk_src_vec[i3]) begin
+        chk_src = i3[TW-1:0];
+      end
+    end
+  end
+  wire chk_fwd_rd = chk_is_rd & ~chk_pz & ~isat_reg[chk_idx] & ~nofwd_reg[chk_idx];
+  assign chk_fwd = chk_fire & chk_fwd_rd & ~chk_clear & ~chk_pz_new & ~|(cam_chk & wr_prep) &
+      |chk_src_vec & ~(mi_mw_done_valid & (mi_mw_done_trk == chk_src));
 
   // MEMORY READ OUTPUT
   wire l4_act_rd = pe_l4_valid & pe_l4_rd & ~pe_l4_pz & ~r4_block_reg & ~l4_oq;
@@ -325,7 +359,7 @@ module mhn_tracker_out (
   );
   assign trk_ds_valid    = ds_valid;
   assign trk_ds_trk      = ds_idx;
-  assign trk_ds_line     = ds_idx;
+  assign trk_ds_line     = dslv_reg[ds_idx] ? dsl_of[ds_idx] : ds_idx;
   assign trk_ds_beats    = dsbeats_of[ds_idx];
   assign trk_ds_tgt      = dt_nid_of[ds_idx];
   assign trk_ds_txn      = dt_txn_of[ds_idx];

@@ -104,6 +104,10 @@ module mhn_tracker_work (
     input  wire [              `MHN_TRK_W-1:0] chk_idx,
     input  wire                                chk_is_rd,
     input  wire                                chk_clear,
+    input  wire                                chk_fwd,
+    input  wire [              `MHN_TRK_W-1:0] chk_src,
+    input  wire [              `MHN_TRK_N-1:0] post_match,
+    input  wire                                wdi_full,
     input  wire                                ds_valid,
     input  wire [              `MHN_TRK_W-1:0] ds_idx,
     input  wire                                db_ds_done_valid,
@@ -162,7 +166,14 @@ module mhn_tracker_work (
     output reg  [              `MHN_TRK_N-1:0] atcd_reg,
     output reg  [              `MHN_TRK_N-1:0] atx_reg,
     output reg  [              `MHN_TRK_N-1:0] atw_reg,
-    output reg  [              `MHN_TRK_N-1:0] ld_reg
+    output reg  [              `MHN_TRK_N-1:0] ld_reg,
+    // forwarding from posted lines
+    output reg  [              `MHN_TRK_N-1:0] newest_reg,
+    output wire [              `MHN_TRK_N-1:0] whole,
+    output reg  [              `MHN_TRK_N-1:0] nofwd_reg,
+    output reg  [              `MHN_TRK_N-1:0] keep_reg,
+    output reg  [              `MHN_TRK_N-1:0] dslv_reg,
+    output wire [   `MHN_TRK_N*`MHN_TRK_W-1:0] dsl_flat
 );
 
   localparam integer N = `MHN_TRK_N;
@@ -170,6 +181,7 @@ module mhn_tracker_work (
 
   // WRITE DATA MODES AND FOLLOW-UP CONDITIONS (shared with the protocol engine)
   localparam [1:0] WD_COPYBACK = 2'd0;
+  localparam [1:0] WD_ALWAYS = 2'd2;
   localparam [1:0] FU_NOW = 2'd0;
   localparam [1:0] FU_POSTED = 2'd1;
 
@@ -195,6 +207,10 @@ module mhn_tracker_work (
   reg [1:0] wmode_next[0:N-1];
   reg [N-1:0] rowner_next;
   reg [N-1:0] wpend_next;  // write waits for the snoop outcome
+  reg [N-1:0] wskip_reg;  // pending write has no bytes from R
+  reg [N-1:0] wskip_next;
+  reg [N-1:0] wsd_reg;  // dirty snoop data is in the line
+  reg [N-1:0] wsd_next;
   reg [N-1:0] rdq_next;  // memory read for the data target queued
   reg [N-1:0] pzq_next;  // poison rewrite queued (read, then write all poisoned)
   reg [N-1:0] mro_next;  // memory read outstanding
@@ -238,6 +254,16 @@ module mhn_tracker_work (
   reg [N-1:0] ld_next;  // old line whole in the buffer
   reg [N-1:0] atdirty_reg;  // old line came with dirty snoop data
   reg [N-1:0] atdirty_next;
+  reg [N-1:0] newest_next;  // newest posted line of its address
+  reg [N-1:0] swhole_reg;  // a whole line of snoop data is in the line
+  reg [N-1:0] swhole_next;
+  reg [1:0] wfull_reg[0:N-1];  // R beats written with every byte enabled
+  reg [1:0] wfull_next[0:N-1];
+  reg [N-1:0] nofwd_next;  // partial snoop data in the line, so memory must merge
+  reg [N-1:0] keep_next;  // a send from this posted line is in progress
+  reg [N-1:0] dslv_next;  // queued or running send reads another entry's line
+  reg [TW-1:0] dsl_reg[0:N-1];
+  reg [TW-1:0] dsl_next[0:N-1];
 
   // FLAT OUTPUTS
   genvar g;
@@ -254,6 +280,8 @@ module mhn_tracker_work (
       assign tmr_flat[g*`MHN_TO_W+:`MHN_TO_W] = tmr_reg[g];
       assign fltcls_flat[g*`MHN_FC_W+:`MHN_FC_W] = fltcls_reg[g];
       assign own_flat[g*`MHN_CSLOT_W+:`MHN_CSLOT_W] = own_reg[g];
+      assign dsl_flat[g*TW+:TW] = dsl_reg[g];
+      assign whole[g] = swhole_reg[g] | (wfull_reg[g] == 2'b11);
     end
   endgenerate
 
@@ -273,6 +301,17 @@ module mhn_tracker_work (
   reg [`MHN_RSP_OP_W-1:0] a_fu_op;
   reg [1:0] a_fu_cond;
 
+  // WRITES ENDING WITHOUT R'S DATA
+  // A cancelled, timed-out or abandoned non-copy-back write still waits for
+  // its snoops, and then posts the line when an owner passed dirty data.
+  reg [N-1:0] wd_keep;
+  always @(*) begin : comb_0
+    integer k;
+    for (k = 0; k < N; k = k + 1) begin
+      wd_keep[k] = (wmode_reg[k] == WD_ALWAYS) & ~isat_reg[k];
+    end
+  end
+
   // NEXT STATE
   always @(*) begin : comb_1
     integer i;
@@ -284,6 +323,8 @@ module mhn_tracker_work (
     wd_next      = wd_reg;
     rowner_next  = rowner_reg;
     wpend_next   = wpend_reg;
+    wskip_next   = wskip_reg;
+    wsd_next     = wsd_reg;
     rdq_next     = rdq_reg;
     pzq_next     = pzq_reg;
     mro_next     = mro_reg;
@@ -305,6 +346,11 @@ module mhn_tracker_work (
     atw_next     = atw_reg;
     ld_next      = ld_reg;
     atdirty_next = atdirty_reg;
+    newest_next  = newest_reg;
+    swhole_next  = swhole_reg;
+    nofwd_next   = nofwd_reg;
+    keep_next    = keep_reg;
+    dslv_next    = dslv_reg;
     a_sel        = 1'b0;
     a_here       = 1'b0;
     a_ds         = 1'b0;
@@ -331,6 +377,8 @@ module mhn_tracker_work (
       fucond_next[i] = fucond_reg[i];
       fltcls_next[i] = fltcls_reg[i];
       own_next[i] = own_reg[i];
+      wfull_next[i] = wfull_reg[i];
+      dsl_next[i] = dsl_reg[i];
       tmr_next[i]     = tmr_run[i] ? ((&tmr_reg[i]) ? tmr_reg[i] : tmr_reg[i] + 1'b1) :
           {`MHN_TO_W{1'b0}};
 
@@ -345,6 +393,8 @@ module mhn_tracker_work (
         wd_next[i]      = 1'b0;
         wbeat_next[i]   = 2'b00;
         wpend_next[i]   = 1'b0;
+        wskip_next[i]   = 1'b0;
+        wsd_next[i]     = 1'b0;
         rdq_next[i]     = 1'b0;
         pzq_next[i]     = 1'b0;
         mro_next[i]     = 1'b0;
@@ -365,6 +415,12 @@ module mhn_tracker_work (
         atw_next[i]     = 1'b0;
         ld_next[i]      = 1'b0;
         atdirty_next[i] = 1'b0;
+        newest_next[i]  = 1'b0;
+        swhole_next[i]  = 1'b0;
+        wfull_next[i]   = 2'b00;
+        nofwd_next[i]   = 1'b0;
+        keep_next[i]    = 1'b0;
+        dslv_next[i]    = 1'b0;
         err_next[i]     = `MHN_ERR_OK;
         grant_next[i]   = `MHN_ST_I;
       end
@@ -476,6 +532,13 @@ module mhn_tracker_work (
       // snoop outcome
       if (se_done_valid && (se_done_trk == i[TW-1:0])) begin
         snp_next[i] = 1'b0;
+        wsd_next[i] = se_done_dirty & ~se_done_owner_lost;
+        if (se_done_data && !se_done_owner_lost) begin
+          swhole_next[i] = 1'b1;
+        end
+        if (se_done_dirty && !se_done_data) begin
+          nofwd_next[i] = 1'b1;
+        end
         if (isat_reg[i] && se_done_data && !se_done_owner_lost) begin
           ld_next[i]      = 1'b1;
           atdirty_next[i] = se_done_dirty;
@@ -488,8 +551,11 @@ module mhn_tracker_work (
       end
       if (wpend_reg[i] && !snp_reg[i]) begin
         wpend_next[i] = 1'b0;
-        mwp_next[i]   = 1'b1;
-        mwpz_next[i]  = 1'b0;
+        wskip_next[i] = 1'b0;
+        if (!wskip_reg[i] || wsd_reg[i]) begin
+          mwp_next[i]  = 1'b1;
+          mwpz_next[i] = 1'b0;
+        end
       end
 
       // back-invalidation job issued, buffer line cleared
@@ -510,15 +576,23 @@ module mhn_tracker_work (
       // write data
       if (wdi_take && (wdi_idx == i[TW-1:0])) begin
         wbeat_next[i] = wbeat_reg[i] | wdi_bit;
+        if (wdi_write && wdi_full) begin
+          wfull_next[i] = wfull_reg[i] | wdi_bit;
+        end
         if (wdi_last) begin
           wd_next[i] = 1'b0;
           if (wdi_write) begin
             if (snp_reg[i] || (l4_snp && (lk4_trk == i[TW-1:0]))) begin
               wpend_next[i] = 1'b1;
+              wskip_next[i] = 1'b0;
             end else begin
               mwp_next[i]  = 1'b1;
               mwpz_next[i] = 1'b0;
             end
+          end else if (wd_keep[i]) begin
+            // cancelled: the snooped dirty line must still reach memory
+            wpend_next[i] = 1'b1;
+            wskip_next[i] = 1'b1;
           end
           if (wdi_claim) begin
             fltp_next[i]   = 1'b1;
@@ -574,6 +648,10 @@ module mhn_tracker_work (
           end
         end else begin
           err_next[i] = `MHN_ERR_NDERR;
+          if (wd_keep[i]) begin
+            wpend_next[i] = 1'b1;
+            wskip_next[i] = 1'b1;
+          end
         end
       end
       if (wq_end[i] && ack_reg[i]) begin
@@ -614,19 +692,39 @@ module mhn_tracker_work (
         end
       end
 
+      // read served from the newest whole posted line of the address
+      if (chk_fwd && (chk_idx == i[TW-1:0])) begin
+        rdq_next[i]     = 1'b0;
+        dsp_next[i]     = 1'b1;
+        dsbeats_next[i] = 2'b11;
+        dslv_next[i]    = 1'b1;
+        dsl_next[i]     = chk_src;
+      end
+      if (chk_fwd && (chk_src == i[TW-1:0])) begin
+        keep_next[i] = 1'b1;
+      end
+      if (db_ds_done_valid && dslv_reg[db_ds_done_trk] &&
+          (dsl_reg[db_ds_done_trk] == i[TW-1:0])) begin
+        keep_next[i] = 1'b0;
+      end
+
       // data send
       if (ds_valid && (ds_idx == i[TW-1:0])) begin
         dsp_next[i] = 1'b0;
         dso_next[i] = 1'b1;
       end
       if (db_ds_done_valid && (db_ds_done_trk == i[TW-1:0])) begin
-        dso_next[i] = 1'b0;
+        dso_next[i]  = 1'b0;
+        dslv_next[i] = 1'b0;
       end
 
-      // memory write
+      // memory write; the newest post of an address hides the older ones
       if (mw_valid && (mw_idx == i[TW-1:0])) begin
-        mwp_next[i] = 1'b0;
-        mwo_next[i] = 1'b1;
+        mwp_next[i]    = 1'b0;
+        mwo_next[i]    = 1'b1;
+        newest_next[i] = 1'b1;
+      end else if (mw_valid && post_match[i]) begin
+        newest_next[i] = 1'b0;
       end
       if (mi_mw_done_valid && (mi_mw_done_trk == i[TW-1:0])) begin
         mwo_next[i] = 1'b0;
@@ -653,6 +751,10 @@ module mhn_tracker_work (
           if ((wmode_reg[i] == WD_COPYBACK) && rowner_reg[i]) begin
             pzq_next[i]   = 1'b1;
             fltol_next[i] = 1'b1;
+          end
+          if (wd_keep[i]) begin
+            wpend_next[i] = 1'b1;
+            wskip_next[i] = 1'b1;
           end
         end else begin
           fltcls_next[i] = tmr_pull[i] ? `MHN_FC_PULL_TIMEOUT : `MHN_FC_COMPACK_TIMEOUT;
@@ -681,6 +783,8 @@ module mhn_tracker_work (
       wd_reg      <= {N{1'b0}};
       rowner_reg  <= {N{1'b0}};
       wpend_reg   <= {N{1'b0}};
+      wskip_reg   <= {N{1'b0}};
+      wsd_reg     <= {N{1'b0}};
       rdq_reg     <= {N{1'b0}};
       pzq_reg     <= {N{1'b0}};
       mro_reg     <= {N{1'b0}};
@@ -702,8 +806,14 @@ module mhn_tracker_work (
       atw_reg     <= {N{1'b0}};
       ld_reg      <= {N{1'b0}};
       atdirty_reg <= {N{1'b0}};
+      newest_reg  <= {N{1'b0}};
+      swhole_reg  <= {N{1'b0}};
+      nofwd_reg   <= {N{1'b0}};
+      keep_reg    <= {N{1'b0}};
+      dslv_reg    <= {N{1'b0}};
       for (i2 = 0; i2 < N; i2 = i2 + 1) begin
         wbeat_reg[i2] <= 2'b00;
+        wfull_reg[i2] <= 2'b00;
         tmr_reg[i2]   <= {`MHN_TO_W{1'b0}};
       end
     end else begin
@@ -715,6 +825,8 @@ module mhn_tracker_work (
       wd_reg      <= wd_next;
       rowner_reg  <= rowner_next;
       wpend_reg   <= wpend_next;
+      wskip_reg   <= wskip_next;
+      wsd_reg     <= wsd_next;
       rdq_reg     <= rdq_next;
       pzq_reg     <= pzq_next;
       mro_reg     <= mro_next;
@@ -736,8 +848,14 @@ module mhn_tracker_work (
       atw_reg     <= atw_next;
       ld_reg      <= ld_next;
       atdirty_reg <= atdirty_next;
+      newest_reg  <= newest_next;
+      swhole_reg  <= swhole_next;
+      nofwd_reg   <= nofwd_next;
+      keep_reg    <= keep_next;
+      dslv_reg    <= dslv_next;
       for (i2 = 0; i2 < N; i2 = i2 + 1) begin
         wbeat_reg[i2] <= wbeat_next[i2];
+        wfull_reg[i2] <= wfull_next[i2];
         tmr_reg[i2]   <= tmr_next[i2];
       end
     end
@@ -757,6 +875,7 @@ module mhn_tracker_work (
       fucond_reg[i3]  <= fucond_next[i3];
       fltcls_reg[i3]  <= fltcls_next[i3];
       own_reg[i3]     <= own_next[i3];
+      dsl_reg[i3]     <= dsl_next[i3];
     end
   end
 

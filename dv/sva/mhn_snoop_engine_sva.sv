@@ -21,6 +21,8 @@ module mhn_snoop_engine_sva (
     input wire                    se_done_data,
     input wire                    se_done_dirty,
     input wire                    se_done_owner_lost,
+    input wire                    se_done_pull,
+    input wire [  `MHN_TXN_W-1:0] se_done_pull_txn,
     input wire                    se_rin_valid,
     input wire [  `MHN_RSP_W-1:0] se_rin_flit,
     input wire                    trk_rin_take,
@@ -105,6 +107,10 @@ module mhn_snoop_engine_sva (
   a_done_data_or_lost :
   assert property (@(posedge clk) disable iff (!rst_n)
       se_done_valid |-> !((se_done_data || se_done_dirty) && se_done_owner_lost));
+  // The stashee's TxnID is given only with an accepted DataPull.
+  a_pull_txn_with_pull :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      se_done_valid && !se_done_pull |-> se_done_pull_txn == '0);
 
   genvar g;
   generate

@@ -26,6 +26,7 @@ module mhn_tracker_sva (
     input logic [            `MHN_TRK_W-1:0] trk_mw_trk,
     input logic                              trk_ds_valid,
     input logic [            `MHN_TRK_W-1:0] trk_ds_trk,
+    input logic [            `MHN_TRK_W-1:0] trk_ds_line,
     input logic                              trk_rin_take,
     input logic                              se_rin_valid,
     input logic [            `MHN_RSP_W-1:0] se_rin_flit,
@@ -61,7 +62,11 @@ module mhn_tracker_sva (
     input logic [            `MHN_TRK_N-1:0] atx_reg,
     input logic [            `MHN_TRK_N-1:0] atw_reg,
     input logic [            `MHN_TRK_N-1:0] ld_reg,
-    input logic [            `MHN_TRK_N-1:0] wd_reg
+    input logic [            `MHN_TRK_N-1:0] wd_reg,
+    input logic [            `MHN_TRK_N-1:0] keep_reg,
+    input logic [            `MHN_TRK_N-1:0] dslv_reg,
+    input logic [            `MHN_TRK_N-1:0] whole,
+    input logic [            `MHN_TRK_N-1:0] newest_reg
 );
 
   localparam int N = `MHN_TRK_N;
@@ -111,6 +116,19 @@ module mhn_tracker_sva (
   assert property (trk_mw_valid |-> !mwo_reg[trk_mw_trk] && valid_reg[trk_mw_trk]);
   a_ds_one :
   assert property (trk_ds_valid |-> !dso_reg[trk_ds_trk] && valid_reg[trk_ds_trk]);
+
+  // FORWARDING FROM POSTED LINES
+  // A send from another entry's line reads a whole, newest posted line of the
+  // same address, and that entry stays valid while the send runs.
+  a_ds_line_source :
+  assert property (trk_ds_valid && (trk_ds_line != trk_ds_trk) |->
+                   dslv_reg[trk_ds_trk] && valid_reg[trk_ds_line] && whole[trk_ds_line] &&
+                   newest_reg[trk_ds_line] && keep_reg[trk_ds_line] &&
+                   (addr_reg[trk_ds_line] == addr_reg[trk_ds_trk]));
+  a_keep_valid :
+  assert property (keep_reg != '0 |-> ((keep_reg & ~valid_reg) == '0));
+  a_keep_inactive :
+  assert property ((keep_reg & active_reg) == '0);
 
   // INPUT TAKES
   a_rin_take :

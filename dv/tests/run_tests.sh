@@ -28,7 +28,7 @@ run_phase() {
   xargs -P "$jobs" -L 1 bash -c '
     log="$0"; name="$1"; seed="$2"; shift 2
     timeout '"$limit"' '"$sim"' +TEST="$name" +SEED="$seed" +verilator+rand+reset+2 \
-      +verilator+seed+"$seed" "$@" > "$log.log" 2>&1
+      +verilator+seed+"$seed" +verilator+error+limit+100000 "$@" > "$log.log" 2>&1
     echo "exit $?" >> "$log.log"
   ' < "$1"
 }

@@ -57,6 +57,7 @@ module tb_snoop_engine;
   logic                              se_done_fwded;
   logic [             `MHN_ST_W-1:0] se_done_fwd_state;
   logic                              se_done_pull;
+  logic [            `MHN_TXN_W-1:0] se_done_pull_txn;
   logic                              se_done_timeout;
   logic                              se_done_owner_lost;
   logic                              se_rin_valid;
@@ -109,6 +110,7 @@ module tb_snoop_engine;
     logic [2:0] fs;
     bit pull, to, lost;
     int t;
+    logic [`MHN_TXN_W-1:0] pull_txn;
   } done_t;
 
   snp_t snps[$];
@@ -147,7 +149,8 @@ module tb_snoop_engine;
       if (se_flt_valid) flts.push_back('{se_flt, cyc});
       if (se_done_valid)
         dones.push_back('{se_done_trk, se_done_data, se_done_dirty, se_done_fwded,
-                        se_done_fwd_state, se_done_pull, se_done_timeout, se_done_owner_lost, cyc});
+                        se_done_fwd_state, se_done_pull, se_done_timeout, se_done_owner_lost, cyc,
+                        se_done_pull_txn});
       if (s_rsp_lcrdv) rsp_credits++;
       if (db_din_valid) begin
         check(se_din_take == dat_now.take && se_din_write == dat_now.write, $sformatf(
@@ -193,8 +196,10 @@ module tb_snoop_engine;
 
   // FLIT BUILDERS
   function automatic logic [`MHN_RSP_W-1:0] rsp_flit(int src, int txn, logic [4:0] op,
-                                                     logic [2:0] resp, logic [2:0] fs = 0);
+                                                     logic [2:0] resp, logic [2:0] fs = 0,
+                                                     logic [`MHN_TXN_W-1:0] dbid = '0);
     logic [`MHN_RSP_W-1:0] f = '0;
+    f[`MHN_RSP_DBID]     = dbid;
     f[`MHN_RSP_TGT]      = Home;
     f[`MHN_RSP_SRC]      = src;
     f[`MHN_RSP_TXN]      = txn;
@@ -253,8 +258,9 @@ module tb_snoop_engine;
     trk_snp_valid <= 1'b0;
   endtask
 
-  task automatic send_rsp(int slot, int txn, logic [4:0] op, logic [2:0] resp, logic [2:0] fs = 0);
-    void'(push_rsp(rsp_flit(nid(slot), txn, op, resp, fs)));
+  task automatic send_rsp(int slot, int txn, logic [4:0] op, logic [2:0] resp, logic [2:0] fs = 0,
+                          logic [`MHN_TXN_W-1:0] dbid = '0);
+    void'(push_rsp(rsp_flit(nid(slot), txn, op, resp, fs, dbid)));
     while (rsp_q.size() > 0) tick();
     tick();
   endtask
@@ -302,6 +308,8 @@ module tb_snoop_engine;
     flts.delete();
   endtask
 
+  done_t last_done;
+
   task automatic expect_done(int trk, bit data, bit dirty, bit fwded, logic [2:0] fs, bit pull,
                              bit to, bit lost, string msg, int wait_max = 30);
     int n = 0;
@@ -315,6 +323,7 @@ module tb_snoop_engine;
     end
     begin
       done_t d = dones.pop_front();
+      last_done = d;
       check(d.trk == trk, $sformatf("%s: done for %0d", msg, d.trk));
       check(
           d.data == data && d.dirty == dirty && d.fwded == fwded && d.pull == pull && d.to == to &&
@@ -486,8 +495,17 @@ module tb_snoop_engine;
     // stash: allowed pull, pull with DoNotDataPull, stashee with a state
     issue(17, `MHN_SNP_STASH_SHARED, 16'h0040, 16'h0000, 0, 0);
     drain_snps();
-    send_rsp(6, 17, `MHN_RSP_SNP_RESP, `MHN_ST_I, 3'b001);
+    send_rsp(6, 17, `MHN_RSP_SNP_RESP, `MHN_ST_I, 3'b001, 12'h5A3);
     expect_done(17, 0, 0, 0, 0, 1, 0, 0, "stash pull");
+    check(last_done.pull_txn == 12'h5A3, $sformatf(
+          "stash pull: done TxnID %0h, spec wants the answer's DBID 5a3", last_done.pull_txn));
+    // a second pull on another index carries its own DBID
+    issue(20, `MHN_SNP_MAKE_INVALID_STASH, 16'h0100, 16'h0000, 0, 0);
+    drain_snps();
+    send_rsp(8, 20, `MHN_RSP_SNP_RESP, `MHN_ST_I, 3'b001, 12'h0C4);
+    expect_done(20, 0, 0, 0, 0, 1, 0, 0, "stash pull, second index");
+    check(last_done.pull_txn == 12'h0C4, $sformatf(
+          "stash pull, second index: done TxnID %0h, spec wants 0c4", last_done.pull_txn));
     issue(18, `MHN_SNP_STASH_UNIQUE, 16'h0040, 16'h0000, 0, 0, 0, 1);
     drain_snps();
     send_rsp(6, 18, `MHN_RSP_SNP_RESP, `MHN_ST_I, 3'b001);

@@ -77,6 +77,7 @@ module tb_tracker;
   logic se_done_data = 1'b0, se_done_dirty = 1'b0, se_done_fwded = 1'b0;
   logic [`MHN_ST_W-1:0] se_done_fwd_state = '0;
   logic se_done_pull = 1'b0, se_done_timeout = 1'b0, se_done_owner_lost = 1'b0;
+  logic [`MHN_TXN_W-1:0] se_done_pull_txn = '0;
   logic se_rin_valid = 1'b0;
   logic [`MHN_RSP_W-1:0] se_rin_flit = '0;
   logic trk_rin_take;
@@ -289,6 +290,7 @@ module tb_tracker;
     logic [11:0] txn;
     logic [2:0] resp;
     logic [1:0] err;
+    logic [6:0] line;
   } ds_t;
   typedef struct {
     int cyc;
@@ -315,6 +317,7 @@ module tb_tracker;
   logic rsp_credit_init = 1'b0;
   assign m_rsp_lcrdv = rsp_credit_return | rsp_credit_init;
   int mr_lat = 2;  // cycles from AR to done
+  int ds_lat = 2;  // cycles from a data send to its done
   logic [1:0] mr_err = 2'b00;  // RespErr of the model's read done
   logic mw_hold = 0;  // hold B responses
   int mw_pending[$];
@@ -332,7 +335,7 @@ module tb_tracker;
     end
     if (trk_ds_valid)
       ds_q.push_back('{cyc, trk_ds_trk, trk_ds_beats, trk_ds_tgt, trk_ds_txn, trk_ds_resp,
-                     trk_ds_resp_err});
+                     trk_ds_resp_err, trk_ds_line});
     if (m_rsp_flitv) rsp_q.push_back(m_rsp_flit);
     rsp_credit_return <= m_rsp_flitv;
     if (trk_flt_valid) flt_q.push_back(trk_flt);
@@ -368,7 +371,7 @@ module tb_tracker;
       automatic logic [6:0] t = trk_ds_trk;
       fork
         begin
-          repeat (2) @(posedge clk);
+          repeat (ds_lat) @(posedge clk);
           @(negedge clk);
           db_ds_done_valid = 1'b1;
           db_ds_done_trk   = t;
@@ -442,9 +445,10 @@ module tb_tracker;
 
   logic took;
   task automatic wdata(input int trk, input int slot, input logic [3:0] op, input logic [2:0] resp,
-                       input int beat);
+                       input int beat, input logic [31:0] be = 32'h0);
     @(negedge clk);
     db_din_flit = '0;
+    db_din_flit[`MHN_DAT_BE] = be;
     db_din_flit[`MHN_DAT_OPCODE] = op;
     db_din_flit[`MHN_DAT_SRC] = nid_of(slot);
     db_din_flit[`MHN_DAT_TXN] = 12'(trk);
@@ -457,16 +461,18 @@ module tb_tracker;
   endtask
 
   task automatic snoop_done(input int trk, input bit data, input bit dirty, input bit fwded,
-                            input bit pull = 0);
+                            input bit pull = 0, input logic [11:0] pull_txn = 12'h000);
     @(negedge clk);
-    se_done_valid = 1'b1;
-    se_done_trk   = 7'(trk);
-    se_done_data  = data;
-    se_done_dirty = dirty;
-    se_done_fwded = fwded;
-    se_done_pull  = pull;
+    se_done_valid    = 1'b1;
+    se_done_trk      = 7'(trk);
+    se_done_data     = data;
+    se_done_dirty    = dirty;
+    se_done_fwded    = fwded;
+    se_done_pull     = pull;
+    se_done_pull_txn = pull_txn;
     @(negedge clk);
-    se_done_valid = 1'b0;
+    se_done_valid    = 1'b0;
+    se_done_pull_txn = 12'h000;
   endtask
 
   task automatic idle(input int n);
@@ -1014,6 +1020,85 @@ module tb_tracker;
     idle(4);
     check(entry_free(t1), "read retired");
 
+    // 13b. A whole posted line is forwarded without waiting for its B, and
+    // the posted entry outlives its B until the send is done
+    $display("test 13b: read forwarded from a whole posted line");
+    clear_qs();
+    mw_hold = 1;
+    req(`MHN_OP_WRITE_NO_SNP_FULL, line(69), 20, 12'h0d3, 0);
+    t0 = last_trk;
+    idle(6);
+    wdata(t0, 20, `MHN_DAT_NON_COPY_BACK_WR_DATA, `MHN_ST_I, 0, 32'hffff_ffff);
+    wdata(t0, 20, `MHN_DAT_NON_COPY_BACK_WR_DATA, `MHN_ST_I, 1, 32'hffff_ffff);
+    idle(6);
+    check(mw_q.size() == 1 && mw_q[0].trk == t0, "whole write posted");
+    ds_lat = 24;
+    req(`MHN_OP_READ_NO_SNP, line(69), 21, 12'h0d4, 0);
+    t1 = last_trk;
+    idle(10);
+    check(mr_q.size() == 0, "no memory read for a whole posted line");
+    check(
+        ds_q.size() == 1 && ds_q[0].trk == t1 && ds_q[0].line == 7'(t0) &&
+              ds_q[0].beats == 2'b11 && ds_q[0].tgt == nid_of(
+        21) && ds_q[0].txn == 12'h0d4 && ds_q[0].err == `MHN_ERR_OK,
+        "CompData from the posted entry's line, DBID = reader");
+    mw_hold = 0;
+    idle(6);
+    check(!entry_free(t0), "posted entry kept after its B while its line is sent");
+    idle(20);
+    check(entry_free(t0) && entry_free(t1), "both retired after the send");
+    ds_lat = 2;
+
+    // 13c. A partial newest posted line over a whole older one: the read waits for B
+    $display("test 13c: partial newest posted line");
+    clear_qs();
+    mw_hold = 1;
+    req(`MHN_OP_WRITE_NO_SNP_FULL, line(70), 20, 12'h0d5, 0);
+    t0 = last_trk;
+    req(`MHN_OP_WRITE_NO_SNP_PTL, line(70), 21, 12'h0d6, 0);
+    t1 = last_trk;
+    idle(6);
+    wdata(t0, 20, `MHN_DAT_NON_COPY_BACK_WR_DATA, `MHN_ST_I, 0, 32'hffff_ffff);
+    wdata(t0, 20, `MHN_DAT_NON_COPY_BACK_WR_DATA, `MHN_ST_I, 1, 32'hffff_ffff);
+    idle(10);
+    wdata(t1, 21, `MHN_DAT_NON_COPY_BACK_WR_DATA, `MHN_ST_I, 0, 32'h0000_00f0);
+    wdata(t1, 21, `MHN_DAT_NON_COPY_BACK_WR_DATA, `MHN_ST_I, 1, 32'h0000_0000);
+    idle(6);
+    check(mw_q.size() == 2, "both writes posted");
+    req(`MHN_OP_READ_NO_SNP, line(70), 22, 12'h0d7, 0);
+    t2 = last_trk;
+    idle(12);
+    check(mr_q.size() == 0 && ds_q.size() == 0, "read waits behind a partial newest line");
+    mw_hold = 0;
+    idle(10);
+    check(mr_q.size() == 1 && mr_q[0].trk == t2 && ds_q.size() == 0, "read goes to memory after B");
+    idle(6);
+    check(entry_free(t0) && entry_free(t1) && entry_free(t2), "all retired");
+
+    // 13d. A whole newest posted line over a partial older one is forwarded
+    $display("test 13d: whole newest posted line over a partial one");
+    clear_qs();
+    mw_hold = 1;
+    req(`MHN_OP_WRITE_NO_SNP_PTL, line(71), 20, 12'h0d8, 0);
+    t0 = last_trk;
+    req(`MHN_OP_WRITE_NO_SNP_FULL, line(71), 21, 12'h0d9, 0);
+    t1 = last_trk;
+    idle(6);
+    wdata(t0, 20, `MHN_DAT_NON_COPY_BACK_WR_DATA, `MHN_ST_I, 0, 32'h0000_000f);
+    wdata(t0, 20, `MHN_DAT_NON_COPY_BACK_WR_DATA, `MHN_ST_I, 1, 32'h0000_0000);
+    idle(10);
+    wdata(t1, 21, `MHN_DAT_NON_COPY_BACK_WR_DATA, `MHN_ST_I, 0, 32'hffff_ffff);
+    wdata(t1, 21, `MHN_DAT_NON_COPY_BACK_WR_DATA, `MHN_ST_I, 1, 32'hffff_ffff);
+    idle(6);
+    req(`MHN_OP_READ_NO_SNP, line(71), 22, 12'h0da, 0);
+    t2 = last_trk;
+    idle(10);
+    check(mr_q.size() == 0 && ds_q.size() == 1 && ds_q[0].trk == t2 && ds_q[0].line == 7'(t1),
+          "read takes the newest whole line");
+    mw_hold = 0;
+    idle(10);
+    check(entry_free(t0) && entry_free(t1) && entry_free(t2), "all retired");
+
     // 14. Back-invalidation of a victim on a new allocation
     $display("test 14: back-invalidation");
     clear_qs();
@@ -1058,11 +1143,12 @@ module tb_tracker;
     check(rsp_find(`MHN_RSP_COMP, 12'h0f1) >= 0, "Comp first");
     check(snp_q.size() == 1 && snp_q[0].op == `MHN_SNP_STASH_SHARED && snp_q[0].tg == 16'h0010,
           "SnpStashShared to the stashee");
-    snoop_done(t0, 0, 0, 0, 1);
+    snoop_done(t0, 0, 0, 0, 1, 12'h3c7);
     idle(8);
     check(lk_count.exists(t0) && lk_count[t0] == 2, "pull replays a lookup");
-    check(mr_q.size() == 1 && mr_q[0].tgt == nid_of(4) && mr_q[0].txn == 12'(t0),
-          "stashee gets CompData with TxnID = tracker index");
+    check(mr_q.size() == 1 && mr_q[0].tgt == nid_of(4
+          ) && mr_q[0].txn == 12'h3c7 && mr_q[0].trk == t0 && mr_q[0].ct,
+          "stashee gets cut-through CompData with TxnID = DBID of its DataPull answer");
     check(sf_tab.exists(line(15)) && sf_tab[line(15)].pres[4], "stashee recorded in the filter");
     check(rsp_find(`MHN_RSP_STASH_DONE, 12'h0f1) < 0, "StashDone waits for the stashee");
     compack(t0, 4);
@@ -1083,6 +1169,48 @@ module tb_tracker;
     idle(4);
     check(mr_q.size() == 0, "no memory read on a declined pull");
     check(entry_free(t0), "declined stash retired");
+
+    // 16b. Pulled stash served from snoop data: the buffered CompData carries the pull TxnID
+    $display("test 16b: pulled stash from an untrusted owner's data");
+    clear_qs();
+    sf_tab[line(61)] = '{16'h0200, 1'b1, 4'd9};  // owner 9, untrusted
+    req(`MHN_OP_STASH_ONCE_SHARED, line(61), 20, 12'h131, 0, 0, 4);
+    t0 = last_trk;
+    idle(8);
+    check(snp_q.size() == 1 && snp_q[0].op == `MHN_SNP_STASH_SHARED, "SnpStashShared");
+    snp_q.delete();
+    snoop_done(t0, 0, 0, 0, 1, 12'h0a5);
+    idle(8);
+    check(snp_q.size() == 1 && snp_q[0].op == `MHN_SNP_SHARED && snp_q[0].tg == 16'h0200,
+          "pull lookup snoops the owner");
+    snoop_done(t0, 1, 1, 0);
+    idle(6);
+    check(ds_q.size() == 1 && ds_q[0].trk == t0 && ds_q[0].tgt == nid_of(4
+          ) && ds_q[0].txn == 12'h0a5 && ds_q[0].beats == 2'b11,
+          "buffered CompData to the stashee with TxnID = DBID of its DataPull answer");
+    check(mr_q.size() == 0, "no memory read when the owner gave data");
+    compack(t0, 4);
+    idle(8);
+    check(entry_free(t0), "pulled stash retired");
+
+    // 16c. Pulled stash with a trusted owner: the forwarded snoop names the pull TxnID
+    $display("test 16c: pulled stash forwarded by a trusted owner");
+    clear_qs();
+    sf_tab[line(62)] = '{16'h0020, 1'b1, 4'd5};  // owner 5, trusted
+    req(`MHN_OP_STASH_ONCE_SHARED, line(62), 20, 12'h141, 0, 0, 4);
+    t0 = last_trk;
+    idle(8);
+    snp_q.delete();
+    snoop_done(t0, 0, 0, 0, 1, 12'hf3e);
+    idle(8);
+    check(
+        snp_q.size() == 1 && snp_q[0].op == `MHN_SNP_SHARED_FWD && snp_q[0].fwd &&
+              snp_q[0].fnid == nid_of(
+        4) && snp_q[0].ftxn == 12'hf3e, "SnpSharedFwd names the stashee and its pull TxnID");
+    snoop_done(t0, 0, 0, 1);
+    compack(t0, 4);
+    idle(8);
+    check(entry_free(t0), "forwarded pull retired");
 
     // 17. WriteBack data timeout
     $display("test 17: write data timeout");
@@ -1186,6 +1314,169 @@ module tb_tracker;
     check(mw_q.size() == 1 && mw_q[0].trk == t0, "merged line written once");
     check(rsp_find(`MHN_RSP_COMP, 12'h161) >= 0, "Comp after posting");
     idle(3);
+    check(entry_free(t0), "retired");
+
+    // 22b. WriteUniquePtl cancelled while the owner's dirty answer is pending
+    $display("test 22b: WriteUniquePtl cancelled before dirty snoop data");
+    clear_qs();
+    sf_tab[line(63)] = '{16'h0010, 1'b1, 4'd4};
+    req(`MHN_OP_WRITE_UNIQUE_PTL, line(63), 20, 12'h162, 0);
+    t0 = last_trk;
+    idle(6);
+    wdata(t0, 20, `MHN_DAT_WRITE_DATA_CANCEL, `MHN_ST_I, 0);
+    check(took, "cancel beat 0 taken");
+    wdata(t0, 20, `MHN_DAT_WRITE_DATA_CANCEL, `MHN_ST_I, 1);
+    check(took, "cancel beat 1 taken");
+    idle(4);
+    check(mw_q.size() == 0, "nothing posted before the snoop outcome");
+    check(rsp_find(`MHN_RSP_COMP, 12'h162) < 0, "no Comp before the snoop outcome");
+    snoop_done(t0, 1, 1, 0);
+    idle(6);
+    check(mw_q.size() == 1 && mw_q[0].trk == t0 && !mw_q[0].pz,
+          "owner's dirty line posted after the cancel");
+    k = rsp_find(`MHN_RSP_COMP, 12'h162);
+    check(k >= 0 && rsp_q[k][`MHN_RSP_RESPERR] == `MHN_ERR_OK, "Comp OK after posting");
+    idle(3);
+    check(entry_free(t0) && flt_q.size() == 0, "retired without a fault");
+
+    // 22c. WriteUniquePtl cancelled after the owner's dirty answer
+    $display("test 22c: WriteUniquePtl cancelled after dirty snoop data");
+    clear_qs();
+    sf_tab[line(64)] = '{16'h0010, 1'b1, 4'd4};
+    req(`MHN_OP_WRITE_UNIQUE_PTL, line(64), 20, 12'h163, 0);
+    t0 = last_trk;
+    idle(6);
+    snoop_done(t0, 1, 1, 0);
+    idle(4);
+    check(mw_q.size() == 0, "nothing posted before R's data");
+    wdata(t0, 20, `MHN_DAT_WRITE_DATA_CANCEL, `MHN_ST_I, 1);
+    wdata(t0, 20, `MHN_DAT_WRITE_DATA_CANCEL, `MHN_ST_I, 0);
+    idle(6);
+    check(mw_q.size() == 1 && mw_q[0].trk == t0, "owner's dirty line posted");
+    k = rsp_find(`MHN_RSP_COMP, 12'h163);
+    check(k >= 0 && rsp_q[k][`MHN_RSP_RESPERR] == `MHN_ERR_OK, "Comp OK");
+    idle(3);
+    check(entry_free(t0), "retired");
+
+    // 22d. WriteUniquePtl cancelled with a clean answer: nothing to write
+    $display("test 22d: WriteUniquePtl cancelled, no dirty data");
+    clear_qs();
+    sf_tab[line(65)] = '{16'h0010, 1'b1, 4'd4};
+    req(`MHN_OP_WRITE_UNIQUE_PTL, line(65), 20, 12'h164, 0);
+    t0 = last_trk;
+    idle(6);
+    wdata(t0, 20, `MHN_DAT_WRITE_DATA_CANCEL, `MHN_ST_I, 0);
+    wdata(t0, 20, `MHN_DAT_WRITE_DATA_CANCEL, `MHN_ST_I, 1);
+    snoop_done(t0, 0, 0, 0);
+    idle(6);
+    check(mw_q.size() == 0, "no write without R's bytes or dirty data");
+    k = rsp_find(`MHN_RSP_COMP, 12'h164);
+    check(k >= 0 && rsp_q[k][`MHN_RSP_RESPERR] == `MHN_ERR_OK, "Comp OK");
+    idle(3);
+    check(entry_free(t0), "retired");
+
+    // 22e. WriteUniquePtl write data timeout after the owner's dirty answer
+    $display("test 22e: WriteUniquePtl write data timeout with dirty snoop data");
+    clear_qs();
+    sf_tab[line(66)] = '{16'h0010, 1'b1, 4'd4};
+    req(`MHN_OP_WRITE_UNIQUE_PTL, line(66), 20, 12'h165, 0);
+    t0 = last_trk;
+    idle(6);
+    snoop_done(t0, 1, 1, 0);
+    idle(60);
+    check(flt_find(`MHN_FC_WDATA_TIMEOUT) >= 0, "write data timeout logged");
+    check(mw_q.size() == 1 && mw_q[0].trk == t0 && !mw_q[0].pz, "owner's dirty line posted");
+    k = rsp_find(`MHN_RSP_COMP, 12'h165);
+    check(k >= 0 && rsp_q[k][`MHN_RSP_RESPERR] == `MHN_ERR_NDERR, "Comp NDERR");
+    idle(3);
+    check(entry_free(t0), "retired");
+
+    // 22f. WriteUniquePtl write data timeout while the dirty answer is still pending
+    $display("test 22f: WriteUniquePtl write data timeout before dirty snoop data");
+    clear_qs();
+    sf_tab[line(67)] = '{16'h0010, 1'b1, 4'd4};
+    req(`MHN_OP_WRITE_UNIQUE_PTL, line(67), 20, 12'h166, 0);
+    t0 = last_trk;
+    idle(60);
+    check(flt_find(`MHN_FC_WDATA_TIMEOUT) >= 0, "write data timeout logged");
+    check(mw_q.size() == 0 && rsp_find(`MHN_RSP_COMP, 12'h166) < 0, "waits for the snoop outcome");
+    snoop_done(t0, 1, 1, 0);
+    idle(6);
+    check(mw_q.size() == 1 && mw_q[0].trk == t0, "owner's dirty line posted");
+    k = rsp_find(`MHN_RSP_COMP, 12'h166);
+    check(k >= 0 && rsp_q[k][`MHN_RSP_RESPERR] == `MHN_ERR_NDERR, "Comp NDERR");
+    idle(3);
+    check(entry_free(t0), "retired");
+
+    // 22g. Requester quarantined before its data: the owner's dirty data is still posted
+    $display("test 22g: WriteUniquePtl of a quarantined requester with dirty snoop data");
+    clear_qs();
+    sf_tab[line(68)] = '{16'h0010, 1'b1, 4'd4};
+    req(`MHN_OP_WRITE_UNIQUE_PTL, line(68), 21, 12'h167, 0);
+    t0 = last_trk;
+    idle(6);
+    er_quarantined[21] = 1'b1;
+    idle(4);
+    snoop_done(t0, 1, 1, 0);
+    idle(6);
+    check(mw_q.size() == 1 && mw_q[0].trk == t0, "owner's dirty line posted");
+    k = rsp_find(`MHN_RSP_COMP, 12'h167);
+    check(k >= 0 && rsp_q[k][`MHN_RSP_RESPERR] == `MHN_ERR_NDERR, "Comp NDERR");
+    check(flt_find(`MHN_FC_WDATA_TIMEOUT) < 0, "no timeout record");
+    idle(3);
+    check(entry_free(t0), "retired");
+    er_quarantined[21] = 1'b0;
+
+    // 22h. WriteUniquePtl from a present caching node: only the other holders are snooped
+    $display("test 22h: WriteUniquePtl does not snoop its requester");
+    clear_qs();
+    sf_tab[line(72)] = '{16'h0024, 1'b0, 4'd0};  // slots 2 and 5
+    req(`MHN_OP_WRITE_UNIQUE_PTL, line(72), 2, 12'h168, 0);
+    t0 = last_trk;
+    idle(6);
+    check(snp_q.size() == 1 && snp_q[0].op == `MHN_SNP_CLEAN_INVALID && snp_q[0].tg == 16'h0020,
+          "SnpCleanInvalid to the other holder only");
+    check(!sf_tab.exists(line(72)), "line removed from the filter");
+    wdata(t0, 2, `MHN_DAT_NON_COPY_BACK_WR_DATA, `MHN_ST_I, 0);
+    wdata(t0, 2, `MHN_DAT_NON_COPY_BACK_WR_DATA, `MHN_ST_I, 1);
+    snoop_done(t0, 0, 0, 0);
+    idle(6);
+    check(mw_q.size() == 1 && rsp_find(`MHN_RSP_COMP, 12'h168) >= 0, "posted and completed");
+    idle(3);
+    check(entry_free(t0), "retired");
+
+    // 22i. CleanShared whose owner answers with partial dirty data: the bytes are posted
+    $display("test 22i: CleanShared with partial dirty snoop data");
+    clear_qs();
+    sf_tab[line(73)] = '{16'h0010, 1'b1, 4'd4};
+    req(`MHN_OP_CLEAN_SHARED, line(73), 20, 12'h169, 0);
+    t0 = last_trk;
+    idle(6);
+    check(snp_q.size() == 1 && snp_q[0].op == `MHN_SNP_CLEAN_SHARED, "SnpCleanShared to the owner");
+    snoop_done(t0, 0, 1, 0);
+    idle(6);
+    check(mw_q.size() == 1 && mw_q[0].trk == t0 && !mw_q[0].pz, "partial dirty data posted");
+    check(rsp_find(`MHN_RSP_COMP, 12'h169) >= 0, "Comp after posting");
+    idle(3);
+    check(entry_free(t0), "retired");
+
+    // 22j. ReadShared whose owner answers with partial dirty data: posted, then memory merge
+    $display("test 22j: ReadShared with partial dirty snoop data");
+    clear_qs();
+    mw_hold = 1;
+    sf_tab[line(74)] = '{16'h0200, 1'b1, 4'd9};  // owner 9, untrusted
+    req(`MHN_OP_READ_SHARED, line(74), 2, 12'h16a, 1);
+    t0 = last_trk;
+    idle(6);
+    snoop_done(t0, 0, 1, 0);
+    idle(6);
+    check(mw_q.size() == 1 && mw_q[0].trk == t0, "partial dirty data posted");
+    check(mr_q.size() == 0 && ds_q.size() == 0, "memory merge read waits for the B");
+    mw_hold = 0;
+    idle(8);
+    check(mr_q.size() == 1 && mr_q[0].trk == t0, "memory read fills the rest of the line");
+    compack(t0, 2);
+    idle(4);
     check(entry_free(t0), "retired");
 
     // 23. CleanSharedPersistSep: Comp after snoops, Persist after B
