@@ -245,7 +245,19 @@ module mhn_tracker_out (
   assign trk_snp_fwd_nid = dt_nid_of[lk4_trk_reg];
   assign trk_snp_fwd_txn = dt_txn_of[lk4_trk_reg];
   assign trk_snp_ret_to_src = 1'b0;
-  assign trk_snp_dngtsd = 1'b0;
+  // SD is a permitted final state only after SnpOnce, SnpClean, SnpShared and SnpNotSharedDirty.
+  reg snp_sd_ok;
+
+  always @(*) begin
+    case (trk_snp_opcode)
+      `MHN_SNP_ONCE, `MHN_SNP_ONCE_FWD, `MHN_SNP_CLEAN, `MHN_SNP_CLEAN_FWD, `MHN_SNP_SHARED,
+      `MHN_SNP_SHARED_FWD, `MHN_SNP_NOT_SHARED_DIRTY, `MHN_SNP_NOT_SHARED_DIRTY_FWD:
+      snp_sd_ok = 1'b1;
+      default: snp_sd_ok = 1'b0;
+    endcase
+  end
+
+  assign trk_snp_dngtsd = ~snp_sd_ok;
   // Only stash snoops may be answered with a DataPull.
   assign trk_snp_dndp = ~(l4_snp & st_path);
   assign trk_snp_lpid = lpid_of[lk4_trk_reg];

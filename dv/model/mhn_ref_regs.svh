@@ -298,7 +298,8 @@ function automatic bit rec_match(rm_fault f, int cls, int chan, bit trkv, int tr
                                  int unsigned rc, output string diff);
   diff = "";
   if (!(f.fc == cls || f.alt[cls])) diff = {diff, " class"};
-  if (f.chan >= 0 && f.chan != chan) diff = {diff, " channel"};
+  // bits 6:5 of word 0 are reserved and read 0
+  if (chan != 0) diff = {diff, " reserved bits"};
   if (f.nid_known && (f.src_valid != srcv || (srcv && f.nid != nid))) diff = {diff, " source"};
   if (f.txn_known && f.txn != txn) diff = {diff, " TxnID"};
   if (f.op_known && f.op != op) diff = {diff, " opcode"};
