@@ -243,7 +243,7 @@ module mhn_err_regs (
     c_flt_reg[`MHN_FLT_TXN],
     c_line[`MHN_LINE_W-1:32],
     c_flt_reg[`MHN_FLT_OPCODE],
-    c_flt_reg[`MHN_FLT_TRK],
+    c_flt_reg[`MHN_FLT_TRK] & {`MHN_TRK_W{c_flt_reg[`MHN_FLT_TRKV]}},
     c_flt_reg[`MHN_FLT_TRKV],
     2'b00,
     c_class
