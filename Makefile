@@ -5,7 +5,7 @@ RTL_F    := rtl/mhn_slice.f
 BUILD    := build
 export TMPDIR ?= /tmp
 
-.PHONY: ci lint lint-verilator lint-slang elab test test-unit model clean
+.PHONY: ci lint lint-verilator lint-slang elab test test-unit model mutants clean
 
 ci: lint elab test
 
@@ -35,3 +35,7 @@ model:
 
 clean:
 	rm -rf $(BUILD)
+
+# MUTANTS (deliberate test bugs on copies under build/mutants)
+mutants:
+	dv/mutants/run.sh

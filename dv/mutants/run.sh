@@ -12,15 +12,9 @@ out=build/mutants
 mkdir -p "$out"
 units=" ${*:-} "
 
-declare -A unit_test=(
-  [tracker]=unit-tracker [proto]=unit-tracker [stash]=unit-tracker
-  [filter]=unit-snoop_filter [snoop]=unit-snoop_engine
-  [buffer]=unit-mem_if [memif]=unit-mem_if
-  [ingress]=top:reject_logged [regs]=top:reject_logged [atomic]=top:atomics
-)
-
 killed=0; survived=0; broken=0
-: > "$out/results.tsv"
+results="${RESULTS:-$out/results.tsv}"
+: > "$results"
 while IFS=$'\t' read -r id unit kind file line old new test; do
   [ "$id" = id ] && continue
   [ "$units" = "  " ] || [[ "$units" == *" $unit "* ]] || continue
@@ -31,33 +25,41 @@ while IFS=$'\t' read -r id unit kind file line old new test; do
   n=$(grep -nF -- "$old" "$dir/$file" | cut -d: -f1 | \
       awk -v l="$line" '{d=$1-l; if (d<0) d=-d; print d, $1}' | sort -n | head -1 | cut -d' ' -f2)
   if [ -z "$n" ]; then
-    echo -e "$id\t$unit\tgone" >> "$out/results.tsv"; broken=$((broken+1)); continue
+    echo -e "$id\t$unit\tgone" >> "$results"; broken=$((broken+1)); continue
   fi
   OLD="$old" NEW="$new" N="$n" perl -i -pe 'if ($. == $ENV{N}) { my $o = quotemeta($ENV{OLD}); s/$o/$ENV{NEW}/ or die "no match\n"; }' "$dir/$file" \
-    || { echo -e "$id\t$unit\tgone" >> "$out/results.tsv"; broken=$((broken+1)); continue; }
-  t=${unit_test[$unit]}
-  if [[ "$t" == top:* ]]; then
-    name=${t#top:}
-    ( cd "$dir" && timeout 1800 make sim-build SIM_DIR=build/sim > build.log 2>&1 ) \
-      || { echo -e "$id\t$unit\tbuild-error" >> "$out/results.tsv"; broken=$((broken+1)); continue; }
-    ( cd "$dir" && timeout 600 build/sim/obj/mhn_tb_top +TEST="$name" +SEED=1 \
-        +verilator+rand+reset+2 +verilator+seed+1 > run.log 2>&1 )
-    rc=$?
-    if [ $rc -eq 124 ]; then res=timeout
-    elif grep -q "^PASS " "$dir/run.log" && [ $rc -eq 0 ]; then res=survived
-    else res=killed; fi
-  else
-    ( cd "$dir" && timeout 1800 make "build/unit/${t#unit-}/tb" > build.log 2>&1 ) \
-      || { echo -e "$id\t$unit\tbuild-error" >> "$out/results.tsv"; broken=$((broken+1)); continue; }
-    ( cd "$dir" && timeout 900 make "$t" > run.log 2>&1 )
-    rc=$?
-    if [ $rc -eq 124 ]; then res=timeout
-    elif grep -q "PASS$" "$dir/run.log" && [ $rc -eq 0 ]; then res=survived
-    else res=killed; fi
-  fi
+    || { echo -e "$id\t$unit\tgone" >> "$results"; broken=$((broken+1)); continue; }
+  res=survived; by=""
+  IFS=';' read -ra tests <<< "$test"
+  for t in "${tests[@]}"; do
+    if [[ "$t" == top:* ]]; then
+      if [ ! -x "$dir/build/sim/obj/mhn_tb_top" ]; then
+        ( cd "$dir" && timeout 1800 make sim-build SIM_DIR=build/sim > build.log 2>&1 ) \
+          || { res=build-error; break; }
+      fi
+      IFS=',' read -ra names <<< "${t#top:}"
+      for name in "${names[@]}"; do
+        ( cd "$dir" && timeout 600 build/sim/obj/mhn_tb_top +TEST="$name" +SEED=1 \
+            +verilator+rand+reset+2 +verilator+seed+1 > "run_$name.log" 2>&1 )
+        rc=$?
+        if [ $rc -eq 124 ]; then res=timeout; break
+        elif ! { [ $rc -eq 0 ] && grep -q "^PASS " "$dir/run_$name.log"; }; then
+          res=killed; by="$name"; break
+        fi
+      done
+    else
+      ( cd "$dir" && timeout 1800 make "build/unit/${t#unit-}/tb" > build.log 2>&1 ) \
+        || { res=build-error; break; }
+      ( cd "$dir" && timeout 900 make "$t" > "run_$t.log" 2>&1 )
+      rc=$?
+      if [ $rc -eq 124 ]; then res=timeout
+      elif ! { [ $rc -eq 0 ] && grep -q "PASS$" "$dir/run_$t.log"; }; then res=killed; by="$t"; fi
+    fi
+    [ "$res" = survived ] || break
+  done
   case $res in killed) killed=$((killed+1));; survived) survived=$((survived+1));; *) broken=$((broken+1));; esac
-  echo -e "$id\t$unit\t$res" >> "$out/results.tsv"
-  echo "$id $unit $res"
+  echo -e "$id\t$unit\t$res\t$by" >> "$results"
+  echo "$id $unit $res $by"
 done < "$table"
 echo "mutants: $killed killed, $survived survived, $broken not run"
 [ "$survived" -eq 0 ] && [ "$broken" -eq 0 ]
