@@ -20,6 +20,8 @@ module mhn_proto_engine (
     input  wire [`MHN_REQ_OP_W-1:0] trk_pe_opcode,
     input  wire [  `MHN_SLOT_W-1:0] trk_pe_slot,
     input  wire                     trk_pe_trusted,
+    input  wire                     trk_pe_stash,
+    input  wire                     trk_pe_pull,
     input  wire                     trk_pe_bi_free,
     input  wire                     trk_pe_bi_valid,
     input  wire [   `MHN_TRK_W-1:0] trk_pe_bi_trk,
@@ -74,6 +76,7 @@ module mhn_proto_engine (
     input  wire                     se_done_data,
     input  wire                     se_done_dirty,
     input  wire                     se_done_fwded,
+    input  wire                     se_done_pull,
     input  wire                     se_done_owner_lost
 );
 
@@ -89,23 +92,25 @@ module mhn_proto_engine (
   localparam [1:0] FU_B = 2'd2;
 
   // COMPLETION CLASSES
-  localparam CL_W = 4;
-  localparam [CL_W-1:0] CL_NONE = 4'd0;
-  localparam [CL_W-1:0] CL_READ_SH = 4'd1;
-  localparam [CL_W-1:0] CL_READ_UQ = 4'd2;
-  localparam [CL_W-1:0] CL_READ_ONCE = 4'd3;
-  localparam [CL_W-1:0] CL_READ_OMI = 4'd4;
-  localparam [CL_W-1:0] CL_MRU_DL = 4'd5;
-  localparam [CL_W-1:0] CL_CU = 4'd6;
-  localparam [CL_W-1:0] CL_MU = 4'd7;
-  localparam [CL_W-1:0] CL_CS = 4'd8;
-  localparam [CL_W-1:0] CL_CSP = 4'd9;
-  localparam [CL_W-1:0] CL_CSPS = 4'd10;
-  localparam [CL_W-1:0] CL_MI = 4'd11;
-  localparam [CL_W-1:0] CL_WU = 4'd12;
-  localparam [CL_W-1:0] CL_EVICT = 4'd13;
-  localparam [CL_W-1:0] CL_ATOMIC = 4'd14;
-  localparam [CL_W-1:0] CL_BI = 4'd15;
+  localparam CL_W = 5;
+  localparam [CL_W-1:0] CL_NONE = 5'd0;
+  localparam [CL_W-1:0] CL_READ_SH = 5'd1;
+  localparam [CL_W-1:0] CL_READ_UQ = 5'd2;
+  localparam [CL_W-1:0] CL_READ_ONCE = 5'd3;
+  localparam [CL_W-1:0] CL_READ_OMI = 5'd4;
+  localparam [CL_W-1:0] CL_MRU_DL = 5'd5;
+  localparam [CL_W-1:0] CL_CU = 5'd6;
+  localparam [CL_W-1:0] CL_MU = 5'd7;
+  localparam [CL_W-1:0] CL_CS = 5'd8;
+  localparam [CL_W-1:0] CL_CSP = 5'd9;
+  localparam [CL_W-1:0] CL_CSPS = 5'd10;
+  localparam [CL_W-1:0] CL_MI = 5'd11;
+  localparam [CL_W-1:0] CL_WU = 5'd12;
+  localparam [CL_W-1:0] CL_EVICT = 5'd13;
+  localparam [CL_W-1:0] CL_ATOMIC = 5'd14;
+  localparam [CL_W-1:0] CL_BI = 5'd15;
+  localparam [CL_W-1:0] CL_WU_STASH = 5'd16;  // WriteUnique*Stash with an offer out
+  localparam [CL_W-1:0] CL_WU_PULL = 5'd17;  // second lookup of a pulled offer
 
   // REQUESTER AND FILTER TERMS
   wire r_caching = (trk_pe_slot < `MHN_CSLOT_N);
@@ -275,15 +280,16 @@ module mhn_proto_engine (
         rsp_op  = `MHN_RSP_DBID_RESP;
       end
 
-      // Stash forms of WriteUnique are served as plain WriteUnique here.
+      // A WriteUnique*Stash with an offer always has a job, since the
+      // tracker adds the stashee to it.
       `MHN_OP_WRITE_UNIQUE_FULL, `MHN_OP_WRITE_UNIQUE_PTL, `MHN_OP_WRITE_UNIQUE_FULL_STASH,
           `MHN_OP_WRITE_UNIQUE_PTL_STASH: begin
-        cls = CL_WU;
+        cls = trk_pe_stash ? CL_WU_STASH : CL_WU;
         wd_v = 1'b1;
         wd_mode = WD_ALWAYS;
         rsp_v = 1'b1;
         rsp_op = `MHN_RSP_DBID_RESP;
-        snp_v = any_others;
+        snp_v = any_others | trk_pe_stash;
         snp_tg = others;
         snp_op  = ((trk_pe_opcode == `MHN_OP_WRITE_UNIQUE_FULL) ||
                    (trk_pe_opcode == `MHN_OP_WRITE_UNIQUE_FULL_STASH)) ?
@@ -345,13 +351,31 @@ module mhn_proto_engine (
             upd_ov = 1'b1;
             upd_o  = trk_pe_slot[`MHN_CSLOT_W-1:0];
           end else begin
-            grant = `MHN_ST_SC;
+            // an owner equal to R is taken as having dropped its copy clean
+            grant  = `MHN_ST_SC;
+            upd_ov = owner_v & ~owner_is_r;
           end
         end
       end
       default: begin
       end
     endcase
+
+    // second lookup of a pulled WriteUnique*Stash: the stashee takes the
+    // line unique and dirty
+    if (trk_pe_pull && ((trk_pe_opcode == `MHN_OP_WRITE_UNIQUE_FULL_STASH) ||
+                        (trk_pe_opcode == `MHN_OP_WRITE_UNIQUE_PTL_STASH))) begin
+      cls      = CL_WU_PULL;
+      snp_v    = 1'b0;
+      wd_v     = 1'b0;
+      rsp_v    = 1'b0;
+      grant    = `MHN_ST_UC_PD;
+      new_line = ~sf_res_hit & r_caching;
+      upd_v    = r_caching;
+      upd_p    = r_bit;
+      upd_ov   = r_caching;
+      upd_o    = trk_pe_slot[`MHN_CSLOT_W-1:0];
+    end
 
     // a quarantined owner is dropped from the record
     if (owner_quar) begin
@@ -441,6 +465,7 @@ module mhn_proto_engine (
     input f_fwded;
     input f_lost;
     input f_ptl;
+    input f_pull;
     reg f_ds;
     reg f_rd;
     reg f_mw;
@@ -529,6 +554,15 @@ module mhn_proto_engine (
           f_fu_v    = 1'b1;
           f_fu_cond = FU_POSTED;
         end
+        CL_WU_STASH: begin
+          // a pulled offer sends Comp with the stashee's data instead
+          f_fu_v    = ~f_pull;
+          f_fu_cond = FU_POSTED;
+        end
+        CL_WU_PULL: begin
+          // the tracker sends the line itself when it is already whole
+          f_rd = 1'b1;
+        end
         CL_ATOMIC: begin
           f_rd = ~f_data | f_lost;
         end
@@ -544,7 +578,7 @@ module mhn_proto_engine (
     end
   endfunction
 
-  wire [ACT_W-1:0] l4_act = act(cls, grant, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0);
+  wire [ACT_W-1:0] l4_act = act(cls, grant, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0);
   wire [ACT_W-1:0] cmp_act = act(
       cls_reg[se_done_trk],
       grant_reg[se_done_trk],
@@ -552,7 +586,8 @@ module mhn_proto_engine (
       se_done_data & se_done_dirty,
       se_done_fwded,
       se_done_owner_lost,
-      se_done_dirty & ~se_done_data & ~se_done_owner_lost
+      se_done_dirty & ~se_done_data & ~se_done_owner_lost,
+      se_done_pull
   );
 
   assign pe_l4_valid = go & ~snp_v;

@@ -25,6 +25,11 @@ module mhn_se_jobs #(
     input  wire [ `MHN_CSLOT_N-1:0] trk_snp_presence,
     input  wire                     trk_snp_owner_valid,
     input  wire [ `MHN_CSLOT_W-1:0] trk_snp_owner,
+    input  wire                     trk_snp_stash,
+    input  wire [ `MHN_CSLOT_W-1:0] trk_snp_stash_slot,
+    input  wire [`MHN_SNP_OP_W-1:0] trk_snp_stash_opcode,
+    input  wire [`MHN_REQ_OP_W-1:0] trk_snp_req_opcode,
+    input  wire [   `MHN_TXN_W-1:0] trk_snp_req_txn,
     input  wire [        SEQ_W-1:0] issue_seq,
     // send pick
     output wire                     send_any,
@@ -80,10 +85,12 @@ module mhn_se_jobs #(
     output wire                     timer_active,
     output wire                     timer_waiting,
     output wire [        SEQ_W-1:0] timer_issue_seq,
-    output wire [`MHN_SNP_OP_W-1:0] timer_snp_opcode,
+    output wire [`MHN_REQ_OP_W-1:0] timer_req_opcode,
+    output wire [   `MHN_TXN_W-1:0] timer_req_txn,
     output wire [  `MHN_LINE_W-1:0] timer_addr,
     // snoop flit fields of the job in S1
     input  wire [   `MHN_TRK_W-1:0] s1_trk,
+    input  wire [ `MHN_CSLOT_W-1:0] s1_slot,
     output wire [`MHN_SNP_OP_W-1:0] s1_opcode,
     output wire [  `MHN_LINE_W-1:0] s1_addr,
     output wire [   `MHN_NID_W-1:0] s1_fwd_nid,
@@ -118,107 +125,123 @@ module mhn_se_jobs #(
   localparam integer LINE_W = `MHN_LINE_W;
   localparam integer ST_W = `MHN_ST_W;
   localparam integer HEAD_W = DOP_W + 2 * ST_W;
+  localparam integer RQOP_W = `MHN_REQ_OP_W;
 
-  integer                    idx1;
-  integer                    idx2;
-  integer                    idx3;
-  integer                    idx4;
+  integer idx1;
+  integer idx2;
+  integer idx3;
+  integer idx4;
 
   // JOB STATE
-  reg     [       TRK_N-1:0] active_reg;
-  reg     [  TRK_N*CS_N-1:0] unsent_reg;  // targets still to send
-  reg     [  TRK_N*CS_N-1:0] waiting_reg;  // targets not yet finished
-  reg     [  TRK_N*CS_N-1:0] half_reg;  // one data beat of two received
-  reg     [       TRK_N-1:0] accepted_reg;  // owner's first data beat in its set
-  reg     [       TRK_N-1:0] out_data_reg;
-  reg     [       TRK_N-1:0] out_dirty_reg;
-  reg     [       TRK_N-1:0] out_fwded_reg;
-  reg     [  TRK_N*ST_W-1:0] out_fwd_state_reg;
-  reg     [       TRK_N-1:0] out_pull_reg;
-  reg     [ TRK_N*TXN_W-1:0] out_pull_txn_reg;  // stashee's TxnID for the pulled data
-  reg     [       TRK_N-1:0] out_timeout_reg;
-  reg     [       TRK_N-1:0] out_owner_lost_reg;
+  reg [TRK_N-1:0] active_reg;
+  reg [TRK_N*CS_N-1:0] unsent_reg;  // targets still to send
+  reg [TRK_N*CS_N-1:0] waiting_reg;  // targets not yet finished
+  reg [TRK_N*CS_N-1:0] half_reg;  // one data beat of two received
+  reg [TRK_N-1:0] accepted_reg;  // owner's first data beat in its set
+  reg [TRK_N-1:0] out_data_reg;
+  reg [TRK_N-1:0] out_dirty_reg;
+  reg [TRK_N-1:0] out_fwded_reg;
+  reg [TRK_N*ST_W-1:0] out_fwd_state_reg;
+  reg [TRK_N-1:0] out_pull_reg;
+  reg [TRK_N*TXN_W-1:0] out_pull_txn_reg;  // stashee's TxnID for the pulled data
+  reg [TRK_N-1:0] out_timeout_reg;
+  reg [TRK_N-1:0] out_owner_lost_reg;
 
-  reg     [       TRK_N-1:0] active_next;
-  reg     [  TRK_N*CS_N-1:0] unsent_next;
-  reg     [  TRK_N*CS_N-1:0] waiting_next;
-  reg     [  TRK_N*CS_N-1:0] half_next;
-  reg     [       TRK_N-1:0] accepted_next;
-  reg     [       TRK_N-1:0] out_data_next;
-  reg     [       TRK_N-1:0] out_dirty_next;
-  reg     [       TRK_N-1:0] out_fwded_next;
-  reg     [  TRK_N*ST_W-1:0] out_fwd_state_next;
-  reg     [       TRK_N-1:0] out_pull_next;
-  reg     [ TRK_N*TXN_W-1:0] out_pull_txn_next;
-  reg     [       TRK_N-1:0] out_timeout_next;
-  reg     [       TRK_N-1:0] out_owner_lost_next;
+  reg [TRK_N-1:0] active_next;
+  reg [TRK_N*CS_N-1:0] unsent_next;
+  reg [TRK_N*CS_N-1:0] waiting_next;
+  reg [TRK_N*CS_N-1:0] half_next;
+  reg [TRK_N-1:0] accepted_next;
+  reg [TRK_N-1:0] out_data_next;
+  reg [TRK_N-1:0] out_dirty_next;
+  reg [TRK_N-1:0] out_fwded_next;
+  reg [TRK_N*ST_W-1:0] out_fwd_state_next;
+  reg [TRK_N-1:0] out_pull_next;
+  reg [TRK_N*TXN_W-1:0] out_pull_txn_next;
+  reg [TRK_N-1:0] out_timeout_next;
+  reg [TRK_N-1:0] out_owner_lost_next;
 
   // JOB RECORD
   // Written only with a new job and qualified by active_reg, so no reset.
-  reg     [  TRK_N*OP_W-1:0] opcode_reg;
-  reg     [  TRK_N*CS_N-1:0] targets_reg;
-  reg     [  TRK_N*CS_N-1:0] presence_reg;
-  reg     [       TRK_N-1:0] owner_valid_reg;
-  reg     [  TRK_N*CS_W-1:0] owner_reg;
-  reg     [       TRK_N-1:0] dndp_reg;
-  reg     [ TRK_N*SEQ_W-1:0] seq_reg;  // timer sequence number at issue
-  reg     [TRK_N*LINE_W-1:0] addr_reg;
-  reg     [ TRK_N*NID_W-1:0] fwd_nid_reg;
-  reg     [ TRK_N*TXN_W-1:0] fwd_txn_reg;
-  reg     [       TRK_N-1:0] ret_to_src_reg;
-  reg     [       TRK_N-1:0] dngtsd_reg;
-  reg     [TRK_N*LPID_W-1:0] lpid_reg;
-  reg     [       TRK_N-1:0] lpid_valid_reg;
+  reg [TRK_N*OP_W-1:0] opcode_reg;
+  reg [TRK_N*CS_N-1:0] targets_reg;
+  reg [TRK_N*CS_N-1:0] presence_reg;
+  reg [TRK_N-1:0] owner_valid_reg;
+  reg [TRK_N*CS_W-1:0] owner_reg;
+  reg [TRK_N-1:0] dndp_reg;
+  reg [TRK_N*SEQ_W-1:0] seq_reg;  // timer sequence number at issue
+  reg [TRK_N*LINE_W-1:0] addr_reg;
+  reg [TRK_N*NID_W-1:0] fwd_nid_reg;
+  reg [TRK_N*TXN_W-1:0] fwd_txn_reg;
+  reg [TRK_N-1:0] ret_to_src_reg;
+  reg [TRK_N-1:0] dngtsd_reg;
+  reg [TRK_N*LPID_W-1:0] lpid_reg;
+  reg [TRK_N-1:0] lpid_valid_reg;
+  reg [TRK_N-1:0] stash_reg;  // one target takes the stash opcode
+  reg [TRK_N*CS_W-1:0] stash_slot_reg;
+  reg [TRK_N*OP_W-1:0] stash_op_reg;
+  reg [TRK_N*RQOP_W-1:0] req_op_reg;  // request opcode and TxnID for fault records
+  reg [TRK_N*TXN_W-1:0] req_txn_reg;
 
   // First beat of the owner's data answer, qualified by accepted_reg.
-  reg     [TRK_N*HEAD_W-1:0] head_reg;
-  reg     [       TRK_N-1:0] head_beat_reg;
+  reg [TRK_N*HEAD_W-1:0] head_reg;
+  reg [TRK_N-1:0] head_beat_reg;
 
-  wire    [        CS_N-1:0] one = {{(CS_N - 1) {1'b0}}, 1'b1};
+  wire [CS_N-1:0] one = {{(CS_N - 1) {1'b0}}, 1'b1};
+
+  // PER-TARGET OPCODE
+  // A job may carry one stash target beside its other targets. That target
+  // gets the stash opcode, DoNotDataPull 0 and the StashLPID fields.
+  wire rsp_stash = stash_reg[rsp_trk] && (stash_slot_reg[rsp_trk*CS_W+:CS_W] == rsp_slot);
+  wire dat_stash = stash_reg[dat_trk] && (stash_slot_reg[dat_trk*CS_W+:CS_W] == dat_slot);
+  wire s1_stash = stash_reg[s1_trk] && (stash_slot_reg[s1_trk*CS_W+:CS_W] == s1_slot);
 
   // READ PORTS
-  assign rsp_active      = active_reg[rsp_trk];
-  assign rsp_sent        = targets_reg[{rsp_trk, rsp_slot}] && !unsent_reg[{rsp_trk, rsp_slot}];
-  assign rsp_waiting     = waiting_reg[{rsp_trk, rsp_slot}];
-  assign rsp_half        = half_reg[{rsp_trk, rsp_slot}];
-  assign rsp_is_owner    = owner_valid_reg[rsp_trk] && (owner_reg[rsp_trk*CS_W+:CS_W] == rsp_slot);
+  assign rsp_active = active_reg[rsp_trk];
+  assign rsp_sent = targets_reg[{rsp_trk, rsp_slot}] && !unsent_reg[{rsp_trk, rsp_slot}];
+  assign rsp_waiting = waiting_reg[{rsp_trk, rsp_slot}];
+  assign rsp_half = half_reg[{rsp_trk, rsp_slot}];
+  assign rsp_is_owner = owner_valid_reg[rsp_trk] && (owner_reg[rsp_trk*CS_W+:CS_W] == rsp_slot);
   assign rsp_in_presence = presence_reg[{rsp_trk, rsp_slot}];
-  assign rsp_dndp        = dndp_reg[rsp_trk];
-  assign rsp_snp_opcode  = opcode_reg[rsp_trk*OP_W+:OP_W];
-  assign rsp_addr        = addr_reg[rsp_trk*LINE_W+:LINE_W];
+  assign rsp_dndp = dndp_reg[rsp_trk] && !rsp_stash;
+  assign rsp_snp_opcode  = rsp_stash ? stash_op_reg[rsp_trk*OP_W+:OP_W] :
+      opcode_reg[rsp_trk*OP_W+:OP_W];
+  assign rsp_addr = addr_reg[rsp_trk*LINE_W+:LINE_W];
 
-  assign dat_active      = active_reg[dat_trk];
-  assign dat_sent        = targets_reg[{dat_trk, dat_slot}] && !unsent_reg[{dat_trk, dat_slot}];
-  assign dat_waiting     = waiting_reg[{dat_trk, dat_slot}];
-  assign dat_half        = half_reg[{dat_trk, dat_slot}];
-  assign dat_is_owner    = owner_valid_reg[dat_trk] && (owner_reg[dat_trk*CS_W+:CS_W] == dat_slot);
+  assign dat_active = active_reg[dat_trk];
+  assign dat_sent = targets_reg[{dat_trk, dat_slot}] && !unsent_reg[{dat_trk, dat_slot}];
+  assign dat_waiting = waiting_reg[{dat_trk, dat_slot}];
+  assign dat_half = half_reg[{dat_trk, dat_slot}];
+  assign dat_is_owner = owner_valid_reg[dat_trk] && (owner_reg[dat_trk*CS_W+:CS_W] == dat_slot);
   assign dat_in_presence = presence_reg[{dat_trk, dat_slot}];
-  assign dat_dndp        = dndp_reg[dat_trk];
-  assign dat_accepted    = accepted_reg[dat_trk];
-  assign dat_snp_opcode  = opcode_reg[dat_trk*OP_W+:OP_W];
-  assign dat_addr        = addr_reg[dat_trk*LINE_W+:LINE_W];
+  assign dat_dndp = dndp_reg[dat_trk] && !dat_stash;
+  assign dat_accepted = accepted_reg[dat_trk];
+  assign dat_snp_opcode  = dat_stash ? stash_op_reg[dat_trk*OP_W+:OP_W] :
+      opcode_reg[dat_trk*OP_W+:OP_W];
+  assign dat_addr = addr_reg[dat_trk*LINE_W+:LINE_W];
 
   // The second beat must repeat the first beat's Opcode, Resp and FwdState
   // and carry the other DataID.
   wire [HEAD_W-1:0] dat_head = {dat_opcode, dat_resp, dat_fwd_state};
   wire [HEAD_W-1:0] dat_first_head = head_reg[dat_trk*HEAD_W+:HEAD_W];
-  assign dat_same_header  = (dat_head == dat_first_head) && (dat_beat != head_beat_reg[dat_trk]);
+  assign dat_same_header = (dat_head == dat_first_head) && (dat_beat != head_beat_reg[dat_trk]);
 
-  assign timer_active     = active_reg[timer_trk];
-  assign timer_waiting    = waiting_reg[{timer_trk, timer_slot}];
-  assign timer_issue_seq  = seq_reg[timer_trk*SEQ_W+:SEQ_W];
-  assign timer_snp_opcode = opcode_reg[timer_trk*OP_W+:OP_W];
-  assign timer_addr       = addr_reg[timer_trk*LINE_W+:LINE_W];
+  assign timer_active = active_reg[timer_trk];
+  assign timer_waiting = waiting_reg[{timer_trk, timer_slot}];
+  assign timer_issue_seq = seq_reg[timer_trk*SEQ_W+:SEQ_W];
+  assign timer_req_opcode = req_op_reg[timer_trk*RQOP_W+:RQOP_W];
+  assign timer_req_txn = req_txn_reg[timer_trk*TXN_W+:TXN_W];
+  assign timer_addr = addr_reg[timer_trk*LINE_W+:LINE_W];
 
-  assign s1_opcode        = opcode_reg[s1_trk*OP_W+:OP_W];
-  assign s1_addr          = addr_reg[s1_trk*LINE_W+:LINE_W];
-  assign s1_fwd_nid       = fwd_nid_reg[s1_trk*NID_W+:NID_W];
-  assign s1_fwd_txn       = fwd_txn_reg[s1_trk*TXN_W+:TXN_W];
-  assign s1_ret_to_src    = ret_to_src_reg[s1_trk];
-  assign s1_dngtsd        = dngtsd_reg[s1_trk];
-  assign s1_dndp          = dndp_reg[s1_trk];
-  assign s1_lpid          = lpid_reg[s1_trk*LPID_W+:LPID_W];
-  assign s1_lpid_valid    = lpid_valid_reg[s1_trk];
+  assign s1_opcode = s1_stash ? stash_op_reg[s1_trk*OP_W+:OP_W] : opcode_reg[s1_trk*OP_W+:OP_W];
+  assign s1_addr = addr_reg[s1_trk*LINE_W+:LINE_W];
+  assign s1_fwd_nid = fwd_nid_reg[s1_trk*NID_W+:NID_W];
+  assign s1_fwd_txn = fwd_txn_reg[s1_trk*TXN_W+:TXN_W];
+  assign s1_ret_to_src = ret_to_src_reg[s1_trk];
+  assign s1_dngtsd = dngtsd_reg[s1_trk];
+  assign s1_dndp = dndp_reg[s1_trk] && !s1_stash;
+  assign s1_lpid = s1_dndp ? {LPID_W{1'b0}} : lpid_reg[s1_trk*LPID_W+:LPID_W];
+  assign s1_lpid_valid = !s1_dndp && lpid_valid_reg[s1_trk];
 
   // SEND PICK
   reg [TRK_N-1:0] send_request;
@@ -495,6 +518,11 @@ module mhn_se_jobs #(
       dngtsd_reg[trk_snp_trk] <= trk_snp_dngtsd;
       lpid_reg[trk_snp_trk*LPID_W+:LPID_W] <= trk_snp_lpid;
       lpid_valid_reg[trk_snp_trk] <= trk_snp_lpid_valid;
+      stash_reg[trk_snp_trk] <= trk_snp_stash;
+      stash_slot_reg[trk_snp_trk*CS_W+:CS_W] <= trk_snp_stash_slot;
+      stash_op_reg[trk_snp_trk*OP_W+:OP_W] <= trk_snp_stash_opcode;
+      req_op_reg[trk_snp_trk*RQOP_W+:RQOP_W] <= trk_snp_req_opcode;
+      req_txn_reg[trk_snp_trk*TXN_W+:TXN_W] <= trk_snp_req_txn;
     end
     if (dat_first_ok) begin
       head_reg[dat_trk*HEAD_W+:HEAD_W] <= dat_head;

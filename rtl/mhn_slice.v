@@ -185,6 +185,11 @@ module mhn_slice (
   wire [`MHN_TXN_W-1:0]             se_done_pull_txn;
   wire                              se_done_timeout;
   wire                              se_done_owner_lost;
+  wire                              trk_snp_stash;
+  wire [`MHN_CSLOT_W-1:0]           trk_snp_stash_slot;
+  wire [`MHN_SNP_OP_W-1:0]          trk_snp_stash_opcode;
+  wire [`MHN_REQ_OP_W-1:0]          trk_snp_req_opcode;
+  wire [`MHN_TXN_W-1:0]             trk_snp_req_txn;
   wire                              se_rin_valid;
   wire [`MHN_RSP_W-1:0]             se_rin_flit;
   wire                              trk_rin_take;
@@ -280,6 +285,8 @@ module mhn_slice (
   wire [`MHN_REQ_OP_W-1:0]          trk_pe_opcode;
   wire [`MHN_SLOT_W-1:0]            trk_pe_slot;
   wire                              trk_pe_trusted;
+  wire                              trk_pe_stash;
+  wire                              trk_pe_pull;
   wire                              trk_pe_bi_free;
   wire                              trk_pe_bi_valid;
   wire [`MHN_TRK_W-1:0]             trk_pe_bi_trk;
@@ -441,6 +448,11 @@ module mhn_slice (
       .trk_snp_presence         (trk_snp_presence),
       .trk_snp_owner_valid      (trk_snp_owner_valid),
       .trk_snp_owner            (trk_snp_owner),
+      .trk_snp_stash            (trk_snp_stash),
+      .trk_snp_stash_slot       (trk_snp_stash_slot),
+      .trk_snp_stash_opcode     (trk_snp_stash_opcode),
+      .trk_snp_req_opcode       (trk_snp_req_opcode),
+      .trk_snp_req_txn          (trk_snp_req_txn),
       .se_done_valid            (se_done_valid),
       .se_done_trk              (se_done_trk),
       .se_done_data             (se_done_data),
@@ -507,6 +519,8 @@ module mhn_slice (
       .trk_pe_opcode(trk_pe_opcode),
       .trk_pe_slot(trk_pe_slot),
       .trk_pe_trusted(trk_pe_trusted),
+      .trk_pe_stash(trk_pe_stash),
+      .trk_pe_pull(trk_pe_pull),
       .trk_pe_bi_free(trk_pe_bi_free),
       .trk_pe_bi_valid(trk_pe_bi_valid),
       .trk_pe_bi_trk(trk_pe_bi_trk),
@@ -592,6 +606,8 @@ module mhn_slice (
       .trk_pe_opcode(trk_pe_opcode),
       .trk_pe_slot(trk_pe_slot),
       .trk_pe_trusted(trk_pe_trusted),
+      .trk_pe_stash(trk_pe_stash),
+      .trk_pe_pull(trk_pe_pull),
       .trk_pe_bi_free(trk_pe_bi_free),
       .trk_pe_bi_valid(trk_pe_bi_valid),
       .trk_pe_bi_trk(trk_pe_bi_trk),
@@ -642,6 +658,7 @@ module mhn_slice (
       .se_done_data(se_done_data),
       .se_done_dirty(se_done_dirty),
       .se_done_fwded(se_done_fwded),
+      .se_done_pull(se_done_pull),
       .se_done_owner_lost(se_done_owner_lost)
   );
 
@@ -746,6 +763,11 @@ module mhn_slice (
       .trk_snp_presence   (trk_snp_presence),
       .trk_snp_owner_valid(trk_snp_owner_valid),
       .trk_snp_owner      (trk_snp_owner),
+      .trk_snp_stash      (trk_snp_stash),
+      .trk_snp_stash_slot (trk_snp_stash_slot),
+      .trk_snp_stash_opcode(trk_snp_stash_opcode),
+      .trk_snp_req_opcode (trk_snp_req_opcode),
+      .trk_snp_req_txn    (trk_snp_req_txn),
       .se_done_valid      (se_done_valid),
       .se_done_trk        (se_done_trk),
       .se_done_data       (se_done_data),

@@ -48,6 +48,8 @@ module mhn_tracker_chain (
     input  wire [              `MHN_TRK_W-1:0] st_cmp_trk,
     input  wire                                st_cmp_pull,
     input  wire [           `MHN_REQ_OP_W-1:0] st_cmp_pull_opcode,
+    input  wire                                wp_go,
+    input  wire [              `MHN_TRK_W-1:0] wp_idx,
     input  wire [              `MHN_TRK_N-1:0] rel,
     input  wire [              `MHN_TRK_N-1:0] mwo_reg,
     input  wire [              `MHN_TRK_N-1:0] fwd_keep,
@@ -386,6 +388,15 @@ module mhn_tracker_chain (
       if (st_cmp_valid && st_cmp_pull && (st_cmp_trk == i[TW-1:0])) begin
         pull_next[i]   = 1'b1;
         pullop_next[i] = st_cmp_pull_opcode;
+        lkpend_next[i] = 1'b1;
+        lkdone_next[i] = 1'b0;
+        wayv_next[i]   = 1'b0;
+      end
+
+      // pulled WriteUnique*Stash: the second lookup records the stashee
+      if (wp_go && (wp_idx == i[TW-1:0])) begin
+        pull_next[i]   = 1'b1;
+        pullop_next[i] = op_reg[i];
         lkpend_next[i] = 1'b1;
         lkdone_next[i] = 1'b0;
         wayv_next[i]   = 1'b0;

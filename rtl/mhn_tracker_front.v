@@ -26,6 +26,8 @@ module mhn_tracker_front (
     output wire [             `MHN_LINE_W-1:0] trk_lk_addr,
     output wire [            `MHN_SF_WAYS-1:0] trk_pin_ways,
     input  wire                                sf_res_valid,
+    input  wire                                sf_res_hit,
+    input  wire [            `MHN_CSLOT_N-1:0] sf_res_presence,
     input  wire [             `MHN_LINE_W-1:0] sf_res_victim_addr,
     input  wire                                sf_pz_valid,
     input  wire [             `MHN_LINE_W-1:0] sf_pz_addr,
@@ -36,6 +38,8 @@ module mhn_tracker_front (
     output wire [           `MHN_REQ_OP_W-1:0] trk_pe_opcode,
     output wire [             `MHN_SLOT_W-1:0] trk_pe_slot,
     output wire                                trk_pe_trusted,
+    output wire                                trk_pe_stash,
+    output wire                                trk_pe_pull,
     output wire                                trk_pe_bi_free,
     output wire                                trk_pe_bi_valid,
     output wire [              `MHN_TRK_W-1:0] trk_pe_bi_trk,
@@ -307,13 +311,23 @@ module mhn_tracker_front (
   assign trk_st_ok       = stok_reg[lk4_trk_reg];
   assign trk_st_slot     = stslot_of[lk4_trk_reg];
 
-  assign l4_redo         = trk_pe_valid & pe_redo;
-  assign l4_go           = l4 & ~l4_redo;
-  assign l4_pe           = trk_pe_valid & ~pe_redo;
+  // WriteUnique*Stash offer: usable target that the lookup does not find in P
+  wire is_wu_stash = (r4_op_reg == `MHN_OP_WRITE_UNIQUE_FULL_STASH) ||
+      (r4_op_reg == `MHN_OP_WRITE_UNIQUE_PTL_STASH);
+  wire [`MHN_CSLOT_W-1:0] l4_stslot = stslot_of[lk4_trk_reg];
+  wire [`MHN_CSLOT_N-1:0] l4_stbit = {{(`MHN_CSLOT_N - 1) {1'b0}}, 1'b1} << l4_stslot;
+  wire l4_st_held = sf_res_hit & (|(sf_res_presence & l4_stbit));
+  assign trk_pe_stash = is_wu_stash & ~r4_pull_reg & stok_reg[lk4_trk_reg] &
+      ~er_quarantined[{1'b0, l4_stslot}] & ~l4_st_held;
+  assign trk_pe_pull = r4_pull_reg;
+
+  assign l4_redo = trk_pe_valid & pe_redo;
+  assign l4_go = l4 & ~l4_redo;
+  assign l4_pe = trk_pe_valid & ~pe_redo;
 
   // victim chain: the back-invalidation goes ahead of the line's head
-  assign vic_head        = cam_vic & valid_reg & active_reg & head_reg;
-  assign vic_chain       = |vic_head;
+  assign vic_head = cam_vic & valid_reg & active_reg & head_reg;
+  assign vic_chain = |vic_head;
   always @(*) begin : comb_5
     integer i5;
     vic_idx = {TW{1'b0}};

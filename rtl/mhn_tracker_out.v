@@ -21,6 +21,8 @@ module mhn_tracker_out (
     input  wire [            `MHN_CSLOT_N-1:0] pe_snp_targets,
     input  wire                                pe_snp_fwd,
     input  wire                                st_snp_valid,
+    input  wire                                pe_stash,
+    input  wire [            `MHN_CSLOT_W-1:0] pe_stash_slot,
     input  wire [           `MHN_SNP_OP_W-1:0] st_snp_opcode,
     input  wire [            `MHN_CSLOT_N-1:0] st_snp_targets,
     input  wire                                pe_l4_valid,
@@ -44,6 +46,11 @@ module mhn_tracker_out (
     output wire [            `MHN_CSLOT_N-1:0] trk_snp_presence,
     output wire                                trk_snp_owner_valid,
     output wire [            `MHN_CSLOT_W-1:0] trk_snp_owner,
+    output wire                                trk_snp_stash,
+    output wire [            `MHN_CSLOT_W-1:0] trk_snp_stash_slot,
+    output wire [           `MHN_SNP_OP_W-1:0] trk_snp_stash_opcode,
+    output wire [           `MHN_REQ_OP_W-1:0] trk_snp_req_opcode,
+    output wire [              `MHN_TXN_W-1:0] trk_snp_req_txn,
     // data sends
     output wire                                trk_ds_valid,
     output wire [              `MHN_TRK_W-1:0] trk_ds_trk,
@@ -97,6 +104,7 @@ module mhn_tracker_out (
     input  wire [              `MHN_TRK_N-1:0] newest_reg,
     input  wire [              `MHN_TRK_N-1:0] whole,
     input  wire [              `MHN_TRK_N-1:0] nofwd_reg,
+    input  wire [              `MHN_TRK_N-1:0] wup_reg,
     input  wire [              `MHN_TRK_N-1:0] dslv_reg,
     input  wire [   `MHN_TRK_N*`MHN_TRK_W-1:0] dsl_flat,
     // entry state
@@ -239,7 +247,17 @@ module mhn_tracker_out (
   assign trk_snp_trk = l4_snp ? lk4_trk_reg : bs_idx;
   assign trk_snp_opcode      = l4_snp ? (st_path ? st_snp_opcode : pe_snp_opcode) :
       `MHN_SNP_CLEAN_INVALID;
-  assign trk_snp_targets = l4_snp ? (st_path ? st_snp_targets : pe_snp_targets) : bpres_of[bs_idx];
+  // A WriteUnique*Stash offer joins the stashee to the invalidating job.
+  wire l4_wu_stash = l4_snp & ~st_path & pe_stash;
+  wire [`MHN_CSLOT_N-1:0] pe_stash_bit = {{(`MHN_CSLOT_N - 1) {1'b0}}, 1'b1} << pe_stash_slot;
+  assign trk_snp_targets = l4_snp ? (st_path ? st_snp_targets :
+      (pe_snp_targets | (pe_stash ? pe_stash_bit : {`MHN_CSLOT_N{1'b0}}))) : bpres_of[bs_idx];
+  assign trk_snp_stash = l4_wu_stash;
+  assign trk_snp_stash_slot = pe_stash_slot;
+  assign trk_snp_stash_opcode = (op_of[lk4_trk_reg] == `MHN_OP_WRITE_UNIQUE_FULL_STASH) ?
+      `MHN_SNP_MAKE_INVALID_STASH : `MHN_SNP_UNIQUE_STASH;
+  assign trk_snp_req_opcode = op_of[trk_snp_trk];
+  assign trk_snp_req_txn = txn_of[trk_snp_trk];
   assign trk_snp_addr = addr_of[trk_snp_trk];
   assign trk_snp_fwd = l4_snp & ~st_path & pe_snp_fwd;
   assign trk_snp_fwd_nid = dt_nid_of[lk4_trk_reg];
@@ -261,7 +279,7 @@ module mhn_tracker_out (
   // Only stash snoops may be answered with a DataPull.
   assign trk_snp_dndp = ~(l4_snp & st_path);
   assign trk_snp_lpid = lpid_of[lk4_trk_reg];
-  assign trk_snp_lpid_valid = l4_snp & st_path & lpidv_reg[lk4_trk_reg];
+  assign trk_snp_lpid_valid = l4_snp & (st_path | pe_stash) & lpidv_reg[lk4_trk_reg];
   assign trk_snp_presence    = l4_snp ? (sf_res_hit ? sf_res_presence : {`MHN_CSLOT_N{1'b0}}) :
       bpres_of[bs_idx];
   assign trk_snp_owner_valid = l4_snp ? (sf_res_hit & sf_res_owner_valid) : bownv_reg[bs_idx];
@@ -325,14 +343,17 @@ module mhn_tracker_out (
       |chk_src_vec & ~(mi_mw_done_valid & (mi_mw_done_trk == chk_src));
 
   // MEMORY READ OUTPUT
-  wire l4_act_rd = pe_l4_valid & pe_l4_rd & ~pe_l4_pz & ~r4_block_reg & ~l4_oq;
+  // A pulled WriteUnique*Stash whose line is already whole reads nothing.
+  wire l4_act_rd = pe_l4_valid & pe_l4_rd & ~pe_l4_pz & ~r4_block_reg & ~l4_oq &
+      ~(wup_reg[lk4_trk_reg] & whole[lk4_trk_reg]);
   assign l4_mr = l4_go & l4_act_rd;
   wire [TW-1:0] mr_idx = l4_mr ? lk4_trk_reg : chk_idx;
   wire mr_pz = ~l4_mr & pzq_reg[chk_idx];
   assign trk_mr_valid = l4_mr | chk_mr;
   assign trk_mr_trk   = mr_idx;
   assign trk_mr_addr  = addr_of[mr_idx];
-  assign trk_mr_ct    = ~mr_pz & ~isat_reg[mr_idx];
+  // Memory only fills a pulled write's line, so nothing cuts through.
+  assign trk_mr_ct    = ~mr_pz & ~isat_reg[mr_idx] & ~wup_reg[mr_idx];
   assign trk_mr_tgt   = dt_nid_of[mr_idx];
   assign trk_mr_txn   = dt_txn_of[mr_idx];
   assign trk_mr_resp  = l4_mr ? pe_l4_grant : grant_of[mr_idx];

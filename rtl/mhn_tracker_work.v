@@ -69,6 +69,10 @@ module mhn_tracker_work (
     input  wire                                se_done_data,
     input  wire                                se_done_dirty,
     input  wire                                se_done_owner_lost,
+    input  wire                                se_done_pull,
+    input  wire                                pe_stash,
+    input  wire                                wp_go,
+    input  wire [              `MHN_TRK_W-1:0] wp_idx,
     input  wire                                st_cmp_valid,
     input  wire [              `MHN_TRK_W-1:0] st_cmp_trk,
     input  wire                                st_cmp_fu_valid,
@@ -171,6 +175,8 @@ module mhn_tracker_work (
     output reg  [              `MHN_TRK_N-1:0] newest_reg,
     output wire [              `MHN_TRK_N-1:0] whole,
     output reg  [              `MHN_TRK_N-1:0] nofwd_reg,
+    output reg  [              `MHN_TRK_N-1:0] wpl_reg,
+    output reg  [              `MHN_TRK_N-1:0] wup_reg,
     output reg  [              `MHN_TRK_N-1:0] keep_reg,
     output reg  [              `MHN_TRK_N-1:0] dslv_reg,
     output wire [   `MHN_TRK_N*`MHN_TRK_W-1:0] dsl_flat
@@ -261,6 +267,10 @@ module mhn_tracker_work (
   reg [1:0] wfull_next[0:N-1];
   reg [N-1:0] nofwd_next;  // partial snoop data in the line, so memory must merge
   reg [N-1:0] keep_next;  // a send from this posted line is in progress
+  reg [N-1:0] wus_reg;  // WriteUnique*Stash offer outstanding
+  reg [N-1:0] wus_next;
+  reg [N-1:0] wpl_next;  // pulled, second lookup not yet launched
+  reg [N-1:0] wup_next;  // pulled: the line goes to the stashee, never to memory
   reg [N-1:0] dslv_next;  // queued or running send reads another entry's line
   reg [TW-1:0] dsl_reg[0:N-1];
   reg [TW-1:0] dsl_next[0:N-1];
@@ -350,6 +360,9 @@ module mhn_tracker_work (
     swhole_next  = swhole_reg;
     nofwd_next   = nofwd_reg;
     keep_next    = keep_reg;
+    wus_next     = wus_reg;
+    wpl_next     = wpl_reg;
+    wup_next     = wup_reg;
     dslv_next    = dslv_reg;
     a_sel        = 1'b0;
     a_here       = 1'b0;
@@ -421,6 +434,9 @@ module mhn_tracker_work (
         nofwd_next[i]   = 1'b0;
         keep_next[i]    = 1'b0;
         dslv_next[i]    = 1'b0;
+        wus_next[i]     = 1'b0;
+        wpl_next[i]     = 1'b0;
+        wup_next[i]     = 1'b0;
         err_next[i]     = `MHN_ERR_OK;
         grant_next[i]   = `MHN_ST_I;
       end
@@ -458,6 +474,9 @@ module mhn_tracker_work (
           end
           if (l4_snp) begin
             snp_next[i] = 1'b1;
+          end
+          if (l4_pe && pe_stash) begin
+            wus_next[i] = 1'b1;
           end
           if (r4_expack && !st_path) begin
             ack_next[i] = 1'b1;
@@ -505,7 +524,10 @@ module mhn_tracker_work (
           dsp_next[i]     = 1'b1;
           dsbeats_next[i] = 2'b11;
         end
-        if (a_rd) begin
+        if (a_rd && a_sel && wup_reg[i] && whole[i]) begin
+          dsp_next[i]     = 1'b1;
+          dsbeats_next[i] = 2'b11;
+        end else if (a_rd) begin
           rdq_next[i] = 1'b1;
         end
         if (a_mw) begin
@@ -543,6 +565,19 @@ module mhn_tracker_work (
           ld_next[i]      = 1'b1;
           atdirty_next[i] = se_done_dirty;
         end
+        // The offer ends with the job. A pull keeps the write in the line,
+        // which memory may only fill, and holds it for the stashee.
+        if (wus_reg[i]) begin
+          wus_next[i] = 1'b0;
+          if (se_done_pull) begin
+            wpl_next[i]   = 1'b1;
+            wup_next[i]   = 1'b1;
+            nofwd_next[i] = 1'b1;
+          end
+        end
+      end
+      if (wp_go && (wp_idx == i[TW-1:0])) begin
+        wpl_next[i] = 1'b0;
       end
       if (st_cmp_valid && st_cmp_fu_valid && (st_cmp_trk == i[TW-1:0])) begin
         fu_next[i]     = 1'b1;
@@ -585,7 +620,7 @@ module mhn_tracker_work (
             if (snp_reg[i] || (l4_snp && (lk4_trk == i[TW-1:0]))) begin
               wpend_next[i] = 1'b1;
               wskip_next[i] = 1'b0;
-            end else begin
+            end else if (!wup_reg[i]) begin
               mwp_next[i]  = 1'b1;
               mwpz_next[i] = 1'b0;
             end
@@ -716,6 +751,13 @@ module mhn_tracker_work (
       if (db_ds_done_valid && (db_ds_done_trk == i[TW-1:0])) begin
         dso_next[i]  = 1'b0;
         dslv_next[i] = 1'b0;
+        // R's Comp follows the CompData to the stashee
+        if (wup_reg[i]) begin
+          fu_next[i]     = 1'b1;
+          fuop_next[i]   = `MHN_RSP_COMP;
+          fucond_next[i] = FU_NOW;
+          bclr_next[i]   = 1'b0;
+        end
       end
 
       // memory write; the newest post of an address hides the older ones
@@ -768,6 +810,12 @@ module mhn_tracker_work (
           fltol_next[i] = 1'b0;
         end
       end
+
+      // a pulled write is never posted
+      if (wup_next[i]) begin
+        wpend_next[i] = 1'b0;
+        wskip_next[i] = 1'b0;
+      end
     end
   end
 
@@ -809,6 +857,9 @@ module mhn_tracker_work (
       newest_reg  <= {N{1'b0}};
       swhole_reg  <= {N{1'b0}};
       nofwd_reg   <= {N{1'b0}};
+      wus_reg     <= {N{1'b0}};
+      wpl_reg     <= {N{1'b0}};
+      wup_reg     <= {N{1'b0}};
       keep_reg    <= {N{1'b0}};
       dslv_reg    <= {N{1'b0}};
       for (i2 = 0; i2 < N; i2 = i2 + 1) begin
@@ -851,6 +902,9 @@ module mhn_tracker_work (
       newest_reg  <= newest_next;
       swhole_reg  <= swhole_next;
       nofwd_reg   <= nofwd_next;
+      wus_reg     <= wus_next;
+      wpl_reg     <= wpl_next;
+      wup_reg     <= wup_next;
       keep_reg    <= keep_next;
       dslv_reg    <= dslv_next;
       for (i2 = 0; i2 < N; i2 = i2 + 1) begin

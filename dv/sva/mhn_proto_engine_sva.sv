@@ -7,6 +7,7 @@ module mhn_proto_engine_sva (
     input logic                     rst_n,
     input logic [  `MHN_SLOT_N-1:0] er_node_trusted,
     input logic                     trk_pe_valid,
+    input logic                     trk_pe_stash,
     input logic [  `MHN_SLOT_W-1:0] trk_pe_slot,
     input logic [`MHN_REQ_OP_W-1:0] trk_pe_opcode,
     input logic                     sf_res_hit,
@@ -43,8 +44,9 @@ module mhn_proto_engine_sva (
                                            pe_l4_valid || pe_redo) |-> trk_pe_valid);
   a_redo_quiet :
   assert property (pe_redo |-> !pe_upd_valid && !pe_snp_valid && !pe_bi_valid && !pe_l4_valid);
+  // A WriteUnique*Stash offer may have no target here; the tracker adds the stashee.
   a_snp_targets_nonzero :
-  assert property (pe_snp_valid |-> pe_snp_targets != '0);
+  assert property (pe_snp_valid && !trk_pe_stash |-> pe_snp_targets != '0);
   // Only an atomic snoops its own requester.
   a_snp_not_requester :
   assert property (pe_snp_valid && (trk_pe_opcode < `MHN_OP_ATOMIC_STORE) |->
@@ -54,7 +56,8 @@ module mhn_proto_engine_sva (
                    (pe_snp_opcode == `MHN_SNP_UNIQUE) && !pe_snp_fwd &&
                    (pe_snp_targets == sf_res_presence));
   a_snp_in_presence :
-  assert property (pe_snp_valid |-> sf_res_hit && ((pe_snp_targets & ~sf_res_presence) == '0));
+  assert property (pe_snp_valid |-> (sf_res_hit || trk_pe_stash) &&
+                   ((pe_snp_targets & ~sf_res_presence) == '0));
   a_fwd_owner_only :
   assert property (pe_snp_valid && pe_snp_fwd |->
       sf_res_owner_valid && (pe_snp_targets == (16'h1 << sf_res_owner)));

@@ -50,6 +50,11 @@ module tb_snoop_engine;
   logic [          `MHN_CSLOT_N-1:0] trk_snp_presence = '0;
   logic                              trk_snp_owner_valid = 1'b0;
   logic [          `MHN_CSLOT_W-1:0] trk_snp_owner = '0;
+  logic                              trk_snp_stash = 1'b0;
+  logic [          `MHN_CSLOT_W-1:0] trk_snp_stash_slot = '0;
+  logic [         `MHN_SNP_OP_W-1:0] trk_snp_stash_opcode = '0;
+  logic [         `MHN_REQ_OP_W-1:0] trk_snp_req_opcode = '0;
+  logic [            `MHN_TXN_W-1:0] trk_snp_req_txn = '0;
   logic                              se_done_valid;
   logic [            `MHN_TRK_W-1:0] se_done_trk;
   logic                              se_done_data;
@@ -78,6 +83,9 @@ module tb_snoop_engine;
     return (slot < 16) ? 'h100 + slot : 'h200 + slot;
   endfunction
   localparam int UnknownNid = 'h555;
+  // request opcode and TxnID handed over with every job
+  localparam logic [`MHN_REQ_OP_W-1:0] ReqOp = 7'h07;
+  localparam int ReqTxnBase = 'h900;
 
   always #1 clk = ~clk;
 
@@ -235,25 +243,33 @@ module tb_snoop_engine;
     return tag;
   endfunction
 
+  logic [`MHN_FLT_W-1:0] last_flt;
+
   // DIRECTED HELPERS
   task automatic issue(int trk, logic [4:0] op, logic [15:0] tgt, logic [15:0] pres, bit ov,
-                       int own, bit fwd = 0, bit dndp = 0);
+                       int own, bit fwd = 0, bit dndp = 0, bit stash = 0, int stash_slot = 0,
+                       logic [4:0] stash_op = '0);
     @(negedge clk);
-    trk_snp_valid       <= 1'b1;
-    trk_snp_trk         <= trk;
-    trk_snp_opcode      <= op;
-    trk_snp_targets     <= tgt;
-    trk_snp_addr        <= 42'h123_4567_89A + trk;
-    trk_snp_fwd         <= fwd;
-    trk_snp_fwd_nid     <= fwd ? 11'h155 : 11'h0;
-    trk_snp_fwd_txn     <= fwd ? 12'hABC : 12'h0;
-    trk_snp_dngtsd      <= 1'b1;
-    trk_snp_dndp        <= dndp;
-    trk_snp_presence    <= pres;
-    trk_snp_owner_valid <= ov;
-    trk_snp_owner       <= own;
-    trk_snp_lpid        <= 5'd3;
-    trk_snp_lpid_valid  <= 1'b1;
+    trk_snp_valid        <= 1'b1;
+    trk_snp_stash        <= stash;
+    trk_snp_stash_slot   <= stash_slot;
+    trk_snp_stash_opcode <= stash_op;
+    trk_snp_req_opcode   <= ReqOp;
+    trk_snp_req_txn      <= ReqTxnBase + trk;
+    trk_snp_trk          <= trk;
+    trk_snp_opcode       <= op;
+    trk_snp_targets      <= tgt;
+    trk_snp_addr         <= 42'h123_4567_89A + trk;
+    trk_snp_fwd          <= fwd;
+    trk_snp_fwd_nid      <= fwd ? 11'h155 : 11'h0;
+    trk_snp_fwd_txn      <= fwd ? 12'hABC : 12'h0;
+    trk_snp_dngtsd       <= 1'b1;
+    trk_snp_dndp         <= dndp;
+    trk_snp_presence     <= pres;
+    trk_snp_owner_valid  <= ov;
+    trk_snp_owner        <= own;
+    trk_snp_lpid         <= 5'd3;
+    trk_snp_lpid_valid   <= 1'b1;
     @(negedge clk);
     trk_snp_valid <= 1'b0;
   endtask
@@ -284,6 +300,7 @@ module tb_snoop_engine;
     end
     begin
       flt_t r = flts.pop_front();
+      last_flt = r.f;
       check(r.f[`MHN_FLT_CLASS] == cls, $sformatf(
             "%s: class %0d, spec wants %0d", msg, r.f[`MHN_FLT_CLASS], cls));
       check(r.f[`MHN_FLT_NID] == src, $sformatf(
@@ -506,6 +523,36 @@ module tb_snoop_engine;
     expect_done(20, 0, 0, 0, 0, 1, 0, 0, "stash pull, second index");
     check(last_done.pull_txn == 12'h0C4, $sformatf(
           "stash pull, second index: done TxnID %0h, spec wants 0c4", last_done.pull_txn));
+    // a WriteUnique*Stash job: invalidating snoops plus one stash target
+    issue(21, `MHN_SNP_MAKE_INVALID, 16'h0804, 16'h0004, 0, 0, 0, 1, 1, 11,
+          `MHN_SNP_MAKE_INVALID_STASH);
+    begin
+      int n = 0;
+      while (snps.size() < 2 && n < 20) begin
+        tick();
+        n++;
+      end
+      check(snps.size() == 2, "stash job: two snoops");
+      if (snps.size() == 2) begin
+        check(snps[0].f[`MHN_SNP_TGT] == nid(2
+              ) && snps[0].f[`MHN_SNP_OPCODE] == `MHN_SNP_MAKE_INVALID &&
+                  snps[0].f[`MHN_SNP_DNDP] == 1'b1 && snps[0].f[`MHN_SNP_STASHLPIDV] == 1'b0,
+              "stash job: sharer gets SnpMakeInvalid with DoNotDataPull");
+        check(snps[1].f[`MHN_SNP_TGT] == nid(11
+              ) && snps[1].f[`MHN_SNP_OPCODE] == `MHN_SNP_MAKE_INVALID_STASH &&
+                  snps[1].f[`MHN_SNP_DNDP] == 1'b0 && snps[1].f[`MHN_SNP_STASHLPIDV] == 1'b1 &&
+                  snps[1].f[`MHN_SNP_STASHLPID] == 5'd3,
+              "stash job: stashee gets SnpMakeInvalidStash with its LPID");
+      end
+      snps.delete();
+    end
+    send_rsp(2, 21, `MHN_RSP_SNP_RESP, `MHN_ST_I, 3'b001);
+    expect_fault(`MHN_FC_BAD_DATAPULL, nid(2), 21, "DataPull from the sharer of a stash job", 1,
+                 21);
+    send_rsp(11, 21, `MHN_RSP_SNP_RESP, `MHN_ST_I, 3'b001, 12'h0E7);
+    expect_done(21, 0, 0, 0, 0, 1, 0, 0, "stash job pulled");
+    check(last_done.pull_txn == 12'h0E7, $sformatf(
+          "stash job: done TxnID %0h, spec wants 0e7", last_done.pull_txn));
     issue(18, `MHN_SNP_STASH_UNIQUE, 16'h0040, 16'h0000, 0, 0, 0, 1);
     drain_snps();
     send_rsp(6, 18, `MHN_RSP_SNP_RESP, `MHN_ST_I, 3'b001);
@@ -583,7 +630,12 @@ module tb_snoop_engine;
     tick(2);
     check(port_cycle[next_tag-1] == t0 + ToSnp + 1, $sformatf(
           "late answer valid at send + %0d", port_cycle[next_tag-1] - t0));
-    expect_fault(`MHN_FC_SNP_TIMEOUT, nid(5), 26, "owner timeout", 1, 26);
+    expect_fault(`MHN_FC_SNP_TIMEOUT, nid(5), ReqTxnBase + 26, "owner timeout", 1, 26);
+    check(last_flt[`MHN_FLT_OPCODE] == ReqOp, $sformatf(
+          "owner timeout: opcode %0h, spec wants the request opcode %0h",
+          last_flt[`MHN_FLT_OPCODE],
+          ReqOp
+          ));
     expect_done(26, 0, 0, 0, 0, 0, 1, 1, "owner timeout");
     expect_fault(`MHN_FC_QUARANTINED, nid(5), 26, "late answer finds the node quarantined");
     // the slot stays blocked until the error unit shows the quarantine
@@ -603,7 +655,7 @@ module tb_snoop_engine;
     issue(29, `MHN_SNP_UNIQUE, 16'h0002, 16'h0002, 1, 1);
     drain_snps();
     send_dat(1, 29, `MHN_DAT_SNP_RESP_DATA, `MHN_ST_I_PD, 0, 1, 1);
-    expect_fault(`MHN_FC_SNP_TIMEOUT, nid(1), 29, "half answer timeout", 1, 29);
+    expect_fault(`MHN_FC_SNP_TIMEOUT, nid(1), ReqTxnBase + 29, "half answer timeout", 1, 29);
     expect_done(29, 0, 0, 0, 0, 0, 1, 1, "half answer timeout");
     er_quarantined = 32'h0000_0002;
     tick(3);
@@ -1111,6 +1163,9 @@ module tb_snoop_engine;
     trk_snp_fwd_nid     <= j.fwd ? 11'h155 : 11'h0;
     trk_snp_fwd_txn     <= j.fwd ? 12'h123 : 12'h0;
     trk_snp_dndp        <= j.dndp;
+    trk_snp_stash       <= 1'b0;
+    trk_snp_req_opcode  <= ReqOp;
+    trk_snp_req_txn     <= ReqTxnBase + trk;
     trk_snp_presence    <= j.pres;
     trk_snp_owner_valid <= j.ov;
     trk_snp_owner       <= j.own;

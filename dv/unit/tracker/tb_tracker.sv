@@ -72,6 +72,11 @@ module tb_tracker;
   logic [`MHN_LPID_W-1:0] trk_snp_lpid;
   logic trk_snp_lpid_valid, trk_snp_owner_valid;
   logic [`MHN_CSLOT_W-1:0] trk_snp_owner;
+  logic trk_snp_stash;
+  logic [`MHN_CSLOT_W-1:0] trk_snp_stash_slot;
+  logic [`MHN_SNP_OP_W-1:0] trk_snp_stash_opcode;
+  logic [`MHN_REQ_OP_W-1:0] trk_snp_req_opcode;
+  logic [`MHN_TXN_W-1:0] trk_snp_req_txn;
   logic se_done_valid = 1'b0;
   logic [`MHN_TRK_W-1:0] se_done_trk = '0;
   logic se_done_data = 1'b0, se_done_dirty = 1'b0, se_done_fwded = 1'b0;
@@ -131,6 +136,7 @@ module tb_tracker;
 
   // engine wires
   logic trk_pe_valid, trk_pe_trusted, trk_pe_bi_free, trk_pe_bi_valid;
+  logic trk_pe_stash, trk_pe_pull;
   logic [`MHN_TRK_W-1:0] trk_pe_trk, trk_pe_bi_trk;
   logic [`MHN_REQ_OP_W-1:0] trk_pe_opcode;
   logic [  `MHN_SLOT_W-1:0] trk_pe_slot;
