@@ -37,8 +37,26 @@ function automatic bit fill_read(rm_line L);
   return 0;
 endfunction
 
+// A request that took its line data from the newest whole posted line and
+// has posted its own line may still read memory for that data once every
+// older write of the line has its B response, since memory then holds the
+// same bytes. The model computed it at once, so it has left the chain.
+function automatic rm_txn late_reader(rm_line L);
+  foreach (active[i]) begin
+    rm_txn a = active[i];
+    bit open = 0;
+    if (a.line != L.line || a.st != TS_ACCEPT || !a.released || a.pull || !a.w_applied) continue;
+    if (!a.need_data || a.ar_seen || a.got_sdata || a.fwded || posted_open(L, a.id)) continue;
+    foreach (L.wq[j]) if (L.wq[j].owner_id == a.id && !L.wq[j].covered) open = 1;
+    if (open) return a;
+  end
+  return null;
+endfunction
+
 // The request a memory read of line L belongs to
 function automatic rm_txn mem_reader(rm_line L, string what);
+  rm_txn late = late_reader(L);
+  if (late != null) return late;
   foreach (L.q[i]) begin
     rm_txn c = L.q[i];
     if (c.st == TS_DONE || c.st == TS_RETRIED || c.st == TS_REJECT) continue;

@@ -618,6 +618,7 @@ endfunction
 function automatic void progress(rm_txn t);
   if (t == null || t.st != TS_ACCEPT || !t.planned) return;
   if (!t.w_applied) apply_write(t);
+  else if (t.stash_slot >= 0 && rm_op_wu_stash(t.r.op)) wu_stash_step(t);  // offer ended after the data
   if (!t.released && release_ready(t)) release_line(t);
   if (t.released && obligations_done(t) && finals_done(t)) retire(t);
 endfunction
