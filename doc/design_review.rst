@@ -6,7 +6,8 @@ operations meeting on the same state, full queues, errors and resets in mid
 operation, and recomputed budgets. Each row is a fault that such a case
 showed, with its severity, the fix now in the specification, and the test or
 run that covers it. Rows R16 to R21 came from a second pass over the fixed
-plan. No test exists yet, so the last column names the planned test.
+plan. The last column names the test or run that covers the row; a row
+marked "not yet" has no test, and is listed in the known issues.
 
 .. list-table::
    :header-rows: 1
@@ -24,7 +25,7 @@ plan. No test exists yet, so the last column names the planned test.
        writers.
      - high
      - Every request with ExpCompAck releases the line only on its CompAck.
-     - planned: dir_makeunique_snoop_race
+     - race_unique_snp_fast; case makeunique_race (``make test``)
    * - R2
      - A holds X in UD and B sends ReadPreferUnique. Whether A passes UD or
        keeps SC, any owner written at L4 before the answer is wrong, and a
@@ -33,14 +34,14 @@ plan. No test exists yet, so the last column names the planned test.
      - One filter write per transaction, at L4. Each snoop's answer set
        keeps the L4 record a superset that names the owner. ReadPreferUnique
        is decided at L4. Any other answer is DIRTY_CLAIM.
-     - planned: make model (message model); rand_snoop_answers
+     - message model (``make model``); rand_coh, whose requester models answer at random from the allowed set
    * - R3
      - C's ReadShared to X hits B's entry at L1 in the cycle B's CompAck
        retires it. C is linked behind a freed entry and never woken.
      - high
      - A release and a link in the same cycle make the new entry active at
        once.
-     - planned: make model (pipeline model); dir_compack_link_sweep
+     - pipeline model (``make model``); race_compack_sweep; unit-tracker release and link swept over five offsets
    * - R4
      - D's WriteUniquePtl to X posts 8 valid bytes. B's ReadShared takes the
        posted line and gets 56 invalid bytes.
@@ -48,7 +49,7 @@ plan. No test exists yet, so the last column names the planned test.
      - Only the newest posted line, and only when whole, is used as data.
        Otherwise the read waits for every posted write's B and reads memory.
        Every line given to a requester or stashee is whole.
-     - planned: dir_partial_posted_read; dir_wuptlstash_pull_whole
+     - posted_partial_read; stash and rand_* tests for WriteUniquePtlStash
    * - R5
      - CleanSharedPersist posts P1 and owes its response on P1's B. A
        WriteUniqueFull posted before P1's AW collapses P1 and cancels the
@@ -56,7 +57,7 @@ plan. No test exists yet, so the last column names the planned test.
      - medium
      - A write that owes a response on its B is never cancelled by
        collapse.
-     - planned: dir_persist_no_collapse
+     - persist_collapse; unit-mem_if collapse test
    * - R6
      - Untrusted Q owns X. G's ReadShared sends SnpSharedFwd to Q, which
        times out, and G gets memory data. Q's late CompData then completes
@@ -64,7 +65,7 @@ plan. No test exists yet, so the last column names the planned test.
      - high
      - Forwarding snoops go only to trusted owners. Untrusted owners get
        non-forwarding snoops and the slice sends the data.
-     - planned: flt_untrusted_owner_slow
+     - read_owned_untrusted checks the non-forwarding snoop; not yet: a late answer from a slow untrusted owner
    * - R7
      - A reset in mid-traffic clears the slice's credit counters while the
        interconnect still counts its credits as held. Grants after the init
@@ -73,7 +74,7 @@ plan. No test exists yet, so the last column names the planned test.
      - The link partners and the AXI slave share rst_n. No input credit is
        granted before the init sweep ends. The outcome of a mid-traffic
        reset is specified.
-     - planned: rst_mid_traffic_first_access
+     - reset_mid_traffic (two seeds)
    * - R8
      - Eight slow or silent accelerators each take ReadUnique X ahead of G,
        and each wait runs to its timeout. G retires after about 4,500
@@ -82,7 +83,7 @@ plan. No test exists yet, so the last column names the planned test.
      - Chain cap of four for new requests, at most two credit grants
        counting, clamped per-wait timeouts, and a derivation giving at most
        3,712 cycles.
-     - planned: flt_worst_chain_life
+     - not yet: no test builds the worst chain; the reference model checks every transaction retires within 4,096 cycles in every test
    * - R9
      - Quarantined Q owned X dirty. After Q's release, H reads the old memory
        value as good data.
@@ -91,26 +92,26 @@ plan. No test exists yet, so the last column names the planned test.
        poisoned and clears the owner. The release sweep does the same for
        every line the node still owns. Untrusted nodes never get UC on a
        shared read.
-     - planned: flt_quarantine_owner_poison
+     - quarantine_owner
    * - R10
      - WriteBackFull posts and gets BRESP SLVERR. A later ReadShared returns
        the old data with no error.
      - medium
      - The line is written again with every poison bit set, before any newer
        write. A failure of that rewrite is logged as AXI_WR_LOST.
-     - planned: dir_axi_wr_err_poison
+     - axi_errors; unit-mem_if write error and second failure
    * - R11
      - With one eviction per read the lookup pipeline needed 1.45 slots a
        cycle, and DAT out fell to 0.62 beats a cycle.
      - high
      - Back-invalidations take no lookup slot. The throughput workload (60%
        reads, 40% CMOs, filter full) is fixed in the specification.
-     - planned: tput_mixed, reporting eviction and retry rates
+     - tput_mixed
    * - R12
      - The case of R8, computed at 560 cycles for each chain member.
      - high
      - As R8.
-     - planned: flt_worst_chain_life
+     - not yet: no test builds the worst chain; the reference model checks every transaction retires within 4,096 cycles in every test
    * - R13
      - With every CMO finding holders and every read sending CompAck, RSP in
        needed 1.0 to 1.55 flits a cycle.
@@ -118,21 +119,20 @@ plan. No test exists yet, so the last column names the planned test.
      - Partly accepted. The links stay one flit a cycle, and the channels
        are budgeted at the fixed workload (RSP in about 0.6, SNP out about
        0.45). A channel above 0.9 is reported as the limit.
-     - planned: tput_mixed, reporting channel use
+     - tput_mixed
    * - R14
      - Page-strided traffic put every lookup on one of four filter banks and
        halved the lookup rate.
      - medium
      - Eight banks, selected by an XOR fold of the set index.
-     - planned: tput_stride_4k
+     - not yet
    * - R15
      - A's contradicted dirty claim at cycle 15 was logged only after B's
        snoop timeout at cycle 512.
      - medium
      - Every snoop answer is checked on arrival against the presence and
        owner recorded at issue, and logged at once.
-     - planned: flt_mixed_1pct, measuring log latency with a silent node in
-       the same snoop set
+     - flt_mixed_1pct; unit-snoop_engine fault latency run
    * - R16
      - Trusted A holds X in UD. B's ReadClean sends SnpCleanFwd, A gives B
        clean data, goes SC and sends its dirty data to the slice over a
@@ -142,7 +142,7 @@ plan. No test exists yet, so the last column names the planned test.
      - The line is released only when the CompAck (if expected), every snoop
        answer with its data, and any resulting memory write are in. A
        CompAck may arrive before the owner's data.
-     - planned: dir_fwd_compack_before_data
+     - unit-tracker (forwarded ReadShared with CompAck before the owner's data)
    * - R17
      - A owns X in SD and C holds SC. B's ReadUnique sends SnpUniqueFwd to A
        and an invalidating snoop to C. A gives B unique data at once, and B
@@ -151,7 +151,7 @@ plan. No test exists yet, so the last column names the planned test.
      - A forwarding snoop that leaves R unique is sent only when the owner is
        the only holder besides R. Otherwise non-forwarding snoops are sent
        and CompData follows every answer.
-     - planned: dir_uniquefwd_with_sharer
+     - read_owned_trusted; the reference model checks every forwarding snoop
    * - R18
      - B holds X in UD and A's StashOnceUnique targets S. One L4 write cannot
        suit both outcomes: naming S loses B's dirty data when S declines,
@@ -160,7 +160,7 @@ plan. No test exists yet, so the last column names the planned test.
      - high
      - L4 records the declined state. A DataPull sends the entry through the
        lookup pipeline again to record S before any data goes to S.
-     - planned: dir_stash_decline_keeps_owner; dir_wustash_decline_no_owner
+     - corner_stash_decline; stash; case stash_pull
    * - R19
      - A's WriteBackFull to X is posted with no AW yet. B's
        CleanSharedPersist finds no owner and no dirty data and answers at
@@ -170,16 +170,16 @@ plan. No test exists yet, so the last column names the planned test.
      - A persist response waits for the B of every older posted write to the
        line and reports their errors. From the persist's lookup on, those
        writes cannot be collapsed away.
-     - planned: dir_persist_after_posted_wb
+     - persist_collapse; unit-tracker persist tests
    * - R20
      - X has a chain of four. Two credited requests join it, their grants
        stop counting, two more are granted and join: eight entries, and
        about 5,400 cycles for the last.
      - high
      - A grant counts against the limit of two until its credited request
-       has finished its lookup as the active entry, so at most five entries
-       are ahead of any entry that joins a chain.
-     - planned: flt_credit_chain_growth
+       becomes the head of its chain, so at most five entries are ahead of
+       any entry that joins a chain.
+     - retry_credit checks the grant limit; not yet: a chain grown by credited requests
    * - R21
      - DAT-out credits stop for eight cycles and eight R beats go to buffer
        lines. R then delivers a beat every cycle, cut-through always wins,
@@ -188,4 +188,4 @@ plan. No test exists yet, so the last column names the planned test.
      - A buffered beat that has waited four cycles with a DAT-out credit
        takes DAT out, and the R beat of that cycle goes to its own buffer
        line.
-     - planned: dir_dat_out_starvation
+     - unit-mem_if, assertion a_buffered_progress under mixed streams

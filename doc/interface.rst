@@ -935,8 +935,12 @@ requester.
   clean, so when the filter names R as owner of a line R reads, the slice
   takes R's copy as gone.
 * MakeReadUnique is sent from SC or SD, and R keeps that copy until the
-  grant arrives unless a snoop takes it. A requester that has dropped its
-  copy sends ReadUnique instead.
+  grant arrives unless an invalidating snoop takes it. While it waits, R
+  answers SnpOnce, SnpShared, SnpCleanShared and their forwarding forms
+  without giving up its copy, and never drops it silently. The filter keeps
+  R present after such snoops, so a copy given up there would get a
+  dataless grant for a line R no longer holds (found by the message model).
+  A requester that has dropped its copy sends ReadUnique instead.
 * CleanUnique is sent from SC, SD or I (copy lost). MakeUnique may be sent
   from any state, and R then writes the whole line.
 * Evict follows a silent drop of UC, UCE or SC.

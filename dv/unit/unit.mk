@@ -14,6 +14,7 @@ unit_rtl_mem_if       := rtl/mhn_ram_sp.v $(wildcard rtl/mhn_mi_*.v) rtl/mhn_mem
 	rtl/mhn_data_buffer.v rtl/mhn_db_dat_out.v
 
 .PHONY: test-unit
+.PRECIOUS: $(UNIT_DIR)/%/tb
 
 .SECONDEXPANSION:
 $(UNIT_DIR)/%/tb: dv/unit/%/tb_$$*.sv $(UNIT_SVA) rtl/mhn_defs.vh $(wildcard rtl/*.v)
