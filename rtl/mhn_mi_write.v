@@ -221,8 +221,11 @@ module mhn_mi_write (
   wire grant_go = grant_any && !wrd_busy_reg && wid_avail && queue_room;
 
   // BUFFER READS
-  wire brd_w = wrd_req_reg;
-  wire brd_p = !wrd_req_reg && prb_req_reg;
+  // A refused probe read keeps the port until it is taken, so a write read
+  // arriving meanwhile cannot change the request under the buffer.
+  reg  prb_hold_reg;
+  wire brd_w = wrd_req_reg && !prb_hold_reg;
+  wire brd_p = prb_req_reg && (prb_hold_reg || !wrd_req_reg);
   assign mi_brd_valid = brd_w || brd_p;
   assign mi_brd_line  = brd_w ? wrd_trk_reg : prb_trk_reg;
   assign mi_brd_beat  = brd_w ? wrd_beat_reg : prb_beat_reg;
@@ -309,8 +312,10 @@ module mhn_mi_write (
       prb_check_reg   <= 1'b0;
       ret_probe_reg   <= 1'b0;
       ret_beat_reg    <= 1'b0;
+      prb_hold_reg    <= 1'b0;
     end else begin
       ret_probe_reg <= brd_p;
+      prb_hold_reg  <= brd_p && !db_brd_ready;
       ret_beat_reg  <= mi_brd_beat;
 
       if (grant_go) begin

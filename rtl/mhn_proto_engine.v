@@ -191,13 +191,14 @@ module mhn_proto_engine (
       end
 
       `MHN_OP_READ_ONCE_MAKE_INV: begin
+        // the snoop engine turns the owner's snoop into SnpUnique
         cls    = CL_READ_OMI;
         snp_v  = any_others;
         snp_tg = others;
-        snp_op = `MHN_SNP_UNIQUE;
-        upd_v  = any_others | owner_v;
+        snp_op = `MHN_SNP_MAKE_INVALID;
+        upd_v  = any_others;
         upd_p  = presence & r_bit;
-        upd_ov = 1'b0;
+        upd_ov = owner_is_r;
       end
 
       `MHN_OP_READ_CLEAN, `MHN_OP_READ_NOT_SHARED_DIRTY, `MHN_OP_READ_SHARED: begin

@@ -196,6 +196,18 @@ module mhn_se_jobs #(
   wire dat_stash = stash_reg[dat_trk] && (stash_slot_reg[dat_trk*CS_W+:CS_W] == dat_slot);
   wire s1_stash = stash_reg[s1_trk] && (stash_slot_reg[s1_trk*CS_W+:CS_W] == s1_slot);
 
+  // ReadOnceMakeInvalid sends SnpUnique to the owner and SnpMakeInvalid to
+  // the other holders, so the owner's dirty data comes back for R.
+  wire rsp_omi_owner = (req_op_reg[rsp_trk*RQOP_W+:RQOP_W] == `MHN_OP_READ_ONCE_MAKE_INV) &&
+      owner_valid_reg[rsp_trk] && (owner_reg[rsp_trk*CS_W+:CS_W] == rsp_slot);
+  wire dat_omi_owner = (req_op_reg[dat_trk*RQOP_W+:RQOP_W] == `MHN_OP_READ_ONCE_MAKE_INV) &&
+      owner_valid_reg[dat_trk] && (owner_reg[dat_trk*CS_W+:CS_W] == dat_slot);
+  wire s1_omi_owner = (req_op_reg[s1_trk*RQOP_W+:RQOP_W] == `MHN_OP_READ_ONCE_MAKE_INV) &&
+      owner_valid_reg[s1_trk] && (owner_reg[s1_trk*CS_W+:CS_W] == s1_slot);
+  wire [OP_W-1:0] rsp_plain_op = rsp_omi_owner ? `MHN_SNP_UNIQUE : opcode_reg[rsp_trk*OP_W+:OP_W];
+  wire [OP_W-1:0] dat_plain_op = dat_omi_owner ? `MHN_SNP_UNIQUE : opcode_reg[dat_trk*OP_W+:OP_W];
+  wire [OP_W-1:0] s1_plain_op = s1_omi_owner ? `MHN_SNP_UNIQUE : opcode_reg[s1_trk*OP_W+:OP_W];
+
   // READ PORTS
   assign rsp_active = active_reg[rsp_trk];
   assign rsp_sent = targets_reg[{rsp_trk, rsp_slot}] && !unsent_reg[{rsp_trk, rsp_slot}];
@@ -204,8 +216,7 @@ module mhn_se_jobs #(
   assign rsp_is_owner = owner_valid_reg[rsp_trk] && (owner_reg[rsp_trk*CS_W+:CS_W] == rsp_slot);
   assign rsp_in_presence = presence_reg[{rsp_trk, rsp_slot}];
   assign rsp_dndp = dndp_reg[rsp_trk] && !rsp_stash;
-  assign rsp_snp_opcode  = rsp_stash ? stash_op_reg[rsp_trk*OP_W+:OP_W] :
-      opcode_reg[rsp_trk*OP_W+:OP_W];
+  assign rsp_snp_opcode = rsp_stash ? stash_op_reg[rsp_trk*OP_W+:OP_W] : rsp_plain_op;
   assign rsp_addr = addr_reg[rsp_trk*LINE_W+:LINE_W];
 
   assign dat_active = active_reg[dat_trk];
@@ -216,8 +227,7 @@ module mhn_se_jobs #(
   assign dat_in_presence = presence_reg[{dat_trk, dat_slot}];
   assign dat_dndp = dndp_reg[dat_trk] && !dat_stash;
   assign dat_accepted = accepted_reg[dat_trk];
-  assign dat_snp_opcode  = dat_stash ? stash_op_reg[dat_trk*OP_W+:OP_W] :
-      opcode_reg[dat_trk*OP_W+:OP_W];
+  assign dat_snp_opcode = dat_stash ? stash_op_reg[dat_trk*OP_W+:OP_W] : dat_plain_op;
   assign dat_addr = addr_reg[dat_trk*LINE_W+:LINE_W];
 
   // The second beat must repeat the first beat's Opcode, Resp and FwdState
@@ -233,7 +243,7 @@ module mhn_se_jobs #(
   assign timer_req_txn = req_txn_reg[timer_trk*TXN_W+:TXN_W];
   assign timer_addr = addr_reg[timer_trk*LINE_W+:LINE_W];
 
-  assign s1_opcode = s1_stash ? stash_op_reg[s1_trk*OP_W+:OP_W] : opcode_reg[s1_trk*OP_W+:OP_W];
+  assign s1_opcode = s1_stash ? stash_op_reg[s1_trk*OP_W+:OP_W] : s1_plain_op;
   assign s1_addr = addr_reg[s1_trk*LINE_W+:LINE_W];
   assign s1_fwd_nid = fwd_nid_reg[s1_trk*NID_W+:NID_W];
   assign s1_fwd_txn = fwd_txn_reg[s1_trk*TXN_W+:TXN_W];

@@ -352,8 +352,9 @@ module mhn_tracker_out (
   assign trk_mr_valid = l4_mr | chk_mr;
   assign trk_mr_trk   = mr_idx;
   assign trk_mr_addr  = addr_of[mr_idx];
-  // Memory only fills a pulled write's line, so nothing cuts through.
-  assign trk_mr_ct    = ~mr_pz & ~isat_reg[mr_idx] & ~wup_reg[mr_idx];
+  // Memory only fills a pulled write's line, or a line holding partial snoop
+  // data, so nothing cuts through. The merged line is sent from the buffer.
+  assign trk_mr_ct    = ~mr_pz & ~isat_reg[mr_idx] & ~wup_reg[mr_idx] & ~nofwd_reg[mr_idx];
   assign trk_mr_tgt   = dt_nid_of[mr_idx];
   assign trk_mr_txn   = dt_txn_of[mr_idx];
   assign trk_mr_resp  = l4_mr ? pe_l4_grant : grant_of[mr_idx];

@@ -248,13 +248,13 @@ module tb_snoop_engine;
   // DIRECTED HELPERS
   task automatic issue(int trk, logic [4:0] op, logic [15:0] tgt, logic [15:0] pres, bit ov,
                        int own, bit fwd = 0, bit dndp = 0, bit stash = 0, int stash_slot = 0,
-                       logic [4:0] stash_op = '0);
+                       logic [4:0] stash_op = '0, logic [`MHN_REQ_OP_W-1:0] req_op = ReqOp);
     @(negedge clk);
     trk_snp_valid        <= 1'b1;
     trk_snp_stash        <= stash;
     trk_snp_stash_slot   <= stash_slot;
     trk_snp_stash_opcode <= stash_op;
-    trk_snp_req_opcode   <= ReqOp;
+    trk_snp_req_opcode   <= req_op;
     trk_snp_req_txn      <= ReqTxnBase + trk;
     trk_snp_trk          <= trk;
     trk_snp_opcode       <= op;
@@ -685,6 +685,18 @@ module tb_snoop_engine;
     end
     expect_done(30, 0, 0, 0, 0, 0, 0, 0, "round robin job 30");
     expect_done(31, 0, 0, 0, 0, 0, 0, 0, "round robin job 31");
+    expect_no_fault("round robin", 80);
+
+    // ReadOnceMakeInvalid: SnpMakeInvalid to the sharer, SnpUnique to the owner,
+    // whose dirty data comes back
+    issue(12, `MHN_SNP_MAKE_INVALID, 16'h000A, 16'h000A, 1, 3, 0, 0, 0, 0, '0,
+          `MHN_OP_READ_ONCE_MAKE_INV);
+    expect_snp(1, 12, `MHN_SNP_MAKE_INVALID, "read once make invalid sharer");
+    expect_snp(3, 12, `MHN_SNP_UNIQUE, "read once make invalid owner");
+    send_rsp(1, 12, `MHN_RSP_SNP_RESP, `MHN_ST_I);
+    send_dat(3, 12, `MHN_DAT_SNP_RESP_DATA, `MHN_ST_I_PD, 0, 1, 1);
+    send_dat(3, 12, `MHN_DAT_SNP_RESP_DATA, `MHN_ST_I_PD, 1, 1, 1);
+    expect_done(12, 1, 1, 0, 0, 0, 0, 0, "read once make invalid");
     expect_no_fault("directed end", 80);
     check(dones.size() == 0 && snps.size() == 0, "no stray done or snoop");
   endtask

@@ -272,6 +272,8 @@ module tb_tracker;
     logic [10:0] fnid;
     logic [11:0] ftxn;
     logic [41:0] addr;
+    logic ov;
+    logic [3:0] own;
   } snp_t;
   typedef struct {
     int cyc;
@@ -331,7 +333,8 @@ module tb_tracker;
   always @(posedge clk) begin
     if (trk_snp_valid)
       snp_q.push_back('{cyc, trk_snp_trk, trk_snp_opcode, trk_snp_targets, trk_snp_fwd,
-                      trk_snp_fwd_nid, trk_snp_fwd_txn, trk_snp_addr});
+                      trk_snp_fwd_nid, trk_snp_fwd_txn, trk_snp_addr, trk_snp_owner_valid,
+                      trk_snp_owner});
     if (trk_mr_valid)
       mr_q.push_back('{cyc, trk_mr_trk, trk_mr_ct, trk_mr_tgt, trk_mr_txn, trk_mr_resp, trk_mr_addr
                      });
@@ -1277,8 +1280,11 @@ module tb_tracker;
     req(`MHN_OP_READ_ONCE_MAKE_INV, line(20), 21, 12'h141, 0);
     t0 = last_trk;
     idle(6);
-    check(snp_q.size() == 1 && snp_q[0].op == `MHN_SNP_UNIQUE && snp_q[0].tg == 16'h0200,
-          "SnpUnique to the holder");
+    // one job: SnpMakeInvalid, with the owner named so that it gets SnpUnique
+    check(
+        snp_q.size() == 1 && snp_q[0].op == `MHN_SNP_MAKE_INVALID && snp_q[0].tg == 16'h0200 &&
+          snp_q[0].ov && snp_q[0].own == 4'd9,
+        "job to the holder names the owner");
     check(!sf_tab.exists(line(20)), "line cleared in the filter");
     snoop_done(t0, 1, 1, 0);
     idle(6);
