@@ -136,11 +136,15 @@ Snoop jobs
 ~~~~~~~~~~
 
 ``trk_snp_valid`` is a pulse with one job: one snoop opcode for every slot
-in ``trk_snp_targets``, the line address, the forwarding fields, and the
-presence and owner recorded at issue for checking answers. A tracker index
-has at most one job outstanding. A forwarding job (``trk_snp_fwd``) has
-exactly one target, the owner. The engine needs no backpressure because it
-keeps a table per tracker index.
+in ``trk_snp_targets``, the line address, the forwarding fields, the
+request's opcode and TxnID (for timeout records), and the presence and
+owner recorded at issue for checking answers. Two exceptions to the single
+opcode: a ReadOnceMakeInvalid job carries SnpMakeInvalid and the engine
+sends SnpUnique to the recorded owner, and a WriteUnique*Stash job may add
+one stash target (``trk_snp_stash*``) that gets the offer snoop. A tracker
+index has at most one job outstanding. A forwarding job (``trk_snp_fwd``)
+has exactly one target, the owner. The engine needs no backpressure because
+it keeps a table per tracker index.
 
 ``se_done_valid`` pulses once per job, when every target has answered or
 timed out, with the merged outcome:
@@ -153,6 +157,7 @@ se_done_dirty         that data came with PassDirty from the owner
 se_done_fwded         the owner sent CompData to the requester
 se_done_fwd_state     the state the owner gave the requester
 se_done_pull          the stashee asked for the data (allowed pulls only)
+se_done_pull_txn      the TxnID the stashee gave for its data
 se_done_timeout       at least one target timed out
 se_done_owner_lost    the owner timed out, so its dirty data is lost
 ====================  ======================================================

@@ -4,7 +4,7 @@
 SIM_DIR       := build/sim
 SIM_RTL_F     ?= rtl/mhn_slice.f
 SIM_JOBS      ?= $(shell nproc)
-SIM_REF       ?= 0
+SIM_REF       ?= 1
 SIM_REF_SRCS  ?= dv/model/mhn_ref_pkg.sv dv/model/mhn_ref_checker.sv
 SIM_SVA_SRCS  := $(wildcard dv/sva/*.sv)
 SIM_TB_SRCS   := $(SIM_SVA_SRCS) dv/tb/mhn_tb_pkg.sv dv/tb/mhn_tb_top.sv
