@@ -45,7 +45,8 @@ Failing tests and missed targets
      - The message model is checked exhaustively at three requesters and
        one line, family by family. At two lines no family finishes within
        five minutes, so the two-line check the requirements ask for is not
-       done.
+       done. Family 8 (WriteUniqueFull) does not finish within five
+       minutes even at one line. Livelock is not checked.
 
 Features not yet built
 ----------------------
@@ -60,6 +61,11 @@ Features not yet built
   is whole. A partial newer line does not take the older line's bytes, so a
   run of partial writes to one line queues one AXI write each. The
   worst-case tracker life in the specification assumes the merge.
+* No test grows a hazard chain with credited requests to show that grants
+  counting until the head keep it at six entries; retry_credit checks only
+  the limit of two grants.
+* No test reads with a 4 KB stride to measure lookups a cycle across the
+  filter banks.
 * The worst-case tracker life does not add up the wait of a request whose
   set has every way pinned. No test measures the longest life under that
   case.

@@ -1,8 +1,8 @@
-# Murphi models: message level (seven request families, one line) and lookup pipeline.
+# Murphi models: message level (nine request families, one line) and the lookup pipeline.
 
 BUILD   ?= ../../build/murphi
-MSG     := $(foreach k,0 1 2 3 4 5 6,mhn_msg_$(k))
-MODELS  := $(MSG)
+MSG     := $(foreach k,0 1 2 3 4 5 6 7 8,mhn_msg_$(k))
+MODELS  := $(MSG) mhn_pipe mhn_pipe
 CFLAGS  := -O2 -mcx16 -pthread
 
 .PHONY: all $(MODELS)

@@ -137,8 +137,12 @@ begin
     return OPSET = 2;
   case RdOnceCI, RdOnceMI, MakeInvalid, CleanInvalid:
     return OPSET = 3;
-  case MakeUnique, WUFull, Atomic:
+  case MakeUnique:
     return OPSET = 4;
+  case WUFull:
+    return OPSET = 8;
+  case Atomic:
+    return OPSET = 7;
   case Stash:
     return OPSET = 5;
   endswitch;
