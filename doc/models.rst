@@ -81,19 +81,19 @@ What it found:
 Results of the last run of each family (one line, rumur with eight threads
 on this machine, each family alone or beside one other run):
 
-======  ===========  ========  =====================================
-family  states       time      result
-======  ===========  ========  =====================================
-0       3,159,690    283 s     no error
-1       1,689,978    60 s      no error
-2       1,954,666    85 s      no error
-3       2,635,158    89 s      no error
-4       922,782      35 s      no error
-5       2,615,802    95 s      no error
-6       677,868      40 s      no error
-7       783,576      59 s      no error
-8       (unfinished) 300 s     stopped at the limit, so undecided
-======  ===========  ========  =====================================
+======  ============  ========  ====================================
+family  states        time      result
+======  ============  ========  ====================================
+0       3,159,690     283 s     no error
+1       1,689,978     60 s      no error
+2       1,954,666     85 s      no error
+3       2,635,158     89 s      no error
+4       922,782       35 s      no error
+5       2,615,802     95 s      no error
+6       677,868       40 s      no error
+7       783,576       59 s      no error
+8       (unfinished)  300 s     stopped at the limit, so undecided
+======  ============  ========  ====================================
 
 Family 8 (WriteUniqueFull) does not finish within five minutes and counts
 as failed; it is in the known issues. Family 0 is close to the limit, and a

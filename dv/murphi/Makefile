@@ -2,7 +2,7 @@
 
 BUILD   ?= ../../build/murphi
 MSG     := $(foreach k,0 1 2 3 4 5 6 7 8,mhn_msg_$(k))
-MODELS  := $(MSG) mhn_pipe mhn_pipe
+MODELS  := $(MSG) mhn_pipe
 CFLAGS  := -O2 -mcx16 -pthread
 
 .PHONY: all $(MODELS)
