@@ -45,8 +45,8 @@ Failing tests and missed targets
      - The message model is checked exhaustively at three requesters and
        one line, family by family. At two lines no family finishes within
        five minutes, so the two-line check the requirements ask for is not
-       done. Family 8 (WriteUniqueFull) does not finish within five
-       minutes even at one line. Livelock is not checked.
+       done. Family 8 (WriteUniqueFull) fits only with one written value.
+       Livelock is not checked.
 
 Features not yet built
 ----------------------

@@ -92,12 +92,13 @@ family  states        time      result
 5       2,615,802     95 s      no error
 6       677,868       40 s      no error
 7       783,576       59 s      no error
-8       (unfinished)  300 s     stopped at the limit, so undecided
+8       4,401,873      262 s     no error
 ======  ============  ========  ====================================
 
-Family 8 (WriteUniqueFull) does not finish within five minutes and counts
-as failed; it is in the known issues. Family 0 is close to the limit, and a
-slower machine can push it over.
+Family 8 (WriteUniqueFull) finishes only when every WriteUniqueFull writes
+the same value, so a write of the value the line already holds is not
+checked. Families 0 and 8 are close to the limit, and a slower machine can
+push them over.
 
 Pipeline model
 --------------

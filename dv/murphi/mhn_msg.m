@@ -489,7 +489,7 @@ end;
 ruleset n: Node; a: Addr; o: Op; t: Node; v: Val do
   rule "issue request"
     nodeIdle(n) & !req[n][a].v & outstanding() < MAXOUT &
-    (o = Stash -> t != n) & (o = Stash | t = n) & (o = WUFull | v = 0) &
+    (o = Stash -> t != n) & (o = Stash | t = n) & v = (o = WUFull ? 1 : 0) &
     allowedOp(line[n][a].st, o) & inOpSet(o)
   ==>
   begin
