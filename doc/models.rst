@@ -92,7 +92,7 @@ family  states        time      result
 5       2,615,802     95 s      no error
 6       677,868       40 s      no error
 7       783,576       59 s      no error
-8       4,401,873      262 s     no error
+8       4,401,873     263 s     no error
 ======  ============  ========  ====================================
 
 Family 8 (WriteUniqueFull) finishes only when every WriteUniqueFull writes
