@@ -66,6 +66,21 @@ Features not yet built
   the limit of two grants.
 * No test reads with a 4 KB stride to measure lookups a cycle across the
   filter banks.
+* The pipeline model shows by hand that an entry can join a chain with six
+  entries ahead (a woken head with three waiters, a back-invalidation put
+  at the head, then two credited requests), one more than the
+  specification's derivation allows. The scaled model at four entries
+  found no violation; at five entries it did not finish.
+* The specification does not say whether a back-invalidation may take an
+  entry reserved by a grant. The pipeline model lets it, and the credited
+  request then waits in the ingress register.
+* With several sets in flight, the write-queue stall must count the
+  lookups already in L2 to L4, not only a full queue. The pipeline model
+  has one set and cannot show the difference; the RTL rule is not
+  checked against it.
+* The pipeline model's liveness is "every state can reach all-idle", so
+  starvation of one entry by others is not checked. Credited requests are
+  checked only in a run longer than five minutes, outside ``make model``.
 * The worst-case tracker life does not add up the wait of a request whose
   set has every way pinned. No test measures the longest life under that
   case.

@@ -10,11 +10,11 @@
 -- unique and dirty states), posted writes and collapse, silent drops of clean
 -- copies, pseudo-LRU state (any way the rules allow may be taken), other
 -- filter sets and banks, the release sweep, atomic operand slots, credit
--- timeouts and, unless CREDITS is set, credited requests. A requester has at
--- most two requests outstanding and there are at most three in all. A holder
--- is a requester with a copy, so the owner field is checked only for
--- presence. Three requesters, unique holder states or a fourth request in
--- flight each take the search past five minutes.
+-- timeouts and, unless CREDITS is set, credited requests. A holder is a
+-- requester with a copy, so the owner field is checked only for presence.
+-- Three requesters and unique holder states were left out for run time. A
+-- requester has at most two requests outstanding and there are at most three
+-- in all. Four in all (MAXALL 4) takes about a third longer.
 
 const
   NR: 2;            -- requesters
