@@ -6,7 +6,6 @@
 # Usage: run.sh [units...]   (default: every unit in the table)
 set -uo pipefail
 cd "$(dirname "$0")/../.."
-root=$(pwd)
 table=dv/mutants/mutants.tsv
 out=build/mutants
 mkdir -p "$out"
