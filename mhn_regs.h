@@ -104,6 +104,8 @@
 #define MHN_LOG_W1_SRC_NID_SHIFT        12u
 #define MHN_LOG_W1_SRC_NID_MASK         0x7FFu
 #define MHN_LOG_W1_SRC_VALID            23u   /* bit number */
+#define MHN_LOG_W1_REPEAT_SHIFT         24u   /* further faults merged, saturating */
+#define MHN_LOG_W1_REPEAT_MASK          0xFFu
 
 /* Word 2 holds PA[37:6] and word 3 the cycle the record was written. */
 #define MHN_LOG_PA(w0, w2) \
@@ -136,5 +138,7 @@
 #define MHN_FC_AXI_WR_LOST              21u
 #define MHN_FC_OWNER_LOST               22u
 #define MHN_FC_QUARANTINE               23u
+#define MHN_FC_WRONG_LANE               24u
+#define MHN_FC_BAD_TGT                  25u
 
 #endif

@@ -75,6 +75,14 @@ Each channel carries one flit a cycle with a valid bit and a link-credit
 return pulse in the opposite direction. ``s_`` channels come into the slice,
 ``m_`` channels leave it. Flit layouts are in the next section.
 
+RSP input comes in two lanes, each a link of its own with its own credits
+and input queue. The acknowledgement lane (``s_rsp_ack``) carries CompAck.
+The snoop-response lane (``s_rsp_snp``) carries SnpResp and SnpRespFwded,
+with or without DataPull. The interconnect steers each RSP flit to its lane
+by opcode, so a CompAck and a snoop answer from one node may arrive in
+either order. A flit on the wrong lane, or with an opcode neither lane
+carries, is logged as WRONG_LANE and dropped.
+
 .. list-table::
    :header-rows: 1
    :widths: 18 6 6 70
@@ -95,18 +103,30 @@ return pulse in the opposite direction. ``s_`` channels come into the slice,
      - out
      - 1
      - one REQ link credit granted to the partner
-   * - ``s_rsp_flitv``
+   * - ``s_rsp_ack_flitv``
      - in
      - 1
-     - RSP flit valid
-   * - ``s_rsp_flit``
+     - RSP flit valid, acknowledgement lane
+   * - ``s_rsp_ack_flit``
      - in
      - 71
-     - RSP flit
-   * - ``s_rsp_lcrdv``
+     - RSP flit, acknowledgement lane (CompAck)
+   * - ``s_rsp_ack_lcrdv``
      - out
      - 1
-     - one RSP link credit granted to the partner
+     - one acknowledgement-lane link credit granted to the partner
+   * - ``s_rsp_snp_flitv``
+     - in
+     - 1
+     - RSP flit valid, snoop-response lane
+   * - ``s_rsp_snp_flit``
+     - in
+     - 71
+     - RSP flit, snoop-response lane (SnpResp, SnpRespFwded)
+   * - ``s_rsp_snp_lcrdv``
+     - out
+     - 1
+     - one snoop-response-lane link credit granted to the partner
    * - ``s_dat_flitv``
      - in
      - 1
@@ -323,10 +343,10 @@ After reset:
   512 cycles (4,096 sets, eight banks at once). STATUS.INIT_DONE reads 0
   until the sweep ends.
 * No input link credit is granted before the sweep ends. The first credit
-  pulse on ``s_req_lcrdv``, ``s_rsp_lcrdv`` and ``s_dat_lcrdv`` comes no
-  earlier than cycle 512 and no later than cycle 520. Each channel then gets
-  one pulse a cycle until it has granted all its input slots (4 REQ, 8 RSP,
-  8 DAT). STATUS.INIT_DONE is 1 from the cycle of the first pulse.
+  pulse on ``s_req_lcrdv``, ``s_rsp_ack_lcrdv``, ``s_rsp_snp_lcrdv`` and
+  ``s_dat_lcrdv`` comes no earlier than cycle 512 and no later than cycle
+  520. Each channel then gets one pulse a cycle until it has granted all its
+  input slots (4 REQ, 8 on each RSP lane, 8 DAT). STATUS.INIT_DONE is 1 from the cycle of the first pulse.
 * The slice holds no output credit after reset. The partners may pulse
   ``m_rsp_lcrdv``, ``m_snp_lcrdv`` and ``m_dat_lcrdv`` from cycle 0, and
   the slice counts those pulses even during the init sweep.
@@ -350,8 +370,9 @@ Flit formats
 
 Bit positions are given inside each flit, bit 0 first. Every flit starts with
 TgtID, SrcID and TxnID. Fields a message does not use are driven 0 by the
-slice and ignored by it on input. The slice does not check TgtID on input,
-because routing belongs to the interconnect.
+slice and ignored by it on input, except the TgtID of a REQ flit, which
+must equal ``home_nid`` (see Request checks). The TgtID of RSP and DAT
+input is not checked, because routing belongs to the interconnect.
 
 REQ flit (129 bits)
 ~~~~~~~~~~~~~~~~~~~
@@ -768,7 +789,8 @@ cycle per free input slot, at most one pulse a cycle. The sender holds a
 count of credits, spends one per flit, and never sends a flit without one.
 A credit pulsed in cycle *t* may be spent from cycle *t* + 1.
 
-* The slice has 4 REQ, 8 RSP and 8 DAT input slots. It returns a credit
+* The slice has 4 REQ, 8 acknowledgement-lane, 8 snoop-response-lane and
+  8 DAT input slots. It returns a credit
   when the flit leaves its input slot.
 * The slice keeps up to 15 credits on each output channel (RSP, SNP, DAT).
   A partner must never hold more than 15 of the slice's credits unused.
@@ -1908,6 +1930,19 @@ counter, which drives quarantine. Every fault adds to CLASS_COUNT.
      - see Quarantine; irq
      - no
      - none
+   * - 24
+     - WRONG_LANE
+     - an RSP flit on the lane that does not carry its opcode, or with an
+       opcode neither lane carries
+     - dropped
+     - yes
+     - RSP
+   * - 25
+     - BAD_TGT
+     - REQ TgtID is not ``home_nid``
+     - rejected: Comp NDERR
+     - yes
+     - REQ
 
 A fault names a *source* node: the SrcID of the flit for channel faults, the
 node that was waited on for a timeout, the slot for CREDIT_UNUSED and
@@ -2042,7 +2077,14 @@ syndrome log as one record, or, when the log holds 32 records, counted in
 LOG_STATUS.OVERFLOW_COUNT with LOG_STATUS.OVERFLOW and
 IRQ_STATUS.LOG_OVERFLOW set. Either happens within 64 cycles of the cycle
 the faulty flit was valid at its port, or of the cycle the timer expired, or
-of the AXI response. The record's CYCLE field is the CYCLE register value
+of the AXI response.
+
+Several faults can show in one cycle (REQ, both RSP lanes, DAT, timers and
+AXI), and the log writes at most one record a cycle. A fault of the same
+class and the same source node as a record that is still waiting to be
+written merges into that record and adds one to its REPEAT field. The merged
+record keeps the fields of its first fault. Counters count every fault,
+merged or not. Logging never stalls an input and never holds an AXI ID. The record's CYCLE field is the CYCLE register value
 when it was written, so a test checks the bound as CYCLE minus the port
 cycle. IRQ_STATUS.FAULT sets with every record. Handling a fault never
 stalls another node's traffic. The record layout is in the register map.
@@ -2599,8 +2641,9 @@ Syndrome log record
      - the fault has a source node (0 for the AXI faults)
    * -
      - 31:24
-     - reserved
-     - 0
+     - REPEAT
+     - the number of further faults merged into this record, saturating at
+       255 (see Logging)
    * - W2
      - 31:0
      - LINE_LO
@@ -2639,8 +2682,10 @@ The data-output target is 0.9 DAT-out beats a cycle (90% of one line per two
 cycles), with this workload (test tput_mixed under ``make test``):
 
 * Requesters. 16 caching requester models on slots 0 to 15, all trusted,
-  each keeping up to eight requests outstanding and issuing a new one
-  whenever it has fewer, so the offered load saturates the slice. A retried
+  each keeping up to six requests outstanding (96 in all) and issuing a new
+  one whenever it has fewer. About 75 requests are in flight at the target,
+  so 96 keeps the slice busy without running out of trackers, which would
+  turn about every new request into a retry. A retried
   request is sent again with its credit when the PCrdGrant arrives.
 * Mix, by count of requests issued: ReadShared 30%, ReadClean 10%, ReadUnique
   10%, ReadOnce 10% (reads 60%); CleanShared 25%, CleanInvalid 10%,

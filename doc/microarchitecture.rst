@@ -103,7 +103,9 @@ NDERR, its RetryAck and its PCrdGrant flits through ``ing_rsp_valid`` /
 so the tracker holds that many entries back. ``trk_free_count`` is the
 registered number of free entries. ``trk_pcrd_head`` pulses when the entry
 of a credited request becomes head of its chain, which ends that grant's
-count against the limit of two.
+count against the limit of two. ``trk_ing_rsp_sent`` pulses in the cycle a
+flit taken from ``ing_rsp_flit`` is valid at ``m_rsp``, so the ingress
+starts a credit timeout when its PCrdGrant is on the port.
 
 Lookup and filter update
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -129,8 +131,10 @@ unchanged.
 with the ways of that set held by chain heads that finished their lookup.
 
 ``sf_pz_valid`` / ``trk_pz_ready`` hands over a line found by the release
-sweep whose owner was the released node, so the tracker can write it to
-memory with every poison bit set.
+sweep whose owner was the released node (``sf_pz_slot``), so the tracker can
+write it to memory with every poison bit set. The filter logs OWNER_LOST
+for that line on its own fault port, and holds any lookup of a line still
+waiting in its hand-off buffer until the tracker has taken it.
 
 Snoop jobs
 ~~~~~~~~~~
@@ -165,11 +169,15 @@ se_done_owner_lost    the owner timed out, so its dirty data is lost
 RSP input
 ~~~~~~~~~
 
-The snoop engine owns the RSP input queue and its credits. Each flit is
-shown once on ``se_rin_valid`` / ``se_rin_flit``. The tracker raises
+RSP input has two lanes. The acknowledgement lane is owned by
+``mhn_ack_lane``, which keeps its input queue and credits and shows each
+CompAck once on ``ack_rin_valid`` / ``ack_rin_flit``. The tracker raises
 ``trk_rin_take`` in the same cycle for a CompAck it accepts and logs every
-CompAck it refuses. The engine handles snoop responses and logs every other
-opcode.
+CompAck it refuses. The lane logs any other opcode as WRONG_LANE on its own
+fault port. The snoop engine owns the snoop-response lane, its queue and
+its credits, takes one answer a cycle, and logs a CompAck or an unknown
+opcode on that lane as WRONG_LANE. Neither lane grants a credit before
+``sf_init_done``.
 
 DAT input
 ~~~~~~~~~
@@ -181,6 +189,9 @@ can write that line. In the same cycle the tracker may take it as write data
 not enter the line) or the snoop engine may take it as snoop data
 (``se_din_take``, with ``se_din_write`` low to drop a contradicted claim).
 A flit nobody takes is logged by the data buffer as unexpected.
+``db_din_wait`` gives the number of cycles the flit waited in the DAT input
+queue (saturating at all ones), so the snoop engine judges a snoop deadline
+by the cycle the beat was valid at the port.
 
 Requester write data overwrites the bytes it enables. Snoop data and memory
 data fill only bytes that are still invalid. A 64-bit chunk's poison bit is
@@ -239,9 +250,13 @@ touches is poisoned.
 Faults and registers
 ~~~~~~~~~~~~~~~~~~~~
 
-Each unit has one fault port (``*_flt_valid`` pulse, record ``MHN_FLT_*``).
-The error unit queues up to four records per port, so faults on different
-ports in one cycle are all logged. The node table, quarantine vector and
+The error unit takes a vector of fault ports (``MHN_FLT_PORT_*`` in the
+definitions header): ingress, tracker, snoop engine (two ports, because one
+answer can show two faults), acknowledgement lane, data buffer, memory
+interface and filter. Each port is a ``flt_valid`` pulse with one record
+(``MHN_FLT_*``) and has no ready, because logging never stalls an input. The
+error unit merges a fault into a waiting record of the same class and node,
+and writes one record a cycle. The node table, quarantine vector and
 timeouts are registered outputs of the error unit. ``sf_init_done`` rises
 once the init sweep has written every set, and no input credit is granted
 before it.

@@ -38,6 +38,8 @@
 // LINK CREDITS
 `define MHN_REQ_IN_CRD     4
 `define MHN_RSP_IN_CRD     8
+`define MHN_ACK_IN_CRD     8    // RSP in, acknowledgement lane
+`define MHN_SNPRSP_IN_CRD  8    // RSP in, snoop-response lane
 `define MHN_DAT_IN_CRD     8
 `define MHN_OUT_CRD_MAX    15
 `define MHN_CRD_W          4
@@ -250,6 +252,8 @@
 `define MHN_FC_AXI_WR_LOST          5'd21
 `define MHN_FC_OWNER_LOST           5'd22
 `define MHN_FC_QUARANTINE           5'd23
+`define MHN_FC_WRONG_LANE           5'd24
+`define MHN_FC_BAD_TGT              5'd25
 
 // REGISTER OFFSETS (APB byte addresses)
 `define MHN_APB_ADDR_W              12
@@ -315,6 +319,17 @@
 `define MHN_FLT_ADDR       82:35
 `define MHN_FLT_TRK        89:83
 `define MHN_FLT_TRKV       90
+
+// FAULT PORTS (index into the error unit's fault port vector)
+`define MHN_FLT_PORTS      8
+`define MHN_FLT_PORT_ING   0    // request ingress
+`define MHN_FLT_PORT_TRK   1    // tracker
+`define MHN_FLT_PORT_SE    2    // snoop engine, snoop-response lane and snoop data
+`define MHN_FLT_PORT_SE2   3    // snoop engine, second fault of one answer
+`define MHN_FLT_PORT_ACK   4    // acknowledgement lane
+`define MHN_FLT_PORT_DB    5    // data buffer
+`define MHN_FLT_PORT_MI    6    // memory interface
+`define MHN_FLT_PORT_SF    7    // snoop filter
 
 // CHECKED REQUEST (ingress to tracker)
 `define MHN_RQ_W           124
