@@ -5,7 +5,7 @@ RTL_F    := rtl/mhn_slice.f
 BUILD    := build
 export TMPDIR ?= /tmp
 
-.PHONY: ci lint lint-verilator lint-slang elab test test-unit model mutants clean
+.PHONY: ci lint lint-verilator lint-slang elab test test-unit model mutants synth clean
 
 ci: lint elab test
 
@@ -33,9 +33,25 @@ test: test-unit test-top
 model:
 	$(MAKE) -C dv/murphi
 
+# SYNTHESIS AND TIMING (outside CI)
+SYN_DIR  := $(BUILD)/syn
+SYN_FLOW  = $(MAKE) -C $(SYN_DIR) -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(CURDIR)/syn/config.mk PROJECT_HOME=$(CURDIR) WORK_HOME=$(CURDIR)/$(SYN_DIR)
+
+synth:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set" >&2; exit 1; }
+	mkdir -p $(SYN_DIR)/sta
+	$(SYN_FLOW) synth
+	SYN_LIBS="$$($(SYN_FLOW) -s print-WC_LIB_FILES | sed 's/^WC_LIB_FILES: //')" \
+	SYN_NETLIST=$(CURDIR)/$(SYN_DIR)/results/asap7/mhn_slice/base/1_2_yosys.v \
+	SYN_SDC=$(CURDIR)/syn/constraints.sdc SYN_REPORT_DIR=$(CURDIR)/$(SYN_DIR)/sta \
+		sta -no_init -exit syn/sta.tcl > $(SYN_DIR)/sta/sta.log 2>&1 \
+		|| { tail -20 $(SYN_DIR)/sta/sta.log; exit 1; }
+	syn/report.sh $(SYN_DIR) | tee $(SYN_DIR)/summary.txt
+
 clean:
 	rm -rf $(BUILD)
 
 # MUTANTS (deliberate test bugs on copies under build/mutants)
 mutants:
-	dv/mutants/run.sh
+	dv/mutants/run.sh $(MUTANT_UNITS)

@@ -4,6 +4,7 @@
 SIM_DIR       := build/sim
 SIM_RTL_F     ?= rtl/mhn_slice.f
 SIM_JOBS      ?= $(shell nproc)
+SIM_BUILD_JOBS ?= 0
 SIM_REF       ?= 1
 SIM_REF_SRCS  ?= dv/model/mhn_ref_pkg.sv dv/model/mhn_ref_checker.sv
 SIM_SVA_SRCS  := $(wildcard dv/sva/*.sv)
@@ -13,7 +14,7 @@ SIM_BIN       := $(SIM_DIR)/obj/mhn_tb_top
 SELF_BIN      := $(SIM_DIR)/self/mhn_tb_selftest
 
 # Testbench warnings do not stop the build; the lint target covers the RTL.
-SIM_VFLAGS := --binary --timing --assert -j 0 \
+SIM_VFLAGS := --binary --timing --assert -j $(SIM_BUILD_JOBS) \
 	--x-assign unique --x-initial unique --timescale 1ns/1ps \
 	-Wno-fatal -Wno-WIDTH -Wno-UNUSED -Wno-TIMESCALEMOD \
 	-Irtl -Idv/tb -Idv/tests

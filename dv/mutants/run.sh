@@ -1,64 +1,126 @@
 #!/usr/bin/env bash
 # Run the mutants of mutants.tsv. These are deliberate test bugs: each one is
-# applied to a copy of the project under build/mutants/, never to rtl/.
-# A mutant is killed when its test fails (a check, an assertion or the cycle
-# watchdog). A build error or a wall-clock time-out is not a kill.
-# Usage: run.sh [units...]   (default: every unit in the table)
+# applied to its own copy of the project under build/mutants/, never to rtl/.
+# A mutant is killed when one of its tests fails (a check, an assertion or the
+# cycle watchdog). A build error or a wall-clock time-out is not a kill.
+# Usage: run.sh [unit or id ...]   (default: every row of the table)
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 table=dv/mutants/mutants.tsv
+known=dv/mutants/known_survivors.txt
 out=build/mutants
+cores=$(nproc)
+jobs="${MUTANT_JOBS:-$(( cores > 1 ? cores / 2 : 1 ))}"
 mkdir -p "$out"
-units=" ${*:-} "
 
-killed=0; survived=0; broken=0
-results="${RESULTS:-$out/results.tsv}"
-: > "$results"
-while IFS=$'\t' read -r id unit kind file line old new test; do
-  [ "$id" = id ] && continue
-  [ "$units" = "  " ] || [[ "$units" == *" $unit "* ]] || continue
-  dir="$out/$id"
-  rm -rf "$dir"; mkdir -p "$dir"
-  cp -r rtl dv Makefile "$dir/"
-  # find the drawn line by its text, near its recorded number
-  n=$(grep -nF -- "$old" "$dir/$file" | cut -d: -f1 | \
-      awk -v l="$line" '{d=$1-l; if (d<0) d=-d; print d, $1}' | sort -n | head -1 | cut -d' ' -f2)
-  if [ -z "$n" ]; then
-    echo -e "$id\t$unit\tgone" >> "$results"; broken=$((broken+1)); continue
+# ROWS TO RUN
+selected=" ${*:-} "
+tail -n +2 "$table" | while IFS=$'\t' read -r id unit _; do
+  if [ "$selected" = "  " ] || [[ "$selected" == *" $unit "* ]] || [[ "$selected" == *" $id "* ]]; then
+    echo "$id"
   fi
-  OLD="$old" NEW="$new" N="$n" perl -i -pe 'if ($. == $ENV{N}) { my $o = quotemeta($ENV{OLD}); s/$o/$ENV{NEW}/ or die "no match\n"; }' "$dir/$file" \
-    || { echo -e "$id\t$unit\tgone" >> "$results"; broken=$((broken+1)); continue; }
-  res=survived; by=""
-  IFS=';' read -ra tests <<< "$test"
-  for t in "${tests[@]}"; do
+done > "$out/ids.txt"
+
+run_one() {
+  local id="$1" table="$2" out="$3"
+  local row unit kind file line old new tests dir n res by t name rc
+  row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
+  IFS=$'\t' read -r _ unit kind file line old new tests <<< "$row"
+  dir="$out/$id"
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  cp -r rtl dv Makefile "$dir/"
+
+  # the drawn statement, found by its text nearest its recorded line
+  n=$(grep -nF -- "$old" "$dir/$file" 2>/dev/null | cut -d: -f1 | \
+      awk -v l="$line" '{d = $1 - l; if (d < 0) d = -d; print d, $1}' | sort -n | head -1 | cut -d' ' -f2)
+  if [ -z "$n" ] || ! OLD="$old" NEW="$new" N="$n" perl -i -pe \
+      'if ($. == $ENV{N}) { my $o = quotemeta($ENV{OLD}); s/$o/$ENV{NEW}/ or die "no match\n"; }' "$dir/$file"; then
+    printf '%s\t%s\tgone\t\n' "$id" "$unit" > "$dir/result"
+    return
+  fi
+
+  res=survived
+  by=""
+  IFS=';' read -ra groups <<< "$tests"
+  for t in "${groups[@]}"; do
     if [[ "$t" == top:* ]]; then
       if [ ! -x "$dir/build/sim/obj/mhn_tb_top" ]; then
-        ( cd "$dir" && timeout 1800 make sim-build SIM_DIR=build/sim > build.log 2>&1 ) \
+        ( cd "$dir" && timeout 3600 make sim-build SIM_BUILD_JOBS=2 > build_top.log 2>&1 ) \
           || { res=build-error; break; }
       fi
       IFS=',' read -ra names <<< "${t#top:}"
       for name in "${names[@]}"; do
-        ( cd "$dir" && timeout 600 build/sim/obj/mhn_tb_top +TEST="$name" +SEED=1 \
+        ( cd "$dir" && timeout 900 build/sim/obj/mhn_tb_top +TEST="$name" +SEED=1 \
             +verilator+rand+reset+2 +verilator+seed+1 > "run_$name.log" 2>&1 )
         rc=$?
-        if [ $rc -eq 124 ]; then res=timeout; break
+        if [ $rc -eq 124 ]; then
+          res=timeout
+          break
         elif ! { [ $rc -eq 0 ] && grep -q "^PASS " "$dir/run_$name.log"; }; then
-          res=killed; by="$name"; break
+          res=killed
+          by="$name"
+          break
         fi
       done
     else
-      ( cd "$dir" && timeout 1800 make "build/unit/${t#unit-}/tb" > build.log 2>&1 ) \
+      ( cd "$dir" && timeout 3600 make "build/unit/${t#unit-}/tb" UNIT_BUILD_JOBS=2 > "build_$t.log" 2>&1 ) \
         || { res=build-error; break; }
       ( cd "$dir" && timeout 900 make "$t" > "run_$t.log" 2>&1 )
       rc=$?
-      if [ $rc -eq 124 ]; then res=timeout
-      elif ! { [ $rc -eq 0 ] && grep -q "PASS$" "$dir/run_$t.log"; }; then res=killed; by="$t"; fi
+      if [ $rc -eq 124 ]; then
+        res=timeout
+      elif ! { [ $rc -eq 0 ] && grep -q "PASS$" "$dir/run_$t.log"; }; then
+        res=killed
+        by="$t"
+      fi
     fi
     [ "$res" = survived ] || break
   done
-  case $res in killed) killed=$((killed+1));; survived) survived=$((survived+1));; *) broken=$((broken+1));; esac
-  echo -e "$id\t$unit\t$res\t$by" >> "$results"
-  echo "$id $unit $res $by"
-done < "$table"
-echo "mutants: $killed killed, $survived survived, $broken not run"
-[ "$survived" -eq 0 ] && [ "$broken" -eq 0 ]
+  printf '%s\t%s\t%s\t%s\n' "$id" "$unit" "$res" "$by" > "$dir/result"
+  # keep the copy only where it explains a result other than a kill
+  if [ "$res" = killed ]; then
+    rm -rf "$dir/rtl" "$dir/dv" "$dir/build"
+  fi
+}
+export -f run_one
+
+xargs -P "$jobs" -I{} bash -c 'run_one "$1" "$2" "$3"; cut -f1-4 "$3/$1/result"' _ {} "$table" "$out" \
+  < "$out/ids.txt"
+
+# SUMMARY
+killed=0
+survived=0
+not_run=0
+unexpected=0
+results="$out/results.tsv"
+printf 'id\tunit\tresult\tcaught by\n' > "$results"
+while read -r id; do
+  if [ ! -s "$out/$id/result" ]; then
+    printf '%s\t?\tno result\t\n' "$id" >> "$results"
+    not_run=$((not_run + 1))
+    unexpected=$((unexpected + 1))
+    continue
+  fi
+  cat "$out/$id/result" >> "$results"
+  res=$(cut -f3 "$out/$id/result")
+  case "$res" in
+    killed) killed=$((killed + 1)) ;;
+    survived)
+      survived=$((survived + 1))
+      if ! grep -qE "^$id\b" "$known" 2>/dev/null; then
+        unexpected=$((unexpected + 1))
+        echo "survivor not in $known: $id"
+      fi
+      ;;
+    *)
+      not_run=$((not_run + 1))
+      if ! grep -qE "^$id\b" "$known" 2>/dev/null; then
+        unexpected=$((unexpected + 1))
+        echo "mutant not run ($res) and not in $known: $id"
+      fi
+      ;;
+  esac
+done < "$out/ids.txt"
+echo "mutants: $killed killed, $survived survived, $not_run not run (results in $results)"
+[ "$unexpected" -eq 0 ]

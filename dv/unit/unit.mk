@@ -3,7 +3,8 @@
 
 UNIT_DIR   := build/unit
 UNIT_NAMES := tracker snoop_filter snoop_engine mem_if
-UNIT_FLAGS := --binary --timing --assert -j 0 --x-assign unique --x-initial unique \
+UNIT_BUILD_JOBS ?= 0
+UNIT_FLAGS := --binary --timing --assert -j $(UNIT_BUILD_JOBS) --x-assign unique --x-initial unique \
 	--timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style -Irtl -Idv
 UNIT_SVA   := $(wildcard dv/sva/*.sv)
 
