@@ -11,7 +11,9 @@ export SDC_FILE            = $(PROJECT_HOME)/syn/constraints.sdc
 
 # SYNTHESIS
 export SYNTH_HDL_FRONTEND  = slang
-export SYNTH_ARGS          = -noabc
+# The SAT-based share pass ran for over 25 minutes on this design without
+# finishing, so resource sharing is left to the RTL.
+export SYNTH_ARGS          = -noabc -noshare
 export ADDER_MAP_FILE      =
 
 # RAM MACROS
