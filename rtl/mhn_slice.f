@@ -34,7 +34,6 @@ rtl/mhn_tracker_chain.v
 rtl/mhn_tracker_front.v
 rtl/mhn_tracker_in.v
 rtl/mhn_tracker_out.v
-rtl/mhn_tracker_pick.v
 rtl/mhn_tracker_rsp_arb.v
 rtl/mhn_tracker_work.v
 rtl/mhn_slice.v

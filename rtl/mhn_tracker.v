@@ -232,9 +232,9 @@ module mhn_tracker (
   wire [              `MHN_TRK_W-1:0] al_idx;
   wire [              `MHN_TRK_N-1:0] allocp_reg;
   wire                                ap_fire;
-  wire [              `MHN_TRK_W-1:0] ap_idx;
+  wire [              `MHN_TRK_N-1:0] ap_grant;
   wire                                aq_fire;
-  wire [              `MHN_TRK_W-1:0] aq_idx;
+  wire [              `MHN_TRK_N-1:0] aq_grant;
   wire [              `MHN_TRK_N-1:0] at_cd_go;
   wire [              `MHN_TRK_N-1:0] atcd_reg;
   wire [            `MHN_TRK_N*6-1:0] atoff_flat;
@@ -242,7 +242,7 @@ module mhn_tracker (
   wire [            `MHN_TRK_N*3-1:0] atsize_flat;
   wire [              `MHN_TRK_N-1:0] atw_reg;
   wire [              `MHN_TRK_N-1:0] atx_reg;
-  wire [              `MHN_TRK_W-1:0] ax_idx;
+  wire [              `MHN_TRK_N-1:0] ax_grant;
   wire                                ax_valid;
   wire [              `MHN_TRK_N-1:0] bclr_reg;
   wire                                bi_go;
@@ -253,7 +253,7 @@ module mhn_tracker (
   wire [              `MHN_TRK_N-1:0] bownv_reg;
   wire [ `MHN_TRK_N*`MHN_CSLOT_N-1:0] bpres_flat;
   wire                                bs_fire;
-  wire [              `MHN_TRK_W-1:0] bs_idx;
+  wire [              `MHN_TRK_N-1:0] bs_grant;
   wire [              `MHN_TRK_W-1:0] ca_idx;
   wire                                ca_take;
   wire [              `MHN_TRK_N-1:0] cam_chk;
@@ -265,7 +265,7 @@ module mhn_tracker (
   wire [             `MHN_LINE_W-1:0] check_addr;
   wire                                chk_clear;
   wire                                chk_fire;
-  wire [              `MHN_TRK_W-1:0] chk_idx;
+  wire [              `MHN_TRK_N-1:0] chk_grant;
   wire                                chk_is_rd;
   wire                                chk_fwd;
   wire [              `MHN_TRK_W-1:0] chk_src;
@@ -277,7 +277,7 @@ module mhn_tracker (
   wire [              `MHN_TRK_N-1:0] dslv_reg;
   wire [   `MHN_TRK_N*`MHN_TRK_W-1:0] dsl_flat;
   wire                                wdi_full;
-  wire [              `MHN_TRK_W-1:0] ds_idx;
+  wire [              `MHN_TRK_N-1:0] ds_grant;
   wire                                ds_valid;
   wire [            `MHN_TRK_N*2-1:0] dsbeats_flat;
   wire [              `MHN_TRK_N-1:0] dso_reg;
@@ -287,7 +287,7 @@ module mhn_tracker (
   wire [            `MHN_TRK_N*2-1:0] err_flat;
   wire [              `MHN_TRK_N-1:0] expack_reg;
   wire                                fl_fire;
-  wire [              `MHN_TRK_W-1:0] fl_idx;
+  wire [              `MHN_TRK_N-1:0] fl_grant;
   wire [    `MHN_TRK_N*`MHN_FC_W-1:0] fltcls_flat;
   wire [              `MHN_TRK_N-1:0] fltol_reg;
   wire [              `MHN_TRK_N-1:0] fltp_reg;
@@ -318,7 +318,7 @@ module mhn_tracker (
   wire [              `MHN_TRK_N-1:0] lpidv_reg;
   wire [              `MHN_TRK_N-1:0] mro_reg;
   wire [              `MHN_TRK_N-1:0] mrpz_reg;
-  wire [              `MHN_TRK_W-1:0] mw_idx;
+  wire [              `MHN_TRK_N-1:0] mw_grant;
   wire                                mw_valid;
   wire [              `MHN_TRK_N-1:0] mwo_reg;
   wire [              `MHN_TRK_N-1:0] mwp_reg;
@@ -328,7 +328,7 @@ module mhn_tracker (
   wire [   `MHN_TRK_N*`MHN_NID_W-1:0] nid_flat;
   wire [`MHN_TRK_N*`MHN_REQ_OP_W-1:0] op_flat;
   wire [ `MHN_TRK_N*`MHN_CSLOT_W-1:0] own_flat;
-  wire [              `MHN_TRK_W-1:0] pc_idx;
+  wire [              `MHN_TRK_N-1:0] pc_grant;
   wire                                pc_valid;
   wire [              `MHN_TRK_N-1:0] pcrdp_reg;
   wire [              `MHN_TRK_N-1:0] pull_reg;
@@ -342,9 +342,9 @@ module mhn_tracker (
   wire [              `MHN_TRK_N-1:0] rel;
   wire                                replay_any;
   wire [              `MHN_TRK_N-1:0] rowner_reg;
-  wire [              `MHN_TRK_W-1:0] rp_idx;
+  wire [              `MHN_TRK_N-1:0] rp_grant;
   wire [             `MHN_LINE_W-1:0] rq_line;
-  wire [              `MHN_TRK_W-1:0] rs_idx;
+  wire [              `MHN_TRK_N-1:0] rs_grant;
   wire                                rs_take;
   wire [              `MHN_TRK_N-1:0] rsp_reg;
   wire [`MHN_TRK_N*`MHN_RSP_OP_W-1:0] rspop_flat;
@@ -391,6 +391,7 @@ module mhn_tracker (
   wire [              `MHN_TRK_N-1:0] wpl_reg;
   wire [              `MHN_TRK_N-1:0] wup_reg;
   wire                                wp_go;
+  wire [              `MHN_TRK_N-1:0] wp_grant;
   wire [              `MHN_TRK_W-1:0] wp_idx;
 
   // ADDRESS COMPARES
@@ -444,16 +445,17 @@ module mhn_tracker (
 
   // PULLED WRITEUNIQUE*STASH
   // The second lookup starts once R's data and every snoop answer are in.
-  mhn_tracker_pick #(
+  mhn_rr_arbiter #(
       .N(N),
       .W(`MHN_TRK_W)
   ) u_pick_wpull (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .req       (valid_reg & wpl_reg & ~wd_reg & ~snp_reg & ~wpend_reg),
-      .take      (wp_go),
-      .pick_valid(wp_go),
-      .pick_idx  (wp_idx)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (valid_reg & wpl_reg & ~wd_reg & ~snp_reg & ~wpend_reg),
+      .take       (wp_go),
+      .grant_valid(wp_go),
+      .grant      (wp_grant),
+      .grant_index(wp_idx)
   );
 
   // A quarantined owner found at L4 gets its line posted poisoned first.
@@ -547,7 +549,7 @@ module mhn_tracker (
       .vic_new           (vic_new),
       .lk_fire           (lk_fire),
       .replay_any        (replay_any),
-      .rp_idx            (rp_idx),
+      .rp_grant          (rp_grant),
       .lk4_v_reg         (lk4_v_reg),
       .lk4_trk_reg       (lk4_trk_reg),
       .l4                (l4),
@@ -566,9 +568,9 @@ module mhn_tracker (
       .vic_seq           (vic_seq),
       .pz_alloc          (pz_alloc),
       .ap_fire           (ap_fire),
-      .ap_idx            (ap_idx),
+      .ap_grant          (ap_grant),
       .pc_valid          (pc_valid),
-      .pc_idx            (pc_idx)
+      .pc_grant          (pc_grant)
   );
 
   mhn_tracker_chain u_chain (
@@ -585,7 +587,7 @@ module mhn_tracker (
       .vic_new                  (vic_new),
       .lk_fire                  (lk_fire),
       .replay_any               (replay_any),
-      .rp_idx                   (rp_idx),
+      .rp_grant                 (rp_grant),
       .l4                       (l4),
       .lk4_trk                  (lk4_trk_reg),
       .l4_rq                    (l4_rq),
@@ -611,14 +613,14 @@ module mhn_tracker (
       .st_cmp_pull              (st_cmp_pull),
       .st_cmp_pull_opcode       (st_cmp_pull_opcode),
       .wp_go                    (wp_go),
-      .wp_idx                   (wp_idx),
+      .wp_grant                 (wp_grant),
       .rel                      (rel),
       .mwo_reg                  (mwo_reg),
       .fwd_keep                 (keep_reg),
       .mi_mw_done_valid         (mi_mw_done_valid),
       .mi_mw_done_trk           (mi_mw_done_trk),
       .pc_valid                 (pc_valid),
-      .pc_idx                   (pc_idx),
+      .pc_grant                 (pc_grant),
       .valid_reg                (valid_reg),
       .active_reg               (active_reg),
       .head_reg                 (head_reg),
@@ -722,15 +724,15 @@ module mhn_tracker (
       .se_done_pull             (se_done_pull),
       .pe_stash                 (trk_pe_stash),
       .wp_go                    (wp_go),
-      .wp_idx                   (wp_idx),
+      .wp_grant                 (wp_grant),
       .st_cmp_valid             (st_cmp_valid),
       .st_cmp_trk               (st_cmp_trk),
       .st_cmp_fu_valid          (st_cmp_fu_valid),
       .st_cmp_fu_cond           (st_cmp_fu_cond),
       .bs_fire                  (bs_fire),
-      .bs_idx                   (bs_idx),
+      .bs_grant                 (bs_grant),
       .ap_fire                  (ap_fire),
-      .ap_idx                   (ap_idx),
+      .ap_grant                 (ap_grant),
       .ca_take                  (ca_take),
       .ca_idx                   (ca_idx),
       .wdi_take                 (wdi_take),
@@ -741,10 +743,10 @@ module mhn_tracker (
       .wdi_claim                (wdi_claim),
       .wdi_opz                  (wdi_opz),
       .aq_fire                  (aq_fire),
-      .aq_idx                   (aq_idx),
+      .aq_grant                 (aq_grant),
       .at_cd_go                 (at_cd_go),
       .ax_valid                 (ax_valid),
-      .ax_idx                   (ax_idx),
+      .ax_grant                 (ax_grant),
       .at_done_valid            (at_done_valid),
       .at_done_trk              (at_done_trk),
       .at_done_poison           (at_done_poison),
@@ -754,7 +756,7 @@ module mhn_tracker (
       .mi_mr_done_err           (mi_mr_done_err),
       .mi_mr_done_sent          (mi_mr_done_sent),
       .chk_fire                 (chk_fire),
-      .chk_idx                  (chk_idx),
+      .chk_grant                (chk_grant),
       .chk_is_rd                (chk_is_rd),
       .chk_clear                (chk_clear),
       .chk_fwd                  (chk_fwd),
@@ -762,22 +764,22 @@ module mhn_tracker (
       .post_match               (cam_post),
       .wdi_full                 (wdi_full),
       .ds_valid                 (ds_valid),
-      .ds_idx                   (ds_idx),
+      .ds_grant                 (ds_grant),
       .db_ds_done_valid         (db_ds_done_valid),
       .db_ds_done_trk           (db_ds_done_trk),
       .mw_valid                 (mw_valid),
-      .mw_idx                   (mw_idx),
+      .mw_grant                 (mw_grant),
       .mi_mw_done_valid         (mi_mw_done_valid),
       .mi_mw_done_trk           (mi_mw_done_trk),
       .rs_take                  (rs_take),
-      .rs_idx                   (rs_idx),
+      .rs_grant                 (rs_grant),
       .fu_ready                 (fu_ready),
       .tmr_run                  (tmr_run),
       .tmr_exp                  (tmr_exp),
       .tmr_wd                   (tmr_wd),
       .tmr_pull                 (tmr_pull),
       .fl_fire                  (fl_fire),
-      .fl_idx                   (fl_idx),
+      .fl_grant                 (fl_grant),
       .isat_reg                 (isat_reg),
       .op_flat                  (op_flat),
       .ack_reg                  (ack_reg),
@@ -899,7 +901,7 @@ module mhn_tracker (
       .tmr_wd        (tmr_wd),
       .tmr_pull      (tmr_pull),
       .fl_fire       (fl_fire),
-      .fl_idx        (fl_idx),
+      .fl_grant      (fl_grant),
       .wr_settled    (wr_settled),
       .fu_ready      (fu_ready)
   );
@@ -1046,32 +1048,33 @@ module mhn_tracker (
       .l4_snp              (l4_snp),
       .l4_mr               (l4_mr),
       .bs_fire             (bs_fire),
-      .bs_idx              (bs_idx),
+      .bs_grant            (bs_grant),
       .chk_fire            (chk_fire),
-      .chk_idx             (chk_idx),
+      .chk_grant           (chk_grant),
       .chk_is_rd           (chk_is_rd),
       .chk_clear           (chk_clear),
       .chk_fwd             (chk_fwd),
       .chk_src             (chk_src),
       .mw_valid            (mw_valid),
-      .mw_idx              (mw_idx),
+      .mw_grant            (mw_grant),
       .ds_valid            (ds_valid),
-      .ds_idx              (ds_idx),
+      .ds_grant            (ds_grant),
       .rs_take             (rs_take),
-      .rs_idx              (rs_idx),
+      .rs_grant            (rs_grant),
       .aq_fire             (aq_fire),
-      .aq_idx              (aq_idx),
+      .aq_grant            (aq_grant),
       .at_cd_go            (at_cd_go),
       .ax_valid            (ax_valid),
-      .ax_idx              (ax_idx)
+      .ax_grant            (ax_grant)
   );
 
   /* verilator lint_off UNUSEDSIGNAL */
   // The snoop outcome is decoded by the protocol engine and the stash unit,
   // the filter result checks live in the bound checker, and AXI write errors
   // are handled by the memory interface. The L4 valid and the chain links are
-  // read by the bound checker.
-  wire unused_ok = &{1'b0, lk4_v_reg, next_flat, er_node_valid, sf_init_done, sf_res_trk, sf_res_addr, sf_res_alloc_ok,
+  // read by the bound checker. Entries take the pulled-write pick by its
+  // one-hot grant.
+  wire unused_ok = &{1'b0, lk4_v_reg, wp_idx, next_flat, er_node_valid, sf_init_done, sf_res_trk, sf_res_addr, sf_res_alloc_ok,
                      sf_res_victim_valid, se_done_fwded, se_done_fwd_state,
                      se_done_timeout, mi_mw_done_err, mi_mw_done_cancelled};
   /* verilator lint_on UNUSEDSIGNAL */

@@ -21,7 +21,7 @@ module mhn_tracker_chain (
     // lookups
     input  wire                                lk_fire,
     input  wire                                replay_any,
-    input  wire [              `MHN_TRK_W-1:0] rp_idx,
+    input  wire [              `MHN_TRK_N-1:0] rp_grant,
     input  wire                                l4,
     input  wire [              `MHN_TRK_W-1:0] lk4_trk,
     input  wire                                l4_rq,
@@ -49,14 +49,14 @@ module mhn_tracker_chain (
     input  wire                                st_cmp_pull,
     input  wire [           `MHN_REQ_OP_W-1:0] st_cmp_pull_opcode,
     input  wire                                wp_go,
-    input  wire [              `MHN_TRK_W-1:0] wp_idx,
+    input  wire [              `MHN_TRK_N-1:0] wp_grant,
     input  wire [              `MHN_TRK_N-1:0] rel,
     input  wire [              `MHN_TRK_N-1:0] mwo_reg,
     input  wire [              `MHN_TRK_N-1:0] fwd_keep,
     input  wire                                mi_mw_done_valid,
     input  wire [              `MHN_TRK_W-1:0] mi_mw_done_trk,
     input  wire                                pc_valid,
-    input  wire [              `MHN_TRK_W-1:0] pc_idx,
+    input  wire [              `MHN_TRK_N-1:0] pc_grant,
     // chain and lookup state
     output reg  [              `MHN_TRK_N-1:0] valid_reg,
     output reg  [              `MHN_TRK_N-1:0] active_reg,
@@ -243,7 +243,7 @@ module mhn_tracker_chain (
       end
 
       // L1 replay launch
-      if (lk_fire && replay_any && (rp_idx == i[TW-1:0])) begin
+      if (lk_fire && replay_any && rp_grant[i]) begin
         lkpend_next[i] = 1'b0;
         lkbusy_next[i] = 1'b1;
       end
@@ -394,7 +394,7 @@ module mhn_tracker_chain (
       end
 
       // pulled WriteUnique*Stash: the second lookup records the stashee
-      if (wp_go && (wp_idx == i[TW-1:0])) begin
+      if (wp_go && wp_grant[i]) begin
         pull_next[i]   = 1'b1;
         pullop_next[i] = op_reg[i];
         lkpend_next[i] = 1'b1;
@@ -409,7 +409,7 @@ module mhn_tracker_chain (
         end
       end
 
-      if (pc_valid && (pc_idx == i[TW-1:0])) begin
+      if (pc_valid && pc_grant[i]) begin
         pcrdp_next[i] = 1'b0;
       end
     end

@@ -92,7 +92,7 @@ module mhn_tracker_front (
     output wire                                vic_new,
     output wire                                lk_fire,
     output wire                                replay_any,
-    output wire [              `MHN_TRK_W-1:0] rp_idx,
+    output wire [              `MHN_TRK_N-1:0] rp_grant,
     output reg                                 lk4_v_reg,
     output reg  [              `MHN_TRK_W-1:0] lk4_trk_reg,
     output wire                                l4,
@@ -111,13 +111,16 @@ module mhn_tracker_front (
     output reg  [                         2:0] vic_seq,
     output wire                                pz_alloc,
     output wire                                ap_fire,
-    output wire [              `MHN_TRK_W-1:0] ap_idx,
+    output wire [              `MHN_TRK_N-1:0] ap_grant,
     output wire                                pc_valid,
-    output wire [              `MHN_TRK_W-1:0] pc_idx
+    output wire [              `MHN_TRK_N-1:0] pc_grant
 );
 
   localparam integer N = `MHN_TRK_N;
   localparam integer TW = `MHN_TRK_W;
+  wire [TW-1:0] rp_idx;
+  wire [TW-1:0] ap_idx;
+  wire [TW-1:0] pc_idx;
   localparam integer LW = `MHN_LINE_W;
 
   // ENTRY FIELDS
@@ -215,16 +218,17 @@ module mhn_tracker_front (
   assign trk_lk_addr  = replay_any ? addr_of[rp_idx] : rq_line;
   assign lk_fire      = trk_lk_valid & sf_lk_ready;
 
-  mhn_tracker_pick #(
+  mhn_rr_arbiter #(
       .N(N),
       .W(TW)
   ) u_pick_replay (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .req       (replay_req),
-      .take      (lk_fire),
-      .pick_valid(rp_valid),
-      .pick_idx  (rp_idx)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (replay_req),
+      .take       (lk_fire),
+      .grant_valid(rp_valid),
+      .grant      (rp_grant),
+      .grant_index(rp_idx)
   );
 
   // L2 AND L3
@@ -353,16 +357,17 @@ module mhn_tracker_front (
   reg [TW-1:0] alloc_trk_reg;
   wire ap_valid;
   assign ap_fire = ap_valid & ~trk_req_accept;
-  mhn_tracker_pick #(
+  mhn_rr_arbiter #(
       .N(N),
       .W(TW)
   ) u_pick_alloc (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .req       (valid_reg & allocp_reg),
-      .take      (ap_fire),
-      .pick_valid(ap_valid),
-      .pick_idx  (ap_idx)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (valid_reg & allocp_reg),
+      .take       (ap_fire),
+      .grant_valid(ap_valid),
+      .grant      (ap_grant),
+      .grant_index(ap_idx)
   );
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -377,16 +382,17 @@ module mhn_tracker_front (
   assign trk_alloc_trk   = alloc_trk_reg;
 
   // PROTOCOL CREDIT HEAD REPORT
-  mhn_tracker_pick #(
+  mhn_rr_arbiter #(
       .N(N),
       .W(TW)
   ) u_pick_pcrd (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .req       (valid_reg & pcrdp_reg),
-      .take      (pc_valid),
-      .pick_valid(pc_valid),
-      .pick_idx  (pc_idx)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (valid_reg & pcrdp_reg),
+      .take       (pc_valid),
+      .grant_valid(pc_valid),
+      .grant      (pc_grant),
+      .grant_index(pc_idx)
   );
   reg pcrd_head_reg;
   always @(posedge clk) begin
@@ -424,8 +430,9 @@ module mhn_tracker_front (
   assign trk_free_count = free_count_reg;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // The replay pick is qualified by replay_any, and lookups use line addresses.
-  wire unused_ok = &{1'b0, rp_valid, rq_pa[5:0]};
+  // The replay pick is qualified by replay_any, lookups use line addresses,
+  // and entries take the credit-head pick by its one-hot grant.
+  wire unused_ok = &{1'b0, rp_valid, pc_idx, rq_pa[5:0]};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

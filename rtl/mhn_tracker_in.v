@@ -84,13 +84,14 @@ module mhn_tracker_in (
     output reg  [              `MHN_TRK_N-1:0] tmr_wd,
     output reg  [              `MHN_TRK_N-1:0] tmr_pull,
     output wire                                fl_fire,
-    output wire [              `MHN_TRK_W-1:0] fl_idx,
+    output wire [              `MHN_TRK_N-1:0] fl_grant,
     output wire [              `MHN_TRK_N-1:0] wr_settled,
     output reg  [              `MHN_TRK_N-1:0] fu_ready
 );
 
   localparam integer N = `MHN_TRK_N;
   localparam integer TW = `MHN_TRK_W;
+  wire [TW-1:0] fl_idx;
 
   // WRITE DATA MODES AND FOLLOW-UP CONDITIONS (shared with the protocol engine)
   localparam [1:0] WD_COPYBACK = 2'd0;
@@ -239,16 +240,17 @@ module mhn_tracker_in (
   wire [N-1:0] flt_req = valid_reg & (fltp_reg | fltol_reg);
   wire fl_valid;
   assign fl_fire = fl_valid & ~ca_refuse;
-  mhn_tracker_pick #(
+  mhn_rr_arbiter #(
       .N(N),
       .W(TW)
   ) u_pick_flt (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .req       (flt_req),
-      .take      (fl_fire),
-      .pick_valid(fl_valid),
-      .pick_idx  (fl_idx)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (flt_req),
+      .take       (fl_fire),
+      .grant_valid(fl_valid),
+      .grant      (fl_grant),
+      .grant_index(fl_idx)
   );
   reg                  flt_v_reg;
   reg [`MHN_FLT_W-1:0] flt_reg;

@@ -154,28 +154,35 @@ module mhn_tracker_out (
     output wire                                l4_snp,
     output wire                                l4_mr,
     output wire                                bs_fire,
-    output wire [              `MHN_TRK_W-1:0] bs_idx,
+    output wire [              `MHN_TRK_N-1:0] bs_grant,
     output wire                                chk_fire,
-    output wire [              `MHN_TRK_W-1:0] chk_idx,
+    output wire [              `MHN_TRK_N-1:0] chk_grant,
     output wire                                chk_is_rd,
     output wire                                chk_clear,
     output wire                                chk_fwd,
     output reg  [              `MHN_TRK_W-1:0] chk_src,
     output wire                                mw_valid,
-    output wire [              `MHN_TRK_W-1:0] mw_idx,
+    output wire [              `MHN_TRK_N-1:0] mw_grant,
     output wire                                ds_valid,
-    output wire [              `MHN_TRK_W-1:0] ds_idx,
+    output wire [              `MHN_TRK_N-1:0] ds_grant,
     output wire                                rs_take,
-    output wire [              `MHN_TRK_W-1:0] rs_idx,
+    output wire [              `MHN_TRK_N-1:0] rs_grant,
     output wire                                aq_fire,
-    output wire [              `MHN_TRK_W-1:0] aq_idx,
+    output wire [              `MHN_TRK_N-1:0] aq_grant,
     output wire [              `MHN_TRK_N-1:0] at_cd_go,
     output wire                                ax_valid,
-    output wire [              `MHN_TRK_W-1:0] ax_idx
+    output wire [              `MHN_TRK_N-1:0] ax_grant
 );
 
   localparam integer N = `MHN_TRK_N;
   localparam integer TW = `MHN_TRK_W;
+  wire [TW-1:0] bs_idx;
+  wire [TW-1:0] chk_idx;
+  wire [TW-1:0] mw_idx;
+  wire [TW-1:0] ds_idx;
+  wire [TW-1:0] rs_idx;
+  wire [TW-1:0] aq_idx;
+  wire [TW-1:0] ax_idx;
 
   // FOLLOW-UP CONDITION (shared with the protocol engine)
   localparam [1:0] FU_B = 2'd2;
@@ -231,16 +238,17 @@ module mhn_tracker_out (
   wire [N-1:0] bisnp_req = valid_reg & bisnp_reg & ~allocp_reg;
   wire bs_valid;
   assign bs_fire = bs_valid & ~l4_snp;
-  mhn_tracker_pick #(
+  mhn_rr_arbiter #(
       .N(N),
       .W(TW)
   ) u_pick_bisnp (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .req       (bisnp_req),
-      .take      (bs_fire),
-      .pick_valid(bs_valid),
-      .pick_idx  (bs_idx)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (bisnp_req),
+      .take       (bs_fire),
+      .grant_valid(bs_valid),
+      .grant      (bs_grant),
+      .grant_index(bs_idx)
   );
 
   assign trk_snp_valid = l4_snp | bs_fire;
@@ -307,16 +315,17 @@ module mhn_tracker_out (
   assign chk_clear = ~|(cam_chk & (chk_pz ? wr_any : rd_block)) & ~chk_pz_new;
   assign chk_is_rd = rd_want[chk_idx];
   assign chk_fire  = chk_valid & (~chk_is_rd | ~l4_mr);
-  mhn_tracker_pick #(
+  mhn_rr_arbiter #(
       .N(N),
       .W(TW)
   ) u_pick_check (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .req       (rd_want | b_want),
-      .take      (chk_fire),
-      .pick_valid(chk_valid),
-      .pick_idx  (chk_idx)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (rd_want | b_want),
+      .take       (chk_fire),
+      .grant_valid(chk_valid),
+      .grant      (chk_grant),
+      .grant_index(chk_idx)
   );
   assign check_addr = addr_of[chk_idx];
   wire chk_mr = chk_fire & chk_is_rd & chk_clear;
@@ -361,16 +370,17 @@ module mhn_tracker_out (
 
   // MEMORY WRITE OUTPUT
   wire [N-1:0] mw_req = valid_reg & mwp_reg & ~mwo_reg;
-  mhn_tracker_pick #(
+  mhn_rr_arbiter #(
       .N(N),
       .W(TW)
   ) u_pick_mw (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .req       (mw_req),
-      .take      (mw_valid),
-      .pick_valid(mw_valid),
-      .pick_idx  (mw_idx)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (mw_req),
+      .take       (mw_valid),
+      .grant_valid(mw_valid),
+      .grant      (mw_grant),
+      .grant_index(mw_idx)
   );
   assign trk_mw_valid      = mw_valid;
   assign trk_mw_trk        = mw_idx;
@@ -380,16 +390,17 @@ module mhn_tracker_out (
 
   // DATA SEND OUTPUT
   wire [N-1:0] ds_req = valid_reg & dsp_reg & ~dso_reg;
-  mhn_tracker_pick #(
+  mhn_rr_arbiter #(
       .N(N),
       .W(TW)
   ) u_pick_ds (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .req       (ds_req),
-      .take      (ds_valid),
-      .pick_valid(ds_valid),
-      .pick_idx  (ds_idx)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (ds_req),
+      .take       (ds_valid),
+      .grant_valid(ds_valid),
+      .grant      (ds_grant),
+      .grant_index(ds_idx)
   );
   assign trk_ds_valid    = ds_valid;
   assign trk_ds_trk      = ds_idx;
@@ -404,16 +415,17 @@ module mhn_tracker_out (
   // RSP OUTPUT
   wire [N-1:0] rsp_req = valid_reg & rsp_reg;
   wire rs_valid;
-  mhn_tracker_pick #(
+  mhn_rr_arbiter #(
       .N(N),
       .W(TW)
   ) u_pick_rsp (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .req       (rsp_req),
-      .take      (rs_take),
-      .pick_valid(rs_valid),
-      .pick_idx  (rs_idx)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (rsp_req),
+      .take       (rs_take),
+      .grant_valid(rs_valid),
+      .grant      (rs_grant),
+      .grant_index(rs_idx)
   );
   reg [`MHN_RSP_W-1:0] rs_flit;
   always @(*) begin : comb_2
@@ -451,16 +463,17 @@ module mhn_tracker_out (
 
   wire aq_valid;
   assign aq_fire = aq_valid & at_slot_avail;
-  mhn_tracker_pick #(
+  mhn_rr_arbiter #(
       .N(N),
       .W(TW)
   ) u_pick_atslot (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .req       (valid_reg & atq_reg),
-      .take      (aq_fire),
-      .pick_valid(aq_valid),
-      .pick_idx  (aq_idx)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (valid_reg & atq_reg),
+      .take       (aq_fire),
+      .grant_valid(aq_valid),
+      .grant      (aq_grant),
+      .grant_index(aq_idx)
   );
   assign trk_at_alloc_valid = aq_fire;
   assign trk_at_alloc_trk   = aq_idx;
@@ -468,16 +481,17 @@ module mhn_tracker_out (
   assign trk_at_offset      = atoff_of[aq_idx];
   assign trk_at_size        = atsize_of[aq_idx];
 
-  mhn_tracker_pick #(
+  mhn_rr_arbiter #(
       .N(N),
       .W(TW)
   ) u_pick_atexec (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .req       (at_ex_req),
-      .take      (ax_valid),
-      .pick_valid(ax_valid),
-      .pick_idx  (ax_idx)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (at_ex_req),
+      .take       (ax_valid),
+      .grant_valid(ax_valid),
+      .grant      (ax_grant),
+      .grant_index(ax_idx)
   );
   assign trk_at_exec_valid = ax_valid;
   assign trk_at_exec_trk   = ax_idx;

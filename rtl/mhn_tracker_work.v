@@ -72,16 +72,16 @@ module mhn_tracker_work (
     input  wire                                se_done_pull,
     input  wire                                pe_stash,
     input  wire                                wp_go,
-    input  wire [              `MHN_TRK_W-1:0] wp_idx,
+    input  wire [              `MHN_TRK_N-1:0] wp_grant,
     input  wire                                st_cmp_valid,
     input  wire [              `MHN_TRK_W-1:0] st_cmp_trk,
     input  wire                                st_cmp_fu_valid,
     input  wire [                         1:0] st_cmp_fu_cond,
     // scheduler events
     input  wire                                bs_fire,
-    input  wire [              `MHN_TRK_W-1:0] bs_idx,
+    input  wire [              `MHN_TRK_N-1:0] bs_grant,
     input  wire                                ap_fire,
-    input  wire [              `MHN_TRK_W-1:0] ap_idx,
+    input  wire [              `MHN_TRK_N-1:0] ap_grant,
     input  wire                                ca_take,
     input  wire [              `MHN_TRK_W-1:0] ca_idx,
     input  wire                                wdi_take,
@@ -92,10 +92,10 @@ module mhn_tracker_work (
     input  wire                                wdi_claim,
     input  wire                                wdi_opz,
     input  wire                                aq_fire,
-    input  wire [              `MHN_TRK_W-1:0] aq_idx,
+    input  wire [              `MHN_TRK_N-1:0] aq_grant,
     input  wire [              `MHN_TRK_N-1:0] at_cd_go,
     input  wire                                ax_valid,
-    input  wire [              `MHN_TRK_W-1:0] ax_idx,
+    input  wire [              `MHN_TRK_N-1:0] ax_grant,
     input  wire                                at_done_valid,
     input  wire [              `MHN_TRK_W-1:0] at_done_trk,
     input  wire                                at_done_poison,
@@ -105,7 +105,7 @@ module mhn_tracker_work (
     input  wire [                         1:0] mi_mr_done_err,
     input  wire [                         1:0] mi_mr_done_sent,
     input  wire                                chk_fire,
-    input  wire [              `MHN_TRK_W-1:0] chk_idx,
+    input  wire [              `MHN_TRK_N-1:0] chk_grant,
     input  wire                                chk_is_rd,
     input  wire                                chk_clear,
     input  wire                                chk_fwd,
@@ -113,22 +113,22 @@ module mhn_tracker_work (
     input  wire [              `MHN_TRK_N-1:0] post_match,
     input  wire                                wdi_full,
     input  wire                                ds_valid,
-    input  wire [              `MHN_TRK_W-1:0] ds_idx,
+    input  wire [              `MHN_TRK_N-1:0] ds_grant,
     input  wire                                db_ds_done_valid,
     input  wire [              `MHN_TRK_W-1:0] db_ds_done_trk,
     input  wire                                mw_valid,
-    input  wire [              `MHN_TRK_W-1:0] mw_idx,
+    input  wire [              `MHN_TRK_N-1:0] mw_grant,
     input  wire                                mi_mw_done_valid,
     input  wire [              `MHN_TRK_W-1:0] mi_mw_done_trk,
     input  wire                                rs_take,
-    input  wire [              `MHN_TRK_W-1:0] rs_idx,
+    input  wire [              `MHN_TRK_N-1:0] rs_grant,
     input  wire [              `MHN_TRK_N-1:0] fu_ready,
     input  wire [              `MHN_TRK_N-1:0] tmr_run,
     input  wire [              `MHN_TRK_N-1:0] tmr_exp,
     input  wire [              `MHN_TRK_N-1:0] tmr_wd,
     input  wire [              `MHN_TRK_N-1:0] tmr_pull,
     input  wire                                fl_fire,
-    input  wire [              `MHN_TRK_W-1:0] fl_idx,
+    input  wire [              `MHN_TRK_N-1:0] fl_grant,
     // record
     input  wire [              `MHN_TRK_N-1:0] isat_reg,
     input  wire [`MHN_TRK_N*`MHN_REQ_OP_W-1:0] op_flat,
@@ -576,7 +576,7 @@ module mhn_tracker_work (
           end
         end
       end
-      if (wp_go && (wp_idx == i[TW-1:0])) begin
+      if (wp_go && wp_grant[i]) begin
         wpl_next[i] = 1'b0;
       end
       if (st_cmp_valid && st_cmp_fu_valid && (st_cmp_trk == i[TW-1:0])) begin
@@ -594,11 +594,11 @@ module mhn_tracker_work (
       end
 
       // back-invalidation job issued, buffer line cleared
-      if (bs_fire && (bs_idx == i[TW-1:0])) begin
+      if (bs_fire && bs_grant[i]) begin
         bisnp_next[i] = 1'b0;
         snp_next[i]   = 1'b1;
       end
-      if (ap_fire && (ap_idx == i[TW-1:0])) begin
+      if (ap_fire && ap_grant[i]) begin
         allocp_next[i] = 1'b0;
       end
 
@@ -640,7 +640,7 @@ module mhn_tracker_work (
       end
 
       // atomic slot, CompData of the old line, execution and result
-      if (aq_fire && (aq_idx == i[TW-1:0])) begin
+      if (aq_fire && aq_grant[i]) begin
         atq_next[i]    = 1'b0;
         rsp_next[i]    = 1'b1;
         rspop_next[i]  = `MHN_RSP_DBID_RESP;
@@ -652,7 +652,7 @@ module mhn_tracker_work (
         dsbeats_next[i] = 2'b11;
         grant_next[i]   = `MHN_ST_I;
       end
-      if (ax_valid && (ax_idx == i[TW-1:0])) begin
+      if (ax_valid && ax_grant[i]) begin
         atx_next[i] = 1'b0;
         atw_next[i] = 1'b1;
       end
@@ -712,7 +712,7 @@ module mhn_tracker_work (
       end
 
       // posted-write check and memory read issue
-      if (chk_fire && (chk_idx == i[TW-1:0])) begin
+      if (chk_fire && chk_grant[i]) begin
         if (!chk_is_rd) begin
           bclr_next[i] = chk_clear;
         end else if (chk_clear) begin
@@ -728,7 +728,7 @@ module mhn_tracker_work (
       end
 
       // read served from the newest whole posted line of the address
-      if (chk_fwd && (chk_idx == i[TW-1:0])) begin
+      if (chk_fwd && chk_grant[i]) begin
         rdq_next[i]     = 1'b0;
         dsp_next[i]     = 1'b1;
         dsbeats_next[i] = 2'b11;
@@ -744,7 +744,7 @@ module mhn_tracker_work (
       end
 
       // data send
-      if (ds_valid && (ds_idx == i[TW-1:0])) begin
+      if (ds_valid && ds_grant[i]) begin
         dsp_next[i] = 1'b0;
         dso_next[i] = 1'b1;
       end
@@ -761,7 +761,7 @@ module mhn_tracker_work (
       end
 
       // memory write; the newest post of an address hides the older ones
-      if (mw_valid && (mw_idx == i[TW-1:0])) begin
+      if (mw_valid && mw_grant[i]) begin
         mwp_next[i]    = 1'b0;
         mwo_next[i]    = 1'b1;
         newest_next[i] = 1'b1;
@@ -773,10 +773,10 @@ module mhn_tracker_work (
       end
 
       // responses
-      if (rs_take && (rs_idx == i[TW-1:0])) begin
+      if (rs_take && rs_grant[i]) begin
         rsp_next[i] = 1'b0;
       end
-      if (fu_reg[i] && fu_ready[i] && (!rsp_reg[i] || (rs_take && (rs_idx == i[TW-1:0])))) begin
+      if (fu_reg[i] && fu_ready[i] && (!rsp_reg[i] || (rs_take && rs_grant[i]))) begin
         fu_next[i]     = 1'b0;
         rsp_next[i]    = 1'b1;
         rspop_next[i]  = fuop_reg[i];
@@ -803,7 +803,7 @@ module mhn_tracker_work (
           ack_next[i]    = 1'b0;
         end
       end
-      if (fl_fire && (fl_idx == i[TW-1:0])) begin
+      if (fl_fire && fl_grant[i]) begin
         if (fltp_reg[i]) begin
           fltp_next[i] = 1'b0;
         end else begin
