@@ -38,7 +38,7 @@ module mhn_stash_unit (
   // L4 DECISION
   wire                    unique_op = (trk_st_opcode == `MHN_OP_STASH_ONCE_UNIQUE) ||
       (trk_st_opcode == `MHN_OP_STASH_ONCE_SEP_UNIQUE);
-  wire                    sep_op = (trk_st_opcode == `MHN_OP_STASH_ONCE_SEP_SHARED) ||
+  wire                    separate_op = (trk_st_opcode == `MHN_OP_STASH_ONCE_SEP_SHARED) ||
       (trk_st_opcode == `MHN_OP_STASH_ONCE_SEP_UNIQUE);
   wire [`MHN_CSLOT_N-1:0] stashee_bit = {{(`MHN_CSLOT_N - 1) {1'b0}}, 1'b1} << trk_st_slot;
   wire stashee_holds = sf_res_hit & (|(sf_res_presence & stashee_bit));
@@ -48,39 +48,39 @@ module mhn_stash_unit (
   assign st_snp_valid   = trk_st_valid & offer;
   assign st_snp_opcode  = unique_op ? `MHN_SNP_STASH_UNIQUE : `MHN_SNP_STASH_SHARED;
   assign st_snp_targets = stashee_bit;
-  assign st_fu_valid    = trk_st_valid & ~offer & sep_op;
+  assign st_fu_valid    = trk_st_valid & ~offer & separate_op;
 
   // PER-ENTRY STASH RECORD
   reg [`MHN_TRK_N-1:0] job_reg;
   reg [`MHN_TRK_N-1:0] job_next;
-  reg [`MHN_TRK_N-1:0] sep_reg;
-  reg [`MHN_TRK_N-1:0] sep_next;
-  reg [`MHN_TRK_N-1:0] uq_reg;
-  reg [`MHN_TRK_N-1:0] uq_next;
+  reg [`MHN_TRK_N-1:0] separate_reg;
+  reg [`MHN_TRK_N-1:0] separate_next;
+  reg [`MHN_TRK_N-1:0] unique_reg;
+  reg [`MHN_TRK_N-1:0] unique_next;
 
   always @(*) begin
     job_next = job_reg;
-    sep_next = sep_reg;
-    uq_next  = uq_reg;
+    separate_next = separate_reg;
+    unique_next = unique_reg;
     if (se_done_valid) begin
       job_next[se_done_trk] = 1'b0;
     end
     if (trk_st_valid) begin
       job_next[trk_st_trk] = offer;
-      sep_next[trk_st_trk] = sep_op;
-      uq_next[trk_st_trk]  = unique_op;
+      separate_next[trk_st_trk] = separate_op;
+      unique_next[trk_st_trk] = unique_op;
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       job_reg <= {`MHN_TRK_N{1'b0}};
-      sep_reg <= {`MHN_TRK_N{1'b0}};
-      uq_reg  <= {`MHN_TRK_N{1'b0}};
+      separate_reg <= {`MHN_TRK_N{1'b0}};
+      unique_reg <= {`MHN_TRK_N{1'b0}};
     end else begin
       job_reg <= job_next;
-      sep_reg <= sep_next;
-      uq_reg  <= uq_next;
+      separate_reg <= separate_next;
+      unique_reg <= unique_next;
     end
   end
 
@@ -91,8 +91,8 @@ module mhn_stash_unit (
   assign st_cmp_valid       = se_done_valid & job_reg[se_done_trk];
   assign st_cmp_trk         = se_done_trk;
   assign st_cmp_pull        = se_done_pull;
-  assign st_cmp_pull_opcode = uq_reg[se_done_trk] ? `MHN_OP_READ_UNIQUE : `MHN_OP_READ_SHARED;
-  assign st_cmp_fu_valid    = sep_reg[se_done_trk];
+  assign st_cmp_pull_opcode = unique_reg[se_done_trk] ? `MHN_OP_READ_UNIQUE : `MHN_OP_READ_SHARED;
+  assign st_cmp_fu_valid    = separate_reg[se_done_trk];
   assign st_cmp_fu_cond     = se_done_pull ? FU_ACK : FU_NOW;
 
 endmodule

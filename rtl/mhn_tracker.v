@@ -225,200 +225,200 @@ module mhn_tracker (
   localparam integer XW = `MHN_TXN_W;
 
   // INTERNAL NETS
-  wire [              `MHN_TRK_N-1:0] ack_reg;
-  wire [              `MHN_TRK_N-1:0] ackgot_reg;
+  wire [              `MHN_TRK_N-1:0] compack_expected_reg;
+  wire [              `MHN_TRK_N-1:0] compack_received_reg;
   wire [              `MHN_TRK_N-1:0] active_reg;
   wire [  `MHN_TRK_N*`MHN_LINE_W-1:0] addr_flat;
-  wire [              `MHN_TRK_W-1:0] al_idx;
-  wire [              `MHN_TRK_N-1:0] allocp_reg;
-  wire                                ap_fire;
-  wire [              `MHN_TRK_N-1:0] ap_grant;
-  wire                                aq_fire;
-  wire [              `MHN_TRK_N-1:0] aq_grant;
-  wire [              `MHN_TRK_N-1:0] at_cd_go;
-  wire [              `MHN_TRK_N-1:0] atcd_reg;
-  wire [            `MHN_TRK_N*6-1:0] atoff_flat;
-  wire [              `MHN_TRK_N-1:0] atq_reg;
-  wire [            `MHN_TRK_N*3-1:0] atsize_flat;
-  wire [              `MHN_TRK_N-1:0] atw_reg;
-  wire [              `MHN_TRK_N-1:0] atx_reg;
-  wire [              `MHN_TRK_N-1:0] ax_grant;
-  wire                                ax_valid;
-  wire [              `MHN_TRK_N-1:0] bclr_reg;
-  wire                                bi_go;
-  wire [              `MHN_TRK_W-1:0] bi_idx;
-  wire [              `MHN_TRK_N-1:0] bi_reg;
-  wire [              `MHN_TRK_N-1:0] bisnp_reg;
-  wire [ `MHN_TRK_N*`MHN_CSLOT_W-1:0] bown_flat;
-  wire [              `MHN_TRK_N-1:0] bownv_reg;
-  wire [ `MHN_TRK_N*`MHN_CSLOT_N-1:0] bpres_flat;
-  wire                                bs_fire;
-  wire [              `MHN_TRK_N-1:0] bs_grant;
-  wire [              `MHN_TRK_W-1:0] ca_idx;
-  wire                                ca_take;
-  wire [              `MHN_TRK_N-1:0] cam_chk;
-  wire [              `MHN_TRK_N-1:0] cam_look;
-  wire [              `MHN_TRK_N-1:0] cam_req;
-  wire [              `MHN_TRK_N-1:0] cam_set;
-  wire [              `MHN_TRK_N-1:0] cam_vic;
+  wire [              `MHN_TRK_W-1:0] alloc_index;
+  wire [              `MHN_TRK_N-1:0] line_clear_queued_reg;
+  wire                                line_clear_fire;
+  wire [              `MHN_TRK_N-1:0] line_clear_grant;
+  wire                                atomic_slot_fire;
+  wire [              `MHN_TRK_N-1:0] atomic_slot_grant;
+  wire [              `MHN_TRK_N-1:0] atomic_compdata_go;
+  wire [              `MHN_TRK_N-1:0] atomic_compdata_wanted_reg;
+  wire [            `MHN_TRK_N*6-1:0] atomic_offset_flat;
+  wire [              `MHN_TRK_N-1:0] atomic_slot_wanted_reg;
+  wire [            `MHN_TRK_N*3-1:0] atomic_size_flat;
+  wire [              `MHN_TRK_N-1:0] atomic_running_reg;
+  wire [              `MHN_TRK_N-1:0] atomic_exec_wanted_reg;
+  wire [              `MHN_TRK_N-1:0] atomic_exec_grant;
+  wire                                atomic_exec_fire;
+  wire [              `MHN_TRK_N-1:0] posted_writes_clear_reg;
+  wire                                victim_alloc;
+  wire [              `MHN_TRK_W-1:0] spare_index;
+  wire [              `MHN_TRK_N-1:0] home_entry_reg;
+  wire [              `MHN_TRK_N-1:0] back_invalidation_queued_reg;
+  wire [ `MHN_TRK_N*`MHN_CSLOT_W-1:0] victim_owner_flat;
+  wire [              `MHN_TRK_N-1:0] victim_owner_valid_reg;
+  wire [ `MHN_TRK_N*`MHN_CSLOT_N-1:0] victim_presence_flat;
+  wire                                back_invalidation_fire;
+  wire [              `MHN_TRK_N-1:0] back_invalidation_grant;
+  wire [              `MHN_TRK_W-1:0] compack_index;
+  wire                                compack_take;
+  wire [              `MHN_TRK_N-1:0] check_match;
+  wire [              `MHN_TRK_N-1:0] lookup_match;
+  wire [              `MHN_TRK_N-1:0] request_match;
+  wire [              `MHN_TRK_N-1:0] set_match;
+  wire [              `MHN_TRK_N-1:0] victim_match;
   wire                                chained;
   wire [             `MHN_LINE_W-1:0] check_addr;
-  wire                                chk_clear;
-  wire                                chk_fire;
-  wire [              `MHN_TRK_N-1:0] chk_grant;
-  wire                                chk_is_rd;
-  wire                                chk_fwd;
-  wire [              `MHN_TRK_W-1:0] chk_src;
-  wire [              `MHN_TRK_N-1:0] cam_post;
-  wire [              `MHN_TRK_N-1:0] newest_reg;
-  wire [              `MHN_TRK_N-1:0] whole;
-  wire [              `MHN_TRK_N-1:0] nofwd_reg;
-  wire [              `MHN_TRK_N-1:0] keep_reg;
-  wire [              `MHN_TRK_N-1:0] dslv_reg;
-  wire [   `MHN_TRK_N*`MHN_TRK_W-1:0] dsl_flat;
-  wire                                wdi_full;
-  wire [              `MHN_TRK_N-1:0] ds_grant;
-  wire                                ds_valid;
-  wire [            `MHN_TRK_N*2-1:0] dsbeats_flat;
-  wire [              `MHN_TRK_N-1:0] dso_reg;
-  wire [              `MHN_TRK_N-1:0] dsp_reg;
-  wire [   `MHN_TRK_N*`MHN_NID_W-1:0] dt_nid_flat;
-  wire [   `MHN_TRK_N*`MHN_TXN_W-1:0] dt_txn_flat;
-  wire [            `MHN_TRK_N*2-1:0] err_flat;
-  wire [              `MHN_TRK_N-1:0] expack_reg;
-  wire                                fl_fire;
-  wire [              `MHN_TRK_N-1:0] fl_grant;
-  wire [    `MHN_TRK_N*`MHN_FC_W-1:0] fltcls_flat;
-  wire [              `MHN_TRK_N-1:0] fltol_reg;
-  wire [              `MHN_TRK_N-1:0] fltp_reg;
-  wire [              `MHN_TRK_N-1:0] fu_ready;
-  wire [              `MHN_TRK_N-1:0] fu_reg;
-  wire [            `MHN_TRK_N*2-1:0] fucond_flat;
-  wire [    `MHN_TRK_N*`MHN_ST_W-1:0] grant_flat;
-  wire [   `MHN_TRK_N*`MHN_GRP_W-1:0] grp_flat;
+  wire                                check_clear;
+  wire                                check_fire;
+  wire [              `MHN_TRK_N-1:0] check_grant;
+  wire                                check_is_read;
+  wire                                check_forward;
+  wire [              `MHN_TRK_W-1:0] forward_source;
+  wire [              `MHN_TRK_N-1:0] post_match;
+  wire [              `MHN_TRK_N-1:0] newest_post_reg;
+  wire [              `MHN_TRK_N-1:0] line_whole;
+  wire [              `MHN_TRK_N-1:0] forward_blocked_reg;
+  wire [              `MHN_TRK_N-1:0] forward_source_busy_reg;
+  wire [              `MHN_TRK_N-1:0] send_other_line_reg;
+  wire [   `MHN_TRK_N*`MHN_TRK_W-1:0] send_line_index_flat;
+  wire                                write_data_full;
+  wire [              `MHN_TRK_N-1:0] data_send_grant;
+  wire                                data_send_fire;
+  wire [            `MHN_TRK_N*2-1:0] data_send_beats_flat;
+  wire [              `MHN_TRK_N-1:0] data_send_outstanding_reg;
+  wire [              `MHN_TRK_N-1:0] data_send_queued_reg;
+  wire [   `MHN_TRK_N*`MHN_NID_W-1:0] data_target_nid_flat;
+  wire [   `MHN_TRK_N*`MHN_TXN_W-1:0] data_target_txn_flat;
+  wire [            `MHN_TRK_N*2-1:0] response_error_flat;
+  wire [              `MHN_TRK_N-1:0] expect_compack_reg;
+  wire                                fault_fire;
+  wire [              `MHN_TRK_N-1:0] fault_grant;
+  wire [    `MHN_TRK_N*`MHN_FC_W-1:0] fault_class_flat;
+  wire [              `MHN_TRK_N-1:0] owner_lost_pending_reg;
+  wire [              `MHN_TRK_N-1:0] fault_pending_reg;
+  wire [              `MHN_TRK_N-1:0] followup_ready;
+  wire [              `MHN_TRK_N-1:0] followup_waiting_reg;
+  wire [            `MHN_TRK_N*2-1:0] followup_condition_flat;
+  wire [    `MHN_TRK_N*`MHN_ST_W-1:0] granted_state_flat;
+  wire [   `MHN_TRK_N*`MHN_GRP_W-1:0] stash_group_flat;
   wire [              `MHN_TRK_N-1:0] head_reg;
-  wire [              `MHN_TRK_N-1:0] isat_reg;
+  wire [              `MHN_TRK_N-1:0] is_atomic_reg;
   wire                                l4;
   wire                                l4_go;
-  wire                                l4_mr;
-  wire                                l4_oq;
-  wire                                l4_pe;
+  wire                                l4_memory_read;
+  wire                                l4_owner_quarantined;
+  wire                                l4_engine_go;
   wire                                l4_redo;
-  wire                                l4_rq;
-  wire                                l4_snp;
-  wire [              `MHN_TRK_N-1:0] ld_reg;
-  wire [              `MHN_TRK_W-1:0] lk4_trk_reg;
-  wire                                lk4_v_reg;
-  wire                                lk_fire;
-  wire [              `MHN_TRK_N-1:0] lkbusy_reg;
-  wire [              `MHN_TRK_N-1:0] lkdone_reg;
-  wire [              `MHN_TRK_N-1:0] lkpend_reg;
-  wire [             `MHN_LINE_W-1:0] look_addr;
-  wire [  `MHN_TRK_N*`MHN_LPID_W-1:0] lpid_flat;
-  wire [              `MHN_TRK_N-1:0] lpidv_reg;
-  wire [              `MHN_TRK_N-1:0] mro_reg;
-  wire [              `MHN_TRK_N-1:0] mrpz_reg;
-  wire [              `MHN_TRK_N-1:0] mw_grant;
-  wire                                mw_valid;
-  wire [              `MHN_TRK_N-1:0] mwo_reg;
-  wire [              `MHN_TRK_N-1:0] mwp_reg;
-  wire [              `MHN_TRK_N-1:0] mwpz_reg;
-  wire [   `MHN_TRK_N*`MHN_TRK_W-1:0] next_flat;
-  wire [              `MHN_TRK_N-1:0] nextv_reg;
+  wire                                l4_requester_quarantined;
+  wire                                l4_snoop;
+  wire [              `MHN_TRK_N-1:0] atomic_line_loaded_reg;
+  wire [              `MHN_TRK_W-1:0] l4_trk_reg;
+  wire                                l4_valid_reg;
+  wire                                lookup_fire;
+  wire [              `MHN_TRK_N-1:0] lookup_busy_reg;
+  wire [              `MHN_TRK_N-1:0] lookup_done_reg;
+  wire [              `MHN_TRK_N-1:0] lookup_pending_reg;
+  wire [             `MHN_LINE_W-1:0] lookup_addr;
+  wire [  `MHN_TRK_N*`MHN_LPID_W-1:0] stash_lpid_flat;
+  wire [              `MHN_TRK_N-1:0] stash_lpid_valid_reg;
+  wire [              `MHN_TRK_N-1:0] memory_read_outstanding_reg;
+  wire [              `MHN_TRK_N-1:0] memory_read_for_poison_reg;
+  wire [              `MHN_TRK_N-1:0] memory_write_grant;
+  wire                                memory_write_fire;
+  wire [              `MHN_TRK_N-1:0] memory_write_outstanding_reg;
+  wire [              `MHN_TRK_N-1:0] memory_write_queued_reg;
+  wire [              `MHN_TRK_N-1:0] memory_write_poisoned_reg;
+  wire [   `MHN_TRK_N*`MHN_TRK_W-1:0] successor_flat;
+  wire [              `MHN_TRK_N-1:0] successor_valid_reg;
   wire [   `MHN_TRK_N*`MHN_NID_W-1:0] nid_flat;
-  wire [`MHN_TRK_N*`MHN_REQ_OP_W-1:0] op_flat;
-  wire [ `MHN_TRK_N*`MHN_CSLOT_W-1:0] own_flat;
-  wire [              `MHN_TRK_N-1:0] pc_grant;
-  wire                                pc_valid;
-  wire [              `MHN_TRK_N-1:0] pcrdp_reg;
+  wire [`MHN_TRK_N*`MHN_REQ_OP_W-1:0] opcode_flat;
+  wire [ `MHN_TRK_N*`MHN_CSLOT_W-1:0] recorded_owner_flat;
+  wire [              `MHN_TRK_N-1:0] credit_head_grant;
+  wire                                credit_head_fire;
+  wire [              `MHN_TRK_N-1:0] credit_head_pending_reg;
   wire [              `MHN_TRK_N-1:0] pull_reg;
-  wire [`MHN_TRK_N*`MHN_REQ_OP_W-1:0] pullop_flat;
-  wire                                pz_alloc;
-  wire [              `MHN_TRK_N-1:0] pzq_reg;
-  wire                                r4_block_reg;
-  wire                                r4_expack_reg;
-  wire [              `MHN_TRK_N-1:0] rd_block;
-  wire [              `MHN_TRK_N-1:0] rdq_reg;
-  wire [              `MHN_TRK_N-1:0] rel;
+  wire [`MHN_TRK_N*`MHN_REQ_OP_W-1:0] pull_opcode_flat;
+  wire                                sweep_alloc;
+  wire [              `MHN_TRK_N-1:0] poison_write_queued_reg;
+  wire                                l4_read_blocked_reg;
+  wire                                l4_expect_compack_reg;
+  wire [              `MHN_TRK_N-1:0] read_blocker;
+  wire [              `MHN_TRK_N-1:0] memory_read_queued_reg;
+  wire [              `MHN_TRK_N-1:0] head_release;
   wire                                replay_any;
-  wire [              `MHN_TRK_N-1:0] rowner_reg;
-  wire [              `MHN_TRK_N-1:0] rp_grant;
-  wire [             `MHN_LINE_W-1:0] rq_line;
-  wire [              `MHN_TRK_N-1:0] rs_grant;
-  wire                                rs_take;
-  wire [              `MHN_TRK_N-1:0] rsp_reg;
-  wire [`MHN_TRK_N*`MHN_RSP_OP_W-1:0] rspop_flat;
-  wire [    `MHN_TRK_N*`MHN_ST_W-1:0] rspres_flat;
-  wire [            `MHN_TRK_N*3-1:0] seq_flat;
+  wire [              `MHN_TRK_N-1:0] requester_owner_reg;
+  wire [              `MHN_TRK_N-1:0] replay_grant;
+  wire [             `MHN_LINE_W-1:0] request_line;
+  wire [              `MHN_TRK_N-1:0] response_grant;
+  wire                                response_take;
+  wire [              `MHN_TRK_N-1:0] response_queued_reg;
+  wire [`MHN_TRK_N*`MHN_RSP_OP_W-1:0] response_opcode_flat;
+  wire [    `MHN_TRK_N*`MHN_ST_W-1:0] response_state_flat;
+  wire [            `MHN_TRK_N*3-1:0] chain_position_flat;
   wire [  `MHN_TRK_N*`MHN_SLOT_W-1:0] slot_flat;
-  wire [              `MHN_TRK_N-1:0] snp_reg;
-  wire                                st_path;
-  wire [   `MHN_TRK_N*`MHN_NID_W-1:0] stnid_flat;
-  wire [              `MHN_TRK_N-1:0] stok_reg;
-  wire [ `MHN_TRK_N*`MHN_CSLOT_W-1:0] stslot_flat;
-  wire                                tail_rel;
-  wire [                         2:0] tail_seq;
-  wire [              `MHN_TRK_N-1:0] tail_vec;
-  wire [              `MHN_TRK_N-1:0] tmr_exp;
-  wire [    `MHN_TRK_N*`MHN_TO_W-1:0] tmr_flat;
-  wire [              `MHN_TRK_N-1:0] tmr_pull;
-  wire [              `MHN_TRK_N-1:0] tmr_run;
-  wire [              `MHN_TRK_N-1:0] tmr_wd;
+  wire [              `MHN_TRK_N-1:0] snoop_outstanding_reg;
+  wire                                stash_path;
+  wire [   `MHN_TRK_N*`MHN_NID_W-1:0] stash_nid_flat;
+  wire [              `MHN_TRK_N-1:0] stash_ok_reg;
+  wire [ `MHN_TRK_N*`MHN_CSLOT_W-1:0] stash_slot_flat;
+  wire                                tail_release;
+  wire [                         2:0] tail_position;
+  wire [              `MHN_TRK_N-1:0] tail_match;
+  wire [              `MHN_TRK_N-1:0] timer_expired;
+  wire [    `MHN_TRK_N*`MHN_TO_W-1:0] timer_flat;
+  wire [              `MHN_TRK_N-1:0] timer_pull;
+  wire [              `MHN_TRK_N-1:0] timer_run;
+  wire [              `MHN_TRK_N-1:0] timer_write_data;
   wire [              `MHN_TRK_N-1:0] trusted_reg;
   wire [   `MHN_TRK_N*`MHN_TXN_W-1:0] txn_flat;
   wire [              `MHN_TRK_N-1:0] valid_reg;
-  wire                                vic_chain;
-  wire [              `MHN_TRK_N-1:0] vic_head;
-  wire [              `MHN_TRK_W-1:0] vic_idx;
-  wire                                vic_new;
-  wire [                         2:0] vic_seq;
+  wire                                victim_chained;
+  wire [              `MHN_TRK_N-1:0] victim_head;
+  wire [              `MHN_TRK_W-1:0] victim_head_index;
+  wire                                victim_is_new;
+  wire [                         2:0] victim_head_position;
   wire [`MHN_TRK_N*`MHN_SF_WAY_W-1:0] way_flat;
-  wire [              `MHN_TRK_N-1:0] wayv_reg;
-  wire [            `MHN_TRK_N*2-1:0] wbeat_flat;
-  wire [              `MHN_TRK_N-1:0] wd_reg;
-  wire [                         1:0] wdi_bit;
-  wire                                wdi_claim;
-  wire [              `MHN_TRK_W-1:0] wdi_idx;
-  wire                                wdi_last;
-  wire                                wdi_opz;
-  wire                                wdi_take;
-  wire                                wdi_write;
-  wire [            `MHN_TRK_N*2-1:0] wmode_flat;
-  wire [              `MHN_TRK_N-1:0] wpend_reg;
-  wire [              `MHN_TRK_N-1:0] wq_end;
-  wire [              `MHN_TRK_N-1:0] wr_any;
-  wire [              `MHN_TRK_N-1:0] wr_settled;
-  wire [              `MHN_TRK_N-1:0] wpl_reg;
-  wire [              `MHN_TRK_N-1:0] wup_reg;
-  wire                                wp_go;
-  wire [              `MHN_TRK_N-1:0] wp_grant;
-  wire [              `MHN_TRK_W-1:0] wp_idx;
+  wire [              `MHN_TRK_N-1:0] way_valid_reg;
+  wire [            `MHN_TRK_N*2-1:0] write_beats_flat;
+  wire [              `MHN_TRK_N-1:0] write_data_expected_reg;
+  wire [                         1:0] write_data_beat_bit;
+  wire                                write_data_claim;
+  wire [              `MHN_TRK_W-1:0] write_data_index;
+  wire                                write_data_last;
+  wire                                write_data_operand_poison;
+  wire                                write_data_take;
+  wire                                write_data_write;
+  wire [            `MHN_TRK_N*2-1:0] write_mode_flat;
+  wire [              `MHN_TRK_N-1:0] write_waits_snoop_reg;
+  wire [              `MHN_TRK_N-1:0] quarantine_wait_end;
+  wire [              `MHN_TRK_N-1:0] write_in_flight;
+  wire [              `MHN_TRK_N-1:0] writes_settled;
+  wire [              `MHN_TRK_N-1:0] pull_lookup_wanted_reg;
+  wire [              `MHN_TRK_N-1:0] pulled_write_reg;
+  wire                                pull_lookup_fire;
+  wire [              `MHN_TRK_N-1:0] pull_lookup_grant;
+  wire [              `MHN_TRK_W-1:0] pull_lookup_index;
 
   // ADDRESS COMPARES
   mhn_tracker_cam u_cam (
       .entry_addr  (addr_flat),
-      .req_addr    (rq_line),
+      .req_addr    (request_line),
       .victim_addr (sf_res_victim_addr),
-      .look_addr   (look_addr),
+      .lookup_addr (lookup_addr),
       .check_addr  (check_addr),
       .post_addr   (trk_mw_addr),
       .pin_set     (sf_pin_set),
-      .req_match   (cam_req),
-      .victim_match(cam_vic),
-      .look_match  (cam_look),
-      .check_match (cam_chk),
-      .post_match  (cam_post),
-      .set_match   (cam_set)
+      .req_match   (request_match),
+      .victim_match(victim_match),
+      .look_match  (lookup_match),
+      .check_match (check_match),
+      .post_match  (post_match),
+      .set_match   (set_match)
   );
 
   // STASHEE TXNID
   // Taken from the DBID of the accepted DataPull answer and qualified by
   // pull_reg, which is set from the same snoop outcome.
-  reg [XW-1:0] pulltxn_reg[0:N-1];
+  reg [XW-1:0] pull_txn_reg[0:N-1];
 
   always @(posedge clk) begin
     if (se_done_valid && se_done_pull) begin
-      pulltxn_reg[se_done_trk] <= se_done_pull_txn;
+      pull_txn_reg[se_done_trk] <= se_done_pull_txn;
     end
   end
 
@@ -426,646 +426,646 @@ module mhn_tracker (
   genvar g;
   generate
     for (g = 0; g < N; g = g + 1) begin : g_target
-      assign dt_nid_flat[g*NW+:NW] = pull_reg[g] ? stnid_flat[g*NW+:NW] : nid_flat[g*NW+:NW];
-      assign dt_txn_flat[g*XW+:XW] = pull_reg[g] ? pulltxn_reg[g] : txn_flat[g*XW+:XW];
+      assign data_target_nid_flat[g*NW+:NW] = pull_reg[g] ? stash_nid_flat[g*NW+:NW] : nid_flat[g*NW+:NW];
+      assign data_target_txn_flat[g*XW+:XW] = pull_reg[g] ? pull_txn_reg[g] : txn_flat[g*XW+:XW];
     end
   endgenerate
 
   // POSTED LINES
   // A poison rewrite counts as a write from its read on. Reads also wait for
   // queued poison rewrites, so no read passes a line marked for poisoning.
-  assign wr_any   = valid_reg & (mwo_reg | mwp_reg | (mro_reg & mrpz_reg));
-  assign rd_block = wr_any | (valid_reg & pzq_reg);
+  assign write_in_flight   = valid_reg & (memory_write_outstanding_reg | memory_write_queued_reg | (memory_read_outstanding_reg & memory_read_for_poison_reg));
+  assign read_blocker = write_in_flight | (valid_reg & poison_write_queued_reg);
 
   // RELEASE
-  wire [N-1:0] busy = ack_reg | snp_reg | bisnp_reg | allocp_reg | wd_reg | wpend_reg | rdq_reg |
-      pzq_reg | mro_reg | dsp_reg | dso_reg | mwp_reg | rsp_reg | fu_reg | lkpend_reg | lkbusy_reg |
-      fltp_reg | fltol_reg | atq_reg | atcd_reg | atx_reg | atw_reg | wpl_reg;
-  assign rel = valid_reg & active_reg & head_reg & lkdone_reg & ~busy;
+  wire [N-1:0] entry_busy = compack_expected_reg | snoop_outstanding_reg | back_invalidation_queued_reg | line_clear_queued_reg | write_data_expected_reg | write_waits_snoop_reg | memory_read_queued_reg |
+      poison_write_queued_reg | memory_read_outstanding_reg | data_send_queued_reg | data_send_outstanding_reg | memory_write_queued_reg | response_queued_reg | followup_waiting_reg | lookup_pending_reg | lookup_busy_reg |
+      fault_pending_reg | owner_lost_pending_reg | atomic_slot_wanted_reg | atomic_compdata_wanted_reg | atomic_exec_wanted_reg | atomic_running_reg | pull_lookup_wanted_reg;
+  assign head_release = valid_reg & active_reg & head_reg & lookup_done_reg & ~entry_busy;
 
   // PULLED WRITEUNIQUE*STASH
   // The second lookup starts once R's data and every snoop answer are in.
   mhn_rr_arbiter #(
       .N(N),
       .W(`MHN_TRK_W)
-  ) u_pick_wpull (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    (valid_reg & wpl_reg & ~wd_reg & ~snp_reg & ~wpend_reg),
-      .take       (wp_go),
-      .grant_valid(wp_go),
-      .grant      (wp_grant),
-      .grant_index(wp_idx)
+  ) u_pick_pull_lookup (
+      .clk(clk),
+      .rst_n(rst_n),
+      .request    (valid_reg & pull_lookup_wanted_reg & ~write_data_expected_reg & ~snoop_outstanding_reg & ~write_waits_snoop_reg),
+      .take(pull_lookup_fire),
+      .grant_valid(pull_lookup_fire),
+      .grant(pull_lookup_grant),
+      .grant_index(pull_lookup_index)
   );
 
   // A quarantined owner found at L4 gets its line posted poisoned first.
-  assign l4_oq               = l4_pe & sf_res_hit & sf_res_owner_quar;
+  assign l4_owner_quarantined = l4_engine_go & sf_res_hit & sf_res_owner_quar;
 
   // FILTER UPDATE
-  assign trk_upd_valid       = pe_upd_valid;
-  assign trk_upd_line_valid  = pe_upd_line_valid;
-  assign trk_upd_presence    = pe_upd_presence;
-  assign trk_upd_owner_valid = pe_upd_owner_valid;
-  assign trk_upd_owner       = pe_upd_owner;
+  assign trk_upd_valid        = pe_upd_valid;
+  assign trk_upd_line_valid   = pe_upd_line_valid;
+  assign trk_upd_presence     = pe_upd_presence;
+  assign trk_upd_owner_valid  = pe_upd_owner_valid;
+  assign trk_upd_owner        = pe_upd_owner;
 
 
   mhn_tracker_front u_front (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .er_node_trusted   (er_node_trusted),
-      .er_quarantined    (er_quarantined),
-      .ing_req_valid     (ing_req_valid),
-      .ing_req           (ing_req),
-      .ing_pcrd_reserve  (ing_pcrd_reserve),
-      .trk_req_accept    (trk_req_accept),
-      .trk_req_retry     (trk_req_retry),
-      .trk_free_count    (trk_free_count),
-      .trk_pcrd_head     (trk_pcrd_head),
-      .rq_line           (rq_line),
-      .trk_lk_valid      (trk_lk_valid),
-      .sf_lk_ready       (sf_lk_ready),
-      .trk_lk_trk        (trk_lk_trk),
-      .trk_lk_addr       (trk_lk_addr),
-      .trk_pin_ways      (trk_pin_ways),
-      .sf_res_valid      (sf_res_valid),
-      .sf_res_hit        (sf_res_hit),
-      .sf_res_presence   (sf_res_presence),
-      .sf_res_victim_addr(sf_res_victim_addr),
-      .sf_pz_valid       (sf_pz_valid),
-      .sf_pz_addr        (sf_pz_addr),
-      .trk_pz_ready      (trk_pz_ready),
-      .trk_pe_valid      (trk_pe_valid),
-      .trk_pe_trk        (trk_pe_trk),
-      .trk_pe_opcode     (trk_pe_opcode),
-      .trk_pe_slot       (trk_pe_slot),
-      .trk_pe_trusted    (trk_pe_trusted),
-      .trk_pe_stash      (trk_pe_stash),
-      .trk_pe_pull       (trk_pe_pull),
-      .trk_pe_bi_free    (trk_pe_bi_free),
-      .trk_pe_bi_valid   (trk_pe_bi_valid),
-      .trk_pe_bi_trk     (trk_pe_bi_trk),
-      .pe_redo           (pe_redo),
-      .pe_bi_valid       (pe_bi_valid),
-      .trk_st_valid      (trk_st_valid),
-      .trk_st_trk        (trk_st_trk),
-      .trk_st_opcode     (trk_st_opcode),
-      .trk_st_ok         (trk_st_ok),
-      .trk_st_slot       (trk_st_slot),
-      .trk_alloc_valid   (trk_alloc_valid),
-      .trk_alloc_trk     (trk_alloc_trk),
-      .look_addr         (look_addr),
-      .cam_req           (cam_req),
-      .cam_vic           (cam_vic),
-      .cam_look          (cam_look),
-      .cam_set           (cam_set),
-      .valid_reg         (valid_reg),
-      .active_reg        (active_reg),
-      .head_reg          (head_reg),
-      .nextv_reg         (nextv_reg),
-      .seq_flat          (seq_flat),
-      .lkpend_reg        (lkpend_reg),
-      .lkbusy_reg        (lkbusy_reg),
-      .lkdone_reg        (lkdone_reg),
-      .wayv_reg          (wayv_reg),
-      .way_flat          (way_flat),
-      .pull_reg          (pull_reg),
-      .pcrdp_reg         (pcrdp_reg),
-      .allocp_reg        (allocp_reg),
-      .trusted_reg       (trusted_reg),
-      .expack_reg        (expack_reg),
-      .stok_reg          (stok_reg),
-      .addr_flat         (addr_flat),
-      .op_flat           (op_flat),
-      .pullop_flat       (pullop_flat),
-      .slot_flat         (slot_flat),
-      .stslot_flat       (stslot_flat),
-      .rd_block          (rd_block),
-      .rel               (rel),
-      .al_idx            (al_idx),
-      .chained           (chained),
-      .tail_rel          (tail_rel),
-      .tail_vec          (tail_vec),
-      .tail_seq          (tail_seq),
-      .vic_new           (vic_new),
-      .lk_fire           (lk_fire),
-      .replay_any        (replay_any),
-      .rp_grant          (rp_grant),
-      .lk4_v_reg         (lk4_v_reg),
-      .lk4_trk_reg       (lk4_trk_reg),
-      .l4                (l4),
-      .l4_rq             (l4_rq),
-      .l4_redo           (l4_redo),
-      .l4_go             (l4_go),
-      .l4_pe             (l4_pe),
-      .st_path           (st_path),
-      .r4_block_reg      (r4_block_reg),
-      .r4_expack_reg     (r4_expack_reg),
-      .bi_go             (bi_go),
-      .bi_idx            (bi_idx),
-      .vic_head          (vic_head),
-      .vic_chain         (vic_chain),
-      .vic_idx           (vic_idx),
-      .vic_seq           (vic_seq),
-      .pz_alloc          (pz_alloc),
-      .ap_fire           (ap_fire),
-      .ap_grant          (ap_grant),
-      .pc_valid          (pc_valid),
-      .pc_grant          (pc_grant)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .er_node_trusted         (er_node_trusted),
+      .er_quarantined          (er_quarantined),
+      .ing_req_valid           (ing_req_valid),
+      .ing_req                 (ing_req),
+      .ing_pcrd_reserve        (ing_pcrd_reserve),
+      .trk_req_accept          (trk_req_accept),
+      .trk_req_retry           (trk_req_retry),
+      .trk_free_count          (trk_free_count),
+      .trk_pcrd_head           (trk_pcrd_head),
+      .request_line            (request_line),
+      .trk_lk_valid            (trk_lk_valid),
+      .sf_lk_ready             (sf_lk_ready),
+      .trk_lk_trk              (trk_lk_trk),
+      .trk_lk_addr             (trk_lk_addr),
+      .trk_pin_ways            (trk_pin_ways),
+      .sf_res_valid            (sf_res_valid),
+      .sf_res_hit              (sf_res_hit),
+      .sf_res_presence         (sf_res_presence),
+      .sf_res_victim_addr      (sf_res_victim_addr),
+      .sf_pz_valid             (sf_pz_valid),
+      .sf_pz_addr              (sf_pz_addr),
+      .trk_pz_ready            (trk_pz_ready),
+      .trk_pe_valid            (trk_pe_valid),
+      .trk_pe_trk              (trk_pe_trk),
+      .trk_pe_opcode           (trk_pe_opcode),
+      .trk_pe_slot             (trk_pe_slot),
+      .trk_pe_trusted          (trk_pe_trusted),
+      .trk_pe_stash            (trk_pe_stash),
+      .trk_pe_pull             (trk_pe_pull),
+      .trk_pe_bi_free          (trk_pe_bi_free),
+      .trk_pe_bi_valid         (trk_pe_bi_valid),
+      .trk_pe_bi_trk           (trk_pe_bi_trk),
+      .pe_redo                 (pe_redo),
+      .pe_bi_valid             (pe_bi_valid),
+      .trk_st_valid            (trk_st_valid),
+      .trk_st_trk              (trk_st_trk),
+      .trk_st_opcode           (trk_st_opcode),
+      .trk_st_ok               (trk_st_ok),
+      .trk_st_slot             (trk_st_slot),
+      .trk_alloc_valid         (trk_alloc_valid),
+      .trk_alloc_trk           (trk_alloc_trk),
+      .lookup_addr             (lookup_addr),
+      .request_match           (request_match),
+      .victim_match            (victim_match),
+      .lookup_match            (lookup_match),
+      .set_match               (set_match),
+      .valid_reg               (valid_reg),
+      .active_reg              (active_reg),
+      .head_reg                (head_reg),
+      .successor_valid_reg     (successor_valid_reg),
+      .chain_position_flat     (chain_position_flat),
+      .lookup_pending_reg      (lookup_pending_reg),
+      .lookup_busy_reg         (lookup_busy_reg),
+      .lookup_done_reg         (lookup_done_reg),
+      .way_valid_reg           (way_valid_reg),
+      .way_flat                (way_flat),
+      .pull_reg                (pull_reg),
+      .credit_head_pending_reg (credit_head_pending_reg),
+      .line_clear_queued_reg   (line_clear_queued_reg),
+      .trusted_reg             (trusted_reg),
+      .expect_compack_reg      (expect_compack_reg),
+      .stash_ok_reg            (stash_ok_reg),
+      .addr_flat               (addr_flat),
+      .opcode_flat             (opcode_flat),
+      .pull_opcode_flat        (pull_opcode_flat),
+      .slot_flat               (slot_flat),
+      .stash_slot_flat         (stash_slot_flat),
+      .read_blocker            (read_blocker),
+      .head_release            (head_release),
+      .alloc_index             (alloc_index),
+      .chained                 (chained),
+      .tail_release            (tail_release),
+      .tail_match              (tail_match),
+      .tail_position           (tail_position),
+      .victim_is_new           (victim_is_new),
+      .lookup_fire             (lookup_fire),
+      .replay_any              (replay_any),
+      .replay_grant            (replay_grant),
+      .l4_valid_reg            (l4_valid_reg),
+      .l4_trk_reg              (l4_trk_reg),
+      .l4                      (l4),
+      .l4_requester_quarantined(l4_requester_quarantined),
+      .l4_redo                 (l4_redo),
+      .l4_go                   (l4_go),
+      .l4_engine_go            (l4_engine_go),
+      .stash_path              (stash_path),
+      .l4_read_blocked_reg     (l4_read_blocked_reg),
+      .l4_expect_compack_reg   (l4_expect_compack_reg),
+      .victim_alloc            (victim_alloc),
+      .spare_index             (spare_index),
+      .victim_head             (victim_head),
+      .victim_chained          (victim_chained),
+      .victim_head_index       (victim_head_index),
+      .victim_head_position    (victim_head_position),
+      .sweep_alloc             (sweep_alloc),
+      .line_clear_fire         (line_clear_fire),
+      .line_clear_grant        (line_clear_grant),
+      .credit_head_fire        (credit_head_fire),
+      .credit_head_grant       (credit_head_grant)
   );
 
   mhn_tracker_chain u_chain (
-      .clk                      (clk),
-      .rst_n                    (rst_n),
-      .home_nid                 (home_nid),
-      .req_accept               (trk_req_accept),
-      .al_idx                   (al_idx),
-      .ing_req                  (ing_req),
-      .chained                  (chained),
-      .tail_rel                 (tail_rel),
-      .tail_vec                 (tail_vec),
-      .tail_seq                 (tail_seq),
-      .vic_new                  (vic_new),
-      .lk_fire                  (lk_fire),
-      .replay_any               (replay_any),
-      .rp_grant                 (rp_grant),
-      .l4                       (l4),
-      .lk4_trk                  (lk4_trk_reg),
-      .l4_rq                    (l4_rq),
-      .l4_redo                  (l4_redo),
-      .sf_res_way               (sf_res_way),
-      .sf_res_hit               (sf_res_hit),
-      .pe_upd_valid             (pe_upd_valid),
-      .pe_upd_line_valid        (pe_upd_line_valid),
-      .bi_go                    (bi_go),
-      .bi_idx                   (bi_idx),
-      .sf_res_victim_addr       (sf_res_victim_addr),
-      .sf_res_victim_presence   (sf_res_victim_presence),
-      .sf_res_victim_owner_valid(sf_res_victim_owner_valid),
-      .sf_res_victim_owner      (sf_res_victim_owner),
-      .vic_chain                (vic_chain),
-      .vic_idx                  (vic_idx),
-      .vic_seq                  (vic_seq),
-      .vic_head                 (vic_head),
-      .pz_alloc                 (pz_alloc),
-      .sf_pz_addr               (sf_pz_addr),
-      .st_cmp_valid             (st_cmp_valid),
-      .st_cmp_trk               (st_cmp_trk),
-      .st_cmp_pull              (st_cmp_pull),
-      .st_cmp_pull_opcode       (st_cmp_pull_opcode),
-      .wp_go                    (wp_go),
-      .wp_grant                 (wp_grant),
-      .rel                      (rel),
-      .mwo_reg                  (mwo_reg),
-      .fwd_keep                 (keep_reg),
-      .mi_mw_done_valid         (mi_mw_done_valid),
-      .mi_mw_done_trk           (mi_mw_done_trk),
-      .pc_valid                 (pc_valid),
-      .pc_grant                 (pc_grant),
-      .valid_reg                (valid_reg),
-      .active_reg               (active_reg),
-      .head_reg                 (head_reg),
-      .nextv_reg                (nextv_reg),
-      .next_flat                (next_flat),
-      .seq_flat                 (seq_flat),
-      .lkpend_reg               (lkpend_reg),
-      .lkbusy_reg               (lkbusy_reg),
-      .lkdone_reg               (lkdone_reg),
-      .wayv_reg                 (wayv_reg),
-      .way_flat                 (way_flat),
-      .bi_reg                   (bi_reg),
-      .bpres_flat               (bpres_flat),
-      .bownv_reg                (bownv_reg),
-      .bown_flat                (bown_flat),
-      .pull_reg                 (pull_reg),
-      .pcrdp_reg                (pcrdp_reg),
-      .addr_flat                (addr_flat),
-      .op_flat                  (op_flat),
-      .nid_flat                 (nid_flat),
-      .txn_flat                 (txn_flat),
-      .slot_flat                (slot_flat),
-      .stslot_flat              (stslot_flat),
-      .stnid_flat               (stnid_flat),
-      .lpid_flat                (lpid_flat),
-      .grp_flat                 (grp_flat),
-      .pullop_flat              (pullop_flat),
-      .atoff_flat               (atoff_flat),
-      .atsize_flat              (atsize_flat),
-      .expack_reg               (expack_reg),
-      .trusted_reg              (trusted_reg),
-      .stok_reg                 (stok_reg),
-      .lpidv_reg                (lpidv_reg),
-      .isat_reg                 (isat_reg)
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .home_nid                    (home_nid),
+      .req_accept                  (trk_req_accept),
+      .alloc_index                 (alloc_index),
+      .ing_req                     (ing_req),
+      .chained                     (chained),
+      .tail_release                (tail_release),
+      .tail_match                  (tail_match),
+      .tail_position               (tail_position),
+      .victim_is_new               (victim_is_new),
+      .lookup_fire                 (lookup_fire),
+      .replay_any                  (replay_any),
+      .replay_grant                (replay_grant),
+      .l4                          (l4),
+      .l4_trk                      (l4_trk_reg),
+      .l4_requester_quarantined    (l4_requester_quarantined),
+      .l4_redo                     (l4_redo),
+      .sf_res_way                  (sf_res_way),
+      .sf_res_hit                  (sf_res_hit),
+      .pe_upd_valid                (pe_upd_valid),
+      .pe_upd_line_valid           (pe_upd_line_valid),
+      .victim_alloc                (victim_alloc),
+      .spare_index                 (spare_index),
+      .sf_res_victim_addr          (sf_res_victim_addr),
+      .sf_res_victim_presence      (sf_res_victim_presence),
+      .sf_res_victim_owner_valid   (sf_res_victim_owner_valid),
+      .sf_res_victim_owner         (sf_res_victim_owner),
+      .victim_chained              (victim_chained),
+      .victim_head_index           (victim_head_index),
+      .victim_head_position        (victim_head_position),
+      .victim_head                 (victim_head),
+      .sweep_alloc                 (sweep_alloc),
+      .sf_pz_addr                  (sf_pz_addr),
+      .st_cmp_valid                (st_cmp_valid),
+      .st_cmp_trk                  (st_cmp_trk),
+      .st_cmp_pull                 (st_cmp_pull),
+      .st_cmp_pull_opcode          (st_cmp_pull_opcode),
+      .pull_lookup_fire            (pull_lookup_fire),
+      .pull_lookup_grant           (pull_lookup_grant),
+      .head_release                (head_release),
+      .memory_write_outstanding_reg(memory_write_outstanding_reg),
+      .forward_source_busy         (forward_source_busy_reg),
+      .mi_mw_done_valid            (mi_mw_done_valid),
+      .mi_mw_done_trk              (mi_mw_done_trk),
+      .credit_head_fire            (credit_head_fire),
+      .credit_head_grant           (credit_head_grant),
+      .valid_reg                   (valid_reg),
+      .active_reg                  (active_reg),
+      .head_reg                    (head_reg),
+      .successor_valid_reg         (successor_valid_reg),
+      .successor_flat              (successor_flat),
+      .chain_position_flat         (chain_position_flat),
+      .lookup_pending_reg          (lookup_pending_reg),
+      .lookup_busy_reg             (lookup_busy_reg),
+      .lookup_done_reg             (lookup_done_reg),
+      .way_valid_reg               (way_valid_reg),
+      .way_flat                    (way_flat),
+      .home_entry_reg              (home_entry_reg),
+      .victim_presence_flat        (victim_presence_flat),
+      .victim_owner_valid_reg      (victim_owner_valid_reg),
+      .victim_owner_flat           (victim_owner_flat),
+      .pull_reg                    (pull_reg),
+      .credit_head_pending_reg     (credit_head_pending_reg),
+      .addr_flat                   (addr_flat),
+      .opcode_flat                 (opcode_flat),
+      .nid_flat                    (nid_flat),
+      .txn_flat                    (txn_flat),
+      .slot_flat                   (slot_flat),
+      .stash_slot_flat             (stash_slot_flat),
+      .stash_nid_flat              (stash_nid_flat),
+      .stash_lpid_flat             (stash_lpid_flat),
+      .stash_group_flat            (stash_group_flat),
+      .pull_opcode_flat            (pull_opcode_flat),
+      .atomic_offset_flat          (atomic_offset_flat),
+      .atomic_size_flat            (atomic_size_flat),
+      .expect_compack_reg          (expect_compack_reg),
+      .trusted_reg                 (trusted_reg),
+      .stash_ok_reg                (stash_ok_reg),
+      .stash_lpid_valid_reg        (stash_lpid_valid_reg),
+      .is_atomic_reg               (is_atomic_reg)
   );
 
   mhn_tracker_work u_work (
-      .clk                      (clk),
-      .rst_n                    (rst_n),
-      .req_accept               (trk_req_accept),
-      .al_idx                   (al_idx),
-      .bi_go                    (bi_go),
-      .pz_alloc                 (pz_alloc),
-      .bi_idx                   (bi_idx),
-      .sf_res_victim_presence   (sf_res_victim_presence),
-      .sf_res_victim_owner_valid(sf_res_victim_owner_valid),
-      .sf_res_victim_owner      (sf_res_victim_owner),
-      .l4                       (l4),
-      .l4_go                    (l4_go),
-      .lk4_trk                  (lk4_trk_reg),
-      .l4_rq                    (l4_rq),
-      .l4_redo                  (l4_redo),
-      .l4_pe                    (l4_pe),
-      .l4_oq                    (l4_oq),
-      .l4_snp                   (l4_snp),
-      .l4_mr                    (l4_mr),
-      .r4_expack                (r4_expack_reg),
-      .st_path                  (st_path),
-      .sf_res_hit               (sf_res_hit),
-      .sf_res_owner_valid       (sf_res_owner_valid),
-      .sf_res_owner             (sf_res_owner),
-      .sf_res_owner_quar        (sf_res_owner_quar),
-      .pe_wd_valid              (pe_wd_valid),
-      .pe_wd_mode               (pe_wd_mode),
-      .pe_r_owner               (pe_r_owner),
-      .pe_rsp_valid             (pe_rsp_valid),
-      .pe_rsp_opcode            (pe_rsp_opcode),
-      .pe_rsp_resp              (pe_rsp_resp),
-      .st_rsp_valid             (st_rsp_valid),
-      .st_fu_valid              (st_fu_valid),
-      .pe_l4_valid              (pe_l4_valid),
-      .pe_l4_ds                 (pe_l4_ds),
-      .pe_l4_rd                 (pe_l4_rd),
-      .pe_l4_mw                 (pe_l4_mw),
-      .pe_l4_pz                 (pe_l4_pz),
-      .pe_l4_grant              (pe_l4_grant),
-      .pe_l4_rsp_valid          (pe_l4_rsp_valid),
-      .pe_l4_rsp_opcode         (pe_l4_rsp_opcode),
-      .pe_l4_rsp_resp           (pe_l4_rsp_resp),
-      .pe_l4_fu_valid           (pe_l4_fu_valid),
-      .pe_l4_fu_opcode          (pe_l4_fu_opcode),
-      .pe_l4_fu_cond            (pe_l4_fu_cond),
-      .pe_cmp_valid             (pe_cmp_valid),
-      .pe_cmp_trk               (pe_cmp_trk),
-      .pe_cmp_ds                (pe_cmp_ds),
-      .pe_cmp_rd                (pe_cmp_rd),
-      .pe_cmp_mw                (pe_cmp_mw),
-      .pe_cmp_pz                (pe_cmp_pz),
-      .pe_cmp_grant             (pe_cmp_grant),
-      .pe_cmp_rsp_valid         (pe_cmp_rsp_valid),
-      .pe_cmp_rsp_opcode        (pe_cmp_rsp_opcode),
-      .pe_cmp_rsp_resp          (pe_cmp_rsp_resp),
-      .pe_cmp_fu_valid          (pe_cmp_fu_valid),
-      .pe_cmp_fu_opcode         (pe_cmp_fu_opcode),
-      .pe_cmp_fu_cond           (pe_cmp_fu_cond),
-      .se_done_valid            (se_done_valid),
-      .se_done_trk              (se_done_trk),
-      .se_done_data             (se_done_data),
-      .se_done_dirty            (se_done_dirty),
-      .se_done_owner_lost       (se_done_owner_lost),
-      .se_done_pull             (se_done_pull),
-      .pe_stash                 (trk_pe_stash),
-      .wp_go                    (wp_go),
-      .wp_grant                 (wp_grant),
-      .st_cmp_valid             (st_cmp_valid),
-      .st_cmp_trk               (st_cmp_trk),
-      .st_cmp_fu_valid          (st_cmp_fu_valid),
-      .st_cmp_fu_cond           (st_cmp_fu_cond),
-      .bs_fire                  (bs_fire),
-      .bs_grant                 (bs_grant),
-      .ap_fire                  (ap_fire),
-      .ap_grant                 (ap_grant),
-      .ca_take                  (ca_take),
-      .ca_idx                   (ca_idx),
-      .wdi_take                 (wdi_take),
-      .wdi_idx                  (wdi_idx),
-      .wdi_bit                  (wdi_bit),
-      .wdi_last                 (wdi_last),
-      .wdi_write                (wdi_write),
-      .wdi_claim                (wdi_claim),
-      .wdi_opz                  (wdi_opz),
-      .aq_fire                  (aq_fire),
-      .aq_grant                 (aq_grant),
-      .at_cd_go                 (at_cd_go),
-      .ax_valid                 (ax_valid),
-      .ax_grant                 (ax_grant),
-      .at_done_valid            (at_done_valid),
-      .at_done_trk              (at_done_trk),
-      .at_done_poison           (at_done_poison),
-      .wq_end                   (wq_end),
-      .mi_mr_done_valid         (mi_mr_done_valid),
-      .mi_mr_done_trk           (mi_mr_done_trk),
-      .mi_mr_done_err           (mi_mr_done_err),
-      .mi_mr_done_sent          (mi_mr_done_sent),
-      .chk_fire                 (chk_fire),
-      .chk_grant                (chk_grant),
-      .chk_is_rd                (chk_is_rd),
-      .chk_clear                (chk_clear),
-      .chk_fwd                  (chk_fwd),
-      .chk_src                  (chk_src),
-      .post_match               (cam_post),
-      .wdi_full                 (wdi_full),
-      .ds_valid                 (ds_valid),
-      .ds_grant                 (ds_grant),
-      .db_ds_done_valid         (db_ds_done_valid),
-      .db_ds_done_trk           (db_ds_done_trk),
-      .mw_valid                 (mw_valid),
-      .mw_grant                 (mw_grant),
-      .mi_mw_done_valid         (mi_mw_done_valid),
-      .mi_mw_done_trk           (mi_mw_done_trk),
-      .rs_take                  (rs_take),
-      .rs_grant                 (rs_grant),
-      .fu_ready                 (fu_ready),
-      .tmr_run                  (tmr_run),
-      .tmr_exp                  (tmr_exp),
-      .tmr_wd                   (tmr_wd),
-      .tmr_pull                 (tmr_pull),
-      .fl_fire                  (fl_fire),
-      .fl_grant                 (fl_grant),
-      .isat_reg                 (isat_reg),
-      .op_flat                  (op_flat),
-      .ack_reg                  (ack_reg),
-      .ackgot_reg               (ackgot_reg),
-      .snp_reg                  (snp_reg),
-      .bisnp_reg                (bisnp_reg),
-      .allocp_reg               (allocp_reg),
-      .wd_reg                   (wd_reg),
-      .wbeat_flat               (wbeat_flat),
-      .wmode_flat               (wmode_flat),
-      .rowner_reg               (rowner_reg),
-      .wpend_reg                (wpend_reg),
-      .rdq_reg                  (rdq_reg),
-      .pzq_reg                  (pzq_reg),
-      .mro_reg                  (mro_reg),
-      .mrpz_reg                 (mrpz_reg),
-      .dsp_reg                  (dsp_reg),
-      .dsbeats_flat             (dsbeats_flat),
-      .dso_reg                  (dso_reg),
-      .mwp_reg                  (mwp_reg),
-      .mwpz_reg                 (mwpz_reg),
-      .mwo_reg                  (mwo_reg),
-      .grant_flat               (grant_flat),
-      .err_flat                 (err_flat),
-      .rsp_reg                  (rsp_reg),
-      .rspop_flat               (rspop_flat),
-      .rspres_flat              (rspres_flat),
-      .fu_reg                   (fu_reg),
-      .fucond_flat              (fucond_flat),
-      .bclr_reg                 (bclr_reg),
-      .tmr_flat                 (tmr_flat),
-      .fltp_reg                 (fltp_reg),
-      .fltcls_flat              (fltcls_flat),
-      .fltol_reg                (fltol_reg),
-      .own_flat                 (own_flat),
-      .atq_reg                  (atq_reg),
-      .atcd_reg                 (atcd_reg),
-      .atx_reg                  (atx_reg),
-      .atw_reg                  (atw_reg),
-      .ld_reg                   (ld_reg),
-      .newest_reg               (newest_reg),
-      .whole                    (whole),
-      .nofwd_reg                (nofwd_reg),
-      .wpl_reg                  (wpl_reg),
-      .wup_reg                  (wup_reg),
-      .keep_reg                 (keep_reg),
-      .dslv_reg                 (dslv_reg),
-      .dsl_flat                 (dsl_flat)
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .req_accept                  (trk_req_accept),
+      .alloc_index                 (alloc_index),
+      .victim_alloc                (victim_alloc),
+      .sweep_alloc                 (sweep_alloc),
+      .spare_index                 (spare_index),
+      .sf_res_victim_presence      (sf_res_victim_presence),
+      .sf_res_victim_owner_valid   (sf_res_victim_owner_valid),
+      .sf_res_victim_owner         (sf_res_victim_owner),
+      .l4                          (l4),
+      .l4_go                       (l4_go),
+      .l4_trk                      (l4_trk_reg),
+      .l4_requester_quarantined    (l4_requester_quarantined),
+      .l4_redo                     (l4_redo),
+      .l4_engine_go                (l4_engine_go),
+      .l4_owner_quarantined        (l4_owner_quarantined),
+      .l4_snoop                    (l4_snoop),
+      .l4_memory_read              (l4_memory_read),
+      .l4_expect_compack           (l4_expect_compack_reg),
+      .stash_path                  (stash_path),
+      .sf_res_hit                  (sf_res_hit),
+      .sf_res_owner_valid          (sf_res_owner_valid),
+      .sf_res_owner                (sf_res_owner),
+      .sf_res_owner_quar           (sf_res_owner_quar),
+      .pe_wd_valid                 (pe_wd_valid),
+      .pe_wd_mode                  (pe_wd_mode),
+      .pe_r_owner                  (pe_r_owner),
+      .pe_rsp_valid                (pe_rsp_valid),
+      .pe_rsp_opcode               (pe_rsp_opcode),
+      .pe_rsp_resp                 (pe_rsp_resp),
+      .st_rsp_valid                (st_rsp_valid),
+      .st_fu_valid                 (st_fu_valid),
+      .pe_l4_valid                 (pe_l4_valid),
+      .pe_l4_ds                    (pe_l4_ds),
+      .pe_l4_rd                    (pe_l4_rd),
+      .pe_l4_mw                    (pe_l4_mw),
+      .pe_l4_pz                    (pe_l4_pz),
+      .pe_l4_grant                 (pe_l4_grant),
+      .pe_l4_rsp_valid             (pe_l4_rsp_valid),
+      .pe_l4_rsp_opcode            (pe_l4_rsp_opcode),
+      .pe_l4_rsp_resp              (pe_l4_rsp_resp),
+      .pe_l4_fu_valid              (pe_l4_fu_valid),
+      .pe_l4_fu_opcode             (pe_l4_fu_opcode),
+      .pe_l4_fu_cond               (pe_l4_fu_cond),
+      .pe_cmp_valid                (pe_cmp_valid),
+      .pe_cmp_trk                  (pe_cmp_trk),
+      .pe_cmp_ds                   (pe_cmp_ds),
+      .pe_cmp_rd                   (pe_cmp_rd),
+      .pe_cmp_mw                   (pe_cmp_mw),
+      .pe_cmp_pz                   (pe_cmp_pz),
+      .pe_cmp_grant                (pe_cmp_grant),
+      .pe_cmp_rsp_valid            (pe_cmp_rsp_valid),
+      .pe_cmp_rsp_opcode           (pe_cmp_rsp_opcode),
+      .pe_cmp_rsp_resp             (pe_cmp_rsp_resp),
+      .pe_cmp_fu_valid             (pe_cmp_fu_valid),
+      .pe_cmp_fu_opcode            (pe_cmp_fu_opcode),
+      .pe_cmp_fu_cond              (pe_cmp_fu_cond),
+      .se_done_valid               (se_done_valid),
+      .se_done_trk                 (se_done_trk),
+      .se_done_data                (se_done_data),
+      .se_done_dirty               (se_done_dirty),
+      .se_done_owner_lost          (se_done_owner_lost),
+      .se_done_pull                (se_done_pull),
+      .pe_stash                    (trk_pe_stash),
+      .pull_lookup_fire            (pull_lookup_fire),
+      .pull_lookup_grant           (pull_lookup_grant),
+      .st_cmp_valid                (st_cmp_valid),
+      .st_cmp_trk                  (st_cmp_trk),
+      .st_cmp_fu_valid             (st_cmp_fu_valid),
+      .st_cmp_fu_cond              (st_cmp_fu_cond),
+      .back_invalidation_fire      (back_invalidation_fire),
+      .back_invalidation_grant     (back_invalidation_grant),
+      .line_clear_fire             (line_clear_fire),
+      .line_clear_grant            (line_clear_grant),
+      .compack_take                (compack_take),
+      .compack_index               (compack_index),
+      .write_data_take             (write_data_take),
+      .write_data_index            (write_data_index),
+      .write_data_beat_bit         (write_data_beat_bit),
+      .write_data_last             (write_data_last),
+      .write_data_write            (write_data_write),
+      .write_data_claim            (write_data_claim),
+      .write_data_operand_poison   (write_data_operand_poison),
+      .atomic_slot_fire            (atomic_slot_fire),
+      .atomic_slot_grant           (atomic_slot_grant),
+      .atomic_compdata_go          (atomic_compdata_go),
+      .atomic_exec_fire            (atomic_exec_fire),
+      .atomic_exec_grant           (atomic_exec_grant),
+      .at_done_valid               (at_done_valid),
+      .at_done_trk                 (at_done_trk),
+      .at_done_poison              (at_done_poison),
+      .quarantine_wait_end         (quarantine_wait_end),
+      .mi_mr_done_valid            (mi_mr_done_valid),
+      .mi_mr_done_trk              (mi_mr_done_trk),
+      .mi_mr_done_err              (mi_mr_done_err),
+      .mi_mr_done_sent             (mi_mr_done_sent),
+      .check_fire                  (check_fire),
+      .check_grant                 (check_grant),
+      .check_is_read               (check_is_read),
+      .check_clear                 (check_clear),
+      .check_forward               (check_forward),
+      .forward_source              (forward_source),
+      .post_match                  (post_match),
+      .write_data_full             (write_data_full),
+      .data_send_fire              (data_send_fire),
+      .data_send_grant             (data_send_grant),
+      .db_ds_done_valid            (db_ds_done_valid),
+      .db_ds_done_trk              (db_ds_done_trk),
+      .memory_write_fire           (memory_write_fire),
+      .memory_write_grant          (memory_write_grant),
+      .mi_mw_done_valid            (mi_mw_done_valid),
+      .mi_mw_done_trk              (mi_mw_done_trk),
+      .response_take               (response_take),
+      .response_grant              (response_grant),
+      .followup_ready              (followup_ready),
+      .timer_run                   (timer_run),
+      .timer_expired               (timer_expired),
+      .timer_write_data            (timer_write_data),
+      .timer_pull                  (timer_pull),
+      .fault_fire                  (fault_fire),
+      .fault_grant                 (fault_grant),
+      .is_atomic_reg               (is_atomic_reg),
+      .opcode_flat                 (opcode_flat),
+      .compack_expected_reg        (compack_expected_reg),
+      .compack_received_reg        (compack_received_reg),
+      .snoop_outstanding_reg       (snoop_outstanding_reg),
+      .back_invalidation_queued_reg(back_invalidation_queued_reg),
+      .line_clear_queued_reg       (line_clear_queued_reg),
+      .write_data_expected_reg     (write_data_expected_reg),
+      .write_beats_flat            (write_beats_flat),
+      .write_mode_flat             (write_mode_flat),
+      .requester_owner_reg         (requester_owner_reg),
+      .write_waits_snoop_reg       (write_waits_snoop_reg),
+      .memory_read_queued_reg      (memory_read_queued_reg),
+      .poison_write_queued_reg     (poison_write_queued_reg),
+      .memory_read_outstanding_reg (memory_read_outstanding_reg),
+      .memory_read_for_poison_reg  (memory_read_for_poison_reg),
+      .data_send_queued_reg        (data_send_queued_reg),
+      .data_send_beats_flat        (data_send_beats_flat),
+      .data_send_outstanding_reg   (data_send_outstanding_reg),
+      .memory_write_queued_reg     (memory_write_queued_reg),
+      .memory_write_poisoned_reg   (memory_write_poisoned_reg),
+      .memory_write_outstanding_reg(memory_write_outstanding_reg),
+      .granted_state_flat          (granted_state_flat),
+      .response_error_flat         (response_error_flat),
+      .response_queued_reg         (response_queued_reg),
+      .response_opcode_flat        (response_opcode_flat),
+      .response_state_flat         (response_state_flat),
+      .followup_waiting_reg        (followup_waiting_reg),
+      .followup_condition_flat     (followup_condition_flat),
+      .posted_writes_clear_reg     (posted_writes_clear_reg),
+      .timer_flat                  (timer_flat),
+      .fault_pending_reg           (fault_pending_reg),
+      .fault_class_flat            (fault_class_flat),
+      .owner_lost_pending_reg      (owner_lost_pending_reg),
+      .recorded_owner_flat         (recorded_owner_flat),
+      .atomic_slot_wanted_reg      (atomic_slot_wanted_reg),
+      .atomic_compdata_wanted_reg  (atomic_compdata_wanted_reg),
+      .atomic_exec_wanted_reg      (atomic_exec_wanted_reg),
+      .atomic_running_reg          (atomic_running_reg),
+      .atomic_line_loaded_reg      (atomic_line_loaded_reg),
+      .newest_post_reg             (newest_post_reg),
+      .line_whole                  (line_whole),
+      .forward_blocked_reg         (forward_blocked_reg),
+      .pull_lookup_wanted_reg      (pull_lookup_wanted_reg),
+      .pulled_write_reg            (pulled_write_reg),
+      .forward_source_busy_reg     (forward_source_busy_reg),
+      .send_other_line_reg         (send_other_line_reg),
+      .send_line_index_flat        (send_line_index_flat)
   );
 
   mhn_tracker_in u_in (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .er_node_nid   (er_node_nid),
-      .er_quarantined(er_quarantined),
-      .er_to_wdata   (er_to_wdata),
-      .er_to_compack (er_to_compack),
-      .er_to_pull    (er_to_pull),
-      .se_rin_valid  (se_rin_valid),
-      .se_rin_flit   (se_rin_flit),
-      .trk_rin_take  (trk_rin_take),
-      .db_din_valid  (db_din_valid),
-      .db_din_flit   (db_din_flit),
-      .trk_din_take  (trk_din_take),
-      .trk_din_to_alu(trk_din_to_alu),
-      .trk_flt_valid (trk_flt_valid),
-      .trk_flt       (trk_flt),
-      .valid_reg     (valid_reg),
-      .bi_reg        (bi_reg),
-      .pull_reg      (pull_reg),
-      .lkpend_reg    (lkpend_reg),
-      .lkbusy_reg    (lkbusy_reg),
-      .lkdone_reg    (lkdone_reg),
-      .isat_reg      (isat_reg),
-      .addr_flat     (addr_flat),
-      .op_flat       (op_flat),
-      .nid_flat      (nid_flat),
-      .slot_flat     (slot_flat),
-      .stslot_flat   (stslot_flat),
-      .atoff_flat    (atoff_flat),
-      .dt_nid_flat   (dt_nid_flat),
-      .dt_txn_flat   (dt_txn_flat),
-      .ack_reg       (ack_reg),
-      .ackgot_reg    (ackgot_reg),
-      .snp_reg       (snp_reg),
-      .wd_reg        (wd_reg),
-      .wbeat_flat    (wbeat_flat),
-      .wmode_flat    (wmode_flat),
-      .rowner_reg    (rowner_reg),
-      .wpend_reg     (wpend_reg),
-      .rdq_reg       (rdq_reg),
-      .pzq_reg       (pzq_reg),
-      .mro_reg       (mro_reg),
-      .dsp_reg       (dsp_reg),
-      .dso_reg       (dso_reg),
-      .mwp_reg       (mwp_reg),
-      .rsp_reg       (rsp_reg),
-      .fucond_flat   (fucond_flat),
-      .bclr_reg      (bclr_reg),
-      .tmr_flat      (tmr_flat),
-      .fltp_reg      (fltp_reg),
-      .fltcls_flat   (fltcls_flat),
-      .fltol_reg     (fltol_reg),
-      .own_flat      (own_flat),
-      .atq_reg       (atq_reg),
-      .ca_take       (ca_take),
-      .ca_idx        (ca_idx),
-      .wdi_take      (wdi_take),
-      .wdi_idx       (wdi_idx),
-      .wdi_bit       (wdi_bit),
-      .wdi_last      (wdi_last),
-      .wdi_write     (wdi_write),
-      .wdi_claim     (wdi_claim),
-      .wdi_opz       (wdi_opz),
-      .wdi_full      (wdi_full),
-      .wq_end        (wq_end),
-      .tmr_run       (tmr_run),
-      .tmr_exp       (tmr_exp),
-      .tmr_wd        (tmr_wd),
-      .tmr_pull      (tmr_pull),
-      .fl_fire       (fl_fire),
-      .fl_grant      (fl_grant),
-      .wr_settled    (wr_settled),
-      .fu_ready      (fu_ready)
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .er_node_nid                (er_node_nid),
+      .er_quarantined             (er_quarantined),
+      .er_to_wdata                (er_to_wdata),
+      .er_to_compack              (er_to_compack),
+      .er_to_pull                 (er_to_pull),
+      .se_rin_valid               (se_rin_valid),
+      .se_rin_flit                (se_rin_flit),
+      .trk_rin_take               (trk_rin_take),
+      .db_din_valid               (db_din_valid),
+      .db_din_flit                (db_din_flit),
+      .trk_din_take               (trk_din_take),
+      .trk_din_to_alu             (trk_din_to_alu),
+      .trk_flt_valid              (trk_flt_valid),
+      .trk_flt                    (trk_flt),
+      .valid_reg                  (valid_reg),
+      .home_entry_reg             (home_entry_reg),
+      .pull_reg                   (pull_reg),
+      .lookup_pending_reg         (lookup_pending_reg),
+      .lookup_busy_reg            (lookup_busy_reg),
+      .lookup_done_reg            (lookup_done_reg),
+      .is_atomic_reg              (is_atomic_reg),
+      .addr_flat                  (addr_flat),
+      .opcode_flat                (opcode_flat),
+      .nid_flat                   (nid_flat),
+      .slot_flat                  (slot_flat),
+      .stash_slot_flat            (stash_slot_flat),
+      .atomic_offset_flat         (atomic_offset_flat),
+      .data_target_nid_flat       (data_target_nid_flat),
+      .data_target_txn_flat       (data_target_txn_flat),
+      .compack_expected_reg       (compack_expected_reg),
+      .compack_received_reg       (compack_received_reg),
+      .snoop_outstanding_reg      (snoop_outstanding_reg),
+      .write_data_expected_reg    (write_data_expected_reg),
+      .write_beats_flat           (write_beats_flat),
+      .write_mode_flat            (write_mode_flat),
+      .requester_owner_reg        (requester_owner_reg),
+      .write_waits_snoop_reg      (write_waits_snoop_reg),
+      .memory_read_queued_reg     (memory_read_queued_reg),
+      .poison_write_queued_reg    (poison_write_queued_reg),
+      .memory_read_outstanding_reg(memory_read_outstanding_reg),
+      .data_send_queued_reg       (data_send_queued_reg),
+      .data_send_outstanding_reg  (data_send_outstanding_reg),
+      .memory_write_queued_reg    (memory_write_queued_reg),
+      .response_queued_reg        (response_queued_reg),
+      .followup_condition_flat    (followup_condition_flat),
+      .posted_writes_clear_reg    (posted_writes_clear_reg),
+      .timer_flat                 (timer_flat),
+      .fault_pending_reg          (fault_pending_reg),
+      .fault_class_flat           (fault_class_flat),
+      .owner_lost_pending_reg     (owner_lost_pending_reg),
+      .recorded_owner_flat        (recorded_owner_flat),
+      .atomic_slot_wanted_reg     (atomic_slot_wanted_reg),
+      .compack_take               (compack_take),
+      .compack_index              (compack_index),
+      .write_data_take            (write_data_take),
+      .write_data_index           (write_data_index),
+      .write_data_beat_bit        (write_data_beat_bit),
+      .write_data_last            (write_data_last),
+      .write_data_write           (write_data_write),
+      .write_data_claim           (write_data_claim),
+      .write_data_operand_poison  (write_data_operand_poison),
+      .write_data_full            (write_data_full),
+      .quarantine_wait_end        (quarantine_wait_end),
+      .timer_run                  (timer_run),
+      .timer_expired              (timer_expired),
+      .timer_write_data           (timer_write_data),
+      .timer_pull                 (timer_pull),
+      .fault_fire                 (fault_fire),
+      .fault_grant                (fault_grant),
+      .writes_settled             (writes_settled),
+      .followup_ready             (followup_ready)
   );
 
   mhn_tracker_out u_out (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .home_nid            (home_nid),
-      .l4_go               (l4_go),
-      .lk4_trk_reg         (lk4_trk_reg),
-      .l4_oq               (l4_oq),
-      .st_path             (st_path),
-      .r4_block_reg        (r4_block_reg),
-      .sf_res_hit          (sf_res_hit),
-      .sf_res_presence     (sf_res_presence),
-      .sf_res_owner_valid  (sf_res_owner_valid),
-      .sf_res_owner        (sf_res_owner),
-      .pe_snp_valid        (pe_snp_valid),
-      .pe_snp_opcode       (pe_snp_opcode),
-      .pe_snp_targets      (pe_snp_targets),
-      .pe_snp_fwd          (pe_snp_fwd),
-      .st_snp_valid        (st_snp_valid),
-      .pe_stash            (trk_pe_stash),
-      .pe_stash_slot       (stslot_flat[lk4_trk_reg*`MHN_CSLOT_W+:`MHN_CSLOT_W]),
-      .st_snp_opcode       (st_snp_opcode),
-      .st_snp_targets      (st_snp_targets),
-      .pe_l4_valid         (pe_l4_valid),
-      .pe_l4_rd            (pe_l4_rd),
-      .pe_l4_pz            (pe_l4_pz),
-      .pe_l4_grant         (pe_l4_grant),
-      .trk_snp_valid       (trk_snp_valid),
-      .trk_snp_trk         (trk_snp_trk),
-      .trk_snp_opcode      (trk_snp_opcode),
-      .trk_snp_targets     (trk_snp_targets),
-      .trk_snp_addr        (trk_snp_addr),
-      .trk_snp_fwd         (trk_snp_fwd),
-      .trk_snp_fwd_nid     (trk_snp_fwd_nid),
-      .trk_snp_fwd_txn     (trk_snp_fwd_txn),
-      .trk_snp_ret_to_src  (trk_snp_ret_to_src),
-      .trk_snp_dngtsd      (trk_snp_dngtsd),
-      .trk_snp_dndp        (trk_snp_dndp),
-      .trk_snp_lpid        (trk_snp_lpid),
-      .trk_snp_lpid_valid  (trk_snp_lpid_valid),
-      .trk_snp_presence    (trk_snp_presence),
-      .trk_snp_owner_valid (trk_snp_owner_valid),
-      .trk_snp_owner       (trk_snp_owner),
-      .trk_snp_stash       (trk_snp_stash),
-      .trk_snp_stash_slot  (trk_snp_stash_slot),
-      .trk_snp_stash_opcode(trk_snp_stash_opcode),
-      .trk_snp_req_opcode  (trk_snp_req_opcode),
-      .trk_snp_req_txn     (trk_snp_req_txn),
-      .trk_ds_valid        (trk_ds_valid),
-      .trk_ds_trk          (trk_ds_trk),
-      .trk_ds_line         (trk_ds_line),
-      .trk_ds_beats        (trk_ds_beats),
-      .trk_ds_tgt          (trk_ds_tgt),
-      .trk_ds_txn          (trk_ds_txn),
-      .trk_ds_opcode       (trk_ds_opcode),
-      .trk_ds_resp         (trk_ds_resp),
-      .trk_ds_resp_err     (trk_ds_resp_err),
-      .trk_mr_valid        (trk_mr_valid),
-      .trk_mr_trk          (trk_mr_trk),
-      .trk_mr_addr         (trk_mr_addr),
-      .trk_mr_ct           (trk_mr_ct),
-      .trk_mr_tgt          (trk_mr_tgt),
-      .trk_mr_txn          (trk_mr_txn),
-      .trk_mr_resp         (trk_mr_resp),
-      .trk_mw_valid        (trk_mw_valid),
-      .trk_mw_trk          (trk_mw_trk),
-      .trk_mw_addr         (trk_mw_addr),
-      .trk_mw_poison_all   (trk_mw_poison_all),
-      .trk_mw_owes_resp    (trk_mw_owes_resp),
-      .at_slot_avail       (at_slot_avail),
-      .trk_at_alloc_valid  (trk_at_alloc_valid),
-      .trk_at_alloc_trk    (trk_at_alloc_trk),
-      .trk_at_opcode       (trk_at_opcode),
-      .trk_at_offset       (trk_at_offset),
-      .trk_at_size         (trk_at_size),
-      .trk_at_exec_valid   (trk_at_exec_valid),
-      .trk_at_exec_trk     (trk_at_exec_trk),
-      .ing_rsp_valid       (ing_rsp_valid),
-      .ing_rsp_flit        (ing_rsp_flit),
-      .trk_ing_rsp_ready   (trk_ing_rsp_ready),
-      .m_rsp_flitv         (m_rsp_flitv),
-      .m_rsp_flit          (m_rsp_flit),
-      .m_rsp_lcrdv         (m_rsp_lcrdv),
-      .check_addr          (check_addr),
-      .cam_chk             (cam_chk),
-      .wr_any              (wr_any),
-      .rd_block            (rd_block),
-      .pz_alloc            (pz_alloc),
-      .sf_pz_addr          (sf_pz_addr),
-      .wr_settled          (wr_settled),
-      .mi_mw_done_valid    (mi_mw_done_valid),
-      .mi_mw_done_trk      (mi_mw_done_trk),
-      .newest_reg          (newest_reg),
-      .whole               (whole),
-      .nofwd_reg           (nofwd_reg),
-      .wup_reg             (wup_reg),
-      .dslv_reg            (dslv_reg),
-      .dsl_flat            (dsl_flat),
-      .valid_reg           (valid_reg),
-      .bownv_reg           (bownv_reg),
-      .lpidv_reg           (lpidv_reg),
-      .isat_reg            (isat_reg),
-      .addr_flat           (addr_flat),
-      .op_flat             (op_flat),
-      .nid_flat            (nid_flat),
-      .txn_flat            (txn_flat),
-      .lpid_flat           (lpid_flat),
-      .grp_flat            (grp_flat),
-      .atoff_flat          (atoff_flat),
-      .atsize_flat         (atsize_flat),
-      .bpres_flat          (bpres_flat),
-      .bown_flat           (bown_flat),
-      .dt_nid_flat         (dt_nid_flat),
-      .dt_txn_flat         (dt_txn_flat),
-      .snp_reg             (snp_reg),
-      .bisnp_reg           (bisnp_reg),
-      .allocp_reg          (allocp_reg),
-      .wd_reg              (wd_reg),
-      .rdq_reg             (rdq_reg),
-      .pzq_reg             (pzq_reg),
-      .mro_reg             (mro_reg),
-      .mrpz_reg            (mrpz_reg),
-      .dsp_reg             (dsp_reg),
-      .dsbeats_flat        (dsbeats_flat),
-      .dso_reg             (dso_reg),
-      .mwp_reg             (mwp_reg),
-      .mwpz_reg            (mwpz_reg),
-      .mwo_reg             (mwo_reg),
-      .grant_flat          (grant_flat),
-      .err_flat            (err_flat),
-      .rsp_reg             (rsp_reg),
-      .rspop_flat          (rspop_flat),
-      .rspres_flat         (rspres_flat),
-      .fu_reg              (fu_reg),
-      .fucond_flat         (fucond_flat),
-      .bclr_reg            (bclr_reg),
-      .atq_reg             (atq_reg),
-      .atcd_reg            (atcd_reg),
-      .atx_reg             (atx_reg),
-      .ld_reg              (ld_reg),
-      .l4_snp              (l4_snp),
-      .l4_mr               (l4_mr),
-      .bs_fire             (bs_fire),
-      .bs_grant            (bs_grant),
-      .chk_fire            (chk_fire),
-      .chk_grant           (chk_grant),
-      .chk_is_rd           (chk_is_rd),
-      .chk_clear           (chk_clear),
-      .chk_fwd             (chk_fwd),
-      .chk_src             (chk_src),
-      .mw_valid            (mw_valid),
-      .mw_grant            (mw_grant),
-      .ds_valid            (ds_valid),
-      .ds_grant            (ds_grant),
-      .rs_take             (rs_take),
-      .rs_grant            (rs_grant),
-      .aq_fire             (aq_fire),
-      .aq_grant            (aq_grant),
-      .at_cd_go            (at_cd_go),
-      .ax_valid            (ax_valid),
-      .ax_grant            (ax_grant)
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .home_nid                    (home_nid),
+      .l4_go                       (l4_go),
+      .l4_trk_reg                  (l4_trk_reg),
+      .l4_owner_quarantined        (l4_owner_quarantined),
+      .stash_path                  (stash_path),
+      .l4_read_blocked_reg         (l4_read_blocked_reg),
+      .sf_res_hit                  (sf_res_hit),
+      .sf_res_presence             (sf_res_presence),
+      .sf_res_owner_valid          (sf_res_owner_valid),
+      .sf_res_owner                (sf_res_owner),
+      .pe_snp_valid                (pe_snp_valid),
+      .pe_snp_opcode               (pe_snp_opcode),
+      .pe_snp_targets              (pe_snp_targets),
+      .pe_snp_fwd                  (pe_snp_fwd),
+      .st_snp_valid                (st_snp_valid),
+      .pe_stash                    (trk_pe_stash),
+      .pe_stash_slot               (stash_slot_flat[l4_trk_reg*`MHN_CSLOT_W+:`MHN_CSLOT_W]),
+      .st_snp_opcode               (st_snp_opcode),
+      .st_snp_targets              (st_snp_targets),
+      .pe_l4_valid                 (pe_l4_valid),
+      .pe_l4_rd                    (pe_l4_rd),
+      .pe_l4_pz                    (pe_l4_pz),
+      .pe_l4_grant                 (pe_l4_grant),
+      .trk_snp_valid               (trk_snp_valid),
+      .trk_snp_trk                 (trk_snp_trk),
+      .trk_snp_opcode              (trk_snp_opcode),
+      .trk_snp_targets             (trk_snp_targets),
+      .trk_snp_addr                (trk_snp_addr),
+      .trk_snp_fwd                 (trk_snp_fwd),
+      .trk_snp_fwd_nid             (trk_snp_fwd_nid),
+      .trk_snp_fwd_txn             (trk_snp_fwd_txn),
+      .trk_snp_ret_to_src          (trk_snp_ret_to_src),
+      .trk_snp_dngtsd              (trk_snp_dngtsd),
+      .trk_snp_dndp                (trk_snp_dndp),
+      .trk_snp_lpid                (trk_snp_lpid),
+      .trk_snp_lpid_valid          (trk_snp_lpid_valid),
+      .trk_snp_presence            (trk_snp_presence),
+      .trk_snp_owner_valid         (trk_snp_owner_valid),
+      .trk_snp_owner               (trk_snp_owner),
+      .trk_snp_stash               (trk_snp_stash),
+      .trk_snp_stash_slot          (trk_snp_stash_slot),
+      .trk_snp_stash_opcode        (trk_snp_stash_opcode),
+      .trk_snp_req_opcode          (trk_snp_req_opcode),
+      .trk_snp_req_txn             (trk_snp_req_txn),
+      .trk_ds_valid                (trk_ds_valid),
+      .trk_ds_trk                  (trk_ds_trk),
+      .trk_ds_line                 (trk_ds_line),
+      .trk_ds_beats                (trk_ds_beats),
+      .trk_ds_tgt                  (trk_ds_tgt),
+      .trk_ds_txn                  (trk_ds_txn),
+      .trk_ds_opcode               (trk_ds_opcode),
+      .trk_ds_resp                 (trk_ds_resp),
+      .trk_ds_resp_err             (trk_ds_resp_err),
+      .trk_mr_valid                (trk_mr_valid),
+      .trk_mr_trk                  (trk_mr_trk),
+      .trk_mr_addr                 (trk_mr_addr),
+      .trk_mr_ct                   (trk_mr_ct),
+      .trk_mr_tgt                  (trk_mr_tgt),
+      .trk_mr_txn                  (trk_mr_txn),
+      .trk_mr_resp                 (trk_mr_resp),
+      .trk_mw_valid                (trk_mw_valid),
+      .trk_mw_trk                  (trk_mw_trk),
+      .trk_mw_addr                 (trk_mw_addr),
+      .trk_mw_poison_all           (trk_mw_poison_all),
+      .trk_mw_owes_resp            (trk_mw_owes_resp),
+      .at_slot_avail               (at_slot_avail),
+      .trk_at_alloc_valid          (trk_at_alloc_valid),
+      .trk_at_alloc_trk            (trk_at_alloc_trk),
+      .trk_at_opcode               (trk_at_opcode),
+      .trk_at_offset               (trk_at_offset),
+      .trk_at_size                 (trk_at_size),
+      .trk_at_exec_valid           (trk_at_exec_valid),
+      .trk_at_exec_trk             (trk_at_exec_trk),
+      .ing_rsp_valid               (ing_rsp_valid),
+      .ing_rsp_flit                (ing_rsp_flit),
+      .trk_ing_rsp_ready           (trk_ing_rsp_ready),
+      .m_rsp_flitv                 (m_rsp_flitv),
+      .m_rsp_flit                  (m_rsp_flit),
+      .m_rsp_lcrdv                 (m_rsp_lcrdv),
+      .check_addr                  (check_addr),
+      .check_match                 (check_match),
+      .write_in_flight             (write_in_flight),
+      .read_blocker                (read_blocker),
+      .sweep_alloc                 (sweep_alloc),
+      .sf_pz_addr                  (sf_pz_addr),
+      .writes_settled              (writes_settled),
+      .mi_mw_done_valid            (mi_mw_done_valid),
+      .mi_mw_done_trk              (mi_mw_done_trk),
+      .newest_post_reg             (newest_post_reg),
+      .line_whole                  (line_whole),
+      .forward_blocked_reg         (forward_blocked_reg),
+      .pulled_write_reg            (pulled_write_reg),
+      .send_other_line_reg         (send_other_line_reg),
+      .send_line_index_flat        (send_line_index_flat),
+      .valid_reg                   (valid_reg),
+      .victim_owner_valid_reg      (victim_owner_valid_reg),
+      .stash_lpid_valid_reg        (stash_lpid_valid_reg),
+      .is_atomic_reg               (is_atomic_reg),
+      .addr_flat                   (addr_flat),
+      .opcode_flat                 (opcode_flat),
+      .nid_flat                    (nid_flat),
+      .txn_flat                    (txn_flat),
+      .stash_lpid_flat             (stash_lpid_flat),
+      .stash_group_flat            (stash_group_flat),
+      .atomic_offset_flat          (atomic_offset_flat),
+      .atomic_size_flat            (atomic_size_flat),
+      .victim_presence_flat        (victim_presence_flat),
+      .victim_owner_flat           (victim_owner_flat),
+      .data_target_nid_flat        (data_target_nid_flat),
+      .data_target_txn_flat        (data_target_txn_flat),
+      .snoop_outstanding_reg       (snoop_outstanding_reg),
+      .back_invalidation_queued_reg(back_invalidation_queued_reg),
+      .line_clear_queued_reg       (line_clear_queued_reg),
+      .write_data_expected_reg     (write_data_expected_reg),
+      .memory_read_queued_reg      (memory_read_queued_reg),
+      .poison_write_queued_reg     (poison_write_queued_reg),
+      .memory_read_outstanding_reg (memory_read_outstanding_reg),
+      .memory_read_for_poison_reg  (memory_read_for_poison_reg),
+      .data_send_queued_reg        (data_send_queued_reg),
+      .data_send_beats_flat        (data_send_beats_flat),
+      .data_send_outstanding_reg   (data_send_outstanding_reg),
+      .memory_write_queued_reg     (memory_write_queued_reg),
+      .memory_write_poisoned_reg   (memory_write_poisoned_reg),
+      .memory_write_outstanding_reg(memory_write_outstanding_reg),
+      .granted_state_flat          (granted_state_flat),
+      .response_error_flat         (response_error_flat),
+      .response_queued_reg         (response_queued_reg),
+      .response_opcode_flat        (response_opcode_flat),
+      .response_state_flat         (response_state_flat),
+      .followup_waiting_reg        (followup_waiting_reg),
+      .followup_condition_flat     (followup_condition_flat),
+      .posted_writes_clear_reg     (posted_writes_clear_reg),
+      .atomic_slot_wanted_reg      (atomic_slot_wanted_reg),
+      .atomic_compdata_wanted_reg  (atomic_compdata_wanted_reg),
+      .atomic_exec_wanted_reg      (atomic_exec_wanted_reg),
+      .atomic_line_loaded_reg      (atomic_line_loaded_reg),
+      .l4_snoop                    (l4_snoop),
+      .l4_memory_read              (l4_memory_read),
+      .back_invalidation_fire      (back_invalidation_fire),
+      .back_invalidation_grant     (back_invalidation_grant),
+      .check_fire                  (check_fire),
+      .check_grant                 (check_grant),
+      .check_is_read               (check_is_read),
+      .check_clear                 (check_clear),
+      .check_forward               (check_forward),
+      .forward_source              (forward_source),
+      .memory_write_fire           (memory_write_fire),
+      .memory_write_grant          (memory_write_grant),
+      .data_send_fire              (data_send_fire),
+      .data_send_grant             (data_send_grant),
+      .response_take               (response_take),
+      .response_grant              (response_grant),
+      .atomic_slot_fire            (atomic_slot_fire),
+      .atomic_slot_grant           (atomic_slot_grant),
+      .atomic_compdata_go          (atomic_compdata_go),
+      .atomic_exec_fire            (atomic_exec_fire),
+      .atomic_exec_grant           (atomic_exec_grant)
   );
 
   /* verilator lint_off UNUSEDSIGNAL */
@@ -1074,7 +1074,7 @@ module mhn_tracker (
   // are handled by the memory interface. The L4 valid and the chain links are
   // read by the bound checker. Entries take the pulled-write pick by its
   // one-hot grant.
-  wire unused_ok = &{1'b0, lk4_v_reg, wp_idx, next_flat, er_node_valid, sf_init_done, sf_res_trk, sf_res_addr, sf_res_alloc_ok,
+  wire unused_ok = &{1'b0, l4_valid_reg, pull_lookup_index, successor_flat, er_node_valid, sf_init_done, sf_res_trk, sf_res_addr, sf_res_alloc_ok,
                      sf_res_victim_valid, se_done_fwded, se_done_fwd_state,
                      se_done_timeout, mi_mw_done_err, mi_mw_done_cancelled};
   /* verilator lint_on UNUSEDSIGNAL */

@@ -6,7 +6,7 @@ module mhn_tracker_cam (
     input  wire [`MHN_TRK_N*`MHN_LINE_W-1:0] entry_addr,
     input  wire [           `MHN_LINE_W-1:0] req_addr,
     input  wire [           `MHN_LINE_W-1:0] victim_addr,
-    input  wire [           `MHN_LINE_W-1:0] look_addr,
+    input  wire [           `MHN_LINE_W-1:0] lookup_addr,
     input  wire [           `MHN_LINE_W-1:0] check_addr,
     input  wire [           `MHN_LINE_W-1:0] post_addr,
     input  wire [         `MHN_SF_SET_W-1:0] pin_set,
@@ -29,7 +29,7 @@ module mhn_tracker_cam (
       addr            = entry_addr[i*`MHN_LINE_W+:`MHN_LINE_W];
       req_match[i]    = (addr == req_addr);
       victim_match[i] = (addr == victim_addr);
-      look_match[i]   = (addr == look_addr);
+      look_match[i]   = (addr == lookup_addr);
       check_match[i]  = (addr == check_addr);
       post_match[i]   = (addr == post_addr);
       set_match[i]    = (addr[SET_LO+:`MHN_SF_SET_W] == pin_set);

@@ -8,10 +8,10 @@ module mhn_tracker_out (
     input  wire [              `MHN_NID_W-1:0] home_nid,
     // L4 decision
     input  wire                                l4_go,
-    input  wire [              `MHN_TRK_W-1:0] lk4_trk_reg,
-    input  wire                                l4_oq,
-    input  wire                                st_path,
-    input  wire                                r4_block_reg,
+    input  wire [              `MHN_TRK_W-1:0] l4_trk_reg,
+    input  wire                                l4_owner_quarantined,
+    input  wire                                stash_path,
+    input  wire                                l4_read_blocked_reg,
     input  wire                                sf_res_hit,
     input  wire [            `MHN_CSLOT_N-1:0] sf_res_presence,
     input  wire                                sf_res_owner_valid,
@@ -92,360 +92,360 @@ module mhn_tracker_out (
     input  wire                                m_rsp_lcrdv,
     // posted-write check
     output wire [             `MHN_LINE_W-1:0] check_addr,
-    input  wire [              `MHN_TRK_N-1:0] cam_chk,
-    input  wire [              `MHN_TRK_N-1:0] wr_any,
-    input  wire [              `MHN_TRK_N-1:0] rd_block,
-    input  wire                                pz_alloc,
+    input  wire [              `MHN_TRK_N-1:0] check_match,
+    input  wire [              `MHN_TRK_N-1:0] write_in_flight,
+    input  wire [              `MHN_TRK_N-1:0] read_blocker,
+    input  wire                                sweep_alloc,
     input  wire [             `MHN_LINE_W-1:0] sf_pz_addr,
-    input  wire [              `MHN_TRK_N-1:0] wr_settled,
+    input  wire [              `MHN_TRK_N-1:0] writes_settled,
     input  wire                                mi_mw_done_valid,
     input  wire [              `MHN_TRK_W-1:0] mi_mw_done_trk,
     // forwarding from posted lines
-    input  wire [              `MHN_TRK_N-1:0] newest_reg,
-    input  wire [              `MHN_TRK_N-1:0] whole,
-    input  wire [              `MHN_TRK_N-1:0] nofwd_reg,
-    input  wire [              `MHN_TRK_N-1:0] wup_reg,
-    input  wire [              `MHN_TRK_N-1:0] dslv_reg,
-    input  wire [   `MHN_TRK_N*`MHN_TRK_W-1:0] dsl_flat,
+    input  wire [              `MHN_TRK_N-1:0] newest_post_reg,
+    input  wire [              `MHN_TRK_N-1:0] line_whole,
+    input  wire [              `MHN_TRK_N-1:0] forward_blocked_reg,
+    input  wire [              `MHN_TRK_N-1:0] pulled_write_reg,
+    input  wire [              `MHN_TRK_N-1:0] send_other_line_reg,
+    input  wire [   `MHN_TRK_N*`MHN_TRK_W-1:0] send_line_index_flat,
     // entry state
     input  wire [              `MHN_TRK_N-1:0] valid_reg,
-    input  wire [              `MHN_TRK_N-1:0] bownv_reg,
-    input  wire [              `MHN_TRK_N-1:0] lpidv_reg,
-    input  wire [              `MHN_TRK_N-1:0] isat_reg,
+    input  wire [              `MHN_TRK_N-1:0] victim_owner_valid_reg,
+    input  wire [              `MHN_TRK_N-1:0] stash_lpid_valid_reg,
+    input  wire [              `MHN_TRK_N-1:0] is_atomic_reg,
     input  wire [  `MHN_TRK_N*`MHN_LINE_W-1:0] addr_flat,
-    input  wire [`MHN_TRK_N*`MHN_REQ_OP_W-1:0] op_flat,
+    input  wire [`MHN_TRK_N*`MHN_REQ_OP_W-1:0] opcode_flat,
     input  wire [   `MHN_TRK_N*`MHN_NID_W-1:0] nid_flat,
     input  wire [   `MHN_TRK_N*`MHN_TXN_W-1:0] txn_flat,
-    input  wire [  `MHN_TRK_N*`MHN_LPID_W-1:0] lpid_flat,
-    input  wire [   `MHN_TRK_N*`MHN_GRP_W-1:0] grp_flat,
-    input  wire [            `MHN_TRK_N*6-1:0] atoff_flat,
-    input  wire [            `MHN_TRK_N*3-1:0] atsize_flat,
-    input  wire [ `MHN_TRK_N*`MHN_CSLOT_N-1:0] bpres_flat,
-    input  wire [ `MHN_TRK_N*`MHN_CSLOT_W-1:0] bown_flat,
-    input  wire [   `MHN_TRK_N*`MHN_NID_W-1:0] dt_nid_flat,
-    input  wire [   `MHN_TRK_N*`MHN_TXN_W-1:0] dt_txn_flat,
-    input  wire [              `MHN_TRK_N-1:0] snp_reg,
-    input  wire [              `MHN_TRK_N-1:0] bisnp_reg,
-    input  wire [              `MHN_TRK_N-1:0] allocp_reg,
-    input  wire [              `MHN_TRK_N-1:0] wd_reg,
-    input  wire [              `MHN_TRK_N-1:0] rdq_reg,
-    input  wire [              `MHN_TRK_N-1:0] pzq_reg,
-    input  wire [              `MHN_TRK_N-1:0] mro_reg,
-    input  wire [              `MHN_TRK_N-1:0] mrpz_reg,
-    input  wire [              `MHN_TRK_N-1:0] dsp_reg,
-    input  wire [            `MHN_TRK_N*2-1:0] dsbeats_flat,
-    input  wire [              `MHN_TRK_N-1:0] dso_reg,
-    input  wire [              `MHN_TRK_N-1:0] mwp_reg,
-    input  wire [              `MHN_TRK_N-1:0] mwpz_reg,
-    input  wire [              `MHN_TRK_N-1:0] mwo_reg,
-    input  wire [    `MHN_TRK_N*`MHN_ST_W-1:0] grant_flat,
-    input  wire [            `MHN_TRK_N*2-1:0] err_flat,
-    input  wire [              `MHN_TRK_N-1:0] rsp_reg,
-    input  wire [`MHN_TRK_N*`MHN_RSP_OP_W-1:0] rspop_flat,
-    input  wire [    `MHN_TRK_N*`MHN_ST_W-1:0] rspres_flat,
-    input  wire [              `MHN_TRK_N-1:0] fu_reg,
-    input  wire [            `MHN_TRK_N*2-1:0] fucond_flat,
-    input  wire [              `MHN_TRK_N-1:0] bclr_reg,
-    input  wire [              `MHN_TRK_N-1:0] atq_reg,
-    input  wire [              `MHN_TRK_N-1:0] atcd_reg,
-    input  wire [              `MHN_TRK_N-1:0] atx_reg,
-    input  wire [              `MHN_TRK_N-1:0] ld_reg,
+    input  wire [  `MHN_TRK_N*`MHN_LPID_W-1:0] stash_lpid_flat,
+    input  wire [   `MHN_TRK_N*`MHN_GRP_W-1:0] stash_group_flat,
+    input  wire [            `MHN_TRK_N*6-1:0] atomic_offset_flat,
+    input  wire [            `MHN_TRK_N*3-1:0] atomic_size_flat,
+    input  wire [ `MHN_TRK_N*`MHN_CSLOT_N-1:0] victim_presence_flat,
+    input  wire [ `MHN_TRK_N*`MHN_CSLOT_W-1:0] victim_owner_flat,
+    input  wire [   `MHN_TRK_N*`MHN_NID_W-1:0] data_target_nid_flat,
+    input  wire [   `MHN_TRK_N*`MHN_TXN_W-1:0] data_target_txn_flat,
+    input  wire [              `MHN_TRK_N-1:0] snoop_outstanding_reg,
+    input  wire [              `MHN_TRK_N-1:0] back_invalidation_queued_reg,
+    input  wire [              `MHN_TRK_N-1:0] line_clear_queued_reg,
+    input  wire [              `MHN_TRK_N-1:0] write_data_expected_reg,
+    input  wire [              `MHN_TRK_N-1:0] memory_read_queued_reg,
+    input  wire [              `MHN_TRK_N-1:0] poison_write_queued_reg,
+    input  wire [              `MHN_TRK_N-1:0] memory_read_outstanding_reg,
+    input  wire [              `MHN_TRK_N-1:0] memory_read_for_poison_reg,
+    input  wire [              `MHN_TRK_N-1:0] data_send_queued_reg,
+    input  wire [            `MHN_TRK_N*2-1:0] data_send_beats_flat,
+    input  wire [              `MHN_TRK_N-1:0] data_send_outstanding_reg,
+    input  wire [              `MHN_TRK_N-1:0] memory_write_queued_reg,
+    input  wire [              `MHN_TRK_N-1:0] memory_write_poisoned_reg,
+    input  wire [              `MHN_TRK_N-1:0] memory_write_outstanding_reg,
+    input  wire [    `MHN_TRK_N*`MHN_ST_W-1:0] granted_state_flat,
+    input  wire [            `MHN_TRK_N*2-1:0] response_error_flat,
+    input  wire [              `MHN_TRK_N-1:0] response_queued_reg,
+    input  wire [`MHN_TRK_N*`MHN_RSP_OP_W-1:0] response_opcode_flat,
+    input  wire [    `MHN_TRK_N*`MHN_ST_W-1:0] response_state_flat,
+    input  wire [              `MHN_TRK_N-1:0] followup_waiting_reg,
+    input  wire [            `MHN_TRK_N*2-1:0] followup_condition_flat,
+    input  wire [              `MHN_TRK_N-1:0] posted_writes_clear_reg,
+    input  wire [              `MHN_TRK_N-1:0] atomic_slot_wanted_reg,
+    input  wire [              `MHN_TRK_N-1:0] atomic_compdata_wanted_reg,
+    input  wire [              `MHN_TRK_N-1:0] atomic_exec_wanted_reg,
+    input  wire [              `MHN_TRK_N-1:0] atomic_line_loaded_reg,
     // events for the entry state
-    output wire                                l4_snp,
-    output wire                                l4_mr,
-    output wire                                bs_fire,
-    output wire [              `MHN_TRK_N-1:0] bs_grant,
-    output wire                                chk_fire,
-    output wire [              `MHN_TRK_N-1:0] chk_grant,
-    output wire                                chk_is_rd,
-    output wire                                chk_clear,
-    output wire                                chk_fwd,
-    output reg  [              `MHN_TRK_W-1:0] chk_src,
-    output wire                                mw_valid,
-    output wire [              `MHN_TRK_N-1:0] mw_grant,
-    output wire                                ds_valid,
-    output wire [              `MHN_TRK_N-1:0] ds_grant,
-    output wire                                rs_take,
-    output wire [              `MHN_TRK_N-1:0] rs_grant,
-    output wire                                aq_fire,
-    output wire [              `MHN_TRK_N-1:0] aq_grant,
-    output wire [              `MHN_TRK_N-1:0] at_cd_go,
-    output wire                                ax_valid,
-    output wire [              `MHN_TRK_N-1:0] ax_grant
+    output wire                                l4_snoop,
+    output wire                                l4_memory_read,
+    output wire                                back_invalidation_fire,
+    output wire [              `MHN_TRK_N-1:0] back_invalidation_grant,
+    output wire                                check_fire,
+    output wire [              `MHN_TRK_N-1:0] check_grant,
+    output wire                                check_is_read,
+    output wire                                check_clear,
+    output wire                                check_forward,
+    output reg  [              `MHN_TRK_W-1:0] forward_source,
+    output wire                                memory_write_fire,
+    output wire [              `MHN_TRK_N-1:0] memory_write_grant,
+    output wire                                data_send_fire,
+    output wire [              `MHN_TRK_N-1:0] data_send_grant,
+    output wire                                response_take,
+    output wire [              `MHN_TRK_N-1:0] response_grant,
+    output wire                                atomic_slot_fire,
+    output wire [              `MHN_TRK_N-1:0] atomic_slot_grant,
+    output wire [              `MHN_TRK_N-1:0] atomic_compdata_go,
+    output wire                                atomic_exec_fire,
+    output wire [              `MHN_TRK_N-1:0] atomic_exec_grant
 );
 
   localparam integer N = `MHN_TRK_N;
   localparam integer TW = `MHN_TRK_W;
-  wire [TW-1:0] bs_idx;
-  wire [TW-1:0] chk_idx;
-  wire [TW-1:0] mw_idx;
-  wire [TW-1:0] ds_idx;
-  wire [TW-1:0] rs_idx;
-  wire [TW-1:0] aq_idx;
-  wire [TW-1:0] ax_idx;
+  wire [TW-1:0] back_invalidation_index;
+  wire [TW-1:0] check_index;
+  wire [TW-1:0] memory_write_index;
+  wire [TW-1:0] data_send_index;
+  wire [TW-1:0] response_index;
+  wire [TW-1:0] atomic_slot_index;
+  wire [TW-1:0] atomic_exec_index;
 
   // FOLLOW-UP CONDITION (shared with the protocol engine)
   localparam [1:0] FU_B = 2'd2;
 
   // ENTRY FIELDS
   wire [`MHN_LINE_W-1:0] addr_of[0:N-1];
-  wire [`MHN_REQ_OP_W-1:0] op_of[0:N-1];
+  wire [`MHN_REQ_OP_W-1:0] opcode_of[0:N-1];
   wire [`MHN_NID_W-1:0] nid_of[0:N-1];
   wire [`MHN_TXN_W-1:0] txn_of[0:N-1];
-  wire [`MHN_LPID_W-1:0] lpid_of[0:N-1];
-  wire [`MHN_GRP_W-1:0] grp_of[0:N-1];
-  wire [6-1:0] atoff_of[0:N-1];
-  wire [3-1:0] atsize_of[0:N-1];
-  wire [`MHN_CSLOT_N-1:0] bpres_of[0:N-1];
-  wire [`MHN_CSLOT_W-1:0] bown_of[0:N-1];
-  wire [`MHN_NID_W-1:0] dt_nid_of[0:N-1];
-  wire [`MHN_TXN_W-1:0] dt_txn_of[0:N-1];
-  wire [2-1:0] dsbeats_of[0:N-1];
-  wire [`MHN_ST_W-1:0] grant_of[0:N-1];
-  wire [2-1:0] err_of[0:N-1];
-  wire [`MHN_RSP_OP_W-1:0] rspop_of[0:N-1];
-  wire [`MHN_ST_W-1:0] rspres_of[0:N-1];
-  wire [2-1:0] fucond_of[0:N-1];
-  wire [TW-1:0] dsl_of[0:N-1];
+  wire [`MHN_LPID_W-1:0] stash_lpid_of[0:N-1];
+  wire [`MHN_GRP_W-1:0] stash_group_of[0:N-1];
+  wire [6-1:0] atomic_offset_of[0:N-1];
+  wire [3-1:0] atomic_size_of[0:N-1];
+  wire [`MHN_CSLOT_N-1:0] victim_presence_of[0:N-1];
+  wire [`MHN_CSLOT_W-1:0] victim_owner_of[0:N-1];
+  wire [`MHN_NID_W-1:0] data_target_nid_of[0:N-1];
+  wire [`MHN_TXN_W-1:0] data_target_txn_of[0:N-1];
+  wire [2-1:0] data_send_beats_of[0:N-1];
+  wire [`MHN_ST_W-1:0] granted_state_of[0:N-1];
+  wire [2-1:0] response_error_of[0:N-1];
+  wire [`MHN_RSP_OP_W-1:0] response_opcode_of[0:N-1];
+  wire [`MHN_ST_W-1:0] response_state_of[0:N-1];
+  wire [2-1:0] followup_condition_of[0:N-1];
+  wire [TW-1:0] send_line_index_of[0:N-1];
   genvar g;
   generate
     for (g = 0; g < N; g = g + 1) begin : g_unflat
       assign addr_of[g] = addr_flat[g*`MHN_LINE_W+:`MHN_LINE_W];
-      assign op_of[g] = op_flat[g*`MHN_REQ_OP_W+:`MHN_REQ_OP_W];
+      assign opcode_of[g] = opcode_flat[g*`MHN_REQ_OP_W+:`MHN_REQ_OP_W];
       assign nid_of[g] = nid_flat[g*`MHN_NID_W+:`MHN_NID_W];
       assign txn_of[g] = txn_flat[g*`MHN_TXN_W+:`MHN_TXN_W];
-      assign lpid_of[g] = lpid_flat[g*`MHN_LPID_W+:`MHN_LPID_W];
-      assign grp_of[g] = grp_flat[g*`MHN_GRP_W+:`MHN_GRP_W];
-      assign atoff_of[g] = atoff_flat[g*6+:6];
-      assign atsize_of[g] = atsize_flat[g*3+:3];
-      assign bpres_of[g] = bpres_flat[g*`MHN_CSLOT_N+:`MHN_CSLOT_N];
-      assign bown_of[g] = bown_flat[g*`MHN_CSLOT_W+:`MHN_CSLOT_W];
-      assign dt_nid_of[g] = dt_nid_flat[g*`MHN_NID_W+:`MHN_NID_W];
-      assign dt_txn_of[g] = dt_txn_flat[g*`MHN_TXN_W+:`MHN_TXN_W];
-      assign dsbeats_of[g] = dsbeats_flat[g*2+:2];
-      assign grant_of[g] = grant_flat[g*`MHN_ST_W+:`MHN_ST_W];
-      assign err_of[g] = err_flat[g*2+:2];
-      assign rspop_of[g] = rspop_flat[g*`MHN_RSP_OP_W+:`MHN_RSP_OP_W];
-      assign rspres_of[g] = rspres_flat[g*`MHN_ST_W+:`MHN_ST_W];
-      assign fucond_of[g] = fucond_flat[g*2+:2];
-      assign dsl_of[g] = dsl_flat[g*TW+:TW];
+      assign stash_lpid_of[g] = stash_lpid_flat[g*`MHN_LPID_W+:`MHN_LPID_W];
+      assign stash_group_of[g] = stash_group_flat[g*`MHN_GRP_W+:`MHN_GRP_W];
+      assign atomic_offset_of[g] = atomic_offset_flat[g*6+:6];
+      assign atomic_size_of[g] = atomic_size_flat[g*3+:3];
+      assign victim_presence_of[g] = victim_presence_flat[g*`MHN_CSLOT_N+:`MHN_CSLOT_N];
+      assign victim_owner_of[g] = victim_owner_flat[g*`MHN_CSLOT_W+:`MHN_CSLOT_W];
+      assign data_target_nid_of[g] = data_target_nid_flat[g*`MHN_NID_W+:`MHN_NID_W];
+      assign data_target_txn_of[g] = data_target_txn_flat[g*`MHN_TXN_W+:`MHN_TXN_W];
+      assign data_send_beats_of[g] = data_send_beats_flat[g*2+:2];
+      assign granted_state_of[g] = granted_state_flat[g*`MHN_ST_W+:`MHN_ST_W];
+      assign response_error_of[g] = response_error_flat[g*2+:2];
+      assign response_opcode_of[g] = response_opcode_flat[g*`MHN_RSP_OP_W+:`MHN_RSP_OP_W];
+      assign response_state_of[g] = response_state_flat[g*`MHN_ST_W+:`MHN_ST_W];
+      assign followup_condition_of[g] = followup_condition_flat[g*2+:2];
+      assign send_line_index_of[g] = send_line_index_flat[g*TW+:TW];
     end
   endgenerate
 
   // SNOOP JOB OUTPUT
   // L4 jobs go out at once; back-invalidation jobs wait for a free cycle.
-  assign l4_snp = l4_go & (pe_snp_valid | st_snp_valid);
-  wire [N-1:0] bisnp_req = valid_reg & bisnp_reg & ~allocp_reg;
-  wire bs_valid;
-  assign bs_fire = bs_valid & ~l4_snp;
+  assign l4_snoop = l4_go & (pe_snp_valid | st_snp_valid);
+  wire [N-1:0] back_invalidation_request = valid_reg & back_invalidation_queued_reg & ~line_clear_queued_reg;
+  wire back_invalidation_pick_valid;
+  assign back_invalidation_fire = back_invalidation_pick_valid & ~l4_snoop;
   mhn_rr_arbiter #(
       .N(N),
       .W(TW)
-  ) u_pick_bisnp (
+  ) u_pick_back_invalidation (
       .clk        (clk),
       .rst_n      (rst_n),
-      .request    (bisnp_req),
-      .take       (bs_fire),
-      .grant_valid(bs_valid),
-      .grant      (bs_grant),
-      .grant_index(bs_idx)
+      .request    (back_invalidation_request),
+      .take       (back_invalidation_fire),
+      .grant_valid(back_invalidation_pick_valid),
+      .grant      (back_invalidation_grant),
+      .grant_index(back_invalidation_index)
   );
 
-  assign trk_snp_valid = l4_snp | bs_fire;
-  assign trk_snp_trk = l4_snp ? lk4_trk_reg : bs_idx;
-  assign trk_snp_opcode      = l4_snp ? (st_path ? st_snp_opcode : pe_snp_opcode) :
+  assign trk_snp_valid = l4_snoop | back_invalidation_fire;
+  assign trk_snp_trk = l4_snoop ? l4_trk_reg : back_invalidation_index;
+  assign trk_snp_opcode      = l4_snoop ? (stash_path ? st_snp_opcode : pe_snp_opcode) :
       `MHN_SNP_CLEAN_INVALID;
   // A WriteUnique*Stash offer joins the stashee to the invalidating job.
-  wire l4_wu_stash = l4_snp & ~st_path & pe_stash;
-  wire [`MHN_CSLOT_N-1:0] pe_stash_bit = {{(`MHN_CSLOT_N - 1) {1'b0}}, 1'b1} << pe_stash_slot;
-  assign trk_snp_targets = l4_snp ? (st_path ? st_snp_targets :
-      (pe_snp_targets | (pe_stash ? pe_stash_bit : {`MHN_CSLOT_N{1'b0}}))) : bpres_of[bs_idx];
-  assign trk_snp_stash = l4_wu_stash;
+  wire l4_stash_offer = l4_snoop & ~stash_path & pe_stash;
+  wire [`MHN_CSLOT_N-1:0] stash_offer_bit = {{(`MHN_CSLOT_N - 1) {1'b0}}, 1'b1} << pe_stash_slot;
+  assign trk_snp_targets = l4_snoop ? (stash_path ? st_snp_targets :
+      (pe_snp_targets | (pe_stash ? stash_offer_bit : {`MHN_CSLOT_N{1'b0}}))) : victim_presence_of[back_invalidation_index];
+  assign trk_snp_stash = l4_stash_offer;
   assign trk_snp_stash_slot = pe_stash_slot;
-  assign trk_snp_stash_opcode = (op_of[lk4_trk_reg] == `MHN_OP_WRITE_UNIQUE_FULL_STASH) ?
+  assign trk_snp_stash_opcode = (opcode_of[l4_trk_reg] == `MHN_OP_WRITE_UNIQUE_FULL_STASH) ?
       `MHN_SNP_MAKE_INVALID_STASH : `MHN_SNP_UNIQUE_STASH;
-  assign trk_snp_req_opcode = op_of[trk_snp_trk];
+  assign trk_snp_req_opcode = opcode_of[trk_snp_trk];
   assign trk_snp_req_txn = txn_of[trk_snp_trk];
   assign trk_snp_addr = addr_of[trk_snp_trk];
-  assign trk_snp_fwd = l4_snp & ~st_path & pe_snp_fwd;
-  assign trk_snp_fwd_nid = dt_nid_of[lk4_trk_reg];
-  assign trk_snp_fwd_txn = dt_txn_of[lk4_trk_reg];
+  assign trk_snp_fwd = l4_snoop & ~stash_path & pe_snp_fwd;
+  assign trk_snp_fwd_nid = data_target_nid_of[l4_trk_reg];
+  assign trk_snp_fwd_txn = data_target_txn_of[l4_trk_reg];
   assign trk_snp_ret_to_src = 1'b0;
   // SD is a permitted final state only after SnpOnce, SnpClean, SnpShared and SnpNotSharedDirty.
-  reg snp_sd_ok;
+  reg snoop_sd_ok;
 
   always @(*) begin
     case (trk_snp_opcode)
       `MHN_SNP_ONCE, `MHN_SNP_ONCE_FWD, `MHN_SNP_CLEAN, `MHN_SNP_CLEAN_FWD, `MHN_SNP_SHARED,
       `MHN_SNP_SHARED_FWD, `MHN_SNP_NOT_SHARED_DIRTY, `MHN_SNP_NOT_SHARED_DIRTY_FWD:
-      snp_sd_ok = 1'b1;
-      default: snp_sd_ok = 1'b0;
+      snoop_sd_ok = 1'b1;
+      default: snoop_sd_ok = 1'b0;
     endcase
   end
 
-  assign trk_snp_dngtsd = ~snp_sd_ok;
+  assign trk_snp_dngtsd = ~snoop_sd_ok;
   // Only stash snoops may be answered with a DataPull.
-  assign trk_snp_dndp = ~(l4_snp & st_path);
-  assign trk_snp_lpid = lpid_of[lk4_trk_reg];
-  assign trk_snp_lpid_valid = l4_snp & (st_path | pe_stash) & lpidv_reg[lk4_trk_reg];
-  assign trk_snp_presence    = l4_snp ? (sf_res_hit ? sf_res_presence : {`MHN_CSLOT_N{1'b0}}) :
-      bpres_of[bs_idx];
-  assign trk_snp_owner_valid = l4_snp ? (sf_res_hit & sf_res_owner_valid) : bownv_reg[bs_idx];
-  assign trk_snp_owner = l4_snp ? sf_res_owner : bown_of[bs_idx];
+  assign trk_snp_dndp = ~(l4_snoop & stash_path);
+  assign trk_snp_lpid = stash_lpid_of[l4_trk_reg];
+  assign trk_snp_lpid_valid = l4_snoop & (stash_path | pe_stash) & stash_lpid_valid_reg[l4_trk_reg];
+  assign trk_snp_presence    = l4_snoop ? (sf_res_hit ? sf_res_presence : {`MHN_CSLOT_N{1'b0}}) :
+      victim_presence_of[back_invalidation_index];
+  assign trk_snp_owner_valid = l4_snoop ? (sf_res_hit & sf_res_owner_valid) : victim_owner_valid_reg[back_invalidation_index];
+  assign trk_snp_owner = l4_snoop ? sf_res_owner : victim_owner_of[back_invalidation_index];
 
   // POSTED-WRITE CHECK
   // One waiting entry a cycle compares its line against every queued or
   // outstanding memory write; reads and persist responses go ahead only when
   // none is left.
-  reg [N-1:0] fu_b;
+  reg [N-1:0] followup_on_b;
   always @(*) begin : comb_1
     integer i1;
     for (i1 = 0; i1 < N; i1 = i1 + 1) begin
-      fu_b[i1] = fu_reg[i1] & (fucond_of[i1] == FU_B);
+      followup_on_b[i1] = followup_waiting_reg[i1] & (followup_condition_of[i1] == FU_B);
     end
   end
-  wire [N-1:0] rd_want = valid_reg & ~allocp_reg & ~mro_reg & ~mwo_reg & ~mwp_reg &
-      (pzq_reg | rdq_reg);
-  wire [N-1:0] b_want = valid_reg & fu_b & ~rsp_reg & wr_settled & ~bclr_reg;
-  wire chk_valid;
+  wire [N-1:0] read_check_wanted = valid_reg & ~line_clear_queued_reg & ~memory_read_outstanding_reg & ~memory_write_outstanding_reg & ~memory_write_queued_reg &
+      (poison_write_queued_reg | memory_read_queued_reg);
+  wire [N-1:0] b_check_wanted = valid_reg & followup_on_b & ~response_queued_reg & writes_settled & ~posted_writes_clear_reg;
+  wire check_pick_valid;
   // A poison rewrite waits only for issued writes, a read also for queued
   // poison rewrites.
-  wire chk_pz = pzq_reg[chk_idx];
-  wire chk_pz_new = pz_alloc & (check_addr == sf_pz_addr);
-  assign chk_clear = ~|(cam_chk & (chk_pz ? wr_any : rd_block)) & ~chk_pz_new;
-  assign chk_is_rd = rd_want[chk_idx];
-  assign chk_fire  = chk_valid & (~chk_is_rd | ~l4_mr);
+  wire check_poison = poison_write_queued_reg[check_index];
+  wire check_sweep_line = sweep_alloc & (check_addr == sf_pz_addr);
+  assign check_clear = ~|(check_match & (check_poison ? write_in_flight : read_blocker)) & ~check_sweep_line;
+  assign check_is_read = read_check_wanted[check_index];
+  assign check_fire = check_pick_valid & (~check_is_read | ~l4_memory_read);
   mhn_rr_arbiter #(
       .N(N),
       .W(TW)
   ) u_pick_check (
       .clk        (clk),
       .rst_n      (rst_n),
-      .request    (rd_want | b_want),
-      .take       (chk_fire),
-      .grant_valid(chk_valid),
-      .grant      (chk_grant),
-      .grant_index(chk_idx)
+      .request    (read_check_wanted | b_check_wanted),
+      .take       (check_fire),
+      .grant_valid(check_pick_valid),
+      .grant      (check_grant),
+      .grant_index(check_index)
   );
-  assign check_addr = addr_of[chk_idx];
-  wire chk_mr = chk_fire & chk_is_rd & chk_clear;
+  assign check_addr = addr_of[check_index];
+  wire check_memory_read = check_fire & check_is_read & check_clear;
 
   // FORWARDING FROM A POSTED LINE
   // A read blocked only by issued writes takes the newest of them when it is
   // whole, instead of waiting for the B. A poisoned post is never a source,
   // because its buffer line carries no poison bits. A source whose B arrives
   // in this cycle is retiring, so the read waits and then goes to memory.
-  wire [N-1:0] fwd_src = valid_reg & mwo_reg & newest_reg & whole & ~mwpz_reg;
-  wire [N-1:0] wr_prep = valid_reg & (mwp_reg | pzq_reg | (mro_reg & mrpz_reg));
-  wire [N-1:0] chk_src_vec = cam_chk & fwd_src;
+  wire [N-1:0] forward_candidate = valid_reg & memory_write_outstanding_reg & newest_post_reg & line_whole & ~memory_write_poisoned_reg;
+  wire [N-1:0] write_preparing = valid_reg & (memory_write_queued_reg | poison_write_queued_reg | (memory_read_outstanding_reg & memory_read_for_poison_reg));
+  wire [N-1:0] forward_source_match = check_match & forward_candidate;
   always @(*) begin : comb_3
     integer i3;
-    chk_src = {TW{1'b0}};
+    forward_source = {TW{1'b0}};
     for (i3 = N - 1; i3 >= 0; i3 = i3 - 1) begin
-      if (chk_src_vec[i3]) begin
-        chk_src = i3[TW-1:0];
+      if (forward_source_match[i3]) begin
+        forward_source = i3[TW-1:0];
       end
     end
   end
-  wire chk_fwd_rd = chk_is_rd & ~chk_pz & ~isat_reg[chk_idx] & ~nofwd_reg[chk_idx];
-  assign chk_fwd = chk_fire & chk_fwd_rd & ~chk_clear & ~chk_pz_new & ~|(cam_chk & wr_prep) &
-      |chk_src_vec & ~(mi_mw_done_valid & (mi_mw_done_trk == chk_src));
+  wire check_forward_read = check_is_read & ~check_poison & ~is_atomic_reg[check_index] & ~forward_blocked_reg[check_index];
+  assign check_forward = check_fire & check_forward_read & ~check_clear & ~check_sweep_line & ~|(check_match & write_preparing) &
+      |forward_source_match & ~(mi_mw_done_valid & (mi_mw_done_trk == forward_source));
 
   // MEMORY READ OUTPUT
   // A pulled WriteUnique*Stash whose line is already whole reads nothing.
-  wire l4_act_rd = pe_l4_valid & pe_l4_rd & ~pe_l4_pz & ~r4_block_reg & ~l4_oq &
-      ~(wup_reg[lk4_trk_reg] & whole[lk4_trk_reg]);
-  assign l4_mr = l4_go & l4_act_rd;
-  wire [TW-1:0] mr_idx = l4_mr ? lk4_trk_reg : chk_idx;
-  wire mr_pz = ~l4_mr & pzq_reg[chk_idx];
-  assign trk_mr_valid = l4_mr | chk_mr;
-  assign trk_mr_trk   = mr_idx;
-  assign trk_mr_addr  = addr_of[mr_idx];
+  wire l4_read_wanted = pe_l4_valid & pe_l4_rd & ~pe_l4_pz & ~l4_read_blocked_reg & ~l4_owner_quarantined &
+      ~(pulled_write_reg[l4_trk_reg] & line_whole[l4_trk_reg]);
+  assign l4_memory_read = l4_go & l4_read_wanted;
+  wire [TW-1:0] memory_read_index = l4_memory_read ? l4_trk_reg : check_index;
+  wire memory_read_poison = ~l4_memory_read & poison_write_queued_reg[check_index];
+  assign trk_mr_valid = l4_memory_read | check_memory_read;
+  assign trk_mr_trk = memory_read_index;
+  assign trk_mr_addr = addr_of[memory_read_index];
   // Memory only fills a pulled write's line, or a line holding partial snoop
   // data, so nothing cuts through. The merged line is sent from the buffer.
-  assign trk_mr_ct    = ~mr_pz & ~isat_reg[mr_idx] & ~wup_reg[mr_idx] & ~nofwd_reg[mr_idx];
-  assign trk_mr_tgt   = dt_nid_of[mr_idx];
-  assign trk_mr_txn   = dt_txn_of[mr_idx];
-  assign trk_mr_resp  = l4_mr ? pe_l4_grant : grant_of[mr_idx];
+  assign trk_mr_ct    = ~memory_read_poison & ~is_atomic_reg[memory_read_index] & ~pulled_write_reg[memory_read_index] & ~forward_blocked_reg[memory_read_index];
+  assign trk_mr_tgt = data_target_nid_of[memory_read_index];
+  assign trk_mr_txn = data_target_txn_of[memory_read_index];
+  assign trk_mr_resp = l4_memory_read ? pe_l4_grant : granted_state_of[memory_read_index];
 
   // MEMORY WRITE OUTPUT
-  wire [N-1:0] mw_req = valid_reg & mwp_reg & ~mwo_reg;
+  wire [N-1:0] memory_write_request = valid_reg & memory_write_queued_reg & ~memory_write_outstanding_reg;
   mhn_rr_arbiter #(
       .N(N),
       .W(TW)
-  ) u_pick_mw (
+  ) u_pick_memory_write (
       .clk        (clk),
       .rst_n      (rst_n),
-      .request    (mw_req),
-      .take       (mw_valid),
-      .grant_valid(mw_valid),
-      .grant      (mw_grant),
-      .grant_index(mw_idx)
+      .request    (memory_write_request),
+      .take       (memory_write_fire),
+      .grant_valid(memory_write_fire),
+      .grant      (memory_write_grant),
+      .grant_index(memory_write_index)
   );
-  assign trk_mw_valid      = mw_valid;
-  assign trk_mw_trk        = mw_idx;
-  assign trk_mw_addr       = addr_of[mw_idx];
-  assign trk_mw_poison_all = mwpz_reg[mw_idx];
-  assign trk_mw_owes_resp  = fu_reg[mw_idx] & (fucond_of[mw_idx] == FU_B);
+  assign trk_mw_valid = memory_write_fire;
+  assign trk_mw_trk = memory_write_index;
+  assign trk_mw_addr = addr_of[memory_write_index];
+  assign trk_mw_poison_all = memory_write_poisoned_reg[memory_write_index];
+  assign trk_mw_owes_resp  = followup_waiting_reg[memory_write_index] & (followup_condition_of[memory_write_index] == FU_B);
 
   // DATA SEND OUTPUT
-  wire [N-1:0] ds_req = valid_reg & dsp_reg & ~dso_reg;
+  wire [N-1:0] data_send_request = valid_reg & data_send_queued_reg & ~data_send_outstanding_reg;
   mhn_rr_arbiter #(
       .N(N),
       .W(TW)
-  ) u_pick_ds (
+  ) u_pick_data_send (
       .clk        (clk),
       .rst_n      (rst_n),
-      .request    (ds_req),
-      .take       (ds_valid),
-      .grant_valid(ds_valid),
-      .grant      (ds_grant),
-      .grant_index(ds_idx)
+      .request    (data_send_request),
+      .take       (data_send_fire),
+      .grant_valid(data_send_fire),
+      .grant      (data_send_grant),
+      .grant_index(data_send_index)
   );
-  assign trk_ds_valid    = ds_valid;
-  assign trk_ds_trk      = ds_idx;
-  assign trk_ds_line     = dslv_reg[ds_idx] ? dsl_of[ds_idx] : ds_idx;
-  assign trk_ds_beats    = dsbeats_of[ds_idx];
-  assign trk_ds_tgt      = dt_nid_of[ds_idx];
-  assign trk_ds_txn      = dt_txn_of[ds_idx];
-  assign trk_ds_opcode   = `MHN_DAT_COMP_DATA;
-  assign trk_ds_resp     = grant_of[ds_idx];
-  assign trk_ds_resp_err = err_of[ds_idx];
+  assign trk_ds_valid = data_send_fire;
+  assign trk_ds_trk = data_send_index;
+  assign trk_ds_line     = send_other_line_reg[data_send_index] ? send_line_index_of[data_send_index] : data_send_index;
+  assign trk_ds_beats = data_send_beats_of[data_send_index];
+  assign trk_ds_tgt = data_target_nid_of[data_send_index];
+  assign trk_ds_txn = data_target_txn_of[data_send_index];
+  assign trk_ds_opcode = `MHN_DAT_COMP_DATA;
+  assign trk_ds_resp = granted_state_of[data_send_index];
+  assign trk_ds_resp_err = response_error_of[data_send_index];
 
   // RSP OUTPUT
-  wire [N-1:0] rsp_req = valid_reg & rsp_reg;
-  wire rs_valid;
+  wire [N-1:0] response_request = valid_reg & response_queued_reg;
+  wire response_pick_valid;
   mhn_rr_arbiter #(
       .N(N),
       .W(TW)
-  ) u_pick_rsp (
+  ) u_pick_response (
       .clk        (clk),
       .rst_n      (rst_n),
-      .request    (rsp_req),
-      .take       (rs_take),
-      .grant_valid(rs_valid),
-      .grant      (rs_grant),
-      .grant_index(rs_idx)
+      .request    (response_request),
+      .take       (response_take),
+      .grant_valid(response_pick_valid),
+      .grant      (response_grant),
+      .grant_index(response_index)
   );
-  reg [`MHN_RSP_W-1:0] rs_flit;
+  reg [`MHN_RSP_W-1:0] response_flit;
   always @(*) begin : comb_2
-    rs_flit                   = {`MHN_RSP_W{1'b0}};
-    rs_flit[`MHN_RSP_TGT]     = nid_of[rs_idx];
-    rs_flit[`MHN_RSP_SRC]     = home_nid;
-    rs_flit[`MHN_RSP_TXN]     = txn_of[rs_idx];
-    rs_flit[`MHN_RSP_OPCODE]  = rspop_of[rs_idx];
-    rs_flit[`MHN_RSP_RESPERR] = err_of[rs_idx];
-    rs_flit[`MHN_RSP_RESP]    = rspres_of[rs_idx];
-    rs_flit[`MHN_RSP_DBID]    = {{(`MHN_TXN_W - TW) {1'b0}}, rs_idx};
-    rs_flit[`MHN_RSP_GRP]     = grp_of[rs_idx];
+    response_flit                   = {`MHN_RSP_W{1'b0}};
+    response_flit[`MHN_RSP_TGT]     = nid_of[response_index];
+    response_flit[`MHN_RSP_SRC]     = home_nid;
+    response_flit[`MHN_RSP_TXN]     = txn_of[response_index];
+    response_flit[`MHN_RSP_OPCODE]  = response_opcode_of[response_index];
+    response_flit[`MHN_RSP_RESPERR] = response_error_of[response_index];
+    response_flit[`MHN_RSP_RESP]    = response_state_of[response_index];
+    response_flit[`MHN_RSP_DBID]    = {{(`MHN_TXN_W - TW) {1'b0}}, response_index};
+    response_flit[`MHN_RSP_GRP]     = stash_group_of[response_index];
   end
 
   mhn_tracker_rsp_arb u_rsp_arb (
       .clk        (clk),
       .rst_n      (rst_n),
-      .trk_valid  (rs_valid),
-      .trk_flit   (rs_flit),
-      .trk_ready  (rs_take),
+      .trk_valid  (response_pick_valid),
+      .trk_flit   (response_flit),
+      .trk_ready  (response_take),
       .ing_valid  (ing_rsp_valid),
       .ing_flit   (ing_rsp_flit),
       .ing_ready  (trk_ing_rsp_ready),
@@ -456,44 +456,44 @@ module mhn_tracker_out (
 
   // ATOMICS
   // The old line is settled when no snoop, read or poison rewrite is left.
-  wire [N-1:0] at_settled = valid_reg & ld_reg & ~atq_reg & ~wd_reg & ~snp_reg & ~rdq_reg &
-      ~mro_reg & ~pzq_reg & ~rsp_reg & ~dsp_reg & ~dso_reg;
-  assign at_cd_go = at_settled & atcd_reg;
-  wire [N-1:0] at_ex_req = at_settled & atx_reg & ~atcd_reg;
+  wire [N-1:0] atomic_line_settled = valid_reg & atomic_line_loaded_reg & ~atomic_slot_wanted_reg & ~write_data_expected_reg & ~snoop_outstanding_reg & ~memory_read_queued_reg &
+      ~memory_read_outstanding_reg & ~poison_write_queued_reg & ~response_queued_reg & ~data_send_queued_reg & ~data_send_outstanding_reg;
+  assign atomic_compdata_go = atomic_line_settled & atomic_compdata_wanted_reg;
+  wire [N-1:0] atomic_exec_request = atomic_line_settled & atomic_exec_wanted_reg & ~atomic_compdata_wanted_reg;
 
-  wire aq_valid;
-  assign aq_fire = aq_valid & at_slot_avail;
+  wire atomic_slot_pick_valid;
+  assign atomic_slot_fire = atomic_slot_pick_valid & at_slot_avail;
   mhn_rr_arbiter #(
       .N(N),
       .W(TW)
-  ) u_pick_atslot (
+  ) u_pick_atomic_slot (
       .clk        (clk),
       .rst_n      (rst_n),
-      .request    (valid_reg & atq_reg),
-      .take       (aq_fire),
-      .grant_valid(aq_valid),
-      .grant      (aq_grant),
-      .grant_index(aq_idx)
+      .request    (valid_reg & atomic_slot_wanted_reg),
+      .take       (atomic_slot_fire),
+      .grant_valid(atomic_slot_pick_valid),
+      .grant      (atomic_slot_grant),
+      .grant_index(atomic_slot_index)
   );
-  assign trk_at_alloc_valid = aq_fire;
-  assign trk_at_alloc_trk   = aq_idx;
-  assign trk_at_opcode      = op_of[aq_idx];
-  assign trk_at_offset      = atoff_of[aq_idx];
-  assign trk_at_size        = atsize_of[aq_idx];
+  assign trk_at_alloc_valid = atomic_slot_fire;
+  assign trk_at_alloc_trk   = atomic_slot_index;
+  assign trk_at_opcode      = opcode_of[atomic_slot_index];
+  assign trk_at_offset      = atomic_offset_of[atomic_slot_index];
+  assign trk_at_size        = atomic_size_of[atomic_slot_index];
 
   mhn_rr_arbiter #(
       .N(N),
       .W(TW)
-  ) u_pick_atexec (
+  ) u_pick_atomic_exec (
       .clk        (clk),
       .rst_n      (rst_n),
-      .request    (at_ex_req),
-      .take       (ax_valid),
-      .grant_valid(ax_valid),
-      .grant      (ax_grant),
-      .grant_index(ax_idx)
+      .request    (atomic_exec_request),
+      .take       (atomic_exec_fire),
+      .grant_valid(atomic_exec_fire),
+      .grant      (atomic_exec_grant),
+      .grant_index(atomic_exec_index)
   );
-  assign trk_at_exec_valid = ax_valid;
-  assign trk_at_exec_trk   = ax_idx;
+  assign trk_at_exec_valid = atomic_exec_fire;
+  assign trk_at_exec_trk   = atomic_exec_index;
 
 endmodule

@@ -17,9 +17,9 @@ module mhn_tracker_rsp_arb (
 );
 
   // LINK CREDITS
-  reg  [`MHN_CRD_W-1:0] crd_reg;
-  reg  [`MHN_CRD_W-1:0] crd_next;
-  wire                  can_send = (crd_reg != {`MHN_CRD_W{1'b0}});
+  reg  [`MHN_CRD_W-1:0] credit_reg;
+  reg  [`MHN_CRD_W-1:0] credit_next;
+  wire                  can_send = (credit_reg != {`MHN_CRD_W{1'b0}});
 
   // TWO-WAY ROUND ROBIN
   reg                   ing_first_reg;
@@ -35,7 +35,7 @@ module mhn_tracker_rsp_arb (
   reg [`MHN_RSP_W-1:0] flit_reg;
 
   always @(*) begin
-    crd_next       = crd_reg + {{(`MHN_CRD_W - 1) {1'b0}}, m_rsp_lcrdv} -
+    credit_next       = credit_reg + {{(`MHN_CRD_W - 1) {1'b0}}, m_rsp_lcrdv} -
         {{(`MHN_CRD_W - 1) {1'b0}}, send};
     ing_first_next = ing_first_reg;
     if (send) begin
@@ -45,12 +45,12 @@ module mhn_tracker_rsp_arb (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      crd_reg       <= {`MHN_CRD_W{1'b0}};
+      credit_reg    <= {`MHN_CRD_W{1'b0}};
       ing_first_reg <= 1'b0;
       flitv_reg     <= 1'b0;
       flit_reg      <= {`MHN_RSP_W{1'b0}};
     end else begin
-      crd_reg       <= crd_next;
+      credit_reg    <= credit_next;
       ing_first_reg <= ing_first_next;
       flitv_reg     <= send;
       if (send) begin

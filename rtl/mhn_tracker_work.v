@@ -7,25 +7,25 @@ module mhn_tracker_work (
     input  wire                                rst_n,
     // entry allocation
     input  wire                                req_accept,
-    input  wire [              `MHN_TRK_W-1:0] al_idx,
-    input  wire                                bi_go,
-    input  wire                                pz_alloc,
-    input  wire [              `MHN_TRK_W-1:0] bi_idx,
+    input  wire [              `MHN_TRK_W-1:0] alloc_index,
+    input  wire                                victim_alloc,
+    input  wire                                sweep_alloc,
+    input  wire [              `MHN_TRK_W-1:0] spare_index,
     input  wire [            `MHN_CSLOT_N-1:0] sf_res_victim_presence,
     input  wire                                sf_res_victim_owner_valid,
     input  wire [            `MHN_CSLOT_W-1:0] sf_res_victim_owner,
     // L4 decision
     input  wire                                l4,
     input  wire                                l4_go,
-    input  wire [              `MHN_TRK_W-1:0] lk4_trk,
-    input  wire                                l4_rq,
+    input  wire [              `MHN_TRK_W-1:0] l4_trk,
+    input  wire                                l4_requester_quarantined,
     input  wire                                l4_redo,
-    input  wire                                l4_pe,
-    input  wire                                l4_oq,
-    input  wire                                l4_snp,
-    input  wire                                l4_mr,
-    input  wire                                r4_expack,
-    input  wire                                st_path,
+    input  wire                                l4_engine_go,
+    input  wire                                l4_owner_quarantined,
+    input  wire                                l4_snoop,
+    input  wire                                l4_memory_read,
+    input  wire                                l4_expect_compack,
+    input  wire                                stash_path,
     input  wire                                sf_res_hit,
     input  wire                                sf_res_owner_valid,
     input  wire [            `MHN_CSLOT_W-1:0] sf_res_owner,
@@ -71,115 +71,115 @@ module mhn_tracker_work (
     input  wire                                se_done_owner_lost,
     input  wire                                se_done_pull,
     input  wire                                pe_stash,
-    input  wire                                wp_go,
-    input  wire [              `MHN_TRK_N-1:0] wp_grant,
+    input  wire                                pull_lookup_fire,
+    input  wire [              `MHN_TRK_N-1:0] pull_lookup_grant,
     input  wire                                st_cmp_valid,
     input  wire [              `MHN_TRK_W-1:0] st_cmp_trk,
     input  wire                                st_cmp_fu_valid,
     input  wire [                         1:0] st_cmp_fu_cond,
     // scheduler events
-    input  wire                                bs_fire,
-    input  wire [              `MHN_TRK_N-1:0] bs_grant,
-    input  wire                                ap_fire,
-    input  wire [              `MHN_TRK_N-1:0] ap_grant,
-    input  wire                                ca_take,
-    input  wire [              `MHN_TRK_W-1:0] ca_idx,
-    input  wire                                wdi_take,
-    input  wire [              `MHN_TRK_W-1:0] wdi_idx,
-    input  wire [                         1:0] wdi_bit,
-    input  wire                                wdi_last,
-    input  wire                                wdi_write,
-    input  wire                                wdi_claim,
-    input  wire                                wdi_opz,
-    input  wire                                aq_fire,
-    input  wire [              `MHN_TRK_N-1:0] aq_grant,
-    input  wire [              `MHN_TRK_N-1:0] at_cd_go,
-    input  wire                                ax_valid,
-    input  wire [              `MHN_TRK_N-1:0] ax_grant,
+    input  wire                                back_invalidation_fire,
+    input  wire [              `MHN_TRK_N-1:0] back_invalidation_grant,
+    input  wire                                line_clear_fire,
+    input  wire [              `MHN_TRK_N-1:0] line_clear_grant,
+    input  wire                                compack_take,
+    input  wire [              `MHN_TRK_W-1:0] compack_index,
+    input  wire                                write_data_take,
+    input  wire [              `MHN_TRK_W-1:0] write_data_index,
+    input  wire [                         1:0] write_data_beat_bit,
+    input  wire                                write_data_last,
+    input  wire                                write_data_write,
+    input  wire                                write_data_claim,
+    input  wire                                write_data_operand_poison,
+    input  wire                                atomic_slot_fire,
+    input  wire [              `MHN_TRK_N-1:0] atomic_slot_grant,
+    input  wire [              `MHN_TRK_N-1:0] atomic_compdata_go,
+    input  wire                                atomic_exec_fire,
+    input  wire [              `MHN_TRK_N-1:0] atomic_exec_grant,
     input  wire                                at_done_valid,
     input  wire [              `MHN_TRK_W-1:0] at_done_trk,
     input  wire                                at_done_poison,
-    input  wire [              `MHN_TRK_N-1:0] wq_end,
+    input  wire [              `MHN_TRK_N-1:0] quarantine_wait_end,
     input  wire                                mi_mr_done_valid,
     input  wire [              `MHN_TRK_W-1:0] mi_mr_done_trk,
     input  wire [                         1:0] mi_mr_done_err,
     input  wire [                         1:0] mi_mr_done_sent,
-    input  wire                                chk_fire,
-    input  wire [              `MHN_TRK_N-1:0] chk_grant,
-    input  wire                                chk_is_rd,
-    input  wire                                chk_clear,
-    input  wire                                chk_fwd,
-    input  wire [              `MHN_TRK_W-1:0] chk_src,
+    input  wire                                check_fire,
+    input  wire [              `MHN_TRK_N-1:0] check_grant,
+    input  wire                                check_is_read,
+    input  wire                                check_clear,
+    input  wire                                check_forward,
+    input  wire [              `MHN_TRK_W-1:0] forward_source,
     input  wire [              `MHN_TRK_N-1:0] post_match,
-    input  wire                                wdi_full,
-    input  wire                                ds_valid,
-    input  wire [              `MHN_TRK_N-1:0] ds_grant,
+    input  wire                                write_data_full,
+    input  wire                                data_send_fire,
+    input  wire [              `MHN_TRK_N-1:0] data_send_grant,
     input  wire                                db_ds_done_valid,
     input  wire [              `MHN_TRK_W-1:0] db_ds_done_trk,
-    input  wire                                mw_valid,
-    input  wire [              `MHN_TRK_N-1:0] mw_grant,
+    input  wire                                memory_write_fire,
+    input  wire [              `MHN_TRK_N-1:0] memory_write_grant,
     input  wire                                mi_mw_done_valid,
     input  wire [              `MHN_TRK_W-1:0] mi_mw_done_trk,
-    input  wire                                rs_take,
-    input  wire [              `MHN_TRK_N-1:0] rs_grant,
-    input  wire [              `MHN_TRK_N-1:0] fu_ready,
-    input  wire [              `MHN_TRK_N-1:0] tmr_run,
-    input  wire [              `MHN_TRK_N-1:0] tmr_exp,
-    input  wire [              `MHN_TRK_N-1:0] tmr_wd,
-    input  wire [              `MHN_TRK_N-1:0] tmr_pull,
-    input  wire                                fl_fire,
-    input  wire [              `MHN_TRK_N-1:0] fl_grant,
+    input  wire                                response_take,
+    input  wire [              `MHN_TRK_N-1:0] response_grant,
+    input  wire [              `MHN_TRK_N-1:0] followup_ready,
+    input  wire [              `MHN_TRK_N-1:0] timer_run,
+    input  wire [              `MHN_TRK_N-1:0] timer_expired,
+    input  wire [              `MHN_TRK_N-1:0] timer_write_data,
+    input  wire [              `MHN_TRK_N-1:0] timer_pull,
+    input  wire                                fault_fire,
+    input  wire [              `MHN_TRK_N-1:0] fault_grant,
     // record
-    input  wire [              `MHN_TRK_N-1:0] isat_reg,
-    input  wire [`MHN_TRK_N*`MHN_REQ_OP_W-1:0] op_flat,
+    input  wire [              `MHN_TRK_N-1:0] is_atomic_reg,
+    input  wire [`MHN_TRK_N*`MHN_REQ_OP_W-1:0] opcode_flat,
     // state
-    output reg  [              `MHN_TRK_N-1:0] ack_reg,
-    output reg  [              `MHN_TRK_N-1:0] ackgot_reg,
-    output reg  [              `MHN_TRK_N-1:0] snp_reg,
-    output reg  [              `MHN_TRK_N-1:0] bisnp_reg,
-    output reg  [              `MHN_TRK_N-1:0] allocp_reg,
-    output reg  [              `MHN_TRK_N-1:0] wd_reg,
-    output wire [            `MHN_TRK_N*2-1:0] wbeat_flat,
-    output wire [            `MHN_TRK_N*2-1:0] wmode_flat,
-    output reg  [              `MHN_TRK_N-1:0] rowner_reg,
-    output reg  [              `MHN_TRK_N-1:0] wpend_reg,
-    output reg  [              `MHN_TRK_N-1:0] rdq_reg,
-    output reg  [              `MHN_TRK_N-1:0] pzq_reg,
-    output reg  [              `MHN_TRK_N-1:0] mro_reg,
-    output reg  [              `MHN_TRK_N-1:0] mrpz_reg,
-    output reg  [              `MHN_TRK_N-1:0] dsp_reg,
-    output wire [            `MHN_TRK_N*2-1:0] dsbeats_flat,
-    output reg  [              `MHN_TRK_N-1:0] dso_reg,
-    output reg  [              `MHN_TRK_N-1:0] mwp_reg,
-    output reg  [              `MHN_TRK_N-1:0] mwpz_reg,
-    output reg  [              `MHN_TRK_N-1:0] mwo_reg,
-    output wire [    `MHN_TRK_N*`MHN_ST_W-1:0] grant_flat,
-    output wire [            `MHN_TRK_N*2-1:0] err_flat,
-    output reg  [              `MHN_TRK_N-1:0] rsp_reg,
-    output wire [`MHN_TRK_N*`MHN_RSP_OP_W-1:0] rspop_flat,
-    output wire [    `MHN_TRK_N*`MHN_ST_W-1:0] rspres_flat,
-    output reg  [              `MHN_TRK_N-1:0] fu_reg,
-    output wire [            `MHN_TRK_N*2-1:0] fucond_flat,
-    output reg  [              `MHN_TRK_N-1:0] bclr_reg,
-    output wire [    `MHN_TRK_N*`MHN_TO_W-1:0] tmr_flat,
-    output reg  [              `MHN_TRK_N-1:0] fltp_reg,
-    output wire [    `MHN_TRK_N*`MHN_FC_W-1:0] fltcls_flat,
-    output reg  [              `MHN_TRK_N-1:0] fltol_reg,
-    output wire [ `MHN_TRK_N*`MHN_CSLOT_W-1:0] own_flat,
-    output reg  [              `MHN_TRK_N-1:0] atq_reg,
-    output reg  [              `MHN_TRK_N-1:0] atcd_reg,
-    output reg  [              `MHN_TRK_N-1:0] atx_reg,
-    output reg  [              `MHN_TRK_N-1:0] atw_reg,
-    output reg  [              `MHN_TRK_N-1:0] ld_reg,
+    output reg  [              `MHN_TRK_N-1:0] compack_expected_reg,
+    output reg  [              `MHN_TRK_N-1:0] compack_received_reg,
+    output reg  [              `MHN_TRK_N-1:0] snoop_outstanding_reg,
+    output reg  [              `MHN_TRK_N-1:0] back_invalidation_queued_reg,
+    output reg  [              `MHN_TRK_N-1:0] line_clear_queued_reg,
+    output reg  [              `MHN_TRK_N-1:0] write_data_expected_reg,
+    output wire [            `MHN_TRK_N*2-1:0] write_beats_flat,
+    output wire [            `MHN_TRK_N*2-1:0] write_mode_flat,
+    output reg  [              `MHN_TRK_N-1:0] requester_owner_reg,
+    output reg  [              `MHN_TRK_N-1:0] write_waits_snoop_reg,
+    output reg  [              `MHN_TRK_N-1:0] memory_read_queued_reg,
+    output reg  [              `MHN_TRK_N-1:0] poison_write_queued_reg,
+    output reg  [              `MHN_TRK_N-1:0] memory_read_outstanding_reg,
+    output reg  [              `MHN_TRK_N-1:0] memory_read_for_poison_reg,
+    output reg  [              `MHN_TRK_N-1:0] data_send_queued_reg,
+    output wire [            `MHN_TRK_N*2-1:0] data_send_beats_flat,
+    output reg  [              `MHN_TRK_N-1:0] data_send_outstanding_reg,
+    output reg  [              `MHN_TRK_N-1:0] memory_write_queued_reg,
+    output reg  [              `MHN_TRK_N-1:0] memory_write_poisoned_reg,
+    output reg  [              `MHN_TRK_N-1:0] memory_write_outstanding_reg,
+    output wire [    `MHN_TRK_N*`MHN_ST_W-1:0] granted_state_flat,
+    output wire [            `MHN_TRK_N*2-1:0] response_error_flat,
+    output reg  [              `MHN_TRK_N-1:0] response_queued_reg,
+    output wire [`MHN_TRK_N*`MHN_RSP_OP_W-1:0] response_opcode_flat,
+    output wire [    `MHN_TRK_N*`MHN_ST_W-1:0] response_state_flat,
+    output reg  [              `MHN_TRK_N-1:0] followup_waiting_reg,
+    output wire [            `MHN_TRK_N*2-1:0] followup_condition_flat,
+    output reg  [              `MHN_TRK_N-1:0] posted_writes_clear_reg,
+    output wire [    `MHN_TRK_N*`MHN_TO_W-1:0] timer_flat,
+    output reg  [              `MHN_TRK_N-1:0] fault_pending_reg,
+    output wire [    `MHN_TRK_N*`MHN_FC_W-1:0] fault_class_flat,
+    output reg  [              `MHN_TRK_N-1:0] owner_lost_pending_reg,
+    output wire [ `MHN_TRK_N*`MHN_CSLOT_W-1:0] recorded_owner_flat,
+    output reg  [              `MHN_TRK_N-1:0] atomic_slot_wanted_reg,
+    output reg  [              `MHN_TRK_N-1:0] atomic_compdata_wanted_reg,
+    output reg  [              `MHN_TRK_N-1:0] atomic_exec_wanted_reg,
+    output reg  [              `MHN_TRK_N-1:0] atomic_running_reg,
+    output reg  [              `MHN_TRK_N-1:0] atomic_line_loaded_reg,
     // forwarding from posted lines
-    output reg  [              `MHN_TRK_N-1:0] newest_reg,
-    output wire [              `MHN_TRK_N-1:0] whole,
-    output reg  [              `MHN_TRK_N-1:0] nofwd_reg,
-    output reg  [              `MHN_TRK_N-1:0] wpl_reg,
-    output reg  [              `MHN_TRK_N-1:0] wup_reg,
-    output reg  [              `MHN_TRK_N-1:0] keep_reg,
-    output reg  [              `MHN_TRK_N-1:0] dslv_reg,
-    output wire [   `MHN_TRK_N*`MHN_TRK_W-1:0] dsl_flat
+    output reg  [              `MHN_TRK_N-1:0] newest_post_reg,
+    output wire [              `MHN_TRK_N-1:0] line_whole,
+    output reg  [              `MHN_TRK_N-1:0] forward_blocked_reg,
+    output reg  [              `MHN_TRK_N-1:0] pull_lookup_wanted_reg,
+    output reg  [              `MHN_TRK_N-1:0] pulled_write_reg,
+    output reg  [              `MHN_TRK_N-1:0] forward_source_busy_reg,
+    output reg  [              `MHN_TRK_N-1:0] send_other_line_reg,
+    output wire [   `MHN_TRK_N*`MHN_TRK_W-1:0] send_line_index_flat
 );
 
   localparam integer N = `MHN_TRK_N;
@@ -201,620 +201,620 @@ module mhn_tracker_work (
   endfunction
 
   // STATE
-  reg [N-1:0] ack_next;  // CompAck expected
-  reg [N-1:0] ackgot_next;
-  reg [N-1:0] snp_next;  // snoop job outstanding
-  reg [N-1:0] bisnp_next;  // back-invalidation job not yet issued
-  reg [N-1:0] allocp_next;  // buffer line clear not yet issued
-  reg [N-1:0] wd_next;  // write data expected
-  reg [1:0] wbeat_reg[0:N-1];
-  reg [1:0] wbeat_next[0:N-1];
-  reg [1:0] wmode_reg[0:N-1];
-  reg [1:0] wmode_next[0:N-1];
-  reg [N-1:0] rowner_next;
-  reg [N-1:0] wpend_next;  // write waits for the snoop outcome
-  reg [N-1:0] wskip_reg;  // pending write has no bytes from R
-  reg [N-1:0] wskip_next;
-  reg [N-1:0] wsd_reg;  // dirty snoop data is in the line
-  reg [N-1:0] wsd_next;
-  reg [N-1:0] rdq_next;  // memory read for the data target queued
-  reg [N-1:0] pzq_next;  // poison rewrite queued (read, then write all poisoned)
-  reg [N-1:0] mro_next;  // memory read outstanding
-  reg [N-1:0] mrpz_next;  // outstanding read belongs to the poison rewrite
-  reg [N-1:0] dsp_next;  // data send queued
-  reg [1:0] dsbeats_reg[0:N-1];
-  reg [1:0] dsbeats_next[0:N-1];
-  reg [N-1:0] dso_next;  // data send outstanding
-  reg [N-1:0] mwp_next;  // memory write queued
-  reg [N-1:0] mwpz_next;
-  reg [N-1:0] mwo_next;  // memory write outstanding until B
-  reg [`MHN_ST_W-1:0] grant_reg[0:N-1];
-  reg [`MHN_ST_W-1:0] grant_next[0:N-1];
-  reg [1:0] err_reg[0:N-1];
-  reg [1:0] err_next[0:N-1];
-  reg [N-1:0] rsp_next;  // response queued
-  reg [`MHN_RSP_OP_W-1:0] rspop_reg[0:N-1];
-  reg [`MHN_RSP_OP_W-1:0] rspop_next[0:N-1];
-  reg [`MHN_ST_W-1:0] rspres_reg[0:N-1];
-  reg [`MHN_ST_W-1:0] rspres_next[0:N-1];
-  reg [N-1:0] fu_next;  // follow-up response waiting for its condition
-  reg [`MHN_RSP_OP_W-1:0] fuop_reg[0:N-1];
-  reg [`MHN_RSP_OP_W-1:0] fuop_next[0:N-1];
-  reg [1:0] fucond_reg[0:N-1];
-  reg [1:0] fucond_next[0:N-1];
-  reg [N-1:0] bclr_next;  // no posted write to the line is left
-  reg [`MHN_TO_W-1:0] tmr_reg[0:N-1];
-  reg [`MHN_TO_W-1:0] tmr_next[0:N-1];
-  reg [N-1:0] fltp_next;
-  reg [`MHN_FC_W-1:0] fltcls_reg[0:N-1];
-  reg [`MHN_FC_W-1:0] fltcls_next[0:N-1];
-  reg [N-1:0] fltol_next;  // OWNER_LOST record pending
-  reg [N-1:0] ownv_reg;
-  reg [N-1:0] ownv_next;
-  reg [`MHN_CSLOT_W-1:0] own_reg[0:N-1];  // owner recorded at L4
-  reg [`MHN_CSLOT_W-1:0] own_next[0:N-1];
-  reg [N-1:0] atq_next;  // operand slot wanted
-  reg [N-1:0] atcd_next;  // CompData of the old line not yet queued
-  reg [N-1:0] atx_next;  // execution not yet started
-  reg [N-1:0] atw_next;  // execution running
-  reg [N-1:0] ld_next;  // old line whole in the buffer
-  reg [N-1:0] atdirty_reg;  // old line came with dirty snoop data
-  reg [N-1:0] atdirty_next;
-  reg [N-1:0] newest_next;  // newest posted line of its address
-  reg [N-1:0] swhole_reg;  // a whole line of snoop data is in the line
-  reg [N-1:0] swhole_next;
-  reg [1:0] wfull_reg[0:N-1];  // R beats written with every byte enabled
-  reg [1:0] wfull_next[0:N-1];
-  reg [N-1:0] nofwd_next;  // partial snoop data in the line, so memory must merge
-  reg [N-1:0] keep_next;  // a send from this posted line is in progress
-  reg [N-1:0] wus_reg;  // WriteUnique*Stash offer outstanding
-  reg [N-1:0] wus_next;
-  reg [N-1:0] wpl_next;  // pulled, second lookup not yet launched
-  reg [N-1:0] wup_next;  // pulled: the line goes to the stashee, never to memory
-  reg [N-1:0] dslv_next;  // queued or running send reads another entry's line
-  reg [TW-1:0] dsl_reg[0:N-1];
-  reg [TW-1:0] dsl_next[0:N-1];
+  reg [N-1:0] compack_expected_next;  // CompAck expected
+  reg [N-1:0] compack_received_next;
+  reg [N-1:0] snoop_outstanding_next;  // snoop job outstanding
+  reg [N-1:0] back_invalidation_queued_next;  // back-invalidation job not yet issued
+  reg [N-1:0] line_clear_queued_next;  // buffer line clear not yet issued
+  reg [N-1:0] write_data_expected_next;  // write data expected
+  reg [1:0] write_beats_reg[0:N-1];
+  reg [1:0] write_beats_next[0:N-1];
+  reg [1:0] write_mode_reg[0:N-1];
+  reg [1:0] write_mode_next[0:N-1];
+  reg [N-1:0] requester_owner_next;
+  reg [N-1:0] write_waits_snoop_next;  // write waits for the snoop outcome
+  reg [N-1:0] write_without_data_reg;  // pending write has no bytes from R
+  reg [N-1:0] write_without_data_next;
+  reg [N-1:0] dirty_snoop_data_reg;  // dirty snoop data is in the line
+  reg [N-1:0] dirty_snoop_data_next;
+  reg [N-1:0] memory_read_queued_next;  // memory read for the data target queued
+  reg [N-1:0] poison_write_queued_next;  // poison rewrite queued (read, then write all poisoned)
+  reg [N-1:0] memory_read_outstanding_next;  // memory read outstanding
+  reg [N-1:0] memory_read_for_poison_next;  // outstanding read belongs to the poison rewrite
+  reg [N-1:0] data_send_queued_next;  // data send queued
+  reg [1:0] data_send_beats_reg[0:N-1];
+  reg [1:0] data_send_beats_next[0:N-1];
+  reg [N-1:0] data_send_outstanding_next;  // data send outstanding
+  reg [N-1:0] memory_write_queued_next;  // memory write queued
+  reg [N-1:0] memory_write_poisoned_next;
+  reg [N-1:0] memory_write_outstanding_next;  // memory write outstanding until B
+  reg [`MHN_ST_W-1:0] granted_state_reg[0:N-1];
+  reg [`MHN_ST_W-1:0] granted_state_next[0:N-1];
+  reg [1:0] response_error_reg[0:N-1];
+  reg [1:0] response_error_next[0:N-1];
+  reg [N-1:0] response_queued_next;  // response queued
+  reg [`MHN_RSP_OP_W-1:0] response_opcode_reg[0:N-1];
+  reg [`MHN_RSP_OP_W-1:0] response_opcode_next[0:N-1];
+  reg [`MHN_ST_W-1:0] response_state_reg[0:N-1];
+  reg [`MHN_ST_W-1:0] response_state_next[0:N-1];
+  reg [N-1:0] followup_waiting_next;  // follow-up response waiting for its condition
+  reg [`MHN_RSP_OP_W-1:0] followup_opcode_reg[0:N-1];
+  reg [`MHN_RSP_OP_W-1:0] followup_opcode_next[0:N-1];
+  reg [1:0] followup_condition_reg[0:N-1];
+  reg [1:0] followup_condition_next[0:N-1];
+  reg [N-1:0] posted_writes_clear_next;  // no posted write to the line is left
+  reg [`MHN_TO_W-1:0] timer_reg[0:N-1];
+  reg [`MHN_TO_W-1:0] timer_next[0:N-1];
+  reg [N-1:0] fault_pending_next;
+  reg [`MHN_FC_W-1:0] fault_class_reg[0:N-1];
+  reg [`MHN_FC_W-1:0] fault_class_next[0:N-1];
+  reg [N-1:0] owner_lost_pending_next;  // OWNER_LOST record pending
+  reg [N-1:0] recorded_owner_valid_reg;
+  reg [N-1:0] recorded_owner_valid_next;
+  reg [`MHN_CSLOT_W-1:0] recorded_owner_reg[0:N-1];  // owner recorded at L4
+  reg [`MHN_CSLOT_W-1:0] recorded_owner_next[0:N-1];
+  reg [N-1:0] atomic_slot_wanted_next;  // operand slot wanted
+  reg [N-1:0] atomic_compdata_wanted_next;  // CompData of the old line not yet queued
+  reg [N-1:0] atomic_exec_wanted_next;  // execution not yet started
+  reg [N-1:0] atomic_running_next;  // execution running
+  reg [N-1:0] atomic_line_loaded_next;  // old line whole in the buffer
+  reg [N-1:0] atomic_line_dirty_reg;  // old line came with dirty snoop data
+  reg [N-1:0] atomic_line_dirty_next;
+  reg [N-1:0] newest_post_next;  // newest posted line of its address
+  reg [N-1:0] snoop_line_whole_reg;  // a whole line of snoop data is in the line
+  reg [N-1:0] snoop_line_whole_next;
+  reg [1:0] write_beats_full_reg[0:N-1];  // R beats written with every byte enabled
+  reg [1:0] write_beats_full_next[0:N-1];
+  reg [N-1:0] forward_blocked_next;  // partial snoop data in the line, so memory must merge
+  reg [N-1:0] forward_source_busy_next;  // a send from this posted line is in progress
+  reg [N-1:0] stash_offer_pending_reg;  // WriteUnique*Stash offer outstanding
+  reg [N-1:0] stash_offer_pending_next;
+  reg [N-1:0] pull_lookup_wanted_next;  // pulled, second lookup not yet launched
+  reg [N-1:0] pulled_write_next;  // pulled: the line goes to the stashee, never to memory
+  reg [N-1:0] send_other_line_next;  // queued or running send reads another entry's line
+  reg [TW-1:0] send_line_index_reg[0:N-1];
+  reg [TW-1:0] send_line_index_next[0:N-1];
 
   // FLAT OUTPUTS
   genvar g;
   generate
     for (g = 0; g < N; g = g + 1) begin : g_flat
-      assign wbeat_flat[g*2+:2] = wbeat_reg[g];
-      assign wmode_flat[g*2+:2] = wmode_reg[g];
-      assign dsbeats_flat[g*2+:2] = dsbeats_reg[g];
-      assign grant_flat[g*`MHN_ST_W+:`MHN_ST_W] = grant_reg[g];
-      assign err_flat[g*2+:2] = err_reg[g];
-      assign rspop_flat[g*`MHN_RSP_OP_W+:`MHN_RSP_OP_W] = rspop_reg[g];
-      assign rspres_flat[g*`MHN_ST_W+:`MHN_ST_W] = rspres_reg[g];
-      assign fucond_flat[g*2+:2] = fucond_reg[g];
-      assign tmr_flat[g*`MHN_TO_W+:`MHN_TO_W] = tmr_reg[g];
-      assign fltcls_flat[g*`MHN_FC_W+:`MHN_FC_W] = fltcls_reg[g];
-      assign own_flat[g*`MHN_CSLOT_W+:`MHN_CSLOT_W] = own_reg[g];
-      assign dsl_flat[g*TW+:TW] = dsl_reg[g];
-      assign whole[g] = swhole_reg[g] | (wfull_reg[g] == 2'b11);
+      assign write_beats_flat[g*2+:2] = write_beats_reg[g];
+      assign write_mode_flat[g*2+:2] = write_mode_reg[g];
+      assign data_send_beats_flat[g*2+:2] = data_send_beats_reg[g];
+      assign granted_state_flat[g*`MHN_ST_W+:`MHN_ST_W] = granted_state_reg[g];
+      assign response_error_flat[g*2+:2] = response_error_reg[g];
+      assign response_opcode_flat[g*`MHN_RSP_OP_W+:`MHN_RSP_OP_W] = response_opcode_reg[g];
+      assign response_state_flat[g*`MHN_ST_W+:`MHN_ST_W] = response_state_reg[g];
+      assign followup_condition_flat[g*2+:2] = followup_condition_reg[g];
+      assign timer_flat[g*`MHN_TO_W+:`MHN_TO_W] = timer_reg[g];
+      assign fault_class_flat[g*`MHN_FC_W+:`MHN_FC_W] = fault_class_reg[g];
+      assign recorded_owner_flat[g*`MHN_CSLOT_W+:`MHN_CSLOT_W] = recorded_owner_reg[g];
+      assign send_line_index_flat[g*TW+:TW] = send_line_index_reg[g];
+      assign line_whole[g] = snoop_line_whole_reg[g] | (write_beats_full_reg[g] == 2'b11);
     end
   endgenerate
 
   // ACTIONS FROM THE REQUEST TABLE (NO SNOOP) OR THE COMPLETION TABLE
-  wire a_l4 = l4_go & pe_l4_valid;
-  reg a_here;
-  reg a_sel;
-  reg a_ds;
-  reg a_rd;
-  reg a_mw;
-  reg a_pz;
-  reg [`MHN_ST_W-1:0] a_grant;
-  reg a_rsp_v;
-  reg [`MHN_RSP_OP_W-1:0] a_rsp_op;
-  reg [`MHN_ST_W-1:0] a_rsp_resp;
-  reg a_fu_v;
-  reg [`MHN_RSP_OP_W-1:0] a_fu_op;
-  reg [1:0] a_fu_cond;
+  wire action_l4 = l4_go & pe_l4_valid;
+  reg action_valid;
+  reg action_from_l4;
+  reg action_data_send;
+  reg action_read;
+  reg action_memory_write;
+  reg action_poison;
+  reg [`MHN_ST_W-1:0] action_granted_state;
+  reg action_response_valid;
+  reg [`MHN_RSP_OP_W-1:0] action_response_opcode;
+  reg [`MHN_ST_W-1:0] action_response_state;
+  reg action_followup_valid;
+  reg [`MHN_RSP_OP_W-1:0] action_followup_opcode;
+  reg [1:0] action_followup_condition;
 
   // WRITES ENDING WITHOUT R'S DATA
   // A cancelled, timed-out or abandoned non-copy-back write still waits for
   // its snoops, and then posts the line when an owner passed dirty data.
-  reg [N-1:0] wd_keep;
+  reg [N-1:0] write_keeps_snoop_data;
   always @(*) begin : comb_0
     integer k;
     for (k = 0; k < N; k = k + 1) begin
-      wd_keep[k] = (wmode_reg[k] == WD_ALWAYS) & ~isat_reg[k];
+      write_keeps_snoop_data[k] = (write_mode_reg[k] == WD_ALWAYS) & ~is_atomic_reg[k];
     end
   end
 
   // NEXT STATE
   always @(*) begin : comb_1
     integer i;
-    ack_next     = ack_reg;
-    ackgot_next  = ackgot_reg;
-    snp_next     = snp_reg;
-    bisnp_next   = bisnp_reg;
-    allocp_next  = allocp_reg;
-    wd_next      = wd_reg;
-    rowner_next  = rowner_reg;
-    wpend_next   = wpend_reg;
-    wskip_next   = wskip_reg;
-    wsd_next     = wsd_reg;
-    rdq_next     = rdq_reg;
-    pzq_next     = pzq_reg;
-    mro_next     = mro_reg;
-    mrpz_next    = mrpz_reg;
-    dsp_next     = dsp_reg;
-    dso_next     = dso_reg;
-    mwp_next     = mwp_reg;
-    mwpz_next    = mwpz_reg;
-    mwo_next     = mwo_reg;
-    rsp_next     = rsp_reg;
-    fu_next      = fu_reg;
-    bclr_next    = bclr_reg;
-    fltp_next    = fltp_reg;
-    fltol_next   = fltol_reg;
-    ownv_next    = ownv_reg;
-    atq_next     = atq_reg;
-    atcd_next    = atcd_reg;
-    atx_next     = atx_reg;
-    atw_next     = atw_reg;
-    ld_next      = ld_reg;
-    atdirty_next = atdirty_reg;
-    newest_next  = newest_reg;
-    swhole_next  = swhole_reg;
-    nofwd_next   = nofwd_reg;
-    keep_next    = keep_reg;
-    wus_next     = wus_reg;
-    wpl_next     = wpl_reg;
-    wup_next     = wup_reg;
-    dslv_next    = dslv_reg;
-    a_sel        = 1'b0;
-    a_here       = 1'b0;
-    a_ds         = 1'b0;
-    a_rd         = 1'b0;
-    a_mw         = 1'b0;
-    a_pz         = 1'b0;
-    a_grant      = `MHN_ST_I;
-    a_rsp_v      = 1'b0;
-    a_rsp_op     = `MHN_RSP_COMP;
-    a_rsp_resp   = `MHN_ST_I;
-    a_fu_v       = 1'b0;
-    a_fu_op      = `MHN_RSP_COMP;
-    a_fu_cond    = FU_NOW;
+    compack_expected_next         = compack_expected_reg;
+    compack_received_next         = compack_received_reg;
+    snoop_outstanding_next        = snoop_outstanding_reg;
+    back_invalidation_queued_next = back_invalidation_queued_reg;
+    line_clear_queued_next        = line_clear_queued_reg;
+    write_data_expected_next      = write_data_expected_reg;
+    requester_owner_next          = requester_owner_reg;
+    write_waits_snoop_next        = write_waits_snoop_reg;
+    write_without_data_next       = write_without_data_reg;
+    dirty_snoop_data_next         = dirty_snoop_data_reg;
+    memory_read_queued_next       = memory_read_queued_reg;
+    poison_write_queued_next      = poison_write_queued_reg;
+    memory_read_outstanding_next  = memory_read_outstanding_reg;
+    memory_read_for_poison_next   = memory_read_for_poison_reg;
+    data_send_queued_next         = data_send_queued_reg;
+    data_send_outstanding_next    = data_send_outstanding_reg;
+    memory_write_queued_next      = memory_write_queued_reg;
+    memory_write_poisoned_next    = memory_write_poisoned_reg;
+    memory_write_outstanding_next = memory_write_outstanding_reg;
+    response_queued_next          = response_queued_reg;
+    followup_waiting_next         = followup_waiting_reg;
+    posted_writes_clear_next      = posted_writes_clear_reg;
+    fault_pending_next            = fault_pending_reg;
+    owner_lost_pending_next       = owner_lost_pending_reg;
+    recorded_owner_valid_next     = recorded_owner_valid_reg;
+    atomic_slot_wanted_next       = atomic_slot_wanted_reg;
+    atomic_compdata_wanted_next   = atomic_compdata_wanted_reg;
+    atomic_exec_wanted_next       = atomic_exec_wanted_reg;
+    atomic_running_next           = atomic_running_reg;
+    atomic_line_loaded_next       = atomic_line_loaded_reg;
+    atomic_line_dirty_next        = atomic_line_dirty_reg;
+    newest_post_next              = newest_post_reg;
+    snoop_line_whole_next         = snoop_line_whole_reg;
+    forward_blocked_next          = forward_blocked_reg;
+    forward_source_busy_next      = forward_source_busy_reg;
+    stash_offer_pending_next      = stash_offer_pending_reg;
+    pull_lookup_wanted_next       = pull_lookup_wanted_reg;
+    pulled_write_next             = pulled_write_reg;
+    send_other_line_next          = send_other_line_reg;
+    action_from_l4                = 1'b0;
+    action_valid                  = 1'b0;
+    action_data_send              = 1'b0;
+    action_read                   = 1'b0;
+    action_memory_write           = 1'b0;
+    action_poison                 = 1'b0;
+    action_granted_state          = `MHN_ST_I;
+    action_response_valid         = 1'b0;
+    action_response_opcode        = `MHN_RSP_COMP;
+    action_response_state         = `MHN_ST_I;
+    action_followup_valid         = 1'b0;
+    action_followup_opcode        = `MHN_RSP_COMP;
+    action_followup_condition     = FU_NOW;
 
     for (i = 0; i < N; i = i + 1) begin
-      wbeat_next[i] = wbeat_reg[i];
-      wmode_next[i] = wmode_reg[i];
-      dsbeats_next[i] = dsbeats_reg[i];
-      grant_next[i] = grant_reg[i];
-      err_next[i] = err_reg[i];
-      rspop_next[i] = rspop_reg[i];
-      rspres_next[i] = rspres_reg[i];
-      fuop_next[i] = fuop_reg[i];
-      fucond_next[i] = fucond_reg[i];
-      fltcls_next[i] = fltcls_reg[i];
-      own_next[i] = own_reg[i];
-      wfull_next[i] = wfull_reg[i];
-      dsl_next[i] = dsl_reg[i];
-      tmr_next[i]     = tmr_run[i] ? ((&tmr_reg[i]) ? tmr_reg[i] : tmr_reg[i] + 1'b1) :
+      write_beats_next[i] = write_beats_reg[i];
+      write_mode_next[i] = write_mode_reg[i];
+      data_send_beats_next[i] = data_send_beats_reg[i];
+      granted_state_next[i] = granted_state_reg[i];
+      response_error_next[i] = response_error_reg[i];
+      response_opcode_next[i] = response_opcode_reg[i];
+      response_state_next[i] = response_state_reg[i];
+      followup_opcode_next[i] = followup_opcode_reg[i];
+      followup_condition_next[i] = followup_condition_reg[i];
+      fault_class_next[i] = fault_class_reg[i];
+      recorded_owner_next[i] = recorded_owner_reg[i];
+      write_beats_full_next[i] = write_beats_full_reg[i];
+      send_line_index_next[i] = send_line_index_reg[i];
+      timer_next[i]     = timer_run[i] ? ((&timer_reg[i]) ? timer_reg[i] : timer_reg[i] + 1'b1) :
           {`MHN_TO_W{1'b0}};
 
       // a new entry starts with nothing outstanding
-      if ((req_accept && (al_idx == i[TW-1:0])) ||
-          ((bi_go || pz_alloc) && (bi_idx == i[TW-1:0]))) begin
-        ack_next[i]     = 1'b0;
-        ackgot_next[i]  = 1'b0;
-        snp_next[i]     = 1'b0;
-        bisnp_next[i]   = 1'b0;
-        allocp_next[i]  = 1'b0;
-        wd_next[i]      = 1'b0;
-        wbeat_next[i]   = 2'b00;
-        wpend_next[i]   = 1'b0;
-        wskip_next[i]   = 1'b0;
-        wsd_next[i]     = 1'b0;
-        rdq_next[i]     = 1'b0;
-        pzq_next[i]     = 1'b0;
-        mro_next[i]     = 1'b0;
-        dsp_next[i]     = 1'b0;
-        dso_next[i]     = 1'b0;
-        mwp_next[i]     = 1'b0;
-        mwpz_next[i]    = 1'b0;
-        mwo_next[i]     = 1'b0;
-        rsp_next[i]     = 1'b0;
-        fu_next[i]      = 1'b0;
-        bclr_next[i]    = 1'b0;
-        fltp_next[i]    = 1'b0;
-        fltol_next[i]   = 1'b0;
-        ownv_next[i]    = 1'b0;
-        atq_next[i]     = 1'b0;
-        atcd_next[i]    = 1'b0;
-        atx_next[i]     = 1'b0;
-        atw_next[i]     = 1'b0;
-        ld_next[i]      = 1'b0;
-        atdirty_next[i] = 1'b0;
-        newest_next[i]  = 1'b0;
-        swhole_next[i]  = 1'b0;
-        wfull_next[i]   = 2'b00;
-        nofwd_next[i]   = 1'b0;
-        keep_next[i]    = 1'b0;
-        dslv_next[i]    = 1'b0;
-        wus_next[i]     = 1'b0;
-        wpl_next[i]     = 1'b0;
-        wup_next[i]     = 1'b0;
-        err_next[i]     = `MHN_ERR_OK;
-        grant_next[i]   = `MHN_ST_I;
+      if ((req_accept && (alloc_index == i[TW-1:0])) ||
+          ((victim_alloc || sweep_alloc) && (spare_index == i[TW-1:0]))) begin
+        compack_expected_next[i]         = 1'b0;
+        compack_received_next[i]         = 1'b0;
+        snoop_outstanding_next[i]        = 1'b0;
+        back_invalidation_queued_next[i] = 1'b0;
+        line_clear_queued_next[i]        = 1'b0;
+        write_data_expected_next[i]      = 1'b0;
+        write_beats_next[i]              = 2'b00;
+        write_waits_snoop_next[i]        = 1'b0;
+        write_without_data_next[i]       = 1'b0;
+        dirty_snoop_data_next[i]         = 1'b0;
+        memory_read_queued_next[i]       = 1'b0;
+        poison_write_queued_next[i]      = 1'b0;
+        memory_read_outstanding_next[i]  = 1'b0;
+        data_send_queued_next[i]         = 1'b0;
+        data_send_outstanding_next[i]    = 1'b0;
+        memory_write_queued_next[i]      = 1'b0;
+        memory_write_poisoned_next[i]    = 1'b0;
+        memory_write_outstanding_next[i] = 1'b0;
+        response_queued_next[i]          = 1'b0;
+        followup_waiting_next[i]         = 1'b0;
+        posted_writes_clear_next[i]      = 1'b0;
+        fault_pending_next[i]            = 1'b0;
+        owner_lost_pending_next[i]       = 1'b0;
+        recorded_owner_valid_next[i]     = 1'b0;
+        atomic_slot_wanted_next[i]       = 1'b0;
+        atomic_compdata_wanted_next[i]   = 1'b0;
+        atomic_exec_wanted_next[i]       = 1'b0;
+        atomic_running_next[i]           = 1'b0;
+        atomic_line_loaded_next[i]       = 1'b0;
+        atomic_line_dirty_next[i]        = 1'b0;
+        newest_post_next[i]              = 1'b0;
+        snoop_line_whole_next[i]         = 1'b0;
+        write_beats_full_next[i]         = 2'b00;
+        forward_blocked_next[i]          = 1'b0;
+        forward_source_busy_next[i]      = 1'b0;
+        send_other_line_next[i]          = 1'b0;
+        stash_offer_pending_next[i]      = 1'b0;
+        pull_lookup_wanted_next[i]       = 1'b0;
+        pulled_write_next[i]             = 1'b0;
+        response_error_next[i]           = `MHN_ERR_OK;
+        granted_state_next[i]            = `MHN_ST_I;
       end
-      if (bi_go && (bi_idx == i[TW-1:0])) begin
-        bisnp_next[i]  = |sf_res_victim_presence;
-        allocp_next[i] = 1'b1;
-        ownv_next[i]   = sf_res_victim_owner_valid;
-        own_next[i]    = sf_res_victim_owner;
+      if (victim_alloc && (spare_index == i[TW-1:0])) begin
+        back_invalidation_queued_next[i]  = |sf_res_victim_presence;
+        line_clear_queued_next[i] = 1'b1;
+        recorded_owner_valid_next[i]   = sf_res_victim_owner_valid;
+        recorded_owner_next[i]    = sf_res_victim_owner;
       end
-      if (pz_alloc && !bi_go && (bi_idx == i[TW-1:0])) begin
-        allocp_next[i] = 1'b1;
-        pzq_next[i]    = 1'b1;
+      if (sweep_alloc && !victim_alloc && (spare_index == i[TW-1:0])) begin
+        line_clear_queued_next[i]   = 1'b1;
+        poison_write_queued_next[i] = 1'b1;
       end
 
       // L4 outcome
-      if (l4 && (lk4_trk == i[TW-1:0])) begin
-        if (l4_rq) begin
-          rsp_next[i]    = 1'b1;
-          rspop_next[i]  = `MHN_RSP_COMP;
-          rspres_next[i] = `MHN_ST_I;
-          err_next[i]    = `MHN_ERR_NDERR;
+      if (l4 && (l4_trk == i[TW-1:0])) begin
+        if (l4_requester_quarantined) begin
+          response_queued_next[i] = 1'b1;
+          response_opcode_next[i] = `MHN_RSP_COMP;
+          response_state_next[i]  = `MHN_ST_I;
+          response_error_next[i]  = `MHN_ERR_NDERR;
         end else if (!l4_redo) begin
-          own_next[i]  = sf_res_owner;
-          ownv_next[i] = sf_res_hit & (sf_res_owner_valid | sf_res_owner_quar);
-          if (l4_oq) begin
-            pzq_next[i]   = 1'b1;
-            fltol_next[i] = 1'b1;
+          recorded_owner_next[i] = sf_res_owner;
+          recorded_owner_valid_next[i] = sf_res_hit & (sf_res_owner_valid | sf_res_owner_quar);
+          if (l4_owner_quarantined) begin
+            poison_write_queued_next[i] = 1'b1;
+            owner_lost_pending_next[i]  = 1'b1;
           end
-          if (l4_pe && isat_reg[i]) begin
-            atq_next[i]     = 1'b1;
-            atx_next[i]     = 1'b1;
-            atcd_next[i]    = (op_flat[i*`MHN_REQ_OP_W+:`MHN_REQ_OP_W] >= `MHN_OP_ATOMIC_LOAD);
-            ld_next[i]      = 1'b0;
-            atdirty_next[i] = 1'b0;
+          if (l4_engine_go && is_atomic_reg[i]) begin
+            atomic_slot_wanted_next[i] = 1'b1;
+            atomic_exec_wanted_next[i] = 1'b1;
+            atomic_compdata_wanted_next[i]    = (opcode_flat[i*`MHN_REQ_OP_W+:`MHN_REQ_OP_W] >= `MHN_OP_ATOMIC_LOAD);
+            atomic_line_loaded_next[i] = 1'b0;
+            atomic_line_dirty_next[i] = 1'b0;
           end
-          if (l4_snp) begin
-            snp_next[i] = 1'b1;
+          if (l4_snoop) begin
+            snoop_outstanding_next[i] = 1'b1;
           end
-          if (l4_pe && pe_stash) begin
-            wus_next[i] = 1'b1;
+          if (l4_engine_go && pe_stash) begin
+            stash_offer_pending_next[i] = 1'b1;
           end
-          if (r4_expack && !st_path) begin
-            ack_next[i] = 1'b1;
+          if (l4_expect_compack && !stash_path) begin
+            compack_expected_next[i] = 1'b1;
           end
           if (pe_wd_valid) begin
-            wd_next[i]     = 1'b1;
-            wbeat_next[i]  = 2'b00;
-            wmode_next[i]  = pe_wd_mode;
-            rowner_next[i] = pe_r_owner;
+            write_data_expected_next[i] = 1'b1;
+            write_beats_next[i]         = 2'b00;
+            write_mode_next[i]          = pe_wd_mode;
+            requester_owner_next[i]     = pe_r_owner;
           end
           if (pe_rsp_valid || st_rsp_valid) begin
-            rsp_next[i]    = 1'b1;
-            rspop_next[i]  = st_path ? `MHN_RSP_COMP : pe_rsp_opcode;
-            rspres_next[i] = st_path ? `MHN_ST_I : pe_rsp_resp;
+            response_queued_next[i] = 1'b1;
+            response_opcode_next[i] = stash_path ? `MHN_RSP_COMP : pe_rsp_opcode;
+            response_state_next[i]  = stash_path ? `MHN_ST_I : pe_rsp_resp;
           end
           if (st_fu_valid) begin
-            fu_next[i]     = 1'b1;
-            fuop_next[i]   = `MHN_RSP_STASH_DONE;
-            fucond_next[i] = FU_NOW;
+            followup_waiting_next[i]   = 1'b1;
+            followup_opcode_next[i]    = `MHN_RSP_STASH_DONE;
+            followup_condition_next[i] = FU_NOW;
           end
-          if (l4_mr) begin
-            mro_next[i]  = 1'b1;
-            mrpz_next[i] = 1'b0;
+          if (l4_memory_read) begin
+            memory_read_outstanding_next[i] = 1'b1;
+            memory_read_for_poison_next[i]  = 1'b0;
           end
         end
       end
 
       // request or completion table actions
-      a_sel      = a_l4 && (lk4_trk == i[TW-1:0]);
-      a_here     = a_sel || (pe_cmp_valid && (pe_cmp_trk == i[TW-1:0]));
-      a_ds       = a_sel ? pe_l4_ds : pe_cmp_ds;
-      a_rd       = a_sel ? (pe_l4_rd & ~l4_mr) : pe_cmp_rd;
-      a_mw       = a_sel ? pe_l4_mw : pe_cmp_mw;
-      a_pz       = a_sel ? pe_l4_pz : pe_cmp_pz;
-      a_grant    = a_sel ? pe_l4_grant : pe_cmp_grant;
-      a_rsp_v    = a_sel ? pe_l4_rsp_valid : pe_cmp_rsp_valid;
-      a_rsp_op   = a_sel ? pe_l4_rsp_opcode : pe_cmp_rsp_opcode;
-      a_rsp_resp = a_sel ? pe_l4_rsp_resp : pe_cmp_rsp_resp;
-      a_fu_v     = a_sel ? pe_l4_fu_valid : pe_cmp_fu_valid;
-      a_fu_op    = a_sel ? pe_l4_fu_opcode : pe_cmp_fu_opcode;
-      a_fu_cond  = a_sel ? pe_l4_fu_cond : pe_cmp_fu_cond;
-      if (a_here) begin
-        grant_next[i] = a_grant;
-        if (a_ds) begin
-          dsp_next[i]     = 1'b1;
-          dsbeats_next[i] = 2'b11;
+      action_from_l4            = action_l4 && (l4_trk == i[TW-1:0]);
+      action_valid              = action_from_l4 || (pe_cmp_valid && (pe_cmp_trk == i[TW-1:0]));
+      action_data_send          = action_from_l4 ? pe_l4_ds : pe_cmp_ds;
+      action_read               = action_from_l4 ? (pe_l4_rd & ~l4_memory_read) : pe_cmp_rd;
+      action_memory_write       = action_from_l4 ? pe_l4_mw : pe_cmp_mw;
+      action_poison             = action_from_l4 ? pe_l4_pz : pe_cmp_pz;
+      action_granted_state      = action_from_l4 ? pe_l4_grant : pe_cmp_grant;
+      action_response_valid     = action_from_l4 ? pe_l4_rsp_valid : pe_cmp_rsp_valid;
+      action_response_opcode    = action_from_l4 ? pe_l4_rsp_opcode : pe_cmp_rsp_opcode;
+      action_response_state     = action_from_l4 ? pe_l4_rsp_resp : pe_cmp_rsp_resp;
+      action_followup_valid     = action_from_l4 ? pe_l4_fu_valid : pe_cmp_fu_valid;
+      action_followup_opcode    = action_from_l4 ? pe_l4_fu_opcode : pe_cmp_fu_opcode;
+      action_followup_condition = action_from_l4 ? pe_l4_fu_cond : pe_cmp_fu_cond;
+      if (action_valid) begin
+        granted_state_next[i] = action_granted_state;
+        if (action_data_send) begin
+          data_send_queued_next[i] = 1'b1;
+          data_send_beats_next[i]  = 2'b11;
         end
-        if (a_rd && a_sel && wup_reg[i] && whole[i]) begin
-          dsp_next[i]     = 1'b1;
-          dsbeats_next[i] = 2'b11;
-        end else if (a_rd) begin
-          rdq_next[i] = 1'b1;
+        if (action_read && action_from_l4 && pulled_write_reg[i] && line_whole[i]) begin
+          data_send_queued_next[i] = 1'b1;
+          data_send_beats_next[i]  = 2'b11;
+        end else if (action_read) begin
+          memory_read_queued_next[i] = 1'b1;
         end
-        if (a_mw) begin
-          mwp_next[i]  = 1'b1;
-          mwpz_next[i] = 1'b0;
+        if (action_memory_write) begin
+          memory_write_queued_next[i]   = 1'b1;
+          memory_write_poisoned_next[i] = 1'b0;
         end
-        if (a_pz) begin
-          pzq_next[i]   = 1'b1;
-          fltol_next[i] = ownv_reg[i];
+        if (action_poison) begin
+          poison_write_queued_next[i] = 1'b1;
+          owner_lost_pending_next[i]  = recorded_owner_valid_reg[i];
         end
-        if (a_rsp_v) begin
-          rsp_next[i]    = 1'b1;
-          rspop_next[i]  = a_rsp_op;
-          rspres_next[i] = a_rsp_resp;
+        if (action_response_valid) begin
+          response_queued_next[i] = 1'b1;
+          response_opcode_next[i] = action_response_opcode;
+          response_state_next[i]  = action_response_state;
         end
-        if (a_fu_v) begin
-          fu_next[i]     = 1'b1;
-          fuop_next[i]   = a_fu_op;
-          fucond_next[i] = a_fu_cond;
-          bclr_next[i]   = 1'b0;
+        if (action_followup_valid) begin
+          followup_waiting_next[i]    = 1'b1;
+          followup_opcode_next[i]     = action_followup_opcode;
+          followup_condition_next[i]  = action_followup_condition;
+          posted_writes_clear_next[i] = 1'b0;
         end
       end
 
       // snoop outcome
       if (se_done_valid && (se_done_trk == i[TW-1:0])) begin
-        snp_next[i] = 1'b0;
-        wsd_next[i] = se_done_dirty & ~se_done_owner_lost;
+        snoop_outstanding_next[i] = 1'b0;
+        dirty_snoop_data_next[i]  = se_done_dirty & ~se_done_owner_lost;
         if (se_done_data && !se_done_owner_lost) begin
-          swhole_next[i] = 1'b1;
+          snoop_line_whole_next[i] = 1'b1;
         end
         if (se_done_dirty && !se_done_data) begin
-          nofwd_next[i] = 1'b1;
+          forward_blocked_next[i] = 1'b1;
         end
-        if (isat_reg[i] && se_done_data && !se_done_owner_lost) begin
-          ld_next[i]      = 1'b1;
-          atdirty_next[i] = se_done_dirty;
+        if (is_atomic_reg[i] && se_done_data && !se_done_owner_lost) begin
+          atomic_line_loaded_next[i] = 1'b1;
+          atomic_line_dirty_next[i]  = se_done_dirty;
         end
         // The offer ends with the job. A pull keeps the write in the line,
         // which memory may only fill, and holds it for the stashee.
-        if (wus_reg[i]) begin
-          wus_next[i] = 1'b0;
+        if (stash_offer_pending_reg[i]) begin
+          stash_offer_pending_next[i] = 1'b0;
           if (se_done_pull) begin
-            wpl_next[i]   = 1'b1;
-            wup_next[i]   = 1'b1;
-            nofwd_next[i] = 1'b1;
+            pull_lookup_wanted_next[i] = 1'b1;
+            pulled_write_next[i] = 1'b1;
+            forward_blocked_next[i] = 1'b1;
           end
         end
       end
-      if (wp_go && wp_grant[i]) begin
-        wpl_next[i] = 1'b0;
+      if (pull_lookup_fire && pull_lookup_grant[i]) begin
+        pull_lookup_wanted_next[i] = 1'b0;
       end
       if (st_cmp_valid && st_cmp_fu_valid && (st_cmp_trk == i[TW-1:0])) begin
-        fu_next[i]     = 1'b1;
-        fuop_next[i]   = `MHN_RSP_STASH_DONE;
-        fucond_next[i] = st_cmp_fu_cond;
+        followup_waiting_next[i]   = 1'b1;
+        followup_opcode_next[i]    = `MHN_RSP_STASH_DONE;
+        followup_condition_next[i] = st_cmp_fu_cond;
       end
-      if (wpend_reg[i] && !snp_reg[i]) begin
-        wpend_next[i] = 1'b0;
-        wskip_next[i] = 1'b0;
-        if (!wskip_reg[i] || wsd_reg[i]) begin
-          mwp_next[i]  = 1'b1;
-          mwpz_next[i] = 1'b0;
+      if (write_waits_snoop_reg[i] && !snoop_outstanding_reg[i]) begin
+        write_waits_snoop_next[i]  = 1'b0;
+        write_without_data_next[i] = 1'b0;
+        if (!write_without_data_reg[i] || dirty_snoop_data_reg[i]) begin
+          memory_write_queued_next[i]   = 1'b1;
+          memory_write_poisoned_next[i] = 1'b0;
         end
       end
 
       // back-invalidation job issued, buffer line cleared
-      if (bs_fire && bs_grant[i]) begin
-        bisnp_next[i] = 1'b0;
-        snp_next[i]   = 1'b1;
+      if (back_invalidation_fire && back_invalidation_grant[i]) begin
+        back_invalidation_queued_next[i] = 1'b0;
+        snoop_outstanding_next[i] = 1'b1;
       end
-      if (ap_fire && ap_grant[i]) begin
-        allocp_next[i] = 1'b0;
+      if (line_clear_fire && line_clear_grant[i]) begin
+        line_clear_queued_next[i] = 1'b0;
       end
 
       // CompAck
-      if (ca_take && (ca_idx == i[TW-1:0])) begin
-        ack_next[i]    = 1'b0;
-        ackgot_next[i] = 1'b1;
+      if (compack_take && (compack_index == i[TW-1:0])) begin
+        compack_expected_next[i] = 1'b0;
+        compack_received_next[i] = 1'b1;
       end
 
       // write data
-      if (wdi_take && (wdi_idx == i[TW-1:0])) begin
-        wbeat_next[i] = wbeat_reg[i] | wdi_bit;
-        if (wdi_write && wdi_full) begin
-          wfull_next[i] = wfull_reg[i] | wdi_bit;
+      if (write_data_take && (write_data_index == i[TW-1:0])) begin
+        write_beats_next[i] = write_beats_reg[i] | write_data_beat_bit;
+        if (write_data_write && write_data_full) begin
+          write_beats_full_next[i] = write_beats_full_reg[i] | write_data_beat_bit;
         end
-        if (wdi_last) begin
-          wd_next[i] = 1'b0;
-          if (wdi_write) begin
-            if (snp_reg[i] || (l4_snp && (lk4_trk == i[TW-1:0]))) begin
-              wpend_next[i] = 1'b1;
-              wskip_next[i] = 1'b0;
-            end else if (!wup_reg[i]) begin
-              mwp_next[i]  = 1'b1;
-              mwpz_next[i] = 1'b0;
+        if (write_data_last) begin
+          write_data_expected_next[i] = 1'b0;
+          if (write_data_write) begin
+            if (snoop_outstanding_reg[i] || (l4_snoop && (l4_trk == i[TW-1:0]))) begin
+              write_waits_snoop_next[i]  = 1'b1;
+              write_without_data_next[i] = 1'b0;
+            end else if (!pulled_write_reg[i]) begin
+              memory_write_queued_next[i]   = 1'b1;
+              memory_write_poisoned_next[i] = 1'b0;
             end
-          end else if (wd_keep[i]) begin
+          end else if (write_keeps_snoop_data[i]) begin
             // cancelled: the snooped dirty line must still reach memory
-            wpend_next[i] = 1'b1;
-            wskip_next[i] = 1'b1;
+            write_waits_snoop_next[i]  = 1'b1;
+            write_without_data_next[i] = 1'b1;
           end
-          if (wdi_claim) begin
-            fltp_next[i]   = 1'b1;
-            fltcls_next[i] = `MHN_FC_DIRTY_CLAIM;
+          if (write_data_claim) begin
+            fault_pending_next[i] = 1'b1;
+            fault_class_next[i]   = `MHN_FC_DIRTY_CLAIM;
           end
-          if (isat_reg[i] && wdi_opz) begin
-            err_next[i] = err_max(err_reg[i], `MHN_ERR_DERR);
+          if (is_atomic_reg[i] && write_data_operand_poison) begin
+            response_error_next[i] = err_max(response_error_reg[i], `MHN_ERR_DERR);
           end
         end
       end
 
       // atomic slot, CompData of the old line, execution and result
-      if (aq_fire && aq_grant[i]) begin
-        atq_next[i]    = 1'b0;
-        rsp_next[i]    = 1'b1;
-        rspop_next[i]  = `MHN_RSP_DBID_RESP;
-        rspres_next[i] = `MHN_ST_I;
+      if (atomic_slot_fire && atomic_slot_grant[i]) begin
+        atomic_slot_wanted_next[i]    = 1'b0;
+        response_queued_next[i]    = 1'b1;
+        response_opcode_next[i]  = `MHN_RSP_DBID_RESP;
+        response_state_next[i] = `MHN_ST_I;
       end
-      if (at_cd_go[i]) begin
-        atcd_next[i]    = 1'b0;
-        dsp_next[i]     = 1'b1;
-        dsbeats_next[i] = 2'b11;
-        grant_next[i]   = `MHN_ST_I;
+      if (atomic_compdata_go[i]) begin
+        atomic_compdata_wanted_next[i] = 1'b0;
+        data_send_queued_next[i]       = 1'b1;
+        data_send_beats_next[i]        = 2'b11;
+        granted_state_next[i]          = `MHN_ST_I;
       end
-      if (ax_valid && ax_grant[i]) begin
-        atx_next[i] = 1'b0;
-        atw_next[i] = 1'b1;
+      if (atomic_exec_fire && atomic_exec_grant[i]) begin
+        atomic_exec_wanted_next[i] = 1'b0;
+        atomic_running_next[i] = 1'b1;
       end
       if (at_done_valid && (at_done_trk == i[TW-1:0])) begin
-        atw_next[i] = 1'b0;
-        if (atdirty_reg[i] || (!at_done_poison && (err_reg[i] == `MHN_ERR_OK))) begin
-          mwp_next[i]  = 1'b1;
-          mwpz_next[i] = 1'b0;
+        atomic_running_next[i] = 1'b0;
+        if (atomic_line_dirty_reg[i] || (!at_done_poison && (response_error_reg[i] == `MHN_ERR_OK))) begin
+          memory_write_queued_next[i]   = 1'b1;
+          memory_write_poisoned_next[i] = 1'b0;
         end
         if (at_done_poison) begin
-          err_next[i] = err_max(err_reg[i], `MHN_ERR_DERR);
+          response_error_next[i] = err_max(response_error_reg[i], `MHN_ERR_DERR);
         end
-        if (op_flat[i*`MHN_REQ_OP_W+:`MHN_REQ_OP_W] < `MHN_OP_ATOMIC_LOAD) begin
-          fu_next[i]     = 1'b1;
-          fuop_next[i]   = `MHN_RSP_COMP;
-          fucond_next[i] = FU_POSTED;
-          bclr_next[i]   = 1'b0;
+        if (opcode_flat[i*`MHN_REQ_OP_W+:`MHN_REQ_OP_W] < `MHN_OP_ATOMIC_LOAD) begin
+          followup_waiting_next[i]    = 1'b1;
+          followup_opcode_next[i]     = `MHN_RSP_COMP;
+          followup_condition_next[i]  = FU_POSTED;
+          posted_writes_clear_next[i] = 1'b0;
         end
       end
 
       // waits on a quarantined node
-      if (wq_end[i] && wd_reg[i] && !atq_reg[i]) begin
-        wd_next[i] = 1'b0;
-        if (wmode_reg[i] == WD_COPYBACK) begin
-          if (rowner_reg[i]) begin
-            pzq_next[i]   = 1'b1;
-            fltol_next[i] = 1'b1;
+      if (quarantine_wait_end[i] && write_data_expected_reg[i] && !atomic_slot_wanted_reg[i]) begin
+        write_data_expected_next[i] = 1'b0;
+        if (write_mode_reg[i] == WD_COPYBACK) begin
+          if (requester_owner_reg[i]) begin
+            poison_write_queued_next[i] = 1'b1;
+            owner_lost_pending_next[i]  = 1'b1;
           end
         end else begin
-          err_next[i] = `MHN_ERR_NDERR;
-          if (wd_keep[i]) begin
-            wpend_next[i] = 1'b1;
-            wskip_next[i] = 1'b1;
+          response_error_next[i] = `MHN_ERR_NDERR;
+          if (write_keeps_snoop_data[i]) begin
+            write_waits_snoop_next[i]  = 1'b1;
+            write_without_data_next[i] = 1'b1;
           end
         end
       end
-      if (wq_end[i] && ack_reg[i]) begin
-        ack_next[i] = 1'b0;
+      if (quarantine_wait_end[i] && compack_expected_reg[i]) begin
+        compack_expected_next[i] = 1'b0;
       end
 
       // memory read done
       if (mi_mr_done_valid && (mi_mr_done_trk == i[TW-1:0])) begin
-        mro_next[i] = 1'b0;
-        if (mrpz_reg[i]) begin
-          mwp_next[i]  = 1'b1;
-          mwpz_next[i] = 1'b1;
-        end else if (isat_reg[i]) begin
-          ld_next[i]  = 1'b1;
-          err_next[i] = err_max(err_reg[i], mi_mr_done_err);
+        memory_read_outstanding_next[i] = 1'b0;
+        if (memory_read_for_poison_reg[i]) begin
+          memory_write_queued_next[i]   = 1'b1;
+          memory_write_poisoned_next[i] = 1'b1;
+        end else if (is_atomic_reg[i]) begin
+          atomic_line_loaded_next[i] = 1'b1;
+          response_error_next[i] = err_max(response_error_reg[i], mi_mr_done_err);
         end else begin
-          err_next[i] = mi_mr_done_err;
+          response_error_next[i] = mi_mr_done_err;
           if (mi_mr_done_sent != 2'b11) begin
-            dsp_next[i]     = 1'b1;
-            dsbeats_next[i] = ~mi_mr_done_sent;
+            data_send_queued_next[i] = 1'b1;
+            data_send_beats_next[i]  = ~mi_mr_done_sent;
           end
         end
       end
 
       // posted-write check and memory read issue
-      if (chk_fire && chk_grant[i]) begin
-        if (!chk_is_rd) begin
-          bclr_next[i] = chk_clear;
-        end else if (chk_clear) begin
-          mro_next[i] = 1'b1;
-          if (pzq_reg[i]) begin
-            pzq_next[i]  = 1'b0;
-            mrpz_next[i] = 1'b1;
+      if (check_fire && check_grant[i]) begin
+        if (!check_is_read) begin
+          posted_writes_clear_next[i] = check_clear;
+        end else if (check_clear) begin
+          memory_read_outstanding_next[i] = 1'b1;
+          if (poison_write_queued_reg[i]) begin
+            poison_write_queued_next[i] = 1'b0;
+            memory_read_for_poison_next[i] = 1'b1;
           end else begin
-            rdq_next[i]  = 1'b0;
-            mrpz_next[i] = 1'b0;
+            memory_read_queued_next[i] = 1'b0;
+            memory_read_for_poison_next[i] = 1'b0;
           end
         end
       end
 
       // read served from the newest whole posted line of the address
-      if (chk_fwd && chk_grant[i]) begin
-        rdq_next[i]     = 1'b0;
-        dsp_next[i]     = 1'b1;
-        dsbeats_next[i] = 2'b11;
-        dslv_next[i]    = 1'b1;
-        dsl_next[i]     = chk_src;
+      if (check_forward && check_grant[i]) begin
+        memory_read_queued_next[i] = 1'b0;
+        data_send_queued_next[i]   = 1'b1;
+        data_send_beats_next[i]    = 2'b11;
+        send_other_line_next[i]    = 1'b1;
+        send_line_index_next[i]    = forward_source;
       end
-      if (chk_fwd && (chk_src == i[TW-1:0])) begin
-        keep_next[i] = 1'b1;
+      if (check_forward && (forward_source == i[TW-1:0])) begin
+        forward_source_busy_next[i] = 1'b1;
       end
-      if (db_ds_done_valid && dslv_reg[db_ds_done_trk] &&
-          (dsl_reg[db_ds_done_trk] == i[TW-1:0])) begin
-        keep_next[i] = 1'b0;
+      if (db_ds_done_valid && send_other_line_reg[db_ds_done_trk] &&
+          (send_line_index_reg[db_ds_done_trk] == i[TW-1:0])) begin
+        forward_source_busy_next[i] = 1'b0;
       end
 
       // data send
-      if (ds_valid && ds_grant[i]) begin
-        dsp_next[i] = 1'b0;
-        dso_next[i] = 1'b1;
+      if (data_send_fire && data_send_grant[i]) begin
+        data_send_queued_next[i] = 1'b0;
+        data_send_outstanding_next[i] = 1'b1;
       end
       if (db_ds_done_valid && (db_ds_done_trk == i[TW-1:0])) begin
-        dso_next[i]  = 1'b0;
-        dslv_next[i] = 1'b0;
+        data_send_outstanding_next[i] = 1'b0;
+        send_other_line_next[i] = 1'b0;
         // R's Comp follows the CompData to the stashee
-        if (wup_reg[i]) begin
-          fu_next[i]     = 1'b1;
-          fuop_next[i]   = `MHN_RSP_COMP;
-          fucond_next[i] = FU_NOW;
-          bclr_next[i]   = 1'b0;
+        if (pulled_write_reg[i]) begin
+          followup_waiting_next[i]    = 1'b1;
+          followup_opcode_next[i]     = `MHN_RSP_COMP;
+          followup_condition_next[i]  = FU_NOW;
+          posted_writes_clear_next[i] = 1'b0;
         end
       end
 
       // memory write; the newest post of an address hides the older ones
-      if (mw_valid && mw_grant[i]) begin
-        mwp_next[i]    = 1'b0;
-        mwo_next[i]    = 1'b1;
-        newest_next[i] = 1'b1;
-      end else if (mw_valid && post_match[i]) begin
-        newest_next[i] = 1'b0;
+      if (memory_write_fire && memory_write_grant[i]) begin
+        memory_write_queued_next[i]    = 1'b0;
+        memory_write_outstanding_next[i]    = 1'b1;
+        newest_post_next[i] = 1'b1;
+      end else if (memory_write_fire && post_match[i]) begin
+        newest_post_next[i] = 1'b0;
       end
       if (mi_mw_done_valid && (mi_mw_done_trk == i[TW-1:0])) begin
-        mwo_next[i] = 1'b0;
+        memory_write_outstanding_next[i] = 1'b0;
       end
 
       // responses
-      if (rs_take && rs_grant[i]) begin
-        rsp_next[i] = 1'b0;
+      if (response_take && response_grant[i]) begin
+        response_queued_next[i] = 1'b0;
       end
-      if (fu_reg[i] && fu_ready[i] && (!rsp_reg[i] || (rs_take && rs_grant[i]))) begin
-        fu_next[i]     = 1'b0;
-        rsp_next[i]    = 1'b1;
-        rspop_next[i]  = fuop_reg[i];
-        rspres_next[i] = `MHN_ST_I;
+      if (followup_waiting_reg[i] && followup_ready[i] && (!response_queued_reg[i] || (response_take && response_grant[i]))) begin
+        followup_waiting_next[i] = 1'b0;
+        response_queued_next[i]  = 1'b1;
+        response_opcode_next[i]  = followup_opcode_reg[i];
+        response_state_next[i]   = `MHN_ST_I;
       end
 
       // timer expiry
-      if (tmr_exp[i]) begin
-        fltp_next[i] = 1'b1;
-        if (tmr_wd[i]) begin
-          fltcls_next[i] = `MHN_FC_WDATA_TIMEOUT;
-          wd_next[i]     = 1'b0;
-          err_next[i]    = `MHN_ERR_NDERR;
-          if ((wmode_reg[i] == WD_COPYBACK) && rowner_reg[i]) begin
-            pzq_next[i]   = 1'b1;
-            fltol_next[i] = 1'b1;
+      if (timer_expired[i]) begin
+        fault_pending_next[i] = 1'b1;
+        if (timer_write_data[i]) begin
+          fault_class_next[i]         = `MHN_FC_WDATA_TIMEOUT;
+          write_data_expected_next[i] = 1'b0;
+          response_error_next[i]      = `MHN_ERR_NDERR;
+          if ((write_mode_reg[i] == WD_COPYBACK) && requester_owner_reg[i]) begin
+            poison_write_queued_next[i] = 1'b1;
+            owner_lost_pending_next[i]  = 1'b1;
           end
-          if (wd_keep[i]) begin
-            wpend_next[i] = 1'b1;
-            wskip_next[i] = 1'b1;
+          if (write_keeps_snoop_data[i]) begin
+            write_waits_snoop_next[i]  = 1'b1;
+            write_without_data_next[i] = 1'b1;
           end
         end else begin
-          fltcls_next[i] = tmr_pull[i] ? `MHN_FC_PULL_TIMEOUT : `MHN_FC_COMPACK_TIMEOUT;
-          ack_next[i]    = 1'b0;
+          fault_class_next[i] = timer_pull[i] ? `MHN_FC_PULL_TIMEOUT : `MHN_FC_COMPACK_TIMEOUT;
+          compack_expected_next[i]    = 1'b0;
         end
       end
-      if (fl_fire && fl_grant[i]) begin
-        if (fltp_reg[i]) begin
-          fltp_next[i] = 1'b0;
+      if (fault_fire && fault_grant[i]) begin
+        if (fault_pending_reg[i]) begin
+          fault_pending_next[i] = 1'b0;
         end else begin
-          fltol_next[i] = 1'b0;
+          owner_lost_pending_next[i] = 1'b0;
         end
       end
 
       // a pulled write is never posted
-      if (wup_next[i]) begin
-        wpend_next[i] = 1'b0;
-        wskip_next[i] = 1'b0;
+      if (pulled_write_next[i]) begin
+        write_waits_snoop_next[i]  = 1'b0;
+        write_without_data_next[i] = 1'b0;
       end
     end
   end
@@ -823,94 +823,94 @@ module mhn_tracker_work (
   always @(posedge clk) begin : seq_2
     integer i2;
     if (!rst_n) begin
-      ack_reg     <= {N{1'b0}};
-      ackgot_reg  <= {N{1'b0}};
-      snp_reg     <= {N{1'b0}};
-      bisnp_reg   <= {N{1'b0}};
-      allocp_reg  <= {N{1'b0}};
-      wd_reg      <= {N{1'b0}};
-      rowner_reg  <= {N{1'b0}};
-      wpend_reg   <= {N{1'b0}};
-      wskip_reg   <= {N{1'b0}};
-      wsd_reg     <= {N{1'b0}};
-      rdq_reg     <= {N{1'b0}};
-      pzq_reg     <= {N{1'b0}};
-      mro_reg     <= {N{1'b0}};
-      mrpz_reg    <= {N{1'b0}};
-      dsp_reg     <= {N{1'b0}};
-      dso_reg     <= {N{1'b0}};
-      mwp_reg     <= {N{1'b0}};
-      mwpz_reg    <= {N{1'b0}};
-      mwo_reg     <= {N{1'b0}};
-      rsp_reg     <= {N{1'b0}};
-      fu_reg      <= {N{1'b0}};
-      bclr_reg    <= {N{1'b0}};
-      fltp_reg    <= {N{1'b0}};
-      fltol_reg   <= {N{1'b0}};
-      ownv_reg    <= {N{1'b0}};
-      atq_reg     <= {N{1'b0}};
-      atcd_reg    <= {N{1'b0}};
-      atx_reg     <= {N{1'b0}};
-      atw_reg     <= {N{1'b0}};
-      ld_reg      <= {N{1'b0}};
-      atdirty_reg <= {N{1'b0}};
-      newest_reg  <= {N{1'b0}};
-      swhole_reg  <= {N{1'b0}};
-      nofwd_reg   <= {N{1'b0}};
-      wus_reg     <= {N{1'b0}};
-      wpl_reg     <= {N{1'b0}};
-      wup_reg     <= {N{1'b0}};
-      keep_reg    <= {N{1'b0}};
-      dslv_reg    <= {N{1'b0}};
+      compack_expected_reg         <= {N{1'b0}};
+      compack_received_reg         <= {N{1'b0}};
+      snoop_outstanding_reg        <= {N{1'b0}};
+      back_invalidation_queued_reg <= {N{1'b0}};
+      line_clear_queued_reg        <= {N{1'b0}};
+      write_data_expected_reg      <= {N{1'b0}};
+      requester_owner_reg          <= {N{1'b0}};
+      write_waits_snoop_reg        <= {N{1'b0}};
+      write_without_data_reg       <= {N{1'b0}};
+      dirty_snoop_data_reg         <= {N{1'b0}};
+      memory_read_queued_reg       <= {N{1'b0}};
+      poison_write_queued_reg      <= {N{1'b0}};
+      memory_read_outstanding_reg  <= {N{1'b0}};
+      memory_read_for_poison_reg   <= {N{1'b0}};
+      data_send_queued_reg         <= {N{1'b0}};
+      data_send_outstanding_reg    <= {N{1'b0}};
+      memory_write_queued_reg      <= {N{1'b0}};
+      memory_write_poisoned_reg    <= {N{1'b0}};
+      memory_write_outstanding_reg <= {N{1'b0}};
+      response_queued_reg          <= {N{1'b0}};
+      followup_waiting_reg         <= {N{1'b0}};
+      posted_writes_clear_reg      <= {N{1'b0}};
+      fault_pending_reg            <= {N{1'b0}};
+      owner_lost_pending_reg       <= {N{1'b0}};
+      recorded_owner_valid_reg     <= {N{1'b0}};
+      atomic_slot_wanted_reg       <= {N{1'b0}};
+      atomic_compdata_wanted_reg   <= {N{1'b0}};
+      atomic_exec_wanted_reg       <= {N{1'b0}};
+      atomic_running_reg           <= {N{1'b0}};
+      atomic_line_loaded_reg       <= {N{1'b0}};
+      atomic_line_dirty_reg        <= {N{1'b0}};
+      newest_post_reg              <= {N{1'b0}};
+      snoop_line_whole_reg         <= {N{1'b0}};
+      forward_blocked_reg          <= {N{1'b0}};
+      stash_offer_pending_reg      <= {N{1'b0}};
+      pull_lookup_wanted_reg       <= {N{1'b0}};
+      pulled_write_reg             <= {N{1'b0}};
+      forward_source_busy_reg      <= {N{1'b0}};
+      send_other_line_reg          <= {N{1'b0}};
       for (i2 = 0; i2 < N; i2 = i2 + 1) begin
-        wbeat_reg[i2] <= 2'b00;
-        wfull_reg[i2] <= 2'b00;
-        tmr_reg[i2]   <= {`MHN_TO_W{1'b0}};
+        write_beats_reg[i2] <= 2'b00;
+        write_beats_full_reg[i2] <= 2'b00;
+        timer_reg[i2] <= {`MHN_TO_W{1'b0}};
       end
     end else begin
-      ack_reg     <= ack_next;
-      ackgot_reg  <= ackgot_next;
-      snp_reg     <= snp_next;
-      bisnp_reg   <= bisnp_next;
-      allocp_reg  <= allocp_next;
-      wd_reg      <= wd_next;
-      rowner_reg  <= rowner_next;
-      wpend_reg   <= wpend_next;
-      wskip_reg   <= wskip_next;
-      wsd_reg     <= wsd_next;
-      rdq_reg     <= rdq_next;
-      pzq_reg     <= pzq_next;
-      mro_reg     <= mro_next;
-      mrpz_reg    <= mrpz_next;
-      dsp_reg     <= dsp_next;
-      dso_reg     <= dso_next;
-      mwp_reg     <= mwp_next;
-      mwpz_reg    <= mwpz_next;
-      mwo_reg     <= mwo_next;
-      rsp_reg     <= rsp_next;
-      fu_reg      <= fu_next;
-      bclr_reg    <= bclr_next;
-      fltp_reg    <= fltp_next;
-      fltol_reg   <= fltol_next;
-      ownv_reg    <= ownv_next;
-      atq_reg     <= atq_next;
-      atcd_reg    <= atcd_next;
-      atx_reg     <= atx_next;
-      atw_reg     <= atw_next;
-      ld_reg      <= ld_next;
-      atdirty_reg <= atdirty_next;
-      newest_reg  <= newest_next;
-      swhole_reg  <= swhole_next;
-      nofwd_reg   <= nofwd_next;
-      wus_reg     <= wus_next;
-      wpl_reg     <= wpl_next;
-      wup_reg     <= wup_next;
-      keep_reg    <= keep_next;
-      dslv_reg    <= dslv_next;
+      compack_expected_reg         <= compack_expected_next;
+      compack_received_reg         <= compack_received_next;
+      snoop_outstanding_reg        <= snoop_outstanding_next;
+      back_invalidation_queued_reg <= back_invalidation_queued_next;
+      line_clear_queued_reg        <= line_clear_queued_next;
+      write_data_expected_reg      <= write_data_expected_next;
+      requester_owner_reg          <= requester_owner_next;
+      write_waits_snoop_reg        <= write_waits_snoop_next;
+      write_without_data_reg       <= write_without_data_next;
+      dirty_snoop_data_reg         <= dirty_snoop_data_next;
+      memory_read_queued_reg       <= memory_read_queued_next;
+      poison_write_queued_reg      <= poison_write_queued_next;
+      memory_read_outstanding_reg  <= memory_read_outstanding_next;
+      memory_read_for_poison_reg   <= memory_read_for_poison_next;
+      data_send_queued_reg         <= data_send_queued_next;
+      data_send_outstanding_reg    <= data_send_outstanding_next;
+      memory_write_queued_reg      <= memory_write_queued_next;
+      memory_write_poisoned_reg    <= memory_write_poisoned_next;
+      memory_write_outstanding_reg <= memory_write_outstanding_next;
+      response_queued_reg          <= response_queued_next;
+      followup_waiting_reg         <= followup_waiting_next;
+      posted_writes_clear_reg      <= posted_writes_clear_next;
+      fault_pending_reg            <= fault_pending_next;
+      owner_lost_pending_reg       <= owner_lost_pending_next;
+      recorded_owner_valid_reg     <= recorded_owner_valid_next;
+      atomic_slot_wanted_reg       <= atomic_slot_wanted_next;
+      atomic_compdata_wanted_reg   <= atomic_compdata_wanted_next;
+      atomic_exec_wanted_reg       <= atomic_exec_wanted_next;
+      atomic_running_reg           <= atomic_running_next;
+      atomic_line_loaded_reg       <= atomic_line_loaded_next;
+      atomic_line_dirty_reg        <= atomic_line_dirty_next;
+      newest_post_reg              <= newest_post_next;
+      snoop_line_whole_reg         <= snoop_line_whole_next;
+      forward_blocked_reg          <= forward_blocked_next;
+      stash_offer_pending_reg      <= stash_offer_pending_next;
+      pull_lookup_wanted_reg       <= pull_lookup_wanted_next;
+      pulled_write_reg             <= pulled_write_next;
+      forward_source_busy_reg      <= forward_source_busy_next;
+      send_other_line_reg          <= send_other_line_next;
       for (i2 = 0; i2 < N; i2 = i2 + 1) begin
-        wbeat_reg[i2] <= wbeat_next[i2];
-        wfull_reg[i2] <= wfull_next[i2];
-        tmr_reg[i2]   <= tmr_next[i2];
+        write_beats_reg[i2] <= write_beats_next[i2];
+        write_beats_full_reg[i2] <= write_beats_full_next[i2];
+        timer_reg[i2] <= timer_next[i2];
       end
     end
   end
@@ -919,17 +919,17 @@ module mhn_tracker_work (
   always @(posedge clk) begin : seq_3
     integer i3;
     for (i3 = 0; i3 < N; i3 = i3 + 1) begin
-      wmode_reg[i3]   <= wmode_next[i3];
-      dsbeats_reg[i3] <= dsbeats_next[i3];
-      grant_reg[i3]   <= grant_next[i3];
-      err_reg[i3]     <= err_next[i3];
-      rspop_reg[i3]   <= rspop_next[i3];
-      rspres_reg[i3]  <= rspres_next[i3];
-      fuop_reg[i3]    <= fuop_next[i3];
-      fucond_reg[i3]  <= fucond_next[i3];
-      fltcls_reg[i3]  <= fltcls_next[i3];
-      own_reg[i3]     <= own_next[i3];
-      dsl_reg[i3]     <= dsl_next[i3];
+      write_mode_reg[i3]         <= write_mode_next[i3];
+      data_send_beats_reg[i3]    <= data_send_beats_next[i3];
+      granted_state_reg[i3]      <= granted_state_next[i3];
+      response_error_reg[i3]     <= response_error_next[i3];
+      response_opcode_reg[i3]    <= response_opcode_next[i3];
+      response_state_reg[i3]     <= response_state_next[i3];
+      followup_opcode_reg[i3]    <= followup_opcode_next[i3];
+      followup_condition_reg[i3] <= followup_condition_next[i3];
+      fault_class_reg[i3]        <= fault_class_next[i3];
+      recorded_owner_reg[i3]     <= recorded_owner_next[i3];
+      send_line_index_reg[i3]    <= send_line_index_next[i3];
     end
   end
 

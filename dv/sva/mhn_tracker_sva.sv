@@ -13,8 +13,8 @@ module mhn_tracker_sva (
     input logic                              sf_lk_ready,
     input logic                              sf_res_valid,
     input logic [            `MHN_TRK_W-1:0] sf_res_trk,
-    input logic                              lk4_v_reg,
-    input logic [            `MHN_TRK_W-1:0] lk4_trk_reg,
+    input logic                              l4_valid_reg,
+    input logic [            `MHN_TRK_W-1:0] l4_trk_reg,
     input logic                              trk_upd_valid,
     input logic                              trk_snp_valid,
     input logic [            `MHN_TRK_W-1:0] trk_snp_trk,
@@ -39,13 +39,13 @@ module mhn_tracker_sva (
     input logic [            `MHN_TRK_N-1:0] valid_reg,
     input logic [            `MHN_TRK_N-1:0] active_reg,
     input logic [            `MHN_TRK_N-1:0] head_reg,
-    input logic [            `MHN_TRK_N-1:0] nextv_reg,
-    input logic [            `MHN_TRK_N-1:0] snp_reg,
-    input logic [            `MHN_TRK_N-1:0] mro_reg,
-    input logic [            `MHN_TRK_N-1:0] mwo_reg,
-    input logic [            `MHN_TRK_N-1:0] dso_reg,
-    input logic [            `MHN_TRK_N-1:0] lkbusy_reg,
-    input logic [ `MHN_TRK_N*`MHN_TRK_W-1:0] next_flat,
+    input logic [            `MHN_TRK_N-1:0] successor_valid_reg,
+    input logic [            `MHN_TRK_N-1:0] snoop_outstanding_reg,
+    input logic [            `MHN_TRK_N-1:0] memory_read_outstanding_reg,
+    input logic [            `MHN_TRK_N-1:0] memory_write_outstanding_reg,
+    input logic [            `MHN_TRK_N-1:0] data_send_outstanding_reg,
+    input logic [            `MHN_TRK_N-1:0] lookup_busy_reg,
+    input logic [ `MHN_TRK_N*`MHN_TRK_W-1:0] successor_flat,
     input logic [`MHN_TRK_N*`MHN_LINE_W-1:0] addr_flat,
     input logic                              trk_din_to_alu,
     input logic [         `MHN_SNP_OP_W-1:0] trk_snp_opcode,
@@ -57,26 +57,26 @@ module mhn_tracker_sva (
     input logic [            `MHN_TRK_W-1:0] trk_at_exec_trk,
     input logic                              at_done_valid,
     input logic [            `MHN_TRK_W-1:0] at_done_trk,
-    input logic [            `MHN_TRK_N-1:0] isat_reg,
-    input logic [            `MHN_TRK_N-1:0] atq_reg,
-    input logic [            `MHN_TRK_N-1:0] atx_reg,
-    input logic [            `MHN_TRK_N-1:0] atw_reg,
-    input logic [            `MHN_TRK_N-1:0] ld_reg,
-    input logic [            `MHN_TRK_N-1:0] wd_reg,
-    input logic [            `MHN_TRK_N-1:0] keep_reg,
-    input logic [            `MHN_TRK_N-1:0] dslv_reg,
-    input logic [            `MHN_TRK_N-1:0] whole,
-    input logic [            `MHN_TRK_N-1:0] newest_reg
+    input logic [            `MHN_TRK_N-1:0] is_atomic_reg,
+    input logic [            `MHN_TRK_N-1:0] atomic_slot_wanted_reg,
+    input logic [            `MHN_TRK_N-1:0] atomic_exec_wanted_reg,
+    input logic [            `MHN_TRK_N-1:0] atomic_running_reg,
+    input logic [            `MHN_TRK_N-1:0] atomic_line_loaded_reg,
+    input logic [            `MHN_TRK_N-1:0] write_data_expected_reg,
+    input logic [            `MHN_TRK_N-1:0] forward_source_busy_reg,
+    input logic [            `MHN_TRK_N-1:0] send_other_line_reg,
+    input logic [            `MHN_TRK_N-1:0] line_whole,
+    input logic [            `MHN_TRK_N-1:0] newest_post_reg
 );
 
   localparam int N = `MHN_TRK_N;
   localparam int LIFE_MAX = 4096;
 
-  logic [ `MHN_TRK_W-1:0] next_reg[N];
+  logic [ `MHN_TRK_W-1:0] successor_reg[N];
   logic [`MHN_LINE_W-1:0] addr_reg[N];
   always_comb begin
     for (int i = 0; i < N; i++) begin
-      next_reg[i] = next_flat[i*`MHN_TRK_W+:`MHN_TRK_W];
+      successor_reg[i] = successor_flat[i*`MHN_TRK_W+:`MHN_TRK_W];
       addr_reg[i] = addr_flat[i*`MHN_LINE_W+:`MHN_LINE_W];
     end
   end
@@ -95,40 +95,40 @@ module mhn_tracker_sva (
 
   // LOOKUP PIPELINE
   a_res_matches_l4 :
-  assert property (sf_res_valid |-> lk4_v_reg && (sf_res_trk == lk4_trk_reg));
+  assert property (sf_res_valid |-> l4_valid_reg && (sf_res_trk == l4_trk_reg));
   a_l4_has_res :
-  assert property (lk4_v_reg |-> sf_res_valid);
+  assert property (l4_valid_reg |-> sf_res_valid);
   a_upd_in_l4 :
   assert property (trk_upd_valid |-> sf_res_valid);
   a_pz_handshake :
-  assert property (trk_pz_ready && sf_pz_valid |-> !lk4_v_reg);
+  assert property (trk_pz_ready && sf_pz_valid |-> !l4_valid_reg);
 
   // ONE OUTSTANDING ITEM PER TRACKER INDEX
   a_snp_one_job :
-  assert property (trk_snp_valid |-> !snp_reg[trk_snp_trk]);
+  assert property (trk_snp_valid |-> !snoop_outstanding_reg[trk_snp_trk]);
   a_snp_fwd_one_target :
   assert property (trk_snp_valid && trk_snp_fwd |-> $onehot(trk_snp_targets));
   a_snp_targets :
   assert property (trk_snp_valid |-> trk_snp_targets != '0);
   a_mr_one :
-  assert property (trk_mr_valid |-> !mro_reg[trk_mr_trk] && valid_reg[trk_mr_trk]);
+  assert property (trk_mr_valid |-> !memory_read_outstanding_reg[trk_mr_trk] && valid_reg[trk_mr_trk]);
   a_mw_one :
-  assert property (trk_mw_valid |-> !mwo_reg[trk_mw_trk] && valid_reg[trk_mw_trk]);
+  assert property (trk_mw_valid |-> !memory_write_outstanding_reg[trk_mw_trk] && valid_reg[trk_mw_trk]);
   a_ds_one :
-  assert property (trk_ds_valid |-> !dso_reg[trk_ds_trk] && valid_reg[trk_ds_trk]);
+  assert property (trk_ds_valid |-> !data_send_outstanding_reg[trk_ds_trk] && valid_reg[trk_ds_trk]);
 
   // FORWARDING FROM POSTED LINES
   // A send from another entry's line reads a whole, newest posted line of the
   // same address, and that entry stays valid while the send runs.
   a_ds_line_source :
   assert property (trk_ds_valid && (trk_ds_line != trk_ds_trk) |->
-                   dslv_reg[trk_ds_trk] && valid_reg[trk_ds_line] && whole[trk_ds_line] &&
-                   newest_reg[trk_ds_line] && keep_reg[trk_ds_line] &&
+                   send_other_line_reg[trk_ds_trk] && valid_reg[trk_ds_line] && line_whole[trk_ds_line] &&
+                   newest_post_reg[trk_ds_line] && forward_source_busy_reg[trk_ds_line] &&
                    (addr_reg[trk_ds_line] == addr_reg[trk_ds_trk]));
   a_keep_valid :
-  assert property (keep_reg != '0 |-> ((keep_reg & ~valid_reg) == '0));
+  assert property (forward_source_busy_reg != '0 |-> ((forward_source_busy_reg & ~valid_reg) == '0));
   a_keep_inactive :
-  assert property ((keep_reg & active_reg) == '0);
+  assert property ((forward_source_busy_reg & active_reg) == '0);
 
   // INPUT TAKES
   a_rin_take :
@@ -152,13 +152,13 @@ module mhn_tracker_sva (
   a_at_alloc_avail :
   assert property (trk_at_alloc_valid |-> at_slot_avail);
   a_at_alloc_once :
-  assert property (trk_at_alloc_valid |-> atq_reg[trk_at_alloc_trk] && isat_reg[trk_at_alloc_trk]);
+  assert property (trk_at_alloc_valid |-> atomic_slot_wanted_reg[trk_at_alloc_trk] && is_atomic_reg[trk_at_alloc_trk]);
   a_at_exec_ready :
-  assert property (trk_at_exec_valid |-> isat_reg[trk_at_exec_trk] && atx_reg[trk_at_exec_trk] &&
-                   !atq_reg[trk_at_exec_trk] && !wd_reg[trk_at_exec_trk] &&
-                   ld_reg[trk_at_exec_trk]);
+  assert property (trk_at_exec_valid |-> is_atomic_reg[trk_at_exec_trk] && atomic_exec_wanted_reg[trk_at_exec_trk] &&
+                   !atomic_slot_wanted_reg[trk_at_exec_trk] && !write_data_expected_reg[trk_at_exec_trk] &&
+                   atomic_line_loaded_reg[trk_at_exec_trk]);
   a_at_done_expected :
-  assert property (at_done_valid |-> atw_reg[at_done_trk]);
+  assert property (at_done_valid |-> atomic_running_reg[at_done_trk]);
   a_din_to_alu_taken :
   assert property (trk_din_to_alu |-> trk_din_take);
 
@@ -171,9 +171,9 @@ module mhn_tracker_sva (
     chain_bad = 1'b0;
     dup_head  = 1'b0;
     for (int i = 0; i < N; i++) begin
-      if (valid_reg[i] && active_reg[i] && nextv_reg[i]) begin
-        if (!valid_reg[next_reg[i]] || !active_reg[next_reg[i]] || head_reg[next_reg[i]] ||
-            (addr_reg[next_reg[i]] != addr_reg[i])) begin
+      if (valid_reg[i] && active_reg[i] && successor_valid_reg[i]) begin
+        if (!valid_reg[successor_reg[i]] || !active_reg[successor_reg[i]] || head_reg[successor_reg[i]] ||
+            (addr_reg[successor_reg[i]] != addr_reg[i])) begin
           chain_bad = 1'b1;
         end
       end
@@ -191,7 +191,7 @@ module mhn_tracker_sva (
   a_one_head_per_line :
   assert property (!dup_head);
   a_busy_is_head :
-  assert property ((lkbusy_reg & ~(valid_reg & active_reg & head_reg)) == '0);
+  assert property ((lookup_busy_reg & ~(valid_reg & active_reg & head_reg)) == '0);
 
   // TRACKER LIFE
   int age[N];
@@ -219,7 +219,7 @@ module mhn_tracker_rsp_arb_sva (
     input logic                  ing_valid,
     input logic                  ing_ready,
     input logic                  m_rsp_lcrdv,
-    input logic [`MHN_CRD_W-1:0] crd_reg,
+    input logic [`MHN_CRD_W-1:0] credit_reg,
     input logic                  send
 );
 
@@ -232,13 +232,13 @@ module mhn_tracker_rsp_arb_sva (
   a_ing_ready_valid :
   assert property (ing_ready |-> ing_valid);
   a_send_has_credit :
-  assert property (send |-> crd_reg != '0);
+  assert property (send |-> credit_reg != '0);
   a_credit_max :
-  assert property (crd_reg <= `MHN_OUT_CRD_MAX);
+  assert property (credit_reg <= `MHN_OUT_CRD_MAX);
   a_no_credit_overflow :
-  assert property (crd_reg == `MHN_OUT_CRD_MAX && !send |-> !m_rsp_lcrdv);
+  assert property (credit_reg == `MHN_OUT_CRD_MAX && !send |-> !m_rsp_lcrdv);
   a_ing_progress :
-  assert property (ing_valid && crd_reg != '0 |-> ##[0:1] ing_ready);
+  assert property (ing_valid && credit_reg != '0 |-> ##[0:1] ing_ready);
 
 endmodule
 

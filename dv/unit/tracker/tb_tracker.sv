@@ -435,7 +435,7 @@ module tb_tracker;
       if (trk_req_accept || trk_req_retry) break;
     end
     last_accept = trk_req_accept;
-    last_trk = u_tracker.al_idx;
+    last_trk = u_tracker.alloc_index;
     @(negedge clk);
     ing_req_valid = 1'b0;
   endtask
@@ -606,7 +606,7 @@ module tb_tracker;
       end
       // data to requesters
       if (mi_mr_done_valid && mi_mr_done_sent == 2'b11 && rnd_live[mi_mr_done_trk] &&
-          rnd_expack[mi_mr_done_trk] && !u_tracker.mrpz_reg[mi_mr_done_trk])
+          rnd_expack[mi_mr_done_trk] && !u_tracker.memory_read_for_poison_reg[mi_mr_done_trk])
         ack_pend.push_back('{cyc + $urandom_range(1, 10), mi_mr_done_trk, rnd_slot[mi_mr_done_trk]
                            });
       if (db_ds_done_valid && rnd_live[db_ds_done_trk] && rnd_expack[db_ds_done_trk])
@@ -616,9 +616,9 @@ module tb_tracker;
       if (m_rsp_flitv && (m_rsp_flit[`MHN_RSP_OPCODE] == `MHN_RSP_COMP_DBID_RESP ||
                           m_rsp_flit[`MHN_RSP_OPCODE] == `MHN_RSP_DBID_RESP)) begin
         automatic logic [6:0] t = m_rsp_flit[`MHN_RSP_DBID];
-        automatic logic [2:0] r = u_tracker.rowner_reg[t] ? `MHN_ST_UC_PD : `MHN_ST_I;
+        automatic logic [2:0] r = u_tracker.requester_owner_reg[t] ? `MHN_ST_UC_PD : `MHN_ST_I;
         automatic int d0 = cyc + $urandom_range(1, 8);
-        if (u_tracker.u_work.wmode_reg[t] == 2'd2) r = `MHN_ST_I;
+        if (u_tracker.u_work.write_mode_reg[t] == 2'd2) r = `MHN_ST_I;
         wd_pend.push_back('{d0, t, rnd_slot[t], r, 0});
         wd_pend.push_back('{d0 + 1, t, rnd_slot[t], r, 1});
       end
@@ -664,7 +664,7 @@ module tb_tracker;
       foreach (wd_pend[k]) begin
         if (wd_pend[k].at <= cyc) begin
           db_din_flit = '0;
-          db_din_flit[`MHN_DAT_OPCODE] = (u_tracker.u_work.wmode_reg[wd_pend[k].trk] == 2'd2) ?
+          db_din_flit[`MHN_DAT_OPCODE] = (u_tracker.u_work.write_mode_reg[wd_pend[k].trk] == 2'd2) ?
               `MHN_DAT_NON_COPY_BACK_WR_DATA : `MHN_DAT_COPY_BACK_WR_DATA;
           db_din_flit[`MHN_DAT_SRC] = nid_of(wd_pend[k].slot);
           db_din_flit[`MHN_DAT_TXN] = 12'(wd_pend[k].trk);
