@@ -35,5 +35,6 @@ rtl/mhn_tracker_front.v
 rtl/mhn_tracker_in.v
 rtl/mhn_tracker_out.v
 rtl/mhn_tracker_rsp_arb.v
-rtl/mhn_tracker_work.v
+rtl/mhn_tracker_action.v
+rtl/mhn_tracker_wait.v
 rtl/mhn_slice.v

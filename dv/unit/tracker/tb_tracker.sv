@@ -618,7 +618,7 @@ module tb_tracker;
         automatic logic [6:0] t = m_rsp_flit[`MHN_RSP_DBID];
         automatic logic [2:0] r = u_tracker.requester_owner_reg[t] ? `MHN_ST_UC_PD : `MHN_ST_I;
         automatic int d0 = cyc + $urandom_range(1, 8);
-        if (u_tracker.u_work.write_mode_reg[t] == 2'd2) r = `MHN_ST_I;
+        if (u_tracker.u_wait.write_mode_reg[t] == 2'd2) r = `MHN_ST_I;
         wd_pend.push_back('{d0, t, rnd_slot[t], r, 0});
         wd_pend.push_back('{d0 + 1, t, rnd_slot[t], r, 1});
       end
@@ -664,7 +664,7 @@ module tb_tracker;
       foreach (wd_pend[k]) begin
         if (wd_pend[k].at <= cyc) begin
           db_din_flit = '0;
-          db_din_flit[`MHN_DAT_OPCODE] = (u_tracker.u_work.write_mode_reg[wd_pend[k].trk] == 2'd2) ?
+          db_din_flit[`MHN_DAT_OPCODE] = (u_tracker.u_wait.write_mode_reg[wd_pend[k].trk] == 2'd2) ?
               `MHN_DAT_NON_COPY_BACK_WR_DATA : `MHN_DAT_COPY_BACK_WR_DATA;
           db_din_flit[`MHN_DAT_SRC] = nid_of(wd_pend[k].slot);
           db_din_flit[`MHN_DAT_TXN] = 12'(wd_pend[k].trk);

@@ -1,8 +1,8 @@
-// Tracker per-entry waits, queued actions, responses, atomics state and timers.
+// Tracker queued actions: memory reads and writes, data sends, responses, follow-ups and atomics.
 
 `include "mhn_defs.vh"
 
-module mhn_tracker_work (
+module mhn_tracker_action (
     input  wire                                clk,
     input  wire                                rst_n,
     // entry allocation
@@ -11,9 +11,6 @@ module mhn_tracker_work (
     input  wire                                victim_alloc,
     input  wire                                sweep_alloc,
     input  wire [              `MHN_TRK_W-1:0] spare_index,
-    input  wire [            `MHN_CSLOT_N-1:0] sf_res_victim_presence,
-    input  wire                                sf_res_victim_owner_valid,
-    input  wire [            `MHN_CSLOT_W-1:0] sf_res_victim_owner,
     // L4 decision
     input  wire                                l4,
     input  wire                                l4_go,
@@ -24,15 +21,7 @@ module mhn_tracker_work (
     input  wire                                l4_owner_quarantined,
     input  wire                                l4_snoop,
     input  wire                                l4_memory_read,
-    input  wire                                l4_expect_compack,
     input  wire                                stash_path,
-    input  wire                                sf_res_hit,
-    input  wire                                sf_res_owner_valid,
-    input  wire [            `MHN_CSLOT_W-1:0] sf_res_owner,
-    input  wire                                sf_res_owner_quar,
-    input  wire                                pe_wd_valid,
-    input  wire [                         1:0] pe_wd_mode,
-    input  wire                                pe_r_owner,
     input  wire                                pe_rsp_valid,
     input  wire [           `MHN_RSP_OP_W-1:0] pe_rsp_opcode,
     input  wire [               `MHN_ST_W-1:0] pe_rsp_resp,
@@ -69,27 +58,15 @@ module mhn_tracker_work (
     input  wire                                se_done_data,
     input  wire                                se_done_dirty,
     input  wire                                se_done_owner_lost,
-    input  wire                                se_done_pull,
-    input  wire                                pe_stash,
-    input  wire                                pull_lookup_fire,
-    input  wire [              `MHN_TRK_N-1:0] pull_lookup_grant,
     input  wire                                st_cmp_valid,
     input  wire [              `MHN_TRK_W-1:0] st_cmp_trk,
     input  wire                                st_cmp_fu_valid,
     input  wire [                         1:0] st_cmp_fu_cond,
-    // scheduler events
-    input  wire                                back_invalidation_fire,
-    input  wire [              `MHN_TRK_N-1:0] back_invalidation_grant,
-    input  wire                                line_clear_fire,
-    input  wire [              `MHN_TRK_N-1:0] line_clear_grant,
-    input  wire                                compack_take,
-    input  wire [              `MHN_TRK_W-1:0] compack_index,
+    // scheduler and input events
     input  wire                                write_data_take,
     input  wire [              `MHN_TRK_W-1:0] write_data_index,
-    input  wire [                         1:0] write_data_beat_bit,
     input  wire                                write_data_last,
     input  wire                                write_data_write,
-    input  wire                                write_data_claim,
     input  wire                                write_data_operand_poison,
     input  wire                                atomic_slot_fire,
     input  wire [              `MHN_TRK_N-1:0] atomic_slot_grant,
@@ -111,7 +88,6 @@ module mhn_tracker_work (
     input  wire                                check_forward,
     input  wire [              `MHN_TRK_W-1:0] forward_source,
     input  wire [              `MHN_TRK_N-1:0] post_match,
-    input  wire                                write_data_full,
     input  wire                                data_send_fire,
     input  wire [              `MHN_TRK_N-1:0] data_send_grant,
     input  wire                                db_ds_done_valid,
@@ -123,26 +99,21 @@ module mhn_tracker_work (
     input  wire                                response_take,
     input  wire [              `MHN_TRK_N-1:0] response_grant,
     input  wire [              `MHN_TRK_N-1:0] followup_ready,
-    input  wire [              `MHN_TRK_N-1:0] timer_run,
     input  wire [              `MHN_TRK_N-1:0] timer_expired,
     input  wire [              `MHN_TRK_N-1:0] timer_write_data,
-    input  wire [              `MHN_TRK_N-1:0] timer_pull,
-    input  wire                                fault_fire,
-    input  wire [              `MHN_TRK_N-1:0] fault_grant,
-    // record
+    // entry record and wait state
     input  wire [              `MHN_TRK_N-1:0] is_atomic_reg,
     input  wire [`MHN_TRK_N*`MHN_REQ_OP_W-1:0] opcode_flat,
-    // state
-    output reg  [              `MHN_TRK_N-1:0] compack_expected_reg,
-    output reg  [              `MHN_TRK_N-1:0] compack_received_reg,
-    output reg  [              `MHN_TRK_N-1:0] snoop_outstanding_reg,
-    output reg  [              `MHN_TRK_N-1:0] back_invalidation_queued_reg,
-    output reg  [              `MHN_TRK_N-1:0] line_clear_queued_reg,
-    output reg  [              `MHN_TRK_N-1:0] write_data_expected_reg,
-    output wire [            `MHN_TRK_N*2-1:0] write_beats_flat,
-    output wire [            `MHN_TRK_N*2-1:0] write_mode_flat,
-    output reg  [              `MHN_TRK_N-1:0] requester_owner_reg,
-    output reg  [              `MHN_TRK_N-1:0] write_waits_snoop_reg,
+    input  wire [              `MHN_TRK_N-1:0] snoop_outstanding_reg,
+    input  wire [              `MHN_TRK_N-1:0] write_data_expected_reg,
+    input  wire [            `MHN_TRK_N*2-1:0] write_mode_flat,
+    input  wire [              `MHN_TRK_N-1:0] requester_owner_reg,
+    input  wire [              `MHN_TRK_N-1:0] write_waits_snoop_reg,
+    input  wire [              `MHN_TRK_N-1:0] write_without_data_reg,
+    input  wire [              `MHN_TRK_N-1:0] dirty_snoop_data_reg,
+    input  wire [              `MHN_TRK_N-1:0] pulled_write_reg,
+    input  wire [              `MHN_TRK_N-1:0] line_whole,
+    // action state
     output reg  [              `MHN_TRK_N-1:0] memory_read_queued_reg,
     output reg  [              `MHN_TRK_N-1:0] poison_write_queued_reg,
     output reg  [              `MHN_TRK_N-1:0] memory_read_outstanding_reg,
@@ -161,11 +132,6 @@ module mhn_tracker_work (
     output reg  [              `MHN_TRK_N-1:0] followup_waiting_reg,
     output wire [            `MHN_TRK_N*2-1:0] followup_condition_flat,
     output reg  [              `MHN_TRK_N-1:0] posted_writes_clear_reg,
-    output wire [    `MHN_TRK_N*`MHN_TO_W-1:0] timer_flat,
-    output reg  [              `MHN_TRK_N-1:0] fault_pending_reg,
-    output wire [    `MHN_TRK_N*`MHN_FC_W-1:0] fault_class_flat,
-    output reg  [              `MHN_TRK_N-1:0] owner_lost_pending_reg,
-    output wire [ `MHN_TRK_N*`MHN_CSLOT_W-1:0] recorded_owner_flat,
     output reg  [              `MHN_TRK_N-1:0] atomic_slot_wanted_reg,
     output reg  [              `MHN_TRK_N-1:0] atomic_compdata_wanted_reg,
     output reg  [              `MHN_TRK_N-1:0] atomic_exec_wanted_reg,
@@ -173,10 +139,6 @@ module mhn_tracker_work (
     output reg  [              `MHN_TRK_N-1:0] atomic_line_loaded_reg,
     // forwarding from posted lines
     output reg  [              `MHN_TRK_N-1:0] newest_post_reg,
-    output wire [              `MHN_TRK_N-1:0] line_whole,
-    output reg  [              `MHN_TRK_N-1:0] forward_blocked_reg,
-    output reg  [              `MHN_TRK_N-1:0] pull_lookup_wanted_reg,
-    output reg  [              `MHN_TRK_N-1:0] pulled_write_reg,
     output reg  [              `MHN_TRK_N-1:0] forward_source_busy_reg,
     output reg  [              `MHN_TRK_N-1:0] send_other_line_reg,
     output wire [   `MHN_TRK_N*`MHN_TRK_W-1:0] send_line_index_flat
@@ -185,9 +147,8 @@ module mhn_tracker_work (
   localparam integer N = `MHN_TRK_N;
   localparam integer TW = `MHN_TRK_W;
 
-  // WRITE DATA MODES AND FOLLOW-UP CONDITIONS (shared with the protocol engine)
+  // WRITE DATA MODE AND FOLLOW-UP CONDITIONS (shared with the protocol engine)
   localparam [1:0] WD_COPYBACK = 2'd0;
-  localparam [1:0] WD_ALWAYS = 2'd2;
   localparam [1:0] FU_NOW = 2'd0;
   localparam [1:0] FU_POSTED = 2'd1;
 
@@ -201,99 +162,68 @@ module mhn_tracker_work (
   endfunction
 
   // STATE
-  reg [N-1:0] compack_expected_next;  // CompAck expected
-  reg [N-1:0] compack_received_next;
-  reg [N-1:0] snoop_outstanding_next;  // snoop job outstanding
-  reg [N-1:0] back_invalidation_queued_next;  // back-invalidation job not yet issued
-  reg [N-1:0] line_clear_queued_next;  // buffer line clear not yet issued
-  reg [N-1:0] write_data_expected_next;  // write data expected
-  reg [1:0] write_beats_reg[0:N-1];
-  reg [1:0] write_beats_next[0:N-1];
-  reg [1:0] write_mode_reg[0:N-1];
-  reg [1:0] write_mode_next[0:N-1];
-  reg [N-1:0] requester_owner_next;
-  reg [N-1:0] write_waits_snoop_next;  // write waits for the snoop outcome
-  reg [N-1:0] write_without_data_reg;  // pending write has no bytes from R
-  reg [N-1:0] write_without_data_next;
-  reg [N-1:0] dirty_snoop_data_reg;  // dirty snoop data is in the line
-  reg [N-1:0] dirty_snoop_data_next;
-  reg [N-1:0] memory_read_queued_next;  // memory read for the data target queued
-  reg [N-1:0] poison_write_queued_next;  // poison rewrite queued (read, then write all poisoned)
-  reg [N-1:0] memory_read_outstanding_next;  // memory read outstanding
-  reg [N-1:0] memory_read_for_poison_next;  // outstanding read belongs to the poison rewrite
-  reg [N-1:0] data_send_queued_next;  // data send queued
+  reg [N-1:0] memory_read_queued_next;
+  reg [N-1:0] poison_write_queued_next;  // read, then write all poisoned
+  reg [N-1:0] memory_read_outstanding_next;
+  reg [N-1:0] memory_read_for_poison_next;
+  reg [N-1:0] data_send_queued_next;
   reg [1:0] data_send_beats_reg[0:N-1];
   reg [1:0] data_send_beats_next[0:N-1];
-  reg [N-1:0] data_send_outstanding_next;  // data send outstanding
-  reg [N-1:0] memory_write_queued_next;  // memory write queued
+  reg [N-1:0] data_send_outstanding_next;
+  reg [N-1:0] memory_write_queued_next;
   reg [N-1:0] memory_write_poisoned_next;
-  reg [N-1:0] memory_write_outstanding_next;  // memory write outstanding until B
+  reg [N-1:0] memory_write_outstanding_next;  // until B
   reg [`MHN_ST_W-1:0] granted_state_reg[0:N-1];
   reg [`MHN_ST_W-1:0] granted_state_next[0:N-1];
   reg [1:0] response_error_reg[0:N-1];
   reg [1:0] response_error_next[0:N-1];
-  reg [N-1:0] response_queued_next;  // response queued
+  reg [N-1:0] response_queued_next;
   reg [`MHN_RSP_OP_W-1:0] response_opcode_reg[0:N-1];
   reg [`MHN_RSP_OP_W-1:0] response_opcode_next[0:N-1];
   reg [`MHN_ST_W-1:0] response_state_reg[0:N-1];
   reg [`MHN_ST_W-1:0] response_state_next[0:N-1];
-  reg [N-1:0] followup_waiting_next;  // follow-up response waiting for its condition
+  reg [N-1:0] followup_waiting_next;
   reg [`MHN_RSP_OP_W-1:0] followup_opcode_reg[0:N-1];
   reg [`MHN_RSP_OP_W-1:0] followup_opcode_next[0:N-1];
   reg [1:0] followup_condition_reg[0:N-1];
   reg [1:0] followup_condition_next[0:N-1];
-  reg [N-1:0] posted_writes_clear_next;  // no posted write to the line is left
-  reg [`MHN_TO_W-1:0] timer_reg[0:N-1];
-  reg [`MHN_TO_W-1:0] timer_next[0:N-1];
-  reg [N-1:0] fault_pending_next;
-  reg [`MHN_FC_W-1:0] fault_class_reg[0:N-1];
-  reg [`MHN_FC_W-1:0] fault_class_next[0:N-1];
-  reg [N-1:0] owner_lost_pending_next;  // OWNER_LOST record pending
-  reg [N-1:0] recorded_owner_valid_reg;
-  reg [N-1:0] recorded_owner_valid_next;
-  reg [`MHN_CSLOT_W-1:0] recorded_owner_reg[0:N-1];  // owner recorded at L4
-  reg [`MHN_CSLOT_W-1:0] recorded_owner_next[0:N-1];
-  reg [N-1:0] atomic_slot_wanted_next;  // operand slot wanted
-  reg [N-1:0] atomic_compdata_wanted_next;  // CompData of the old line not yet queued
-  reg [N-1:0] atomic_exec_wanted_next;  // execution not yet started
-  reg [N-1:0] atomic_running_next;  // execution running
-  reg [N-1:0] atomic_line_loaded_next;  // old line whole in the buffer
+  reg [N-1:0] posted_writes_clear_next;
+  reg [N-1:0] atomic_slot_wanted_next;
+  reg [N-1:0] atomic_compdata_wanted_next;
+  reg [N-1:0] atomic_exec_wanted_next;
+  reg [N-1:0] atomic_running_next;
+  reg [N-1:0] atomic_line_loaded_next;
   reg [N-1:0] atomic_line_dirty_reg;  // old line came with dirty snoop data
   reg [N-1:0] atomic_line_dirty_next;
-  reg [N-1:0] newest_post_next;  // newest posted line of its address
-  reg [N-1:0] snoop_line_whole_reg;  // a whole line of snoop data is in the line
-  reg [N-1:0] snoop_line_whole_next;
-  reg [1:0] write_beats_full_reg[0:N-1];  // R beats written with every byte enabled
-  reg [1:0] write_beats_full_next[0:N-1];
-  reg [N-1:0] forward_blocked_next;  // partial snoop data in the line, so memory must merge
-  reg [N-1:0] forward_source_busy_next;  // a send from this posted line is in progress
-  reg [N-1:0] stash_offer_pending_reg;  // WriteUnique*Stash offer outstanding
-  reg [N-1:0] stash_offer_pending_next;
-  reg [N-1:0] pull_lookup_wanted_next;  // pulled, second lookup not yet launched
-  reg [N-1:0] pulled_write_next;  // pulled: the line goes to the stashee, never to memory
-  reg [N-1:0] send_other_line_next;  // queued or running send reads another entry's line
+  reg [N-1:0] newest_post_next;
+  reg [N-1:0] forward_source_busy_next;
+  reg [N-1:0] send_other_line_next;
   reg [TW-1:0] send_line_index_reg[0:N-1];
   reg [TW-1:0] send_line_index_next[0:N-1];
+
+  // ENTRY FIELDS
+  wire [1:0] write_mode_of[0:N-1];
+  wire [`MHN_REQ_OP_W-1:0] opcode_of[0:N-1];
 
   // FLAT OUTPUTS
   genvar g;
   generate
     for (g = 0; g < N; g = g + 1) begin : g_flat
-      assign write_beats_flat[g*2+:2] = write_beats_reg[g];
-      assign write_mode_flat[g*2+:2] = write_mode_reg[g];
+      assign write_mode_of[g] = write_mode_flat[g*2+:2];
+      assign opcode_of[g] = opcode_flat[g*`MHN_REQ_OP_W+:`MHN_REQ_OP_W];
       assign data_send_beats_flat[g*2+:2] = data_send_beats_reg[g];
       assign granted_state_flat[g*`MHN_ST_W+:`MHN_ST_W] = granted_state_reg[g];
       assign response_error_flat[g*2+:2] = response_error_reg[g];
       assign response_opcode_flat[g*`MHN_RSP_OP_W+:`MHN_RSP_OP_W] = response_opcode_reg[g];
       assign response_state_flat[g*`MHN_ST_W+:`MHN_ST_W] = response_state_reg[g];
       assign followup_condition_flat[g*2+:2] = followup_condition_reg[g];
-      assign timer_flat[g*`MHN_TO_W+:`MHN_TO_W] = timer_reg[g];
-      assign fault_class_flat[g*`MHN_FC_W+:`MHN_FC_W] = fault_class_reg[g];
-      assign recorded_owner_flat[g*`MHN_CSLOT_W+:`MHN_CSLOT_W] = recorded_owner_reg[g];
       assign send_line_index_flat[g*TW+:TW] = send_line_index_reg[g];
-      assign line_whole[g] = snoop_line_whole_reg[g] | (write_beats_full_reg[g] == 2'b11);
     end
   endgenerate
+
+  // A finished send from another entry's line frees that line.
+  wire send_done_other = db_ds_done_valid & send_other_line_reg[db_ds_done_trk];
+  wire [TW-1:0] send_done_line = send_line_index_reg[db_ds_done_trk];
 
   // ACTIONS FROM THE REQUEST TABLE (NO SNOOP) OR THE COMPLETION TABLE
   wire action_l4 = l4_go & pe_l4_valid;
@@ -311,30 +241,9 @@ module mhn_tracker_work (
   reg [`MHN_RSP_OP_W-1:0] action_followup_opcode;
   reg [1:0] action_followup_condition;
 
-  // WRITES ENDING WITHOUT R'S DATA
-  // A cancelled, timed-out or abandoned non-copy-back write still waits for
-  // its snoops, and then posts the line when an owner passed dirty data.
-  reg [N-1:0] write_keeps_snoop_data;
-  always @(*) begin : comb_0
-    integer k;
-    for (k = 0; k < N; k = k + 1) begin
-      write_keeps_snoop_data[k] = (write_mode_reg[k] == WD_ALWAYS) & ~is_atomic_reg[k];
-    end
-  end
-
   // NEXT STATE
   always @(*) begin : comb_1
     integer i;
-    compack_expected_next         = compack_expected_reg;
-    compack_received_next         = compack_received_reg;
-    snoop_outstanding_next        = snoop_outstanding_reg;
-    back_invalidation_queued_next = back_invalidation_queued_reg;
-    line_clear_queued_next        = line_clear_queued_reg;
-    write_data_expected_next      = write_data_expected_reg;
-    requester_owner_next          = requester_owner_reg;
-    write_waits_snoop_next        = write_waits_snoop_reg;
-    write_without_data_next       = write_without_data_reg;
-    dirty_snoop_data_next         = dirty_snoop_data_reg;
     memory_read_queued_next       = memory_read_queued_reg;
     poison_write_queued_next      = poison_write_queued_reg;
     memory_read_outstanding_next  = memory_read_outstanding_reg;
@@ -347,9 +256,6 @@ module mhn_tracker_work (
     response_queued_next          = response_queued_reg;
     followup_waiting_next         = followup_waiting_reg;
     posted_writes_clear_next      = posted_writes_clear_reg;
-    fault_pending_next            = fault_pending_reg;
-    owner_lost_pending_next       = owner_lost_pending_reg;
-    recorded_owner_valid_next     = recorded_owner_valid_reg;
     atomic_slot_wanted_next       = atomic_slot_wanted_reg;
     atomic_compdata_wanted_next   = atomic_compdata_wanted_reg;
     atomic_exec_wanted_next       = atomic_exec_wanted_reg;
@@ -357,12 +263,7 @@ module mhn_tracker_work (
     atomic_line_loaded_next       = atomic_line_loaded_reg;
     atomic_line_dirty_next        = atomic_line_dirty_reg;
     newest_post_next              = newest_post_reg;
-    snoop_line_whole_next         = snoop_line_whole_reg;
-    forward_blocked_next          = forward_blocked_reg;
     forward_source_busy_next      = forward_source_busy_reg;
-    stash_offer_pending_next      = stash_offer_pending_reg;
-    pull_lookup_wanted_next       = pull_lookup_wanted_reg;
-    pulled_write_next             = pulled_write_reg;
     send_other_line_next          = send_other_line_reg;
     action_from_l4                = 1'b0;
     action_valid                  = 1'b0;
@@ -379,8 +280,6 @@ module mhn_tracker_work (
     action_followup_condition     = FU_NOW;
 
     for (i = 0; i < N; i = i + 1) begin
-      write_beats_next[i] = write_beats_reg[i];
-      write_mode_next[i] = write_mode_reg[i];
       data_send_beats_next[i] = data_send_beats_reg[i];
       granted_state_next[i] = granted_state_reg[i];
       response_error_next[i] = response_error_reg[i];
@@ -388,26 +287,11 @@ module mhn_tracker_work (
       response_state_next[i] = response_state_reg[i];
       followup_opcode_next[i] = followup_opcode_reg[i];
       followup_condition_next[i] = followup_condition_reg[i];
-      fault_class_next[i] = fault_class_reg[i];
-      recorded_owner_next[i] = recorded_owner_reg[i];
-      write_beats_full_next[i] = write_beats_full_reg[i];
       send_line_index_next[i] = send_line_index_reg[i];
-      timer_next[i]     = timer_run[i] ? ((&timer_reg[i]) ? timer_reg[i] : timer_reg[i] + 1'b1) :
-          {`MHN_TO_W{1'b0}};
 
       // a new entry starts with nothing outstanding
       if ((req_accept && (alloc_index == i[TW-1:0])) ||
           ((victim_alloc || sweep_alloc) && (spare_index == i[TW-1:0]))) begin
-        compack_expected_next[i]         = 1'b0;
-        compack_received_next[i]         = 1'b0;
-        snoop_outstanding_next[i]        = 1'b0;
-        back_invalidation_queued_next[i] = 1'b0;
-        line_clear_queued_next[i]        = 1'b0;
-        write_data_expected_next[i]      = 1'b0;
-        write_beats_next[i]              = 2'b00;
-        write_waits_snoop_next[i]        = 1'b0;
-        write_without_data_next[i]       = 1'b0;
-        dirty_snoop_data_next[i]         = 1'b0;
         memory_read_queued_next[i]       = 1'b0;
         poison_write_queued_next[i]      = 1'b0;
         memory_read_outstanding_next[i]  = 1'b0;
@@ -419,9 +303,6 @@ module mhn_tracker_work (
         response_queued_next[i]          = 1'b0;
         followup_waiting_next[i]         = 1'b0;
         posted_writes_clear_next[i]      = 1'b0;
-        fault_pending_next[i]            = 1'b0;
-        owner_lost_pending_next[i]       = 1'b0;
-        recorded_owner_valid_next[i]     = 1'b0;
         atomic_slot_wanted_next[i]       = 1'b0;
         atomic_compdata_wanted_next[i]   = 1'b0;
         atomic_exec_wanted_next[i]       = 1'b0;
@@ -429,25 +310,12 @@ module mhn_tracker_work (
         atomic_line_loaded_next[i]       = 1'b0;
         atomic_line_dirty_next[i]        = 1'b0;
         newest_post_next[i]              = 1'b0;
-        snoop_line_whole_next[i]         = 1'b0;
-        write_beats_full_next[i]         = 2'b00;
-        forward_blocked_next[i]          = 1'b0;
         forward_source_busy_next[i]      = 1'b0;
         send_other_line_next[i]          = 1'b0;
-        stash_offer_pending_next[i]      = 1'b0;
-        pull_lookup_wanted_next[i]       = 1'b0;
-        pulled_write_next[i]             = 1'b0;
         response_error_next[i]           = `MHN_ERR_OK;
         granted_state_next[i]            = `MHN_ST_I;
       end
-      if (victim_alloc && (spare_index == i[TW-1:0])) begin
-        back_invalidation_queued_next[i]  = |sf_res_victim_presence;
-        line_clear_queued_next[i] = 1'b1;
-        recorded_owner_valid_next[i]   = sf_res_victim_owner_valid;
-        recorded_owner_next[i]    = sf_res_victim_owner;
-      end
       if (sweep_alloc && !victim_alloc && (spare_index == i[TW-1:0])) begin
-        line_clear_queued_next[i]   = 1'b1;
         poison_write_queued_next[i] = 1'b1;
       end
 
@@ -459,33 +327,15 @@ module mhn_tracker_work (
           response_state_next[i]  = `MHN_ST_I;
           response_error_next[i]  = `MHN_ERR_NDERR;
         end else if (!l4_redo) begin
-          recorded_owner_next[i] = sf_res_owner;
-          recorded_owner_valid_next[i] = sf_res_hit & (sf_res_owner_valid | sf_res_owner_quar);
           if (l4_owner_quarantined) begin
             poison_write_queued_next[i] = 1'b1;
-            owner_lost_pending_next[i]  = 1'b1;
           end
           if (l4_engine_go && is_atomic_reg[i]) begin
-            atomic_slot_wanted_next[i] = 1'b1;
-            atomic_exec_wanted_next[i] = 1'b1;
-            atomic_compdata_wanted_next[i]    = (opcode_flat[i*`MHN_REQ_OP_W+:`MHN_REQ_OP_W] >= `MHN_OP_ATOMIC_LOAD);
-            atomic_line_loaded_next[i] = 1'b0;
-            atomic_line_dirty_next[i] = 1'b0;
-          end
-          if (l4_snoop) begin
-            snoop_outstanding_next[i] = 1'b1;
-          end
-          if (l4_engine_go && pe_stash) begin
-            stash_offer_pending_next[i] = 1'b1;
-          end
-          if (l4_expect_compack && !stash_path) begin
-            compack_expected_next[i] = 1'b1;
-          end
-          if (pe_wd_valid) begin
-            write_data_expected_next[i] = 1'b1;
-            write_beats_next[i]         = 2'b00;
-            write_mode_next[i]          = pe_wd_mode;
-            requester_owner_next[i]     = pe_r_owner;
+            atomic_slot_wanted_next[i]     = 1'b1;
+            atomic_exec_wanted_next[i]     = 1'b1;
+            atomic_compdata_wanted_next[i] = (opcode_of[i] >= `MHN_OP_ATOMIC_LOAD);
+            atomic_line_loaded_next[i]     = 1'b0;
+            atomic_line_dirty_next[i]      = 1'b0;
           end
           if (pe_rsp_valid || st_rsp_valid) begin
             response_queued_next[i] = 1'b1;
@@ -536,7 +386,6 @@ module mhn_tracker_work (
         end
         if (action_poison) begin
           poison_write_queued_next[i] = 1'b1;
-          owner_lost_pending_next[i]  = recorded_owner_valid_reg[i];
         end
         if (action_response_valid) begin
           response_queued_next[i] = 1'b1;
@@ -552,99 +401,40 @@ module mhn_tracker_work (
       end
 
       // snoop outcome
-      if (se_done_valid && (se_done_trk == i[TW-1:0])) begin
-        snoop_outstanding_next[i] = 1'b0;
-        dirty_snoop_data_next[i]  = se_done_dirty & ~se_done_owner_lost;
-        if (se_done_data && !se_done_owner_lost) begin
-          snoop_line_whole_next[i] = 1'b1;
-        end
-        if (se_done_dirty && !se_done_data) begin
-          forward_blocked_next[i] = 1'b1;
-        end
-        if (is_atomic_reg[i] && se_done_data && !se_done_owner_lost) begin
-          atomic_line_loaded_next[i] = 1'b1;
-          atomic_line_dirty_next[i]  = se_done_dirty;
-        end
-        // The offer ends with the job. A pull keeps the write in the line,
-        // which memory may only fill, and holds it for the stashee.
-        if (stash_offer_pending_reg[i]) begin
-          stash_offer_pending_next[i] = 1'b0;
-          if (se_done_pull) begin
-            pull_lookup_wanted_next[i] = 1'b1;
-            pulled_write_next[i] = 1'b1;
-            forward_blocked_next[i] = 1'b1;
-          end
-        end
-      end
-      if (pull_lookup_fire && pull_lookup_grant[i]) begin
-        pull_lookup_wanted_next[i] = 1'b0;
+      if (se_done_valid && (se_done_trk == i[TW-1:0]) && is_atomic_reg[i] && se_done_data &&
+          !se_done_owner_lost) begin
+        atomic_line_loaded_next[i] = 1'b1;
+        atomic_line_dirty_next[i]  = se_done_dirty;
       end
       if (st_cmp_valid && st_cmp_fu_valid && (st_cmp_trk == i[TW-1:0])) begin
         followup_waiting_next[i]   = 1'b1;
         followup_opcode_next[i]    = `MHN_RSP_STASH_DONE;
         followup_condition_next[i] = st_cmp_fu_cond;
       end
-      if (write_waits_snoop_reg[i] && !snoop_outstanding_reg[i]) begin
-        write_waits_snoop_next[i]  = 1'b0;
-        write_without_data_next[i] = 1'b0;
-        if (!write_without_data_reg[i] || dirty_snoop_data_reg[i]) begin
-          memory_write_queued_next[i]   = 1'b1;
-          memory_write_poisoned_next[i] = 1'b0;
-        end
-      end
-
-      // back-invalidation job issued, buffer line cleared
-      if (back_invalidation_fire && back_invalidation_grant[i]) begin
-        back_invalidation_queued_next[i] = 1'b0;
-        snoop_outstanding_next[i] = 1'b1;
-      end
-      if (line_clear_fire && line_clear_grant[i]) begin
-        line_clear_queued_next[i] = 1'b0;
-      end
-
-      // CompAck
-      if (compack_take && (compack_index == i[TW-1:0])) begin
-        compack_expected_next[i] = 1'b0;
-        compack_received_next[i] = 1'b1;
+      if (write_waits_snoop_reg[i] && !snoop_outstanding_reg[i] &&
+          (!write_without_data_reg[i] || dirty_snoop_data_reg[i])) begin
+        memory_write_queued_next[i]   = 1'b1;
+        memory_write_poisoned_next[i] = 1'b0;
       end
 
       // write data
-      if (write_data_take && (write_data_index == i[TW-1:0])) begin
-        write_beats_next[i] = write_beats_reg[i] | write_data_beat_bit;
-        if (write_data_write && write_data_full) begin
-          write_beats_full_next[i] = write_beats_full_reg[i] | write_data_beat_bit;
+      if (write_data_take && (write_data_index == i[TW-1:0]) && write_data_last) begin
+        if (write_data_write && !snoop_outstanding_reg[i] &&
+            !(l4_snoop && (l4_trk == i[TW-1:0])) && !pulled_write_reg[i]) begin
+          memory_write_queued_next[i]   = 1'b1;
+          memory_write_poisoned_next[i] = 1'b0;
         end
-        if (write_data_last) begin
-          write_data_expected_next[i] = 1'b0;
-          if (write_data_write) begin
-            if (snoop_outstanding_reg[i] || (l4_snoop && (l4_trk == i[TW-1:0]))) begin
-              write_waits_snoop_next[i]  = 1'b1;
-              write_without_data_next[i] = 1'b0;
-            end else if (!pulled_write_reg[i]) begin
-              memory_write_queued_next[i]   = 1'b1;
-              memory_write_poisoned_next[i] = 1'b0;
-            end
-          end else if (write_keeps_snoop_data[i]) begin
-            // cancelled: the snooped dirty line must still reach memory
-            write_waits_snoop_next[i]  = 1'b1;
-            write_without_data_next[i] = 1'b1;
-          end
-          if (write_data_claim) begin
-            fault_pending_next[i] = 1'b1;
-            fault_class_next[i]   = `MHN_FC_DIRTY_CLAIM;
-          end
-          if (is_atomic_reg[i] && write_data_operand_poison) begin
-            response_error_next[i] = err_max(response_error_reg[i], `MHN_ERR_DERR);
-          end
+        if (is_atomic_reg[i] && write_data_operand_poison) begin
+          response_error_next[i] = err_max(response_error_reg[i], `MHN_ERR_DERR);
         end
       end
 
       // atomic slot, CompData of the old line, execution and result
       if (atomic_slot_fire && atomic_slot_grant[i]) begin
-        atomic_slot_wanted_next[i]    = 1'b0;
+        atomic_slot_wanted_next[i] = 1'b0;
         response_queued_next[i]    = 1'b1;
-        response_opcode_next[i]  = `MHN_RSP_DBID_RESP;
-        response_state_next[i] = `MHN_ST_I;
+        response_opcode_next[i]    = `MHN_RSP_DBID_RESP;
+        response_state_next[i]     = `MHN_ST_I;
       end
       if (atomic_compdata_go[i]) begin
         atomic_compdata_wanted_next[i] = 1'b0;
@@ -654,18 +444,19 @@ module mhn_tracker_work (
       end
       if (atomic_exec_fire && atomic_exec_grant[i]) begin
         atomic_exec_wanted_next[i] = 1'b0;
-        atomic_running_next[i] = 1'b1;
+        atomic_running_next[i]     = 1'b1;
       end
       if (at_done_valid && (at_done_trk == i[TW-1:0])) begin
         atomic_running_next[i] = 1'b0;
-        if (atomic_line_dirty_reg[i] || (!at_done_poison && (response_error_reg[i] == `MHN_ERR_OK))) begin
+        if (atomic_line_dirty_reg[i] ||
+            (!at_done_poison && (response_error_reg[i] == `MHN_ERR_OK))) begin
           memory_write_queued_next[i]   = 1'b1;
           memory_write_poisoned_next[i] = 1'b0;
         end
         if (at_done_poison) begin
           response_error_next[i] = err_max(response_error_reg[i], `MHN_ERR_DERR);
         end
-        if (opcode_flat[i*`MHN_REQ_OP_W+:`MHN_REQ_OP_W] < `MHN_OP_ATOMIC_LOAD) begin
+        if (opcode_of[i] < `MHN_OP_ATOMIC_LOAD) begin
           followup_waiting_next[i]    = 1'b1;
           followup_opcode_next[i]     = `MHN_RSP_COMP;
           followup_condition_next[i]  = FU_POSTED;
@@ -675,22 +466,13 @@ module mhn_tracker_work (
 
       // waits on a quarantined node
       if (quarantine_wait_end[i] && write_data_expected_reg[i] && !atomic_slot_wanted_reg[i]) begin
-        write_data_expected_next[i] = 1'b0;
-        if (write_mode_reg[i] == WD_COPYBACK) begin
+        if (write_mode_of[i] == WD_COPYBACK) begin
           if (requester_owner_reg[i]) begin
             poison_write_queued_next[i] = 1'b1;
-            owner_lost_pending_next[i]  = 1'b1;
           end
         end else begin
           response_error_next[i] = `MHN_ERR_NDERR;
-          if (write_keeps_snoop_data[i]) begin
-            write_waits_snoop_next[i]  = 1'b1;
-            write_without_data_next[i] = 1'b1;
-          end
         end
-      end
-      if (quarantine_wait_end[i] && compack_expected_reg[i]) begin
-        compack_expected_next[i] = 1'b0;
       end
 
       // memory read done
@@ -701,7 +483,7 @@ module mhn_tracker_work (
           memory_write_poisoned_next[i] = 1'b1;
         end else if (is_atomic_reg[i]) begin
           atomic_line_loaded_next[i] = 1'b1;
-          response_error_next[i] = err_max(response_error_reg[i], mi_mr_done_err);
+          response_error_next[i]     = err_max(response_error_reg[i], mi_mr_done_err);
         end else begin
           response_error_next[i] = mi_mr_done_err;
           if (mi_mr_done_sent != 2'b11) begin
@@ -718,10 +500,10 @@ module mhn_tracker_work (
         end else if (check_clear) begin
           memory_read_outstanding_next[i] = 1'b1;
           if (poison_write_queued_reg[i]) begin
-            poison_write_queued_next[i] = 1'b0;
+            poison_write_queued_next[i]    = 1'b0;
             memory_read_for_poison_next[i] = 1'b1;
           end else begin
-            memory_read_queued_next[i] = 1'b0;
+            memory_read_queued_next[i]     = 1'b0;
             memory_read_for_poison_next[i] = 1'b0;
           end
         end
@@ -738,19 +520,18 @@ module mhn_tracker_work (
       if (check_forward && (forward_source == i[TW-1:0])) begin
         forward_source_busy_next[i] = 1'b1;
       end
-      if (db_ds_done_valid && send_other_line_reg[db_ds_done_trk] &&
-          (send_line_index_reg[db_ds_done_trk] == i[TW-1:0])) begin
+      if (send_done_other && (send_done_line == i[TW-1:0])) begin
         forward_source_busy_next[i] = 1'b0;
       end
 
       // data send
       if (data_send_fire && data_send_grant[i]) begin
-        data_send_queued_next[i] = 1'b0;
+        data_send_queued_next[i]      = 1'b0;
         data_send_outstanding_next[i] = 1'b1;
       end
       if (db_ds_done_valid && (db_ds_done_trk == i[TW-1:0])) begin
         data_send_outstanding_next[i] = 1'b0;
-        send_other_line_next[i] = 1'b0;
+        send_other_line_next[i]       = 1'b0;
         // R's Comp follows the CompData to the stashee
         if (pulled_write_reg[i]) begin
           followup_waiting_next[i]    = 1'b1;
@@ -762,9 +543,9 @@ module mhn_tracker_work (
 
       // memory write; the newest post of an address hides the older ones
       if (memory_write_fire && memory_write_grant[i]) begin
-        memory_write_queued_next[i]    = 1'b0;
-        memory_write_outstanding_next[i]    = 1'b1;
-        newest_post_next[i] = 1'b1;
+        memory_write_queued_next[i]      = 1'b0;
+        memory_write_outstanding_next[i] = 1'b1;
+        newest_post_next[i]              = 1'b1;
       end else if (memory_write_fire && post_match[i]) begin
         newest_post_next[i] = 1'b0;
       end
@@ -776,63 +557,27 @@ module mhn_tracker_work (
       if (response_take && response_grant[i]) begin
         response_queued_next[i] = 1'b0;
       end
-      if (followup_waiting_reg[i] && followup_ready[i] && (!response_queued_reg[i] || (response_take && response_grant[i]))) begin
+      if (followup_waiting_reg[i] && followup_ready[i] &&
+          (!response_queued_reg[i] || (response_take && response_grant[i]))) begin
         followup_waiting_next[i] = 1'b0;
         response_queued_next[i]  = 1'b1;
         response_opcode_next[i]  = followup_opcode_reg[i];
         response_state_next[i]   = `MHN_ST_I;
       end
 
-      // timer expiry
-      if (timer_expired[i]) begin
-        fault_pending_next[i] = 1'b1;
-        if (timer_write_data[i]) begin
-          fault_class_next[i]         = `MHN_FC_WDATA_TIMEOUT;
-          write_data_expected_next[i] = 1'b0;
-          response_error_next[i]      = `MHN_ERR_NDERR;
-          if ((write_mode_reg[i] == WD_COPYBACK) && requester_owner_reg[i]) begin
-            poison_write_queued_next[i] = 1'b1;
-            owner_lost_pending_next[i]  = 1'b1;
-          end
-          if (write_keeps_snoop_data[i]) begin
-            write_waits_snoop_next[i]  = 1'b1;
-            write_without_data_next[i] = 1'b1;
-          end
-        end else begin
-          fault_class_next[i] = timer_pull[i] ? `MHN_FC_PULL_TIMEOUT : `MHN_FC_COMPACK_TIMEOUT;
-          compack_expected_next[i]    = 1'b0;
+      // write data timeout
+      if (timer_expired[i] && timer_write_data[i]) begin
+        response_error_next[i] = `MHN_ERR_NDERR;
+        if ((write_mode_of[i] == WD_COPYBACK) && requester_owner_reg[i]) begin
+          poison_write_queued_next[i] = 1'b1;
         end
-      end
-      if (fault_fire && fault_grant[i]) begin
-        if (fault_pending_reg[i]) begin
-          fault_pending_next[i] = 1'b0;
-        end else begin
-          owner_lost_pending_next[i] = 1'b0;
-        end
-      end
-
-      // a pulled write is never posted
-      if (pulled_write_next[i]) begin
-        write_waits_snoop_next[i]  = 1'b0;
-        write_without_data_next[i] = 1'b0;
       end
     end
   end
 
   // REGISTERS
   always @(posedge clk) begin : seq_2
-    integer i2;
     if (!rst_n) begin
-      compack_expected_reg         <= {N{1'b0}};
-      compack_received_reg         <= {N{1'b0}};
-      snoop_outstanding_reg        <= {N{1'b0}};
-      back_invalidation_queued_reg <= {N{1'b0}};
-      line_clear_queued_reg        <= {N{1'b0}};
-      write_data_expected_reg      <= {N{1'b0}};
-      requester_owner_reg          <= {N{1'b0}};
-      write_waits_snoop_reg        <= {N{1'b0}};
-      write_without_data_reg       <= {N{1'b0}};
-      dirty_snoop_data_reg         <= {N{1'b0}};
       memory_read_queued_reg       <= {N{1'b0}};
       poison_write_queued_reg      <= {N{1'b0}};
       memory_read_outstanding_reg  <= {N{1'b0}};
@@ -845,9 +590,6 @@ module mhn_tracker_work (
       response_queued_reg          <= {N{1'b0}};
       followup_waiting_reg         <= {N{1'b0}};
       posted_writes_clear_reg      <= {N{1'b0}};
-      fault_pending_reg            <= {N{1'b0}};
-      owner_lost_pending_reg       <= {N{1'b0}};
-      recorded_owner_valid_reg     <= {N{1'b0}};
       atomic_slot_wanted_reg       <= {N{1'b0}};
       atomic_compdata_wanted_reg   <= {N{1'b0}};
       atomic_exec_wanted_reg       <= {N{1'b0}};
@@ -855,29 +597,9 @@ module mhn_tracker_work (
       atomic_line_loaded_reg       <= {N{1'b0}};
       atomic_line_dirty_reg        <= {N{1'b0}};
       newest_post_reg              <= {N{1'b0}};
-      snoop_line_whole_reg         <= {N{1'b0}};
-      forward_blocked_reg          <= {N{1'b0}};
-      stash_offer_pending_reg      <= {N{1'b0}};
-      pull_lookup_wanted_reg       <= {N{1'b0}};
-      pulled_write_reg             <= {N{1'b0}};
       forward_source_busy_reg      <= {N{1'b0}};
       send_other_line_reg          <= {N{1'b0}};
-      for (i2 = 0; i2 < N; i2 = i2 + 1) begin
-        write_beats_reg[i2] <= 2'b00;
-        write_beats_full_reg[i2] <= 2'b00;
-        timer_reg[i2] <= {`MHN_TO_W{1'b0}};
-      end
     end else begin
-      compack_expected_reg         <= compack_expected_next;
-      compack_received_reg         <= compack_received_next;
-      snoop_outstanding_reg        <= snoop_outstanding_next;
-      back_invalidation_queued_reg <= back_invalidation_queued_next;
-      line_clear_queued_reg        <= line_clear_queued_next;
-      write_data_expected_reg      <= write_data_expected_next;
-      requester_owner_reg          <= requester_owner_next;
-      write_waits_snoop_reg        <= write_waits_snoop_next;
-      write_without_data_reg       <= write_without_data_next;
-      dirty_snoop_data_reg         <= dirty_snoop_data_next;
       memory_read_queued_reg       <= memory_read_queued_next;
       poison_write_queued_reg      <= poison_write_queued_next;
       memory_read_outstanding_reg  <= memory_read_outstanding_next;
@@ -890,9 +612,6 @@ module mhn_tracker_work (
       response_queued_reg          <= response_queued_next;
       followup_waiting_reg         <= followup_waiting_next;
       posted_writes_clear_reg      <= posted_writes_clear_next;
-      fault_pending_reg            <= fault_pending_next;
-      owner_lost_pending_reg       <= owner_lost_pending_next;
-      recorded_owner_valid_reg     <= recorded_owner_valid_next;
       atomic_slot_wanted_reg       <= atomic_slot_wanted_next;
       atomic_compdata_wanted_reg   <= atomic_compdata_wanted_next;
       atomic_exec_wanted_reg       <= atomic_exec_wanted_next;
@@ -900,18 +619,8 @@ module mhn_tracker_work (
       atomic_line_loaded_reg       <= atomic_line_loaded_next;
       atomic_line_dirty_reg        <= atomic_line_dirty_next;
       newest_post_reg              <= newest_post_next;
-      snoop_line_whole_reg         <= snoop_line_whole_next;
-      forward_blocked_reg          <= forward_blocked_next;
-      stash_offer_pending_reg      <= stash_offer_pending_next;
-      pull_lookup_wanted_reg       <= pull_lookup_wanted_next;
-      pulled_write_reg             <= pulled_write_next;
       forward_source_busy_reg      <= forward_source_busy_next;
       send_other_line_reg          <= send_other_line_next;
-      for (i2 = 0; i2 < N; i2 = i2 + 1) begin
-        write_beats_reg[i2] <= write_beats_next[i2];
-        write_beats_full_reg[i2] <= write_beats_full_next[i2];
-        timer_reg[i2] <= timer_next[i2];
-      end
     end
   end
 
@@ -919,7 +628,6 @@ module mhn_tracker_work (
   always @(posedge clk) begin : seq_3
     integer i3;
     for (i3 = 0; i3 < N; i3 = i3 + 1) begin
-      write_mode_reg[i3]         <= write_mode_next[i3];
       data_send_beats_reg[i3]    <= data_send_beats_next[i3];
       granted_state_reg[i3]      <= granted_state_next[i3];
       response_error_reg[i3]     <= response_error_next[i3];
@@ -927,8 +635,6 @@ module mhn_tracker_work (
       response_state_reg[i3]     <= response_state_next[i3];
       followup_opcode_reg[i3]    <= followup_opcode_next[i3];
       followup_condition_reg[i3] <= followup_condition_next[i3];
-      fault_class_reg[i3]        <= fault_class_next[i3];
-      recorded_owner_reg[i3]     <= recorded_owner_next[i3];
       send_line_index_reg[i3]    <= send_line_index_next[i3];
     end
   end
