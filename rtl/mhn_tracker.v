@@ -1121,15 +1121,24 @@ module mhn_tracker (
       .atomic_exec_grant           (atomic_exec_grant)
   );
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The snoop outcome is decoded by the protocol engine and the stash unit,
-  // the filter result checks live in the bound checker, and AXI write errors
-  // are handled by the memory interface. The L4 valid and the chain links are
-  // read by the bound checker. Entries take the pulled-write pick by its
-  // one-hot grant.
-  wire unused_ok = &{1'b0, l4_valid_reg, pull_lookup_index, successor_flat, er_node_valid, sf_init_done, sf_res_trk, sf_res_addr, sf_res_alloc_ok,
-                     sf_res_victim_valid, se_done_fwded, se_done_fwd_state,
-                     se_done_timeout, mi_mw_done_err, mi_mw_done_cancelled};
+  // UNUSED INPUTS AND PICK OUTPUTS
+  /* verilator lint_off UNUSEDSIGNAL */  // read only by the bound checker
+  wire unused_checked = &{1'b0, l4_valid_reg, successor_flat, sf_res_trk};
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // the protocol engine reads these filter results itself
+  wire unused_filter = &{1'b0, sf_res_addr, sf_res_alloc_ok, sf_res_victim_valid};
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // the ingress alone checks sources and waits for the init sweep
+  wire unused_ingress = &{1'b0, er_node_valid, sf_init_done};
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // the protocol engine decodes the rest of the snoop outcome
+  wire unused_snoop_outcome = &{1'b0, se_done_fwded, se_done_fwd_state, se_done_timeout};
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // the memory interface handles write errors and cancels
+  wire unused_write_done = &{1'b0, mi_mw_done_err, mi_mw_done_cancelled};
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // entries take this pick by its one-hot grant
+  wire unused_pull_lookup = &{1'b0, pull_lookup_index};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -9,8 +9,7 @@ module mhn_tracker_chain (
     // new request
     input  wire                                req_accept,
     input  wire [              `MHN_TRK_W-1:0] alloc_index,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // MemAttr and the caching flag are not kept.
+    /* verilator lint_off UNUSEDSIGNAL */  // MemAttr and the caching flag are not kept
     input  wire [               `MHN_RQ_W-1:0] ing_req,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire                                chained,

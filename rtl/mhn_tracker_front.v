@@ -9,8 +9,7 @@ module mhn_tracker_front (
     input  wire [             `MHN_SLOT_N-1:0] er_quarantined,
     // ingress
     input  wire                                ing_req_valid,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Only the address and the credited flag are used here.
+    /* verilator lint_off UNUSEDSIGNAL */  // only the address and the credited flag are used here
     input  wire [               `MHN_RQ_W-1:0] ing_req,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [                         1:0] ing_pcrd_reserve,
@@ -197,7 +196,6 @@ module mhn_tracker_front (
   wire         room_credit = (free_count_reg > `MHN_TRK_BI_RESERVE);
   wire [N-1:0] replay_request = valid_reg & head_reg & lookup_pending_reg & ~lookup_busy_reg;
   wire         l1_slot = chained | ~replay_any;
-  assign replay_any = |replay_request;
 
   assign trk_req_retry = ing_req_valid & ~request_credited & (~room_plain | cap_hit);
   assign trk_req_accept = ing_req_valid & ~trk_req_retry &
@@ -212,6 +210,7 @@ module mhn_tracker_front (
 
   // L1: LOOKUP LAUNCH
   wire replay_pick_valid;
+  assign replay_any = replay_pick_valid;
   wire new_lookup = trk_req_accept & ~chained & ~victim_is_new;
   assign trk_lk_valid = replay_any | new_lookup;
   assign trk_lk_trk   = replay_any ? replay_index : alloc_index;
@@ -429,10 +428,11 @@ module mhn_tracker_front (
   end
   assign trk_free_count = free_count_reg;
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The replay pick is qualified by replay_any, lookups use line addresses,
-  // and entries take the credit-head pick by its one-hot grant.
-  wire unused_ok = &{1'b0, replay_pick_valid, credit_head_index, request_addr[5:0]};
+  /* verilator lint_off UNUSEDSIGNAL */  // lookups use line addresses
+  wire unused_offset = &{1'b0, request_addr[5:0]};
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // entries take the credit-head pick by its one-hot grant
+  wire unused_credit_head = &{1'b0, credit_head_index};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

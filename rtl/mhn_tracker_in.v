@@ -12,15 +12,13 @@ module mhn_tracker_in (
     input  wire [               `MHN_TO_W-1:0] er_to_pull,
     // RSP input
     input  wire                                se_rin_valid,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Only opcode, source and TxnID of a CompAck are used.
+    /* verilator lint_off UNUSEDSIGNAL */  // only opcode, source and TxnID of a CompAck are used
     input  wire [              `MHN_RSP_W-1:0] se_rin_flit,
     /* verilator lint_on UNUSEDSIGNAL */
     output wire                                trk_rin_take,
     // DAT input
     input  wire                                db_din_valid,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Data bytes go to the buffer or the ALU, not through here.
+    /* verilator lint_off UNUSEDSIGNAL */  // data bytes go to the buffer or the ALU, not through here
     input  wire [              `MHN_DAT_W-1:0] db_din_flit,
     /* verilator lint_on UNUSEDSIGNAL */
     output wire                                trk_din_take,
