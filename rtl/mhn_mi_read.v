@@ -46,9 +46,9 @@ module mhn_mi_read (
 
   localparam integer ID_N = `MHN_AXI_ID_N;
   localparam integer ID_W = `MHN_AXI_ID_W;
-  localparam integer RQ_N = `MHN_TRK_N;
-  localparam integer RQ_W = `MHN_TRK_W;
-  localparam integer PRM_W = `MHN_LINE_W + 1 + `MHN_NID_W + `MHN_TXN_W + `MHN_ST_W;
+  localparam integer READ_QUEUE_N = `MHN_TRK_N;
+  localparam integer READ_QUEUE_W = `MHN_TRK_W;
+  localparam integer PARAMS_W = `MHN_LINE_W + 1 + `MHN_NID_W + `MHN_TXN_W + `MHN_ST_W;
   localparam [1:0] AXI_SLVERR = 2'b10;
   localparam [1:0] AXI_DECERR = 2'b11;
 
@@ -67,23 +67,23 @@ module mhn_mi_read (
 
   // READ PARAMETERS
   // {addr, ct, tgt, txn, resp}
-  wire [PRM_W-1:0] mr_params = {trk_mr_addr, trk_mr_ct, trk_mr_tgt, trk_mr_txn, trk_mr_resp};
+  wire [PARAMS_W-1:0] read_params = {trk_mr_addr, trk_mr_ct, trk_mr_tgt, trk_mr_txn, trk_mr_resp};
 
   // READ QUEUE
   // Queued reads keep their parameters in a table indexed by tracker and their order here.
-  reg [RQ_W-1:0] rq_trk_reg[0:RQ_N-1];
-  reg [RQ_W-1:0] rq_rd_ptr_reg;
-  reg [RQ_W-1:0] rq_wr_ptr_reg;
-  reg [RQ_W:0] rq_count_reg;
-  wire rq_empty = (rq_count_reg == {(RQ_W + 1) {1'b0}});
-  wire [RQ_W-1:0] rq_head = rq_trk_reg[rq_rd_ptr_reg];
+  reg [READ_QUEUE_W-1:0] read_queue_trk_reg[0:READ_QUEUE_N-1];
+  reg [READ_QUEUE_W-1:0] read_queue_read_ptr_reg;
+  reg [READ_QUEUE_W-1:0] read_queue_write_ptr_reg;
+  reg [READ_QUEUE_W:0] read_queue_count_reg;
+  wire read_queue_empty = (read_queue_count_reg == {(READ_QUEUE_W + 1) {1'b0}});
+  wire [READ_QUEUE_W-1:0] read_queue_head = read_queue_trk_reg[read_queue_read_ptr_reg];
 
-  reg land_pend_reg;  // table read in flight
-  reg [RQ_W-1:0] land_trk_reg;
-  reg pre_valid_reg;  // queued read waiting for the AR stage or an ID
-  reg [RQ_W-1:0] pre_trk_reg;
-  reg [PRM_W-1:0] pre_params_reg;
-  wire [PRM_W-1:0] table_rdata;
+  reg table_read_reg;  // table read in flight
+  reg [READ_QUEUE_W-1:0] table_read_trk_reg;
+  reg held_valid_reg;  // queued read waiting for the AR stage or an ID
+  reg [READ_QUEUE_W-1:0] held_trk_reg;
+  reg [PARAMS_W-1:0] held_params_reg;
+  wire [PARAMS_W-1:0] table_rdata;
 
   // AR STAGE AND ID POOL
   reg ar_valid_reg;
@@ -109,76 +109,76 @@ module mhn_mi_read (
   wire ar_free = !ar_valid_reg || m_axi_arready;
   wire ar_open = ar_free && id_avail;
 
-  wire fast = trk_mr_valid && rq_empty && !land_pend_reg && !pre_valid_reg && ar_open;
-  wire push = trk_mr_valid && !fast;
-  wire deq = !rq_empty && !trk_mr_valid && !land_pend_reg && !pre_valid_reg;
-  wire land_go = land_pend_reg && ar_open;
-  wire pre_go = pre_valid_reg && ar_open;
-  wire ar_load = fast || land_go || pre_go;
+  wire bypass = trk_mr_valid && read_queue_empty && !table_read_reg && !held_valid_reg && ar_open;
+  wire queue_push = trk_mr_valid && !bypass;
+  wire queue_pop = !read_queue_empty && !trk_mr_valid && !table_read_reg && !held_valid_reg;
+  wire table_read_go = table_read_reg && ar_open;
+  wire held_go = held_valid_reg && ar_open;
+  wire ar_load = bypass || table_read_go || held_go;
 
-  reg [RQ_W-1:0] ld_trk;
-  reg [PRM_W-1:0] ld_params;
+  reg [READ_QUEUE_W-1:0] load_trk;
+  reg [PARAMS_W-1:0] load_params;
   always @(*) begin
-    if (fast) begin
-      ld_trk    = trk_mr_trk;
-      ld_params = mr_params;
-    end else if (land_pend_reg) begin
-      ld_trk    = land_trk_reg;
-      ld_params = table_rdata;
+    if (bypass) begin
+      load_trk    = trk_mr_trk;
+      load_params = read_params;
+    end else if (table_read_reg) begin
+      load_trk    = table_read_trk_reg;
+      load_params = table_rdata;
     end else begin
-      ld_trk    = pre_trk_reg;
-      ld_params = pre_params_reg;
+      load_trk    = held_trk_reg;
+      load_params = held_params_reg;
     end
   end
 
   mhn_ram_sp #(
-      .WIDTH (PRM_W),
-      .DEPTH (RQ_N),
-      .ADDR_W(RQ_W)
+      .WIDTH (PARAMS_W),
+      .DEPTH (READ_QUEUE_N),
+      .ADDR_W(READ_QUEUE_W)
   ) u_read_table (
       .clk  (clk),
-      .en   (push || deq),
-      .we   (push),
-      .addr (push ? trk_mr_trk : rq_head),
-      .wdata(mr_params),
+      .en   (queue_push || queue_pop),
+      .we   (queue_push),
+      .addr (queue_push ? trk_mr_trk : read_queue_head),
+      .wdata(read_params),
       .rdata(table_rdata)
   );
 
   always @(posedge clk) begin
-    if (push) begin
-      rq_trk_reg[rq_wr_ptr_reg] <= trk_mr_trk;
+    if (queue_push) begin
+      read_queue_trk_reg[read_queue_write_ptr_reg] <= trk_mr_trk;
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      rq_rd_ptr_reg <= {RQ_W{1'b0}};
-      rq_wr_ptr_reg <= {RQ_W{1'b0}};
-      rq_count_reg  <= {(RQ_W + 1) {1'b0}};
-      land_pend_reg <= 1'b0;
-      land_trk_reg  <= {RQ_W{1'b0}};
-      pre_valid_reg <= 1'b0;
-      ar_valid_reg  <= 1'b0;
+      read_queue_read_ptr_reg <= {READ_QUEUE_W{1'b0}};
+      read_queue_write_ptr_reg <= {READ_QUEUE_W{1'b0}};
+      read_queue_count_reg <= {(READ_QUEUE_W + 1) {1'b0}};
+      table_read_reg <= 1'b0;
+      table_read_trk_reg <= {READ_QUEUE_W{1'b0}};
+      held_valid_reg <= 1'b0;
+      ar_valid_reg <= 1'b0;
     end else begin
-      if (push) begin
-        rq_wr_ptr_reg <= rq_wr_ptr_reg + 1'b1;
+      if (queue_push) begin
+        read_queue_write_ptr_reg <= read_queue_write_ptr_reg + 1'b1;
       end
-      if (deq) begin
-        rq_rd_ptr_reg <= rq_rd_ptr_reg + 1'b1;
+      if (queue_pop) begin
+        read_queue_read_ptr_reg <= read_queue_read_ptr_reg + 1'b1;
       end
-      if (push && !deq) begin
-        rq_count_reg <= rq_count_reg + 1'b1;
-      end else if (deq && !push) begin
-        rq_count_reg <= rq_count_reg - 1'b1;
+      if (queue_push && !queue_pop) begin
+        read_queue_count_reg <= read_queue_count_reg + 1'b1;
+      end else if (queue_pop && !queue_push) begin
+        read_queue_count_reg <= read_queue_count_reg - 1'b1;
       end
-      land_pend_reg <= deq;
-      if (deq) begin
-        land_trk_reg <= rq_head;
+      table_read_reg <= queue_pop;
+      if (queue_pop) begin
+        table_read_trk_reg <= read_queue_head;
       end
-      if (land_pend_reg && !land_go) begin
-        pre_valid_reg <= 1'b1;
-      end else if (pre_go) begin
-        pre_valid_reg <= 1'b0;
+      if (table_read_reg && !table_read_go) begin
+        held_valid_reg <= 1'b1;
+      end else if (held_go) begin
+        held_valid_reg <= 1'b0;
       end
       if (ar_load) begin
         ar_valid_reg <= 1'b1;
@@ -189,13 +189,13 @@ module mhn_mi_read (
   end
 
   always @(posedge clk) begin
-    if (land_pend_reg && !land_go) begin
-      pre_trk_reg    <= land_trk_reg;
-      pre_params_reg <= table_rdata;
+    if (table_read_reg && !table_read_go) begin
+      held_trk_reg    <= table_read_trk_reg;
+      held_params_reg <= table_rdata;
     end
     if (ar_load) begin
       ar_id_reg   <= id_pick;
-      ar_line_reg <= ld_params[PRM_W-1-:`MHN_LINE_W];
+      ar_line_reg <= load_params[PARAMS_W-1-:`MHN_LINE_W];
     end
   end
 
@@ -204,25 +204,25 @@ module mhn_mi_read (
   assign m_axi_araddr  = {ar_line_reg, 6'b000000};
 
   // ID TABLE
-  reg [       RQ_W-1:0] id_trk_reg                                              [0:ID_N-1];
-  reg                   id_ct_reg                                               [0:ID_N-1];
-  reg [ `MHN_NID_W-1:0] id_tgt_reg                                              [0:ID_N-1];
-  reg [ `MHN_TXN_W-1:0] id_txn_reg                                              [0:ID_N-1];
-  reg [  `MHN_ST_W-1:0] id_resp_reg                                             [0:ID_N-1];
-  reg [`MHN_LINE_W-1:0] id_line_reg                                             [0:ID_N-1];
-  reg [       ID_N-1:0] id_beat_reg;
-  reg [       ID_N-1:0] id_sent_reg;
-  reg [            1:0] id_err_reg                                              [0:ID_N-1];
-  reg [       ID_N-1:0] id_flt_reg;  // burst ended with an error not yet logged
+  reg [READ_QUEUE_W-1:0] id_trk_reg                                                [0:ID_N-1];
+  reg                    id_ct_reg                                                 [0:ID_N-1];
+  reg [  `MHN_NID_W-1:0] id_tgt_reg                                                [0:ID_N-1];
+  reg [  `MHN_TXN_W-1:0] id_txn_reg                                                [0:ID_N-1];
+  reg [   `MHN_ST_W-1:0] id_resp_reg                                               [0:ID_N-1];
+  reg [ `MHN_LINE_W-1:0] id_line_reg                                               [0:ID_N-1];
+  reg [        ID_N-1:0] id_beat_reg;
+  reg [        ID_N-1:0] id_sent_reg;
+  reg [             1:0] id_err_reg                                                [0:ID_N-1];
+  reg [        ID_N-1:0] id_fault_reg;  // burst ended with an error not yet logged
 
   always @(posedge clk) begin
     if (ar_load) begin
-      id_trk_reg[id_pick]  <= ld_trk;
-      id_line_reg[id_pick] <= ld_params[PRM_W-1-:`MHN_LINE_W];
-      id_ct_reg[id_pick]   <= ld_params[`MHN_NID_W+`MHN_TXN_W+`MHN_ST_W];
-      id_tgt_reg[id_pick]  <= ld_params[`MHN_TXN_W+`MHN_ST_W+:`MHN_NID_W];
-      id_txn_reg[id_pick]  <= ld_params[`MHN_ST_W+:`MHN_TXN_W];
-      id_resp_reg[id_pick] <= ld_params[`MHN_ST_W-1:0];
+      id_trk_reg[id_pick]  <= load_trk;
+      id_line_reg[id_pick] <= load_params[PARAMS_W-1-:`MHN_LINE_W];
+      id_ct_reg[id_pick]   <= load_params[`MHN_NID_W+`MHN_TXN_W+`MHN_ST_W];
+      id_tgt_reg[id_pick]  <= load_params[`MHN_TXN_W+`MHN_ST_W+:`MHN_NID_W];
+      id_txn_reg[id_pick]  <= load_params[`MHN_ST_W+:`MHN_TXN_W];
+      id_resp_reg[id_pick] <= load_params[`MHN_ST_W-1:0];
     end
   end
 
@@ -256,24 +256,24 @@ module mhn_mi_read (
   assign m_axi_rready = rready_reg;
 
   // A beat for an ID not in use is dropped; the bound checker flags it.
-  wire                  r_live = r_valid_reg && id_busy_reg[r_id_reg] && !id_flt_reg[r_id_reg];
-  wire [      RQ_W-1:0] r_trk = id_trk_reg[r_id_reg];
-  wire                  r_beat = id_beat_reg[r_id_reg];
-  wire [           1:0] r_err = map_rresp(r_resp_reg);
-  wire                  r_ct = r_live && id_ct_reg[r_id_reg];
-  wire                  r_sent = r_ct && db_ct_ready;
-  wire                  r_done = r_live && r_beat;
-  wire [           1:0] r_err_prev = id_err_reg[r_id_reg];
-  wire [           1:0] r_err_line = (r_err > r_err_prev) ? r_err : r_err_prev;
+  wire                    r_live = r_valid_reg && id_busy_reg[r_id_reg] && !id_fault_reg[r_id_reg];
+  wire [READ_QUEUE_W-1:0] r_trk = id_trk_reg[r_id_reg];
+  wire                    r_beat = id_beat_reg[r_id_reg];
+  wire [             1:0] r_error = map_rresp(r_resp_reg);
+  wire                    r_ct = r_live && id_ct_reg[r_id_reg];
+  wire                    r_sent = r_ct && db_ct_ready;
+  wire                    r_done = r_live && r_beat;
+  wire [             1:0] r_error_first = id_err_reg[r_id_reg];
+  wire [             1:0] r_error_line = (r_error > r_error_first) ? r_error : r_error_first;
 
-  reg  [`MHN_DAT_W-1:0] ct_flit;
+  reg  [  `MHN_DAT_W-1:0] ct_flit;
   always @(*) begin
     ct_flit                   = {`MHN_DAT_W{1'b0}};
     ct_flit[`MHN_DAT_TGT]     = id_tgt_reg[r_id_reg];
     ct_flit[`MHN_DAT_SRC]     = home_nid;
     ct_flit[`MHN_DAT_TXN]     = id_txn_reg[r_id_reg];
     ct_flit[`MHN_DAT_OPCODE]  = `MHN_DAT_COMP_DATA;
-    ct_flit[`MHN_DAT_RESPERR] = r_err;
+    ct_flit[`MHN_DAT_RESPERR] = r_error;
     ct_flit[`MHN_DAT_RESP]    = id_resp_reg[r_id_reg];
     ct_flit[`MHN_DAT_HOMENID] = home_nid;
     ct_flit[`MHN_DAT_DBID]    = {{(`MHN_TXN_W - `MHN_TRK_W) {1'b0}}, r_trk};
@@ -293,25 +293,25 @@ module mhn_mi_read (
 
   // FAULT PICK
   // A burst with an error keeps its ID, and so its record, until the fault is taken.
-  reg [ID_W-1:0] flt_pick;
+  reg [ID_W-1:0] fault_pick;
   integer ip;
   always @(*) begin
-    flt_pick = {ID_W{1'b0}};
+    fault_pick = {ID_W{1'b0}};
     for (ip = ID_N - 1; ip >= 0; ip = ip - 1) begin
-      if (id_flt_reg[ip]) begin
-        flt_pick = ip[ID_W-1:0];
+      if (id_fault_reg[ip]) begin
+        fault_pick = ip[ID_W-1:0];
       end
     end
   end
-  wire r_flt = r_done && (r_err_line != `MHN_ERR_OK);
+  wire r_fault = r_done && (r_error_line != `MHN_ERR_OK);
 
   // ID STATE
   always @(posedge clk) begin
     if (!rst_n) begin
-      id_busy_reg <= {ID_N{1'b0}};
-      id_beat_reg <= {ID_N{1'b0}};
-      id_sent_reg <= {ID_N{1'b0}};
-      id_flt_reg  <= {ID_N{1'b0}};
+      id_busy_reg  <= {ID_N{1'b0}};
+      id_beat_reg  <= {ID_N{1'b0}};
+      id_sent_reg  <= {ID_N{1'b0}};
+      id_fault_reg <= {ID_N{1'b0}};
     end else begin
       for (ii = 0; ii < ID_N; ii = ii + 1) begin
         if (ar_load && (id_pick == ii[ID_W-1:0])) begin
@@ -322,12 +322,12 @@ module mhn_mi_read (
           id_beat_reg[ii] <= 1'b1;
           id_sent_reg[ii] <= r_sent;
           if (r_beat) begin
-            id_busy_reg[ii] <= r_flt;
-            id_flt_reg[ii]  <= r_flt;
+            id_busy_reg[ii]  <= r_fault;
+            id_fault_reg[ii] <= r_fault;
           end
-        end else if (rd_flt_take && (flt_pick == ii[ID_W-1:0])) begin
-          id_busy_reg[ii] <= 1'b0;
-          id_flt_reg[ii]  <= 1'b0;
+        end else if (rd_flt_take && (fault_pick == ii[ID_W-1:0])) begin
+          id_busy_reg[ii]  <= 1'b0;
+          id_fault_reg[ii] <= 1'b0;
         end
       end
     end
@@ -335,16 +335,16 @@ module mhn_mi_read (
 
   always @(posedge clk) begin
     if (r_live && !r_beat) begin
-      id_err_reg[r_id_reg] <= r_err;
+      id_err_reg[r_id_reg] <= r_error;
     end
   end
 
   // READ DONE
-  reg                  done_valid_reg;
-  reg [      RQ_W-1:0] done_trk_reg;
-  reg [           1:0] done_err_reg;
-  reg [           1:0] done_sent_reg;
-  reg [`MHN_FLT_W-1:0] flt_rec;
+  reg                    done_valid_reg;
+  reg [READ_QUEUE_W-1:0] done_trk_reg;
+  reg [             1:0] done_err_reg;
+  reg [             1:0] done_sent_reg;
+  reg [  `MHN_FLT_W-1:0] fault_record;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -357,26 +357,26 @@ module mhn_mi_read (
   always @(posedge clk) begin
     if (r_done) begin
       done_trk_reg  <= r_trk;
-      done_err_reg  <= r_err_line;
+      done_err_reg  <= r_error_line;
       done_sent_reg <= {r_sent, id_sent_reg[r_id_reg]};
     end
   end
 
   always @(*) begin
-    flt_rec                 = {`MHN_FLT_W{1'b0}};
-    flt_rec[`MHN_FLT_CLASS] = `MHN_FC_AXI_RD_ERR;
-    flt_rec[`MHN_FLT_NID]   = id_tgt_reg[flt_pick];
-    flt_rec[`MHN_FLT_TXN]   = id_txn_reg[flt_pick];
-    flt_rec[`MHN_FLT_ADDR]  = {id_line_reg[flt_pick], 6'b000000};
-    flt_rec[`MHN_FLT_TRK]   = id_trk_reg[flt_pick];
-    flt_rec[`MHN_FLT_TRKV]  = 1'b1;
+    fault_record                 = {`MHN_FLT_W{1'b0}};
+    fault_record[`MHN_FLT_CLASS] = `MHN_FC_AXI_RD_ERR;
+    fault_record[`MHN_FLT_NID]   = id_tgt_reg[fault_pick];
+    fault_record[`MHN_FLT_TXN]   = id_txn_reg[fault_pick];
+    fault_record[`MHN_FLT_ADDR]  = {id_line_reg[fault_pick], 6'b000000};
+    fault_record[`MHN_FLT_TRK]   = id_trk_reg[fault_pick];
+    fault_record[`MHN_FLT_TRKV]  = 1'b1;
   end
 
   assign mi_mr_done_valid = done_valid_reg;
   assign mi_mr_done_trk   = done_trk_reg;
   assign mi_mr_done_err   = done_err_reg;
   assign mi_mr_done_sent  = done_sent_reg;
-  assign rd_flt_valid     = (id_flt_reg != {ID_N{1'b0}});
-  assign rd_flt           = flt_rec;
+  assign rd_flt_valid     = (id_fault_reg != {ID_N{1'b0}});
+  assign rd_flt           = fault_record;
 
 endmodule

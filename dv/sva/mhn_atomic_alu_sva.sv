@@ -21,8 +21,8 @@ module mhn_atomic_alu_sva (
     input wire [`MHN_DATA_W-1:0] at_bwr_data,
     input wire [  `MHN_BE_W-1:0] at_bwr_be,
     input wire                   at_done_valid,
-    input wire [            7:0] used_reg,
-    input wire [        8*7-1:0] trk_reg,
+    input wire [            7:0] slot_used_reg,
+    input wire [        8*7-1:0] slot_trk_reg,
     input wire [            7:0] exec_hit,
     input wire [            2:0] state_reg
 );
@@ -40,7 +40,7 @@ module mhn_atomic_alu_sva (
   always @* begin
     alloc_dup = 1'b0;
     for (i = 0; i < 8; i = i + 1) begin
-      if (used_reg[i] && trk_reg[i*7+:7] == trk_at_alloc_trk) alloc_dup = 1'b1;
+      if (slot_used_reg[i] && slot_trk_reg[i*7+:7] == trk_at_alloc_trk) alloc_dup = 1'b1;
     end
   end
   a_alloc_unique_trk :

@@ -212,10 +212,10 @@ module mhn_mi_read_sva (
     input logic [`MHN_AXI_ID_N-1:0] id_busy_reg,
     input logic [`MHN_AXI_ID_W-1:0] id_pick,
     input logic [`MHN_AXI_ID_W-1:0] m_axi_arid,
-    input logic [     `MHN_TRK_W:0] rq_count_reg,
-    input logic                     push,
-    input logic                     land_pend_reg,
-    input logic                     pre_valid_reg
+    input logic [     `MHN_TRK_W:0] read_queue_count_reg,
+    input logic                     queue_push,
+    input logic                     table_read_reg,
+    input logic                     held_valid_reg
 );
 
   a_id_from_pool :
@@ -228,12 +228,12 @@ module mhn_mi_read_sva (
   assert property (@(posedge clk) disable iff (!rst_n) r_valid_reg |-> r_live);
 
   a_read_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n) push |-> rq_count_reg < `MHN_TRK_N);
+  assert property (@(posedge clk) disable iff (!rst_n) queue_push |-> read_queue_count_reg < `MHN_TRK_N);
 
   // Unloaded, the AR follows the read pulse by one cycle.
   a_ar_next_cycle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      trk_mr_valid && rq_count_reg == 0 && !land_pend_reg && !pre_valid_reg && !m_axi_arvalid &&
+      trk_mr_valid && read_queue_count_reg == 0 && !table_read_reg && !held_valid_reg && !m_axi_arvalid &&
       id_avail |=> m_axi_arvalid && m_axi_araddr == {$past(
       trk_mr_addr
   ), 6'd0});
@@ -241,7 +241,7 @@ module mhn_mi_read_sva (
   // A queued read goes as soon as an ID and the AR stage are free.
   a_queued_read_goes :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pre_valid_reg && id_avail && (!m_axi_arvalid || m_axi_arready) |-> ar_load);
+      held_valid_reg && id_avail && (!m_axi_arvalid || m_axi_arready) |-> ar_load);
 
 endmodule
 
@@ -251,36 +251,36 @@ module mhn_mi_write_sva (
     input logic                     m_axi_bvalid,
     input logic                     m_axi_bready,
     input logic [`MHN_AXI_ID_W-1:0] m_axi_bid,
-    input logic [`MHN_AXI_ID_N-1:0] wid_busy_reg,
+    input logic [`MHN_AXI_ID_N-1:0] id_busy_reg,
     input logic                     grant_go,
-    input logic                     wid_avail,
+    input logic                     id_avail,
     input logic                     push_go,
-    input logic [              2:0] wq_count_reg,
-    input logic [              1:0] awq_count_reg,
+    input logic [              2:0] w_queue_count_reg,
+    input logic [              1:0] aw_queue_count_reg,
     input logic                     skip_go,
     input logic                     cancel_go,
     input logic                     b_finish,
     input logic                     mi_brd_valid,
     input logic                     db_brd_ready,
     input logic                     db_brd_rvalid,
-    input logic [   `MHN_TRK_N-1:0] wv_reg,
-    input logic [   `MHN_TRK_N-1:0] wtail_reg,
-    input logic [   `MHN_TRK_W-1:0] prb_pred,
-    input logic [   `MHN_TRK_W-1:0] prb_trk_reg
+    input logic [   `MHN_TRK_N-1:0] posted_reg,
+    input logic [   `MHN_TRK_N-1:0] newest_reg,
+    input logic [   `MHN_TRK_W-1:0] probe_older,
+    input logic [   `MHN_TRK_W-1:0] probe_trk_reg
 );
 
   a_b_known_id :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_axi_bvalid && m_axi_bready |-> wid_busy_reg[m_axi_bid]);
+      m_axi_bvalid && m_axi_bready |-> id_busy_reg[m_axi_bid]);
 
   a_grant_has_id :
-  assert property (@(posedge clk) disable iff (!rst_n) grant_go |-> wid_avail);
+  assert property (@(posedge clk) disable iff (!rst_n) grant_go |-> id_avail);
 
   a_wq_room :
-  assert property (@(posedge clk) disable iff (!rst_n) push_go |-> wq_count_reg <= 3'd2);
+  assert property (@(posedge clk) disable iff (!rst_n) push_go |-> w_queue_count_reg <= 3'd2);
 
   a_awq_room :
-  assert property (@(posedge clk) disable iff (!rst_n) push_go |-> awq_count_reg <= 2'd1);
+  assert property (@(posedge clk) disable iff (!rst_n) push_go |-> aw_queue_count_reg <= 2'd1);
 
   a_one_done :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0({skip_go, cancel_go, b_finish}));
@@ -293,10 +293,10 @@ module mhn_mi_write_sva (
       mi_brd_valid && !db_brd_ready |=> mi_brd_valid);
 
   a_cancel_other :
-  assert property (@(posedge clk) disable iff (!rst_n) cancel_go |-> prb_pred != prb_trk_reg);
+  assert property (@(posedge clk) disable iff (!rst_n) cancel_go |-> probe_older != probe_trk_reg);
 
   a_tail_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) (wtail_reg & ~wv_reg) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) (newest_reg & ~posted_reg) == '0);
 
 endmodule
 
