@@ -200,25 +200,26 @@ module mhn_mi_write (
     end
   end
 
-  reg     [TRK_W-1:0] rr_ptr_reg;
-  reg     [TRK_W-1:0] grant_index;
-  reg                 grant_any;
-  reg     [TRK_W-1:0] scan_index;
-  integer             k;
-  always @(*) begin
-    grant_any   = 1'b0;
-    grant_index = {TRK_W{1'b0}};
-    for (k = TRK_N - 1; k >= 0; k = k - 1) begin
-      scan_index = rr_ptr_reg + k[TRK_W-1:0];
-      if (eligible[scan_index]) begin
-        grant_any   = 1'b1;
-        grant_index = scan_index;
-      end
-    end
-  end
+  wire             grant_any;
+  wire [TRK_N-1:0] grant_onehot;
+  wire [TRK_W-1:0] grant_index;
+  wire             grant_go;
+
+  mhn_rr_arbiter #(
+      .N(TRK_N),
+      .W(TRK_W)
+  ) u_grant_arbiter (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (eligible),
+      .take       (grant_go),
+      .grant_valid(grant_any),
+      .grant      (grant_onehot),
+      .grant_index(grant_index)
+  );
 
   wire queue_room = (aw_queue_count_reg <= 2'd1) && (w_queue_count_reg <= 3'd2);
-  wire grant_go = grant_any && !read_busy_reg && id_avail && queue_room;
+  assign grant_go = grant_any && !read_busy_reg && id_avail && queue_room;
 
   // BUFFER READS
   // A refused probe read keeps the port until it is taken, so a write read
@@ -240,6 +241,9 @@ module mhn_mi_write (
       !probe_valid_reg;
 
   // TABLE UPDATE
+  wire removed_older_valid = older_valid_reg[remove_trk];
+  wire [TRK_W-1:0] removed_older = older_reg[remove_trk];
+
   always @(posedge clk) begin
     if (!rst_n) begin
       posted_reg      <= {TRK_N{1'b0}};
@@ -257,8 +261,8 @@ module mhn_mi_write (
       for (it = 0; it < TRK_N; it = it + 1) begin
         // successors of a removed entry inherit its predecessor
         if (remove_valid && posted_reg[it] && older_valid_reg[it] && (older_reg[it] == remove_trk)) begin
-          older_valid_reg[it] <= older_valid_reg[remove_trk];
-          older_reg[it] <= older_reg[remove_trk];
+          older_valid_reg[it] <= removed_older_valid;
+          older_reg[it]       <= removed_older;
         end
         if (remove_valid && (remove_trk == it[TRK_W-1:0])) begin
           posted_reg[it] <= 1'b0;
@@ -267,7 +271,7 @@ module mhn_mi_write (
         if (trk_mw_valid && newest_hit && (newest_index == it[TRK_W-1:0])) begin
           newest_reg[it] <= 1'b0;
         end
-        if (grant_go && (grant_index == it[TRK_W-1:0])) begin
+        if (grant_go && grant_onehot[it]) begin
           write_state_reg[it] <= ST_READ;
         end
         if (push_go && (read_trk_reg == it[TRK_W-1:0])) begin
@@ -297,7 +301,6 @@ module mhn_mi_write (
   // READ STAGE AND PROBE CONTROL
   always @(posedge clk) begin
     if (!rst_n) begin
-      rr_ptr_reg        <= {TRK_W{1'b0}};
       read_busy_reg     <= 1'b0;
       read_trk_reg      <= {TRK_W{1'b0}};
       read_id_reg       <= {ID_W{1'b0}};
@@ -319,7 +322,6 @@ module mhn_mi_write (
       return_beat_reg  <= mi_brd_beat;
 
       if (grant_go) begin
-        rr_ptr_reg <= grant_index + 1'b1;
         read_busy_reg <= 1'b1;
         read_trk_reg <= grant_index;
         read_id_reg <= id_pick;
