@@ -226,6 +226,12 @@ out (``mi_mr_done_sent``) and the mapped RespErr.
 ``trk_mw_valid`` pulses a posted write of the entry's line. The memory
 interface reads the line through ``mi_brd_*`` and uses the byte valid bits
 as WSTRB and the poison bits as WUSER (all set with ``trk_mw_poison_all``).
+``trk_mw_match`` is the tracker CAM's compare of ``trk_mw_addr`` against
+every entry, in the cycle of the post. A posted entry stays in the CAM until
+its ``mi_mw_done_valid``, so the memory interface finds the newest posted
+write of the line from that vector and needs no address compare of its own.
+It keeps the line addresses in a RAM written on post and read on grant, and
+a grant waits in a cycle with a post.
 A line with no valid byte makes no AXI write. One AXI write per line is in
 flight. A whole newer line cancels an older posted write to the same line
 that has not issued AW and owes no response (``mi_mw_done_cancelled``).

@@ -11,6 +11,7 @@ module mhn_mi_write (
     input  wire [  `MHN_LINE_W-1:0] trk_mw_addr,
     input  wire                     trk_mw_poison_all,
     input  wire                     trk_mw_owes_resp,
+    input  wire [   `MHN_TRK_N-1:0] trk_mw_match,
     output wire                     mi_mw_done_valid,
     output wire [   `MHN_TRK_W-1:0] mi_mw_done_trk,
     output wire [              1:0] mi_mw_done_err,
@@ -74,33 +75,32 @@ module mhn_mi_write (
   endfunction
 
   // POSTED WRITE TABLE (one entry per tracker index)
-  reg [TRK_N-1:0] posted_reg;
-  reg [1:0] write_state_reg[0:TRK_N-1];
-  reg [`MHN_LINE_W-1:0] line_addr_reg[0:TRK_N-1];
-  reg [TRK_N-1:0] poison_all_reg;
-  reg [TRK_N-1:0] owes_resp_reg;
-  reg [TRK_N-1:0] older_valid_reg;  // an older write to the line is still active
-  reg [TRK_W-1:0] older_reg[0:TRK_N-1];
-  reg [TRK_N-1:0] newest_reg;  // newest write to its line
-  reg [TRK_N-1:0] rewrite_reg;  // poison rewrite after a write error
-  reg [1:0] first_error_reg[0:TRK_N-1];
+  reg     [TRK_N-1:0] posted_reg;
+  reg     [      1:0] write_state_reg                                                [0:TRK_N-1];
+  reg     [TRK_N-1:0] poison_all_reg;
+  reg     [TRK_N-1:0] owes_resp_reg;
+  reg     [TRK_N-1:0] older_valid_reg;  // an older write to the line is still active
+  reg     [TRK_W-1:0] older_reg                                                      [0:TRK_N-1];
+  reg     [TRK_N-1:0] newest_reg;  // newest write to its line
+  reg     [TRK_N-1:0] rewrite_reg;  // poison rewrite after a write error
+  reg     [      1:0] first_error_reg                                                [0:TRK_N-1];
 
-  // LINE CAM ON POST
-  reg [TRK_N-1:0] newest_match;
-  reg newest_hit;
-  reg [TRK_W-1:0] newest_index;
-  integer i;
-  integer ie;
-  integer ig;
-  integer it;
-  integer iw;
+  // NEWEST WRITE OF THE POSTED LINE
+  // The tracker compares the posted address with every entry, and a posted
+  // write keeps its tracker entry until it is done, so only entries of this
+  // table can match among the posted ones.
+  wire    [TRK_N-1:0] newest_match = posted_reg & newest_reg & trk_mw_match;
+  wire                newest_hit = |newest_match;
+  reg     [TRK_W-1:0] newest_index;
+  integer             i;
+  integer             ie;
+  integer             ig;
+  integer             it;
+  integer             iw;
   always @(*) begin
-    newest_hit   = 1'b0;
     newest_index = {TRK_W{1'b0}};
     for (i = 0; i < TRK_N; i = i + 1) begin
-      newest_match[i] = posted_reg[i] && newest_reg[i] && (line_addr_reg[i] == trk_mw_addr);
       if (newest_match[i]) begin
-        newest_hit   = 1'b1;
         newest_index = i[TRK_W-1:0];
       end
     end
@@ -219,7 +219,41 @@ module mhn_mi_write (
   );
 
   wire queue_room = (aw_queue_count_reg <= 2'd1) && (w_queue_count_reg <= 3'd2);
-  assign grant_go = grant_any && !read_busy_reg && id_avail && queue_room;
+  assign grant_go = grant_any && !read_busy_reg && id_avail && queue_room && !trk_mw_valid;
+
+  // LINE ADDRESSES
+  // Written on post and read on grant, so a grant waits in a cycle with a post.
+  wire                   address_read = grant_go;
+  wire [`MHN_LINE_W-1:0] address_rdata;
+  reg                    address_return_reg;
+  reg  [`MHN_LINE_W-1:0] read_line_reg;
+
+  mhn_ram_sp #(
+      .WIDTH (`MHN_LINE_W),
+      .DEPTH (TRK_N),
+      .ADDR_W(TRK_W)
+  ) u_address_table (
+      .clk  (clk),
+      .en   (trk_mw_valid || address_read),
+      .we   (trk_mw_valid),
+      .addr (trk_mw_valid ? trk_mw_trk : grant_index),
+      .wdata(trk_mw_addr),
+      .rdata(address_rdata)
+  );
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      address_return_reg <= 1'b0;
+    end else begin
+      address_return_reg <= address_read;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (address_return_reg) begin
+      read_line_reg <= address_rdata;
+    end
+  end
 
   // BUFFER READS
   // A refused probe read keeps the port until it is taken, so a write read
@@ -285,7 +319,6 @@ module mhn_mi_write (
         if (trk_mw_valid && (trk_mw_trk == it[TRK_W-1:0])) begin
           posted_reg[it]      <= 1'b1;
           write_state_reg[it] <= ST_WAIT;
-          line_addr_reg[it]   <= trk_mw_addr;
           poison_all_reg[it]  <= trk_mw_poison_all;
           owes_resp_reg[it]   <= trk_mw_owes_resp;
           older_valid_reg[it] <= post_older_valid;
@@ -410,8 +443,10 @@ module mhn_mi_write (
 
   always @(posedge clk) begin
     if (grant_go) begin
-      id_trk_reg[id_pick]  <= grant_index;
-      id_line_reg[id_pick] <= line_addr_reg[grant_index];
+      id_trk_reg[id_pick] <= grant_index;
+    end
+    if (push_go) begin
+      id_line_reg[read_id_reg] <= read_line_reg;
     end
   end
 
@@ -428,7 +463,7 @@ module mhn_mi_write (
   always @(posedge clk) begin
     if (push_go) begin
       aw_queue_id_reg[aw_queue_write_ptr_reg]   <= read_id_reg;
-      aw_queue_line_reg[aw_queue_write_ptr_reg] <= line_addr_reg[read_trk_reg];
+      aw_queue_line_reg[aw_queue_write_ptr_reg] <= read_line_reg;
       w_queue_reg[w_queue_write_ptr_reg]        <= {line_data_reg[0], wstrb0, wuser0, 1'b0};
       w_queue_reg[w_queue_write_ptr_reg+1'b1]   <= {line_data_reg[1], wstrb1, wuser1, 1'b1};
     end

@@ -232,6 +232,7 @@ module mhn_slice (
   wire [`MHN_LINE_W-1:0]            trk_mw_addr;
   wire                              trk_mw_poison_all;
   wire                              trk_mw_owes_resp;
+  wire [`MHN_TRK_N-1:0]             trk_mw_match;
   wire                              mi_mw_done_valid;
   wire [`MHN_TRK_W-1:0]             mi_mw_done_trk;
   wire [1:0]                        mi_mw_done_err;
@@ -499,6 +500,7 @@ module mhn_slice (
       .trk_mw_addr              (trk_mw_addr),
       .trk_mw_poison_all        (trk_mw_poison_all),
       .trk_mw_owes_resp         (trk_mw_owes_resp),
+      .trk_mw_match             (trk_mw_match),
       .mi_mw_done_valid         (mi_mw_done_valid),
       .mi_mw_done_trk           (mi_mw_done_trk),
       .mi_mw_done_err           (mi_mw_done_err),
@@ -874,6 +876,7 @@ module mhn_slice (
       .trk_mw_addr         (trk_mw_addr),
       .trk_mw_poison_all   (trk_mw_poison_all),
       .trk_mw_owes_resp    (trk_mw_owes_resp),
+      .trk_mw_match        (trk_mw_match),
       .mi_mw_done_valid    (mi_mw_done_valid),
       .mi_mw_done_trk      (mi_mw_done_trk),
       .mi_mw_done_err      (mi_mw_done_err),

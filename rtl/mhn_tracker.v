@@ -125,6 +125,7 @@ module mhn_tracker (
     output wire [           `MHN_LINE_W-1:0] trk_mw_addr,
     output wire                              trk_mw_poison_all,
     output wire                              trk_mw_owes_resp,
+    output wire [            `MHN_TRK_N-1:0] trk_mw_match,
     input  wire                              mi_mw_done_valid,
     input  wire [            `MHN_TRK_W-1:0] mi_mw_done_trk,
     input  wire [                       1:0] mi_mw_done_err,
@@ -409,6 +410,8 @@ module mhn_tracker (
       .post_match  (cam_post),
       .set_match   (cam_set)
   );
+
+  assign trk_mw_match = cam_post;
 
   // STASHEE TXNID
   // Taken from the DBID of the accepted DataPull answer and qualified by

@@ -42,6 +42,7 @@ module tb_mem_if;
   logic [  `MHN_LINE_W-1:0] trk_mw_addr = 0;
   logic                     trk_mw_poison_all = 0;
   logic                     trk_mw_owes_resp = 0;
+  logic [   `MHN_TRK_N-1:0] trk_mw_match = 0;
   logic                     mi_mw_done_valid;
   logic [   `MHN_TRK_W-1:0] mi_mw_done_trk;
   logic [              1:0] mi_mw_done_err;
@@ -138,6 +139,7 @@ module tb_mem_if;
       .trk_mw_addr(trk_mw_addr),
       .trk_mw_poison_all(trk_mw_poison_all),
       .trk_mw_owes_resp(trk_mw_owes_resp),
+      .trk_mw_match(trk_mw_match),
       .mi_mw_done_valid(mi_mw_done_valid),
       .mi_mw_done_trk(mi_mw_done_trk),
       .mi_mw_done_err(mi_mw_done_err),
@@ -542,8 +544,10 @@ module tb_mem_if;
   always @(posedge clk) begin
     if (rst_n) begin
       if (mi_mr_done_valid) mr_done_q.push_back('{mi_mr_done_trk, mi_mr_done_err, mi_mr_done_sent});
-      if (mi_mw_done_valid)
+      if (mi_mw_done_valid) begin
         mw_done_q.push_back('{mi_mw_done_trk, mi_mw_done_err, mi_mw_done_cancelled});
+        entry_line.delete(int'(mi_mw_done_trk));
+      end
       if (mi_flt_valid) flt_q.push_back(mi_flt);
       if (db_flt_valid) flt_q.push_back(db_flt);
       if (db_ds_done_valid) ds_done_q.push_back(db_ds_done_trk);
@@ -579,8 +583,16 @@ module tb_mem_if;
     trk_mr_valid = 0;
   endtask
 
+  // Tracker CAM stand-in: every entry holding the posted line matches, the
+  // posting entry included. Entries with no posted write match at random, as
+  // other tracker entries of the line would.
+  longint entry_line[int];
+
   task automatic mw(input int trk, input longint line, input bit pall, input bit owes);
     @(negedge clk);
+    entry_line[trk] = line;
+    for (int i = 0; i < `MHN_TRK_N; i++)
+      trk_mw_match[i] = entry_line.exists(i) ? (entry_line[i] == line) : 1'($urandom);
     trk_mw_valid = 1;
     trk_mw_trk = 7'(trk);
     trk_mw_addr = 42'(line);
@@ -588,6 +600,7 @@ module tb_mem_if;
     trk_mw_owes_resp = owes;
     @(negedge clk);
     trk_mw_valid = 0;
+    trk_mw_match = '0;
   endtask
 
   task automatic ds(input int trk, input int line, input logic [1:0] beats, input int txn);
@@ -1062,6 +1075,7 @@ module tb_mem_if;
     rd_id_out = '{default: 0};
     wr_id_out = '{default: 0};
     wr_line_out.delete();
+    entry_line.delete();
     w_beat = 0;
     tick(4);
     out_q.delete();
