@@ -12,8 +12,7 @@ module mhn_atomic_alu (
     input  wire [              5:0] trk_at_offset,
     input  wire [              2:0] trk_at_size,
     input  wire                     db_din_valid,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Only TxnID, DataID, data and poison of an operand beat are used.
+    /* verilator lint_off UNUSEDSIGNAL */  // only TxnID, DataID, data and poison of an operand beat
     input  wire [   `MHN_DAT_W-1:0] db_din_flit,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire                     trk_din_take,
@@ -229,16 +228,14 @@ module mhn_atomic_alu (
   wire [4:0] half_bytes = window_bytes[5:1];
   wire [4:0] swap_lane = lane ^ half_bytes;
   wire [4:0] window_lane = lane & ~(window_bytes[4:0] - 5'd1);
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Only the 64-bit chunk index of the last byte is needed.
+  /* verilator lint_off UNUSEDSIGNAL */  // only the 64-bit chunk index of the last byte is used
   wire [4:0] window_last = window_lane + (window_bytes[4:0] - 5'd1);
   wire [4:0] line_last = lane + value_bytes_minus_one;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [DATA_W-1:0] current_operand = slot_operand_reg[current_slot_reg*DATA_W+:DATA_W];
   wire [POISON_W-1:0] current_operand_poison = slot_operand_poison_reg[current_slot_reg*POISON_W+:POISON_W];
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  // A value is at most 16 bytes, so only the low half of each shift is used.
+  /* verilator lint_off UNUSEDSIGNAL */  // a value is at most 16 bytes, so only the low half is used
   wire [DATA_W-1:0] old_shift = old_beat_reg >> {lane, 3'b000};
   wire [DATA_W-1:0] operand_shift = current_operand >> {lane, 3'b000};
   wire [DATA_W-1:0] swap_shift = current_operand >> {swap_lane, 3'b000};

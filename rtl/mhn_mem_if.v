@@ -86,8 +86,7 @@ module mhn_mem_if (
     input  wire [`MHN_AXI_ID_W-1:0] m_axi_rid,
     input  wire [  `MHN_DATA_W-1:0] m_axi_rdata,
     input  wire [              1:0] m_axi_rresp,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // The burst is always two beats and the beat count per ID ends it; rlast is only checked.
+    /* verilator lint_off UNUSEDSIGNAL */  // the beat count per ID ends a burst, so RLAST is only checked
     input  wire                     m_axi_rlast,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [`MHN_POISON_W-1:0] m_axi_ruser,
