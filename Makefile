@@ -2,6 +2,7 @@
 
 TOP      := mhn_slice
 RTL_F    := rtl/mhn_slice.f
+RAM_F    := dv/ram/ram_models.f
 BUILD    := build
 export TMPDIR ?= /tmp
 
@@ -13,10 +14,10 @@ ci: lint elab test
 lint: lint-verilator lint-slang
 
 lint-verilator:
-	verilator --lint-only -Wall -Irtl -f $(RTL_F) --top-module $(TOP)
+	verilator --lint-only -Wall -Irtl -f $(RTL_F) -f $(RAM_F) --top-module $(TOP)
 
 lint-slang:
-	slang -q -Irtl -f $(RTL_F) --top $(TOP)
+	slang -q -Irtl -f $(RTL_F) -f $(RAM_F) --top $(TOP)
 
 # ELABORATION
 elab:

@@ -3,6 +3,7 @@
 
 SIM_DIR       := build/sim
 SIM_RTL_F     ?= rtl/mhn_slice.f
+SIM_RAM_F     ?= dv/ram/ram_models.f
 SIM_JOBS      ?= $(shell nproc)
 SIM_REF       ?= 1
 SIM_REF_SRCS  ?= dv/model/mhn_ref_pkg.sv dv/model/mhn_ref_checker.sv
@@ -28,10 +29,11 @@ endif
 
 sim-build: $(SIM_BIN)
 
-$(SIM_BIN): $(SIM_TB_DEPS) $(SIM_RTL_F) $(shell cat $(SIM_RTL_F) 2>/dev/null) rtl/mhn_defs.vh
+$(SIM_BIN): $(SIM_TB_DEPS) $(SIM_RTL_F) $(SIM_RAM_F) $(shell cat $(SIM_RTL_F) $(SIM_RAM_F) 2>/dev/null) \
+		rtl/mhn_defs.vh
 	mkdir -p $(SIM_DIR)/obj
 	verilator $(SIM_VFLAGS) --top-module mhn_tb_top -Mdir $(SIM_DIR)/obj -o mhn_tb_top \
-		-f $(SIM_RTL_F) $(SIM_EXTRA) $(SIM_TB_SRCS) > $(SIM_DIR)/build.log 2>&1 \
+		-f $(SIM_RTL_F) -f $(SIM_RAM_F) $(SIM_EXTRA) $(SIM_TB_SRCS) > $(SIM_DIR)/build.log 2>&1 \
 		|| { tail -40 $(SIM_DIR)/build.log; exit 1; }
 
 test-top: $(SIM_BIN)

@@ -39,6 +39,7 @@ module mhn_db_dat_out (
   localparam integer SEND_W = `MHN_TRK_W + 2 + `MHN_NID_W + `MHN_TXN_W + `MHN_DAT_OP_W +
       `MHN_ST_W + 2;
   localparam integer HDR_W = SEND_W - `MHN_TRK_W - 2;
+  localparam integer TABLE_W = 64;
   localparam integer SQ_N = `MHN_TRK_N;
   localparam integer SQ_W = `MHN_TRK_W;
   localparam integer STAGE_N = 3;
@@ -94,18 +95,20 @@ module mhn_db_dat_out (
   assign table_we   = push;
   assign table_addr = push ? trk_ds_trk : sq_head;
 
-  mhn_ram_sp #(
-      .WIDTH (SEND_W),
-      .DEPTH (SQ_N),
-      .ADDR_W(SQ_W)
-  ) u_send_table (
+  /* verilator lint_off UNUSEDSIGNAL */  // bits above SEND_W of the macro row are padding
+  wire [TABLE_W-1:0] table_rdata_wide;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  mhn_ram_128x64 u_send_table (
       .clk  (clk),
       .en   (table_en),
       .we   (table_we),
       .addr (table_addr),
-      .wdata(ds_record),
-      .rdata(table_rdata)
+      .wdata({{(TABLE_W - SEND_W) {1'b0}}, ds_record}),
+      .rdata(table_rdata_wide)
   );
+
+  assign table_rdata = table_rdata_wide[SEND_W-1:0];
 
   always @(*) begin
     sq_rd_ptr_next = sq_rd_ptr_reg;

@@ -8,6 +8,9 @@ rtl/mhn_mem_if.v
 rtl/mhn_mi_read.v
 rtl/mhn_mi_write.v
 rtl/mhn_proto_engine.v
+rtl/mhn_ram_128x64.v
+rtl/mhn_ram_256x256.v
+rtl/mhn_ram_64x256.v
 rtl/mhn_ram_sp.v
 rtl/mhn_req_credit.v
 rtl/mhn_req_decode.v
@@ -25,6 +28,7 @@ rtl/mhn_sf_release.v
 rtl/mhn_sf_resolve.v
 rtl/mhn_sf_row_update.v
 rtl/mhn_sf_wq.v
+rtl/mhn_sf_bank_ram.v
 rtl/mhn_snoop_engine.v
 rtl/mhn_snoop_filter.v
 rtl/mhn_stash_unit.v

@@ -203,11 +203,7 @@ module mhn_snoop_filter (
       assign addr_here = !init_done_reg ? init_row_reg :
           read_here ? l1_set[`MHN_SF_SET_ROW] : wq_drain_row;
 
-      mhn_ram_sp #(
-          .WIDTH (RamW),
-          .DEPTH (1 << RowW),
-          .ADDR_W(RowW)
-      ) u_bank (
+      mhn_sf_bank_ram u_bank (
           .clk  (clk),
           .en   (read_here || write_here),
           .we   (write_here),

@@ -1,5 +1,5 @@
 # Whole-design elaboration check: no latch, loop, undriven or multiply driven net.
-yosys read_slang -I rtl -f rtl/mhn_slice.f --top mhn_slice
+yosys read_slang -I rtl -f rtl/mhn_slice.f -f dv/ram/ram_models.f --top mhn_slice
 yosys hierarchy -check -top mhn_slice
 yosys proc
 yosys flatten

@@ -8,16 +8,18 @@ UNIT_FLAGS := --binary --timing --assert -j 0 --x-assign unique --x-initial uniq
 UNIT_SVA   := $(wildcard dv/sva/*.sv)
 
 unit_rtl_tracker      := $(wildcard rtl/mhn_tracker*.v) rtl/mhn_proto_engine.v rtl/mhn_stash_unit.v
-unit_rtl_snoop_filter := rtl/mhn_ram_sp.v $(wildcard rtl/mhn_sf_*.v) rtl/mhn_snoop_filter.v
+unit_rtl_snoop_filter := rtl/mhn_ram_256x256.v $(wildcard rtl/mhn_sf_*.v) rtl/mhn_snoop_filter.v \
+	dv/ram/fakeram7_256x256.v
 unit_rtl_snoop_engine := $(wildcard rtl/mhn_se_*.v) rtl/mhn_snoop_engine.v
 unit_rtl_mem_if       := rtl/mhn_ram_sp.v $(wildcard rtl/mhn_mi_*.v) rtl/mhn_mem_if.v \
-	rtl/mhn_data_buffer.v rtl/mhn_db_dat_out.v
+	rtl/mhn_data_buffer.v $(wildcard rtl/mhn_db_*.v) rtl/mhn_ram_64x256.v rtl/mhn_ram_128x64.v \
+	dv/ram/fakeram7_64x256.v dv/ram/fakeram7_128x64.v
 
 .PHONY: test-unit
 .PRECIOUS: $(UNIT_DIR)/%/tb
 
 .SECONDEXPANSION:
-$(UNIT_DIR)/%/tb: dv/unit/%/tb_$$*.sv $(UNIT_SVA) rtl/mhn_defs.vh $(wildcard rtl/*.v)
+$(UNIT_DIR)/%/tb: dv/unit/%/tb_$$*.sv $(UNIT_SVA) rtl/mhn_defs.vh $(wildcard rtl/*.v dv/ram/*.v)
 	mkdir -p $(UNIT_DIR)/$*
 	verilator $(UNIT_FLAGS) --top-module tb_$* -Mdir $(UNIT_DIR)/$*/obj -o ../tb \
 		$(unit_rtl_$*) $(UNIT_SVA) $< > $(UNIT_DIR)/$*/build.log 2>&1 \

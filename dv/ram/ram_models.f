@@ -1,0 +1,3 @@
+dv/ram/fakeram7_64x256.v
+dv/ram/fakeram7_256x256.v
+dv/ram/fakeram7_128x64.v
