@@ -81,7 +81,10 @@ The snoop-response lane (``s_rsp_snp``) carries SnpResp and SnpRespFwded,
 with or without DataPull. The interconnect steers each RSP flit to its lane
 by opcode, so a CompAck and a snoop answer from one node may arrive in
 either order. A flit on the wrong lane, or with an opcode neither lane
-carries, is logged as WRONG_LANE and dropped.
+carries, is logged as WRONG_LANE and dropped. The lane is checked before
+anything else about the flit, so such a flit is WRONG_LANE whatever its
+source, including an unknown or a quarantined one, and it gets no other
+record.
 
 .. list-table::
    :header-rows: 1
@@ -1839,7 +1842,7 @@ counter, which drives quarantine. Every fault adds to CLASS_COUNT.
    * - 9
      - UNEXP_RSP
      - RSP that no tracker expects: TxnID of no active entry, wrong phase,
-       wrong source, or an opcode a requester never sends to the home
+       or wrong source
      - dropped
      - yes
      - RSP

@@ -1,4 +1,4 @@
-// RSP input queue with its link credit grants.
+// RSP input queue of the snoop-response lane with its link credit grants.
 
 `include "mhn_defs.vh"
 
@@ -6,9 +6,9 @@ module mhn_se_rsp_queue (
     input  wire                  clk,
     input  wire                  rst_n,
     input  wire                  sf_init_done,
-    input  wire                  s_rsp_flitv,
-    input  wire [`MHN_RSP_W-1:0] s_rsp_flit,
-    output wire                  s_rsp_lcrdv,
+    input  wire                  s_rsp_snp_flitv,
+    input  wire [`MHN_RSP_W-1:0] s_rsp_snp_flit,
+    output wire                  s_rsp_snp_lcrdv,
     input  wire [ `MHN_TO_W-1:0] now,
     input  wire                  pop,
     output wire                  head_valid,
@@ -16,7 +16,7 @@ module mhn_se_rsp_queue (
     output wire [ `MHN_TO_W-1:0] head_time
 );
 
-  localparam integer DEPTH = `MHN_RSP_IN_CRD;
+  localparam integer DEPTH = `MHN_SNPRSP_IN_CRD;
   localparam integer PTR_W = 3;
   localparam integer CNT_W = 4;
 
@@ -36,7 +36,7 @@ module mhn_se_rsp_queue (
 
   // A flit that arrives without a granted credit is dropped here, so the queue
   // can never overflow; the bound checker flags it.
-  wire                     push = s_rsp_flitv && (granted_reg != {CNT_W{1'b0}});
+  wire                     push = s_rsp_snp_flitv && (granted_reg != {CNT_W{1'b0}});
   wire                     do_pop = pop && (count_reg != {CNT_W{1'b0}});
   wire    [     CNT_W-1:0] free = DEPTH[CNT_W-1:0] - count_reg - granted_reg;
   wire                     grant = sf_init_done && (free != {CNT_W{1'b0}});
@@ -72,13 +72,13 @@ module mhn_se_rsp_queue (
   always @(posedge clk) begin
     for (idx1 = 0; idx1 < DEPTH; idx1 = idx1 + 1) begin
       if (push && (wr_ptr_reg == idx1[PTR_W-1:0])) begin
-        slot_reg[idx1] <= s_rsp_flit;
+        slot_reg[idx1] <= s_rsp_snp_flit;
         time_reg[idx1] <= now;
       end
     end
   end
 
-  assign s_rsp_lcrdv = lcrdv_reg;
+  assign s_rsp_snp_lcrdv = lcrdv_reg;
   assign head_valid  = (count_reg != {CNT_W{1'b0}});
   assign head_flit   = slot_reg[rd_ptr_reg];
   assign head_time   = time_reg[rd_ptr_reg];

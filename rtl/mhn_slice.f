@@ -1,3 +1,4 @@
+rtl/mhn_ack_lane.v
 rtl/mhn_atomic_alu.v
 rtl/mhn_data_buffer.v
 rtl/mhn_db_dat_out.v

@@ -12,10 +12,14 @@ module mhn_slice (
     input  wire                        s_req_flitv,
     input  wire [`MHN_REQ_W-1:0]       s_req_flit,
     output wire                        s_req_lcrdv,
-    // RSP in
-    input  wire                        s_rsp_flitv,
-    input  wire [`MHN_RSP_W-1:0]       s_rsp_flit,
-    output wire                        s_rsp_lcrdv,
+    // RSP in, acknowledgement lane
+    input  wire                        s_rsp_ack_flitv,
+    input  wire [`MHN_RSP_W-1:0]       s_rsp_ack_flit,
+    output wire                        s_rsp_ack_lcrdv,
+    // RSP in, snoop-response lane
+    input  wire                        s_rsp_snp_flitv,
+    input  wire [`MHN_RSP_W-1:0]       s_rsp_snp_flit,
+    output wire                        s_rsp_snp_lcrdv,
     // DAT in
     input  wire                        s_dat_flitv,
     input  wire [`MHN_DAT_W-1:0]       s_dat_flit,
@@ -190,9 +194,13 @@ module mhn_slice (
   wire [`MHN_SNP_OP_W-1:0]          trk_snp_stash_opcode;
   wire [`MHN_REQ_OP_W-1:0]          trk_snp_req_opcode;
   wire [`MHN_TXN_W-1:0]             trk_snp_req_txn;
-  wire                              se_rin_valid;
-  wire [`MHN_RSP_W-1:0]             se_rin_flit;
+
+  // ACKNOWLEDGEMENT LANE
+  wire                              ack_rin_valid;
+  wire [`MHN_RSP_W-1:0]             ack_rin_flit;
   wire                              trk_rin_take;
+  wire                              ack_flt_valid;
+  wire [`MHN_FLT_W-1:0]             ack_flt;
 
   // DATA BUFFER
   wire                              db_din_valid;
@@ -463,8 +471,8 @@ module mhn_slice (
       .se_done_pull_txn         (se_done_pull_txn),
       .se_done_timeout          (se_done_timeout),
       .se_done_owner_lost       (se_done_owner_lost),
-      .se_rin_valid             (se_rin_valid),
-      .se_rin_flit              (se_rin_flit),
+      .se_rin_valid             (ack_rin_valid),
+      .se_rin_flit              (ack_rin_flit),
       .trk_rin_take             (trk_rin_take),
       .db_din_valid             (db_din_valid),
       .db_din_flit              (db_din_flit),
@@ -731,6 +739,21 @@ module mhn_slice (
       .trk_pz_ready             (trk_pz_ready)
   );
 
+  // ACKNOWLEDGEMENT LANE
+  mhn_ack_lane u_ack_lane (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .sf_init_done   (sf_init_done),
+      .s_rsp_ack_flitv(s_rsp_ack_flitv),
+      .s_rsp_ack_flit (s_rsp_ack_flit),
+      .s_rsp_ack_lcrdv(s_rsp_ack_lcrdv),
+      .ack_rin_valid  (ack_rin_valid),
+      .ack_rin_flit   (ack_rin_flit),
+      .trk_rin_take   (trk_rin_take),
+      .ack_flt_valid  (ack_flt_valid),
+      .ack_flt        (ack_flt)
+  );
+
   // SNOOP ENGINE
   mhn_snoop_engine u_snoop_engine (
       .clk                (clk),
@@ -741,9 +764,9 @@ module mhn_slice (
       .er_node_valid      (er_node_valid),
       .er_quarantined     (er_quarantined),
       .er_to_snp          (er_to_snp),
-      .s_rsp_flitv        (s_rsp_flitv),
-      .s_rsp_flit         (s_rsp_flit),
-      .s_rsp_lcrdv        (s_rsp_lcrdv),
+      .s_rsp_snp_flitv    (s_rsp_snp_flitv),
+      .s_rsp_snp_flit     (s_rsp_snp_flit),
+      .s_rsp_snp_lcrdv    (s_rsp_snp_lcrdv),
       .m_snp_flitv        (m_snp_flitv),
       .m_snp_flit         (m_snp_flit),
       .m_snp_lcrdv        (m_snp_lcrdv),
@@ -778,9 +801,6 @@ module mhn_slice (
       .se_done_pull_txn   (se_done_pull_txn),
       .se_done_timeout    (se_done_timeout),
       .se_done_owner_lost (se_done_owner_lost),
-      .se_rin_valid       (se_rin_valid),
-      .se_rin_flit        (se_rin_flit),
-      .trk_rin_take       (trk_rin_take),
       .db_din_valid       (db_din_valid),
       .db_din_flit        (db_din_flit),
       .se_din_take        (se_din_take),

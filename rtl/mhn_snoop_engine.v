@@ -11,9 +11,9 @@ module mhn_snoop_engine (
     input  wire [           `MHN_SLOT_N-1:0] er_node_valid,
     input  wire [           `MHN_SLOT_N-1:0] er_quarantined,
     input  wire [             `MHN_TO_W-1:0] er_to_snp,
-    input  wire                              s_rsp_flitv,
-    input  wire [            `MHN_RSP_W-1:0] s_rsp_flit,
-    output wire                              s_rsp_lcrdv,
+    input  wire                              s_rsp_snp_flitv,
+    input  wire [            `MHN_RSP_W-1:0] s_rsp_snp_flit,
+    output wire                              s_rsp_snp_lcrdv,
     output wire                              m_snp_flitv,
     output wire [            `MHN_SNP_W-1:0] m_snp_flit,
     input  wire                              m_snp_lcrdv,
@@ -48,15 +48,8 @@ module mhn_snoop_engine (
     output wire [            `MHN_TXN_W-1:0] se_done_pull_txn,
     output wire                              se_done_timeout,
     output wire                              se_done_owner_lost,
-    output wire                              se_rin_valid,
-    output wire [            `MHN_RSP_W-1:0] se_rin_flit,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // CompAcks belong to the tracker; only the bound checker looks at its take.
-    input  wire                              trk_rin_take,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  wire                              db_din_valid,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Only the header is read here; the data buffer takes the payload.
+    /* verilator lint_off UNUSEDSIGNAL */  // only the header is read, the data buffer keeps the payload
     input  wire [            `MHN_DAT_W-1:0] db_din_flit,
     /* verilator lint_on UNUSEDSIGNAL */
     output wire                              se_din_take,
@@ -97,28 +90,27 @@ module mhn_snoop_engine (
 
   // RSP INPUT
   wire                     rin_head_valid;
+  /* verilator lint_off UNUSEDSIGNAL */  // TgtID, RespErr, PCrdType and GRP mean nothing in a snoop answer
   wire    [`MHN_RSP_W-1:0] rin_flit;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire    [ `MHN_TO_W-1:0] rin_time;
   wire    [ `MHN_TO_W-1:0] now;
   wire                     fault_room;
   wire                     rin_show = rin_head_valid && fault_room;
 
   mhn_se_rsp_queue u_rsp_queue (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .sf_init_done(sf_init_done),
-      .s_rsp_flitv (s_rsp_flitv),
-      .s_rsp_flit  (s_rsp_flit),
-      .s_rsp_lcrdv (s_rsp_lcrdv),
-      .now         (now),
-      .pop         (rin_show),
-      .head_valid  (rin_head_valid),
-      .head_flit   (rin_flit),
-      .head_time   (rin_time)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .sf_init_done   (sf_init_done),
+      .s_rsp_snp_flitv(s_rsp_snp_flitv),
+      .s_rsp_snp_flit (s_rsp_snp_flit),
+      .s_rsp_snp_lcrdv(s_rsp_snp_lcrdv),
+      .now            (now),
+      .pop            (rin_show),
+      .head_valid     (rin_head_valid),
+      .head_flit      (rin_flit),
+      .head_time      (rin_time)
   );
-
-  assign se_rin_valid = rin_show;
-  assign se_rin_flit  = rin_flit;
 
   // SOURCE LOOKUP
   // The lowest valid slot whose NID matches names the source.
@@ -183,7 +175,6 @@ module mhn_snoop_engine (
   wire [ST_W-1:0] rsp_fwd_field = rin_flit[`MHN_RSP_FWDSTATE];
   wire rsp_fwded_op = (rsp_opcode == `MHN_RSP_SNP_RESP_FWDED);
   wire rsp_is_snoop = (rsp_opcode == `MHN_RSP_SNP_RESP) || rsp_fwded_op;
-  wire rsp_is_ack = (rsp_opcode == `MHN_RSP_COMP_ACK);
   wire rsp_caching = rsp_src_hit && !rsp_src_slot[SLOT_W-1];
   wire timer_fire;
   wire [CS_W-1:0] timer_slot;
@@ -277,8 +268,12 @@ module mhn_snoop_engine (
   // answer counts as a duplicate.
   wire dat_touch = dat_live && (dat_trk == rsp_trk) && (dat_cslot == rsp_cslot);
   wire rsp_open = rsp_waiting && !rsp_half && !dat_touch;
-  wire rsp_unknown = rin_show && !rsp_is_ack && !rsp_src_hit;
-  wire rsp_quar_flit = rin_show && !rsp_is_ack && rsp_quar;
+  // This lane carries snoop answers only. The lane check comes before the
+  // source lookup, so a CompAck or an unknown opcode here is WRONG_LANE from
+  // any source.
+  wire rsp_wrong_lane = rin_show && !rsp_is_snoop;
+  wire rsp_unknown = rin_show && rsp_is_snoop && !rsp_src_hit;
+  wire rsp_quar_flit = rin_show && rsp_is_snoop && rsp_quar;
   wire rsp_live = rin_show && rsp_is_snoop && rsp_src_hit && !rsp_quar;
   wire rsp_answer = rsp_live && rsp_target && rsp_open;
   wire rsp_accept = rsp_answer && rsp_allowed;
@@ -286,7 +281,6 @@ module mhn_snoop_engine (
   wire rsp_bad_pull = rsp_accept && rsp_pull_bad;
   wire rsp_dup = rsp_live && rsp_target && !rsp_open;
   wire rsp_stray = rsp_live && !rsp_target;
-  wire rsp_other = rin_show && !rsp_is_snoop && !rsp_is_ack && rsp_src_hit && !rsp_quar;
 
   // TIMEOUTS
   wire timer_expired;
@@ -509,7 +503,9 @@ module mhn_snoop_engine (
       dat_class = `MHN_FC_DIRTY_CLAIM;
     end
     rsp_class = `MHN_FC_UNEXP_RSP;
-    if (rsp_unknown) begin
+    if (rsp_wrong_lane) begin
+      rsp_class = `MHN_FC_WRONG_LANE;
+    end else if (rsp_unknown) begin
       rsp_class = `MHN_FC_UNKNOWN_SRC;
     end else if (rsp_quar_flit) begin
       rsp_class = `MHN_FC_QUARANTINED;
@@ -577,7 +573,7 @@ module mhn_snoop_engine (
   // does. The bound checker flags a head held for 32 cycles.
   wire                  dat_fault = dat_unknown || dat_quar_flit || dat_dup || dat_claim ||
       dat_mismatch || dat_bad_pull;
-  wire                  rsp_fault = rsp_unknown || rsp_quar_flit || rsp_stray || rsp_other ||
+  wire                  rsp_fault = rsp_wrong_lane || rsp_unknown || rsp_quar_flit || rsp_stray ||
       rsp_dup || rsp_claim || rsp_bad_pull;
   wire fault_head_valid;
   wire [`MHN_FLT_W-1:0] fault_head;

@@ -7,8 +7,8 @@ module mhn_snoop_engine_sva (
     input wire                    rst_n,
     input wire [  `MHN_NID_W-1:0] home_nid,
     input wire                    sf_init_done,
-    input wire                    s_rsp_flitv,
-    input wire                    s_rsp_lcrdv,
+    input wire                    s_rsp_snp_flitv,
+    input wire                    s_rsp_snp_lcrdv,
     input wire                    m_snp_flitv,
     input wire [  `MHN_SNP_W-1:0] m_snp_flit,
     input wire                    m_snp_lcrdv,
@@ -23,9 +23,6 @@ module mhn_snoop_engine_sva (
     input wire                    se_done_owner_lost,
     input wire                    se_done_pull,
     input wire [  `MHN_TXN_W-1:0] se_done_pull_txn,
-    input wire                    se_rin_valid,
-    input wire [  `MHN_RSP_W-1:0] se_rin_flit,
-    input wire                    trk_rin_take,
     input wire                    db_din_valid,
     input wire                    se_din_take,
     input wire                    se_din_write,
@@ -80,16 +77,15 @@ module mhn_snoop_engine_sva (
 
   // RSP INPUT CREDITS AND QUEUE
   a_rsp_credit_after_init :
-  assert property (@(posedge clk) disable iff (!rst_n) s_rsp_lcrdv |-> $past(sf_init_done));
+  assert property (@(posedge clk) disable iff (!rst_n) s_rsp_snp_lcrdv |-> $past(sf_init_done));
+  a_rsp_credit_not_in_reset :
+  assert property (@(posedge clk) !rst_n |=> !s_rsp_snp_lcrdv);
   a_rsp_flit_with_credit :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_rsp_flitv |-> u_rsp_queue.granted_reg != 0);
+      s_rsp_snp_flitv |-> u_rsp_queue.granted_reg != 0);
   a_rsp_queue_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
-      u_rsp_queue.count_reg + u_rsp_queue.granted_reg <= `MHN_RSP_IN_CRD);
-  a_rin_take :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      trk_rin_take |-> se_rin_valid && se_rin_flit[`MHN_RSP_OPCODE] == `MHN_RSP_COMP_ACK);
+      u_rsp_queue.count_reg + u_rsp_queue.granted_reg <= `MHN_SNPRSP_IN_CRD);
 
   // JOBS
   reg [`MHN_TRK_N-1:0] active_past;
@@ -148,7 +144,7 @@ module mhn_snoop_engine_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       se_flt_valid |-> se_flt[`MHN_FLT_CLASS] inside {`MHN_FC_UNKNOWN_SRC, `MHN_FC_QUARANTINED,
       `MHN_FC_UNEXP_RSP, `MHN_FC_DUP_SNPRESP, `MHN_FC_DIRTY_CLAIM, `MHN_FC_BAD_DATAPULL,
-      `MHN_FC_SNP_TIMEOUT});
+      `MHN_FC_SNP_TIMEOUT, `MHN_FC_WRONG_LANE});
 
   // The logging bound rests on the RSP head never waiting long for fault room.
   integer hold;

@@ -335,7 +335,7 @@ class mhn_env;
 
   // No transfer leaves the slice while its logic is in reset
   function void check_reset_quiet();
-    if (p.s_req_lcrdv || p.s_rsp_lcrdv || p.s_dat_lcrdv)
+    if (p.s_req_lcrdv || p.s_rsp_ack_lcrdv || p.s_rsp_snp_lcrdv || p.s_dat_lcrdv)
       mhn_log::error("input credit granted during reset");
     if (p.m_rsp_flitv || p.m_snp_flitv || p.m_dat_flitv) mhn_log::error("flit sent during reset");
     if (p.arvalid || p.awvalid || p.wvalid) mhn_log::error("AXI valid asserted during reset");

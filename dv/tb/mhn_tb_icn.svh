@@ -3,8 +3,10 @@ class mhn_ports;
   // driven into the slice
   bit s_req_flitv;
   req_flit_t s_req_flit;
-  bit s_rsp_flitv;
-  rsp_flit_t s_rsp_flit;
+  bit s_rsp_ack_flitv;
+  rsp_flit_t s_rsp_ack_flit;
+  bit s_rsp_snp_flitv;
+  rsp_flit_t s_rsp_snp_flit;
   bit s_dat_flitv;
   dat_flit_t s_dat_flit;
   bit m_rsp_lcrdv;
@@ -12,7 +14,8 @@ class mhn_ports;
   bit m_dat_lcrdv;
   // sampled from the slice
   bit s_req_lcrdv;
-  bit s_rsp_lcrdv;
+  bit s_rsp_ack_lcrdv;
+  bit s_rsp_snp_lcrdv;
   bit s_dat_lcrdv;
   bit m_rsp_flitv;
   rsp_flit_t m_rsp_flit;
@@ -68,25 +71,33 @@ endclass
 // INTERCONNECT
 // Routes flits by TgtID with a random delay per flit, keeps link credits in
 // both directions, and throttles the slice outputs by withholding credits.
+// The input links are indexed like the channels, except that RSP in has two
+// lanes: index CH_RSP is the acknowledgement lane and index LANE_SNPRSP (the
+// slot of SNP, which has no input link) is the snoop-response lane.
 class mhn_icn;
   mhn_env env;
   mhn_rng rng;
 
-  mhn_flit home_q[4][$];  // toward the slice, per channel
+  localparam int LANE_ACK = CH_RSP;
+  localparam int LANE_SNPRSP = CH_SNP;
+
+  mhn_flit home_q[4][$];  // toward the slice, per input link
   mhn_flit node_q[$];  // toward the nodes
   int last_ready[longint];
-  int crd_in[4];  // credits the slice has granted us, per input channel
+  int crd_in[4];  // credits the slice has granted us, per input link
   int crd_out[4];  // credits we granted the slice, per output channel
   int occupancy[4];
   int stall[4];
   bit hold_node[nid_t];  // flits to this node wait while set
   int hold_node_ch[nid_t];  // channel mask held
-  bit hold_home[4];  // flits toward the slice on this channel wait
+  bit hold_home[4];  // flits toward the slice on this input link wait
+  int lane_dly_min[4] = '{0, 0, 0, 0};  // added delay per input link
+  int lane_dly_max[4] = '{0, 0, 0, 0};
   int cur_born;  // port cycle of the flit being delivered
   nid_t rr_last;  // last source served on REQ in round robin
 
   // statistics
-  longint n_in[4];
+  longint n_in[4];  // per input link
   longint n_out[4];
   int first_credit_cycle[4];
   int reset_release_cycle;
@@ -126,18 +137,41 @@ class mhn_icn;
     return rng.range(env.cfg.node_dly_min[ch], env.cfg.node_dly_max[ch]);
   endfunction
 
-  function void stamp(mhn_flit f, bit peer);
-    longint key = (longint'(f.ch) << 24) | (longint'(f.src) << 12) | longint'(f.tgt);
+  // Flits keep their order per source, target and link. The two RSP lanes
+  // are separate links, so a CompAck may overtake a snoop answer.
+  function void stamp(mhn_flit f, bit peer, int link);
+    longint key = (longint'(link) << 24) | (longint'(f.src) << 12) | longint'(f.tgt);
     f.born = mhn_log::cycle;
     f.ready = mhn_log::cycle + delay(f.to_home, f.ch, peer);
+    if (f.to_home && lane_dly_max[link] > 0)
+      f.ready += rng.range(lane_dly_min[link], lane_dly_max[link]);
     if (!env.cfg.reorder && last_ready.exists(key) && f.ready < last_ready[key])
       f.ready = last_ready[key];
     last_ready[key] = f.ready;
   endfunction
 
+  // The RSP lane that carries an opcode. Opcodes that neither lane carries
+  // go on the snoop-response lane, where the slice logs them.
+  function int rsp_lane(dat_flit_t bits);
+    rsp_t r = unpack_rsp(rsp_flit_t'(bits));
+    return (r.opcode == `MHN_RSP_COMP_ACK) ? LANE_ACK : LANE_SNPRSP;
+  endfunction
+
   // From a node, toward the slice or toward another node
   function void send(chan_e ch, dat_flit_t bits, nid_t src, nid_t tgt, bit to_home, int fault_id,
                      mhn_txn t);
+    send_on(ch, bits, src, tgt, to_home, fault_id, t, -1);
+  endfunction
+
+  // A faulty model puts an RSP flit on the lane that does not carry it
+  function void send_rsp_wrong_lane(dat_flit_t bits, nid_t src, nid_t tgt, int fault_id);
+    send_on(CH_RSP, bits, src, tgt, 1, fault_id, null,
+            (rsp_lane(bits) == LANE_ACK) ? LANE_SNPRSP : LANE_ACK);
+  endfunction
+
+  // link -1 steers RSP toward the slice by opcode
+  function void send_on(chan_e ch, dat_flit_t bits, nid_t src, nid_t tgt, bit to_home,
+                        int fault_id, mhn_txn t, int link);
     mhn_flit f = new;
     f.ch = ch;
     f.bits = bits;
@@ -150,8 +184,9 @@ class mhn_icn;
       mhn_log::error($sformatf("node %03h sends to %03h, not the home", src, tgt));
       return;
     end
-    stamp(f, !to_home);
-    if (to_home) home_q[ch].push_back(f);
+    if (link < 0) link = (to_home && ch == CH_RSP) ? rsp_lane(bits) : int'(ch);
+    stamp(f, !to_home, link);
+    if (to_home) home_q[link].push_back(f);
     else node_q.push_back(f);
   endfunction
 
@@ -167,20 +202,26 @@ class mhn_icn;
     v[CH_DAT] = p.m_dat_flitv;
     b[CH_DAT] = p.m_dat_flit;
     lc[CH_REQ] = p.s_req_lcrdv;
-    lc[CH_RSP] = p.s_rsp_lcrdv;
+    lc[LANE_ACK] = p.s_rsp_ack_lcrdv;
+    lc[LANE_SNPRSP] = p.s_rsp_snp_lcrdv;
     lc[CH_DAT] = p.s_dat_lcrdv;
 
     foreach (lc[c]) begin
       int lim;
-      if (c == CH_SNP || !lc[c]) continue;
-      lim = (c == CH_REQ) ? `MHN_REQ_IN_CRD : (c == CH_RSP) ? `MHN_RSP_IN_CRD : `MHN_DAT_IN_CRD;
+      if (!lc[c]) continue;
+      case (c)
+        CH_REQ: lim = `MHN_REQ_IN_CRD;
+        LANE_ACK: lim = `MHN_ACK_IN_CRD;
+        LANE_SNPRSP: lim = `MHN_SNPRSP_IN_CRD;
+        default: lim = `MHN_DAT_IN_CRD;
+      endcase
       if (first_credit_cycle[c] < 0) first_credit_cycle[c] = mhn_log::cycle;
       if (mhn_log::cycle - reset_release_cycle < env.cfg.init_cycles)
-        mhn_log::error($sformatf("input credit on channel %0d %0d cycles after reset, before the init sweep ends",
+        mhn_log::error($sformatf("input credit on link %0d %0d cycles after reset, before the init sweep ends",
                                  c, mhn_log::cycle - reset_release_cycle));
       crd_in[c]++;
       if (crd_in[c] > lim)
-        mhn_log::error($sformatf("slice granted %0d credits on input channel %0d, it has %0d slots",
+        mhn_log::error($sformatf("slice granted %0d credits on input link %0d, it has %0d slots",
                                  crd_in[c], c, lim));
     end
 
@@ -207,7 +248,7 @@ class mhn_icn;
       f.src = env.cfg.home_nid;
       f.tgt = tgt;
       f.to_home = 0;
-      stamp(f, 0);
+      stamp(f, 0, c);
       node_q.push_back(f);
       occupancy[c]++;
       env.on_slice_flit(f);
@@ -241,7 +282,7 @@ class mhn_icn;
     for (int c = CH_REQ; c <= CH_DAT; c++) begin
       int best = -1;
       pick[c] = null;
-      if (c == CH_SNP || crd_in[c] == 0 || hold_home[c]) continue;
+      if (crd_in[c] == 0 || hold_home[c]) continue;
       foreach (home_q[c][i]) begin
         if (home_q[c][i].ready > mhn_log::cycle) continue;
         if (best < 0 || home_q[c][i].seq < home_q[c][best].seq) best = i;
@@ -269,8 +310,10 @@ class mhn_icn;
     end
     p.s_req_flitv = pick[CH_REQ] != null;
     p.s_req_flit = (pick[CH_REQ] != null) ? req_flit_t'(pick[CH_REQ].bits) : '0;
-    p.s_rsp_flitv = pick[CH_RSP] != null;
-    p.s_rsp_flit = (pick[CH_RSP] != null) ? rsp_flit_t'(pick[CH_RSP].bits) : '0;
+    p.s_rsp_ack_flitv = pick[LANE_ACK] != null;
+    p.s_rsp_ack_flit = (pick[LANE_ACK] != null) ? rsp_flit_t'(pick[LANE_ACK].bits) : '0;
+    p.s_rsp_snp_flitv = pick[LANE_SNPRSP] != null;
+    p.s_rsp_snp_flit = (pick[LANE_SNPRSP] != null) ? rsp_flit_t'(pick[LANE_SNPRSP].bits) : '0;
     p.s_dat_flitv = pick[CH_DAT] != null;
     p.s_dat_flit = (pick[CH_DAT] != null) ? pick[CH_DAT].bits : '0;
 
@@ -299,10 +342,12 @@ class mhn_icn;
 
   function void idle_outputs(mhn_ports p);
     p.s_req_flitv = 0;
-    p.s_rsp_flitv = 0;
+    p.s_rsp_ack_flitv = 0;
+    p.s_rsp_snp_flitv = 0;
     p.s_dat_flitv = 0;
     p.s_req_flit = 0;
-    p.s_rsp_flit = 0;
+    p.s_rsp_ack_flit = 0;
+    p.s_rsp_snp_flit = 0;
     p.s_dat_flit = 0;
     p.m_rsp_lcrdv = 0;
     p.m_snp_lcrdv = 0;

@@ -34,17 +34,26 @@ package mhn_selftest_pkg;
     endfunction
 
     function void tick(mhn_ports p);
-      int lim[4] = '{`MHN_REQ_IN_CRD, `MHN_RSP_IN_CRD, 0, `MHN_DAT_IN_CRD};
+      int lim[4] = '{`MHN_REQ_IN_CRD, `MHN_ACK_IN_CRD, `MHN_SNPRSP_IN_CRD, `MHN_DAT_IN_CRD};
       // flits the interconnect drove in this cycle, each returns its slot
       if (p.s_req_flitv) begin
         got_req.push_back(unpack_req(p.s_req_flit));
         if (given[CH_REQ] == 0) mhn_log::error("REQ flit without a credit");
         given[CH_REQ]--;
       end
-      if (p.s_rsp_flitv) begin
-        got_rsp.push_back(unpack_rsp(p.s_rsp_flit));
-        if (given[CH_RSP] == 0) mhn_log::error("RSP flit without a credit");
-        given[CH_RSP]--;
+      if (p.s_rsp_ack_flitv) begin
+        rsp_t r = unpack_rsp(p.s_rsp_ack_flit);
+        got_rsp.push_back(r);
+        if (r.opcode != `MHN_RSP_COMP_ACK) mhn_log::error("RSP flit on the acknowledgement lane");
+        if (given[mhn_icn::LANE_ACK] == 0) mhn_log::error("RSP flit without an acknowledgement-lane credit");
+        given[mhn_icn::LANE_ACK]--;
+      end
+      if (p.s_rsp_snp_flitv) begin
+        rsp_t r = unpack_rsp(p.s_rsp_snp_flit);
+        got_rsp.push_back(r);
+        if (r.opcode == `MHN_RSP_COMP_ACK) mhn_log::error("CompAck on the snoop-response lane");
+        if (given[mhn_icn::LANE_SNPRSP] == 0) mhn_log::error("RSP flit without a snoop-response-lane credit");
+        given[mhn_icn::LANE_SNPRSP]--;
       end
       if (p.s_dat_flitv) begin
         got_dat.push_back(unpack_dat(p.s_dat_flit));
@@ -58,8 +67,10 @@ package mhn_selftest_pkg;
 
       p.s_req_lcrdv = given[CH_REQ] < lim[CH_REQ];
       if (p.s_req_lcrdv) given[CH_REQ]++;
-      p.s_rsp_lcrdv = given[CH_RSP] < lim[CH_RSP];
-      if (p.s_rsp_lcrdv) given[CH_RSP]++;
+      p.s_rsp_ack_lcrdv = given[mhn_icn::LANE_ACK] < lim[mhn_icn::LANE_ACK];
+      if (p.s_rsp_ack_lcrdv) given[mhn_icn::LANE_ACK]++;
+      p.s_rsp_snp_lcrdv = given[mhn_icn::LANE_SNPRSP] < lim[mhn_icn::LANE_SNPRSP];
+      if (p.s_rsp_snp_lcrdv) given[mhn_icn::LANE_SNPRSP]++;
       p.s_dat_lcrdv = given[CH_DAT] < lim[CH_DAT];
       if (p.s_dat_lcrdv) given[CH_DAT]++;
 

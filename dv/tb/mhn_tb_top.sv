@@ -20,9 +20,12 @@ module mhn_tb_top;
   bit s_req_flitv;
   bit [`MHN_REQ_W-1:0] s_req_flit;
   wire s_req_lcrdv;
-  bit s_rsp_flitv;
-  bit [`MHN_RSP_W-1:0] s_rsp_flit;
-  wire s_rsp_lcrdv;
+  bit s_rsp_ack_flitv;
+  bit [`MHN_RSP_W-1:0] s_rsp_ack_flit;
+  wire s_rsp_ack_lcrdv;
+  bit s_rsp_snp_flitv;
+  bit [`MHN_RSP_W-1:0] s_rsp_snp_flit;
+  wire s_rsp_snp_lcrdv;
   bit s_dat_flitv;
   bit [`MHN_DAT_W-1:0] s_dat_flit;
   wire s_dat_lcrdv;
@@ -94,9 +97,12 @@ module mhn_tb_top;
       .s_req_flitv(s_req_flitv),
       .s_req_flit(s_req_flit),
       .s_req_lcrdv(s_req_lcrdv),
-      .s_rsp_flitv(s_rsp_flitv),
-      .s_rsp_flit(s_rsp_flit),
-      .s_rsp_lcrdv(s_rsp_lcrdv),
+      .s_rsp_ack_flitv(s_rsp_ack_flitv),
+      .s_rsp_ack_flit(s_rsp_ack_flit),
+      .s_rsp_ack_lcrdv(s_rsp_ack_lcrdv),
+      .s_rsp_snp_flitv(s_rsp_snp_flitv),
+      .s_rsp_snp_flit(s_rsp_snp_flit),
+      .s_rsp_snp_lcrdv(s_rsp_snp_lcrdv),
       .s_dat_flitv(s_dat_flitv),
       .s_dat_flit(s_dat_flit),
       .s_dat_lcrdv(s_dat_lcrdv),
@@ -170,9 +176,12 @@ module mhn_tb_top;
       .s_req_flitv(s_req_flitv),
       .s_req_flit(s_req_flit),
       .s_req_lcrdv(s_req_lcrdv),
-      .s_rsp_flitv(s_rsp_flitv),
-      .s_rsp_flit(s_rsp_flit),
-      .s_rsp_lcrdv(s_rsp_lcrdv),
+      .s_rsp_ack_flitv(s_rsp_ack_flitv),
+      .s_rsp_ack_flit(s_rsp_ack_flit),
+      .s_rsp_ack_lcrdv(s_rsp_ack_lcrdv),
+      .s_rsp_snp_flitv(s_rsp_snp_flitv),
+      .s_rsp_snp_flit(s_rsp_snp_flit),
+      .s_rsp_snp_lcrdv(s_rsp_snp_lcrdv),
       .s_dat_flitv(s_dat_flitv),
       .s_dat_flit(s_dat_flit),
       .s_dat_lcrdv(s_dat_lcrdv),
@@ -253,7 +262,8 @@ module mhn_tb_top;
       p = env.p;
       mhn_log::cycle = int'(cycle);
       p.s_req_lcrdv = s_req_lcrdv;
-      p.s_rsp_lcrdv = s_rsp_lcrdv;
+      p.s_rsp_ack_lcrdv = s_rsp_ack_lcrdv;
+      p.s_rsp_snp_lcrdv = s_rsp_snp_lcrdv;
       p.s_dat_lcrdv = s_dat_lcrdv;
       p.m_rsp_flitv = m_rsp_flitv;
       p.m_rsp_flit = m_rsp_flit;
@@ -298,8 +308,10 @@ module mhn_tb_top;
 
       s_req_flitv <= p.s_req_flitv;
       s_req_flit <= p.s_req_flit;
-      s_rsp_flitv <= p.s_rsp_flitv;
-      s_rsp_flit <= p.s_rsp_flit;
+      s_rsp_ack_flitv <= p.s_rsp_ack_flitv;
+      s_rsp_ack_flit <= p.s_rsp_ack_flit;
+      s_rsp_snp_flitv <= p.s_rsp_snp_flitv;
+      s_rsp_snp_flit <= p.s_rsp_snp_flit;
       s_dat_flitv <= p.s_dat_flitv;
       s_dat_flit <= p.s_dat_flit;
       m_rsp_lcrdv <= p.m_rsp_lcrdv;

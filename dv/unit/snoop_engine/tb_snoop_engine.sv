@@ -28,9 +28,9 @@ module tb_snoop_engine;
   logic [           `MHN_SLOT_N-1:0] er_node_valid = 32'h7fff_ffff;
   logic [           `MHN_SLOT_N-1:0] er_quarantined = '0;
   logic [             `MHN_TO_W-1:0] er_to_snp = ToSnp;
-  logic                              s_rsp_flitv = 1'b0;
-  logic [            `MHN_RSP_W-1:0] s_rsp_flit = '0;
-  logic                              s_rsp_lcrdv;
+  logic                              s_rsp_snp_flitv = 1'b0;
+  logic [            `MHN_RSP_W-1:0] s_rsp_snp_flit = '0;
+  logic                              s_rsp_snp_lcrdv;
   logic                              m_snp_flitv;
   logic [            `MHN_SNP_W-1:0] m_snp_flit;
   logic                              m_snp_lcrdv = 1'b0;
@@ -65,9 +65,6 @@ module tb_snoop_engine;
   logic [            `MHN_TXN_W-1:0] se_done_pull_txn;
   logic                              se_done_timeout;
   logic                              se_done_owner_lost;
-  logic                              se_rin_valid;
-  logic [            `MHN_RSP_W-1:0] se_rin_flit;
-  logic                              trk_rin_take = 1'b0;
   logic                              db_din_valid = 1'b0;
   logic [            `MHN_DAT_W-1:0] db_din_flit = '0;
   logic                              se_din_take;
@@ -159,7 +156,7 @@ module tb_snoop_engine;
         dones.push_back('{se_done_trk, se_done_data, se_done_dirty, se_done_fwded,
                         se_done_fwd_state, se_done_pull, se_done_timeout, se_done_owner_lost, cyc,
                         se_done_pull_txn});
-      if (s_rsp_lcrdv) rsp_credits++;
+      if (s_rsp_snp_lcrdv) rsp_credits++;
       if (db_din_valid) begin
         check(se_din_take == dat_now.take && se_din_write == dat_now.write, $sformatf(
               "DAT beat tag %0d: take %0b write %0b, spec wants %0b %0b",
@@ -178,15 +175,15 @@ module tb_snoop_engine;
   // Inputs change on the falling edge. The RSP driver spends one credit a flit.
   rsp_item_t rsp_now;
   always @(negedge clk) begin
-    s_rsp_flitv  <= 1'b0;
+    s_rsp_snp_flitv  <= 1'b0;
     db_din_valid <= 1'b0;
     m_snp_lcrdv  <= 1'b0;
     if (rst_n) begin
       if (rsp_q.size() > 0 && rsp_credits > 0) begin
         rsp_now = rsp_q.pop_front();
         rsp_credits--;
-        s_rsp_flit  <= rsp_now.f;
-        s_rsp_flitv <= 1'b1;
+        s_rsp_snp_flit  <= rsp_now.f;
+        s_rsp_snp_flitv <= 1'b1;
         port_cycle[rsp_now.tag] = cyc;
       end
       if (dat_q.size() > 0) begin
@@ -491,9 +488,14 @@ module tb_snoop_engine;
     send_rsp(4, 14, `MHN_RSP_SNP_RESP, `MHN_ST_I);
     expect_fault(`MHN_FC_UNEXP_RSP, nid(4), 14, "answer after the job ended");
     send_rsp(9, 14, `MHN_RSP_COMP, `MHN_ST_I);
-    expect_fault(`MHN_FC_UNEXP_RSP, nid(9), 14, "opcode a requester never sends");
+    expect_fault(`MHN_FC_WRONG_LANE, nid(9), 14, "opcode neither lane carries");
+    check(last_flt[`MHN_FLT_OPCODE] == `MHN_RSP_COMP && !last_flt[`MHN_FLT_TRKV],
+          "wrong lane record: flit opcode, no tracker entry");
     send_rsp(9, 14, `MHN_RSP_COMP_ACK, `MHN_ST_I);
-    expect_no_fault("CompAck is left to the tracker");
+    expect_fault(`MHN_FC_WRONG_LANE, nid(9), 14, "CompAck on the snoop-response lane");
+    void'(push_rsp(rsp_flit(UnknownNid, 14, `MHN_RSP_COMP_ACK, `MHN_ST_I)));
+    expect_fault(`MHN_FC_WRONG_LANE, UnknownNid, 14, "lane checked before the source");
+    check(dones.size() == 0, "wrong-lane flits do not end the job");
 
     // DataPull on a non-stash snoop: logged, the rest of the answer counts
     issue(15, `MHN_SNP_CLEAN, 16'h0040, 16'h0040, 0, 0);
@@ -1428,7 +1430,7 @@ module tb_snoop_engine;
     @(negedge clk);
     sf_init_done = 1'b1;
     tick(12);
-    check(rsp_credits == `MHN_RSP_IN_CRD, $sformatf("%0d RSP credits granted", rsp_credits));
+    check(rsp_credits == `MHN_SNPRSP_IN_CRD, $sformatf("%0d RSP credits granted", rsp_credits));
     directed();
     fault_latency();
     random_run(20000, 9000);

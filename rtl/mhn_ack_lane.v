@@ -1,0 +1,107 @@
+// RSP input, acknowledgement lane: input queue, link credits and lane check.
+
+`include "mhn_defs.vh"
+
+module mhn_ack_lane (
+    input  wire                  clk,
+    input  wire                  rst_n,
+    input  wire                  sf_init_done,
+    input  wire                  s_rsp_ack_flitv,
+    input  wire [`MHN_RSP_W-1:0] s_rsp_ack_flit,
+    output wire                  s_rsp_ack_lcrdv,
+    output wire                  ack_rin_valid,
+    output wire [`MHN_RSP_W-1:0] ack_rin_flit,
+    /* verilator lint_off UNUSEDSIGNAL */  // read only by the bound checker
+    input  wire                  trk_rin_take,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire                  ack_flt_valid,
+    output wire [`MHN_FLT_W-1:0] ack_flt
+);
+
+  localparam integer DEPTH = `MHN_ACK_IN_CRD;
+  localparam integer PTR_W = 3;
+  localparam integer CNT_W = 4;
+
+  reg     [`MHN_RSP_W-1:0] slot_reg                                                 [0:DEPTH-1];
+  reg     [     PTR_W-1:0] wr_ptr_reg;
+  reg     [     PTR_W-1:0] rd_ptr_reg;
+  reg     [     CNT_W-1:0] count_reg;
+  reg     [     CNT_W-1:0] granted_reg;  // credits granted, flit not yet arrived
+  reg                      lcrdv_reg;
+
+  // A flit that arrives without a granted credit is dropped here, so the queue
+  // can never overflow. The bound checker flags it.
+  wire                     push = s_rsp_ack_flitv && (granted_reg != {CNT_W{1'b0}});
+  wire                     head_valid = (count_reg != {CNT_W{1'b0}});
+  wire    [     CNT_W-1:0] free = DEPTH[CNT_W-1:0] - count_reg - granted_reg;
+  wire                     grant = sf_init_done && (free != {CNT_W{1'b0}});
+  integer                  idx1;
+
+  // POINTERS AND CREDITS
+  // The head leaves every cycle, because the tracker either takes a CompAck
+  // or logs it, and anything else is logged here.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wr_ptr_reg  <= {PTR_W{1'b0}};
+      rd_ptr_reg  <= {PTR_W{1'b0}};
+      count_reg   <= {CNT_W{1'b0}};
+      granted_reg <= {CNT_W{1'b0}};
+      lcrdv_reg   <= 1'b0;
+    end else begin
+      wr_ptr_reg  <= wr_ptr_reg + {{(PTR_W - 1) {1'b0}}, push};
+      rd_ptr_reg  <= rd_ptr_reg + {{(PTR_W - 1) {1'b0}}, head_valid};
+      count_reg   <= count_reg + {{(CNT_W - 1) {1'b0}}, push} - {{(CNT_W - 1) {1'b0}}, head_valid};
+      granted_reg <= granted_reg + {{(CNT_W - 1) {1'b0}}, grant} - {{(CNT_W - 1) {1'b0}}, push};
+      lcrdv_reg   <= grant;
+    end
+  end
+
+  // STORAGE
+  always @(posedge clk) begin
+    for (idx1 = 0; idx1 < DEPTH; idx1 = idx1 + 1) begin
+      if (push && (wr_ptr_reg == idx1[PTR_W-1:0])) begin
+        slot_reg[idx1] <= s_rsp_ack_flit;
+      end
+    end
+  end
+
+  // LANE CHECK
+  wire [`MHN_RSP_W-1:0] head_flit = slot_reg[rd_ptr_reg];
+  wire head_ack = (head_flit[`MHN_RSP_OPCODE] == `MHN_RSP_COMP_ACK);
+  wire wrong_lane = head_valid && !head_ack;
+
+  assign ack_rin_valid = head_valid && head_ack;
+  assign ack_rin_flit  = head_flit;
+
+  // FAULT RECORD
+  reg flt_valid_reg;
+  reg [`MHN_FLT_W-1:0] flt_reg;
+  reg [`MHN_FLT_W-1:0] flt_next;
+
+  always @* begin
+    flt_next = {`MHN_FLT_W{1'b0}};
+    flt_next[`MHN_FLT_CLASS] = `MHN_FC_WRONG_LANE;
+    flt_next[`MHN_FLT_NID] = head_flit[`MHN_RSP_SRC];
+    flt_next[`MHN_FLT_TXN] = head_flit[`MHN_RSP_TXN];
+    flt_next[`MHN_FLT_OPCODE] = {
+      {(`MHN_REQ_OP_W - `MHN_RSP_OP_W) {1'b0}}, head_flit[`MHN_RSP_OPCODE]
+    };
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      flt_valid_reg <= 1'b0;
+      flt_reg       <= {`MHN_FLT_W{1'b0}};
+    end else begin
+      flt_valid_reg <= wrong_lane;
+      if (wrong_lane) begin
+        flt_reg <= flt_next;
+      end
+    end
+  end
+
+  assign s_rsp_ack_lcrdv = lcrdv_reg;
+  assign ack_flt_valid   = flt_valid_reg;
+  assign ack_flt         = flt_reg;
+
+endmodule
