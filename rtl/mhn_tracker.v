@@ -415,7 +415,7 @@ module mhn_tracker (
       .set_match   (set_match)
   );
 
-  assign trk_mw_match = cam_post;
+  assign trk_mw_match = post_match;
 
   // STASHEE TXNID
   // Taken from the DBID of the accepted DataPull answer and qualified by
