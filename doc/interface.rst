@@ -81,7 +81,8 @@ The snoop-response lane (``s_rsp_snp``) carries SnpResp and SnpRespFwded,
 with or without DataPull. The interconnect steers each RSP flit to its lane
 by opcode, so a CompAck and a snoop answer from one node may arrive in
 either order. A flit on the wrong lane, or with an opcode neither lane
-carries, is logged as WRONG_LANE and dropped.
+carries, is logged as WRONG_LANE and dropped. The lane is checked before
+anything else, so such a flit is WRONG_LANE whatever its source.
 
 .. list-table::
    :header-rows: 1
@@ -815,6 +816,7 @@ logged.
 #. SrcID matches no valid node-table slot: UNKNOWN_SRC. The Comp goes to
    the SrcID anyway.
 #. The source slot is quarantined: QUARANTINED.
+#. TgtID is not ``home_nid``: BAD_TGT.
 #. Opcode is reserved: BAD_OPCODE.
 #. Opcode is not allowed from the source's slot kind (table below):
    BAD_ATTR.
@@ -827,7 +829,7 @@ logged.
 #. AllowRetry is 0 and the source holds no unused protocol credit:
    NO_CREDIT.
 
-A credited request (AllowRetry 0) that fails checks 2 to 7 spends its credit.
+A credited request (AllowRetry 0) that fails checks 2 to 8 spends its credit.
 
 Per-opcode fields
 ~~~~~~~~~~~~~~~~~
@@ -1839,7 +1841,7 @@ counter, which drives quarantine. Every fault adds to CLASS_COUNT.
    * - 9
      - UNEXP_RSP
      - RSP that no tracker expects: TxnID of no active entry, wrong phase,
-       wrong source, or an opcode a requester never sends to the home
+       or wrong source
      - dropped
      - yes
      - RSP
