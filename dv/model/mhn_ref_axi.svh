@@ -208,6 +208,11 @@ function automatic void axi_r(int id, bit [255:0] data, bit [1:0] resp, bit last
   end
   if (a.t != null) begin
     a.t.ar_done = 1;
+    if (a.t.ptl_fill && !a.err) begin
+      rm_mask_t fill = ~a.t.sdk & L.memk;
+      a.t.sdata = rm_merge(a.t.sdata, L.mem, fill);
+      a.t.sdk |= fill;
+    end
     if (a.err) begin
       a.t.mem_err = 1;
       a.t.mem_err_code = (a.t.mem_beat_err[0] == `MHN_ERR_NDERR || a.t.mem_beat_err[1] == `MHN_ERR_NDERR) ?
@@ -279,6 +284,22 @@ function automatic void match_write(rm_axw w);
     if (v.rewrite && w.strb != '1) continue;
     best = v;
     break;
+  end
+  // Two posted lines with equal bytes cannot be told apart, so an earlier
+  // write may already have covered the newest one. Writing its value again
+  // leaves memory as it must end and is accepted.
+  if (best == null && L.wq.size() != 0 && L.wq[$].covered && !L.wq[$].any_data && !L.wq[$].rewrite) begin
+    rm_wver v = L.wq[$];
+    if ((w.strb & v.need) == v.need && rm_diff(w.d, v.d, w.strb & v.k) == 0 &&
+        ((w.p ^ v.p[7:0]) & full & v.p[15:8]) == 0 && (w.strb & ~v.k) == 0) begin
+      L.mem = rm_merge(L.mem, w.d, w.strb);
+      L.memk |= w.strb;
+      for (int c = 0; c < 8; c++) if (full[c]) begin
+        L.memp[c]   = w.p[c];
+        L.memp[8+c] = 1;
+      end
+      return;
+    end
   end
   if (best == null && L.own_v && quar[L.own] && w.strb == '1 && w.p == '1) begin
     // eviction of a line owned by a quarantined node: no snoop shows it

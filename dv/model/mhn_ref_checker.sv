@@ -9,6 +9,9 @@
 // Plusarg +MHN_REF_TRACE prints every message and predicted fault. Each
 // failure is a $error, so runs that must see them all need
 // +verilator+error+limit+N.
+// RSP input binds either as one link (s_rsp_*) or as the acknowledgement
+// and snoop-response lanes (s_rsp_ack_*, s_rsp_snp_*). The ports left
+// unbound read 0 through their defaults.
 module mhn_ref_checker (
     input wire                       clk,
     input wire                       rst_n,
@@ -17,9 +20,15 @@ module mhn_ref_checker (
     input wire                       s_req_flitv,
     input wire [     `MHN_REQ_W-1:0] s_req_flit,
     input wire                       s_req_lcrdv,
-    input wire                       s_rsp_flitv,
-    input wire [     `MHN_RSP_W-1:0] s_rsp_flit,
-    input wire                       s_rsp_lcrdv,
+    input wire                       s_rsp_flitv = 1'b0,
+    input wire [     `MHN_RSP_W-1:0] s_rsp_flit = '0,
+    input wire                       s_rsp_lcrdv = 1'b0,
+    input wire                       s_rsp_ack_flitv = 1'b0,
+    input wire [     `MHN_RSP_W-1:0] s_rsp_ack_flit = '0,
+    input wire                       s_rsp_ack_lcrdv = 1'b0,
+    input wire                       s_rsp_snp_flitv = 1'b0,
+    input wire [     `MHN_RSP_W-1:0] s_rsp_snp_flit = '0,
+    input wire                       s_rsp_snp_lcrdv = 1'b0,
     input wire                       s_dat_flitv,
     input wire [     `MHN_DAT_W-1:0] s_dat_flit,
     input wire                       s_dat_lcrdv,
@@ -97,6 +106,7 @@ module mhn_ref_checker (
     default input #1step;
     input rst_n, home_nid, slice_id, cycle;
     input s_req_flitv, s_req_flit, s_req_lcrdv, s_rsp_flitv, s_rsp_flit, s_rsp_lcrdv;
+    input s_rsp_ack_flitv, s_rsp_ack_flit, s_rsp_ack_lcrdv, s_rsp_snp_flitv, s_rsp_snp_flit, s_rsp_snp_lcrdv;
     input s_dat_flitv, s_dat_flit, s_dat_lcrdv, m_rsp_flitv, m_rsp_flit, m_rsp_lcrdv;
     input m_snp_flitv, m_snp_flit, m_snp_lcrdv, m_dat_flitv, m_dat_flit, m_dat_lcrdv;
     input m_axi_awvalid, m_axi_awready, m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize;
@@ -121,6 +131,12 @@ module mhn_ref_checker (
     pv.s_rsp_flitv = cb.s_rsp_flitv;
     pv.s_rsp_flit = cb.s_rsp_flit;
     pv.s_rsp_lcrdv = cb.s_rsp_lcrdv;
+    pv.s_rsp_ack_flitv = cb.s_rsp_ack_flitv;
+    pv.s_rsp_ack_flit = cb.s_rsp_ack_flit;
+    pv.s_rsp_ack_lcrdv = cb.s_rsp_ack_lcrdv;
+    pv.s_rsp_snp_flitv = cb.s_rsp_snp_flitv;
+    pv.s_rsp_snp_flit = cb.s_rsp_snp_flit;
+    pv.s_rsp_snp_lcrdv = cb.s_rsp_snp_lcrdv;
     pv.s_dat_flitv = cb.s_dat_flitv;
     pv.s_dat_flit = cb.s_dat_flit;
     pv.s_dat_lcrdv = cb.s_dat_lcrdv;

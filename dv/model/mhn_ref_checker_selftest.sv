@@ -30,6 +30,12 @@ module mhn_ref_checker_selftest;
       .s_rsp_flitv  (v.s_rsp_flitv),
       .s_rsp_flit   (v.s_rsp_flit),
       .s_rsp_lcrdv  (v.s_rsp_lcrdv),
+      .s_rsp_ack_flitv(v.s_rsp_ack_flitv),
+      .s_rsp_ack_flit (v.s_rsp_ack_flit),
+      .s_rsp_ack_lcrdv(v.s_rsp_ack_lcrdv),
+      .s_rsp_snp_flitv(v.s_rsp_snp_flitv),
+      .s_rsp_snp_flit (v.s_rsp_snp_flit),
+      .s_rsp_snp_lcrdv(v.s_rsp_snp_lcrdv),
       .s_dat_flitv  (v.s_dat_flitv),
       .s_dat_flit   (v.s_dat_flit),
       .s_dat_lcrdv  (v.s_dat_lcrdv),
@@ -102,7 +108,12 @@ module mhn_ref_checker_selftest;
 
     // LINK CREDIT PLAY
     // The test returns every credit one cycle after the flit that used it.
-    int in_ret[3];
+    // Input links: REQ, RSP as one link, DAT, acknowledgement lane,
+    // snoop-response lane.
+    int in_ret[5];
+    bit lanes = 1;  // RSP input on the two lanes, else on one link
+    int force_lane = -1;  // RSP input link chosen by the case
+    bit [10:0] req_tgt = HOME;
     int out_ret[3];
     bit give_out_credits = 1;
     int t_cyc;  // cycles since reset, as the checker counts them
@@ -114,10 +125,13 @@ module mhn_ref_checker_selftest;
         if (v.s_req_flitv) in_ret[0]++;
         if (v.s_rsp_flitv) in_ret[1]++;
         if (v.s_dat_flitv) in_ret[2]++;
+        if (v.s_rsp_ack_flitv) in_ret[3]++;
+        if (v.s_rsp_snp_flitv) in_ret[4]++;
         if (v.m_rsp_flitv) out_ret[0]++;
         if (v.m_snp_flitv) out_ret[1]++;
         if (v.m_dat_flitv) out_ret[2]++;
         {v.s_req_flitv, v.s_rsp_flitv, v.s_dat_flitv, v.m_rsp_flitv, v.m_snp_flitv, v.m_dat_flitv} = '0;
+        {v.s_rsp_ack_flitv, v.s_rsp_snp_flitv} = '0;
         {v.awvalid, v.wvalid, v.bvalid, v.arvalid, v.rvalid, v.psel, v.penable, v.pwrite, v.pslverr} = '0;
         v.prdata = 0;
         if (v.rst_n) t_cyc++;
@@ -127,6 +141,10 @@ module mhn_ref_checker_selftest;
         if (v.s_req_lcrdv) in_ret[0]--;
         if (v.s_rsp_lcrdv) in_ret[1]--;
         if (v.s_dat_lcrdv) in_ret[2]--;
+        v.s_rsp_ack_lcrdv = in_ret[3] > 0;
+        v.s_rsp_snp_lcrdv = in_ret[4] > 0;
+        if (v.s_rsp_ack_lcrdv) in_ret[3]--;
+        if (v.s_rsp_snp_lcrdv) in_ret[4]--;
         v.m_rsp_lcrdv = give_out_credits && out_ret[0] > 0;
         v.m_snp_lcrdv = give_out_credits && out_ret[1] > 0;
         v.m_dat_lcrdv = give_out_credits && out_ret[2] > 0;
@@ -142,7 +160,7 @@ module mhn_ref_checker_selftest;
                                                      bit snp = 1, bit [10:0] snid = 0, bit snv = 0,
                                                      bit [4:0] lpid = 0, bit lpv = 0, bit [7:0] grp = 0);
       bit [`MHN_REQ_W-1:0] f = '0;
-      f[`MHN_REQ_TGT] = HOME;
+      f[`MHN_REQ_TGT] = req_tgt;
       f[`MHN_REQ_SRC] = src;
       f[`MHN_REQ_TXN] = txn;
       f[`MHN_REQ_OPCODE] = op;
@@ -220,8 +238,21 @@ module mhn_ref_checker_selftest;
     // requester to slice RSP
     task automatic rsp_in(bit [10:0] src, bit [11:0] txn, bit [4:0] op, bit [2:0] resp = 0, bit [2:0] fwd = 0,
                           bit [11:0] dbid = 0);
-      v.s_rsp_flitv = 1;
-      v.s_rsp_flit = rsp_flit(HOME, src, txn, op, resp, dbid, 0, fwd);
+      int lane = force_lane >= 0 ? force_lane : !lanes ? 1 : op == `MHN_RSP_COMP_ACK ? 3 : 4;
+      case (lane)
+        1: begin
+          v.s_rsp_flitv = 1;
+          v.s_rsp_flit  = rsp_flit(HOME, src, txn, op, resp, dbid, 0, fwd);
+        end
+        3: begin
+          v.s_rsp_ack_flitv = 1;
+          v.s_rsp_ack_flit  = rsp_flit(HOME, src, txn, op, resp, dbid, 0, fwd);
+        end
+        default: begin
+          v.s_rsp_snp_flitv = 1;
+          v.s_rsp_snp_flit  = rsp_flit(HOME, src, txn, op, resp, dbid, 0, fwd);
+        end
+      endcase
       tick();
     endtask
 
@@ -373,7 +404,7 @@ module mhn_ref_checker_selftest;
       tick(3);
       v.rst_n = 1;
       t_cyc = 0;
-      in_ret = '{0, 0, 0};
+      in_ret = '{0, 0, 0, 0, 0};
       out_ret = '{15, 15, 15};
       // node table at cycle 0
       apb_wr(`MHN_REG_NODE + 0, {14'd0, 1'b1, 1'b1, 5'd0, NA});
@@ -383,7 +414,7 @@ module mhn_ref_checker_selftest;
       apb_wr(`MHN_REG_NODE + 64, {14'd0, 1'b1, 1'b1, 5'd0, NX});
       // input credits after the init sweep
       while (t_cyc < 511) tick();
-      in_ret = '{4, 8, 8};
+      in_ret = lanes ? '{4, 0, 8, 8, 8} : '{4, 8, 8, 0, 0};
       tick(12);
     endtask
 
@@ -1323,7 +1354,7 @@ module mhn_ref_checker_selftest;
       tick(3);
       v.rst_n = 1;
       t_cyc = 0;
-      in_ret = '{1, 0, 0};
+      in_ret = '{1, 0, 0, 0, 0};
       tick(3);
       end_case();
     endtask
@@ -1336,6 +1367,130 @@ module mhn_ref_checker_selftest;
       tick(2);
       rsp_out(NX, 12'h2, `MHN_RSP_COMP, `MHN_ST_I, 7'd2);
       snp_out(NB, 7'd2, `MHN_SNP_STASH_SHARED, a);
+      end_case();
+    endtask
+
+    // RSP LANES, TGTID AND MERGED RECORDS
+
+    task automatic case_single_rsp_link();
+      bit [47:0] a = line_addr(49);
+      lanes = 0;
+      begin_case("read and forwarded read with RSP input on one link");
+      read_miss(NA, 12'h1, `MHN_OP_READ_SHARED, a, 7'd1, 6'd1, pattern(491), `MHN_ST_UC);
+      req(NB, 12'h2, `MHN_OP_READ_SHARED, a, 1);
+      tick(3);
+      snp_out(NA, 7'd2, `MHN_SNP_SHARED_FWD, a, NB, 12'h2);
+      tick(3);
+      rsp_in(NA, 12'd2, `MHN_RSP_SNP_RESP_FWDED, `MHN_ST_SC, `MHN_ST_SC);
+      rsp_in(NB, 12'd2, `MHN_RSP_COMP_ACK);
+      end_case();
+      lanes = 1;
+    endtask
+
+    task automatic case_wrong_lane();
+      int c1;
+      int c2;
+      begin_case("snoop answer on the acknowledgement lane and CompAck on the other lane, records read back");
+      force_lane = 3;
+      rsp_in(NA, 12'h5, `MHN_RSP_SNP_RESP, `MHN_ST_I);
+      c1 = t_cyc - 1;
+      force_lane = 4;
+      rsp_in(NB, 12'h6, `MHN_RSP_COMP_ACK);
+      c2 = t_cyc - 1;
+      force_lane = -1;
+      tick(3);
+      apb_rd(`MHN_REG_LOG_W0, {10'd0, 7'(`MHN_RSP_SNP_RESP), 7'd0, 1'b0, 2'd0, `MHN_FC_WRONG_LANE});
+      apb_rd(`MHN_REG_LOG_W1, {8'd0, 1'b1, NA, 12'h5});
+      apb_rd(`MHN_REG_LOG_W2, 0);
+      apb_rd(`MHN_REG_LOG_W3, c1 + 3);
+      apb_wr(`MHN_REG_LOG_POP, 0);
+      apb_rd(`MHN_REG_LOG_W0, {10'd0, 7'(`MHN_RSP_COMP_ACK), 7'd0, 1'b0, 2'd0, `MHN_FC_WRONG_LANE});
+      apb_rd(`MHN_REG_LOG_W1, {8'd0, 1'b1, NB, 12'h6});
+      apb_rd(`MHN_REG_LOG_W2, 0);
+      apb_rd(`MHN_REG_LOG_W3, c2 + 3);
+      apb_wr(`MHN_REG_LOG_POP, 0);
+      apb_rd(`MHN_REG_LOG_STATUS, 0);
+      apb_rd(`MHN_REG_CLASS_COUNT + 4 * `MHN_FC_WRONG_LANE, 32'd2);
+      apb_rd(`MHN_REG_NODE_FAULTS + 4 * 1, 32'd1);
+      end_case();
+    endtask
+
+    task automatic case_bad_tgt();
+      bit [47:0] a = line_addr(50);
+      int c;
+      begin_case("REQ with a reserved opcode to another TgtID: rejected as BAD_TGT");
+      req_tgt = HOME + 11'd1;
+      req(NA, 12'h7, 7'h5F, a, 1);
+      c = t_cyc - 1;
+      req_tgt = HOME;
+      tick(2);
+      rsp_out(NA, 12'h7, `MHN_RSP_COMP, `MHN_ST_I, 0, `MHN_ERR_NDERR);
+      apb_rd(`MHN_REG_LOG_W0, {a[47:38], 7'h5F, 7'd0, 1'b0, 2'd0, `MHN_FC_BAD_TGT});
+      apb_rd(`MHN_REG_LOG_W1, {8'd0, 1'b1, NA, 12'h7});
+      apb_rd(`MHN_REG_LOG_W2, a[37:6]);
+      apb_rd(`MHN_REG_LOG_W3, c + 3);
+      apb_wr(`MHN_REG_LOG_POP, 0);
+      apb_rd(`MHN_REG_LOG_STATUS, 0);
+      apb_rd(`MHN_REG_CLASS_COUNT + 4 * `MHN_FC_BAD_TGT, 32'd1);
+      end_case();
+    endtask
+
+    // Two CompAcks to no tracker from one node, in one record
+    task automatic merged_record(bit [7:0] repeat_n);
+      int c;
+      rsp_in(NA, 12'h70, `MHN_RSP_COMP_ACK);
+      c = t_cyc - 1;
+      rsp_in(NA, 12'h71, `MHN_RSP_COMP_ACK);
+      tick(3);
+      apb_rd(`MHN_REG_LOG_W0, {10'd0, 7'(`MHN_RSP_COMP_ACK), 7'd0, 1'b0, 2'd0, `MHN_FC_UNEXP_RSP});
+      apb_rd(`MHN_REG_LOG_W1, {repeat_n, 1'b1, NA, 12'h70});
+      apb_rd(`MHN_REG_LOG_W2, 0);
+      apb_rd(`MHN_REG_LOG_W3, c + 4);
+      apb_wr(`MHN_REG_LOG_POP, 0);
+      apb_rd(`MHN_REG_LOG_STATUS, 0);
+      apb_rd(`MHN_REG_CLASS_COUNT + 4 * `MHN_FC_UNEXP_RSP, 32'd2);
+      apb_rd(`MHN_REG_NODE_FAULTS + 4 * 0, 32'd2);
+    endtask
+
+    task automatic case_merged_record();
+      begin_case("two faults of one class and node in one record with REPEAT 1");
+      merged_record(8'd1);
+      tick(80);
+      mdl.end_checks();
+      end_case(0);
+    endtask
+
+    task automatic bad_merged_repeat();
+      begin_case("record with REPEAT 2 for two faults", "LOG");
+      merged_record(8'd2);
+      end_case();
+    endtask
+
+    task automatic bad_merged_missing();
+      begin_case("two faults, one record with REPEAT 0", "LOG_MISSING");
+      merged_record(8'd0);
+      tick(80);
+      apb_rd(`MHN_REG_LOG_STATUS, 0);
+      mdl.end_checks();
+      end_case();
+    endtask
+
+    task automatic bad_wrong_lane_answer();
+      bit [47:0] a = line_addr(51);
+      begin_case("snoop answer on the acknowledgement lane taken as the answer", "ORDER");
+      read_miss(NC, 12'h1, `MHN_OP_READ_UNIQUE, a, 7'd1, 6'd1, pattern(511), `MHN_ST_UC);
+      req(NA, 12'h2, `MHN_OP_READ_SHARED, a, 1);
+      tick(3);
+      snp_out(NC, 7'd2, `MHN_SNP_SHARED, a);
+      tick(2);
+      force_lane = 3;
+      rsp_in(NC, 12'd2, `MHN_RSP_SNP_RESP, `MHN_ST_SC);
+      force_lane = -1;
+      tick(1);
+      ar(6'd2, a);
+      tick(3);
+      rdat(6'd2, pattern(511));
+      cdata(NA, 12'h2, 7'd2, `MHN_ST_SC, pattern(511));
       end_case();
     endtask
 
@@ -1392,6 +1547,13 @@ module mhn_ref_checker_selftest;
       bad_compare_result();
       bad_early_credit();
       bad_stash_to_holder();
+      case_single_rsp_link();
+      case_wrong_lane();
+      case_bad_tgt();
+      case_merged_record();
+      bad_merged_repeat();
+      bad_merged_missing();
+      bad_wrong_lane_answer();
       void'(mdl.report());
       v.rst_n = 0;
       tick(3);

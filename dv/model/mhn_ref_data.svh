@@ -121,7 +121,7 @@ function automatic void apply_wu(rm_txn t, rm_line L);
   line_data(t, L, d, k, p);
   merge_into(d, k, p, t.wdata, be, t.wpois);
   need = be;
-  if (t.spd) need = '1;
+  if (t.spd) need |= t.sneed;
   if (full && t.ow_snooped) begin
     // the owner's data was discarded: chunks R did not fully write are lost
     for (int c = 0; c < 8; c++)
@@ -201,7 +201,7 @@ function automatic void apply_atomic(rm_txn t, rm_line L);
   t.w_applied = 1;
   if (t.wd_timeout) begin
     t.exp_err = `MHN_ERR_NDERR;
-    if (t.spd) void'(post_line(t, L, d, k, p, '1, 1));
+    if (t.spd) void'(post_line(t, L, d, k, p, t.sneed, 1));
     return;
   end
   if (t.mem_err && !t.got_sdata) begin
@@ -211,7 +211,7 @@ function automatic void apply_atomic(rm_txn t, rm_line L);
   if ((p[7:0] & rm_chunks(tgt)) != 0 || (t.wpois & rm_chunks(opnd)) != 0) begin
     t.a_poisoned = 1;
     t.exp_err = `MHN_ERR_DERR;
-    if (t.spd) void'(post_line(t, L, d, k, p, '1, 1));
+    if (t.spd) void'(post_line(t, L, d, k, p, t.sneed, 1));
     return;
   end
   d = rm_atomic_new(t.r.op, t.r.addr, t.r.size, d, t.wdata);

@@ -459,7 +459,7 @@ function automatic bit convert_to_bi(rm_txn t);
   end
   b.lost_data = t.lost_data;
   if (t.got_sdata && t.spd && !t.posted_pd) begin
-    void'(post_version(L, t.sdata, t.sdk, t.sdp, '1, 1));
+    void'(post_version(L, t.sdata, t.sdk, t.sdp, t.sneed, 1));
     b.posted_pd = 1;
   end
   foreach (faults[i]) if (faults[i].tx == t) faults[i].tx = b;
@@ -575,14 +575,12 @@ function automatic bit obligations_done(rm_txn t);
   return 1;
 endfunction
 
-// A write releases the line once its data is posted; every other request
-// when its last response goes out.
+// A copy-back releases the line once its data is in; every other request
+// when its last response goes out, a write only after its Comp.
 function automatic bit release_ready(rm_txn t);
   if (!obligations_done(t)) return 0;
   if (t.bi) return 1;
-  if (t.ck == CK_DBID_COMP && t.w_applied) return 1;
   if (t.ck == CK_COMPDBID) return t.cdbid_sent && (t.wd_done || t.wd_cancel);
-  if ((t.r.op == `MHN_OP_CLEAN_SHARED || t.r.op == `MHN_OP_CLEAN_INVALID) && t.posted_pd) return 1;
   return finals_done(t);
 endfunction
 

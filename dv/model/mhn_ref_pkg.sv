@@ -116,6 +116,12 @@ package mhn_ref_pkg;
     bit                       s_rsp_flitv;
     bit [`MHN_RSP_W-1:0]      s_rsp_flit;
     bit                       s_rsp_lcrdv;
+    bit                       s_rsp_ack_flitv;
+    bit [`MHN_RSP_W-1:0]      s_rsp_ack_flit;
+    bit                       s_rsp_ack_lcrdv;
+    bit                       s_rsp_snp_flitv;
+    bit [`MHN_RSP_W-1:0]      s_rsp_snp_flit;
+    bit                       s_rsp_snp_lcrdv;
     bit                       s_dat_flitv;
     bit [`MHN_DAT_W-1:0]      s_dat_flit;
     bit                       s_dat_lcrdv;
@@ -606,6 +612,8 @@ package mhn_ref_pkg;
       `MHN_FC_AXI_WR_LOST: return "AXI_WR_LOST";
       `MHN_FC_OWNER_LOST: return "OWNER_LOST";
       `MHN_FC_QUARANTINE: return "QUARANTINE";
+      `MHN_FC_WRONG_LANE: return "WRONG_LANE";
+      `MHN_FC_BAD_TGT: return "BAD_TGT";
       default: return $sformatf("class %0d", fc);
     endcase
   endfunction
@@ -790,6 +798,7 @@ package mhn_ref_pkg;
     bit                 lost_data;  // owner's data lost, line poisoned
     bit                 ptl_fill;  // partial snoop data merged under memory data
     rm_mask_t           sdk;
+    rm_mask_t           sneed;  // bytes of the snoop data owed to memory
     bit          [ 3:0] wd_first_op;
     int                 sb_kind                                                            [16];
     bit          [ 2:0] sb_resp                                                            [16];
@@ -862,6 +871,8 @@ package mhn_ref_pkg;
     rm_txn              tx;  // entry whose tracker index the record names
     int unsigned        c_fault;
     bit                 matched;
+    bit                 merged;  // matched as a REPEAT of another record
+    int unsigned        merged_rc;  // CYCLE of that record
     bit                 optional;  // the slice may or may not log it
     bit                 addr_known;
     string              why;

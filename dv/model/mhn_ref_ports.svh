@@ -8,10 +8,11 @@
     return op == `MHN_OP_READ_NO_SNP || rm_op_write_nosnp(op);
   endfunction
 
-  // Checks 3 to 7 of the ingress, in order; 0 when the request passes
+  // Checks 3 to 8 of the ingress, in order; 0 when the request passes
   function automatic int field_class(rm_req_s r, int s);
     bit [6:0] op = r.op;
     int rule;
+    if (r.tgt != home_nid_q) return `MHN_FC_BAD_TGT;
     if (!rm_op_served(op)) return `MHN_FC_BAD_OPCODE;
     if (s >= 16 && !rm_op_io_ok(op)) return `MHN_FC_BAD_ATTR;
     if (op_has_stash(op)) begin
@@ -824,19 +825,20 @@
 
   // Data of a completed snoop answer
   function automatic void take_snoop_data(rm_txn t, int s, bit pd, bit fwded, rm_data_t d, rm_mask_t k,
-                                          rm_pois_t p);
+                                          rm_pois_t p, rm_mask_t need);
     rm_line L = get_line(t.line);
     t.got_sdata = !fwded;
     t.sdata = d;
     t.sdk = k;
     t.sdp = p;
+    t.sneed = need;
     t.spd |= pd;
     if (pd) begin
       L.val = d;
       L.vk = k;
       L.vp = p;
       if (fwded || (!t.pd_to_r && !t.discard && !rm_op_atomic(t.r.op) && !rm_op_write_unique(t.r.op))) begin
-        void'(post_version(L, d, k, p, '1, 1));
+        void'(post_version(L, d, k, p, need, 1));
         t.posted_pd = 1;
       end else if (t.discard) begin
         // sent to R at most, never written: memory keeps its value
@@ -872,6 +874,12 @@
         t.c_ack_start = cyc;
       end
       if (t.caching) L.cst[t.slot] = rm_resp_cst(f);
+    end
+    if (owner && t.discard && !data) begin
+      // the owner's copy is discarded: memory holds the line again
+      L.val = L.ms;
+      L.vk  = L.msk;
+      L.vp  = L.msp;
     end
     if (owner) begin
       if (data) L.newer = fin == RM_UC;
@@ -1026,10 +1034,23 @@
     progress(t);
   endfunction
 
-  function automatic void in_rsp(rm_rsp_s r);
+  // Opcodes each RSP lane carries; the single RSP link carries both sets
+  function automatic bit lane_carries(int lane, bit [4:0] op);
+    if (lane == IN_ACK) return op == `MHN_RSP_COMP_ACK;
+    return op == `MHN_RSP_SNP_RESP || op == `MHN_RSP_SNP_RESP_FWDED;
+  endfunction
+
+  function automatic void in_rsp(rm_rsp_s r, int lane);
     int s = slot_of(r.src);
     cur_chan = 2;
     cur_op = r.op;
+    // the lane check comes before the source checks
+    if (lane != IN_RSP && !lane_carries(lane, r.op)) begin
+      in_fault(`MHN_FC_WRONG_LANE, 0, r.src, r.txn, 0, $sformatf("RSP opcode %0h on the %s", r.op,
+                                                                  lane == IN_ACK ? "acknowledgement lane" :
+                                                                  "snoop-response lane"));
+      return;
+    end
     if (s < 0) begin
       in_fault(`MHN_FC_UNKNOWN_SRC, 0, r.src, r.txn, 0, "RSP from an unknown source");
       return;
@@ -1164,15 +1185,18 @@
       rm_line L = get_line(t.line);
       rm_data_t full = t.sbuf[s];
       rm_mask_t k = '1;
+      rm_mask_t need = '1;
       rm_pois_t p = rm_known(t.spois[s]);
       if (kind == AK_PTL) begin
-        // merged under memory data
+        // Merged under memory data. The slice may write the valid bytes
+        // alone and read memory after their B, so only they are owed.
         full = rm_merge(L.ms, t.sbuf[s], t.sbe[s]);
         k = L.msk | t.sbe[s];
+        need = t.sbe[s];
         t.ptl_fill = 1;
       end
       // the data is judged against the state before the answer
-      take_snoop_data(t, s, d.resp[2], kind == AK_DATAFWDED, full, k, p);
+      take_snoop_data(t, s, d.resp[2], kind == AK_DATAFWDED, full, k, p, need);
       take_answer(t, s, kind, d.resp, f);
     end
     progress(t);

@@ -182,7 +182,7 @@ function automatic void apb_read(bit [11:0] a, bit [31:0] rd);
   if (a >= `MHN_REG_CLASS_COUNT && a < `MHN_REG_NODE) begin
     s = (a - `MHN_REG_CLASS_COUNT) >> 2;
     count_bounds(1, s, lo, hi);
-    if (s == 0 || s >= 24) begin
+    if (s == 0 || s > `MHN_FC_BAD_TGT) begin
       if (rd != 0) fail("REGISTER", $sformatf("CLASS_COUNT[%0d] reads %0d, must read 0", s, rd));
     end else if (rd < lo || rd > hi)
       fail("COUNTER", $sformatf(
@@ -328,6 +328,7 @@ function automatic void log_pop();
   string best_diff;
   int best = -1;
   int best_n = 99;
+  int repeat_n;
   if (log_w_read != 4'hF) begin
     if (log_w_read != 0 || log_w[0] != 0) n_log_unread_pop++;
     log_w_read = '0;
@@ -346,7 +347,8 @@ function automatic void log_pop();
   srcv = log_w[1][23];
   rc = log_w[3];
   log_seen++;
-  if (log_w[1][31:24] != 0 || (!trkv && trk_i != 0))
+  repeat_n = log_w[1][31:24];
+  if (!trkv && trk_i != 0)
     fail(
         "LOG", $sformatf(
         "record %h %h %h %h has reserved or unused bits set", log_w[0], log_w[1], log_w[2], log_w[3]
@@ -359,6 +361,7 @@ function automatic void log_pop();
     if (faults[i].matched) continue;
     if (rec_match(faults[i], cls, chan, trkv, trk_i, op, line, txn, nid, srcv, rc, d)) begin
       faults[i].matched = 1;
+      take_repeats(repeat_n, cls, nid, srcv, rc);
       return;
     end
     n = 0;
@@ -368,6 +371,10 @@ function automatic void log_pop();
       best = i;
       best_diff = d;
     end
+  end
+  if (swap_merged(cls, chan, trkv, trk_i, op, line, txn, nid, srcv, rc)) begin
+    take_repeats(repeat_n, cls, nid, srcv, rc);
+    return;
   end
   log_unpredicted++;
   fail("LOG", $sformatf(
@@ -394,6 +401,64 @@ function automatic void log_pop();
            best_diff
        )
        ));
+endfunction
+
+// MERGED RECORDS
+// A fault of the class and node of a record still waiting is merged into
+// it and counted in REPEAT. Which faults merged is not visible, so the
+// oldest unmatched ones that the record's CYCLE allows are taken.
+
+function automatic bit merge_fits(rm_fault f, int cls, rm_nid_t nid, bit srcv, int unsigned rc);
+  if (f.matched || !(f.fc == cls || f.alt[cls])) return 0;
+  if (f.src_valid != srcv || (srcv && f.nid != nid)) return 0;
+  return f.c_fault <= rc && rc <= f.c_fault + f.window;
+endfunction
+
+function automatic void take_repeats(int repeat_n, int cls, rm_nid_t nid, bit srcv, int unsigned rc);
+  int got = 0;
+  int want = repeat_n;
+  // a saturated count stands for 255 or more
+  if (repeat_n == 255) want = faults.size();
+  for (int pass = 0; pass < 2 && got < want; pass++)
+    foreach (faults[i]) begin
+      rm_fault f = faults[i];
+      if (got >= want) break;
+      if (f.optional != pass || !merge_fits(f, cls, nid, srcv, rc)) continue;
+      f.matched = 1;
+      f.merged = 1;
+      f.merged_rc = rc;
+      got++;
+    end
+  if (got < repeat_n)
+    fail("LOG", $sformatf("record %s of %0h/%0d at cycle %0d has REPEAT %0d, but only %0d such faults were due",
+                          rm_fc_name(cls), nid, srcv, rc, repeat_n, got));
+endfunction
+
+// A record whose fields match a fault already taken as merged into an
+// earlier record: that fault has its own record after all, and another
+// fault that fits the earlier record takes its place there
+function automatic bit swap_merged(int cls, int chan, bit trkv, int trk_i, bit [6:0] op, rm_line_t line,
+                                   rm_txn_t txn, rm_nid_t nid, bit srcv, int unsigned rc);
+  foreach (faults[i]) begin
+    rm_fault f = faults[i];
+    string d;
+    if (!f.merged) continue;
+    f.matched = 0;
+    if (rec_match(f, cls, chan, trkv, trk_i, op, line, txn, nid, srcv, rc, d)) begin
+      foreach (faults[j]) begin
+        rm_fault g = faults[j];
+        if (j == i || !merge_fits(g, cls, nid, srcv, f.merged_rc)) continue;
+        g.matched = 1;
+        g.merged = 1;
+        g.merged_rc = f.merged_rc;
+        f.matched = 1;
+        f.merged = 0;
+        return 1;
+      end
+    end
+    f.matched = 1;
+  end
+  return 0;
 endfunction
 
 // Faults that must have been logged, counted after the log was drained

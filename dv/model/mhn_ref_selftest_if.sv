@@ -10,6 +10,12 @@ interface mhn_ref_selftest_if (
   bit                  s_rsp_flitv;
   bit [`MHN_RSP_W-1:0] s_rsp_flit;
   bit                  s_rsp_lcrdv;
+  bit                  s_rsp_ack_flitv;
+  bit [`MHN_RSP_W-1:0] s_rsp_ack_flit;
+  bit                  s_rsp_ack_lcrdv;
+  bit                  s_rsp_snp_flitv;
+  bit [`MHN_RSP_W-1:0] s_rsp_snp_flit;
+  bit                  s_rsp_snp_lcrdv;
   bit                  s_dat_flitv;
   bit [`MHN_DAT_W-1:0] s_dat_flit;
   bit                  s_dat_lcrdv;

@@ -5,6 +5,14 @@ localparam int RETRY_SLACK = 24;  // entries the model cannot see: fresh back-in
 localparam int RELEASE_LAG = 16;
 localparam int Q_RACE = 16;  // cycles from an L4 decision to its first port message
 
+// INPUT LINKS
+// REQ, RSP as one link, DAT, and the two RSP lanes
+localparam int IN_REQ = 0;
+localparam int IN_RSP = 1;
+localparam int IN_DAT = 2;
+localparam int IN_ACK = 3;
+localparam int IN_SNPRSP = 4;
+
 // CONFIGURATION SEEN ON APB
 rm_nid_t nt_nid[32];
 bit nt_valid[32];

@@ -100,13 +100,14 @@
 
   // LINK CREDITS
   int          crd_out   [3];  // RSP, SNP, DAT credits the slice holds
-  int          crd_in    [3];  // REQ, RSP, DAT credits the partner holds
-  bit          first_in  [3];
-  localparam int IN_SLOTS[3] = '{`MHN_REQ_IN_CRD, `MHN_RSP_IN_CRD, `MHN_DAT_IN_CRD};
+  int          crd_in    [5];  // input credits the partner holds
+  bit          first_in  [5];
+  localparam int IN_SLOTS[5] = '{`MHN_REQ_IN_CRD, `MHN_RSP_IN_CRD, `MHN_DAT_IN_CRD, `MHN_ACK_IN_CRD,
+                                 `MHN_SNPRSP_IN_CRD};
 
   function automatic void link_reset();
-    for (int i = 0; i < 3; i++) begin
-      crd_out[i] = 0;
+    for (int i = 0; i < 3; i++) crd_out[i] = 0;
+    for (int i = 0; i < 5; i++) begin
       crd_in[i] = 0;
       first_in[i] = 0;
     end
@@ -167,17 +168,20 @@
     link_reset();
   endfunction
 
+  function automatic void trace_rsp_in(string lane, rm_rsp_s r);
+    $display("mhn_ref %0d %s op %0h src %0h txn %0h resp %s fwd %0d dbid %0h", cyc, lane, r.op, r.src, r.txn,
+             rm_st_name(r.resp), r.fwdstate, r.dbid);
+  endfunction
+
   function automatic void trace_step(rm_ports_s p);
     if (p.s_req_flitv) begin
       rm_req_s r = rm_dec_req(p.s_req_flit);
       $display("mhn_ref %0d REQ %s src %0h txn %0h addr %h eca %0d ar %0d", cyc, rm_req_name(r.op), r.src, r.txn,
                r.addr, r.expcompack, r.allowretry);
     end
-    if (p.s_rsp_flitv) begin
-      rm_rsp_s r = rm_dec_rsp(p.s_rsp_flit);
-      $display("mhn_ref %0d RSP in op %0h src %0h txn %0h resp %s fwd %0d dbid %0h", cyc, r.op, r.src, r.txn,
-               rm_st_name(r.resp), r.fwdstate, r.dbid);
-    end
+    if (p.s_rsp_flitv) trace_rsp_in("RSP in", rm_dec_rsp(p.s_rsp_flit));
+    if (p.s_rsp_ack_flitv) trace_rsp_in("RSP ack lane", rm_dec_rsp(p.s_rsp_ack_flit));
+    if (p.s_rsp_snp_flitv) trace_rsp_in("RSP snoop lane", rm_dec_rsp(p.s_rsp_snp_flit));
     if (p.s_dat_flitv) begin
       rm_dat_s d = rm_dec_dat(p.s_dat_flit);
       $display("mhn_ref %0d DAT in op %0h src %0h txn %0h resp %s beat %0d be %h data %h", cyc, d.op, d.src, d.txn,
@@ -210,7 +214,8 @@
   function automatic void check_reset_outputs(rm_ports_s p);
     string hi = "";
     if (p.m_rsp_flitv || p.m_snp_flitv || p.m_dat_flitv) hi = {hi, " flit valid"};
-    if (p.s_req_lcrdv || p.s_rsp_lcrdv || p.s_dat_lcrdv) hi = {hi, " credit"};
+    if (p.s_req_lcrdv || p.s_rsp_lcrdv || p.s_dat_lcrdv || p.s_rsp_ack_lcrdv || p.s_rsp_snp_lcrdv)
+      hi = {hi, " credit"};
     if (p.m_axi_awvalid || p.m_axi_wvalid || p.m_axi_arvalid) hi = {hi, " AXI valid"};
     if (p.m_axi_rready || p.m_axi_bready) hi = {hi, " RREADY/BREADY"};
     if (p.s_apb_pready) hi = {hi, " PREADY"};
@@ -285,9 +290,14 @@
     if (p.m_axi_wvalid && p.m_axi_wready) axi_w(p.m_axi_wdata, p.m_axi_wstrb, p.m_axi_wlast, p.m_axi_wuser);
 
     // slice inputs
-    if (link_in(0, p.s_req_flitv, p.s_req_lcrdv, "REQ") && p.s_req_flitv) in_req(rm_dec_req(p.s_req_flit));
-    if (link_in(1, p.s_rsp_flitv, p.s_rsp_lcrdv, "RSP") && p.s_rsp_flitv) in_rsp(rm_dec_rsp(p.s_rsp_flit));
-    if (link_in(2, p.s_dat_flitv, p.s_dat_lcrdv, "DAT") && p.s_dat_flitv) in_dat(rm_dec_dat(p.s_dat_flit));
+    if (link_in(IN_REQ, p.s_req_flitv, p.s_req_lcrdv, "REQ") && p.s_req_flitv) in_req(rm_dec_req(p.s_req_flit));
+    if (link_in(IN_RSP, p.s_rsp_flitv, p.s_rsp_lcrdv, "RSP") && p.s_rsp_flitv)
+      in_rsp(rm_dec_rsp(p.s_rsp_flit), IN_RSP);
+    if (link_in(IN_SNPRSP, p.s_rsp_snp_flitv, p.s_rsp_snp_lcrdv, "snoop-response lane") && p.s_rsp_snp_flitv)
+      in_rsp(rm_dec_rsp(p.s_rsp_snp_flit), IN_SNPRSP);
+    if (link_in(IN_ACK, p.s_rsp_ack_flitv, p.s_rsp_ack_lcrdv, "acknowledgement lane") && p.s_rsp_ack_flitv)
+      in_rsp(rm_dec_rsp(p.s_rsp_ack_flit), IN_ACK);
+    if (link_in(IN_DAT, p.s_dat_flitv, p.s_dat_lcrdv, "DAT") && p.s_dat_flitv) in_dat(rm_dec_dat(p.s_dat_flit));
     if (p.m_axi_bvalid && p.m_axi_bready) axi_b(p.m_axi_bid, p.m_axi_bresp);
 
     // statistics
