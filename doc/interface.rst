@@ -818,6 +818,7 @@ logged.
 #. SrcID matches no valid node-table slot: UNKNOWN_SRC. The Comp goes to
    the SrcID anyway.
 #. The source slot is quarantined: QUARANTINED.
+#. TgtID is not ``home_nid``: BAD_TGT.
 #. Opcode is reserved: BAD_OPCODE.
 #. Opcode is not allowed from the source's slot kind (table below):
    BAD_ATTR.
@@ -830,7 +831,7 @@ logged.
 #. AllowRetry is 0 and the source holds no unused protocol credit:
    NO_CREDIT.
 
-A credited request (AllowRetry 0) that fails checks 2 to 7 spends its credit.
+A credited request (AllowRetry 0) that fails checks 2 to 8 spends its credit.
 
 Per-opcode fields
 ~~~~~~~~~~~~~~~~~
