@@ -44,6 +44,18 @@ typedef enum int {
   F_BAD_ADDR = 11
 } fault_e;
 
+// One flit at a slice port
+typedef struct {
+  int cycle;
+  chan_e ch;
+  bit to_home;
+  nid_t src;
+  nid_t tgt;
+  int opcode;
+  txn_t txn;
+  dat_flit_t bits;
+} port_rec_t;
+
 class mhn_line;
   cstate_e st = ST_I;
   line_t data;
@@ -84,6 +96,7 @@ class mhn_agent;
   // delayed snoops and CompAcks
   snp_t snp_wait[$];
   int snp_due[$];
+  int snp_born[$];
   mhn_txn ack_wait[$];
   int ack_due[$];
   laddr_t held_list[$];  // lines held, for capacity and CMO picks
@@ -99,6 +112,11 @@ class mhn_agent;
   mhn_txn held_acks[$];
   bit hold_wdata;
   mhn_txn held_wdata[$];
+  bit hold_credit;  // a granted credit waits for the test to spend it
+  rsp_t before_answer[$];  // sent ahead of the next snoop answer
+  int answer_rsp_delay;  // cycles the RSP part of a snoop answer waits; -1: never sent
+  rsp_t late_rsp[$];
+  int late_due[$];
 
   // faults
   int snp_port_cycle;  // cycle the snoop being handled was valid at m_snp
@@ -106,6 +124,11 @@ class mhn_agent;
   bit silent;  // never answers a snoop and sends nothing more
   bit dead;  // left the coherence checks (quarantine expected)
   int fault_budget;
+  bit silent_next_snoop;  // the next snoop is never answered
+  bit quarantined_once;  // its late flits may be logged QUARANTINED
+  bit flood;  // a malformed flit waits on every input all the time
+  int flood_fault[4];
+  int flood_next_txn;
   int faults_injected[32];
   int faults_total;
 
@@ -170,6 +193,8 @@ class mhn_agent;
   extern function void inject_fault();
   extern function int record_fault(int fclass, txn_t txn, bit [47:0] addr);
   extern function void flush_line(laddr_t l);
+  extern function void flood_tick();
+  extern function txn_t flood_txn();
 endclass
 
 function void mhn_agent::reset();
@@ -177,18 +202,26 @@ function void mhn_agent::reset();
   lines.delete();
   snp_wait.delete();
   snp_due.delete();
+  snp_born.delete();
   ack_wait.delete();
   ack_due.delete();
   held_list.delete();
   ever_owned.delete();
   awaiting_release = 0;
   drop_next_grant = 0;
+  silent_next_snoop = 0;
+  foreach (flood_fault[c]) flood_fault[c] = -1;
   out.delete();
   credit_wait.delete();
   pulls.delete();
   forced.delete();
   held_acks.delete();
   held_wdata.delete();
+  before_answer.delete();
+  late_rsp.delete();
+  late_due.delete();
+  answer_rsp_delay = 0;
+  hold_credit = 0;
   foreach (pcrd[i]) pcrd[i] = 0;
   silent = 0;
   dead = 0;
@@ -337,6 +370,7 @@ function mhn_txn mhn_agent::issue(bit [6:0] op, bit [47:0] addr, mhn_req_opts o 
   if (o.snpattr >= 0) r.snpattr = o.snpattr[0];
   if (o.size >= 0) r.size = o.size[2:0];
   if (o.allowretry >= 0) r.allowretry = o.allowretry[0];
+  if (o.tgt >= 0) r.tgt = nid_t'(o.tgt);
   t.req = r;
 
   // write payload
@@ -390,7 +424,7 @@ endfunction
 function void mhn_agent::send_req(mhn_txn t);
   t.sent = 1;
   t.any_response = 0;
-  env.icn.send(CH_REQ, dat_flit_t'(pack_req(t.req)), nid, t.req.tgt, 1, t.fault_id, t);
+  env.icn.send(CH_REQ, dat_flit_t'(pack_req(t.req)), nid, env.cfg.home_nid, 1, t.fault_id, t);
 endfunction
 
 function bit mhn_agent::idle();
@@ -400,8 +434,13 @@ endfunction
 function void mhn_agent::tick();
   if (!active) return;
 
+  while (late_due.size() != 0 && late_due[0] <= mhn_log::cycle) begin
+    void'(late_due.pop_front());
+    send_rsp_home(late_rsp.pop_front());
+  end
+
   // resend retried requests that now hold a credit
-  for (int i = 0; i < credit_wait.size(); i++) begin
+  for (int i = 0; i < credit_wait.size() && !hold_credit; i++) begin
     mhn_txn t = credit_wait[i];
     if (pcrd[t.credit_type] > 0) begin
       pcrd[t.credit_type]--;
@@ -430,6 +469,7 @@ function void mhn_agent::tick();
   while (snp_due.size() != 0 && snp_due[0] <= mhn_log::cycle) begin
     snp_t s = snp_wait.pop_front();
     void'(snp_due.pop_front());
+    snp_port_cycle = snp_born.pop_front();
     if (!silent) take_snoop(s);
   end
   while (ack_due.size() != 0 && ack_due[0] <= mhn_log::cycle) begin
@@ -440,7 +480,8 @@ function void mhn_agent::tick();
   end
 
   check_life();
-  if (!silent) begin
+  if (flood) flood_tick();
+  else if (!silent) begin
     if (env.cfg.tput_mode) tput_traffic();
     else random_traffic();
     inject_fault();

@@ -144,6 +144,7 @@ function void mhn_agent::recv_snp(snp_t s);
   if (dly > 0 && caching) begin
     snp_wait.push_back(s);
     snp_due.push_back(mhn_log::cycle + dly);
+    snp_born.push_back(snp_port_cycle);
     return;
   end
   take_snoop(s);
@@ -230,7 +231,14 @@ function void mhn_agent::take_snoop(snp_t s);
     int kind;
     int mask = (1 << F_SILENT) | (!a.data && !a.fwd ? (1 << F_BAD_DATAPULL) : 0) |
         ((st == ST_SC && !line(l).was_owner) ? (1 << F_DIRTY_CLAIM) : 0);
-    if (msg_fault(mask, kind)) begin
+    bit hit;
+    hit = msg_fault(mask, kind);
+    if (silent_next_snoop && !awaiting_release) begin
+      silent_next_snoop = 0;
+      hit = 1;
+      kind = F_SILENT;
+    end
+    if (hit) begin
       case (kind)
         F_SILENT: begin
           // never answers; the timer expires SNP_TIMEOUT cycles after the snoop
@@ -288,6 +296,7 @@ function void mhn_agent::answer_snoop(snp_t s, snp_ans_t a);
   poison_t pz = x.poison;
   bit [2:0] code = snoop_resp_code(a.fin, a.pd);
   if (a.garbage) v = rng.line();
+  while (before_answer.size() != 0) send_rsp_home(before_answer.pop_front());
 
   if (a.fwd) begin
     dat_t d;
@@ -329,7 +338,11 @@ function void mhn_agent::answer_snoop(snp_t s, snp_ans_t a);
     r.resp = code;
     r.fwdstate = a.fwd ? a.fwd_resp : {2'b00, a.pull};
     if (a.pull) r.dbid = a.pull_txn;
-    send_rsp_home(r, a.fault_id);
+    if (answer_rsp_delay > 0) begin
+      r.tgt = env.cfg.home_nid;
+      late_rsp.push_back(r);
+      late_due.push_back(mhn_log::cycle + answer_rsp_delay);
+    end else if (answer_rsp_delay == 0) send_rsp_home(r, a.fault_id);
   end
 
   if (a.fin != st) set_state(l, a.fin);

@@ -365,3 +365,52 @@ function bit mhn_agent::msg_fault(int kind_mask, ref int kind);
   end
   return 1;
 endfunction
+
+// FLOOD
+// TxnIDs above the tracker range in turn, so that a record names its flit
+function txn_t mhn_agent::flood_txn();
+  flood_next_txn++;
+  if (flood_next_txn > 4095 || flood_next_txn < `MHN_TRK_N) flood_next_txn = `MHN_TRK_N;
+  return txn_t'(flood_next_txn);
+endfunction
+
+// One malformed flit of each kind waits toward the slice at all times: a
+// reserved REQ opcode, a CompAck and a SnpResp for no transaction, and write
+// data for no transaction. The next one goes when the last reached the port,
+// so the flood fills every input without starving the other nodes.
+function void mhn_agent::flood_tick();
+  bit ready[4];
+  if (!env.traffic_on) return;
+  foreach (flood_fault[k]) ready[k] = flood_fault[k] < 0 || env.faults[flood_fault[k]].port_cycle >= 0;
+
+  if (ready[0]) begin
+    mhn_req_opts o = new;
+    mhn_txn t;
+    bit [6:0] op;
+    do op = 7'(rng.range(0, 127)); while (op_known(op));
+    o.expect_reject = 1;
+    o.fault_class = `MHN_FC_BAD_OPCODE;
+    t = issue(op, pa_of(env.pick_line(this)), o);
+    flood_fault[0] = t.fault_id;
+  end
+
+  for (int k = 1; k <= 2; k++) begin
+    rsp_t r = '{default: 0};
+    if (!ready[k]) continue;
+    r.opcode = (k == 1) ? `MHN_RSP_COMP_ACK : `MHN_RSP_SNP_RESP;
+    r.txn = flood_txn();
+    flood_fault[k] = record_fault(`MHN_FC_UNEXP_RSP, r.txn, 0);
+    send_rsp_home(r, flood_fault[k]);
+  end
+
+  if (ready[3]) begin
+    dat_t d = '{default: 0};
+    line_t junk = rng.line();
+    d.opcode = `MHN_DAT_NON_COPY_BACK_WR_DATA;
+    d.txn = flood_txn();
+    d.be = '1;
+    d.data = junk[255:0];
+    flood_fault[3] = record_fault(`MHN_FC_UNEXP_DAT, d.txn, 0);
+    send_dat(d, 1, flood_fault[3]);
+  end
+endfunction

@@ -96,6 +96,8 @@ class mhn_axi_mem;
 
   int n_reads;
   int n_writes;
+  int rd_err_cycles[$];  // cycle of the last beat of each read burst answered with an error
+  int wr_err_cycles[$];  // cycle of each B handshake with an error
   int n_rbeats;
 
   function new(mhn_env e, bit [63:0] seed);
@@ -284,6 +286,7 @@ class mhn_axi_mem;
     if (p.rvalid && p.rready) begin
       n_rbeats++;
       r_cur.beat++;
+      if (r_cur.beat > r_cur.len && r_cur.resp != 0) rd_err_cycles.push_back(cyc);
       if (r_cur.beat > r_cur.len) begin
         foreach (rq[i])
           if (rq[i] == r_cur) begin
@@ -296,6 +299,7 @@ class mhn_axi_mem;
 
     // B handshake
     if (p.bvalid && p.bready) begin
+      if (b_cur.resp != 0) wr_err_cycles.push_back(cyc);
       if (wr_by_seq.exists(b_cur.seq)) wr_by_seq[b_cur.seq].b_cycle = cyc;
       foreach (bq[i])
         if (bq[i] == b_cur) begin

@@ -204,6 +204,7 @@ class mhn_req_opts;
   int snpattr = -1;
   int size = -1;
   int allowretry = -1;
+  int tgt = -1;  // TgtID written in the flit; the interconnect still routes it home
   bit cancel;  // send WriteDataCancel
   bit expect_reject;
   int fault_class;
@@ -233,7 +234,9 @@ endclass
 class mhn_fault_rec;
   int id;
   int fclass;
+  int alt_class;  // a second class the record may show
   nid_t src;
+  bit src_valid = 1;
   txn_t txn;
   bit [47:0] addr;
   int made_cycle;

@@ -35,6 +35,10 @@ class mhn_env;
   int in_reset_cycles;
   bit was_in_reset;
 
+  // port record of every flit, for directed timing checks
+  bit keep_port_log;
+  port_rec_t port_log[$];
+
   function new(mhn_cfg c);
     cfg = c;
     rng = new(64'(c.seed));
@@ -236,7 +240,42 @@ class mhn_env;
   endfunction
 
   // FLIT HOOKS
+  function void log_port(mhn_flit f, int port, bit to_home);
+    port_rec_t r;
+    if (!keep_port_log) return;
+    r.cycle = port;
+    r.ch = f.ch;
+    r.to_home = to_home;
+    r.src = f.src;
+    r.tgt = f.tgt;
+    r.bits = f.bits;
+    case (f.ch)
+      CH_REQ: begin
+        req_t q = unpack_req(req_flit_t'(f.bits));
+        r.opcode = q.opcode;
+        r.txn = q.txn;
+      end
+      CH_RSP: begin
+        rsp_t q = unpack_rsp(rsp_flit_t'(f.bits));
+        r.opcode = q.opcode;
+        r.txn = q.txn;
+      end
+      CH_SNP: begin
+        snp_t q = unpack_snp(snp_flit_t'(f.bits));
+        r.opcode = q.opcode;
+        r.txn = q.txn;
+      end
+      default: begin
+        dat_t q = unpack_dat(f.bits);
+        r.opcode = q.opcode;
+        r.txn = q.txn;
+      end
+    endcase
+    port_log.push_back(r);
+  endfunction
+
   function void on_slice_flit(mhn_flit f);
+    log_port(f, f.born, 0);
     if (f.ch == CH_DAT) begin
       mhn_agent a = agent_by_nid(f.tgt);
       dat_out_beats++;
@@ -272,6 +311,7 @@ class mhn_env;
 
   function void on_home_flit(mhn_flit f);
     int port = mhn_log::cycle + 1;  // valid at the slice input in the next cycle
+    log_port(f, port, 1);
     if (f.txn != null) begin
       f.txn.sent_cycle = port;
       if (f.txn.first_sent_cycle < 0) f.txn.first_sent_cycle = port;

@@ -24,6 +24,7 @@ function void configure_test(string name);
       cfg.untrusted = 32'h0000_F000;
       cfg.faulty = 32'h0000_F000;
       cfg.msg_fault_pct = 4;
+      cfg.tput_max_out = 6;
     end
   end
   if (name.substr(0, 4) == "rand_") begin
@@ -44,6 +45,21 @@ function void configure_test(string name);
     cfg.issue_pct = 30;
     cfg.max_out = 4;
     cfg.silent_drop_pct = 5;
+  end
+  if (name == "tput_overload") begin
+    cfg.n_cache = 16;
+    cfg.n_io = 0;
+    cfg.tput_mode = 1;
+    cfg.tput_max_out = 8;
+    cfg.snoop_delay = 8;
+    cfg.compack_delay = 2;
+    cfg.set_all_delays(0, 0);
+    cfg.icn_round_robin = 1;
+    cfg.mem_ooo = 0;
+  end
+  if (name == "flt_axi_flood") begin
+    cfg.arready_pct = 90;
+    cfg.lat_jitter = 8;
   end
 endfunction
 
@@ -123,11 +139,14 @@ typedef struct {
   txn_t txn;
   nid_t src;
   bit src_valid;
+  int repeats;
   int cyc;
   int read_cycle;
 } log_rec_t;
 
 log_rec_t log_recs[$];
+bit log_overflow_ok;  // a flood test counts overflow instead of failing on it
+int log_overflow_count;
 
 task pop_log(output int n);
   bit [31:0] st;
@@ -147,13 +166,16 @@ task pop_log(output int n);
     r.txn = w[1][11:0];
     r.src = w[1][22:12];
     r.src_valid = w[1][23];
+    r.repeats = w[1][31:24];
     r.cyc = w[3];
     r.read_cycle = mhn_log::cycle;
     log_recs.push_back(r);
-    mhn_log::debug($sformatf("log class %0d chan %0d src %03h txn %03h op %02h addr %012h cycle %0d",
-                             r.cls, r.chan, r.src, r.txn, r.opcode, r.addr, r.cyc));
+    mhn_log::debug($sformatf("log class %0d chan %0d src %03h txn %03h op %02h addr %012h repeat %0d cycle %0d",
+                             r.cls, r.chan, r.src, r.txn, r.opcode, r.addr, r.repeats, r.cyc));
   end
-  if (st[8]) mhn_log::error($sformatf("syndrome log overflowed (%0d faults not logged)", st[31:16]));
+  if (log_overflow_ok) log_overflow_count = st[31:16];
+  else if (st[8])
+    mhn_log::error($sformatf("syndrome log overflowed (%0d faults not logged)", st[31:16]));
 endtask
 
 task drain_log();
@@ -166,50 +188,163 @@ function int spec_cycle(int tb_cycle);
   return tb_cycle - env.icn.reset_release_cycle;
 endfunction
 
-// Matches every injected fault to a record of its class and source logged
-// within 64 cycles. A duplicate CompAck may be logged as UNEXP_RSP, and a
-// node that may have been quarantined logs QUARANTINED instead.
-function void match_faults(string what);
+// Matches injected faults to records of their class and source. A record
+// with REPEAT n stands for n + 1 faults, its own and the next n merged into
+// it. Records are taken in the order they were written, and each takes the
+// oldest faults of its class and source that reached the port no more than
+// 64 cycles before its CYCLE; the first must carry the record's TxnID where
+// the record shows the flit's TxnID. A fault left without a record was not
+// logged in time. A duplicate CompAck may be logged as UNEXP_RSP, and a node
+// that may have been quarantined logs QUARANTINED instead. With
+// overflow_ok, the faults without a record must add up to
+// LOG_STATUS.OVERFLOW_COUNT, and a record that finds fewer faults than it
+// counts fails.
+int kind_injected[32];
+int kind_logged[32];
+int kind_worst[32];
+int faults_unlogged;
+
+function string fault_name(int c);
+  string n[32] = '{"NONE", "BAD_OPCODE", "BAD_ATTR", "BAD_STASH", "UNKNOWN_SRC", "BAD_ADDR",
+                   "NO_CREDIT", "CREDIT_UNUSED", "QUARANTINED", "UNEXP_RSP", "UNEXP_DAT",
+                   "DUP_COMPACK", "DUP_SNPRESP", "DIRTY_CLAIM", "BAD_DATAPULL", "SNP_TIMEOUT",
+                   "WDATA_TIMEOUT", "COMPACK_TIMEOUT", "PULL_TIMEOUT", "AXI_RD_ERR", "AXI_WR_ERR",
+                   "AXI_WR_LOST", "OWNER_LOST", "QUARANTINE", "WRONG_LANE", "BAD_TGT", "26", "27",
+                   "28", "29", "30", "31"};
+  return n[c % 32];
+endfunction
+
+// Classes whose record shows the TxnID of the flit
+function bit shows_flit_txn(int c);
+  return c == `MHN_FC_BAD_OPCODE || c == `MHN_FC_BAD_ATTR || c == `MHN_FC_BAD_STASH ||
+      c == `MHN_FC_UNKNOWN_SRC || c == `MHN_FC_BAD_ADDR || c == `MHN_FC_NO_CREDIT ||
+      c == `MHN_FC_QUARANTINED || c == `MHN_FC_UNEXP_RSP || c == `MHN_FC_UNEXP_DAT ||
+      c == `MHN_FC_DUP_COMPACK || c == `MHN_FC_DUP_SNPRESP || c == `MHN_FC_DIRTY_CLAIM ||
+      c == `MHN_FC_BAD_DATAPULL || c == `MHN_FC_WRONG_LANE || c == `MHN_FC_BAD_TGT;
+endfunction
+
+function string log_key(int c, bit src_valid, nid_t src);
+  return src_valid ? $sformatf("%0d/%03h", c, src) : $sformatf("%0d/-", c);
+endfunction
+
+function void match_faults(string what, bit overflow_ok = 0);
+  int order[$];
+  int by_key[string][$];
+  int next_fault[string];
+  bit taken[int];
+  int lat_of[int];
   int missing = 0;
-  int late = 0;
+  int short_records = 0;
   int worst = 0;
-  bit used[int];
-  foreach (env.faults[i]) begin
-    mhn_fault_rec f = env.faults[i];
-    mhn_agent a = env.agent_by_nid(f.src);
-    int best = -1;
-    if (f.port_cycle < 0) continue;  // never reached the slice (reset, or still queued)
-    foreach (log_recs[j]) begin
-      log_rec_t r = log_recs[j];
-      bit cls_ok = r.cls == f.fclass || f.fclass == `MHN_FC_DUP_COMPACK && r.cls == `MHN_FC_UNEXP_RSP ||
-          a != null && a.dead && r.cls == `MHN_FC_QUARANTINED;
-      if (used.exists(j) || !cls_ok || !r.src_valid || r.src != f.src) continue;
-      if (!f.timer && f.fclass != `MHN_FC_CREDIT_UNUSED && r.chan != 0 && r.txn != f.txn &&
-          f.fclass != `MHN_FC_DIRTY_CLAIM && f.fclass != `MHN_FC_BAD_DATAPULL)
-        continue;
-      if (r.cyc < spec_cycle(f.port_cycle) - 1) continue;
-      if (best < 0 || r.cyc < log_recs[best].cyc) best = j;
+  foreach (kind_injected[c]) begin
+    kind_injected[c] = 0;
+    kind_logged[c] = 0;
+    kind_worst[c] = -1;
+  end
+  foreach (env.faults[i]) if (env.faults[i].port_cycle >= 0) order.push_back(i);
+  order.sort(x) with (env.faults[x].port_cycle);
+  foreach (order[n]) begin
+    mhn_fault_rec f = env.faults[order[n]];
+    mhn_agent a = f.src_valid ? env.agent_by_nid(f.src) : null;
+    kind_injected[f.fclass % 32]++;
+    by_key[log_key(f.fclass, f.src_valid, f.src)].push_back(order[n]);
+    if (f.alt_class != 0) by_key[log_key(f.alt_class, f.src_valid, f.src)].push_back(order[n]);
+    if (f.fclass == `MHN_FC_DUP_COMPACK)
+      by_key[log_key(`MHN_FC_UNEXP_RSP, f.src_valid, f.src)].push_back(order[n]);
+    if (a != null && (a.dead || a.quarantined_once))
+      by_key[log_key(`MHN_FC_QUARANTINED, f.src_valid, f.src)].push_back(order[n]);
+  end
+
+  foreach (log_recs[j]) begin
+    log_rec_t r = log_recs[j];
+    string key = log_key(r.cls, r.src_valid, r.src);
+    int want = (r.repeats >= 255) ? (1 << 30) : r.repeats + 1;
+    int got = 0;
+    int first = -1;
+    int p;
+    if (!by_key.exists(key)) continue;
+    p = next_fault.exists(key) ? next_fault[key] : 0;
+    while (p < by_key[key].size() &&
+           (taken.exists(by_key[key][p]) ||
+            spec_cycle(env.faults[by_key[key][p]].port_cycle) < r.cyc - 64))
+      p++;
+    next_fault[key] = p;
+
+    // the first fault of the record
+    for (int q = p; q < by_key[key].size(); q++) begin
+      mhn_fault_rec f = env.faults[by_key[key][q]];
+      if (spec_cycle(f.port_cycle) > r.cyc + 1) break;
+      if (taken.exists(by_key[key][q])) continue;
+      if (!f.timer && shows_flit_txn(r.cls) && r.txn != f.txn) continue;
+      first = q;
+      break;
     end
-    if (best < 0) begin
-      missing++;
-      if (missing <= 10)
-        mhn_log::error($sformatf("%s: fault class %0d from %03h txn %03h at cycle %0d never logged",
-                                 what, f.fclass, f.src, f.txn, spec_cycle(f.port_cycle)));
-    end else begin
-      int lat = log_recs[best].cyc - spec_cycle(f.port_cycle);
-      used[best] = 1;
-      if (lat > worst) worst = lat;
-      if (lat > 64) begin
-        late++;
-        if (late <= 10)
-          mhn_log::error($sformatf("%s: fault class %0d from %03h logged %0d cycles after it", what,
-                                   f.fclass, f.src, lat));
+    if (first < 0) begin
+      if (overflow_ok) begin
+        short_records++;
+        if (short_records <= 10)
+          mhn_log::error($sformatf("%s: record %s from %03h txn %03h at cycle %0d has no fault within 64 cycles before it",
+                                   what, fault_name(r.cls), r.src, r.txn, r.cyc));
       end
+      continue;
+    end
+
+    for (int q = first; q < by_key[key].size() && got < want; q++) begin
+      int id = by_key[key][q];
+      if (q != first && (taken.exists(id) || spec_cycle(env.faults[id].port_cycle) > r.cyc + 1)) begin
+        if (spec_cycle(env.faults[id].port_cycle) > r.cyc + 1) break;
+        continue;
+      end
+      taken[id] = 1;
+      lat_of[id] = r.cyc - spec_cycle(env.faults[id].port_cycle);
+      got++;
+    end
+    // faults of the same cycle as its first one may be merged into it
+    for (int q = p; q < first && got < want; q++) begin
+      int id = by_key[key][q];
+      if (taken.exists(id) || env.faults[id].port_cycle != env.faults[by_key[key][first]].port_cycle)
+        continue;
+      taken[id] = 1;
+      lat_of[id] = r.cyc - spec_cycle(env.faults[id].port_cycle);
+      got++;
+    end
+    if (got < want && r.repeats < 255 && overflow_ok) begin
+      short_records++;
+      if (short_records <= 10)
+        mhn_log::error($sformatf("%s: record %s from %03h at cycle %0d counts %0d faults, %0d arrived within 64 cycles before it",
+                                 what, fault_name(r.cls), r.src, r.cyc, want, got));
     end
   end
+
+  foreach (order[n]) begin
+    mhn_fault_rec f = env.faults[order[n]];
+    if (!taken.exists(order[n])) begin
+      missing++;
+      if (missing <= 10 && !overflow_ok)
+        mhn_log::error($sformatf("%s: fault %s from %03h txn %03h at cycle %0d has no record within 64 cycles",
+                                 what, fault_name(f.fclass), f.src, f.txn, spec_cycle(f.port_cycle)));
+    end else begin
+      kind_logged[f.fclass % 32]++;
+      if (lat_of[order[n]] > kind_worst[f.fclass % 32]) kind_worst[f.fclass % 32] = lat_of[order[n]];
+      if (lat_of[order[n]] > worst) worst = lat_of[order[n]];
+    end
+  end
+  faults_unlogged = missing;
+
+  foreach (kind_injected[c])
+    if (kind_injected[c] != 0)
+      $display("%s fault %s injected %0d logged %0d worst_log_latency %0d", what, fault_name(c),
+               kind_injected[c], kind_logged[c], kind_worst[c]);
   mhn_log::info($sformatf("%s: %0d faults injected, %0d records, worst log latency %0d cycles",
-                          what, env.faults.size(), log_recs.size(), worst));
-  check(missing == 0 && late == 0, $sformatf("%s: every fault logged within 64 cycles", what));
+                          what, order.size(), log_recs.size(), worst));
+  if (overflow_ok) begin
+    check(missing == log_overflow_count,
+          $sformatf("%s: %0d faults without a record within 64 cycles, OVERFLOW_COUNT %0d", what,
+                    missing, log_overflow_count));
+    check(short_records == 0, $sformatf("%s: every record holds its faults (%0d do not)", what,
+                                        short_records));
+  end else
+    check(missing == 0, $sformatf("%s: every fault logged within 64 cycles", what));
 endfunction
 
 // READ CLASSES ON A MISS
@@ -1583,7 +1718,6 @@ endtask
 // Random traffic with faulty nodes: every fault logged within 64 cycles,
 // every request done within the life bound
 task test_rand_faults();
-  bit stop = 0;
   cfg.faulty = 32'h0002_0008;  // caching slot 3 and I/O slot 17
   cfg.untrusted = cfg.untrusted | cfg.faulty;
   cfg.fault_pm = 10;
@@ -1594,17 +1728,11 @@ task test_rand_faults();
   env.add_lines(30, 0);
   env.add_lines(4, 1);
   env.traffic_on = 1;
-  fork
-    begin
-      int n;
-      while (!stop) pop_log(n);
-    end
-  join_none
+  start_log_popper(0);
   step(20000);
   drain(40000);
   step(200);
-  stop = 1;
-  step(100);
+  stop_log_popper();
   drain_log();
   match_faults("random faults");
   check_lives();
@@ -1706,28 +1834,885 @@ task test_tput_mixed();
   tput_run("tput_mixed", 0);
 endtask
 
-task test_flt_mixed_1pct();
-  string path;
-  int fd;
-  longint ref_beats = -1;
-  tput_run("flt_mixed_1pct", 1);
-  match_faults("flt_mixed_1pct");
-  if ($value$plusargs("TPUT_LOG=%s", path)) begin
-    string line;
-    fd = $fopen(path, "r");
-    if (fd != 0) begin
-      while ($fgets(line, fd)) begin
-        longint v;
-        if ($sscanf(line, "tput_mixed good_models_dat_out_beats=%d", v) == 1) ref_beats = v;
+// LOG POPPER
+// Reads the log while a test runs. It is stopped before the final drain,
+// and the drain waits until the last pop has ended, so that no record is
+// read twice or popped unread.
+bit log_stop;
+bit log_popper_on;
+
+task start_log_popper(bit with_release);
+  log_stop = 0;
+  log_popper_on = 1;
+  fork
+    begin
+      int n;
+      while (!log_stop) begin
+        pop_log(n);
+        if (with_release) release_service();
+        else step(1);
       end
-      $fclose(fd);
+      log_popper_on = 0;
     end
+  join_none
+endtask
+
+task stop_log_popper();
+  log_stop = 1;
+  while (log_popper_on) step(1);
+endtask
+
+// FAULT WORKLOAD
+// The throughput workload with slots 12 to 15 untrusted and faulty. A silent
+// model is quarantined; the test resets it and releases it, and forces one
+// silence at the start of the window so that a release sweep runs inside it.
+int releases_done;
+int release_done_cycle[$];
+
+task release_service();
+  bit [31:0] w;
+  apb_read(`MHN_REG_QUAR_STATUS, w);
+  for (int s = 0; s < 16; s++) begin
+    if (!w[s]) continue;
+    if (!env.agents[s].awaiting_release && !env.agents[s].dead)
+      mhn_log::error($sformatf("slot %0d quarantined without a fault of its own", s));
+    if (env.agents[s].release_asked) continue;
+    env.agents[s].quarantined_once = 1;
+    env.agents[s].reset();
+    env.agents[s].silent = 1;
+    env.agents[s].awaiting_release = 1;
+    env.agents[s].release_asked = 1;
+    apb_write(`MHN_REG_QUAR_RELEASE, s);
   end
+  for (int s = 0; s < 16; s++)
+    if (env.agents[s].release_asked && !w[s]) begin
+      env.agents[s].release_asked = 0;
+      env.agents[s].silent = 0;
+      env.agents[s].awaiting_release = 0;
+      releases_done++;
+      release_done_cycle.push_back(mhn_log::cycle);
+    end
+endtask
+
+function longint tput_reference(string key);
+  string path;
+  string text;
+  int fd;
+  longint v;
+  longint found = -1;
+  if (!$value$plusargs("TPUT_LOG=%s", path)) return -1;
+  fd = $fopen(path, "r");
+  if (fd == 0) return -1;
+  while ($fgets(text, fd)) begin
+    int at = key.len() + 1;
+    if (text.len() > at && text.substr(0, at - 1) == {key, "="})
+      if ($sscanf(text.substr(at, text.len() - 1), "%d", v) == 1) found = v;
+  end
+  $fclose(fd);
+  return found;
+endfunction
+
+task test_flt_mixed_1pct();
+  int window = 40000;
+  int w0;
+  int forced = -1;
+  longint good0;
+  longint good;
+  longint ref_beats;
+  int kinds[7] = '{`MHN_FC_BAD_ATTR, `MHN_FC_BAD_STASH, `MHN_FC_UNEXP_RSP, `MHN_FC_DUP_COMPACK,
+                   `MHN_FC_DIRTY_CLAIM, `MHN_FC_BAD_DATAPULL, `MHN_FC_SNP_TIMEOUT};
+  bring_up();
+  apb_write(`MHN_REG_QUAR_THRESHOLD, 0);
+  env.traffic_on = 1;
+  start_log_popper(1);
+  while (mhn_log::cycle - env.icn.first_credit_cycle[CH_REQ] < 40000) step(100);
+
+  // WINDOW
+  good0 = env.dat_out_good;
+  w0 = mhn_log::cycle;
+  for (int s = 12; s < 16 && forced < 0; s++)
+    if (!env.agents[s].awaiting_release && !env.agents[s].dead) forced = s;
+  check(forced >= 0, "a faulty model free to go silent at the start of the window");
+  if (forced >= 0) env.agents[forced].silent_next_snoop = 1;
+  step(window);
+  good = env.dat_out_good - good0;
+  $display("flt_mixed_1pct good_models_dat_out_beats=%0d", good);
+  begin
+    int n = 0;
+    foreach (release_done_cycle[i]) if (release_done_cycle[i] > w0 && release_done_cycle[i] <= w0 + window) n++;
+    $display("flt_mixed_1pct releases completed in the window %0d, in all %0d", n, releases_done);
+    check(n > 0, "a release sweep ran and completed inside the window");
+  end
+
+  // DRAIN AND CHECK
+  env.traffic_on = 0;
+  wait_quiet(40000);
+  step(200);
+  stop_log_popper();
+  drain_log();
+  match_faults("flt_mixed_1pct");
+  foreach (kinds[k])
+    check(kind_injected[kinds[k]] > 0, $sformatf("fault kind %s injected", fault_name(kinds[k])));
+  check_lives();
+  ref_beats = tput_reference("tput_mixed good_models_dat_out_beats");
   check(ref_beats > 0, "tput_mixed figure for the good models available");
   if (ref_beats > 0)
-    check(tput_good_beats * 10 >= ref_beats * 9,
-          $sformatf("good models keep %0d of %0d DAT-out beats (at least 90%%)", tput_good_beats,
-                    ref_beats));
+    check(good * 10 >= ref_beats * 9,
+          $sformatf("good models keep %0d of %0d DAT-out beats (at least 90%%)", good, ref_beats));
+endtask
+
+// FLOODS
+// Two nodes keep a malformed flit waiting on every input. Counters must
+// count every fault, records (own or merged) must come within 64 cycles,
+// faults without a record must add up to the overflow count, and no good
+// node may be timed out or quarantined.
+task flood_counters(string what, int good_slots[$]);
+  bit [31:0] w;
+  int per_class[32];
+  int per_node[nid_t];
+  foreach (env.faults[i])
+    if (env.faults[i].port_cycle >= 0) begin
+      per_class[env.faults[i].fclass % 32]++;
+      if (env.faults[i].src_valid) per_node[env.faults[i].src]++;
+    end
+  for (int c = 1; c < 26; c++) begin
+    apb_read(`MHN_REG_CLASS_COUNT + 12'(4 * c), w);
+    if (c == `MHN_FC_AXI_WR_ERR) begin
+      bit [31:0] lost;
+      apb_read(`MHN_REG_CLASS_COUNT + 12'(4 * `MHN_FC_AXI_WR_LOST), lost);
+      check(w + lost == per_class[c], $sformatf("%s: CLASS_COUNT AXI_WR_ERR %0d + AXI_WR_LOST %0d, B errors %0d",
+                                             what, w, lost, per_class[c]));
+    end else if (c != `MHN_FC_AXI_WR_LOST)
+      check(w == per_class[c], $sformatf("%s: CLASS_COUNT %s %0d, sent %0d", what, fault_name(c), w,
+                                         per_class[c]));
+  end
+  for (int s = 0; s < 32; s++) begin
+    int n;
+    if (!env.agents[s].active) continue;
+    n = per_node.exists(env.agents[s].nid) ? per_node[env.agents[s].nid] : 0;
+    apb_read(`MHN_REG_NODE_FAULTS + 12'(4 * s), w);
+    check(w == n, $sformatf("%s: NODE_FAULTS of slot %0d %0d, sent %0d", what, s, w, n));
+  end
+  apb_read(`MHN_REG_QUAR_STATUS, w);
+  foreach (good_slots[i]) check(!w[good_slots[i]], $sformatf("%s: good slot %0d not quarantined", what,
+                                                          good_slots[i]));
+  begin
+    int bad = 0;
+    foreach (log_recs[j])
+      foreach (good_slots[i])
+        if (log_recs[j].src_valid && log_recs[j].src == env.agents[good_slots[i]].nid) bad++;
+    check(bad == 0, $sformatf("%s: no record against a good node (%0d)", what, bad));
+  end
+endtask
+
+task flood_traffic_setup();
+  cfg.n_cache = 6;
+  cfg.n_io = 2;
+  cfg.untrusted = 32'h0000_0030;
+  cfg.use_stash = 0;
+  cfg.issue_pct = 30;
+  cfg.max_out = 4;
+  env.configure_agents();
+  bring_up();
+  apb_write(`MHN_REG_QUAR_THRESHOLD, 0);
+  env.add_lines(30, 0);
+  env.add_lines(4, 1);
+endtask
+
+task test_flt_flood();
+  int good[$] = '{0, 1, 2, 3, 16, 17};
+  int done0 = 0;
+  int done1 = 0;
+  flood_traffic_setup();
+  log_overflow_ok = 1;
+  env.agents[4].flood = 1;
+  env.agents[5].flood = 1;
+  env.traffic_on = 1;
+  start_log_popper(0);
+  foreach (good[i]) done0 += env.agents[good[i]].n_done;
+  step(5000);
+  foreach (good[i]) done1 += env.agents[good[i]].n_done;
+  mhn_log::info($sformatf("good nodes completed %0d requests during the flood", done1 - done0));
+  check(done1 - done0 > 100, "good nodes keep traffic running during the flood");
+  env.traffic_on = 0;
+  wait_quiet(20000);
+  step(200);
+  stop_log_popper();
+  drain_log();
+  match_faults("flt_flood", 1);
+  foreach (kind_injected[c])
+    if (kind_injected[c] != 0) mhn_log::info($sformatf("flood %s %0d", fault_name(c), kind_injected[c]));
+  check(kind_injected[`MHN_FC_BAD_OPCODE] > 1000 && kind_injected[`MHN_FC_UNEXP_RSP] > 2000 &&
+        kind_injected[`MHN_FC_UNEXP_DAT] > 1000, "the flood reached every input");
+  flood_counters("flt_flood", good);
+  check_lives();
+  drain();
+  check_memory();
+endtask
+
+// Memory answers every access with an error for a while. Each error
+// response is a fault without a source.
+task test_flt_axi_flood();
+  int good[$] = '{0, 1, 2, 3, 4, 5, 16, 17};
+  int r0;
+  int b0;
+  flood_traffic_setup();
+  log_overflow_ok = 1;
+  env.traffic_on = 1;
+  start_log_popper(0);
+  step(500);
+  r0 = env.mem.rd_err_cycles.size();
+  b0 = env.mem.wr_err_cycles.size();
+  cfg.rd_err_pm = 1000;
+  cfg.wr_err_pm = 1000;
+  // data written or read in the flood is not checked
+  foreach (env.coh_lines[i]) env.golden.make_unknown(env.coh_lines[i], 1);
+  foreach (env.nosnp_lines[i]) env.golden.make_unknown(env.nosnp_lines[i], 1);
+  step(3000);
+  env.traffic_on = 0;
+  wait_quiet(20000);
+  cfg.rd_err_pm = 0;
+  cfg.wr_err_pm = 0;
+  step(200);
+  stop_log_popper();
+  drain_log();
+  foreach (env.mem.rd_err_cycles[i]) begin
+    mhn_fault_rec f = new;
+    f.fclass = `MHN_FC_AXI_RD_ERR;
+    f.src_valid = 0;
+    f.timer = 1;
+    f.port_cycle = env.mem.rd_err_cycles[i];
+    env.faults.push_back(f);
+  end
+  foreach (env.mem.wr_err_cycles[i]) begin
+    mhn_fault_rec f = new;
+    f.fclass = `MHN_FC_AXI_WR_ERR;
+    f.alt_class = `MHN_FC_AXI_WR_LOST;
+    f.src_valid = 0;
+    f.timer = 1;
+    f.port_cycle = env.mem.wr_err_cycles[i];
+    env.faults.push_back(f);
+  end
+  mhn_log::info($sformatf("error responses: %0d reads, %0d writes", env.mem.rd_err_cycles.size() - r0,
+                          env.mem.wr_err_cycles.size() - b0));
+  check(env.mem.rd_err_cycles.size() - r0 > 100 && env.mem.wr_err_cycles.size() - b0 > 20,
+        "memory answered errors back to back");
+  match_faults("flt_axi_flood", 1);
+  flood_counters("flt_axi_flood", good);
+  check_lives();
+endtask
+
+// DIRECTED CONTAINMENT TESTS
+// Flits are placed on exact port cycles: a flit handed to the interconnect
+// at the falling edge after cycle c is valid at the slice input in c + 2.
+task wait_cycle(int c);
+  while (mhn_log::cycle < c) step(1);
+endtask
+
+// First flit at a port from a cycle on; to_home 1 for slice inputs
+function int port_cycle_of(bit to_home, chan_e ch, nid_t node, int opcode, int txn, int since);
+  foreach (env.port_log[i]) begin
+    port_rec_t r = env.port_log[i];
+    if (r.cycle < since || r.to_home != to_home || r.ch != ch) continue;
+    if ((to_home ? r.src : r.tgt) != node) continue;
+    if (opcode >= 0 && r.opcode != opcode) continue;
+    if (txn >= 0 && r.txn != txn) continue;
+    return r.cycle;
+  end
+  return -1;
+endfunction
+
+function int last_port_cycle_of(bit to_home, chan_e ch, nid_t node, int opcode, int txn, int since);
+  int c = -1;
+  foreach (env.port_log[i]) begin
+    port_rec_t r = env.port_log[i];
+    if (r.cycle < since || r.to_home != to_home || r.ch != ch) continue;
+    if ((to_home ? r.src : r.tgt) != node) continue;
+    if (opcode >= 0 && r.opcode != opcode) continue;
+    if (txn >= 0 && r.txn != txn) continue;
+    c = r.cycle;
+  end
+  return c;
+endfunction
+
+function int count_port(bit to_home, chan_e ch, nid_t node, int opcode, int txn, int since);
+  int n = 0;
+  foreach (env.port_log[i]) begin
+    port_rec_t r = env.port_log[i];
+    if (r.cycle < since || r.to_home != to_home || r.ch != ch) continue;
+    if ((to_home ? r.src : r.tgt) != node) continue;
+    if (opcode >= 0 && r.opcode != opcode) continue;
+    if (txn >= 0 && r.txn != txn) continue;
+    n++;
+  end
+  return n;
+endfunction
+
+// Records of a class from a node, popped so far
+function int records_of(int cls, nid_t src, ref log_rec_t found[$]);
+  found.delete();
+  foreach (log_recs[i])
+    if (log_recs[i].cls == cls && log_recs[i].src_valid && log_recs[i].src == src) found.push_back(log_recs[i]);
+  return found.size();
+endfunction
+
+function void expect_record(int cls, nid_t src, int port, string what);
+  log_rec_t found[$];
+  int n = records_of(cls, src, found);
+  check(n == 1, $sformatf("%s: one %s record from %03h (%0d)", what, fault_name(cls), src, n));
+  if (n != 0)
+    check(found[0].cyc >= spec_cycle(port) - 1 && found[0].cyc <= spec_cycle(port) + 64,
+          $sformatf("%s: %s logged %0d cycles after cycle %0d", what, fault_name(cls),
+                    found[0].cyc - spec_cycle(port), spec_cycle(port)));
+endfunction
+
+function void expect_no_record(int cls, nid_t src, string what);
+  log_rec_t found[$];
+  check(records_of(cls, src, found) == 0, $sformatf("%s: no %s record from %03h", what,
+                                                   fault_name(cls), src));
+endfunction
+
+task expect_quarantined(int slot, bit q, string what);
+  bit [31:0] w;
+  apb_read(`MHN_REG_QUAR_STATUS, w);
+  check(w[slot] == q, $sformatf("%s: slot %0d %s", what, slot, q ? "quarantined" : "not quarantined"));
+endtask
+
+// REQ with a TgtID other than home_nid
+task test_bad_tgt();
+  mhn_txn t;
+  mhn_req_opts o;
+  laddr_t l;
+  bit [31:0] w;
+  int since;
+  bring_up();
+  env.keep_port_log = 1;
+  l = fresh_line();
+  o = opts();
+  o.expect_reject = 1;
+  o.fault_class = `MHN_FC_BAD_TGT;
+  o.tgt = cfg.home_nid ^ 11'h001;
+  since = mhn_log::cycle;
+  req(0, `MHN_OP_READ_SHARED, l, t, o);
+  check(t.rejected && t.comp_err == `MHN_ERR_NDERR && t.comp_resp == `MHN_ST_I,
+        "REQ to another TgtID rejected with Comp NDERR, Resp I");
+  step(100);
+  check(env.mem.reads_to(l) == 0, "no memory read for the rejected request");
+  expect_no_snoops(l, since, "rejected request");
+  check(rx_count(0, CH_RSP, `MHN_RSP_COMP, since) == 1 && rx_count(0, CH_DAT, `MHN_DAT_COMP_DATA, since) == 0,
+        "exactly one Comp and nothing else");
+  drain_log();
+  check(log_recs.size() == 1, $sformatf("one record (%0d)", log_recs.size()));
+  if (log_recs.size() != 0) begin
+    log_rec_t r = log_recs[0];
+    check(r.cls == `MHN_FC_BAD_TGT, $sformatf("record class %s", fault_name(r.cls)));
+    check(r.opcode == `MHN_OP_READ_SHARED && r.txn == t.txnid && r.src_valid && r.src == cfg.slot_nid[0],
+          "record opcode, TxnID and source of the flit");
+    check(r.addr == pa_of(l) && !r.trk_valid, "record address, no tracker");
+    check(r.cyc >= spec_cycle(t.sent_cycle) && r.cyc <= spec_cycle(t.sent_cycle) + 64,
+          $sformatf("logged %0d cycles after the request", r.cyc - spec_cycle(t.sent_cycle)));
+  end
+  apb_read(`MHN_REG_CLASS_COUNT + 12'(4 * `MHN_FC_BAD_TGT), w);
+  check(w == 1, $sformatf("CLASS_COUNT of BAD_TGT is 1 (%0d)", w));
+  apb_read(`MHN_REG_NODE_FAULTS, w);
+  check(w == 1, $sformatf("NODE_FAULTS of the source is 1 (%0d)", w));
+  req(0, `MHN_OP_READ_SHARED, l, t);
+  expect_grant(t, `MHN_ST_UC, -1, "the same request to home_nid");
+  drain();
+  check_memory();
+endtask
+
+// Snoop answers at the SNP_TIMEOUT deadline, one cycle after it, and data
+// beats that reach the port at the deadline right behind a run of other DAT
+// flits, so that they wait in the DAT input queue
+task test_snp_deadline();
+  mhn_txn t;
+  laddr_t l;
+  line_t v;
+  int s;
+  int ans;
+  int late;
+  int T = 32;
+  cfg.n_cache = 6;
+  cfg.untrusted = 32'h0000_0008;
+  env.configure_agents();
+  bring_up();
+  env.keep_port_log = 1;
+  apb_write(`MHN_REG_SNP_TIMEOUT, T);
+  apb_write(`MHN_REG_QUAR_THRESHOLD, 0);
+  env.snp_timeout = T;
+
+  // answer at the deadline: met
+  l = fresh_line();
+  make_state(1, l, ST_SC);
+  force_ans(1, l, ST_I, 0, 0);
+  env.agents[1].my_snoop_delay = T - 3;
+  req(0, `MHN_OP_READ_UNIQUE, l, t);
+  s = port_cycle_of(0, CH_SNP, cfg.slot_nid[1], -1, -1, t.sent_cycle);
+  ans = port_cycle_of(1, CH_RSP, cfg.slot_nid[1], `MHN_RSP_SNP_RESP, -1, s);
+  check(s >= 0 && ans - s == T, $sformatf("answer valid at the port %0d cycles after the snoop (stimulus %0d)", ans - s, T));
+  check(t.done && !t.rejected, "ReadUnique done with the answer at the deadline");
+  step(100);
+
+  // one cycle late: timed out
+  l = fresh_line();
+  make_state(2, l, ST_SC);
+  force_ans(2, l, ST_I, 0, 0);
+  env.agents[2].my_snoop_delay = T - 2;
+  env.leave_checks(env.agents[2]);
+  req(0, `MHN_OP_READ_UNIQUE, l, t);
+  s = port_cycle_of(0, CH_SNP, cfg.slot_nid[2], -1, -1, t.sent_cycle);
+  ans = port_cycle_of(1, CH_RSP, cfg.slot_nid[2], `MHN_RSP_SNP_RESP, -1, s);
+  late = s + T + 1;
+  check(s >= 0 && ans - s == T + 1, $sformatf("late answer %0d cycles after the snoop (stimulus %0d)", ans - s, T + 1));
+  check(t.done && !t.rejected, "ReadUnique done after the timeout");
+  step(100);
+
+  // an untrusted dirty owner's data: its last beat at the deadline, after
+  // eight stray DAT flits from slot 5 on the cycles before
+  l = fresh_line();
+  own_dirty(3, l, v);
+  force_ans(3, l, ST_I, 1, 1);
+  env.agents[3].my_snoop_delay = T - 4;
+  t = env.agents[0].issue(`MHN_OP_READ_UNIQUE, pa_of(l));
+  s = -1;
+  while (s < 0 && mhn_log::cycle < t.issue_cycle + 200) begin
+    step(1);
+    s = port_cycle_of(0, CH_SNP, cfg.slot_nid[3], -1, -1, t.issue_cycle);
+  end
+  for (int k = 0; k < 8; k++) begin
+    dat_t d = '{default: 0};
+    wait_cycle(s + T - 11 + k);
+    d.opcode = `MHN_DAT_NON_COPY_BACK_WR_DATA;
+    d.txn = txn_t'(12'hE00 + k);
+    d.be = '1;
+    env.agents[5].send_dat(d, 1);
+  end
+  wait_done(t);
+  ans = last_port_cycle_of(1, CH_DAT, cfg.slot_nid[3], `MHN_DAT_SNP_RESP_DATA, -1, s);
+  check(s >= 0 && ans - s == T, $sformatf("last data beat %0d cycles after the snoop (stimulus %0d)", ans - s, T));
+  begin
+    int busy = 0;
+    foreach (env.port_log[i])
+      if (env.port_log[i].to_home && env.port_log[i].ch == CH_DAT && env.port_log[i].cycle >= ans - 9 &&
+          env.port_log[i].cycle <= ans)
+        busy++;
+    check(busy == 10, $sformatf("DAT input carried a flit in each of the 10 cycles up to the deadline (%0d)", busy));
+  end
+  expect_grant(t, `MHN_ST_UC_PD, -1, "ReadUnique with dirty data at the deadline");
+  expect_data(t, v, "ReadUnique with dirty data at the deadline");
+  step(200);
+  drain_log();
+  expect_no_record(`MHN_FC_SNP_TIMEOUT, cfg.slot_nid[1], "answer at the deadline");
+  expect_quarantined(1, 0, "answer at the deadline");
+  expect_record(`MHN_FC_SNP_TIMEOUT, cfg.slot_nid[2], late, "answer one cycle late");
+  begin
+    log_rec_t found[$];
+    if (records_of(`MHN_FC_SNP_TIMEOUT, cfg.slot_nid[2], found) != 0)
+      check(found[0].cyc >= spec_cycle(late) - 1,
+            $sformatf("SNP_TIMEOUT logged in cycle %0d, the wait expired after %0d", found[0].cyc, spec_cycle(late - 1)));
+  end
+  expect_quarantined(2, 1, "answer one cycle late");
+  expect_no_record(`MHN_FC_SNP_TIMEOUT, cfg.slot_nid[3], "data at the deadline");
+  expect_quarantined(3, 0, "data at the deadline");
+  env.agents[5].faults_total++;
+  drain();
+endtask
+
+// The CompAck timer runs from the last CompData beat sent
+task send_ack_at(int slot, mhn_txn t, int port);
+  rsp_t r = '{default: 0};
+  mhn_agent a = env.agents[slot];
+  wait_cycle(port - 2);
+  foreach (a.held_acks[i])
+    if (a.held_acks[i] == t) begin
+      a.held_acks.delete(i);
+      break;
+    end
+  r.opcode = `MHN_RSP_COMP_ACK;
+  r.txn = t.rdbid;
+  t.compack_sent = 1;
+  a.send_rsp_home(r);
+  a.finish(t);
+endtask
+
+task test_compack_timer();
+  mhn_txn t[2];
+  int last[2];
+  int A = 16;
+  bring_up();
+  env.keep_port_log = 1;
+  apb_write(`MHN_REG_COMPACK_TIMEOUT, A);
+  for (int k = 0; k < 2; k++) begin
+    laddr_t l = fresh_line();
+    env.agents[k].hold_compack = 1;
+    t[k] = env.agents[k].issue(`MHN_OP_READ_SHARED, pa_of(l));
+    while (t[k].beats != 2'b11) step(1);
+    last[k] = last_port_cycle_of(0, CH_DAT, cfg.slot_nid[k], `MHN_DAT_COMP_DATA, t[k].txnid, t[k].sent_cycle);
+    if (k == 1) env.leave_checks(env.agents[1]);
+    send_ack_at(k, t[k], last[k] + A + k);
+    env.agents[k].hold_compack = 0;
+    step(10);
+    check(port_cycle_of(1, CH_RSP, cfg.slot_nid[k], `MHN_RSP_COMP_ACK, -1, last[k]) == last[k] + A + k,
+          $sformatf("CompAck valid %0d cycles after the last data beat", A + k));
+  end
+  step(100);
+  drain_log();
+  expect_no_record(`MHN_FC_COMPACK_TIMEOUT, cfg.slot_nid[0], "CompAck at the deadline");
+  expect_quarantined(0, 0, "CompAck at the deadline");
+  expect_record(`MHN_FC_COMPACK_TIMEOUT, cfg.slot_nid[1], last[1] + A + 1, "CompAck one cycle late");
+  expect_quarantined(1, 1, "CompAck one cycle late");
+  drain();
+endtask
+
+// The credit timer runs from the cycle PCrdGrant is valid at m_rsp
+task test_credit_timer();
+  mhn_txn busy[$];
+  mhn_txn t[2];
+  int grant[2];
+  int C = 16;
+  bit [31:0] w;
+  laddr_t l;
+  cfg.n_cache = 8;
+  env.configure_agents();
+  bring_up();
+  env.keep_port_log = 1;
+  apb_write(`MHN_REG_CREDIT_TIMEOUT, C);
+  cfg.rd_lat = 600;
+  l = fresh_line();
+  // four entries on one line, so the next request to it is retried
+  for (int s = 0; s < 4; s++) busy.push_back(env.agents[s].issue(`MHN_OP_READ_ONCE, pa_of(l)));
+  step(20);
+  for (int k = 0; k < 2; k++) begin
+    int slot = 4 + k;
+    env.agents[slot].hold_credit = 1;
+    t[k] = env.agents[slot].issue(`MHN_OP_READ_ONCE, pa_of(l));
+    while (env.agents[slot].pcrd[0] == 0 && mhn_log::cycle < 20000) step(1);
+    grant[k] = port_cycle_of(0, CH_RSP, cfg.slot_nid[slot], `MHN_RSP_PCRD_GRANT, -1, t[k].sent_cycle);
+    check(grant[k] >= 0, $sformatf("slot %0d granted a credit", slot));
+    if (k == 1) env.agents[slot].faults_total++;  // its late request is rejected
+    wait_cycle(grant[k] + C + k - 2);
+    env.agents[slot].hold_credit = 0;
+    begin
+      mhn_agent a = env.agents[slot];
+      a.pcrd[0]--;
+      a.credit_wait.delete(0);
+      t[k].waiting_credit = 0;
+      t[k].req.allowretry = 0;
+      t[k].req.pcrdtype = 0;
+      t[k].retries++;
+      if (k == 1) t[k].expect_reject = 1;
+      a.send_req(t[k]);
+    end
+    step(4);
+    check(t[k].sent_cycle == grant[k] + C + k, $sformatf("credited request %0d cycles after the grant",
+                                                        t[k].sent_cycle - grant[k]));
+  end
+  cfg.rd_lat = 40;
+  foreach (busy[i]) wait_done(busy[i], 4000);
+  wait_done(t[0], 4000);
+  wait_done(t[1], 4000);
+  check(t[0].done && !t[0].rejected, "credited request at the deadline accepted");
+  check(t[1].rejected && t[1].comp_err == `MHN_ERR_NDERR, "credited request one cycle late rejected");
+  step(100);
+  drain_log();
+  expect_no_record(`MHN_FC_CREDIT_UNUSED, cfg.slot_nid[4], "credit spent at the deadline");
+  expect_record(`MHN_FC_CREDIT_UNUSED, cfg.slot_nid[5], grant[1] + C + 1, "credit one cycle late");
+  expect_record(`MHN_FC_NO_CREDIT, cfg.slot_nid[5], t[1].sent_cycle, "credit one cycle late");
+  drain();
+endtask
+
+// SNP_TIMEOUT record fields
+task test_snp_timeout_record();
+  mhn_txn t;
+  laddr_t l;
+  int s;
+  bring_up();
+  env.keep_port_log = 1;
+  l = fresh_line();
+  make_state(1, l, ST_SC);
+  env.agents[1].silent = 1;
+  env.leave_checks(env.agents[1]);
+  req(0, `MHN_OP_READ_UNIQUE, l, t, null, 3000);
+  check(t.done && !t.rejected, "ReadUnique done after the snoop timed out");
+  s = port_cycle_of(0, CH_SNP, cfg.slot_nid[1], -1, -1, t.sent_cycle);
+  step(100);
+  drain_log();
+  expect_record(`MHN_FC_SNP_TIMEOUT, cfg.slot_nid[1], s + 97, "silent sharer");
+  begin
+    log_rec_t found[$];
+    if (records_of(`MHN_FC_SNP_TIMEOUT, cfg.slot_nid[1], found) != 0) begin
+      check(found[0].trk_valid, "SNP_TIMEOUT record names its tracker entry");
+      check(found[0].opcode == `MHN_OP_READ_UNIQUE, $sformatf("SNP_TIMEOUT record opcode %02h, the request's %02h",
+                                                              found[0].opcode, `MHN_OP_READ_UNIQUE));
+      check(found[0].txn == t.txnid, $sformatf("SNP_TIMEOUT record TxnID %03h, the requester's %03h",
+                                               found[0].txn, t.txnid));
+      check(found[0].addr == pa_of(l), "SNP_TIMEOUT record address is the line");
+    end
+  end
+  drain();
+endtask
+
+// A SnpResp outside its set that also carries a DataPull
+task test_two_records();
+  mhn_txn t;
+  laddr_t l;
+  snp_ans_t a;
+  int ans;
+  bring_up();
+  env.keep_port_log = 1;
+  apb_write(`MHN_REG_QUAR_THRESHOLD, 0);
+  l = fresh_line();
+  make_state(1, l, ST_SC);
+  a = mk_ans(ST_SC, 0, 0);  // SnpUnique must leave I
+  a.pull = 1;
+  a.pull_txn = 12'h0F0;
+  env.agents[1].add_forced(l, a);
+  env.leave_checks(env.agents[1]);
+  req(0, `MHN_OP_READ_UNIQUE, l, t);
+  check(t.done && (t.rresp == `MHN_ST_UC || t.rresp == `MHN_ST_UC_PD), "ReadUnique completes unique");
+  ans = port_cycle_of(1, CH_RSP, cfg.slot_nid[1], `MHN_RSP_SNP_RESP, -1, t.sent_cycle);
+  step(100);
+  drain_log();
+  expect_record(`MHN_FC_DIRTY_CLAIM, cfg.slot_nid[1], ans, "SnpResp SC to SnpUnique with DataPull");
+  expect_record(`MHN_FC_BAD_DATAPULL, cfg.slot_nid[1], ans, "SnpResp SC to SnpUnique with DataPull");
+  expect_quarantined(1, 0, "threshold off");
+  drain();
+endtask
+
+// CompAck and write data from a source with no slot, and from a
+// quarantined slot
+task test_unknown_src_ack();
+  mhn_txn t;
+  mhn_txn tw;
+  laddr_t l;
+  rsp_t r;
+  dat_t d;
+  nid_t ghost = 11'h5A5;
+  int since;
+  bit [31:0] w;
+  bring_up();
+  env.keep_port_log = 1;
+  apb_write(`MHN_REG_QUAR_THRESHOLD, 1);
+  since = mhn_log::cycle;
+
+  // a stranger's CompAck and data carry the TxnIDs of live transactions
+  l = fresh_line();
+  env.agents[0].hold_compack = 1;
+  t = env.agents[0].issue(`MHN_OP_READ_SHARED, pa_of(l));
+  while (t.beats != 2'b11) step(1);
+  r = '{default: 0};
+  r.tgt = cfg.home_nid;
+  r.src = ghost;
+  r.opcode = `MHN_RSP_COMP_ACK;
+  r.txn = t.rdbid;
+  env.icn.send(CH_RSP, dat_flit_t'(pack_rsp(r)), ghost, cfg.home_nid, 1, -1, null);
+  env.agents[1].hold_wdata = 1;
+  tw = env.agents[1].issue(`MHN_OP_WRITE_UNIQUE_FULL, pa_of(fresh_line()));
+  while (!tw.got_dbid) step(1);
+  d = '{default: 0};
+  d.tgt = cfg.home_nid;
+  d.src = ghost;
+  d.opcode = `MHN_DAT_NON_COPY_BACK_WR_DATA;
+  d.txn = tw.dbid;
+  d.be = '1;
+  env.icn.send(CH_DAT, pack_dat(d), ghost, cfg.home_nid, 1, -1, null);
+  step(8);
+  check(!t.done, "the stranger's CompAck does not end the transaction");
+  env.agents[0].hold_compack = 0;
+  env.agents[1].hold_wdata = 0;
+  wait_done(t);
+  wait_done(tw);
+  check(tw.done && tw.comp_err == `MHN_ERR_OK, "the write completes with its own data");
+  step(100);
+
+  // slot 2 is quarantined by one fault, then sends a CompAck and data
+  r = '{default: 0};
+  r.opcode = `MHN_RSP_COMP_ACK;
+  r.txn = 12'hF00;
+  env.agents[2].send_rsp_home(r);
+  step(100);
+  expect_quarantined(2, 1, "threshold 1");
+  env.leave_checks(env.agents[2]);
+  r.txn = 12'hF01;
+  env.agents[2].send_rsp_home(r);
+  d = '{default: 0};
+  d.opcode = `MHN_DAT_NON_COPY_BACK_WR_DATA;
+  d.txn = 12'hF02;
+  d.be = '1;
+  env.agents[2].send_dat(d, 1);
+  step(100);
+  drain_log();
+  begin
+    log_rec_t found[$];
+    int n = records_of(`MHN_FC_UNKNOWN_SRC, ghost, found);
+    check(n >= 1 && n <= 2, $sformatf("UNKNOWN_SRC records for the stranger (%0d)", n));
+    n = 0;
+    foreach (found[i]) n += found[i].repeats + 1;
+    check(n == 2, $sformatf("two UNKNOWN_SRC faults logged (%0d)", n));
+    n = records_of(`MHN_FC_QUARANTINED, cfg.slot_nid[2], found);
+    check(n >= 1 && n <= 2, $sformatf("QUARANTINED records for slot 2 (%0d)", n));
+    n = 0;
+    foreach (found[i]) n += found[i].repeats + 1;
+    check(n == 2, $sformatf("two QUARANTINED faults logged (%0d)", n));
+  end
+  apb_read(`MHN_REG_CLASS_COUNT + 12'(4 * `MHN_FC_UNKNOWN_SRC), w);
+  check(w == 2, $sformatf("CLASS_COUNT UNKNOWN_SRC 2 (%0d)", w));
+  apb_read(`MHN_REG_CLASS_COUNT + 12'(4 * `MHN_FC_QUARANTINED), w);
+  check(w == 2, $sformatf("CLASS_COUNT QUARANTINED 2 (%0d)", w));
+  expect_quarantined(0, 0, "requester of the live transaction");
+  expect_quarantined(1, 0, "writer of the live transaction");
+  drain();
+  check_memory();
+endtask
+
+// A trusted owner with one fault to go forwards to R; its duplicate CompAck
+// quarantines it before its SnpRespFwded arrives (race), or the
+// SnpRespFwded never comes (timeout). R must get exactly its one CompData,
+// and R's next transaction with the same TxnID must be untouched.
+task quar_fwd(bit timeout);
+  mhn_txn t;
+  mhn_txn tr;
+  mhn_txn tn;
+  laddr_t l;
+  rsp_t dup;
+  bit [31:0] w;
+  int snp;
+  int ack_port;
+  string what = timeout ? "quar_fwd_timeout" : "quar_fwd_race";
+  bring_up();
+  env.keep_port_log = 1;
+  apb_write(`MHN_REG_QUAR_THRESHOLD, 2);
+  l = fresh_line();
+
+  // O (slot 1) owns the line clean and has one counted fault
+  req(1, `MHN_OP_READ_UNIQUE, l, t);
+  check(t.done && t.rresp == `MHN_ST_UC, "owner holds the line UC");
+  dup = '{default: 0};
+  dup.opcode = `MHN_RSP_COMP_ACK;
+  dup.txn = 12'hF10;
+  env.agents[1].send_rsp_home(dup);
+  step(50);
+  apb_read(`MHN_REG_NODE_FAULTS + 12'(4 * 1), w);
+  check(w == 1, $sformatf("owner has one fault to go (NODE_FAULTS %0d)", w));
+
+  // its answer forwards to R, then a duplicate CompAck, then SnpRespFwded late
+  dup.txn = t.rdbid;
+  env.agents[1].before_answer.push_back(dup);
+  env.agents[1].add_forced(l, mk_ans(ST_SC, 0, 0, 0, 1, `MHN_ST_SC));
+  env.agents[1].answer_rsp_delay = timeout ? -1 : 70;
+  env.agents[1].faults_total++;
+  tr = env.agents[0].issue(`MHN_OP_READ_SHARED, pa_of(l));
+  wait_done(tr, 3000);
+  snp = port_cycle_of(0, CH_SNP, cfg.slot_nid[1], `MHN_SNP_SHARED_FWD, -1, tr.sent_cycle);
+  check(snp >= 0, "SnpSharedFwd sent to the trusted owner");
+  check(tr.done && tr.rsrc == cfg.slot_nid[1] && tr.rresp == `MHN_ST_SC, "R gets the owner's forwarded CompData");
+  ack_port = port_cycle_of(1, CH_RSP, cfg.slot_nid[1], `MHN_RSP_COMP_ACK, t.rdbid, snp);
+  step(40);
+  expect_quarantined(1, 1, "duplicate CompAck");
+  if (!timeout) begin
+    int fwded;
+    step(60);
+    fwded = port_cycle_of(1, CH_RSP, cfg.slot_nid[1], `MHN_RSP_SNP_RESP_FWDED, -1, snp);
+    check(fwded > ack_port && fwded - snp < 96, $sformatf("SnpRespFwded %0d cycles after the CompAck, before the timeout",
+                                                          fwded - ack_port));
+  end
+  env.leave_checks(env.agents[1]);
+  step(300);
+
+  // nothing more reaches R for that TxnID, and its reuse is untouched
+  check(count_port(0, CH_DAT, cfg.slot_nid[0], `MHN_DAT_COMP_DATA, tr.txnid, tr.sent_cycle) == 0,
+        "the slice sends R no CompData of its own");
+  check(count_port(0, CH_RSP, cfg.slot_nid[0], -1, tr.txnid, tr.sent_cycle) == 0,
+        "the slice sends R no response for the finished TxnID");
+  env.agents[0].next_txnid = tr.txnid;
+  begin
+    laddr_t other = fresh_line();
+    tn = env.agents[0].issue(`MHN_OP_READ_SHARED, pa_of(other));
+    wait_done(tn);
+    check(tn.txnid == tr.txnid, "R reuses the TxnID");
+    expect_grant(tn, `MHN_ST_UC, -1, "R's next transaction with the same TxnID");
+    expect_data(tn, mem_line(other), "R's next transaction with the same TxnID");
+  end
+  if (timeout) begin
+    mem_settle();
+    req(2, `MHN_OP_READ_SHARED, l, t);
+    check(t.done && t.rpoison == 8'hFF, "the line is poisoned after the forwarding snoop timed out");
+    env.golden.make_unknown(l, 1);
+  end
+  step(100);
+  drain_log();
+  begin
+    log_rec_t found[$];
+    int n = records_of(`MHN_FC_DUP_COMPACK, cfg.slot_nid[1], found) +
+        records_of(`MHN_FC_UNEXP_RSP, cfg.slot_nid[1], found);
+    check(n >= 2, $sformatf("both faults of the owner logged (%0d)", n));
+    check(records_of(`MHN_FC_QUARANTINE, cfg.slot_nid[1], found) == 1, "QUARANTINE logged for the owner");
+  end
+  drain();
+endtask
+
+// THROUGHPUT OVERLOAD AND STRIDE
+// The throughput workload with eight requests outstanding per model: no
+// throughput target, but no deadlock and every tracker retired in time.
+task test_tput_overload();
+  longint beats0;
+  longint retry0;
+  longint req0;
+  int window = 40000;
+  real rate;
+  int worst = 0;
+  bring_up();
+  env.traffic_on = 1;
+  while (mhn_log::cycle - env.icn.first_credit_cycle[CH_REQ] < 20000) step(100);
+  beats0 = env.dat_out_beats;
+  retry0 = env.retry_count;
+  req0 = env.req_in;
+  step(window);
+  rate = real'(env.dat_out_beats - beats0) / window;
+  foreach (env.agents[i]) if (env.agents[i].max_life_seen > worst) worst = env.agents[i].max_life_seen;
+  $display("tput_overload dat_out_beats_per_cycle=%0.3f retries_per_cycle=%0.3f requests_per_cycle=%0.3f longest_life=%0d (make test)",
+           rate, real'(env.retry_count - retry0) / window, real'(env.req_in - req0) / window, worst);
+  check(env.dat_out_beats - beats0 > window / 10, "traffic kept moving through the window");
+  env.traffic_on = 0;
+  wait_quiet(40000);
+  check_lives();
+endtask
+
+// Requests whose lines lie 4 KB apart, beside the same number to lines
+// spread over every set. CleanShared to absent lines takes a filter lookup
+// and no memory access, so the rate of accepted requests is the lookup rate
+// of new requests. Reads of the same pattern follow.
+task stride_phase(string what, bit stride, bit [6:0] op, int count);
+  mhn_txn ts[$];
+  bit [47:0] base = pa_of(fresh_line());
+  int c0;
+  longint acc0 = env.req_in - env.retry_count;
+  step(1);
+  c0 = mhn_log::cycle;
+  for (int k = 0; k < count; k++) begin
+    bit [47:0] a = stride ? fix_slice(base + 48'(k) * 48'h1000, cfg.slice_id) : pa_of(fresh_line());
+    int s = k % 16;
+    while (env.agents[s].out.num() >= 6) step(1);
+    ts.push_back(env.agents[s].issue(op, a));
+  end
+  foreach (ts[i]) wait_done(ts[i], 20000);
+  $display("stride_4k %s %s: %0d requests in %0d cycles, lookups_per_cycle=%0.3f", what, req_op_name(op),
+           count, mhn_log::cycle - c0, real'(env.req_in - env.retry_count - acc0) / (mhn_log::cycle - c0));
+  foreach (ts[i]) check(ts[i].done, {what, ": every request completed"});
+endtask
+
+task test_stride_4k();
+  cfg.n_cache = 16;
+  cfg.n_io = 0;
+  env.configure_agents();
+  bring_up();
+  stride_phase("4 KB stride", 1, `MHN_OP_CLEAN_SHARED, 4000);
+  stride_phase("spread", 0, `MHN_OP_CLEAN_SHARED, 4000);
+  stride_phase("4 KB stride", 1, `MHN_OP_READ_ONCE, 2000);
+  stride_phase("spread", 0, `MHN_OP_READ_ONCE, 2000);
+  drain();
+  check_memory();
 endtask
 
 // DISPATCH
@@ -1766,6 +2751,19 @@ task run_test(string name);
     "rand_faults": test_rand_faults();
     "tput_mixed": test_tput_mixed();
     "flt_mixed_1pct": test_flt_mixed_1pct();
+    "flt_flood": test_flt_flood();
+    "flt_axi_flood": test_flt_axi_flood();
+    "bad_tgt": test_bad_tgt();
+    "snp_deadline": test_snp_deadline();
+    "compack_timer": test_compack_timer();
+    "credit_timer": test_credit_timer();
+    "snp_timeout_record": test_snp_timeout_record();
+    "two_records": test_two_records();
+    "unknown_src_ack": test_unknown_src_ack();
+    "quar_fwd_race": quar_fwd(0);
+    "quar_fwd_timeout": quar_fwd(1);
+    "tput_overload": test_tput_overload();
+    "stride_4k": test_stride_4k();
     "case": test_case_file();
     default: mhn_log::error({"unknown test ", name});
   endcase
