@@ -57,7 +57,8 @@ run_one() {
         if [ $rc -eq 124 ]; then
           res=timeout
           break
-        elif ! { [ $rc -eq 0 ] && grep -q "^PASS " "$dir/run_$name.log"; }; then
+        elif ! { [ $rc -eq 0 ] && grep -q "^PASS " "$dir/run_$name.log" \
+            && ! grep -q "%Error" "$dir/run_$name.log"; }; then
           res=killed
           by="$name"
           break
@@ -70,7 +71,8 @@ run_one() {
       rc=$?
       if [ $rc -eq 124 ]; then
         res=timeout
-      elif ! { [ $rc -eq 0 ] && grep -q "PASS$" "$dir/run_$t.log"; }; then
+      elif ! { [ $rc -eq 0 ] && grep -q "PASS$" "$dir/run_$t.log" \
+          && ! grep -q "%Error" "$dir/run_$t.log"; }; then
         res=killed
         by="$t"
       fi

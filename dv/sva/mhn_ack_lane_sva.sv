@@ -23,6 +23,7 @@ module mhn_ack_lane_sva (
 
   // CREDITS
   // The checker counts the credits held by the partner from the port pulses.
+  // The lane counts a credit one cycle earlier, when it decides the pulse.
   integer held;
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -39,7 +40,8 @@ module mhn_ack_lane_sva (
   a_flit_with_credit :
   assert property (@(posedge clk) disable iff (!rst_n) s_rsp_ack_flitv |-> held > 0);
   a_credit_counter :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(granted_reg) == held);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(granted_reg) == held + (s_rsp_ack_lcrdv ? 1 : 0));
   a_partner_credit_max :
   assert property (@(posedge clk) disable iff (!rst_n) held <= DEPTH);
 

@@ -45,7 +45,10 @@ while read -r log name seed args; do
     reason=$(awk -v n="$name" -v i="$id" -v b="${id%.*}" \
       '$1 == n || $1 == i || $1 == b { $1 = ""; sub(/^ /, ""); print; exit }' "$known")
   fi
-  if grep -q "^PASS $name " "$log.log" && grep -q "^exit 0$" "$log.log"; then
+  # An assertion or model error fails the test even when the test itself
+  # printed PASS, because Verilator goes on after a failed assertion.
+  if grep -q "^PASS $name " "$log.log" && grep -q "^exit 0$" "$log.log" \
+      && ! grep -q "%Error" "$log.log"; then
     pass=$((pass + 1))
     echo "PASS $id"
   else

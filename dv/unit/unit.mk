@@ -30,7 +30,7 @@ $(UNIT_DIR)/%/tb: dv/unit/%/tb_$$*.sv $(UNIT_SVA) rtl/mhn_defs.vh $(wildcard rtl
 unit-%: $(UNIT_DIR)/%/tb
 	cd $(UNIT_DIR)/$* && ./tb +verilator+rand+reset+2 +verilator+seed+1 +seed=1 > run.log 2>&1; \
 		rc=$$?; tail -3 run.log; \
-		if [ $$rc -eq 0 ] && grep -Eq '^[0-9]+ passed, 0 failed' run.log; then \
+		if [ $$rc -eq 0 ] && grep -Eq '^[0-9]+ passed, 0 failed' run.log && ! grep -q '%Error' run.log; then \
 			echo "unit $*: PASS"; else echo "unit $*: FAIL (rc $$rc)"; exit 1; fi
 
 test-unit:
