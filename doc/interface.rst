@@ -2073,21 +2073,38 @@ Logging
 
 Every fault adds one to CLASS_COUNT of its class, and to NODE_FAULTS of its
 source slot where the table says it counts. Every fault is written to the
-syndrome log as one record, or, when the log holds 32 records, counted in
-LOG_STATUS.OVERFLOW_COUNT with LOG_STATUS.OVERFLOW and
-IRQ_STATUS.LOG_OVERFLOW set. Either happens within 64 cycles of the cycle
+syndrome log in a record, its own or a merged one, or, when the log holds
+32 records, counted in LOG_STATUS.OVERFLOW_COUNT with LOG_STATUS.OVERFLOW
+and IRQ_STATUS.LOG_OVERFLOW set. Either happens within 64 cycles of the cycle
 the faulty flit was valid at its port, or of the cycle the timer expired, or
 of the AXI response.
 
 Several faults can show in one cycle (REQ, both RSP lanes, DAT, timers and
-AXI), and the log writes at most one record a cycle. A fault of the same
-class and the same source node as a record that is still waiting to be
-written merges into that record and adds one to its REPEAT field. The merged
-record keeps the fields of its first fault. Counters count every fault,
-merged or not. Logging never stalls an input and never holds an AXI ID. The record's CYCLE field is the CYCLE register value
-when it was written, so a test checks the bound as CYCLE minus the port
-cycle. IRQ_STATUS.FAULT sets with every record. Handling a fault never
-stalls another node's traffic. The record layout is in the register map.
+AXI), and the log writes at most one record a cycle. A fault first becomes
+a waiting record, and the oldest waiting record is written in every cycle.
+A fault of the same class and the same source node as a record that is
+still waiting to be written merges into that record and adds one to its
+REPEAT field. Faults with no source node (the AXI faults) merge by class
+alone. The merged record keeps the fields of its first fault, and when
+several faults of one class and node show in the same cycle, its first
+fault is the one from the lowest fault port. REPEAT saturates at 255.
+
+Counters count every fault, merged or not. CLASS_COUNT and NODE_FAULTS add
+each fault when it is detected. OVERFLOW_COUNT adds every fault of a record
+that finds the log full, so a refused record with REPEAT 255 can add more
+than 256. A record written in the cycle in which a LOG_POP write removes the
+oldest record is kept. Up to 45 records wait at a time, which is enough for
+two nodes that show every class that names a node, together with the AXI
+faults. A fault of a new class and node that finds 45 records waiting is
+not written and is counted in OVERFLOW_COUNT at once, with
+LOG_STATUS.OVERFLOW and IRQ_STATUS.LOG_OVERFLOW set.
+
+Logging never stalls an input and never holds an AXI ID. The record's CYCLE
+field is the CYCLE register value when it was written, so a test checks the
+bound as CYCLE minus the port cycle. IRQ_STATUS.FAULT sets when a record of
+a class other than QUARANTINE is written or refused, and when a fault is
+counted in OVERFLOW_COUNT without a record. Handling a fault never stalls
+another node's traffic. The record layout is in the register map.
 
 Timeouts and tracker life
 -------------------------
@@ -2542,7 +2559,7 @@ Register map
      - COUNT
      - RO, any write clears
      - 0
-     - faults of class *c* (c = 0 to 31), saturating; classes 0 and 24
+     - faults of class *c* (c = 0 to 31), saturating; classes 0 and 26
        to 31 always read 0
    * - 0x100 + 4s
      - NODE[s]

@@ -254,9 +254,63 @@ The error unit takes a vector of fault ports (``MHN_FLT_PORT_*`` in the
 definitions header): ingress, tracker, snoop engine (two ports, because one
 answer can show two faults), acknowledgement lane, data buffer, memory
 interface and filter. Each port is a ``flt_valid`` pulse with one record
-(``MHN_FLT_*``) and has no ready, because logging never stalls an input. The
-error unit merges a fault into a waiting record of the same class and node,
-and writes one record a cycle. The node table, quarantine vector and
-timeouts are registered outputs of the error unit. ``sf_init_done`` rises
-once the init sweep has written every set, and no input credit is granted
-before it.
+(``MHN_FLT_*``) and has no ready, because logging never stalls an input.
+The node table, quarantine vector and timeouts are registered outputs of
+the error unit. ``sf_init_done`` rises once the init sweep has written
+every set, and no input credit is granted before it.
+
+A fault takes these steps.
+
+* The port vector is registered together with the unit's own QUARANTINE
+  record, which makes nine sources.
+* In the next cycle ``mhn_err_merge`` compares each source with every
+  waiting record and with the lower sources of the same cycle. A source
+  whose class and node match a waiting record adds one to that record's
+  merged count. The lowest source of a new class and node opens a record at
+  the tail, and the higher sources with the same key are merged into it at
+  once. A new key that finds every record taken is counted as overflow in
+  that cycle.
+* The oldest waiting record leaves in every cycle. It is written to the log,
+  or refused by a full log and counted as overflow with all its faults. The
+  record that leaves takes no merge in its last cycle, so its count is final.
+
+``mhn_err_count`` works beside the merge on the same registered sources. It
+matches each source's NID against the node table, and in the next cycle it
+adds the faults of the cycle to each class and slot counter and compares the
+new slot count with QUAR_THRESHOLD. A quarantine therefore sets two cycles
+after the fault port, and its QUARANTINE record joins the sources one cycle
+later, one slot a cycle.
+
+The waiting records hold at most one record per class and node, because a
+fault whose key has a waiting record always merges. Their number,
+``MHN_FLT_WAIT_N`` = 45, covers the flood of the design review, in which two
+faulty nodes send a malformed flit on every input in every cycle for
+thousands of cycles. A node in the node table can show 21 classes (1 to 3,
+5 to 18 and 22 to 25, since UNKNOWN_SRC never names a slot), and the three
+AXI classes merge by class alone.
+
+=============================================  ========
+step of the flood bound                        value
+=============================================  ========
+keys of two nodes, 2 x 21                      42
+keys of the AXI faults                         3
+waiting records needed                         45
+fault port to the merge (input register)       1 cycle
+older records ahead of a new one, at most      44 cycles
+the record's own write                         1 cycle
+fault port to record written or counted        46 cycles
+left to the units within the 64-cycle bound    18 cycles
+=============================================  ========
+
+So under the flood no fault finds the records full, and every fault is in a
+record that is written (or refused by a full log and counted) at most 46
+cycles after its fault port. The same 46 cycles bound any traffic, because a
+fault that finds no free record is counted in the cycle after its port. A
+unit must therefore show a fault at its port within 18 cycles of the flit or
+timer that causes it. The merged count is kept in 9 bits, because a record
+waits at most 44 cycles with nine sources (at most 44 x 9 + 8 = 404 merged
+faults), so OVERFLOW_COUNT stays exact. REPEAT is that count saturated at
+255.
+
+``make unit-err_regs`` runs the flood on all eight ports for 4,000 cycles
+and checks every fault against the record that holds it.

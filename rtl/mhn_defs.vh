@@ -254,6 +254,7 @@
 `define MHN_FC_QUARANTINE           5'd23
 `define MHN_FC_WRONG_LANE           5'd24
 `define MHN_FC_BAD_TGT              5'd25
+`define MHN_FC_N                    26      // class codes in use, 0 to 25
 
 // REGISTER OFFSETS (APB byte addresses)
 `define MHN_APB_ADDR_W              12
@@ -330,6 +331,10 @@
 `define MHN_FLT_PORT_DB    5    // data buffer
 `define MHN_FLT_PORT_MI    6    // memory interface
 `define MHN_FLT_PORT_SF    7    // snoop filter
+
+// WAITING FAULT RECORDS (error unit)
+`define MHN_FLT_WAIT_N     45   // two nodes with every class that names a node, and the AXI classes
+`define MHN_FLT_WAIT_W     6
 
 // CHECKED REQUEST (ingress to tracker)
 `define MHN_RQ_W           124

@@ -3,7 +3,7 @@
 `include "mhn_defs.vh"
 
 module mhn_err_log #(
-    parameter integer REC_W = 126
+    parameter integer REC_W = 128
 ) (
     input  wire             clk,
     input  wire             rst_n,
@@ -59,8 +59,8 @@ module mhn_err_log #(
     end
   end
 
-  // Record storage stays in flops: 32 records of 126 bits is just under the RAM threshold, and the
-  // head must be readable in the APB access cycle.
+  // Record storage stays in flops: 32 records of 128 bits is at the flow's memory size limit, and
+  // the head must be readable in the APB access cycle.
   always @(posedge clk) begin
     if (do_push) begin
       mem_reg[wr_reg] <= wr_rec;

@@ -3,63 +3,53 @@
 `include "mhn_defs.vh"
 
 module mhn_err_regs (
-    input  wire                              clk,
-    input  wire                              rst_n,
+    input  wire                                 clk,
+    input  wire                                 rst_n,
     // APB4 slave
-    input  wire                              s_apb_psel,
-    input  wire                              s_apb_penable,
-    input  wire                              s_apb_pwrite,
-    input  wire [       `MHN_APB_ADDR_W-1:0] s_apb_paddr,
-    input  wire [                      31:0] s_apb_pwdata,
-    input  wire [                       3:0] s_apb_pstrb,
+    input  wire                                 s_apb_psel,
+    input  wire                                 s_apb_penable,
+    input  wire                                 s_apb_pwrite,
+    input  wire [          `MHN_APB_ADDR_W-1:0] s_apb_paddr,
+    input  wire [                         31:0] s_apb_pwdata,
+    input  wire [                          3:0] s_apb_pstrb,
     /* verilator lint_off UNUSEDSIGNAL */  // every register is open to every access type
-    input  wire [                       2:0] s_apb_pprot,
+    input  wire [                          2:0] s_apb_pprot,
     /* verilator lint_on UNUSEDSIGNAL */
-    output wire                              s_apb_pready,
-    output reg  [                      31:0] s_apb_prdata,
-    output wire                              s_apb_pslverr,
-    output wire                              irq,
+    output wire                                 s_apb_pready,
+    output reg  [                         31:0] s_apb_prdata,
+    output wire                                 s_apb_pslverr,
+    output wire                                 irq,
     // filter status
-    input  wire                              sf_init_done,
-    input  wire                              sf_rel_busy,
-    input  wire                              sf_rel_done,
+    input  wire                                 sf_init_done,
+    input  wire                                 sf_rel_busy,
+    input  wire                                 sf_rel_done,
     // fault ports
-    input  wire                              ing_flt_valid,
-    input  wire [            `MHN_FLT_W-1:0] ing_flt,
-    input  wire                              trk_flt_valid,
-    input  wire [            `MHN_FLT_W-1:0] trk_flt,
-    input  wire                              se_flt_valid,
-    input  wire [            `MHN_FLT_W-1:0] se_flt,
-    input  wire                              db_flt_valid,
-    input  wire [            `MHN_FLT_W-1:0] db_flt,
-    input  wire                              mi_flt_valid,
-    input  wire [            `MHN_FLT_W-1:0] mi_flt,
+    input  wire [           `MHN_FLT_PORTS-1:0] flt_valid,
+    input  wire [`MHN_FLT_PORTS*`MHN_FLT_W-1:0] flt,
     // node table, quarantine and timeouts
-    output wire [`MHN_SLOT_N*`MHN_NID_W-1:0] er_node_nid,
-    output wire [           `MHN_SLOT_N-1:0] er_node_valid,
-    output wire [           `MHN_SLOT_N-1:0] er_node_trusted,
-    output wire [           `MHN_SLOT_N-1:0] er_quarantined,
-    output wire [             `MHN_TO_W-1:0] er_to_snp,
-    output wire [             `MHN_TO_W-1:0] er_to_wdata,
-    output wire [             `MHN_TO_W-1:0] er_to_compack,
-    output wire [             `MHN_TO_W-1:0] er_to_pull,
-    output wire [             `MHN_TO_W-1:0] er_to_credit,
-    output wire                              er_rel_valid,
-    output wire [          `MHN_CSLOT_W-1:0] er_rel_slot
+    output wire [   `MHN_SLOT_N*`MHN_NID_W-1:0] er_node_nid,
+    output wire [              `MHN_SLOT_N-1:0] er_node_valid,
+    output wire [              `MHN_SLOT_N-1:0] er_node_trusted,
+    output wire [              `MHN_SLOT_N-1:0] er_quarantined,
+    output wire [                `MHN_TO_W-1:0] er_to_snp,
+    output wire [                `MHN_TO_W-1:0] er_to_wdata,
+    output wire [                `MHN_TO_W-1:0] er_to_compack,
+    output wire [                `MHN_TO_W-1:0] er_to_pull,
+    output wire [                `MHN_TO_W-1:0] er_to_credit,
+    output wire                                 er_rel_valid,
+    output wire [             `MHN_CSLOT_W-1:0] er_rel_slot
 );
 
-  localparam integer PORT_N = 5;  // ing, trk, se, db, mi
-  localparam integer SRC_N = PORT_N + 1;  // plus the error unit's own quarantine records
-  localparam [`MHN_FC_W:0] CLASS_N = {1'b0, `MHN_FC_QUARANTINE} + 1'b1;
+  localparam integer SRC_N = `MHN_FLT_PORTS + 1;  // plus the unit's own quarantine records
+  localparam integer CLASS_N = `MHN_FC_N;
+  localparam [`MHN_SLOT_W:0] CLASS_END = `MHN_FC_N;
   localparam integer CLASS_CNT_W = 32;
   localparam integer NODE_CNT_W = 16;
   localparam integer OVF_CNT_W = 16;
-  localparam integer LOG_REC_W = 120;
-  localparam [2:0] UNIT_ERR = 3'd5;  // arbiter source of the quarantine records
-  localparam [2:0] SRC_LAST = UNIT_ERR;  // the quarantine records are the last source
-  localparam [CLASS_CNT_W-1:0] CLASS_CNT_MAX = {CLASS_CNT_W{1'b1}};
-  localparam [NODE_CNT_W-1:0] NODE_CNT_MAX = {NODE_CNT_W{1'b1}};
+  localparam integer MERGED_W = 9;
+  localparam integer LOG_REC_W = 128;
   localparam [OVF_CNT_W-1:0] OVF_CNT_MAX = {OVF_CNT_W{1'b1}};
+  localparam [MERGED_W-1:0] REPEAT_MAX = 9'd255;
 
   // LOG_STATUS FIELDS
   localparam integer LS_OVF_FLAG = 8;
@@ -69,62 +59,31 @@ module mhn_err_regs (
   localparam integer ST_INIT_DONE = 0;
   localparam integer ST_REL_BUSY = 1;
 
-  integer si;
-  integer ni;
-  integer ri;
-  integer oi;
-  integer ki;
-  integer kc;
-
-  // FAULT PORT QUEUES
-  wire [PORT_N-1:0] port_in_valid = {
-    mi_flt_valid, db_flt_valid, se_flt_valid, trk_flt_valid, ing_flt_valid
-  };
-  wire [PORT_N*`MHN_FLT_W-1:0] port_in_flt = {mi_flt, db_flt, se_flt, trk_flt, ing_flt};
-  wire [PORT_N-1:0] port_dropped;
-  wire [PORT_N-1:0] port_valid;
-  wire [PORT_N*`MHN_FLT_W-1:0] port_flt;
-  reg [PORT_N-1:0] port_take;
-
-  genvar gp;
-  generate
-    for (gp = 0; gp < PORT_N; gp = gp + 1) begin : g_port
-      mhn_err_portq u_portq (
-          .clk       (clk),
-          .rst_n     (rst_n),
-          .in_valid  (port_in_valid[gp]),
-          .in_flt    (port_in_flt[gp*`MHN_FLT_W+:`MHN_FLT_W]),
-          .in_dropped(port_dropped[gp]),
-          .out_valid (port_valid[gp]),
-          .out_flt   (port_flt[gp*`MHN_FLT_W+:`MHN_FLT_W]),
-          .out_take  (port_take[gp])
-      );
-    end
-  endgenerate
+  integer                    ki;
+  integer                    ri;
+  integer                    oi;
 
   // REGISTER STATE
-  reg [  `MHN_NID_W-1:0] node_nid_reg      [0:`MHN_SLOT_N-1];
-  reg [ `MHN_SLOT_N-1:0] node_valid_reg;
-  reg [ `MHN_SLOT_N-1:0] node_trusted_reg;
-  reg [ `MHN_SLOT_N-1:0] quar_reg;
-  reg [ `MHN_SLOT_N-1:0] quar_log_pend_reg;
-  reg [   `MHN_TO_W-1:0] to_snp_reg;
-  reg [   `MHN_TO_W-1:0] to_wdata_reg;
-  reg [   `MHN_TO_W-1:0] to_compack_reg;
-  reg [   `MHN_TO_W-1:0] to_pull_reg;
-  reg [   `MHN_TO_W-1:0] to_credit_reg;
-  reg [             7:0] quar_thr_reg;
-  reg [  `MHN_IRQ_W-1:0] irq_status_reg;
-  reg [  `MHN_IRQ_W-1:0] irq_enable_reg;
-  reg [`MHN_CYCLE_W-1:0] cycle_reg;
-  reg [ CLASS_CNT_W-1:0] class_cnt_reg     [    0:CLASS_N-1];
-  reg [  NODE_CNT_W-1:0] node_cnt_reg      [0:`MHN_SLOT_N-1];
-  reg                    ovf_flag_reg;
-  reg [   OVF_CNT_W-1:0] ovf_cnt_reg;
-  reg [`MHN_CSLOT_N-1:0] rel_pend_reg;
-  reg                    rel_active_reg;
-  reg                    rel_valid_reg;
-  reg [`MHN_CSLOT_W-1:0] rel_slot_reg;
+  reg     [  `MHN_NID_W-1:0] node_nid_reg      [0:`MHN_SLOT_N-1];
+  reg     [ `MHN_SLOT_N-1:0] node_valid_reg;
+  reg     [ `MHN_SLOT_N-1:0] node_trusted_reg;
+  reg     [ `MHN_SLOT_N-1:0] quar_reg;
+  reg     [ `MHN_SLOT_N-1:0] quar_log_pend_reg;
+  reg     [   `MHN_TO_W-1:0] to_snp_reg;
+  reg     [   `MHN_TO_W-1:0] to_wdata_reg;
+  reg     [   `MHN_TO_W-1:0] to_compack_reg;
+  reg     [   `MHN_TO_W-1:0] to_pull_reg;
+  reg     [   `MHN_TO_W-1:0] to_credit_reg;
+  reg     [             7:0] quar_thr_reg;
+  reg     [  `MHN_IRQ_W-1:0] irq_status_reg;
+  reg     [  `MHN_IRQ_W-1:0] irq_enable_reg;
+  reg     [`MHN_CYCLE_W-1:0] cycle_reg;
+  reg                        ovf_flag_reg;
+  reg     [   OVF_CNT_W-1:0] ovf_cnt_reg;
+  reg     [`MHN_CSLOT_N-1:0] rel_pend_reg;
+  reg                        rel_active_reg;
+  reg                        rel_valid_reg;
+  reg     [`MHN_CSLOT_W-1:0] rel_slot_reg;
 
   genvar gn;
   generate
@@ -145,108 +104,100 @@ module mhn_err_regs (
   assign er_rel_slot     = rel_slot_reg;
   assign irq             = |(irq_status_reg & irq_enable_reg);
 
-  // SOURCE ARBITER
-  reg [            2:0] arb_ptr_reg;
-  reg [      SRC_N-1:0] arb_req;
-  reg                   arb_found;
-  reg [            2:0] arb_pick;
-  reg [            3:0] arb_sum;
-  reg [            2:0] arb_idx;
-  reg [`MHN_SLOT_W-1:0] qlog_slot;
-  reg [ `MHN_FLT_W-1:0] arb_flt;
+  // QUARANTINE RECORDS
+  // One pending quarantine record a cycle joins the fault ports, lowest slot first.
+  wire [`MHN_SLOT_N-1:0] qlog_pick = quar_log_pend_reg & (~quar_log_pend_reg + 1'b1);
+  reg  [ `MHN_NID_W-1:0] qlog_nid;
+  reg  [ `MHN_FLT_W-1:0] qlog_flt;
 
   always @(*) begin
-    arb_req   = {|quar_log_pend_reg, port_valid};
-    arb_found = 1'b0;
-    arb_pick  = 3'd0;
-    for (si = 0; si < SRC_N; si = si + 1) begin
-      arb_sum = {1'b0, arb_ptr_reg} + si[3:0];
-      arb_idx = (arb_sum > {1'b0, SRC_LAST}) ? arb_sum[2:0] - SRC_N[2:0] : arb_sum[2:0];
-      if (!arb_found && arb_req[arb_idx]) begin
-        arb_found = 1'b1;
-        arb_pick  = arb_idx;
-      end
+    qlog_nid = {`MHN_NID_W{1'b0}};
+    for (ki = 0; ki < `MHN_SLOT_N; ki = ki + 1) begin
+      qlog_nid = qlog_nid | (node_nid_reg[ki] & {`MHN_NID_W{qlog_pick[ki]}});
     end
-
-    qlog_slot = {`MHN_SLOT_W{1'b0}};
-    for (si = `MHN_SLOT_N - 1; si >= 0; si = si - 1) begin
-      if (quar_log_pend_reg[si]) begin
-        qlog_slot = si[`MHN_SLOT_W-1:0];
-      end
-    end
-
-    port_take = {PORT_N{1'b0}};
-    arb_flt   = {`MHN_FLT_W{1'b0}};
-    if (arb_found) begin
-      if (arb_pick == UNIT_ERR) begin
-        arb_flt[`MHN_FLT_CLASS] = `MHN_FC_QUARANTINE;
-        arb_flt[`MHN_FLT_NID]   = node_nid_reg[qlog_slot];
-      end else begin
-        port_take[arb_pick] = 1'b1;
-        arb_flt             = port_flt[arb_pick*`MHN_FLT_W+:`MHN_FLT_W];
-      end
-    end
+    qlog_flt                 = {`MHN_FLT_W{1'b0}};
+    qlog_flt[`MHN_FLT_CLASS] = `MHN_FC_QUARANTINE;
+    qlog_flt[`MHN_FLT_NID]   = qlog_nid;
   end
 
-  wire                   qlog_take = arb_found && arb_pick == UNIT_ERR;
+  // INPUT REGISTER
+  reg  [                 SRC_N-1:0] in_valid_reg;
+  reg  [      SRC_N*`MHN_FLT_W-1:0] in_flt_reg;
 
-  // STAGE B: SOURCE SLOT LOOKUP
-  reg                    b_valid_reg;
-  reg  [ `MHN_FLT_W-1:0] b_flt_reg;
-  reg                    b_slot_found;
-  reg  [`MHN_SLOT_W-1:0] b_slot;
+  // COUNTERS AND QUARANTINE DECISION
+  wire [               CLASS_N-1:0] class_clear;
+  wire [           `MHN_SLOT_N-1:0] node_clear;
+  wire [   CLASS_N*CLASS_CNT_W-1:0] class_count;
+  wire [`MHN_SLOT_N*NODE_CNT_W-1:0] node_count;
+  wire [           `MHN_SLOT_N-1:0] quarantine;
+  wire                              wr_err_seen;
+  wire                              wr_lost_seen;
 
-  always @(*) begin
-    b_slot_found = 1'b0;
-    b_slot       = {`MHN_SLOT_W{1'b0}};
-    for (ni = `MHN_SLOT_N - 1; ni >= 0; ni = ni - 1) begin
-      if (node_valid_reg[ni] && node_nid_reg[ni] == b_flt_reg[`MHN_FLT_NID]) begin
-        b_slot_found = 1'b1;
-        b_slot       = ni[`MHN_SLOT_W-1:0];
-      end
-    end
-  end
+  mhn_err_count #(
+      .SRC_N  (SRC_N),
+      .CLASS_N(CLASS_N)
+  ) u_count (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .in_valid      (in_valid_reg),
+      .in_flt        (in_flt_reg),
+      .node_nid      (er_node_nid),
+      .node_valid    (node_valid_reg),
+      .quarantined   (quar_reg),
+      .quar_threshold(quar_thr_reg),
+      .class_clear   (class_clear),
+      .node_clear    (node_clear),
+      .class_count   (class_count),
+      .node_count    (node_count),
+      .quarantine    (quarantine),
+      .wr_err_seen   (wr_err_seen),
+      .wr_lost_seen  (wr_lost_seen)
+  );
 
-  // STAGE C: COUNT, QUARANTINE AND LOG
-  reg c_valid_reg;
-  reg [`MHN_FLT_W-1:0] c_flt_reg;
-  reg c_slot_found_reg;
-  reg [`MHN_SLOT_W-1:0] c_slot_reg;
+  // WAITING RECORDS
+  wire [     SRC_N-1:0] in_lost;
+  wire                  head_valid;
+  wire [`MHN_FLT_W-1:0] head_flt;
+  wire [  MERGED_W-1:0] head_merged;
 
-  wire [`MHN_FC_W-1:0] c_class = c_flt_reg[`MHN_FLT_CLASS];
-  wire c_memory_fault = c_class == `MHN_FC_AXI_RD_ERR || c_class == `MHN_FC_AXI_WR_ERR ||
-      c_class == `MHN_FC_AXI_WR_LOST;
-  wire c_timeout = c_class == `MHN_FC_SNP_TIMEOUT || c_class == `MHN_FC_WDATA_TIMEOUT ||
-      c_class == `MHN_FC_COMPACK_TIMEOUT || c_class == `MHN_FC_PULL_TIMEOUT;
-
-  // Classes BAD_OPCODE to PULL_TIMEOUT count against their source slot. Memory faults, lost
-  // owner data and quarantine records do not.
-  wire c_counts = c_class != `MHN_FC_NONE && c_class <= `MHN_FC_PULL_TIMEOUT;
-  wire c_node_fault = c_valid_reg && c_slot_found_reg && c_counts;
-  wire [NODE_CNT_W-1:0] c_node_cnt = node_cnt_reg[c_slot_reg];
-  wire [NODE_CNT_W-1:0] c_node_cnt_new = (c_node_cnt == NODE_CNT_MAX) ? c_node_cnt :
-      c_node_cnt + 1'b1;
-  wire c_threshold_hit = quar_thr_reg != 8'd0 &&
-      c_node_cnt_new >= {{(NODE_CNT_W - 8) {1'b0}}, quar_thr_reg};
-  wire c_quarantine = c_node_fault && (c_timeout || c_threshold_hit) && !quar_reg[c_slot_reg];
+  mhn_err_merge #(
+      .SRC_N   (SRC_N),
+      .ENTRY_N (`MHN_FLT_WAIT_N),
+      .PTR_W   (`MHN_FLT_WAIT_W),
+      .MERGED_W(MERGED_W)
+  ) u_merge (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_valid  (in_valid_reg),
+      .in_flt    (in_flt_reg),
+      .in_lost   (in_lost),
+      .out_valid (head_valid),
+      .out_flt   (head_flt),
+      .out_merged(head_merged)
+  );
 
   // LOG RECORD
+  wire [`MHN_FC_W-1:0] head_class = head_flt[`MHN_FLT_CLASS];
+  wire head_has_source = head_class != `MHN_FC_AXI_RD_ERR && head_class != `MHN_FC_AXI_WR_ERR &&
+      head_class != `MHN_FC_AXI_WR_LOST;
   /* verilator lint_off UNUSEDSIGNAL */  // PA[5:0] is not logged, records hold the line
-  wire [`MHN_PA_W-1:0] c_addr = c_flt_reg[`MHN_FLT_ADDR];
+  wire [`MHN_PA_W-1:0] head_addr = head_flt[`MHN_FLT_ADDR];
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [`MHN_LINE_W-1:0] c_line = c_addr[`MHN_PA_W-1:`MHN_PA_W-`MHN_LINE_W];
-  wire [LOG_REC_W-1:0] c_log_rec = {
+  wire [`MHN_LINE_W-1:0] head_line = head_addr[`MHN_PA_W-1:`MHN_PA_W-`MHN_LINE_W];
+  wire [7:0] head_repeat = (head_merged > REPEAT_MAX) ? 8'd255 : head_merged[7:0];
+  wire [LOG_REC_W-1:0] head_log_rec = {
     cycle_reg,
-    c_line[31:0],
-    !c_memory_fault,
-    c_flt_reg[`MHN_FLT_NID],
-    c_flt_reg[`MHN_FLT_TXN],
-    c_line[`MHN_LINE_W-1:32],
-    c_flt_reg[`MHN_FLT_OPCODE],
-    c_flt_reg[`MHN_FLT_TRK] & {`MHN_TRK_W{c_flt_reg[`MHN_FLT_TRKV]}},
-    c_flt_reg[`MHN_FLT_TRKV],
+    head_line[31:0],
+    head_repeat,
+    head_has_source,
+    head_flt[`MHN_FLT_NID],
+    head_flt[`MHN_FLT_TXN],
+    head_line[`MHN_LINE_W-1:32],
+    head_flt[`MHN_FLT_OPCODE],
+    head_flt[`MHN_FLT_TRK] & {`MHN_TRK_W{head_flt[`MHN_FLT_TRKV]}},
+    head_flt[`MHN_FLT_TRKV],
     2'b00,
-    c_class
+    head_class
   };
 
   // SYNDROME LOG
@@ -261,8 +212,8 @@ module mhn_err_regs (
   ) u_log (
       .clk       (clk),
       .rst_n     (rst_n),
-      .wr_valid  (c_valid_reg),
-      .wr_rec    (c_log_rec),
+      .wr_valid  (head_valid),
+      .wr_rec    (head_log_rec),
       .wr_lost   (log_lost),
       .pop       (log_pop),
       .head_valid(log_head_valid),
@@ -271,9 +222,9 @@ module mhn_err_regs (
   );
 
   wire [31:0] log_w0 = log_head_valid ? log_head[31:0] : 32'd0;
-  wire [31:0] log_w1 = log_head_valid ? {8'd0, log_head[55:32]} : 32'd0;
-  wire [31:0] log_w2 = log_head_valid ? log_head[87:56] : 32'd0;
-  wire [31:0] log_w3 = log_head_valid ? log_head[119:88] : 32'd0;
+  wire [31:0] log_w1 = log_head_valid ? log_head[63:32] : 32'd0;
+  wire [31:0] log_w2 = log_head_valid ? log_head[95:64] : 32'd0;
+  wire [31:0] log_w3 = log_head_valid ? log_head[127:96] : 32'd0;
 
   // APB DECODE
   // An access completes in its first access cycle, except in the first cycle after reset.
@@ -426,42 +377,70 @@ module mhn_err_regs (
       `MHN_REG_LOG_W3:          s_apb_prdata = log_w3;
       `MHN_REG_CYCLE:           s_apb_prdata = cycle_reg;
       default: begin
-        if (word_aligned && in_class && {1'b0, addr_index} < CLASS_N) begin
-          s_apb_prdata = class_cnt_reg[addr_index];
+        if (word_aligned && in_class && {1'b0, addr_index} < CLASS_END) begin
+          s_apb_prdata = class_count[addr_index*CLASS_CNT_W+:CLASS_CNT_W];
         end else if (word_aligned && in_node) begin
           s_apb_prdata = node_word_old;
         end else if (word_aligned && in_node_faults) begin
-          s_apb_prdata[NODE_CNT_W-1:0] = node_cnt_reg[addr_index];
+          s_apb_prdata[NODE_CNT_W-1:0] = node_count[addr_index*NODE_CNT_W+:NODE_CNT_W];
         end
       end
     endcase
   end
 
-  // OVERFLOW COUNT
-  reg [OVF_CNT_W-1:0] ovf_add;
-  reg [  OVF_CNT_W:0] ovf_sum;
+  // COUNTER CLEARS
+  reg [    CLASS_N-1:0] class_clear_mask;
+  reg [`MHN_SLOT_N-1:0] node_clear_mask;
+  reg [`MHN_SLOT_N-1:0] release_mask;
 
   always @(*) begin
-    ovf_add = {{(OVF_CNT_W - 1) {1'b0}}, log_lost};
-    for (oi = 0; oi < PORT_N; oi = oi + 1) begin
-      ovf_add = ovf_add + {{(OVF_CNT_W - 1) {1'b0}}, port_dropped[oi]};
+    for (ki = 0; ki < CLASS_N; ki = ki + 1) begin
+      class_clear_mask[ki] = wr_class && addr_index == ki[`MHN_SLOT_W-1:0];
     end
-    ovf_sum = {1'b0, ovf_cnt_reg} + {1'b0, ovf_add};
+    for (ki = 0; ki < `MHN_SLOT_N; ki = ki + 1) begin
+      release_mask[ki] = (rel_finish && {1'b0, rel_slot_reg} == ki[`MHN_SLOT_W-1:0]) ||
+          (rel_io_now && rel_req_slot == ki[`MHN_SLOT_W-1:0]);
+      node_clear_mask[ki] = (wr_node_faults && addr_index == ki[`MHN_SLOT_W-1:0]) ||
+          release_mask[ki];
+    end
   end
 
-  wire ovf_event = log_lost || |port_dropped;
+  assign class_clear = class_clear_mask;
+  assign node_clear  = node_clear_mask;
+
+  // OVERFLOW COUNT
+  // A record the full log refuses counts every fault merged into it. A fault that found no free
+  // waiting record counts on its own.
+  reg  [OVF_CNT_W-1:0] ovf_add;
+  reg  [  OVF_CNT_W:0] ovf_sum;
+  reg                  lost_fault;
+  wire                 ovf_clear = wr_log_status && s_apb_pwdata[LS_OVF_FLAG] && s_apb_pstrb[1];
+
+  always @(*) begin
+    ovf_add = log_lost ? {{(OVF_CNT_W - MERGED_W) {1'b0}}, head_merged} + 1'b1 : {OVF_CNT_W{1'b0}};
+    lost_fault = 1'b0;
+    for (oi = 0; oi < SRC_N; oi = oi + 1) begin
+      ovf_add = ovf_add + {{(OVF_CNT_W - 1) {1'b0}}, in_lost[oi]};
+      if (in_lost[oi] && in_flt_reg[oi*`MHN_FLT_W+:`MHN_FC_W] != `MHN_FC_QUARANTINE) begin
+        lost_fault = 1'b1;
+      end
+    end
+    ovf_sum = {1'b0, ovf_clear ? {OVF_CNT_W{1'b0}} : ovf_cnt_reg} + {1'b0, ovf_add};
+  end
+
+  wire ovf_event = log_lost || |in_lost;
 
   // IRQ EVENTS
   reg [`MHN_IRQ_W-1:0] irq_set;
 
   always @(*) begin
-    irq_set                         = {`MHN_IRQ_W{1'b0}};
-    irq_set[`MHN_IRQ_FAULT]         = c_valid_reg && c_class != `MHN_FC_QUARANTINE;
-    irq_set[`MHN_IRQ_LOG_OVERFLOW]  = ovf_event;
-    irq_set[`MHN_IRQ_AXI_WR_ERR]    = c_valid_reg && c_class == `MHN_FC_AXI_WR_ERR;
-    irq_set[`MHN_IRQ_UNRECOVERABLE] = c_valid_reg && c_class == `MHN_FC_AXI_WR_LOST;
-    irq_set[`MHN_IRQ_QUARANTINE]    = c_quarantine;
-    irq_set[`MHN_IRQ_RELEASE_DONE]  = rel_finish || rel_io_now;
+    irq_set = {`MHN_IRQ_W{1'b0}};
+    irq_set[`MHN_IRQ_FAULT] = (head_valid && head_class != `MHN_FC_QUARANTINE) || lost_fault;
+    irq_set[`MHN_IRQ_LOG_OVERFLOW] = ovf_event;
+    irq_set[`MHN_IRQ_AXI_WR_ERR] = wr_err_seen;
+    irq_set[`MHN_IRQ_UNRECOVERABLE] = wr_lost_seen;
+    irq_set[`MHN_IRQ_QUARANTINE] = |quarantine;
+    irq_set[`MHN_IRQ_RELEASE_DONE] = rel_finish || rel_io_now;
   end
 
   // CONTROL REGISTERS
@@ -469,10 +448,6 @@ module mhn_err_regs (
     if (!rst_n) begin
       for (ki = 0; ki < `MHN_SLOT_N; ki = ki + 1) begin
         node_nid_reg[ki] <= {`MHN_NID_W{1'b0}};
-        node_cnt_reg[ki] <= {NODE_CNT_W{1'b0}};
-      end
-      for (kc = 0; kc < CLASS_N; kc = kc + 1) begin
-        class_cnt_reg[kc] <= {CLASS_CNT_W{1'b0}};
       end
       node_valid_reg    <= {`MHN_SLOT_N{1'b0}};
       node_trusted_reg  <= {`MHN_SLOT_N{1'b0}};
@@ -493,35 +468,15 @@ module mhn_err_regs (
       rel_active_reg    <= 1'b0;
       rel_valid_reg     <= 1'b0;
       rel_slot_reg      <= {`MHN_CSLOT_W{1'b0}};
-      arb_ptr_reg       <= 3'd0;
-      b_valid_reg       <= 1'b0;
-      c_valid_reg       <= 1'b0;
+      in_valid_reg      <= {SRC_N{1'b0}};
     end else begin
-      cycle_reg   <= cycle_reg + 1'b1;
+      cycle_reg <= cycle_reg + 1'b1;
 
-      // fault pipeline
-      b_valid_reg <= arb_found;
-      c_valid_reg <= b_valid_reg;
-      if (arb_found) begin
-        arb_ptr_reg <= (arb_pick == SRC_LAST) ? 3'd0 : arb_pick + 3'd1;
-      end
-
-      // counters
-      if (c_valid_reg && {1'b0, c_class} < CLASS_N && class_cnt_reg[c_class] != CLASS_CNT_MAX) begin
-        class_cnt_reg[c_class] <= class_cnt_reg[c_class] + 1'b1;
-      end
-      if (c_node_fault) begin
-        node_cnt_reg[c_slot_reg] <= c_node_cnt_new;
-      end
-      if (wr_class && {1'b0, addr_index} < CLASS_N) begin
-        class_cnt_reg[addr_index] <= {CLASS_CNT_W{1'b0}};
-      end
-      if (wr_node_faults) begin
-        node_cnt_reg[addr_index] <= {NODE_CNT_W{1'b0}};
-      end
+      // fault inputs
+      in_valid_reg <= {|quar_log_pend_reg, flt_valid};
 
       // log overflow
-      if (wr_log_status && s_apb_pwdata[LS_OVF_FLAG]) begin
+      if (ovf_clear) begin
         ovf_flag_reg <= 1'b0;
         ovf_cnt_reg  <= {OVF_CNT_W{1'b0}};
       end
@@ -541,23 +496,12 @@ module mhn_err_regs (
         rel_pend_reg[rel_req_slot[`MHN_CSLOT_W-1:0]] <= 1'b1;
       end
       if (rel_finish) begin
-        rel_active_reg                     <= 1'b0;
-        quar_reg[{1'b0, rel_slot_reg}]     <= 1'b0;
-        node_cnt_reg[{1'b0, rel_slot_reg}] <= {NODE_CNT_W{1'b0}};
-      end
-      if (rel_io_now) begin
-        quar_reg[rel_req_slot]     <= 1'b0;
-        node_cnt_reg[rel_req_slot] <= {NODE_CNT_W{1'b0}};
+        rel_active_reg <= 1'b0;
       end
 
       // quarantine
-      if (qlog_take) begin
-        quar_log_pend_reg[qlog_slot] <= 1'b0;
-      end
-      if (c_quarantine) begin
-        quar_reg[c_slot_reg]          <= 1'b1;
-        quar_log_pend_reg[c_slot_reg] <= 1'b1;
-      end
+      quar_reg <= (quar_reg & ~release_mask) | quarantine;
+      quar_log_pend_reg <= (quar_log_pend_reg & ~qlog_pick) | quarantine;
 
       // registers written over APB
       irq_status_reg <= (irq_status_reg & ~(wr_irq_status ?
@@ -596,12 +540,9 @@ module mhn_err_regs (
     end
   end
 
-  // FAULT PIPELINE DATA
+  // FAULT INPUT DATA
   always @(posedge clk) begin
-    b_flt_reg        <= arb_flt;
-    c_flt_reg        <= b_flt_reg;
-    c_slot_found_reg <= b_slot_found;
-    c_slot_reg       <= b_slot;
+    in_flt_reg <= {qlog_flt, flt};
   end
 
 endmodule

@@ -2,7 +2,8 @@ rtl/mhn_atomic_alu.v
 rtl/mhn_data_buffer.v
 rtl/mhn_db_dat_out.v
 rtl/mhn_err_log.v
-rtl/mhn_err_portq.v
+rtl/mhn_err_merge.v
+rtl/mhn_err_count.v
 rtl/mhn_err_regs.v
 rtl/mhn_mem_if.v
 rtl/mhn_mi_read.v

@@ -111,6 +111,27 @@ module mhn_slice (
   wire [`MHN_FLT_W-1:0]             db_flt;
   wire                              mi_flt_valid;
   wire [`MHN_FLT_W-1:0]             mi_flt;
+  wire [`MHN_FLT_PORTS-1:0]         flt_valid;
+  wire [`MHN_FLT_PORTS*`MHN_FLT_W-1:0] flt;
+
+  // The second snoop-engine port, the acknowledgement lane and the filter have no fault source
+  // yet, so their ports are tied off.
+  assign flt_valid[`MHN_FLT_PORT_ING]                       = ing_flt_valid;
+  assign flt[`MHN_FLT_PORT_ING*`MHN_FLT_W+:`MHN_FLT_W]      = ing_flt;
+  assign flt_valid[`MHN_FLT_PORT_TRK]                       = trk_flt_valid;
+  assign flt[`MHN_FLT_PORT_TRK*`MHN_FLT_W+:`MHN_FLT_W]      = trk_flt;
+  assign flt_valid[`MHN_FLT_PORT_SE]                        = se_flt_valid;
+  assign flt[`MHN_FLT_PORT_SE*`MHN_FLT_W+:`MHN_FLT_W]       = se_flt;
+  assign flt_valid[`MHN_FLT_PORT_SE2]                       = 1'b0;
+  assign flt[`MHN_FLT_PORT_SE2*`MHN_FLT_W+:`MHN_FLT_W]      = {`MHN_FLT_W{1'b0}};
+  assign flt_valid[`MHN_FLT_PORT_ACK]                       = 1'b0;
+  assign flt[`MHN_FLT_PORT_ACK*`MHN_FLT_W+:`MHN_FLT_W]      = {`MHN_FLT_W{1'b0}};
+  assign flt_valid[`MHN_FLT_PORT_DB]                        = db_flt_valid;
+  assign flt[`MHN_FLT_PORT_DB*`MHN_FLT_W+:`MHN_FLT_W]       = db_flt;
+  assign flt_valid[`MHN_FLT_PORT_MI]                        = mi_flt_valid;
+  assign flt[`MHN_FLT_PORT_MI*`MHN_FLT_W+:`MHN_FLT_W]       = mi_flt;
+  assign flt_valid[`MHN_FLT_PORT_SF]                        = 1'b0;
+  assign flt[`MHN_FLT_PORT_SF*`MHN_FLT_W+:`MHN_FLT_W]       = {`MHN_FLT_W{1'b0}};
 
   // INGRESS TO TRACKER (L1)
   wire                              ing_req_valid;
@@ -989,16 +1010,8 @@ module mhn_slice (
       .sf_init_done   (sf_init_done),
       .sf_rel_busy    (sf_rel_busy),
       .sf_rel_done    (sf_rel_done),
-      .ing_flt_valid  (ing_flt_valid),
-      .ing_flt        (ing_flt),
-      .trk_flt_valid  (trk_flt_valid),
-      .trk_flt        (trk_flt),
-      .se_flt_valid   (se_flt_valid),
-      .se_flt         (se_flt),
-      .db_flt_valid   (db_flt_valid),
-      .db_flt         (db_flt),
-      .mi_flt_valid   (mi_flt_valid),
-      .mi_flt         (mi_flt),
+      .flt_valid      (flt_valid),
+      .flt            (flt),
       .er_node_nid    (er_node_nid),
       .er_node_valid  (er_node_valid),
       .er_node_trusted(er_node_trusted),

@@ -1,4 +1,4 @@
-// Bound checkers for the error unit, its port queues and the syndrome log.
+// Bound checkers for the error unit, its waiting records and the syndrome log.
 
 `include "mhn_defs.vh"
 
@@ -26,9 +26,14 @@ module mhn_err_regs_sva (
     input logic                    rel_active_reg,
     input logic                    rel_finish,
     input logic                    rel_io_now,
-    input logic                    c_valid_reg,
+    input logic                    head_valid,
+    input logic [             8:0] head_merged,
+    input logic [             7:0] head_repeat,
     input logic                    log_lost,
-    input logic                    ovf_flag_reg
+    input logic                    ovf_flag_reg,
+    input logic [            15:0] ovf_cnt_reg,
+    input logic [            15:0] ovf_add,
+    input logic                    wr_log_status
 );
 
   // APB
@@ -90,34 +95,154 @@ module mhn_err_regs_sva (
       rel_finish || rel_io_now
   ));
 
-  // LOG
+  // REPEAT SATURATES
+  a_repeat_exact :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_valid && head_merged < 9'd255 |-> head_repeat == head_merged[7:0]);
+
+  a_repeat_saturated :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_valid && head_merged >= 9'd255 |-> head_repeat == 8'd255);
+
+  // OVERFLOW
   a_overflow_flag :
   assert property (@(posedge clk) disable iff (!rst_n) log_lost |=> ovf_flag_reg);
 
   a_lost_only_when_writing :
-  assert property (@(posedge clk) disable iff (!rst_n) log_lost |-> c_valid_reg);
+  assert property (@(posedge clk) disable iff (!rst_n) log_lost |-> head_valid);
+
+  // A refused record adds every fault it holds.
+  a_overflow_counts_merged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      log_lost |-> ovf_add >= {7'd0, head_merged} + 16'd1);
+
+  a_overflow_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !wr_log_status |=> ovf_cnt_reg == 16'hFFFF || ovf_cnt_reg == $past(
+      ovf_cnt_reg
+  ) + $past(
+      ovf_add
+  ));
 
 endmodule
 
-module mhn_err_portq_sva (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       in_valid,
-    input logic       in_dropped,
-    input logic       out_valid,
-    input logic       out_take,
-    input logic [2:0] count_reg
+module mhn_err_merge_sva #(
+    parameter int SRC_N    = 9,
+    parameter int ENTRY_N  = 45,
+    parameter int PTR_W    = 6,
+    parameter int MERGED_W = 9
+) (
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic [               SRC_N-1:0] in_valid,
+    input logic [               SRC_N-1:0] hit,
+    input logic [               SRC_N-1:0] first,
+    input logic [               SRC_N-1:0] alloc,
+    input logic [               SRC_N-1:0] lost,
+    input logic [         SRC_N*SRC_N-1:0] same,
+    input logic [       SRC_N*ENTRY_N-1:0] match,
+    input logic [             ENTRY_N-1:0] valid_reg,
+    input logic [             ENTRY_N-1:0] entry_live,
+    input logic [             ENTRY_N-1:0] entry_alloc,
+    input logic [                 PTR_W:0] count_reg,
+    input logic                            head_leaves,
+    input logic [`MHN_FC_W+`MHN_NID_W-1:0] entry_key  [0:ENTRY_N-1],
+    input logic [            MERGED_W-1:0] merged_reg [0:ENTRY_N-1]
 );
 
-  a_count_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) count_reg <= 3'd4);
+  // NO FAULT LOST
+  // Every valid source merges into a waiting record, opens one, joins one opened by a lower source
+  // in the same cycle, or is counted as lost, and exactly one of these.
+  logic [SRC_N-1:0] joined;
+  logic [SRC_N-1:0] accounted_once;
+  int               faults_in;
+  int               faults_out;
 
-  a_drop_only_full :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      in_dropped |-> in_valid && count_reg == 3'd4 && !out_take);
+  always_comb begin
+    faults_in  = 0;
+    faults_out = 0;
+    for (int s = 0; s < SRC_N; s++) begin
+      joined[s] = 1'b0;
+      for (int q = 0; q < s; q++) begin
+        if (same[s*SRC_N+q] && alloc[q]) begin
+          joined[s] = 1'b1;
+        end
+      end
+      accounted_once[s] = !in_valid[s] || ($countones({hit[s], alloc[s], joined[s], lost[s]}) == 1);
+      faults_in += int'(in_valid[s]);
+      faults_out += int'(alloc[s]) + int'(joined[s]) + int'(lost[s]);
+      for (int e = 0; e < ENTRY_N; e++) begin
+        faults_out += int'(match[s*ENTRY_N+e]);
+      end
+    end
+  end
 
-  a_take_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) out_take |-> out_valid);
+  a_fault_accounted_once :
+  assert property (@(posedge clk) disable iff (!rst_n) &accounted_once);
+
+  a_fault_count_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) faults_in == faults_out);
+
+  // A source merges into at most one waiting record.
+  for (genvar gs = 0; gs < SRC_N; gs++) begin : g_src
+    a_one_match :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(match[gs*ENTRY_N+:ENTRY_N]));
+  end
+
+  // A fault is lost only when every waiting record is taken.
+  a_lost_only_full :
+  assert property (@(posedge clk) disable iff (!rst_n) |lost |-> count_reg + $countones(
+      alloc
+  ) >= ENTRY_N + int'(head_leaves));
+
+  // WAITING RECORDS
+  a_count_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(valid_reg) == count_reg);
+
+  a_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n) (entry_alloc & entry_live) == '0);
+
+  // At most one waiting record per class and node, which bounds the records to the keys in use.
+  logic key_unique;
+
+  always_comb begin
+    key_unique = 1'b1;
+    for (int e = 0; e < ENTRY_N; e++) begin
+      for (int f = e + 1; f < ENTRY_N; f++) begin
+        if (valid_reg[e] && valid_reg[f] && entry_key[e] == entry_key[f]) begin
+          key_unique = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_key_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) key_unique);
+
+  // The merged count never wraps, so the overflow count stays exact.
+  for (genvar ge = 0; ge < ENTRY_N; ge++) begin : g_entry
+    a_merged_no_wrap :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        valid_reg[ge] |-> merged_reg[ge] != {MERGED_W{1'b1}});
+  end
+
+  // Every record leaves within ENTRY_N cycles of being opened.
+  int age[ENTRY_N];
+
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < ENTRY_N; e++) begin
+      if (!rst_n || entry_alloc[e] || !valid_reg[e]) begin
+        age[e] <= 0;
+      end else begin
+        age[e] <= age[e] + 1;
+      end
+    end
+  end
+
+  for (genvar ga = 0; ga < ENTRY_N; ga++) begin : g_age
+    a_record_age :
+    assert property (@(posedge clk) disable iff (!rst_n) valid_reg[ga] |-> age[ga] < ENTRY_N);
+  end
 
 endmodule
 
@@ -143,8 +268,21 @@ module mhn_err_log_sva (
       count_reg
   ) + 6'd1);
 
+  // One record written a cycle at most.
+  a_one_write :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> count_reg <= $past(
+      count_reg
+  ) + 6'd1);
+
 endmodule
 
 bind mhn_err_regs mhn_err_regs_sva u_sva (.*);
-bind mhn_err_portq mhn_err_portq_sva u_sva (.*);
+bind mhn_err_merge mhn_err_merge_sva #(
+    .SRC_N   (SRC_N),
+    .ENTRY_N (ENTRY_N),
+    .PTR_W   (PTR_W),
+    .MERGED_W(MERGED_W)
+) u_sva (.*);
 bind mhn_err_log mhn_err_log_sva u_sva (.*);

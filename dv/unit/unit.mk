@@ -2,7 +2,7 @@
 # Included by the top Makefile. Every output goes under build/unit/.
 
 UNIT_DIR   := build/unit
-UNIT_NAMES := tracker snoop_filter snoop_engine mem_if
+UNIT_NAMES := tracker snoop_filter snoop_engine mem_if err_regs
 UNIT_FLAGS := --binary --timing --assert -j 0 --x-assign unique --x-initial unique \
 	--timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style -Irtl -Idv
 UNIT_SVA   := $(wildcard dv/sva/*.sv)
@@ -12,6 +12,7 @@ unit_rtl_snoop_filter := rtl/mhn_ram_sp.v $(wildcard rtl/mhn_sf_*.v) rtl/mhn_sno
 unit_rtl_snoop_engine := $(wildcard rtl/mhn_se_*.v) rtl/mhn_snoop_engine.v
 unit_rtl_mem_if       := rtl/mhn_ram_sp.v $(wildcard rtl/mhn_mi_*.v) rtl/mhn_mem_if.v \
 	rtl/mhn_data_buffer.v rtl/mhn_db_dat_out.v
+unit_rtl_err_regs     := $(wildcard rtl/mhn_err_*.v)
 
 .PHONY: test-unit
 .PRECIOUS: $(UNIT_DIR)/%/tb

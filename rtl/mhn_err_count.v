@@ -1,0 +1,154 @@
+// Fault counters per class and per node slot, and the quarantine decision.
+
+`include "mhn_defs.vh"
+
+module mhn_err_count #(
+    parameter integer SRC_N   = 9,
+    parameter integer CLASS_N = 26
+) (
+    input  wire                              clk,
+    input  wire                              rst_n,
+    input  wire [                 SRC_N-1:0] in_valid,
+    input  wire [      SRC_N*`MHN_FLT_W-1:0] in_flt,
+    input  wire [`MHN_SLOT_N*`MHN_NID_W-1:0] node_nid,
+    input  wire [           `MHN_SLOT_N-1:0] node_valid,
+    input  wire [           `MHN_SLOT_N-1:0] quarantined,
+    input  wire [                       7:0] quar_threshold,
+    input  wire [               CLASS_N-1:0] class_clear,
+    input  wire [           `MHN_SLOT_N-1:0] node_clear,
+    output wire [            CLASS_N*32-1:0] class_count,
+    output wire [        `MHN_SLOT_N*16-1:0] node_count,
+    output reg  [           `MHN_SLOT_N-1:0] quarantine,      // slots that reach quarantine now
+    output wire                              wr_err_seen,     // AXI_WR_ERR counted now
+    output wire                              wr_lost_seen     // AXI_WR_LOST counted now
+);
+
+  localparam integer CLASS_CNT_W = 32;
+  localparam integer NODE_CNT_W = 16;
+  localparam integer ADD_W = 4;
+  localparam [CLASS_CNT_W-1:0] CLASS_CNT_MAX = {CLASS_CNT_W{1'b1}};
+  localparam [NODE_CNT_W-1:0] NODE_CNT_MAX = {NODE_CNT_W{1'b1}};
+
+  integer s;
+  integer k;
+  integer c;
+
+  // SOURCE SLOT LOOKUP
+  // The lowest valid slot with the source NID takes the fault, as at the ingress.
+  reg [`MHN_SLOT_N-1:0] slot_match;
+  reg [`MHN_SLOT_N-1:0] slot_lower;
+  /* verilator lint_off UNUSEDSIGNAL */  // counting needs the class and the source node only
+  reg [`MHN_FLT_W-1:0] record;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [`MHN_FC_W-1:0] class_code;
+  reg counts;
+  reg timeout;
+  reg [ADD_W-1:0] node_add_next[0:`MHN_SLOT_N-1];
+  reg [`MHN_SLOT_N-1:0] node_timeout_next;
+  reg [ADD_W-1:0] class_add_next[0:CLASS_N-1];
+
+  always @(*) begin
+    for (k = 0; k < `MHN_SLOT_N; k = k + 1) begin
+      node_add_next[k] = {ADD_W{1'b0}};
+    end
+    node_timeout_next = {`MHN_SLOT_N{1'b0}};
+    for (c = 0; c < CLASS_N; c = c + 1) begin
+      class_add_next[c] = {ADD_W{1'b0}};
+    end
+    for (s = 0; s < SRC_N; s = s + 1) begin
+      record = in_flt[s*`MHN_FLT_W+:`MHN_FLT_W];
+      class_code = record[`MHN_FLT_CLASS];
+      counts = (class_code >= `MHN_FC_BAD_OPCODE && class_code <= `MHN_FC_PULL_TIMEOUT &&
+          class_code != `MHN_FC_UNKNOWN_SRC) || class_code == `MHN_FC_WRONG_LANE ||
+          class_code == `MHN_FC_BAD_TGT;
+      timeout = class_code >= `MHN_FC_SNP_TIMEOUT && class_code <= `MHN_FC_PULL_TIMEOUT;
+      for (k = 0; k < `MHN_SLOT_N; k = k + 1) begin
+        slot_match[k] = node_valid[k] && node_nid[k*`MHN_NID_W+:`MHN_NID_W] == record[`MHN_FLT_NID];
+      end
+      slot_lower = {`MHN_SLOT_N{1'b0}};
+      for (k = 1; k < `MHN_SLOT_N; k = k + 1) begin
+        slot_lower[k] = slot_lower[k-1] || slot_match[k-1];
+      end
+      for (k = 0; k < `MHN_SLOT_N; k = k + 1) begin
+        if (in_valid[s] && counts && slot_match[k] && !slot_lower[k]) begin
+          node_add_next[k] = node_add_next[k] + 1'b1;
+          if (timeout) begin
+            node_timeout_next[k] = 1'b1;
+          end
+        end
+      end
+      for (c = 1; c < CLASS_N; c = c + 1) begin
+        if (in_valid[s] && class_code == c[`MHN_FC_W-1:0]) begin
+          class_add_next[c] = class_add_next[c] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // ADD STAGE
+  reg [ADD_W-1:0] node_add_reg[0:`MHN_SLOT_N-1];
+  reg [`MHN_SLOT_N-1:0] node_timeout_reg;
+  reg [ADD_W-1:0] class_add_reg[0:CLASS_N-1];
+  reg [NODE_CNT_W-1:0] node_cnt_reg[0:`MHN_SLOT_N-1];
+  reg [CLASS_CNT_W-1:0] class_cnt_reg[0:CLASS_N-1];
+  reg [NODE_CNT_W-1:0] node_cnt_next[0:`MHN_SLOT_N-1];
+  reg [CLASS_CNT_W-1:0] class_cnt_next[0:CLASS_N-1];
+  reg [NODE_CNT_W:0] node_sum;
+  reg [CLASS_CNT_W:0] class_sum;
+  reg threshold_hit;
+
+  assign wr_err_seen  = class_add_reg[`MHN_FC_AXI_WR_ERR] != {ADD_W{1'b0}};
+  assign wr_lost_seen = class_add_reg[`MHN_FC_AXI_WR_LOST] != {ADD_W{1'b0}};
+
+  always @(*) begin
+    for (k = 0; k < `MHN_SLOT_N; k = k + 1) begin
+      node_sum = {1'b0, node_cnt_reg[k]} + {{(NODE_CNT_W + 1 - ADD_W) {1'b0}}, node_add_reg[k]};
+      node_cnt_next[k] = node_sum[NODE_CNT_W] ? NODE_CNT_MAX : node_sum[NODE_CNT_W-1:0];
+      threshold_hit = quar_threshold != 8'd0 &&
+          node_cnt_next[k] >= {{(NODE_CNT_W - 8) {1'b0}}, quar_threshold};
+      quarantine[k] = node_add_reg[k] != {ADD_W{1'b0}} && (node_timeout_reg[k] || threshold_hit) &&
+          !quarantined[k];
+    end
+    for (c = 0; c < CLASS_N; c = c + 1) begin
+      class_sum = {1'b0, class_cnt_reg[c]} + {{(CLASS_CNT_W + 1 - ADD_W) {1'b0}}, class_add_reg[c]};
+      class_cnt_next[c] = class_sum[CLASS_CNT_W] ? CLASS_CNT_MAX : class_sum[CLASS_CNT_W-1:0];
+    end
+  end
+
+  // A clear in the cycle of an add wins, so software reads zero after its write.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (k = 0; k < `MHN_SLOT_N; k = k + 1) begin
+        node_add_reg[k] <= {ADD_W{1'b0}};
+        node_cnt_reg[k] <= {NODE_CNT_W{1'b0}};
+      end
+      for (c = 0; c < CLASS_N; c = c + 1) begin
+        class_add_reg[c] <= {ADD_W{1'b0}};
+        class_cnt_reg[c] <= {CLASS_CNT_W{1'b0}};
+      end
+      node_timeout_reg <= {`MHN_SLOT_N{1'b0}};
+    end else begin
+      for (k = 0; k < `MHN_SLOT_N; k = k + 1) begin
+        node_add_reg[k] <= node_add_next[k];
+        node_cnt_reg[k] <= node_clear[k] ? {NODE_CNT_W{1'b0}} : node_cnt_next[k];
+      end
+      for (c = 0; c < CLASS_N; c = c + 1) begin
+        class_add_reg[c] <= class_add_next[c];
+        class_cnt_reg[c] <= class_clear[c] ? {CLASS_CNT_W{1'b0}} : class_cnt_next[c];
+      end
+      node_timeout_reg <= node_timeout_next;
+    end
+  end
+
+  genvar gk;
+  genvar gc;
+  generate
+    for (gk = 0; gk < `MHN_SLOT_N; gk = gk + 1) begin : g_node
+      assign node_count[gk*NODE_CNT_W+:NODE_CNT_W] = node_cnt_reg[gk];
+    end
+    for (gc = 0; gc < CLASS_N; gc = gc + 1) begin : g_class
+      assign class_count[gc*CLASS_CNT_W+:CLASS_CNT_W] = class_cnt_reg[gc];
+    end
+  endgenerate
+
+endmodule

@@ -1,0 +1,227 @@
+// Waiting fault records, merged by class and source node and written oldest first.
+
+`include "mhn_defs.vh"
+
+module mhn_err_merge #(
+    parameter integer SRC_N    = 9,
+    parameter integer ENTRY_N  = 45,
+    parameter integer PTR_W    = 6,
+    parameter integer MERGED_W = 9
+) (
+    input  wire                        clk,
+    input  wire                        rst_n,
+    input  wire [           SRC_N-1:0] in_valid,
+    input  wire [SRC_N*`MHN_FLT_W-1:0] in_flt,
+    output wire [           SRC_N-1:0] in_lost,    // no record could take the fault
+    output wire                        out_valid,
+    output wire [      `MHN_FLT_W-1:0] out_flt,
+    output wire [        MERGED_W-1:0] out_merged
+);
+
+  localparam integer KEY_W = `MHN_FC_W + `MHN_NID_W;
+  localparam integer RANK_W = 4;
+  localparam [PTR_W:0] ENTRIES = ENTRY_N[PTR_W:0];
+  localparam [PTR_W:0] LAST_WIDE = ENTRIES - 1'b1;
+  localparam [PTR_W-1:0] LAST = LAST_WIDE[PTR_W-1:0];
+  localparam [MERGED_W-1:0] MERGED_MAX = {MERGED_W{1'b1}};
+
+  integer s;
+  integer q;
+  integer e;
+
+  // The AXI faults have no source node, so they merge by class alone.
+  function automatic [KEY_W-1:0] key_of;
+    /* verilator lint_off UNUSEDSIGNAL */  // the key is the class and the source node only
+    input [`MHN_FLT_W-1:0] flt;
+    /* verilator lint_on UNUSEDSIGNAL */
+    reg [`MHN_FC_W-1:0] class_code;
+    reg has_source;
+    begin
+      class_code = flt[`MHN_FLT_CLASS];
+      has_source = class_code != `MHN_FC_AXI_RD_ERR && class_code != `MHN_FC_AXI_WR_ERR &&
+          class_code != `MHN_FC_AXI_WR_LOST;
+      key_of = {class_code, has_source ? flt[`MHN_FLT_NID] : {`MHN_NID_W{1'b0}}};
+    end
+  endfunction
+
+  function automatic [PTR_W-1:0] wrap_add;
+    input [PTR_W-1:0] base;
+    input [RANK_W-1:0] step;
+    reg [PTR_W:0] sum;
+    begin
+      sum = {1'b0, base} + {{(PTR_W + 1 - RANK_W) {1'b0}}, step};
+      wrap_add = (sum >= ENTRIES) ? sum[PTR_W-1:0] - ENTRIES[PTR_W-1:0] : sum[PTR_W-1:0];
+    end
+  endfunction
+
+  // WAITING RECORDS
+  reg [ENTRY_N-1:0] valid_reg;
+  reg [`MHN_FLT_W-1:0] flt_reg[0:ENTRY_N-1];
+  reg [MERGED_W-1:0] merged_reg[0:ENTRY_N-1];
+  reg [PTR_W-1:0] head_reg;
+  reg [PTR_W-1:0] tail_reg;
+  reg [PTR_W:0] count_reg;
+
+  // The head leaves in every cycle it is valid, so it takes no more merges.
+  wire head_leaves = count_reg != {(PTR_W + 1) {1'b0}};
+  wire [PTR_W:0] free_slots = ENTRIES - count_reg + {{PTR_W{1'b0}}, head_leaves};
+
+  assign out_valid  = head_leaves;
+  assign out_flt    = flt_reg[head_reg];
+  assign out_merged = merged_reg[head_reg];
+
+  // KEYS
+  reg [KEY_W-1:0] in_key[0:SRC_N-1];
+  reg [KEY_W-1:0] entry_key[0:ENTRY_N-1];
+  reg [ENTRY_N-1:0] entry_live;
+
+  always @(*) begin
+    for (s = 0; s < SRC_N; s = s + 1) begin
+      in_key[s] = key_of(in_flt[s*`MHN_FLT_W+:`MHN_FLT_W]);
+    end
+    for (e = 0; e < ENTRY_N; e = e + 1) begin
+      entry_key[e]  = key_of(flt_reg[e]);
+      entry_live[e] = valid_reg[e] && !(head_leaves && head_reg == e[PTR_W-1:0]);
+    end
+  end
+
+  // MATCH AGAINST WAITING RECORDS
+  reg [SRC_N*ENTRY_N-1:0] match;
+  reg [SRC_N-1:0] hit;
+
+  always @(*) begin
+    for (s = 0; s < SRC_N; s = s + 1) begin
+      hit[s] = 1'b0;
+      for (e = 0; e < ENTRY_N; e = e + 1) begin
+        match[s*ENTRY_N+e] = in_valid[s] && entry_live[e] && entry_key[e] == in_key[s];
+        hit[s] = hit[s] || match[s*ENTRY_N+e];
+      end
+    end
+  end
+
+  // SAME KEY IN ONE CYCLE
+  // The lowest source of a new key opens the record, and the others with that key are merged into
+  // it at once.
+  reg [SRC_N*SRC_N-1:0] same;
+  reg [SRC_N-1:0] earlier_same;
+  reg [SRC_N-1:0] first;
+  reg [RANK_W-1:0] extra[0:SRC_N-1];
+
+  always @(*) begin
+    for (s = 0; s < SRC_N; s = s + 1) begin
+      for (q = 0; q < SRC_N; q = q + 1) begin
+        same[s*SRC_N+q] = in_valid[s] && in_valid[q] && in_key[s] == in_key[q];
+      end
+    end
+    for (s = 0; s < SRC_N; s = s + 1) begin
+      earlier_same[s] = 1'b0;
+      extra[s] = {RANK_W{1'b0}};
+      for (q = 0; q < SRC_N; q = q + 1) begin
+        if (q < s) begin
+          earlier_same[s] = earlier_same[s] || same[s*SRC_N+q];
+        end
+        if (q > s) begin
+          extra[s] = extra[s] + {{(RANK_W - 1) {1'b0}}, same[s*SRC_N+q]};
+        end
+      end
+      first[s] = in_valid[s] && !hit[s] && !earlier_same[s];
+    end
+  end
+
+  // ALLOCATION
+  reg [RANK_W-1:0] rank[0:SRC_N-1];
+  reg [SRC_N-1:0] room;
+  reg [SRC_N-1:0] alloc;
+  reg [PTR_W-1:0] alloc_pos[0:SRC_N-1];
+  reg [RANK_W-1:0] alloc_count;
+  reg [SRC_N-1:0] lost;
+
+  always @(*) begin
+    alloc_count = {RANK_W{1'b0}};
+    for (s = 0; s < SRC_N; s = s + 1) begin
+      rank[s]      = alloc_count;
+      room[s]      = {{(PTR_W + 1 - RANK_W) {1'b0}}, rank[s]} < free_slots;
+      alloc[s]     = first[s] && room[s];
+      alloc_pos[s] = wrap_add(tail_reg, rank[s]);
+      alloc_count  = alloc_count + {{(RANK_W - 1) {1'b0}}, alloc[s]};
+    end
+    for (s = 0; s < SRC_N; s = s + 1) begin
+      lost[s] = first[s] && !room[s];
+      for (q = 0; q < SRC_N; q = q + 1) begin
+        if (q < s && first[q] && !room[q] && same[s*SRC_N+q]) begin
+          lost[s] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign in_lost = lost;
+
+  // ENTRY UPDATE
+  reg [ENTRY_N-1:0] entry_alloc;
+  reg [`MHN_FLT_W-1:0] alloc_flt[0:ENTRY_N-1];
+  reg [MERGED_W-1:0] alloc_merged[0:ENTRY_N-1];
+  reg [MERGED_W-1:0] merged_next[0:ENTRY_N-1];
+  reg [MERGED_W:0] merged_sum;
+  reg [RANK_W-1:0] merge_add;
+  reg select;
+
+  always @(*) begin
+    for (e = 0; e < ENTRY_N; e = e + 1) begin
+      entry_alloc[e]  = 1'b0;
+      alloc_flt[e]    = {`MHN_FLT_W{1'b0}};
+      alloc_merged[e] = {MERGED_W{1'b0}};
+      merge_add       = {RANK_W{1'b0}};
+      for (s = 0; s < SRC_N; s = s + 1) begin
+        select = alloc[s] && alloc_pos[s] == e[PTR_W-1:0];
+        entry_alloc[e] = entry_alloc[e] || select;
+        alloc_flt[e] = alloc_flt[e] | (in_flt[s*`MHN_FLT_W+:`MHN_FLT_W] & {`MHN_FLT_W{select}});
+        alloc_merged[e] = alloc_merged[e] |
+            ({{(MERGED_W - RANK_W) {1'b0}}, extra[s]} & {MERGED_W{select}});
+        merge_add = merge_add + {{(RANK_W - 1) {1'b0}}, match[s*ENTRY_N+e]};
+      end
+      merged_sum = {1'b0, merged_reg[e]} + {{(MERGED_W + 1 - RANK_W) {1'b0}}, merge_add};
+      merged_next[e] = merged_sum[MERGED_W] ? MERGED_MAX : merged_sum[MERGED_W-1:0];
+    end
+  end
+
+  // POINTERS
+  wire [PTR_W-1:0] head_next = (head_reg == LAST) ? {PTR_W{1'b0}} : head_reg + 1'b1;
+  wire [PTR_W-1:0] tail_next = wrap_add(tail_reg, alloc_count);
+  wire [PTR_W:0] count_next = count_reg - {{PTR_W{1'b0}}, head_leaves} +
+      {{(PTR_W + 1 - RANK_W) {1'b0}}, alloc_count};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      valid_reg <= {ENTRY_N{1'b0}};
+      head_reg  <= {PTR_W{1'b0}};
+      tail_reg  <= {PTR_W{1'b0}};
+      count_reg <= {(PTR_W + 1) {1'b0}};
+    end else begin
+      for (e = 0; e < ENTRY_N; e = e + 1) begin
+        if (entry_alloc[e]) begin
+          valid_reg[e] <= 1'b1;
+        end else if (head_leaves && head_reg == e[PTR_W-1:0]) begin
+          valid_reg[e] <= 1'b0;
+        end
+      end
+      if (head_leaves) begin
+        head_reg <= head_next;
+      end
+      tail_reg  <= tail_next;
+      count_reg <= count_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (e = 0; e < ENTRY_N; e = e + 1) begin
+      if (entry_alloc[e]) begin
+        flt_reg[e]    <= alloc_flt[e];
+        merged_reg[e] <= alloc_merged[e];
+      end else if (entry_live[e]) begin
+        merged_reg[e] <= merged_next[e];
+      end
+    end
+  end
+
+endmodule
