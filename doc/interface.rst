@@ -815,6 +815,7 @@ logged.
 #. SrcID matches no valid node-table slot: UNKNOWN_SRC. The Comp goes to
    the SrcID anyway.
 #. The source slot is quarantined: QUARANTINED.
+#. TgtID differs from ``home_nid``: BAD_TGT.
 #. Opcode is reserved: BAD_OPCODE.
 #. Opcode is not allowed from the source's slot kind (table below):
    BAD_ATTR.
@@ -827,7 +828,10 @@ logged.
 #. AllowRetry is 0 and the source holds no unused protocol credit:
    NO_CREDIT.
 
-A credited request (AllowRetry 0) that fails checks 2 to 7 spends its credit.
+TgtID is checked right after the source, because the other fields of a
+request sent to another node follow that node's rules, not ours. A
+credited request (AllowRetry 0) that fails checks 2 to 8 spends its
+credit.
 
 Per-opcode fields
 ~~~~~~~~~~~~~~~~~
@@ -1759,8 +1763,8 @@ Credits
   any chain short: when an entry joins a chain there are at most five
   entries ahead of it (the head, at most three that passed the cap check,
   and one other credited request).
-* An unused credit expires CREDIT_TIMEOUT cycles after its grant is handed
-  to the RSP output arbiter. The reservation is freed, the fault
+* An unused credit expires CREDIT_TIMEOUT cycles after its PCrdGrant flit
+  is valid at ``m_rsp`` (see Timeouts). The reservation is freed, the fault
   CREDIT_UNUSED is logged against the slot, and the owed count is not
   restored. Credits are not returned any other way.
 

@@ -26,11 +26,13 @@ module mhn_req_credit (
     // RetryAck sent, so the source is owed a credit
     input  wire                              owe_valid,
     input  wire [           `MHN_SLOT_W-1:0] owe_slot,
-    // PCrdGrant candidate, issue and send
+    // PCrdGrant candidate and issue, RSP flits taken by the tracker and their arrival at m_rsp
     output wire                              grant_valid,
     output wire [            `MHN_NID_W-1:0] grant_nid,
     input  wire                              grant_issue,
-    input  wire                              grant_sent,
+    input  wire                              grant_taken,
+    input  wire                              rsp_taken,
+    input  wire                              rsp_at_port,
     // unused grant reclaimed
     output wire                              expired_valid,
     output wire [            `MHN_NID_W-1:0] expired_nid,
@@ -40,56 +42,66 @@ module mhn_req_credit (
 
   localparam integer GRANT_N = `MHN_PCRD_MAX;
   localparam integer OWED_W = 8;  // saturates at 255
-  localparam [1:0] GS_FREE = 2'd0;  // grant slot states
-  localparam [1:0] GS_PEND = 2'd1;  // chosen, PCrdGrant not yet sent
-  localparam [1:0] GS_WAIT = 2'd2;  // sent, request not yet arrived
-  localparam [1:0] GS_EXPIRED = 2'd3;  // timed out, fault not yet logged
+  localparam integer STATE_W = 3;
+  localparam integer AHEAD_W = 4;  // ingress RSP flits the tracker holds, checked by an assertion
+  localparam [STATE_W-1:0] GS_FREE = 3'd0;  // grant slot states
+  localparam [STATE_W-1:0] GS_PEND = 3'd1;  // chosen, PCrdGrant not yet taken by the tracker
+  localparam [STATE_W-1:0] GS_SENT = 3'd2;  // taken, not yet valid at m_rsp
+  localparam [STATE_W-1:0] GS_WAIT = 3'd3;  // valid at m_rsp, request not yet arrived
+  localparam [STATE_W-1:0] GS_EXPIRED = 3'd4;  // timed out, fault not yet logged
   localparam [`MHN_TRK_W:0] FREE_MARGIN = `MHN_TRK_BI_RESERVE + 1;
   localparam [2:0] GRANT_LIMIT = `MHN_PCRD_MAX;
 
-  integer                   gi;
-  integer                   qi;
-  integer                   ai;
-  integer                   si;
-  integer                   pi;
-  integer                   ui;
-  integer                   ri;
+  integer gi;
+  integer qi;
+  integer ai;
+  integer si;
+  integer pi;
+  integer ui;
+  integer ri;
 
   // OWED CREDITS PER SOURCE SLOT
-  reg     [     OWED_W-1:0] owed_reg        [0:`MHN_SLOT_N-1];
-  reg     [     OWED_W-1:0] owed_next       [0:`MHN_SLOT_N-1];
-  reg     [`MHN_SLOT_N-1:0] eligible;
+  reg [OWED_W-1:0] owed_reg[0:`MHN_SLOT_N-1];
+  reg [OWED_W-1:0] owed_next[0:`MHN_SLOT_N-1];
+  reg [`MHN_SLOT_N-1:0] eligible;
 
   // GRANT SLOTS
-  reg     [            1:0] state_reg       [    0:GRANT_N-1];
-  reg     [            1:0] state_next      [    0:GRANT_N-1];
-  reg     [`MHN_SLOT_W-1:0] src_reg         [    0:GRANT_N-1];
-  reg     [`MHN_SLOT_W-1:0] src_next        [    0:GRANT_N-1];
-  reg     [ `MHN_NID_W-1:0] nid_reg         [    0:GRANT_N-1];
-  reg     [ `MHN_NID_W-1:0] nid_next        [    0:GRANT_N-1];
-  reg     [  `MHN_TO_W-1:0] timer_reg       [    0:GRANT_N-1];
-  reg     [  `MHN_TO_W-1:0] timer_next      [    0:GRANT_N-1];
-  reg     [    GRANT_N-1:0] seen_reg;
-  reg     [    GRANT_N-1:0] seen_next;
-  reg     [            1:0] arrived_reg;
-  reg     [            1:0] arrived_next;
+  reg [STATE_W-1:0] state_reg[0:GRANT_N-1];
+  reg [STATE_W-1:0] state_next[0:GRANT_N-1];
+  reg [AHEAD_W-1:0] ahead_reg[0:GRANT_N-1];
+  reg [AHEAD_W-1:0] ahead_next[0:GRANT_N-1];
+  reg [`MHN_SLOT_W-1:0] src_reg[0:GRANT_N-1];
+  reg [`MHN_SLOT_W-1:0] src_next[0:GRANT_N-1];
+  reg [`MHN_NID_W-1:0] nid_reg[0:GRANT_N-1];
+  reg [`MHN_NID_W-1:0] nid_next[0:GRANT_N-1];
+  reg [`MHN_TO_W-1:0] timer_reg[0:GRANT_N-1];
+  reg [`MHN_TO_W-1:0] timer_next[0:GRANT_N-1];
+  reg [GRANT_N-1:0] seen_reg;
+  reg [GRANT_N-1:0] seen_next;
+  reg [1:0] arrived_reg;
+  reg [1:0] arrived_next;
+
+  // INGRESS RSP FLITS TAKEN BUT NOT YET AT M_RSP
+  // The tracker sends them in the order it takes them, so a taken grant waits for the flits ahead.
+  reg [AHEAD_W-1:0] inflight_reg;
+  wire [AHEAD_W-1:0] inflight_after = inflight_reg - {{(AHEAD_W - 1) {1'b0}}, rsp_at_port};
 
   // ROUND-ROBIN CANDIDATE
-  reg     [`MHN_SLOT_W-1:0] rr_ptr_reg;
-  reg     [`MHN_SLOT_W-1:0] rr_ptr_next;
-  reg                       cand_valid_reg;
-  reg                       cand_valid_next;
-  reg     [`MHN_SLOT_W-1:0] cand_slot_reg;
-  reg     [`MHN_SLOT_W-1:0] cand_slot_next;
-  reg                       issued_last_reg;
+  reg [`MHN_SLOT_W-1:0] rr_ptr_reg;
+  reg [`MHN_SLOT_W-1:0] rr_ptr_next;
+  reg cand_valid_reg;
+  reg cand_valid_next;
+  reg [`MHN_SLOT_W-1:0] cand_slot_reg;
+  reg [`MHN_SLOT_W-1:0] cand_slot_next;
+  reg issued_last_reg;
 
   // COUNTS
-  reg     [            1:0] reserve_count;
-  reg     [            1:0] busy_count;
-  reg                       free_found;
-  reg                       free_idx;
-  reg                       expired_found;
-  reg                       expired_idx;
+  reg [1:0] reserve_count;
+  reg [1:0] busy_count;
+  reg free_found;
+  reg free_idx;
+  reg expired_found;
+  reg expired_idx;
 
   always @(*) begin
     reserve_count = 2'd0;
@@ -99,7 +111,7 @@ module mhn_req_credit (
     expired_found = 1'b0;
     expired_idx   = 1'b0;
     for (gi = GRANT_N - 1; gi >= 0; gi = gi - 1) begin
-      if (state_reg[gi] == GS_PEND || state_reg[gi] == GS_WAIT) begin
+      if (state_reg[gi] == GS_PEND || state_reg[gi] == GS_SENT || state_reg[gi] == GS_WAIT) begin
         reserve_count = reserve_count + 2'd1;
       end
       if (state_reg[gi] != GS_FREE) begin
@@ -136,6 +148,7 @@ module mhn_req_credit (
   // PORT ARRIVAL
   reg [GRANT_N-1:0] arrive_match;
   reg               arrive_idx;
+  reg [GRANT_N-1:0] arrive_now;
 
   always @(*) begin
     for (ai = 0; ai < GRANT_N; ai = ai + 1) begin
@@ -143,6 +156,9 @@ module mhn_req_credit (
           nid_reg[ai] == arrive_nid;
     end
     arrive_idx = arrive_match[1] && (!arrive_match[0] || timer_reg[1] > timer_reg[0]);
+    for (ai = 0; ai < GRANT_N; ai = ai + 1) begin
+      arrive_now[ai] = |arrive_match && arrive_idx == ai[0];
+    end
   end
 
   // GRANT DECISION
@@ -216,7 +232,8 @@ module mhn_req_credit (
       nid_next[ui]   = nid_reg[ui];
       timer_next[ui] = timer_reg[ui];
       seen_next[ui]  = seen_reg[ui];
-      if (|arrive_match && arrive_idx == ui[0]) begin
+      ahead_next[ui] = ahead_reg[ui];
+      if (arrive_now[ui]) begin
         seen_next[ui] = 1'b1;
       end
       case (state_reg[ui])
@@ -230,14 +247,24 @@ module mhn_req_credit (
           end
         end
         GS_PEND: begin
-          if (grant_sent) begin
+          if (grant_taken) begin
+            state_next[ui] = GS_SENT;
+            ahead_next[ui] = inflight_after;
+          end
+        end
+        // The timer reads 1 in the cycle after the grant was valid at m_rsp.
+        GS_SENT: begin
+          if (rsp_at_port && ahead_reg[ui] == {AHEAD_W{1'b0}}) begin
             state_next[ui] = GS_WAIT;
+            timer_next[ui] = {{(`MHN_TO_W - 1) {1'b0}}, 1'b1};
+          end else if (rsp_at_port) begin
+            ahead_next[ui] = ahead_reg[ui] - 1'b1;
           end
         end
         GS_WAIT: begin
           if (use_valid && use_idx == ui[0]) begin
             state_next[ui] = GS_FREE;
-          end else if (!seen_reg[ui] && !(hold_valid && hold_idx == ui[0])) begin
+          end else if (!seen_reg[ui] && !arrive_now[ui] && !(hold_valid && hold_idx == ui[0])) begin
             if (timer_reg[ui] >= er_to_credit) begin
               state_next[ui] = GS_EXPIRED;
             end else begin
@@ -262,12 +289,14 @@ module mhn_req_credit (
       end
       for (ri = 0; ri < GRANT_N; ri = ri + 1) begin
         state_reg[ri] <= GS_FREE;
+        ahead_reg[ri] <= {AHEAD_W{1'b0}};
         src_reg[ri]   <= {`MHN_SLOT_W{1'b0}};
         nid_reg[ri]   <= {`MHN_NID_W{1'b0}};
         timer_reg[ri] <= {`MHN_TO_W{1'b0}};
       end
       seen_reg        <= {GRANT_N{1'b0}};
       arrived_reg     <= 2'd0;
+      inflight_reg    <= {AHEAD_W{1'b0}};
       rr_ptr_reg      <= {`MHN_SLOT_W{1'b0}};
       cand_valid_reg  <= 1'b0;
       cand_slot_reg   <= {`MHN_SLOT_W{1'b0}};
@@ -278,12 +307,14 @@ module mhn_req_credit (
       end
       for (ri = 0; ri < GRANT_N; ri = ri + 1) begin
         state_reg[ri] <= state_next[ri];
+        ahead_reg[ri] <= ahead_next[ri];
         src_reg[ri]   <= src_next[ri];
         nid_reg[ri]   <= nid_next[ri];
         timer_reg[ri] <= timer_next[ri];
         seen_reg[ri]  <= seen_next[ri];
       end
       arrived_reg     <= arrived_next;
+      inflight_reg    <= inflight_after + {{(AHEAD_W - 1) {1'b0}}, rsp_taken};
       rr_ptr_reg      <= rr_ptr_next;
       cand_valid_reg  <= cand_valid_next;
       cand_slot_reg   <= cand_slot_next;

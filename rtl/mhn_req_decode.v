@@ -3,9 +3,8 @@
 `include "mhn_defs.vh"
 
 module mhn_req_decode (
-    /* verilator lint_off UNUSEDSIGNAL */  // TgtID was routed by the interconnect and is not checked
     input  wire [            `MHN_REQ_W-1:0] flit,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [            `MHN_NID_W-1:0] home_nid,
     input  wire [                       2:0] slice_id,
     input  wire [`MHN_SLOT_N*`MHN_NID_W-1:0] er_node_nid,
     input  wire [           `MHN_SLOT_N-1:0] er_node_valid,
@@ -29,6 +28,7 @@ module mhn_req_decode (
   localparam [`MHN_REQ_OP_W-1:0] OP_LOAD = `MHN_OP_ATOMIC_LOAD;
 
   // FLIT FIELDS
+  wire [   `MHN_NID_W-1:0] tgt_nid = flit[`MHN_REQ_TGT];
   wire [   `MHN_NID_W-1:0] src_nid = flit[`MHN_REQ_SRC];
   wire [   `MHN_TXN_W-1:0] txn = flit[`MHN_REQ_TXN];
   wire [`MHN_REQ_OP_W-1:0] opcode = flit[`MHN_REQ_OPCODE];
@@ -195,6 +195,8 @@ module mhn_req_decode (
       fail_class = `MHN_FC_UNKNOWN_SRC;
     end else if (src_quarantined) begin
       fail_class = `MHN_FC_QUARANTINED;
+    end else if (tgt_nid != home_nid) begin
+      fail_class = `MHN_FC_BAD_TGT;
     end else if (!op_supported) begin
       fail_class = `MHN_FC_BAD_OPCODE;
     end else if (!source_kind_ok) begin

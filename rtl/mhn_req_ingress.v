@@ -26,10 +26,11 @@ module mhn_req_ingress (
     input  wire                              trk_req_retry,
     input  wire [              `MHN_TRK_W:0] trk_free_count,
     input  wire                              trk_pcrd_head,
-    // Comp NDERR, RetryAck and PCrdGrant to the RSP output arbiter
+    // Comp NDERR, RetryAck and PCrdGrant to the RSP output arbiter, and each one's send at m_rsp
     output wire                              ing_rsp_valid,
     output wire [            `MHN_RSP_W-1:0] ing_rsp_flit,
     input  wire                              trk_ing_rsp_ready,
+    input  wire                              trk_ing_rsp_sent,
     // faults
     output wire                              ing_flt_valid,
     output wire [            `MHN_FLT_W-1:0] ing_flt
@@ -111,6 +112,7 @@ module mhn_req_ingress (
 
   mhn_req_decode u_decode (
       .flit           (l0_flit_reg),
+      .home_nid       (home_nid),
       .slice_id       (slice_id),
       .er_node_nid    (er_node_nid),
       .er_node_valid  (er_node_valid),
@@ -194,7 +196,9 @@ module mhn_req_ingress (
       .grant_valid   (grant_valid),
       .grant_nid     (grant_nid),
       .grant_issue   (grant_issue),
-      .grant_sent    (out_take && out_kind_reg == KIND_GRANT),
+      .grant_taken   (out_take && out_kind_reg == KIND_GRANT),
+      .rsp_taken     (out_take),
+      .rsp_at_port   (trk_ing_rsp_sent),
       .expired_valid (expired_valid),
       .expired_nid   (expired_nid),
       .expired_take  (expired_valid),

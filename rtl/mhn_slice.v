@@ -144,6 +144,7 @@ module mhn_slice (
   wire                              ing_rsp_valid;
   wire [`MHN_RSP_W-1:0]             ing_rsp_flit;
   wire                              trk_ing_rsp_ready;
+  wire                              trk_ing_rsp_sent;
 
   // LOOKUP PIPELINE
   wire                              sf_init_done;
@@ -372,6 +373,21 @@ module mhn_slice (
   wire                              st_cmp_fu_valid;
   wire [1:0]                        st_cmp_fu_cond;
 
+  // INGRESS RSP AT THE PORT
+  // The RSP output arbiter registers a flit it takes from the ingress into m_rsp in the next cycle,
+  // so the taken flit is valid at the port one cycle after the take.
+  reg ing_rsp_sent_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ing_rsp_sent_reg <= 1'b0;
+    end else begin
+      ing_rsp_sent_reg <= ing_rsp_valid && trk_ing_rsp_ready;
+    end
+  end
+
+  assign trk_ing_rsp_sent = ing_rsp_sent_reg;
+
   // REQUEST INGRESS
   mhn_req_ingress u_req_ingress (
       .clk              (clk),
@@ -397,6 +413,7 @@ module mhn_slice (
       .ing_rsp_valid    (ing_rsp_valid),
       .ing_rsp_flit     (ing_rsp_flit),
       .trk_ing_rsp_ready(trk_ing_rsp_ready),
+      .trk_ing_rsp_sent (trk_ing_rsp_sent),
       .ing_flt_valid    (ing_flt_valid),
       .ing_flt          (ing_flt)
   );

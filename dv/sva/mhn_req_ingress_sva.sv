@@ -115,7 +115,7 @@ module mhn_req_ingress_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       ing_flt_valid |-> ing_flt[`MHN_FLT_CLASS] inside {`MHN_FC_BAD_OPCODE, `MHN_FC_BAD_ATTR,
       `MHN_FC_BAD_STASH, `MHN_FC_UNKNOWN_SRC, `MHN_FC_BAD_ADDR, `MHN_FC_NO_CREDIT,
-      `MHN_FC_CREDIT_UNUSED, `MHN_FC_QUARANTINED});
+      `MHN_FC_CREDIT_UNUSED, `MHN_FC_QUARANTINED, `MHN_FC_BAD_TGT});
 
   a_fault_no_tracker :
   assert property (@(posedge clk) disable iff (!rst_n) ing_flt_valid |-> !ing_flt[`MHN_FLT_TRKV]);
@@ -132,7 +132,10 @@ module mhn_req_credit_sva (
     input logic       grant_valid,
     input logic       use_valid,
     input logic       use_arrived,
-    input logic       trk_pcrd_head
+    input logic       trk_pcrd_head,
+    input logic       rsp_taken,
+    input logic       rsp_at_port,
+    input logic [3:0] inflight_reg
 );
 
   // At most two grants count at once, from issue until the credited request heads its chain.
@@ -148,6 +151,13 @@ module mhn_req_credit_sva (
 
   a_issue_spaced :
   assert property (@(posedge clk) disable iff (!rst_n) grant_issue |=> !grant_issue);
+
+  // Every flit reported at m_rsp was taken earlier, and the count of flits between never wraps.
+  a_at_port_was_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_at_port |-> inflight_reg != 4'd0);
+
+  a_inflight_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_taken |-> inflight_reg != 4'hF);
 
   a_head_has_arrival :
   assert property (@(posedge clk) disable iff (!rst_n)
