@@ -2089,9 +2089,10 @@ a waiting record, and the oldest waiting record is written in every cycle.
 A fault of the same class and the same source node as a record that is
 still waiting to be written merges into that record and adds one to its
 REPEAT field. Faults with no source node (the AXI faults) merge by class
-alone. The merged record keeps the fields of its first fault, and when
-several faults of one class and node show in the same cycle, its first
-fault is the one from the lowest fault port. REPEAT saturates at 255.
+alone. The merged record keeps the fields of its first fault. When several
+faults of one class and node show in the same cycle, the record keeps the
+fields of one of them, and which one is not specified. REPEAT saturates at
+255.
 
 Counters count every fault, merged or not. CLASS_COUNT and NODE_FAULTS add
 each fault when it is detected. OVERFLOW_COUNT adds every fault of a record

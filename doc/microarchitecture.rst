@@ -277,9 +277,9 @@ A fault takes these steps.
 ``mhn_err_count`` works beside the merge on the same registered sources. It
 matches each source's NID against the node table, and in the next cycle it
 adds the faults of the cycle to each class and slot counter and compares the
-new slot count with QUAR_THRESHOLD. A quarantine therefore sets two cycles
-after the fault port, and its QUARANTINE record joins the sources one cycle
-later, one slot a cycle.
+new slot count with QUAR_THRESHOLD. A quarantine therefore shows in
+QUAR_STATUS three cycles after the fault port, and its QUARANTINE record
+joins the sources in the next cycle, one slot a cycle.
 
 The waiting records hold at most one record per class and node, because a
 fault whose key has a waiting record always merges. Their number,
