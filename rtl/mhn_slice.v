@@ -115,11 +115,13 @@ module mhn_slice (
   wire [`MHN_FLT_W-1:0]             db_flt;
   wire                              mi_flt_valid;
   wire [`MHN_FLT_W-1:0]             mi_flt;
+  wire                              ack_flt_valid;
+  wire [`MHN_FLT_W-1:0]             ack_flt;
   wire [`MHN_FLT_PORTS-1:0]         flt_valid;
   wire [`MHN_FLT_PORTS*`MHN_FLT_W-1:0] flt;
 
-  // The second snoop-engine port, the acknowledgement lane and the filter have no fault source
-  // yet, so their ports are tied off.
+  // The second snoop-engine port and the filter have no fault source yet,
+  // so their ports are tied off.
   assign flt_valid[`MHN_FLT_PORT_ING]                       = ing_flt_valid;
   assign flt[`MHN_FLT_PORT_ING*`MHN_FLT_W+:`MHN_FLT_W]      = ing_flt;
   assign flt_valid[`MHN_FLT_PORT_TRK]                       = trk_flt_valid;
@@ -128,8 +130,8 @@ module mhn_slice (
   assign flt[`MHN_FLT_PORT_SE*`MHN_FLT_W+:`MHN_FLT_W]       = se_flt;
   assign flt_valid[`MHN_FLT_PORT_SE2]                       = 1'b0;
   assign flt[`MHN_FLT_PORT_SE2*`MHN_FLT_W+:`MHN_FLT_W]      = {`MHN_FLT_W{1'b0}};
-  assign flt_valid[`MHN_FLT_PORT_ACK]                       = 1'b0;
-  assign flt[`MHN_FLT_PORT_ACK*`MHN_FLT_W+:`MHN_FLT_W]      = {`MHN_FLT_W{1'b0}};
+  assign flt_valid[`MHN_FLT_PORT_ACK]                       = ack_flt_valid;
+  assign flt[`MHN_FLT_PORT_ACK*`MHN_FLT_W+:`MHN_FLT_W]      = ack_flt;
   assign flt_valid[`MHN_FLT_PORT_DB]                        = db_flt_valid;
   assign flt[`MHN_FLT_PORT_DB*`MHN_FLT_W+:`MHN_FLT_W]       = db_flt;
   assign flt_valid[`MHN_FLT_PORT_MI]                        = mi_flt_valid;
@@ -221,8 +223,6 @@ module mhn_slice (
   wire                              ack_rin_valid;
   wire [`MHN_RSP_W-1:0]             ack_rin_flit;
   wire                              trk_rin_take;
-  wire                              ack_flt_valid;
-  wire [`MHN_FLT_W-1:0]             ack_flt;
 
   // DATA BUFFER
   wire                              db_din_valid;
