@@ -71,13 +71,70 @@ L5     AXI AR register
 A lookup enters L1 only when no older lookup to the same set is in L2, L3
 or L4. Each update leaves L4 as a whole set row into the eight-entry write
 queue, and L2 forwards the newest queued row for its set. These are the only
-stall and bypass in the pipeline. Tracker replays win L1 over new requests.
+stall and bypass between lookups. Queue room, the release sweep and its
+hand-off buffer add the holds described below. Tracker replays win L1 over
+new requests.
 
 The filter row holds, per way, a 27-bit tag, a valid bit, 16 presence bits,
 an owner valid bit and a 4-bit owner slot, plus the set's pseudo-LRU bits.
 The bank is PA[11:9] ^ PA[14:12] ^ PA[17:15] ^ PA[20:18] and the row is
 PA[20:12]. Replacement takes an invalid way, else the pseudo-LRU way that is
 not pinned.
+
+Filter banks and write queue
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each bank does one read or one write a cycle, and all banks share one write
+data bus. The L1 lookup reads its bank first. The write queue then drains
+one row to a bank that L1 does not read. We pick two drain candidates in
+different banks from registered state, and the second drains only when L1
+reads the bank of the first. The L1 decision therefore steers only the bank
+enables, the RAM address select and the last data select.
+
+A lookup is admitted only when the queue has room for the update of every
+lookup in flight: queued rows plus lookups in L2 to L4 must be fewer than
+eight. Each of those lookups may queue a row at L4, so a rule on a full
+queue alone would overflow it. The room term uses only registers, and the
+same-set compares against ``trk_lk_addr`` run in parallel with it.
+
+Release sweep
+~~~~~~~~~~~~~
+
+The release sweep takes no lookup slot. It visits the sets in order, one at
+a time, and reads and rewrites a set in cycles that lookups and the queue
+leave free:
+
+* it holds its set and the next one, so no lookup to them enters L1;
+* it reads the set once no lookup to it is in L2 to L4, no queued row for
+  it waits, no drain candidate sits in its bank and L1 does not read that
+  bank;
+* a row that changes is written back in a cycle in which the queue does not
+  drain and L1 does not read the bank;
+* a set with owned lines loads them into the hand-off buffer, and the
+  sweep reads its next set only once that buffer is empty.
+
+Holding the next set lets its same-set check finish while the current set
+is processed. An access that waits 31 cycles for its bank or the write bus
+becomes urgent. Lookups to its bank are then held and the queue yields the
+write bus, so the sweep progresses under any lookup stream. The unit test
+checks that lookups spread over all banks are never held that way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - traffic during the sweep (``make unit-snoop_filter``, seed 1)
+     - sweep length in cycles
+   * - lookups in 70% of cycles, mostly to 24 sets
+     - 9,204 to 10,081
+   * - a lookup in every cycle over all sets
+     - 15,069
+   * - a lookup in every cycle to one bank
+     - 28,673
+
+The last case is above the 20,480 cycles the specification states for a
+sweep under any traffic. It needs a lookup stream that reads one bank in
+nearly every cycle.
 
 Internal interfaces
 -------------------
@@ -111,7 +168,9 @@ Lookup and filter update
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``trk_lk_valid`` / ``sf_lk_ready`` is a valid-ready handshake in L1.
-``sf_lk_ready`` depends only on ``trk_lk_addr`` and filter state. The result
+``sf_lk_ready`` depends only on ``trk_lk_addr`` and filter state. Besides
+the same-set rule and queue room, it is low for a set the release sweep
+holds and for a line waiting in the hand-off buffer. The result
 ``sf_res_*`` is valid in L4, three cycles after the handshake, for the
 tracker entry ``sf_res_trk``. ``sf_res_presence`` has quarantined slots
 masked out. When the owner is quarantined, ``sf_res_owner_valid`` is low,
@@ -133,8 +192,13 @@ with the ways of that set held by chain heads that finished their lookup.
 ``sf_pz_valid`` / ``trk_pz_ready`` hands over a line found by the release
 sweep whose owner was the released node (``sf_pz_slot``), so the tracker can
 write it to memory with every poison bit set. The filter logs OWNER_LOST
-for that line on its own fault port, and holds any lookup of a line still
-waiting in its hand-off buffer until the tracker has taken it.
+for that line on its own fault port (``sf_flt_valid`` / ``sf_flt``, source
+node from ``er_node_nid``, no tracker index) in the cycle after the
+handshake. It holds any lookup of a line still waiting in its hand-off
+buffer until the tracker has taken it, because such a lookup could read
+memory ahead of the poisoned write. Once taken, the line sits in the
+tracker's CAM as a queued poisoned write, and later reads of it wait behind
+that write like behind any posted write.
 
 Snoop jobs
 ~~~~~~~~~~

@@ -1,4 +1,4 @@
-// Snoop filter release sweep control and poison hand-off buffer.
+// Snoop filter release sweep: reads and rewrites one set at a time in free bank cycles.
 
 `include "mhn_defs.vh"
 `include "mhn_sf_row.vh"
@@ -6,161 +6,234 @@
 module mhn_sf_release (
     input  wire                     clk,
     input  wire                     rst_n,
-    input  wire [              2:0] slice_id,
+    input  wire                     init_done,
     // release request
     input  wire                     er_rel_valid,
     input  wire [ `MHN_CSLOT_W-1:0] er_rel_slot,
     output wire                     sf_rel_busy,
     output wire                     sf_rel_done,
     output wire [ `MHN_CSLOT_W-1:0] sweep_slot,
-    // sweep lookups
-    output wire                     sweep_req,
+    // held set and bank
+    output wire                     sweep_hold,
     output wire [`MHN_SF_SET_W-1:0] sweep_set,
-    input  wire                     sweep_fire,
-    input  wire                     l2_sweep,
-    input  wire                     l3_sweep,
-    input  wire                     l3_sweep_owned,
-    input  wire                     l4_sweep,
-    input  wire                     l4_sweep_owned,
-    // owned lines of the L4 sweep step
-    input  wire [ `MHN_SF_WAYS-1:0] l4_owned,
-    input  wire [`MHN_SF_SET_W-1:0] l4_set,
-    input  wire [`MHN_SF_RAM_W-1:0] l4_row,
-    // poison hand-off
-    output wire                     sf_pz_valid,
-    output wire [  `MHN_LINE_W-1:0] sf_pz_addr,
-    input  wire                     trk_pz_ready
+    output wire [`MHN_SF_BANKS-1:0] sweep_bank,
+    output wire                     sweep_urgent,
+    output wire                     ahead_hold,
+    output wire [`MHN_SF_SET_W-1:0] ahead_set,
+    input  wire                     set_busy,
+    input  wire                     ahead_busy,
+    // bank access
+    input  wire [`MHN_SF_BANKS-1:0] lk_read,
+    input  wire [`MHN_SF_BANKS-1:0] cand_banks,
+    input  wire                     drain_ready,
+    output wire                     sweep_read,
+    output wire                     sweep_write,
+    output wire                     sweep_bus,
+    output wire                     sweep_yield,
+    input  wire [`MHN_SF_RAM_W-1:0] read_row,
+    output wire [`MHN_SF_RAM_W-1:0] write_row,
+    // hand-off buffer
+    input  wire                     handoff_empty,
+    output wire                     handoff_load,
+    output wire [ `MHN_SF_WAYS-1:0] handoff_owned
 );
 
-  localparam integer Ways = `MHN_SF_WAYS;
-  localparam integer WayW = `MHN_SF_WAY_W;
-  localparam integer TagW = `MHN_SF_TAG_W;
   localparam integer SetW = `MHN_SF_SET_W;
-  localparam integer EntryW = `MHN_SF_E_W;
+  localparam integer Banks = `MHN_SF_BANKS;
+  localparam integer RamW = `MHN_SF_RAM_W;
+  localparam integer WaitW = 5;
 
-  // SWEEP STATE
-  reg                        active_reg;
-  reg                        active_next;
-  reg                        issued_reg;
-  reg                        issued_next;
-  reg                        done_reg;
-  reg                        done_next;
-  reg     [`MHN_CSLOT_W-1:0] slot_reg;
-  reg     [`MHN_CSLOT_W-1:0] slot_next;
-  reg     [        SetW-1:0] set_reg;
-  reg     [        SetW-1:0] set_next;
+  // SWEEP STATES
+  localparam [2:0] SweepIdle = 3'd0;
+  localparam [2:0] SweepRead = 3'd1;  // set held, waiting for a free bank cycle
+  localparam [2:0] SweepData = 3'd2;  // row out of the bank
+  localparam [2:0] SweepWrite = 3'd3;  // changed row waiting for the bank and write bus
+  localparam [2:0] SweepHandoff = 3'd4;  // last set done, owned lines still waiting
 
-  // POISON BUFFER
-  reg     [        Ways-1:0] pz_mask_reg;
-  reg     [        Ways-1:0] pz_mask_next;
-  reg     [        SetW-1:0] pz_set_reg;
-  reg     [        SetW-1:0] pz_set_next;
-  reg     [   Ways*TagW-1:0] pz_tags_reg;
-  reg     [   Ways*TagW-1:0] pz_tags_next;
-  reg     [        WayW-1:0] pz_way;
-  reg     [        Ways-1:0] pz_way_bit;
-  wire                       pz_load;
-  wire                       pz_empty;
-  wire                       sweep_idle;
-  integer                    index;
+  reg  [             2:0] state_reg;
+  reg  [             2:0] state_next;
+  reg  [`MHN_CSLOT_W-1:0] slot_reg;
+  reg  [`MHN_CSLOT_W-1:0] slot_next;
+  reg  [        SetW-1:0] set_reg;
+  reg  [        SetW-1:0] set_next;
+  reg  [       Banks-1:0] bank_reg;
+  reg  [       Banks-1:0] bank_next;
+  reg  [        SetW-1:0] ahead_reg;
+  reg  [        SetW-1:0] ahead_next;
+  reg  [       Banks-1:0] ahead_bank_reg;
+  reg  [       Banks-1:0] ahead_bank_next;
+  reg                     clear_next;
+  reg                     clear_reg;
+  reg                     done_reg;
+  reg  [       WaitW-1:0] wait_reg;
+  reg  [       WaitW-1:0] wait_next;
+  reg  [        RamW-1:0] row_reg;
 
-  assign pz_empty = ~|pz_mask_reg;
-  assign pz_load = l4_sweep_owned;
+  wire [        RamW-1:0] new_row;
+  wire                    changed;
+  wire [`MHN_SF_WAYS-1:0] owned;
+  wire                    bank_free;
+  wire                    read_want;
+  wire                    read_ok;
+  wire                    last_set;
+  wire                    stalled;
+  wire                    advance;
+  wire [        SetW-1:0] following_set;
+  wire [       Banks-1:0] following_bank;
 
-  // ISSUE RULE
-  // At most one sweep step with owned lines is between L2 and the poison
-  // buffer. A step's owned lines are known from L3, so a new step waits while
-  // the previous one is still in L2.
-  assign sweep_req = active_reg && !issued_reg && !l2_sweep && !l3_sweep_owned &&
-      !l4_sweep_owned && pz_empty;
+  // SET STEP
+  mhn_sf_sweep_row u_sweep_row (
+      .row    (read_row),
+      .slot   (slot_reg),
+      .new_row(new_row),
+      .changed(changed),
+      .owned  (owned)
+  );
+
+  // The set after the current one is held as well, so its same-set check
+  // is done by the time the sweep moves on.
+  assign last_set = set_reg == {SetW{1'b1}};
+  assign following_set = ahead_reg + 1'b1;
+  assign following_bank = {{(Banks - 1) {1'b0}}, 1'b1} << (following_set[2:0] ^
+      following_set[5:3] ^ following_set[8:6] ^ following_set[11:9]);
+
+  // BANK ACCESS
+  // The sweep reads when no lookup is in flight to its set, no queued row
+  // for it waits, and neither L1 nor a drain candidate uses its bank. It
+  // writes when the queue does not drain in this cycle. After 31 cycles of
+  // waiting for one access it becomes urgent: lookups to its bank are held
+  // and the queue yields the write bus, so it progresses under any lookup
+  // stream.
+  assign bank_free = init_done && !(|(lk_read & bank_reg));
+  assign read_want = state_reg == SweepRead && clear_reg && handoff_empty;
+  assign read_ok = read_want && !(|(cand_banks & bank_reg));
+  assign sweep_read = read_ok && bank_free;
+  assign sweep_bus = state_reg == SweepWrite && (sweep_urgent || !drain_ready);
+  assign sweep_write = sweep_bus && bank_free;
+  assign sweep_yield = state_reg == SweepWrite && sweep_urgent;
+  assign stalled = (read_want && !sweep_read) || (state_reg == SweepWrite && !sweep_write);
+
+  // A set is held from the first cycle the sweep could read it, so a set
+  // waiting for the hand-off buffer to empty does not hold up lookups.
+  assign sweep_hold   = (state_reg == SweepRead && handoff_empty) || state_reg == SweepData ||
+      state_reg == SweepWrite;
+  assign ahead_hold = sweep_hold && !last_set;
+  assign ahead_set = ahead_reg;
+  assign advance = !last_set && ((state_reg == SweepData && !changed) || sweep_write);
   assign sweep_set = set_reg;
-  assign sweep_idle = !l2_sweep && !l3_sweep && !l4_sweep && pz_empty;
+  assign sweep_bank = bank_reg;
+  assign sweep_urgent = &wait_reg;
+  assign sweep_slot = slot_reg;
+  assign write_row = row_reg;
+  assign handoff_load = state_reg == SweepData && |owned;
+  assign handoff_owned = owned;
+  assign sf_rel_busy = state_reg != SweepIdle;
+  assign sf_rel_done = done_reg;
 
   // SWEEP PROGRESS
   always @* begin
-    active_next = active_reg;
-    issued_next = issued_reg;
-    slot_next   = slot_reg;
-    set_next    = set_reg;
-    done_next   = 1'b0;
-    if (!active_reg) begin
-      if (er_rel_valid) begin
-        active_next = 1'b1;
-        issued_next = 1'b0;
-        slot_next   = er_rel_slot;
-        set_next    = {SetW{1'b0}};
-      end
-    end else begin
-      if (sweep_fire) begin
-        set_next = set_reg + 1'b1;
-        if (set_reg == {SetW{1'b1}}) begin
-          issued_next = 1'b1;
+    state_next = state_reg;
+    slot_next = slot_reg;
+    set_next = set_reg;
+    bank_next = bank_reg;
+    ahead_next = ahead_reg;
+    ahead_bank_next = ahead_bank_reg;
+    wait_next = stalled && !sweep_urgent ? wait_reg + 1'b1 : wait_reg;
+    case (state_reg)
+      SweepIdle: begin
+        if (er_rel_valid) begin
+          state_next = SweepRead;
+          slot_next = er_rel_slot;
+          set_next = {SetW{1'b0}};
+          bank_next = {{(Banks - 1) {1'b0}}, 1'b1};
+          ahead_next = {{(SetW - 1) {1'b0}}, 1'b1};
+          ahead_bank_next = {{(Banks - 2) {1'b0}}, 2'b10};
+          wait_next = {WaitW{1'b0}};
         end
       end
-      if (issued_reg && sweep_idle) begin
-        active_next = 1'b0;
-        done_next   = 1'b1;
+      SweepRead: begin
+        if (sweep_read) begin
+          state_next = SweepData;
+          wait_next  = {WaitW{1'b0}};
+        end
       end
-    end
+      SweepData: begin
+        if (changed) begin
+          state_next = SweepWrite;
+        end else if (last_set) begin
+          state_next = SweepHandoff;
+        end else begin
+          state_next = SweepRead;
+          set_next = ahead_reg;
+          bank_next = ahead_bank_reg;
+          ahead_next = following_set;
+          ahead_bank_next = following_bank;
+        end
+      end
+      SweepWrite: begin
+        if (sweep_write) begin
+          wait_next = {WaitW{1'b0}};
+          if (last_set) begin
+            state_next = SweepHandoff;
+          end else begin
+            state_next = SweepRead;
+            set_next = ahead_reg;
+            bank_next = ahead_bank_reg;
+            ahead_next = following_set;
+            ahead_bank_next = following_bank;
+          end
+        end
+      end
+      SweepHandoff: begin
+        if (handoff_empty) begin
+          state_next = SweepIdle;
+        end
+      end
+      default: state_next = SweepIdle;
+    endcase
   end
 
-  // POISON BUFFER
+  // SAME-SET CHECK
+  // clear_reg says the held set had no lookup in L2 to L4 and no queued row
+  // in the previous cycle. That still holds, because the set was already
+  // held then. On a move the check of the set held ahead carries over.
   always @* begin
-    pz_way     = {WayW{1'b0}};
-    pz_way_bit = {Ways{1'b0}};
-    for (index = Ways - 1; index >= 0; index = index - 1) begin
-      if (pz_mask_reg[index]) begin
-        pz_way = index[WayW-1:0];
-      end
-    end
-    pz_way_bit[pz_way] = 1'b1;
-
-    pz_mask_next = pz_mask_reg;
-    pz_set_next = pz_set_reg;
-    pz_tags_next = pz_tags_reg;
-    if (pz_load) begin
-      pz_mask_next = l4_owned;
-      pz_set_next  = l4_set;
-      for (index = 0; index < Ways; index = index + 1) begin
-        pz_tags_next[index*TagW+:TagW] = l4_row[index*EntryW+:TagW];
-      end
-    end else if (!pz_empty && trk_pz_ready) begin
-      pz_mask_next = pz_mask_reg & ~pz_way_bit;
+    if (advance) begin
+      clear_next = ahead_hold && !ahead_busy;
+    end else begin
+      clear_next = sweep_hold && state_reg == SweepRead && !sweep_read && !set_busy;
     end
   end
-
-  mhn_sf_line_addr u_pz_addr (
-      .slice_id(slice_id),
-      .tag     (pz_tags_reg[pz_way*TagW+:TagW]),
-      .set     (pz_set_reg),
-      .line    (sf_pz_addr)
-  );
-
-  assign sf_pz_valid = !pz_empty;
-  assign sf_rel_busy = active_reg;
-  assign sf_rel_done = done_reg;
-  assign sweep_slot  = slot_reg;
 
   // REGISTERS
   always @(posedge clk) begin
     if (!rst_n) begin
-      active_reg  <= 1'b0;
-      issued_reg  <= 1'b0;
-      done_reg    <= 1'b0;
-      slot_reg    <= {`MHN_CSLOT_W{1'b0}};
-      set_reg     <= {SetW{1'b0}};
-      pz_mask_reg <= {Ways{1'b0}};
-      pz_set_reg  <= {SetW{1'b0}};
-      pz_tags_reg <= {(Ways * TagW) {1'b0}};
+      state_reg <= SweepIdle;
+      slot_reg <= {`MHN_CSLOT_W{1'b0}};
+      set_reg <= {SetW{1'b0}};
+      bank_reg <= {Banks{1'b0}};
+      ahead_reg <= {SetW{1'b0}};
+      ahead_bank_reg <= {Banks{1'b0}};
+      clear_reg <= 1'b0;
+      done_reg <= 1'b0;
+      wait_reg <= {WaitW{1'b0}};
     end else begin
-      active_reg  <= active_next;
-      issued_reg  <= issued_next;
-      done_reg    <= done_next;
-      slot_reg    <= slot_next;
-      set_reg     <= set_next;
-      pz_mask_reg <= pz_mask_next;
-      pz_set_reg  <= pz_set_next;
-      pz_tags_reg <= pz_tags_next;
+      state_reg <= state_next;
+      slot_reg <= slot_next;
+      set_reg <= set_next;
+      bank_reg <= bank_next;
+      ahead_reg <= ahead_next;
+      ahead_bank_reg <= ahead_bank_next;
+      clear_reg <= clear_next;
+      done_reg <= state_reg == SweepHandoff && state_next == SweepIdle;
+      wait_reg <= wait_next;
+    end
+  end
+
+  // The changed row is only written under SweepWrite, so it has no reset.
+  always @(posedge clk) begin
+    if (state_reg == SweepData) begin
+      row_reg <= new_row;
     end
   end
 

@@ -20,10 +20,12 @@ rtl/mhn_se_rr_pick.v
 rtl/mhn_se_rsp_queue.v
 rtl/mhn_se_send.v
 rtl/mhn_se_timer.v
+rtl/mhn_sf_handoff.v
 rtl/mhn_sf_line_addr.v
 rtl/mhn_sf_release.v
 rtl/mhn_sf_resolve.v
 rtl/mhn_sf_row_update.v
+rtl/mhn_sf_sweep_row.v
 rtl/mhn_sf_wq.v
 rtl/mhn_snoop_engine.v
 rtl/mhn_snoop_filter.v

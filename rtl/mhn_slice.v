@@ -111,6 +111,8 @@ module mhn_slice (
   wire [`MHN_FLT_W-1:0]             db_flt;
   wire                              mi_flt_valid;
   wire [`MHN_FLT_W-1:0]             mi_flt;
+  wire                              sf_flt_valid;
+  wire [`MHN_FLT_W-1:0]             sf_flt;
 
   // INGRESS TO TRACKER (L1)
   wire                              ing_req_valid;
@@ -154,6 +156,7 @@ module mhn_slice (
   wire [`MHN_CSLOT_W-1:0]           trk_upd_owner;
   wire                              sf_pz_valid;
   wire [`MHN_LINE_W-1:0]            sf_pz_addr;
+  wire [`MHN_CSLOT_W-1:0]           sf_pz_slot;
   wire                              trk_pz_ready;
   wire                              sf_rel_busy;
   wire                              sf_rel_done;
@@ -695,6 +698,7 @@ module mhn_slice (
       .rst_n                    (rst_n),
       .slice_id                 (slice_id),
       .er_quarantined           (er_quarantined[`MHN_CSLOT_N-1:0]),
+      .er_node_nid              (er_node_nid),
       .sf_init_done             (sf_init_done),
       .trk_lk_valid             (trk_lk_valid),
       .sf_lk_ready              (sf_lk_ready),
@@ -728,7 +732,10 @@ module mhn_slice (
       .sf_rel_done              (sf_rel_done),
       .sf_pz_valid              (sf_pz_valid),
       .sf_pz_addr               (sf_pz_addr),
-      .trk_pz_ready             (trk_pz_ready)
+      .sf_pz_slot               (sf_pz_slot),
+      .trk_pz_ready             (trk_pz_ready),
+      .sf_flt_valid             (sf_flt_valid),
+      .sf_flt                   (sf_flt)
   );
 
   // SNOOP ENGINE

@@ -4,49 +4,54 @@
 `include "mhn_sf_row.vh"
 
 module mhn_snoop_filter (
-    input  wire                     clk,
-    input  wire                     rst_n,
-    input  wire [              2:0] slice_id,
-    input  wire [ `MHN_CSLOT_N-1:0] er_quarantined,
-    output wire                     sf_init_done,
+    input  wire                              clk,
+    input  wire                              rst_n,
+    input  wire [                       2:0] slice_id,
+    input  wire [          `MHN_CSLOT_N-1:0] er_quarantined,
+    input  wire [`MHN_SLOT_N*`MHN_NID_W-1:0] er_node_nid,
+    output wire                              sf_init_done,
     // lookup (L1)
-    input  wire                     trk_lk_valid,
-    output wire                     sf_lk_ready,
-    input  wire [   `MHN_TRK_W-1:0] trk_lk_trk,
-    input  wire [  `MHN_LINE_W-1:0] trk_lk_addr,
+    input  wire                              trk_lk_valid,
+    output wire                              sf_lk_ready,
+    input  wire [            `MHN_TRK_W-1:0] trk_lk_trk,
+    input  wire [           `MHN_LINE_W-1:0] trk_lk_addr,
     // pinned ways (L2)
-    output wire [`MHN_SF_SET_W-1:0] sf_pin_set,
-    input  wire [ `MHN_SF_WAYS-1:0] trk_pin_ways,
+    output wire [         `MHN_SF_SET_W-1:0] sf_pin_set,
+    input  wire [          `MHN_SF_WAYS-1:0] trk_pin_ways,
     // result (L4)
-    output wire                     sf_res_valid,
-    output wire [   `MHN_TRK_W-1:0] sf_res_trk,
-    output wire [  `MHN_LINE_W-1:0] sf_res_addr,
-    output wire                     sf_res_hit,
-    output wire [`MHN_SF_WAY_W-1:0] sf_res_way,
-    output wire [ `MHN_CSLOT_N-1:0] sf_res_presence,
-    output wire                     sf_res_owner_valid,
-    output wire [ `MHN_CSLOT_W-1:0] sf_res_owner,
-    output wire                     sf_res_owner_quar,
-    output wire                     sf_res_alloc_ok,
-    output wire                     sf_res_victim_valid,
-    output wire [  `MHN_LINE_W-1:0] sf_res_victim_addr,
-    output wire [ `MHN_CSLOT_N-1:0] sf_res_victim_presence,
-    output wire                     sf_res_victim_owner_valid,
-    output wire [ `MHN_CSLOT_W-1:0] sf_res_victim_owner,
+    output wire                              sf_res_valid,
+    output wire [            `MHN_TRK_W-1:0] sf_res_trk,
+    output wire [           `MHN_LINE_W-1:0] sf_res_addr,
+    output wire                              sf_res_hit,
+    output wire [         `MHN_SF_WAY_W-1:0] sf_res_way,
+    output wire [          `MHN_CSLOT_N-1:0] sf_res_presence,
+    output wire                              sf_res_owner_valid,
+    output wire [          `MHN_CSLOT_W-1:0] sf_res_owner,
+    output wire                              sf_res_owner_quar,
+    output wire                              sf_res_alloc_ok,
+    output wire                              sf_res_victim_valid,
+    output wire [           `MHN_LINE_W-1:0] sf_res_victim_addr,
+    output wire [          `MHN_CSLOT_N-1:0] sf_res_victim_presence,
+    output wire                              sf_res_victim_owner_valid,
+    output wire [          `MHN_CSLOT_W-1:0] sf_res_victim_owner,
     // update (L4)
-    input  wire                     trk_upd_valid,
-    input  wire                     trk_upd_line_valid,
-    input  wire [ `MHN_CSLOT_N-1:0] trk_upd_presence,
-    input  wire                     trk_upd_owner_valid,
-    input  wire [ `MHN_CSLOT_W-1:0] trk_upd_owner,
+    input  wire                              trk_upd_valid,
+    input  wire                              trk_upd_line_valid,
+    input  wire [          `MHN_CSLOT_N-1:0] trk_upd_presence,
+    input  wire                              trk_upd_owner_valid,
+    input  wire [          `MHN_CSLOT_W-1:0] trk_upd_owner,
     // release sweep
-    input  wire                     er_rel_valid,
-    input  wire [ `MHN_CSLOT_W-1:0] er_rel_slot,
-    output wire                     sf_rel_busy,
-    output wire                     sf_rel_done,
-    output wire                     sf_pz_valid,
-    output wire [  `MHN_LINE_W-1:0] sf_pz_addr,
-    input  wire                     trk_pz_ready
+    input  wire                              er_rel_valid,
+    input  wire [          `MHN_CSLOT_W-1:0] er_rel_slot,
+    output wire                              sf_rel_busy,
+    output wire                              sf_rel_done,
+    output wire                              sf_pz_valid,
+    output wire [           `MHN_LINE_W-1:0] sf_pz_addr,
+    output wire [          `MHN_CSLOT_W-1:0] sf_pz_slot,
+    input  wire                              trk_pz_ready,
+    // fault port
+    output wire                              sf_flt_valid,
+    output wire [            `MHN_FLT_W-1:0] sf_flt
 );
 
   localparam integer Banks = `MHN_SF_BANKS;
@@ -84,7 +89,6 @@ module mhn_snoop_filter (
 
   // PIPELINE REGISTERS
   reg                     l2_valid_reg;
-  reg                     l2_sweep_reg;
   reg  [  `MHN_TRK_W-1:0] l2_trk_reg;
   reg  [       LineW-1:0] l2_addr_reg;
   reg  [       BankW-1:0] l2_bank_reg;
@@ -92,7 +96,6 @@ module mhn_snoop_filter (
   reg  [        IdxW-1:0] l2_fwd_idx_reg;
 
   reg                     l3_valid_reg;
-  reg                     l3_sweep_reg;
   reg  [  `MHN_TRK_W-1:0] l3_trk_reg;
   reg  [       LineW-1:0] l3_addr_reg;
   reg  [        RamW-1:0] l3_row_reg;
@@ -100,11 +103,9 @@ module mhn_snoop_filter (
   reg  [        Ways-1:0] l3_pinned_reg;
 
   reg                     l4_valid_reg;
-  reg                     l4_sweep_reg;
   reg  [  `MHN_TRK_W-1:0] l4_trk_reg;
   reg  [       LineW-1:0] l4_addr_reg;
   reg  [        RamW-1:0] l4_row_reg;
-  reg                     l4_owned_reg;
   reg                     res_hit_reg;
   reg  [        WayW-1:0] res_way_reg;
   reg  [`MHN_CSLOT_N-1:0] res_presence_reg;
@@ -130,66 +131,89 @@ module mhn_snoop_filter (
   wire                    wq_cmp_hit;
   wire [        IdxW-1:0] wq_cmp_idx;
   wire [        RamW-1:0] wq_fwd_row;
-  wire                    wq_drain_valid;
-  wire [       BankW-1:0] wq_drain_bank;
-  wire [        RowW-1:0] wq_drain_row;
+  wire                    wq_sweep_hit;
+  wire                    wq_drain_ready;
+  wire [       Banks-1:0] wq_drain_bank_we;
+  wire [  Banks*RowW-1:0] wq_drain_bank_row;
   wire [        RamW-1:0] wq_drain_data;
+  wire [       Banks-1:0] wq_cand_banks;
   wire [        CntW-1:0] wq_count;
   wire                    wq_enq_valid;
   wire [        RamW-1:0] l4_new_row;
 
   // RELEASE SWEEP SIGNALS
-  wire                    sweep_req;
+  wire                    sweep_hold;
   wire [        SetW-1:0] sweep_set;
+  wire [       Banks-1:0] sweep_bank;
+  wire                    sweep_urgent;
+  wire                    sweep_set_busy;
+  wire                    ahead_hold;
+  wire [        SetW-1:0] ahead_set;
+  wire                    ahead_set_busy;
+  wire                    wq_ahead_hit;
+  wire                    sweep_read;
+  wire                    sweep_write;
+  wire                    sweep_bus;
+  wire                    sweep_yield;
+  wire [        RamW-1:0] sweep_read_row;
+  wire [        RamW-1:0] sweep_write_row;
   wire [`MHN_CSLOT_W-1:0] sweep_slot;
-  wire                    sweep_changed;
-  wire [        Ways-1:0] sweep_owned;
+  wire                    handoff_empty;
+  wire                    handoff_load;
+  wire [        Ways-1:0] handoff_owned;
+  wire                    handoff_hold;
 
   // L1 ADMISSION
-  // A lookup enters L1 only when no lookup to its set is in L2, L3 or L4 and
-  // the write queue has room for the update of every lookup in flight. The
-  // room check ignores drains in this cycle, so sf_lk_ready depends only on
-  // trk_lk_addr and registered state.
+  // A lookup enters L1 only when no lookup to its set is in L2, L3 or L4, the
+  // sweep holds neither its set nor the one after, its line is not waiting in the hand-off
+  // buffer, and the write queue has room for the update of every lookup in
+  // flight. The room term uses only registers, and the compares against
+  // trk_lk_addr run in parallel, so sf_lk_ready is one AND behind them.
   wire [        SetW-1:0] lk_set;
+  wire [       BankW-1:0] lk_bank;
+  wire [       Banks-1:0] lk_bank_bit;
   wire                    lk_conflict;
-  wire                    sweep_conflict;
+  wire                    lk_sweep_block;
   wire [        CntW-1:0] in_flight;
   wire                    wq_room;
   wire                    lk_fire;
-  wire                    sweep_fire;
-  wire                    l1_fire;
-  wire [        SetW-1:0] l1_set;
-  wire [       BankW-1:0] l1_bank;
-  wire [       LineW-1:0] l1_addr;
-  wire [       Banks-1:0] bank_read;
+  wire [       Banks-1:0] lk_read;
 
   assign lk_set = trk_lk_addr[`MHN_SF_LINE_SET];
+  assign lk_bank = lk_set[2:0] ^ lk_set[5:3] ^ lk_set[8:6] ^ lk_set[11:9];
+  assign lk_bank_bit = {{(Banks - 1) {1'b0}}, 1'b1} << lk_bank;
   assign lk_conflict = (l2_valid_reg && l2_set == lk_set) ||
       (l3_valid_reg && l3_set == lk_set) || (l4_valid_reg && l4_set == lk_set);
-  assign sweep_conflict = (l2_valid_reg && l2_set == sweep_set) ||
-      (l3_valid_reg && l3_set == sweep_set) || (l4_valid_reg && l4_set == sweep_set);
+  assign lk_sweep_block = (sweep_hold && sweep_set == lk_set) || (ahead_hold && ahead_set == lk_set) ||
+      (sweep_urgent && |(sweep_bank & lk_bank_bit));
   assign in_flight = {{(CntW - 1) {1'b0}}, l2_valid_reg} +
       {{(CntW - 1) {1'b0}}, l3_valid_reg} + {{(CntW - 1) {1'b0}}, l4_valid_reg};
   assign wq_room = wq_count + in_flight < WqEntries;
 
-  assign sf_lk_ready = init_done_reg && !lk_conflict && wq_room;
+  assign sf_lk_ready = init_done_reg && wq_room && !lk_conflict && !lk_sweep_block && !handoff_hold;
   assign lk_fire = trk_lk_valid && sf_lk_ready;
+  assign lk_read = lk_fire ? lk_bank_bit : {Banks{1'b0}};
 
-  // The sweep takes L1 only in a cycle with no tracker lookup offered.
-  assign sweep_fire = sweep_req && !trk_lk_valid && init_done_reg && !sweep_conflict && wq_room;
-  assign l1_fire = lk_fire || sweep_fire;
-  assign l1_set = lk_fire ? lk_set : sweep_set;
-  assign l1_addr = lk_fire ? trk_lk_addr : {{TagW{1'b0}}, sweep_set, {`MHN_SF_LOW_W{1'b0}}};
-  assign l1_bank = l1_set[2:0] ^ l1_set[5:3] ^ l1_set[8:6] ^ l1_set[11:9];
-  assign bank_read = l1_fire ? ({{(Banks - 1) {1'b0}}, 1'b1} << l1_bank) : {Banks{1'b0}};
+  // Same-set checks of the held sweep sets, registered by the sweep
+  assign sweep_set_busy = wq_sweep_hit || (l2_valid_reg && l2_set == sweep_set) ||
+      (l3_valid_reg && l3_set == sweep_set) || (l4_valid_reg && l4_set == sweep_set);
+  assign ahead_set_busy = wq_ahead_hit || (l2_valid_reg && l2_set == ahead_set) ||
+      (l3_valid_reg && l3_set == ahead_set) || (l4_valid_reg && l4_set == ahead_set);
 
   // BANK RAMS
   // During the init sweep every bank writes an invalid row each cycle.
-  // Otherwise the L1 read takes its bank and the queue drains to another.
+  // Otherwise the L1 read takes its bank, the sweep reads a bank that no
+  // drain candidate uses, and the queue drain or the sweep writes one bank.
+  // A bank not read by L1 takes the drain row when a drain candidate sits in
+  // it, unless the urgent sweep holds the drain. The sweep never uses such a
+  // bank otherwise, so the address select waits only on the L1 decision.
   wire [Banks*RamW-1:0] bank_rdata;
   wire [      RamW-1:0] bank_wdata;
+  wire [     Banks-1:0] drain_row_here;
 
-  assign bank_wdata = init_done_reg ? wq_drain_data : {RamW{1'b0}};
+  assign drain_row_here = sweep_yield ? {Banks{1'b0}} : wq_cand_banks;
+
+  assign bank_wdata = !init_done_reg ? {RamW{1'b0}} : sweep_bus ? sweep_write_row : wq_drain_data;
 
   genvar bank;
   generate
@@ -198,10 +222,11 @@ module mhn_snoop_filter (
       wire            write_here;
       wire [RowW-1:0] addr_here;
 
-      assign read_here = bank_read[bank];
-      assign write_here = !init_done_reg || (wq_drain_valid && wq_drain_bank == bank[BankW-1:0]);
-      assign addr_here = !init_done_reg ? init_row_reg :
-          read_here ? l1_set[`MHN_SF_SET_ROW] : wq_drain_row;
+      assign read_here = lk_read[bank] || (sweep_read && sweep_bank[bank]);
+      assign write_here = !init_done_reg || wq_drain_bank_we[bank] ||
+          (sweep_write && sweep_bank[bank]);
+      assign addr_here = !init_done_reg ? init_row_reg : lk_read[bank] ? lk_set[`MHN_SF_SET_ROW] :
+          drain_row_here[bank] ? wq_drain_bank_row[bank*RowW+:RowW] : sweep_set[`MHN_SF_SET_ROW];
 
       mhn_ram_sp #(
           .WIDTH (RamW),
@@ -219,23 +244,34 @@ module mhn_snoop_filter (
   endgenerate
 
   // WRITE QUEUE
+  wire [BankW-1:0] l4_bank;
+
+  assign l4_bank = l4_set[2:0] ^ l4_set[5:3] ^ l4_set[8:6] ^ l4_set[11:9];
+
   mhn_sf_wq u_wq (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .enq_valid  (wq_enq_valid),
-      .enq_set    (l4_set),
-      .enq_row    (l4_new_row),
-      .cmp_set    (l1_set),
-      .cmp_hit    (wq_cmp_hit),
-      .cmp_idx    (wq_cmp_idx),
-      .fwd_idx    (l2_fwd_idx_reg),
-      .fwd_row    (wq_fwd_row),
-      .bank_read  (bank_read),
-      .drain_valid(wq_drain_valid),
-      .drain_bank (wq_drain_bank),
-      .drain_row  (wq_drain_row),
-      .drain_data (wq_drain_data),
-      .count      (wq_count)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .enq_valid     (wq_enq_valid),
+      .enq_set       (l4_set),
+      .enq_bank      ({{(Banks - 1) {1'b0}}, 1'b1} << l4_bank),
+      .enq_row       (l4_new_row),
+      .cmp_set       (lk_set),
+      .cmp_hit       (wq_cmp_hit),
+      .cmp_idx       (wq_cmp_idx),
+      .fwd_idx       (l2_fwd_idx_reg),
+      .fwd_row       (wq_fwd_row),
+      .sweep_set     (sweep_set),
+      .sweep_hit     (wq_sweep_hit),
+      .ahead_set     (ahead_set),
+      .ahead_hit     (wq_ahead_hit),
+      .bank_read     (lk_read),
+      .drain_hold    (sweep_yield),
+      .drain_ready   (wq_drain_ready),
+      .drain_bank_we (wq_drain_bank_we),
+      .drain_bank_row(wq_drain_bank_row),
+      .drain_data    (wq_drain_data),
+      .cand_banks    (wq_cand_banks),
+      .count         (wq_count)
   );
 
   // L2 ROW AND TAG COMPARE
@@ -245,13 +281,12 @@ module mhn_snoop_filter (
   wire    [RamW-1:0] l2_row;
   reg     [Ways-1:0] l2_hit_ways;
   integer            hit_way;
-  integer            owned_way;
 
   assign l2_row = l2_fwd_reg ? wq_fwd_row : bank_rdata[l2_bank_reg*RamW+:RamW];
 
   always @* begin
     for (hit_way = 0; hit_way < Ways; hit_way = hit_way + 1) begin
-      l2_hit_ways[hit_way] = !l2_sweep_reg && l2_row[hit_way*EntryW+`MHN_SF_E_VALID] &&
+      l2_hit_ways[hit_way] = l2_row[hit_way*EntryW+`MHN_SF_E_VALID] &&
           l2_row[hit_way*EntryW+:TagW] == l2_addr_reg[`MHN_SF_LINE_TAG];
     end
   end
@@ -271,7 +306,6 @@ module mhn_snoop_filter (
   wire [`MHN_CSLOT_N-1:0] l3_victim_presence;
   wire                    l3_victim_owner_valid;
   wire [`MHN_CSLOT_W-1:0] l3_victim_owner;
-  reg                     l3_owned;
 
   mhn_sf_resolve u_resolve (
       .slice_id          (slice_id),
@@ -294,63 +328,87 @@ module mhn_snoop_filter (
       .victim_owner      (l3_victim_owner)
   );
 
-  // Sweep steps that will hand lines to the tracker
+  // L4 UPDATE
+  mhn_sf_row_update u_row_update (
+      .row        (l4_row_reg),
+      .way        (res_way_reg),
+      .tag        (l4_addr_reg[`MHN_SF_LINE_TAG]),
+      .line_valid (trk_upd_line_valid),
+      .presence   (trk_upd_presence),
+      .owner_valid(trk_upd_owner_valid),
+      .owner      (trk_upd_owner),
+      .new_row    (l4_new_row)
+  );
+
+  assign wq_enq_valid = l4_valid_reg && trk_upd_valid;
+
+  // RELEASE SWEEP
+  reg     [RamW-1:0] sweep_row_pick;
+  integer            sweep_row_bank;
+
   always @* begin
-    l3_owned = 1'b0;
-    for (owned_way = 0; owned_way < Ways; owned_way = owned_way + 1) begin
-      if (l3_row_reg[owned_way*EntryW+`MHN_SF_E_VALID] && l3_row_reg[owned_way*EntryW+`MHN_SF_E_OWNV] &&
-          l3_row_reg[owned_way*EntryW+`MHN_SF_E_OWNER_LSB+:`MHN_CSLOT_W] == sweep_slot) begin
-        l3_owned = 1'b1;
+    sweep_row_pick = {RamW{1'b0}};
+    for (sweep_row_bank = 0; sweep_row_bank < Banks; sweep_row_bank = sweep_row_bank + 1) begin
+      if (sweep_bank[sweep_row_bank]) begin
+        sweep_row_pick = sweep_row_pick | bank_rdata[sweep_row_bank*RamW+:RamW];
       end
     end
   end
 
-  // L4 UPDATE
-  wire l4_lookup;
+  assign sweep_read_row = sweep_row_pick;
 
-  assign l4_lookup = l4_valid_reg && !l4_sweep_reg;
-
-  mhn_sf_row_update u_row_update (
-      .row          (l4_row_reg),
-      .way          (res_way_reg),
-      .tag          (l4_addr_reg[`MHN_SF_LINE_TAG]),
-      .line_valid   (trk_upd_line_valid),
-      .presence     (trk_upd_presence),
-      .owner_valid  (trk_upd_owner_valid),
-      .owner        (trk_upd_owner),
-      .sweep        (l4_sweep_reg),
+  mhn_sf_release u_release (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .init_done    (init_done_reg),
+      .er_rel_valid (er_rel_valid),
+      .er_rel_slot  (er_rel_slot),
+      .sf_rel_busy  (sf_rel_busy),
+      .sf_rel_done  (sf_rel_done),
       .sweep_slot   (sweep_slot),
-      .new_row      (l4_new_row),
-      .sweep_changed(sweep_changed),
-      .sweep_owned  (sweep_owned)
+      .sweep_hold   (sweep_hold),
+      .sweep_set    (sweep_set),
+      .sweep_bank   (sweep_bank),
+      .sweep_urgent (sweep_urgent),
+      .ahead_hold   (ahead_hold),
+      .ahead_set    (ahead_set),
+      .set_busy     (sweep_set_busy),
+      .ahead_busy   (ahead_set_busy),
+      .lk_read      (lk_read),
+      .cand_banks   (wq_cand_banks),
+      .drain_ready  (wq_drain_ready),
+      .sweep_read   (sweep_read),
+      .sweep_write  (sweep_write),
+      .sweep_bus    (sweep_bus),
+      .sweep_yield  (sweep_yield),
+      .read_row     (sweep_read_row),
+      .write_row    (sweep_write_row),
+      .handoff_empty(handoff_empty),
+      .handoff_load (handoff_load),
+      .handoff_owned(handoff_owned)
   );
 
-  assign wq_enq_valid = l4_valid_reg && (l4_sweep_reg ? sweep_changed : trk_upd_valid);
-
-  // RELEASE SWEEP
-  mhn_sf_release u_release (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .slice_id      (slice_id),
-      .er_rel_valid  (er_rel_valid),
-      .er_rel_slot   (er_rel_slot),
-      .sf_rel_busy   (sf_rel_busy),
-      .sf_rel_done   (sf_rel_done),
-      .sweep_slot    (sweep_slot),
-      .sweep_req     (sweep_req),
-      .sweep_set     (sweep_set),
-      .sweep_fire    (sweep_fire),
-      .l2_sweep      (l2_valid_reg && l2_sweep_reg),
-      .l3_sweep      (l3_valid_reg && l3_sweep_reg),
-      .l3_sweep_owned(l3_valid_reg && l3_sweep_reg && l3_owned),
-      .l4_sweep      (l4_valid_reg && l4_sweep_reg),
-      .l4_sweep_owned(l4_valid_reg && l4_sweep_reg && l4_owned_reg),
-      .l4_owned      (sweep_owned),
-      .l4_set        (l4_set),
-      .l4_row        (l4_row_reg),
-      .sf_pz_valid   (sf_pz_valid),
-      .sf_pz_addr    (sf_pz_addr),
-      .trk_pz_ready  (trk_pz_ready)
+  // POISON HAND-OFF
+  mhn_sf_handoff u_handoff (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .slice_id    (slice_id),
+      .er_node_nid (er_node_nid),
+      .load_valid  (handoff_load),
+      .load_owned  (handoff_owned),
+      .load_set    (sweep_set),
+      .load_row    (sweep_read_row),
+      .load_slot   (sweep_slot),
+      .empty       (handoff_empty),
+      .lk_set      (lk_set),
+      .lk_tag      (trk_lk_addr[`MHN_SF_LINE_TAG]),
+      .lk_hold     (handoff_hold),
+      .sf_pz_valid (sf_pz_valid),
+      .sf_pz_addr  (sf_pz_addr),
+      .sf_pz_slot  (sf_pz_slot),
+      .trk_pz_ready(trk_pz_ready),
+      .sf_flt_valid(sf_flt_valid),
+      .sf_flt      (sf_flt)
   );
 
   // CONTROL REGISTERS
@@ -359,23 +417,19 @@ module mhn_snoop_filter (
       init_row_reg               <= {RowW{1'b0}};
       init_done_reg              <= 1'b0;
       l2_valid_reg               <= 1'b0;
-      l2_sweep_reg               <= 1'b0;
       l2_trk_reg                 <= {`MHN_TRK_W{1'b0}};
       l2_addr_reg                <= {LineW{1'b0}};
       l2_bank_reg                <= {BankW{1'b0}};
       l2_fwd_reg                 <= 1'b0;
       l2_fwd_idx_reg             <= {IdxW{1'b0}};
       l3_valid_reg               <= 1'b0;
-      l3_sweep_reg               <= 1'b0;
       l3_trk_reg                 <= {`MHN_TRK_W{1'b0}};
       l3_addr_reg                <= {LineW{1'b0}};
       l3_hit_ways_reg            <= {Ways{1'b0}};
       l3_pinned_reg              <= {Ways{1'b0}};
       l4_valid_reg               <= 1'b0;
-      l4_sweep_reg               <= 1'b0;
       l4_trk_reg                 <= {`MHN_TRK_W{1'b0}};
       l4_addr_reg                <= {LineW{1'b0}};
-      l4_owned_reg               <= 1'b0;
       res_hit_reg                <= 1'b0;
       res_way_reg                <= {WayW{1'b0}};
       res_presence_reg           <= {`MHN_CSLOT_N{1'b0}};
@@ -391,24 +445,20 @@ module mhn_snoop_filter (
     end else begin
       init_row_reg               <= init_row_next;
       init_done_reg              <= init_done_next;
-      l2_valid_reg               <= l1_fire;
-      l2_sweep_reg               <= !lk_fire;
+      l2_valid_reg               <= lk_fire;
       l2_trk_reg                 <= trk_lk_trk;
-      l2_addr_reg                <= l1_addr;
-      l2_bank_reg                <= l1_bank;
+      l2_addr_reg                <= trk_lk_addr;
+      l2_bank_reg                <= lk_bank;
       l2_fwd_reg                 <= wq_cmp_hit;
       l2_fwd_idx_reg             <= wq_cmp_idx;
       l3_valid_reg               <= l2_valid_reg;
-      l3_sweep_reg               <= l2_sweep_reg;
       l3_trk_reg                 <= l2_trk_reg;
       l3_addr_reg                <= l2_addr_reg;
       l3_hit_ways_reg            <= l2_hit_ways;
       l3_pinned_reg              <= trk_pin_ways;
       l4_valid_reg               <= l3_valid_reg;
-      l4_sweep_reg               <= l3_sweep_reg;
       l4_trk_reg                 <= l3_trk_reg;
       l4_addr_reg                <= l3_addr_reg;
-      l4_owned_reg               <= l3_owned;
       res_hit_reg                <= l3_hit;
       res_way_reg                <= l3_way;
       res_presence_reg           <= l3_presence;
@@ -431,7 +481,7 @@ module mhn_snoop_filter (
   end
 
   // RESULTS
-  assign sf_res_valid              = l4_lookup;
+  assign sf_res_valid              = l4_valid_reg;
   assign sf_res_trk                = l4_trk_reg;
   assign sf_res_addr               = l4_addr_reg;
   assign sf_res_hit                = res_hit_reg;

@@ -32,10 +32,24 @@ module mhn_snoop_filter_sva (
     input logic                        sf_rel_done,
     input logic                        sf_pz_valid,
     input logic [     `MHN_LINE_W-1:0] sf_pz_addr,
+    input logic [    `MHN_CSLOT_W-1:0] sf_pz_slot,
     input logic                        trk_pz_ready,
+    input logic                        sf_flt_valid,
+    input logic [      `MHN_FLT_W-1:0] sf_flt,
     // internal state
-    input logic                        l1_fire,
-    input logic                        sweep_fire,
+    input logic                        lk_fire,
+    input logic [   `MHN_SF_SET_W-1:0] lk_set,
+    input logic [   `MHN_SF_BANKS-1:0] lk_read,
+    input logic                        sweep_hold,
+    input logic [   `MHN_SF_SET_W-1:0] sweep_set,
+    input logic                        ahead_hold,
+    input logic [   `MHN_SF_SET_W-1:0] ahead_set,
+    input logic [   `MHN_SF_BANKS-1:0] sweep_bank,
+    input logic [    `MHN_CSLOT_W-1:0] sweep_slot,
+    input logic                        sweep_read,
+    input logic                        sweep_write,
+    input logic                        wq_sweep_hit,
+    input logic [   `MHN_SF_BANKS-1:0] wq_drain_bank_we,
     input logic                        l2_valid_reg,
     input logic                        l3_valid_reg,
     input logic                        l4_valid_reg,
@@ -70,7 +84,8 @@ module mhn_snoop_filter_sva (
   a_ready_after_init :
   assert property (@(posedge clk) disable iff (!rst_n) sf_lk_ready |-> sf_init_done);
   a_no_read_in_init :
-  assert property (@(posedge clk) disable iff (!rst_n) l1_fire |-> sf_init_done);
+  assert property (@(posedge clk) disable iff (!rst_n) lk_fire || sweep_read || sweep_write |->
+      sf_init_done);
 
   // LOOKUP HANDSHAKE AND RESULT TIMING
   a_res_latency :
@@ -84,8 +99,6 @@ module mhn_snoop_filter_sva (
   assert property (@(posedge clk) disable iff (!rst_n) sf_res_valid |-> $past(
       trk_lk_valid && sf_lk_ready, 3
   ));
-  a_sweep_lowest :
-  assert property (@(posedge clk) disable iff (!rst_n) sweep_fire |-> !trk_lk_valid);
 
   // SAME-SET RULE
   a_same_set :
@@ -93,6 +106,31 @@ module mhn_snoop_filter_sva (
       !(l2_valid_reg && l3_valid_reg && l2_set == l3_set) &&
       !(l2_valid_reg && l4_valid_reg && l2_set == l4_set) &&
       !(l3_valid_reg && l4_valid_reg && l3_set == l4_set));
+
+  // RELEASE SWEEP AGAINST LOOKUPS
+  // The sweep uses a bank only in a cycle that no lookup read or queued
+  // write uses, reads its set with no lookup to it in flight and no row for
+  // it queued, and no lookup enters L1 for the set it holds.
+  a_sweep_read_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sweep_read |-> (sweep_bank & (lk_read | wq_drain_bank_we)) == '0);
+  a_sweep_write_bus :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sweep_write |-> (sweep_bank & lk_read) == '0 && wq_drain_bank_we == '0);
+  a_sweep_one_access :
+  assert property (@(posedge clk) disable iff (!rst_n) !(sweep_read && sweep_write));
+  a_sweep_read_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sweep_read |-> !wq_sweep_hit && !(l2_valid_reg && l2_set == sweep_set) &&
+      !(l3_valid_reg && l3_set == sweep_set) && !(l4_valid_reg && l4_set == sweep_set));
+  a_sweep_set_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lk_fire |-> !(sweep_hold && lk_set == sweep_set) && !(ahead_hold && lk_set == ahead_set));
+  a_sweep_set_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) sweep_hold |-> $onehot(
+      sweep_bank
+  ) &&
+      sweep_bank == (8'b1 << (sweep_set[2:0] ^ sweep_set[5:3] ^ sweep_set[8:6] ^ sweep_set[11:9])));
 
   // WRITE QUEUE ROOM FOR EVERY LOOKUP IN FLIGHT
   a_wq_room :
@@ -154,7 +192,24 @@ module mhn_snoop_filter_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       sf_pz_valid && !trk_pz_ready |=> sf_pz_valid && $stable(
       sf_pz_addr
+  ) && $stable(
+      sf_pz_slot
   ));
+  a_pz_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) sf_pz_valid |-> sf_pz_slot == sweep_slot);
+
+  // OWNER_LOST RECORD FOR EVERY HAND-OFF
+  a_flt_after_take :
+  assert property (@(posedge clk) disable iff (!rst_n) sf_flt_valid == $past(
+      sf_pz_valid && trk_pz_ready
+  ));
+  a_flt_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sf_flt_valid |-> sf_flt[`MHN_FLT_CLASS] == `MHN_FC_OWNER_LOST &&
+      sf_flt[`MHN_FLT_ADDR] == {$past(
+      sf_pz_addr
+  ), 6'd0} && !sf_flt[`MHN_FLT_TRKV] && sf_flt[`MHN_FLT_TRK] == '0 && sf_flt[`MHN_FLT_TXN] == '0 &&
+      sf_flt[`MHN_FLT_OPCODE] == '0);
   a_pz_slice :
   assert property (@(posedge clk) disable iff (!rst_n) sf_pz_valid |-> slice_of(
       sf_pz_addr
@@ -170,17 +225,35 @@ module mhn_sf_wq_sva (
     input logic [              `MHN_SF_WQ_N-1:0] valid_reg,
     input logic [`MHN_SF_WQ_N*`MHN_SF_SET_W-1:0] set_reg,
     input logic [             `MHN_SF_BANKS-1:0] bank_read,
-    input logic                                  drain_valid,
-    input logic [            `MHN_SF_BANK_W-1:0] drain_bank
+    input logic                                  drain_hold,
+    input logic [             `MHN_SF_BANKS-1:0] drain_bank_we,
+    input logic [`MHN_SF_WQ_N*`MHN_SF_BANKS-1:0] bank_reg
 );
 
   // ENQUEUE ALWAYS FINDS A SLOT
   a_enq_slot :
   assert property (@(posedge clk) disable iff (!rst_n) enq_valid |-> $onehot(enq_sel));
 
-  // DRAIN NEVER TAKES THE BANK READ IN L1
+  // ONE DRAIN A CYCLE, NEVER TO THE BANK READ IN L1
   a_drain_bank :
-  assert property (@(posedge clk) disable iff (!rst_n) drain_valid |-> !bank_read[drain_bank]);
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      drain_bank_we
+  ) && (drain_bank_we & bank_read) == '0);
+  a_drain_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) drain_hold |-> drain_bank_we == '0);
+
+  // A DRAIN IS LOST ONLY WHEN EVERY QUEUED ROW SITS IN THE BANK READ
+  logic [`MHN_SF_BANKS-1:0] queued_banks;
+  always_comb begin
+    queued_banks = '0;
+    for (int entry = 0; entry < `MHN_SF_WQ_N; entry++) begin
+      if (valid_reg[entry]) queued_banks |= bank_reg[entry*`MHN_SF_BANKS+:`MHN_SF_BANKS];
+    end
+  end
+
+  a_drain_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !drain_hold && (queued_banks & ~bank_read) != '0 |-> drain_bank_we != '0);
 
   // AT MOST ONE QUEUED ROW PER SET
   logic duplicate;
@@ -203,25 +276,83 @@ module mhn_sf_wq_sva (
 endmodule
 
 module mhn_sf_release_sva (
-    input logic clk,
-    input logic rst_n,
-    input logic pz_load,
-    input logic pz_empty,
-    input logic sweep_fire,
-    input logic active_reg,
-    input logic issued_reg
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic [              2:0] state_reg,
+    input logic [`MHN_SF_SET_W-1:0] set_reg,
+    input logic                     sweep_read,
+    input logic                     sweep_write,
+    input logic                     handoff_load,
+    input logic                     handoff_empty,
+    input logic                     er_rel_valid
 );
 
-  // ONE SWEEP STEP WITH OWNED LINES AT A TIME
-  a_pz_load_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) pz_load |-> pz_empty);
+  // HAND-OFF LOADS ONLY INTO AN EMPTY BUFFER
+  a_load_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) handoff_load |-> handoff_empty);
 
-  // SWEEP STEPS ONLY WHILE A RELEASE IS RUNNING
-  a_sweep_active :
-  assert property (@(posedge clk) disable iff (!rst_n) sweep_fire |-> active_reg && !issued_reg);
+  // EVERY SET IS VISITED IN ORDER
+  a_set_step :
+  assert property (@(posedge clk) disable iff (!rst_n) state_reg != 3'd0 && $past(
+      state_reg
+  ) != 3'd0 && set_reg != $past(
+      set_reg
+  ) |-> set_reg == $past(
+      set_reg
+  ) + 1'b1);
+  a_start_at_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) er_rel_valid && state_reg == 3'd0 |=>
+      set_reg == '0);
+
+  // PROGRESS
+  // A set that is not waiting for the hand-off buffer is done within a bound
+  // set by the urgency wait, the same-set wait and queued rows of its bank.
+  int unsigned on_set;
+  always_ff @(posedge clk) begin
+    if (!rst_n || state_reg == 3'd0 || set_reg != $past(
+            set_reg
+        ) || (state_reg == 3'd1 && !handoff_empty))
+      on_set <= 0;
+    else on_set <= on_set + 1;
+  end
+
+  a_set_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) on_set < 128);
+
+endmodule
+
+module mhn_sf_handoff_sva (
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    load_valid,
+    input logic                    empty,
+    input logic [`MHN_SF_WAYS-1:0] mask_reg,
+    input logic                    take
+);
+
+  // THE HEAD LEAVES ONLY WHEN TAKEN
+  a_load_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) load_valid |-> empty);
+  a_take_one :
+  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+      load_valid
+  ) && !$past(
+      take
+  ) |-> mask_reg == $past(
+      mask_reg
+  ));
+  a_take_removes :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      take
+  ) |-> $countones(
+      mask_reg
+  ) + 1 == $countones(
+      $past(mask_reg)
+  ));
 
 endmodule
 
 bind mhn_snoop_filter mhn_snoop_filter_sva u_sva (.*);
 bind mhn_sf_release mhn_sf_release_sva u_sva (.*);
 bind mhn_sf_wq mhn_sf_wq_sva u_sva (.*);
+bind mhn_sf_handoff mhn_sf_handoff_sva u_sva (.*);

@@ -8,7 +8,7 @@ UNIT_FLAGS := --binary --timing --assert -j 0 --x-assign unique --x-initial uniq
 UNIT_SVA   := $(wildcard dv/sva/*.sv)
 
 unit_rtl_tracker      := $(wildcard rtl/mhn_tracker*.v) rtl/mhn_proto_engine.v rtl/mhn_stash_unit.v
-unit_rtl_snoop_filter := rtl/mhn_ram_sp.v $(wildcard rtl/mhn_sf_*.v) rtl/mhn_snoop_filter.v
+unit_rtl_snoop_filter := rtl/mhn_ram_sp.v rtl/mhn_rr_arbiter.v $(wildcard rtl/mhn_sf_*.v) rtl/mhn_snoop_filter.v
 unit_rtl_snoop_engine := $(wildcard rtl/mhn_se_*.v) rtl/mhn_snoop_engine.v
 unit_rtl_mem_if       := rtl/mhn_ram_sp.v $(wildcard rtl/mhn_mi_*.v) rtl/mhn_mem_if.v \
 	rtl/mhn_data_buffer.v rtl/mhn_db_dat_out.v

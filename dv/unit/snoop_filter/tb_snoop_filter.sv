@@ -12,46 +12,51 @@ module tb_snoop_filter;
   localparam int HotSets = 24;
   localparam int HotTags = 18;
   localparam int StallLimit = 32;
+  localparam int ReleaseBound = 20480;  // the specification's sweep bound under any traffic
 
   // DUT PORTS
-  logic                     clk = 1'b0;
-  logic                     rst_n = 1'b0;
-  logic [              2:0] slice_id = 3'd5;
-  logic [ `MHN_CSLOT_N-1:0] er_quarantined = '0;
-  logic                     sf_init_done;
-  logic                     trk_lk_valid = 1'b0;
-  logic                     sf_lk_ready;
-  logic [   `MHN_TRK_W-1:0] trk_lk_trk = '0;
-  logic [        LineW-1:0] trk_lk_addr = '0;
-  logic [`MHN_SF_SET_W-1:0] sf_pin_set;
-  logic [ `MHN_SF_WAYS-1:0] trk_pin_ways;
-  logic                     sf_res_valid;
-  logic [   `MHN_TRK_W-1:0] sf_res_trk;
-  logic [        LineW-1:0] sf_res_addr;
-  logic                     sf_res_hit;
-  logic [`MHN_SF_WAY_W-1:0] sf_res_way;
-  logic [ `MHN_CSLOT_N-1:0] sf_res_presence;
-  logic                     sf_res_owner_valid;
-  logic [ `MHN_CSLOT_W-1:0] sf_res_owner;
-  logic                     sf_res_owner_quar;
-  logic                     sf_res_alloc_ok;
-  logic                     sf_res_victim_valid;
-  logic [        LineW-1:0] sf_res_victim_addr;
-  logic [ `MHN_CSLOT_N-1:0] sf_res_victim_presence;
-  logic                     sf_res_victim_owner_valid;
-  logic [ `MHN_CSLOT_W-1:0] sf_res_victim_owner;
-  logic                     trk_upd_valid = 1'b0;
-  logic                     trk_upd_line_valid = 1'b0;
-  logic [ `MHN_CSLOT_N-1:0] trk_upd_presence = '0;
-  logic                     trk_upd_owner_valid = 1'b0;
-  logic [ `MHN_CSLOT_W-1:0] trk_upd_owner = '0;
-  logic                     er_rel_valid = 1'b0;
-  logic [ `MHN_CSLOT_W-1:0] er_rel_slot = '0;
-  logic                     sf_rel_busy;
-  logic                     sf_rel_done;
-  logic                     sf_pz_valid;
-  logic [        LineW-1:0] sf_pz_addr;
-  logic                     trk_pz_ready = 1'b0;
+  logic                              clk = 1'b0;
+  logic                              rst_n = 1'b0;
+  logic [                       2:0] slice_id = 3'd5;
+  logic [          `MHN_CSLOT_N-1:0] er_quarantined = '0;
+  logic [`MHN_SLOT_N*`MHN_NID_W-1:0] er_node_nid;
+  logic                              sf_init_done;
+  logic                              trk_lk_valid = 1'b0;
+  logic                              sf_lk_ready;
+  logic [            `MHN_TRK_W-1:0] trk_lk_trk = '0;
+  logic [                 LineW-1:0] trk_lk_addr = '0;
+  logic [         `MHN_SF_SET_W-1:0] sf_pin_set;
+  logic [          `MHN_SF_WAYS-1:0] trk_pin_ways;
+  logic                              sf_res_valid;
+  logic [            `MHN_TRK_W-1:0] sf_res_trk;
+  logic [                 LineW-1:0] sf_res_addr;
+  logic                              sf_res_hit;
+  logic [         `MHN_SF_WAY_W-1:0] sf_res_way;
+  logic [          `MHN_CSLOT_N-1:0] sf_res_presence;
+  logic                              sf_res_owner_valid;
+  logic [          `MHN_CSLOT_W-1:0] sf_res_owner;
+  logic                              sf_res_owner_quar;
+  logic                              sf_res_alloc_ok;
+  logic                              sf_res_victim_valid;
+  logic [                 LineW-1:0] sf_res_victim_addr;
+  logic [          `MHN_CSLOT_N-1:0] sf_res_victim_presence;
+  logic                              sf_res_victim_owner_valid;
+  logic [          `MHN_CSLOT_W-1:0] sf_res_victim_owner;
+  logic                              trk_upd_valid = 1'b0;
+  logic                              trk_upd_line_valid = 1'b0;
+  logic [          `MHN_CSLOT_N-1:0] trk_upd_presence = '0;
+  logic                              trk_upd_owner_valid = 1'b0;
+  logic [          `MHN_CSLOT_W-1:0] trk_upd_owner = '0;
+  logic                              er_rel_valid = 1'b0;
+  logic [          `MHN_CSLOT_W-1:0] er_rel_slot = '0;
+  logic                              sf_rel_busy;
+  logic                              sf_rel_done;
+  logic                              sf_pz_valid;
+  logic [                 LineW-1:0] sf_pz_addr;
+  logic [          `MHN_CSLOT_W-1:0] sf_pz_slot;
+  logic                              trk_pz_ready = 1'b0;
+  logic                              sf_flt_valid;
+  logic [            `MHN_FLT_W-1:0] sf_flt;
 
   always #5 clk = ~clk;
 
@@ -60,6 +65,7 @@ module tb_snoop_filter;
       .rst_n                    (rst_n),
       .slice_id                 (slice_id),
       .er_quarantined           (er_quarantined),
+      .er_node_nid              (er_node_nid),
       .sf_init_done             (sf_init_done),
       .trk_lk_valid             (trk_lk_valid),
       .sf_lk_ready              (sf_lk_ready),
@@ -93,7 +99,10 @@ module tb_snoop_filter;
       .sf_rel_done              (sf_rel_done),
       .sf_pz_valid              (sf_pz_valid),
       .sf_pz_addr               (sf_pz_addr),
-      .trk_pz_ready             (trk_pz_ready)
+      .sf_pz_slot               (sf_pz_slot),
+      .trk_pz_ready             (trk_pz_ready),
+      .sf_flt_valid             (sf_flt_valid),
+      .sf_flt                   (sf_flt)
   );
 
   // PINNED WAYS (tracker stand-in, answers in the same cycle)
@@ -128,10 +137,12 @@ module tb_snoop_filter;
   int cov_forward = 0;
   int cov_wq_max = 0;
   int cov_sweep_steps = 0;
+  int cov_urgent = 0;
   always @(posedge clk) begin
+    if (rst_n && dut.sweep_urgent) cov_urgent <= cov_urgent + 1;
     if (rst_n && dut.l2_valid_reg && dut.l2_fwd_reg) cov_forward <= cov_forward + 1;
     if (rst_n && int'(dut.wq_count) > cov_wq_max) cov_wq_max <= int'(dut.wq_count);
-    if (rst_n && dut.sweep_fire) cov_sweep_steps <= cov_sweep_steps + 1;
+    if (rst_n && dut.sweep_read) cov_sweep_steps <= cov_sweep_steps + 1;
   end
 
   // ADDRESS HELPERS
@@ -289,12 +300,16 @@ module tb_snoop_filter;
     logic [6:0]       trk;
     logic [LineW-1:0] line;
     logic [Ways-1:0]  pins;
+    bit               owned_probe;  // a line the released slot owns, never updated
+    bit               taken;        // its hand-off had happened at acceptance
   } lookup_t;
 
-  lookup_t             pending           [$];
-  logic    [Slots-1:0] quar_ring         [4];
-  bit                  hs_valid          [4];
-  logic    [     11:0] hs_set            [4];
+  lookup_t             pending                    [$];
+  logic    [Slots-1:0] quar_ring                  [4];
+  logic    [LineW-1:0] touched_lines              [$];
+  int                  release_cycles = 0;
+  bit                  hs_valid                   [4];
+  logic    [     11:0] hs_set                     [4];
   int                  stall = 0;
   int                  lookups = 0;
   int                  hits = 0;
@@ -314,8 +329,30 @@ module tb_snoop_filter;
   logic    [      3:0] rel_slot = 0;
   bit                  rel_running = 0;
   int                  rel_done_seen = 0;
-  int                  pz_expected       [logic [LineW-1:0]];
+  int                  pz_expected                [logic [LineW-1:0]];
   int                  pz_taken = 0;
+  logic    [LineW-1:0] owned_lines                [$];
+  bit                  uniform = 0;
+  int                  p_probe = 0;
+  bit                  force_update = 0;
+  bit                  check_stalls = 0;
+  bit                  allow_urgent = 0;
+  bit                  one_bank_lines = 0;
+  int                  stall_urgent = 0;
+  bit                  flt_due = 0;
+  logic    [LineW-1:0] flt_line;
+
+  // STALL AND HAND-OFF COUNTS (reported, and required nonzero where a test relies on them)
+  int                  stall_same_set = 0;
+  int                  stall_room = 0;
+  int                  stall_sweep_set = 0;
+  int                  stall_handoff = 0;
+  int                  accept_near_full = 0;
+  int                  accept_three_in_flight = 0;
+  int                  probe_before = 0;
+  int                  probe_after = 0;
+  int                  flt_records = 0;
+  int                  no_offer = 0;
 
   function automatic bit set_touches_slot(input int s, input logic [3:0] slot);
     for (int w = 0; w < Ways; w++) begin
@@ -335,8 +372,24 @@ module tb_snoop_filter;
     return p;
   endfunction
 
+  function automatic logic [LineW-1:0] uniform_line();
+    logic [11:0] set;
+    set = 12'($urandom);
+    return make_line(TagW'({urand(4), set} * 32'h9E3779B1), set);
+  endfunction
+
+  // any set of bank 2, with a fresh tag
+  function automatic logic [LineW-1:0] bank_line();
+    logic [11:0] set;
+    set = 12'($urandom);
+    set[2:0] = 3'd2 ^ set[5:3] ^ set[8:6] ^ set[11:9];
+    return make_line(TagW'($urandom), set);
+  endfunction
+
   function automatic logic [LineW-1:0] random_line();
     int h;
+    if (uniform) return uniform_line();
+    if (one_bank_lines) return bank_line();
     if (urand(100) < 85) begin
       h = urand(HotSets);
       return make_line(hot_tag[h][urand(HotTags)], hot_set[h]);
@@ -360,6 +413,20 @@ module tb_snoop_filter;
     check(lk.start + 3 == cyc, $sformatf("result %0d cycles after its handshake", cyc - lk.start));
     check(sf_res_trk == lk.trk, "result tracker index");
     check(sf_res_addr == lk.line, "result address");
+    if (lk.owned_probe) begin
+      // before its hand-off the line must still show the released owner,
+      // after it the owner must be gone
+      if (lk.taken) begin
+        probe_after++;
+        check(!((sf_res_owner_valid || sf_res_owner_quar) && sf_res_owner == rel_slot), $sformatf(
+              "line %h still owned by the released slot after its hand-off", lk.line));
+      end else begin
+        probe_before++;
+        check(sf_res_hit && (sf_res_owner_valid || sf_res_owner_quar) && sf_res_owner == rel_slot,
+              $sformatf("line %h lost its owner before its hand-off", lk.line));
+      end
+      return;
+    end
     r = expect_result(lk.line, lk.pins, quar_ring[(cyc-1)%4]);
     check(sf_res_hit == r.hit, $sformatf("hit %0d expected %0d line %h", sf_res_hit, r.hit, lk.line
           ));
@@ -397,6 +464,7 @@ module tb_snoop_filter;
     end else if (owner_valid) begin
       do owner = 4'(urand(Slots)); while (!presence[owner]);
     end
+    if (force_update) choice = 50;
     if (r.hit && choice >= 20) begin
       trk_upd_valid = 1'b1;
       trk_upd_line_valid = choice >= 30;
@@ -421,7 +489,14 @@ module tb_snoop_filter;
   task automatic step();
     logic [LineW-1:0] line;
     bit found;
+    bit probe;
     bit ready_idle;
+    bit same_set;
+    bit no_room;
+    bit sweep_set;
+    bit handoff;
+    bit urgent;
+    int in_flight;
 
     trk_upd_valid = 1'b0;
     trk_upd_line_valid = 1'b0;
@@ -455,9 +530,28 @@ module tb_snoop_filter;
       if (pending[i].start == cyc - 1) pending[i].pins = pin_tab[set_of(pending[i].line)];
     end
 
+    // OWNER_LOST record of the previous cycle's hand-off
+    if (flt_due) begin
+      flt_records++;
+      check(sf_flt_valid, "no OWNER_LOST record after a hand-off");
+      check(sf_flt[`MHN_FLT_CLASS] == `MHN_FC_OWNER_LOST, "record class");
+      check(sf_flt[`MHN_FLT_NID] == er_node_nid[{1'b0, rel_slot}*`MHN_NID_W+:`MHN_NID_W],
+            "record source node is the released node");
+      check(sf_flt[`MHN_FLT_ADDR] == {flt_line, 6'd0}, "record address");
+      check(
+          sf_flt[`MHN_FLT_TXN] == '0 && sf_flt[`MHN_FLT_OPCODE] == '0 &&
+            sf_flt[`MHN_FLT_TRK] == '0 && !sf_flt[`MHN_FLT_TRKV],
+          "record has no transaction");
+    end else begin
+      check(!sf_flt_valid, "OWNER_LOST record with no hand-off");
+    end
+
     // poison hand-off
     trk_pz_ready = urand(100) < p_pz_ready;
     if (sf_pz_valid) check(rel_running, "poison hand-off outside a release sweep");
+    if (sf_pz_valid) check(sf_pz_slot == rel_slot, "hand-off slot is the released slot");
+    flt_due  = sf_pz_valid && trk_pz_ready;
+    flt_line = sf_pz_addr;
     if (sf_pz_valid && trk_pz_ready) begin
       pz_taken++;
       if (pz_expected.exists(sf_pz_addr) && pz_expected[sf_pz_addr] > 0) begin
@@ -470,12 +564,20 @@ module tb_snoop_filter;
     // new lookup
     trk_lk_valid = 1'b0;
     found = 0;
+    probe = 0;
     if (urand(100) < p_lookup) begin
-      for (int tries = 0; tries < 8 && !found; tries++) begin
+      if (owned_lines.size() != 0 && urand(100) < p_probe) begin
+        // half of the probes go to the line at the head of the hand-off
+        line  = sf_pz_valid && urand(2) == 0 ? sf_pz_addr : owned_lines[urand(owned_lines.size())];
+        found = 1;
+        probe = 1;
+      end
+      for (int tries = 0; tries < 64 && !found; tries++) begin
         line  = random_line();
         found = !(exclude && set_touches_slot(int'(set_of(line)), rel_slot));
       end
     end
+    if (!found && rel_running) no_offer++;
     if (found) begin
       trk_lk_addr = line;
       trk_lk_trk  = 7'(urand(`MHN_TRK_N));
@@ -484,16 +586,49 @@ module tb_snoop_filter;
       trk_lk_valid = 1'b1;
       #1;
       check(sf_lk_ready == ready_idle, "sf_lk_ready changed with trk_lk_valid");
-      if (sf_lk_ready) begin
-        for (int back = 1; back <= 3; back++) begin
-          if (hs_valid[(cyc-back)%4] && hs_set[(cyc-back)%4] == set_of(line))
-            check(0, $sformatf("same-set lookup accepted %0d cycles behind", back));
+
+      // stall causes: the same-set rule against this testbench's own
+      // lookups and the sweep's held set, a line waiting for its hand-off,
+      // and queue room for every lookup in flight
+      same_set  = 0;
+      in_flight = 0;
+      for (int back = 1; back <= 3; back++) begin
+        if (hs_valid[(cyc-back)%4]) begin
+          in_flight++;
+          if (hs_set[(cyc-back)%4] == set_of(line)) same_set = 1;
         end
-        pending.push_back('{start: cyc, trk: trk_lk_trk, line: line, pins: '0});
+      end
+      no_room = int'(dut.wq_count) + in_flight >= `MHN_SF_WQ_N;
+      sweep_set = (dut.sweep_hold && dut.sweep_set == set_of(line)) ||
+          (dut.ahead_hold && dut.ahead_set == set_of(line));
+      handoff = probe &&
+          ((pz_expected.exists(line) && pz_expected[line] > 0) || (flt_due && flt_line == line));
+      urgent = dut.sweep_urgent && dut.sweep_bank[bank_of(set_of(line))];
+
+      if (sf_lk_ready) begin
+        if (same_set) check(0, "same-set lookup accepted behind a lookup in flight");
+        check(!no_room, $sformatf(
+              "lookup accepted with %0d queued rows and %0d lookups in flight",
+              dut.wq_count,
+              in_flight
+              ));
+        check(!sweep_set, "lookup accepted to the set the sweep holds");
+        if (int'(dut.wq_count) + in_flight == `MHN_SF_WQ_N - 1) accept_near_full++;
+        if (in_flight == 3) accept_three_in_flight++;
+        pending.push_back('{start: cyc, trk: trk_lk_trk, line: line, pins: '0,
+                          owned_probe: probe, taken: probe && !handoff});
         stall = 0;
       end else begin
         ready_low++;
-        if (sf_init_done) stall++;
+        if (same_set) stall_same_set++;
+        else if (no_room) stall_room++;
+        else if (sweep_set) stall_sweep_set++;
+        else if (handoff) stall_handoff++;
+        else if (urgent) stall_urgent++;
+        if (check_stalls && sf_init_done)
+          check(same_set || no_room || sweep_set || handoff || (allow_urgent && urgent), $sformatf(
+                "lookup of %h stalled outside the same-set and queue rules", line));
+        if (sf_init_done && !handoff && !urgent) stall++;
         if (stall == StallLimit) check(0, "lookup stalled past the limit");
       end
     end else begin
@@ -523,8 +658,10 @@ module tb_snoop_filter;
     model_clear();
     pending.delete();
     pz_expected.delete();
+    owned_lines.delete();
     rel_running = 0;
     exclude = 0;
+    flt_due = 0;
     for (int i = 0; i < 4; i++) hs_valid[i] = 0;
     rst_n = 1'b1;
     start = cyc;
@@ -553,6 +690,14 @@ module tb_snoop_filter;
     rel_slot = slot;
     run(6);
     pz_expected.delete();
+    owned_lines.delete();
+    touched_lines.delete();
+    for (int s = 0; s < Sets; s++) begin
+      for (int w = 0; w < Ways; w++) begin
+        if (m_val[s][w] && (m_pres[s][w][slot] || (m_ownv[s][w] && m_own[s][w] == slot)))
+          touched_lines.push_back(make_line(m_tag[s][w], 12'(s)));
+      end
+    end
     for (int s = 0; s < Sets; s++) begin
       for (int w = 0; w < Ways; w++) begin
         if (m_val[s][w] && m_ownv[s][w] && m_own[s][w] == slot) begin
@@ -560,6 +705,7 @@ module tb_snoop_filter;
           line = make_line(m_tag[s][w], 12'(s));
           if (pz_expected.exists(line)) pz_expected[line]++;
           else pz_expected[line] = 1;
+          owned_lines.push_back(line);
         end
       end
     end
@@ -587,6 +733,7 @@ module tb_snoop_filter;
       check(pz_expected[line] == 0, $sformatf("owned line %h not handed off", line));
     end
     $display("release took %0d cycles, %0d lines handed off", waited, pz_taken);
+    release_cycles = waited;
     // the sweep's effect on the reference filter
     for (int s = 0; s < Sets; s++) begin
       for (int w = 0; w < Ways; w++) begin
@@ -599,6 +746,53 @@ module tb_snoop_filter;
     end
     rel_running = 0;
     exclude = 0;
+    owned_lines.delete();
+  endtask
+
+  // LOOK UP EVERY LINE THE LAST SWEEP CHANGED
+  // Each result is checked against the reference filter with the sweep
+  // applied, so presence and owner of every swept line are compared.
+  task automatic check_swept_lines();
+    int n;
+    n = 0;
+    for (int k = 0; k < 4; k++) quar_ring[k] = er_quarantined;
+    foreach (touched_lines[i]) begin
+      bit accepted;
+      accepted = 0;
+      while (!accepted) begin
+        @(negedge clk);
+        trk_upd_valid = 1'b0;
+        trk_upd_line_valid = 1'b0;
+        if (sf_res_valid) take_result();
+        trk_lk_addr  = touched_lines[i];
+        trk_lk_trk   = 7'(urand(`MHN_TRK_N));
+        trk_lk_valid = 1'b1;
+        #1;
+        if (sf_lk_ready) begin
+          pending.push_back('{start: cyc, trk: trk_lk_trk, line: touched_lines[i],
+                            pins: pin_tab[set_of(touched_lines[i])], owned_probe: 0, taken: 0});
+          accepted = 1;
+          n++;
+        end
+        for (int k = 0; k < 4; k++) hs_valid[k] = 0;
+      end
+      // one line at a time, so the model sees each update before the next lookup
+      @(negedge clk);
+      trk_lk_valid  = 1'b0;
+      trk_upd_valid = 1'b0;
+      repeat (3) begin
+        if (sf_res_valid) take_result();
+        @(negedge clk);
+        trk_upd_valid = 1'b0;
+        trk_upd_line_valid = 1'b0;
+      end
+      if (sf_res_valid) take_result();
+    end
+    @(negedge clk);
+    trk_upd_valid = 1'b0;
+    trk_upd_line_valid = 1'b0;
+    check(pending.size() == 0, "swept-line lookups all answered");
+    $display("checked %0d swept lines", n);
   endtask
 
   // WATCHDOG
@@ -612,6 +806,9 @@ module tb_snoop_filter;
   initial begin
     if ($value$plusargs("seed=%d", seed)) $display("seed %0d", seed);
     void'($urandom(seed));
+    for (int slot = 0; slot < `MHN_SLOT_N; slot++) begin
+      er_node_nid[slot*`MHN_NID_W+:`MHN_NID_W] = `MHN_NID_W'($urandom);
+    end
     make_pool(0);
     model_clear();
 
@@ -648,6 +845,100 @@ module tb_snoop_filter;
     run(20000);
     p_lookup = 70;
 
+    // write queue near full with several sets in flight: one bank, a lookup
+    // offered every cycle and an update from every result
+    begin
+      int room0;
+      int near0;
+      int three0;
+      reset_and_init(2, 0);
+      make_pool(1);
+      p_lookup = 100;
+      force_update = 1;
+      check_stalls = 1;
+      room0 = stall_room;
+      near0 = accept_near_full;
+      three0 = accept_three_in_flight;
+      run(10000);
+      check_stalls = 0;
+      force_update = 0;
+      p_lookup = 70;
+      $display(
+          "queue: %0d stalls for room, %0d lookups accepted one short of full, %0d behind three in flight",
+          stall_room - room0, accept_near_full - near0, accept_three_in_flight - three0);
+      check(stall_room > room0 && accept_near_full > near0 && accept_three_in_flight > three0,
+            "queue phase reached the room limit with three lookups in flight");
+    end
+
+    // release sweep under a lookup in every cycle, over sets of every bank
+    begin
+      int sweep0;
+      int handoff0;
+      reset_and_init(2, 0);
+      uniform  = 1;
+      p_lookup = 100;
+      run(20000);
+      sweep0 = stall_sweep_set;
+      check_stalls = 1;
+      no_offer = 0;
+      run_release(4'(urand(Slots)), 0);
+      check_stalls = 0;
+      check(no_offer == 0, $sformatf("%0d cycles of the sweep without a lookup offered", no_offer));
+      check(release_cycles <= ReleaseBound, $sformatf(
+            "sweep under lookups took %0d cycles", release_cycles));
+      $display("sweep under lookups: %0d lookups held by the sweep's set",
+               stall_sweep_set - sweep0);
+      check_swept_lines();
+      uniform  = 0;
+      p_lookup = 70;
+
+      // hand-off hold: lookups of owned lines while their hand-off waits
+      reset_and_init(2, 0);
+      make_pool(2);
+      dense_slot = urand(Slots);
+      owner_bias = dense_slot;
+      run(8000);
+      owner_bias = -1;
+      p_pz_ready = 10;
+      p_probe = 30;
+      check_stalls = 1;
+      handoff0 = stall_handoff;
+      probe_before = 0;
+      probe_after = 0;
+      run_release(4'(dense_slot), 0);
+      check_stalls = 0;
+      p_probe = 0;
+      p_pz_ready = 60;
+      run(10);
+      $display("hand-off: %0d lookups held, %0d probes before and %0d after their hand-off",
+               stall_handoff - handoff0, probe_before, probe_after);
+      check(stall_handoff > handoff0 && probe_before > 0 && probe_after > 0,
+            "hand-off phase held lookups of waiting lines and probed both sides");
+      check_swept_lines();
+    end
+
+    // release sweep against lookups that read one bank in nearly every cycle:
+    // the sweep must turn urgent there and still finish
+    begin
+      int urgent0;
+      reset_and_init(2, 0);
+      make_pool(1);
+      p_lookup = 100;
+      run(6000);
+      urgent0 = stall_urgent;
+      check_stalls = 1;
+      allow_urgent = 1;
+      one_bank_lines = 1;
+      run_release(4'(urand(Slots)), 0);
+      one_bank_lines = 0;
+      check_stalls = 0;
+      allow_urgent = 0;
+      p_lookup = 70;
+      $display("one-bank sweep: %0d lookups held by the urgent sweep", stall_urgent - urgent0);
+      check(stall_urgent > urgent0, "the sweep turned urgent under one-bank lookups");
+      check_swept_lines();
+    end
+
     // reset during a release sweep, then a full sweep
     run_release(4'(urand(Slots)), 700);
     reset_and_init(2, 0);
@@ -660,8 +951,12 @@ module tb_snoop_filter;
     $display(
         "total: %0d lookups, %0d hits, %0d victims, %0d all pinned, %0d quarantined owners, %0d stalls",
         lookups, hits, victims, no_alloc, quar_owner, ready_low);
-    $display("coverage: %0d forwarded rows, write queue peak %0d, %0d sweep steps", cov_forward,
-             cov_wq_max, cov_sweep_steps);
+    $display(
+        "coverage: %0d forwarded rows, write queue peak %0d, %0d sweep steps, %0d urgent cycles",
+        cov_forward, cov_wq_max, cov_sweep_steps, cov_urgent);
+    $display(
+        "stalls: %0d same set, %0d queue room, %0d sweep set, %0d hand-off, %0d urgent; %0d OWNER_LOST records",
+        stall_same_set, stall_room, stall_sweep_set, stall_handoff, stall_urgent, flt_records);
     if (fail_n == 0) $display("PASS");
     else $display("FAIL");
     $display("%0d passed, %0d failed", pass_n, fail_n);
