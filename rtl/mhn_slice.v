@@ -117,11 +117,12 @@ module mhn_slice (
   wire [`MHN_FLT_W-1:0]             mi_flt;
   wire                              ack_flt_valid;
   wire [`MHN_FLT_W-1:0]             ack_flt;
+  wire                              sf_flt_valid;
+  wire [`MHN_FLT_W-1:0]             sf_flt;
   wire [`MHN_FLT_PORTS-1:0]         flt_valid;
   wire [`MHN_FLT_PORTS*`MHN_FLT_W-1:0] flt;
 
-  // The second snoop-engine port and the filter have no fault source yet,
-  // so their ports are tied off.
+  // The second snoop-engine port has no fault source yet, so it is tied off.
   assign flt_valid[`MHN_FLT_PORT_ING]                       = ing_flt_valid;
   assign flt[`MHN_FLT_PORT_ING*`MHN_FLT_W+:`MHN_FLT_W]      = ing_flt;
   assign flt_valid[`MHN_FLT_PORT_TRK]                       = trk_flt_valid;
@@ -136,8 +137,8 @@ module mhn_slice (
   assign flt[`MHN_FLT_PORT_DB*`MHN_FLT_W+:`MHN_FLT_W]       = db_flt;
   assign flt_valid[`MHN_FLT_PORT_MI]                        = mi_flt_valid;
   assign flt[`MHN_FLT_PORT_MI*`MHN_FLT_W+:`MHN_FLT_W]       = mi_flt;
-  assign flt_valid[`MHN_FLT_PORT_SF]                        = 1'b0;
-  assign flt[`MHN_FLT_PORT_SF*`MHN_FLT_W+:`MHN_FLT_W]       = {`MHN_FLT_W{1'b0}};
+  assign flt_valid[`MHN_FLT_PORT_SF]                        = sf_flt_valid;
+  assign flt[`MHN_FLT_PORT_SF*`MHN_FLT_W+:`MHN_FLT_W]       = sf_flt;
 
   // INGRESS TO TRACKER (L1)
   wire                              ing_req_valid;
@@ -182,6 +183,7 @@ module mhn_slice (
   wire [`MHN_CSLOT_W-1:0]           trk_upd_owner;
   wire                              sf_pz_valid;
   wire [`MHN_LINE_W-1:0]            sf_pz_addr;
+  wire [`MHN_CSLOT_W-1:0]           sf_pz_slot;
   wire                              trk_pz_ready;
   wire                              sf_rel_busy;
   wire                              sf_rel_done;
@@ -743,6 +745,7 @@ module mhn_slice (
       .rst_n                    (rst_n),
       .slice_id                 (slice_id),
       .er_quarantined           (er_quarantined[`MHN_CSLOT_N-1:0]),
+      .er_node_nid              (er_node_nid),
       .sf_init_done             (sf_init_done),
       .trk_lk_valid             (trk_lk_valid),
       .sf_lk_ready              (sf_lk_ready),
@@ -776,7 +779,10 @@ module mhn_slice (
       .sf_rel_done              (sf_rel_done),
       .sf_pz_valid              (sf_pz_valid),
       .sf_pz_addr               (sf_pz_addr),
-      .trk_pz_ready             (trk_pz_ready)
+      .sf_pz_slot               (sf_pz_slot),
+      .trk_pz_ready             (trk_pz_ready),
+      .sf_flt_valid             (sf_flt_valid),
+      .sf_flt                   (sf_flt)
   );
 
   // ACKNOWLEDGEMENT LANE
