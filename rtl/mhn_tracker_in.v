@@ -37,6 +37,7 @@ module mhn_tracker_in (
     input  wire [  `MHN_TRK_N*`MHN_LINE_W-1:0] addr_flat,
     input  wire [`MHN_TRK_N*`MHN_REQ_OP_W-1:0] opcode_flat,
     input  wire [   `MHN_TRK_N*`MHN_NID_W-1:0] nid_flat,
+    input  wire [   `MHN_TRK_N*`MHN_TXN_W-1:0] txn_flat,
     input  wire [  `MHN_TRK_N*`MHN_SLOT_W-1:0] slot_flat,
     input  wire [ `MHN_TRK_N*`MHN_CSLOT_W-1:0] stash_slot_flat,
     input  wire [            `MHN_TRK_N*6-1:0] atomic_offset_flat,
@@ -60,8 +61,10 @@ module mhn_tracker_in (
     input  wire [            `MHN_TRK_N*2-1:0] followup_condition_flat,
     input  wire [              `MHN_TRK_N-1:0] posted_writes_clear_reg,
     input  wire [    `MHN_TRK_N*`MHN_TO_W-1:0] timer_flat,
-    input  wire [              `MHN_TRK_N-1:0] fault_pending_reg,
-    input  wire [    `MHN_TRK_N*`MHN_FC_W-1:0] fault_class_flat,
+    input  wire [              `MHN_TRK_N-1:0] dirty_claim_pending_reg,
+    input  wire [              `MHN_TRK_N-1:0] write_data_timeout_pending_reg,
+    input  wire [              `MHN_TRK_N-1:0] compack_timeout_pending_reg,
+    input  wire [              `MHN_TRK_N-1:0] pull_timeout_pending_reg,
     input  wire [              `MHN_TRK_N-1:0] owner_lost_pending_reg,
     input  wire [ `MHN_TRK_N*`MHN_CSLOT_W-1:0] recorded_owner_flat,
     input  wire [              `MHN_TRK_N-1:0] atomic_slot_wanted_reg,
@@ -83,6 +86,11 @@ module mhn_tracker_in (
     output reg  [              `MHN_TRK_N-1:0] timer_pull,
     output wire                                fault_fire,
     output wire [              `MHN_TRK_N-1:0] fault_grant,
+    output wire                                fault_take_dirty_claim,
+    output wire                                fault_take_write_data,
+    output wire                                fault_take_compack,
+    output wire                                fault_take_pull,
+    output wire                                fault_take_owner_lost,
     output wire [              `MHN_TRK_N-1:0] writes_settled,
     output reg  [              `MHN_TRK_N-1:0] followup_ready
 );
@@ -109,6 +117,7 @@ module mhn_tracker_in (
   wire [`MHN_LINE_W-1:0] addr_of[0:N-1];
   wire [`MHN_REQ_OP_W-1:0] opcode_of[0:N-1];
   wire [`MHN_NID_W-1:0] nid_of[0:N-1];
+  wire [`MHN_TXN_W-1:0] txn_of[0:N-1];
   wire [`MHN_SLOT_W-1:0] slot_of[0:N-1];
   wire [`MHN_CSLOT_W-1:0] stash_slot_of[0:N-1];
   wire [6-1:0] atomic_offset_of[0:N-1];
@@ -118,7 +127,7 @@ module mhn_tracker_in (
   wire [2-1:0] write_mode_of[0:N-1];
   wire [2-1:0] followup_condition_of[0:N-1];
   wire [`MHN_TO_W-1:0] timer_of[0:N-1];
-  wire [`MHN_FC_W-1:0] fault_class_of[0:N-1];
+
   wire [`MHN_CSLOT_W-1:0] recorded_owner_of[0:N-1];
   genvar g;
   generate
@@ -126,6 +135,7 @@ module mhn_tracker_in (
       assign addr_of[g] = addr_flat[g*`MHN_LINE_W+:`MHN_LINE_W];
       assign opcode_of[g] = opcode_flat[g*`MHN_REQ_OP_W+:`MHN_REQ_OP_W];
       assign nid_of[g] = nid_flat[g*`MHN_NID_W+:`MHN_NID_W];
+      assign txn_of[g] = txn_flat[g*`MHN_TXN_W+:`MHN_TXN_W];
       assign slot_of[g] = slot_flat[g*`MHN_SLOT_W+:`MHN_SLOT_W];
       assign stash_slot_of[g] = stash_slot_flat[g*`MHN_CSLOT_W+:`MHN_CSLOT_W];
       assign atomic_offset_of[g] = atomic_offset_flat[g*6+:6];
@@ -135,7 +145,7 @@ module mhn_tracker_in (
       assign write_mode_of[g] = write_mode_flat[g*2+:2];
       assign followup_condition_of[g] = followup_condition_flat[g*2+:2];
       assign timer_of[g] = timer_flat[g*`MHN_TO_W+:`MHN_TO_W];
-      assign fault_class_of[g] = fault_class_flat[g*`MHN_FC_W+:`MHN_FC_W];
+
       assign recorded_owner_of[g] = recorded_owner_flat[g*`MHN_CSLOT_W+:`MHN_CSLOT_W];
     end
   endgenerate
@@ -235,7 +245,11 @@ module mhn_tracker_in (
   end
 
   // FAULT OUTPUT
-  wire [N-1:0] fault_request = valid_reg & (fault_pending_reg | owner_lost_pending_reg);
+  // Every entry keeps one pending bit per fault class. The pick takes one
+  // entry a cycle and logs its first pending class, so no fault is lost.
+  wire [N-1:0] fault_request = valid_reg & (dirty_claim_pending_reg |
+      write_data_timeout_pending_reg | compack_timeout_pending_reg | pull_timeout_pending_reg |
+      owner_lost_pending_reg);
   wire fault_pick_valid;
   assign fault_fire = fault_pick_valid & ~compack_refused;
   mhn_rr_arbiter #(
@@ -250,6 +264,40 @@ module mhn_tracker_in (
       .grant      (fault_grant),
       .grant_index(fault_index)
   );
+  wire fault_dirty_claim = |(fault_grant & dirty_claim_pending_reg);
+  wire fault_write_data = |(fault_grant & write_data_timeout_pending_reg);
+  wire fault_compack = |(fault_grant & compack_timeout_pending_reg);
+  wire fault_pull = |(fault_grant & pull_timeout_pending_reg);
+  assign fault_take_dirty_claim = fault_fire & fault_dirty_claim;
+  assign fault_take_write_data = fault_fire & ~fault_dirty_claim & fault_write_data;
+  assign fault_take_compack = fault_fire & ~fault_dirty_claim & ~fault_write_data & fault_compack;
+  assign fault_take_pull = fault_fire & ~fault_dirty_claim & ~fault_write_data & ~fault_compack &
+      fault_pull;
+  assign fault_take_owner_lost = fault_fire & ~fault_dirty_claim & ~fault_write_data &
+      ~fault_compack & ~fault_pull;
+
+  // Write data faults name the requester even after a pull made the
+  // stashee the entry's data target.
+  wire fault_requester = fault_dirty_claim | fault_write_data;
+
+  reg fault_entry_class_valid;
+  reg [`MHN_FC_W-1:0] fault_entry_class;
+  always @(*) begin : comb_class
+    fault_entry_class_valid = 1'b1;
+    if (fault_dirty_claim) begin
+      fault_entry_class = `MHN_FC_DIRTY_CLAIM;
+    end else if (fault_write_data) begin
+      fault_entry_class = `MHN_FC_WDATA_TIMEOUT;
+    end else if (fault_compack) begin
+      fault_entry_class = `MHN_FC_COMPACK_TIMEOUT;
+    end else if (fault_pull) begin
+      fault_entry_class = `MHN_FC_PULL_TIMEOUT;
+    end else begin
+      fault_entry_class_valid = 1'b0;
+      fault_entry_class = `MHN_FC_OWNER_LOST;
+    end
+  end
+
   reg                  fault_valid_reg;
   reg [`MHN_FLT_W-1:0] fault_record_reg;
   reg [`MHN_FLT_W-1:0] fault_record;
@@ -264,7 +312,7 @@ module mhn_tracker_in (
           {`MHN_PA_W{1'b0}};
       fault_record[`MHN_FLT_TRK] = compack_index;
       fault_record[`MHN_FLT_TRKV] = compack_in_range & valid_reg[compack_index];
-    end else if (!fault_pending_reg[fault_index]) begin
+    end else if (!fault_entry_class_valid) begin
       fault_record[`MHN_FLT_CLASS] = `MHN_FC_OWNER_LOST;
       fault_record[`MHN_FLT_NID]    = er_node_nid[{1'b0, recorded_owner_of[fault_index]}*`MHN_NID_W+:`MHN_NID_W];
       fault_record[`MHN_FLT_TXN] = data_target_txn_of[fault_index];
@@ -273,13 +321,15 @@ module mhn_tracker_in (
       fault_record[`MHN_FLT_TRK] = fault_index;
       fault_record[`MHN_FLT_TRKV] = 1'b1;
     end else begin
-      fault_record[`MHN_FLT_CLASS]  = fault_class_of[fault_index];
-      fault_record[`MHN_FLT_NID]    = data_target_nid_of[fault_index];
-      fault_record[`MHN_FLT_TXN]    = data_target_txn_of[fault_index];
+      fault_record[`MHN_FLT_CLASS] = fault_entry_class;
+      fault_record[`MHN_FLT_NID]    = fault_requester ? nid_of[fault_index] :
+          data_target_nid_of[fault_index];
+      fault_record[`MHN_FLT_TXN]    = fault_requester ? txn_of[fault_index] :
+          data_target_txn_of[fault_index];
       fault_record[`MHN_FLT_OPCODE] = opcode_of[fault_index];
-      fault_record[`MHN_FLT_ADDR]   = {addr_of[fault_index], 6'd0};
-      fault_record[`MHN_FLT_TRK]    = fault_index;
-      fault_record[`MHN_FLT_TRKV]   = 1'b1;
+      fault_record[`MHN_FLT_ADDR] = {addr_of[fault_index], 6'd0};
+      fault_record[`MHN_FLT_TRK] = fault_index;
+      fault_record[`MHN_FLT_TRKV] = 1'b1;
     end
   end
   always @(posedge clk) begin

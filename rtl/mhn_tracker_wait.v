@@ -68,6 +68,11 @@ module mhn_tracker_wait (
     input  wire [             `MHN_TRK_N-1:0] timer_pull,
     input  wire                               fault_fire,
     input  wire [             `MHN_TRK_N-1:0] fault_grant,
+    input  wire                               fault_take_dirty_claim,
+    input  wire                               fault_take_write_data,
+    input  wire                               fault_take_compack,
+    input  wire                               fault_take_pull,
+    input  wire                               fault_take_owner_lost,
     // entry record and action state
     input  wire [             `MHN_TRK_N-1:0] is_atomic_reg,
     input  wire [             `MHN_TRK_N-1:0] atomic_slot_wanted_reg,
@@ -89,8 +94,10 @@ module mhn_tracker_wait (
     output reg  [             `MHN_TRK_N-1:0] pull_lookup_wanted_reg,
     output reg  [             `MHN_TRK_N-1:0] pulled_write_reg,
     output wire [   `MHN_TRK_N*`MHN_TO_W-1:0] timer_flat,
-    output reg  [             `MHN_TRK_N-1:0] fault_pending_reg,
-    output wire [   `MHN_TRK_N*`MHN_FC_W-1:0] fault_class_flat,
+    output reg  [             `MHN_TRK_N-1:0] dirty_claim_pending_reg,
+    output reg  [             `MHN_TRK_N-1:0] write_data_timeout_pending_reg,
+    output reg  [             `MHN_TRK_N-1:0] compack_timeout_pending_reg,
+    output reg  [             `MHN_TRK_N-1:0] pull_timeout_pending_reg,
     output reg  [             `MHN_TRK_N-1:0] owner_lost_pending_reg,
     output wire [`MHN_TRK_N*`MHN_CSLOT_W-1:0] recorded_owner_flat
 );
@@ -128,9 +135,10 @@ module mhn_tracker_wait (
   reg [N-1:0] pulled_write_next;  // the line goes to the stashee, never to memory
   reg [`MHN_TO_W-1:0] timer_reg[0:N-1];
   reg [`MHN_TO_W-1:0] timer_next[0:N-1];
-  reg [N-1:0] fault_pending_next;
-  reg [`MHN_FC_W-1:0] fault_class_reg[0:N-1];
-  reg [`MHN_FC_W-1:0] fault_class_next[0:N-1];
+  reg [N-1:0] dirty_claim_pending_next;
+  reg [N-1:0] write_data_timeout_pending_next;
+  reg [N-1:0] compack_timeout_pending_next;
+  reg [N-1:0] pull_timeout_pending_next;
   reg [N-1:0] owner_lost_pending_next;
   reg [N-1:0] recorded_owner_valid_reg;
   reg [N-1:0] recorded_owner_valid_next;
@@ -144,7 +152,7 @@ module mhn_tracker_wait (
       assign write_beats_flat[g*2+:2] = write_beats_reg[g];
       assign write_mode_flat[g*2+:2] = write_mode_reg[g];
       assign timer_flat[g*`MHN_TO_W+:`MHN_TO_W] = timer_reg[g];
-      assign fault_class_flat[g*`MHN_FC_W+:`MHN_FC_W] = fault_class_reg[g];
+
       assign recorded_owner_flat[g*`MHN_CSLOT_W+:`MHN_CSLOT_W] = recorded_owner_reg[g];
       assign line_whole[g] = snoop_line_whole_reg[g] | (write_beats_full_reg[g] == 2'b11);
     end
@@ -169,32 +177,35 @@ module mhn_tracker_wait (
   // NEXT STATE
   always @(*) begin : comb_1
     integer i;
-    compack_expected_next         = compack_expected_reg;
-    compack_received_next         = compack_received_reg;
-    snoop_outstanding_next        = snoop_outstanding_reg;
-    back_invalidation_queued_next = back_invalidation_queued_reg;
-    line_clear_queued_next        = line_clear_queued_reg;
-    write_data_expected_next      = write_data_expected_reg;
-    requester_owner_next          = requester_owner_reg;
-    write_waits_snoop_next        = write_waits_snoop_reg;
-    write_without_data_next       = write_without_data_reg;
-    dirty_snoop_data_next         = dirty_snoop_data_reg;
-    snoop_line_whole_next         = snoop_line_whole_reg;
-    forward_blocked_next          = forward_blocked_reg;
-    stash_offer_pending_next      = stash_offer_pending_reg;
-    pull_lookup_wanted_next       = pull_lookup_wanted_reg;
-    pulled_write_next             = pulled_write_reg;
-    fault_pending_next            = fault_pending_reg;
-    owner_lost_pending_next       = owner_lost_pending_reg;
-    recorded_owner_valid_next     = recorded_owner_valid_reg;
-    action_from_l4                = 1'b0;
-    action_poison                 = 1'b0;
+    compack_expected_next           = compack_expected_reg;
+    compack_received_next           = compack_received_reg;
+    snoop_outstanding_next          = snoop_outstanding_reg;
+    back_invalidation_queued_next   = back_invalidation_queued_reg;
+    line_clear_queued_next          = line_clear_queued_reg;
+    write_data_expected_next        = write_data_expected_reg;
+    requester_owner_next            = requester_owner_reg;
+    write_waits_snoop_next          = write_waits_snoop_reg;
+    write_without_data_next         = write_without_data_reg;
+    dirty_snoop_data_next           = dirty_snoop_data_reg;
+    snoop_line_whole_next           = snoop_line_whole_reg;
+    forward_blocked_next            = forward_blocked_reg;
+    stash_offer_pending_next        = stash_offer_pending_reg;
+    pull_lookup_wanted_next         = pull_lookup_wanted_reg;
+    pulled_write_next               = pulled_write_reg;
+    dirty_claim_pending_next        = dirty_claim_pending_reg;
+    write_data_timeout_pending_next = write_data_timeout_pending_reg;
+    compack_timeout_pending_next    = compack_timeout_pending_reg;
+    pull_timeout_pending_next       = pull_timeout_pending_reg;
+    owner_lost_pending_next         = owner_lost_pending_reg;
+    recorded_owner_valid_next       = recorded_owner_valid_reg;
+    action_from_l4                  = 1'b0;
+    action_poison                   = 1'b0;
 
     for (i = 0; i < N; i = i + 1) begin
       write_beats_next[i] = write_beats_reg[i];
       write_mode_next[i] = write_mode_reg[i];
       write_beats_full_next[i] = write_beats_full_reg[i];
-      fault_class_next[i] = fault_class_reg[i];
+
       recorded_owner_next[i] = recorded_owner_reg[i];
       timer_next[i] = timer_run[i] ? ((&timer_reg[i]) ? timer_reg[i] : timer_reg[i] + 1'b1) :
           {`MHN_TO_W{1'b0}};
@@ -202,25 +213,28 @@ module mhn_tracker_wait (
       // a new entry starts with nothing outstanding
       if ((req_accept && (alloc_index == i[TW-1:0])) ||
           ((victim_alloc || sweep_alloc) && (spare_index == i[TW-1:0]))) begin
-        compack_expected_next[i]         = 1'b0;
-        compack_received_next[i]         = 1'b0;
-        snoop_outstanding_next[i]        = 1'b0;
-        back_invalidation_queued_next[i] = 1'b0;
-        line_clear_queued_next[i]        = 1'b0;
-        write_data_expected_next[i]      = 1'b0;
-        write_beats_next[i]              = 2'b00;
-        write_waits_snoop_next[i]        = 1'b0;
-        write_without_data_next[i]       = 1'b0;
-        dirty_snoop_data_next[i]         = 1'b0;
-        fault_pending_next[i]            = 1'b0;
-        owner_lost_pending_next[i]       = 1'b0;
-        recorded_owner_valid_next[i]     = 1'b0;
-        snoop_line_whole_next[i]         = 1'b0;
-        write_beats_full_next[i]         = 2'b00;
-        forward_blocked_next[i]          = 1'b0;
-        stash_offer_pending_next[i]      = 1'b0;
-        pull_lookup_wanted_next[i]       = 1'b0;
-        pulled_write_next[i]             = 1'b0;
+        compack_expected_next[i]           = 1'b0;
+        compack_received_next[i]           = 1'b0;
+        snoop_outstanding_next[i]          = 1'b0;
+        back_invalidation_queued_next[i]   = 1'b0;
+        line_clear_queued_next[i]          = 1'b0;
+        write_data_expected_next[i]        = 1'b0;
+        write_beats_next[i]                = 2'b00;
+        write_waits_snoop_next[i]          = 1'b0;
+        write_without_data_next[i]         = 1'b0;
+        dirty_snoop_data_next[i]           = 1'b0;
+        dirty_claim_pending_next[i]        = 1'b0;
+        write_data_timeout_pending_next[i] = 1'b0;
+        compack_timeout_pending_next[i]    = 1'b0;
+        pull_timeout_pending_next[i]       = 1'b0;
+        owner_lost_pending_next[i]         = 1'b0;
+        recorded_owner_valid_next[i]       = 1'b0;
+        snoop_line_whole_next[i]           = 1'b0;
+        write_beats_full_next[i]           = 2'b00;
+        forward_blocked_next[i]            = 1'b0;
+        stash_offer_pending_next[i]        = 1'b0;
+        pull_lookup_wanted_next[i]         = 1'b0;
+        pulled_write_next[i]               = 1'b0;
       end
       if (victim_alloc && (spare_index == i[TW-1:0])) begin
         back_invalidation_queued_next[i] = |sf_res_victim_presence;
@@ -327,8 +341,7 @@ module mhn_tracker_wait (
             write_without_data_next[i] = 1'b1;
           end
           if (write_data_claim) begin
-            fault_pending_next[i] = 1'b1;
-            fault_class_next[i]   = `MHN_FC_DIRTY_CLAIM;
+            dirty_claim_pending_next[i] = 1'b1;
           end
         end
       end
@@ -351,10 +364,9 @@ module mhn_tracker_wait (
 
       // timer expiry
       if (timer_expired[i]) begin
-        fault_pending_next[i] = 1'b1;
         if (timer_write_data[i]) begin
-          fault_class_next[i]         = `MHN_FC_WDATA_TIMEOUT;
-          write_data_expected_next[i] = 1'b0;
+          write_data_timeout_pending_next[i] = 1'b1;
+          write_data_expected_next[i]        = 1'b0;
           if ((write_mode_reg[i] == WD_COPYBACK) && requester_owner_reg[i]) begin
             owner_lost_pending_next[i] = 1'b1;
           end
@@ -362,15 +374,30 @@ module mhn_tracker_wait (
             write_waits_snoop_next[i]  = 1'b1;
             write_without_data_next[i] = 1'b1;
           end
+        end else if (timer_pull[i]) begin
+          pull_timeout_pending_next[i] = 1'b1;
+          compack_expected_next[i]     = 1'b0;
         end else begin
-          fault_class_next[i]      = timer_pull[i] ? `MHN_FC_PULL_TIMEOUT : `MHN_FC_COMPACK_TIMEOUT;
-          compack_expected_next[i] = 1'b0;
+          compack_timeout_pending_next[i] = 1'b1;
+          compack_expected_next[i]        = 1'b0;
         end
       end
+
+      // one pending fault class logged
       if (fault_fire && fault_grant[i]) begin
-        if (fault_pending_reg[i]) begin
-          fault_pending_next[i] = 1'b0;
-        end else begin
+        if (fault_take_dirty_claim) begin
+          dirty_claim_pending_next[i] = 1'b0;
+        end
+        if (fault_take_write_data) begin
+          write_data_timeout_pending_next[i] = 1'b0;
+        end
+        if (fault_take_compack) begin
+          compack_timeout_pending_next[i] = 1'b0;
+        end
+        if (fault_take_pull) begin
+          pull_timeout_pending_next[i] = 1'b0;
+        end
+        if (fault_take_owner_lost) begin
           owner_lost_pending_next[i] = 1'b0;
         end
       end
@@ -387,48 +414,54 @@ module mhn_tracker_wait (
   always @(posedge clk) begin : seq_2
     integer i2;
     if (!rst_n) begin
-      compack_expected_reg         <= {N{1'b0}};
-      compack_received_reg         <= {N{1'b0}};
-      snoop_outstanding_reg        <= {N{1'b0}};
-      back_invalidation_queued_reg <= {N{1'b0}};
-      line_clear_queued_reg        <= {N{1'b0}};
-      write_data_expected_reg      <= {N{1'b0}};
-      requester_owner_reg          <= {N{1'b0}};
-      write_waits_snoop_reg        <= {N{1'b0}};
-      write_without_data_reg       <= {N{1'b0}};
-      dirty_snoop_data_reg         <= {N{1'b0}};
-      snoop_line_whole_reg         <= {N{1'b0}};
-      forward_blocked_reg          <= {N{1'b0}};
-      stash_offer_pending_reg      <= {N{1'b0}};
-      pull_lookup_wanted_reg       <= {N{1'b0}};
-      pulled_write_reg             <= {N{1'b0}};
-      fault_pending_reg            <= {N{1'b0}};
-      owner_lost_pending_reg       <= {N{1'b0}};
-      recorded_owner_valid_reg     <= {N{1'b0}};
+      compack_expected_reg           <= {N{1'b0}};
+      compack_received_reg           <= {N{1'b0}};
+      snoop_outstanding_reg          <= {N{1'b0}};
+      back_invalidation_queued_reg   <= {N{1'b0}};
+      line_clear_queued_reg          <= {N{1'b0}};
+      write_data_expected_reg        <= {N{1'b0}};
+      requester_owner_reg            <= {N{1'b0}};
+      write_waits_snoop_reg          <= {N{1'b0}};
+      write_without_data_reg         <= {N{1'b0}};
+      dirty_snoop_data_reg           <= {N{1'b0}};
+      snoop_line_whole_reg           <= {N{1'b0}};
+      forward_blocked_reg            <= {N{1'b0}};
+      stash_offer_pending_reg        <= {N{1'b0}};
+      pull_lookup_wanted_reg         <= {N{1'b0}};
+      pulled_write_reg               <= {N{1'b0}};
+      dirty_claim_pending_reg        <= {N{1'b0}};
+      write_data_timeout_pending_reg <= {N{1'b0}};
+      compack_timeout_pending_reg    <= {N{1'b0}};
+      pull_timeout_pending_reg       <= {N{1'b0}};
+      owner_lost_pending_reg         <= {N{1'b0}};
+      recorded_owner_valid_reg       <= {N{1'b0}};
       for (i2 = 0; i2 < N; i2 = i2 + 1) begin
         write_beats_reg[i2]      <= 2'b00;
         write_beats_full_reg[i2] <= 2'b00;
         timer_reg[i2]            <= {`MHN_TO_W{1'b0}};
       end
     end else begin
-      compack_expected_reg         <= compack_expected_next;
-      compack_received_reg         <= compack_received_next;
-      snoop_outstanding_reg        <= snoop_outstanding_next;
-      back_invalidation_queued_reg <= back_invalidation_queued_next;
-      line_clear_queued_reg        <= line_clear_queued_next;
-      write_data_expected_reg      <= write_data_expected_next;
-      requester_owner_reg          <= requester_owner_next;
-      write_waits_snoop_reg        <= write_waits_snoop_next;
-      write_without_data_reg       <= write_without_data_next;
-      dirty_snoop_data_reg         <= dirty_snoop_data_next;
-      snoop_line_whole_reg         <= snoop_line_whole_next;
-      forward_blocked_reg          <= forward_blocked_next;
-      stash_offer_pending_reg      <= stash_offer_pending_next;
-      pull_lookup_wanted_reg       <= pull_lookup_wanted_next;
-      pulled_write_reg             <= pulled_write_next;
-      fault_pending_reg            <= fault_pending_next;
-      owner_lost_pending_reg       <= owner_lost_pending_next;
-      recorded_owner_valid_reg     <= recorded_owner_valid_next;
+      compack_expected_reg           <= compack_expected_next;
+      compack_received_reg           <= compack_received_next;
+      snoop_outstanding_reg          <= snoop_outstanding_next;
+      back_invalidation_queued_reg   <= back_invalidation_queued_next;
+      line_clear_queued_reg          <= line_clear_queued_next;
+      write_data_expected_reg        <= write_data_expected_next;
+      requester_owner_reg            <= requester_owner_next;
+      write_waits_snoop_reg          <= write_waits_snoop_next;
+      write_without_data_reg         <= write_without_data_next;
+      dirty_snoop_data_reg           <= dirty_snoop_data_next;
+      snoop_line_whole_reg           <= snoop_line_whole_next;
+      forward_blocked_reg            <= forward_blocked_next;
+      stash_offer_pending_reg        <= stash_offer_pending_next;
+      pull_lookup_wanted_reg         <= pull_lookup_wanted_next;
+      pulled_write_reg               <= pulled_write_next;
+      dirty_claim_pending_reg        <= dirty_claim_pending_next;
+      write_data_timeout_pending_reg <= write_data_timeout_pending_next;
+      compack_timeout_pending_reg    <= compack_timeout_pending_next;
+      pull_timeout_pending_reg       <= pull_timeout_pending_next;
+      owner_lost_pending_reg         <= owner_lost_pending_next;
+      recorded_owner_valid_reg       <= recorded_owner_valid_next;
       for (i2 = 0; i2 < N; i2 = i2 + 1) begin
         write_beats_reg[i2]      <= write_beats_next[i2];
         write_beats_full_reg[i2] <= write_beats_full_next[i2];
@@ -442,7 +475,7 @@ module mhn_tracker_wait (
     integer i3;
     for (i3 = 0; i3 < N; i3 = i3 + 1) begin
       write_mode_reg[i3]     <= write_mode_next[i3];
-      fault_class_reg[i3]    <= fault_class_next[i3];
+
       recorded_owner_reg[i3] <= recorded_owner_next[i3];
     end
   end

@@ -452,6 +452,22 @@ module tb_tracker;
     se_rin_valid = 1'b0;
   endtask
 
+    // A stream of CompAcks that no entry expects keeps the fault port busy, so
+  // entry faults wait in their entries.
+  logic ack_flood = 1'b0;
+  always @(negedge clk) begin
+    if (ack_flood) begin
+      se_rin_flit = '0;
+      se_rin_flit[`MHN_RSP_OPCODE] = `MHN_RSP_COMP_ACK;
+      se_rin_flit[`MHN_RSP_SRC] = nid_of(7);
+      se_rin_flit[`MHN_RSP_TGT] = HOME;
+      se_rin_flit[`MHN_RSP_TXN] = 12'hfff;
+      se_rin_valid = 1'b1;
+    end else if (se_rin_valid && se_rin_flit[`MHN_RSP_TXN] == 12'hfff) begin
+      se_rin_valid = 1'b0;
+    end
+  end
+
   logic took;
   task automatic wdata(input int trk, input int slot, input logic [3:0] op, input logic [2:0] resp,
                        input int beat, input logic [31:0] be = 32'h0);
@@ -1800,6 +1816,34 @@ module tb_tracker;
     idle(10);
     check(mr_q.size() == 2 && mr_q[1].trk == t1 && mr_q[1].ct, "read after the poisoned B");
     check(entry_free(t1) && u_tracker.valid_reg == '0, "sweep entry and read retired");
+
+        // 38. Two faults of one entry while the fault port is busy: a pulled
+    // WriteUniqueFullStash whose requester sends no data and whose stashee
+    // sends no CompAck
+    $display("test 38: every fault class of an entry is logged");
+    clear_qs();
+    ack_flood = 1'b1;
+    req(`MHN_OP_WRITE_UNIQUE_FULL_STASH, line(38), 20, 12'h381, 0, 0, 4);
+    t0 = last_trk;
+    idle(8);
+    check(snp_q.size() == 1 && snp_q[0].op == `MHN_SNP_MAKE_INVALID && snp_q[0].tg == 16'h0010,
+          "invalidating job carries the offer to the stashee");
+    snoop_done(t0, 0, 0, 0, 1, 12'h3a8);
+    idle(140);
+    check(ds_q.size() == 1 && ds_q[0].tgt == nid_of(4) && ds_q[0].txn == 12'h3a8,
+          "pulled line sent to the stashee");
+    check(flt_find(`MHN_FC_WDATA_TIMEOUT) < 0 && flt_find(`MHN_FC_PULL_TIMEOUT) < 0,
+          "entry faults wait while the port is busy");
+    ack_flood = 1'b0;
+    idle(10);
+    k = flt_find(`MHN_FC_WDATA_TIMEOUT);
+    check(k >= 0 && flt_q[k][`MHN_FLT_NID] == nid_of(20) && flt_q[k][`MHN_FLT_TRK] == t0,
+          "write data timeout logged against the requester");
+    k = flt_find(`MHN_FC_PULL_TIMEOUT);
+    check(k >= 0 && flt_q[k][`MHN_FLT_NID] == nid_of(4) && flt_q[k][`MHN_FLT_TRK] == t0,
+          "pull timeout logged against the stashee");
+    idle(10);
+    check(entry_free(t0), "pulled write retired after both records");
 
     // 37. Random traffic on four lines with self-driving requester models
     $display("test 37: random traffic");
