@@ -227,6 +227,7 @@ module mhn_tracker (
   // INTERNAL NETS
   wire [              `MHN_TRK_N-1:0] compack_expected_reg;
   wire [              `MHN_TRK_N-1:0] compack_received_reg;
+  wire [              `MHN_TRK_N-1:0] compack_timer_started_reg;
   wire [              `MHN_TRK_N-1:0] active_reg;
   wire [  `MHN_TRK_N*`MHN_LINE_W-1:0] addr_flat;
   wire [              `MHN_TRK_W-1:0] alloc_index;
@@ -709,6 +710,7 @@ module mhn_tracker (
       .se_done_dirty                 (se_done_dirty),
       .se_done_owner_lost            (se_done_owner_lost),
       .se_done_pull                  (se_done_pull),
+      .se_done_fwded                 (se_done_fwded),
       .pull_lookup_fire              (pull_lookup_fire),
       .pull_lookup_grant             (pull_lookup_grant),
       .back_invalidation_fire        (back_invalidation_fire),
@@ -717,6 +719,13 @@ module mhn_tracker (
       .line_clear_grant              (line_clear_grant),
       .compack_take                  (compack_take),
       .compack_index                 (compack_index),
+      .db_ds_done_valid              (db_ds_done_valid),
+      .db_ds_done_trk                (db_ds_done_trk),
+      .mi_mr_done_valid              (mi_mr_done_valid),
+      .mi_mr_done_trk                (mi_mr_done_trk),
+      .mi_mr_done_sent               (mi_mr_done_sent),
+      .response_take                 (response_take),
+      .response_grant                (response_grant),
       .write_data_take               (write_data_take),
       .write_data_index              (write_data_index),
       .write_data_beat_bit           (write_data_beat_bit),
@@ -740,6 +749,7 @@ module mhn_tracker (
       .atomic_slot_wanted_reg        (atomic_slot_wanted_reg),
       .compack_expected_reg          (compack_expected_reg),
       .compack_received_reg          (compack_received_reg),
+      .compack_timer_started_reg     (compack_timer_started_reg),
       .snoop_outstanding_reg         (snoop_outstanding_reg),
       .back_invalidation_queued_reg  (back_invalidation_queued_reg),
       .line_clear_queued_reg         (line_clear_queued_reg),
@@ -934,6 +944,7 @@ module mhn_tracker (
       .data_target_txn_flat          (data_target_txn_flat),
       .compack_expected_reg          (compack_expected_reg),
       .compack_received_reg          (compack_received_reg),
+      .compack_timer_started_reg     (compack_timer_started_reg),
       .snoop_outstanding_reg         (snoop_outstanding_reg),
       .write_data_expected_reg       (write_data_expected_reg),
       .write_beats_flat              (write_beats_flat),
@@ -1156,7 +1167,7 @@ module mhn_tracker (
   wire unused_ingress = &{1'b0, er_node_valid, sf_init_done};
   /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_off UNUSEDSIGNAL */  // the protocol engine decodes the rest of the snoop outcome
-  wire unused_snoop_outcome = &{1'b0, se_done_fwded, se_done_fwd_state, se_done_timeout};
+  wire unused_snoop_outcome = &{1'b0, se_done_fwd_state, se_done_timeout};
   /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_off UNUSEDSIGNAL */  // the memory interface handles write errors and cancels
   wire unused_write_done = &{1'b0, mi_mw_done_err, mi_mw_done_cancelled};

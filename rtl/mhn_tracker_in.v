@@ -45,6 +45,7 @@ module mhn_tracker_in (
     input  wire [   `MHN_TRK_N*`MHN_TXN_W-1:0] data_target_txn_flat,
     input  wire [              `MHN_TRK_N-1:0] compack_expected_reg,
     input  wire [              `MHN_TRK_N-1:0] compack_received_reg,
+    input  wire [              `MHN_TRK_N-1:0] compack_timer_started_reg,
     input  wire [              `MHN_TRK_N-1:0] snoop_outstanding_reg,
     input  wire [              `MHN_TRK_N-1:0] write_data_expected_reg,
     input  wire [            `MHN_TRK_N*2-1:0] write_beats_flat,
@@ -220,14 +221,13 @@ module mhn_tracker_in (
   // TIMERS
   reg [1:0] timer_kind[0:N-1];
   reg [`MHN_TO_W-1:0] timer_limit;
-  wire [N-1:0] compack_last_wait = compack_expected_reg & ~(snoop_outstanding_reg | memory_read_queued_reg | poison_write_queued_reg | memory_read_outstanding_reg | data_send_queued_reg | data_send_outstanding_reg |
-      response_queued_reg | lookup_pending_reg | lookup_busy_reg);
+  wire [N-1:0] compack_wait_running = compack_expected_reg & compack_timer_started_reg;
   always @(*) begin : comb_4
     integer i4;
     for (i4 = 0; i4 < N; i4 = i4 + 1) begin
       if (write_data_expected_reg[i4] & ~response_queued_reg[i4] & ~atomic_slot_wanted_reg[i4]) begin
         timer_kind[i4] = TIMER_WDATA;
-      end else if (compack_last_wait[i4]) begin
+      end else if (compack_wait_running[i4]) begin
         timer_kind[i4] = pull_reg[i4] ? TIMER_PULL : TIMER_COMPACK;
       end else begin
         timer_kind[i4] = TIMER_NONE;

@@ -45,6 +45,7 @@ module mhn_tracker_wait (
     input  wire                               se_done_dirty,
     input  wire                               se_done_owner_lost,
     input  wire                               se_done_pull,
+    input  wire                               se_done_fwded,
     input  wire                               pull_lookup_fire,
     input  wire [             `MHN_TRK_N-1:0] pull_lookup_grant,
     // scheduler and input events
@@ -54,6 +55,13 @@ module mhn_tracker_wait (
     input  wire [             `MHN_TRK_N-1:0] line_clear_grant,
     input  wire                               compack_take,
     input  wire [             `MHN_TRK_W-1:0] compack_index,
+    input  wire                               db_ds_done_valid,
+    input  wire [             `MHN_TRK_W-1:0] db_ds_done_trk,
+    input  wire                               mi_mr_done_valid,
+    input  wire [             `MHN_TRK_W-1:0] mi_mr_done_trk,
+    input  wire [                        1:0] mi_mr_done_sent,
+    input  wire                               response_take,
+    input  wire [             `MHN_TRK_N-1:0] response_grant,
     input  wire                               write_data_take,
     input  wire [             `MHN_TRK_W-1:0] write_data_index,
     input  wire [                        1:0] write_data_beat_bit,
@@ -79,6 +87,7 @@ module mhn_tracker_wait (
     // wait state
     output reg  [             `MHN_TRK_N-1:0] compack_expected_reg,
     output reg  [             `MHN_TRK_N-1:0] compack_received_reg,
+    output reg  [             `MHN_TRK_N-1:0] compack_timer_started_reg,
     output reg  [             `MHN_TRK_N-1:0] snoop_outstanding_reg,
     output reg  [             `MHN_TRK_N-1:0] back_invalidation_queued_reg,
     output reg  [             `MHN_TRK_N-1:0] line_clear_queued_reg,
@@ -112,6 +121,7 @@ module mhn_tracker_wait (
   // STATE
   reg [N-1:0] compack_expected_next;
   reg [N-1:0] compack_received_next;
+  reg [N-1:0] compack_timer_started_next;
   reg [N-1:0] snoop_outstanding_next;
   reg [N-1:0] back_invalidation_queued_next;
   reg [N-1:0] line_clear_queued_next;
@@ -179,6 +189,7 @@ module mhn_tracker_wait (
     integer i;
     compack_expected_next           = compack_expected_reg;
     compack_received_next           = compack_received_reg;
+    compack_timer_started_next      = compack_timer_started_reg;
     snoop_outstanding_next          = snoop_outstanding_reg;
     back_invalidation_queued_next   = back_invalidation_queued_reg;
     line_clear_queued_next          = line_clear_queued_reg;
@@ -215,6 +226,7 @@ module mhn_tracker_wait (
           ((victim_alloc || sweep_alloc) && (spare_index == i[TW-1:0]))) begin
         compack_expected_next[i]           = 1'b0;
         compack_received_next[i]           = 1'b0;
+        compack_timer_started_next[i]      = 1'b0;
         snoop_outstanding_next[i]          = 1'b0;
         back_invalidation_queued_next[i]   = 1'b0;
         line_clear_queued_next[i]          = 1'b0;
@@ -314,6 +326,17 @@ module mhn_tracker_wait (
       end
       if (line_clear_fire && line_clear_grant[i]) begin
         line_clear_queued_next[i] = 1'b0;
+      end
+
+      // The CompAck wait starts when the last beat of the data sent to the
+      // data target has left, when the dataless grant has left, or when the
+      // owner's forwarded answer is in.
+      if (compack_expected_reg[i] &&
+          ((db_ds_done_valid && (db_ds_done_trk == i[TW-1:0])) ||
+           (mi_mr_done_valid && (mi_mr_done_trk == i[TW-1:0]) && (mi_mr_done_sent == 2'b11)) ||
+           (response_take && response_grant[i]) ||
+           (se_done_valid && se_done_fwded && (se_done_trk == i[TW-1:0])))) begin
+        compack_timer_started_next[i] = 1'b1;
       end
 
       // CompAck
@@ -416,6 +439,7 @@ module mhn_tracker_wait (
     if (!rst_n) begin
       compack_expected_reg           <= {N{1'b0}};
       compack_received_reg           <= {N{1'b0}};
+      compack_timer_started_reg      <= {N{1'b0}};
       snoop_outstanding_reg          <= {N{1'b0}};
       back_invalidation_queued_reg   <= {N{1'b0}};
       line_clear_queued_reg          <= {N{1'b0}};
@@ -443,6 +467,7 @@ module mhn_tracker_wait (
     end else begin
       compack_expected_reg           <= compack_expected_next;
       compack_received_reg           <= compack_received_next;
+      compack_timer_started_reg      <= compack_timer_started_next;
       snoop_outstanding_reg          <= snoop_outstanding_next;
       back_invalidation_queued_reg   <= back_invalidation_queued_next;
       line_clear_queued_reg          <= line_clear_queued_next;

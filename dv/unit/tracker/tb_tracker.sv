@@ -321,7 +321,9 @@ module tb_tracker;
   logic [`MHN_RSP_W-1:0] rsp_q[$];
   logic [`MHN_FLT_W-1:0] flt_q[$];
   int pcrd_heads = 0;
-  logic rsp_credit_return = 1'b0;
+    logic rsp_credit_return = 1'b0;
+  logic rsp_hold = 1'b0;  // keep returned RSP credits until released
+  int rsp_owed = 0;
   logic rsp_credit_init = 1'b0;
   assign m_rsp_lcrdv = rsp_credit_return | rsp_credit_init;
   int mr_lat = 2;  // cycles from AR to done
@@ -346,7 +348,17 @@ module tb_tracker;
       ds_q.push_back('{cyc, trk_ds_trk, trk_ds_beats, trk_ds_tgt, trk_ds_txn, trk_ds_resp,
                      trk_ds_resp_err, trk_ds_line});
     if (m_rsp_flitv) rsp_q.push_back(m_rsp_flit);
-    rsp_credit_return <= m_rsp_flitv;
+        if (rsp_hold) begin
+      if (m_rsp_flitv) rsp_owed++;
+      rsp_credit_return <= 1'b0;
+    end else if (m_rsp_flitv) begin
+      rsp_credit_return <= 1'b1;
+    end else if (rsp_owed > 0) begin
+      rsp_owed--;
+      rsp_credit_return <= 1'b1;
+    end else begin
+      rsp_credit_return <= 1'b0;
+    end
     if (trk_flt_valid) flt_q.push_back(trk_flt);
     if (trk_pcrd_head) pcrd_heads++;
     if (trk_at_alloc_valid)
@@ -498,6 +510,19 @@ module tb_tracker;
     @(negedge clk);
     se_done_valid    = 1'b0;
     se_done_pull_txn = 12'h000;
+  endtask
+
+    // RetryAcks from the ingress use up the RSP credits while they are held
+  task automatic hold_rsp_credits();
+    rsp_hold = 1'b1;
+    @(negedge clk);
+    ing_rsp_flit = '0;
+    ing_rsp_flit[`MHN_RSP_OPCODE] = `MHN_RSP_RETRY_ACK;
+    ing_rsp_flit[`MHN_RSP_TGT] = nid_of(9);
+    ing_rsp_flit[`MHN_RSP_SRC] = HOME;
+    ing_rsp_valid = 1'b1;
+    while (u_tracker.u_out.u_rsp_arb.credit_reg != '0) @(negedge clk);
+    ing_rsp_valid = 1'b0;
   endtask
 
   task automatic idle(input int n);
@@ -1844,6 +1869,31 @@ module tb_tracker;
           "pull timeout logged against the stashee");
     idle(10);
     check(entry_free(t0), "pulled write retired after both records");
+
+        // 39. The stashee's CompAck wait starts when the pulled line has left,
+    // even while R's Comp waits for an RSP credit
+    $display("test 39: pull timeout counted from the data send");
+    clear_qs();
+    req(`MHN_OP_WRITE_UNIQUE_FULL_STASH, line(39), 20, 12'h391, 0, 0, 4);
+    t0 = last_trk;
+    idle(8);
+    check(rsp_find(`MHN_RSP_DBID_RESP, 12'h391) >= 0, "DBIDResp");
+    wdata(t0, 20, `MHN_DAT_NON_COPY_BACK_WR_DATA, `MHN_ST_I, 0, 32'hffff_ffff);
+    wdata(t0, 20, `MHN_DAT_NON_COPY_BACK_WR_DATA, `MHN_ST_I, 1, 32'hffff_ffff);
+    hold_rsp_credits();
+    snoop_done(t0, 0, 0, 0, 1, 12'h3b9);
+    idle(12);
+    check(ds_q.size() == 1 && ds_q[0].tgt == nid_of(4) && ds_q[0].txn == 12'h3b9,
+          "whole line sent to the stashee");
+    idle(55);
+    check(rsp_find(`MHN_RSP_COMP, 12'h391) < 0, "R's Comp still waits for a credit");
+    k = flt_find(`MHN_FC_PULL_TIMEOUT);
+    check(k >= 0 && flt_q[k][`MHN_FLT_NID] == nid_of(4),
+          "pull timeout counted from the last beat sent");
+    rsp_hold = 1'b0;
+    idle(40);
+    check(rsp_find(`MHN_RSP_COMP, 12'h391) >= 0, "Comp after the credits return");
+    check(entry_free(t0), "pulled write retired");
 
     // 37. Random traffic on four lines with self-driving requester models
     $display("test 37: random traffic");
