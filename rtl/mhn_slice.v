@@ -123,6 +123,7 @@ module mhn_slice (
   wire                              ing_rsp_valid;
   wire [`MHN_RSP_W-1:0]             ing_rsp_flit;
   wire                              trk_ing_rsp_ready;
+  wire                              trk_ing_rsp_sent;
 
   // LOOKUP PIPELINE
   wire                              sf_init_done;
@@ -402,6 +403,7 @@ module mhn_slice (
       .ing_rsp_valid            (ing_rsp_valid),
       .ing_rsp_flit             (ing_rsp_flit),
       .trk_ing_rsp_ready        (trk_ing_rsp_ready),
+      .trk_ing_rsp_sent         (trk_ing_rsp_sent),
       .sf_init_done             (sf_init_done),
       .trk_lk_valid             (trk_lk_valid),
       .sf_lk_ready              (sf_lk_ready),

@@ -24,6 +24,7 @@ module mhn_tracker (
     input  wire                              ing_rsp_valid,
     input  wire [            `MHN_RSP_W-1:0] ing_rsp_flit,
     output wire                              trk_ing_rsp_ready,
+    output wire                              trk_ing_rsp_sent,
     // lookup pipeline
     input  wire                              sf_init_done,
     output wire                              trk_lk_valid,
@@ -1073,6 +1074,7 @@ module mhn_tracker (
       .ing_rsp_valid               (ing_rsp_valid),
       .ing_rsp_flit                (ing_rsp_flit),
       .trk_ing_rsp_ready           (trk_ing_rsp_ready),
+      .trk_ing_rsp_sent            (trk_ing_rsp_sent),
       .m_rsp_flitv                 (m_rsp_flitv),
       .m_rsp_flit                  (m_rsp_flit),
       .m_rsp_lcrdv                 (m_rsp_lcrdv),

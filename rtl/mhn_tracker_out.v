@@ -87,6 +87,7 @@ module mhn_tracker_out (
     input  wire                                ing_rsp_valid,
     input  wire [              `MHN_RSP_W-1:0] ing_rsp_flit,
     output wire                                trk_ing_rsp_ready,
+    output wire                                trk_ing_rsp_sent,
     output wire                                m_rsp_flitv,
     output wire [              `MHN_RSP_W-1:0] m_rsp_flit,
     input  wire                                m_rsp_lcrdv,
@@ -449,6 +450,7 @@ module mhn_tracker_out (
       .ing_valid  (ing_rsp_valid),
       .ing_flit   (ing_rsp_flit),
       .ing_ready  (trk_ing_rsp_ready),
+      .ing_sent   (trk_ing_rsp_sent),
       .m_rsp_flitv(m_rsp_flitv),
       .m_rsp_flit (m_rsp_flit),
       .m_rsp_lcrdv(m_rsp_lcrdv)

@@ -11,6 +11,7 @@ module mhn_tracker_rsp_arb (
     input  wire                  ing_valid,
     input  wire [`MHN_RSP_W-1:0] ing_flit,
     output wire                  ing_ready,
+    output wire                  ing_sent,
     output wire                  m_rsp_flitv,
     output wire [`MHN_RSP_W-1:0] m_rsp_flit,
     input  wire                  m_rsp_lcrdv
@@ -31,6 +32,8 @@ module mhn_tracker_rsp_arb (
   assign trk_ready = send & ~pick_ing;
 
   // OUTPUT REGISTER
+  // ingress_sent_reg marks the cycle an ingress flit is valid at m_rsp.
+  reg                  ingress_sent_reg;
   reg                  flitv_reg;
   reg [`MHN_RSP_W-1:0] flit_reg;
 
@@ -45,14 +48,16 @@ module mhn_tracker_rsp_arb (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      credit_reg    <= {`MHN_CRD_W{1'b0}};
-      ing_first_reg <= 1'b0;
-      flitv_reg     <= 1'b0;
-      flit_reg      <= {`MHN_RSP_W{1'b0}};
+      credit_reg       <= {`MHN_CRD_W{1'b0}};
+      ing_first_reg    <= 1'b0;
+      flitv_reg        <= 1'b0;
+      ingress_sent_reg <= 1'b0;
+      flit_reg         <= {`MHN_RSP_W{1'b0}};
     end else begin
-      credit_reg    <= credit_next;
-      ing_first_reg <= ing_first_next;
-      flitv_reg     <= send;
+      credit_reg       <= credit_next;
+      ing_first_reg    <= ing_first_next;
+      flitv_reg        <= send;
+      ingress_sent_reg <= ing_ready;
       if (send) begin
         flit_reg <= pick_ing ? ing_flit : trk_flit;
       end
@@ -60,6 +65,7 @@ module mhn_tracker_rsp_arb (
   end
 
   assign m_rsp_flitv = flitv_reg;
+  assign ing_sent    = ingress_sent_reg;
   assign m_rsp_flit  = flit_reg;
 
 endmodule

@@ -219,6 +219,8 @@ module mhn_tracker_rsp_arb_sva (
     input logic                  ing_valid,
     input logic                  ing_ready,
     input logic                  m_rsp_lcrdv,
+        input logic                  ing_sent,
+    input logic                  m_rsp_flitv,
     input logic [`MHN_CRD_W-1:0] credit_reg,
     input logic                  send
 );
@@ -237,6 +239,10 @@ module mhn_tracker_rsp_arb_sva (
   assert property (credit_reg <= `MHN_OUT_CRD_MAX);
   a_no_credit_overflow :
   assert property (credit_reg == `MHN_OUT_CRD_MAX && !send |-> !m_rsp_lcrdv);
+  a_ing_sent_on_port :
+  assert property (ing_sent |-> m_rsp_flitv);
+  a_ing_sent_follows_take :
+  assert property (ing_ready |=> ing_sent);
   a_ing_progress :
   assert property (ing_valid && credit_reg != '0 |-> ##[0:1] ing_ready);
 

@@ -35,7 +35,7 @@ module tb_tracker;
   logic [`MHN_TRK_W:0] trk_free_count;
   logic ing_rsp_valid = 1'b0;
   logic [`MHN_RSP_W-1:0] ing_rsp_flit = '0;
-  logic trk_ing_rsp_ready;
+  logic trk_ing_rsp_ready, trk_ing_rsp_sent;
   logic trk_lk_valid, sf_lk_ready;
   logic [`MHN_TRK_W-1:0] trk_lk_trk;
   logic [`MHN_LINE_W-1:0] trk_lk_addr;
@@ -408,6 +408,21 @@ module tb_tracker;
       mi_mw_done_valid <= 1'b1;
       mi_mw_done_trk   <= mw_pending.pop_front();
     end
+  end
+
+    // trk_ing_rsp_sent must mark exactly the cycles an ingress flit is on m_rsp
+  int ing_taken = 0;
+  int ing_sent_count = 0;
+  int ing_sent_bad = 0;
+  logic [`MHN_RSP_W-1:0] ing_taken_q[$];
+  always @(posedge clk) begin
+    if (trk_ing_rsp_ready) ing_taken_q.push_back(ing_rsp_flit);
+    if (trk_ing_rsp_sent) begin
+      ing_sent_count++;
+      if (!m_rsp_flitv || ing_taken_q.size() == 0 || m_rsp_flit != ing_taken_q[0]) ing_sent_bad++;
+      if (ing_taken_q.size() > 0) void'(ing_taken_q.pop_front());
+    end
+    if (trk_ing_rsp_ready) ing_taken++;
   end
 
   // STIMULUS HELPERS
@@ -1894,6 +1909,30 @@ module tb_tracker;
     idle(40);
     check(rsp_find(`MHN_RSP_COMP, 12'h391) >= 0, "Comp after the credits return");
     check(entry_free(t0), "pulled write retired");
+
+        // 40. An ingress PCrdGrant is reported in the cycle it is on m_rsp
+    $display("test 40: ingress RSP flit on the port");
+    clear_qs();
+    ing_sent_count = 0;
+    ing_taken = 0;
+    ing_sent_bad = 0;
+    @(negedge clk);
+    ing_rsp_flit = '0;
+    ing_rsp_flit[`MHN_RSP_OPCODE] = `MHN_RSP_PCRD_GRANT;
+    ing_rsp_flit[`MHN_RSP_TGT] = nid_of(11);
+    ing_rsp_flit[`MHN_RSP_SRC] = HOME;
+    ing_rsp_valid = 1'b1;
+    forever begin
+      @(posedge clk);
+      if (trk_ing_rsp_ready) break;
+    end
+    @(negedge clk);
+    ing_rsp_valid = 1'b0;
+    idle(4);
+    check(ing_taken == 1 && ing_sent_count == 1 && ing_sent_bad == 0,
+          "trk_ing_rsp_sent pulses once, with the PCrdGrant valid at m_rsp");
+    k = rsp_find(`MHN_RSP_PCRD_GRANT, 12'h000);
+    check(k >= 0 && rsp_q[k][`MHN_RSP_TGT] == nid_of(11), "PCrdGrant on the port");
 
     // 37. Random traffic on four lines with self-driving requester models
     $display("test 37: random traffic");
