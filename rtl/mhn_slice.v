@@ -451,6 +451,7 @@ module mhn_slice (
       .ing_rsp_valid            (ing_rsp_valid),
       .ing_rsp_flit             (ing_rsp_flit),
       .trk_ing_rsp_ready        (trk_ing_rsp_ready),
+      .trk_ing_rsp_sent         (trk_ing_rsp_sent),
       .sf_init_done             (sf_init_done),
       .trk_lk_valid             (trk_lk_valid),
       .sf_lk_ready              (sf_lk_ready),
