@@ -1696,6 +1696,13 @@ therefore always ends with the in-order merge of every posted write, while
 the number of AXI writes may be smaller than the number of posted lines.
 The reference model checks memory contents and never counts AXI writes.
 
+The merged write strobes every byte that any of the collapsed lines wrote.
+A chunk's poison bit is the one the in-order merge gives, with one
+exception. When the collapsed writes together rewrite every byte of a chunk
+but none of them does alone, the chunk takes the OR of their poison bits,
+and a poison bit memory held for that chunk is cleared, because none of its
+old bytes remain.
+
 Forwarding from posted lines
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

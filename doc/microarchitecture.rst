@@ -233,10 +233,28 @@ write of the line from that vector and needs no address compare of its own.
 It keeps the line addresses in a RAM written on post and read on grant, and
 a grant waits in a cycle with a post.
 A line with no valid byte makes no AXI write. One AXI write per line is in
-flight. A whole newer line cancels an older posted write to the same line
-that has not issued AW and owes no response (``mi_mw_done_cancelled``).
-``mi_mw_done_valid`` pulses on B, or on cancel. A write error is logged and
-the line is written again with every poison bit set.
+flight, and the writes of a line are granted in posting order.
+
+When a write is posted while the newest earlier write of its line still
+waits for its grant, owes no response and is no poisoned rewrite, the new
+write takes that write over (collapse). Nothing is read at the post. When
+the newer write is granted, the memory interface reads its line and then
+every line it took over, newest first, and merges them in its own
+registers:
+
+* a byte keeps the first valid value it meets, so newer bytes win and the
+  strobes cover every byte any of the lines wrote;
+* a chunk ORs the poison of every line that writes into it until one line
+  writes it whole, which is the memory rule applied in posting order;
+* a line posted with ``trk_mw_poison_all`` counts as written whole and
+  poisoned.
+
+Each line taken over is cancelled (``mi_mw_done_cancelled``) as soon as its
+second beat has been read, so its tracker entry is held until the newer
+write is granted. A run of partial writes to one line therefore makes one
+AXI write. ``mi_mw_done_valid`` pulses on B, or on cancel, one entry a
+cycle. A write error is logged and the line is written again with every
+poison bit set.
 
 Buffer read ports (``mi_brd_*``, ``at_brd_*``) accept in the cycle valid and
 ready are high and return data with ``*_rvalid`` one cycle later. The ALU

@@ -50,6 +50,8 @@ module mhn_mi_write (
   localparam integer TRK_W = `MHN_TRK_W;
   localparam integer ID_N = `MHN_AXI_ID_N;
   localparam integer ID_W = `MHN_AXI_ID_W;
+  localparam integer BE_W = `MHN_BE_W;
+  localparam integer CHUNK_N = `MHN_POISON_W;  // 64-bit chunks a beat
   localparam integer W_QUEUE_N = 4;  // W beats, two lines
   localparam integer W_QUEUE_W = 2;
   localparam integer W_BEAT_W = `MHN_DATA_W + `MHN_BE_W + `MHN_POISON_W + 1;
@@ -60,6 +62,7 @@ module mhn_mi_write (
   localparam [1:0] ST_WAIT = 2'd0;  // posted, not started
   localparam [1:0] ST_READ = 2'd1;  // reading the line for AW and W
   localparam [1:0] ST_AXI = 2'd2;  // AW issued, waiting for B
+  localparam [1:0] ST_MERGED = 2'd3;  // taken over by a newer write of the line
 
   function [1:0] map_bresp;
     input [1:0] resp;
@@ -84,6 +87,8 @@ module mhn_mi_write (
   reg     [TRK_N-1:0] newest_reg;  // newest write to its line
   reg     [TRK_N-1:0] rewrite_reg;  // poison rewrite after a write error
   reg     [      1:0] first_error_reg                                                [0:TRK_N-1];
+  reg     [TRK_N-1:0] merged_valid_reg;  // has taken over an older write of the line
+  reg     [TRK_W-1:0] merged_reg                                                     [0:TRK_N-1];
 
   // NEWEST WRITE OF THE POSTED LINE
   // The tracker compares the posted address with every entry, and a posted
@@ -97,6 +102,8 @@ module mhn_mi_write (
   integer             ig;
   integer             it;
   integer             iw;
+  integer             ib;
+  integer             ic;
   always @(*) begin
     newest_index = {TRK_W{1'b0}};
     for (i = 0; i < TRK_N; i = i + 1) begin
@@ -126,28 +133,31 @@ module mhn_mi_write (
   end
 
   // LINE READ STAGE
+  // A granted write reads its own line, then every older line it took over,
+  // newest first, and merges them into one AXI write.
   reg read_busy_reg;  // a granted write between grant and AW/W push
   reg [TRK_W-1:0] read_trk_reg;
   reg [ID_W-1:0] read_id_reg;
-  reg read_request_reg;
-  reg read_beat_reg;
+  reg walk_request_reg;
+  reg [TRK_W-1:0] walk_line_reg;
+  reg walk_beat_reg;
+  reg walk_more_valid_reg;  // an older line follows the one being read
+  reg [TRK_W-1:0] walk_more_reg;
   reg line_ready_reg;
   reg [`MHN_DATA_W-1:0] line_data_reg[0:1];
-  reg [`MHN_BE_W-1:0] line_be_reg[0:1];
-  reg [`MHN_POISON_W-1:0] line_poison_reg[0:1];
-
-  // COLLAPSE PROBE
-  // One newer whole line at a time may cancel an older write that has not started.
-  reg probe_valid_reg;
-  reg [TRK_W-1:0] probe_trk_reg;
-  reg probe_request_reg;
-  reg probe_beat_reg;
-  reg probe_whole_reg;
-  reg probe_check_reg;
+  reg [BE_W-1:0] line_be_reg[0:1];
+  reg [CHUNK_N-1:0] line_poison_reg[0:1];
+  reg [CHUNK_N-1:0] chunk_settled_reg[0:1];  // a newer line wrote the whole chunk
 
   // buffer read return tags
-  reg return_probe_reg;
+  reg [TRK_W-1:0] return_line_reg;
   reg return_beat_reg;
+  reg return_last_reg;  // second beat of the last line of the write
+  reg return_member_reg;  // a line taken over, cancelled once read
+
+  // cancel of a line taken over
+  reg cancel_pending_reg;
+  reg [TRK_W-1:0] cancel_trk_reg;
 
   // AW AND W QUEUES
   reg [ID_W-1:0] aw_queue_id_reg[0:1];
@@ -173,30 +183,22 @@ module mhn_mi_write (
 
   // DONE PORT
   // B completions take the done port first; a skipped write and a cancel wait for it.
-  // A poisoned line (posted so, or rewritten after an error) sets every strobe and WUSER bit.
-  wire write_poison_all = poison_all_reg[read_trk_reg] || rewrite_reg[read_trk_reg];
+  // A rewritten line sets every strobe and WUSER bit.
+  wire write_poison_all = rewrite_reg[read_trk_reg];
   wire skip_line = line_ready_reg && !write_poison_all &&
-      ((line_be_reg[0] | line_be_reg[1]) == {`MHN_BE_W{1'b0}});
-  wire skip_go = skip_line && !b_finish;
+      ((line_be_reg[0] | line_be_reg[1]) == {BE_W{1'b0}});
+  wire skip_go = skip_line && !b_finish && !cancel_pending_reg;
   wire push_go = line_ready_reg && !skip_line;
-
-  wire [TRK_W-1:0] probe_older = older_reg[probe_trk_reg];
-  wire probe_cancel_ok = probe_check_reg && probe_whole_reg && posted_reg[probe_trk_reg] &&
-      (write_state_reg[probe_trk_reg] == ST_WAIT) && older_valid_reg[probe_trk_reg] && posted_reg[probe_older] &&
-      (write_state_reg[probe_older] == ST_WAIT) && !owes_resp_reg[probe_older] && !rewrite_reg[probe_older];
-  wire cancel_go = probe_cancel_ok && !b_finish && !skip_go;
-  wire probe_end = probe_check_reg && (!probe_cancel_ok || cancel_go);
+  wire cancel_go = cancel_pending_reg && !b_finish;
 
   wire remove_valid = b_finish || skip_go || cancel_go;
-  wire [TRK_W-1:0] remove_trk = b_finish ? b_trk : (skip_go ? read_trk_reg : probe_older);
+  wire [TRK_W-1:0] remove_trk = b_finish ? b_trk : (skip_go ? read_trk_reg : cancel_trk_reg);
 
   // GRANT
-  // The predecessor under a collapse check is held back so the check sees it unstarted.
   reg [TRK_N-1:0] eligible;
   always @(*) begin
     for (ig = 0; ig < TRK_N; ig = ig + 1) begin
-      eligible[ig] = posted_reg[ig] && (write_state_reg[ig] == ST_WAIT) && !older_valid_reg[ig] &&
-          !(probe_check_reg && (probe_older == ig[TRK_W-1:0]));
+      eligible[ig] = posted_reg[ig] && (write_state_reg[ig] == ST_WAIT) && !older_valid_reg[ig];
     end
   end
 
@@ -218,8 +220,11 @@ module mhn_mi_write (
       .grant_index(grant_index)
   );
 
+  // A post takes the address RAM, and a cancel still waiting for the done
+  // port holds the next write back so that cancels never queue.
   wire queue_room = (aw_queue_count_reg <= 2'd1) && (w_queue_count_reg <= 3'd2);
-  assign grant_go = grant_any && !read_busy_reg && id_avail && queue_room && !trk_mw_valid;
+  assign grant_go = grant_any && !read_busy_reg && id_avail && queue_room && !trk_mw_valid &&
+      !cancel_pending_reg;
 
   // LINE ADDRESSES
   // Written on post and read on grant, so a grant waits in a cycle with a post.
@@ -256,40 +261,49 @@ module mhn_mi_write (
   end
 
   // BUFFER READS
-  // A refused probe read keeps the port until it is taken, so a write read
-  // arriving meanwhile cannot change the request under the buffer.
-  reg  probe_hold_reg;
-  wire buffer_read_line = read_request_reg && !probe_hold_reg;
-  wire buffer_read_probe = probe_request_reg && (probe_hold_reg || !read_request_reg);
-  assign mi_brd_valid = buffer_read_line || buffer_read_probe;
-  assign mi_brd_line  = buffer_read_line ? read_trk_reg : probe_trk_reg;
-  assign mi_brd_beat  = buffer_read_line ? read_beat_reg : probe_beat_reg;
+  // The last beat of a line waits while a cancel waits, so the next line
+  // taken over cannot finish before the done port has sent the last one. A
+  // cancel is only ever set before that beat is first offered, so no offered
+  // read is withdrawn.
+  assign mi_brd_valid = walk_request_reg && !(walk_beat_reg && cancel_pending_reg);
+  assign mi_brd_line  = walk_line_reg;
+  assign mi_brd_beat  = walk_beat_reg;
   wire buffer_read_fire = mi_brd_valid && db_brd_ready;
 
-  // POST
-  wire post_older_removed = newest_hit && remove_valid && (remove_trk == newest_index);
-  wire post_older_valid = newest_hit && (post_older_removed ? older_valid_reg[newest_index] : 1'b1);
-  wire [TRK_W-1:0] post_older = post_older_removed ? older_reg[newest_index] : newest_index;
-  wire post_probe = trk_mw_valid && newest_hit && !post_older_removed &&
-      (write_state_reg[newest_index] == ST_WAIT) && !owes_resp_reg[newest_index] && !rewrite_reg[newest_index] &&
-      !probe_valid_reg;
+  wire walk_next_valid = merged_valid_reg[walk_more_reg];
+  wire [TRK_W-1:0] walk_next = merged_reg[walk_more_reg];
+
+  // POST AND COLLAPSE
+  // A new post takes over the newest write of its line while that write waits
+  // for its grant, owes no response and is no rewrite. No grant happens in a
+  // post cycle, so the write taken over cannot start in the same cycle, and
+  // a waiting write is never removed in the cycle it is taken over.
+  wire post_merge = trk_mw_valid && newest_hit && (write_state_reg[newest_index] == ST_WAIT) &&
+      !owes_resp_reg[newest_index] && !rewrite_reg[newest_index];
+  wire link_valid = post_merge ? older_valid_reg[newest_index] : newest_hit;
+  wire [TRK_W-1:0] link = post_merge ? older_reg[newest_index] : newest_index;
+  wire link_removed = link_valid && remove_valid && (remove_trk == link);
 
   // TABLE UPDATE
   wire removed_older_valid = older_valid_reg[remove_trk];
   wire [TRK_W-1:0] removed_older = older_reg[remove_trk];
+  wire post_older_valid = link_removed ? removed_older_valid : link_valid;
+  wire [TRK_W-1:0] post_older = link_removed ? removed_older : link;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      posted_reg      <= {TRK_N{1'b0}};
-      newest_reg      <= {TRK_N{1'b0}};
-      older_valid_reg <= {TRK_N{1'b0}};
-      rewrite_reg     <= {TRK_N{1'b0}};
-      poison_all_reg  <= {TRK_N{1'b0}};
-      owes_resp_reg   <= {TRK_N{1'b0}};
+      posted_reg       <= {TRK_N{1'b0}};
+      newest_reg       <= {TRK_N{1'b0}};
+      older_valid_reg  <= {TRK_N{1'b0}};
+      rewrite_reg      <= {TRK_N{1'b0}};
+      poison_all_reg   <= {TRK_N{1'b0}};
+      owes_resp_reg    <= {TRK_N{1'b0}};
+      merged_valid_reg <= {TRK_N{1'b0}};
       for (it = 0; it < TRK_N; it = it + 1) begin
         write_state_reg[it] <= ST_WAIT;
-        older_reg[it] <= {TRK_W{1'b0}};
+        older_reg[it]       <= {TRK_W{1'b0}};
         first_error_reg[it] <= `MHN_ERR_OK;
+        merged_reg[it]      <= {TRK_W{1'b0}};
       end
     end else begin
       for (it = 0; it < TRK_N; it = it + 1) begin
@@ -299,108 +313,154 @@ module mhn_mi_write (
           older_reg[it]       <= removed_older;
         end
         if (remove_valid && (remove_trk == it[TRK_W-1:0])) begin
-          posted_reg[it] <= 1'b0;
-          newest_reg[it] <= 1'b0;
+          posted_reg[it]       <= 1'b0;
+          newest_reg[it]       <= 1'b0;
+          merged_valid_reg[it] <= 1'b0;
         end
-        if (trk_mw_valid && newest_hit && (newest_index == it[TRK_W-1:0])) begin
+        if (trk_mw_valid && newest_match[it]) begin
           newest_reg[it] <= 1'b0;
+          if (post_merge) begin
+            write_state_reg[it] <= ST_MERGED;
+          end
         end
         if (grant_go && grant_onehot[it]) begin
           write_state_reg[it] <= ST_READ;
+        end
+        if ((push_go || skip_go) && (read_trk_reg == it[TRK_W-1:0])) begin
+          merged_valid_reg[it] <= 1'b0;
         end
         if (push_go && (read_trk_reg == it[TRK_W-1:0])) begin
           write_state_reg[it] <= ST_AXI;
         end
         if (b_rewrite && (b_trk == it[TRK_W-1:0])) begin
-          write_state_reg[it]    <= ST_WAIT;
-          rewrite_reg[it] <= 1'b1;
-          first_error_reg[it]  <= b_resp_error;
+          write_state_reg[it] <= ST_WAIT;
+          rewrite_reg[it]     <= 1'b1;
+          first_error_reg[it] <= b_resp_error;
         end
         if (trk_mw_valid && (trk_mw_trk == it[TRK_W-1:0])) begin
-          posted_reg[it]      <= 1'b1;
-          write_state_reg[it] <= ST_WAIT;
-          poison_all_reg[it]  <= trk_mw_poison_all;
-          owes_resp_reg[it]   <= trk_mw_owes_resp;
-          older_valid_reg[it] <= post_older_valid;
-          older_reg[it]       <= post_older;
-          newest_reg[it]      <= 1'b1;
-          rewrite_reg[it]     <= 1'b0;
-          first_error_reg[it] <= `MHN_ERR_OK;
+          posted_reg[it]       <= 1'b1;
+          write_state_reg[it]  <= ST_WAIT;
+          poison_all_reg[it]   <= trk_mw_poison_all;
+          owes_resp_reg[it]    <= trk_mw_owes_resp;
+          older_valid_reg[it]  <= post_older_valid;
+          older_reg[it]        <= post_older;
+          newest_reg[it]       <= 1'b1;
+          rewrite_reg[it]      <= 1'b0;
+          first_error_reg[it]  <= `MHN_ERR_OK;
+          merged_valid_reg[it] <= post_merge;
+          merged_reg[it]       <= newest_index;
         end
       end
     end
   end
 
-  // READ STAGE AND PROBE CONTROL
+  // READ STAGE CONTROL
+  wire return_fire = db_brd_rvalid;
+  wire return_poison_all = poison_all_reg[return_line_reg];
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      read_busy_reg     <= 1'b0;
-      read_trk_reg      <= {TRK_W{1'b0}};
-      read_id_reg       <= {ID_W{1'b0}};
-      read_request_reg  <= 1'b0;
-      read_beat_reg     <= 1'b0;
-      line_ready_reg    <= 1'b0;
-      probe_valid_reg   <= 1'b0;
-      probe_trk_reg     <= {TRK_W{1'b0}};
-      probe_request_reg <= 1'b0;
-      probe_beat_reg    <= 1'b0;
-      probe_whole_reg   <= 1'b0;
-      probe_check_reg   <= 1'b0;
-      return_probe_reg  <= 1'b0;
-      return_beat_reg   <= 1'b0;
-      probe_hold_reg    <= 1'b0;
+      read_busy_reg       <= 1'b0;
+      read_trk_reg        <= {TRK_W{1'b0}};
+      read_id_reg         <= {ID_W{1'b0}};
+      walk_request_reg    <= 1'b0;
+      walk_line_reg       <= {TRK_W{1'b0}};
+      walk_beat_reg       <= 1'b0;
+      walk_more_valid_reg <= 1'b0;
+      walk_more_reg       <= {TRK_W{1'b0}};
+      line_ready_reg      <= 1'b0;
+      return_line_reg     <= {TRK_W{1'b0}};
+      return_beat_reg     <= 1'b0;
+      return_last_reg     <= 1'b0;
+      return_member_reg   <= 1'b0;
+      cancel_pending_reg  <= 1'b0;
+      cancel_trk_reg      <= {TRK_W{1'b0}};
     end else begin
-      return_probe_reg <= buffer_read_probe;
-      probe_hold_reg   <= buffer_read_probe && !db_brd_ready;
-      return_beat_reg  <= mi_brd_beat;
+      if (buffer_read_fire) begin
+        return_line_reg   <= walk_line_reg;
+        return_beat_reg   <= walk_beat_reg;
+        return_last_reg   <= walk_beat_reg && !walk_more_valid_reg;
+        return_member_reg <= walk_beat_reg && (walk_line_reg != read_trk_reg);
+      end
 
       if (grant_go) begin
-        read_busy_reg <= 1'b1;
-        read_trk_reg <= grant_index;
-        read_id_reg <= id_pick;
-        read_request_reg <= 1'b1;
-        read_beat_reg <= 1'b0;
-      end else if (buffer_read_fire && buffer_read_line) begin
-        read_beat_reg <= 1'b1;
-        read_request_reg <= !read_beat_reg;
+        read_busy_reg       <= 1'b1;
+        read_trk_reg        <= grant_index;
+        read_id_reg         <= id_pick;
+        walk_request_reg    <= 1'b1;
+        walk_line_reg       <= grant_index;
+        walk_beat_reg       <= 1'b0;
+        walk_more_valid_reg <= merged_valid_reg[grant_index];
+        walk_more_reg       <= merged_reg[grant_index];
+      end else if (buffer_read_fire) begin
+        if (!walk_beat_reg) begin
+          walk_beat_reg <= 1'b1;
+        end else if (walk_more_valid_reg) begin
+          walk_line_reg       <= walk_more_reg;
+          walk_beat_reg       <= 1'b0;
+          walk_more_valid_reg <= walk_next_valid;
+          walk_more_reg       <= walk_next;
+        end else begin
+          walk_request_reg <= 1'b0;
+        end
       end
-      if (db_brd_rvalid && !return_probe_reg && return_beat_reg) begin
+
+      if (return_fire && return_member_reg) begin
+        cancel_pending_reg <= 1'b1;
+        cancel_trk_reg     <= return_line_reg;
+      end else if (cancel_go) begin
+        cancel_pending_reg <= 1'b0;
+      end
+
+      if (return_fire && return_last_reg) begin
         line_ready_reg <= 1'b1;
       end else if (skip_go || push_go) begin
         line_ready_reg <= 1'b0;
         read_busy_reg  <= 1'b0;
       end
+    end
+  end
 
-      if (post_probe) begin
-        probe_valid_reg <= 1'b1;
-        probe_trk_reg <= trk_mw_trk;
-        probe_request_reg <= 1'b1;
-        probe_beat_reg <= 1'b0;
-        probe_whole_reg <= 1'b1;
-      end else begin
-        if (buffer_read_fire && buffer_read_probe) begin
-          probe_beat_reg <= 1'b1;
-          probe_request_reg <= !probe_beat_reg;
-        end
-        if (db_brd_rvalid && return_probe_reg) begin
-          probe_whole_reg <= probe_whole_reg && (db_brd_be == {`MHN_BE_W{1'b1}});
-          if (return_beat_reg) begin
-            probe_check_reg <= 1'b1;
-          end
-        end
-        if (probe_end) begin
-          probe_check_reg <= 1'b0;
-          probe_valid_reg <= 1'b0;
-        end
-      end
+  // LINE MERGE
+  // Lines arrive newest first. A byte keeps the first valid value it gets. A
+  // chunk ORs the poison of every line that writes into it until a line
+  // writes it whole, which is the memory rule applied in posting order.
+  reg [BE_W-1:0] return_be;
+  reg [CHUNK_N-1:0] return_poison;
+  reg [`MHN_DATA_W-1:0] merge_data;
+  reg [CHUNK_N-1:0] merge_poison;
+  reg [CHUNK_N-1:0] merge_settled;
+  wire [BE_W-1:0] have_be = line_be_reg[return_beat_reg];
+  wire [CHUNK_N-1:0] have_poison = line_poison_reg[return_beat_reg];
+  wire [CHUNK_N-1:0] have_settled = chunk_settled_reg[return_beat_reg];
+  wire [`MHN_DATA_W-1:0] have_data = line_data_reg[return_beat_reg];
+
+  always @(*) begin
+    return_be     = return_poison_all ? {BE_W{1'b1}} : db_brd_be;
+    return_poison = return_poison_all ? {CHUNK_N{1'b1}} : db_brd_poison;
+    for (ib = 0; ib < BE_W; ib = ib + 1) begin
+      merge_data[ib*8+:8] = have_be[ib] ? have_data[ib*8+:8] : db_brd_data[ib*8+:8];
+    end
+    for (ic = 0; ic < CHUNK_N; ic = ic + 1) begin
+      merge_poison[ic] = have_poison[ic] ||
+          (!have_settled[ic] && |return_be[ic*8+:8] && return_poison[ic]);
+      merge_settled[ic] = have_settled[ic] || &return_be[ic*8+:8];
     end
   end
 
   always @(posedge clk) begin
-    if (db_brd_rvalid && !return_probe_reg) begin
-      line_data_reg[return_beat_reg]   <= db_brd_data;
-      line_be_reg[return_beat_reg]     <= db_brd_be;
-      line_poison_reg[return_beat_reg] <= db_brd_poison;
+    if (grant_go) begin
+      line_be_reg[0]       <= {BE_W{1'b0}};
+      line_be_reg[1]       <= {BE_W{1'b0}};
+      line_poison_reg[0]   <= {CHUNK_N{1'b0}};
+      line_poison_reg[1]   <= {CHUNK_N{1'b0}};
+      chunk_settled_reg[0] <= {CHUNK_N{1'b0}};
+      chunk_settled_reg[1] <= {CHUNK_N{1'b0}};
+    end else if (return_fire) begin
+      line_data_reg[return_beat_reg]     <= merge_data;
+      line_be_reg[return_beat_reg]       <= have_be | return_be;
+      line_poison_reg[return_beat_reg]   <= merge_poison;
+      chunk_settled_reg[return_beat_reg] <= merge_settled;
     end
   end
 
@@ -451,10 +511,10 @@ module mhn_mi_write (
   end
 
   // AW AND W QUEUE UPDATE
-  wire [`MHN_BE_W-1:0] wstrb0 = write_poison_all ? {`MHN_BE_W{1'b1}} : line_be_reg[0];
-  wire [`MHN_BE_W-1:0] wstrb1 = write_poison_all ? {`MHN_BE_W{1'b1}} : line_be_reg[1];
-  wire [`MHN_POISON_W-1:0] wuser0 = write_poison_all ? {`MHN_POISON_W{1'b1}} : line_poison_reg[0];
-  wire [`MHN_POISON_W-1:0] wuser1 = write_poison_all ? {`MHN_POISON_W{1'b1}} : line_poison_reg[1];
+  wire [BE_W-1:0] wstrb0 = write_poison_all ? {BE_W{1'b1}} : line_be_reg[0];
+  wire [BE_W-1:0] wstrb1 = write_poison_all ? {BE_W{1'b1}} : line_be_reg[1];
+  wire [CHUNK_N-1:0] wuser0 = write_poison_all ? {CHUNK_N{1'b1}} : line_poison_reg[0];
+  wire [CHUNK_N-1:0] wuser1 = write_poison_all ? {CHUNK_N{1'b1}} : line_poison_reg[1];
   wire aw_fire = m_axi_awvalid && m_axi_awready;
   wire w_fire = m_axi_wvalid && m_axi_wready;
   wire [W_BEAT_W-1:0] w_queue_head = w_queue_reg[w_queue_read_ptr_reg];
@@ -533,8 +593,8 @@ module mhn_mi_write (
       done_err_reg    <= `MHN_ERR_OK;
       done_cancel_reg <= 1'b0;
     end else begin
-      done_valid_reg <= remove_valid;
-      done_trk_reg <= remove_trk;
+      done_valid_reg  <= remove_valid;
+      done_trk_reg    <= remove_trk;
       done_err_reg    <= b_finish ? b_done_error : `MHN_ERR_OK;
       done_cancel_reg <= cancel_go && !b_finish && !skip_go;
     end

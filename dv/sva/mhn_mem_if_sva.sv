@@ -248,6 +248,7 @@ endmodule
 module mhn_mi_write_sva (
     input logic                     clk,
     input logic                     rst_n,
+    input logic                     trk_mw_valid,
     input logic                     m_axi_bvalid,
     input logic                     m_axi_bready,
     input logic [`MHN_AXI_ID_W-1:0] m_axi_bid,
@@ -259,14 +260,18 @@ module mhn_mi_write_sva (
     input logic [              1:0] aw_queue_count_reg,
     input logic                     skip_go,
     input logic                     cancel_go,
+    input logic                     cancel_pending_reg,
+    input logic [   `MHN_TRK_W-1:0] cancel_trk_reg,
     input logic                     b_finish,
+    input logic                     post_merge,
     input logic                     mi_brd_valid,
     input logic                     db_brd_ready,
     input logic                     db_brd_rvalid,
+    input logic                     return_member_reg,
     input logic [   `MHN_TRK_N-1:0] posted_reg,
     input logic [   `MHN_TRK_N-1:0] newest_reg,
-    input logic [   `MHN_TRK_W-1:0] probe_older,
-    input logic [   `MHN_TRK_W-1:0] probe_trk_reg
+    input logic [   `MHN_TRK_N-1:0] newest_match,
+    input logic [   `MHN_TRK_W-1:0] read_trk_reg
 );
 
   a_b_known_id :
@@ -292,11 +297,32 @@ module mhn_mi_write_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       mi_brd_valid && !db_brd_ready |=> mi_brd_valid);
 
-  a_cancel_other :
-  assert property (@(posedge clk) disable iff (!rst_n) cancel_go |-> probe_older != probe_trk_reg);
-
   a_tail_valid :
   assert property (@(posedge clk) disable iff (!rst_n) (newest_reg & ~posted_reg) == '0);
+
+  // COLLAPSE
+  a_one_newest_per_line :
+  assert property (@(posedge clk) disable iff (!rst_n) trk_mw_valid |-> $onehot0(newest_match));
+
+  a_no_grant_on_post :
+  assert property (@(posedge clk) disable iff (!rst_n) trk_mw_valid |-> !grant_go);
+
+  a_cancel_not_lost :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      db_brd_rvalid && return_member_reg |-> !cancel_pending_reg || cancel_go);
+
+  a_cancel_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cancel_pending_reg && !cancel_go |=> cancel_pending_reg && $stable(
+      cancel_trk_reg
+  ));
+
+  a_cancel_other :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cancel_pending_reg |-> cancel_trk_reg != read_trk_reg && posted_reg[cancel_trk_reg]);
+
+  c_merge :
+  cover property (@(posedge clk) disable iff (!rst_n) post_merge);
 
 endmodule
 

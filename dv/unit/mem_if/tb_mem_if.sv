@@ -954,16 +954,15 @@ module tb_mem_if;
     tick(2);
     mw(22, line, 0, 0);
     tick(20);
-    check(mw_done_q.size() == 1 && mw_done_q[0].trk == 21 && mw_done_q[0].cancelled,
-          "older unissued write cancelled by a whole line");
-    mw_done_q.delete();
+    check(mw_done_q.size() == 0, "the write taken over waits for the newer write to issue");
     check(aw_count[line] == 1, "only one write to the line in flight");
     b_block = 0;
     tick(30);
     check(
-        mw_done_q.size() == 2 && mw_done_q[0].trk == 20 && mw_done_q[1].trk == 22 &&
-          !mw_done_q[1].cancelled,
-        "writes complete in order");
+        mw_done_q.size() == 3 && mw_done_q[0].trk == 20 && !mw_done_q[0].cancelled &&
+          mw_done_q[1].trk == 21 && mw_done_q[1].cancelled && mw_done_q[2].trk == 22 &&
+          !mw_done_q[2].cancelled,
+        "older unissued write cancelled, writes complete in order");
     mw_done_q.delete();
     check(aw_count[line] == 2 && mem_line(line) == {c1, c0}, "newest line in memory");
     // a write that owes a response is never cancelled
@@ -992,6 +991,83 @@ module tb_mem_if;
         "three writes in post order");
     check(aw_count[line+1] == 3, "three AXI writes");
     mw_done_q.delete();
+  endtask
+
+  // Posts partial writes of one line with AW held, after two whole writes of
+  // other lines that fill the AW queue. Returns the expected merged line.
+  task automatic post_partials(input int trk0, input longint line, input int n,
+                               input bit owes_first, inout logic [511:0] exp_d,
+                               inout logic [7:0] exp_p, output logic [63:0] exp_s);
+    exp_s = '0;
+    for (int t = 0; t < 2; t++) begin
+      alloc(trk0 + t);
+      take_mode[trk0+t] = TAKE_TRK;
+      dat_in(trk0 + t, 0, rand256(), '1, 0, `MHN_DAT_COPY_BACK_WR_DATA);
+      dat_in(trk0 + t, 1, rand256(), '1, 0, `MHN_DAT_COPY_BACK_WR_DATA);
+    end
+    for (int k = 0; k < n; k++) begin
+      alloc(trk0 + 2 + k);
+      take_mode[trk0+2+k] = TAKE_TRK;
+      for (int b = 0; b < 2; b++) begin
+        logic [255:0] d = rand256();
+        logic [ 31:0] be = rand_partial_be();
+        logic [  3:0] pz = 4'($urandom);
+        dat_in(trk0 + 2 + k, b, d, be, pz, `MHN_DAT_NON_COPY_BACK_WR_DATA);
+        exp_d[256*b+:256] = merge_bytes(d, exp_d[256*b+:256], be);
+        exp_p[4*b+:4] = merge_poison(pz, exp_p[4*b+:4], be);
+        exp_s[32*b+:32] = exp_s[32*b+:32] | be;
+      end
+    end
+    tick(3);
+    bp_pct = 100;
+    mw(trk0, line + 1, 0, 0);
+    mw(trk0 + 1, line + 2, 0, 0);
+    tick(20);
+    for (int k = 0; k < n; k++) mw(trk0 + 2 + k, line, 0, owes_first && k == 0);
+    tick(20);
+    check(mw_done_q.size() == 0, "partial writes wait while AW is held");
+  endtask
+
+  // Three partial writes of one line with AW held make one AXI write with
+  // the merged strobes, data and poison. An older write that owes a response
+  // is never taken over.
+  task automatic t_collapse_partial();
+    logic [511:0] exp_d;
+    logic [7:0] exp_p;
+    logic [63:0] exp_s;
+    longint line = 42'hD200;
+    exp_d = mem_line(line);
+    exp_p = mem_pz(line);
+    post_partials(110, line, 3, 0, exp_d, exp_p, exp_s);
+    bp_pct = 0;
+    wait_mw(5);
+    check(aw_count[line] == 1, "three partial writes make one AXI write");
+    check({last_wstrb[1], last_wstrb[0]} == exp_s, "merged write strobes every written byte");
+    check(mem_line(line) == exp_d, "merged write data");
+    check(mem_pz(line) == exp_p, "merged write poison");
+    foreach (mw_done_q[i]) begin
+      int t = mw_done_q[i].trk;
+      check(mw_done_q[i].err == 0, "merged writes done without error");
+      check(mw_done_q[i].cancelled == (t == 112 || t == 113), $sformatf(
+            "write %0d cancelled only when taken over", t));
+    end
+    mw_done_q.delete();
+    // the oldest write owes a response: the two newer ones merge, the oldest stays
+    line  = 42'hD210;
+    exp_d = mem_line(line);
+    exp_p = mem_pz(line);
+    post_partials(115, line, 3, 1, exp_d, exp_p, exp_s);
+    bp_pct = 0;
+    wait_mw(5);
+    check(aw_count[line] == 2, "a write owing a response is not taken over");
+    check(mem_line(line) == exp_d && mem_pz(line) == exp_p, "owed write then merged write");
+    foreach (mw_done_q[i]) begin
+      int t = mw_done_q[i].trk;
+      check(mw_done_q[i].cancelled == (t == 118), $sformatf(
+            "write %0d cancelled only when taken over", t));
+    end
+    mw_done_q.delete();
+    tick(4);
   endtask
 
   task automatic t_unexpected();
@@ -1479,14 +1555,43 @@ module tb_mem_if;
     b_lat_max = 4;
   endtask
 
+  // Chunk poison after the writes from index j on, applied to memory poison m
+  // with the memory rule.
+  function automatic bit chunk_poison_from(input bit m, ref logic [7:0] be_list[$],
+                                           ref bit pz_list[$], input int j);
+    bit p = m;
+    for (int k = j; k < be_list.size(); k++) begin
+      if (&be_list[k]) p = pz_list[k];
+      else if (|be_list[k]) p = p | pz_list[k];
+    end
+    return p;
+  endfunction
+
+  // A chunk's poison after collapse: the in-order memory rule, or, when the
+  // writes from some point on cover the chunk together, the same rule from a
+  // clean chunk, since collapsed writes that rewrite every byte of a chunk
+  // drop the bit memory held for it.
+  function automatic bit chunk_poison_ok(input bit actual, input bit m, ref logic [7:0] be_list[$],
+                                         ref bit pz_list[$]);
+    logic [7:0] covered = '0;
+    if (actual == chunk_poison_from(m, be_list, pz_list, 0)) return 1;
+    for (int j = be_list.size() - 1; j >= 0; j--) begin
+      covered = covered | be_list[j];
+      if (&covered && actual == chunk_poison_from(0, be_list, pz_list, j)) return 1;
+    end
+    return 0;
+  endfunction
+
   // Posted writes to a few lines in random order: memory ends with their in-order merge.
   task automatic t_write_stress();
     localparam int N = 24;
     logic [511:0] exp_d[longint];
-    logic [  7:0] exp_p[longint];
+    logic [7:0] chunk_be[32][$];
+    bit chunk_pz[32][$];
+    logic [7:0] start_p[4];
     for (int l = 0; l < 4; l++) begin
       exp_d[42'hF000+l] = mem_line(42'hF000 + l);
-      exp_p[42'hF000+l] = mem_pz(42'hF000 + l);
+      start_p[l] = mem_pz(42'hF000 + l);
     end
     for (int k = 0; k < N; k++) begin
       int t = 96 + k;
@@ -1501,7 +1606,10 @@ module tb_mem_if;
         if (be != 0) begin
           dat_in(t, b, d, be, pz, `MHN_DAT_NON_COPY_BACK_WR_DATA);
           exp_d[line][256*b+:256] = merge_bytes(d, exp_d[line][256*b+:256], be);
-          exp_p[line][4*b+:4] = merge_poison(pz, exp_p[line][4*b+:4], be);
+          for (int c = 0; c < 4; c++) begin
+            chunk_be[8*(line-42'hF000)+4*b+c].push_back(be[8*c+:8]);
+            chunk_pz[8*(line-42'hF000)+4*b+c].push_back(pz[c]);
+          end
         end
       end
       tick($urandom_range(3));
@@ -1511,7 +1619,10 @@ module tb_mem_if;
     mw_done_q.delete();
     for (int l = 0; l < 4; l++) begin
       check(mem_line(42'hF000 + l) == exp_d[42'hF000+l], $sformatf("stress line %0d data", l));
-      check(mem_pz(42'hF000 + l) == exp_p[42'hF000+l], $sformatf("stress line %0d poison", l));
+      for (int c = 0; c < 8; c++)
+      check(chunk_poison_ok(
+            mem_pz(42'hF000 + l) [c], start_p[l][c], chunk_be[8*l+c], chunk_pz[8*l+c]), $sformatf(
+            "stress line %0d chunk %0d poison", l, c));
     end
     tick(4);
     flt_q.delete();
@@ -1534,6 +1645,7 @@ module tb_mem_if;
     t_errors();
     t_poison();
     t_collapse();
+    t_collapse_partial();
     t_unexpected();
     t_stream();
     t_fill_one_bank(2);
