@@ -254,7 +254,10 @@ second beat has been read, so its tracker entry is held until the newer
 write is granted. A run of partial writes to one line therefore makes one
 AXI write. ``mi_mw_done_valid`` pulses on B, or on cancel, one entry a
 cycle. A write error is logged and the line is written again with every
-poison bit set.
+poison bit set. ``mi_mw_rewrite`` flags every entry from the cycle after its
+failing B until the B of its rewrite, and the tracker forwards no read from
+a flagged line. Such a read waits for the rewrite's B and then reads the
+poisoned line from memory.
 
 Buffer read ports (``mi_brd_*``, ``at_brd_*``) accept in the cycle valid and
 ready are high and return data with ``*_rvalid`` one cycle later. The ALU

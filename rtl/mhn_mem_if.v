@@ -29,6 +29,7 @@ module mhn_mem_if (
     output wire [   `MHN_TRK_W-1:0] mi_mw_done_trk,
     output wire [              1:0] mi_mw_done_err,
     output wire                     mi_mw_done_cancelled,
+    output wire [   `MHN_TRK_N-1:0] mi_mw_rewrite,
     // cut-through
     output wire                     mi_ct_valid,
     output wire [   `MHN_DAT_W-1:0] mi_ct_flit,
@@ -179,6 +180,7 @@ module mhn_mem_if (
       .mi_mw_done_trk      (mi_mw_done_trk),
       .mi_mw_done_err      (mi_mw_done_err),
       .mi_mw_done_cancelled(mi_mw_done_cancelled),
+      .mi_mw_rewrite       (mi_mw_rewrite),
       .mi_brd_valid        (mi_brd_valid),
       .db_brd_ready        (db_brd_ready),
       .mi_brd_line         (mi_brd_line),

@@ -16,6 +16,7 @@ module mhn_mi_write (
     output wire [   `MHN_TRK_W-1:0] mi_mw_done_trk,
     output wire [              1:0] mi_mw_done_err,
     output wire                     mi_mw_done_cancelled,
+    output wire [   `MHN_TRK_N-1:0] mi_mw_rewrite,
     // buffer read port
     output wire                     mi_brd_valid,
     input  wire                     db_brd_ready,
@@ -612,6 +613,7 @@ module mhn_mi_write (
   assign mi_mw_done_trk       = done_trk_reg;
   assign mi_mw_done_err       = done_err_reg;
   assign mi_mw_done_cancelled = done_cancel_reg;
+  assign mi_mw_rewrite        = posted_reg & rewrite_reg;
   assign wr_flt_valid         = (id_fault_reg != {ID_N{1'b0}});
   assign wr_flt               = fault_record;
 

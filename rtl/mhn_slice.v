@@ -237,6 +237,7 @@ module mhn_slice (
   wire [`MHN_TRK_W-1:0]             mi_mw_done_trk;
   wire [1:0]                        mi_mw_done_err;
   wire                              mi_mw_done_cancelled;
+  wire [`MHN_TRK_N-1:0]             mi_mw_rewrite;
   wire                              mi_ct_valid;
   wire [`MHN_DAT_W-1:0]             mi_ct_flit;
   wire                              db_ct_ready;
@@ -505,6 +506,7 @@ module mhn_slice (
       .mi_mw_done_trk           (mi_mw_done_trk),
       .mi_mw_done_err           (mi_mw_done_err),
       .mi_mw_done_cancelled     (mi_mw_done_cancelled),
+      .mi_mw_rewrite            (mi_mw_rewrite),
       .at_slot_avail            (at_slot_avail),
       .trk_at_alloc_valid       (trk_at_alloc_valid),
       .trk_at_alloc_trk         (trk_at_alloc_trk),
@@ -881,6 +883,7 @@ module mhn_slice (
       .mi_mw_done_trk      (mi_mw_done_trk),
       .mi_mw_done_err      (mi_mw_done_err),
       .mi_mw_done_cancelled(mi_mw_done_cancelled),
+      .mi_mw_rewrite       (mi_mw_rewrite),
       .mi_ct_valid         (mi_ct_valid),
       .mi_ct_flit          (mi_ct_flit),
       .db_ct_ready         (db_ct_ready),

@@ -130,6 +130,7 @@ module mhn_tracker (
     input  wire [            `MHN_TRK_W-1:0] mi_mw_done_trk,
     input  wire [                       1:0] mi_mw_done_err,
     input  wire                              mi_mw_done_cancelled,
+    input  wire [            `MHN_TRK_N-1:0] mi_mw_rewrite,
     // atomics
     input  wire                              at_slot_avail,
     output wire                              trk_at_alloc_valid,
@@ -998,6 +999,7 @@ module mhn_tracker (
       .wr_settled          (wr_settled),
       .mi_mw_done_valid    (mi_mw_done_valid),
       .mi_mw_done_trk      (mi_mw_done_trk),
+      .mi_mw_rewrite       (mi_mw_rewrite),
       .newest_reg          (newest_reg),
       .whole               (whole),
       .nofwd_reg           (nofwd_reg),

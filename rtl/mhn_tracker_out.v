@@ -100,6 +100,7 @@ module mhn_tracker_out (
     input  wire [              `MHN_TRK_N-1:0] wr_settled,
     input  wire                                mi_mw_done_valid,
     input  wire [              `MHN_TRK_W-1:0] mi_mw_done_trk,
+    input  wire [              `MHN_TRK_N-1:0] mi_mw_rewrite,
     // forwarding from posted lines
     input  wire [              `MHN_TRK_N-1:0] newest_reg,
     input  wire [              `MHN_TRK_N-1:0] whole,
@@ -323,10 +324,11 @@ module mhn_tracker_out (
 
   // FORWARDING FROM A POSTED LINE
   // A read blocked only by issued writes takes the newest of them when it is
-  // whole, instead of waiting for the B. A poisoned post is never a source,
-  // because its buffer line carries no poison bits. A source whose B arrives
+  // whole, instead of waiting for the B. A poisoned post, or a line waiting
+  // for its poisoned rewrite, is never a source, because its buffer line
+  // carries no poison bits. A source whose B arrives
   // in this cycle is retiring, so the read waits and then goes to memory.
-  wire [N-1:0] fwd_src = valid_reg & mwo_reg & newest_reg & whole & ~mwpz_reg;
+  wire [N-1:0] fwd_src = valid_reg & mwo_reg & newest_reg & whole & ~mwpz_reg & ~mi_mw_rewrite;
   wire [N-1:0] wr_prep = valid_reg & (mwp_reg | pzq_reg | (mro_reg & mrpz_reg));
   wire [N-1:0] chk_src_vec = cam_chk & fwd_src;
   always @(*) begin : comb_3

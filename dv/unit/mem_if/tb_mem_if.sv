@@ -47,6 +47,7 @@ module tb_mem_if;
   logic [   `MHN_TRK_W-1:0] mi_mw_done_trk;
   logic [              1:0] mi_mw_done_err;
   logic                     mi_mw_done_cancelled;
+  logic [   `MHN_TRK_N-1:0] mi_mw_rewrite;
   logic                     mi_ct_valid;
   logic [   `MHN_DAT_W-1:0] mi_ct_flit;
   logic                     db_ct_ready;
@@ -144,6 +145,7 @@ module tb_mem_if;
       .mi_mw_done_trk(mi_mw_done_trk),
       .mi_mw_done_err(mi_mw_done_err),
       .mi_mw_done_cancelled(mi_mw_done_cancelled),
+      .mi_mw_rewrite(mi_mw_rewrite),
       .mi_ct_valid(mi_ct_valid),
       .mi_ct_flit(mi_ct_flit),
       .db_ct_ready(db_ct_ready),
@@ -458,6 +460,7 @@ module tb_mem_if;
 
   // B driver: any due response, in order or shuffled
   int b_pick;
+  longint b_now_line;
   always @(negedge clk) begin
     bvalid = 0;
     b_pick = -1;
@@ -468,6 +471,7 @@ module tb_mem_if;
       if (cand.size() != 0) b_pick = b_shuffle ? cand[$urandom_range(cand.size()-1)] : cand[0];
     end
     if (b_pick >= 0) begin
+      b_now_line = b_q[b_pick].line;
       if ($test$plusargs("trace"))
         $display("[%0d] B id %0d line %0h", cycle, b_q[b_pick].id, b_q[b_pick].line);
       bvalid = 1;
@@ -1513,6 +1517,55 @@ module tb_mem_if;
     flt_q.delete();
   endtask
 
+  // From the cycle after an error B until the B of the poisoned rewrite, the
+  // entry is flagged so the tracker forwards no read from its line.
+  int watch_trk = -1;
+  longint watch_line;
+  bit watch_window = 0;
+  int watch_cycles = 0;
+  int watch_wrong = 0;
+  always @(posedge clk) begin
+    if (rst_n && watch_trk >= 0) begin
+      if (mi_mw_rewrite[watch_trk] != watch_window) watch_wrong++;
+      if (watch_window) watch_cycles++;
+      if (bvalid && bready && b_now_line == watch_line) begin
+        if (bresp != 2'b00 && !watch_window) watch_window = 1;
+        else if (watch_window) watch_window = 0;
+      end
+    end
+  end
+
+  task automatic t_rewrite_window();
+    logic [255:0] d0 = rand256();
+    longint line = 42'hD300;
+    alloc(120);
+    take_mode[120] = TAKE_TRK;
+    dat_in(120, 0, d0, '1, 0, `MHN_DAT_COPY_BACK_WR_DATA);
+    dat_in(120, 1, d0, '1, 0, `MHN_DAT_COPY_BACK_WR_DATA);
+    tick(3);
+    wr_fails[line] = 1;
+    b_lat_min = 6;
+    b_lat_max = 6;
+    watch_line = line;
+    watch_trk = 120;
+    watch_cycles = 0;
+    watch_wrong = 0;
+    mw(120, line, 0, 0);
+    wait_mw(1);
+    tick(2);
+    watch_trk = -1;
+    check(watch_wrong == 0, $sformatf(
+          "rewrite flag exactly from error B to rewrite B (%0d wrong)", watch_wrong));
+    check(watch_cycles >= 8, $sformatf("rewrite window seen (%0d cycles)", watch_cycles));
+    check(mw_done_q[0].trk == 120 && mw_done_q[0].err == `MHN_ERR_DERR, "rewrite done with DERR");
+    check(mi_mw_rewrite == '0, "no rewrite flag left");
+    mw_done_q.delete();
+    b_lat_min = 4;
+    b_lat_max = 4;
+    tick(6);
+    flt_q.delete();
+  endtask
+
   // Many read and write errors at once: BREADY stays high and every fault is logged.
   task automatic t_error_burst();
     localparam int N = 20;
@@ -1653,6 +1706,7 @@ module tb_mem_if;
     t_atomic_ports();
     t_poisoned_strobes();
     t_rewrite_not_cancelled();
+    t_rewrite_window();
     t_error_burst();
     t_write_stress();
     // AXI BACKPRESSURE

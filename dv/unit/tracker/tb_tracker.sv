@@ -117,6 +117,8 @@ module tb_tracker;
   logic [`MHN_TRK_W-1:0] mi_mw_done_trk = '0;
   logic [1:0] mi_mw_done_err = '0;
   logic mi_mw_done_cancelled = 1'b0;
+  logic [`MHN_TRK_N-1:0] trk_mw_match;
+  logic [`MHN_TRK_N-1:0] mi_mw_rewrite = '0;
   logic trk_at_alloc_valid, trk_at_exec_valid;
   logic [`MHN_TRK_W-1:0] trk_at_alloc_trk, trk_at_exec_trk;
   logic [`MHN_REQ_OP_W-1:0] trk_at_opcode;
