@@ -231,7 +231,9 @@ every entry, in the cycle of the post. A posted entry stays in the CAM until
 its ``mi_mw_done_valid``, so the memory interface finds the newest posted
 write of the line from that vector and needs no address compare of its own.
 It keeps the line addresses in a RAM written on post and read on grant, and
-a grant waits in a cycle with a post.
+a grant waits in a cycle with a post. This saves 128 compares of 42 bits and
+5,376 address flops against a table of its own.
+
 A line with no valid byte makes no AXI write. One AXI write per line is in
 flight, and the writes of a line are granted in posting order.
 
@@ -258,6 +260,14 @@ poison bit set. ``mi_mw_rewrite`` flags every entry from the cycle after its
 failing B until the B of its rewrite, and the tracker forwards no read from
 a flagged line. Such a read waits for the rewrite's B and then reads the
 poisoned line from memory.
+
+The memory interface frees a read ID at its last R beat and a write ID at
+its B, whatever the response, so logging never holds an ID. Its fault port
+sends one record a cycle. A read error and a write error can show in one
+cycle, so each of its three classes (AXI_RD_ERR, AXI_WR_ERR, AXI_WR_LOST)
+keeps its first waiting record and a count. A fault of a class that is
+already waiting adds to the count and is sent later as a copy of that
+record, so the error unit still counts every fault.
 
 Buffer read ports (``mi_brd_*``, ``at_brd_*``) accept in the cycle valid and
 ready are high and return data with ``*_rvalid`` one cycle later. The ALU

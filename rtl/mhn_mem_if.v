@@ -87,7 +87,7 @@ module mhn_mem_if (
     input  wire [`MHN_AXI_ID_W-1:0] m_axi_rid,
     input  wire [  `MHN_DATA_W-1:0] m_axi_rdata,
     input  wire [              1:0] m_axi_rresp,
-    /* verilator lint_off UNUSEDSIGNAL */  // the beat count per ID ends a burst, so RLAST is only checked
+    /* verilator lint_off UNUSEDSIGNAL */  // the beat count ends a burst, RLAST is only checked
     input  wire                     m_axi_rlast,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [`MHN_POISON_W-1:0] m_axi_ruser,
@@ -124,8 +124,7 @@ module mhn_mem_if (
   wire [`MHN_FLT_W-1:0] rd_flt;
   wire                  wr_flt_valid;
   wire [`MHN_FLT_W-1:0] wr_flt;
-  wire                  rd_flt_take;
-  wire                  wr_flt_take;
+
 
   // READ PATH
   mhn_mi_read u_read (
@@ -162,8 +161,7 @@ module mhn_mem_if (
       .m_axi_rresp     (m_axi_rresp),
       .m_axi_ruser     (m_axi_ruser),
       .rd_flt_valid    (rd_flt_valid),
-      .rd_flt          (rd_flt),
-      .rd_flt_take     (rd_flt_take)
+      .rd_flt          (rd_flt)
   );
 
   // WRITE PATH
@@ -204,38 +202,94 @@ module mhn_mem_if (
       .m_axi_bid           (m_axi_bid),
       .m_axi_bresp         (m_axi_bresp),
       .wr_flt_valid        (wr_flt_valid),
-      .wr_flt              (wr_flt),
-      .wr_flt_take         (wr_flt_take)
+      .wr_flt              (wr_flt)
   );
 
   // FAULT OUTPUT
-  // Pending faults wait in the ID tables of both paths; read and write take turns.
-  reg                  flt_turn_reg;  // write side first when both wait
-  reg                  flt_valid_reg;
-  reg [`MHN_FLT_W-1:0] flt_reg;
+  // A read fault and a write fault can show in one cycle and the port takes
+  // one record a cycle, so each class keeps its first waiting record and a
+  // count. A later fault of a waiting class only adds to the count and leaves
+  // as a copy of that record, the way a merged log record keeps its first
+  // fault's fields. No record holds an AXI ID. The backlog stays below about
+  // 70, because write responses need two W beats each and read faults come
+  // once a burst, so the count never wraps.
+  localparam integer CLASS_N = 3;  // AXI_RD_ERR, AXI_WR_ERR, AXI_WR_LOST
+  localparam integer CLASS_W = 2;
+  localparam integer COUNT_W = 8;
 
-  assign rd_flt_take = rd_flt_valid && !(wr_flt_valid && flt_turn_reg);
-  assign wr_flt_take = wr_flt_valid && !rd_flt_take;
+  wire wr_flt_lost = (wr_flt[`MHN_FLT_CLASS] == `MHN_FC_AXI_WR_LOST);
+  wire [CLASS_N-1:0] fault_arrive = {
+    wr_flt_valid && wr_flt_lost, wr_flt_valid && !wr_flt_lost, rd_flt_valid
+  };
+  wire [`MHN_FLT_W-1:0] arrive_record[0:CLASS_N-1];
+  reg [COUNT_W-1:0] fault_count_reg[0:CLASS_N-1];
+  reg [`MHN_FLT_W-1:0] fault_record_reg[0:CLASS_N-1];
+  reg [CLASS_N-1:0] fault_waiting;
+  wire fault_any;
+  wire [CLASS_N-1:0] fault_send;
+  wire [CLASS_W-1:0] fault_send_class;
+  integer c;
+
+  assign arrive_record[0] = rd_flt;
+  assign arrive_record[1] = wr_flt;
+  assign arrive_record[2] = wr_flt;
+
+  always @(*) begin
+    for (c = 0; c < CLASS_N; c = c + 1) begin
+      fault_waiting[c] = (fault_count_reg[c] != {COUNT_W{1'b0}});
+    end
+  end
+
+  mhn_rr_arbiter #(
+      .N(CLASS_N),
+      .W(CLASS_W)
+  ) u_fault_arbiter (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (fault_waiting),
+      .take       (fault_any),
+      .grant_valid(fault_any),
+      .grant      (fault_send),
+      .grant_index(fault_send_class)
+  );
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      flt_turn_reg  <= 1'b0;
-      flt_valid_reg <= 1'b0;
+      for (c = 0; c < CLASS_N; c = c + 1) begin
+        fault_count_reg[c] <= {COUNT_W{1'b0}};
+      end
     end else begin
-      flt_valid_reg <= rd_flt_take || wr_flt_take;
-      if (rd_flt_take) begin
-        flt_turn_reg <= 1'b1;
-      end else if (wr_flt_take) begin
-        flt_turn_reg <= 1'b0;
+      for (c = 0; c < CLASS_N; c = c + 1) begin
+        fault_count_reg[c] <= fault_count_reg[c] + {{(COUNT_W - 1) {1'b0}}, fault_arrive[c]} -
+            {{(COUNT_W - 1) {1'b0}}, fault_send[c]};
       end
     end
   end
 
+  // A new fault takes the slot's fields when the slot is empty after this cycle's send.
   always @(posedge clk) begin
-    if (rd_flt_take) begin
-      flt_reg <= rd_flt;
-    end else if (wr_flt_take) begin
-      flt_reg <= wr_flt;
+    for (c = 0; c < CLASS_N; c = c + 1) begin
+      if (fault_arrive[c] && (!fault_waiting[c] ||
+          (fault_send[c] && (fault_count_reg[c] == {{(COUNT_W - 1) {1'b0}}, 1'b1})))) begin
+        fault_record_reg[c] <= arrive_record[c];
+      end
+    end
+  end
+
+  reg                  flt_valid_reg;
+  reg [`MHN_FLT_W-1:0] flt_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      flt_valid_reg <= 1'b0;
+    end else begin
+      flt_valid_reg <= fault_any;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (fault_any) begin
+      flt_reg <= fault_record_reg[fault_send_class];
     end
   end
 

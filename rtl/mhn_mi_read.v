@@ -40,8 +40,7 @@ module mhn_mi_read (
     input  wire [`MHN_POISON_W-1:0] m_axi_ruser,
     // read error faults
     output wire                     rd_flt_valid,
-    output wire [   `MHN_FLT_W-1:0] rd_flt,
-    input  wire                     rd_flt_take
+    output wire [   `MHN_FLT_W-1:0] rd_flt
 );
 
   localparam integer ID_N = `MHN_AXI_ID_N;
@@ -204,16 +203,15 @@ module mhn_mi_read (
   assign m_axi_araddr  = {ar_line_reg, 6'b000000};
 
   // ID TABLE
-  reg [READ_QUEUE_W-1:0] id_trk_reg                                                [0:ID_N-1];
-  reg                    id_ct_reg                                                 [0:ID_N-1];
-  reg [  `MHN_NID_W-1:0] id_tgt_reg                                                [0:ID_N-1];
-  reg [  `MHN_TXN_W-1:0] id_txn_reg                                                [0:ID_N-1];
-  reg [   `MHN_ST_W-1:0] id_resp_reg                                               [0:ID_N-1];
-  reg [ `MHN_LINE_W-1:0] id_line_reg                                               [0:ID_N-1];
+  reg [READ_QUEUE_W-1:0] id_trk_reg  [0:ID_N-1];
+  reg                    id_ct_reg   [0:ID_N-1];
+  reg [  `MHN_NID_W-1:0] id_tgt_reg  [0:ID_N-1];
+  reg [  `MHN_TXN_W-1:0] id_txn_reg  [0:ID_N-1];
+  reg [   `MHN_ST_W-1:0] id_resp_reg [0:ID_N-1];
+  reg [ `MHN_LINE_W-1:0] id_line_reg [0:ID_N-1];
   reg [        ID_N-1:0] id_beat_reg;
   reg [        ID_N-1:0] id_sent_reg;
-  reg [             1:0] id_err_reg                                                [0:ID_N-1];
-  reg [        ID_N-1:0] id_fault_reg;  // burst ended with an error not yet logged
+  reg [             1:0] id_err_reg  [0:ID_N-1];
 
   always @(posedge clk) begin
     if (ar_load) begin
@@ -256,7 +254,7 @@ module mhn_mi_read (
   assign m_axi_rready = rready_reg;
 
   // A beat for an ID not in use is dropped; the bound checker flags it.
-  wire                    r_live = r_valid_reg && id_busy_reg[r_id_reg] && !id_fault_reg[r_id_reg];
+  wire                    r_live = r_valid_reg && id_busy_reg[r_id_reg];
   wire [READ_QUEUE_W-1:0] r_trk = id_trk_reg[r_id_reg];
   wire                    r_beat = id_beat_reg[r_id_reg];
   wire [             1:0] r_error = map_rresp(r_resp_reg);
@@ -291,27 +289,15 @@ module mhn_mi_read (
   assign mi_fill_data   = r_data_reg;
   assign mi_fill_poison = r_user_reg;
 
-  // FAULT PICK
-  // A burst with an error keeps its ID, and so its record, until the fault is taken.
-  reg [ID_W-1:0] fault_pick;
-  integer ip;
-  always @(*) begin
-    fault_pick = {ID_W{1'b0}};
-    for (ip = ID_N - 1; ip >= 0; ip = ip - 1) begin
-      if (id_fault_reg[ip]) begin
-        fault_pick = ip[ID_W-1:0];
-      end
-    end
-  end
+  // The ID is free at its last beat; the fault leaves as a record of its own.
   wire r_fault = r_done && (r_error_line != `MHN_ERR_OK);
 
   // ID STATE
   always @(posedge clk) begin
     if (!rst_n) begin
-      id_busy_reg  <= {ID_N{1'b0}};
-      id_beat_reg  <= {ID_N{1'b0}};
-      id_sent_reg  <= {ID_N{1'b0}};
-      id_fault_reg <= {ID_N{1'b0}};
+      id_busy_reg <= {ID_N{1'b0}};
+      id_beat_reg <= {ID_N{1'b0}};
+      id_sent_reg <= {ID_N{1'b0}};
     end else begin
       for (ii = 0; ii < ID_N; ii = ii + 1) begin
         if (ar_load && (id_pick == ii[ID_W-1:0])) begin
@@ -322,12 +308,8 @@ module mhn_mi_read (
           id_beat_reg[ii] <= 1'b1;
           id_sent_reg[ii] <= r_sent;
           if (r_beat) begin
-            id_busy_reg[ii]  <= r_fault;
-            id_fault_reg[ii] <= r_fault;
+            id_busy_reg[ii] <= 1'b0;
           end
-        end else if (rd_flt_take && (fault_pick == ii[ID_W-1:0])) begin
-          id_busy_reg[ii]  <= 1'b0;
-          id_fault_reg[ii] <= 1'b0;
         end
       end
     end
@@ -344,13 +326,17 @@ module mhn_mi_read (
   reg [READ_QUEUE_W-1:0] done_trk_reg;
   reg [             1:0] done_err_reg;
   reg [             1:0] done_sent_reg;
+  reg                    fault_valid_reg;
+  reg [  `MHN_FLT_W-1:0] fault_record_reg;
   reg [  `MHN_FLT_W-1:0] fault_record;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      done_valid_reg <= 1'b0;
+      done_valid_reg  <= 1'b0;
+      fault_valid_reg <= 1'b0;
     end else begin
-      done_valid_reg <= r_done;
+      done_valid_reg  <= r_done;
+      fault_valid_reg <= r_fault;
     end
   end
 
@@ -360,15 +346,18 @@ module mhn_mi_read (
       done_err_reg  <= r_error_line;
       done_sent_reg <= {r_sent, id_sent_reg[r_id_reg]};
     end
+    if (r_fault) begin
+      fault_record_reg <= fault_record;
+    end
   end
 
   always @(*) begin
     fault_record                 = {`MHN_FLT_W{1'b0}};
     fault_record[`MHN_FLT_CLASS] = `MHN_FC_AXI_RD_ERR;
-    fault_record[`MHN_FLT_NID]   = id_tgt_reg[fault_pick];
-    fault_record[`MHN_FLT_TXN]   = id_txn_reg[fault_pick];
-    fault_record[`MHN_FLT_ADDR]  = {id_line_reg[fault_pick], 6'b000000};
-    fault_record[`MHN_FLT_TRK]   = id_trk_reg[fault_pick];
+    fault_record[`MHN_FLT_NID]   = id_tgt_reg[r_id_reg];
+    fault_record[`MHN_FLT_TXN]   = id_txn_reg[r_id_reg];
+    fault_record[`MHN_FLT_ADDR]  = {id_line_reg[r_id_reg], 6'b000000};
+    fault_record[`MHN_FLT_TRK]   = r_trk;
     fault_record[`MHN_FLT_TRKV]  = 1'b1;
   end
 
@@ -376,7 +365,7 @@ module mhn_mi_read (
   assign mi_mr_done_trk   = done_trk_reg;
   assign mi_mr_done_err   = done_err_reg;
   assign mi_mr_done_sent  = done_sent_reg;
-  assign rd_flt_valid     = (id_fault_reg != {ID_N{1'b0}});
-  assign rd_flt           = fault_record;
+  assign rd_flt_valid     = fault_valid_reg;
+  assign rd_flt           = fault_record_reg;
 
 endmodule

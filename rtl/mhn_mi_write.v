@@ -43,8 +43,7 @@ module mhn_mi_write (
     input  wire [              1:0] m_axi_bresp,
     // write error faults
     output wire                     wr_flt_valid,
-    output wire [   `MHN_FLT_W-1:0] wr_flt,
-    input  wire                     wr_flt_take
+    output wire [   `MHN_FLT_W-1:0] wr_flt
 );
 
   localparam integer TRK_N = `MHN_TRK_N;
@@ -116,10 +115,9 @@ module mhn_mi_write (
 
   // WRITE ID POOL
   reg [       ID_N-1:0] id_busy_reg;
-  reg [      TRK_W-1:0] id_trk_reg                                         [0:ID_N-1];
-  reg [`MHN_LINE_W-1:0] id_line_reg                                        [0:ID_N-1];
-  reg [       ID_N-1:0] id_fault_reg;  // error B not yet logged
-  reg [       ID_N-1:0] id_lost_reg;  // that B was on the poisoned rewrite
+  reg [      TRK_W-1:0] id_trk_reg  [0:ID_N-1];
+  reg [`MHN_LINE_W-1:0] id_line_reg [0:ID_N-1];
+
   reg [       ID_W-1:0] id_pick;
   reg                   id_avail;
   always @(*) begin
@@ -176,7 +174,7 @@ module mhn_mi_write (
   reg bready_reg;
   wire b_fire = m_axi_bvalid && m_axi_bready;
   wire [TRK_W-1:0] b_trk = id_trk_reg[m_axi_bid];
-  wire b_live = b_fire && id_busy_reg[m_axi_bid] && !id_fault_reg[m_axi_bid];
+  wire b_live = b_fire && id_busy_reg[m_axi_bid];
   wire [1:0] b_resp_error = map_bresp(m_axi_bresp);
   wire b_error = b_live && (b_resp_error != `MHN_ERR_OK);
   wire b_rewrite = b_error && !rewrite_reg[b_trk];
@@ -309,7 +307,8 @@ module mhn_mi_write (
     end else begin
       for (it = 0; it < TRK_N; it = it + 1) begin
         // successors of a removed entry inherit its predecessor
-        if (remove_valid && posted_reg[it] && older_valid_reg[it] && (older_reg[it] == remove_trk)) begin
+        if (remove_valid && posted_reg[it] && older_valid_reg[it] &&
+            (older_reg[it] == remove_trk)) begin
           older_valid_reg[it] <= removed_older_valid;
           older_reg[it]       <= removed_older;
         end
@@ -465,38 +464,18 @@ module mhn_mi_write (
     end
   end
 
-  // FAULT PICK
-  // An error B keeps its write ID, and so its record, until the fault is taken.
-  reg [ID_W-1:0] fault_pick;
-  integer ip;
-  always @(*) begin
-    fault_pick = {ID_W{1'b0}};
-    for (ip = ID_N - 1; ip >= 0; ip = ip - 1) begin
-      if (id_fault_reg[ip]) begin
-        fault_pick = ip[ID_W-1:0];
-      end
-    end
-  end
-
   // WRITE ID STATE
   always @(posedge clk) begin
     if (!rst_n) begin
-      id_busy_reg  <= {ID_N{1'b0}};
-      id_fault_reg <= {ID_N{1'b0}};
-      id_lost_reg  <= {ID_N{1'b0}};
+      id_busy_reg <= {ID_N{1'b0}};
     end else begin
       for (iw = 0; iw < ID_N; iw = iw + 1) begin
         if (grant_go && (id_pick == iw[ID_W-1:0])) begin
           id_busy_reg[iw] <= 1'b1;
         end else if (b_live && (m_axi_bid == iw[ID_W-1:0])) begin
-          id_busy_reg[iw]  <= b_error;
-          id_fault_reg[iw] <= b_error;
-          id_lost_reg[iw]  <= !b_rewrite;
+          id_busy_reg[iw] <= 1'b0;
         end else if (skip_go && (read_id_reg == iw[ID_W-1:0])) begin
           id_busy_reg[iw] <= 1'b0;
-        end else if (wr_flt_take && (fault_pick == iw[ID_W-1:0])) begin
-          id_busy_reg[iw]  <= 1'b0;
-          id_fault_reg[iw] <= 1'b0;
         end
       end
     end
@@ -582,31 +561,43 @@ module mhn_mi_write (
   reg [TRK_W-1:0] done_trk_reg;
   reg [1:0] done_err_reg;
   reg done_cancel_reg;
+  reg fault_valid_reg;
+  reg [`MHN_FLT_W-1:0] fault_record_reg;
   reg [`MHN_FLT_W-1:0] fault_record;
 
   // A finished rewrite reports the error of the first attempt, since that data was lost.
-  wire [           1:0] b_done_error = rewrite_reg[b_trk] ? (b_error ? b_resp_error : first_error_reg[b_trk]) : b_resp_error;
+  wire [1:0] rewrite_error = b_error ? b_resp_error : first_error_reg[b_trk];
+  wire [1:0] b_done_error = rewrite_reg[b_trk] ? rewrite_error : b_resp_error;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       done_valid_reg  <= 1'b0;
+      fault_valid_reg <= 1'b0;
       done_trk_reg    <= {TRK_W{1'b0}};
       done_err_reg    <= `MHN_ERR_OK;
       done_cancel_reg <= 1'b0;
     end else begin
       done_valid_reg  <= remove_valid;
+      fault_valid_reg <= b_error;
       done_trk_reg    <= remove_trk;
       done_err_reg    <= b_finish ? b_done_error : `MHN_ERR_OK;
       done_cancel_reg <= cancel_go && !b_finish && !skip_go;
     end
   end
 
+  // The ID is free at its B; the fault leaves as a record of its own.
   always @(*) begin
-    fault_record = {`MHN_FLT_W{1'b0}};
-    fault_record[`MHN_FLT_CLASS] = id_lost_reg[fault_pick] ? `MHN_FC_AXI_WR_LOST : `MHN_FC_AXI_WR_ERR;
-    fault_record[`MHN_FLT_ADDR] = {id_line_reg[fault_pick], 6'b000000};
-    fault_record[`MHN_FLT_TRK] = id_trk_reg[fault_pick];
-    fault_record[`MHN_FLT_TRKV] = 1'b1;
+    fault_record                 = {`MHN_FLT_W{1'b0}};
+    fault_record[`MHN_FLT_CLASS] = b_rewrite ? `MHN_FC_AXI_WR_ERR : `MHN_FC_AXI_WR_LOST;
+    fault_record[`MHN_FLT_ADDR]  = {id_line_reg[m_axi_bid], 6'b000000};
+    fault_record[`MHN_FLT_TRK]   = b_trk;
+    fault_record[`MHN_FLT_TRKV]  = 1'b1;
+  end
+
+  always @(posedge clk) begin
+    if (b_error) begin
+      fault_record_reg <= fault_record;
+    end
   end
 
   assign mi_mw_done_valid     = done_valid_reg;
@@ -614,7 +605,7 @@ module mhn_mi_write (
   assign mi_mw_done_err       = done_err_reg;
   assign mi_mw_done_cancelled = done_cancel_reg;
   assign mi_mw_rewrite        = posted_reg & rewrite_reg;
-  assign wr_flt_valid         = (id_fault_reg != {ID_N{1'b0}});
-  assign wr_flt               = fault_record;
+  assign wr_flt_valid         = fault_valid_reg;
+  assign wr_flt               = fault_record_reg;
 
 endmodule

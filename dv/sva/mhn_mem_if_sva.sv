@@ -50,10 +50,11 @@ module mhn_mem_if_sva (
     input logic                     m_axi_rlast,
     input logic                     mi_flt_valid,
     // internal state
-    input logic                     rd_flt_valid,
-    input logic                     wr_flt_valid,
-    input logic                     rd_flt_take,
-    input logic                     wr_flt_take
+    input logic [              2:0] fault_arrive,
+    input logic [              2:0] fault_waiting,
+    input logic [              2:0] fault_send,
+    input logic                     fault_any,
+    input logic [              7:0] fault_count_reg [0:2]
 );
 
   // AXI HANDSHAKE STABILITY
@@ -180,20 +181,20 @@ module mhn_mem_if_sva (
   assert property (@(posedge clk) disable iff (!rst_n) mi_ct_valid |-> mi_fill_valid);
 
   // FAULT OUTPUT
-  a_fault_one_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) !(rd_flt_take && wr_flt_take));
+  a_fault_sent :
+  assert property (@(posedge clk) disable iff (!rst_n) fault_waiting != 0 |-> fault_any);
 
-  a_fault_taken :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (rd_flt_valid || wr_flt_valid) |-> (rd_flt_take || wr_flt_take));
+  a_fault_one_sent :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(fault_send));
 
   a_fault_out :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (rd_flt_take || wr_flt_take) |=> mi_flt_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) fault_any |=> mi_flt_valid);
 
-  a_fault_from_pending :
+  a_fault_count_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (rd_flt_take -> rd_flt_valid) && (wr_flt_take -> wr_flt_valid));
+      (fault_arrive[0] -> fault_count_reg[0] != 8'hFF) &&
+      (fault_arrive[1] -> fault_count_reg[1] != 8'hFF) &&
+      (fault_arrive[2] -> fault_count_reg[2] != 8'hFF));
 
 endmodule
 
@@ -207,6 +208,8 @@ module mhn_mi_read_sva (
     input logic [    `MHN_PA_W-1:0] m_axi_araddr,
     input logic                     r_valid_reg,
     input logic                     r_live,
+    input logic                     r_beat,
+    input logic [`MHN_AXI_ID_W-1:0] r_id_reg,
     input logic                     ar_load,
     input logic                     id_avail,
     input logic [`MHN_AXI_ID_N-1:0] id_busy_reg,
@@ -223,6 +226,12 @@ module mhn_mi_read_sva (
 
   a_ar_id_busy :
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |-> id_busy_reg[m_axi_arid]);
+
+  // Logging never holds a read ID.
+  a_read_id_free_at_last_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) r_live && r_beat |=> !id_busy_reg[$past(
+      r_id_reg
+  )]);
 
   a_r_known_id :
   assert property (@(posedge clk) disable iff (!rst_n) r_valid_reg |-> r_live);
@@ -263,6 +272,7 @@ module mhn_mi_write_sva (
     input logic                     cancel_pending_reg,
     input logic [   `MHN_TRK_W-1:0] cancel_trk_reg,
     input logic                     b_finish,
+    input logic                     b_live,
     input logic                     post_merge,
     input logic                     mi_brd_valid,
     input logic                     db_brd_ready,
@@ -277,6 +287,10 @@ module mhn_mi_write_sva (
   a_b_known_id :
   assert property (@(posedge clk) disable iff (!rst_n)
       m_axi_bvalid && m_axi_bready |-> id_busy_reg[m_axi_bid]);
+
+  // Logging never holds a write ID.
+  a_write_id_free_at_b :
+  assert property (@(posedge clk) disable iff (!rst_n) b_live |=> !id_busy_reg[$past(m_axi_bid)]);
 
   a_grant_has_id :
   assert property (@(posedge clk) disable iff (!rst_n) grant_go |-> id_avail);

@@ -1635,6 +1635,58 @@ module tb_mem_if;
     return 0;
   endfunction
 
+  // Error B responses and last R beats with errors in the same cycles, two
+  // faults a cycle for 20 cycles: every ID is free at its B or last beat
+  // while records still wait, and every fault leaves one record.
+  task automatic t_error_flood();
+    localparam int NR = 40, NW = 20;
+    int nrd = 0, nwr = 0, waiting_records;
+    flt_q.delete();
+    for (int k = 0; k < NW; k++) begin
+      alloc(70 + k);
+      take_mode[70+k] = TAKE_TRK;
+      dat_in(70 + k, 0, rand256(), '1, 0, `MHN_DAT_COPY_BACK_WR_DATA);
+      wr_fails[42'hE200+k] = 1;
+    end
+    for (int k = 0; k < NR; k++) begin
+      alloc(20 + k);
+      rd_err[42'hE300+k] = 2'b10;
+    end
+    tick(3);
+    b_block = 1;
+    r_block = 1;
+    r_mode = 2;
+    b_lat_min = 0;
+    b_lat_max = 0;
+    for (int k = 0; k < NW; k++) mw(70 + k, 42'hE200 + k, 0, 0);
+    for (int k = 0; k < NR; k++) mr(20 + k, 42'hE300 + k, 0, 12'h700 + k);
+    tick(150);
+    // first beats of every read, then second beats together with the B responses
+    r_block = 0;
+    tick(NR);
+    b_block = 0;
+    while (rd_outstanding() != 0) @(negedge clk);
+    tick(2);
+    waiting_records = NR + NW - flt_q.size();
+    check(u_mem_if.u_read.id_busy_reg == '0, "every read ID free at its last beat");
+    check(waiting_records > 0, $sformatf("fault records still waiting (%0d)", waiting_records));
+    wait_mw(NW);
+    wait_mr(NR);
+    mw_done_q.delete();
+    mr_done_q.delete();
+    tick(100);
+    foreach (flt_q[i]) begin
+      if (flt_q[i][`MHN_FLT_CLASS] == `MHN_FC_AXI_RD_ERR) nrd++;
+      if (flt_q[i][`MHN_FLT_CLASS] == `MHN_FC_AXI_WR_ERR) nwr++;
+    end
+    check(nrd == NR && nwr == NW && flt_q.size() == NR + NW, $sformatf(
+          "one record per fault (%0d read, %0d write, %0d in all)", nrd, nwr, flt_q.size()));
+    flt_q.delete();
+    r_mode = 0;
+    b_lat_min = 4;
+    b_lat_max = 4;
+  endtask
+
   // Posted writes to a few lines in random order: memory ends with their in-order merge.
   task automatic t_write_stress();
     localparam int N = 24;
@@ -1708,6 +1760,7 @@ module tb_mem_if;
     t_rewrite_not_cancelled();
     t_rewrite_window();
     t_error_burst();
+    t_error_flood();
     t_write_stress();
     // AXI BACKPRESSURE
     bp_pct = 30;
