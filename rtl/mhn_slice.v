@@ -269,6 +269,7 @@ module mhn_slice (
   wire [`MHN_TRK_W-1:0]             mi_mw_done_trk;
   wire [1:0]                        mi_mw_done_err;
   wire                              mi_mw_done_cancelled;
+  wire [`MHN_TRK_N-1:0]             mi_mw_rewrite;
   wire                              mi_ct_valid;
   wire [`MHN_DAT_W-1:0]             mi_ct_flit;
   wire                              db_ct_ready;
@@ -383,21 +384,6 @@ module mhn_slice (
   wire [`MHN_REQ_OP_W-1:0]          st_cmp_pull_opcode;
   wire                              st_cmp_fu_valid;
   wire [1:0]                        st_cmp_fu_cond;
-
-  // INGRESS RSP AT THE PORT
-  // The RSP output arbiter registers a flit it takes from the ingress into m_rsp in the next cycle,
-  // so the taken flit is valid at the port one cycle after the take.
-  reg ing_rsp_sent_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ing_rsp_sent_reg <= 1'b0;
-    end else begin
-      ing_rsp_sent_reg <= ing_rsp_valid && trk_ing_rsp_ready;
-    end
-  end
-
-  assign trk_ing_rsp_sent = ing_rsp_sent_reg;
 
   // REQUEST INGRESS
   mhn_req_ingress u_req_ingress (
@@ -554,6 +540,7 @@ module mhn_slice (
       .mi_mw_done_trk           (mi_mw_done_trk),
       .mi_mw_done_err           (mi_mw_done_err),
       .mi_mw_done_cancelled     (mi_mw_done_cancelled),
+      .mi_mw_rewrite            (mi_mw_rewrite),
       .at_slot_avail            (at_slot_avail),
       .trk_at_alloc_valid       (trk_at_alloc_valid),
       .trk_at_alloc_trk         (trk_at_alloc_trk),
@@ -946,6 +933,7 @@ module mhn_slice (
       .mi_mw_done_trk      (mi_mw_done_trk),
       .mi_mw_done_err      (mi_mw_done_err),
       .mi_mw_done_cancelled(mi_mw_done_cancelled),
+      .mi_mw_rewrite       (mi_mw_rewrite),
       .mi_ct_valid         (mi_ct_valid),
       .mi_ct_flit          (mi_ct_flit),
       .db_ct_ready         (db_ct_ready),

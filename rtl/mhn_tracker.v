@@ -131,6 +131,7 @@ module mhn_tracker (
     input  wire [            `MHN_TRK_W-1:0] mi_mw_done_trk,
     input  wire [                       1:0] mi_mw_done_err,
     input  wire                              mi_mw_done_cancelled,
+    input  wire [            `MHN_TRK_N-1:0] mi_mw_rewrite,
     // atomics
     input  wire                              at_slot_avail,
     output wire                              trk_at_alloc_valid,
@@ -1090,6 +1091,7 @@ module mhn_tracker (
       .writes_settled              (writes_settled),
       .mi_mw_done_valid            (mi_mw_done_valid),
       .mi_mw_done_trk              (mi_mw_done_trk),
+      .mi_mw_rewrite               (mi_mw_rewrite),
       .newest_post_reg             (newest_post_reg),
       .line_whole                  (line_whole),
       .forward_blocked_reg         (forward_blocked_reg),

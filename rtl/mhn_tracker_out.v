@@ -101,6 +101,7 @@ module mhn_tracker_out (
     input  wire [              `MHN_TRK_N-1:0] writes_settled,
     input  wire                                mi_mw_done_valid,
     input  wire [              `MHN_TRK_W-1:0] mi_mw_done_trk,
+    input  wire [              `MHN_TRK_N-1:0] mi_mw_rewrite,
     // forwarding from posted lines
     input  wire [              `MHN_TRK_N-1:0] newest_post_reg,
     input  wire [              `MHN_TRK_N-1:0] line_whole,
@@ -333,10 +334,12 @@ module mhn_tracker_out (
 
   // FORWARDING FROM A POSTED LINE
   // A read blocked only by issued writes takes the newest of them when it is
-  // whole, instead of waiting for the B. A poisoned post is never a source,
-  // because its buffer line carries no poison bits. A source whose B arrives
+  // whole, instead of waiting for the B. A poisoned post, or a line waiting
+  // for its poisoned rewrite, is never a source, because its buffer line
+  // carries no poison bits. A source whose B arrives
   // in this cycle is retiring, so the read waits and then goes to memory.
-  wire [N-1:0] forward_candidate = valid_reg & memory_write_outstanding_reg & newest_post_reg & line_whole & ~memory_write_poisoned_reg;
+  wire [N-1:0] forward_candidate = valid_reg & memory_write_outstanding_reg & newest_post_reg & line_whole & ~memory_write_poisoned_reg
+      & ~mi_mw_rewrite;
   wire [N-1:0] write_preparing = valid_reg & (memory_write_queued_reg | poison_write_queued_reg | (memory_read_outstanding_reg & memory_read_for_poison_reg));
   wire [N-1:0] forward_source_match = check_match & forward_candidate;
   always @(*) begin : comb_3
