@@ -1992,7 +1992,8 @@ T cycles that starts in cycle *s* is met by a flit valid at the port in cycle
      - the source's credited request arrives
 
 A flit that arrives after its wait expired finds its node quarantined and is
-logged as QUARANTINED.
+logged as QUARANTINED. A snoop answer with data is in when its last beat is
+valid at ``s_dat``, whenever the slice gets to it after that.
 
 Write data timeout:
 
@@ -2022,6 +2023,12 @@ of the fault that caused it. While a node is quarantined:
   snoop counts as Resp I without data (poisoning the line if it was the
   owner), awaited write data as a write data timeout, an awaited CompAck as
   received;
+* the one exception is a forwarding snoop that was already sent to it. The
+  node may have sent R its data already, so that snoop stays open until its
+  answer or its SNP_TIMEOUT. The answer is checked and merged like any other
+  and is not logged as QUARANTINED. On a timeout SNP_TIMEOUT is logged and
+  the owner's line is poisoned, and when R's CompAck has already arrived the
+  slice sends R nothing more;
 * an accepted request of its own that reaches L4 completes with one Comp
   NDERR and no other effect;
 * the first lookup that finds it as a line's owner posts that line with

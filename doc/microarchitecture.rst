@@ -177,7 +177,38 @@ CompAck it refuses. The lane logs any other opcode as WRONG_LANE on its own
 fault port. The snoop engine owns the snoop-response lane, its queue and
 its credits, takes one answer a cycle, and logs a CompAck or an unknown
 opcode on that lane as WRONG_LANE. Neither lane grants a credit before
-``sf_init_done``.
+``sf_init_done``. Both queues have as many slots as their lane has credits,
+and the acknowledgement lane drains one flit every cycle, because neither
+the tracker nor the lane ever holds a flit back.
+
+The lane check comes first, so a flit on the wrong lane gets that record
+whatever its source. Each snoop answer then gets one record per fault it
+shows. Only one pair can occur together, an answer outside its set that
+also carries a DataPull it may not carry, and its BAD_DATAPULL goes to the
+engine's second fault port (``se_flt2``), which is written only together
+with the first.
+
+Snoop timeouts
+~~~~~~~~~~~~~~
+
+The engine keeps one timer entry per sent snoop in send order, and every
+snoop has the same timeout, so only the oldest entry is compared. Answers
+are judged by their port cycle. Each flit in the snoop-response queue
+carries the cycle it arrived in, and the queue head waits while the oldest
+snoop has expired but is not yet settled, so a late answer is never taken
+ahead of its timeout. Snoop data reaches the engine from the DAT input
+queue, and ``db_din_wait`` gives back its port cycle. An expired snoop is
+settled once a DAT beat from after its deadline is shown, since the queue
+keeps arrival order, or once the longest wait ``db_din_wait`` can show has
+passed. Until then a beat that met the deadline still completes the answer.
+A timeout is therefore settled up to the longest DAT queue wait plus one
+cycle after it expires (16 cycles with the 4-bit ``db_din_wait``). A beat
+that waited longer than ``db_din_wait`` can show is taken to have arrived
+as late as that value allows.
+
+A quarantined target counts as answered I at once, except the target of a
+forwarding snoop that was already sent. That snoop stays open until its
+answer, which is taken like any other, or its timeout.
 
 DAT input
 ~~~~~~~~~

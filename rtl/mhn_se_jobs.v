@@ -47,6 +47,7 @@ module mhn_se_jobs #(
     input  wire [   `MHN_TXN_W-1:0] rsp_pull_txn,
     input  wire                     rsp_lost,
     output wire                     rsp_active,
+    output wire                     rsp_fwd_job,
     output wire                     rsp_sent,
     output wire                     rsp_waiting,
     output wire                     rsp_half,
@@ -68,6 +69,7 @@ module mhn_se_jobs #(
     input  wire                     dat_second_ok,
     input  wire                     dat_lost,
     output wire                     dat_active,
+    output wire                     dat_fwd_job,
     output wire                     dat_sent,
     output wire                     dat_waiting,
     output wire                     dat_half,
@@ -83,23 +85,24 @@ module mhn_se_jobs #(
     input  wire [ `MHN_CSLOT_W-1:0] timer_slot,
     input  wire                     timer_fire,
     output wire                     timer_active,
+    output wire                     timer_fwd_job,
     output wire                     timer_waiting,
     output wire [        SEQ_W-1:0] timer_issue_seq,
     output wire [`MHN_REQ_OP_W-1:0] timer_req_opcode,
     output wire [   `MHN_TXN_W-1:0] timer_req_txn,
     output wire [  `MHN_LINE_W-1:0] timer_addr,
-    // snoop flit fields of the job in S1
-    input  wire [   `MHN_TRK_W-1:0] s1_trk,
-    input  wire [ `MHN_CSLOT_W-1:0] s1_slot,
-    output wire [`MHN_SNP_OP_W-1:0] s1_opcode,
-    output wire [  `MHN_LINE_W-1:0] s1_addr,
-    output wire [   `MHN_NID_W-1:0] s1_fwd_nid,
-    output wire [   `MHN_TXN_W-1:0] s1_fwd_txn,
-    output wire                     s1_ret_to_src,
-    output wire                     s1_dngtsd,
-    output wire                     s1_dndp,
-    output wire [  `MHN_LPID_W-1:0] s1_lpid,
-    output wire                     s1_lpid_valid,
+    // snoop flit fields of the job in the build stage
+    input  wire [   `MHN_TRK_W-1:0] build_trk,
+    input  wire [ `MHN_CSLOT_W-1:0] build_slot,
+    output wire [`MHN_SNP_OP_W-1:0] build_opcode,
+    output wire [  `MHN_LINE_W-1:0] build_addr,
+    output wire [   `MHN_NID_W-1:0] build_fwd_nid,
+    output wire [   `MHN_TXN_W-1:0] build_fwd_txn,
+    output wire                     build_ret_to_src,
+    output wire                     build_dngtsd,
+    output wire                     build_dndp,
+    output wire [  `MHN_LPID_W-1:0] build_lpid,
+    output wire                     build_lpid_valid,
     // done
     output wire                     se_done_valid,
     output wire [   `MHN_TRK_W-1:0] se_done_trk,
@@ -131,6 +134,7 @@ module mhn_se_jobs #(
   integer idx2;
   integer idx3;
   integer idx4;
+  integer idx5;
 
   // JOB STATE
   reg [TRK_N-1:0] active_reg;
@@ -167,14 +171,15 @@ module mhn_se_jobs #(
   reg [TRK_N*CS_N-1:0] targets_reg;
   reg [TRK_N*CS_N-1:0] presence_reg;
   reg [TRK_N-1:0] owner_valid_reg;
+  reg [TRK_N-1:0] fwd_reg;  // forwarding snoop, kept open through quarantine
   reg [TRK_N*CS_W-1:0] owner_reg;
-  reg [TRK_N-1:0] dndp_reg;
+  reg [TRK_N-1:0] do_not_pull_reg;
   reg [TRK_N*SEQ_W-1:0] seq_reg;  // timer sequence number at issue
   reg [TRK_N*LINE_W-1:0] addr_reg;
   reg [TRK_N*NID_W-1:0] fwd_nid_reg;
   reg [TRK_N*TXN_W-1:0] fwd_txn_reg;
   reg [TRK_N-1:0] ret_to_src_reg;
-  reg [TRK_N-1:0] dngtsd_reg;
+  reg [TRK_N-1:0] do_not_go_sd_reg;
   reg [TRK_N*LPID_W-1:0] lpid_reg;
   reg [TRK_N-1:0] lpid_valid_reg;
   reg [TRK_N-1:0] stash_reg;  // one target takes the stash opcode
@@ -194,38 +199,40 @@ module mhn_se_jobs #(
   // gets the stash opcode, DoNotDataPull 0 and the StashLPID fields.
   wire rsp_stash = stash_reg[rsp_trk] && (stash_slot_reg[rsp_trk*CS_W+:CS_W] == rsp_slot);
   wire dat_stash = stash_reg[dat_trk] && (stash_slot_reg[dat_trk*CS_W+:CS_W] == dat_slot);
-  wire s1_stash = stash_reg[s1_trk] && (stash_slot_reg[s1_trk*CS_W+:CS_W] == s1_slot);
+  wire build_stash = stash_reg[build_trk] && (stash_slot_reg[build_trk*CS_W+:CS_W] == build_slot);
 
   // ReadOnceMakeInvalid sends SnpUnique to the owner and SnpMakeInvalid to
   // the other holders, so the owner's dirty data comes back for R.
-  wire rsp_omi_owner = (req_op_reg[rsp_trk*RQOP_W+:RQOP_W] == `MHN_OP_READ_ONCE_MAKE_INV) &&
+  wire rsp_make_inv_owner = (req_op_reg[rsp_trk*RQOP_W+:RQOP_W] == `MHN_OP_READ_ONCE_MAKE_INV) &&
       owner_valid_reg[rsp_trk] && (owner_reg[rsp_trk*CS_W+:CS_W] == rsp_slot);
-  wire dat_omi_owner = (req_op_reg[dat_trk*RQOP_W+:RQOP_W] == `MHN_OP_READ_ONCE_MAKE_INV) &&
+  wire dat_make_inv_owner = (req_op_reg[dat_trk*RQOP_W+:RQOP_W] == `MHN_OP_READ_ONCE_MAKE_INV) &&
       owner_valid_reg[dat_trk] && (owner_reg[dat_trk*CS_W+:CS_W] == dat_slot);
-  wire s1_omi_owner = (req_op_reg[s1_trk*RQOP_W+:RQOP_W] == `MHN_OP_READ_ONCE_MAKE_INV) &&
-      owner_valid_reg[s1_trk] && (owner_reg[s1_trk*CS_W+:CS_W] == s1_slot);
-  wire [OP_W-1:0] rsp_plain_op = rsp_omi_owner ? `MHN_SNP_UNIQUE : opcode_reg[rsp_trk*OP_W+:OP_W];
-  wire [OP_W-1:0] dat_plain_op = dat_omi_owner ? `MHN_SNP_UNIQUE : opcode_reg[dat_trk*OP_W+:OP_W];
-  wire [OP_W-1:0] s1_plain_op = s1_omi_owner ? `MHN_SNP_UNIQUE : opcode_reg[s1_trk*OP_W+:OP_W];
+  wire build_make_inv_owner = (req_op_reg[build_trk*RQOP_W+:RQOP_W] == `MHN_OP_READ_ONCE_MAKE_INV) &&
+      owner_valid_reg[build_trk] && (owner_reg[build_trk*CS_W+:CS_W] == build_slot);
+  wire [OP_W-1:0] rsp_plain_op = rsp_make_inv_owner ? `MHN_SNP_UNIQUE : opcode_reg[rsp_trk*OP_W+:OP_W];
+  wire [OP_W-1:0] dat_plain_op = dat_make_inv_owner ? `MHN_SNP_UNIQUE : opcode_reg[dat_trk*OP_W+:OP_W];
+  wire [OP_W-1:0] build_plain_op = build_make_inv_owner ? `MHN_SNP_UNIQUE : opcode_reg[build_trk*OP_W+:OP_W];
 
   // READ PORTS
   assign rsp_active = active_reg[rsp_trk];
+  assign rsp_fwd_job = fwd_reg[rsp_trk];
   assign rsp_sent = targets_reg[{rsp_trk, rsp_slot}] && !unsent_reg[{rsp_trk, rsp_slot}];
   assign rsp_waiting = waiting_reg[{rsp_trk, rsp_slot}];
   assign rsp_half = half_reg[{rsp_trk, rsp_slot}];
   assign rsp_is_owner = owner_valid_reg[rsp_trk] && (owner_reg[rsp_trk*CS_W+:CS_W] == rsp_slot);
   assign rsp_in_presence = presence_reg[{rsp_trk, rsp_slot}];
-  assign rsp_dndp = dndp_reg[rsp_trk] && !rsp_stash;
+  assign rsp_dndp = do_not_pull_reg[rsp_trk] && !rsp_stash;
   assign rsp_snp_opcode = rsp_stash ? stash_op_reg[rsp_trk*OP_W+:OP_W] : rsp_plain_op;
   assign rsp_addr = addr_reg[rsp_trk*LINE_W+:LINE_W];
 
   assign dat_active = active_reg[dat_trk];
+  assign dat_fwd_job = fwd_reg[dat_trk];
   assign dat_sent = targets_reg[{dat_trk, dat_slot}] && !unsent_reg[{dat_trk, dat_slot}];
   assign dat_waiting = waiting_reg[{dat_trk, dat_slot}];
   assign dat_half = half_reg[{dat_trk, dat_slot}];
   assign dat_is_owner = owner_valid_reg[dat_trk] && (owner_reg[dat_trk*CS_W+:CS_W] == dat_slot);
   assign dat_in_presence = presence_reg[{dat_trk, dat_slot}];
-  assign dat_dndp = dndp_reg[dat_trk] && !dat_stash;
+  assign dat_dndp = do_not_pull_reg[dat_trk] && !dat_stash;
   assign dat_accepted = accepted_reg[dat_trk];
   assign dat_snp_opcode = dat_stash ? stash_op_reg[dat_trk*OP_W+:OP_W] : dat_plain_op;
   assign dat_addr = addr_reg[dat_trk*LINE_W+:LINE_W];
@@ -237,26 +244,27 @@ module mhn_se_jobs #(
   assign dat_same_header = (dat_head == dat_first_head) && (dat_beat != head_beat_reg[dat_trk]);
 
   assign timer_active = active_reg[timer_trk];
+  assign timer_fwd_job = fwd_reg[timer_trk];
   assign timer_waiting = waiting_reg[{timer_trk, timer_slot}];
   assign timer_issue_seq = seq_reg[timer_trk*SEQ_W+:SEQ_W];
   assign timer_req_opcode = req_op_reg[timer_trk*RQOP_W+:RQOP_W];
   assign timer_req_txn = req_txn_reg[timer_trk*TXN_W+:TXN_W];
   assign timer_addr = addr_reg[timer_trk*LINE_W+:LINE_W];
 
-  assign s1_opcode = s1_stash ? stash_op_reg[s1_trk*OP_W+:OP_W] : s1_plain_op;
-  assign s1_addr = addr_reg[s1_trk*LINE_W+:LINE_W];
-  assign s1_fwd_nid = fwd_nid_reg[s1_trk*NID_W+:NID_W];
-  assign s1_fwd_txn = fwd_txn_reg[s1_trk*TXN_W+:TXN_W];
-  assign s1_ret_to_src = ret_to_src_reg[s1_trk];
-  assign s1_dngtsd = dngtsd_reg[s1_trk];
-  assign s1_dndp = dndp_reg[s1_trk] && !s1_stash;
-  assign s1_lpid = s1_dndp ? {LPID_W{1'b0}} : lpid_reg[s1_trk*LPID_W+:LPID_W];
-  assign s1_lpid_valid = !s1_dndp && lpid_valid_reg[s1_trk];
+  assign build_opcode = build_stash ? stash_op_reg[build_trk*OP_W+:OP_W] : build_plain_op;
+  assign build_addr = addr_reg[build_trk*LINE_W+:LINE_W];
+  assign build_fwd_nid = fwd_nid_reg[build_trk*NID_W+:NID_W];
+  assign build_fwd_txn = fwd_txn_reg[build_trk*TXN_W+:TXN_W];
+  assign build_ret_to_src = ret_to_src_reg[build_trk];
+  assign build_dngtsd = do_not_go_sd_reg[build_trk];
+  assign build_dndp = do_not_pull_reg[build_trk] && !build_stash;
+  assign build_lpid = build_dndp ? {LPID_W{1'b0}} : lpid_reg[build_trk*LPID_W+:LPID_W];
+  assign build_lpid_valid = !build_dndp && lpid_valid_reg[build_trk];
 
   // SEND PICK
-  reg [TRK_N-1:0] send_request;
-  reg [ CS_N-1:0] send_unsent;
-  reg [TRK_W-1:0] send_last_reg;
+  reg  [TRK_N-1:0] send_request;
+  wire [TRK_N-1:0] send_grant;
+  reg  [ CS_N-1:0] send_unsent;
 
   always @* begin
     for (idx1 = 0; idx1 < TRK_N; idx1 = idx1 + 1) begin
@@ -264,18 +272,26 @@ module mhn_se_jobs #(
     end
   end
 
-  mhn_se_rr_pick #(
+  mhn_rr_arbiter #(
       .N(TRK_N),
       .W(TRK_W)
   ) u_send_pick (
-      .request(send_request),
-      .last   (send_last_reg),
-      .any    (send_any),
-      .pick   (send_trk)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (send_request),
+      .take       (send_go),
+      .grant_valid(send_any),
+      .grant      (send_grant),
+      .grant_index(send_trk)
   );
 
+  // The one-hot grant selects the winner's targets by AND-OR.
   always @* begin
-    send_unsent = unsent_reg[send_trk*CS_N+:CS_N] & ~quarantined;
+    send_unsent = {CS_N{1'b0}};
+    for (idx1 = 0; idx1 < TRK_N; idx1 = idx1 + 1) begin
+      send_unsent = send_unsent | ({CS_N{send_grant[idx1]}} & unsent_reg[idx1*CS_N+:CS_N]);
+    end
+    send_unsent = send_unsent & ~quarantined;
     send_slot   = {CS_W{1'b0}};
     for (idx2 = CS_N - 1; idx2 >= 0; idx2 = idx2 - 1) begin
       if (send_unsent[idx2]) begin
@@ -286,7 +302,7 @@ module mhn_se_jobs #(
 
   // DONE PICK
   reg  [TRK_N-1:0] done_request;
-  reg  [TRK_W-1:0] done_last_reg;
+  wire [TRK_N-1:0] done_grant;
   wire             done_any;
   wire [TRK_W-1:0] done_trk;
 
@@ -296,15 +312,43 @@ module mhn_se_jobs #(
     end
   end
 
-  mhn_se_rr_pick #(
+  mhn_rr_arbiter #(
       .N(TRK_N),
       .W(TRK_W)
   ) u_done_pick (
-      .request(done_request),
-      .last   (done_last_reg),
-      .any    (done_any),
-      .pick   (done_trk)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (done_request),
+      .take       (done_any),
+      .grant_valid(done_any),
+      .grant      (done_grant),
+      .grant_index(done_trk)
   );
+
+  // DONE OUTCOME
+  reg             pick_data;
+  reg             pick_dirty;
+  reg             pick_fwded;
+  reg [ ST_W-1:0] pick_fwd_state;
+  reg             pick_pull;
+  reg [TXN_W-1:0] pick_pull_txn;
+  reg             pick_timeout;
+  reg             pick_owner_lost;
+
+  always @* begin
+    pick_data       = |(out_data_reg & done_grant);
+    pick_dirty      = |(out_dirty_reg & done_grant);
+    pick_fwded      = |(out_fwded_reg & done_grant);
+    pick_pull       = |(out_pull_reg & done_grant);
+    pick_timeout    = |(out_timeout_reg & done_grant);
+    pick_owner_lost = |(out_owner_lost_reg & done_grant);
+    pick_fwd_state  = {ST_W{1'b0}};
+    pick_pull_txn   = {TXN_W{1'b0}};
+    for (idx5 = 0; idx5 < TRK_N; idx5 = idx5 + 1) begin
+      pick_fwd_state = pick_fwd_state | ({ST_W{done_grant[idx5]}} & out_fwd_state_reg[idx5*ST_W+:ST_W]);
+      pick_pull_txn  = pick_pull_txn | ({TXN_W{done_grant[idx5]}} & out_pull_txn_reg[idx5*TXN_W+:TXN_W]);
+    end
+  end
 
   reg             done_valid_reg;
   reg [TRK_W-1:0] done_trk_reg;
@@ -319,8 +363,6 @@ module mhn_se_jobs #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      send_last_reg       <= {TRK_W{1'b0}};
-      done_last_reg       <= {TRK_W{1'b0}};
       done_valid_reg      <= 1'b0;
       done_trk_reg        <= {TRK_W{1'b0}};
       done_data_reg       <= 1'b0;
@@ -333,20 +375,16 @@ module mhn_se_jobs #(
       done_owner_lost_reg <= 1'b0;
     end else begin
       done_valid_reg <= done_any;
-      if (send_go) begin
-        send_last_reg <= send_trk;
-      end
       if (done_any) begin
-        done_last_reg       <= done_trk;
         done_trk_reg        <= done_trk;
-        done_data_reg       <= out_data_reg[done_trk];
-        done_dirty_reg      <= out_dirty_reg[done_trk];
-        done_fwded_reg      <= out_fwded_reg[done_trk];
-        done_fwd_state_reg  <= out_fwd_state_reg[done_trk*ST_W+:ST_W];
-        done_pull_reg       <= out_pull_reg[done_trk];
-        done_pull_txn_reg   <= out_pull_txn_reg[done_trk*TXN_W+:TXN_W];
-        done_timeout_reg    <= out_timeout_reg[done_trk];
-        done_owner_lost_reg <= out_owner_lost_reg[done_trk];
+        done_data_reg       <= pick_data;
+        done_dirty_reg      <= pick_dirty;
+        done_fwded_reg      <= pick_fwded;
+        done_fwd_state_reg  <= pick_fwd_state;
+        done_pull_reg       <= pick_pull;
+        done_pull_txn_reg   <= pick_pull_txn;
+        done_timeout_reg    <= pick_timeout;
+        done_owner_lost_reg <= pick_owner_lost;
       end
     end
   end
@@ -374,6 +412,7 @@ module mhn_se_jobs #(
   wire [ ST_W-1:0] dat_first_fwd = dat_first_head[0+:ST_W];
   reg  [ CS_N-1:0] clear;
   reg  [ CS_N-1:0] owner_bit;
+  reg  [ CS_N-1:0] quar_end;
 
   always @* begin
     active_next         = active_reg;
@@ -391,6 +430,7 @@ module mhn_se_jobs #(
     out_owner_lost_next = out_owner_lost_reg;
     clear               = {CS_N{1'b0}};
     owner_bit           = {CS_N{1'b0}};
+    quar_end            = {CS_N{1'b0}};
 
     for (idx3 = 0; idx3 < TRK_N; idx3 = idx3 + 1) begin
       if (trk_snp_valid && (trk_snp_trk == idx3[TRK_W-1:0])) begin
@@ -409,11 +449,17 @@ module mhn_se_jobs #(
         out_timeout_next[idx3]               = 1'b0;
         out_owner_lost_next[idx3]            = trk_snp_owner_valid && |(issue_quar & issue_owner);
       end else if (active_reg[idx3]) begin
-        clear     = quarantined;
+        // A quarantined target counts as answered I, except a target that was
+        // sent a forwarding snoop, which waits for its answer or its timeout.
+        quar_end = quarantined;
+        if (fwd_reg[idx3]) begin
+          quar_end = quarantined & ~(targets_reg[idx3*CS_N+:CS_N] & ~unsent_reg[idx3*CS_N+:CS_N]);
+        end
+        clear     = quar_end;
         owner_bit = one << owner_reg[idx3*CS_W+:CS_W];
 
         // owner dropped by quarantine before it finished its answer
-        if (owner_valid_reg[idx3] && |(waiting_reg[idx3*CS_N+:CS_N] & quarantined & owner_bit)) begin
+        if (owner_valid_reg[idx3] && |(waiting_reg[idx3*CS_N+:CS_N] & quar_end & owner_bit)) begin
           out_owner_lost_next[idx3] = 1'b1;
         end
 
@@ -518,14 +564,15 @@ module mhn_se_jobs #(
       targets_reg[trk_snp_trk*CS_N+:CS_N] <= trk_snp_targets;
       presence_reg[trk_snp_trk*CS_N+:CS_N] <= trk_snp_presence;
       owner_valid_reg[trk_snp_trk] <= trk_snp_owner_valid;
+      fwd_reg[trk_snp_trk] <= trk_snp_fwd;
       owner_reg[trk_snp_trk*CS_W+:CS_W] <= trk_snp_owner;
-      dndp_reg[trk_snp_trk] <= trk_snp_dndp;
+      do_not_pull_reg[trk_snp_trk] <= trk_snp_dndp;
       seq_reg[trk_snp_trk*SEQ_W+:SEQ_W] <= issue_seq;
       addr_reg[trk_snp_trk*LINE_W+:LINE_W] <= trk_snp_addr;
       fwd_nid_reg[trk_snp_trk*NID_W+:NID_W] <= trk_snp_fwd ? trk_snp_fwd_nid : {NID_W{1'b0}};
       fwd_txn_reg[trk_snp_trk*TXN_W+:TXN_W] <= trk_snp_fwd ? trk_snp_fwd_txn : {TXN_W{1'b0}};
       ret_to_src_reg[trk_snp_trk] <= trk_snp_ret_to_src;
-      dngtsd_reg[trk_snp_trk] <= trk_snp_dngtsd;
+      do_not_go_sd_reg[trk_snp_trk] <= trk_snp_dngtsd;
       lpid_reg[trk_snp_trk*LPID_W+:LPID_W] <= trk_snp_lpid;
       lpid_valid_reg[trk_snp_trk] <= trk_snp_lpid_valid;
       stash_reg[trk_snp_trk] <= trk_snp_stash;

@@ -20,8 +20,8 @@ module mhn_se_rsp_queue (
   localparam integer PTR_W = 3;
   localparam integer CNT_W = 4;
 
-  reg     [`MHN_RSP_W-1:0] slot_reg                                              [0:DEPTH-1];
-  reg     [ `MHN_TO_W-1:0] time_reg                                              [0:DEPTH-1];
+  reg     [`MHN_RSP_W-1:0] slot_reg                                                 [0:DEPTH-1];
+  reg     [ `MHN_TO_W-1:0] time_reg                                                 [0:DEPTH-1];
   reg     [     PTR_W-1:0] wr_ptr_reg;
   reg     [     PTR_W-1:0] rd_ptr_reg;
   reg     [     CNT_W-1:0] count_reg;
@@ -79,8 +79,8 @@ module mhn_se_rsp_queue (
   end
 
   assign s_rsp_snp_lcrdv = lcrdv_reg;
-  assign head_valid  = (count_reg != {CNT_W{1'b0}});
-  assign head_flit   = slot_reg[rd_ptr_reg];
-  assign head_time   = time_reg[rd_ptr_reg];
+  assign head_valid = (count_reg != {CNT_W{1'b0}});
+  assign head_flit = slot_reg[rd_ptr_reg];
+  assign head_time = time_reg[rd_ptr_reg];
 
 endmodule

@@ -16,19 +16,19 @@ module mhn_se_send (
     input  wire [           `MHN_CSLOT_W-1:0] send_slot,
     input  wire                               timer_room,
     output wire                               send_go,
-    // S1 stage, read back from the job table
-    output reg                                s1_valid_reg,
-    output reg  [             `MHN_TRK_W-1:0] s1_trk_reg,
-    output reg  [           `MHN_CSLOT_W-1:0] s1_slot_reg,
-    input  wire [          `MHN_SNP_OP_W-1:0] s1_opcode,
-    input  wire [            `MHN_LINE_W-1:0] s1_addr,
-    input  wire [             `MHN_NID_W-1:0] s1_fwd_nid,
-    input  wire [             `MHN_TXN_W-1:0] s1_fwd_txn,
-    input  wire                               s1_ret_to_src,
-    input  wire                               s1_dngtsd,
-    input  wire                               s1_dndp,
-    input  wire [            `MHN_LPID_W-1:0] s1_lpid,
-    input  wire                               s1_lpid_valid
+    // flit build stage, read back from the job table
+    output reg                                build_valid_reg,
+    output reg  [             `MHN_TRK_W-1:0] build_trk_reg,
+    output reg  [           `MHN_CSLOT_W-1:0] build_slot_reg,
+    input  wire [          `MHN_SNP_OP_W-1:0] build_opcode,
+    input  wire [            `MHN_LINE_W-1:0] build_addr,
+    input  wire [             `MHN_NID_W-1:0] build_fwd_nid,
+    input  wire [             `MHN_TXN_W-1:0] build_fwd_txn,
+    input  wire                               build_ret_to_src,
+    input  wire                               build_dngtsd,
+    input  wire                               build_dndp,
+    input  wire [            `MHN_LPID_W-1:0] build_lpid,
+    input  wire                               build_lpid_valid
 );
 
   localparam integer TRK_W = `MHN_TRK_W;
@@ -59,37 +59,37 @@ module mhn_se_send (
 
   always @* begin
     snp_flit_next                      = {`MHN_SNP_W{1'b0}};
-    snp_flit_next[`MHN_SNP_TGT]        = er_node_nid[s1_slot_reg*NID_W+:NID_W];
+    snp_flit_next[`MHN_SNP_TGT]        = er_node_nid[build_slot_reg*NID_W+:NID_W];
     snp_flit_next[`MHN_SNP_SRC]        = home_nid;
-    snp_flit_next[`MHN_SNP_TXN]        = {{(`MHN_TXN_W - TRK_W) {1'b0}}, s1_trk_reg};
-    snp_flit_next[`MHN_SNP_OPCODE]     = s1_opcode;
-    snp_flit_next[`MHN_SNP_ADDR]       = s1_addr;
-    snp_flit_next[`MHN_SNP_FWDNID]     = s1_fwd_nid;
-    snp_flit_next[`MHN_SNP_FWDTXN]     = s1_fwd_txn;
-    snp_flit_next[`MHN_SNP_RETTOSRC]   = s1_ret_to_src;
-    snp_flit_next[`MHN_SNP_DNGTSD]     = s1_dngtsd;
-    snp_flit_next[`MHN_SNP_DNDP]       = s1_dndp;
-    snp_flit_next[`MHN_SNP_STASHLPID]  = s1_lpid;
-    snp_flit_next[`MHN_SNP_STASHLPIDV] = s1_lpid_valid;
+    snp_flit_next[`MHN_SNP_TXN]        = {{(`MHN_TXN_W - TRK_W) {1'b0}}, build_trk_reg};
+    snp_flit_next[`MHN_SNP_OPCODE]     = build_opcode;
+    snp_flit_next[`MHN_SNP_ADDR]       = build_addr;
+    snp_flit_next[`MHN_SNP_FWDNID]     = build_fwd_nid;
+    snp_flit_next[`MHN_SNP_FWDTXN]     = build_fwd_txn;
+    snp_flit_next[`MHN_SNP_RETTOSRC]   = build_ret_to_src;
+    snp_flit_next[`MHN_SNP_DNGTSD]     = build_dngtsd;
+    snp_flit_next[`MHN_SNP_DNDP]       = build_dndp;
+    snp_flit_next[`MHN_SNP_STASHLPID]  = build_lpid;
+    snp_flit_next[`MHN_SNP_STASHLPIDV] = build_lpid_valid;
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       credit_reg    <= {CRD_W{1'b0}};
-      s1_valid_reg  <= 1'b0;
-      s1_trk_reg    <= {TRK_W{1'b0}};
-      s1_slot_reg   <= {CS_W{1'b0}};
+      build_valid_reg  <= 1'b0;
+      build_trk_reg    <= {TRK_W{1'b0}};
+      build_slot_reg   <= {CS_W{1'b0}};
       snp_valid_reg <= 1'b0;
       snp_flit_reg  <= {`MHN_SNP_W{1'b0}};
     end else begin
       credit_reg    <= credit_next;
-      s1_valid_reg  <= send_go;
-      snp_valid_reg <= s1_valid_reg;
+      build_valid_reg  <= send_go;
+      snp_valid_reg <= build_valid_reg;
       if (send_go) begin
-        s1_trk_reg  <= send_trk;
-        s1_slot_reg <= send_slot;
+        build_trk_reg  <= send_trk;
+        build_slot_reg <= send_slot;
       end
-      if (s1_valid_reg) begin
+      if (build_valid_reg) begin
         snp_flit_reg <= snp_flit_next;
       end
     end

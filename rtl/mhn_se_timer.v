@@ -66,7 +66,7 @@ module mhn_se_timer #(
     end
   end
 
-  // One place is kept for the snoop picked in this cycle's S1 stage. A flit
+  // One place is kept for the snoop picked in this cycle's flit build stage. A flit
   // valid at the port in the send cycle plus er_to_snp still meets the wait,
   // so the entry expires one cycle later.
   assign room         = (count < ROOM_LIMIT[SEQ_W-1:0]);

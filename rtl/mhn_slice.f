@@ -17,7 +17,6 @@ rtl/mhn_se_check.v
 rtl/mhn_se_fault_queue.v
 rtl/mhn_se_jobs.v
 rtl/mhn_rr_arbiter.v
-rtl/mhn_se_rr_pick.v
 rtl/mhn_se_rsp_queue.v
 rtl/mhn_se_send.v
 rtl/mhn_se_timer.v

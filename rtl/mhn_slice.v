@@ -111,6 +111,8 @@ module mhn_slice (
   wire [`MHN_FLT_W-1:0]             trk_flt;
   wire                              se_flt_valid;
   wire [`MHN_FLT_W-1:0]             se_flt;
+  wire                              se_flt2_valid;
+  wire [`MHN_FLT_W-1:0]             se_flt2;
   wire                              db_flt_valid;
   wire [`MHN_FLT_W-1:0]             db_flt;
   wire                              mi_flt_valid;
@@ -803,10 +805,13 @@ module mhn_slice (
       .se_done_owner_lost (se_done_owner_lost),
       .db_din_valid       (db_din_valid),
       .db_din_flit        (db_din_flit),
+      .db_din_wait        (),
       .se_din_take        (se_din_take),
       .se_din_write       (se_din_write),
       .se_flt_valid       (se_flt_valid),
-      .se_flt             (se_flt)
+      .se_flt             (se_flt),
+      .se_flt2_valid      (se_flt2_valid),
+      .se_flt2            (se_flt2)
   );
 
   // DATA BUFFER

@@ -2,7 +2,9 @@
 
 `include "mhn_defs.vh"
 
-module mhn_snoop_engine (
+module mhn_snoop_engine #(
+    parameter integer DIN_WAIT_W = 4
+) (
     input  wire                              clk,
     input  wire                              rst_n,
     input  wire [            `MHN_NID_W-1:0] home_nid,
@@ -49,13 +51,16 @@ module mhn_snoop_engine (
     output wire                              se_done_timeout,
     output wire                              se_done_owner_lost,
     input  wire                              db_din_valid,
+    input  wire [            DIN_WAIT_W-1:0] db_din_wait,
     /* verilator lint_off UNUSEDSIGNAL */  // only the header is read, the data buffer keeps the payload
     input  wire [            `MHN_DAT_W-1:0] db_din_flit,
     /* verilator lint_on UNUSEDSIGNAL */
     output wire                              se_din_take,
     output wire                              se_din_write,
     output wire                              se_flt_valid,
-    output wire [            `MHN_FLT_W-1:0] se_flt
+    output wire [            `MHN_FLT_W-1:0] se_flt,
+    output wire                              se_flt2_valid,
+    output wire [            `MHN_FLT_W-1:0] se_flt2
 );
 
   localparam integer TRK_W = `MHN_TRK_W;
@@ -96,7 +101,8 @@ module mhn_snoop_engine (
   wire    [ `MHN_TO_W-1:0] rin_time;
   wire    [ `MHN_TO_W-1:0] now;
   wire                     fault_room;
-  wire                     rin_show = rin_head_valid && fault_room;
+  wire                     rin_hold;
+  wire                     rin_show = rin_head_valid && fault_room && !rin_hold;
 
   mhn_se_rsp_queue u_rsp_queue (
       .clk            (clk),
@@ -141,6 +147,7 @@ module mhn_snoop_engine (
 
   // JOB TABLE PORTS
   wire rsp_active;
+  wire rsp_fwd_job;
   wire rsp_sent;
   wire rsp_waiting;
   wire rsp_half;
@@ -150,6 +157,7 @@ module mhn_snoop_engine (
   wire [OP_W-1:0] rsp_snp_opcode;
   wire [LINE_W-1:0] rsp_addr;
   wire dat_active;
+  wire dat_fwd_job;
   wire dat_sent;
   wire dat_waiting;
   wire dat_half;
@@ -161,6 +169,7 @@ module mhn_snoop_engine (
   wire [OP_W-1:0] dat_snp_opcode;
   wire [LINE_W-1:0] dat_addr;
   wire timer_active;
+  wire timer_fwd_job;
   wire timer_waiting;
   wire [SEQ_W-1:0] timer_issue_seq;
   wire [`MHN_REQ_OP_W-1:0] timer_req_opcode;
@@ -177,12 +186,18 @@ module mhn_snoop_engine (
   wire rsp_is_snoop = (rsp_opcode == `MHN_RSP_SNP_RESP) || rsp_fwded_op;
   wire rsp_caching = rsp_src_hit && !rsp_src_slot[SLOT_W-1];
   wire timer_fire;
+  wire [TRK_W-1:0] timer_trk;
   wire [CS_W-1:0] timer_slot;
-  // A flit from the slot whose wait expires in this cycle is late.
-  wire rsp_quar = rsp_src_hit && (er_quarantined[rsp_src_slot] ||
-      (rsp_caching && (quarantined[rsp_cslot] || (timer_fire && (timer_slot == rsp_cslot)))));
   wire rsp_job = rsp_active && (rsp_txn[TXN_W-1:TRK_W] == {(TXN_W - TRK_W) {1'b0}});
   wire rsp_target = rsp_job && rsp_caching && rsp_sent;
+  // A flit from the slot whose wait expires in this cycle is late. A
+  // forwarding snoop that was sent stays open when its target is
+  // quarantined, because the target may already have sent the requester its
+  // data, so its answer is still taken until the snoop times out.
+  wire rsp_timer_same = timer_fire && (timer_trk == rsp_trk) && (timer_slot == rsp_cslot);
+  wire rsp_kept_open = rsp_target && rsp_waiting && rsp_fwd_job && !rsp_timer_same;
+  wire rsp_quar = rsp_src_hit && !rsp_kept_open && (er_quarantined[rsp_src_slot] ||
+      (rsp_caching && (quarantined[rsp_cslot] || (timer_fire && (timer_slot == rsp_cslot)))));
   // bits 46:45 of a SnpResp are reserved and ignored
   wire rsp_pull_field = !rsp_fwded_op && rsp_fwd_field[0];
   wire rsp_allowed;
@@ -217,13 +232,15 @@ module mhn_snoop_engine (
       (dat_opcode == `MHN_DAT_SNP_RESP_DATA_FWDED) ? KIND_DATA_FWDED : KIND_DATA;
   wire dat_valid = db_din_valid && dat_is_snoop;
   wire dat_caching = dat_src_hit && !dat_src_slot[SLOT_W-1];
-  wire dat_quar = dat_src_hit && (er_quarantined[dat_src_slot] || (dat_caching && quarantined[dat_cslot]));
   wire dat_job = dat_active && (dat_txn[TXN_W-1:TRK_W] == {(TXN_W - TRK_W) {1'b0}});
   wire dat_target = dat_job && dat_caching && dat_sent;
+  wire dat_timer_same = timer_fire && (timer_trk == dat_trk) && (timer_slot == dat_cslot);
+  wire dat_kept_open = dat_target && dat_waiting && dat_fwd_job && !dat_timer_same;
+  wire dat_quar = dat_src_hit && !dat_kept_open && (er_quarantined[dat_src_slot] ||
+      (dat_caching && (quarantined[dat_cslot] || (timer_fire && (timer_slot == dat_cslot)))));
   wire dat_allowed;
   wire dat_pull_bad;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Data answers never carry an allowed DataPull.
+  /* verilator lint_off UNUSEDSIGNAL */  // a data answer never carries an allowed DataPull
   wire dat_pull_ok;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -284,27 +301,42 @@ module mhn_snoop_engine (
 
   // TIMEOUTS
   wire timer_expired;
-  wire [TRK_W-1:0] timer_trk;
   wire [`MHN_TO_W-1:0] timer_time;
   wire [SEQ_W-1:0] timer_seq;
   wire [SEQ_W-1:0] timer_next_seq;
   wire timer_room;
-  wire s1_valid;
-  wire [TRK_W-1:0] s1_trk;
-  wire [CS_W-1:0] s1_slot;
+  wire build_valid;
+  wire [TRK_W-1:0] build_trk;
+  wire [CS_W-1:0] build_slot;
 
   // An entry from before the job was issued has a negative age and is stale.
-  wire [SEQ_W-1:0] timer_age = timer_seq - timer_issue_seq;
-  wire timer_current = !timer_age[SEQ_W-1];
-  // The RSP queue keeps arrival order, so once its head came after the
-  // deadline no answer that met it is left. Snoop data carries no port
-  // cycle, so a data beat shown in the expiry cycle still counts.
+  wire [SEQ_W-1:0] timer_seq_age = timer_seq - timer_issue_seq;
+  wire timer_current = !timer_seq_age[SEQ_W-1];
+  // Answers are judged by their port cycle. The RSP queue keeps arrival
+  // order, so once its head came after the deadline no answer that met it
+  // is left, and the head waits until the expired snoop is settled.
   wire [`MHN_TO_W-1:0] rin_wait = rin_time - timer_time;
   wire rin_early = rin_head_valid && (rin_wait <= er_to_snp) && !rin_wait[`MHN_TO_W-1];
-  wire timer_touch = dat_live && (dat_trk == timer_trk) && (dat_cslot == timer_slot);
+
+  // Snoop data reaches us from the DAT input queue, up to DIN_WAIT_MAX cycles
+  // after its port cycle, also in arrival order. An expired snoop is settled
+  // once a beat from after its deadline is shown, or once every beat that
+  // could have met the deadline has had time to come out of the queue. Until
+  // then a beat that met the deadline still counts as the answer.
+  localparam [`MHN_TO_W-1:0] DIN_WAIT_MAX = {{(`MHN_TO_W - DIN_WAIT_W) {1'b0}}, {DIN_WAIT_W{1'b1}}};
+  wire [`MHN_TO_W-1:0] din_wait = {{(`MHN_TO_W - DIN_WAIT_W) {1'b0}}, db_din_wait};
+  wire [`MHN_TO_W-1:0] din_time = now - din_wait - {{(`MHN_TO_W - 1) {1'b0}}, 1'b1};
+  wire [`MHN_TO_W-1:0] din_age = din_time - timer_time;
+  wire din_after = db_din_valid && (din_age > er_to_snp) && !din_age[`MHN_TO_W-1];
+  wire [`MHN_TO_W-1:0] timer_age = now - timer_time;
+  wire din_drained = (timer_age > er_to_snp + DIN_WAIT_MAX + {{(`MHN_TO_W - 1) {1'b0}}, 1'b1});
+
+  // A forwarding snoop to a quarantined target still times out.
   wire timer_due = timer_expired && timer_active && timer_current && timer_waiting &&
-      !quarantined[timer_slot];
-  wire timer_pop = timer_expired && !timer_touch && !rin_early && (fault_room || !timer_due);
+      (!quarantined[timer_slot] || timer_fwd_job);
+  wire timer_settled = din_after || din_drained;
+  wire timer_pop = timer_expired && !rin_early && (!timer_due || (fault_room && timer_settled));
+  assign rin_hold   = timer_due && !rin_early;
   assign timer_fire = timer_pop && timer_due;
 
   mhn_se_timer #(
@@ -315,9 +347,9 @@ module mhn_snoop_engine (
       .clk         (clk),
       .rst_n       (rst_n),
       .er_to_snp   (er_to_snp),
-      .push        (s1_valid),
-      .push_trk    (s1_trk),
-      .push_slot   (s1_slot),
+      .push        (build_valid),
+      .push_trk    (build_trk),
+      .push_slot   (build_slot),
       .pop         (timer_pop),
       .head_expired(timer_expired),
       .head_trk    (timer_trk),
@@ -343,15 +375,15 @@ module mhn_snoop_engine (
   wire [TRK_W-1:0] send_trk;
   wire [CS_W-1:0] send_slot;
   wire send_go;
-  wire [OP_W-1:0] s1_opcode;
-  wire [LINE_W-1:0] s1_addr;
-  wire [NID_W-1:0] s1_fwd_nid;
-  wire [TXN_W-1:0] s1_fwd_txn;
-  wire s1_ret_to_src;
-  wire s1_dngtsd;
-  wire s1_dndp;
-  wire [`MHN_LPID_W-1:0] s1_lpid;
-  wire s1_lpid_valid;
+  wire [OP_W-1:0] build_opcode;
+  wire [LINE_W-1:0] build_addr;
+  wire [NID_W-1:0] build_fwd_nid;
+  wire [TXN_W-1:0] build_fwd_txn;
+  wire build_ret_to_src;
+  wire build_dngtsd;
+  wire build_dndp;
+  wire [`MHN_LPID_W-1:0] build_lpid;
+  wire build_lpid_valid;
 
   mhn_se_jobs #(
       .SEQ_W(SEQ_W)
@@ -395,6 +427,7 @@ module mhn_snoop_engine (
       .rsp_pull_txn        (rin_flit[`MHN_RSP_DBID]),
       .rsp_lost            (rsp_claim && rsp_is_owner),
       .rsp_active          (rsp_active),
+      .rsp_fwd_job         (rsp_fwd_job),
       .rsp_sent            (rsp_sent),
       .rsp_waiting         (rsp_waiting),
       .rsp_half            (rsp_half),
@@ -415,6 +448,7 @@ module mhn_snoop_engine (
       .dat_second_ok       (dat_second_ok),
       .dat_lost            (dat_lost),
       .dat_active          (dat_active),
+      .dat_fwd_job         (dat_fwd_job),
       .dat_sent            (dat_sent),
       .dat_waiting         (dat_waiting),
       .dat_half            (dat_half),
@@ -429,22 +463,23 @@ module mhn_snoop_engine (
       .timer_slot          (timer_slot),
       .timer_fire          (timer_fire),
       .timer_active        (timer_active),
+      .timer_fwd_job       (timer_fwd_job),
       .timer_waiting       (timer_waiting),
       .timer_issue_seq     (timer_issue_seq),
       .timer_req_opcode    (timer_req_opcode),
       .timer_req_txn       (timer_req_txn),
       .timer_addr          (timer_addr),
-      .s1_trk              (s1_trk),
-      .s1_slot             (s1_slot),
-      .s1_opcode           (s1_opcode),
-      .s1_addr             (s1_addr),
-      .s1_fwd_nid          (s1_fwd_nid),
-      .s1_fwd_txn          (s1_fwd_txn),
-      .s1_ret_to_src       (s1_ret_to_src),
-      .s1_dngtsd           (s1_dngtsd),
-      .s1_dndp             (s1_dndp),
-      .s1_lpid             (s1_lpid),
-      .s1_lpid_valid       (s1_lpid_valid),
+      .build_trk           (build_trk),
+      .build_slot          (build_slot),
+      .build_opcode        (build_opcode),
+      .build_addr          (build_addr),
+      .build_fwd_nid       (build_fwd_nid),
+      .build_fwd_txn       (build_fwd_txn),
+      .build_ret_to_src    (build_ret_to_src),
+      .build_dngtsd        (build_dngtsd),
+      .build_dndp          (build_dndp),
+      .build_lpid          (build_lpid),
+      .build_lpid_valid    (build_lpid_valid),
       .se_done_valid       (se_done_valid),
       .se_done_trk         (se_done_trk),
       .se_done_data        (se_done_data),
@@ -459,30 +494,30 @@ module mhn_snoop_engine (
 
   // SNP OUTPUT
   mhn_se_send u_send (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .home_nid     (home_nid),
-      .er_node_nid  (er_node_nid[CS_N*NID_W-1:0]),
-      .m_snp_lcrdv  (m_snp_lcrdv),
-      .m_snp_flitv  (m_snp_flitv),
-      .m_snp_flit   (m_snp_flit),
-      .send_any     (send_any),
-      .send_trk     (send_trk),
-      .send_slot    (send_slot),
-      .timer_room   (timer_room),
-      .send_go      (send_go),
-      .s1_valid_reg (s1_valid),
-      .s1_trk_reg   (s1_trk),
-      .s1_slot_reg  (s1_slot),
-      .s1_opcode    (s1_opcode),
-      .s1_addr      (s1_addr),
-      .s1_fwd_nid   (s1_fwd_nid),
-      .s1_fwd_txn   (s1_fwd_txn),
-      .s1_ret_to_src(s1_ret_to_src),
-      .s1_dngtsd    (s1_dngtsd),
-      .s1_dndp      (s1_dndp),
-      .s1_lpid      (s1_lpid),
-      .s1_lpid_valid(s1_lpid_valid)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .home_nid        (home_nid),
+      .er_node_nid     (er_node_nid[CS_N*NID_W-1:0]),
+      .m_snp_lcrdv     (m_snp_lcrdv),
+      .m_snp_flitv     (m_snp_flitv),
+      .m_snp_flit      (m_snp_flit),
+      .send_any        (send_any),
+      .send_trk        (send_trk),
+      .send_slot       (send_slot),
+      .timer_room      (timer_room),
+      .send_go         (send_go),
+      .build_valid_reg (build_valid),
+      .build_trk_reg   (build_trk),
+      .build_slot_reg  (build_slot),
+      .build_opcode    (build_opcode),
+      .build_addr      (build_addr),
+      .build_fwd_nid   (build_fwd_nid),
+      .build_fwd_txn   (build_fwd_txn),
+      .build_ret_to_src(build_ret_to_src),
+      .build_dngtsd    (build_dngtsd),
+      .build_dndp      (build_dndp),
+      .build_lpid      (build_lpid),
+      .build_lpid_valid(build_lpid_valid)
   );
 
   // FAULT CLASSES
@@ -522,10 +557,15 @@ module mhn_snoop_engine (
 
   // FAULT RECORDS
   // A record names the tracker entry when the flit came from one of its
-  // snoop targets.
+  // snoop targets. An answer outside its set that also carries a DataPull it
+  // may not carry leaves a second record, BAD_DATAPULL, on the second port.
   reg  [`MHN_FLT_W-1:0] dat_record;
   reg  [`MHN_FLT_W-1:0] rsp_record;
   reg  [`MHN_FLT_W-1:0] timer_record;
+  reg  [`MHN_FLT_W-1:0] dat_pull_record;
+  reg  [`MHN_FLT_W-1:0] rsp_pull_record;
+  wire                  dat_claim_pull = dat_claim && dat_pull_bad;
+  wire                  rsp_claim_pull = rsp_claim && rsp_pull_bad;
   wire                  dat_in_job = dat_live;
   wire                  rsp_in_job = rsp_live && rsp_target;
 
@@ -552,33 +592,47 @@ module mhn_snoop_engine (
       rsp_record[`MHN_FLT_TRK]  = rsp_trk;
     end
 
-    timer_record                  = {`MHN_FLT_W{1'b0}};
-    timer_record[`MHN_FLT_CLASS]  = `MHN_FC_SNP_TIMEOUT;
-    timer_record[`MHN_FLT_NID]    = er_node_nid[timer_slot*NID_W+:NID_W];
-    timer_record[`MHN_FLT_TXN]    = timer_req_txn;
-    timer_record[`MHN_FLT_OPCODE] = timer_req_opcode;
-    timer_record[`MHN_FLT_ADDR]   = {timer_addr, 6'b0};
-    timer_record[`MHN_FLT_TRK]    = timer_trk;
-    timer_record[`MHN_FLT_TRKV]   = 1'b1;
+    timer_record                    = {`MHN_FLT_W{1'b0}};
+    timer_record[`MHN_FLT_CLASS]    = `MHN_FC_SNP_TIMEOUT;
+    timer_record[`MHN_FLT_NID]      = er_node_nid[timer_slot*NID_W+:NID_W];
+    timer_record[`MHN_FLT_TXN]      = timer_req_txn;
+    timer_record[`MHN_FLT_OPCODE]   = timer_req_opcode;
+    timer_record[`MHN_FLT_ADDR]     = {timer_addr, 6'b0};
+    timer_record[`MHN_FLT_TRK]      = timer_trk;
+    timer_record[`MHN_FLT_TRKV]     = 1'b1;
+
+    dat_pull_record                 = dat_record;
+    dat_pull_record[`MHN_FLT_CLASS] = `MHN_FC_BAD_DATAPULL;
+    rsp_pull_record                 = rsp_record;
+    rsp_pull_record[`MHN_FLT_CLASS] = `MHN_FC_BAD_DATAPULL;
   end
 
-  // FAULT QUEUE
-  // The fault port takes one record a cycle. DAT cannot wait, so it always
+  // FAULT QUEUES
+  // Each fault port takes one record a cycle. DAT cannot wait, so it always
   // writes, while RSP and the timer run only while three places are free.
   // A record then waits at most eight cycles in the queue. Without snoop data
   // faults the RSP head is held at most two cycles per pop, so an RSP flit
   // (at most seven ahead of it) reaches se_flt within about 35 cycles of its
   // port cycle. Each faulty snoop data flit in that time adds a cycle, so a
   // node sending bad snoop data every cycle holds RSP back for as long as it
-  // does. The bound checker flags a head held for 32 cycles.
+  // does. The bound checker flags a head held for 32 cycles. The second queue
+  // is written only together with the first, so it never holds more.
   wire                  dat_fault = dat_unknown || dat_quar_flit || dat_dup || dat_claim ||
       dat_mismatch || dat_bad_pull;
   wire                  rsp_fault = rsp_wrong_lane || rsp_unknown || rsp_quar_flit || rsp_stray ||
       rsp_dup || rsp_claim || rsp_bad_pull;
   wire fault_head_valid;
   wire [`MHN_FLT_W-1:0] fault_head;
+  wire fault_room_first;
+  wire fault_room_second;
+  wire second_head_valid;
+  wire [`MHN_FLT_W-1:0] second_head;
   reg flt_valid_reg;
   reg [`MHN_FLT_W-1:0] flt_reg;
+  reg flt2_valid_reg;
+  reg [`MHN_FLT_W-1:0] flt2_reg;
+
+  assign fault_room = fault_room_first && fault_room_second;
 
   mhn_se_fault_queue u_fault_queue (
       .clk       (clk),
@@ -588,22 +642,41 @@ module mhn_snoop_engine (
       .pop       (fault_head_valid),
       .head_valid(fault_head_valid),
       .head_rec  (fault_head),
-      .room      (fault_room)
+      .room      (fault_room_first)
+  );
+
+  mhn_se_fault_queue u_second_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .wr_valid  ({1'b0, rsp_claim_pull, dat_claim_pull}),
+      .wr_rec    ({rsp_pull_record, rsp_pull_record, dat_pull_record}),
+      .pop       (second_head_valid),
+      .head_valid(second_head_valid),
+      .head_rec  (second_head),
+      .room      (fault_room_second)
   );
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      flt_valid_reg <= 1'b0;
-      flt_reg       <= {`MHN_FLT_W{1'b0}};
+      flt_valid_reg  <= 1'b0;
+      flt_reg        <= {`MHN_FLT_W{1'b0}};
+      flt2_valid_reg <= 1'b0;
+      flt2_reg       <= {`MHN_FLT_W{1'b0}};
     end else begin
-      flt_valid_reg <= fault_head_valid;
+      flt_valid_reg  <= fault_head_valid;
+      flt2_valid_reg <= second_head_valid;
       if (fault_head_valid) begin
         flt_reg <= fault_head;
+      end
+      if (second_head_valid) begin
+        flt2_reg <= second_head;
       end
     end
   end
 
-  assign se_flt_valid = flt_valid_reg;
-  assign se_flt       = flt_reg;
+  assign se_flt_valid  = flt_valid_reg;
+  assign se_flt        = flt_reg;
+  assign se_flt2_valid = flt2_valid_reg;
+  assign se_flt2       = flt2_reg;
 
 endmodule

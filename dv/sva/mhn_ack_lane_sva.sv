@@ -38,8 +38,11 @@ module mhn_ack_lane_sva (
   assert property (@(posedge clk) disable iff (!rst_n) s_rsp_ack_lcrdv |-> $past(sf_init_done));
   a_flit_with_credit :
   assert property (@(posedge clk) disable iff (!rst_n) s_rsp_ack_flitv |-> held > 0);
+  // The slice's count leads the port pulse by the one cycle of the credit
+  // register.
   a_credit_counter :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(granted_reg) == held);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(granted_reg) == held + (s_rsp_ack_lcrdv ? 1 : 0));
   a_partner_credit_max :
   assert property (@(posedge clk) disable iff (!rst_n) held <= DEPTH);
 

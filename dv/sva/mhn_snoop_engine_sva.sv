@@ -28,8 +28,16 @@ module mhn_snoop_engine_sva (
     input wire                    se_din_write,
     input wire                    se_flt_valid,
     input wire [  `MHN_FLT_W-1:0] se_flt,
+    input wire                    se_flt2_valid,
+    input wire [  `MHN_FLT_W-1:0] se_flt2,
     input wire                    rin_head_valid,
+    input wire                    rin_show,
+    input wire                    rin_hold,
     input wire                    fault_room,
+    input wire                    dat_claim_pull,
+    input wire                    rsp_claim_pull,
+    input wire                    timer_due,
+    input wire                    timer_pop,
     input wire                    dat_fault,
     input wire                    rsp_fault,
     input wire                    timer_fire
@@ -138,6 +146,17 @@ module mhn_snoop_engine_sva (
       FAULT_DEPTH + (u_fault_queue.head_valid ? 1 : 0));
   a_fault_queue_drains :
   assert property (@(posedge clk) disable iff (!rst_n) u_fault_queue.head_valid |=> se_flt_valid);
+  // The second port only repeats a record of the first port with its
+  // DataPull, so its queue never holds more than the first one.
+  a_second_queue_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_second_queue.count_reg <= u_fault_queue.count_reg);
+  a_second_with_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (dat_claim_pull |-> dat_fault) and (rsp_claim_pull |-> rsp_fault));
+  a_second_class :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      se_flt2_valid |-> se_flt2[`MHN_FLT_CLASS] == `MHN_FC_BAD_DATAPULL);
   a_rsp_waits_for_room :
   assert property (@(posedge clk) disable iff (!rst_n) (rsp_fault || timer_fire) |-> fault_room);
   a_fault_class :
@@ -152,7 +171,7 @@ module mhn_snoop_engine_sva (
     if (!rst_n) begin
       hold <= 0;
     end else begin
-      hold <= (rin_head_valid && !fault_room) ? hold + 1 : 0;
+      hold <= (rin_head_valid && !rin_show) ? hold + 1 : 0;
     end
   end
 
@@ -160,6 +179,19 @@ module mhn_snoop_engine_sva (
   assert property (@(posedge clk) disable iff (!rst_n) hold < HOLD_MAX);
 
   // TIMER
+  // A due snoop waits for its late data at most the DAT queue wait past its
+  // deadline, and the RSP head waits only behind a due snoop.
+  integer due_wait;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      due_wait <= 0;
+    end else begin
+      due_wait <= (timer_due && !timer_pop) ? due_wait + 1 : 0;
+    end
+  end
+
+  a_due_wait_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) due_wait < HOLD_MAX);
   a_timer_bound :
   assert property (@(posedge clk) disable iff (!rst_n) u_timer.count <= 256);
 

@@ -67,10 +67,13 @@ module tb_snoop_engine;
   logic                              se_done_owner_lost;
   logic                              db_din_valid = 1'b0;
   logic [            `MHN_DAT_W-1:0] db_din_flit = '0;
+  logic [                       3:0] db_din_wait = '0;
   logic                              se_din_take;
   logic                              se_din_write;
   logic                              se_flt_valid;
   logic [            `MHN_FLT_W-1:0] se_flt;
+  logic                              se_flt2_valid;
+  logic [            `MHN_FLT_W-1:0] se_flt2;
 
   // NODE TABLE: caching slots NID 0x100+s, I/O slots 0x200+s, slot 31 unused
   for (genvar s = 0; s < `MHN_SLOT_N; s++) begin : g_nid
@@ -120,6 +123,8 @@ module tb_snoop_engine;
 
   snp_t snps[$];
   flt_t flts[$];
+  flt_t flts2[$];  // second fault port
+  int dat_wait_set = 0;  // DAT queue wait shown with the next beats
   done_t dones[$];
   int rsp_credits = 0;
   int snp_credits = 0;  // credits the engine holds, as pulsed here
@@ -152,6 +157,7 @@ module tb_snoop_engine;
       end
       if (m_snp_lcrdv) snp_credits++;
       if (se_flt_valid) flts.push_back('{se_flt, cyc});
+      if (se_flt2_valid) flts2.push_back('{se_flt2, cyc});
       if (se_done_valid)
         dones.push_back('{se_done_trk, se_done_data, se_done_dirty, se_done_fwded,
                         se_done_fwd_state, se_done_pull, se_done_timeout, se_done_owner_lost, cyc,
@@ -189,6 +195,7 @@ module tb_snoop_engine;
       if (dat_q.size() > 0) begin
         dat_now = dat_q.pop_front();
         db_din_flit  <= dat_now.f;
+        db_din_wait  <= dat_wait_set;
         db_din_valid <= 1'b1;
       end
       if (credit_on && snp_credits + (m_snp_lcrdv ? 1 : 0) < 14) m_snp_lcrdv <= 1'b1;
@@ -311,8 +318,30 @@ module tb_snoop_engine;
     end
   endtask
 
+  task automatic expect_fault2(int cls, int src, int txn, string msg, int trk);
+    int n = 0;
+    while (flts2.size() == 0 && n < 70) begin
+      tick();
+      n++;
+    end
+    if (flts2.size() == 0) begin
+      check(0, {msg, ": no record on the second fault port"});
+      return;
+    end
+    begin
+      flt_t r = flts2.pop_front();
+      check(r.f[`MHN_FLT_CLASS] == cls && r.f[`MHN_FLT_NID] == src && r.f[`MHN_FLT_TXN] == txn &&
+            r.f[`MHN_FLT_TRKV] && r.f[`MHN_FLT_TRK] == trk, $sformatf(
+            "%s: second port class %0d NID %0h TxnID %0h", msg, r.f[`MHN_FLT_CLASS],
+            r.f[`MHN_FLT_NID], r.f[`MHN_FLT_TXN]));
+    end
+  endtask
+
   task automatic expect_no_fault(string msg, int n = 20);
     tick(n);
+    check(flts2.size() == 0, $sformatf("%s: %0d stray records on the second fault port", msg,
+                                       flts2.size()));
+    flts2.delete();
     check(flts.size() == 0, $sformatf(
           "%s: %0d stray fault records (first class %0d)",
           msg,
@@ -503,13 +532,30 @@ module tb_snoop_engine;
     send_rsp(6, 15, `MHN_RSP_SNP_RESP, `MHN_ST_I, 3'b001);
     expect_fault(`MHN_FC_BAD_DATAPULL, nid(6), 15, "DataPull told DoNotDataPull", 1, 15);
     expect_done(15, 0, 0, 0, 0, 0, 0, 0, "DataPull on a non-stash snoop");
-    // the same answer outside its set is a dirty claim only
+    // the same answer outside its set leaves one record per fault
     issue(16, `MHN_SNP_CLEAN, 16'h0040, 16'h0040, 0, 0);
     drain_snps();
     send_rsp(6, 16, `MHN_RSP_SNP_RESP, `MHN_ST_SC, 3'b001);
     expect_fault(`MHN_FC_DIRTY_CLAIM, nid(6), 16, "non-owner keeps SC", 1, 16);
+    expect_fault2(`MHN_FC_BAD_DATAPULL, nid(6), 16, "non-owner keeps SC with DataPull", 16);
     expect_done(16, 0, 0, 0, 0, 0, 0, 0, "non-owner keeps SC");
-    expect_no_fault("one record per flit");
+    expect_no_fault("two records for two faults");
+    // and in snoop data: the owner passes SC to SnpUnique with DataPull set
+    issue(16, `MHN_SNP_UNIQUE, 16'h0040, 16'h0040, 1, 6);
+    drain_snps();
+    send_dat(6, 16, `MHN_DAT_SNP_RESP_DATA, `MHN_ST_SC, 0, 1, 0, 3'b001);
+    expect_fault(`MHN_FC_DIRTY_CLAIM, nid(6), 16, "owner keeps SC after SnpUnique", 1, 16);
+    expect_fault2(`MHN_FC_BAD_DATAPULL, nid(6), 16, "owner data with DataPull", 16);
+    send_dat(6, 16, `MHN_DAT_SNP_RESP_DATA, `MHN_ST_SC, 1, 1, 0, 3'b001);
+    expect_done(16, 0, 0, 0, 0, 0, 0, 1, "owner data outside its set");
+    expect_no_fault("two records for two faults in snoop data");
+    // a stashee that claims a state but may pull leaves one record
+    issue(16, `MHN_SNP_STASH_SHARED, 16'h0040, 16'h0000, 0, 0);
+    drain_snps();
+    send_rsp(6, 16, `MHN_RSP_SNP_RESP, `MHN_ST_SC, 3'b001);
+    expect_fault(`MHN_FC_DIRTY_CLAIM, nid(6), 16, "stashee claims SC with an allowed pull", 1, 16);
+    expect_done(16, 0, 0, 0, 0, 0, 0, 0, "stashee claim is a decline");
+    expect_no_fault("allowed DataPull in a bad answer");
 
     // stash: allowed pull, pull with DoNotDataPull, stashee with a state
     issue(17, `MHN_SNP_STASH_SHARED, 16'h0040, 16'h0000, 0, 0);
@@ -657,6 +703,7 @@ module tb_snoop_engine;
     issue(29, `MHN_SNP_UNIQUE, 16'h0002, 16'h0002, 1, 1);
     drain_snps();
     send_dat(1, 29, `MHN_DAT_SNP_RESP_DATA, `MHN_ST_I_PD, 0, 1, 1);
+    tick(20);
     expect_fault(`MHN_FC_SNP_TIMEOUT, nid(1), ReqTxnBase + 29, "half answer timeout", 1, 29);
     expect_done(29, 0, 0, 0, 0, 0, 1, 1, "half answer timeout");
     er_quarantined = 32'h0000_0002;
@@ -701,6 +748,115 @@ module tb_snoop_engine;
     expect_done(12, 1, 1, 0, 0, 0, 0, 0, "read once make invalid");
     expect_no_fault("directed end", 80);
     check(dones.size() == 0 && snps.size() == 0, "no stray done or snoop");
+  endtask
+
+  // Wait for the single snoop of a job and return the cycle it was at the port.
+  task automatic snoop_cycle(output int t);
+    int n = 0;
+    while (snps.size() == 0 && n < 20) begin
+      tick();
+      n++;
+    end
+    check(snps.size() == 1, "one snoop for the job");
+    t = (snps.size() > 0) ? snps[0].t : cyc;
+    snps.delete();
+  endtask
+
+  // Show a DAT beat in cycle show, with a queue wait that puts its port cycle
+  // at port.
+  task automatic dat_at(int show, int port, int slot, int txn, logic [2:0] resp, bit beat,
+                        bit take, bit write);
+    while (cyc < show - 1) tick();
+    dat_wait_set = show - 1 - port;
+    void'(push_dat(dat_flit(nid(slot), txn, `MHN_DAT_SNP_RESP_DATA, resp, beat), take, write));
+    while (dat_q.size() > 0) tick();
+    tick();
+    check(port_cycle[next_tag-1] == show, $sformatf(
+          "beat shown at snoop + %0d, wanted + %0d", port_cycle[next_tag-1], show));
+    dat_wait_set = 0;
+  endtask
+
+  // CONTAINMENT
+  task automatic containment();
+    int t0;
+
+    // Snoop data is judged by its port cycle. Both beats met the deadline
+    // but were shown after it, having waited in the DAT input queue.
+    issue(50, `MHN_SNP_UNIQUE, 16'h0004, 16'h0004, 1, 2);
+    snoop_cycle(t0);
+    dat_at(t0 + ToSnp + 4, t0 + ToSnp, 2, 50, `MHN_ST_I_PD, 0, 1, 1);
+    dat_at(t0 + ToSnp + 12, t0 + ToSnp, 2, 50, `MHN_ST_I_PD, 1, 1, 1);
+    expect_done(50, 1, 1, 0, 0, 0, 0, 0, "data that met the deadline in the DAT queue");
+    expect_no_fault("data that met the deadline in the DAT queue");
+
+    // The second beat reached the port one cycle late: the snoop times out
+    // and the beat finds its node quarantined.
+    issue(51, `MHN_SNP_UNIQUE, 16'h0004, 16'h0004, 1, 2);
+    snoop_cycle(t0);
+    dat_at(t0 + ToSnp - 3, t0 + ToSnp - 5, 2, 51, `MHN_ST_I_PD, 0, 1, 1);
+    dat_at(t0 + ToSnp + 6, t0 + ToSnp + 1, 2, 51, `MHN_ST_I_PD, 1, 1, 0);
+    // both records come from the cycle the late beat is shown
+    expect_fault(`MHN_FC_QUARANTINED, nid(2), 51, "late beat finds its node quarantined");
+    expect_fault(`MHN_FC_SNP_TIMEOUT, nid(2), ReqTxnBase + 51, "beat one cycle late", 1, 51);
+    check(last_flt[`MHN_FLT_OPCODE] == ReqOp, "timeout record carries the request opcode");
+    expect_done(51, 0, 0, 0, 0, 0, 1, 1, "beat one cycle late");
+    expect_no_fault("beat one cycle late");
+    er_quarantined = 32'h0000_0004;
+    tick(3);
+    er_quarantined = '0;
+    tick(2);
+
+    // No beat at all: the timeout waits until any beat that met the deadline
+    // would have left the DAT queue, and carries the request's opcode and
+    // the requester's TxnID.
+    issue(52, `MHN_SNP_CLEAN_INVALID, 16'h0008, 16'h0008, 0, 0, 0, 0, 0, 0, '0,
+          `MHN_OP_READ_UNIQUE);
+    snoop_cycle(t0);
+    tick(ToSnp - 20);
+    expect_fault(`MHN_FC_SNP_TIMEOUT, nid(3), ReqTxnBase + 52, "silent target", 1, 52);
+    check(last_flt[`MHN_FLT_OPCODE] == `MHN_OP_READ_UNIQUE, $sformatf(
+          "silent target: opcode %0h, spec wants ReadUnique", last_flt[`MHN_FLT_OPCODE]));
+    check(flts.size() == 0, "one timeout record");
+    expect_done(52, 0, 0, 0, 0, 0, 1, 0, "silent target");
+    er_quarantined = 32'h0000_0008;
+    tick(3);
+    er_quarantined = '0;
+    tick(2);
+
+    // A forwarding snoop stays open when its target is quarantined after it
+    // was sent, and its answer still counts.
+    issue(53, `MHN_SNP_SHARED_FWD, 16'h0010, 16'h0010, 1, 4, 1);
+    snoop_cycle(t0);
+    er_quarantined = 32'h0000_0010;
+    tick(6);
+    check(dones.size() == 0, "forwarding snoop open while its target is quarantined");
+    send_rsp(4, 53, `MHN_RSP_SNP_RESP_FWDED, `MHN_ST_SC, `MHN_ST_SC);
+    expect_done(53, 0, 0, 1, `MHN_ST_SC, 0, 0, 0, "forwarded answer from a quarantined owner");
+    expect_no_fault("forwarded answer from a quarantined owner");
+    // a second answer from the quarantined node is dropped as QUARANTINED
+    send_rsp(4, 53, `MHN_RSP_SNP_RESP_FWDED, `MHN_ST_SC, `MHN_ST_SC);
+    expect_fault(`MHN_FC_QUARANTINED, nid(4), 53, "second answer of a quarantined owner");
+    // other snoops to the node end at once
+    issue(54, `MHN_SNP_SHARED, 16'h0010, 16'h0010, 1, 4);
+    expect_done(54, 0, 0, 0, 0, 0, 0, 1, "plain snoop to a quarantined owner");
+    check(snps.size() == 0, "no snoop to a quarantined node");
+    er_quarantined = '0;
+    tick(2);
+
+    // the same snoop, quarantined mid-wait and then silent, times out
+    issue(55, `MHN_SNP_UNIQUE_FWD, 16'h0010, 16'h0010, 1, 4, 1);
+    snoop_cycle(t0);
+    er_quarantined = 32'h0000_0010;
+    tick(ToSnp - 20);
+    check(dones.size() == 0, "silent forwarding snoop open while its target is quarantined");
+    expect_fault(`MHN_FC_SNP_TIMEOUT, nid(4), ReqTxnBase + 55, "forwarding snoop timeout", 1, 55);
+    expect_done(55, 0, 0, 0, 0, 0, 1, 1, "forwarding snoop timeout");
+    // its late answer is then dropped
+    send_rsp(4, 55, `MHN_RSP_SNP_RESP_FWDED, `MHN_ST_I, `MHN_ST_UC);
+    expect_fault(`MHN_FC_QUARANTINED, nid(4), 55, "answer after the forwarding timeout");
+    expect_no_fault("forwarding snoop timeout");
+    er_quarantined = '0;
+    tick(4);
   endtask
 
   // FAULT LATENCY
@@ -1029,6 +1185,7 @@ module tb_snoop_engine;
     if (!ok) begin
       expect_flt(`MHN_FC_DIRTY_CLAIM, nid(slot), txn);
       if (owner) j.lost = 1;
+      if (pull && (!is_stash_op(j.op) || j.dndp)) expect_flt(`MHN_FC_BAD_DATAPULL, nid(slot), txn);
     end else if (pull && (!is_stash_op(j.op) || j.dndp)) begin
       expect_flt(`MHN_FC_BAD_DATAPULL, nid(slot), txn);
     end else if (pull) begin
@@ -1306,6 +1463,7 @@ module tb_snoop_engine;
         dat_q.delete();
         exp_flts.delete();
         flts.delete();
+        flts2.delete();
         dones.delete();
         snps.delete();
         to_checks.delete();
@@ -1351,6 +1509,7 @@ module tb_snoop_engine;
         end
       end
       while (flts.size() > 0) take_record(flts.pop_front());
+      while (flts2.size() > 0) take_record(flts2.pop_front());
       while (dones.size() > 0) begin
         done_t d = dones.pop_front();
         if (jobs.exists(d.trk))
@@ -1387,6 +1546,7 @@ module tb_snoop_engine;
     end
     tick(80);
     while (flts.size() > 0) take_record(flts.pop_front());
+    while (flts2.size() > 0) take_record(flts2.pop_front());
     check(dones.size() == 0, "stray done at the end");
     check(exp_flts.size() == 0, $sformatf(
           "%0d fault records the spec wants were not logged", exp_flts.size()));
@@ -1432,6 +1592,7 @@ module tb_snoop_engine;
     tick(12);
     check(rsp_credits == `MHN_SNPRSP_IN_CRD, $sformatf("%0d RSP credits granted", rsp_credits));
     directed();
+    containment();
     fault_latency();
     random_run(20000, 9000);
     $display("%0d passed, %0d failed", pass_n, fail_n);
