@@ -265,6 +265,20 @@ function automatic void axi_w(bit [255:0] data, bit [31:0] strb, bit last, bit [
   match_write(w);
 endfunction
 
+// Newest version not yet written that an AXI write carries
+function automatic rm_wver owed_version(rm_line L, rm_axw w, rm_chunk_t full);
+  for (int i = L.wq.size() - 1; i >= 0; i--) begin
+    rm_wver v = L.wq[i];
+    if (v.covered) continue;
+    if ((w.strb & v.need) != v.need) continue;
+    if (!v.any_data && rm_diff(w.d, v.d, w.strb & v.k) != 0) continue;
+    if (((w.p ^ v.p[7:0]) & full & v.p[15:8]) != 0) continue;
+    if (v.rewrite && w.strb != '1) continue;
+    return v;
+  end
+  return null;
+endfunction
+
 // An AXI write must carry a version of the line the slice owes memory,
 // never older than a version already written
 function automatic void match_write(rm_axw w);
@@ -275,32 +289,38 @@ function automatic void match_write(rm_axw w);
   rm_chunk_t touched = rm_chunks(w.strb);
   for (int c = 0; c < 8; c++) full[c] = w.strb[c*8+:8] == 8'hFF;
   if (w.strb == 0) fail("AXI", {what, ": no byte strobed"});
-  for (int i = L.wq.size() - 1; i >= 0; i--) begin
-    rm_wver v = L.wq[i];
-    if (v.covered) continue;
-    if ((w.strb & v.need) != v.need) continue;
-    if (!v.any_data && rm_diff(w.d, v.d, w.strb & v.k) != 0) continue;
-    if (((w.p ^ v.p[7:0]) & full & v.p[15:8]) != 0) continue;
-    if (v.rewrite && w.strb != '1) continue;
-    best = v;
-    break;
-  end
+  best = owed_version(L, w, full);
+  // The line's entry in service may have taken a back-invalidation's
+  // snoops as its own; the dirty data they brought is then posted.
+  if (best == null)
+    foreach (L.q[i])
+      if (L.q[i].planned && !L.q[i].bi && !L.q[i].released) begin
+        if (L.q[i].got_sdata && L.q[i].spd && !L.q[i].posted_pd && convert_to_bi(L.q[i]))
+          best = owed_version(L, w, full);
+        break;
+      end
   // Two posted lines with equal bytes cannot be told apart, so an earlier
-  // write may already have covered the newest one. Writing its value again
-  // leaves memory as it must end and is accepted.
-  if (best == null && L.wq.size() != 0 && L.wq[$].covered && !L.wq[$].any_data && !L.wq[$].rewrite) begin
-    rm_wver v = L.wq[$];
-    if ((w.strb & v.need) == v.need && rm_diff(w.d, v.d, w.strb & v.k) == 0 &&
-        ((w.p ^ v.p[7:0]) & full & v.p[15:8]) == 0 && (w.strb & ~v.k) == 0) begin
+  // write may already have covered the version this write carries. Writing
+  // again the value memory already holds from the newest written version
+  // leaves memory as it must end, and is accepted.
+  if (best == null)
+    for (int i = L.wq.size() - 1; i >= 0; i--) begin
+      rm_wver v = L.wq[i];
+      bit newer_written = 0;
+      if (!v.covered) continue;
+      for (int j = 0; j < 64; j++) if (w.strb[j] && L.wlast[j] > v.seq) newer_written = 1;
+      if (newer_written) break;
+      if (v.any_data || v.rewrite || (w.strb & ~v.k) != 0 || (w.strb & v.need) != v.need) continue;
+      if (rm_diff(w.d, v.d, w.strb) != 0 || ((w.p ^ v.p[7:0]) & full & v.p[15:8]) != 0) continue;
       L.mem = rm_merge(L.mem, w.d, w.strb);
       L.memk |= w.strb;
-      for (int c = 0; c < 8; c++) if (full[c]) begin
+      for (int c = 0; c < 8; c++)
+      if (full[c]) begin
         L.memp[c]   = w.p[c];
         L.memp[8+c] = 1;
       end
       return;
     end
-  end
   if (best == null && L.own_v && quar[L.own] && w.strb == '1 && w.p == '1) begin
     // eviction of a line owned by a quarantined node: no snoop shows it
     rm_fault f = predict(
@@ -336,7 +356,11 @@ function automatic void match_write(rm_axw w);
         )
       };
     end
-    fail("MEMORY_WRITE", s);
+    foreach (L.wq[i])
+      if (!L.wq[i].covered)
+        s = {s, $sformatf("\n    owed seq %0d need %016h made in cycle %0d by request #%0d", L.wq[i].seq,
+                          L.wq[i].need, L.wq[i].c_made, L.wq[i].owner_id)};
+    fail("MEMORY_WRITE", {s, "; history:", L.history()});
   end else begin
     for (int j = 0; j < 64; j++)
     if (w.strb[j]) begin

@@ -353,6 +353,14 @@ function automatic void start_service(rm_txn t, string what);
   rm_line L;
   if (t.planned) return;
   L = get_line(t.line);
+  // The younger request may have taken a back-invalidation's snoops as
+  // its own decision; those snoops then move to a back-invalidation entry.
+  if (t.skipped)
+    foreach (L.q[i])
+      if (L.q[i].planned && !L.q[i].bi && !L.q[i].released) begin
+        void'(convert_to_bi(L.q[i]));
+        break;
+      end
   if (t.skipped)
     fail("ORDER", $sformatf(
          "%s for %s, which a younger request to the line had passed", what, tname(t)));
@@ -417,7 +425,8 @@ function automatic bit convert_to_bi(rm_txn t);
   rm_line L = get_line(t.line);
   rm_txn b;
   int pos = 0;
-  if (t.bi || t.pull || !t.planned || t.dbid_sent || t.cdbid_sent || t.comp_sent || t.cd_beats != 0 || t.ar_seen ||
+  // An AXI read names no tracker, so a read already taken for t stays its own
+  if (t.bi || t.pull || !t.planned || t.dbid_sent || t.cdbid_sent || t.comp_sent || t.cd_beats != 0 ||
         t.fwded || t.st_sent)
     return 0;
   for (int i = 0; i < 16; i++) if (t.tgt[i] && t.sop[i] != `MHN_SNP_CLEAN_INVALID) return 0;
@@ -433,12 +442,14 @@ function automatic bit convert_to_bi(rm_txn t);
   b.st = TS_ACCEPT;
   b.r.op = 0;
   active[b.id] = b;
+  // the back-invalidation goes ahead of every entry without a lookup
   foreach (L.q[i])
-  if (L.q[i] == t) begin
+  if (L.q[i] == t || !L.q[i].planned) begin
     pos = i;
     break;
   end
   L.q.insert(pos, b);
+  foreach (L.q[i]) L.q[i].skipped = 0;
   plan(b);
   b.trk = t.trk;
   if (t.trk >= 0) trk[t.trk] = b;
@@ -486,6 +497,9 @@ function automatic bit bind_trk(rm_txn t, int idx, string what);
     return 0;
   end
   if (t.trk < 0) begin
+    // the holder may have taken a back-invalidation's snoops as its own
+    if (trk[idx] != null && trk[idx] != t && trk[idx].st != TS_DONE && !trk[idx].bi && trk[idx].trk == idx)
+      void'(convert_to_bi(trk[idx]));
     if (trk[idx] != null && trk[idx] != t && trk[idx].st != TS_DONE) begin
       fail("TRACKER", $sformatf(
            "%s for %s uses tracker %0d, still held by %s", what, tname(t), idx, tname(trk[idx])));

@@ -127,13 +127,25 @@
   function automatic int chain_ahead(rm_txn t);
     rm_line L = get_line(t.line);
     int n = 0;
+    int owners[$];
     foreach (L.q[i]) begin
       if (L.q[i] == t) break;
       if (L.q[i].st == TS_ACCEPT || L.q[i].st == TS_PEND) n++;
     end
     // the slice frees an entry a few cycles after the port event that releases it
     foreach (L.rel_c[i]) if (L.rel_c[i] + RELEASE_LAG >= t.c_req) n++;
-    return n;
+    // A request releases only once its write is handed to the memory
+    // interface, which the ports show no earlier than the AW. Until then
+    // its entry may still count.
+    foreach (L.wq[i]) begin
+      rm_wver v = L.wq[i];
+      bit seen = 0;
+      if (v.covered || v.owner_id <= 0 || v.c_made > t.c_req) continue;
+      foreach (L.q[j]) if (L.q[j].id == v.owner_id) seen = 1;
+      foreach (owners[j]) if (owners[j] == v.owner_id) seen = 1;
+      if (!seen) owners.push_back(v.owner_id);
+    end
+    return n + owners.size();
   endfunction
 
   function automatic void drop_from_chain(rm_txn t);
