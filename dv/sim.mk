@@ -3,7 +3,9 @@
 
 SIM_DIR       := build/sim
 SIM_RTL_F     ?= rtl/mhn_slice.f
+SIM_RAM_F     ?= dv/ram/ram_models.f
 SIM_JOBS      ?= $(shell nproc)
+SIM_BUILD_JOBS ?= 0
 SIM_REF       ?= 1
 SIM_REF_SRCS  ?= dv/model/mhn_ref_pkg.sv dv/model/mhn_ref_checker.sv
 SIM_SVA_SRCS  := $(wildcard dv/sva/*.sv)
@@ -13,7 +15,7 @@ SIM_BIN       := $(SIM_DIR)/obj/mhn_tb_top
 SELF_BIN      := $(SIM_DIR)/self/mhn_tb_selftest
 
 # Testbench warnings do not stop the build; the lint target covers the RTL.
-SIM_VFLAGS := --binary --timing --assert -j 0 \
+SIM_VFLAGS := --binary --timing --assert -j $(SIM_BUILD_JOBS) \
 	--x-assign unique --x-initial unique --timescale 1ns/1ps \
 	-Wno-fatal -Wno-WIDTH -Wno-UNUSED -Wno-TIMESCALEMOD \
 	-Irtl -Idv/tb -Idv/tests
@@ -28,10 +30,11 @@ endif
 
 sim-build: $(SIM_BIN)
 
-$(SIM_BIN): $(SIM_TB_DEPS) $(SIM_RTL_F) $(shell cat $(SIM_RTL_F) 2>/dev/null) rtl/mhn_defs.vh
+$(SIM_BIN): $(SIM_TB_DEPS) $(SIM_RTL_F) $(SIM_RAM_F) $(shell cat $(SIM_RTL_F) $(SIM_RAM_F) 2>/dev/null) \
+		rtl/mhn_defs.vh
 	mkdir -p $(SIM_DIR)/obj
 	verilator $(SIM_VFLAGS) --top-module mhn_tb_top -Mdir $(SIM_DIR)/obj -o mhn_tb_top \
-		-f $(SIM_RTL_F) $(SIM_EXTRA) $(SIM_TB_SRCS) > $(SIM_DIR)/build.log 2>&1 \
+		-f $(SIM_RTL_F) -f $(SIM_RAM_F) $(SIM_EXTRA) $(SIM_TB_SRCS) > $(SIM_DIR)/build.log 2>&1 \
 		|| { tail -40 $(SIM_DIR)/build.log; exit 1; }
 
 test-top: $(SIM_BIN)

@@ -24,6 +24,7 @@ module mhn_mem_if (
     input  wire [  `MHN_LINE_W-1:0] trk_mw_addr,
     input  wire                     trk_mw_poison_all,
     input  wire                     trk_mw_owes_resp,
+    input  wire [   `MHN_TRK_N-1:0] trk_mw_match,
     output wire                     mi_mw_done_valid,
     output wire [   `MHN_TRK_W-1:0] mi_mw_done_trk,
     output wire [              1:0] mi_mw_done_err,
@@ -85,8 +86,7 @@ module mhn_mem_if (
     input  wire [`MHN_AXI_ID_W-1:0] m_axi_rid,
     input  wire [  `MHN_DATA_W-1:0] m_axi_rdata,
     input  wire [              1:0] m_axi_rresp,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // The burst is always two beats and the beat count per ID ends it; rlast is only checked.
+    /* verilator lint_off UNUSEDSIGNAL */  // the beat count per ID ends a burst, so RLAST is only checked
     input  wire                     m_axi_rlast,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [`MHN_POISON_W-1:0] m_axi_ruser,
@@ -174,6 +174,7 @@ module mhn_mem_if (
       .trk_mw_addr         (trk_mw_addr),
       .trk_mw_poison_all   (trk_mw_poison_all),
       .trk_mw_owes_resp    (trk_mw_owes_resp),
+      .trk_mw_match        (trk_mw_match),
       .mi_mw_done_valid    (mi_mw_done_valid),
       .mi_mw_done_trk      (mi_mw_done_trk),
       .mi_mw_done_err      (mi_mw_done_err),

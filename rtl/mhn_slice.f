@@ -1,13 +1,18 @@
+rtl/mhn_ack_lane.v
 rtl/mhn_atomic_alu.v
 rtl/mhn_data_buffer.v
 rtl/mhn_db_dat_out.v
 rtl/mhn_err_log.v
-rtl/mhn_err_portq.v
+rtl/mhn_err_merge.v
+rtl/mhn_err_count.v
 rtl/mhn_err_regs.v
 rtl/mhn_mem_if.v
 rtl/mhn_mi_read.v
 rtl/mhn_mi_write.v
 rtl/mhn_proto_engine.v
+rtl/mhn_ram_128x64.v
+rtl/mhn_ram_256x256.v
+rtl/mhn_ram_64x256.v
 rtl/mhn_ram_sp.v
 rtl/mhn_req_credit.v
 rtl/mhn_req_decode.v
@@ -25,6 +30,7 @@ rtl/mhn_sf_release.v
 rtl/mhn_sf_resolve.v
 rtl/mhn_sf_row_update.v
 rtl/mhn_sf_wq.v
+rtl/mhn_sf_bank_ram.v
 rtl/mhn_snoop_engine.v
 rtl/mhn_snoop_filter.v
 rtl/mhn_stash_unit.v
@@ -34,7 +40,7 @@ rtl/mhn_tracker_chain.v
 rtl/mhn_tracker_front.v
 rtl/mhn_tracker_in.v
 rtl/mhn_tracker_out.v
-rtl/mhn_tracker_pick.v
 rtl/mhn_tracker_rsp_arb.v
-rtl/mhn_tracker_work.v
+rtl/mhn_tracker_action.v
+rtl/mhn_tracker_wait.v
 rtl/mhn_slice.v

@@ -12,10 +12,14 @@ module mhn_slice (
     input  wire                        s_req_flitv,
     input  wire [`MHN_REQ_W-1:0]       s_req_flit,
     output wire                        s_req_lcrdv,
-    // RSP in
-    input  wire                        s_rsp_flitv,
-    input  wire [`MHN_RSP_W-1:0]       s_rsp_flit,
-    output wire                        s_rsp_lcrdv,
+    // RSP in, acknowledgement lane
+    input  wire                        s_rsp_ack_flitv,
+    input  wire [`MHN_RSP_W-1:0]       s_rsp_ack_flit,
+    output wire                        s_rsp_ack_lcrdv,
+    // RSP in, snoop-response lane
+    input  wire                        s_rsp_snp_flitv,
+    input  wire [`MHN_RSP_W-1:0]       s_rsp_snp_flit,
+    output wire                        s_rsp_snp_lcrdv,
     // DAT in
     input  wire                        s_dat_flitv,
     input  wire [`MHN_DAT_W-1:0]       s_dat_flit,
@@ -111,6 +115,29 @@ module mhn_slice (
   wire [`MHN_FLT_W-1:0]             db_flt;
   wire                              mi_flt_valid;
   wire [`MHN_FLT_W-1:0]             mi_flt;
+  wire                              ack_flt_valid;
+  wire [`MHN_FLT_W-1:0]             ack_flt;
+  wire [`MHN_FLT_PORTS-1:0]         flt_valid;
+  wire [`MHN_FLT_PORTS*`MHN_FLT_W-1:0] flt;
+
+  // The second snoop-engine port and the filter have no fault source yet,
+  // so their ports are tied off.
+  assign flt_valid[`MHN_FLT_PORT_ING]                       = ing_flt_valid;
+  assign flt[`MHN_FLT_PORT_ING*`MHN_FLT_W+:`MHN_FLT_W]      = ing_flt;
+  assign flt_valid[`MHN_FLT_PORT_TRK]                       = trk_flt_valid;
+  assign flt[`MHN_FLT_PORT_TRK*`MHN_FLT_W+:`MHN_FLT_W]      = trk_flt;
+  assign flt_valid[`MHN_FLT_PORT_SE]                        = se_flt_valid;
+  assign flt[`MHN_FLT_PORT_SE*`MHN_FLT_W+:`MHN_FLT_W]       = se_flt;
+  assign flt_valid[`MHN_FLT_PORT_SE2]                       = 1'b0;
+  assign flt[`MHN_FLT_PORT_SE2*`MHN_FLT_W+:`MHN_FLT_W]      = {`MHN_FLT_W{1'b0}};
+  assign flt_valid[`MHN_FLT_PORT_ACK]                       = ack_flt_valid;
+  assign flt[`MHN_FLT_PORT_ACK*`MHN_FLT_W+:`MHN_FLT_W]      = ack_flt;
+  assign flt_valid[`MHN_FLT_PORT_DB]                        = db_flt_valid;
+  assign flt[`MHN_FLT_PORT_DB*`MHN_FLT_W+:`MHN_FLT_W]       = db_flt;
+  assign flt_valid[`MHN_FLT_PORT_MI]                        = mi_flt_valid;
+  assign flt[`MHN_FLT_PORT_MI*`MHN_FLT_W+:`MHN_FLT_W]       = mi_flt;
+  assign flt_valid[`MHN_FLT_PORT_SF]                        = 1'b0;
+  assign flt[`MHN_FLT_PORT_SF*`MHN_FLT_W+:`MHN_FLT_W]       = {`MHN_FLT_W{1'b0}};
 
   // INGRESS TO TRACKER (L1)
   wire                              ing_req_valid;
@@ -123,6 +150,7 @@ module mhn_slice (
   wire                              ing_rsp_valid;
   wire [`MHN_RSP_W-1:0]             ing_rsp_flit;
   wire                              trk_ing_rsp_ready;
+  wire                              trk_ing_rsp_sent;
 
   // LOOKUP PIPELINE
   wire                              sf_init_done;
@@ -190,8 +218,10 @@ module mhn_slice (
   wire [`MHN_SNP_OP_W-1:0]          trk_snp_stash_opcode;
   wire [`MHN_REQ_OP_W-1:0]          trk_snp_req_opcode;
   wire [`MHN_TXN_W-1:0]             trk_snp_req_txn;
-  wire                              se_rin_valid;
-  wire [`MHN_RSP_W-1:0]             se_rin_flit;
+
+  // ACKNOWLEDGEMENT LANE
+  wire                              ack_rin_valid;
+  wire [`MHN_RSP_W-1:0]             ack_rin_flit;
   wire                              trk_rin_take;
 
   // DATA BUFFER
@@ -232,6 +262,7 @@ module mhn_slice (
   wire [`MHN_LINE_W-1:0]            trk_mw_addr;
   wire                              trk_mw_poison_all;
   wire                              trk_mw_owes_resp;
+  wire [`MHN_TRK_N-1:0]             trk_mw_match;
   wire                              mi_mw_done_valid;
   wire [`MHN_TRK_W-1:0]             mi_mw_done_trk;
   wire [1:0]                        mi_mw_done_err;
@@ -351,6 +382,21 @@ module mhn_slice (
   wire                              st_cmp_fu_valid;
   wire [1:0]                        st_cmp_fu_cond;
 
+  // INGRESS RSP AT THE PORT
+  // The RSP output arbiter registers a flit it takes from the ingress into m_rsp in the next cycle,
+  // so the taken flit is valid at the port one cycle after the take.
+  reg ing_rsp_sent_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ing_rsp_sent_reg <= 1'b0;
+    end else begin
+      ing_rsp_sent_reg <= ing_rsp_valid && trk_ing_rsp_ready;
+    end
+  end
+
+  assign trk_ing_rsp_sent = ing_rsp_sent_reg;
+
   // REQUEST INGRESS
   mhn_req_ingress u_req_ingress (
       .clk              (clk),
@@ -376,6 +422,7 @@ module mhn_slice (
       .ing_rsp_valid    (ing_rsp_valid),
       .ing_rsp_flit     (ing_rsp_flit),
       .trk_ing_rsp_ready(trk_ing_rsp_ready),
+      .trk_ing_rsp_sent (trk_ing_rsp_sent),
       .ing_flt_valid    (ing_flt_valid),
       .ing_flt          (ing_flt)
   );
@@ -463,8 +510,8 @@ module mhn_slice (
       .se_done_pull_txn         (se_done_pull_txn),
       .se_done_timeout          (se_done_timeout),
       .se_done_owner_lost       (se_done_owner_lost),
-      .se_rin_valid             (se_rin_valid),
-      .se_rin_flit              (se_rin_flit),
+      .se_rin_valid             (ack_rin_valid),
+      .se_rin_flit              (ack_rin_flit),
       .trk_rin_take             (trk_rin_take),
       .db_din_valid             (db_din_valid),
       .db_din_flit              (db_din_flit),
@@ -499,6 +546,7 @@ module mhn_slice (
       .trk_mw_addr              (trk_mw_addr),
       .trk_mw_poison_all        (trk_mw_poison_all),
       .trk_mw_owes_resp         (trk_mw_owes_resp),
+      .trk_mw_match             (trk_mw_match),
       .mi_mw_done_valid         (mi_mw_done_valid),
       .mi_mw_done_trk           (mi_mw_done_trk),
       .mi_mw_done_err           (mi_mw_done_err),
@@ -731,6 +779,21 @@ module mhn_slice (
       .trk_pz_ready             (trk_pz_ready)
   );
 
+  // ACKNOWLEDGEMENT LANE
+  mhn_ack_lane u_ack_lane (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .sf_init_done   (sf_init_done),
+      .s_rsp_ack_flitv(s_rsp_ack_flitv),
+      .s_rsp_ack_flit (s_rsp_ack_flit),
+      .s_rsp_ack_lcrdv(s_rsp_ack_lcrdv),
+      .ack_rin_valid  (ack_rin_valid),
+      .ack_rin_flit   (ack_rin_flit),
+      .trk_rin_take   (trk_rin_take),
+      .ack_flt_valid  (ack_flt_valid),
+      .ack_flt        (ack_flt)
+  );
+
   // SNOOP ENGINE
   mhn_snoop_engine u_snoop_engine (
       .clk                (clk),
@@ -741,9 +804,9 @@ module mhn_slice (
       .er_node_valid      (er_node_valid),
       .er_quarantined     (er_quarantined),
       .er_to_snp          (er_to_snp),
-      .s_rsp_flitv        (s_rsp_flitv),
-      .s_rsp_flit         (s_rsp_flit),
-      .s_rsp_lcrdv        (s_rsp_lcrdv),
+      .s_rsp_snp_flitv    (s_rsp_snp_flitv),
+      .s_rsp_snp_flit     (s_rsp_snp_flit),
+      .s_rsp_snp_lcrdv    (s_rsp_snp_lcrdv),
       .m_snp_flitv        (m_snp_flitv),
       .m_snp_flit         (m_snp_flit),
       .m_snp_lcrdv        (m_snp_lcrdv),
@@ -778,9 +841,6 @@ module mhn_slice (
       .se_done_pull_txn   (se_done_pull_txn),
       .se_done_timeout    (se_done_timeout),
       .se_done_owner_lost (se_done_owner_lost),
-      .se_rin_valid       (se_rin_valid),
-      .se_rin_flit        (se_rin_flit),
-      .trk_rin_take       (trk_rin_take),
       .db_din_valid       (db_din_valid),
       .db_din_flit        (db_din_flit),
       .se_din_take        (se_din_take),
@@ -874,6 +934,7 @@ module mhn_slice (
       .trk_mw_addr         (trk_mw_addr),
       .trk_mw_poison_all   (trk_mw_poison_all),
       .trk_mw_owes_resp    (trk_mw_owes_resp),
+      .trk_mw_match        (trk_mw_match),
       .mi_mw_done_valid    (mi_mw_done_valid),
       .mi_mw_done_trk      (mi_mw_done_trk),
       .mi_mw_done_err      (mi_mw_done_err),
@@ -989,16 +1050,8 @@ module mhn_slice (
       .sf_init_done   (sf_init_done),
       .sf_rel_busy    (sf_rel_busy),
       .sf_rel_done    (sf_rel_done),
-      .ing_flt_valid  (ing_flt_valid),
-      .ing_flt        (ing_flt),
-      .trk_flt_valid  (trk_flt_valid),
-      .trk_flt        (trk_flt),
-      .se_flt_valid   (se_flt_valid),
-      .se_flt         (se_flt),
-      .db_flt_valid   (db_flt_valid),
-      .db_flt         (db_flt),
-      .mi_flt_valid   (mi_flt_valid),
-      .mi_flt         (mi_flt),
+      .flt_valid      (flt_valid),
+      .flt            (flt),
       .er_node_nid    (er_node_nid),
       .er_node_valid  (er_node_valid),
       .er_node_trusted(er_node_trusted),

@@ -1,0 +1,642 @@
+// Tracker queued actions: memory reads and writes, data sends, responses, follow-ups and atomics.
+
+`include "mhn_defs.vh"
+
+module mhn_tracker_action (
+    input  wire                                clk,
+    input  wire                                rst_n,
+    // entry allocation
+    input  wire                                req_accept,
+    input  wire [              `MHN_TRK_W-1:0] alloc_index,
+    input  wire                                victim_alloc,
+    input  wire                                sweep_alloc,
+    input  wire [              `MHN_TRK_W-1:0] spare_index,
+    // L4 decision
+    input  wire                                l4,
+    input  wire                                l4_go,
+    input  wire [              `MHN_TRK_W-1:0] l4_trk,
+    input  wire                                l4_requester_quarantined,
+    input  wire                                l4_redo,
+    input  wire                                l4_engine_go,
+    input  wire                                l4_owner_quarantined,
+    input  wire                                l4_snoop,
+    input  wire                                l4_memory_read,
+    input  wire                                stash_path,
+    input  wire                                pe_rsp_valid,
+    input  wire [           `MHN_RSP_OP_W-1:0] pe_rsp_opcode,
+    input  wire [               `MHN_ST_W-1:0] pe_rsp_resp,
+    input  wire                                st_rsp_valid,
+    input  wire                                st_fu_valid,
+    input  wire                                pe_l4_valid,
+    input  wire                                pe_l4_ds,
+    input  wire                                pe_l4_rd,
+    input  wire                                pe_l4_mw,
+    input  wire                                pe_l4_pz,
+    input  wire [               `MHN_ST_W-1:0] pe_l4_grant,
+    input  wire                                pe_l4_rsp_valid,
+    input  wire [           `MHN_RSP_OP_W-1:0] pe_l4_rsp_opcode,
+    input  wire [               `MHN_ST_W-1:0] pe_l4_rsp_resp,
+    input  wire                                pe_l4_fu_valid,
+    input  wire [           `MHN_RSP_OP_W-1:0] pe_l4_fu_opcode,
+    input  wire [                         1:0] pe_l4_fu_cond,
+    // completion after snoops
+    input  wire                                pe_cmp_valid,
+    input  wire [              `MHN_TRK_W-1:0] pe_cmp_trk,
+    input  wire                                pe_cmp_ds,
+    input  wire                                pe_cmp_rd,
+    input  wire                                pe_cmp_mw,
+    input  wire                                pe_cmp_pz,
+    input  wire [               `MHN_ST_W-1:0] pe_cmp_grant,
+    input  wire                                pe_cmp_rsp_valid,
+    input  wire [           `MHN_RSP_OP_W-1:0] pe_cmp_rsp_opcode,
+    input  wire [               `MHN_ST_W-1:0] pe_cmp_rsp_resp,
+    input  wire                                pe_cmp_fu_valid,
+    input  wire [           `MHN_RSP_OP_W-1:0] pe_cmp_fu_opcode,
+    input  wire [                         1:0] pe_cmp_fu_cond,
+    input  wire                                se_done_valid,
+    input  wire [              `MHN_TRK_W-1:0] se_done_trk,
+    input  wire                                se_done_data,
+    input  wire                                se_done_dirty,
+    input  wire                                se_done_owner_lost,
+    input  wire                                st_cmp_valid,
+    input  wire [              `MHN_TRK_W-1:0] st_cmp_trk,
+    input  wire                                st_cmp_fu_valid,
+    input  wire [                         1:0] st_cmp_fu_cond,
+    // scheduler and input events
+    input  wire                                write_data_take,
+    input  wire [              `MHN_TRK_W-1:0] write_data_index,
+    input  wire                                write_data_last,
+    input  wire                                write_data_write,
+    input  wire                                write_data_operand_poison,
+    input  wire                                atomic_slot_fire,
+    input  wire [              `MHN_TRK_N-1:0] atomic_slot_grant,
+    input  wire [              `MHN_TRK_N-1:0] atomic_compdata_go,
+    input  wire                                atomic_exec_fire,
+    input  wire [              `MHN_TRK_N-1:0] atomic_exec_grant,
+    input  wire                                at_done_valid,
+    input  wire [              `MHN_TRK_W-1:0] at_done_trk,
+    input  wire                                at_done_poison,
+    input  wire [              `MHN_TRK_N-1:0] quarantine_wait_end,
+    input  wire                                mi_mr_done_valid,
+    input  wire [              `MHN_TRK_W-1:0] mi_mr_done_trk,
+    input  wire [                         1:0] mi_mr_done_err,
+    input  wire [                         1:0] mi_mr_done_sent,
+    input  wire                                check_fire,
+    input  wire [              `MHN_TRK_N-1:0] check_grant,
+    input  wire                                check_is_read,
+    input  wire                                check_clear,
+    input  wire                                check_forward,
+    input  wire [              `MHN_TRK_W-1:0] forward_source,
+    input  wire [              `MHN_TRK_N-1:0] post_match,
+    input  wire                                data_send_fire,
+    input  wire [              `MHN_TRK_N-1:0] data_send_grant,
+    input  wire                                db_ds_done_valid,
+    input  wire [              `MHN_TRK_W-1:0] db_ds_done_trk,
+    input  wire                                memory_write_fire,
+    input  wire [              `MHN_TRK_N-1:0] memory_write_grant,
+    input  wire                                mi_mw_done_valid,
+    input  wire [              `MHN_TRK_W-1:0] mi_mw_done_trk,
+    input  wire                                response_take,
+    input  wire [              `MHN_TRK_N-1:0] response_grant,
+    input  wire [              `MHN_TRK_N-1:0] followup_ready,
+    input  wire [              `MHN_TRK_N-1:0] timer_expired,
+    input  wire [              `MHN_TRK_N-1:0] timer_write_data,
+    // entry record and wait state
+    input  wire [              `MHN_TRK_N-1:0] is_atomic_reg,
+    input  wire [`MHN_TRK_N*`MHN_REQ_OP_W-1:0] opcode_flat,
+    input  wire [              `MHN_TRK_N-1:0] snoop_outstanding_reg,
+    input  wire [              `MHN_TRK_N-1:0] write_data_expected_reg,
+    input  wire [            `MHN_TRK_N*2-1:0] write_mode_flat,
+    input  wire [              `MHN_TRK_N-1:0] requester_owner_reg,
+    input  wire [              `MHN_TRK_N-1:0] write_waits_snoop_reg,
+    input  wire [              `MHN_TRK_N-1:0] write_without_data_reg,
+    input  wire [              `MHN_TRK_N-1:0] dirty_snoop_data_reg,
+    input  wire [              `MHN_TRK_N-1:0] pulled_write_reg,
+    input  wire [              `MHN_TRK_N-1:0] line_whole,
+    // action state
+    output reg  [              `MHN_TRK_N-1:0] memory_read_queued_reg,
+    output reg  [              `MHN_TRK_N-1:0] poison_write_queued_reg,
+    output reg  [              `MHN_TRK_N-1:0] memory_read_outstanding_reg,
+    output reg  [              `MHN_TRK_N-1:0] memory_read_for_poison_reg,
+    output reg  [              `MHN_TRK_N-1:0] data_send_queued_reg,
+    output wire [            `MHN_TRK_N*2-1:0] data_send_beats_flat,
+    output reg  [              `MHN_TRK_N-1:0] data_send_outstanding_reg,
+    output reg  [              `MHN_TRK_N-1:0] memory_write_queued_reg,
+    output reg  [              `MHN_TRK_N-1:0] memory_write_poisoned_reg,
+    output reg  [              `MHN_TRK_N-1:0] memory_write_outstanding_reg,
+    output wire [    `MHN_TRK_N*`MHN_ST_W-1:0] granted_state_flat,
+    output wire [            `MHN_TRK_N*2-1:0] response_error_flat,
+    output reg  [              `MHN_TRK_N-1:0] response_queued_reg,
+    output wire [`MHN_TRK_N*`MHN_RSP_OP_W-1:0] response_opcode_flat,
+    output wire [    `MHN_TRK_N*`MHN_ST_W-1:0] response_state_flat,
+    output reg  [              `MHN_TRK_N-1:0] followup_waiting_reg,
+    output wire [            `MHN_TRK_N*2-1:0] followup_condition_flat,
+    output reg  [              `MHN_TRK_N-1:0] posted_writes_clear_reg,
+    output reg  [              `MHN_TRK_N-1:0] atomic_slot_wanted_reg,
+    output reg  [              `MHN_TRK_N-1:0] atomic_compdata_wanted_reg,
+    output reg  [              `MHN_TRK_N-1:0] atomic_exec_wanted_reg,
+    output reg  [              `MHN_TRK_N-1:0] atomic_running_reg,
+    output reg  [              `MHN_TRK_N-1:0] atomic_line_loaded_reg,
+    // forwarding from posted lines
+    output reg  [              `MHN_TRK_N-1:0] newest_post_reg,
+    output reg  [              `MHN_TRK_N-1:0] forward_source_busy_reg,
+    output reg  [              `MHN_TRK_N-1:0] send_other_line_reg,
+    output wire [   `MHN_TRK_N*`MHN_TRK_W-1:0] send_line_index_flat
+);
+
+  localparam integer N = `MHN_TRK_N;
+  localparam integer TW = `MHN_TRK_W;
+
+  // WRITE DATA MODE AND FOLLOW-UP CONDITIONS (shared with the protocol engine)
+  localparam [1:0] WD_COPYBACK = 2'd0;
+  localparam [1:0] FU_NOW = 2'd0;
+  localparam [1:0] FU_POSTED = 2'd1;
+
+  // The stronger of two RespErr values: NDERR over DERR over OK.
+  function [1:0] err_max;
+    input [1:0] a;
+    input [1:0] b;
+    begin
+      err_max = (a > b) ? a : b;
+    end
+  endfunction
+
+  // STATE
+  reg [N-1:0] memory_read_queued_next;
+  reg [N-1:0] poison_write_queued_next;  // read, then write all poisoned
+  reg [N-1:0] memory_read_outstanding_next;
+  reg [N-1:0] memory_read_for_poison_next;
+  reg [N-1:0] data_send_queued_next;
+  reg [1:0] data_send_beats_reg[0:N-1];
+  reg [1:0] data_send_beats_next[0:N-1];
+  reg [N-1:0] data_send_outstanding_next;
+  reg [N-1:0] memory_write_queued_next;
+  reg [N-1:0] memory_write_poisoned_next;
+  reg [N-1:0] memory_write_outstanding_next;  // until B
+  reg [`MHN_ST_W-1:0] granted_state_reg[0:N-1];
+  reg [`MHN_ST_W-1:0] granted_state_next[0:N-1];
+  reg [1:0] response_error_reg[0:N-1];
+  reg [1:0] response_error_next[0:N-1];
+  reg [N-1:0] response_queued_next;
+  reg [`MHN_RSP_OP_W-1:0] response_opcode_reg[0:N-1];
+  reg [`MHN_RSP_OP_W-1:0] response_opcode_next[0:N-1];
+  reg [`MHN_ST_W-1:0] response_state_reg[0:N-1];
+  reg [`MHN_ST_W-1:0] response_state_next[0:N-1];
+  reg [N-1:0] followup_waiting_next;
+  reg [`MHN_RSP_OP_W-1:0] followup_opcode_reg[0:N-1];
+  reg [`MHN_RSP_OP_W-1:0] followup_opcode_next[0:N-1];
+  reg [1:0] followup_condition_reg[0:N-1];
+  reg [1:0] followup_condition_next[0:N-1];
+  reg [N-1:0] posted_writes_clear_next;
+  reg [N-1:0] atomic_slot_wanted_next;
+  reg [N-1:0] atomic_compdata_wanted_next;
+  reg [N-1:0] atomic_exec_wanted_next;
+  reg [N-1:0] atomic_running_next;
+  reg [N-1:0] atomic_line_loaded_next;
+  reg [N-1:0] atomic_line_dirty_reg;  // old line came with dirty snoop data
+  reg [N-1:0] atomic_line_dirty_next;
+  reg [N-1:0] newest_post_next;
+  reg [N-1:0] forward_source_busy_next;
+  reg [N-1:0] send_other_line_next;
+  reg [TW-1:0] send_line_index_reg[0:N-1];
+  reg [TW-1:0] send_line_index_next[0:N-1];
+
+  // ENTRY FIELDS
+  wire [1:0] write_mode_of[0:N-1];
+  wire [`MHN_REQ_OP_W-1:0] opcode_of[0:N-1];
+
+  // FLAT OUTPUTS
+  genvar g;
+  generate
+    for (g = 0; g < N; g = g + 1) begin : g_flat
+      assign write_mode_of[g] = write_mode_flat[g*2+:2];
+      assign opcode_of[g] = opcode_flat[g*`MHN_REQ_OP_W+:`MHN_REQ_OP_W];
+      assign data_send_beats_flat[g*2+:2] = data_send_beats_reg[g];
+      assign granted_state_flat[g*`MHN_ST_W+:`MHN_ST_W] = granted_state_reg[g];
+      assign response_error_flat[g*2+:2] = response_error_reg[g];
+      assign response_opcode_flat[g*`MHN_RSP_OP_W+:`MHN_RSP_OP_W] = response_opcode_reg[g];
+      assign response_state_flat[g*`MHN_ST_W+:`MHN_ST_W] = response_state_reg[g];
+      assign followup_condition_flat[g*2+:2] = followup_condition_reg[g];
+      assign send_line_index_flat[g*TW+:TW] = send_line_index_reg[g];
+    end
+  endgenerate
+
+  // A finished send from another entry's line frees that line.
+  wire send_done_other = db_ds_done_valid & send_other_line_reg[db_ds_done_trk];
+  wire [TW-1:0] send_done_line = send_line_index_reg[db_ds_done_trk];
+
+  // ACTIONS FROM THE REQUEST TABLE (NO SNOOP) OR THE COMPLETION TABLE
+  wire action_l4 = l4_go & pe_l4_valid;
+  reg action_valid;
+  reg action_from_l4;
+  reg action_data_send;
+  reg action_read;
+  reg action_memory_write;
+  reg action_poison;
+  reg [`MHN_ST_W-1:0] action_granted_state;
+  reg action_response_valid;
+  reg [`MHN_RSP_OP_W-1:0] action_response_opcode;
+  reg [`MHN_ST_W-1:0] action_response_state;
+  reg action_followup_valid;
+  reg [`MHN_RSP_OP_W-1:0] action_followup_opcode;
+  reg [1:0] action_followup_condition;
+
+  // NEXT STATE
+  always @(*) begin : comb_1
+    integer i;
+    memory_read_queued_next       = memory_read_queued_reg;
+    poison_write_queued_next      = poison_write_queued_reg;
+    memory_read_outstanding_next  = memory_read_outstanding_reg;
+    memory_read_for_poison_next   = memory_read_for_poison_reg;
+    data_send_queued_next         = data_send_queued_reg;
+    data_send_outstanding_next    = data_send_outstanding_reg;
+    memory_write_queued_next      = memory_write_queued_reg;
+    memory_write_poisoned_next    = memory_write_poisoned_reg;
+    memory_write_outstanding_next = memory_write_outstanding_reg;
+    response_queued_next          = response_queued_reg;
+    followup_waiting_next         = followup_waiting_reg;
+    posted_writes_clear_next      = posted_writes_clear_reg;
+    atomic_slot_wanted_next       = atomic_slot_wanted_reg;
+    atomic_compdata_wanted_next   = atomic_compdata_wanted_reg;
+    atomic_exec_wanted_next       = atomic_exec_wanted_reg;
+    atomic_running_next           = atomic_running_reg;
+    atomic_line_loaded_next       = atomic_line_loaded_reg;
+    atomic_line_dirty_next        = atomic_line_dirty_reg;
+    newest_post_next              = newest_post_reg;
+    forward_source_busy_next      = forward_source_busy_reg;
+    send_other_line_next          = send_other_line_reg;
+    action_from_l4                = 1'b0;
+    action_valid                  = 1'b0;
+    action_data_send              = 1'b0;
+    action_read                   = 1'b0;
+    action_memory_write           = 1'b0;
+    action_poison                 = 1'b0;
+    action_granted_state          = `MHN_ST_I;
+    action_response_valid         = 1'b0;
+    action_response_opcode        = `MHN_RSP_COMP;
+    action_response_state         = `MHN_ST_I;
+    action_followup_valid         = 1'b0;
+    action_followup_opcode        = `MHN_RSP_COMP;
+    action_followup_condition     = FU_NOW;
+
+    for (i = 0; i < N; i = i + 1) begin
+      data_send_beats_next[i] = data_send_beats_reg[i];
+      granted_state_next[i] = granted_state_reg[i];
+      response_error_next[i] = response_error_reg[i];
+      response_opcode_next[i] = response_opcode_reg[i];
+      response_state_next[i] = response_state_reg[i];
+      followup_opcode_next[i] = followup_opcode_reg[i];
+      followup_condition_next[i] = followup_condition_reg[i];
+      send_line_index_next[i] = send_line_index_reg[i];
+
+      // a new entry starts with nothing outstanding
+      if ((req_accept && (alloc_index == i[TW-1:0])) ||
+          ((victim_alloc || sweep_alloc) && (spare_index == i[TW-1:0]))) begin
+        memory_read_queued_next[i]       = 1'b0;
+        poison_write_queued_next[i]      = 1'b0;
+        memory_read_outstanding_next[i]  = 1'b0;
+        data_send_queued_next[i]         = 1'b0;
+        data_send_outstanding_next[i]    = 1'b0;
+        memory_write_queued_next[i]      = 1'b0;
+        memory_write_poisoned_next[i]    = 1'b0;
+        memory_write_outstanding_next[i] = 1'b0;
+        response_queued_next[i]          = 1'b0;
+        followup_waiting_next[i]         = 1'b0;
+        posted_writes_clear_next[i]      = 1'b0;
+        atomic_slot_wanted_next[i]       = 1'b0;
+        atomic_compdata_wanted_next[i]   = 1'b0;
+        atomic_exec_wanted_next[i]       = 1'b0;
+        atomic_running_next[i]           = 1'b0;
+        atomic_line_loaded_next[i]       = 1'b0;
+        atomic_line_dirty_next[i]        = 1'b0;
+        newest_post_next[i]              = 1'b0;
+        forward_source_busy_next[i]      = 1'b0;
+        send_other_line_next[i]          = 1'b0;
+        response_error_next[i]           = `MHN_ERR_OK;
+        granted_state_next[i]            = `MHN_ST_I;
+      end
+      if (sweep_alloc && !victim_alloc && (spare_index == i[TW-1:0])) begin
+        poison_write_queued_next[i] = 1'b1;
+      end
+
+      // L4 outcome
+      if (l4 && (l4_trk == i[TW-1:0])) begin
+        if (l4_requester_quarantined) begin
+          response_queued_next[i] = 1'b1;
+          response_opcode_next[i] = `MHN_RSP_COMP;
+          response_state_next[i]  = `MHN_ST_I;
+          response_error_next[i]  = `MHN_ERR_NDERR;
+        end else if (!l4_redo) begin
+          if (l4_owner_quarantined) begin
+            poison_write_queued_next[i] = 1'b1;
+          end
+          if (l4_engine_go && is_atomic_reg[i]) begin
+            atomic_slot_wanted_next[i]     = 1'b1;
+            atomic_exec_wanted_next[i]     = 1'b1;
+            atomic_compdata_wanted_next[i] = (opcode_of[i] >= `MHN_OP_ATOMIC_LOAD);
+            atomic_line_loaded_next[i]     = 1'b0;
+            atomic_line_dirty_next[i]      = 1'b0;
+          end
+          if (pe_rsp_valid || st_rsp_valid) begin
+            response_queued_next[i] = 1'b1;
+            response_opcode_next[i] = stash_path ? `MHN_RSP_COMP : pe_rsp_opcode;
+            response_state_next[i]  = stash_path ? `MHN_ST_I : pe_rsp_resp;
+          end
+          if (st_fu_valid) begin
+            followup_waiting_next[i]   = 1'b1;
+            followup_opcode_next[i]    = `MHN_RSP_STASH_DONE;
+            followup_condition_next[i] = FU_NOW;
+          end
+          if (l4_memory_read) begin
+            memory_read_outstanding_next[i] = 1'b1;
+            memory_read_for_poison_next[i]  = 1'b0;
+          end
+        end
+      end
+
+      // request or completion table actions
+      action_from_l4            = action_l4 && (l4_trk == i[TW-1:0]);
+      action_valid              = action_from_l4 || (pe_cmp_valid && (pe_cmp_trk == i[TW-1:0]));
+      action_data_send          = action_from_l4 ? pe_l4_ds : pe_cmp_ds;
+      action_read               = action_from_l4 ? (pe_l4_rd & ~l4_memory_read) : pe_cmp_rd;
+      action_memory_write       = action_from_l4 ? pe_l4_mw : pe_cmp_mw;
+      action_poison             = action_from_l4 ? pe_l4_pz : pe_cmp_pz;
+      action_granted_state      = action_from_l4 ? pe_l4_grant : pe_cmp_grant;
+      action_response_valid     = action_from_l4 ? pe_l4_rsp_valid : pe_cmp_rsp_valid;
+      action_response_opcode    = action_from_l4 ? pe_l4_rsp_opcode : pe_cmp_rsp_opcode;
+      action_response_state     = action_from_l4 ? pe_l4_rsp_resp : pe_cmp_rsp_resp;
+      action_followup_valid     = action_from_l4 ? pe_l4_fu_valid : pe_cmp_fu_valid;
+      action_followup_opcode    = action_from_l4 ? pe_l4_fu_opcode : pe_cmp_fu_opcode;
+      action_followup_condition = action_from_l4 ? pe_l4_fu_cond : pe_cmp_fu_cond;
+      if (action_valid) begin
+        granted_state_next[i] = action_granted_state;
+        if (action_data_send) begin
+          data_send_queued_next[i] = 1'b1;
+          data_send_beats_next[i]  = 2'b11;
+        end
+        if (action_read && action_from_l4 && pulled_write_reg[i] && line_whole[i]) begin
+          data_send_queued_next[i] = 1'b1;
+          data_send_beats_next[i]  = 2'b11;
+        end else if (action_read) begin
+          memory_read_queued_next[i] = 1'b1;
+        end
+        if (action_memory_write) begin
+          memory_write_queued_next[i]   = 1'b1;
+          memory_write_poisoned_next[i] = 1'b0;
+        end
+        if (action_poison) begin
+          poison_write_queued_next[i] = 1'b1;
+        end
+        if (action_response_valid) begin
+          response_queued_next[i] = 1'b1;
+          response_opcode_next[i] = action_response_opcode;
+          response_state_next[i]  = action_response_state;
+        end
+        if (action_followup_valid) begin
+          followup_waiting_next[i]    = 1'b1;
+          followup_opcode_next[i]     = action_followup_opcode;
+          followup_condition_next[i]  = action_followup_condition;
+          posted_writes_clear_next[i] = 1'b0;
+        end
+      end
+
+      // snoop outcome
+      if (se_done_valid && (se_done_trk == i[TW-1:0]) && is_atomic_reg[i] && se_done_data &&
+          !se_done_owner_lost) begin
+        atomic_line_loaded_next[i] = 1'b1;
+        atomic_line_dirty_next[i]  = se_done_dirty;
+      end
+      if (st_cmp_valid && st_cmp_fu_valid && (st_cmp_trk == i[TW-1:0])) begin
+        followup_waiting_next[i]   = 1'b1;
+        followup_opcode_next[i]    = `MHN_RSP_STASH_DONE;
+        followup_condition_next[i] = st_cmp_fu_cond;
+      end
+      if (write_waits_snoop_reg[i] && !snoop_outstanding_reg[i] &&
+          (!write_without_data_reg[i] || dirty_snoop_data_reg[i])) begin
+        memory_write_queued_next[i]   = 1'b1;
+        memory_write_poisoned_next[i] = 1'b0;
+      end
+
+      // write data
+      if (write_data_take && (write_data_index == i[TW-1:0]) && write_data_last) begin
+        if (write_data_write && !snoop_outstanding_reg[i] &&
+            !(l4_snoop && (l4_trk == i[TW-1:0])) && !pulled_write_reg[i]) begin
+          memory_write_queued_next[i]   = 1'b1;
+          memory_write_poisoned_next[i] = 1'b0;
+        end
+        if (is_atomic_reg[i] && write_data_operand_poison) begin
+          response_error_next[i] = err_max(response_error_reg[i], `MHN_ERR_DERR);
+        end
+      end
+
+      // atomic slot, CompData of the old line, execution and result
+      if (atomic_slot_fire && atomic_slot_grant[i]) begin
+        atomic_slot_wanted_next[i] = 1'b0;
+        response_queued_next[i]    = 1'b1;
+        response_opcode_next[i]    = `MHN_RSP_DBID_RESP;
+        response_state_next[i]     = `MHN_ST_I;
+      end
+      if (atomic_compdata_go[i]) begin
+        atomic_compdata_wanted_next[i] = 1'b0;
+        data_send_queued_next[i]       = 1'b1;
+        data_send_beats_next[i]        = 2'b11;
+        granted_state_next[i]          = `MHN_ST_I;
+      end
+      if (atomic_exec_fire && atomic_exec_grant[i]) begin
+        atomic_exec_wanted_next[i] = 1'b0;
+        atomic_running_next[i]     = 1'b1;
+      end
+      if (at_done_valid && (at_done_trk == i[TW-1:0])) begin
+        atomic_running_next[i] = 1'b0;
+        if (atomic_line_dirty_reg[i] ||
+            (!at_done_poison && (response_error_reg[i] == `MHN_ERR_OK))) begin
+          memory_write_queued_next[i]   = 1'b1;
+          memory_write_poisoned_next[i] = 1'b0;
+        end
+        if (at_done_poison) begin
+          response_error_next[i] = err_max(response_error_reg[i], `MHN_ERR_DERR);
+        end
+        if (opcode_of[i] < `MHN_OP_ATOMIC_LOAD) begin
+          followup_waiting_next[i]    = 1'b1;
+          followup_opcode_next[i]     = `MHN_RSP_COMP;
+          followup_condition_next[i]  = FU_POSTED;
+          posted_writes_clear_next[i] = 1'b0;
+        end
+      end
+
+      // waits on a quarantined node
+      if (quarantine_wait_end[i] && write_data_expected_reg[i] && !atomic_slot_wanted_reg[i]) begin
+        if (write_mode_of[i] == WD_COPYBACK) begin
+          if (requester_owner_reg[i]) begin
+            poison_write_queued_next[i] = 1'b1;
+          end
+        end else begin
+          response_error_next[i] = `MHN_ERR_NDERR;
+        end
+      end
+
+      // memory read done
+      if (mi_mr_done_valid && (mi_mr_done_trk == i[TW-1:0])) begin
+        memory_read_outstanding_next[i] = 1'b0;
+        if (memory_read_for_poison_reg[i]) begin
+          memory_write_queued_next[i]   = 1'b1;
+          memory_write_poisoned_next[i] = 1'b1;
+        end else if (is_atomic_reg[i]) begin
+          atomic_line_loaded_next[i] = 1'b1;
+          response_error_next[i]     = err_max(response_error_reg[i], mi_mr_done_err);
+        end else begin
+          response_error_next[i] = mi_mr_done_err;
+          if (mi_mr_done_sent != 2'b11) begin
+            data_send_queued_next[i] = 1'b1;
+            data_send_beats_next[i]  = ~mi_mr_done_sent;
+          end
+        end
+      end
+
+      // posted-write check and memory read issue
+      if (check_fire && check_grant[i]) begin
+        if (!check_is_read) begin
+          posted_writes_clear_next[i] = check_clear;
+        end else if (check_clear) begin
+          memory_read_outstanding_next[i] = 1'b1;
+          if (poison_write_queued_reg[i]) begin
+            poison_write_queued_next[i]    = 1'b0;
+            memory_read_for_poison_next[i] = 1'b1;
+          end else begin
+            memory_read_queued_next[i]     = 1'b0;
+            memory_read_for_poison_next[i] = 1'b0;
+          end
+        end
+      end
+
+      // read served from the newest whole posted line of the address
+      if (check_forward && check_grant[i]) begin
+        memory_read_queued_next[i] = 1'b0;
+        data_send_queued_next[i]   = 1'b1;
+        data_send_beats_next[i]    = 2'b11;
+        send_other_line_next[i]    = 1'b1;
+        send_line_index_next[i]    = forward_source;
+      end
+      if (check_forward && (forward_source == i[TW-1:0])) begin
+        forward_source_busy_next[i] = 1'b1;
+      end
+      if (send_done_other && (send_done_line == i[TW-1:0])) begin
+        forward_source_busy_next[i] = 1'b0;
+      end
+
+      // data send
+      if (data_send_fire && data_send_grant[i]) begin
+        data_send_queued_next[i]      = 1'b0;
+        data_send_outstanding_next[i] = 1'b1;
+      end
+      if (db_ds_done_valid && (db_ds_done_trk == i[TW-1:0])) begin
+        data_send_outstanding_next[i] = 1'b0;
+        send_other_line_next[i]       = 1'b0;
+        // R's Comp follows the CompData to the stashee
+        if (pulled_write_reg[i]) begin
+          followup_waiting_next[i]    = 1'b1;
+          followup_opcode_next[i]     = `MHN_RSP_COMP;
+          followup_condition_next[i]  = FU_NOW;
+          posted_writes_clear_next[i] = 1'b0;
+        end
+      end
+
+      // memory write; the newest post of an address hides the older ones
+      if (memory_write_fire && memory_write_grant[i]) begin
+        memory_write_queued_next[i]      = 1'b0;
+        memory_write_outstanding_next[i] = 1'b1;
+        newest_post_next[i]              = 1'b1;
+      end else if (memory_write_fire && post_match[i]) begin
+        newest_post_next[i] = 1'b0;
+      end
+      if (mi_mw_done_valid && (mi_mw_done_trk == i[TW-1:0])) begin
+        memory_write_outstanding_next[i] = 1'b0;
+      end
+
+      // responses
+      if (response_take && response_grant[i]) begin
+        response_queued_next[i] = 1'b0;
+      end
+      if (followup_waiting_reg[i] && followup_ready[i] &&
+          (!response_queued_reg[i] || (response_take && response_grant[i]))) begin
+        followup_waiting_next[i] = 1'b0;
+        response_queued_next[i]  = 1'b1;
+        response_opcode_next[i]  = followup_opcode_reg[i];
+        response_state_next[i]   = `MHN_ST_I;
+      end
+
+      // write data timeout
+      if (timer_expired[i] && timer_write_data[i]) begin
+        response_error_next[i] = `MHN_ERR_NDERR;
+        if ((write_mode_of[i] == WD_COPYBACK) && requester_owner_reg[i]) begin
+          poison_write_queued_next[i] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // REGISTERS
+  always @(posedge clk) begin : seq_2
+    if (!rst_n) begin
+      memory_read_queued_reg       <= {N{1'b0}};
+      poison_write_queued_reg      <= {N{1'b0}};
+      memory_read_outstanding_reg  <= {N{1'b0}};
+      memory_read_for_poison_reg   <= {N{1'b0}};
+      data_send_queued_reg         <= {N{1'b0}};
+      data_send_outstanding_reg    <= {N{1'b0}};
+      memory_write_queued_reg      <= {N{1'b0}};
+      memory_write_poisoned_reg    <= {N{1'b0}};
+      memory_write_outstanding_reg <= {N{1'b0}};
+      response_queued_reg          <= {N{1'b0}};
+      followup_waiting_reg         <= {N{1'b0}};
+      posted_writes_clear_reg      <= {N{1'b0}};
+      atomic_slot_wanted_reg       <= {N{1'b0}};
+      atomic_compdata_wanted_reg   <= {N{1'b0}};
+      atomic_exec_wanted_reg       <= {N{1'b0}};
+      atomic_running_reg           <= {N{1'b0}};
+      atomic_line_loaded_reg       <= {N{1'b0}};
+      atomic_line_dirty_reg        <= {N{1'b0}};
+      newest_post_reg              <= {N{1'b0}};
+      forward_source_busy_reg      <= {N{1'b0}};
+      send_other_line_reg          <= {N{1'b0}};
+    end else begin
+      memory_read_queued_reg       <= memory_read_queued_next;
+      poison_write_queued_reg      <= poison_write_queued_next;
+      memory_read_outstanding_reg  <= memory_read_outstanding_next;
+      memory_read_for_poison_reg   <= memory_read_for_poison_next;
+      data_send_queued_reg         <= data_send_queued_next;
+      data_send_outstanding_reg    <= data_send_outstanding_next;
+      memory_write_queued_reg      <= memory_write_queued_next;
+      memory_write_poisoned_reg    <= memory_write_poisoned_next;
+      memory_write_outstanding_reg <= memory_write_outstanding_next;
+      response_queued_reg          <= response_queued_next;
+      followup_waiting_reg         <= followup_waiting_next;
+      posted_writes_clear_reg      <= posted_writes_clear_next;
+      atomic_slot_wanted_reg       <= atomic_slot_wanted_next;
+      atomic_compdata_wanted_reg   <= atomic_compdata_wanted_next;
+      atomic_exec_wanted_reg       <= atomic_exec_wanted_next;
+      atomic_running_reg           <= atomic_running_next;
+      atomic_line_loaded_reg       <= atomic_line_loaded_next;
+      atomic_line_dirty_reg        <= atomic_line_dirty_next;
+      newest_post_reg              <= newest_post_next;
+      forward_source_busy_reg      <= forward_source_busy_next;
+      send_other_line_reg          <= send_other_line_next;
+    end
+  end
+
+  // Fields below are qualified by the state above and need no reset.
+  always @(posedge clk) begin : seq_3
+    integer i3;
+    for (i3 = 0; i3 < N; i3 = i3 + 1) begin
+      data_send_beats_reg[i3]    <= data_send_beats_next[i3];
+      granted_state_reg[i3]      <= granted_state_next[i3];
+      response_error_reg[i3]     <= response_error_next[i3];
+      response_opcode_reg[i3]    <= response_opcode_next[i3];
+      response_state_reg[i3]     <= response_state_next[i3];
+      followup_opcode_reg[i3]    <= followup_opcode_next[i3];
+      followup_condition_reg[i3] <= followup_condition_next[i3];
+      send_line_index_reg[i3]    <= send_line_index_next[i3];
+    end
+  end
+
+endmodule
