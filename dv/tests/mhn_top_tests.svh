@@ -1931,7 +1931,7 @@ task test_flt_mixed_1pct();
   good0 = env.dat_out_good;
   w0 = mhn_log::cycle;
   for (int s = 12; s < 16 && forced < 0; s++)
-    if (!env.agents[s].awaiting_release && !env.agents[s].dead) forced = s;
+    if (!env.agents[s].awaiting_release && !env.agents[s].release_asked && !env.agents[s].silent) forced = s;
   check(forced >= 0, "a faulty model free to go silent at the start of the window");
   if (forced >= 0) env.agents[forced].silent_next_snoop = 1;
   step(window);
@@ -2652,6 +2652,110 @@ task quar_fwd(bit timeout);
   drain();
 endtask
 
+// A slow untrusted owner answers after its snoop timed out. The late data is
+// dropped and logged, and the requester's next transaction with the same
+// TxnID gets only its own data.
+task test_late_owner();
+  mhn_txn t;
+  mhn_txn tn;
+  laddr_t l;
+  laddr_t other;
+  line_t v;
+  int s;
+  int T = 32;
+  cfg.untrusted = 32'h0000_0002;
+  env.configure_agents();
+  bring_up();
+  env.keep_port_log = 1;
+  apb_write(`MHN_REG_SNP_TIMEOUT, T);
+  env.snp_timeout = T;
+  l = fresh_line();
+  own_dirty(1, l, v);
+  force_ans(1, l, ST_I, 1, 1);
+  env.agents[1].my_snoop_delay = T + 20;
+  env.leave_checks(env.agents[1]);
+  req(0, `MHN_OP_READ_SHARED, l, t, null, 3000);
+  s = port_cycle_of(0, CH_SNP, cfg.slot_nid[1], -1, -1, t.sent_cycle);
+  check(s >= 0 && t.done_cycle - s > T, "the requester waited for the snoop timeout");
+  check(t.done && t.rpoison == 8'hFF && t.rresperr == `MHN_ERR_OK, "the requester gets the line with every chunk poisoned");
+  env.golden.make_unknown(l, 1);
+
+  // the same TxnID again, once the CompAck is in
+  step(4);
+  env.agents[0].next_txnid = t.txnid;
+  other = fresh_line();
+  tn = env.agents[0].issue(`MHN_OP_READ_SHARED, pa_of(other));
+  wait_done(tn);
+  check(tn.txnid == t.txnid, "the requester reuses the TxnID");
+  step(200);
+  check(port_cycle_of(1, CH_DAT, cfg.slot_nid[1], `MHN_DAT_SNP_RESP_DATA, -1, s) > s + T,
+        "the owner's data arrived after the timeout");
+  expect_grant(tn, `MHN_ST_UC, -1, "next transaction with the same TxnID");
+  expect_data(tn, mem_line(other), "next transaction with the same TxnID");
+  check(count_port(0, CH_DAT, cfg.slot_nid[0], `MHN_DAT_COMP_DATA, t.txnid, t.sent_cycle) == 4,
+        "two CompData beats for each of the two transactions, none more");
+  drain_log();
+  expect_record(`MHN_FC_SNP_TIMEOUT, cfg.slot_nid[1], s + T + 1, "slow owner");
+  begin
+    log_rec_t found[$];
+    int n = records_of(`MHN_FC_QUARANTINED, cfg.slot_nid[1], found);
+    int m = 0;
+    foreach (found[i]) m += found[i].repeats + 1;
+    check(m == 2, $sformatf("both late data beats logged QUARANTINED (%0d)", m));
+  end
+  expect_quarantined(1, 1, "slow owner");
+  drain();
+endtask
+
+// Silent requesters ahead of a good one on one line, at the longest
+// timeouts the registers allow. Each takes the line unique and never sends
+// its CompAck, or answers no snoop. The good requester's life and every
+// life must stay within 4,096 cycles.
+task test_silent_chain();
+  mhn_txn ts[$];
+  mhn_txn g;
+  laddr_t l;
+  bit [31:0] w;
+  int worst = 0;
+  cfg.n_cache = 9;
+  cfg.untrusted = 32'h0000_01FE;
+  env.configure_agents();
+  bring_up();
+  env.keep_port_log = 1;
+  apb_write(`MHN_REG_SNP_TIMEOUT, 4095);
+  apb_write(`MHN_REG_COMPACK_TIMEOUT, 4095);
+  apb_read(`MHN_REG_SNP_TIMEOUT, w);
+  check(w == 96, $sformatf("SNP_TIMEOUT clamped to 96 (%0d)", w));
+  apb_read(`MHN_REG_COMPACK_TIMEOUT, w);
+  check(w == 64, $sformatf("COMPACK_TIMEOUT clamped to 64 (%0d)", w));
+  l = fresh_line();
+  for (int s = 1; s <= 8; s++) begin
+    env.agents[s].hold_compack = 1;
+    env.agents[s].my_snoop_delay = 100000;
+    env.leave_checks(env.agents[s]);
+    env.agents[s].faults_total++;
+    ts.push_back(env.agents[s].issue(`MHN_OP_READ_UNIQUE, pa_of(l)));
+  end
+  g = env.agents[0].issue(`MHN_OP_READ_UNIQUE, pa_of(l));
+  wait_done(g, 5000);
+  check(g.done, "the good requester completed");
+  if (g.done) begin
+    $display("silent_chain good requester life %0d cycles (bound 4096)", g.done_cycle - g.sent_cycle);
+    check(g.done_cycle - g.first_sent_cycle <= 4096, "good requester retired within 4,096 cycles");
+  end
+  step(500);
+  foreach (ts[i]) begin
+    int end_cycle = last_port_cycle_of(0, CH_DAT, cfg.slot_nid[ts[i].slot], -1, ts[i].txnid, ts[i].first_sent_cycle);
+    int e2 = last_port_cycle_of(0, CH_RSP, cfg.slot_nid[ts[i].slot], -1, ts[i].txnid, ts[i].first_sent_cycle);
+    if (e2 > end_cycle) end_cycle = e2;
+    if (end_cycle - ts[i].first_sent_cycle > worst) worst = end_cycle - ts[i].first_sent_cycle;
+  end
+  $display("silent_chain longest silent requester life to its last response %0d cycles", worst);
+  check(worst > 0 && worst <= 4096, "every silent requester's entry answered within 4,096 cycles");
+  foreach (ts[i]) env.agents[ts[i].slot].hold_compack = 0;
+  drain();
+endtask
+
 // THROUGHPUT OVERLOAD AND STRIDE
 // The throughput workload with eight requests outstanding per model: no
 // throughput target, but no deadlock and every tracker retired in time.
@@ -2763,6 +2867,8 @@ task run_test(string name);
     "quar_fwd_race": quar_fwd(0);
     "quar_fwd_timeout": quar_fwd(1);
     "tput_overload": test_tput_overload();
+    "late_owner": test_late_owner();
+    "silent_chain": test_silent_chain();
     "stride_4k": test_stride_4k();
     "case": test_case_file();
     default: mhn_log::error({"unknown test ", name});
