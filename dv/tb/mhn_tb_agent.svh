@@ -115,6 +115,7 @@ class mhn_agent;
   bit hold_credit;  // a granted credit waits for the test to spend it
   rsp_t before_answer[$];  // sent ahead of the next snoop answer
   int answer_rsp_delay;  // cycles the RSP part of a snoop answer waits; -1: never sent
+  bit wrong_lane_copy;  // a copy of the next RSP answer goes first on the wrong lane
   rsp_t late_rsp[$];
   int late_due[$];
 
@@ -221,6 +222,7 @@ function void mhn_agent::reset();
   late_rsp.delete();
   late_due.delete();
   answer_rsp_delay = 0;
+  wrong_lane_copy = 0;
   hold_credit = 0;
   foreach (pcrd[i]) pcrd[i] = 0;
   silent = 0;

@@ -338,6 +338,13 @@ function void mhn_agent::answer_snoop(snp_t s, snp_ans_t a);
     r.resp = code;
     r.fwdstate = a.fwd ? a.fwd_resp : {2'b00, a.pull};
     if (a.pull) r.dbid = a.pull_txn;
+    if (wrong_lane_copy) begin
+      rsp_t w = r;
+      w.tgt = env.cfg.home_nid;
+      w.src = nid;
+      wrong_lane_copy = 0;
+      env.icn.send_rsp_wrong_lane(dat_flit_t'(pack_rsp(w)), nid, w.tgt, -1);
+    end
     if (answer_rsp_delay > 0) begin
       r.tgt = env.cfg.home_nid;
       late_rsp.push_back(r);

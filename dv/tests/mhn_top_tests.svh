@@ -2652,6 +2652,70 @@ task quar_fwd(bit timeout);
   drain();
 endtask
 
+// A CompAck on the snoop-response lane and a SnpResp on the acknowledgement
+// lane are logged WRONG_LANE and dropped; the transactions finish on the
+// copies sent on the right lanes.
+task test_wrong_lane();
+  mhn_txn t;
+  laddr_t l;
+  rsp_t r;
+  int wrong_ack;
+  int s;
+  bit [31:0] w;
+  bring_up();
+  env.keep_port_log = 1;
+
+  // CompAck on the snoop-response lane, then on its own lane
+  l = fresh_line();
+  env.agents[0].hold_compack = 1;
+  t = env.agents[0].issue(`MHN_OP_READ_SHARED, pa_of(l));
+  while (t.beats != 2'b11) step(1);
+  r = '{default: 0};
+  r.tgt = cfg.home_nid;
+  r.src = cfg.slot_nid[0];
+  r.opcode = `MHN_RSP_COMP_ACK;
+  r.txn = t.rdbid;
+  env.icn.send_rsp_wrong_lane(dat_flit_t'(pack_rsp(r)), r.src, r.tgt, -1);
+  step(30);
+  wrong_ack = port_cycle_of(1, CH_RSP, cfg.slot_nid[0], `MHN_RSP_COMP_ACK, t.rdbid, t.sent_cycle);
+  check(!t.done, "CompAck on the wrong lane does not end the transaction");
+  env.agents[0].hold_compack = 0;
+  wait_done(t);
+  expect_grant(t, `MHN_ST_UC, -1, "ReadShared acknowledged on its lane");
+
+  // SnpResp on the acknowledgement lane, then on its own lane
+  l = fresh_line();
+  make_state(1, l, ST_SC);
+  force_ans(1, l, ST_I, 0, 0);
+  env.agents[1].wrong_lane_copy = 1;
+  env.agents[1].my_snoop_delay = 4;
+  req(0, `MHN_OP_READ_UNIQUE, l, t);
+  s = port_cycle_of(0, CH_SNP, cfg.slot_nid[1], -1, -1, t.sent_cycle);
+  check(t.done && (t.rresp == `MHN_ST_UC || t.rresp == `MHN_ST_UC_PD), "ReadUnique done on the right-lane answer");
+  check(count_port(1, CH_RSP, cfg.slot_nid[1], `MHN_RSP_SNP_RESP, -1, s) == 2, "the answer went on both lanes");
+  step(100);
+  drain_log();
+  expect_record(`MHN_FC_WRONG_LANE, cfg.slot_nid[0], wrong_ack, "CompAck on the snoop-response lane");
+  expect_record(`MHN_FC_WRONG_LANE, cfg.slot_nid[1], port_cycle_of(1, CH_RSP, cfg.slot_nid[1], `MHN_RSP_SNP_RESP, -1, s),
+                "SnpResp on the acknowledgement lane");
+  begin
+    log_rec_t found[$];
+    if (records_of(`MHN_FC_WRONG_LANE, cfg.slot_nid[0], found) != 0)
+      check(found[0].opcode == `MHN_RSP_COMP_ACK && found[0].txn == r.txn,
+            "WRONG_LANE record shows the CompAck and its TxnID");
+    if (records_of(`MHN_FC_WRONG_LANE, cfg.slot_nid[1], found) != 0)
+      check(found[0].opcode == `MHN_RSP_SNP_RESP, "WRONG_LANE record shows the SnpResp");
+  end
+  expect_no_record(`MHN_FC_COMPACK_TIMEOUT, cfg.slot_nid[0], "requester");
+  expect_no_record(`MHN_FC_SNP_TIMEOUT, cfg.slot_nid[1], "snooped node");
+  expect_quarantined(0, 0, "requester");
+  expect_quarantined(1, 0, "snooped node");
+  apb_read(`MHN_REG_CLASS_COUNT + 12'(4 * `MHN_FC_WRONG_LANE), w);
+  check(w == 2, $sformatf("CLASS_COUNT WRONG_LANE 2 (%0d)", w));
+  drain();
+  check_memory();
+endtask
+
 // A slow untrusted owner answers after its snoop timed out. The late data is
 // dropped and logged, and the requester's next transaction with the same
 // TxnID gets only its own data.
@@ -2753,6 +2817,50 @@ task test_silent_chain();
   $display("silent_chain longest silent requester life to its last response %0d cycles", worst);
   check(worst > 0 && worst <= 4096, "every silent requester's entry answered within 4,096 cycles");
   foreach (ts[i]) env.agents[ts[i].slot].hold_compack = 0;
+  drain();
+endtask
+
+// A chain on one line grown by credited requests while its head waits for a
+// CompAck. An entry's place in the chain is read from the ports: the
+// requests to the line accepted before it and not yet retired. At most five
+// may be ahead of any entry when it joins.
+task test_chain_credit();
+  mhn_txn ts[$];
+  laddr_t l;
+  int worst = 0;
+  int credited = 0;
+  cfg.n_cache = 12;
+  env.configure_agents();
+  bring_up();
+  for (int round = 0; round < 4; round++) begin
+    mhn_txn head;
+    l = fresh_line();
+    env.agents[0].hold_compack = 1;
+    head = env.agents[0].issue(`MHN_OP_READ_UNIQUE, pa_of(l));
+    step(10);
+    for (int s = 1; s < 12; s++) ts.push_back(env.agents[s].issue(`MHN_OP_READ_UNIQUE, pa_of(l)));
+    step(50);
+    env.agents[0].hold_compack = 0;
+    wait_done(head);
+    ts.push_back(head);
+    foreach (ts[i]) wait_done(ts[i], 8000);
+    foreach (ts[i]) begin
+      int ahead = 0;
+      if (!ts[i].done) continue;
+      if (ts[i].retries != 0) credited++;
+      foreach (ts[j])
+        if (j != i && ts[j].line == ts[i].line && ts[j].sent_cycle < ts[i].sent_cycle &&
+            ts[j].done_cycle + 1 > ts[i].sent_cycle)
+          ahead++;
+      if (ahead > worst) worst = ahead;
+    end
+    for (int s = 0; s < 12; s++) env.agents[s].unload("next round");
+    ts.delete();
+  end
+  $display("chain_credit credited requests %0d, most entries ahead at join %0d (bound 5)", credited, worst);
+  check(credited > 0, "credited requests joined the chain");
+  check(worst <= 5, $sformatf("at most five entries ahead of an entry that joins (%0d)", worst));
+  check(env.max_grants_out <= 2, $sformatf("at most two grants outstanding (%0d)", env.max_grants_out));
   drain();
 endtask
 
@@ -2868,6 +2976,8 @@ task run_test(string name);
     "quar_fwd_timeout": quar_fwd(1);
     "tput_overload": test_tput_overload();
     "late_owner": test_late_owner();
+    "chain_credit": test_chain_credit();
+    "wrong_lane": test_wrong_lane();
     "silent_chain": test_silent_chain();
     "stride_4k": test_stride_4k();
     "case": test_case_file();
