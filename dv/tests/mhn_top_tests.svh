@@ -1931,7 +1931,7 @@ task test_flt_mixed_1pct();
   good0 = env.dat_out_good;
   w0 = mhn_log::cycle;
   for (int s = 12; s < 16 && forced < 0; s++)
-    if (!env.agents[s].awaiting_release && !env.agents[s].dead) forced = s;
+    if (!env.agents[s].awaiting_release && !env.agents[s].release_asked && !env.agents[s].silent) forced = s;
   check(forced >= 0, "a faulty model free to go silent at the start of the window");
   if (forced >= 0) env.agents[forced].silent_next_snoop = 1;
   step(window);
@@ -2652,6 +2652,218 @@ task quar_fwd(bit timeout);
   drain();
 endtask
 
+// A CompAck on the snoop-response lane and a SnpResp on the acknowledgement
+// lane are logged WRONG_LANE and dropped; the transactions finish on the
+// copies sent on the right lanes.
+task test_wrong_lane();
+  mhn_txn t;
+  laddr_t l;
+  rsp_t r;
+  int wrong_ack;
+  int s;
+  bit [31:0] w;
+  bring_up();
+  env.keep_port_log = 1;
+
+  // CompAck on the snoop-response lane, then on its own lane
+  l = fresh_line();
+  env.agents[0].hold_compack = 1;
+  t = env.agents[0].issue(`MHN_OP_READ_SHARED, pa_of(l));
+  while (t.beats != 2'b11) step(1);
+  r = '{default: 0};
+  r.tgt = cfg.home_nid;
+  r.src = cfg.slot_nid[0];
+  r.opcode = `MHN_RSP_COMP_ACK;
+  r.txn = t.rdbid;
+  env.icn.send_rsp_wrong_lane(dat_flit_t'(pack_rsp(r)), r.src, r.tgt, -1);
+  step(30);
+  wrong_ack = port_cycle_of(1, CH_RSP, cfg.slot_nid[0], `MHN_RSP_COMP_ACK, t.rdbid, t.sent_cycle);
+  check(!t.done, "CompAck on the wrong lane does not end the transaction");
+  env.agents[0].hold_compack = 0;
+  wait_done(t);
+  expect_grant(t, `MHN_ST_UC, -1, "ReadShared acknowledged on its lane");
+
+  // SnpResp on the acknowledgement lane, then on its own lane
+  l = fresh_line();
+  make_state(1, l, ST_SC);
+  force_ans(1, l, ST_I, 0, 0);
+  env.agents[1].wrong_lane_copy = 1;
+  env.agents[1].my_snoop_delay = 4;
+  req(0, `MHN_OP_READ_UNIQUE, l, t);
+  s = port_cycle_of(0, CH_SNP, cfg.slot_nid[1], -1, -1, t.sent_cycle);
+  check(t.done && (t.rresp == `MHN_ST_UC || t.rresp == `MHN_ST_UC_PD), "ReadUnique done on the right-lane answer");
+  check(count_port(1, CH_RSP, cfg.slot_nid[1], `MHN_RSP_SNP_RESP, -1, s) == 2, "the answer went on both lanes");
+  step(100);
+  drain_log();
+  expect_record(`MHN_FC_WRONG_LANE, cfg.slot_nid[0], wrong_ack, "CompAck on the snoop-response lane");
+  expect_record(`MHN_FC_WRONG_LANE, cfg.slot_nid[1], port_cycle_of(1, CH_RSP, cfg.slot_nid[1], `MHN_RSP_SNP_RESP, -1, s),
+                "SnpResp on the acknowledgement lane");
+  begin
+    log_rec_t found[$];
+    if (records_of(`MHN_FC_WRONG_LANE, cfg.slot_nid[0], found) != 0)
+      check(found[0].opcode == `MHN_RSP_COMP_ACK && found[0].txn == r.txn,
+            "WRONG_LANE record shows the CompAck and its TxnID");
+    if (records_of(`MHN_FC_WRONG_LANE, cfg.slot_nid[1], found) != 0)
+      check(found[0].opcode == `MHN_RSP_SNP_RESP, "WRONG_LANE record shows the SnpResp");
+  end
+  expect_no_record(`MHN_FC_COMPACK_TIMEOUT, cfg.slot_nid[0], "requester");
+  expect_no_record(`MHN_FC_SNP_TIMEOUT, cfg.slot_nid[1], "snooped node");
+  expect_quarantined(0, 0, "requester");
+  expect_quarantined(1, 0, "snooped node");
+  apb_read(`MHN_REG_CLASS_COUNT + 12'(4 * `MHN_FC_WRONG_LANE), w);
+  check(w == 2, $sformatf("CLASS_COUNT WRONG_LANE 2 (%0d)", w));
+  drain();
+  check_memory();
+endtask
+
+// A slow untrusted owner answers after its snoop timed out. The late data is
+// dropped and logged, and the requester's next transaction with the same
+// TxnID gets only its own data.
+task test_late_owner();
+  mhn_txn t;
+  mhn_txn tn;
+  laddr_t l;
+  laddr_t other;
+  line_t v;
+  int s;
+  int T = 32;
+  cfg.untrusted = 32'h0000_0002;
+  env.configure_agents();
+  bring_up();
+  env.keep_port_log = 1;
+  apb_write(`MHN_REG_SNP_TIMEOUT, T);
+  env.snp_timeout = T;
+  l = fresh_line();
+  own_dirty(1, l, v);
+  force_ans(1, l, ST_I, 1, 1);
+  env.agents[1].my_snoop_delay = T + 20;
+  env.leave_checks(env.agents[1]);
+  req(0, `MHN_OP_READ_SHARED, l, t, null, 3000);
+  s = port_cycle_of(0, CH_SNP, cfg.slot_nid[1], -1, -1, t.sent_cycle);
+  check(s >= 0 && t.done_cycle - s > T, "the requester waited for the snoop timeout");
+  check(t.done && t.rpoison == 8'hFF && t.rresperr == `MHN_ERR_OK, "the requester gets the line with every chunk poisoned");
+  env.golden.make_unknown(l, 1);
+
+  // the same TxnID again, once the CompAck is in
+  step(4);
+  env.agents[0].next_txnid = t.txnid;
+  other = fresh_line();
+  tn = env.agents[0].issue(`MHN_OP_READ_SHARED, pa_of(other));
+  wait_done(tn);
+  check(tn.txnid == t.txnid, "the requester reuses the TxnID");
+  step(200);
+  check(port_cycle_of(1, CH_DAT, cfg.slot_nid[1], `MHN_DAT_SNP_RESP_DATA, -1, s) > s + T,
+        "the owner's data arrived after the timeout");
+  expect_grant(tn, `MHN_ST_UC, -1, "next transaction with the same TxnID");
+  expect_data(tn, mem_line(other), "next transaction with the same TxnID");
+  check(count_port(0, CH_DAT, cfg.slot_nid[0], `MHN_DAT_COMP_DATA, t.txnid, t.sent_cycle) == 4,
+        "two CompData beats for each of the two transactions, none more");
+  drain_log();
+  expect_record(`MHN_FC_SNP_TIMEOUT, cfg.slot_nid[1], s + T + 1, "slow owner");
+  begin
+    log_rec_t found[$];
+    int n = records_of(`MHN_FC_QUARANTINED, cfg.slot_nid[1], found);
+    int m = 0;
+    foreach (found[i]) m += found[i].repeats + 1;
+    check(m == 2, $sformatf("both late data beats logged QUARANTINED (%0d)", m));
+  end
+  expect_quarantined(1, 1, "slow owner");
+  drain();
+endtask
+
+// Silent requesters ahead of a good one on one line, at the longest
+// timeouts the registers allow. Each takes the line unique and never sends
+// its CompAck, or answers no snoop. The good requester's life and every
+// life must stay within 4,096 cycles.
+task test_silent_chain();
+  mhn_txn ts[$];
+  mhn_txn g;
+  laddr_t l;
+  bit [31:0] w;
+  int worst = 0;
+  cfg.n_cache = 9;
+  cfg.untrusted = 32'h0000_01FE;
+  env.configure_agents();
+  bring_up();
+  env.keep_port_log = 1;
+  apb_write(`MHN_REG_SNP_TIMEOUT, 4095);
+  apb_write(`MHN_REG_COMPACK_TIMEOUT, 4095);
+  apb_read(`MHN_REG_SNP_TIMEOUT, w);
+  check(w == 96, $sformatf("SNP_TIMEOUT clamped to 96 (%0d)", w));
+  apb_read(`MHN_REG_COMPACK_TIMEOUT, w);
+  check(w == 64, $sformatf("COMPACK_TIMEOUT clamped to 64 (%0d)", w));
+  l = fresh_line();
+  for (int s = 1; s <= 8; s++) begin
+    env.agents[s].hold_compack = 1;
+    env.agents[s].my_snoop_delay = 100000;
+    env.leave_checks(env.agents[s]);
+    env.agents[s].faults_total++;
+    ts.push_back(env.agents[s].issue(`MHN_OP_READ_UNIQUE, pa_of(l)));
+  end
+  g = env.agents[0].issue(`MHN_OP_READ_UNIQUE, pa_of(l));
+  wait_done(g, 5000);
+  check(g.done, "the good requester completed");
+  if (g.done) begin
+    $display("silent_chain good requester life %0d cycles (bound 4096)", g.done_cycle - g.sent_cycle);
+    check(g.done_cycle - g.first_sent_cycle <= 4096, "good requester retired within 4,096 cycles");
+  end
+  step(500);
+  foreach (ts[i]) begin
+    int end_cycle = last_port_cycle_of(0, CH_DAT, cfg.slot_nid[ts[i].slot], -1, ts[i].txnid, ts[i].first_sent_cycle);
+    int e2 = last_port_cycle_of(0, CH_RSP, cfg.slot_nid[ts[i].slot], -1, ts[i].txnid, ts[i].first_sent_cycle);
+    if (e2 > end_cycle) end_cycle = e2;
+    if (end_cycle - ts[i].first_sent_cycle > worst) worst = end_cycle - ts[i].first_sent_cycle;
+  end
+  $display("silent_chain longest silent requester life to its last response %0d cycles", worst);
+  check(worst > 0 && worst <= 4096, "every silent requester's entry answered within 4,096 cycles");
+  foreach (ts[i]) env.agents[ts[i].slot].hold_compack = 0;
+  drain();
+endtask
+
+// A chain on one line grown by credited requests while its head waits for a
+// CompAck. An entry's place in the chain is read from the ports: the
+// requests to the line accepted before it and not yet retired. At most five
+// may be ahead of any entry when it joins.
+task test_chain_credit();
+  mhn_txn ts[$];
+  laddr_t l;
+  int worst = 0;
+  int credited = 0;
+  cfg.n_cache = 12;
+  env.configure_agents();
+  bring_up();
+  for (int round = 0; round < 4; round++) begin
+    mhn_txn head;
+    l = fresh_line();
+    env.agents[0].hold_compack = 1;
+    head = env.agents[0].issue(`MHN_OP_READ_UNIQUE, pa_of(l));
+    step(10);
+    for (int s = 1; s < 12; s++) ts.push_back(env.agents[s].issue(`MHN_OP_READ_UNIQUE, pa_of(l)));
+    step(50);
+    env.agents[0].hold_compack = 0;
+    wait_done(head);
+    ts.push_back(head);
+    foreach (ts[i]) wait_done(ts[i], 8000);
+    foreach (ts[i]) begin
+      int ahead = 0;
+      if (!ts[i].done) continue;
+      if (ts[i].retries != 0) credited++;
+      foreach (ts[j])
+        if (j != i && ts[j].line == ts[i].line && ts[j].sent_cycle < ts[i].sent_cycle &&
+            ts[j].done_cycle + 1 > ts[i].sent_cycle)
+          ahead++;
+      if (ahead > worst) worst = ahead;
+    end
+    for (int s = 0; s < 12; s++) env.agents[s].unload("next round");
+    ts.delete();
+  end
+  $display("chain_credit credited requests %0d, most entries ahead at join %0d (bound 5)", credited, worst);
+  check(credited > 0, "credited requests joined the chain");
+  check(worst <= 5, $sformatf("at most five entries ahead of an entry that joins (%0d)", worst));
+  check(env.max_grants_out <= 2, $sformatf("at most two grants outstanding (%0d)", env.max_grants_out));
+  drain();
+endtask
+
 // THROUGHPUT OVERLOAD AND STRIDE
 // The throughput workload with eight requests outstanding per model: no
 // throughput target, but no deadlock and every tracker retired in time.
@@ -2763,6 +2975,10 @@ task run_test(string name);
     "quar_fwd_race": quar_fwd(0);
     "quar_fwd_timeout": quar_fwd(1);
     "tput_overload": test_tput_overload();
+    "late_owner": test_late_owner();
+    "chain_credit": test_chain_credit();
+    "wrong_lane": test_wrong_lane();
+    "silent_chain": test_silent_chain();
     "stride_4k": test_stride_4k();
     "case": test_case_file();
     default: mhn_log::error({"unknown test ", name});
