@@ -124,15 +124,14 @@ module mhn_slice (
   wire [`MHN_FLT_PORTS-1:0]         flt_valid;
   wire [`MHN_FLT_PORTS*`MHN_FLT_W-1:0] flt;
 
-  // The second snoop-engine port has no fault source yet, so it is tied off.
   assign flt_valid[`MHN_FLT_PORT_ING]                       = ing_flt_valid;
   assign flt[`MHN_FLT_PORT_ING*`MHN_FLT_W+:`MHN_FLT_W]      = ing_flt;
   assign flt_valid[`MHN_FLT_PORT_TRK]                       = trk_flt_valid;
   assign flt[`MHN_FLT_PORT_TRK*`MHN_FLT_W+:`MHN_FLT_W]      = trk_flt;
   assign flt_valid[`MHN_FLT_PORT_SE]                        = se_flt_valid;
   assign flt[`MHN_FLT_PORT_SE*`MHN_FLT_W+:`MHN_FLT_W]       = se_flt;
-  assign flt_valid[`MHN_FLT_PORT_SE2]                       = 1'b0;
-  assign flt[`MHN_FLT_PORT_SE2*`MHN_FLT_W+:`MHN_FLT_W]      = {`MHN_FLT_W{1'b0}};
+  assign flt_valid[`MHN_FLT_PORT_SE2]                       = se_flt2_valid;
+  assign flt[`MHN_FLT_PORT_SE2*`MHN_FLT_W+:`MHN_FLT_W]      = se_flt2;
   assign flt_valid[`MHN_FLT_PORT_ACK]                       = ack_flt_valid;
   assign flt[`MHN_FLT_PORT_ACK*`MHN_FLT_W+:`MHN_FLT_W]      = ack_flt;
   assign flt_valid[`MHN_FLT_PORT_DB]                        = db_flt_valid;
