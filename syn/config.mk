@@ -16,6 +16,10 @@ export SYNTH_HDL_FRONTEND  = slang
 export SYNTH_ARGS          = -noabc -noshare
 export ADDER_MAP_FILE      =
 
+# Arrays that stay in flops (doc/microarchitecture.rst, Storage) are inferred
+# as memories and mapped to flops, so the limit must clear the largest one.
+export SYNTH_MEMORY_MAX_BITS = 32768
+
 # RAM MACROS
 SYN_MACROS                 = fakeram7_64x256 fakeram7_256x256
 export ADDITIONAL_LEFS     = $(foreach macro,$(SYN_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
