@@ -21,7 +21,7 @@ export ADDER_MAP_FILE      =
 export SYNTH_MEMORY_MAX_BITS = 32768
 
 # RAM MACROS
-SYN_MACROS                 = fakeram7_64x256 fakeram7_256x256
+SYN_MACROS                 = fakeram7_64x256 fakeram7_256x256 fakeram7_128x64
 export ADDITIONAL_LEFS     = $(foreach macro,$(SYN_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS     = $(foreach macro,$(SYN_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY     = fake.*
