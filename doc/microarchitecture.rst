@@ -48,7 +48,8 @@ mhn_mem_if              AXI4 master, ID pools, cut-through, posted writes,
                         collapse, write error rewrite
 mhn_atomic_alu          operand slots and the atomic datapath
 mhn_err_regs            APB4 registers, node table, log, counters, quarantine
-mhn_ram_sp              single-port RAM wrapper
+mhn_ram_<shape>         single-port RAM wrappers on the platform macros
+mhn_sf_bank_ram         one filter bank on six 256x256 macros
 ======================  =====================================================
 
 Lookup pipeline
@@ -191,7 +192,9 @@ not enter the line) or the snoop engine may take it as snoop data
 A flit nobody takes is logged by the data buffer as unexpected.
 ``db_din_wait`` gives the number of cycles the flit waited in the DAT input
 queue (saturating at all ones), so the snoop engine judges a snoop deadline
-by the cycle the beat was valid at the port.
+by the cycle the beat was valid at the port. It is zero for a flit shown in
+the cycle after it was valid at the port, so that cycle is the show cycle
+minus ``db_din_wait`` minus one.
 
 Requester write data overwrites the bytes it enables. Snoop data and memory
 data fill only bytes that are still invalid. A 64-bit chunk's poison bit is
@@ -207,6 +210,27 @@ valid and poison bits of its line. ``trk_ds_valid`` pulses to send beats
 (HomeNID is ``home_nid``, DBID is ``trk_ds_trk``, DataID is the beat, every
 byte enable set). At most one send per tracker index is outstanding, and
 ``db_ds_done_valid`` pulses when its last beat has left.
+
+Buffer banks
+~~~~~~~~~~~~
+
+The 256 beat rows sit in four single-port 64x256 macros, bank
+``{line[0], beat}``. The byte valid and chunk poison bits stay in flops. The
+macros have no write mask, so a write that must keep valid bytes it does
+not enable reads its row and writes the merged row in the next cycle. That
+merge write takes the bank before anything else. A write whose other bytes
+are all invalid goes straight in, so a whole beat, a fill of an empty row
+and the first write to a fresh line never read.
+
+R beats cannot be held back, and a stream of them into partly written rows
+of one bank would need two bank cycles per beat. So every R beat is written
+in the cycle after it arrives. A beat for an empty row goes straight into its
+bank. Any other beat, or one whose bank is taken by a merge write, is parked
+in a fill store, one 256x256 macro with a row for every buffer row. Parked
+rows are merged into their banks later, one a cycle, picked round-robin
+whenever the store and the bank are free. A parked row is not read or
+written by anything else until its merge, and a new allocation of the line
+drops it. Reads of a row also wait while a fill for it is in flight.
 
 The DAT output arbiter prefers cut-through beats from the memory interface
 (``mi_ct_valid`` / ``db_ct_ready``) and serves buffered sends otherwise. A
@@ -260,3 +284,89 @@ and writes one record a cycle. The node table, quarantine vector and
 timeouts are registered outputs of the error unit. ``sf_init_done`` rises
 once the init sweep has written every set, and no input credit is granted
 before it.
+
+Storage
+-------
+
+Every array over 4,096 bits either sits on a platform macro behind a
+wrapper or stays in flops because it needs more ports a cycle than a
+single-port macro gives. The flow refuses an inferred memory over 4,096
+bits, so an array kept in flops must be written so that synthesis does not
+infer a memory from it (a packed vector, or a reset of every element).
+Simulation and lint read the behavioural models of the macros from
+``dv/ram/``, listed in ``dv/ram/ram_models.f``. Synthesis reads only
+``rtl/mhn_slice.f`` and takes the macros from their library files.
+
+The wrappers give read data only in the cycle after a read. The models make
+``rd_out`` unknown after a write or an idle cycle, so a user that relies on
+held read data fails in simulation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 10 22 24 30
+
+   * - array
+     - bits
+     - ports a cycle
+     - decision
+     - reason
+   * - filter bank, one of eight
+     - 307,200
+     - one read or one write
+     - ``mhn_sf_bank_ram``, six ``fakeram7_256x256``
+     - the L1 read and the queue drain use different banks, and the one-cycle read keeps L2 timing
+   * - data buffer rows
+     - 65,536
+     - one operation per bank
+     - four ``fakeram7_64x256``
+     - partial writes merge by read-modify-write
+   * - fill store
+     - 65,536
+     - one write or one read
+     - one ``fakeram7_256x256``
+     - one row per buffer row, so it never overflows
+   * - data send table
+     - 5,248
+     - one write or one read
+     - one ``fakeram7_128x64``
+     - a push and a fetch never share a cycle
+   * - byte valid and poison bits
+     - 9,216
+     - up to six reads, writes and a line clear
+     - flops
+     - read at several rows every cycle
+   * - memory read table (``mhn_mi_read``)
+     - 8,832
+     - one write or one read
+     - two ``fakeram7_128x64`` side by side, proposed
+     - it sits on the behavioural ``mhn_ram_sp`` today, which the flow refuses
+   * - snoop timeout queue (``mhn_se_timer``)
+     - 5,888
+     - one push and one head read
+     - two ``fakeram7_128x64`` by entry parity with a one-entry write skid, proposed
+     - one single-port macro cannot take a push and a head read in one cycle
+   * - snoop job table (``mhn_se_jobs``)
+     - about 29,000
+     - four reads of different entries and a write
+     - flops
+     - the answer, data, timer and send stages read different entries in one cycle
+   * - tracker entry records (``mhn_tracker_chain``)
+     - about 20,000
+     - every entry at once
+     - flops
+     - the address compare and the per-entry schedulers look at all entries
+   * - memory write table (``mhn_mi_write``)
+     - about 7,000
+     - every entry at once
+     - flops
+     - every entry compares its line address to chain posted writes
+   * - memory read ID table (``mhn_mi_read``)
+     - 4,928
+     - a write at AR, a read at R, a fault read
+     - flops
+     - AR and R use different IDs in one cycle
+   * - filter write queue (``mhn_sf_wq``)
+     - 4,800
+     - two reads and a write, every entry compared
+     - flops
+     - every entry is compared with the L1 set

@@ -1,4 +1,4 @@
-// Data buffer: 128 lines in four banks, byte valid and poison bits, DAT input and output.
+// Data buffer: 128 lines in four single-port banks, byte valid and poison bits, DAT input and output.
 
 `include "mhn_defs.vh"
 
@@ -18,6 +18,7 @@ module mhn_data_buffer (
     // DAT input bus
     output wire                     db_din_valid,
     output wire [   `MHN_DAT_W-1:0] db_din_flit,
+    output wire [    `MHN_TO_W-1:0] db_din_wait,
     input  wire                     trk_din_take,
     input  wire                     trk_din_to_alu,
     input  wire                     se_din_take,
@@ -80,10 +81,7 @@ module mhn_data_buffer (
   localparam integer ROW_W = `MHN_TRK_W + 1;
   localparam integer BANK_N = 4;
   localparam integer BANK_W = 2;
-  localparam integer BROW_N = ROW_N / BANK_N;
   localparam integer BROW_W = ROW_W - BANK_W;
-  localparam integer DINQ_N = `MHN_DAT_IN_CRD;
-  localparam integer DINQ_W = $clog2(`MHN_DAT_IN_CRD);
 
   // BANK MAPPING
   // Bank {line[0], beat} keeps a line's beats apart and alternates banks on an unbroken R stream.
@@ -121,23 +119,41 @@ module mhn_data_buffer (
     end
   endfunction
 
+  // enabled bytes from the new beat, the others from the row read
+  function [`MHN_DATA_W-1:0] byte_merge;
+    input [`MHN_DATA_W-1:0] old_data;
+    input [`MHN_DATA_W-1:0] new_data;
+    input [`MHN_BE_W-1:0] mask;
+    integer y;
+    begin
+      for (y = 0; y < `MHN_BE_W; y = y + 1) begin
+        byte_merge[8*y+:8] = mask[y] ? new_data[8*y+:8] : old_data[8*y+:8];
+      end
+    end
+  endfunction
+
   // BYTE VALID AND POISON BITS
   reg [`MHN_BE_W-1:0] valid_reg[0:ROW_N-1];
   reg [`MHN_POISON_W-1:0] poison_reg[0:ROW_N-1];
 
-  // DAT INPUT QUEUE AND CREDITS
-  reg [`MHN_DAT_W-1:0] dinq_reg[0:DINQ_N-1];
-  reg [DINQ_W-1:0] dinq_rd_ptr_reg;
-  reg [DINQ_W-1:0] dinq_wr_ptr_reg;
-  reg [DINQ_W:0] dinq_count_reg;
-  reg [DINQ_W:0] din_crd_owed_reg;  // free slots not yet granted
-  reg lcrdv_reg;
+  // DAT INPUT QUEUE
+  wire dinq_nonempty;
+  wire [`MHN_DAT_W-1:0] dh_flit;
+  wire din_show;
 
-  wire dinq_nonempty = (dinq_count_reg != {(DINQ_W + 1) {1'b0}});
-  wire dinq_push = s_dat_flitv && (dinq_count_reg != DINQ_N[DINQ_W:0]);
-  wire crd_grant = sf_init_done && (din_crd_owed_reg != {(DINQ_W + 1) {1'b0}});
+  mhn_db_din_queue u_din_queue (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .sf_init_done(sf_init_done),
+      .s_dat_flitv (s_dat_flitv),
+      .s_dat_flit  (s_dat_flit),
+      .s_dat_lcrdv (s_dat_lcrdv),
+      .head_valid  (dinq_nonempty),
+      .head_flit   (dh_flit),
+      .head_wait   (db_din_wait),
+      .pop         (din_show)
+  );
 
-  wire [`MHN_DAT_W-1:0] dh_flit = dinq_reg[dinq_rd_ptr_reg];
   wire [`MHN_TXN_W-1:0] dh_txn = dh_flit[`MHN_DAT_TXN];
   wire [`MHN_TRK_W-1:0] dh_line = dh_txn[`MHN_TRK_W-1:0];
   wire dh_beat = dh_flit[`MHN_DAT_DATAID];
@@ -146,23 +162,70 @@ module mhn_data_buffer (
   wire [`MHN_BE_W-1:0] dh_be = dh_flit[`MHN_DAT_BE];
   wire [`MHN_BE_W-1:0] dh_old = valid_reg[dh_row];
 
-  // FILL STAGE
-  // Every RAM write takes one cycle (byte-lane enables) and a fill owns its bank, so each R
-  // beat is written in the cycle after it arrives. One stage is therefore enough and it is
-  // reloaded every cycle, whatever the order of R beats across IDs and banks.
+  // FILL STAGE AND FILL STORE
+  // R beats are always taken and written in the cycle after they arrive. A beat whose row
+  // already holds valid bytes, or whose bank is taken by a merge write, is parked in the fill
+  // store at its row and merged into the bank later. A parked row keeps its valid bits until
+  // that merge, and nothing else writes or reads it meanwhile.
   reg fs_valid_reg;
   reg fs_live_reg;
   reg [`MHN_TRK_W-1:0] fs_line_reg;
   reg fs_beat_reg;
   reg [`MHN_DATA_W-1:0] fs_data_reg;
   reg [`MHN_POISON_W-1:0] fs_poison_reg;
+  reg [ROW_N-1:0] parked_reg;
 
   wire [ROW_W-1:0] fs_row = {fs_line_reg, fs_beat_reg};
   wire [BANK_W-1:0] fs_bank = bank_of(fs_line_reg[0], fs_beat_reg);
   wire [`MHN_BE_W-1:0] fs_old = valid_reg[fs_row];
-  wire [`MHN_BE_W-1:0] fill_mask = ~fs_old;
+  wire fs_parked = parked_reg[fs_row];
+  wire [`MHN_BE_W-1:0] fill_mask = fs_parked ? {`MHN_BE_W{1'b0}} : ~fs_old;
   wire fs_killed = trk_alloc_valid && (trk_alloc_trk == fs_line_reg);
   wire fill_use = fs_valid_reg && fs_live_reg && !fs_killed && (fill_mask != {`MHN_BE_W{1'b0}});
+
+  // MERGE WRITES
+  // A write that must keep valid bytes it does not cover reads its row first and writes the
+  // merged row in the next cycle. The merge write takes its bank before anything else.
+  reg [BANK_N-1:0] mw_valid_reg;
+  reg [BANK_N-1:0] mw_from_store_reg;
+  reg [BROW_W-1:0] mw_addr_reg[0:BANK_N-1];
+  reg [`MHN_DATA_W-1:0] mw_data_reg[0:BANK_N-1];
+  reg [`MHN_BE_W-1:0] mw_mask_reg[0:BANK_N-1];
+
+  wire fill_to_bank = fill_use && (fs_old == {`MHN_BE_W{1'b0}}) && !mw_valid_reg[fs_bank];
+  wire fill_to_store = fill_use && !fill_to_bank;
+
+  // PARKED ROW MERGE
+  wire store_pick_valid;
+  wire [ROW_N-1:0] store_pick_onehot;
+  wire [ROW_W-1:0] store_pick_row;
+  wire [BANK_W-1:0] store_pick_bank = store_pick_row[BANK_W-1:0];
+  wire [3:0] taken_fill = mw_valid_reg | (fill_to_bank ? onehot4(fs_bank) : 4'b0000);
+  wire store_merge = store_pick_valid && !fill_to_store && !taken_fill[store_pick_bank];
+  wire [`MHN_BE_W-1:0] store_pick_mask = ~valid_reg[store_pick_row];
+  wire [`MHN_DATA_W-1:0] store_rdata;
+
+  mhn_rr_arbiter #(
+      .N(ROW_N),
+      .W(ROW_W)
+  ) u_store_pick (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (parked_reg),
+      .take       (store_merge),
+      .grant_valid(store_pick_valid),
+      .grant      (store_pick_onehot),
+      .grant_index(store_pick_row)
+  );
+
+  mhn_ram_256x256 u_fill_store (
+      .clk  (clk),
+      .en   (fill_to_store || store_merge),
+      .we   (fill_to_store),
+      .addr (fill_to_store ? fs_row : store_pick_row),
+      .wdata(fs_data_reg),
+      .rdata(store_rdata)
+  );
 
   // READ RETURNS
   reg brd_rvalid_reg;
@@ -196,24 +259,30 @@ module mhn_data_buffer (
   wire [BANK_W-1:0] at_bank = bank_of(at_brd_line[0], at_brd_beat);
   wire [ROW_W-1:0] bwr_row = {at_bwr_line, at_bwr_beat};
   wire [BANK_W-1:0] bwr_bank = bank_of(at_bwr_line[0], at_bwr_beat);
+  wire [`MHN_BE_W-1:0] bwr_old = valid_reg[bwr_row];
 
-  // pending fill to a row: reads of that row wait until it is written
+  // PENDING FILLS
+  // Reads of a row wait until its fill is in the bank.
   wire [ROW_W-1:0] in_fill_row = {mi_fill_line, mi_fill_beat};
-  wire ds_fill_hit = (mi_fill_valid && (in_fill_row == ds_row)) ||
+  wire ds_fill_hit = parked_reg[ds_row] || (mi_fill_valid && (in_fill_row == ds_row)) ||
       (fs_valid_reg && (fs_row == ds_row));
-  wire mi_fill_hit = (mi_fill_valid && (in_fill_row == mi_row)) ||
+  wire mi_fill_hit = parked_reg[mi_row] || (mi_fill_valid && (in_fill_row == mi_row)) ||
       (fs_valid_reg && (fs_row == mi_row));
-  wire at_fill_hit = (mi_fill_valid && (in_fill_row == at_row)) ||
+  wire at_fill_hit = parked_reg[at_row] || (mi_fill_valid && (in_fill_row == at_row)) ||
       (fs_valid_reg && (fs_row == at_row));
 
-  // BANK SCHEDULE
-  // Order: fill, then DAT in and sends, then the external ports.
-  // A refused external port blocks DAT in and sends for a cycle so it cannot starve.
-  wire [3:0] taken_a = fill_use ? onehot4(fs_bank) : 4'b0000;
+  // Writes wait while their row is parked or is being parked.
+  wire din_row_busy = parked_reg[dh_row] || (fill_use && (fs_row == dh_row));
+  wire bwr_row_busy = parked_reg[bwr_row] || (fill_use && (fs_row == bwr_row));
 
-  wire din_ok = dinq_nonempty && !taken_a[dh_bank] && !ext_starved_reg;
+  // BANK SCHEDULE
+  // Order: merge writes, fill, parked row merge, then DAT in and sends, then the external
+  // ports. A refused external port blocks DAT in and sends for a cycle so it cannot starve.
+  wire [3:0] taken_a = taken_fill | (store_merge ? onehot4(store_pick_bank) : 4'b0000);
+
+  wire din_ok = dinq_nonempty && !taken_a[dh_bank] && !din_row_busy && !ext_starved_reg;
   wire ds_ok = ds_rd_valid && !taken_a[ds_bank] && !ds_fill_hit && !ext_starved_reg;
-  wire din_show = ds_starved_reg ? (din_ok && !(ds_ok && (ds_bank == dh_bank))) : din_ok;
+  assign din_show = ds_starved_reg ? (din_ok && !(ds_ok && (ds_bank == dh_bank))) : din_ok;
   wire ds_go = ds_starved_reg ? ds_ok : (ds_ok && !(din_ok && (ds_bank == dh_bank)));
   wire [3:0] taken_b = taken_a | (din_show ? onehot4(
       dh_bank
@@ -229,7 +298,7 @@ module mhn_data_buffer (
   wire at_go = at_brd_valid && db_at_brd_ready;
   wire [3:0] taken_d = taken_c | (at_go ? onehot4(at_bank) : 4'b0000);
 
-  assign db_at_bwr_ready = !taken_d[bwr_bank];
+  assign db_at_bwr_ready = !taken_d[bwr_bank] && !bwr_row_busy;
   wire bwr_go = at_bwr_valid && db_at_bwr_ready;
 
   wire ext_refused = (mi_brd_valid && !db_brd_ready) || (at_brd_valid && !db_at_brd_ready) ||
@@ -241,12 +310,17 @@ module mhn_data_buffer (
   wire din_unexp = din_show && !trk_din_take && !se_din_take;
   wire [`MHN_BE_W-1:0] din_mask = din_trk ? dh_be : (din_se ? (dh_be & ~dh_old) : {`MHN_BE_W{1'b0}});
   wire din_wr = (din_mask != {`MHN_BE_W{1'b0}});
+  wire din_rmw = din_wr && ((dh_old & ~din_mask) != {`MHN_BE_W{1'b0}});
 
   wire bwr_wr = bwr_go && (at_bwr_be != {`MHN_BE_W{1'b0}});
+  wire bwr_rmw = bwr_wr && ((bwr_old & ~at_bwr_be) != {`MHN_BE_W{1'b0}});
 
   // RAM PORTS
+  // A write that keeps no valid byte outside its mask goes straight in. The bytes it does not
+  // enable are invalid, so their contents do not matter.
   reg [BANK_N-1:0] ram_en;
   reg [BANK_N-1:0] ram_we;
+  reg [BANK_N-1:0] rmw_issue;
   reg [BROW_W-1:0] ram_addr[0:BANK_N-1];
   reg [`MHN_DATA_W-1:0] ram_wdata[0:BANK_N-1];
   reg [`MHN_BE_W-1:0] ram_mask[0:BANK_N-1];
@@ -256,18 +330,30 @@ module mhn_data_buffer (
     for (b = 0; b < BANK_N; b = b + 1) begin
       ram_en[b]    = 1'b0;
       ram_we[b]    = 1'b0;
+      rmw_issue[b] = 1'b0;
       ram_addr[b]  = {BROW_W{1'b0}};
       ram_wdata[b] = {`MHN_DATA_W{1'b0}};
       ram_mask[b]  = {`MHN_BE_W{1'b0}};
-      if (fill_use && (fs_bank == b[BANK_W-1:0])) begin
+      if (mw_valid_reg[b]) begin
+        ram_en[b] = 1'b1;
+        ram_we[b] = 1'b1;
+        ram_addr[b] = mw_addr_reg[b];
+        ram_wdata[b] = byte_merge(ram_rdata[b], mw_from_store_reg[b] ? store_rdata : mw_data_reg[b],
+                                  mw_mask_reg[b]);
+      end else if (fill_to_bank && (fs_bank == b[BANK_W-1:0])) begin
         ram_en[b]    = 1'b1;
         ram_we[b]    = 1'b1;
         ram_addr[b]  = fs_line_reg[`MHN_TRK_W-1:1];
         ram_wdata[b] = fs_data_reg;
-        ram_mask[b]  = fill_mask;
+      end else if (store_merge && (store_pick_bank == b[BANK_W-1:0])) begin
+        ram_en[b]    = 1'b1;
+        rmw_issue[b] = 1'b1;
+        ram_addr[b]  = store_pick_row[ROW_W-1:BANK_W];
+        ram_mask[b]  = store_pick_mask;
       end else if (din_show && (dh_bank == b[BANK_W-1:0])) begin
         ram_en[b]    = din_wr;
-        ram_we[b]    = 1'b1;
+        ram_we[b]    = !din_rmw;
+        rmw_issue[b] = din_rmw;
         ram_addr[b]  = dh_line[`MHN_TRK_W-1:1];
         ram_wdata[b] = dh_flit[`MHN_DAT_DATA];
         ram_mask[b]  = din_mask;
@@ -282,7 +368,8 @@ module mhn_data_buffer (
         ram_addr[b] = at_brd_line[`MHN_TRK_W-1:1];
       end else if (bwr_go && (bwr_bank == b[BANK_W-1:0])) begin
         ram_en[b]    = bwr_wr;
-        ram_we[b]    = 1'b1;
+        ram_we[b]    = !bwr_rmw;
+        rmw_issue[b] = bwr_rmw;
         ram_addr[b]  = at_bwr_line[`MHN_TRK_W-1:1];
         ram_wdata[b] = at_bwr_data;
         ram_mask[b]  = at_bwr_be;
@@ -291,88 +378,57 @@ module mhn_data_buffer (
   end
 
   // BANK RAMS
-  // Each bank is one RAM per byte lane, so a masked write needs no read of the old row.
   genvar g;
-  genvar l;
   generate
     for (g = 0; g < BANK_N; g = g + 1) begin : g_bank
-      for (l = 0; l < `MHN_BE_W; l = l + 1) begin : g_lane
-        mhn_ram_sp #(
-            .WIDTH (8),
-            .DEPTH (BROW_N),
-            .ADDR_W(BROW_W)
-        ) u_ram (
-            .clk  (clk),
-            .en   (ram_en[g] && (!ram_we[g] || ram_mask[g][l])),
-            .we   (ram_we[g]),
-            .addr (ram_addr[g]),
-            .wdata(ram_wdata[g][8*l+:8]),
-            .rdata(ram_rdata[g][8*l+:8])
-        );
-      end
+      mhn_ram_64x256 u_ram (
+          .clk  (clk),
+          .en   (ram_en[g]),
+          .we   (ram_we[g]),
+          .addr (ram_addr[g]),
+          .wdata(ram_wdata[g]),
+          .rdata(ram_rdata[g])
+      );
     end
   endgenerate
 
-  // VALID AND POISON UPDATE
-  // Bits change when a write is issued, so later decisions see them before the RAM does.
-  integer r;
+  // MERGE WRITE REGISTERS
+  integer m;
   always @(posedge clk) begin
     if (!rst_n) begin
-      for (r = 0; r < ROW_N; r = r + 1) begin
-        valid_reg[r]  <= {`MHN_BE_W{1'b0}};
-        poison_reg[r] <= {`MHN_POISON_W{1'b0}};
-      end
+      mw_valid_reg <= {BANK_N{1'b0}};
     end else begin
-      for (r = 0; r < ROW_N; r = r + 1) begin
-        if (trk_alloc_valid && (trk_alloc_trk == r[ROW_W-1:1])) begin
-          valid_reg[r]  <= {`MHN_BE_W{1'b0}};
-          poison_reg[r] <= {`MHN_POISON_W{1'b0}};
-        end else if (fill_use && (fs_row == r[ROW_W-1:0])) begin
-          valid_reg[r]  <= valid_reg[r] | fill_mask;
-          poison_reg[r] <= poison_merge(poison_reg[r], fs_poison_reg, fill_mask);
-        end else if (din_wr && (dh_row == r[ROW_W-1:0])) begin
-          valid_reg[r]  <= valid_reg[r] | din_mask;
-          poison_reg[r] <= poison_merge(poison_reg[r], dh_flit[`MHN_DAT_POISON], din_mask);
-        end else if (bwr_wr && (bwr_row == r[ROW_W-1:0])) begin
-          valid_reg[r]  <= valid_reg[r] | at_bwr_be;
-          poison_reg[r] <= poison_merge(poison_reg[r], {`MHN_POISON_W{1'b0}}, at_bwr_be);
+      mw_valid_reg <= rmw_issue;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (m = 0; m < BANK_N; m = m + 1) begin
+      if (rmw_issue[m]) begin
+        mw_from_store_reg[m] <= store_merge && (store_pick_bank == m[BANK_W-1:0]);
+        mw_addr_reg[m] <= ram_addr[m];
+        mw_data_reg[m] <= ram_wdata[m];
+        mw_mask_reg[m] <= ram_mask[m];
+      end
+    end
+  end
+
+  // PARKED ROWS
+  // A new allocation of a line drops whatever is parked for its previous owner.
+  integer p;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      parked_reg <= {ROW_N{1'b0}};
+    end else begin
+      for (p = 0; p < ROW_N; p = p + 1) begin
+        if (trk_alloc_valid && (trk_alloc_trk == p[ROW_W-1:1])) begin
+          parked_reg[p] <= 1'b0;
+        end else if (fill_to_store && (fs_row == p[ROW_W-1:0])) begin
+          parked_reg[p] <= 1'b1;
+        end else if (store_merge && store_pick_onehot[p]) begin
+          parked_reg[p] <= 1'b0;
         end
       end
-    end
-  end
-
-  // DAT INPUT QUEUE
-  always @(posedge clk) begin
-    if (dinq_push) begin
-      dinq_reg[dinq_wr_ptr_reg] <= s_dat_flit;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      dinq_rd_ptr_reg  <= {DINQ_W{1'b0}};
-      dinq_wr_ptr_reg  <= {DINQ_W{1'b0}};
-      dinq_count_reg   <= {(DINQ_W + 1) {1'b0}};
-      din_crd_owed_reg <= DINQ_N[DINQ_W:0];
-      lcrdv_reg        <= 1'b0;
-    end else begin
-      if (dinq_push) begin
-        dinq_wr_ptr_reg <= dinq_wr_ptr_reg + 1'b1;
-      end
-      if (din_show) begin
-        dinq_rd_ptr_reg <= dinq_rd_ptr_reg + 1'b1;
-      end
-      if (dinq_push && !din_show) begin
-        dinq_count_reg <= dinq_count_reg + 1'b1;
-      end else if (din_show && !dinq_push) begin
-        dinq_count_reg <= dinq_count_reg - 1'b1;
-      end
-      if (crd_grant && !din_show) begin
-        din_crd_owed_reg <= din_crd_owed_reg - 1'b1;
-      end else if (din_show && !crd_grant) begin
-        din_crd_owed_reg <= din_crd_owed_reg + 1'b1;
-      end
-      lcrdv_reg <= crd_grant;
     end
   end
 
@@ -394,6 +450,38 @@ module mhn_data_buffer (
     end else begin
       fs_valid_reg <= mi_fill_valid;
       fs_live_reg  <= mi_fill_valid && !(trk_alloc_valid && (trk_alloc_trk == mi_fill_line));
+    end
+  end
+
+  // VALID AND POISON UPDATE
+  // Bits change when a write or its row read is issued, so later decisions see them before
+  // the RAM does. Nothing else can use the bank until the merged row is written. A parked
+  // fill sets its poison at once but its valid bits only at its merge, which still needs them.
+  integer r;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (r = 0; r < ROW_N; r = r + 1) begin
+        valid_reg[r]  <= {`MHN_BE_W{1'b0}};
+        poison_reg[r] <= {`MHN_POISON_W{1'b0}};
+      end
+    end else begin
+      for (r = 0; r < ROW_N; r = r + 1) begin
+        if (trk_alloc_valid && (trk_alloc_trk == r[ROW_W-1:1])) begin
+          valid_reg[r]  <= {`MHN_BE_W{1'b0}};
+          poison_reg[r] <= {`MHN_POISON_W{1'b0}};
+        end else if (fill_use && (fs_row == r[ROW_W-1:0])) begin
+          valid_reg[r]  <= fill_to_store ? valid_reg[r] : (valid_reg[r] | fill_mask);
+          poison_reg[r] <= poison_merge(poison_reg[r], fs_poison_reg, fill_mask);
+        end else if (store_merge && store_pick_onehot[r]) begin
+          valid_reg[r] <= {`MHN_BE_W{1'b1}};
+        end else if (din_wr && (dh_row == r[ROW_W-1:0])) begin
+          valid_reg[r]  <= valid_reg[r] | din_mask;
+          poison_reg[r] <= poison_merge(poison_reg[r], dh_flit[`MHN_DAT_POISON], din_mask);
+        end else if (bwr_wr && (bwr_row == r[ROW_W-1:0])) begin
+          valid_reg[r]  <= valid_reg[r] | at_bwr_be;
+          poison_reg[r] <= poison_merge(poison_reg[r], {`MHN_POISON_W{1'b0}}, at_bwr_be);
+        end
+      end
     end
   end
 
@@ -465,7 +553,6 @@ module mhn_data_buffer (
   assign db_flt_valid = flt_valid_reg;
   assign db_flt       = flt_reg;
 
-  assign s_dat_lcrdv  = lcrdv_reg;
   assign db_din_valid = din_show;
   assign db_din_flit  = dh_flit;
 

@@ -197,6 +197,7 @@ module mhn_slice (
   // DATA BUFFER
   wire                              db_din_valid;
   wire [`MHN_DAT_W-1:0]             db_din_flit;
+  wire [`MHN_TO_W-1:0]              db_din_wait;
   wire                              trk_din_take;
   wire                              trk_din_to_alu;
   wire                              se_din_take;
@@ -803,6 +804,7 @@ module mhn_slice (
       .m_dat_lcrdv      (m_dat_lcrdv),
       .db_din_valid     (db_din_valid),
       .db_din_flit      (db_din_flit),
+      .db_din_wait      (db_din_wait),
       .trk_din_take     (trk_din_take),
       .trk_din_to_alu   (trk_din_to_alu),
       .se_din_take      (se_din_take),

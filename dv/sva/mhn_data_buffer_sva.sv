@@ -1,13 +1,10 @@
-// Bound checkers for the data buffer: DAT credits, queues, bank use, read ports and sends.
+// Bound checkers for the data buffer: DAT credits, queues, bank use, merges, read ports and sends.
 
 `include "mhn_defs.vh"
 
 module mhn_data_buffer_sva (
     input logic                  clk,
     input logic                  rst_n,
-    input logic                  sf_init_done,
-    input logic                  s_dat_flitv,
-    input logic                  s_dat_lcrdv,
     input logic                  db_din_valid,
     input logic                  trk_din_take,
     input logic                  se_din_take,
@@ -24,44 +21,48 @@ module mhn_data_buffer_sva (
     input logic                  db_at_brd_rvalid,
     input logic                  at_bwr_valid,
     input logic                  db_at_bwr_ready,
+    input logic [  `MHN_BE_W-1:0] at_bwr_be,
     input logic                  db_flt_valid,
     // internal state
-    input logic [           3:0] dinq_count_reg,
-    input logic [           3:0] din_crd_owed_reg,
     input logic                  fs_valid_reg,
     input logic                  fs_live_reg,
     input logic                  fs_killed,
+    input logic [          31:0] fs_old,
     input logic [          31:0] fill_mask,
     input logic                  fill_use,
+    input logic                  fill_to_bank,
+    input logic                  fill_to_store,
+    input logic                  store_merge,
+    input logic [           1:0] store_pick_bank,
+    input logic [         255:0] parked_reg,
+    input logic [           7:0] dh_row,
+    input logic [           7:0] ds_row,
+    input logic [           7:0] mi_row,
+    input logic [           7:0] at_row,
+    input logic [           7:0] bwr_row,
     input logic                  din_show,
     input logic                  ds_go,
     input logic                  mi_go,
     input logic                  at_go,
     input logic                  bwr_go,
     input logic                  din_wr,
+    input logic                  din_rmw,
+    input logic [          31:0] din_mask,
+    input logic                  bwr_wr,
+    input logic                  bwr_rmw,
     input logic [           1:0] fs_bank,
     input logic [           1:0] dh_bank,
     input logic [           1:0] ds_bank,
     input logic [           1:0] mi_bank,
     input logic [           1:0] at_bank,
-    input logic [           1:0] bwr_bank
+    input logic [           1:0] bwr_bank,
+    input logic [           3:0] mw_valid_reg,
+    input logic [           3:0] rmw_issue,
+    input logic [           3:0] ram_en,
+    input logic [           3:0] ram_we
 );
 
-  localparam int SLOTS = `MHN_DAT_IN_CRD;
-
-  // DAT IN CREDITS AND QUEUE
-  a_no_credit_in_reset :
-  assert property (@(posedge clk) !rst_n |=> !s_dat_lcrdv);
-
-  a_no_credit_before_init :
-  assert property (@(posedge clk) disable iff (!rst_n) s_dat_lcrdv |-> $past(sf_init_done));
-
-  a_slots_conserved :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(din_crd_owed_reg) + int'(dinq_count_reg) <= SLOTS);
-
-  a_din_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) s_dat_flitv |-> int'(dinq_count_reg) < SLOTS);
-
+  // DAT IN
   a_din_one_taker :
   assert property (@(posedge clk) disable iff (!rst_n) db_din_valid |-> !(trk_din_take && se_din_take));
 
@@ -74,26 +75,51 @@ module mhn_data_buffer_sva (
       db_din_valid && !trk_din_take && !se_din_take |=> db_flt_valid);
 
   // FILLS
-  // The fill stage holds one R beat and is reloaded every cycle: a beat that still has bytes
-  // to fill must be written in its stage cycle, or the next beat would overwrite it.
+  // R beats cannot be held back: every beat with bytes to fill is written in its stage cycle,
+  // into its bank or into the fill store.
   a_fill_never_lost :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fs_valid_reg && fs_live_reg && !fs_killed && fill_mask != '0 |-> fill_use);
+      fs_valid_reg && fs_live_reg && !fs_killed && fill_mask != '0 |-> fill_to_bank || fill_to_store);
 
-  a_fill_owns_bank :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      fill_use |-> !(din_show && din_wr && dh_bank == fs_bank) && !(ds_go && ds_bank == fs_bank) &&
-      !(mi_go && mi_bank == fs_bank) && !(at_go && at_bank == fs_bank) &&
-      !(bwr_go && bwr_bank == fs_bank));
+  a_fill_one_place :
+  assert property (@(posedge clk) disable iff (!rst_n) !(fill_to_bank && fill_to_store));
 
   a_fill_staged :
   assert property (@(posedge clk) disable iff (!rst_n) mi_fill_valid |=> fs_valid_reg);
 
+  // The fill store has one port: a parked fill and a merge never share a cycle.
+  a_store_single :
+  assert property (@(posedge clk) disable iff (!rst_n) !(fill_to_store && store_merge));
+
+  // Only a row with no valid byte is filled straight into its bank.
+  a_fill_bank_empty_row :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_to_bank |-> fs_old == '0);
+
+  // A parked row is neither read nor written until its merge.
+  a_parked_no_din :
+  assert property (@(posedge clk) disable iff (!rst_n) din_show && din_wr |-> !parked_reg[dh_row]);
+
+  a_parked_no_bwr :
+  assert property (@(posedge clk) disable iff (!rst_n) bwr_go |-> !parked_reg[bwr_row]);
+
+  a_parked_no_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(ds_go && parked_reg[ds_row]) && !(mi_go && parked_reg[mi_row]) &&
+      !(at_go && parked_reg[at_row]));
+
+  c_fill_parked :
+  cover property (@(posedge clk) disable iff (!rst_n) fill_to_store && fs_old != '0);
+
+  c_store_merge :
+  cover property (@(posedge clk) disable iff (!rst_n) store_merge);
+
   // BANK USE
-  // Every bank does at most one operation a cycle.
+  // Every bank does at most one operation a cycle, a merge write included.
   function automatic int bank_users(input int bank);
     int n;
-    n = (fill_use && int'(fs_bank) == bank) ? 1 : 0;
+    n = mw_valid_reg[bank] ? 1 : 0;
+    if (fill_to_bank && int'(fs_bank) == bank) n++;
+    if (store_merge && int'(store_pick_bank) == bank) n++;
     if (din_show && din_wr && int'(dh_bank) == bank) n++;
     if (ds_go && int'(ds_bank) == bank) n++;
     if (mi_go && int'(mi_bank) == bank) n++;
@@ -110,6 +136,34 @@ module mhn_data_buffer_sva (
   assert property (@(posedge clk) disable iff (!rst_n) bank_users(2) <= 1);
   a_bank3_single :
   assert property (@(posedge clk) disable iff (!rst_n) bank_users(3) <= 1);
+
+  // READ-MODIFY-WRITE
+  // The row read of a merge is followed by its merged write to the same bank in the next
+  // cycle, and a merge write never comes without that read.
+  a_merge_follows_read :
+  assert property (@(posedge clk) disable iff (!rst_n) mw_valid_reg == $past(rmw_issue));
+
+  a_merge_writes :
+  assert property (@(posedge clk) disable iff (!rst_n) (ram_en & ram_we & mw_valid_reg) == mw_valid_reg);
+
+  a_rmw_reads :
+  assert property (@(posedge clk) disable iff (!rst_n) (ram_en & ~ram_we & rmw_issue) == rmw_issue);
+
+  a_rmw_not_on_merge :
+  assert property (@(posedge clk) disable iff (!rst_n) (rmw_issue & mw_valid_reg) == 4'b0000);
+
+  // A write that covers the whole beat never reads.
+  a_whole_din_no_read :
+  assert property (@(posedge clk) disable iff (!rst_n) din_wr && din_mask == '1 |-> !din_rmw);
+
+  a_whole_bwr_no_read :
+  assert property (@(posedge clk) disable iff (!rst_n) bwr_wr && at_bwr_be == '1 |-> !bwr_rmw);
+
+  c_din_rmw :
+  cover property (@(posedge clk) disable iff (!rst_n) din_rmw);
+
+  c_bwr_rmw :
+  cover property (@(posedge clk) disable iff (!rst_n) bwr_rmw);
 
   // READ PORTS
   a_brd_return :
@@ -141,6 +195,54 @@ module mhn_data_buffer_sva (
   // SENDS
   a_send_has_beats :
   assert property (@(posedge clk) disable iff (!rst_n) trk_ds_valid |-> trk_ds_beats != 2'b00);
+
+endmodule
+
+module mhn_db_din_queue_sva (
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 sf_init_done,
+    input logic                 s_dat_flitv,
+    input logic                 s_dat_lcrdv,
+    input logic                 head_valid,
+    input logic [`MHN_TO_W-1:0] head_wait,
+    input logic                 pop,
+    input logic [          3:0] dinq_count_reg,
+    input logic [          3:0] din_crd_owed_reg
+);
+
+  localparam int SLOTS = `MHN_DAT_IN_CRD;
+
+  // DAT IN CREDITS AND QUEUE
+  a_no_credit_in_reset :
+  assert property (@(posedge clk) !rst_n |=> !s_dat_lcrdv);
+
+  a_no_credit_before_init :
+  assert property (@(posedge clk) disable iff (!rst_n) s_dat_lcrdv |-> $past(sf_init_done));
+
+  a_slots_conserved :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(din_crd_owed_reg) + int'(dinq_count_reg) <= SLOTS);
+
+  a_din_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) s_dat_flitv |-> int'(dinq_count_reg) < SLOTS);
+
+  a_pop_shown :
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> head_valid);
+
+  // WAIT COUNT
+  // A flit shown in the cycle after it was valid at the port has waited zero cycles, and a
+  // head that stays counts up by one a cycle until all ones.
+  a_wait_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_dat_flitv && !head_valid |=> head_valid && head_wait == '0);
+
+  a_wait_counts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_valid && !pop && head_wait != '1 |=> head_wait == $past(head_wait) + 1'b1);
+
+  a_wait_saturates :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_valid && !pop && head_wait == '1 |=> head_wait == '1);
 
 endmodule
 
@@ -207,4 +309,5 @@ module mhn_db_dat_out_sva (
 endmodule
 
 bind mhn_data_buffer mhn_data_buffer_sva u_sva (.*);
+bind mhn_db_din_queue mhn_db_din_queue_sva u_sva (.*);
 bind mhn_db_dat_out mhn_db_dat_out_sva u_sva (.*);
