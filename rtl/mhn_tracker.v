@@ -914,6 +914,7 @@ module mhn_tracker (
       .clk                           (clk),
       .rst_n                         (rst_n),
       .er_node_nid                   (er_node_nid),
+      .er_node_valid                 (er_node_valid),
       .er_quarantined                (er_quarantined),
       .er_to_wdata                   (er_to_wdata),
       .er_to_compack                 (er_to_compack),
@@ -1165,8 +1166,8 @@ module mhn_tracker (
   /* verilator lint_off UNUSEDSIGNAL */  // the protocol engine reads these filter results itself
   wire unused_filter = &{1'b0, sf_res_addr, sf_res_alloc_ok, sf_res_victim_valid};
   /* verilator lint_on UNUSEDSIGNAL */
-  /* verilator lint_off UNUSEDSIGNAL */  // the ingress alone checks sources and waits for the init sweep
-  wire unused_ingress = &{1'b0, er_node_valid, sf_init_done};
+  /* verilator lint_off UNUSEDSIGNAL */  // no request reaches the tracker before the init sweep ends
+  wire unused_init = &{1'b0, sf_init_done};
   /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_off UNUSEDSIGNAL */  // the protocol engine decodes the rest of the snoop outcome
   wire unused_snoop_outcome = &{1'b0, se_done_fwd_state, se_done_timeout};

@@ -6,6 +6,7 @@ module mhn_tracker_in (
     input  wire                                clk,
     input  wire                                rst_n,
     input  wire [  `MHN_SLOT_N*`MHN_NID_W-1:0] er_node_nid,
+    input  wire [             `MHN_SLOT_N-1:0] er_node_valid,
     input  wire [             `MHN_SLOT_N-1:0] er_quarantined,
     input  wire [               `MHN_TO_W-1:0] er_to_wdata,
     input  wire [               `MHN_TO_W-1:0] er_to_compack,
@@ -157,7 +158,20 @@ module mhn_tracker_in (
   wire compack_in_range = (compack_txn[`MHN_TXN_W-1:TW] == {(`MHN_TXN_W - TW) {1'b0}});
   wire compack_valid = se_rin_valid & (se_rin_flit[`MHN_RSP_OPCODE] == `MHN_RSP_COMP_ACK);
   wire compack_source_ok = valid_reg[compack_index] & (se_rin_flit[`MHN_RSP_SRC] == data_target_nid_of[compack_index]);
-  assign compack_take = compack_valid & compack_in_range & compack_source_ok & compack_expected_reg[compack_index];
+  // A CompAck from a node of no valid slot, or of a quarantined slot, is
+  // dropped and logged as such.
+  reg [`MHN_SLOT_N-1:0] compack_source_slot;
+  always @(*) begin : comb_source
+    integer s;
+    for (s = 0; s < `MHN_SLOT_N; s = s + 1) begin
+      compack_source_slot[s] = er_node_valid[s] &
+          (er_node_nid[s*`MHN_NID_W+:`MHN_NID_W] == se_rin_flit[`MHN_RSP_SRC]);
+    end
+  end
+  wire compack_source_known = |compack_source_slot;
+  wire compack_source_quarantined = |(compack_source_slot & er_quarantined);
+  assign compack_take = compack_valid & compack_in_range & compack_source_ok &
+      compack_expected_reg[compack_index] & compack_source_known & ~compack_source_quarantined;
   wire compack_duplicate = compack_in_range & compack_source_ok & compack_received_reg[compack_index];
   wire compack_refused = compack_valid & ~compack_take;
   assign trk_rin_take = compack_take;
@@ -304,7 +318,15 @@ module mhn_tracker_in (
   always @(*) begin : comb_5
     fault_record = {`MHN_FLT_W{1'b0}};
     if (compack_refused) begin
-      fault_record[`MHN_FLT_CLASS] = compack_duplicate ? `MHN_FC_DUP_COMPACK : `MHN_FC_UNEXP_RSP;
+      if (!compack_source_known) begin
+        fault_record[`MHN_FLT_CLASS] = `MHN_FC_UNKNOWN_SRC;
+      end else if (compack_source_quarantined) begin
+        fault_record[`MHN_FLT_CLASS] = `MHN_FC_QUARANTINED;
+      end else if (compack_duplicate) begin
+        fault_record[`MHN_FLT_CLASS] = `MHN_FC_DUP_COMPACK;
+      end else begin
+        fault_record[`MHN_FLT_CLASS] = `MHN_FC_UNEXP_RSP;
+      end
       fault_record[`MHN_FLT_NID] = se_rin_flit[`MHN_RSP_SRC];
       fault_record[`MHN_FLT_TXN] = compack_txn;
       fault_record[`MHN_FLT_OPCODE] = {2'b00, `MHN_RSP_COMP_ACK};

@@ -467,6 +467,18 @@ module tb_tracker;
     ing_req_valid = 1'b0;
   endtask
 
+    task automatic compack_from(input int trk, input logic [10:0] nid);
+    @(negedge clk);
+    se_rin_flit = '0;
+    se_rin_flit[`MHN_RSP_OPCODE] = `MHN_RSP_COMP_ACK;
+    se_rin_flit[`MHN_RSP_SRC] = nid;
+    se_rin_flit[`MHN_RSP_TGT] = HOME;
+    se_rin_flit[`MHN_RSP_TXN] = 12'(trk);
+    se_rin_valid = 1'b1;
+    @(negedge clk);
+    se_rin_valid = 1'b0;
+  endtask
+
   task automatic compack(input int trk, input int slot);
     @(negedge clk);
     se_rin_flit = '0;
@@ -1933,6 +1945,29 @@ module tb_tracker;
           "trk_ing_rsp_sent pulses once, with the PCrdGrant valid at m_rsp");
     k = rsp_find(`MHN_RSP_PCRD_GRANT, 12'h000);
     check(k >= 0 && rsp_q[k][`MHN_RSP_TGT] == nid_of(11), "PCrdGrant on the port");
+
+        // 41. CompAcks from an unknown node and from a quarantined node
+    $display("test 41: CompAck from an unknown or quarantined source");
+    clear_qs();
+    req(`MHN_OP_READ_SHARED, line(41), 3, 12'h411, 1);
+    t0 = last_trk;
+    idle(8);
+    compack_from(t0, 11'h3f5);
+    idle(3);
+    k = flt_find(`MHN_FC_UNKNOWN_SRC);
+    check(k >= 0 && flt_q[k][`MHN_FLT_NID] == 11'h3f5 && flt_q[k][`MHN_FLT_TXN] == 12'(t0),
+          "CompAck from a node of no slot logged as UNKNOWN_SRC");
+    check(flt_find(`MHN_FC_UNEXP_RSP) < 0, "and not as UNEXP_RSP");
+    er_quarantined[9] = 1'b1;
+    compack(t0, 9);
+    idle(3);
+    er_quarantined[9] = 1'b0;
+    k = flt_find(`MHN_FC_QUARANTINED);
+    check(k >= 0 && flt_q[k][`MHN_FLT_NID] == nid_of(9), "CompAck from a quarantined node logged");
+    check(!entry_free(t0), "neither CompAck taken");
+    compack(t0, 3);
+    idle(4);
+    check(entry_free(t0), "requester's CompAck taken");
 
     // 37. Random traffic on four lines with self-driving requester models
     $display("test 37: random traffic");
