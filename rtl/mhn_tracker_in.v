@@ -12,9 +12,9 @@ module mhn_tracker_in (
     input  wire [               `MHN_TO_W-1:0] er_to_compack,
     input  wire [               `MHN_TO_W-1:0] er_to_pull,
     // RSP input
-    input  wire                                se_rin_valid,
+    input  wire                                ack_rin_valid,
     /* verilator lint_off UNUSEDSIGNAL */  // only opcode, source and TxnID of a CompAck are used
-    input  wire [              `MHN_RSP_W-1:0] se_rin_flit,
+    input  wire [              `MHN_RSP_W-1:0] ack_rin_flit,
     /* verilator lint_on UNUSEDSIGNAL */
     output wire                                trk_rin_take,
     // DAT input
@@ -153,11 +153,11 @@ module mhn_tracker_in (
   endgenerate
 
   // COMPACK INPUT
-  wire [`MHN_TXN_W-1:0] compack_txn = se_rin_flit[`MHN_RSP_TXN];
+  wire [`MHN_TXN_W-1:0] compack_txn = ack_rin_flit[`MHN_RSP_TXN];
   assign compack_index = compack_txn[TW-1:0];
   wire compack_in_range = (compack_txn[`MHN_TXN_W-1:TW] == {(`MHN_TXN_W - TW) {1'b0}});
-  wire compack_valid = se_rin_valid & (se_rin_flit[`MHN_RSP_OPCODE] == `MHN_RSP_COMP_ACK);
-  wire compack_source_ok = valid_reg[compack_index] & (se_rin_flit[`MHN_RSP_SRC] == data_target_nid_of[compack_index]);
+  wire compack_valid = ack_rin_valid & (ack_rin_flit[`MHN_RSP_OPCODE] == `MHN_RSP_COMP_ACK);
+  wire compack_source_ok = valid_reg[compack_index] & (ack_rin_flit[`MHN_RSP_SRC] == data_target_nid_of[compack_index]);
   // A CompAck from a node of no valid slot, or of a quarantined slot, is
   // dropped and logged as such.
   reg [`MHN_SLOT_N-1:0] compack_source_slot;
@@ -165,7 +165,7 @@ module mhn_tracker_in (
     integer s;
     for (s = 0; s < `MHN_SLOT_N; s = s + 1) begin
       compack_source_slot[s] = er_node_valid[s] &
-          (er_node_nid[s*`MHN_NID_W+:`MHN_NID_W] == se_rin_flit[`MHN_RSP_SRC]);
+          (er_node_nid[s*`MHN_NID_W+:`MHN_NID_W] == ack_rin_flit[`MHN_RSP_SRC]);
     end
   end
   wire compack_source_known = |compack_source_slot;
@@ -327,7 +327,7 @@ module mhn_tracker_in (
       end else begin
         fault_record[`MHN_FLT_CLASS] = `MHN_FC_UNEXP_RSP;
       end
-      fault_record[`MHN_FLT_NID] = se_rin_flit[`MHN_RSP_SRC];
+      fault_record[`MHN_FLT_NID] = ack_rin_flit[`MHN_RSP_SRC];
       fault_record[`MHN_FLT_TXN] = compack_txn;
       fault_record[`MHN_FLT_OPCODE] = {2'b00, `MHN_RSP_COMP_ACK};
       fault_record[`MHN_FLT_ADDR]   = (compack_in_range & valid_reg[compack_index]) ? {addr_of[compack_index], 6'd0} :

@@ -28,8 +28,8 @@ module mhn_tracker_sva (
     input logic [            `MHN_TRK_W-1:0] trk_ds_trk,
     input logic [            `MHN_TRK_W-1:0] trk_ds_line,
     input logic                              trk_rin_take,
-    input logic                              se_rin_valid,
-    input logic [            `MHN_RSP_W-1:0] se_rin_flit,
+    input logic                              ack_rin_valid,
+    input logic [            `MHN_RSP_W-1:0] ack_rin_flit,
     input logic                              trk_din_take,
     input logic                              db_din_valid,
     input logic                              trk_flt_valid,
@@ -132,8 +132,8 @@ module mhn_tracker_sva (
 
   // INPUT TAKES
   a_rin_take :
-  assert property (trk_rin_take |-> se_rin_valid &&
-                                (se_rin_flit[`MHN_RSP_OPCODE] == `MHN_RSP_COMP_ACK));
+  assert property (trk_rin_take |-> ack_rin_valid &&
+                                (ack_rin_flit[`MHN_RSP_OPCODE] == `MHN_RSP_COMP_ACK));
   a_din_take :
   assert property (trk_din_take |-> db_din_valid);
   a_flt_class :

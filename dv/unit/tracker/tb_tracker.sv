@@ -83,8 +83,8 @@ module tb_tracker;
   logic [`MHN_ST_W-1:0] se_done_fwd_state = '0;
   logic se_done_pull = 1'b0, se_done_timeout = 1'b0, se_done_owner_lost = 1'b0;
   logic [`MHN_TXN_W-1:0] se_done_pull_txn = '0;
-  logic se_rin_valid = 1'b0;
-  logic [`MHN_RSP_W-1:0] se_rin_flit = '0;
+  logic ack_rin_valid = 1'b0;
+  logic [`MHN_RSP_W-1:0] ack_rin_flit = '0;
   logic trk_rin_take;
   logic db_din_valid = 1'b0;
   logic [`MHN_DAT_W-1:0] db_din_flit = '0;
@@ -467,28 +467,31 @@ module tb_tracker;
     ing_req_valid = 1'b0;
   endtask
 
-    task automatic compack_from(input int trk, input logic [10:0] nid);
+    logic ack_took = 1'b0;
+
+  task automatic compack_from(input int trk, input logic [10:0] nid);
     @(negedge clk);
-    se_rin_flit = '0;
-    se_rin_flit[`MHN_RSP_OPCODE] = `MHN_RSP_COMP_ACK;
-    se_rin_flit[`MHN_RSP_SRC] = nid;
-    se_rin_flit[`MHN_RSP_TGT] = HOME;
-    se_rin_flit[`MHN_RSP_TXN] = 12'(trk);
-    se_rin_valid = 1'b1;
+    ack_rin_flit = '0;
+    ack_rin_flit[`MHN_RSP_OPCODE] = `MHN_RSP_COMP_ACK;
+    ack_rin_flit[`MHN_RSP_SRC] = nid;
+    ack_rin_flit[`MHN_RSP_TGT] = HOME;
+    ack_rin_flit[`MHN_RSP_TXN] = 12'(trk);
+    ack_rin_valid = 1'b1;
     @(negedge clk);
-    se_rin_valid = 1'b0;
+    ack_rin_valid = 1'b0;
   endtask
 
   task automatic compack(input int trk, input int slot);
     @(negedge clk);
-    se_rin_flit = '0;
-    se_rin_flit[`MHN_RSP_OPCODE] = `MHN_RSP_COMP_ACK;
-    se_rin_flit[`MHN_RSP_SRC] = nid_of(slot);
-    se_rin_flit[`MHN_RSP_TGT] = HOME;
-    se_rin_flit[`MHN_RSP_TXN] = 12'(trk);
-    se_rin_valid = 1'b1;
+    ack_rin_flit = '0;
+    ack_rin_flit[`MHN_RSP_OPCODE] = `MHN_RSP_COMP_ACK;
+    ack_rin_flit[`MHN_RSP_SRC] = nid_of(slot);
+    ack_rin_flit[`MHN_RSP_TGT] = HOME;
+    ack_rin_flit[`MHN_RSP_TXN] = 12'(trk);
+    ack_rin_valid = 1'b1;
+    #1 ack_took = trk_rin_take;
     @(negedge clk);
-    se_rin_valid = 1'b0;
+    ack_rin_valid = 1'b0;
   endtask
 
     // A stream of CompAcks that no entry expects keeps the fault port busy, so
@@ -496,14 +499,14 @@ module tb_tracker;
   logic ack_flood = 1'b0;
   always @(negedge clk) begin
     if (ack_flood) begin
-      se_rin_flit = '0;
-      se_rin_flit[`MHN_RSP_OPCODE] = `MHN_RSP_COMP_ACK;
-      se_rin_flit[`MHN_RSP_SRC] = nid_of(7);
-      se_rin_flit[`MHN_RSP_TGT] = HOME;
-      se_rin_flit[`MHN_RSP_TXN] = 12'hfff;
-      se_rin_valid = 1'b1;
-    end else if (se_rin_valid && se_rin_flit[`MHN_RSP_TXN] == 12'hfff) begin
-      se_rin_valid = 1'b0;
+      ack_rin_flit = '0;
+      ack_rin_flit[`MHN_RSP_OPCODE] = `MHN_RSP_COMP_ACK;
+      ack_rin_flit[`MHN_RSP_SRC] = nid_of(7);
+      ack_rin_flit[`MHN_RSP_TGT] = HOME;
+      ack_rin_flit[`MHN_RSP_TXN] = 12'hfff;
+      ack_rin_valid = 1'b1;
+    end else if (ack_rin_valid && ack_rin_flit[`MHN_RSP_TXN] == 12'hfff) begin
+      ack_rin_valid = 1'b0;
     end
   end
 
@@ -703,7 +706,7 @@ module tb_tracker;
   always @(negedge clk) begin
     if (rnd_on) begin
       se_done_valid = 1'b0;
-      se_rin_valid  = 1'b0;
+      ack_rin_valid  = 1'b0;
       db_din_valid  = 1'b0;
       foreach (sd_pend[k]) begin
         if (sd_pend[k].at <= cyc) begin
@@ -720,11 +723,11 @@ module tb_tracker;
       end
       foreach (ack_pend[k]) begin
         if (ack_pend[k].at <= cyc) begin
-          se_rin_flit = '0;
-          se_rin_flit[`MHN_RSP_OPCODE] = `MHN_RSP_COMP_ACK;
-          se_rin_flit[`MHN_RSP_SRC] = nid_of(ack_pend[k].slot);
-          se_rin_flit[`MHN_RSP_TXN] = 12'(ack_pend[k].trk);
-          se_rin_valid = 1'b1;
+          ack_rin_flit = '0;
+          ack_rin_flit[`MHN_RSP_OPCODE] = `MHN_RSP_COMP_ACK;
+          ack_rin_flit[`MHN_RSP_SRC] = nid_of(ack_pend[k].slot);
+          ack_rin_flit[`MHN_RSP_TXN] = 12'(ack_pend[k].trk);
+          ack_rin_valid = 1'b1;
           ack_pend.delete(k);
           break;
         end
@@ -800,7 +803,7 @@ module tb_tracker;
     rnd_on = 0;
     @(negedge clk);
     se_done_valid = 0;
-    se_rin_valid  = 0;
+    ack_rin_valid  = 0;
     db_din_valid  = 0;
     $display("random: %0d accepted, %0d retried, %0d retired", rnd_issued, rnd_retried, rnd_done);
     check(rnd_issued > 100, "random requests flow");
@@ -1968,6 +1971,19 @@ module tb_tracker;
     compack(t0, 3);
     idle(4);
     check(entry_free(t0), "requester's CompAck taken");
+
+        // 42. A CompAck on the acknowledgement lane is taken in the cycle it is shown
+    $display("test 42: CompAck from the acknowledgement lane");
+    clear_qs();
+    req(`MHN_OP_READ_SHARED, line(42), 2, 12'h421, 1);
+    t0 = last_trk;
+    idle(8);
+    check(mr_q.size() == 1 && mr_q[0].trk == t0, "read issued");
+    ack_took = 1'b0;
+    compack(t0, 2);
+    check(ack_took, "trk_rin_take in the cycle of ack_rin_valid");
+    idle(3);
+    check(entry_free(t0), "entry released on the lane's CompAck");
 
     // 37. Random traffic on four lines with self-driving requester models
     $display("test 37: random traffic");
