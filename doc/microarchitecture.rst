@@ -51,6 +51,45 @@ mhn_err_regs            APB4 registers, node table, log, counters, quarantine
 mhn_ram_sp              single-port RAM wrapper
 ======================  =====================================================
 
+Tracker modules
+---------------
+
+``mhn_tracker`` wires the tracker's modules by name and holds the release
+condition and the data target of each entry. Every round-robin pick in them
+is an ``mhn_rr_arbiter``.
+
+======================  =====================================================
+module                  job
+======================  =====================================================
+mhn_tracker_front       free entry and chain check in L1, lookup launch and
+                        replays, L2 to L4, hand-off to the protocol engine
+                        and the stash unit, pinned ways, buffer line clears
+mhn_tracker_cam         line address compares across the entries
+mhn_tracker_chain       entry record, hazard chain and lookup state
+mhn_tracker_wait        waits on other nodes (snoop jobs, CompAck, write
+                        data, stash offers), timers and pending faults
+mhn_tracker_action      memory reads and writes, data sends, responses,
+                        follow-ups, atomics and forwarding from posted lines
+mhn_tracker_in          CompAck and write data inputs, quarantined waits,
+                        timer kinds, the fault port and follow-up conditions
+mhn_tracker_out         snoop jobs, posted-write check, memory reads and
+                        writes, data sends, RSP flits and atomics requests
+mhn_tracker_rsp_arb     RSP output arbiter and its link credits
+======================  =====================================================
+
+Each entry keeps one pending bit per fault class it can raise
+(DIRTY_CLAIM, WDATA_TIMEOUT, COMPACK_TIMEOUT, PULL_TIMEOUT and OWNER_LOST),
+so a second fault of an entry never replaces the first. The tracker's fault
+port carries one record a cycle. A refused CompAck has the cycle first,
+because the lane shows it only once, and an entry's pending faults go out
+one class a cycle after it.
+
+The CompAck wait of an entry starts when the last beat of its CompData has
+left (a buffered send done, or a memory read whose beats all went out as
+cut-through), when its dataless grant is taken by the RSP output arbiter, or
+when the owner's forwarded answer completes the snoop job. It then runs until
+the CompAck is in, whatever else the entry still waits for.
+
 Lookup pipeline
 ---------------
 
@@ -173,7 +212,9 @@ RSP input has two lanes. The acknowledgement lane is owned by
 ``mhn_ack_lane``, which keeps its input queue and credits and shows each
 CompAck once on ``ack_rin_valid`` / ``ack_rin_flit``. The tracker raises
 ``trk_rin_take`` in the same cycle for a CompAck it accepts and logs every
-CompAck it refuses. The lane logs any other opcode as WRONG_LANE on its own
+CompAck it refuses: UNKNOWN_SRC when the SrcID matches no valid slot of the
+node table, QUARANTINED when it matches a quarantined slot, DUP_COMPACK when
+the entry already has its CompAck, and UNEXP_RSP otherwise. The lane logs any other opcode as WRONG_LANE on its own
 fault port. The snoop engine owns the snoop-response lane, its queue and
 its credits, takes one answer a cycle, and logs a CompAck or an unknown
 opcode on that lane as WRONG_LANE. Neither lane grants a credit before
