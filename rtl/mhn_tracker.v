@@ -88,8 +88,8 @@ module mhn_tracker (
     input  wire [            `MHN_TXN_W-1:0] se_done_pull_txn,
     input  wire                              se_done_timeout,
     input  wire                              se_done_owner_lost,
-    input  wire                              se_rin_valid,
-    input  wire [            `MHN_RSP_W-1:0] se_rin_flit,
+    input  wire                              ack_rin_valid,
+    input  wire [            `MHN_RSP_W-1:0] ack_rin_flit,
     output wire                              trk_rin_take,
     // data buffer
     input  wire                              db_din_valid,
@@ -918,12 +918,13 @@ module mhn_tracker (
       .clk                           (clk),
       .rst_n                         (rst_n),
       .er_node_nid                   (er_node_nid),
+      .er_node_valid                 (er_node_valid),
       .er_quarantined                (er_quarantined),
       .er_to_wdata                   (er_to_wdata),
       .er_to_compack                 (er_to_compack),
       .er_to_pull                    (er_to_pull),
-      .se_rin_valid                  (se_rin_valid),
-      .se_rin_flit                   (se_rin_flit),
+      .ack_rin_valid                 (ack_rin_valid),
+      .ack_rin_flit                  (ack_rin_flit),
       .trk_rin_take                  (trk_rin_take),
       .db_din_valid                  (db_din_valid),
       .db_din_flit                   (db_din_flit),
@@ -1170,8 +1171,8 @@ module mhn_tracker (
   /* verilator lint_off UNUSEDSIGNAL */  // the protocol engine reads these filter results itself
   wire unused_filter = &{1'b0, sf_res_addr, sf_res_alloc_ok, sf_res_victim_valid};
   /* verilator lint_on UNUSEDSIGNAL */
-  /* verilator lint_off UNUSEDSIGNAL */  // the ingress alone checks sources and waits for the init sweep
-  wire unused_ingress = &{1'b0, er_node_valid, sf_init_done};
+  /* verilator lint_off UNUSEDSIGNAL */  // no request reaches the tracker before the init sweep ends
+  wire unused_init = &{1'b0, sf_init_done};
   /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_off UNUSEDSIGNAL */  // the protocol engine decodes the rest of the snoop outcome
   wire unused_snoop_outcome = &{1'b0, se_done_fwd_state, se_done_timeout};
