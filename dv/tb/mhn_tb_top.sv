@@ -332,6 +332,23 @@ module mhn_tb_top;
     end
   end
 
+  // THROUGHPUT COUNTERS
+  // Internal events the throughput report prints beside the port counts
+  always @(posedge clk) begin
+    if (env_ready && rst_n) begin
+      if (u_dut.trk_req_accept) lib.perf_accepts++;
+      if (u_dut.trk_lk_valid && u_dut.sf_lk_ready) begin
+        lib.perf_lookups++;
+        if (u_dut.u_tracker.replay_any) lib.perf_replays++;
+      end
+      if (u_dut.u_tracker.l4_redo) lib.perf_redos++;
+      lib.perf_tracker_busy += $countones(u_dut.u_tracker.valid_reg);
+      if (m_axi_arvalid && m_axi_arready) lib.perf_ar++;
+      if (m_axi_rvalid && m_axi_rready) lib.perf_r_beats++;
+      lib.perf_read_queue += u_dut.u_mem_if.u_read.rq_count_reg;
+    end
+  end
+
   // TEST STEPS, APB AND RESET
   always @(negedge clk) if (env_ready) ->tb_negedge;
 

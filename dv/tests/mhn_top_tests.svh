@@ -1615,19 +1615,126 @@ endtask
 // Warm-up 40,000 cycles from the first REQ credit, then a 40,000-cycle window
 longint tput_good_beats;
 
+// Counted from slice signals by the top module, for the throughput report only
+longint perf_accepts;
+longint perf_lookups;
+longint perf_replays;
+longint perf_redos;
+longint perf_tracker_busy;  // sum over cycles of the valid tracker entries
+longint perf_ar;
+longint perf_r_beats;
+longint perf_read_queue;  // sum over cycles of the reads queued ahead of AR
+
+typedef struct {
+  longint dat_out;
+  longint good;
+  longint accepts;
+  longint retries;
+  longint lookups;
+  longint replays;
+  longint redos;
+  longint tracker_busy;
+  longint ar;
+  longint r_beats;
+  longint read_queue;
+  longint backinv;
+  longint link_in[4];
+  longint link_out[4];
+} tput_counts_t;
+
+function tput_counts_t tput_sample();
+  tput_counts_t c;
+  c.dat_out = env.dat_out_beats;
+  c.good = env.dat_out_good;
+  c.accepts = perf_accepts;
+  c.retries = env.retry_count;
+  c.lookups = perf_lookups;
+  c.replays = perf_replays;
+  c.redos = perf_redos;
+  c.tracker_busy = perf_tracker_busy;
+  c.ar = perf_ar;
+  c.r_beats = perf_r_beats;
+  c.read_queue = perf_read_queue;
+  c.backinv = env.backinv_count;
+  foreach (c.link_in[i]) c.link_in[i] = env.icn.n_in[i];
+  foreach (c.link_out[i]) c.link_out[i] = env.icn.n_out[i];
+  return c;
+endfunction
+
+// Prints the window rates and names every link above 0.9 flits a cycle
+task tput_report(string name, tput_counts_t c0, tput_counts_t c1, int window);
+  real w = real'(window);
+  real load[7];
+  string link[7] = '{"REQ in", "RSP in ack lane", "RSP in snoop lane", "SNP out", "RSP out",
+                     "DAT in", "DAT out"};
+  load[0] = (c1.link_in[CH_REQ] - c0.link_in[CH_REQ]) / w;
+  load[1] = (c1.link_in[mhn_icn::LANE_ACK] - c0.link_in[mhn_icn::LANE_ACK]) / w;
+  load[2] = (c1.link_in[mhn_icn::LANE_SNPRSP] - c0.link_in[mhn_icn::LANE_SNPRSP]) / w;
+  load[3] = (c1.link_out[CH_SNP] - c0.link_out[CH_SNP]) / w;
+  load[4] = (c1.link_out[CH_RSP] - c0.link_out[CH_RSP]) / w;
+  load[5] = (c1.link_in[CH_DAT] - c0.link_in[CH_DAT]) / w;
+  load[6] = (c1.link_out[CH_DAT] - c0.link_out[CH_DAT]) / w;
+  $display("%s per cycle: requests %0.3f retries %0.3f lookups %0.3f replays %0.3f redone_lookups %0.3f back_invalidations %0.3f",
+           name, (c1.accepts - c0.accepts) / w, (c1.retries - c0.retries) / w,
+           (c1.lookups - c0.lookups) / w, (c1.replays - c0.replays) / w,
+           (c1.redos - c0.redos) / w, (c1.backinv - c0.backinv) / w);
+  $display("%s link load: req_in %0.3f rsp_ack_in %0.3f rsp_snp_in %0.3f snp_out %0.3f rsp_out %0.3f dat_in %0.3f dat_out %0.3f",
+           name, load[0], load[1], load[2], load[3], load[4], load[5], load[6]);
+  $display("%s memory and trackers: ar %0.3f r_beats %0.3f mean_reads_queued_before_ar %0.1f mean_tracker_entries %0.1f",
+           name, (c1.ar - c0.ar) / w, (c1.r_beats - c0.r_beats) / w,
+           (c1.read_queue - c0.read_queue) / w, (c1.tracker_busy - c0.tracker_busy) / w);
+  foreach (load[i])
+    if (load[i] > 0.9) $display("%s limit: %s at %0.3f flits a cycle", name, link[i], load[i]);
+endtask
+
+// Steps through the window and prints the mean number of requests open per
+// class, and of those still waiting for a REQ link credit, so that with the
+// request rate the mean time a request stays open follows (Little's law).
+// It also prints the mean time from the REQ port to completion per opcode of
+// the requests that completed in the window.
+task tput_occupancy(string name, int window);
+  longint open_read = 0;
+  longint open_cmo = 0;
+  longint unsent = 0;
+  mhn_txn seen[mhn_txn];
+  longint life_sum[int];
+  int life_n[int];
+  int life_long[int];
+  for (int c = 0; c < window; c++) begin
+    mhn_txn now_open[mhn_txn];
+    step();
+    foreach (env.agents[i])
+      foreach (env.agents[i].out[k]) begin
+        mhn_txn t = env.agents[i].out[k];
+        now_open[t] = t;
+        if (op_is_read(t.op)) open_read++;
+        else open_cmo++;
+        if (t.sent_cycle < 0) unsent++;
+      end
+    foreach (seen[t])
+      if (!now_open.exists(t) && t.first_sent_cycle >= 0) begin
+        int life = mhn_log::cycle - t.first_sent_cycle;
+        life_sum[t.op] += life;
+        life_n[t.op]++;
+        if (life > 150) life_long[t.op]++;
+      end
+    seen = now_open;
+  end
+  $display("%s mean open: reads %0.1f cmos %0.1f waiting_for_req_credit %0.1f", name,
+           real'(open_read) / window, real'(open_cmo) / window, real'(unsent) / window);
+  foreach (life_n[op])
+    $display("%s %s: %0d completed, mean %0.1f cycles from the REQ port, %0d over 150", name,
+             req_op_name(7'(op)), life_n[op], real'(life_sum[op]) / life_n[op],
+             life_long.exists(op) ? life_long[op] : 0);
+endtask
+
 task tput_run(string name, bit faults);
-  longint beats0;
-  longint req0;
-  longint retry0;
-  longint bi0;
-  longint rsp_in0;
-  longint snp_out0;
-  longint rsp_out0;
-  longint good0;
-  int w0;
+  tput_counts_t c0;
+  tput_counts_t c1;
   real rate;
   int window = 40000;
   bit stop = 0;
+  cfg.tput_max_out = 6;
   bring_up();
   if (faults) apb_write(`MHN_REG_QUAR_THRESHOLD, 0);
   env.traffic_on = 1;
@@ -1642,34 +1749,14 @@ task tput_run(string name, bit faults);
       end
     join_none
   while (mhn_log::cycle - env.icn.first_credit_cycle[CH_REQ] < 40000) step(100);
-  beats0 = env.dat_out_beats;
-  good0 = env.dat_out_good;
-  req0 = env.req_in;
-  retry0 = env.retry_count;
-  bi0 = env.backinv_count;
-  rsp_in0 = env.icn.n_in[CH_RSP];
-  snp_out0 = env.icn.n_out[CH_SNP];
-  rsp_out0 = env.icn.n_out[CH_RSP];
-  w0 = mhn_log::cycle;
-  step(window);
-  rate = real'(env.dat_out_beats - beats0) / window;
-  tput_good_beats = env.dat_out_good - good0;
+  c0 = tput_sample();
+  tput_occupancy(name, window);
+  c1 = tput_sample();
+  rate = real'(c1.dat_out - c0.dat_out) / window;
+  tput_good_beats = c1.good - c0.good;
   $display("%s dat_out_beats_per_cycle=%0.3f target>=0.90 (make test)", name, rate);
   $display("%s good_models_dat_out_beats=%0d", name, tput_good_beats);
-  $display("%s per cycle: requests %0.3f retries %0.3f back_invalidations %0.3f rsp_in %0.3f snp_out %0.3f rsp_out %0.3f",
-           name, real'(env.req_in - req0) / window, real'(env.retry_count - retry0) / window,
-           real'(env.backinv_count - bi0) / window, real'(env.icn.n_in[CH_RSP] - rsp_in0) / window,
-           real'(env.icn.n_out[CH_SNP] - snp_out0) / window,
-           real'(env.icn.n_out[CH_RSP] - rsp_out0) / window);
-  begin
-    real ch_rate[3];
-    string ch_name[3] = '{"RSP in", "SNP out", "RSP out"};
-    ch_rate[0] = real'(env.icn.n_in[CH_RSP] - rsp_in0) / window;
-    ch_rate[1] = real'(env.icn.n_out[CH_SNP] - snp_out0) / window;
-    ch_rate[2] = real'(env.icn.n_out[CH_RSP] - rsp_out0) / window;
-    foreach (ch_rate[i])
-      if (ch_rate[i] > 0.9) $display("%s limit: %s at %0.3f flits a cycle", name, ch_name[i], ch_rate[i]);
-  end
+  tput_report(name, c0, c1, window);
   if (!faults) check(rate >= 0.9, $sformatf("DAT-out %0.3f beats a cycle, target 0.9", rate));
   env.traffic_on = 0;
   wait_quiet(40000);
