@@ -1993,7 +1993,7 @@ T cycles that starts in cycle *s* is met by a flit valid at the port in cycle
 
 A flit that arrives after its wait expired finds its node quarantined and is
 logged as QUARANTINED. A snoop answer with data is in when its last beat is
-valid at ``s_dat``, whenever the slice gets to it after that.
+valid at ``s_dat``, however long the beat then waits inside the slice.
 
 Write data timeout:
 
