@@ -2864,6 +2864,56 @@ task test_chain_credit();
   drain();
 endtask
 
+// A quarantined node's lines that no lookup touched before its release are
+// posted poisoned by the release sweep
+task test_release_sweep_poison();
+  mhn_txn t;
+  laddr_t lc;
+  laddr_t ld;
+  line_t v;
+  rsp_t r;
+  bit [31:0] w;
+  int n = 0;
+  bring_up();
+  apb_write(`MHN_REG_QUAR_THRESHOLD, 1);
+  lc = fresh_line();
+  ld = fresh_line();
+  req(1, `MHN_OP_READ_UNIQUE, lc, t);
+  check(t.rresp == `MHN_ST_UC, "node holds the first line UC clean");
+  own_dirty(1, ld, v);
+  env.leave_checks(env.agents[1]);
+  env.agents[1].faults_total++;
+  r = '{default: 0};
+  r.opcode = `MHN_RSP_COMP_ACK;
+  r.txn = 12'hF20;
+  env.agents[1].send_rsp_home(r);
+  step(100);
+  expect_quarantined(1, 1, "one fault at threshold 1");
+  env.agents[1].reset();
+  apb_write(`MHN_REG_QUAR_RELEASE, 1);
+  do begin
+    step(200);
+    apb_read(`MHN_REG_QUAR_STATUS, w);
+    n += 200;
+  end while (w[1] && n < 25000);
+  check(!w[1], $sformatf("release done (%0d cycles)", n));
+  env.golden.make_unknown(lc, 1);
+  env.golden.make_unknown(ld, 1);
+  req(2, `MHN_OP_READ_SHARED, lc, t);
+  check(t.done && t.rpoison == 8'hFF, $sformatf("clean line owned at the release reads poisoned (%02h)", t.rpoison));
+  req(2, `MHN_OP_READ_SHARED, ld, t);
+  check(t.done && t.rpoison == 8'hFF, $sformatf("dirty line owned at the release reads poisoned (%02h)", t.rpoison));
+  drain_log();
+  begin
+    log_rec_t found[$];
+    int m = 0;
+    void'(records_of(`MHN_FC_OWNER_LOST, cfg.slot_nid[1], found));
+    foreach (found[i]) m += found[i].repeats + 1;
+    check(m == 2, $sformatf("two OWNER_LOST faults logged against the node (%0d)", m));
+  end
+  drain();
+endtask
+
 // THROUGHPUT OVERLOAD AND STRIDE
 // The throughput workload with eight requests outstanding per model: no
 // throughput target, but no deadlock and every tracker retired in time.
@@ -2976,6 +3026,7 @@ task run_test(string name);
     "quar_fwd_timeout": quar_fwd(1);
     "tput_overload": test_tput_overload();
     "late_owner": test_late_owner();
+    "release_sweep_poison": test_release_sweep_poison();
     "chain_credit": test_chain_credit();
     "wrong_lane": test_wrong_lane();
     "silent_chain": test_silent_chain();
