@@ -129,6 +129,7 @@ class mhn_agent;
   bit quarantined_once;  // its late flits may be logged QUARANTINED
   bit flood;  // a malformed flit waits on every input all the time
   int flood_fault[4];
+  int flood_wait[4][$];  // flood faults not yet at the port, per input
   int flood_next_txn;
   int faults_injected[32];
   int faults_total;
@@ -211,7 +212,10 @@ function void mhn_agent::reset();
   awaiting_release = 0;
   drop_next_grant = 0;
   silent_next_snoop = 0;
-  foreach (flood_fault[c]) flood_fault[c] = -1;
+  foreach (flood_fault[c]) begin
+    flood_fault[c] = -1;
+    flood_wait[c].delete();
+  end
   out.delete();
   credit_wait.delete();
   pulls.delete();

@@ -374,14 +374,19 @@ function txn_t mhn_agent::flood_txn();
   return txn_t'(flood_next_txn);
 endfunction
 
-// One malformed flit of each kind waits toward the slice at all times: a
+// Two malformed flits of each kind wait toward the slice at all times: a
 // reserved REQ opcode, a CompAck and a SnpResp for no transaction, and write
-// data for no transaction. The next one goes when the last reached the port,
-// so the flood fills every input without starving the other nodes.
+// data for no transaction. A new one goes when one reached the port, so two
+// flooding nodes fill every input each cycle, while the interconnect still
+// serves older flits of other nodes first.
 function void mhn_agent::flood_tick();
   bit ready[4];
   if (!env.traffic_on) return;
-  foreach (flood_fault[k]) ready[k] = flood_fault[k] < 0 || env.faults[flood_fault[k]].port_cycle >= 0;
+  foreach (flood_fault[k]) begin
+    while (flood_wait[k].size() != 0 && env.faults[flood_wait[k][0]].port_cycle >= 0)
+      void'(flood_wait[k].pop_front());
+    ready[k] = flood_wait[k].size() < 2;
+  end
 
   if (ready[0]) begin
     mhn_req_opts o = new;
@@ -392,6 +397,7 @@ function void mhn_agent::flood_tick();
     o.fault_class = `MHN_FC_BAD_OPCODE;
     t = issue(op, pa_of(env.pick_line(this)), o);
     flood_fault[0] = t.fault_id;
+    flood_wait[0].push_back(t.fault_id);
   end
 
   for (int k = 1; k <= 2; k++) begin
@@ -400,6 +406,7 @@ function void mhn_agent::flood_tick();
     r.opcode = (k == 1) ? `MHN_RSP_COMP_ACK : `MHN_RSP_SNP_RESP;
     r.txn = flood_txn();
     flood_fault[k] = record_fault(`MHN_FC_UNEXP_RSP, r.txn, 0);
+    flood_wait[k].push_back(flood_fault[k]);
     send_rsp_home(r, flood_fault[k]);
   end
 
@@ -411,6 +418,7 @@ function void mhn_agent::flood_tick();
     d.be = '1;
     d.data = junk[255:0];
     flood_fault[3] = record_fault(`MHN_FC_UNEXP_DAT, d.txn, 0);
+    flood_wait[3].push_back(flood_fault[3]);
     send_dat(d, 1, flood_fault[3]);
   end
 endfunction
