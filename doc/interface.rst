@@ -818,7 +818,7 @@ logged.
 #. SrcID matches no valid node-table slot: UNKNOWN_SRC. The Comp goes to
    the SrcID anyway.
 #. The source slot is quarantined: QUARANTINED.
-#. TgtID is not ``home_nid``: BAD_TGT.
+#. TgtID differs from ``home_nid``: BAD_TGT.
 #. Opcode is reserved: BAD_OPCODE.
 #. Opcode is not allowed from the source's slot kind (table below):
    BAD_ATTR.
@@ -831,7 +831,10 @@ logged.
 #. AllowRetry is 0 and the source holds no unused protocol credit:
    NO_CREDIT.
 
-A credited request (AllowRetry 0) that fails checks 2 to 8 spends its credit.
+TgtID is checked right after the source, because the other fields of a
+request sent to another node follow that node's rules, not ours. A
+credited request (AllowRetry 0) that fails checks 2 to 8 spends its
+credit.
 
 Per-opcode fields
 ~~~~~~~~~~~~~~~~~
@@ -1700,6 +1703,13 @@ therefore always ends with the in-order merge of every posted write, while
 the number of AXI writes may be smaller than the number of posted lines.
 The reference model checks memory contents and never counts AXI writes.
 
+The merged write strobes every byte that any of the collapsed lines wrote.
+A chunk's poison bit is the one the in-order merge gives, with one
+exception. When the collapsed writes together rewrite every byte of a chunk
+but none of them does alone, the chunk takes the OR of their poison bits,
+and a poison bit memory held for that chunk is cleared, because none of its
+old bytes remain.
+
 Forwarding from posted lines
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1763,8 +1773,8 @@ Credits
   any chain short: when an entry joins a chain there are at most five
   entries ahead of it (the head, at most three that passed the cap check,
   and one other credited request).
-* An unused credit expires CREDIT_TIMEOUT cycles after its grant is handed
-  to the RSP output arbiter. The reservation is freed, the fault
+* An unused credit expires CREDIT_TIMEOUT cycles after its PCrdGrant flit
+  is valid at ``m_rsp`` (see Timeouts). The reservation is freed, the fault
   CREDIT_UNUSED is logged against the slot, and the owed count is not
   restored. Credits are not returned any other way.
 
@@ -1993,7 +2003,8 @@ T cycles that starts in cycle *s* is met by a flit valid at the port in cycle
      - the source's credited request arrives
 
 A flit that arrives after its wait expired finds its node quarantined and is
-logged as QUARANTINED.
+logged as QUARANTINED. A snoop answer with data is in when its last beat is
+valid at ``s_dat``, whenever the slice gets to it after that.
 
 Write data timeout:
 
@@ -2023,6 +2034,12 @@ of the fault that caused it. While a node is quarantined:
   snoop counts as Resp I without data (poisoning the line if it was the
   owner), awaited write data as a write data timeout, an awaited CompAck as
   received;
+* the one exception is a forwarding snoop that was already sent to it. The
+  node may have sent R its data already, so that snoop stays open until its
+  answer or its SNP_TIMEOUT. The answer is checked and merged like any other
+  and is not logged as QUARANTINED. On a timeout SNP_TIMEOUT is logged and
+  the owner's line is poisoned, and when R's CompAck has already arrived the
+  slice sends R nothing more;
 * an accepted request of its own that reaches L4 completes with one Comp
   NDERR and no other effect;
 * the first lookup that finds it as a line's owner posts that line with
@@ -2077,21 +2094,39 @@ Logging
 
 Every fault adds one to CLASS_COUNT of its class, and to NODE_FAULTS of its
 source slot where the table says it counts. Every fault is written to the
-syndrome log as one record, or, when the log holds 32 records, counted in
-LOG_STATUS.OVERFLOW_COUNT with LOG_STATUS.OVERFLOW and
-IRQ_STATUS.LOG_OVERFLOW set. Either happens within 64 cycles of the cycle
+syndrome log in a record, its own or a merged one, or, when the log holds
+32 records, counted in LOG_STATUS.OVERFLOW_COUNT with LOG_STATUS.OVERFLOW
+and IRQ_STATUS.LOG_OVERFLOW set. Either happens within 64 cycles of the cycle
 the faulty flit was valid at its port, or of the cycle the timer expired, or
 of the AXI response.
 
 Several faults can show in one cycle (REQ, both RSP lanes, DAT, timers and
-AXI), and the log writes at most one record a cycle. A fault of the same
-class and the same source node as a record that is still waiting to be
-written merges into that record and adds one to its REPEAT field. The merged
-record keeps the fields of its first fault. Counters count every fault,
-merged or not. Logging never stalls an input and never holds an AXI ID. The record's CYCLE field is the CYCLE register value
-when it was written, so a test checks the bound as CYCLE minus the port
-cycle. IRQ_STATUS.FAULT sets with every record. Handling a fault never
-stalls another node's traffic. The record layout is in the register map.
+AXI), and the log writes at most one record a cycle. A fault first becomes
+a waiting record, and the oldest waiting record is written in every cycle.
+A fault of the same class and the same source node as a record that is
+still waiting to be written merges into that record and adds one to its
+REPEAT field. Faults with no source node (the AXI faults) merge by class
+alone. The merged record keeps the fields of its first fault. When several
+faults of one class and node show in the same cycle, the record keeps the
+fields of one of them, and which one is not specified. REPEAT saturates at
+255.
+
+Counters count every fault, merged or not. CLASS_COUNT and NODE_FAULTS add
+each fault when it is detected. OVERFLOW_COUNT adds every fault of a record
+that finds the log full, so a refused record with REPEAT 255 can add more
+than 256. A record written in the cycle in which a LOG_POP write removes the
+oldest record is kept. Up to 45 records wait at a time, which is enough for
+two nodes that show every class that names a node, together with the AXI
+faults. A fault of a new class and node that finds 45 records waiting is
+not written and is counted in OVERFLOW_COUNT at once, with
+LOG_STATUS.OVERFLOW and IRQ_STATUS.LOG_OVERFLOW set.
+
+Logging never stalls an input and never holds an AXI ID. The record's CYCLE
+field is the CYCLE register value when it was written, so a test checks the
+bound as CYCLE minus the port cycle. IRQ_STATUS.FAULT sets when a record of
+a class other than QUARANTINE is written or refused, and when a fault is
+counted in OVERFLOW_COUNT without a record. Handling a fault never stalls
+another node's traffic. The record layout is in the register map.
 
 Timeouts and tracker life
 -------------------------
@@ -2546,7 +2581,7 @@ Register map
      - COUNT
      - RO, any write clears
      - 0
-     - faults of class *c* (c = 0 to 31), saturating; classes 0 and 24
+     - faults of class *c* (c = 0 to 31), saturating; classes 0 and 26
        to 31 always read 0
    * - 0x100 + 4s
      - NODE[s]

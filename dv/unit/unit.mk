@@ -2,7 +2,7 @@
 # Included by the top Makefile. Every output goes under build/unit/.
 
 UNIT_DIR   := build/unit
-UNIT_NAMES := tracker snoop_filter snoop_engine mem_if
+UNIT_NAMES := tracker snoop_filter snoop_engine mem_if err_regs
 UNIT_BUILD_JOBS ?= 0
 UNIT_FLAGS := --binary --timing --assert -j $(UNIT_BUILD_JOBS) --x-assign unique --x-initial unique \
 	--timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style -Irtl -Idv
@@ -16,6 +16,7 @@ unit_rtl_snoop_engine := $(wildcard rtl/mhn_se_*.v) rtl/mhn_rr_arbiter.v rtl/mhn
 unit_rtl_mem_if       := rtl/mhn_ram_sp.v rtl/mhn_rr_arbiter.v $(wildcard rtl/mhn_mi_*.v) rtl/mhn_mem_if.v \
 	rtl/mhn_data_buffer.v $(wildcard rtl/mhn_db_*.v) rtl/mhn_ram_64x256.v rtl/mhn_ram_128x64.v \
 	dv/ram/fakeram7_64x256.v dv/ram/fakeram7_128x64.v
+unit_rtl_err_regs     := $(wildcard rtl/mhn_err_*.v)
 
 .PHONY: test-unit
 .PRECIOUS: $(UNIT_DIR)/%/tb
@@ -30,7 +31,7 @@ $(UNIT_DIR)/%/tb: dv/unit/%/tb_$$*.sv $(UNIT_SVA) rtl/mhn_defs.vh $(wildcard rtl
 unit-%: $(UNIT_DIR)/%/tb
 	cd $(UNIT_DIR)/$* && ./tb +verilator+rand+reset+2 +verilator+seed+1 +seed=1 > run.log 2>&1; \
 		rc=$$?; tail -3 run.log; \
-		if [ $$rc -eq 0 ] && grep -Eq '^[0-9]+ passed, 0 failed' run.log; then \
+		if [ $$rc -eq 0 ] && grep -Eq '^[0-9]+ passed, 0 failed' run.log && ! grep -q '%Error' run.log; then \
 			echo "unit $*: PASS"; else echo "unit $*: FAIL (rc $$rc)"; exit 1; fi
 
 test-unit:

@@ -35,7 +35,7 @@ module tb_tracker;
   logic [`MHN_TRK_W:0] trk_free_count;
   logic ing_rsp_valid = 1'b0;
   logic [`MHN_RSP_W-1:0] ing_rsp_flit = '0;
-  logic trk_ing_rsp_ready;
+  logic trk_ing_rsp_ready, trk_ing_rsp_sent;
   logic trk_lk_valid, sf_lk_ready;
   logic [`MHN_TRK_W-1:0] trk_lk_trk;
   logic [`MHN_LINE_W-1:0] trk_lk_addr;
@@ -117,6 +117,8 @@ module tb_tracker;
   logic [`MHN_TRK_W-1:0] mi_mw_done_trk = '0;
   logic [1:0] mi_mw_done_err = '0;
   logic mi_mw_done_cancelled = 1'b0;
+  logic [`MHN_TRK_N-1:0] trk_mw_match;
+  logic [`MHN_TRK_N-1:0] mi_mw_rewrite = '0;
   logic trk_at_alloc_valid, trk_at_exec_valid;
   logic [`MHN_TRK_W-1:0] trk_at_alloc_trk, trk_at_exec_trk;
   logic [`MHN_REQ_OP_W-1:0] trk_at_opcode;
@@ -321,7 +323,9 @@ module tb_tracker;
   logic [`MHN_RSP_W-1:0] rsp_q[$];
   logic [`MHN_FLT_W-1:0] flt_q[$];
   int pcrd_heads = 0;
-  logic rsp_credit_return = 1'b0;
+    logic rsp_credit_return = 1'b0;
+  logic rsp_hold = 1'b0;  // keep returned RSP credits until released
+  int rsp_owed = 0;
   logic rsp_credit_init = 1'b0;
   assign m_rsp_lcrdv = rsp_credit_return | rsp_credit_init;
   int mr_lat = 2;  // cycles from AR to done
@@ -346,7 +350,17 @@ module tb_tracker;
       ds_q.push_back('{cyc, trk_ds_trk, trk_ds_beats, trk_ds_tgt, trk_ds_txn, trk_ds_resp,
                      trk_ds_resp_err, trk_ds_line});
     if (m_rsp_flitv) rsp_q.push_back(m_rsp_flit);
-    rsp_credit_return <= m_rsp_flitv;
+        if (rsp_hold) begin
+      if (m_rsp_flitv) rsp_owed++;
+      rsp_credit_return <= 1'b0;
+    end else if (m_rsp_flitv) begin
+      rsp_credit_return <= 1'b1;
+    end else if (rsp_owed > 0) begin
+      rsp_owed--;
+      rsp_credit_return <= 1'b1;
+    end else begin
+      rsp_credit_return <= 1'b0;
+    end
     if (trk_flt_valid) flt_q.push_back(trk_flt);
     if (trk_pcrd_head) pcrd_heads++;
     if (trk_at_alloc_valid)
@@ -396,6 +410,21 @@ module tb_tracker;
       mi_mw_done_valid <= 1'b1;
       mi_mw_done_trk   <= mw_pending.pop_front();
     end
+  end
+
+    // trk_ing_rsp_sent must mark exactly the cycles an ingress flit is on m_rsp
+  int ing_taken = 0;
+  int ing_sent_count = 0;
+  int ing_sent_bad = 0;
+  logic [`MHN_RSP_W-1:0] ing_taken_q[$];
+  always @(posedge clk) begin
+    if (trk_ing_rsp_ready) ing_taken_q.push_back(ing_rsp_flit);
+    if (trk_ing_rsp_sent) begin
+      ing_sent_count++;
+      if (!m_rsp_flitv || ing_taken_q.size() == 0 || m_rsp_flit != ing_taken_q[0]) ing_sent_bad++;
+      if (ing_taken_q.size() > 0) void'(ing_taken_q.pop_front());
+    end
+    if (trk_ing_rsp_ready) ing_taken++;
   end
 
   // STIMULUS HELPERS
@@ -452,6 +481,22 @@ module tb_tracker;
     se_rin_valid = 1'b0;
   endtask
 
+    // A stream of CompAcks that no entry expects keeps the fault port busy, so
+  // entry faults wait in their entries.
+  logic ack_flood = 1'b0;
+  always @(negedge clk) begin
+    if (ack_flood) begin
+      se_rin_flit = '0;
+      se_rin_flit[`MHN_RSP_OPCODE] = `MHN_RSP_COMP_ACK;
+      se_rin_flit[`MHN_RSP_SRC] = nid_of(7);
+      se_rin_flit[`MHN_RSP_TGT] = HOME;
+      se_rin_flit[`MHN_RSP_TXN] = 12'hfff;
+      se_rin_valid = 1'b1;
+    end else if (se_rin_valid && se_rin_flit[`MHN_RSP_TXN] == 12'hfff) begin
+      se_rin_valid = 1'b0;
+    end
+  end
+
   logic took;
   task automatic wdata(input int trk, input int slot, input logic [3:0] op, input logic [2:0] resp,
                        input int beat, input logic [31:0] be = 32'h0);
@@ -482,6 +527,19 @@ module tb_tracker;
     @(negedge clk);
     se_done_valid    = 1'b0;
     se_done_pull_txn = 12'h000;
+  endtask
+
+    // RetryAcks from the ingress use up the RSP credits while they are held
+  task automatic hold_rsp_credits();
+    rsp_hold = 1'b1;
+    @(negedge clk);
+    ing_rsp_flit = '0;
+    ing_rsp_flit[`MHN_RSP_OPCODE] = `MHN_RSP_RETRY_ACK;
+    ing_rsp_flit[`MHN_RSP_TGT] = nid_of(9);
+    ing_rsp_flit[`MHN_RSP_SRC] = HOME;
+    ing_rsp_valid = 1'b1;
+    while (u_tracker.u_out.u_rsp_arb.credit_reg != '0) @(negedge clk);
+    ing_rsp_valid = 1'b0;
   endtask
 
   task automatic idle(input int n);
@@ -1800,6 +1858,83 @@ module tb_tracker;
     idle(10);
     check(mr_q.size() == 2 && mr_q[1].trk == t1 && mr_q[1].ct, "read after the poisoned B");
     check(entry_free(t1) && u_tracker.valid_reg == '0, "sweep entry and read retired");
+
+        // 38. Two faults of one entry while the fault port is busy: a pulled
+    // WriteUniqueFullStash whose requester sends no data and whose stashee
+    // sends no CompAck
+    $display("test 38: every fault class of an entry is logged");
+    clear_qs();
+    ack_flood = 1'b1;
+    req(`MHN_OP_WRITE_UNIQUE_FULL_STASH, line(38), 20, 12'h381, 0, 0, 4);
+    t0 = last_trk;
+    idle(8);
+    check(snp_q.size() == 1 && snp_q[0].op == `MHN_SNP_MAKE_INVALID && snp_q[0].tg == 16'h0010,
+          "invalidating job carries the offer to the stashee");
+    snoop_done(t0, 0, 0, 0, 1, 12'h3a8);
+    idle(140);
+    check(ds_q.size() == 1 && ds_q[0].tgt == nid_of(4) && ds_q[0].txn == 12'h3a8,
+          "pulled line sent to the stashee");
+    check(flt_find(`MHN_FC_WDATA_TIMEOUT) < 0 && flt_find(`MHN_FC_PULL_TIMEOUT) < 0,
+          "entry faults wait while the port is busy");
+    ack_flood = 1'b0;
+    idle(10);
+    k = flt_find(`MHN_FC_WDATA_TIMEOUT);
+    check(k >= 0 && flt_q[k][`MHN_FLT_NID] == nid_of(20) && flt_q[k][`MHN_FLT_TRK] == t0,
+          "write data timeout logged against the requester");
+    k = flt_find(`MHN_FC_PULL_TIMEOUT);
+    check(k >= 0 && flt_q[k][`MHN_FLT_NID] == nid_of(4) && flt_q[k][`MHN_FLT_TRK] == t0,
+          "pull timeout logged against the stashee");
+    idle(10);
+    check(entry_free(t0), "pulled write retired after both records");
+
+        // 39. The stashee's CompAck wait starts when the pulled line has left,
+    // even while R's Comp waits for an RSP credit
+    $display("test 39: pull timeout counted from the data send");
+    clear_qs();
+    req(`MHN_OP_WRITE_UNIQUE_FULL_STASH, line(39), 20, 12'h391, 0, 0, 4);
+    t0 = last_trk;
+    idle(8);
+    check(rsp_find(`MHN_RSP_DBID_RESP, 12'h391) >= 0, "DBIDResp");
+    wdata(t0, 20, `MHN_DAT_NON_COPY_BACK_WR_DATA, `MHN_ST_I, 0, 32'hffff_ffff);
+    wdata(t0, 20, `MHN_DAT_NON_COPY_BACK_WR_DATA, `MHN_ST_I, 1, 32'hffff_ffff);
+    hold_rsp_credits();
+    snoop_done(t0, 0, 0, 0, 1, 12'h3b9);
+    idle(12);
+    check(ds_q.size() == 1 && ds_q[0].tgt == nid_of(4) && ds_q[0].txn == 12'h3b9,
+          "whole line sent to the stashee");
+    idle(55);
+    check(rsp_find(`MHN_RSP_COMP, 12'h391) < 0, "R's Comp still waits for a credit");
+    k = flt_find(`MHN_FC_PULL_TIMEOUT);
+    check(k >= 0 && flt_q[k][`MHN_FLT_NID] == nid_of(4),
+          "pull timeout counted from the last beat sent");
+    rsp_hold = 1'b0;
+    idle(40);
+    check(rsp_find(`MHN_RSP_COMP, 12'h391) >= 0, "Comp after the credits return");
+    check(entry_free(t0), "pulled write retired");
+
+        // 40. An ingress PCrdGrant is reported in the cycle it is on m_rsp
+    $display("test 40: ingress RSP flit on the port");
+    clear_qs();
+    ing_sent_count = 0;
+    ing_taken = 0;
+    ing_sent_bad = 0;
+    @(negedge clk);
+    ing_rsp_flit = '0;
+    ing_rsp_flit[`MHN_RSP_OPCODE] = `MHN_RSP_PCRD_GRANT;
+    ing_rsp_flit[`MHN_RSP_TGT] = nid_of(11);
+    ing_rsp_flit[`MHN_RSP_SRC] = HOME;
+    ing_rsp_valid = 1'b1;
+    forever begin
+      @(posedge clk);
+      if (trk_ing_rsp_ready) break;
+    end
+    @(negedge clk);
+    ing_rsp_valid = 1'b0;
+    idle(4);
+    check(ing_taken == 1 && ing_sent_count == 1 && ing_sent_bad == 0,
+          "trk_ing_rsp_sent pulses once, with the PCrdGrant valid at m_rsp");
+    k = rsp_find(`MHN_RSP_PCRD_GRANT, 12'h000);
+    check(k >= 0 && rsp_q[k][`MHN_RSP_TGT] == nid_of(11), "PCrdGrant on the port");
 
     // 37. Random traffic on four lines with self-driving requester models
     $display("test 37: random traffic");
