@@ -8,7 +8,7 @@ export TMPDIR ?= /tmp
 
 .PHONY: ci lint lint-verilator lint-slang elab test test-unit model mutants synth clean
 
-ci: lint elab test
+ci: lint elab test mutants
 
 # LINT
 lint: lint-verilator lint-slang
@@ -54,5 +54,11 @@ clean:
 	rm -rf $(BUILD)
 
 # MUTANTS (deliberate test bugs on copies under build/mutants)
+# In ci the mutants wait for the other checks, because a kill means nothing
+# until the unmutated design passes the same tests.
+ifneq ($(filter ci,$(MAKECMDGOALS)),)
+mutants: lint elab test
+endif
+
 mutants:
 	dv/mutants/run.sh $(MUTANT_UNITS)

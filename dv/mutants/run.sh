@@ -11,6 +11,7 @@ known=dv/mutants/known_survivors.txt
 out=build/mutants
 cores=$(nproc)
 jobs="${MUTANT_JOBS:-$(( cores > 1 ? cores / 2 : 1 ))}"
+export MUTANT_OPT="${MUTANT_OPT:--O0}"
 mkdir -p "$out"
 
 # ROWS TO RUN
@@ -23,7 +24,8 @@ done > "$out/ids.txt"
 
 run_one() {
   local id="$1" table="$2" out="$3"
-  local row unit kind file line old new tests dir n res by t name rc
+  local row unit kind file line old new tests dir n res by t name rc start opt
+  start=$(date +%s)
   row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
   IFS=$'\t' read -r _ unit kind file line old new tests <<< "$row"
   dir="$out/$id"
@@ -36,21 +38,29 @@ run_one() {
       awk -v l="$line" '{d = $1 - l; if (d < 0) d = -d; print d, $1}' | sort -n | head -1 | cut -d' ' -f2)
   if [ -z "$n" ] || ! OLD="$old" NEW="$new" N="$n" perl -i -pe \
       'if ($. == $ENV{N}) { my $o = quotemeta($ENV{OLD}); s/$o/$ENV{NEW}/ or die "no match\n"; }' "$dir/$file"; then
-    printf '%s\t%s\tgone\t\n' "$id" "$unit" > "$dir/result"
+    printf '%s\t%s\tgone\t\t0\n' "$id" "$unit" > "$dir/result"
     return
   fi
 
+  # Mutant builds compile the generated C++ at a lower level than the
+  # product build, because most mutants die in their first test.
+  opt="OPT_FAST=$MUTANT_OPT OPT_GLOBAL=$MUTANT_OPT"
   res=survived
   by=""
   IFS=';' read -ra groups <<< "$tests"
   for t in "${groups[@]}"; do
     if [[ "$t" == top:* ]]; then
-      if [ ! -x "$dir/build/sim/obj/mhn_tb_top" ]; then
-        ( cd "$dir" && timeout 3600 make sim-build SIM_BUILD_JOBS=2 > build_top.log 2>&1 ) \
-          || { res=build-error; break; }
-      fi
       IFS=',' read -ra names <<< "${t#top:}"
       for name in "${names[@]}"; do
+        # a test that fails on the product cannot tell a mutant apart
+        if grep -qE "^($name|$name\.1)( |$)" dv/tests/known_fail.txt; then
+          res="known-fail test $name"
+          break
+        fi
+        if [ ! -x "$dir/build/sim/obj/mhn_tb_top" ]; then
+          ( cd "$dir" && timeout 3600 make sim-build SIM_BUILD_JOBS=2 $opt > build_top.log 2>&1 ) \
+            || { res=build-error; break; }
+        fi
         ( cd "$dir" && timeout 900 build/sim/obj/mhn_tb_top +TEST="$name" +SEED=1 \
             +verilator+rand+reset+2 +verilator+seed+1 > "run_$name.log" 2>&1 )
         rc=$?
@@ -64,42 +74,53 @@ run_one() {
           break
         fi
       done
+    elif [[ "$t" == eqy* ]]; then
+      # A mutant no test can see is proved equivalent instead. The group
+      # names the files that the mutated module instantiates.
+      IFS=',' read -ra names <<< "${t#eqy}"
+      names=("${names[@]/#:/}")
+      if timeout 900 dv/mutants/equiv.sh "$dir" "$file" ${names[@]+"${names[@]}"} > "$dir/eqy.log" 2>&1; then
+        res=equivalent
+      fi
+      break
     else
-      ( cd "$dir" && timeout 3600 make "build/unit/${t#unit-}/tb" UNIT_BUILD_JOBS=2 > "build_$t.log" 2>&1 ) \
-        || { res=build-error; break; }
-      ( cd "$dir" && timeout 900 make "$t" > "run_$t.log" 2>&1 )
+      ( cd "$dir" && timeout 3600 make "build/unit/${t#unit-}/tb" UNIT_BUILD_JOBS=2 $opt \
+          > "build_$t.log" 2>&1 ) || { res=build-error; break; }
+      # the unit target itself fails on a check, an assertion or its watchdog
+      ( cd "$dir" && timeout 900 make -s "$t" > "run_$t.log" 2>&1 )
       rc=$?
       if [ $rc -eq 124 ]; then
         res=timeout
-      elif ! { [ $rc -eq 0 ] && grep -q "PASS$" "$dir/run_$t.log" \
-          && ! grep -q "%Error" "$dir/run_$t.log"; }; then
+      elif ! { [ $rc -eq 0 ] && grep -qx "unit ${t#unit-}: PASS" "$dir/run_$t.log"; }; then
         res=killed
         by="$t"
       fi
     fi
     [ "$res" = survived ] || break
   done
-  printf '%s\t%s\t%s\t%s\n' "$id" "$unit" "$res" "$by" > "$dir/result"
+  printf '%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$res" "$by" $(( $(date +%s) - start )) > "$dir/result"
   # keep the copy only where it explains a result other than a kill
-  if [ "$res" = killed ]; then
+  if [ "$res" = killed ] || [ "$res" = equivalent ]; then
     rm -rf "$dir/rtl" "$dir/dv" "$dir/build"
   fi
 }
 export -f run_one
 
-xargs -P "$jobs" -I{} bash -c 'run_one "$1" "$2" "$3"; cut -f1-4 "$3/$1/result"' _ {} "$table" "$out" \
+start=$(date +%s)
+xargs -P "$jobs" -I{} bash -c 'run_one "$1" "$2" "$3"; cut -f1-5 "$3/$1/result"' _ {} "$table" "$out" \
   < "$out/ids.txt"
 
 # SUMMARY
 killed=0
+equivalent=0
 survived=0
 not_run=0
 unexpected=0
 results="$out/results.tsv"
-printf 'id\tunit\tresult\tcaught by\n' > "$results"
+printf 'id\tunit\tresult\tkilled by\tseconds\n' > "$results"
 while read -r id; do
   if [ ! -s "$out/$id/result" ]; then
-    printf '%s\t?\tno result\t\n' "$id" >> "$results"
+    printf '%s\t?\tno result\t\t\n' "$id" >> "$results"
     not_run=$((not_run + 1))
     unexpected=$((unexpected + 1))
     continue
@@ -108,6 +129,7 @@ while read -r id; do
   res=$(cut -f3 "$out/$id/result")
   case "$res" in
     killed) killed=$((killed + 1)) ;;
+    equivalent) equivalent=$((equivalent + 1)) ;;
     survived)
       survived=$((survived + 1))
       if ! grep -qE "^$id\b" "$known" 2>/dev/null; then
@@ -117,12 +139,11 @@ while read -r id; do
       ;;
     *)
       not_run=$((not_run + 1))
-      if ! grep -qE "^$id\b" "$known" 2>/dev/null; then
-        unexpected=$((unexpected + 1))
-        echo "mutant not run ($res) and not in $known: $id"
-      fi
+      unexpected=$((unexpected + 1))
+      echo "mutant not run ($res): $id"
       ;;
   esac
 done < "$out/ids.txt"
-echo "mutants: $killed killed, $survived survived, $not_run not run (results in $results)"
+echo "mutants: $killed killed, $equivalent equivalent, $survived survived, $not_run not run in $(( $(date +%s) - start )) s" \
+  "with $jobs jobs (results in $results)"
 [ "$unexpected" -eq 0 ]
