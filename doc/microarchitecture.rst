@@ -71,13 +71,70 @@ L5     AXI AR register
 A lookup enters L1 only when no older lookup to the same set is in L2, L3
 or L4. Each update leaves L4 as a whole set row into the eight-entry write
 queue, and L2 forwards the newest queued row for its set. These are the only
-stall and bypass in the pipeline. Tracker replays win L1 over new requests.
+stall and bypass between lookups. Queue room, the release sweep and its
+hand-off buffer add the holds described below. Tracker replays win L1 over
+new requests.
 
 The filter row holds, per way, a 27-bit tag, a valid bit, 16 presence bits,
 an owner valid bit and a 4-bit owner slot, plus the set's pseudo-LRU bits.
 The bank is PA[11:9] ^ PA[14:12] ^ PA[17:15] ^ PA[20:18] and the row is
 PA[20:12]. Replacement takes an invalid way, else the pseudo-LRU way that is
 not pinned.
+
+Filter banks and write queue
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each bank does one read or one write a cycle, and all banks share one write
+data bus. The L1 lookup reads its bank first. The write queue then drains
+one row to a bank that L1 does not read. We pick two drain candidates in
+different banks from registered state, and the second drains only when L1
+reads the bank of the first. The L1 decision therefore steers only the bank
+enables, the RAM address select and the last data select.
+
+A lookup is admitted only when the queue has room for the update of every
+lookup in flight: queued rows plus lookups in L2 to L4 must be fewer than
+eight. Each of those lookups may queue a row at L4, so a rule on a full
+queue alone would overflow it. The room term uses only registers, and the
+same-set compares against ``trk_lk_addr`` run in parallel with it.
+
+Release sweep
+~~~~~~~~~~~~~
+
+The release sweep takes no lookup slot. It visits the sets in order, one at
+a time, and reads and rewrites a set in cycles that lookups and the queue
+leave free:
+
+* it holds its set and the next one, so no lookup to them enters L1;
+* it reads the set once no lookup to it is in L2 to L4, no queued row for
+  it waits, no drain candidate sits in its bank and L1 does not read that
+  bank;
+* a row that changes is written back in a cycle in which the queue does not
+  drain and L1 does not read the bank;
+* a set with owned lines loads them into the hand-off buffer, and the
+  sweep reads its next set only once that buffer is empty.
+
+Holding the next set lets its same-set check finish while the current set
+is processed. An access that waits 31 cycles for its bank or the write bus
+becomes urgent. Lookups to its bank are then held and the queue yields the
+write bus, so the sweep progresses under any lookup stream. The unit test
+checks that lookups spread over all banks are never held that way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - traffic during the sweep (``make unit-snoop_filter``, seed 1)
+     - sweep length in cycles
+   * - lookups in 70% of cycles, mostly to 24 sets
+     - 9,204 to 10,081
+   * - a lookup in every cycle over all sets
+     - 15,069
+   * - a lookup in every cycle to one bank
+     - 28,673
+
+The last case is above the 20,480 cycles the specification states for a
+sweep under any traffic. It needs a lookup stream that reads one bank in
+nearly every cycle.
 
 Internal interfaces
 -------------------
@@ -111,7 +168,9 @@ Lookup and filter update
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``trk_lk_valid`` / ``sf_lk_ready`` is a valid-ready handshake in L1.
-``sf_lk_ready`` depends only on ``trk_lk_addr`` and filter state. The result
+``sf_lk_ready`` depends only on ``trk_lk_addr`` and filter state. Besides
+the same-set rule and queue room, it is low for a set the release sweep
+holds and for a line waiting in the hand-off buffer. The result
 ``sf_res_*`` is valid in L4, three cycles after the handshake, for the
 tracker entry ``sf_res_trk``. ``sf_res_presence`` has quarantined slots
 masked out. When the owner is quarantined, ``sf_res_owner_valid`` is low,
@@ -133,8 +192,13 @@ with the ways of that set held by chain heads that finished their lookup.
 ``sf_pz_valid`` / ``trk_pz_ready`` hands over a line found by the release
 sweep whose owner was the released node (``sf_pz_slot``), so the tracker can
 write it to memory with every poison bit set. The filter logs OWNER_LOST
-for that line on its own fault port, and holds any lookup of a line still
-waiting in its hand-off buffer until the tracker has taken it.
+for that line on its own fault port (``sf_flt_valid`` / ``sf_flt``, source
+node from ``er_node_nid``, no tracker index) in the cycle after the
+handshake. It holds any lookup of a line still waiting in its hand-off
+buffer until the tracker has taken it, because such a lookup could read
+memory ahead of the poisoned write. Once taken, the line sits in the
+tracker's CAM as a queued poisoned write, and later reads of it wait behind
+that write like behind any posted write.
 
 Snoop jobs
 ~~~~~~~~~~
@@ -177,7 +241,38 @@ CompAck it refuses. The lane logs any other opcode as WRONG_LANE on its own
 fault port. The snoop engine owns the snoop-response lane, its queue and
 its credits, takes one answer a cycle, and logs a CompAck or an unknown
 opcode on that lane as WRONG_LANE. Neither lane grants a credit before
-``sf_init_done``.
+``sf_init_done``. Both queues have as many slots as their lane has credits,
+and the acknowledgement lane drains one flit every cycle, because neither
+the tracker nor the lane ever holds a flit back.
+
+The lane check comes first, so a flit on the wrong lane gets that record
+whatever its source. Each snoop answer then gets one record per fault it
+shows. Only one pair can occur together, an answer outside its set that
+also carries a DataPull it may not carry, and its BAD_DATAPULL goes to the
+engine's second fault port (``se_flt2``), which is written only together
+with the first.
+
+Snoop timeouts
+~~~~~~~~~~~~~~
+
+The engine keeps one timer entry per sent snoop in send order, and every
+snoop has the same timeout, so only the oldest entry is compared. Answers
+are judged by their port cycle. Each flit in the snoop-response queue
+carries the cycle it arrived in, and the queue head waits while the oldest
+snoop has expired but is not yet settled, so a late answer is never taken
+ahead of its timeout. Snoop data reaches the engine from the DAT input
+queue, and ``db_din_wait`` gives back its port cycle. An expired snoop is
+settled once a DAT beat from after its deadline is shown, since the queue
+keeps arrival order, or once the longest wait ``db_din_wait`` can show has
+passed. Until then a beat that met the deadline still completes the answer.
+A timeout is therefore settled up to the longest DAT queue wait plus one
+cycle after it expires (16 cycles with the 4-bit ``db_din_wait``). A beat
+that waited longer than ``db_din_wait`` can show is taken to have arrived
+as late as that value allows.
+
+A quarantined target counts as answered I at once, except the target of a
+forwarding snoop that was already sent. That snoop stays open until its
+answer, which is taken like any other, or its timeout.
 
 DAT input
 ~~~~~~~~~
@@ -231,12 +326,43 @@ every entry, in the cycle of the post. A posted entry stays in the CAM until
 its ``mi_mw_done_valid``, so the memory interface finds the newest posted
 write of the line from that vector and needs no address compare of its own.
 It keeps the line addresses in a RAM written on post and read on grant, and
-a grant waits in a cycle with a post.
+a grant waits in a cycle with a post. This saves 128 compares of 42 bits and
+5,376 address flops against a table of its own.
+
 A line with no valid byte makes no AXI write. One AXI write per line is in
-flight. A whole newer line cancels an older posted write to the same line
-that has not issued AW and owes no response (``mi_mw_done_cancelled``).
-``mi_mw_done_valid`` pulses on B, or on cancel. A write error is logged and
-the line is written again with every poison bit set.
+flight, and the writes of a line are granted in posting order.
+
+When a write is posted while the newest earlier write of its line still
+waits for its grant, owes no response and is no poisoned rewrite, the new
+write takes that write over (collapse). Nothing is read at the post. When
+the newer write is granted, the memory interface reads its line and then
+every line it took over, newest first, and merges them in its own
+registers:
+
+* a byte keeps the first valid value it meets, so newer bytes win and the
+  strobes cover every byte any of the lines wrote;
+* a chunk ORs the poison of every line that writes into it until one line
+  writes it whole, which is the memory rule applied in posting order;
+* a line posted with ``trk_mw_poison_all`` counts as written whole and
+  poisoned.
+
+Each line taken over is cancelled (``mi_mw_done_cancelled``) as soon as its
+second beat has been read, so its tracker entry is held until the newer
+write is granted. A run of partial writes to one line therefore makes one
+AXI write. ``mi_mw_done_valid`` pulses on B, or on cancel, one entry a
+cycle. A write error is logged and the line is written again with every
+poison bit set. ``mi_mw_rewrite`` flags every entry from the cycle after its
+failing B until the B of its rewrite, and the tracker forwards no read from
+a flagged line. Such a read waits for the rewrite's B and then reads the
+poisoned line from memory.
+
+The memory interface frees a read ID at its last R beat and a write ID at
+its B, whatever the response, so logging never holds an ID. Its fault port
+sends one record a cycle. A read error and a write error can show in one
+cycle, so each of its three classes (AXI_RD_ERR, AXI_WR_ERR, AXI_WR_LOST)
+keeps its first waiting record and a count. A fault of a class that is
+already waiting adds to the count and is sent later as a copy of that
+record, so the error unit still counts every fault.
 
 Buffer read ports (``mi_brd_*``, ``at_brd_*``) accept in the cycle valid and
 ready are high and return data with ``*_rvalid`` one cycle later. The ALU

@@ -21,14 +21,15 @@ rtl/mhn_se_check.v
 rtl/mhn_se_fault_queue.v
 rtl/mhn_se_jobs.v
 rtl/mhn_rr_arbiter.v
-rtl/mhn_se_rr_pick.v
 rtl/mhn_se_rsp_queue.v
 rtl/mhn_se_send.v
 rtl/mhn_se_timer.v
+rtl/mhn_sf_handoff.v
 rtl/mhn_sf_line_addr.v
 rtl/mhn_sf_release.v
 rtl/mhn_sf_resolve.v
 rtl/mhn_sf_row_update.v
+rtl/mhn_sf_sweep_row.v
 rtl/mhn_sf_wq.v
 rtl/mhn_sf_bank_ram.v
 rtl/mhn_snoop_engine.v

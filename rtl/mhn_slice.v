@@ -111,33 +111,35 @@ module mhn_slice (
   wire [`MHN_FLT_W-1:0]             trk_flt;
   wire                              se_flt_valid;
   wire [`MHN_FLT_W-1:0]             se_flt;
+  wire                              se_flt2_valid;
+  wire [`MHN_FLT_W-1:0]             se_flt2;
   wire                              db_flt_valid;
   wire [`MHN_FLT_W-1:0]             db_flt;
   wire                              mi_flt_valid;
   wire [`MHN_FLT_W-1:0]             mi_flt;
   wire                              ack_flt_valid;
   wire [`MHN_FLT_W-1:0]             ack_flt;
+  wire                              sf_flt_valid;
+  wire [`MHN_FLT_W-1:0]             sf_flt;
   wire [`MHN_FLT_PORTS-1:0]         flt_valid;
   wire [`MHN_FLT_PORTS*`MHN_FLT_W-1:0] flt;
 
-  // The second snoop-engine port and the filter have no fault source yet,
-  // so their ports are tied off.
   assign flt_valid[`MHN_FLT_PORT_ING]                       = ing_flt_valid;
   assign flt[`MHN_FLT_PORT_ING*`MHN_FLT_W+:`MHN_FLT_W]      = ing_flt;
   assign flt_valid[`MHN_FLT_PORT_TRK]                       = trk_flt_valid;
   assign flt[`MHN_FLT_PORT_TRK*`MHN_FLT_W+:`MHN_FLT_W]      = trk_flt;
   assign flt_valid[`MHN_FLT_PORT_SE]                        = se_flt_valid;
   assign flt[`MHN_FLT_PORT_SE*`MHN_FLT_W+:`MHN_FLT_W]       = se_flt;
-  assign flt_valid[`MHN_FLT_PORT_SE2]                       = 1'b0;
-  assign flt[`MHN_FLT_PORT_SE2*`MHN_FLT_W+:`MHN_FLT_W]      = {`MHN_FLT_W{1'b0}};
+  assign flt_valid[`MHN_FLT_PORT_SE2]                       = se_flt2_valid;
+  assign flt[`MHN_FLT_PORT_SE2*`MHN_FLT_W+:`MHN_FLT_W]      = se_flt2;
   assign flt_valid[`MHN_FLT_PORT_ACK]                       = ack_flt_valid;
   assign flt[`MHN_FLT_PORT_ACK*`MHN_FLT_W+:`MHN_FLT_W]      = ack_flt;
   assign flt_valid[`MHN_FLT_PORT_DB]                        = db_flt_valid;
   assign flt[`MHN_FLT_PORT_DB*`MHN_FLT_W+:`MHN_FLT_W]       = db_flt;
   assign flt_valid[`MHN_FLT_PORT_MI]                        = mi_flt_valid;
   assign flt[`MHN_FLT_PORT_MI*`MHN_FLT_W+:`MHN_FLT_W]       = mi_flt;
-  assign flt_valid[`MHN_FLT_PORT_SF]                        = 1'b0;
-  assign flt[`MHN_FLT_PORT_SF*`MHN_FLT_W+:`MHN_FLT_W]       = {`MHN_FLT_W{1'b0}};
+  assign flt_valid[`MHN_FLT_PORT_SF]                        = sf_flt_valid;
+  assign flt[`MHN_FLT_PORT_SF*`MHN_FLT_W+:`MHN_FLT_W]       = sf_flt;
 
   // INGRESS TO TRACKER (L1)
   wire                              ing_req_valid;
@@ -182,6 +184,7 @@ module mhn_slice (
   wire [`MHN_CSLOT_W-1:0]           trk_upd_owner;
   wire                              sf_pz_valid;
   wire [`MHN_LINE_W-1:0]            sf_pz_addr;
+  wire [`MHN_CSLOT_W-1:0]           sf_pz_slot;
   wire                              trk_pz_ready;
   wire                              sf_rel_busy;
   wire                              sf_rel_done;
@@ -267,6 +270,7 @@ module mhn_slice (
   wire [`MHN_TRK_W-1:0]             mi_mw_done_trk;
   wire [1:0]                        mi_mw_done_err;
   wire                              mi_mw_done_cancelled;
+  wire [`MHN_TRK_N-1:0]             mi_mw_rewrite;
   wire                              mi_ct_valid;
   wire [`MHN_DAT_W-1:0]             mi_ct_flit;
   wire                              db_ct_ready;
@@ -382,21 +386,6 @@ module mhn_slice (
   wire                              st_cmp_fu_valid;
   wire [1:0]                        st_cmp_fu_cond;
 
-  // INGRESS RSP AT THE PORT
-  // The RSP output arbiter registers a flit it takes from the ingress into m_rsp in the next cycle,
-  // so the taken flit is valid at the port one cycle after the take.
-  reg ing_rsp_sent_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      ing_rsp_sent_reg <= 1'b0;
-    end else begin
-      ing_rsp_sent_reg <= ing_rsp_valid && trk_ing_rsp_ready;
-    end
-  end
-
-  assign trk_ing_rsp_sent = ing_rsp_sent_reg;
-
   // REQUEST INGRESS
   mhn_req_ingress u_req_ingress (
       .clk              (clk),
@@ -449,6 +438,7 @@ module mhn_slice (
       .ing_rsp_valid            (ing_rsp_valid),
       .ing_rsp_flit             (ing_rsp_flit),
       .trk_ing_rsp_ready        (trk_ing_rsp_ready),
+      .trk_ing_rsp_sent         (trk_ing_rsp_sent),
       .sf_init_done             (sf_init_done),
       .trk_lk_valid             (trk_lk_valid),
       .sf_lk_ready              (sf_lk_ready),
@@ -551,6 +541,7 @@ module mhn_slice (
       .mi_mw_done_trk           (mi_mw_done_trk),
       .mi_mw_done_err           (mi_mw_done_err),
       .mi_mw_done_cancelled     (mi_mw_done_cancelled),
+      .mi_mw_rewrite            (mi_mw_rewrite),
       .at_slot_avail            (at_slot_avail),
       .trk_at_alloc_valid       (trk_at_alloc_valid),
       .trk_at_alloc_trk         (trk_at_alloc_trk),
@@ -743,6 +734,7 @@ module mhn_slice (
       .rst_n                    (rst_n),
       .slice_id                 (slice_id),
       .er_quarantined           (er_quarantined[`MHN_CSLOT_N-1:0]),
+      .er_node_nid              (er_node_nid),
       .sf_init_done             (sf_init_done),
       .trk_lk_valid             (trk_lk_valid),
       .sf_lk_ready              (sf_lk_ready),
@@ -776,7 +768,10 @@ module mhn_slice (
       .sf_rel_done              (sf_rel_done),
       .sf_pz_valid              (sf_pz_valid),
       .sf_pz_addr               (sf_pz_addr),
-      .trk_pz_ready             (trk_pz_ready)
+      .sf_pz_slot               (sf_pz_slot),
+      .trk_pz_ready             (trk_pz_ready),
+      .sf_flt_valid             (sf_flt_valid),
+      .sf_flt                   (sf_flt)
   );
 
   // ACKNOWLEDGEMENT LANE
@@ -843,10 +838,13 @@ module mhn_slice (
       .se_done_owner_lost (se_done_owner_lost),
       .db_din_valid       (db_din_valid),
       .db_din_flit        (db_din_flit),
+      .db_din_wait        (),
       .se_din_take        (se_din_take),
       .se_din_write       (se_din_write),
       .se_flt_valid       (se_flt_valid),
-      .se_flt             (se_flt)
+      .se_flt             (se_flt),
+      .se_flt2_valid      (se_flt2_valid),
+      .se_flt2            (se_flt2)
   );
 
   // DATA BUFFER
@@ -939,6 +937,7 @@ module mhn_slice (
       .mi_mw_done_trk      (mi_mw_done_trk),
       .mi_mw_done_err      (mi_mw_done_err),
       .mi_mw_done_cancelled(mi_mw_done_cancelled),
+      .mi_mw_rewrite       (mi_mw_rewrite),
       .mi_ct_valid         (mi_ct_valid),
       .mi_ct_flit          (mi_ct_flit),
       .db_ct_ready         (db_ct_ready),

@@ -16,8 +16,12 @@ export SYNTH_HDL_FRONTEND  = slang
 export SYNTH_ARGS          = -noabc -noshare
 export ADDER_MAP_FILE      =
 
+# Arrays that stay in flops (doc/microarchitecture.rst, Storage) are inferred
+# as memories and mapped to flops, so the limit must clear the largest one.
+export SYNTH_MEMORY_MAX_BITS = 32768
+
 # RAM MACROS
-SYN_MACROS                 = fakeram7_64x256 fakeram7_256x256
+SYN_MACROS                 = fakeram7_64x256 fakeram7_256x256 fakeram7_128x64
 export ADDITIONAL_LEFS     = $(foreach macro,$(SYN_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS     = $(foreach macro,$(SYN_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY     = fake.*
