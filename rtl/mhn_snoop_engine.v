@@ -2,9 +2,7 @@
 
 `include "mhn_defs.vh"
 
-module mhn_snoop_engine #(
-    parameter integer DIN_WAIT_W = 4
-) (
+module mhn_snoop_engine (
     input  wire                              clk,
     input  wire                              rst_n,
     input  wire [            `MHN_NID_W-1:0] home_nid,
@@ -51,7 +49,7 @@ module mhn_snoop_engine #(
     output wire                              se_done_timeout,
     output wire                              se_done_owner_lost,
     input  wire                              db_din_valid,
-    input  wire [            DIN_WAIT_W-1:0] db_din_wait,
+    input  wire [             `MHN_TO_W-1:0] db_din_wait,
     /* verilator lint_off UNUSEDSIGNAL */  // only the header is read, the data buffer keeps the payload
     input  wire [            `MHN_DAT_W-1:0] db_din_flit,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -318,18 +316,18 @@ module mhn_snoop_engine #(
   wire [`MHN_TO_W-1:0] rin_wait = rin_time - timer_time;
   wire rin_early = rin_head_valid && (rin_wait <= er_to_snp) && !rin_wait[`MHN_TO_W-1];
 
-  // Snoop data reaches us from the DAT input queue, up to DIN_WAIT_MAX cycles
-  // after its port cycle, also in arrival order. An expired snoop is settled
-  // once a beat from after its deadline is shown, or once every beat that
-  // could have met the deadline has had time to come out of the queue. Until
-  // then a beat that met the deadline still counts as the answer.
-  localparam [`MHN_TO_W-1:0] DIN_WAIT_MAX = {{(`MHN_TO_W - DIN_WAIT_W) {1'b0}}, {DIN_WAIT_W{1'b1}}};
-  wire [`MHN_TO_W-1:0] din_wait = {{(`MHN_TO_W - DIN_WAIT_W) {1'b0}}, db_din_wait};
-  wire [`MHN_TO_W-1:0] din_time = now - din_wait - {{(`MHN_TO_W - 1) {1'b0}}, 1'b1};
+  // Snoop data reaches us from the DAT input queue in arrival order, and
+  // db_din_wait gives back its port cycle. An expired snoop is settled once a
+  // beat from after its deadline is shown, or DIN_WAIT_LIMIT cycles after the
+  // deadline, so a beat that met the deadline but waited longer than that in
+  // the queue is taken as late. Until then a beat that met the deadline still
+  // counts as the answer.
+  localparam [`MHN_TO_W-1:0] DIN_WAIT_LIMIT = 15;
+  wire [`MHN_TO_W-1:0] din_time = now - db_din_wait - {{(`MHN_TO_W - 1) {1'b0}}, 1'b1};
   wire [`MHN_TO_W-1:0] din_age = din_time - timer_time;
   wire din_after = db_din_valid && (din_age > er_to_snp) && !din_age[`MHN_TO_W-1];
   wire [`MHN_TO_W-1:0] timer_age = now - timer_time;
-  wire din_drained = (timer_age > er_to_snp + DIN_WAIT_MAX + {{(`MHN_TO_W - 1) {1'b0}}, 1'b1});
+  wire din_drained = (timer_age > er_to_snp + DIN_WAIT_LIMIT + {{(`MHN_TO_W - 1) {1'b0}}, 1'b1});
 
   // A forwarding snoop to a quarantined target still times out.
   wire timer_due = timer_expired && timer_active && timer_current && timer_waiting &&

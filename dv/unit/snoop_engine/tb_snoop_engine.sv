@@ -67,7 +67,7 @@ module tb_snoop_engine;
   logic                              se_done_owner_lost;
   logic                              db_din_valid = 1'b0;
   logic [            `MHN_DAT_W-1:0] db_din_flit = '0;
-  logic [                       3:0] db_din_wait = '0;
+  logic [             `MHN_TO_W-1:0] db_din_wait = '0;
   logic                              se_din_take;
   logic                              se_din_write;
   logic                              se_flt_valid;
