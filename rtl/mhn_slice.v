@@ -231,12 +231,6 @@ module mhn_slice (
   wire                              db_din_valid;
   wire [`MHN_DAT_W-1:0]             db_din_flit;
   wire [`MHN_TO_W-1:0]              db_din_wait;
-  wire [3:0]                        se_din_wait;
-
-  // The snoop engine settles a late snoop once every beat that could have met
-  // its deadline has left the DAT input queue, so it takes the wait saturated
-  // at 15 cycles.
-  assign se_din_wait = (db_din_wait > `MHN_TO_W'd15) ? 4'd15 : db_din_wait[3:0];
   wire                              trk_din_take;
   wire                              trk_din_to_alu;
   wire                              se_din_take;
@@ -845,7 +839,7 @@ module mhn_slice (
       .se_done_owner_lost (se_done_owner_lost),
       .db_din_valid       (db_din_valid),
       .db_din_flit        (db_din_flit),
-      .db_din_wait        (se_din_wait),
+      .db_din_wait        (db_din_wait),
       .se_din_take        (se_din_take),
       .se_din_write       (se_din_write),
       .se_flt_valid       (se_flt_valid),
