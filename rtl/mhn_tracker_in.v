@@ -207,6 +207,8 @@ module mhn_tracker_in (
   assign write_data_operand_poison = |(write_data_poison & write_data_chunk);
   assign write_data_full = &write_data_byte_enable;
   wire write_data_pass_dirty = write_data_resp[2];
+  wire write_data_evict_owner = (write_data_resp == `MHN_ST_UC) & ~write_data_cancel &
+      requester_owner_reg[write_data_index];
   always @(*) begin : comb_2
     write_data_claim = 1'b0;
     case (write_mode_of[write_data_index])
@@ -214,7 +216,13 @@ module mhn_tracker_in (
         write_data_write = write_data_pass_dirty & ~write_data_cancel & requester_owner_reg[write_data_index];
         write_data_claim = write_data_pass_dirty & ~write_data_cancel & ~requester_owner_reg[write_data_index];
       end
-      WD_EVICT:  write_data_write = (write_data_resp != `MHN_ST_I) & ~write_data_cancel;
+      // UC data is written only from the owner at L4; any other data that
+      // is not Resp I is a contradicted claim and is dropped.
+      WD_EVICT: begin
+        write_data_write = write_data_evict_owner;
+        write_data_claim = (write_data_resp != `MHN_ST_I) & ~write_data_cancel &
+            ~write_data_evict_owner;
+      end
       WD_ALWAYS: write_data_write = ~write_data_cancel;
       default:   write_data_write = 1'b0;
     endcase

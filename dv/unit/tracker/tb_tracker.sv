@@ -1985,6 +1985,33 @@ module tb_tracker;
     idle(3);
     check(entry_free(t0), "entry released on the lane's CompAck");
 
+        // 43. WriteEvictFull: UC data is written only from the owner at L4
+    $display("test 43: WriteEvictFull from a writer that is not the owner");
+    clear_qs();
+    sf_tab[line(43)] = '{16'h0008, 1'b0, 4'd0};
+    req(`MHN_OP_WRITE_EVICT_FULL, line(43), 3, 12'h431, 0);
+    t0 = last_trk;
+    idle(8);
+    check(rsp_find(`MHN_RSP_COMP_DBID_RESP, 12'h431) >= 0, "CompDBIDResp");
+    wdata(t0, 3, `MHN_DAT_COPY_BACK_WR_DATA, `MHN_ST_UC, 0, 32'hffff_ffff);
+    wdata(t0, 3, `MHN_DAT_COPY_BACK_WR_DATA, `MHN_ST_UC, 1, 32'hffff_ffff);
+    idle(8);
+    check(mw_q.size() == 0, "UC data of a non-owner not written");
+    k = flt_find(`MHN_FC_DIRTY_CLAIM);
+    check(k >= 0 && flt_q[k][`MHN_FLT_NID] == nid_of(3) && flt_q[k][`MHN_FLT_TRK] == t0,
+          "DIRTY_CLAIM against the writer");
+    check(entry_free(t0), "dropped WriteEvictFull retired");
+    clear_qs();
+    sf_tab[line(44)] = '{16'h0008, 1'b1, 4'd3};
+    req(`MHN_OP_WRITE_EVICT_FULL, line(44), 3, 12'h441, 0);
+    t0 = last_trk;
+    idle(8);
+    wdata(t0, 3, `MHN_DAT_COPY_BACK_WR_DATA, `MHN_ST_UC, 0, 32'hffff_ffff);
+    wdata(t0, 3, `MHN_DAT_COPY_BACK_WR_DATA, `MHN_ST_UC, 1, 32'hffff_ffff);
+    idle(8);
+    check(mw_q.size() == 1 && mw_q[0].trk == t0, "UC data of the owner written");
+    check(flt_find(`MHN_FC_DIRTY_CLAIM) < 0, "no fault for the owner");
+
     // 37. Random traffic on four lines with self-driving requester models
     $display("test 37: random traffic");
     clear_qs();
