@@ -108,16 +108,20 @@ leave free:
 * it reads the set once no lookup to it is in L2 to L4, no queued row for
   it waits, no drain candidate sits in its bank and L1 does not read that
   bank;
-* a row that changes is written back in a cycle in which the queue does not
-  drain and L1 does not read the bank;
+* a row that changes is written back in a cycle in which L1 does not read
+  the bank and the queue either does not drain or has room for two more
+  rows beyond every lookup in flight, so that delaying one drain cannot
+  stall the next lookup;
 * a set with owned lines loads them into the hand-off buffer, and the
   sweep reads its next set only once that buffer is empty.
 
 Holding the next set lets its same-set check finish while the current set
 is processed. An access that waits 31 cycles for its bank or the write bus
 becomes urgent. Lookups to its bank are then held and the queue yields the
-write bus, so the sweep progresses under any lookup stream. The unit test
-checks that lookups spread over all banks are never held that way.
+write bus, so the sweep progresses under any lookup stream. A read that
+waits for a queued row of its set counts the cycles in which L1 reads the
+bank, because only those keep the row from draining. The unit test checks
+that lookups spread over all banks are never held that way.
 
 .. list-table::
    :header-rows: 1
@@ -126,14 +130,16 @@ checks that lookups spread over all banks are never held that way.
    * - traffic during the sweep (``make unit-snoop_filter``, seed 1)
      - sweep length in cycles
    * - lookups in 70% of cycles, mostly to 24 sets
-     - 9,204 to 10,081
+     - 9,110 to 9,775
    * - a lookup in every cycle over all sets
-     - 15,069
+     - 11,896
    * - a lookup in every cycle to one bank
-     - 28,673
+     - 28,594
+   * - a lookup in every cycle to one bank, one in ten updating
+     - 33,982
 
-The last case is above the 20,480 cycles the specification states for a
-sweep under any traffic. It needs a lookup stream that reads one bank in
+The last two cases are above the 20,480 cycles the specification states for
+a sweep under any traffic. They need a lookup stream that reads one bank in
 nearly every cycle.
 
 Internal interfaces

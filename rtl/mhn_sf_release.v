@@ -21,11 +21,13 @@ module mhn_sf_release (
     output wire                     ahead_hold,
     output wire [`MHN_SF_SET_W-1:0] ahead_set,
     input  wire                     set_busy,
+    input  wire                     set_queued,
     input  wire                     ahead_busy,
     // bank access
     input  wire [`MHN_SF_BANKS-1:0] lk_read,
     input  wire [`MHN_SF_BANKS-1:0] cand_banks,
     input  wire                     drain_ready,
+    input  wire                     queue_slack,
     output wire                     sweep_read,
     output wire                     sweep_write,
     output wire                     sweep_bus,
@@ -100,18 +102,24 @@ module mhn_sf_release (
   // BANK ACCESS
   // The sweep reads when no lookup is in flight to its set, no queued row
   // for it waits, and neither L1 nor a drain candidate uses its bank. It
-  // writes when the queue does not drain in this cycle. After 31 cycles of
-  // waiting for one access it becomes urgent: lookups to its bank are held
-  // and the queue yields the write bus, so it progresses under any lookup
-  // stream.
+  // writes when the queue does not drain in this cycle, or takes the write
+  // bus from the queue while the queue has room for two more rows beyond
+  // every lookup in flight, so the delayed drain cannot stall the next
+  // lookup. After 31 cycles of waiting for one access it becomes urgent:
+  // lookups to its bank are held and the queue yields the write bus, so it
+  // progresses under any lookup stream. A cycle in which a queued row of
+  // its set waits while L1 reads its bank counts as well, because that row
+  // can drain only in a cycle in which L1 leaves the bank.
   assign bank_free = init_done && !(|(lk_read & bank_reg));
   assign read_want = state_reg == SweepRead && clear_reg && handoff_empty;
   assign read_ok = read_want && !(|(cand_banks & bank_reg));
   assign sweep_read = read_ok && bank_free;
-  assign sweep_bus = state_reg == SweepWrite && (sweep_urgent || !drain_ready);
+  assign sweep_yield = state_reg == SweepWrite && (sweep_urgent || queue_slack);
+  assign sweep_bus = sweep_yield || (state_reg == SweepWrite && !drain_ready);
   assign sweep_write = sweep_bus && bank_free;
-  assign sweep_yield = state_reg == SweepWrite && sweep_urgent;
-  assign stalled = (read_want && !sweep_read) || (state_reg == SweepWrite && !sweep_write);
+  assign stalled = (read_want && !sweep_read) ||
+      (sweep_hold && state_reg == SweepRead && set_queued && !bank_free) ||
+      (state_reg == SweepWrite && !sweep_write);
 
   // A set is held from the first cycle the sweep could read it, so a set
   // waiting for the hand-off buffer to empty does not hold up lookups.

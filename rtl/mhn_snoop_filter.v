@@ -176,6 +176,7 @@ module mhn_snoop_filter (
   wire                    lk_sweep_block;
   wire [        CntW-1:0] in_flight;
   wire                    wq_room;
+  wire                    wq_slack;
   wire                    lk_fire;
   wire [       Banks-1:0] lk_read;
 
@@ -189,6 +190,7 @@ module mhn_snoop_filter (
   assign in_flight = {{(CntW - 1) {1'b0}}, l2_valid_reg} +
       {{(CntW - 1) {1'b0}}, l3_valid_reg} + {{(CntW - 1) {1'b0}}, l4_valid_reg};
   assign wq_room = wq_count + in_flight < WqEntries;
+  assign wq_slack = wq_count + in_flight < WqEntries - 1'b1;
 
   assign sf_lk_ready = init_done_reg && wq_room && !lk_conflict && !lk_sweep_block && !handoff_hold;
   assign lk_fire = trk_lk_valid && sf_lk_ready;
@@ -373,10 +375,12 @@ module mhn_snoop_filter (
       .ahead_hold   (ahead_hold),
       .ahead_set    (ahead_set),
       .set_busy     (sweep_set_busy),
+      .set_queued   (wq_sweep_hit),
       .ahead_busy   (ahead_set_busy),
       .lk_read      (lk_read),
       .cand_banks   (wq_cand_banks),
       .drain_ready  (wq_drain_ready),
+      .queue_slack  (wq_slack),
       .sweep_read   (sweep_read),
       .sweep_write  (sweep_write),
       .sweep_bus    (sweep_bus),

@@ -338,6 +338,7 @@ module tb_snoop_filter;
   bit                  check_stalls = 0;
   bit                  allow_urgent = 0;
   bit                  one_bank_lines = 0;
+  int                  p_update = 100;
   int                  stall_urgent = 0;
   bit                  flt_due = 0;
   logic    [LineW-1:0] flt_line;
@@ -465,6 +466,8 @@ module tb_snoop_filter;
       do owner = 4'(urand(Slots)); while (!presence[owner]);
     end
     if (force_update) choice = 50;
+    if (p_update < 100 && urand(100) >= p_update) choice = 10;
+    if (choice == 10 && !r.hit) choice = 80;
     if (r.hit && choice >= 20) begin
       trk_upd_valid = 1'b1;
       trk_upd_line_valid = choice >= 30;
@@ -627,7 +630,10 @@ module tb_snoop_filter;
         else if (urgent) stall_urgent++;
         if (check_stalls && sf_init_done)
           check(same_set || no_room || sweep_set || handoff || (allow_urgent && urgent), $sformatf(
-                "lookup of %h stalled outside the same-set and queue rules", line));
+                "lookup of %h stalled outside the same-set and queue rules (urgent sweep %0d)",
+                line,
+                urgent
+                ));
         if (sf_init_done && !handoff && !urgent) stall++;
         if (stall == StallLimit) check(0, "lookup stalled past the limit");
       end
@@ -756,6 +762,10 @@ module tb_snoop_filter;
     int n;
     n = 0;
     for (int k = 0; k < 4; k++) quar_ring[k] = er_quarantined;
+    // the last lookup of the traffic before has not had its pins recorded
+    foreach (pending[i]) begin
+      if (pending[i].start == cyc) pending[i].pins = pin_tab[set_of(pending[i].line)];
+    end
     foreach (touched_lines[i]) begin
       bit accepted;
       accepted = 0;
@@ -936,6 +946,24 @@ module tb_snoop_filter;
       p_lookup = 70;
       $display("one-bank sweep: %0d lookups held by the urgent sweep", stall_urgent - urgent0);
       check(stall_urgent > urgent0, "the sweep turned urgent under one-bank lookups");
+      check_swept_lines();
+
+      // the same with few updates, so L1 reads that bank in nearly every cycle
+      urgent0 = stall_urgent;
+      p_lookup = 100;
+      p_update = 10;
+      check_stalls = 1;
+      allow_urgent = 1;
+      one_bank_lines = 1;
+      run_release(4'(urand(Slots)), 0);
+      one_bank_lines = 0;
+      check_stalls = 0;
+      allow_urgent = 0;
+      p_update = 100;
+      p_lookup = 70;
+      $display("one-bank sweep, few updates: %0d lookups held by the urgent sweep",
+               stall_urgent - urgent0);
+      check(stall_urgent > urgent0, "the sweep turned urgent under one-bank reads");
       check_swept_lines();
     end
 
