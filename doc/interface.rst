@@ -1296,7 +1296,9 @@ Dataless requests
 The persist condition: every snoop answer is in, and the write this
 transaction posted (if any) and every posted write to the line older than the
 request have their B response. RespErr is OK, or DERR when any of those B
-responses was SLVERR, or NDERR when any was DECERR (NDERR wins). Poisoned
+responses was SLVERR, or NDERR when any was DECERR (NDERR wins). A write
+whose B response came back before the request arrived has left the slice
+and does not count. Poisoned
 data does not change RespErr. It is written with its poison and stays
 poisoned in memory.
 
