@@ -217,11 +217,35 @@ function automatic void axi_r(int id, bit [255:0] data, bit [1:0] resp, bit last
       a.t.mem_err = 1;
       a.t.mem_err_code = (a.t.mem_beat_err[0] == `MHN_ERR_NDERR || a.t.mem_beat_err[1] == `MHN_ERR_NDERR) ?
             `MHN_ERR_NDERR : `MHN_ERR_DERR;
+      if (rm_op_atomic(a.t.r.op) && !a.t.pull && a.t.w_applied && !a.t.got_sdata && !a.t.comp_sent &&
+          a.t.cd_beats == 0)
+        unapply_atomic(a.t, L);
     end
     progress(a.t);
     if (a.t.parent != null) progress(a.t.parent);
     for (int i = 0; i < L.q.size(); i++) if (L.q[i].stash_slot >= 0) wu_stash_step(L.q[i]);
   end
+endfunction
+
+// The model took an atomic's old line from a posted line that retired
+// before the slice read it, so the slice read memory instead. That read
+// failed: the operation is not performed and its new line is never owed.
+function automatic void unapply_atomic(rm_txn t, rm_line L);
+  for (int i = L.wq.size() - 1; i >= 0; i--)
+    if (L.wq[i].owner_id == t.id && !L.wq[i].covered) begin
+      L.wq.delete(i);
+      n_ver_open--;
+      t.n_ver--;
+    end
+  L.ms  = t.old_d;
+  L.msk = t.old_k;
+  L.msp = t.old_p;
+  if (!L.newer) begin
+    L.val = t.old_d;
+    L.vk  = t.old_k;
+    L.vp  = t.old_p;
+  end
+  t.exp_err = t.mem_err_code;
 endfunction
 
 function automatic void axi_aw(int id, bit [47:0] addr, bit [7:0] len, bit [2:0] size,
@@ -420,6 +444,7 @@ function automatic void axi_b(int id, bit [1:0] resp);
     rm_wver v = w.vers[i];
     if (!v.b_done) n_ver_open--;
     v.b_done = 1;
+    v.c_b = cyc;
     if (resp[1]) begin
       v.b_err  = 1;
       v.b_code = (resp == 2'b11) ? `MHN_ERR_NDERR : `MHN_ERR_DERR;

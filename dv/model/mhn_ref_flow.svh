@@ -12,7 +12,7 @@ function automatic bit stash_target_ok(rm_txn t, output int ss);
   ss = -1;
   if (!t.r.stashnidv) return 0;
   ss = slot_of(t.r.stashnid);
-  if (ss < 0 || ss >= 16 || quar[ss] || ss == t.slot) begin
+  if (ss < 0 || ss >= 16 || quar_at_l4(ss) || ss == t.slot) begin
     ss = -1;
     return 0;
   end
@@ -54,7 +54,7 @@ function automatic void plan_compute(rm_txn t, rm_line L);
   rs = t.caching ? t.slot : -1;
   oth = p;
   if (rs >= 0) oth[rs] = 0;
-  ow_v = L.own_v && !quar[L.own] && L.own != rs;
+  ow_v = L.own_v && !quar_at_l4(L.own) && L.own != rs;
   ow   = L.own;
   sh   = oth;
   if (ow_v) sh[ow] = 0;
@@ -314,14 +314,28 @@ endfunction
 
 function automatic void plan(rm_txn t);
   rm_line L = get_line(t.line);
+  bit [15:0] unseen = '0;
+  // The ports do not show when the lookup ran, only that it came after the
+  // REQ. A holder quarantined since then may still have been seen: the
+  // decision is made as if it was, and the grant of the other case is
+  // accepted too.
+  for (int s = 0; s < 16; s++) unseen[s] = quar[s] && c_quar[s] > t.c_req && L.pres[s] && !t.bi;
+  if (unseen != 0) begin
+    plan_compute(t, L);
+    t.g_alt = t.g_state;
+    t.g_alt_v = 1;
+    q_unseen = unseen;
+  end
   // a quarantined owner found by the lookup loses the line
-  if (L.own_v && quar[L.own]) begin
+  if (L.own_v && quar_at_l4(L.own)) begin
     void'(entry_fault(`MHN_FC_OWNER_LOST, nt_nid[L.own], 1, t, "lookup found a quarantined owner"));
     lose_line(L, "quarantined owner");
     L.own_v = 0;
   end
   plan_compute(t, L);
   plan_commit(t, L);
+  q_unseen = '0;
+  t.q_ambig = unseen;
   L.note($sformatf(
          "cycle %0d %s: filter %04h owner %0s -> %04h owner %0s, snoops %04h",
          cyc,
@@ -545,7 +559,7 @@ endfunction
 function automatic bit snp_settled(rm_txn t, bit eager);
   for (int i = 0; i < 16; i++) begin
     if (!t.tgt[i] || (t.ans[i] && t.sbeats[i] == 2'b11)) continue;
-    if (eager && t.sent[i] && quar[i]) begin
+    if (eager && (t.sent[i] || t.q_ambig[i]) && quar[i]) begin
       settle_lost(t, i, 0);
       continue;
     end

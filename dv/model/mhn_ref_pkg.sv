@@ -639,6 +639,7 @@ package mhn_ref_pkg;
     bit                rewrite;  // poisoned rewrite after a write error
     int                owner_id;  // request that posted it
     bit          [1:0] b_code;
+    int unsigned       c_b;  // cycle of its B response
   endclass
 
   // One line: filter mirror, node states, values
@@ -817,6 +818,9 @@ package mhn_ref_pkg;
     bit                 ack_waived;  // requester quarantined, CompAck no longer awaited
     bit                 served_anyway;  // reached L4 just before its source's quarantine
     bit                 plain_stash;  // no way held: served without the stash
+    bit          [15:0] q_ambig;  // holders whose quarantine the lookup may not have seen
+    bit                 g_alt_v;  // grant if the lookup saw those quarantines
+    bit          [ 2:0] g_alt;
     function new();
       trk = -1;
       slot = -1;

@@ -282,10 +282,21 @@
     return 1;
   endfunction
 
-  function automatic bit [1:0] persist_err(rm_txn t);
+  // RespErr of a persist response. A write whose B came before the request
+  // never counts and one whose B came after the lookup always does; the
+  // ports do not show the lookup, so a B in between may count.
+  function automatic bit persist_resperr_ok(rm_txn t, bit [1:0] seen, output string expected);
     rm_line L = get_line(t.line);
-    foreach (L.wq[i]) if (L.wq[i].seq <= t.persist_seq && L.wq[i].b_err) return `MHN_ERR_DERR;
-    return `MHN_ERR_OK;
+    bit [1:0] must = `MHN_ERR_OK;
+    bit [1:0] may = `MHN_ERR_OK;
+    foreach (L.wq[i]) begin
+      rm_wver v = L.wq[i];
+      if (v.seq > t.persist_seq || !v.b_err || v.c_b < t.c_req) continue;
+      if (v.c_b >= t.c_plan && (must == `MHN_ERR_OK || v.b_code == `MHN_ERR_NDERR)) must = v.b_code;
+      if (may == `MHN_ERR_OK || v.b_code == `MHN_ERR_NDERR) may = v.b_code;
+    end
+    expected = must == may ? $sformatf("%0d", must) : $sformatf("%0d or %0d", must, may);
+    return seen == must || seen == may;
   endfunction
 
   function automatic void out_comp(rm_txn t, rm_rsp_s r);
@@ -312,8 +323,12 @@
       CK_COMP: begin
         if (!snp_settled(t, 1)) fail("ORDER", {what, " before every snoop was answered"});
         if (t.r.op == `MHN_OP_CLEAN_SHARED_PERSIST) begin
+          string exp_s;
           if (t.persist_seq < 0) t.persist_seq = get_line(t.line).wseq;
           if (!persist_ok(t)) fail("ORDER", {what, " before every write of the line had its B response"});
+          if (!persist_resperr_ok(t, r.resperr, exp_s))
+            fail("RESPERR", $sformatf("%s: RespErr %0d, expected %s", what, r.resperr, exp_s));
+          t.exp_err = r.resperr;
         end
       end
       CK_DBID_COMP: begin
@@ -328,6 +343,7 @@
       default: ;
     endcase
     g = grant_of(t);
+    if (r.resp != g && t.g_alt_v && r.resp == t.g_alt) g = t.g_alt;
     if (r.resp != g)
       fail("GRANT", $sformatf("%s: Resp %s, expected %s", what, rm_st_name(r.resp), rm_st_name(g)));
     if (r.resperr != t.exp_err)
@@ -442,15 +458,15 @@
         if (t.r.op != `MHN_OP_CLEAN_SHARED_PERSIST_SEP) fail("COMPLETION", $sformatf("Persist for %s", tname(t)));
         else if (t.persist_sent) fail("DUPLICATE", $sformatf("second Persist for %s", tname(t)));
         else begin
+          string exp_s;
           if (!t.comp_sent) fail("ORDER", $sformatf("Persist before Comp for %s", tname(t)));
           if (t.persist_seq < 0) t.persist_seq = get_line(t.line).wseq;
           if (!persist_ok(t))
             fail("ORDER", $sformatf("Persist for %s before every write of the line had its B response", tname(t)));
           if (r.grp != t.r.grp)
             fail("FIELD", $sformatf("Persist for %s carries PGroupID %0h, expected %0h", tname(t), r.grp, t.r.grp));
-          if (r.resperr != persist_err(t))
-            fail("RESPERR", $sformatf("Persist for %s RespErr %0d, expected %0d", tname(t), r.resperr,
-                                      persist_err(t)));
+          if (!persist_resperr_ok(t, r.resperr, exp_s))
+            fail("RESPERR", $sformatf("Persist for %s RespErr %0d, expected %s", tname(t), r.resperr, exp_s));
           t.persist_sent = 1;
         end
       end
@@ -677,6 +693,7 @@
     if (d.be != '1) fail("FIELD", $sformatf("%s: BE %08h, expected all set", what, d.be));
     if (!t.exp_fixed) fix_expect(t);
     g = grant_of(t);
+    if (d.resp != g && t.g_alt_v && d.resp == t.g_alt) g = t.g_alt;
     if (d.resp != g) fail("GRANT", $sformatf("%s: Resp %s, expected %s", what, rm_st_name(d.resp), rm_st_name(g)));
     be_err = t.exp_err;
     if (be_err == `MHN_ERR_OK && !t.got_sdata && !rm_op_atomic(t.r.op)) be_err = t.mem_beat_err[d.dataid];

@@ -124,10 +124,17 @@ function automatic int slot_of(rm_nid_t nid);
   return -1;
 endfunction
 
+// Slots whose quarantine a lookup in progress may not have seen
+bit [15:0] q_unseen;
+
 function automatic bit [15:0] qmask();
   bit [15:0] m = '0;
-  for (int s = 0; s < 16; s++) m[s] = quar[s];
+  for (int s = 0; s < 16; s++) m[s] = quar[s] && !q_unseen[s];
   return m;
+endfunction
+
+function automatic bit quar_at_l4(int s);
+  return quar[s] && !(s < 16 && q_unseen[s]);
 endfunction
 
 function automatic bit quar_now(int s);
