@@ -2648,6 +2648,11 @@ task quar_fwd(bit timeout);
         records_of(`MHN_FC_UNEXP_RSP, cfg.slot_nid[1], found);
     check(n >= 2, $sformatf("both faults of the owner logged (%0d)", n));
     check(records_of(`MHN_FC_QUARANTINE, cfg.slot_nid[1], found) == 1, "QUARANTINE logged for the owner");
+    if (timeout) expect_record(`MHN_FC_SNP_TIMEOUT, cfg.slot_nid[1], snp + 97, "forwarding snoop timed out");
+    else begin
+      expect_no_record(`MHN_FC_SNP_TIMEOUT, cfg.slot_nid[1], "SnpRespFwded before the timeout");
+      expect_no_record(`MHN_FC_QUARANTINED, cfg.slot_nid[1], "SnpRespFwded taken as the answer");
+    end
   end
   drain();
 endtask
