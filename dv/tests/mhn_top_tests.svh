@@ -189,16 +189,15 @@ function int spec_cycle(int tb_cycle);
 endfunction
 
 // Matches injected faults to records of their class and source. A record
-// with REPEAT n stands for n + 1 faults, its own and the next n merged into
-// it. Records are taken in the order they were written, and each takes the
-// oldest faults of its class and source that reached the port no more than
-// 64 cycles before its CYCLE; the first must carry the record's TxnID where
-// the record shows the flit's TxnID. A fault left without a record was not
-// logged in time. A duplicate CompAck may be logged as UNEXP_RSP, and a node
-// that may have been quarantined logs QUARANTINED instead. With
-// overflow_ok, the faults without a record must add up to
-// LOG_STATUS.OVERFLOW_COUNT, and a record that finds fewer faults than it
-// counts fails.
+// with REPEAT n stands for n + 1 faults, its own and n merged into it, all of
+// which reached the port no more than 64 cycles before its CYCLE. Each
+// record first takes its own fault (the one whose TxnID it shows, where the
+// record shows the flit's TxnID), then the oldest faults left for its
+// merged count. A fault left without a record was not logged in time. A
+// duplicate CompAck may be logged as UNEXP_RSP, and a node that may have
+// been quarantined logs QUARANTINED instead. With overflow_ok, the faults
+// without a record must add up to LOG_STATUS.OVERFLOW_COUNT, and a record
+// that finds fewer faults than it counts fails.
 int kind_injected[32];
 int kind_logged[32];
 int kind_worst[32];
@@ -230,7 +229,7 @@ endfunction
 function void match_faults(string what, bit overflow_ok = 0);
   int order[$];
   int by_key[string][$];
-  int next_fault[string];
+  int first_of[int];
   bit taken[int];
   int lat_of[int];
   int missing = 0;
@@ -255,63 +254,52 @@ function void match_faults(string what, bit overflow_ok = 0);
       by_key[log_key(`MHN_FC_QUARANTINED, f.src_valid, f.src)].push_back(order[n]);
   end
 
+  // first faults: each record takes the fault whose TxnID it shows, so that
+  // no merged count can take it away
   foreach (log_recs[j]) begin
     log_rec_t r = log_recs[j];
     string key = log_key(r.cls, r.src_valid, r.src);
-    int want = (r.repeats >= 255) ? (1 << 30) : r.repeats + 1;
-    int got = 0;
-    int first = -1;
-    int p;
     if (!by_key.exists(key)) continue;
-    p = next_fault.exists(key) ? next_fault[key] : 0;
-    while (p < by_key[key].size() &&
-           (taken.exists(by_key[key][p]) ||
-            spec_cycle(env.faults[by_key[key][p]].port_cycle) < r.cyc - 64))
-      p++;
-    next_fault[key] = p;
-
-    // the first fault of the record
-    for (int q = p; q < by_key[key].size(); q++) begin
-      mhn_fault_rec f = env.faults[by_key[key][q]];
-      if (spec_cycle(f.port_cycle) > r.cyc + 1) break;
-      if (taken.exists(by_key[key][q])) continue;
+    foreach (by_key[key][q]) begin
+      int id = by_key[key][q];
+      mhn_fault_rec f = env.faults[id];
+      int port = spec_cycle(f.port_cycle);
+      if (port > r.cyc + 1) break;
+      if (taken.exists(id) || port < r.cyc - 64) continue;
       if (!f.timer && shows_flit_txn(r.cls) && r.txn != f.txn) continue;
-      first = q;
+      taken[id] = 1;
+      lat_of[id] = r.cyc - port;
+      first_of[j] = id;
       break;
     end
-    if (first < 0) begin
-      if (overflow_ok) begin
-        short_records++;
-        if (short_records <= 10)
-          mhn_log::error($sformatf("%s: record %s from %03h txn %03h at cycle %0d has no fault within 64 cycles before it",
-                                   what, fault_name(r.cls), r.src, r.txn, r.cyc));
-      end
-      continue;
+    if (!first_of.exists(j) && overflow_ok) begin
+      short_records++;
+      if (short_records <= 10)
+        mhn_log::error($sformatf("%s: record %s from %03h txn %03h at cycle %0d has no fault within 64 cycles before it",
+                                 what, fault_name(r.cls), r.src, r.txn, r.cyc));
     end
+  end
 
-    for (int q = first; q < by_key[key].size() && got < want; q++) begin
+  // merged faults: the oldest left within 64 cycles before the record
+  foreach (log_recs[j]) begin
+    log_rec_t r = log_recs[j];
+    string key = log_key(r.cls, r.src_valid, r.src);
+    int want = (r.repeats >= 255) ? (1 << 30) : r.repeats;
+    int got = 0;
+    if (!first_of.exists(j) || want == 0) continue;
+    foreach (by_key[key][q]) begin
       int id = by_key[key][q];
-      if (q != first && (taken.exists(id) || spec_cycle(env.faults[id].port_cycle) > r.cyc + 1)) begin
-        if (spec_cycle(env.faults[id].port_cycle) > r.cyc + 1) break;
-        continue;
-      end
+      int port = spec_cycle(env.faults[id].port_cycle);
+      if (got >= want || port > r.cyc + 1) break;
+      if (taken.exists(id) || port < r.cyc - 64) continue;
       taken[id] = 1;
-      lat_of[id] = r.cyc - spec_cycle(env.faults[id].port_cycle);
-      got++;
-    end
-    // faults of the same cycle as its first one may be merged into it
-    for (int q = p; q < first && got < want; q++) begin
-      int id = by_key[key][q];
-      if (taken.exists(id) || env.faults[id].port_cycle != env.faults[by_key[key][first]].port_cycle)
-        continue;
-      taken[id] = 1;
-      lat_of[id] = r.cyc - spec_cycle(env.faults[id].port_cycle);
+      lat_of[id] = r.cyc - port;
       got++;
     end
     if (got < want && r.repeats < 255 && overflow_ok) begin
       short_records++;
       if (short_records <= 10)
-        mhn_log::error($sformatf("%s: record %s from %03h at cycle %0d counts %0d faults, %0d arrived within 64 cycles before it",
+        mhn_log::error($sformatf("%s: record %s from %03h at cycle %0d merges %0d faults, %0d more arrived within 64 cycles before it",
                                  what, fault_name(r.cls), r.src, r.cyc, want, got));
     end
   end
@@ -1930,11 +1918,15 @@ task test_flt_mixed_1pct();
   // WINDOW
   good0 = env.dat_out_good;
   w0 = mhn_log::cycle;
-  for (int s = 12; s < 16 && forced < 0; s++)
-    if (!env.agents[s].awaiting_release && !env.agents[s].release_asked && !env.agents[s].silent) forced = s;
-  check(forced >= 0, "a faulty model free to go silent at the start of the window");
+  // a model that is not waiting for its release goes silent early in the window
+  while (forced < 0 && mhn_log::cycle - w0 < window / 4) begin
+    for (int s = 12; s < 16 && forced < 0; s++)
+      if (!env.agents[s].awaiting_release && !env.agents[s].release_asked && !env.agents[s].silent) forced = s;
+    if (forced < 0) step(100);
+  end
+  check(forced >= 0, "a faulty model free to go silent in the first quarter of the window");
   if (forced >= 0) env.agents[forced].silent_next_snoop = 1;
-  step(window);
+  step(window - (mhn_log::cycle - w0));
   good = env.dat_out_good - good0;
   $display("flt_mixed_1pct good_models_dat_out_beats=%0d", good);
   begin
