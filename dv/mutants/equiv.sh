@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
 # Prove a mutant copy's module equivalent to the product's with eqy.
 # Usage: equiv.sh <mutant copy> <file of the mutated module> [files it instantiates ...]
+# The copy holds the mutated rtl/ and the unmutated gold/rtl/.
 set -euo pipefail
 copy="$1"
 shift
@@ -18,7 +19,7 @@ design() {
 mkdir -p "$copy/eqy"
 {
   echo '[gold]'
-  design "$PWD" "${@/#/$PWD/}"
+  design "$PWD/$copy/gold" "${@/#/$PWD/$copy/gold/}"
   echo
   echo '[gate]'
   design "$PWD/$copy" "${@/#/$PWD/$copy/}"

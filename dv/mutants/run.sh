@@ -32,6 +32,8 @@ run_one() {
   rm -rf "$dir"
   mkdir -p "$dir"
   cp -r rtl dv Makefile "$dir/"
+  mkdir "$dir/gold"
+  cp -r rtl "$dir/gold/"
 
   # the drawn statement, found by its text nearest its recorded line
   n=$(grep -nF -- "$old" "$dir/$file" 2>/dev/null | cut -d: -f1 | \
@@ -101,7 +103,7 @@ run_one() {
   printf '%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$res" "$by" $(( $(date +%s) - start )) > "$dir/result"
   # keep the copy only where it explains a result other than a kill
   if [ "$res" = killed ] || [ "$res" = equivalent ]; then
-    rm -rf "$dir/rtl" "$dir/dv" "$dir/build"
+    rm -rf "$dir/rtl" "$dir/dv" "$dir/build" "$dir/gold"
   fi
 }
 export -f run_one
