@@ -2981,6 +2981,7 @@ task run_test(string name);
     "silent_chain": test_silent_chain();
     "stride_4k": test_stride_4k();
     "case": test_case_file();
+    "atomic_poison": test_atomic_poison();
     default: mhn_log::error({"unknown test ", name});
   endcase
 endtask
@@ -3177,5 +3178,32 @@ task test_case_file();
   wait_quiet();
   drain();
   check_memory();
+endtask
+// ATOMICS ON POISONED DATA
+// Chunk 1 of the line is poisoned in memory. An atomic whose target lies in
+// chunk 1 is not performed and answers DERR with the old line.
+task test_atomic_poison();
+  mhn_txn t;
+  mhn_req_opts o;
+  laddr_t l;
+  line_t old;
+  bring_up();
+  l = fresh_line();
+  old = env.mem.read_line(l);
+  env.mem.write_line(l, old, '1, 8'b0000_0010);
+  env.golden.h.delete(l);
+  o = opts();
+  o.atomic_bytes = 8;
+  o.operand = 128'h1;
+  t = env.agents[16].issue(`MHN_OP_ATOMIC_LOAD + `MHN_AOP_ADD, pa_of(l) + 48'd8, o);
+  wait_done(t);
+  check(t.done && !t.rejected && t.got_dbid, "AtomicLoad on a poisoned chunk completes");
+  check(t.rresperr == `MHN_ERR_DERR,
+        $sformatf("AtomicLoad on a poisoned chunk answers DERR (RespErr %0d)", t.rresperr));
+  expect_data(t, old, "AtomicLoad on a poisoned chunk returns the old line");
+  mem_settle();
+  check(env.mem.read_line(l) == old, "memory line unchanged after the refused atomic");
+  check(env.mem.read_poison(l) == 8'b0000_0010, "memory keeps the poison of chunk 1");
+  drain();
 endtask
 endclass
