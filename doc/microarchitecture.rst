@@ -48,8 +48,48 @@ mhn_mem_if              AXI4 master, ID pools, cut-through, posted writes,
                         collapse, write error rewrite
 mhn_atomic_alu          operand slots and the atomic datapath
 mhn_err_regs            APB4 registers, node table, log, counters, quarantine
-mhn_ram_sp              single-port RAM wrapper
+mhn_ram_<shape>         single-port RAM wrappers on the platform macros
+mhn_sf_bank_ram         one filter bank on six 256x256 macros
 ======================  =====================================================
+
+Tracker modules
+---------------
+
+``mhn_tracker`` wires the tracker's modules by name and holds the release
+condition and the data target of each entry. Every round-robin pick in them
+is an ``mhn_rr_arbiter``.
+
+======================  =====================================================
+module                  job
+======================  =====================================================
+mhn_tracker_front       free entry and chain check in L1, lookup launch and
+                        replays, L2 to L4, hand-off to the protocol engine
+                        and the stash unit, pinned ways, buffer line clears
+mhn_tracker_cam         line address compares across the entries
+mhn_tracker_chain       entry record, hazard chain and lookup state
+mhn_tracker_wait        waits on other nodes (snoop jobs, CompAck, write
+                        data, stash offers), timers and pending faults
+mhn_tracker_action      memory reads and writes, data sends, responses,
+                        follow-ups, atomics and forwarding from posted lines
+mhn_tracker_in          CompAck and write data inputs, quarantined waits,
+                        timer kinds, the fault port and follow-up conditions
+mhn_tracker_out         snoop jobs, posted-write check, memory reads and
+                        writes, data sends, RSP flits and atomics requests
+mhn_tracker_rsp_arb     RSP output arbiter and its link credits
+======================  =====================================================
+
+Each entry keeps one pending bit per fault class it can raise
+(DIRTY_CLAIM, WDATA_TIMEOUT, COMPACK_TIMEOUT, PULL_TIMEOUT and OWNER_LOST),
+so a second fault of an entry never replaces the first. The tracker's fault
+port carries one record a cycle. A refused CompAck has the cycle first,
+because the lane shows it only once, and an entry's pending faults go out
+one class a cycle after it.
+
+The CompAck wait of an entry starts when the last beat of its CompData has
+left (a buffered send done, or a memory read whose beats all went out as
+cut-through), when its dataless grant is taken by the RSP output arbiter, or
+when the owner's forwarded answer completes the snoop job. It then runs until
+the CompAck is in, whatever else the entry still waits for.
 
 Lookup pipeline
 ---------------
@@ -237,7 +277,9 @@ RSP input has two lanes. The acknowledgement lane is owned by
 ``mhn_ack_lane``, which keeps its input queue and credits and shows each
 CompAck once on ``ack_rin_valid`` / ``ack_rin_flit``. The tracker raises
 ``trk_rin_take`` in the same cycle for a CompAck it accepts and logs every
-CompAck it refuses. The lane logs any other opcode as WRONG_LANE on its own
+CompAck it refuses: UNKNOWN_SRC when the SrcID matches no valid slot of the
+node table, QUARANTINED when it matches a quarantined slot, DUP_COMPACK when
+the entry already has its CompAck, and UNEXP_RSP otherwise. The lane logs any other opcode as WRONG_LANE on its own
 fault port. The snoop engine owns the snoop-response lane, its queue and
 its credits, takes one answer a cycle, and logs a CompAck or an unknown
 opcode on that lane as WRONG_LANE. Neither lane grants a credit before
@@ -259,16 +301,17 @@ The engine keeps one timer entry per sent snoop in send order, and every
 snoop has the same timeout, so only the oldest entry is compared. Answers
 are judged by their port cycle. Each flit in the snoop-response queue
 carries the cycle it arrived in, and the queue head waits while the oldest
-snoop has expired but is not yet settled, so a late answer is never taken
-ahead of its timeout. Snoop data reaches the engine from the DAT input
-queue, and ``db_din_wait`` gives back its port cycle. An expired snoop is
-settled once a DAT beat from after its deadline is shown, since the queue
-keeps arrival order, or once the longest wait ``db_din_wait`` can show has
-passed. Until then a beat that met the deadline still completes the answer.
-A timeout is therefore settled up to the longest DAT queue wait plus one
-cycle after it expires (16 cycles with the 4-bit ``db_din_wait``). A beat
-that waited longer than ``db_din_wait`` can show is taken to have arrived
-as late as that value allows.
+snoop has expired but is not yet settled, so a late answer to that snoop is
+never taken ahead of its timeout.
+
+Snoop data reaches the engine from the DAT input queue, and
+``db_din_wait`` (the cycles it waited there) gives back its port cycle. An
+expired snoop is settled once a DAT beat from after its deadline is shown,
+since the queue keeps arrival order, or once the longest DAT queue wait we
+allow has passed. Until then a beat that met the deadline still completes
+the answer. We allow 15 cycles of DAT queue wait, so a timeout is settled
+at most 16 cycles after it expires, and a beat that met its deadline but
+waited longer than that in the queue is taken as late.
 
 A quarantined target counts as answered I at once, except the target of a
 forwarding snoop that was already sent. That snoop stays open until its
@@ -286,7 +329,9 @@ not enter the line) or the snoop engine may take it as snoop data
 A flit nobody takes is logged by the data buffer as unexpected.
 ``db_din_wait`` gives the number of cycles the flit waited in the DAT input
 queue (saturating at all ones), so the snoop engine judges a snoop deadline
-by the cycle the beat was valid at the port.
+by the cycle the beat was valid at the port. It is zero for a flit shown in
+the cycle after it was valid at the port, so that cycle is the show cycle
+minus ``db_din_wait`` minus one.
 
 Requester write data overwrites the bytes it enables. Snoop data and memory
 data fill only bytes that are still invalid. A 64-bit chunk's poison bit is
@@ -302,6 +347,27 @@ valid and poison bits of its line. ``trk_ds_valid`` pulses to send beats
 (HomeNID is ``home_nid``, DBID is ``trk_ds_trk``, DataID is the beat, every
 byte enable set). At most one send per tracker index is outstanding, and
 ``db_ds_done_valid`` pulses when its last beat has left.
+
+Buffer banks
+~~~~~~~~~~~~
+
+The 256 beat rows sit in four single-port 64x256 macros, bank
+``{line[0], beat}``. The byte valid and chunk poison bits stay in flops. The
+macros have no write mask, so a write that must keep valid bytes it does
+not enable reads its row and writes the merged row in the next cycle. That
+merge write takes the bank before anything else. A write whose other bytes
+are all invalid goes straight in, so a whole beat, a fill of an empty row
+and the first write to a fresh line never read.
+
+R beats cannot be held back, and a stream of them into partly written rows
+of one bank would need two bank cycles per beat. So every R beat is written
+in the cycle after it arrives. A beat for an empty row goes straight into its
+bank. Any other beat, or one whose bank is taken by a merge write, is parked
+in a fill store, one 256x256 macro with a row for every buffer row. Parked
+rows are merged into their banks later, one a cycle, picked round-robin
+whenever the store and the bank are free. A parked row is not read or
+written by anything else until its merge, and a new allocation of the line
+drops it. Reads of a row also wait while a fill for it is in flight.
 
 The DAT output arbiter prefers cut-through beats from the memory interface
 (``mi_ct_valid`` / ``db_ct_ready``) and serves buffered sends otherwise. A
@@ -421,28 +487,89 @@ thousands of cycles. A node in the node table can show 21 classes (1 to 3,
 5 to 18 and 22 to 25, since UNKNOWN_SRC never names a slot), and the three
 AXI classes merge by class alone.
 
-=============================================  ========
-step of the flood bound                        value
-=============================================  ========
-keys of two nodes, 2 x 21                      42
-keys of the AXI faults                         3
-waiting records needed                         45
-fault port to the merge (input register)       1 cycle
-older records ahead of a new one, at most      44 cycles
-the record's own write                         1 cycle
-fault port to record written or counted        46 cycles
-left to the units within the 64-cycle bound    18 cycles
-=============================================  ========
+=============================================  =
+Storage
+-------
 
-So under the flood no fault finds the records full, and every fault is in a
-record that is written (or refused by a full log and counted) at most 46
-cycles after its fault port. The same 46 cycles bound any traffic, because a
-fault that finds no free record is counted in the cycle after its port. A
-unit must therefore show a fault at its port within 18 cycles of the flit or
-timer that causes it. The merged count is kept in 9 bits, because a record
-waits at most 44 cycles with nine sources (at most 44 x 9 + 8 = 404 merged
-faults), so OVERFLOW_COUNT stays exact. REPEAT is that count saturated at
-255.
+Every array over 4,096 bits either sits on a platform macro behind a
+wrapper or stays in flops because it needs more ports a cycle than a
+single-port macro gives. The flow refuses an inferred memory over 4,096
+bits, so an array kept in flops must be written so that synthesis does not
+infer a memory from it (a packed vector, or a reset of every element).
+Simulation and lint read the behavioural models of the macros from
+``dv/ram/``, listed in ``dv/ram/ram_models.f``. Synthesis reads only
+``rtl/mhn_slice.f`` and takes the macros from their library files.
 
-``make unit-err_regs`` runs the flood on all eight ports for 4,000 cycles
-and checks every fault against the record that holds it.
+The wrappers give read data only in the cycle after a read. The models make
+``rd_out`` unknown after a write or an idle cycle, so a user that relies on
+held read data fails in simulation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 10 22 24 30
+
+   * - array
+     - bits
+     - ports a cycle
+     - decision
+     - reason
+   * - filter bank, one of eight
+     - 307,200
+     - one read or one write
+     - ``mhn_sf_bank_ram``, six ``fakeram7_256x256``
+     - the L1 read and the queue drain use different banks, and the one-cycle read keeps L2 timing
+   * - data buffer rows
+     - 65,536
+     - one operation per bank
+     - four ``fakeram7_64x256``
+     - partial writes merge by read-modify-write
+   * - fill store
+     - 65,536
+     - one write or one read
+     - one ``fakeram7_256x256``
+     - one row per buffer row, so it never overflows
+   * - data send table
+     - 5,248
+     - one write or one read
+     - one ``fakeram7_128x64``
+     - a push and a fetch never share a cycle
+   * - byte valid and poison bits
+     - 9,216
+     - up to six reads, writes and a line clear
+     - flops
+     - read at several rows every cycle
+   * - memory read table (``mhn_mi_read``)
+     - 8,832
+     - one write or one read
+     - two ``fakeram7_128x64`` side by side, proposed
+     - it sits on the behavioural ``mhn_ram_sp`` today, which the flow refuses
+   * - snoop timeout queue (``mhn_se_timer``)
+     - 5,888
+     - one push and one head read
+     - two ``fakeram7_128x64`` by entry parity with a one-entry write skid, proposed
+     - one single-port macro cannot take a push and a head read in one cycle
+   * - snoop job table (``mhn_se_jobs``)
+     - about 29,000
+     - four reads of different entries and a write
+     - flops
+     - the answer, data, timer and send stages read different entries in one cycle
+   * - tracker entry records (``mhn_tracker_chain``)
+     - about 20,000
+     - every entry at once
+     - flops
+     - the address compare and the per-entry schedulers look at all entries
+   * - memory write table (``mhn_mi_write``)
+     - about 7,000
+     - every entry at once
+     - flops
+     - every entry compares its line address to chain posted writes
+   * - memory read ID table (``mhn_mi_read``)
+     - 4,928
+     - a write at AR, a read at R, a fault read
+     - flops
+     - AR and R use different IDs in one cycle
+   * - filter write queue (``mhn_sf_wq``)
+     - 4,800
+     - two reads and a write, every entry compared
+     - flops
+     - every entry is compared with the L1 set

@@ -230,6 +230,7 @@ module mhn_slice (
   // DATA BUFFER
   wire                              db_din_valid;
   wire [`MHN_DAT_W-1:0]             db_din_flit;
+  wire [`MHN_TO_W-1:0]              db_din_wait;
   wire                              trk_din_take;
   wire                              trk_din_to_alu;
   wire                              se_din_take;
@@ -500,8 +501,8 @@ module mhn_slice (
       .se_done_pull_txn         (se_done_pull_txn),
       .se_done_timeout          (se_done_timeout),
       .se_done_owner_lost       (se_done_owner_lost),
-      .se_rin_valid             (ack_rin_valid),
-      .se_rin_flit              (ack_rin_flit),
+      .ack_rin_valid            (ack_rin_valid),
+      .ack_rin_flit             (ack_rin_flit),
       .trk_rin_take             (trk_rin_take),
       .db_din_valid             (db_din_valid),
       .db_din_flit              (db_din_flit),
@@ -838,7 +839,7 @@ module mhn_slice (
       .se_done_owner_lost (se_done_owner_lost),
       .db_din_valid       (db_din_valid),
       .db_din_flit        (db_din_flit),
-      .db_din_wait        (),
+      .db_din_wait        (db_din_wait),
       .se_din_take        (se_din_take),
       .se_din_write       (se_din_write),
       .se_flt_valid       (se_flt_valid),
@@ -861,6 +862,7 @@ module mhn_slice (
       .m_dat_lcrdv      (m_dat_lcrdv),
       .db_din_valid     (db_din_valid),
       .db_din_flit      (db_din_flit),
+      .db_din_wait      (db_din_wait),
       .trk_din_take     (trk_din_take),
       .trk_din_to_alu   (trk_din_to_alu),
       .se_din_take      (se_din_take),

@@ -6,14 +6,15 @@ module mhn_tracker_in (
     input  wire                                clk,
     input  wire                                rst_n,
     input  wire [  `MHN_SLOT_N*`MHN_NID_W-1:0] er_node_nid,
+    input  wire [             `MHN_SLOT_N-1:0] er_node_valid,
     input  wire [             `MHN_SLOT_N-1:0] er_quarantined,
     input  wire [               `MHN_TO_W-1:0] er_to_wdata,
     input  wire [               `MHN_TO_W-1:0] er_to_compack,
     input  wire [               `MHN_TO_W-1:0] er_to_pull,
     // RSP input
-    input  wire                                se_rin_valid,
+    input  wire                                ack_rin_valid,
     /* verilator lint_off UNUSEDSIGNAL */  // only opcode, source and TxnID of a CompAck are used
-    input  wire [              `MHN_RSP_W-1:0] se_rin_flit,
+    input  wire [              `MHN_RSP_W-1:0] ack_rin_flit,
     /* verilator lint_on UNUSEDSIGNAL */
     output wire                                trk_rin_take,
     // DAT input
@@ -152,12 +153,25 @@ module mhn_tracker_in (
   endgenerate
 
   // COMPACK INPUT
-  wire [`MHN_TXN_W-1:0] compack_txn = se_rin_flit[`MHN_RSP_TXN];
+  wire [`MHN_TXN_W-1:0] compack_txn = ack_rin_flit[`MHN_RSP_TXN];
   assign compack_index = compack_txn[TW-1:0];
   wire compack_in_range = (compack_txn[`MHN_TXN_W-1:TW] == {(`MHN_TXN_W - TW) {1'b0}});
-  wire compack_valid = se_rin_valid & (se_rin_flit[`MHN_RSP_OPCODE] == `MHN_RSP_COMP_ACK);
-  wire compack_source_ok = valid_reg[compack_index] & (se_rin_flit[`MHN_RSP_SRC] == data_target_nid_of[compack_index]);
-  assign compack_take = compack_valid & compack_in_range & compack_source_ok & compack_expected_reg[compack_index];
+  wire compack_valid = ack_rin_valid & (ack_rin_flit[`MHN_RSP_OPCODE] == `MHN_RSP_COMP_ACK);
+  wire compack_source_ok = valid_reg[compack_index] & (ack_rin_flit[`MHN_RSP_SRC] == data_target_nid_of[compack_index]);
+  // A CompAck from a node of no valid slot, or of a quarantined slot, is
+  // dropped and logged as such.
+  reg [`MHN_SLOT_N-1:0] compack_source_slot;
+  always @(*) begin : comb_source
+    integer s;
+    for (s = 0; s < `MHN_SLOT_N; s = s + 1) begin
+      compack_source_slot[s] = er_node_valid[s] &
+          (er_node_nid[s*`MHN_NID_W+:`MHN_NID_W] == ack_rin_flit[`MHN_RSP_SRC]);
+    end
+  end
+  wire compack_source_known = |compack_source_slot;
+  wire compack_source_quarantined = |(compack_source_slot & er_quarantined);
+  assign compack_take = compack_valid & compack_in_range & compack_source_ok &
+      compack_expected_reg[compack_index] & compack_source_known & ~compack_source_quarantined;
   wire compack_duplicate = compack_in_range & compack_source_ok & compack_received_reg[compack_index];
   wire compack_refused = compack_valid & ~compack_take;
   assign trk_rin_take = compack_take;
@@ -193,6 +207,8 @@ module mhn_tracker_in (
   assign write_data_operand_poison = |(write_data_poison & write_data_chunk);
   assign write_data_full = &write_data_byte_enable;
   wire write_data_pass_dirty = write_data_resp[2];
+  wire write_data_evict_owner = (write_data_resp == `MHN_ST_UC) & ~write_data_cancel &
+      requester_owner_reg[write_data_index];
   always @(*) begin : comb_2
     write_data_claim = 1'b0;
     case (write_mode_of[write_data_index])
@@ -200,7 +216,13 @@ module mhn_tracker_in (
         write_data_write = write_data_pass_dirty & ~write_data_cancel & requester_owner_reg[write_data_index];
         write_data_claim = write_data_pass_dirty & ~write_data_cancel & ~requester_owner_reg[write_data_index];
       end
-      WD_EVICT:  write_data_write = (write_data_resp != `MHN_ST_I) & ~write_data_cancel;
+      // UC data is written only from the owner at L4; any other data that
+      // is not Resp I is a contradicted claim and is dropped.
+      WD_EVICT: begin
+        write_data_write = write_data_evict_owner;
+        write_data_claim = (write_data_resp != `MHN_ST_I) & ~write_data_cancel &
+            ~write_data_evict_owner;
+      end
       WD_ALWAYS: write_data_write = ~write_data_cancel;
       default:   write_data_write = 1'b0;
     endcase
@@ -304,8 +326,16 @@ module mhn_tracker_in (
   always @(*) begin : comb_5
     fault_record = {`MHN_FLT_W{1'b0}};
     if (compack_refused) begin
-      fault_record[`MHN_FLT_CLASS] = compack_duplicate ? `MHN_FC_DUP_COMPACK : `MHN_FC_UNEXP_RSP;
-      fault_record[`MHN_FLT_NID] = se_rin_flit[`MHN_RSP_SRC];
+      if (!compack_source_known) begin
+        fault_record[`MHN_FLT_CLASS] = `MHN_FC_UNKNOWN_SRC;
+      end else if (compack_source_quarantined) begin
+        fault_record[`MHN_FLT_CLASS] = `MHN_FC_QUARANTINED;
+      end else if (compack_duplicate) begin
+        fault_record[`MHN_FLT_CLASS] = `MHN_FC_DUP_COMPACK;
+      end else begin
+        fault_record[`MHN_FLT_CLASS] = `MHN_FC_UNEXP_RSP;
+      end
+      fault_record[`MHN_FLT_NID] = ack_rin_flit[`MHN_RSP_SRC];
       fault_record[`MHN_FLT_TXN] = compack_txn;
       fault_record[`MHN_FLT_OPCODE] = {2'b00, `MHN_RSP_COMP_ACK};
       fault_record[`MHN_FLT_ADDR]   = (compack_in_range & valid_reg[compack_index]) ? {addr_of[compack_index], 6'd0} :
