@@ -6,7 +6,8 @@ operations meeting on the same state, full queues, errors and resets in mid
 operation, and recomputed budgets. Each row is a fault that such a case
 showed, with its severity, the fix now in the specification, and the test or
 run that covers it. Rows R16 to R21 came from a second pass over the fixed
-plan. The last column names the test or run that covers the row; a row
+plan. Rows R22 to R25 came from a review of the split RSP input after the
+first build missed the throughput target. The last column names the test or run that covers the row; a row
 marked "not yet" has no test, and is listed in the known issues.
 
 .. list-table::
@@ -65,7 +66,7 @@ marked "not yet" has no test, and is listed in the known issues.
      - high
      - Forwarding snoops go only to trusted owners. Untrusted owners get
        non-forwarding snoops and the slice sends the data.
-     - read_owned_untrusted checks the non-forwarding snoop; not yet: a late answer from a slow untrusted owner
+     - read_owned_untrusted checks the non-forwarding snoop; late_owner (the late answer is dropped and logged, and the requester's next transaction with the same TxnID is checked by the reference model)
    * - R7
      - A reset in mid-traffic clears the slice's credit counters while the
        interconnect still counts its credits as held. Grants after the init
@@ -83,7 +84,7 @@ marked "not yet" has no test, and is listed in the known issues.
      - Chain cap of four for new requests, at most two credit grants
        counting, clamped per-wait timeouts, and a derivation giving at most
        3,712 cycles.
-     - not yet: no test builds the worst chain; the reference model checks every transaction retires within 4,096 cycles in every test
+     - silent_chain (silent requesters at the longest timeouts the registers allow; the last retirement is measured against 4,096 cycles)
    * - R9
      - Quarantined Q owned X dirty. After Q's release, H reads the old memory
        value as good data.
@@ -111,7 +112,7 @@ marked "not yet" has no test, and is listed in the known issues.
      - The case of R8, computed at 560 cycles for each chain member.
      - high
      - As R8.
-     - not yet: no test builds the worst chain; the reference model checks every transaction retires within 4,096 cycles in every test
+     - silent_chain
    * - R13
      - With every CMO finding holders and every read sending CompAck, RSP in
        needed 1.0 to 1.55 flits a cycle.
@@ -125,7 +126,7 @@ marked "not yet" has no test, and is listed in the known issues.
        halved the lookup rate.
      - medium
      - Eight banks, selected by an XOR fold of the set index.
-     - not yet
+     - stride_4k reports lookups a cycle across the banks
    * - R15
      - A's contradicted dirty claim at cycle 15 was logged only after B's
        snoop timeout at cycle 512.
@@ -179,7 +180,7 @@ marked "not yet" has no test, and is listed in the known issues.
      - A grant counts against the limit of two until its credited request
        becomes the head of its chain, so at most five entries are ahead of
        any entry that joins a chain.
-     - retry_credit checks the grant limit; not yet: a chain grown by credited requests
+     - retry_credit checks the grant limit; chain_credit grows a chain with credited requests while the head waits
    * - R21
      - DAT-out credits stop for eight cycles and eight R beats go to buffer
        lines. R then delivers a beat every cycle, cut-through always wins,
@@ -189,3 +190,48 @@ marked "not yet" has no test, and is listed in the known issues.
        takes DAT out, and the R beat of that cycle goes to its own buffer
        line.
      - unit-mem_if, assertion a_buffered_progress under mixed streams
+   * - R22
+     - The first build carried CompAcks and snoop answers on one RSP input
+       link. It measured 0.939 flits a cycle there, with DAT out held to
+       0.760 beats a cycle. At the target the two classes need about 0.41
+       and 0.70 flits a cycle.
+     - high
+     - RSP input has an acknowledgement lane and a snoop-response lane, each
+       credit-flowed with its own queue, steered by opcode. A flit on the
+       wrong lane is WRONG_LANE and dropped.
+     - wrong_lane; unit-snoop_engine lane checks; tput_mixed reports the
+       load of each lane
+   * - R23
+     - Trusted O owns X with one fault to go. R's ReadShared sends
+       SnpSharedFwd to O, which forwards to R and then sends a duplicate
+       CompAck on the light acknowledgement lane ahead of its SnpRespFwded.
+       The quarantine closed the snoop as "I, no data", and the slice sent R
+       CompData for a TxnID R had already reused.
+     - high
+     - A forwarding snoop to a node that becomes quarantined stays open
+       until its answer or its timeout. On a timeout after R's CompAck the
+       slice sends R nothing and only poisons the line.
+     - quar_fwd_race; quar_fwd_timeout; unit-snoop_engine quarantine cases
+   * - R24
+     - With 128 requests kept outstanding against 124 request entries,
+       about every new request was retried, and a release sweep that took
+       one lookup slot in four added more. The lookup slot and retries,
+       not the links, limited the rate.
+     - high
+     - The throughput workload keeps at most 96 requests outstanding. An
+       overload run is reported on its own. The release sweep uses free
+       filter-bank cycles and takes no lookup slot.
+     - tput_mixed (prints requests, retries, lookups, replays, redone
+       lookups, back-invalidations and every link); tput_overload;
+       flt_mixed_1pct runs a release sweep in its window; unit-snoop_filter
+       sweep under a lookup every cycle
+   * - R25
+     - Two faulty nodes flood both RSP lanes with answers to no
+       transaction. Each unit's fault queue filled in about eight cycles,
+       and a record was then late, dropped, or stalled its input.
+     - medium
+     - A fault of the same class and node as a waiting record merges into
+       it with a repeat count. Counters count every fault, and logging never
+       stalls an input.
+     - flt_flood; flt_axi_flood; unit-err_regs flood of all eight fault
+       ports

@@ -10,22 +10,22 @@ name in ``mhn_slice``.
 
 .. code-block:: text
 
-            REQ in                 RSP in         DAT in
-              |                      |              |
-      +---------------+      +---------------+  +-----------------+
-      | mhn_req_      |      | mhn_snoop_    |  | mhn_data_buffer |--> DAT out
-      | ingress       |      | engine        |  | 128 lines       |
-      +-------+-------+      +---+-------+---+  +---+-------+-----+
-              | L1               |  SNP out         |       |
-      +-------v-------------------v------------------v--+    |
-      | mhn_tracker  (+ mhn_proto_engine, mhn_stash_unit)|--> RSP out
-      +---+----------------+-------------------+---------+    |
-          | L1..L4         |                   |              |
-      +---v-----------+ +--v-------------+ +---v--------------v--+
-      | mhn_snoop_    | | mhn_atomic_alu | | mhn_mem_if           |--> AXI4
-      | filter        | +----------------+ +----------------------+
-      +---------------+
-      mhn_err_regs: APB4, node table, log, counters, quarantine, irq
+        REQ in         RSP in, ack lane   RSP in, snoop lane      DAT in
+          |                   |                  |                   |
+  +---------------+   +--------------+   +---------------+   +-----------------+
+  | mhn_req_      |   | mhn_ack_lane |   | mhn_snoop_    |   | mhn_data_buffer |--> DAT out
+  | ingress       |   +------+-------+   | engine        |   | 128 lines       |
+  +-------+-------+          |           +---+-------+---+   +---+-------+-----+
+          | L1               |               |  SNP out          |       |
+  +-------v------------------v---------------v-------------------v--+    |
+  | mhn_tracker  (+ mhn_proto_engine, mhn_stash_unit)               |--> RSP out
+  +---+----------------+-------------------+------------------------+    |
+      | L1..L4         |                   |                             |
+  +---v-----------+ +--v-------------+ +---v-----------------------------v--+
+  | mhn_snoop_    | | mhn_atomic_alu | | mhn_mem_if                         |--> AXI4
+  | filter        | +----------------+ +------------------------------------+
+  +---------------+
+  mhn_err_regs: APB4, node table, log with merging, counters, quarantine, irq
 
 Units
 -----
@@ -41,7 +41,9 @@ mhn_proto_engine        request table at L4, completion table after snoops
 mhn_stash_unit          stash targets, stash snoops, DataPull, StashDone
 mhn_snoop_filter        L1 to L4 lookup pipeline, eight banks, write queue,
                         replacement, init and release sweeps
-mhn_snoop_engine        SNP output, RSP input, answer checks, merge, timeouts
+mhn_ack_lane            RSP acknowledgement lane: queue, credits, lane check
+mhn_snoop_engine        SNP output, RSP snoop-response lane, answer checks,
+                        merge, timeouts
 mhn_data_buffer         128 lines in four banks, byte merge, poison, DAT in,
                         DAT output arbiter
 mhn_mem_if              AXI4 master, ID pools, cut-through, posted writes,
@@ -50,6 +52,8 @@ mhn_atomic_alu          operand slots and the atomic datapath
 mhn_err_regs            APB4 registers, node table, log, counters, quarantine
 mhn_ram_<shape>         single-port RAM wrappers on the platform macros
 mhn_sf_bank_ram         one filter bank on six 256x256 macros
+mhn_rr_arbiter          the round-robin arbiter (masked priority pick) used
+                        by every unit
 ======================  =====================================================
 
 Tracker modules

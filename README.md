@@ -9,20 +9,20 @@ credit-flowed message set (REQ, RSP, SNP, DAT), to memory over AXI4 and to
 software over APB4. The RTL is Verilog-2005; the testbench is SystemVerilog.
 
 ```
-          REQ in                 RSP in         DAT in
-            |                      |              |
-    +---------------+      +---------------+  +-----------------+
-    | req_ingress   |      | snoop_engine  |  | data_buffer     |--> DAT out
-    +-------+-------+      +---+-------+---+  +---+-------+-----+
-            | L1               |  SNP out         |       |
-    +-------v-------------------v------------------v--+    |
-    | tracker  (+ proto_engine, stash_unit)           |--> RSP out
-    +---+----------------+-------------------+--------+    |
-        | L1..L4         |                   |             |
-    +---v-----------+ +--v-------------+ +---v-------------v--+
-    | snoop_filter  | | atomic_alu     | | mem_if             |--> AXI4
-    +---------------+ +----------------+ +--------------------+
-    err_regs: APB4, node table, syndrome log, counters, quarantine, irq
+        REQ in          RSP in, ack lane   RSP in, snoop lane      DAT in
+          |                    |                   |                  |
+  +---------------+    +--------------+   +---------------+  +-----------------+
+  | req_ingress   |    | ack_lane     |   | snoop_engine  |  | data_buffer     |--> DAT out
+  +-------+-------+    +------+-------+   +---+-------+---+  +---+-------+-----+
+          | L1                |               |  SNP out         |       |
+  +-------v-------------------v---------------v------------------v--+    |
+  | tracker  (+ proto_engine, stash_unit)                          |--> RSP out
+  +---+----------------+-------------------+-----------------------+    |
+      | L1..L4         |                   |                            |
+  +---v-----------+ +--v-------------+ +---v----------------------------v--+
+  | snoop_filter  | | atomic_alu     | | mem_if                            |--> AXI4
+  +---------------+ +----------------+ +-----------------------------------+
+  err_regs: APB4, node table, syndrome log with merging, counters, quarantine, irq
 ```
 
 ## Documents
