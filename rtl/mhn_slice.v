@@ -184,7 +184,6 @@ module mhn_slice (
   wire [`MHN_CSLOT_W-1:0]           trk_upd_owner;
   wire                              sf_pz_valid;
   wire [`MHN_LINE_W-1:0]            sf_pz_addr;
-  wire [`MHN_CSLOT_W-1:0]           sf_pz_slot;
   wire                              trk_pz_ready;
   wire                              sf_rel_busy;
   wire                              sf_rel_done;
@@ -769,7 +768,6 @@ module mhn_slice (
       .sf_rel_done              (sf_rel_done),
       .sf_pz_valid              (sf_pz_valid),
       .sf_pz_addr               (sf_pz_addr),
-      .sf_pz_slot               (sf_pz_slot),
       .trk_pz_ready             (trk_pz_ready),
       .sf_flt_valid             (sf_flt_valid),
       .sf_flt                   (sf_flt)

@@ -47,7 +47,6 @@ module mhn_snoop_filter (
     output wire                              sf_rel_done,
     output wire                              sf_pz_valid,
     output wire [           `MHN_LINE_W-1:0] sf_pz_addr,
-    output wire [          `MHN_CSLOT_W-1:0] sf_pz_slot,
     input  wire                              trk_pz_ready,
     // fault port
     output wire                              sf_flt_valid,
@@ -389,6 +388,10 @@ module mhn_snoop_filter (
   );
 
   // POISON HAND-OFF
+  /* verilator lint_off UNUSEDSIGNAL */  // read only by the bound checker
+  wire [`MHN_CSLOT_W-1:0] sf_pz_slot;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   mhn_sf_handoff u_handoff (
       .clk         (clk),
       .rst_n       (rst_n),

@@ -53,7 +53,7 @@ module tb_snoop_filter;
   logic                              sf_rel_done;
   logic                              sf_pz_valid;
   logic [                 LineW-1:0] sf_pz_addr;
-  logic [          `MHN_CSLOT_W-1:0] sf_pz_slot;
+  wire  [          `MHN_CSLOT_W-1:0] sf_pz_slot = dut.sf_pz_slot;
   logic                              trk_pz_ready = 1'b0;
   logic                              sf_flt_valid;
   logic [            `MHN_FLT_W-1:0] sf_flt;
@@ -99,7 +99,6 @@ module tb_snoop_filter;
       .sf_rel_done              (sf_rel_done),
       .sf_pz_valid              (sf_pz_valid),
       .sf_pz_addr               (sf_pz_addr),
-      .sf_pz_slot               (sf_pz_slot),
       .trk_pz_ready             (trk_pz_ready),
       .sf_flt_valid             (sf_flt_valid),
       .sf_flt                   (sf_flt)
