@@ -2048,11 +2048,14 @@ of the fault that caused it. While a node is quarantined:
   every poison bit set and clears the owner (OWNER_LOST).
 
 Release. Software resets the node, then writes QUAR_RELEASE with the slot
-and GO set. The slice sweeps the whole filter through the lookup pipeline.
-For every line the node still owns it posts the line poisoned (OWNER_LOST)
-and clears the owner, and it clears the node's presence bit everywhere. The
-sweep takes at least one lookup slot in every four cycles, so it ends within
-20,480 cycles of the write under any traffic. At the end the slot leaves
+and GO set. The slice sweeps the whole filter, one set at a time, in filter
+bank cycles that lookups and queued updates leave free, so the sweep takes
+no lookup slot. A lookup to the set being swept, or of a line waiting to be
+written poisoned, waits for it. For every line the node still owns the
+sweep posts the line poisoned and logs OWNER_LOST against the node, and it
+clears the owner and the node's presence bit everywhere. A set that has
+waited 31 cycles for a free cycle of its bank holds lookups to that bank
+until it is written, so the sweep always progresses. At the end the slot leaves
 quarantine, its NODE_FAULTS count is cleared, QUAR_RELEASE.DONE sets and
 IRQ_STATUS.RELEASE_DONE sets. The node stays quarantined until then. One
 sweep runs at a time. A release write while a sweep runs, or for a slot that
