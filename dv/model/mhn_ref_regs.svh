@@ -55,7 +55,7 @@ function automatic bit [31:0] node_word(int s);
 endfunction
 
 // Release sweep of a quarantined caching slot: every line it owns is
-// posted poisoned, its presence goes everywhere
+// posted poisoned
 function automatic void release_slot(int s);
   releasing[s] = 1;
   if (s >= 16) begin
@@ -73,12 +73,14 @@ function automatic void release_slot(int s);
       lose_line(L, "release sweep");
       L.own_v = 0;
     end
-    L.pres[s] = 0;
-    L.cst[s]  = RM_I;
+    L.cst[s] = RM_I;
   end
 endfunction
 
+// The sweep has cleared the node's presence everywhere; until it ends
+// the node stays quarantined and masked out of every lookup.
 function automatic void release_done(int s);
+  if (s < 16) foreach (lines[l]) lines[l].pres[s] = 0;
   quar[s] = 0;
   releasing[s] = 0;
   node_fault_n[s] = 0;
