@@ -10,22 +10,22 @@ name in ``mhn_slice``.
 
 .. code-block:: text
 
-            REQ in                 RSP in         DAT in
-              |                      |              |
-      +---------------+      +---------------+  +-----------------+
-      | mhn_req_      |      | mhn_snoop_    |  | mhn_data_buffer |--> DAT out
-      | ingress       |      | engine        |  | 128 lines       |
-      +-------+-------+      +---+-------+---+  +---+-------+-----+
-              | L1               |  SNP out         |       |
-      +-------v-------------------v------------------v--+    |
-      | mhn_tracker  (+ mhn_proto_engine, mhn_stash_unit)|--> RSP out
-      +---+----------------+-------------------+---------+    |
-          | L1..L4         |                   |              |
-      +---v-----------+ +--v-------------+ +---v--------------v--+
-      | mhn_snoop_    | | mhn_atomic_alu | | mhn_mem_if           |--> AXI4
-      | filter        | +----------------+ +----------------------+
-      +---------------+
-      mhn_err_regs: APB4, node table, log, counters, quarantine, irq
+        REQ in         RSP in, ack lane   RSP in, snoop lane      DAT in
+          |                   |                  |                   |
+  +---------------+   +--------------+   +---------------+   +-----------------+
+  | mhn_req_      |   | mhn_ack_lane |   | mhn_snoop_    |   | mhn_data_buffer |--> DAT out
+  | ingress       |   +------+-------+   | engine        |   | 128 lines       |
+  +-------+-------+          |           +---+-------+---+   +---+-------+-----+
+          | L1               |               |  SNP out          |       |
+  +-------v------------------v---------------v-------------------v--+    |
+  | mhn_tracker  (+ mhn_proto_engine, mhn_stash_unit)               |--> RSP out
+  +---+----------------+-------------------+------------------------+    |
+      | L1..L4         |                   |                             |
+  +---v-----------+ +--v-------------+ +---v-----------------------------v--+
+  | mhn_snoop_    | | mhn_atomic_alu | | mhn_mem_if                         |--> AXI4
+  | filter        | +----------------+ +------------------------------------+
+  +---------------+
+  mhn_err_regs: APB4, node table, log with merging, counters, quarantine, irq
 
 Units
 -----
@@ -41,15 +41,59 @@ mhn_proto_engine        request table at L4, completion table after snoops
 mhn_stash_unit          stash targets, stash snoops, DataPull, StashDone
 mhn_snoop_filter        L1 to L4 lookup pipeline, eight banks, write queue,
                         replacement, init and release sweeps
-mhn_snoop_engine        SNP output, RSP input, answer checks, merge, timeouts
+mhn_ack_lane            RSP acknowledgement lane: queue, credits, lane check
+mhn_snoop_engine        SNP output, RSP snoop-response lane, answer checks,
+                        merge, timeouts
 mhn_data_buffer         128 lines in four banks, byte merge, poison, DAT in,
                         DAT output arbiter
 mhn_mem_if              AXI4 master, ID pools, cut-through, posted writes,
                         collapse, write error rewrite
 mhn_atomic_alu          operand slots and the atomic datapath
 mhn_err_regs            APB4 registers, node table, log, counters, quarantine
-mhn_ram_sp              single-port RAM wrapper
+mhn_ram_<shape>         single-port RAM wrappers on the platform macros
+mhn_sf_bank_ram         one filter bank on six 256x256 macros
+mhn_rr_arbiter          the round-robin arbiter (masked priority pick) used
+                        by every unit
 ======================  =====================================================
+
+Tracker modules
+---------------
+
+``mhn_tracker`` wires the tracker's modules by name and holds the release
+condition and the data target of each entry. Every round-robin pick in them
+is an ``mhn_rr_arbiter``.
+
+======================  =====================================================
+module                  job
+======================  =====================================================
+mhn_tracker_front       free entry and chain check in L1, lookup launch and
+                        replays, L2 to L4, hand-off to the protocol engine
+                        and the stash unit, pinned ways, buffer line clears
+mhn_tracker_cam         line address compares across the entries
+mhn_tracker_chain       entry record, hazard chain and lookup state
+mhn_tracker_wait        waits on other nodes (snoop jobs, CompAck, write
+                        data, stash offers), timers and pending faults
+mhn_tracker_action      memory reads and writes, data sends, responses,
+                        follow-ups, atomics and forwarding from posted lines
+mhn_tracker_in          CompAck and write data inputs, quarantined waits,
+                        timer kinds, the fault port and follow-up conditions
+mhn_tracker_out         snoop jobs, posted-write check, memory reads and
+                        writes, data sends, RSP flits and atomics requests
+mhn_tracker_rsp_arb     RSP output arbiter and its link credits
+======================  =====================================================
+
+Each entry keeps one pending bit per fault class it can raise
+(DIRTY_CLAIM, WDATA_TIMEOUT, COMPACK_TIMEOUT, PULL_TIMEOUT and OWNER_LOST),
+so a second fault of an entry never replaces the first. The tracker's fault
+port carries one record a cycle. A refused CompAck has the cycle first,
+because the lane shows it only once, and an entry's pending faults go out
+one class a cycle after it.
+
+The CompAck wait of an entry starts when the last beat of its CompData has
+left (a buffered send done, or a memory read whose beats all went out as
+cut-through), when its dataless grant is taken by the RSP output arbiter, or
+when the owner's forwarded answer completes the snoop job. It then runs until
+the CompAck is in, whatever else the entry still waits for.
 
 Lookup pipeline
 ---------------
@@ -71,13 +115,76 @@ L5     AXI AR register
 A lookup enters L1 only when no older lookup to the same set is in L2, L3
 or L4. Each update leaves L4 as a whole set row into the eight-entry write
 queue, and L2 forwards the newest queued row for its set. These are the only
-stall and bypass in the pipeline. Tracker replays win L1 over new requests.
+stall and bypass between lookups. Queue room, the release sweep and its
+hand-off buffer add the holds described below. Tracker replays win L1 over
+new requests.
 
 The filter row holds, per way, a 27-bit tag, a valid bit, 16 presence bits,
 an owner valid bit and a 4-bit owner slot, plus the set's pseudo-LRU bits.
 The bank is PA[11:9] ^ PA[14:12] ^ PA[17:15] ^ PA[20:18] and the row is
 PA[20:12]. Replacement takes an invalid way, else the pseudo-LRU way that is
 not pinned.
+
+Filter banks and write queue
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each bank does one read or one write a cycle, and all banks share one write
+data bus. The L1 lookup reads its bank first. The write queue then drains
+one row to a bank that L1 does not read. We pick two drain candidates in
+different banks from registered state, and the second drains only when L1
+reads the bank of the first. The L1 decision therefore steers only the bank
+enables, the RAM address select and the last data select.
+
+A lookup is admitted only when the queue has room for the update of every
+lookup in flight: queued rows plus lookups in L2 to L4 must be fewer than
+eight. Each of those lookups may queue a row at L4, so a rule on a full
+queue alone would overflow it. The room term uses only registers, and the
+same-set compares against ``trk_lk_addr`` run in parallel with it.
+
+Release sweep
+~~~~~~~~~~~~~
+
+The release sweep takes no lookup slot. It visits the sets in order, one at
+a time, and reads and rewrites a set in cycles that lookups and the queue
+leave free:
+
+* it holds its set and the next one, so no lookup to them enters L1;
+* it reads the set once no lookup to it is in L2 to L4, no queued row for
+  it waits, no drain candidate sits in its bank and L1 does not read that
+  bank;
+* a row that changes is written back in a cycle in which L1 does not read
+  the bank and the queue either does not drain or has room for two more
+  rows beyond every lookup in flight, so that delaying one drain cannot
+  stall the next lookup;
+* a set with owned lines loads them into the hand-off buffer, and the
+  sweep reads its next set only once that buffer is empty.
+
+Holding the next set lets its same-set check finish while the current set
+is processed. An access that waits 31 cycles for its bank or the write bus
+becomes urgent. Lookups to its bank are then held and the queue yields the
+write bus, so the sweep progresses under any lookup stream. A read that
+waits for a queued row of its set counts the cycles in which L1 reads the
+bank, because only those keep the row from draining. The unit test checks
+that lookups spread over all banks are never held that way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - traffic during the sweep (``make unit-snoop_filter``, seed 1)
+     - sweep length in cycles
+   * - lookups in 70% of cycles, mostly to 24 sets
+     - 9,110 to 9,775
+   * - a lookup in every cycle over all sets
+     - 11,896
+   * - a lookup in every cycle to one bank
+     - 28,594
+   * - a lookup in every cycle to one bank, one in ten updating
+     - 33,982
+
+The last two cases are above the 20,480 cycles the specification states for
+a sweep under any traffic. They need a lookup stream that reads one bank in
+nearly every cycle.
 
 Internal interfaces
 -------------------
@@ -111,7 +218,9 @@ Lookup and filter update
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``trk_lk_valid`` / ``sf_lk_ready`` is a valid-ready handshake in L1.
-``sf_lk_ready`` depends only on ``trk_lk_addr`` and filter state. The result
+``sf_lk_ready`` depends only on ``trk_lk_addr`` and filter state. Besides
+the same-set rule and queue room, it is low for a set the release sweep
+holds and for a line waiting in the hand-off buffer. The result
 ``sf_res_*`` is valid in L4, three cycles after the handshake, for the
 tracker entry ``sf_res_trk``. ``sf_res_presence`` has quarantined slots
 masked out. When the owner is quarantined, ``sf_res_owner_valid`` is low,
@@ -133,8 +242,13 @@ with the ways of that set held by chain heads that finished their lookup.
 ``sf_pz_valid`` / ``trk_pz_ready`` hands over a line found by the release
 sweep whose owner was the released node (``sf_pz_slot``), so the tracker can
 write it to memory with every poison bit set. The filter logs OWNER_LOST
-for that line on its own fault port, and holds any lookup of a line still
-waiting in its hand-off buffer until the tracker has taken it.
+for that line on its own fault port (``sf_flt_valid`` / ``sf_flt``, source
+node from ``er_node_nid``, no tracker index) in the cycle after the
+handshake. It holds any lookup of a line still waiting in its hand-off
+buffer until the tracker has taken it, because such a lookup could read
+memory ahead of the poisoned write. Once taken, the line sits in the
+tracker's CAM as a queued poisoned write, and later reads of it wait behind
+that write like behind any posted write.
 
 Snoop jobs
 ~~~~~~~~~~
@@ -173,11 +287,45 @@ RSP input has two lanes. The acknowledgement lane is owned by
 ``mhn_ack_lane``, which keeps its input queue and credits and shows each
 CompAck once on ``ack_rin_valid`` / ``ack_rin_flit``. The tracker raises
 ``trk_rin_take`` in the same cycle for a CompAck it accepts and logs every
-CompAck it refuses. The lane logs any other opcode as WRONG_LANE on its own
+CompAck it refuses: UNKNOWN_SRC when the SrcID matches no valid slot of the
+node table, QUARANTINED when it matches a quarantined slot, DUP_COMPACK when
+the entry already has its CompAck, and UNEXP_RSP otherwise. The lane logs any other opcode as WRONG_LANE on its own
 fault port. The snoop engine owns the snoop-response lane, its queue and
 its credits, takes one answer a cycle, and logs a CompAck or an unknown
 opcode on that lane as WRONG_LANE. Neither lane grants a credit before
-``sf_init_done``.
+``sf_init_done``. Both queues have as many slots as their lane has credits,
+and the acknowledgement lane drains one flit every cycle, because neither
+the tracker nor the lane ever holds a flit back.
+
+The lane check comes first, so a flit on the wrong lane gets that record
+whatever its source. Each snoop answer then gets one record per fault it
+shows. Only one pair can occur together, an answer outside its set that
+also carries a DataPull it may not carry, and its BAD_DATAPULL goes to the
+engine's second fault port (``se_flt2``), which is written only together
+with the first.
+
+Snoop timeouts
+~~~~~~~~~~~~~~
+
+The engine keeps one timer entry per sent snoop in send order, and every
+snoop has the same timeout, so only the oldest entry is compared. Answers
+are judged by their port cycle. Each flit in the snoop-response queue
+carries the cycle it arrived in, and the queue head waits while the oldest
+snoop has expired but is not yet settled, so a late answer to that snoop is
+never taken ahead of its timeout.
+
+Snoop data reaches the engine from the DAT input queue, and
+``db_din_wait`` (the cycles it waited there) gives back its port cycle. An
+expired snoop is settled once a DAT beat from after its deadline is shown,
+since the queue keeps arrival order, or once the longest DAT queue wait we
+allow has passed. Until then a beat that met the deadline still completes
+the answer. We allow 15 cycles of DAT queue wait, so a timeout is settled
+at most 16 cycles after it expires, and a beat that met its deadline but
+waited longer than that in the queue is taken as late.
+
+A quarantined target counts as answered I at once, except the target of a
+forwarding snoop that was already sent. That snoop stays open until its
+answer, which is taken like any other, or its timeout.
 
 DAT input
 ~~~~~~~~~
@@ -191,7 +339,9 @@ not enter the line) or the snoop engine may take it as snoop data
 A flit nobody takes is logged by the data buffer as unexpected.
 ``db_din_wait`` gives the number of cycles the flit waited in the DAT input
 queue (saturating at all ones), so the snoop engine judges a snoop deadline
-by the cycle the beat was valid at the port.
+by the cycle the beat was valid at the port. It is zero for a flit shown in
+the cycle after it was valid at the port, so that cycle is the show cycle
+minus ``db_din_wait`` minus one.
 
 Requester write data overwrites the bytes it enables. Snoop data and memory
 data fill only bytes that are still invalid. A 64-bit chunk's poison bit is
@@ -207,6 +357,27 @@ valid and poison bits of its line. ``trk_ds_valid`` pulses to send beats
 (HomeNID is ``home_nid``, DBID is ``trk_ds_trk``, DataID is the beat, every
 byte enable set). At most one send per tracker index is outstanding, and
 ``db_ds_done_valid`` pulses when its last beat has left.
+
+Buffer banks
+~~~~~~~~~~~~
+
+The 256 beat rows sit in four single-port 64x256 macros, bank
+``{line[0], beat}``. The byte valid and chunk poison bits stay in flops. The
+macros have no write mask, so a write that must keep valid bytes it does
+not enable reads its row and writes the merged row in the next cycle. That
+merge write takes the bank before anything else. A write whose other bytes
+are all invalid goes straight in, so a whole beat, a fill of an empty row
+and the first write to a fresh line never read.
+
+R beats cannot be held back, and a stream of them into partly written rows
+of one bank would need two bank cycles per beat. So every R beat is written
+in the cycle after it arrives. A beat for an empty row goes straight into its
+bank. Any other beat, or one whose bank is taken by a merge write, is parked
+in a fill store, one 256x256 macro with a row for every buffer row. Parked
+rows are merged into their banks later, one a cycle, picked round-robin
+whenever the store and the bank are free. A parked row is not read or
+written by anything else until its merge, and a new allocation of the line
+drops it. Reads of a row also wait while a fill for it is in flight.
 
 The DAT output arbiter prefers cut-through beats from the memory interface
 (``mi_ct_valid`` / ``db_ct_ready``) and serves buffered sends otherwise. A
@@ -231,12 +402,43 @@ every entry, in the cycle of the post. A posted entry stays in the CAM until
 its ``mi_mw_done_valid``, so the memory interface finds the newest posted
 write of the line from that vector and needs no address compare of its own.
 It keeps the line addresses in a RAM written on post and read on grant, and
-a grant waits in a cycle with a post.
+a grant waits in a cycle with a post. This saves 128 compares of 42 bits and
+5,376 address flops against a table of its own.
+
 A line with no valid byte makes no AXI write. One AXI write per line is in
-flight. A whole newer line cancels an older posted write to the same line
-that has not issued AW and owes no response (``mi_mw_done_cancelled``).
-``mi_mw_done_valid`` pulses on B, or on cancel. A write error is logged and
-the line is written again with every poison bit set.
+flight, and the writes of a line are granted in posting order.
+
+When a write is posted while the newest earlier write of its line still
+waits for its grant, owes no response and is no poisoned rewrite, the new
+write takes that write over (collapse). Nothing is read at the post. When
+the newer write is granted, the memory interface reads its line and then
+every line it took over, newest first, and merges them in its own
+registers:
+
+* a byte keeps the first valid value it meets, so newer bytes win and the
+  strobes cover every byte any of the lines wrote;
+* a chunk ORs the poison of every line that writes into it until one line
+  writes it whole, which is the memory rule applied in posting order;
+* a line posted with ``trk_mw_poison_all`` counts as written whole and
+  poisoned.
+
+Each line taken over is cancelled (``mi_mw_done_cancelled``) as soon as its
+second beat has been read, so its tracker entry is held until the newer
+write is granted. A run of partial writes to one line therefore makes one
+AXI write. ``mi_mw_done_valid`` pulses on B, or on cancel, one entry a
+cycle. A write error is logged and the line is written again with every
+poison bit set. ``mi_mw_rewrite`` flags every entry from the cycle after its
+failing B until the B of its rewrite, and the tracker forwards no read from
+a flagged line. Such a read waits for the rewrite's B and then reads the
+poisoned line from memory.
+
+The memory interface frees a read ID at its last R beat and a write ID at
+its B, whatever the response, so logging never holds an ID. Its fault port
+sends one record a cycle. A read error and a write error can show in one
+cycle, so each of its three classes (AXI_RD_ERR, AXI_WR_ERR, AXI_WR_LOST)
+keeps its first waiting record and a count. A fault of a class that is
+already waiting adds to the count and is sent later as a copy of that
+record, so the error unit still counts every fault.
 
 Buffer read ports (``mi_brd_*``, ``at_brd_*``) accept in the cycle valid and
 ready are high and return data with ``*_rvalid`` one cycle later. The ALU
@@ -295,28 +497,89 @@ thousands of cycles. A node in the node table can show 21 classes (1 to 3,
 5 to 18 and 22 to 25, since UNKNOWN_SRC never names a slot), and the three
 AXI classes merge by class alone.
 
-=============================================  ========
-step of the flood bound                        value
-=============================================  ========
-keys of two nodes, 2 x 21                      42
-keys of the AXI faults                         3
-waiting records needed                         45
-fault port to the merge (input register)       1 cycle
-older records ahead of a new one, at most      44 cycles
-the record's own write                         1 cycle
-fault port to record written or counted        46 cycles
-left to the units within the 64-cycle bound    18 cycles
-=============================================  ========
+=============================================  =
+Storage
+-------
 
-So under the flood no fault finds the records full, and every fault is in a
-record that is written (or refused by a full log and counted) at most 46
-cycles after its fault port. The same 46 cycles bound any traffic, because a
-fault that finds no free record is counted in the cycle after its port. A
-unit must therefore show a fault at its port within 18 cycles of the flit or
-timer that causes it. The merged count is kept in 9 bits, because a record
-waits at most 44 cycles with nine sources (at most 44 x 9 + 8 = 404 merged
-faults), so OVERFLOW_COUNT stays exact. REPEAT is that count saturated at
-255.
+Every array over 4,096 bits either sits on a platform macro behind a
+wrapper or stays in flops because it needs more ports a cycle than a
+single-port macro gives. The flow refuses an inferred memory over 4,096
+bits, so an array kept in flops must be written so that synthesis does not
+infer a memory from it (a packed vector, or a reset of every element).
+Simulation and lint read the behavioural models of the macros from
+``dv/ram/``, listed in ``dv/ram/ram_models.f``. Synthesis reads only
+``rtl/mhn_slice.f`` and takes the macros from their library files.
 
-``make unit-err_regs`` runs the flood on all eight ports for 4,000 cycles
-and checks every fault against the record that holds it.
+The wrappers give read data only in the cycle after a read. The models make
+``rd_out`` unknown after a write or an idle cycle, so a user that relies on
+held read data fails in simulation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 10 22 24 30
+
+   * - array
+     - bits
+     - ports a cycle
+     - decision
+     - reason
+   * - filter bank, one of eight
+     - 307,200
+     - one read or one write
+     - ``mhn_sf_bank_ram``, six ``fakeram7_256x256``
+     - the L1 read and the queue drain use different banks, and the one-cycle read keeps L2 timing
+   * - data buffer rows
+     - 65,536
+     - one operation per bank
+     - four ``fakeram7_64x256``
+     - partial writes merge by read-modify-write
+   * - fill store
+     - 65,536
+     - one write or one read
+     - one ``fakeram7_256x256``
+     - one row per buffer row, so it never overflows
+   * - data send table
+     - 5,248
+     - one write or one read
+     - one ``fakeram7_128x64``
+     - a push and a fetch never share a cycle
+   * - byte valid and poison bits
+     - 9,216
+     - up to six reads, writes and a line clear
+     - flops
+     - read at several rows every cycle
+   * - memory read table (``mhn_mi_read``)
+     - 8,832
+     - one write or one read
+     - two ``fakeram7_128x64`` side by side, proposed
+     - it sits on the behavioural ``mhn_ram_sp`` today, which the flow refuses
+   * - snoop timeout queue (``mhn_se_timer``)
+     - 5,888
+     - one push and one head read
+     - two ``fakeram7_128x64`` by entry parity with a one-entry write skid, proposed
+     - one single-port macro cannot take a push and a head read in one cycle
+   * - snoop job table (``mhn_se_jobs``)
+     - about 29,000
+     - four reads of different entries and a write
+     - flops
+     - the answer, data, timer and send stages read different entries in one cycle
+   * - tracker entry records (``mhn_tracker_chain``)
+     - about 20,000
+     - every entry at once
+     - flops
+     - the address compare and the per-entry schedulers look at all entries
+   * - memory write table (``mhn_mi_write``)
+     - about 7,000
+     - every entry at once
+     - flops
+     - every entry compares its line address to chain posted writes
+   * - memory read ID table (``mhn_mi_read``)
+     - 4,928
+     - a write at AR, a read at R, a fault read
+     - flops
+     - AR and R use different IDs in one cycle
+   * - filter write queue (``mhn_sf_wq``)
+     - 4,800
+     - two reads and a write, every entry compared
+     - flops
+     - every entry is compared with the L1 set

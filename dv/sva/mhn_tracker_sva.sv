@@ -28,8 +28,8 @@ module mhn_tracker_sva (
     input logic [            `MHN_TRK_W-1:0] trk_ds_trk,
     input logic [            `MHN_TRK_W-1:0] trk_ds_line,
     input logic                              trk_rin_take,
-    input logic                              se_rin_valid,
-    input logic [            `MHN_RSP_W-1:0] se_rin_flit,
+    input logic                              ack_rin_valid,
+    input logic [            `MHN_RSP_W-1:0] ack_rin_flit,
     input logic                              trk_din_take,
     input logic                              db_din_valid,
     input logic                              trk_flt_valid,
@@ -132,8 +132,8 @@ module mhn_tracker_sva (
 
   // INPUT TAKES
   a_rin_take :
-  assert property (trk_rin_take |-> se_rin_valid &&
-                                (se_rin_flit[`MHN_RSP_OPCODE] == `MHN_RSP_COMP_ACK));
+  assert property (trk_rin_take |-> ack_rin_valid &&
+                                (ack_rin_flit[`MHN_RSP_OPCODE] == `MHN_RSP_COMP_ACK));
   a_din_take :
   assert property (trk_din_take |-> db_din_valid);
   a_flt_class :
@@ -219,6 +219,8 @@ module mhn_tracker_rsp_arb_sva (
     input logic                  ing_valid,
     input logic                  ing_ready,
     input logic                  m_rsp_lcrdv,
+        input logic                  ing_sent,
+    input logic                  m_rsp_flitv,
     input logic [`MHN_CRD_W-1:0] credit_reg,
     input logic                  send
 );
@@ -237,6 +239,10 @@ module mhn_tracker_rsp_arb_sva (
   assert property (credit_reg <= `MHN_OUT_CRD_MAX);
   a_no_credit_overflow :
   assert property (credit_reg == `MHN_OUT_CRD_MAX && !send |-> !m_rsp_lcrdv);
+  a_ing_sent_on_port :
+  assert property (ing_sent |-> m_rsp_flitv);
+  a_ing_sent_follows_take :
+  assert property (ing_ready |=> ing_sent);
   a_ing_progress :
   assert property (ing_valid && credit_reg != '0 |-> ##[0:1] ing_ready);
 

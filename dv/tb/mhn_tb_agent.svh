@@ -115,6 +115,7 @@ class mhn_agent;
   bit hold_credit;  // a granted credit waits for the test to spend it
   rsp_t before_answer[$];  // sent ahead of the next snoop answer
   int answer_rsp_delay;  // cycles the RSP part of a snoop answer waits; -1: never sent
+  bit wrong_lane_copy;  // a copy of the next RSP answer goes first on the wrong lane
   rsp_t late_rsp[$];
   int late_due[$];
 
@@ -128,6 +129,7 @@ class mhn_agent;
   bit quarantined_once;  // its late flits may be logged QUARANTINED
   bit flood;  // a malformed flit waits on every input all the time
   int flood_fault[4];
+  int flood_wait[4][$];  // flood faults not yet at the port, per input
   int flood_next_txn;
   int faults_injected[32];
   int faults_total;
@@ -210,7 +212,10 @@ function void mhn_agent::reset();
   awaiting_release = 0;
   drop_next_grant = 0;
   silent_next_snoop = 0;
-  foreach (flood_fault[c]) flood_fault[c] = -1;
+  foreach (flood_fault[c]) begin
+    flood_fault[c] = -1;
+    flood_wait[c].delete();
+  end
   out.delete();
   credit_wait.delete();
   pulls.delete();
@@ -221,6 +226,7 @@ function void mhn_agent::reset();
   late_rsp.delete();
   late_due.delete();
   answer_rsp_delay = 0;
+  wrong_lane_copy = 0;
   hold_credit = 0;
   foreach (pcrd[i]) pcrd[i] = 0;
   silent = 0;

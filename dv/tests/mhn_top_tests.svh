@@ -189,16 +189,15 @@ function int spec_cycle(int tb_cycle);
 endfunction
 
 // Matches injected faults to records of their class and source. A record
-// with REPEAT n stands for n + 1 faults, its own and the next n merged into
-// it. Records are taken in the order they were written, and each takes the
-// oldest faults of its class and source that reached the port no more than
-// 64 cycles before its CYCLE; the first must carry the record's TxnID where
-// the record shows the flit's TxnID. A fault left without a record was not
-// logged in time. A duplicate CompAck may be logged as UNEXP_RSP, and a node
-// that may have been quarantined logs QUARANTINED instead. With
-// overflow_ok, the faults without a record must add up to
-// LOG_STATUS.OVERFLOW_COUNT, and a record that finds fewer faults than it
-// counts fails.
+// with REPEAT n stands for n + 1 faults, its own and n merged into it, all of
+// which reached the port no more than 64 cycles before its CYCLE. Each
+// record first takes its own fault (the one whose TxnID it shows, where the
+// record shows the flit's TxnID), then the oldest faults left for its
+// merged count. A fault left without a record was not logged in time. A
+// duplicate CompAck may be logged as UNEXP_RSP, and a node that may have
+// been quarantined logs QUARANTINED instead. With overflow_ok, the faults
+// without a record must add up to LOG_STATUS.OVERFLOW_COUNT, and a record
+// that finds fewer faults than it counts fails.
 int kind_injected[32];
 int kind_logged[32];
 int kind_worst[32];
@@ -230,7 +229,7 @@ endfunction
 function void match_faults(string what, bit overflow_ok = 0);
   int order[$];
   int by_key[string][$];
-  int next_fault[string];
+  int first_of[int];
   bit taken[int];
   int lat_of[int];
   int missing = 0;
@@ -255,63 +254,52 @@ function void match_faults(string what, bit overflow_ok = 0);
       by_key[log_key(`MHN_FC_QUARANTINED, f.src_valid, f.src)].push_back(order[n]);
   end
 
+  // first faults: each record takes the fault whose TxnID it shows, so that
+  // no merged count can take it away
   foreach (log_recs[j]) begin
     log_rec_t r = log_recs[j];
     string key = log_key(r.cls, r.src_valid, r.src);
-    int want = (r.repeats >= 255) ? (1 << 30) : r.repeats + 1;
-    int got = 0;
-    int first = -1;
-    int p;
     if (!by_key.exists(key)) continue;
-    p = next_fault.exists(key) ? next_fault[key] : 0;
-    while (p < by_key[key].size() &&
-           (taken.exists(by_key[key][p]) ||
-            spec_cycle(env.faults[by_key[key][p]].port_cycle) < r.cyc - 64))
-      p++;
-    next_fault[key] = p;
-
-    // the first fault of the record
-    for (int q = p; q < by_key[key].size(); q++) begin
-      mhn_fault_rec f = env.faults[by_key[key][q]];
-      if (spec_cycle(f.port_cycle) > r.cyc + 1) break;
-      if (taken.exists(by_key[key][q])) continue;
+    foreach (by_key[key][q]) begin
+      int id = by_key[key][q];
+      mhn_fault_rec f = env.faults[id];
+      int port = spec_cycle(f.port_cycle);
+      if (port > r.cyc + 1) break;
+      if (taken.exists(id) || port < r.cyc - 64) continue;
       if (!f.timer && shows_flit_txn(r.cls) && r.txn != f.txn) continue;
-      first = q;
+      taken[id] = 1;
+      lat_of[id] = r.cyc - port;
+      first_of[j] = id;
       break;
     end
-    if (first < 0) begin
-      if (overflow_ok) begin
-        short_records++;
-        if (short_records <= 10)
-          mhn_log::error($sformatf("%s: record %s from %03h txn %03h at cycle %0d has no fault within 64 cycles before it",
-                                   what, fault_name(r.cls), r.src, r.txn, r.cyc));
-      end
-      continue;
+    if (!first_of.exists(j) && overflow_ok) begin
+      short_records++;
+      if (short_records <= 10)
+        mhn_log::error($sformatf("%s: record %s from %03h txn %03h at cycle %0d has no fault within 64 cycles before it",
+                                 what, fault_name(r.cls), r.src, r.txn, r.cyc));
     end
+  end
 
-    for (int q = first; q < by_key[key].size() && got < want; q++) begin
+  // merged faults: the oldest left within 64 cycles before the record
+  foreach (log_recs[j]) begin
+    log_rec_t r = log_recs[j];
+    string key = log_key(r.cls, r.src_valid, r.src);
+    int want = (r.repeats >= 255) ? (1 << 30) : r.repeats;
+    int got = 0;
+    if (!first_of.exists(j) || want == 0) continue;
+    foreach (by_key[key][q]) begin
       int id = by_key[key][q];
-      if (q != first && (taken.exists(id) || spec_cycle(env.faults[id].port_cycle) > r.cyc + 1)) begin
-        if (spec_cycle(env.faults[id].port_cycle) > r.cyc + 1) break;
-        continue;
-      end
+      int port = spec_cycle(env.faults[id].port_cycle);
+      if (got >= want || port > r.cyc + 1) break;
+      if (taken.exists(id) || port < r.cyc - 64) continue;
       taken[id] = 1;
-      lat_of[id] = r.cyc - spec_cycle(env.faults[id].port_cycle);
-      got++;
-    end
-    // faults of the same cycle as its first one may be merged into it
-    for (int q = p; q < first && got < want; q++) begin
-      int id = by_key[key][q];
-      if (taken.exists(id) || env.faults[id].port_cycle != env.faults[by_key[key][first]].port_cycle)
-        continue;
-      taken[id] = 1;
-      lat_of[id] = r.cyc - spec_cycle(env.faults[id].port_cycle);
+      lat_of[id] = r.cyc - port;
       got++;
     end
     if (got < want && r.repeats < 255 && overflow_ok) begin
       short_records++;
       if (short_records <= 10)
-        mhn_log::error($sformatf("%s: record %s from %03h at cycle %0d counts %0d faults, %0d arrived within 64 cycles before it",
+        mhn_log::error($sformatf("%s: record %s from %03h at cycle %0d merges %0d faults, %0d more arrived within 64 cycles before it",
                                  what, fault_name(r.cls), r.src, r.cyc, want, got));
     end
   end
@@ -1743,19 +1731,126 @@ endtask
 // Warm-up 40,000 cycles from the first REQ credit, then a 40,000-cycle window
 longint tput_good_beats;
 
+// Counted from slice signals by the top module, for the throughput report only
+longint perf_accepts;
+longint perf_lookups;
+longint perf_replays;
+longint perf_redos;
+longint perf_tracker_busy;  // sum over cycles of the valid tracker entries
+longint perf_ar;
+longint perf_r_beats;
+longint perf_read_queue;  // sum over cycles of the reads queued ahead of AR
+
+typedef struct {
+  longint dat_out;
+  longint good;
+  longint accepts;
+  longint retries;
+  longint lookups;
+  longint replays;
+  longint redos;
+  longint tracker_busy;
+  longint ar;
+  longint r_beats;
+  longint read_queue;
+  longint backinv;
+  longint link_in[4];
+  longint link_out[4];
+} tput_counts_t;
+
+function tput_counts_t tput_sample();
+  tput_counts_t c;
+  c.dat_out = env.dat_out_beats;
+  c.good = env.dat_out_good;
+  c.accepts = perf_accepts;
+  c.retries = env.retry_count;
+  c.lookups = perf_lookups;
+  c.replays = perf_replays;
+  c.redos = perf_redos;
+  c.tracker_busy = perf_tracker_busy;
+  c.ar = perf_ar;
+  c.r_beats = perf_r_beats;
+  c.read_queue = perf_read_queue;
+  c.backinv = env.backinv_count;
+  foreach (c.link_in[i]) c.link_in[i] = env.icn.n_in[i];
+  foreach (c.link_out[i]) c.link_out[i] = env.icn.n_out[i];
+  return c;
+endfunction
+
+// Prints the window rates and names every link above 0.9 flits a cycle
+task tput_report(string name, tput_counts_t c0, tput_counts_t c1, int window);
+  real w = real'(window);
+  real load[7];
+  string link[7] = '{"REQ in", "RSP in ack lane", "RSP in snoop lane", "SNP out", "RSP out",
+                     "DAT in", "DAT out"};
+  load[0] = (c1.link_in[CH_REQ] - c0.link_in[CH_REQ]) / w;
+  load[1] = (c1.link_in[mhn_icn::LANE_ACK] - c0.link_in[mhn_icn::LANE_ACK]) / w;
+  load[2] = (c1.link_in[mhn_icn::LANE_SNPRSP] - c0.link_in[mhn_icn::LANE_SNPRSP]) / w;
+  load[3] = (c1.link_out[CH_SNP] - c0.link_out[CH_SNP]) / w;
+  load[4] = (c1.link_out[CH_RSP] - c0.link_out[CH_RSP]) / w;
+  load[5] = (c1.link_in[CH_DAT] - c0.link_in[CH_DAT]) / w;
+  load[6] = (c1.link_out[CH_DAT] - c0.link_out[CH_DAT]) / w;
+  $display("%s per cycle: requests %0.3f retries %0.3f lookups %0.3f replays %0.3f redone_lookups %0.3f back_invalidations %0.3f",
+           name, (c1.accepts - c0.accepts) / w, (c1.retries - c0.retries) / w,
+           (c1.lookups - c0.lookups) / w, (c1.replays - c0.replays) / w,
+           (c1.redos - c0.redos) / w, (c1.backinv - c0.backinv) / w);
+  $display("%s link load: req_in %0.3f rsp_ack_in %0.3f rsp_snp_in %0.3f snp_out %0.3f rsp_out %0.3f dat_in %0.3f dat_out %0.3f",
+           name, load[0], load[1], load[2], load[3], load[4], load[5], load[6]);
+  $display("%s memory and trackers: ar %0.3f r_beats %0.3f mean_reads_queued_before_ar %0.1f mean_tracker_entries %0.1f",
+           name, (c1.ar - c0.ar) / w, (c1.r_beats - c0.r_beats) / w,
+           (c1.read_queue - c0.read_queue) / w, (c1.tracker_busy - c0.tracker_busy) / w);
+  foreach (load[i])
+    if (load[i] > 0.9) $display("%s limit: %s at %0.3f flits a cycle", name, link[i], load[i]);
+endtask
+
+// Steps through the window and prints the mean number of requests open per
+// class, and of those still waiting for a REQ link credit, so that with the
+// request rate the mean time a request stays open follows (Little's law).
+// It also prints the mean time from the REQ port to completion per opcode of
+// the requests that completed in the window.
+task tput_occupancy(string name, int window);
+  longint open_read = 0;
+  longint open_cmo = 0;
+  longint unsent = 0;
+  mhn_txn seen[mhn_txn];
+  longint life_sum[int];
+  int life_n[int];
+  int life_long[int];
+  for (int c = 0; c < window; c++) begin
+    mhn_txn now_open[mhn_txn];
+    step();
+    foreach (env.agents[i])
+      foreach (env.agents[i].out[k]) begin
+        mhn_txn t = env.agents[i].out[k];
+        now_open[t] = t;
+        if (op_is_read(t.op)) open_read++;
+        else open_cmo++;
+        if (t.sent_cycle < 0) unsent++;
+      end
+    foreach (seen[t])
+      if (!now_open.exists(t) && t.first_sent_cycle >= 0) begin
+        int life = mhn_log::cycle - t.first_sent_cycle;
+        life_sum[t.op] += life;
+        life_n[t.op]++;
+        if (life > 150) life_long[t.op]++;
+      end
+    seen = now_open;
+  end
+  $display("%s mean open: reads %0.1f cmos %0.1f waiting_for_req_credit %0.1f", name,
+           real'(open_read) / window, real'(open_cmo) / window, real'(unsent) / window);
+  foreach (life_n[op])
+    $display("%s %s: %0d completed, mean %0.1f cycles from the REQ port, %0d over 150", name,
+             req_op_name(7'(op)), life_n[op], real'(life_sum[op]) / life_n[op],
+             life_long.exists(op) ? life_long[op] : 0);
+endtask
+
 task tput_run(string name, bit faults);
-  longint beats0;
-  longint req0;
-  longint retry0;
-  longint bi0;
-  longint rsp_in0;
-  longint snp_out0;
-  longint rsp_out0;
-  longint good0;
-  int w0;
+  tput_counts_t c0;
+  tput_counts_t c1;
   real rate;
   int window = 40000;
   bit stop = 0;
+  cfg.tput_max_out = 6;
   bring_up();
   if (faults) apb_write(`MHN_REG_QUAR_THRESHOLD, 0);
   env.traffic_on = 1;
@@ -1770,34 +1865,14 @@ task tput_run(string name, bit faults);
       end
     join_none
   while (mhn_log::cycle - env.icn.first_credit_cycle[CH_REQ] < 40000) step(100);
-  beats0 = env.dat_out_beats;
-  good0 = env.dat_out_good;
-  req0 = env.req_in;
-  retry0 = env.retry_count;
-  bi0 = env.backinv_count;
-  rsp_in0 = env.icn.n_in[CH_RSP];
-  snp_out0 = env.icn.n_out[CH_SNP];
-  rsp_out0 = env.icn.n_out[CH_RSP];
-  w0 = mhn_log::cycle;
-  step(window);
-  rate = real'(env.dat_out_beats - beats0) / window;
-  tput_good_beats = env.dat_out_good - good0;
+  c0 = tput_sample();
+  tput_occupancy(name, window);
+  c1 = tput_sample();
+  rate = real'(c1.dat_out - c0.dat_out) / window;
+  tput_good_beats = c1.good - c0.good;
   $display("%s dat_out_beats_per_cycle=%0.3f target>=0.90 (make test)", name, rate);
   $display("%s good_models_dat_out_beats=%0d", name, tput_good_beats);
-  $display("%s per cycle: requests %0.3f retries %0.3f back_invalidations %0.3f rsp_in %0.3f snp_out %0.3f rsp_out %0.3f",
-           name, real'(env.req_in - req0) / window, real'(env.retry_count - retry0) / window,
-           real'(env.backinv_count - bi0) / window, real'(env.icn.n_in[CH_RSP] - rsp_in0) / window,
-           real'(env.icn.n_out[CH_SNP] - snp_out0) / window,
-           real'(env.icn.n_out[CH_RSP] - rsp_out0) / window);
-  begin
-    real ch_rate[3];
-    string ch_name[3] = '{"RSP in", "SNP out", "RSP out"};
-    ch_rate[0] = real'(env.icn.n_in[CH_RSP] - rsp_in0) / window;
-    ch_rate[1] = real'(env.icn.n_out[CH_SNP] - snp_out0) / window;
-    ch_rate[2] = real'(env.icn.n_out[CH_RSP] - rsp_out0) / window;
-    foreach (ch_rate[i])
-      if (ch_rate[i] > 0.9) $display("%s limit: %s at %0.3f flits a cycle", name, ch_name[i], ch_rate[i]);
-  end
+  tput_report(name, c0, c1, window);
   if (!faults) check(rate >= 0.9, $sformatf("DAT-out %0.3f beats a cycle, target 0.9", rate));
   env.traffic_on = 0;
   wait_quiet(40000);
@@ -1930,11 +2005,15 @@ task test_flt_mixed_1pct();
   // WINDOW
   good0 = env.dat_out_good;
   w0 = mhn_log::cycle;
-  for (int s = 12; s < 16 && forced < 0; s++)
-    if (!env.agents[s].awaiting_release && !env.agents[s].dead) forced = s;
-  check(forced >= 0, "a faulty model free to go silent at the start of the window");
+  // a model that is not waiting for its release goes silent early in the window
+  while (forced < 0 && mhn_log::cycle - w0 < window / 4) begin
+    for (int s = 12; s < 16 && forced < 0; s++)
+      if (!env.agents[s].awaiting_release && !env.agents[s].release_asked && !env.agents[s].silent) forced = s;
+    if (forced < 0) step(100);
+  end
+  check(forced >= 0, "a faulty model free to go silent in the first quarter of the window");
   if (forced >= 0) env.agents[forced].silent_next_snoop = 1;
-  step(window);
+  step(window - (mhn_log::cycle - w0));
   good = env.dat_out_good - good0;
   $display("flt_mixed_1pct good_models_dat_out_beats=%0d", good);
   begin
@@ -2648,6 +2727,273 @@ task quar_fwd(bit timeout);
         records_of(`MHN_FC_UNEXP_RSP, cfg.slot_nid[1], found);
     check(n >= 2, $sformatf("both faults of the owner logged (%0d)", n));
     check(records_of(`MHN_FC_QUARANTINE, cfg.slot_nid[1], found) == 1, "QUARANTINE logged for the owner");
+    if (timeout) expect_record(`MHN_FC_SNP_TIMEOUT, cfg.slot_nid[1], snp + 97, "forwarding snoop timed out");
+    else begin
+      expect_no_record(`MHN_FC_SNP_TIMEOUT, cfg.slot_nid[1], "SnpRespFwded before the timeout");
+      expect_no_record(`MHN_FC_QUARANTINED, cfg.slot_nid[1], "SnpRespFwded taken as the answer");
+    end
+  end
+  drain();
+endtask
+
+// A CompAck on the snoop-response lane and a SnpResp on the acknowledgement
+// lane are logged WRONG_LANE and dropped; the transactions finish on the
+// copies sent on the right lanes.
+task test_wrong_lane();
+  mhn_txn t;
+  laddr_t l;
+  rsp_t r;
+  int wrong_ack;
+  int s;
+  bit [31:0] w;
+  bring_up();
+  env.keep_port_log = 1;
+
+  // CompAck on the snoop-response lane, then on its own lane
+  l = fresh_line();
+  env.agents[0].hold_compack = 1;
+  t = env.agents[0].issue(`MHN_OP_READ_SHARED, pa_of(l));
+  while (t.beats != 2'b11) step(1);
+  r = '{default: 0};
+  r.tgt = cfg.home_nid;
+  r.src = cfg.slot_nid[0];
+  r.opcode = `MHN_RSP_COMP_ACK;
+  r.txn = t.rdbid;
+  env.icn.send_rsp_wrong_lane(dat_flit_t'(pack_rsp(r)), r.src, r.tgt, -1);
+  step(30);
+  wrong_ack = port_cycle_of(1, CH_RSP, cfg.slot_nid[0], `MHN_RSP_COMP_ACK, t.rdbid, t.sent_cycle);
+  check(!t.done, "CompAck on the wrong lane does not end the transaction");
+  env.agents[0].hold_compack = 0;
+  wait_done(t);
+  expect_grant(t, `MHN_ST_UC, -1, "ReadShared acknowledged on its lane");
+
+  // SnpResp on the acknowledgement lane, then on its own lane
+  l = fresh_line();
+  make_state(1, l, ST_SC);
+  force_ans(1, l, ST_I, 0, 0);
+  env.agents[1].wrong_lane_copy = 1;
+  env.agents[1].my_snoop_delay = 4;
+  req(0, `MHN_OP_READ_UNIQUE, l, t);
+  s = port_cycle_of(0, CH_SNP, cfg.slot_nid[1], -1, -1, t.sent_cycle);
+  check(t.done && (t.rresp == `MHN_ST_UC || t.rresp == `MHN_ST_UC_PD), "ReadUnique done on the right-lane answer");
+  check(count_port(1, CH_RSP, cfg.slot_nid[1], `MHN_RSP_SNP_RESP, -1, s) == 2, "the answer went on both lanes");
+  step(100);
+  drain_log();
+  expect_record(`MHN_FC_WRONG_LANE, cfg.slot_nid[0], wrong_ack, "CompAck on the snoop-response lane");
+  expect_record(`MHN_FC_WRONG_LANE, cfg.slot_nid[1], port_cycle_of(1, CH_RSP, cfg.slot_nid[1], `MHN_RSP_SNP_RESP, -1, s),
+                "SnpResp on the acknowledgement lane");
+  begin
+    log_rec_t found[$];
+    if (records_of(`MHN_FC_WRONG_LANE, cfg.slot_nid[0], found) != 0)
+      check(found[0].opcode == `MHN_RSP_COMP_ACK && found[0].txn == r.txn,
+            "WRONG_LANE record shows the CompAck and its TxnID");
+    if (records_of(`MHN_FC_WRONG_LANE, cfg.slot_nid[1], found) != 0)
+      check(found[0].opcode == `MHN_RSP_SNP_RESP, "WRONG_LANE record shows the SnpResp");
+  end
+  expect_no_record(`MHN_FC_COMPACK_TIMEOUT, cfg.slot_nid[0], "requester");
+  expect_no_record(`MHN_FC_SNP_TIMEOUT, cfg.slot_nid[1], "snooped node");
+  expect_quarantined(0, 0, "requester");
+  expect_quarantined(1, 0, "snooped node");
+  apb_read(`MHN_REG_CLASS_COUNT + 12'(4 * `MHN_FC_WRONG_LANE), w);
+  check(w == 2, $sformatf("CLASS_COUNT WRONG_LANE 2 (%0d)", w));
+  drain();
+  check_memory();
+endtask
+
+// A slow untrusted owner answers after its snoop timed out. The late data is
+// dropped and logged, and the requester's next transaction with the same
+// TxnID gets only its own data.
+task test_late_owner();
+  mhn_txn t;
+  mhn_txn tn;
+  laddr_t l;
+  laddr_t other;
+  line_t v;
+  int s;
+  int T = 32;
+  cfg.untrusted = 32'h0000_0002;
+  env.configure_agents();
+  bring_up();
+  env.keep_port_log = 1;
+  apb_write(`MHN_REG_SNP_TIMEOUT, T);
+  env.snp_timeout = T;
+  l = fresh_line();
+  own_dirty(1, l, v);
+  force_ans(1, l, ST_I, 1, 1);
+  env.agents[1].my_snoop_delay = T + 20;
+  env.leave_checks(env.agents[1]);
+  req(0, `MHN_OP_READ_SHARED, l, t, null, 3000);
+  s = port_cycle_of(0, CH_SNP, cfg.slot_nid[1], -1, -1, t.sent_cycle);
+  check(s >= 0 && t.done_cycle - s > T, "the requester waited for the snoop timeout");
+  check(t.done && t.rpoison == 8'hFF && t.rresperr == `MHN_ERR_OK, "the requester gets the line with every chunk poisoned");
+  env.golden.make_unknown(l, 1);
+
+  // the same TxnID again, once the CompAck is in
+  step(4);
+  env.agents[0].next_txnid = t.txnid;
+  other = fresh_line();
+  tn = env.agents[0].issue(`MHN_OP_READ_SHARED, pa_of(other));
+  wait_done(tn);
+  check(tn.txnid == t.txnid, "the requester reuses the TxnID");
+  step(200);
+  check(port_cycle_of(1, CH_DAT, cfg.slot_nid[1], `MHN_DAT_SNP_RESP_DATA, -1, s) > s + T,
+        "the owner's data arrived after the timeout");
+  expect_grant(tn, `MHN_ST_UC, -1, "next transaction with the same TxnID");
+  expect_data(tn, mem_line(other), "next transaction with the same TxnID");
+  check(count_port(0, CH_DAT, cfg.slot_nid[0], `MHN_DAT_COMP_DATA, t.txnid, t.sent_cycle) == 4,
+        "two CompData beats for each of the two transactions, none more");
+  drain_log();
+  expect_record(`MHN_FC_SNP_TIMEOUT, cfg.slot_nid[1], s + T + 1, "slow owner");
+  begin
+    log_rec_t found[$];
+    int n = records_of(`MHN_FC_QUARANTINED, cfg.slot_nid[1], found);
+    int m = 0;
+    foreach (found[i]) m += found[i].repeats + 1;
+    check(m == 2, $sformatf("both late data beats logged QUARANTINED (%0d)", m));
+  end
+  expect_quarantined(1, 1, "slow owner");
+  drain();
+endtask
+
+// Silent requesters ahead of a good one on one line, at the longest
+// timeouts the registers allow. Each takes the line unique and never sends
+// its CompAck, or answers no snoop. The good requester's life and every
+// life must stay within 4,096 cycles.
+task test_silent_chain();
+  mhn_txn ts[$];
+  mhn_txn g;
+  laddr_t l;
+  bit [31:0] w;
+  int worst = 0;
+  cfg.n_cache = 9;
+  cfg.untrusted = 32'h0000_01FE;
+  env.configure_agents();
+  bring_up();
+  env.keep_port_log = 1;
+  apb_write(`MHN_REG_SNP_TIMEOUT, 4095);
+  apb_write(`MHN_REG_COMPACK_TIMEOUT, 4095);
+  apb_read(`MHN_REG_SNP_TIMEOUT, w);
+  check(w == 96, $sformatf("SNP_TIMEOUT clamped to 96 (%0d)", w));
+  apb_read(`MHN_REG_COMPACK_TIMEOUT, w);
+  check(w == 64, $sformatf("COMPACK_TIMEOUT clamped to 64 (%0d)", w));
+  l = fresh_line();
+  for (int s = 1; s <= 8; s++) begin
+    env.agents[s].hold_compack = 1;
+    env.agents[s].my_snoop_delay = 100000;
+    env.leave_checks(env.agents[s]);
+    env.agents[s].faults_total++;
+    ts.push_back(env.agents[s].issue(`MHN_OP_READ_UNIQUE, pa_of(l)));
+  end
+  g = env.agents[0].issue(`MHN_OP_READ_UNIQUE, pa_of(l));
+  wait_done(g, 5000);
+  check(g.done, "the good requester completed");
+  if (g.done) begin
+    $display("silent_chain good requester life %0d cycles (bound 4096)", g.done_cycle - g.sent_cycle);
+    check(g.done_cycle - g.first_sent_cycle <= 4096, "good requester retired within 4,096 cycles");
+  end
+  step(500);
+  foreach (ts[i]) begin
+    int end_cycle = last_port_cycle_of(0, CH_DAT, cfg.slot_nid[ts[i].slot], -1, ts[i].txnid, ts[i].first_sent_cycle);
+    int e2 = last_port_cycle_of(0, CH_RSP, cfg.slot_nid[ts[i].slot], -1, ts[i].txnid, ts[i].first_sent_cycle);
+    if (e2 > end_cycle) end_cycle = e2;
+    if (end_cycle - ts[i].first_sent_cycle > worst) worst = end_cycle - ts[i].first_sent_cycle;
+  end
+  $display("silent_chain longest silent requester life to its last response %0d cycles", worst);
+  check(worst > 0 && worst <= 4096, "every silent requester's entry answered within 4,096 cycles");
+  foreach (ts[i]) env.agents[ts[i].slot].hold_compack = 0;
+  drain();
+endtask
+
+// A chain on one line grown by credited requests while its head waits for a
+// CompAck. An entry's place in the chain is read from the ports: the
+// requests to the line accepted before it and not yet retired. At most five
+// may be ahead of any entry when it joins.
+task test_chain_credit();
+  mhn_txn ts[$];
+  laddr_t l;
+  int worst = 0;
+  int credited = 0;
+  cfg.n_cache = 12;
+  env.configure_agents();
+  bring_up();
+  for (int round = 0; round < 4; round++) begin
+    mhn_txn head;
+    l = fresh_line();
+    env.agents[0].hold_compack = 1;
+    head = env.agents[0].issue(`MHN_OP_READ_UNIQUE, pa_of(l));
+    step(10);
+    for (int s = 1; s < 12; s++) ts.push_back(env.agents[s].issue(`MHN_OP_READ_UNIQUE, pa_of(l)));
+    step(50);
+    env.agents[0].hold_compack = 0;
+    wait_done(head);
+    ts.push_back(head);
+    foreach (ts[i]) wait_done(ts[i], 8000);
+    foreach (ts[i]) begin
+      int ahead = 0;
+      if (!ts[i].done) continue;
+      if (ts[i].retries != 0) credited++;
+      foreach (ts[j])
+        if (j != i && ts[j].line == ts[i].line && ts[j].sent_cycle < ts[i].sent_cycle &&
+            ts[j].done_cycle + 1 > ts[i].sent_cycle)
+          ahead++;
+      if (ahead > worst) worst = ahead;
+    end
+    for (int s = 0; s < 12; s++) env.agents[s].unload("next round");
+    ts.delete();
+  end
+  $display("chain_credit credited requests %0d, most entries ahead at join %0d (bound 5)", credited, worst);
+  check(credited > 0, "credited requests joined the chain");
+  check(worst <= 5, $sformatf("at most five entries ahead of an entry that joins (%0d)", worst));
+  check(env.max_grants_out <= 2, $sformatf("at most two grants outstanding (%0d)", env.max_grants_out));
+  drain();
+endtask
+
+// A quarantined node's lines that no lookup touched before its release are
+// posted poisoned by the release sweep
+task test_release_sweep_poison();
+  mhn_txn t;
+  laddr_t lc;
+  laddr_t ld;
+  line_t v;
+  rsp_t r;
+  bit [31:0] w;
+  int n = 0;
+  bring_up();
+  apb_write(`MHN_REG_QUAR_THRESHOLD, 1);
+  lc = fresh_line();
+  ld = fresh_line();
+  req(1, `MHN_OP_READ_UNIQUE, lc, t);
+  check(t.rresp == `MHN_ST_UC, "node holds the first line UC clean");
+  own_dirty(1, ld, v);
+  env.leave_checks(env.agents[1]);
+  env.agents[1].faults_total++;
+  r = '{default: 0};
+  r.opcode = `MHN_RSP_COMP_ACK;
+  r.txn = 12'hF20;
+  env.agents[1].send_rsp_home(r);
+  step(100);
+  expect_quarantined(1, 1, "one fault at threshold 1");
+  env.agents[1].reset();
+  apb_write(`MHN_REG_QUAR_RELEASE, 1);
+  do begin
+    step(200);
+    apb_read(`MHN_REG_QUAR_STATUS, w);
+    n += 200;
+  end while (w[1] && n < 25000);
+  check(!w[1], $sformatf("release done (%0d cycles)", n));
+  env.golden.make_unknown(lc, 1);
+  env.golden.make_unknown(ld, 1);
+  req(2, `MHN_OP_READ_SHARED, lc, t);
+  check(t.done && t.rpoison == 8'hFF, $sformatf("clean line owned at the release reads poisoned (%02h)", t.rpoison));
+  req(2, `MHN_OP_READ_SHARED, ld, t);
+  check(t.done && t.rpoison == 8'hFF, $sformatf("dirty line owned at the release reads poisoned (%02h)", t.rpoison));
+  drain_log();
+  begin
+    log_rec_t found[$];
+    int m = 0;
+    void'(records_of(`MHN_FC_OWNER_LOST, cfg.slot_nid[1], found));
+    foreach (found[i]) m += found[i].repeats + 1;
+    check(m == 2, $sformatf("two OWNER_LOST faults logged against the node (%0d)", m));
   end
   drain();
 endtask
@@ -2763,8 +3109,14 @@ task run_test(string name);
     "quar_fwd_race": quar_fwd(0);
     "quar_fwd_timeout": quar_fwd(1);
     "tput_overload": test_tput_overload();
+    "late_owner": test_late_owner();
+    "release_sweep_poison": test_release_sweep_poison();
+    "chain_credit": test_chain_credit();
+    "wrong_lane": test_wrong_lane();
+    "silent_chain": test_silent_chain();
     "stride_4k": test_stride_4k();
     "case": test_case_file();
+    "atomic_poison": test_atomic_poison();
     default: mhn_log::error({"unknown test ", name});
   endcase
 endtask
@@ -2961,5 +3313,32 @@ task test_case_file();
   wait_quiet();
   drain();
   check_memory();
+endtask
+// ATOMICS ON POISONED DATA
+// Chunk 1 of the line is poisoned in memory. An atomic whose target lies in
+// chunk 1 is not performed and answers DERR with the old line.
+task test_atomic_poison();
+  mhn_txn t;
+  mhn_req_opts o;
+  laddr_t l;
+  line_t old;
+  bring_up();
+  l = fresh_line();
+  old = env.mem.read_line(l);
+  env.mem.write_line(l, old, '1, 8'b0000_0010);
+  env.golden.h.delete(l);
+  o = opts();
+  o.atomic_bytes = 8;
+  o.operand = 128'h1;
+  t = env.agents[16].issue(`MHN_OP_ATOMIC_LOAD + `MHN_AOP_ADD, pa_of(l) + 48'd8, o);
+  wait_done(t);
+  check(t.done && !t.rejected && t.got_dbid, "AtomicLoad on a poisoned chunk completes");
+  check(t.rresperr == `MHN_ERR_DERR,
+        $sformatf("AtomicLoad on a poisoned chunk answers DERR (RespErr %0d)", t.rresperr));
+  expect_data(t, old, "AtomicLoad on a poisoned chunk returns the old line");
+  mem_settle();
+  check(env.mem.read_line(l) == old, "memory line unchanged after the refused atomic");
+  check(env.mem.read_poison(l) == 8'b0000_0010, "memory keeps the poison of chunk 1");
+  drain();
 endtask
 endclass

@@ -35,7 +35,7 @@ module tb_tracker;
   logic [`MHN_TRK_W:0] trk_free_count;
   logic ing_rsp_valid = 1'b0;
   logic [`MHN_RSP_W-1:0] ing_rsp_flit = '0;
-  logic trk_ing_rsp_ready;
+  logic trk_ing_rsp_ready, trk_ing_rsp_sent;
   logic trk_lk_valid, sf_lk_ready;
   logic [`MHN_TRK_W-1:0] trk_lk_trk;
   logic [`MHN_LINE_W-1:0] trk_lk_addr;
@@ -83,8 +83,8 @@ module tb_tracker;
   logic [`MHN_ST_W-1:0] se_done_fwd_state = '0;
   logic se_done_pull = 1'b0, se_done_timeout = 1'b0, se_done_owner_lost = 1'b0;
   logic [`MHN_TXN_W-1:0] se_done_pull_txn = '0;
-  logic se_rin_valid = 1'b0;
-  logic [`MHN_RSP_W-1:0] se_rin_flit = '0;
+  logic ack_rin_valid = 1'b0;
+  logic [`MHN_RSP_W-1:0] ack_rin_flit = '0;
   logic trk_rin_take;
   logic db_din_valid = 1'b0;
   logic [`MHN_DAT_W-1:0] db_din_flit = '0;
@@ -117,6 +117,8 @@ module tb_tracker;
   logic [`MHN_TRK_W-1:0] mi_mw_done_trk = '0;
   logic [1:0] mi_mw_done_err = '0;
   logic mi_mw_done_cancelled = 1'b0;
+  logic [`MHN_TRK_N-1:0] trk_mw_match;
+  logic [`MHN_TRK_N-1:0] mi_mw_rewrite = '0;
   logic trk_at_alloc_valid, trk_at_exec_valid;
   logic [`MHN_TRK_W-1:0] trk_at_alloc_trk, trk_at_exec_trk;
   logic [`MHN_REQ_OP_W-1:0] trk_at_opcode;
@@ -321,7 +323,9 @@ module tb_tracker;
   logic [`MHN_RSP_W-1:0] rsp_q[$];
   logic [`MHN_FLT_W-1:0] flt_q[$];
   int pcrd_heads = 0;
-  logic rsp_credit_return = 1'b0;
+    logic rsp_credit_return = 1'b0;
+  logic rsp_hold = 1'b0;  // keep returned RSP credits until released
+  int rsp_owed = 0;
   logic rsp_credit_init = 1'b0;
   assign m_rsp_lcrdv = rsp_credit_return | rsp_credit_init;
   int mr_lat = 2;  // cycles from AR to done
@@ -346,7 +350,17 @@ module tb_tracker;
       ds_q.push_back('{cyc, trk_ds_trk, trk_ds_beats, trk_ds_tgt, trk_ds_txn, trk_ds_resp,
                      trk_ds_resp_err, trk_ds_line});
     if (m_rsp_flitv) rsp_q.push_back(m_rsp_flit);
-    rsp_credit_return <= m_rsp_flitv;
+        if (rsp_hold) begin
+      if (m_rsp_flitv) rsp_owed++;
+      rsp_credit_return <= 1'b0;
+    end else if (m_rsp_flitv) begin
+      rsp_credit_return <= 1'b1;
+    end else if (rsp_owed > 0) begin
+      rsp_owed--;
+      rsp_credit_return <= 1'b1;
+    end else begin
+      rsp_credit_return <= 1'b0;
+    end
     if (trk_flt_valid) flt_q.push_back(trk_flt);
     if (trk_pcrd_head) pcrd_heads++;
     if (trk_at_alloc_valid)
@@ -398,6 +412,21 @@ module tb_tracker;
     end
   end
 
+    // trk_ing_rsp_sent must mark exactly the cycles an ingress flit is on m_rsp
+  int ing_taken = 0;
+  int ing_sent_count = 0;
+  int ing_sent_bad = 0;
+  logic [`MHN_RSP_W-1:0] ing_taken_q[$];
+  always @(posedge clk) begin
+    if (trk_ing_rsp_ready) ing_taken_q.push_back(ing_rsp_flit);
+    if (trk_ing_rsp_sent) begin
+      ing_sent_count++;
+      if (!m_rsp_flitv || ing_taken_q.size() == 0 || m_rsp_flit != ing_taken_q[0]) ing_sent_bad++;
+      if (ing_taken_q.size() > 0) void'(ing_taken_q.pop_front());
+    end
+    if (trk_ing_rsp_ready) ing_taken++;
+  end
+
   // STIMULUS HELPERS
   function automatic logic [`MHN_LINE_W-1:0] line(int n);
     return `MHN_LINE_W'(n) << 3 | 42'h1000;  // distinct sets
@@ -440,17 +469,48 @@ module tb_tracker;
     ing_req_valid = 1'b0;
   endtask
 
+    logic ack_took = 1'b0;
+
+  task automatic compack_from(input int trk, input logic [10:0] nid);
+    @(negedge clk);
+    ack_rin_flit = '0;
+    ack_rin_flit[`MHN_RSP_OPCODE] = `MHN_RSP_COMP_ACK;
+    ack_rin_flit[`MHN_RSP_SRC] = nid;
+    ack_rin_flit[`MHN_RSP_TGT] = HOME;
+    ack_rin_flit[`MHN_RSP_TXN] = 12'(trk);
+    ack_rin_valid = 1'b1;
+    @(negedge clk);
+    ack_rin_valid = 1'b0;
+  endtask
+
   task automatic compack(input int trk, input int slot);
     @(negedge clk);
-    se_rin_flit = '0;
-    se_rin_flit[`MHN_RSP_OPCODE] = `MHN_RSP_COMP_ACK;
-    se_rin_flit[`MHN_RSP_SRC] = nid_of(slot);
-    se_rin_flit[`MHN_RSP_TGT] = HOME;
-    se_rin_flit[`MHN_RSP_TXN] = 12'(trk);
-    se_rin_valid = 1'b1;
+    ack_rin_flit = '0;
+    ack_rin_flit[`MHN_RSP_OPCODE] = `MHN_RSP_COMP_ACK;
+    ack_rin_flit[`MHN_RSP_SRC] = nid_of(slot);
+    ack_rin_flit[`MHN_RSP_TGT] = HOME;
+    ack_rin_flit[`MHN_RSP_TXN] = 12'(trk);
+    ack_rin_valid = 1'b1;
+    #1 ack_took = trk_rin_take;
     @(negedge clk);
-    se_rin_valid = 1'b0;
+    ack_rin_valid = 1'b0;
   endtask
+
+    // A stream of CompAcks that no entry expects keeps the fault port busy, so
+  // entry faults wait in their entries.
+  logic ack_flood = 1'b0;
+  always @(negedge clk) begin
+    if (ack_flood) begin
+      ack_rin_flit = '0;
+      ack_rin_flit[`MHN_RSP_OPCODE] = `MHN_RSP_COMP_ACK;
+      ack_rin_flit[`MHN_RSP_SRC] = nid_of(7);
+      ack_rin_flit[`MHN_RSP_TGT] = HOME;
+      ack_rin_flit[`MHN_RSP_TXN] = 12'hfff;
+      ack_rin_valid = 1'b1;
+    end else if (ack_rin_valid && ack_rin_flit[`MHN_RSP_TXN] == 12'hfff) begin
+      ack_rin_valid = 1'b0;
+    end
+  end
 
   logic took;
   task automatic wdata(input int trk, input int slot, input logic [3:0] op, input logic [2:0] resp,
@@ -482,6 +542,19 @@ module tb_tracker;
     @(negedge clk);
     se_done_valid    = 1'b0;
     se_done_pull_txn = 12'h000;
+  endtask
+
+    // RetryAcks from the ingress use up the RSP credits while they are held
+  task automatic hold_rsp_credits();
+    rsp_hold = 1'b1;
+    @(negedge clk);
+    ing_rsp_flit = '0;
+    ing_rsp_flit[`MHN_RSP_OPCODE] = `MHN_RSP_RETRY_ACK;
+    ing_rsp_flit[`MHN_RSP_TGT] = nid_of(9);
+    ing_rsp_flit[`MHN_RSP_SRC] = HOME;
+    ing_rsp_valid = 1'b1;
+    while (u_tracker.u_out.u_rsp_arb.credit_reg != '0) @(negedge clk);
+    ing_rsp_valid = 1'b0;
   endtask
 
   task automatic idle(input int n);
@@ -635,7 +708,7 @@ module tb_tracker;
   always @(negedge clk) begin
     if (rnd_on) begin
       se_done_valid = 1'b0;
-      se_rin_valid  = 1'b0;
+      ack_rin_valid  = 1'b0;
       db_din_valid  = 1'b0;
       foreach (sd_pend[k]) begin
         if (sd_pend[k].at <= cyc) begin
@@ -652,11 +725,11 @@ module tb_tracker;
       end
       foreach (ack_pend[k]) begin
         if (ack_pend[k].at <= cyc) begin
-          se_rin_flit = '0;
-          se_rin_flit[`MHN_RSP_OPCODE] = `MHN_RSP_COMP_ACK;
-          se_rin_flit[`MHN_RSP_SRC] = nid_of(ack_pend[k].slot);
-          se_rin_flit[`MHN_RSP_TXN] = 12'(ack_pend[k].trk);
-          se_rin_valid = 1'b1;
+          ack_rin_flit = '0;
+          ack_rin_flit[`MHN_RSP_OPCODE] = `MHN_RSP_COMP_ACK;
+          ack_rin_flit[`MHN_RSP_SRC] = nid_of(ack_pend[k].slot);
+          ack_rin_flit[`MHN_RSP_TXN] = 12'(ack_pend[k].trk);
+          ack_rin_valid = 1'b1;
           ack_pend.delete(k);
           break;
         end
@@ -732,7 +805,7 @@ module tb_tracker;
     rnd_on = 0;
     @(negedge clk);
     se_done_valid = 0;
-    se_rin_valid  = 0;
+    ack_rin_valid  = 0;
     db_din_valid  = 0;
     $display("random: %0d accepted, %0d retried, %0d retired", rnd_issued, rnd_retried, rnd_done);
     check(rnd_issued > 100, "random requests flow");
@@ -1800,6 +1873,146 @@ module tb_tracker;
     idle(10);
     check(mr_q.size() == 2 && mr_q[1].trk == t1 && mr_q[1].ct, "read after the poisoned B");
     check(entry_free(t1) && u_tracker.valid_reg == '0, "sweep entry and read retired");
+
+        // 38. Two faults of one entry while the fault port is busy: a pulled
+    // WriteUniqueFullStash whose requester sends no data and whose stashee
+    // sends no CompAck
+    $display("test 38: every fault class of an entry is logged");
+    clear_qs();
+    ack_flood = 1'b1;
+    req(`MHN_OP_WRITE_UNIQUE_FULL_STASH, line(38), 20, 12'h381, 0, 0, 4);
+    t0 = last_trk;
+    idle(8);
+    check(snp_q.size() == 1 && snp_q[0].op == `MHN_SNP_MAKE_INVALID && snp_q[0].tg == 16'h0010,
+          "invalidating job carries the offer to the stashee");
+    snoop_done(t0, 0, 0, 0, 1, 12'h3a8);
+    idle(140);
+    check(ds_q.size() == 1 && ds_q[0].tgt == nid_of(4) && ds_q[0].txn == 12'h3a8,
+          "pulled line sent to the stashee");
+    check(flt_find(`MHN_FC_WDATA_TIMEOUT) < 0 && flt_find(`MHN_FC_PULL_TIMEOUT) < 0,
+          "entry faults wait while the port is busy");
+    ack_flood = 1'b0;
+    idle(10);
+    k = flt_find(`MHN_FC_WDATA_TIMEOUT);
+    check(k >= 0 && flt_q[k][`MHN_FLT_NID] == nid_of(20) && flt_q[k][`MHN_FLT_TRK] == t0,
+          "write data timeout logged against the requester");
+    k = flt_find(`MHN_FC_PULL_TIMEOUT);
+    check(k >= 0 && flt_q[k][`MHN_FLT_NID] == nid_of(4) && flt_q[k][`MHN_FLT_TRK] == t0,
+          "pull timeout logged against the stashee");
+    idle(10);
+    check(entry_free(t0), "pulled write retired after both records");
+
+        // 39. The stashee's CompAck wait starts when the pulled line has left,
+    // even while R's Comp waits for an RSP credit
+    $display("test 39: pull timeout counted from the data send");
+    clear_qs();
+    req(`MHN_OP_WRITE_UNIQUE_FULL_STASH, line(39), 20, 12'h391, 0, 0, 4);
+    t0 = last_trk;
+    idle(8);
+    check(rsp_find(`MHN_RSP_DBID_RESP, 12'h391) >= 0, "DBIDResp");
+    wdata(t0, 20, `MHN_DAT_NON_COPY_BACK_WR_DATA, `MHN_ST_I, 0, 32'hffff_ffff);
+    wdata(t0, 20, `MHN_DAT_NON_COPY_BACK_WR_DATA, `MHN_ST_I, 1, 32'hffff_ffff);
+    hold_rsp_credits();
+    snoop_done(t0, 0, 0, 0, 1, 12'h3b9);
+    idle(12);
+    check(ds_q.size() == 1 && ds_q[0].tgt == nid_of(4) && ds_q[0].txn == 12'h3b9,
+          "whole line sent to the stashee");
+    idle(55);
+    check(rsp_find(`MHN_RSP_COMP, 12'h391) < 0, "R's Comp still waits for a credit");
+    k = flt_find(`MHN_FC_PULL_TIMEOUT);
+    check(k >= 0 && flt_q[k][`MHN_FLT_NID] == nid_of(4),
+          "pull timeout counted from the last beat sent");
+    rsp_hold = 1'b0;
+    idle(40);
+    check(rsp_find(`MHN_RSP_COMP, 12'h391) >= 0, "Comp after the credits return");
+    check(entry_free(t0), "pulled write retired");
+
+        // 40. An ingress PCrdGrant is reported in the cycle it is on m_rsp
+    $display("test 40: ingress RSP flit on the port");
+    clear_qs();
+    ing_sent_count = 0;
+    ing_taken = 0;
+    ing_sent_bad = 0;
+    @(negedge clk);
+    ing_rsp_flit = '0;
+    ing_rsp_flit[`MHN_RSP_OPCODE] = `MHN_RSP_PCRD_GRANT;
+    ing_rsp_flit[`MHN_RSP_TGT] = nid_of(11);
+    ing_rsp_flit[`MHN_RSP_SRC] = HOME;
+    ing_rsp_valid = 1'b1;
+    forever begin
+      @(posedge clk);
+      if (trk_ing_rsp_ready) break;
+    end
+    @(negedge clk);
+    ing_rsp_valid = 1'b0;
+    idle(4);
+    check(ing_taken == 1 && ing_sent_count == 1 && ing_sent_bad == 0,
+          "trk_ing_rsp_sent pulses once, with the PCrdGrant valid at m_rsp");
+    k = rsp_find(`MHN_RSP_PCRD_GRANT, 12'h000);
+    check(k >= 0 && rsp_q[k][`MHN_RSP_TGT] == nid_of(11), "PCrdGrant on the port");
+
+        // 41. CompAcks from an unknown node and from a quarantined node
+    $display("test 41: CompAck from an unknown or quarantined source");
+    clear_qs();
+    req(`MHN_OP_READ_SHARED, line(41), 3, 12'h411, 1);
+    t0 = last_trk;
+    idle(8);
+    compack_from(t0, 11'h3f5);
+    idle(3);
+    k = flt_find(`MHN_FC_UNKNOWN_SRC);
+    check(k >= 0 && flt_q[k][`MHN_FLT_NID] == 11'h3f5 && flt_q[k][`MHN_FLT_TXN] == 12'(t0),
+          "CompAck from a node of no slot logged as UNKNOWN_SRC");
+    check(flt_find(`MHN_FC_UNEXP_RSP) < 0, "and not as UNEXP_RSP");
+    er_quarantined[9] = 1'b1;
+    compack(t0, 9);
+    idle(3);
+    er_quarantined[9] = 1'b0;
+    k = flt_find(`MHN_FC_QUARANTINED);
+    check(k >= 0 && flt_q[k][`MHN_FLT_NID] == nid_of(9), "CompAck from a quarantined node logged");
+    check(!entry_free(t0), "neither CompAck taken");
+    compack(t0, 3);
+    idle(4);
+    check(entry_free(t0), "requester's CompAck taken");
+
+        // 42. A CompAck on the acknowledgement lane is taken in the cycle it is shown
+    $display("test 42: CompAck from the acknowledgement lane");
+    clear_qs();
+    req(`MHN_OP_READ_SHARED, line(42), 2, 12'h421, 1);
+    t0 = last_trk;
+    idle(8);
+    check(mr_q.size() == 1 && mr_q[0].trk == t0, "read issued");
+    ack_took = 1'b0;
+    compack(t0, 2);
+    check(ack_took, "trk_rin_take in the cycle of ack_rin_valid");
+    idle(3);
+    check(entry_free(t0), "entry released on the lane's CompAck");
+
+        // 43. WriteEvictFull: UC data is written only from the owner at L4
+    $display("test 43: WriteEvictFull from a writer that is not the owner");
+    clear_qs();
+    sf_tab[line(43)] = '{16'h0008, 1'b0, 4'd0};
+    req(`MHN_OP_WRITE_EVICT_FULL, line(43), 3, 12'h431, 0);
+    t0 = last_trk;
+    idle(8);
+    check(rsp_find(`MHN_RSP_COMP_DBID_RESP, 12'h431) >= 0, "CompDBIDResp");
+    wdata(t0, 3, `MHN_DAT_COPY_BACK_WR_DATA, `MHN_ST_UC, 0, 32'hffff_ffff);
+    wdata(t0, 3, `MHN_DAT_COPY_BACK_WR_DATA, `MHN_ST_UC, 1, 32'hffff_ffff);
+    idle(8);
+    check(mw_q.size() == 0, "UC data of a non-owner not written");
+    k = flt_find(`MHN_FC_DIRTY_CLAIM);
+    check(k >= 0 && flt_q[k][`MHN_FLT_NID] == nid_of(3) && flt_q[k][`MHN_FLT_TRK] == t0,
+          "DIRTY_CLAIM against the writer");
+    check(entry_free(t0), "dropped WriteEvictFull retired");
+    clear_qs();
+    sf_tab[line(44)] = '{16'h0008, 1'b1, 4'd3};
+    req(`MHN_OP_WRITE_EVICT_FULL, line(44), 3, 12'h441, 0);
+    t0 = last_trk;
+    idle(8);
+    wdata(t0, 3, `MHN_DAT_COPY_BACK_WR_DATA, `MHN_ST_UC, 0, 32'hffff_ffff);
+    wdata(t0, 3, `MHN_DAT_COPY_BACK_WR_DATA, `MHN_ST_UC, 1, 32'hffff_ffff);
+    idle(8);
+    check(mw_q.size() == 1 && mw_q[0].trk == t0, "UC data of the owner written");
+    check(flt_find(`MHN_FC_DIRTY_CLAIM) < 0, "no fault for the owner");
 
     // 37. Random traffic on four lines with self-driving requester models
     $display("test 37: random traffic");
