@@ -341,8 +341,12 @@ write covers the whole chunk.
 Buffer lines and data sends
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``trk_alloc_valid`` pulses when an entry is allocated and clears the byte
-valid and poison bits of its line. ``trk_ds_valid`` pulses to send beats
+``trk_alloc_valid`` pulses when a request entry is allocated and clears the
+byte valid and poison bits of its line. ``trk_clear_valid`` clears the line
+of a back-invalidation or sweep entry in the same way, in a cycle of its
+own choosing, so both kinds of entry can clear a line in one cycle. The two
+lines always differ. A back-invalidation sends its snoop only after its
+line is cleared. ``trk_ds_valid`` pulses to send beats
 ``trk_ds_beats`` of line ``trk_ds_line`` as DAT flits with the given header
 (HomeNID is ``home_nid``, DBID is ``trk_ds_trk``, DataID is the beat, every
 byte enable set). At most one send per tracker index is outstanding, and
@@ -376,8 +380,13 @@ buffered send that has waited four cycles wins over cut-through.
 Memory reads and writes
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-``trk_mr_valid`` pulses a line read for tracker entry ``trk_mr_trk``. The
-AR is registered in the next cycle when the read queue is empty. Every R
+``trk_mr_valid`` pulses a line read for tracker entry ``trk_mr_trk``. The AR
+is registered in the next cycle when no read waits. Waiting reads leave from
+an eight-place head queue in flops, one AR a cycle while an ID is free. A
+new read that finds the head queue full goes to the read table, a RAM
+indexed by tracker with the order of its reads kept beside it, and the table
+refills the head queue in cycles with no table write. A new read may pass
+reads that wait, as reads of different lines have no order on AXI. Every R
 beat is written into the entry's line through ``mi_fill_*`` (always taken,
 fills invalid bytes only). With ``trk_mr_ct`` set, each beat is also offered
 as CompData cut-through; a beat the arbiter does not take stays in the line.
@@ -535,14 +544,14 @@ held read data fails in simulation.
      - a push and a fetch never share a cycle
    * - byte valid and poison bits
      - 9,216
-     - up to six reads, writes and a line clear
+     - up to six reads, writes and two line clears
      - flops
      - read at several rows every cycle
    * - memory read table (``mhn_mi_read``)
      - 8,832
      - one write or one read
-     - two ``fakeram7_128x64`` side by side, proposed
-     - it sits on the behavioural ``mhn_ram_sp`` today, which the flow refuses
+     - two ``fakeram7_128x64`` side by side
+     - a write and a read never share a cycle; the head queue in flops feeds the AR
    * - snoop timeout queue (``mhn_se_timer``)
      - 5,888
      - one push and one head read

@@ -26,6 +26,8 @@ module mhn_data_buffer (
     // line allocation
     input  wire                     trk_alloc_valid,
     input  wire [   `MHN_TRK_W-1:0] trk_alloc_trk,
+    input  wire                     trk_clear_valid,
+    input  wire [   `MHN_TRK_W-1:0] trk_clear_trk,
     // data sends
     input  wire                     trk_ds_valid,
     input  wire [   `MHN_TRK_W-1:0] trk_ds_trk,
@@ -162,6 +164,13 @@ module mhn_data_buffer (
   wire [`MHN_BE_W-1:0] dh_be = dh_flit[`MHN_DAT_BE];
   wire [`MHN_BE_W-1:0] dh_old = valid_reg[dh_row];
 
+  // LINE CLEARS
+  // Two lines can clear in one cycle: a new request's line and a back-invalidation's or
+  // sweep entry's line. They are always different lines.
+  wire [`MHN_TRK_N-1:0] alloc_clear = {{(`MHN_TRK_N - 1) {1'b0}}, trk_alloc_valid} << trk_alloc_trk;
+  wire [`MHN_TRK_N-1:0] queued_clear = {{(`MHN_TRK_N - 1) {1'b0}}, trk_clear_valid} << trk_clear_trk;
+  wire [`MHN_TRK_N-1:0] line_clear = alloc_clear | queued_clear;
+
   // FILL STAGE AND FILL STORE
   // R beats are always taken and written in the cycle after they arrive. A beat whose row
   // already holds valid bytes, or whose bank is taken by a merge write, is parked in the fill
@@ -180,7 +189,7 @@ module mhn_data_buffer (
   wire [`MHN_BE_W-1:0] fs_old = valid_reg[fs_row];
   wire fs_parked = parked_reg[fs_row];
   wire [`MHN_BE_W-1:0] fill_mask = fs_parked ? {`MHN_BE_W{1'b0}} : ~fs_old;
-  wire fs_killed = trk_alloc_valid && (trk_alloc_trk == fs_line_reg);
+  wire fs_killed = line_clear[fs_line_reg];
   wire fill_use = fs_valid_reg && fs_live_reg && !fs_killed && (fill_mask != {`MHN_BE_W{1'b0}});
 
   // MERGE WRITES
@@ -421,7 +430,7 @@ module mhn_data_buffer (
       parked_reg <= {ROW_N{1'b0}};
     end else begin
       for (p = 0; p < ROW_N; p = p + 1) begin
-        if (trk_alloc_valid && (trk_alloc_trk == p[ROW_W-1:1])) begin
+        if (line_clear[p[ROW_W-1:1]]) begin
           parked_reg[p] <= 1'b0;
         end else if (fill_to_store && (fs_row == p[ROW_W-1:0])) begin
           parked_reg[p] <= 1'b1;
@@ -449,7 +458,7 @@ module mhn_data_buffer (
       fs_live_reg  <= 1'b0;
     end else begin
       fs_valid_reg <= mi_fill_valid;
-      fs_live_reg  <= mi_fill_valid && !(trk_alloc_valid && (trk_alloc_trk == mi_fill_line));
+      fs_live_reg  <= mi_fill_valid && !line_clear[mi_fill_line];
     end
   end
 
@@ -466,7 +475,7 @@ module mhn_data_buffer (
       end
     end else begin
       for (r = 0; r < ROW_N; r = r + 1) begin
-        if (trk_alloc_valid && (trk_alloc_trk == r[ROW_W-1:1])) begin
+        if (line_clear[r[ROW_W-1:1]]) begin
           valid_reg[r]  <= {`MHN_BE_W{1'b0}};
           poison_reg[r] <= {`MHN_POISON_W{1'b0}};
         end else if (fill_use && (fs_row == r[ROW_W-1:0])) begin

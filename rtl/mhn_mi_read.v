@@ -48,6 +48,11 @@ module mhn_mi_read (
   localparam integer READ_QUEUE_N = `MHN_TRK_N;
   localparam integer READ_QUEUE_W = `MHN_TRK_W;
   localparam integer PARAMS_W = `MHN_LINE_W + 1 + `MHN_NID_W + `MHN_TXN_W + `MHN_ST_W;
+  localparam integer TABLE_HALF_W = 64;
+  localparam integer TABLE_W = 2 * TABLE_HALF_W;
+  localparam integer HEAD_N = 8;
+  localparam integer HEAD_W = 3;
+  localparam [HEAD_W:0] HEAD_FULL = 4'd8;
   localparam [1:0] AXI_SLVERR = 2'b10;
   localparam [1:0] AXI_DECERR = 2'b11;
 
@@ -69,7 +74,8 @@ module mhn_mi_read (
   wire [PARAMS_W-1:0] read_params = {trk_mr_addr, trk_mr_ct, trk_mr_tgt, trk_mr_txn, trk_mr_resp};
 
   // READ QUEUE
-  // Queued reads keep their parameters in a table indexed by tracker and their order here.
+  // Reads that find the head queue full keep their parameters in a table indexed by
+  // tracker and their order here.
   reg [READ_QUEUE_W-1:0] read_queue_trk_reg[0:READ_QUEUE_N-1];
   reg [READ_QUEUE_W-1:0] read_queue_read_ptr_reg;
   reg [READ_QUEUE_W-1:0] read_queue_write_ptr_reg;
@@ -79,10 +85,20 @@ module mhn_mi_read (
 
   reg table_read_reg;  // table read in flight
   reg [READ_QUEUE_W-1:0] table_read_trk_reg;
-  reg held_valid_reg;  // queued read waiting for the AR stage or an ID
-  reg [READ_QUEUE_W-1:0] held_trk_reg;
-  reg [PARAMS_W-1:0] held_params_reg;
   wire [PARAMS_W-1:0] table_rdata;
+
+  // HEAD QUEUE
+  // Waiting reads leave from flops, so the AR takes one every cycle while the table is
+  // written or read. A new read and a table read can both enter in one cycle, the table
+  // read first. Places are counted with table reads in flight, so none overflows.
+  reg [READ_QUEUE_W-1:0] head_trk_reg[0:HEAD_N-1];
+  reg [PARAMS_W-1:0] head_params_reg[0:HEAD_N-1];
+  reg [HEAD_W-1:0] head_read_ptr_reg;
+  reg [HEAD_W-1:0] head_write_ptr_reg;
+  reg [HEAD_W:0] head_count_reg;
+  wire head_empty = (head_count_reg == {(HEAD_W + 1) {1'b0}});
+  wire [HEAD_W:0] head_claimed = head_count_reg + {{HEAD_W{1'b0}}, table_read_reg};
+  wire [HEAD_W-1:0] head_second_ptr = head_write_ptr_reg + 1'b1;
 
   // AR STAGE AND ID POOL
   reg ar_valid_reg;
@@ -108,44 +124,61 @@ module mhn_mi_read (
   wire ar_free = !ar_valid_reg || m_axi_arready;
   wire ar_open = ar_free && id_avail;
 
-  wire bypass = trk_mr_valid && read_queue_empty && !table_read_reg && !held_valid_reg && ar_open;
-  wire queue_push = trk_mr_valid && !bypass;
-  wire queue_pop = !read_queue_empty && !trk_mr_valid && !table_read_reg && !held_valid_reg;
-  wire table_read_go = table_read_reg && ar_open;
-  wire held_go = held_valid_reg && ar_open;
-  wire ar_load = bypass || table_read_go || held_go;
+  // Reads of different lines have no order on AXI. A new read goes to the AR stage when the
+  // head queue is empty, else to the head queue while it has a place, else to the table.
+  wire bypass = trk_mr_valid && head_empty && ar_open;
+  wire head_go = !head_empty && ar_open;
+  wire direct_push = trk_mr_valid && !bypass && (head_claimed < HEAD_FULL);
+  wire queue_push = trk_mr_valid && !bypass && !direct_push;
+  wire [HEAD_W:0] head_claimed_new = head_claimed + {{HEAD_W{1'b0}}, direct_push};
+  wire queue_pop = !read_queue_empty && !queue_push && (head_claimed_new < HEAD_FULL);
+  wire [1:0] head_push_count = {1'b0, table_read_reg} + {1'b0, direct_push};
+  wire ar_load = bypass || head_go;
+  wire [HEAD_W-1:0] direct_ptr = table_read_reg ? head_second_ptr : head_write_ptr_reg;
+  wire [READ_QUEUE_W-1:0] load_trk = bypass ? trk_mr_trk : head_trk_reg[head_read_ptr_reg];
+  wire [PARAMS_W-1:0] load_params = bypass ? read_params : head_params_reg[head_read_ptr_reg];
 
-  reg [READ_QUEUE_W-1:0] load_trk;
-  reg [PARAMS_W-1:0] load_params;
-  always @(*) begin
-    if (bypass) begin
-      load_trk    = trk_mr_trk;
-      load_params = read_params;
-    end else if (table_read_reg) begin
-      load_trk    = table_read_trk_reg;
-      load_params = table_rdata;
-    end else begin
-      load_trk    = held_trk_reg;
-      load_params = held_params_reg;
-    end
-  end
+  // READ TABLE
+  wire [TABLE_W-1:0] table_wdata = {{(TABLE_W - PARAMS_W) {1'b0}}, read_params};
+  wire [TABLE_W-1:0] table_rdata_full;
+  wire table_en = queue_push || queue_pop;
+  wire [READ_QUEUE_W-1:0] table_addr = queue_push ? trk_mr_trk : read_queue_head;
 
-  mhn_ram_sp #(
-      .WIDTH (PARAMS_W),
-      .DEPTH (READ_QUEUE_N),
-      .ADDR_W(READ_QUEUE_W)
-  ) u_read_table (
+  mhn_ram_128x64 u_read_table_low (
       .clk  (clk),
-      .en   (queue_push || queue_pop),
+      .en   (table_en),
       .we   (queue_push),
-      .addr (queue_push ? trk_mr_trk : read_queue_head),
-      .wdata(read_params),
-      .rdata(table_rdata)
+      .addr (table_addr),
+      .wdata(table_wdata[TABLE_HALF_W-1:0]),
+      .rdata(table_rdata_full[TABLE_HALF_W-1:0])
   );
+
+  mhn_ram_128x64 u_read_table_high (
+      .clk  (clk),
+      .en   (table_en),
+      .we   (queue_push),
+      .addr (table_addr),
+      .wdata(table_wdata[TABLE_W-1:TABLE_HALF_W]),
+      .rdata(table_rdata_full[TABLE_W-1:TABLE_HALF_W])
+  );
+
+  assign table_rdata = table_rdata_full[PARAMS_W-1:0];
+
+  /* verilator lint_off UNUSEDSIGNAL */  // the two macros are wider than a table row
+  wire unused_table_pad = &{1'b0, table_rdata_full[TABLE_W-1:PARAMS_W]};
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
     if (queue_push) begin
       read_queue_trk_reg[read_queue_write_ptr_reg] <= trk_mr_trk;
+    end
+    if (table_read_reg) begin
+      head_trk_reg[head_write_ptr_reg]    <= table_read_trk_reg;
+      head_params_reg[head_write_ptr_reg] <= table_rdata;
+    end
+    if (direct_push) begin
+      head_trk_reg[direct_ptr]    <= trk_mr_trk;
+      head_params_reg[direct_ptr] <= read_params;
     end
   end
 
@@ -156,7 +189,9 @@ module mhn_mi_read (
       read_queue_count_reg <= {(READ_QUEUE_W + 1) {1'b0}};
       table_read_reg <= 1'b0;
       table_read_trk_reg <= {READ_QUEUE_W{1'b0}};
-      held_valid_reg <= 1'b0;
+      head_read_ptr_reg <= {HEAD_W{1'b0}};
+      head_write_ptr_reg <= {HEAD_W{1'b0}};
+      head_count_reg <= {(HEAD_W + 1) {1'b0}};
       ar_valid_reg <= 1'b0;
     end else begin
       if (queue_push) begin
@@ -174,11 +209,12 @@ module mhn_mi_read (
       if (queue_pop) begin
         table_read_trk_reg <= read_queue_head;
       end
-      if (table_read_reg && !table_read_go) begin
-        held_valid_reg <= 1'b1;
-      end else if (held_go) begin
-        held_valid_reg <= 1'b0;
+      head_write_ptr_reg <= head_write_ptr_reg + {{(HEAD_W - 2) {1'b0}}, head_push_count};
+      if (head_go) begin
+        head_read_ptr_reg <= head_read_ptr_reg + 1'b1;
       end
+      head_count_reg <= head_count_reg + {{(HEAD_W - 1) {1'b0}}, head_push_count} -
+          {{HEAD_W{1'b0}}, head_go};
       if (ar_load) begin
         ar_valid_reg <= 1'b1;
       end else if (m_axi_arready) begin
@@ -188,10 +224,6 @@ module mhn_mi_read (
   end
 
   always @(posedge clk) begin
-    if (table_read_reg && !table_read_go) begin
-      held_trk_reg    <= table_read_trk_reg;
-      held_params_reg <= table_rdata;
-    end
     if (ar_load) begin
       ar_id_reg   <= id_pick;
       ar_line_reg <= load_params[PARAMS_W-1-:`MHN_LINE_W];

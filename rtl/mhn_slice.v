@@ -237,6 +237,8 @@ module mhn_slice (
   wire                              se_din_write;
   wire                              trk_alloc_valid;
   wire [`MHN_TRK_W-1:0]             trk_alloc_trk;
+  wire                              trk_clear_valid;
+  wire [`MHN_TRK_W-1:0]             trk_clear_trk;
   wire                              trk_ds_valid;
   wire [`MHN_TRK_W-1:0]             trk_ds_trk;
   wire [`MHN_TRK_W-1:0]             trk_ds_line;
@@ -510,6 +512,8 @@ module mhn_slice (
       .trk_din_to_alu           (trk_din_to_alu),
       .trk_alloc_valid          (trk_alloc_valid),
       .trk_alloc_trk            (trk_alloc_trk),
+      .trk_clear_valid          (trk_clear_valid),
+      .trk_clear_trk            (trk_clear_trk),
       .trk_ds_valid             (trk_ds_valid),
       .trk_ds_trk               (trk_ds_trk),
       .trk_ds_line              (trk_ds_line),
@@ -869,6 +873,8 @@ module mhn_slice (
       .se_din_write     (se_din_write),
       .trk_alloc_valid  (trk_alloc_valid),
       .trk_alloc_trk    (trk_alloc_trk),
+      .trk_clear_valid  (trk_clear_valid),
+      .trk_clear_trk    (trk_clear_trk),
       .trk_ds_valid     (trk_ds_valid),
       .trk_ds_trk       (trk_ds_trk),
       .trk_ds_line      (trk_ds_line),

@@ -52,6 +52,8 @@ module mhn_tracker_front (
     // buffer line clear
     output wire                                trk_alloc_valid,
     output wire [              `MHN_TRK_W-1:0] trk_alloc_trk,
+    output wire                                trk_clear_valid,
+    output wire [              `MHN_TRK_W-1:0] trk_clear_trk,
     // address compares
     output wire [             `MHN_LINE_W-1:0] lookup_addr,
     input  wire [              `MHN_TRK_N-1:0] request_match,
@@ -350,12 +352,14 @@ module mhn_tracker_front (
   assign sweep_alloc  = sf_pz_valid & trk_pz_ready;
 
   // BUFFER LINE CLEAR
-  // Request entries clear their line in L2; back-invalidation and sweep
-  // entries take a later cycle.
+  // Request entries clear their line in L2 on the allocation port. Back-invalidation and
+  // sweep entries take a later cycle on the second port, so neither kind waits for the other.
+  reg request_clear_valid_reg;
+  reg [TW-1:0] request_clear_trk_reg;
   reg line_clear_valid_reg;
   reg [TW-1:0] line_clear_trk_reg;
   wire line_clear_pick_valid;
-  assign line_clear_fire = line_clear_pick_valid & ~trk_req_accept;
+  assign line_clear_fire = line_clear_pick_valid;
   mhn_rr_arbiter #(
       .N(N),
       .W(TW)
@@ -370,15 +374,21 @@ module mhn_tracker_front (
   );
   always @(posedge clk) begin
     if (!rst_n) begin
-      line_clear_valid_reg <= 1'b0;
-      line_clear_trk_reg   <= {TW{1'b0}};
+      request_clear_valid_reg <= 1'b0;
+      request_clear_trk_reg   <= {TW{1'b0}};
+      line_clear_valid_reg    <= 1'b0;
+      line_clear_trk_reg      <= {TW{1'b0}};
     end else begin
-      line_clear_valid_reg <= trk_req_accept | line_clear_fire;
-      line_clear_trk_reg   <= trk_req_accept ? alloc_index : line_clear_index;
+      request_clear_valid_reg <= trk_req_accept;
+      request_clear_trk_reg   <= alloc_index;
+      line_clear_valid_reg    <= line_clear_fire;
+      line_clear_trk_reg      <= line_clear_index;
     end
   end
-  assign trk_alloc_valid = line_clear_valid_reg;
-  assign trk_alloc_trk   = line_clear_trk_reg;
+  assign trk_alloc_valid = request_clear_valid_reg;
+  assign trk_alloc_trk   = request_clear_trk_reg;
+  assign trk_clear_valid = line_clear_valid_reg;
+  assign trk_clear_trk   = line_clear_trk_reg;
 
   // PROTOCOL CREDIT HEAD REPORT
   mhn_rr_arbiter #(

@@ -100,6 +100,8 @@ module tb_mem_if;
   logic trk_din_take, trk_din_to_alu, se_din_take, se_din_write;
   logic                  trk_alloc_valid = 0;
   logic [`MHN_TRK_W-1:0] trk_alloc_trk = 0;
+  logic                  trk_clear_valid = 0;
+  logic [`MHN_TRK_W-1:0] trk_clear_trk = 0;
   logic                  trk_ds_valid = 0;
   logic [`MHN_TRK_W-1:0] trk_ds_trk = 0, trk_ds_line = 0;
   logic [              1:0] trk_ds_beats = 0;
@@ -224,6 +226,8 @@ module tb_mem_if;
       .se_din_write(se_din_write),
       .trk_alloc_valid(trk_alloc_valid),
       .trk_alloc_trk(trk_alloc_trk),
+      .trk_clear_valid(trk_clear_valid),
+      .trk_clear_trk(trk_clear_trk),
       .trk_ds_valid(trk_ds_valid),
       .trk_ds_trk(trk_ds_trk),
       .trk_ds_line(trk_ds_line),
@@ -1733,6 +1737,106 @@ module tb_mem_if;
     flt_q.delete();
   endtask
 
+  // AR HANDSHAKE LOG
+  longint ar_line_log[$];
+  int ar_cycle_log[$];
+  always @(posedge clk) begin
+    if (rst_n && arvalid && arready) begin
+      ar_line_log.push_back(longint'(araddr >> 6));
+      ar_cycle_log.push_back(cycle);
+    end
+  end
+
+  task automatic read_pulse(input int trk, input longint line, input int txn);
+    trk_mr_valid = 1;
+    trk_mr_trk = 7'(trk);
+    trk_mr_addr = 42'(line);
+    trk_mr_ct = 0;
+    trk_mr_tgt = 11'h021;
+    trk_mr_txn = 12'(txn);
+    trk_mr_resp = `MHN_ST_SC;
+  endtask
+
+  // Reads pulsed every cycle while ARREADY is low wait; once it is high they leave one a
+  // cycle, together with reads pulsed every other cycle during the drain.
+  task automatic t_ar_back_to_back();
+    localparam int NQ = 24, NN = 8;
+    int gaps;
+    bit seen[longint];
+    for (int t = 0; t < NQ + NN; t++) alloc(t);
+    tick(2);
+    bp_pct = 100;
+    tick(2);
+    ar_line_log.delete();
+    ar_cycle_log.delete();
+    for (int k = 0; k < NQ; k++) begin
+      read_pulse(k, 42'hC800 + k, 12'h900 + k);
+      @(negedge clk);
+    end
+    trk_mr_valid = 0;
+    tick(4);
+    check(ar_line_log.size() == 0, "no AR handshake while ARREADY is low");
+    bp_pct = 0;
+    for (int k = 0; k < NN; k++) begin
+      read_pulse(NQ + k, 42'hC800 + NQ + k, 12'h900 + NQ + k);
+      @(negedge clk);
+      trk_mr_valid = 0;
+      @(negedge clk);
+    end
+    wait_mr(NQ + NN);
+    check(ar_line_log.size() == NQ + NN, $sformatf(
+          "one AR per read (%0d of %0d)", ar_line_log.size(), NQ + NN));
+    foreach (ar_line_log[i]) seen[ar_line_log[i]] = 1;
+    for (int k = 0; k < NQ + NN; k++)
+    check(seen.exists(42'hC800 + k), $sformatf("AR for read %0d", k));
+    gaps = 0;
+    for (int i = 1; i < ar_cycle_log.size(); i++)
+    if (ar_cycle_log[i] != ar_cycle_log[i-1] + 1) gaps++;
+    check(gaps == 0, $sformatf("waiting reads leave back to back (%0d gaps)", gaps));
+    mr_done_q.delete();
+    tick(4);
+  endtask
+
+  // A new request's line and a back-invalidation's line clear in the same cycle: both lose
+  // their bytes, and a memory read then fills each line whole.
+  task automatic t_two_clears();
+    logic [`MHN_DAT_W-1:0] fl[$];
+    take_mode[40] = TAKE_TRK;
+    take_mode[41] = TAKE_TRK;
+    alloc(40);
+    alloc(41);
+    dat_in(40, 0, rand256(), '1, 4'h0, `MHN_DAT_NON_COPY_BACK_WR_DATA);
+    dat_in(41, 1, rand256(), '1, 4'hF, `MHN_DAT_NON_COPY_BACK_WR_DATA);
+    tick(3);
+    @(negedge clk);
+    trk_alloc_valid = 1;
+    trk_alloc_trk   = 7'd40;
+    trk_clear_valid = 1;
+    trk_clear_trk   = 7'd41;
+    @(negedge clk);
+    trk_alloc_valid = 0;
+    trk_clear_valid = 0;
+    mr(40, 42'hC900, 0, 12'h040);
+    mr(41, 42'hC901, 0, 12'h041);
+    wait_mr(2);
+    mr_done_q.delete();
+    ds(40, 40, 2'b11, 12'h040);
+    get_flits(2, fl, "line cleared on the allocation port");
+    if (fl.size() == 2) begin
+      check(fl[0][`MHN_DAT_DATA] == beat_of(pattern(42'hC900), 0), "allocation clear: beat 0 from memory");
+      check(fl[1][`MHN_DAT_DATA] == beat_of(pattern(42'hC900), 1), "allocation clear: beat 1 from memory");
+    end
+    ds(41, 41, 2'b11, 12'h041);
+    get_flits(2, fl, "line cleared on the clear port");
+    if (fl.size() == 2) begin
+      check(fl[0][`MHN_DAT_DATA] == beat_of(pattern(42'hC901), 0), "second clear: beat 0 from memory");
+      check(fl[1][`MHN_DAT_DATA] == beat_of(pattern(42'hC901), 1), "second clear: beat 1 from memory");
+      check(fl[1][`MHN_DAT_POISON] == mem_pz(42'hC901) [7:4], "second clear: poison from memory");
+    end
+    tick(4);
+    ds_done_q.delete();
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1789,6 +1893,8 @@ module tb_mem_if;
     lat_max = LAT;
     check(aw_stall > 10 && w_stall > 10 && ar_stall > 10, $sformatf(
           "handshakes stalled (AW %0d, W %0d, AR %0d cycles)", aw_stall, w_stall, ar_stall));
+    t_ar_back_to_back();
+    t_two_clears();
     t_reset();
     tick(10);
     if (failed == 0) $display("PASS");

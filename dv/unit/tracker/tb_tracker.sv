@@ -91,6 +91,8 @@ module tb_tracker;
   logic trk_din_take, trk_din_to_alu;
   logic trk_alloc_valid;
   logic [`MHN_TRK_W-1:0] trk_alloc_trk;
+  logic trk_clear_valid;
+  logic [`MHN_TRK_W-1:0] trk_clear_trk;
   logic trk_ds_valid;
   logic [`MHN_TRK_W-1:0] trk_ds_trk, trk_ds_line;
   logic [1:0] trk_ds_beats;
