@@ -410,8 +410,8 @@ as WSTRB and the poison bits as WUSER (all set with ``trk_mw_poison_all``).
 every entry, in the cycle of the post. A posted entry stays in the CAM until
 its ``mi_mw_done_valid``, so the memory interface finds the newest posted
 write of the line from that vector and needs no address compare of its own.
-It keeps the line addresses in a RAM written on post and read on grant, and
-a grant waits in a cycle with a post. This saves 128 compares of 42 bits and
+It keeps the line addresses in a ``fakeram7_128x64`` written on post and
+read on grant, and a grant waits in a cycle with a post. This saves 128 compares of 42 bits and
 5,376 address flops against a table of its own.
 
 A line with no valid byte makes no AXI write. One AXI write per line is in
@@ -577,11 +577,16 @@ held read data fails in simulation.
      - every entry at once
      - flops
      - the address compare and the per-entry schedulers look at all entries
+   * - memory write line addresses (``mhn_mi_write``)
+     - 5,376
+     - one write or one read
+     - one ``fakeram7_128x64``, 42 of 64 bits used
+     - written on post and read on grant, never both in one cycle
    * - memory write table (``mhn_mi_write``)
-     - about 7,000
+     - about 1,600
      - every entry at once
      - flops
-     - every entry compares its line address to chain posted writes
+     - every entry's state feeds the grant pick
    * - memory read ID table (``mhn_mi_read``)
      - 4,928
      - a write at AR, a read at R, a fault read

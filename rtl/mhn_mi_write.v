@@ -232,18 +232,23 @@ module mhn_mi_write (
   reg                    address_return_reg;
   reg  [`MHN_LINE_W-1:0] read_line_reg;
 
-  mhn_ram_sp #(
-      .WIDTH (`MHN_LINE_W),
-      .DEPTH (TRK_N),
-      .ADDR_W(TRK_W)
-  ) u_address_table (
+  // The 42-bit line address sits in the low bits of a 128x64 macro.
+  localparam integer ADDRESS_PAD_W = 64 - `MHN_LINE_W;
+
+  /* verilator lint_off UNUSEDSIGNAL */  // the pad bits read back as written zeros
+  wire [63:0] address_word;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  mhn_ram_128x64 u_address_table (
       .clk  (clk),
       .en   (trk_mw_valid || address_read),
       .we   (trk_mw_valid),
       .addr (trk_mw_valid ? trk_mw_trk : grant_index),
-      .wdata(trk_mw_addr),
-      .rdata(address_rdata)
+      .wdata({{ADDRESS_PAD_W{1'b0}}, trk_mw_addr}),
+      .rdata(address_word)
   );
+
+  assign address_rdata = address_word[`MHN_LINE_W-1:0];
 
   always @(posedge clk) begin
     if (!rst_n) begin

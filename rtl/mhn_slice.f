@@ -14,7 +14,6 @@ rtl/mhn_proto_engine.v
 rtl/mhn_ram_128x64.v
 rtl/mhn_ram_256x256.v
 rtl/mhn_ram_64x256.v
-rtl/mhn_ram_sp.v
 rtl/mhn_req_credit.v
 rtl/mhn_req_decode.v
 rtl/mhn_req_ingress.v
