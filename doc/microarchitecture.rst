@@ -583,7 +583,7 @@ held read data fails in simulation.
      - one ``fakeram7_128x64``, 42 of 64 bits used
      - written on post and read on grant, never both in one cycle
    * - memory write table (``mhn_mi_write``)
-     - about 1,600
+     - 3,200
      - every entry at once
      - flops
      - every entry's state feeds the grant pick
