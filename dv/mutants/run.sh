@@ -22,26 +22,39 @@ tail -n +2 "$table" | while IFS=$'\t' read -r id unit _; do
   fi
 done > "$out/ids.txt"
 
+# The control copy is not mutated and runs every test of the selected rows,
+# because a failure counts as a kill only where the product passes the test.
+awk -F'\t' 'NR == FNR { want[$1] = 1; next } FNR > 1 && want[$1] { print $8 }' "$out/ids.txt" "$table" \
+  | tr ';' '\n' | grep -v '^eqy' | sed 's/^top://' | tr ',' '\n' | awk '!seen[$0]++' \
+  | awk '/^unit-/ { u = u (u == "" ? "" : ";") $0; next } { t = t (t == "" ? "top:" : ",") $0 }
+         END { print u (u != "" && t != "" ? ";" : "") t }' > "$out/control_tests.txt"
+sed -i '1i control' "$out/ids.txt"
+
 run_one() {
   local id="$1" table="$2" out="$3"
   local row unit kind file line old new tests dir n res by t name rc start opt
   start=$(date +%s)
-  row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
-  IFS=$'\t' read -r _ unit kind file line old new tests <<< "$row"
   dir="$out/$id"
   rm -rf "$dir"
   mkdir -p "$dir"
   cp -r rtl dv Makefile "$dir/"
-  mkdir "$dir/gold"
-  cp -r rtl "$dir/gold/"
+  if [ "$id" = control ]; then
+    unit=none
+    tests=$(cat "$out/control_tests.txt")
+  else
+    row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
+    IFS=$'\t' read -r _ unit kind file line old new tests <<< "$row"
+    mkdir "$dir/gold"
+    cp -r rtl "$dir/gold/"
 
-  # the drawn statement, found by its text nearest its recorded line
-  n=$(grep -nF -- "$old" "$dir/$file" 2>/dev/null | cut -d: -f1 | \
-      awk -v l="$line" '{d = $1 - l; if (d < 0) d = -d; print d, $1}' | sort -n | head -1 | cut -d' ' -f2)
-  if [ -z "$n" ] || ! OLD="$old" NEW="$new" N="$n" perl -i -pe \
-      'if ($. == $ENV{N}) { my $o = quotemeta($ENV{OLD}); s/$o/$ENV{NEW}/ or die "no match\n"; }' "$dir/$file"; then
-    printf '%s\t%s\tgone\t\t0\n' "$id" "$unit" > "$dir/result"
-    return
+    # the drawn statement, found by its text nearest its recorded line
+    n=$(grep -nF -- "$old" "$dir/$file" 2>/dev/null | cut -d: -f1 | \
+        awk -v l="$line" '{d = $1 - l; if (d < 0) d = -d; print d, $1}' | sort -n | head -1 | cut -d' ' -f2)
+    if [ -z "$n" ] || ! OLD="$old" NEW="$new" N="$n" perl -i -pe \
+        'if ($. == $ENV{N}) { my $o = quotemeta($ENV{OLD}); s/$o/$ENV{NEW}/ or die "no match\n"; }' "$dir/$file"; then
+      printf '%s\t%s\tgone\t\t0\n' "$id" "$unit" > "$dir/result"
+      return
+    fi
   fi
 
   # Mutant builds compile the generated C++ at a lower level than the
@@ -100,9 +113,15 @@ run_one() {
     fi
     [ "$res" = survived ] || break
   done
+  if [ "$id" = control ]; then
+    case "$res" in
+      survived) res=passed ;;
+      killed) res=failed ;;
+    esac
+  fi
   printf '%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$res" "$by" $(( $(date +%s) - start )) > "$dir/result"
   # keep the copy only where it explains a result other than a kill
-  if [ "$res" = killed ] || [ "$res" = equivalent ]; then
+  if [ "$res" = killed ] || [ "$res" = equivalent ] || [ "$res" = passed ]; then
     rm -rf "$dir/rtl" "$dir/dv" "$dir/build" "$dir/gold"
   fi
 }
@@ -129,10 +148,15 @@ while read -r id; do
   fi
   cat "$out/$id/result" >> "$results"
   res=$(cut -f3 "$out/$id/result")
-  case "$res" in
-    killed) killed=$((killed + 1)) ;;
-    equivalent) equivalent=$((equivalent + 1)) ;;
-    survived)
+  case "$id:$res" in
+    control:passed) ;;
+    control:*)
+      unexpected=$((unexpected + 1))
+      echo "the unmutated control copy fails ($res $(cut -f4 "$out/$id/result")), so no kill counts"
+      ;;
+    *:killed) killed=$((killed + 1)) ;;
+    *:equivalent) equivalent=$((equivalent + 1)) ;;
+    *:survived)
       survived=$((survived + 1))
       if ! grep -qE "^$id\b" "$known" 2>/dev/null; then
         unexpected=$((unexpected + 1))
