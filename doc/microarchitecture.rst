@@ -10,22 +10,22 @@ name in ``mhn_slice``.
 
 .. code-block:: text
 
-            REQ in                 RSP in         DAT in
-              |                      |              |
-      +---------------+      +---------------+  +-----------------+
-      | mhn_req_      |      | mhn_snoop_    |  | mhn_data_buffer |--> DAT out
-      | ingress       |      | engine        |  | 128 lines       |
-      +-------+-------+      +---+-------+---+  +---+-------+-----+
-              | L1               |  SNP out         |       |
-      +-------v-------------------v------------------v--+    |
-      | mhn_tracker  (+ mhn_proto_engine, mhn_stash_unit)|--> RSP out
-      +---+----------------+-------------------+---------+    |
-          | L1..L4         |                   |              |
-      +---v-----------+ +--v-------------+ +---v--------------v--+
-      | mhn_snoop_    | | mhn_atomic_alu | | mhn_mem_if           |--> AXI4
-      | filter        | +----------------+ +----------------------+
-      +---------------+
-      mhn_err_regs: APB4, node table, log, counters, quarantine, irq
+        REQ in         RSP in, ack lane   RSP in, snoop lane      DAT in
+          |                   |                  |                   |
+  +---------------+   +--------------+   +---------------+   +-----------------+
+  | mhn_req_      |   | mhn_ack_lane |   | mhn_snoop_    |   | mhn_data_buffer |--> DAT out
+  | ingress       |   +------+-------+   | engine        |   | 128 lines       |
+  +-------+-------+          |           +---+-------+---+   +---+-------+-----+
+          | L1               |               |  SNP out          |       |
+  +-------v------------------v---------------v-------------------v--+    |
+  | mhn_tracker  (+ mhn_proto_engine, mhn_stash_unit)               |--> RSP out
+  +---+----------------+-------------------+------------------------+    |
+      | L1..L4         |                   |                             |
+  +---v-----------+ +--v-------------+ +---v-----------------------------v--+
+  | mhn_snoop_    | | mhn_atomic_alu | | mhn_mem_if                         |--> AXI4
+  | filter        | +----------------+ +------------------------------------+
+  +---------------+
+  mhn_err_regs: APB4, node table, log with merging, counters, quarantine, irq
 
 Units
 -----
@@ -41,7 +41,9 @@ mhn_proto_engine        request table at L4, completion table after snoops
 mhn_stash_unit          stash targets, stash snoops, DataPull, StashDone
 mhn_snoop_filter        L1 to L4 lookup pipeline, eight banks, write queue,
                         replacement, init and release sweeps
-mhn_snoop_engine        SNP output, RSP input, answer checks, merge, timeouts
+mhn_ack_lane            RSP acknowledgement lane: queue, credits, lane check
+mhn_snoop_engine        SNP output, RSP snoop-response lane, answer checks,
+                        merge, timeouts
 mhn_data_buffer         128 lines in four banks, byte merge, poison, DAT in,
                         DAT output arbiter
 mhn_mem_if              AXI4 master, ID pools, cut-through, posted writes,
@@ -50,6 +52,8 @@ mhn_atomic_alu          operand slots and the atomic datapath
 mhn_err_regs            APB4 registers, node table, log, counters, quarantine
 mhn_ram_<shape>         single-port RAM wrappers on the platform macros
 mhn_sf_bank_ram         one filter bank on six 256x256 macros
+mhn_rr_arbiter          the round-robin arbiter (masked priority pick) used
+                        by every unit
 ======================  =====================================================
 
 Tracker modules
@@ -148,16 +152,20 @@ leave free:
 * it reads the set once no lookup to it is in L2 to L4, no queued row for
   it waits, no drain candidate sits in its bank and L1 does not read that
   bank;
-* a row that changes is written back in a cycle in which the queue does not
-  drain and L1 does not read the bank;
+* a row that changes is written back in a cycle in which L1 does not read
+  the bank and the queue either does not drain or has room for two more
+  rows beyond every lookup in flight, so that delaying one drain cannot
+  stall the next lookup;
 * a set with owned lines loads them into the hand-off buffer, and the
   sweep reads its next set only once that buffer is empty.
 
 Holding the next set lets its same-set check finish while the current set
 is processed. An access that waits 31 cycles for its bank or the write bus
 becomes urgent. Lookups to its bank are then held and the queue yields the
-write bus, so the sweep progresses under any lookup stream. The unit test
-checks that lookups spread over all banks are never held that way.
+write bus, so the sweep progresses under any lookup stream. A read that
+waits for a queued row of its set counts the cycles in which L1 reads the
+bank, because only those keep the row from draining. The unit test checks
+that lookups spread over all banks are never held that way.
 
 .. list-table::
    :header-rows: 1
@@ -166,14 +174,16 @@ checks that lookups spread over all banks are never held that way.
    * - traffic during the sweep (``make unit-snoop_filter``, seed 1)
      - sweep length in cycles
    * - lookups in 70% of cycles, mostly to 24 sets
-     - 9,204 to 10,081
+     - 9,110 to 9,775
    * - a lookup in every cycle over all sets
-     - 15,069
+     - 11,896
    * - a lookup in every cycle to one bank
-     - 28,673
+     - 28,594
+   * - a lookup in every cycle to one bank, one in ten updating
+     - 33,982
 
-The last case is above the 20,480 cycles the specification states for a
-sweep under any traffic. It needs a lookup stream that reads one bank in
+The last two cases are above the 20,480 cycles the specification states for
+a sweep under any traffic. They need a lookup stream that reads one bank in
 nearly every cycle.
 
 Internal interfaces
