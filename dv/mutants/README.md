@@ -1,18 +1,109 @@
 # Mutants
 
-The rows of `mutants.tsv` are deliberate test bugs. `draw.sh` drew them once
-(three lines per unit, fifteen in control logic and fifteen in the datapath)
-and picked each fault from a fixed operator list. `run.sh` applies each one
-to a copy of the project under `build/mutants/` and runs the test named in
-the row; the product RTL is never changed. A mutant is killed when that test
-fails. A build error or a wall-clock time-out is not a kill.
+The rows of `mutants.tsv` are deliberate test bugs. Each row is one fault
+on one RTL line, kept as old text and new text, with the tests that must
+catch it. `run.sh` applies each row to its own copy of the project under
+`build/mutants/` and runs its tests there, in order; the product RTL is
+never changed. `make mutants` runs the whole table, `make ci` runs it after
+lint, elab and test, and `MUTANT_UNITS="filter M04"` picks units or rows.
 
-Later draws only add rows. A row leaves the table only when it no longer
-builds or its line is gone. `make mutants` runs them.
+## Drawing
 
-`results.tsv` holds one partial run, made on an earlier RTL than the one
-committed now, with only the first test of each row (the unit testbench,
-or one top-level test for the ingress, the atomics ALU and the registers).
-It was stopped by hand: 12 killed, 10 survived, and rows M12, M22 to M24
-and M27 to M30 not run. The survivors have neither a new
-test nor an equivalence proof yet.
+`draw.sh` drew the first thirty rows with `shuf` from a fixed seed, three
+lines per unit, fifteen in control logic and fifteen in the datapath, and
+picked each fault from a fixed operator list. Later draws only add rows and
+never draw a line already in the table. A row leaves the table only when it
+no longer builds or its statement is gone. A row whose statement was
+renamed or moved follows it with the same operator.
+
+| row | change | reason |
+|-----|--------|--------|
+| M04 | follows its statement into `mhn_tracker_action.v` | the tracker entry state was split into wait and action modules |
+| M13, M17, M22 to M24 | follow renamed statements | the filter, snoop engine and memory interface renamed state |
+| M28 | removed | its statement, the error unit's round-robin pick among fault sources, is gone; faults from every source are now merged in one cycle, so there is no arbiter left to mutate |
+| M31 | drawn as M28's replacement (`draw.sh mhn regs:control`) | keeps ten units at three rows and control logic at fifteen |
+
+Two rows were drawn inside reset branches (M05, M17) by the first
+`draw.sh`, which filtered only lines naming `rst_n`. They stay in the table;
+the script now skips reset branches for later draws.
+
+## Running
+
+A row's tests are a list of groups separated by `;`. `unit-<name>` runs a
+unit testbench, `top:<test>,<test>` runs top-level tests with seed 1, and
+`eqy[:<file>,...]` proves the mutated module equivalent to the unmutated
+one with `equiv.sh` (the files listed are the modules it instantiates). The
+first test of each row is the one drawn with it and always runs first; the
+tests after it are ordered so that the one most likely to kill runs next.
+
+A mutant is killed when a test fails: a check, an assertion or the cycle
+watchdog. A build error, a wall-clock time-out, or a test that is listed in
+`dv/tests/known_fail.txt` is never taken as a kill, and the row counts as
+not run. The unit testbench is built once per copy, and the top-level
+simulator only when the row reaches a top-level test. Mutant builds compile
+the generated C++ with `-O0` (`MUTANT_OPT`), which halves the top-level
+build and costs little, because every test on a row runs for seconds.
+Rows run in parallel, `MUTANT_JOBS` at a time (half the cores by default).
+
+Before any kill counts, an unmutated control copy runs every test of the
+selected rows; if the product fails one of them, the run fails.
+
+A survivor fails the run unless `known_survivors.txt` lists it with its
+reason. At most two survivors may be waived there; any other entry reads
+"not yet killed" and stands in the known-issues list. M15 and M18 write one
+place past the end of a vector or array, which Verilog drops; `equiv.sh`
+proves both equivalent with eqy (sat strategy on every partition).
+
+## Results
+
+These are the results of deliberate test bugs applied to copies, never to
+the product. They come from one run on the committed table and RTL, stopped
+by hand after 38 minutes: `make mutants` (four jobs) took the rows in table
+order, and `run.sh M20 M21 M22 M23 M24 M25 M26 M27 M29 M30 M31` (two jobs,
+on a copy of the same commit) took the rows from M20 on. The machine was
+shared and heavily loaded, so the times say little about CI.
+
+| id | unit | result | killed by |
+|----|------|--------|-----------|
+| M01 | ingress | killed | smoke |
+| M02 | ingress | survived |  |
+| M03 | ingress | survived |  |
+| M04 | tracker | killed | unit-tracker |
+| M05 | tracker | survived |  |
+| M06 | tracker | killed | unit-tracker |
+| M07 | proto | killed | unit-tracker |
+| M08 | proto | killed | unit-tracker |
+| M09 | proto | killed | read_owned_trusted |
+| M10 | stash | killed | unit-tracker |
+| M11 | stash | killed | stash |
+| M12 | stash | killed | unit-tracker |
+| M13 | filter | killed | unit-snoop_filter |
+| M14 | filter | killed | unit-snoop_filter |
+| M15 | filter | not run |  |
+| M16 | snoop | killed | unit-snoop_engine |
+| M17 | snoop | not run |  |
+| M18 | snoop | not run |  |
+| M19 | buffer | not run |  |
+| M20 | buffer | killed | unit-mem_if |
+| M21 | buffer | killed | unit-mem_if |
+| M22 | memif | killed | unit-mem_if |
+| M23 | memif | killed | unit-mem_if |
+| M24 | memif | killed | unit-mem_if |
+| M25 | atomic | survived |  |
+| M26 | atomic | not run |  |
+| M27 | atomic | not run |  |
+| M29 | regs | not run |  |
+| M30 | regs | not run |  |
+| M31 | regs | not run |  |
+
+Seventeen rows were killed, four survived and nine did not run before the
+run was stopped. M15 and M18 were proved equivalent by the same rows in an
+earlier run, before the last merge of RTL that left both files unchanged. The control copy of the second run
+passed every test of rows M20 to M31. The control copy of the first run
+passed the five unit testbenches and smoke, reject_logged, stash,
+corner_stash_decline and retry_credit, then hit the wall-clock limit in
+tput_overload, which no row runs any longer, so read_owned_trusted (the kill
+of M09) was not run on the control copy. M25 has a killing test,
+atomic_poison, but the product fails it (it answers OK where the
+specification asks for DERR), so that test is listed as a known failure and
+M25 stays "not yet killed".
