@@ -1,10 +1,12 @@
 Known issues
 ============
 
-This list holds every failing test, missed target, feature not yet built and
-weakness we know of. A test named here still runs in ``make test``; the
+This list holds every failing test, missed target, feature not yet built
+and weakness we know of. A test named here still runs in ``make test``. The
 runner reports its result but does not fail the build on it
-(``dv/tests/known_fail.txt``).
+(``dv/tests/known_fail.txt``). A test fails when it reports a failure, when
+its log holds any assertion or reference-model error, or when it does not
+finish.
 
 Failing tests and missed targets
 --------------------------------
@@ -15,32 +17,49 @@ Failing tests and missed targets
 
    * - item
      - reason
-   * - tput_mixed
-     - DAT out reaches 0.760 beats a cycle against the target of 0.9
-       (``make test-top``, test tput_mixed). RSP in is busy 0.939 of cycles,
-       so the CompAcks and snoop answers of the workload fill that link.
-       One measurement has been made; no change has been tried yet.
-   * - rand_coh (seeds 1 and 2), rand_reorder, reset_mid_traffic seed 2
-     - The reference model flags a RetryAck (RETRY). The model releases an
-       atomic's line when it applies the write data, before the Comp the
-       specification waits for, and so counts one entry fewer in the chain.
-       Not yet confirmed as a model fault.
-   * - rand_coh seed 3, rand_conflict, rand_io, reset_mid_traffic seed 1
-     - The reference model matches no owed line value to an AXI write
-       (MEMORY_WRITE). The cases traced are an AtomicCompare that misses and
-       a partial dirty answer that the slice writes at once with its own
-       strobes before reading memory. Not yet decided which side is wrong.
-   * - rand_faults
-     - The reference model expects a pulled line's dirty value after a
-       MakeInvalid discarded it with SnpMakeInvalid; the slice returns the
-       memory value, as the specification's discard rule gives.
+   * - compack_timer
+     - A CompAck valid at the port exactly COMPACK_TIMEOUT cycles after the
+       last CompData beat left the slice is timed out, and one a cycle late
+       is logged UNEXP_RSP rather than QUARANTINED. The specification says
+       the first meets its wait.
+   * - unknown_src_ack
+     - Write data from an unknown SrcID or a quarantined slot is logged
+       UNEXP_DAT rather than UNKNOWN_SRC or QUARANTINED.
+   * - quar_fwd_race, quar_fwd_timeout
+     - After a forwarding snoop to an owner that was then quarantined times
+       out, and the requester's CompAck is already in, the slice still sends
+       the requester CompData with its finished TxnID. It must send nothing
+       and only post the line poisoned. quar_fwd_race also fails on a
+       reference-model check of the owner's SnpRespFwded.
+   * - atomic_poison
+     - An AtomicLoad whose target chunk is poisoned in memory answers
+       RespErr OK. It must answer DERR. The poison is seen only by the ALU,
+       after the CompData has left.
+   * - flt_axi_flood
+     - A read that arrives after a failed write's B gets the written data
+       unpoisoned, and a CleanSharedPersist whose own posted write failed
+       answers RespErr OK instead of DERR.
    * - flt_mixed_1pct
-     - The reference model sees UNEXP_RSP records it did not predict
-       (3 unpredicted records). Not triaged. The test's own checks pass.
+     - Fails on reference-model checks only (OWNER_LOST and QUARANTINED
+       records, lost writes and poison on lines of released nodes). The
+       test's own checks pass: every injected fault kind is logged within
+       64 cycles and every request retires within 4,096 cycles.
+   * - rand_coh seed 4
+     - A well-formed ReadNoSnp is rejected with Comp NDERR, and a
+       StashOnceSepShared sends StashDone before its stash ended.
+   * - rand_conflict seeds 2 and 4
+     - The ingress assertion ``a_head_has_arrival`` fails, and the line a
+       pulled StashOnceShared holds is back-invalidated, because a stash
+       does not hold its filter way.
+   * - synthesis
+     - ``make synth`` was started on the integrated RTL and had not
+       finished when the session ended. Yosys spent over an hour in its
+       memory passes, which we attribute to per-entry arrays written in
+       loops being inferred as memories with many write ports. No cell
+       count, area or slack is available yet, and no path has been fixed.
    * - mutants
-     - ``make mutants`` has not had a complete run. A partial run on an
-       earlier RTL, with one test per row, is in dv/mutants/results.tsv.
-       Mutants are not run in CI yet because of their time.
+     - See ``dv/mutants/README.md`` for the full-table run and its
+       survivors.
    * - message model
      - The message model is checked exhaustively at three requesters and
        one line, family by family. At two lines no family finishes within
@@ -53,95 +72,63 @@ Features not yet built
 
 * A stash does not hold a filter way from its first lookup to its end. A
   pulled WriteUnique*Stash allocates a way again at its second lookup.
-* A pull never takes the newest whole posted line; it waits for the B and
-  reads memory.
-* An atomic never takes the newest whole posted line; it waits for the B
-  and reads memory.
-* Writeback collapse cancels an older posted write only when the newer line
-  is whole. A partial newer line does not take the older line's bytes, so a
-  run of partial writes to one line queues one AXI write each. The
-  worst-case tracker life in the specification assumes the merge.
-* No test grows a hazard chain with credited requests to show that grants
-  counting until the head keep it at six entries; retry_credit checks only
-  the limit of two grants.
-* No test reads with a 4 KB stride to measure lookups a cycle across the
-  filter banks.
-* The pipeline model shows by hand that an entry can join a chain with six
-  entries ahead (a woken head with three waiters, a back-invalidation put
-  at the head, then two credited requests), one more than the
-  specification's derivation allows. The scaled model at four entries
-  found no violation; at five entries it did not finish.
-* The specification does not say whether a back-invalidation may take an
-  entry reserved by a grant. The pipeline model lets it, and the credited
-  request then waits in the ingress register.
-* With several sets in flight, the write-queue stall must count the
-  lookups already in L2 to L4, not only a full queue. The pipeline model
-  has one set and cannot show the difference; the RTL rule is not
-  checked against it.
-* The pipeline model's liveness is "every state can reach all-idle", so
-  starvation of one entry by others is not checked. Credited requests are
-  checked only in a run longer than five minutes, outside ``make model``.
-* The worst-case tracker life does not add up the wait of a request whose
-  set has every way pinned. No test measures the longest life under that
-  case.
-* The release sweep runs only in cycles with no tracker lookup, so a
-  continuous lookup stream can hold it off. The specification asks for one
-  lookup slot in four.
-* Lines handed over by the release sweep are written poisoned but are not
-  logged as OWNER_LOST, because the hand-off carries no slot. A lookup of
-  such a line while it still waits in the filter's hand-off buffer can read
-  memory before the poisoned write.
-* A stashee that is quarantined by the time of its pull lookup does not get
-  the Comp NDERR rule of the specification.
+* A pull and an atomic never take the newest whole posted line. They wait
+  for the B and read memory.
 * A WriteUniqueFull that discarded an owner's data does not poison the
   chunks the requester left unwritten.
-* WriteEvictFull data from a writer that was not the owner is written
-  rather than logged as DIRTY_CLAIM.
-* A poisoned target chunk of an atomic is seen only by the ALU, after the
-  CompData of the old line has left, so that CompData carries RespErr OK.
-  AtomicStore's Comp is correct.
-* An AtomicCompare that does not match still posts the unchanged line.
+* An AtomicCompare that does not match still posts the unchanged line. The
+  ALU already skips its buffer write and would need to report it.
 * When a WriteUniquePtl times out after one of its two beats arrived, that
-  beat is posted with the owner's data; the specification writes nothing
+  beat is posted with the owner's data. The specification writes nothing
   from the requester in that case.
-* A forwarded read between an error B and the end of the poisoned rewrite
-  could take the unpoisoned posted line.
-* The filter bank RAM is 512 x 600 bits; the data buffer uses 32 byte-lane
-  RAMs of 64 x 8 per bank.
+* A stashee that is quarantined by the time of its pull lookup does not get
+  the Comp NDERR rule of the specification.
+* The snoop engine's timeout queue (5,888 bits) is in flops. Two 128x64
+  macros by entry parity are planned (doc/microarchitecture.rst, Storage).
+* The pipeline model's cases are not yet settled in the specification or
+  tested at the top level: an entry joining a chain with six entries ahead
+  (the model's hand-worked case; chain_credit measured at most five), a
+  back-invalidation taking an entry reserved by a grant, and the longest
+  life when every way of a set is pinned.
 
 Weaknesses
 ----------
 
-* The snoop engine's job table (about 24 kbit) and timeout queue, the
-  tracker's entry records (about 14 kbit) and the data buffer's byte-lane
-  RAMs (32 instances of 64x8 per bank) are in flops or in small RAMs that
-  match no platform macro. The filter bank RAMs (512 x 600 bits) match no
-  ASAP7 fakeram shape either. Synthesis mapping is open.
-* Timing is not measured. Paths that look long: the L1 decision (checks,
-  CAM compare, free pick) into the filter RAM address, the L4 decision into
-  the write queue registers, and ``trk_lk_addr`` to ``sf_lk_ready``.
-* The 64-cycle logging bound cannot hold when one unit reports faults
-  faster than one a cycle for long, because the error unit logs one record
-  a cycle. Under floods of AXI errors an ID waiting to log holds that ID.
-* SNP_TIMEOUT records carry the snoop opcode and the tracker index rather
-  than the request opcode and the requester's TxnID.
-* CompAcks and write data from unknown or quarantined sources are logged as
-  UNEXP_RSP or UNEXP_DAT rather than UNKNOWN_SRC or QUARANTINED.
-* An answer that is both outside its set and carries a disallowed DataPull
-  leaves one record (DIRTY_CLAIM), not two.
-* Snoop data carries no port arrival cycle, so a data beat that waited in the
-  DAT input queue past the snoop deadline can be timed out although it met
-  the deadline at the port.
-* The REQ TgtID is not checked.
-* The credit timeout starts when the grant is handed to the RSP arbiter, a
-  few cycles before PCrdGrant is on the port.
+* No worst-case duration of the release sweep is derived. A set that has
+  waited 31 cycles for a free cycle of its bank holds lookups to that bank,
+  which bounds progress. Under a lookup stream that reads one bank in
+  nearly every cycle a sweep took 28,594 and 33,982 cycles
+  (``make unit-snoop_filter``, seed 1).
+* The snoop engine compares only its oldest snoop timer, so a late answer
+  to a younger snoop whose deadline passed while the oldest was being
+  settled can be taken as in time. A snoop-data beat that met its deadline
+  but waited more than 15 cycles in the DAT input queue is taken as late,
+  and nothing bounds that wait.
+* A continuous stream of refused CompAcks takes the tracker's fault port
+  every cycle, so entry faults wait behind it (none are lost) and can miss
+  the 64-cycle logging bound. A second fault of the same class in one entry
+  before it is logged gives one record.
+* The error unit writes or counts every fault within 46 cycles of its fault
+  port, which leaves a unit 18 cycles from the flit or timer to its port.
+  The snoop engine's own test allows itself 40.
+* Under a long R stream into partly written buffer rows every beat is
+  parked in the fill store, so merges, reads of parked rows and DAT input
+  to them wait until the stream pauses.
+* A posted write taken over by a newer one keeps its tracker entry until the
+  newer write is granted, so a hot line with a slow B holds more entries.
+  When collapsed partial writes together cover a chunk that none covers
+  alone, memory's earlier poison bit for that chunk is cleared.
+* A grant of a posted write cannot share a cycle with a post, because the
+  line addresses sit in a single-port macro.
 * The atomics ALU runs one operation at a time (about 7 cycles each).
-* Each tracker entry holds one pending fault class; a second fault before
-  the first is logged overwrites it.
 * A new request waits in the ingress register while any replay is pending,
   unless it chains.
-* The CompAck timer runs only while CompAck is the entry's last wait, an
-  approximation of "from the last data beat sent".
-* The unit testbenches were written by the designers of their units, from
-  the specification. Only the top-level tests and the reference model come
-  from verifiers who did not read the RTL.
+* The read path lets a new read pass waiting reads to other lines, which
+  the specification allows. tput_mixed now reaches the DAT-out link's limit
+  of one flit a cycle, with the memory R channel also full.
+* The unit testbenches, including the new error-unit testbench, were
+  written by the designers of their units. Only the top-level tests and the
+  reference model come from verifiers who did not read the RTL.
+* The reference model's retry bound counts entries whose writes are not yet
+  on AXI, and it accepts either RespErr for a persist whose posted write's
+  B falls between the request and its first message.

@@ -243,8 +243,11 @@ module mhn_tracker_rsp_arb_sva (
   assert property (ing_sent |-> m_rsp_flitv);
   a_ing_sent_follows_take :
   assert property (ing_ready |=> ing_sent);
+  // An ingress flit passed over once is served next, unless the tracker's
+  // flit took the last credit.
   a_ing_progress :
-  assert property (ing_valid && credit_reg != '0 |-> ##[0:1] ing_ready);
+  assert property (ing_valid && credit_reg != '0 && !ing_ready |=>
+      ing_ready || credit_reg == '0 || !ing_valid);
 
 endmodule
 
