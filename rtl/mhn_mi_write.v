@@ -565,8 +565,12 @@ module mhn_mi_write (
   reg [`MHN_FLT_W-1:0] fault_record_reg;
   reg [`MHN_FLT_W-1:0] fault_record;
 
-  // A finished rewrite reports the error of the first attempt, since that data was lost.
-  wire [1:0] rewrite_error = b_error ? b_resp_error : first_error_reg[b_trk];
+  // A finished rewrite reports the error of the first attempt, since that data
+  // was lost, or the stronger of both errors when the rewrite fails too, so
+  // that NDERR wins for a persist waiting on the line.
+  wire [1:0] first_error = first_error_reg[b_trk];
+  wire rewrite_nderr = (first_error == `MHN_ERR_NDERR) || (b_error && (b_resp_error == `MHN_ERR_NDERR));
+  wire [1:0] rewrite_error = rewrite_nderr ? `MHN_ERR_NDERR : first_error;
   wire [1:0] b_done_error = rewrite_reg[b_trk] ? rewrite_error : b_resp_error;
 
   always @(posedge clk) begin

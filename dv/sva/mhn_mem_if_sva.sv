@@ -261,6 +261,8 @@ module mhn_mi_write_sva (
     input logic                     m_axi_bvalid,
     input logic                     m_axi_bready,
     input logic [`MHN_AXI_ID_W-1:0] m_axi_bid,
+    input logic [              1:0] m_axi_bresp,
+    input logic [              1:0] mi_mw_done_err,
     input logic [`MHN_AXI_ID_N-1:0] id_busy_reg,
     input logic                     grant_go,
     input logic                     id_avail,
@@ -303,6 +305,11 @@ module mhn_mi_write_sva (
 
   a_one_done :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0({skip_go, cancel_go, b_finish}));
+
+  // DECERR wins over SLVERR in the done report.
+  a_done_decerr :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      b_finish && (m_axi_bresp == 2'b11) |=> mi_mw_done_err == `MHN_ERR_NDERR);
 
   a_brd_return :
   assert property (@(posedge clk) disable iff (!rst_n) mi_brd_valid && db_brd_ready |=> db_brd_rvalid);

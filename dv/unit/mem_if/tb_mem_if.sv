@@ -275,6 +275,7 @@ module tb_mem_if;
   int           rd_err    [longint];  // RRESP to return for a line
   int           rd_err1   [longint];  // RRESP for the second beat only
   int           wr_fails  [longint];  // B errors still to inject for a line
+  int           wr_decerr [longint];  // DECERR B responses to inject before them
   int           aw_count  [longint];
 
   function automatic logic [511:0] pattern(input longint line);
@@ -403,7 +404,10 @@ module tb_mem_if;
         if (w_beat == 1) begin
           logic [1:0] resp;
           resp = 2'b00;
-          if (wr_fails.exists(line) && wr_fails[line] > 0) begin
+          if (wr_decerr.exists(line) && wr_decerr[line] > 0) begin
+            resp = 2'b11;
+            wr_decerr[line]--;
+          end else if (wr_fails.exists(line) && wr_fails[line] > 0) begin
             resp = 2'b10;
             wr_fails[line]--;
           end
@@ -1566,6 +1570,40 @@ module tb_mem_if;
     flt_q.delete();
   endtask
 
+  // A write and its rewrite both fail with different errors: the done report
+  // carries NDERR whichever of the two B responses was DECERR.
+  task automatic t_rewrite_error_mix();
+    longint line = 42'hD400;
+    flt_q.delete();
+    for (int k = 0; k < 2; k++) begin
+      alloc(121 + k);
+      take_mode[121+k] = TAKE_TRK;
+      dat_in(121 + k, 0, rand256(), '1, 0, `MHN_DAT_COPY_BACK_WR_DATA);
+      dat_in(121 + k, 1, rand256(), '1, 0, `MHN_DAT_COPY_BACK_WR_DATA);
+    end
+    tick(3);
+    // DECERR, then SLVERR on the rewrite
+    wr_decerr[line] = 1;
+    wr_fails[line]  = 1;
+    mw(121, line, 0, 0);
+    wait_mw(1);
+    check(mw_done_q[0].trk == 121 && mw_done_q[0].err == `MHN_ERR_NDERR,
+          "DECERR then SLVERR reports NDERR");
+    mw_done_q.delete();
+    // SLVERR, then DECERR on the rewrite
+    wr_fails[line+1]  = 1;
+    mw(122, line + 1, 0, 0);
+    wait (aw_count.exists(line + 1));
+    wr_decerr[line+1] = 1;
+    wait_mw(1);
+    check(mw_done_q[0].trk == 122 && mw_done_q[0].err == `MHN_ERR_NDERR,
+          "SLVERR then DECERR reports NDERR");
+    mw_done_q.delete();
+    tick(6);
+    check(flt_q.size() == 4, $sformatf("two write faults per line (%0d)", flt_q.size()));
+    flt_q.delete();
+  endtask
+
   // Many read and write errors at once: BREADY stays high and every fault is logged.
   task automatic t_error_burst();
     localparam int N = 20;
@@ -1759,6 +1797,7 @@ module tb_mem_if;
     t_poisoned_strobes();
     t_rewrite_not_cancelled();
     t_rewrite_window();
+    t_rewrite_error_mix();
     t_error_burst();
     t_error_flood();
     t_write_stress();
