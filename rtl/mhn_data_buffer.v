@@ -7,6 +7,10 @@ module mhn_data_buffer (
     input  wire                     rst_n,
     input  wire [   `MHN_NID_W-1:0] home_nid,
     input  wire                     sf_init_done,
+    // node table and quarantine vector
+    input  wire [`MHN_SLOT_N*`MHN_NID_W-1:0] er_node_nid,
+    input  wire [           `MHN_SLOT_N-1:0] er_node_valid,
+    input  wire [           `MHN_SLOT_N-1:0] er_quarantined,
     // DAT in
     input  wire                     s_dat_flitv,
     input  wire [   `MHN_DAT_W-1:0] s_dat_flit,
@@ -526,9 +530,37 @@ module mhn_data_buffer (
   assign db_at_brd_data   = ram_rdata[atr_bank_reg];
   assign db_at_brd_poison = atr_poison_reg;
 
+  // SOURCE OF THE DAT HEAD
+  // The lowest valid slot whose NID matches names the source, as at the ingress.
+  wire [ `MHN_NID_W-1:0] dh_src = dh_flit[`MHN_DAT_SRC];
+  reg  [`MHN_SLOT_N-1:0] dh_src_match;
+  integer n;
+
+  always @(*) begin
+    for (n = 0; n < `MHN_SLOT_N; n = n + 1) begin
+      dh_src_match[n] = er_node_valid[n] && (er_node_nid[n*`MHN_NID_W+:`MHN_NID_W] == dh_src);
+    end
+  end
+
+  wire [`MHN_SLOT_N-1:0] dh_src_lowest = dh_src_match & (~dh_src_match + 1'b1);
+  wire                   dh_src_known = |dh_src_match;
+  wire                   dh_src_quarantined = |(dh_src_lowest & er_quarantined);
+
   // UNEXPECTED DATA FAULT
+  // Data from an unknown or quarantined source is logged as such, whatever its TxnID.
   reg                  flt_valid_reg;
   reg [`MHN_FLT_W-1:0] flt_reg;
+  reg [ `MHN_FC_W-1:0] unexp_class;
+
+  always @(*) begin
+    if (!dh_src_known) begin
+      unexp_class = `MHN_FC_UNKNOWN_SRC;
+    end else if (dh_src_quarantined) begin
+      unexp_class = `MHN_FC_QUARANTINED;
+    end else begin
+      unexp_class = `MHN_FC_UNEXP_DAT;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -541,8 +573,8 @@ module mhn_data_buffer (
   always @(posedge clk) begin
     if (din_unexp) begin
       flt_reg <= {`MHN_FLT_W{1'b0}};
-      flt_reg[`MHN_FLT_CLASS] <= `MHN_FC_UNEXP_DAT;
-      flt_reg[`MHN_FLT_NID] <= dh_flit[`MHN_DAT_SRC];
+      flt_reg[`MHN_FLT_CLASS] <= unexp_class;
+      flt_reg[`MHN_FLT_NID] <= dh_src;
       flt_reg[`MHN_FLT_TXN] <= dh_txn;
       flt_reg[`MHN_FLT_OPCODE] <= {
         {(`MHN_REQ_OP_W - `MHN_DAT_OP_W) {1'b0}}, dh_flit[`MHN_DAT_OPCODE]

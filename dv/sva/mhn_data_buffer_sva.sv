@@ -23,6 +23,7 @@ module mhn_data_buffer_sva (
     input logic                  db_at_bwr_ready,
     input logic [  `MHN_BE_W-1:0] at_bwr_be,
     input logic                  db_flt_valid,
+    input logic [`MHN_FLT_W-1:0] db_flt,
     // internal state
     input logic                  fs_valid_reg,
     input logic                  fs_live_reg,
@@ -73,6 +74,11 @@ module mhn_data_buffer_sva (
   a_unexp_logged :
   assert property (@(posedge clk) disable iff (!rst_n)
       db_din_valid && !trk_din_take && !se_din_take |=> db_flt_valid);
+
+  a_unexp_class :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      db_flt_valid |-> db_flt[`MHN_FLT_CLASS] inside {`MHN_FC_UNKNOWN_SRC, `MHN_FC_QUARANTINED,
+      `MHN_FC_UNEXP_DAT});
 
   // FILLS
   // R beats cannot be held back: every beat with bytes to fill is written in its stage cycle,

@@ -120,6 +120,30 @@ module tb_mem_if;
   logic                  db_flt_valid;
   logic [`MHN_FLT_W-1:0] db_flt;
 
+  // NODE TABLE
+  // Slot 0 is the usual writer. Slot 3 is quarantined. Slot 5 repeats slot 0's NID and is
+  // quarantined, but the lower slot matches. Slot 6 is invalid.
+  localparam logic [10:0] WRITER = 11'h044;
+  localparam logic [10:0] QUAR_NODE = 11'h061;
+  localparam logic [10:0] STALE_NODE = 11'h05A;
+  localparam logic [10:0] STRANGER = 11'h5A5;
+  logic [`MHN_SLOT_N*`MHN_NID_W-1:0] er_node_nid = '0;
+  logic [           `MHN_SLOT_N-1:0] er_node_valid = '0;
+  logic [           `MHN_SLOT_N-1:0] er_quarantined = '0;
+  logic [            `MHN_NID_W-1:0] dat_src = WRITER;
+
+  initial begin
+    er_node_nid[0*`MHN_NID_W+:`MHN_NID_W] = WRITER;
+    er_node_nid[3*`MHN_NID_W+:`MHN_NID_W] = QUAR_NODE;
+    er_node_nid[5*`MHN_NID_W+:`MHN_NID_W] = WRITER;
+    er_node_nid[6*`MHN_NID_W+:`MHN_NID_W] = STALE_NODE;
+    er_node_valid[0] = 1'b1;
+    er_node_valid[3] = 1'b1;
+    er_node_valid[5] = 1'b1;
+    er_quarantined[3] = 1'b1;
+    er_quarantined[5] = 1'b1;
+  end
+
   mhn_mem_if u_mem_if (
       .clk(clk),
       .rst_n(rst_n),
@@ -210,6 +234,9 @@ module tb_mem_if;
       .rst_n(rst_n),
       .home_nid(HOME),
       .sf_init_done(sf_init_done),
+      .er_node_nid(er_node_nid),
+      .er_node_valid(er_node_valid),
+      .er_quarantined(er_quarantined),
       .s_dat_flitv(s_dat_flitv),
       .s_dat_flit(s_dat_flit),
       .s_dat_lcrdv(s_dat_lcrdv),
@@ -627,7 +654,7 @@ module tb_mem_if;
     logic [`MHN_DAT_W-1:0] f;
     f = '0;
     f[`MHN_DAT_TGT] = HOME;
-    f[`MHN_DAT_SRC] = 11'h044;
+    f[`MHN_DAT_SRC] = dat_src;
     f[`MHN_DAT_TXN] = 12'(txn);
     f[`MHN_DAT_OPCODE] = 4'(opcode);
     f[`MHN_DAT_DATAID] = 1'(beat);
@@ -1074,6 +1101,24 @@ module tb_mem_if;
     tick(4);
   endtask
 
+  // Data nobody takes: the class names an unknown or quarantined source before the data.
+  task automatic unexpected_from(input logic [10:0] src, input int txn, input int fclass,
+                                 input string what);
+    flt_q.delete();
+    dat_src = src;
+    dat_in(txn, 0, '0, '1, 0, `MHN_DAT_NON_COPY_BACK_WR_DATA);
+    dat_src = WRITER;
+    tick(5);
+    check(flt_q.size() == 1, {what, ": one record"});
+    if (flt_q.size() == 1) begin
+      check(flt_q[0][`MHN_FLT_CLASS] == fclass, $sformatf("%s: class %0d, expected %0d", what,
+            flt_q[0][`MHN_FLT_CLASS], fclass));
+      check(flt_q[0][`MHN_FLT_TXN] == 12'(txn) && flt_q[0][`MHN_FLT_NID] == src,
+            {what, ": TxnID and source"});
+    end
+    flt_q.delete();
+  endtask
+
   task automatic t_unexpected();
     flt_q.delete();
     dat_in(12'h050, 0, '0, '1, 0, `MHN_DAT_COPY_BACK_WR_DATA);
@@ -1083,6 +1128,10 @@ module tb_mem_if;
           flt_q[0][`MHN_FLT_TXN] == 12'h050 && flt_q[0][`MHN_FLT_NID] == 11'h044,
         "unexpected DAT logged");
     flt_q.delete();
+    unexpected_from(STRANGER, 12'h051, `MHN_FC_UNKNOWN_SRC, "DAT from an unknown source");
+    unexpected_from(STALE_NODE, 12'h052, `MHN_FC_UNKNOWN_SRC, "DAT from an invalid slot's NID");
+    unexpected_from(QUAR_NODE, 12'h053, `MHN_FC_QUARANTINED, "DAT from a quarantined slot");
+    unexpected_from(WRITER, 12'h054, `MHN_FC_UNEXP_DAT, "DAT whose NID a lower slot matches first");
   endtask
 
   // Many reads with cut-through while a buffered send waits: all data delivered, none twice.
