@@ -140,8 +140,10 @@ Weaknesses
   the first is logged overwrites it.
 * A new request waits in the ingress register while any replay is pending,
   unless it chains.
-* The CompAck timer runs only while CompAck is the entry's last wait, an
-  approximation of "from the last data beat sent".
+* A CompAck wait that starts with the owner's SnpRespFwded or
+  SnpRespDataFwded starts when the snoop job completes, a few cycles after
+  the answer was valid at the port, so such a wait is a few cycles longer
+  than COMPACK_TIMEOUT.
 * The unit testbenches were written by the designers of their units, from
   the specification. Only the top-level tests and the reference model come
   from verifiers who did not read the RTL.

@@ -83,17 +83,30 @@ mhn_tracker_rsp_arb     RSP output arbiter and its link credits
 ======================  =====================================================
 
 Each entry keeps one pending bit per fault class it can raise
-(DIRTY_CLAIM, WDATA_TIMEOUT, COMPACK_TIMEOUT, PULL_TIMEOUT and OWNER_LOST),
-so a second fault of an entry never replaces the first. The tracker's fault
-port carries one record a cycle. A refused CompAck has the cycle first,
-because the lane shows it only once, and an entry's pending faults go out
-one class a cycle after it.
+(DIRTY_CLAIM, WDATA_TIMEOUT, COMPACK_TIMEOUT, PULL_TIMEOUT and OWNER_LOST,
+and QUARANTINED for a late CompAck), so a second fault of an entry never
+replaces the first. The tracker's fault port carries one record a cycle. A
+refused CompAck has the cycle first, because the lane shows it only once,
+and an entry's pending faults go out one class a cycle after it. The one
+exception keeps a timeout ahead of the late CompAck it explains: a CompAck
+refused as late while its entry's CompAck or pull timeout is not yet logged
+logs that timeout in its cycle, and is itself left pending on the entry as
+QUARANTINED.
 
-The CompAck wait of an entry starts when the last beat of its CompData has
-left (a buffered send done, or a memory read whose beats all went out as
-cut-through), when its dataless grant is taken by the RSP output arbiter, or
+The CompAck wait of an entry starts in the cycle the last beat of its
+CompData is valid at ``m_dat`` (a buffered send done, or a memory read
+whose beats all went out as cut-through), the cycle its dataless grant is
+valid at ``m_rsp`` (one cycle after the RSP output arbiter took it), or
 when the owner's forwarded answer completes the snoop job. It then runs until
-the CompAck is in, whatever else the entry still waits for.
+the CompAck is in, whatever else the entry still waits for. The CompAck and
+pull waits are judged by the port cycle of the CompAck, which
+``ack_rin_wait`` gives back: a wait of T cycles is met when the entry's
+timer is at most T plus the lane wait of the CompAck, and expires in the
+first cycle in which the timer reaches T plus the lane wait of the head
+shown (zero with no head), because the lane keeps arrival order. A timeout
+quarantines its node at once; until QUAR_STATUS shows it, the tracker
+treats the slot as quarantined itself, so its other waits end and its
+CompAcks are refused as QUARANTINED.
 
 Lookup pipeline
 ---------------
@@ -285,7 +298,10 @@ RSP input
 
 RSP input has two lanes. The acknowledgement lane is owned by
 ``mhn_ack_lane``, which keeps its input queue and credits and shows each
-CompAck once on ``ack_rin_valid`` / ``ack_rin_flit``. The tracker raises
+CompAck once on ``ack_rin_valid`` / ``ack_rin_flit``. ``ack_rin_wait`` is
+the number of cycles the head waited in the queue (zero with no head), so a
+flit shown in cycle *c* was valid at the port in cycle *c* - 1 -
+``ack_rin_wait``. The tracker raises
 ``trk_rin_take`` in the same cycle for a CompAck it accepts and logs every
 CompAck it refuses: UNKNOWN_SRC when the SrcID matches no valid slot of the
 node table, QUARANTINED when it matches a quarantined slot, DUP_COMPACK when

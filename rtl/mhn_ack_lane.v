@@ -9,10 +9,11 @@ module mhn_ack_lane (
     input  wire                  s_rsp_ack_flitv,
     input  wire [`MHN_RSP_W-1:0] s_rsp_ack_flit,
     output wire                  s_rsp_ack_lcrdv,
-    output wire                  ack_rin_valid,
-    output wire [`MHN_RSP_W-1:0] ack_rin_flit,
+    output wire                       ack_rin_valid,
+    output wire [     `MHN_RSP_W-1:0] ack_rin_flit,
+    output wire [`MHN_ACK_WAIT_W-1:0] ack_rin_wait,
     /* verilator lint_off UNUSEDSIGNAL */  // read only by the bound checker
-    input  wire                  trk_rin_take,
+    input  wire                       trk_rin_take,
     /* verilator lint_on UNUSEDSIGNAL */
     output wire                  ack_flt_valid,
     output wire [`MHN_FLT_W-1:0] ack_flt
@@ -65,6 +66,24 @@ module mhn_ack_lane (
     end
   end
 
+  // WAIT COUNTERS
+  // A slot counts from zero in the cycle after its flit was valid at the
+  // port, so a head shown with wait w was valid at the port w + 1 cycles
+  // before. The head leaves every cycle, so no flit waits DEPTH cycles and
+  // the counters never wrap. Counters of empty slots run too; a push
+  // restarts them.
+  reg     [`MHN_ACK_WAIT_W-1:0] wait_reg                                            [0:DEPTH-1];
+  integer                       idx2;
+  always @(posedge clk) begin
+    for (idx2 = 0; idx2 < DEPTH; idx2 = idx2 + 1) begin
+      if (push && (wr_ptr_reg == idx2[PTR_W-1:0])) begin
+        wait_reg[idx2] <= {`MHN_ACK_WAIT_W{1'b0}};
+      end else if (wait_reg[idx2] != {`MHN_ACK_WAIT_W{1'b1}}) begin
+        wait_reg[idx2] <= wait_reg[idx2] + 1'b1;
+      end
+    end
+  end
+
   // LANE CHECK
   wire [`MHN_RSP_W-1:0] head_flit = slot_reg[rd_ptr_reg];
   wire head_ack = (head_flit[`MHN_RSP_OPCODE] == `MHN_RSP_COMP_ACK);
@@ -72,6 +91,10 @@ module mhn_ack_lane (
 
   assign ack_rin_valid = head_valid && head_ack;
   assign ack_rin_flit  = head_flit;
+  // Every flit valid at the port up to (wait + 1) cycles ago has been shown
+  // once this cycle ends, so the tracker judges its deadlines by it. It is
+  // the wait of any head, a wrong-lane flit too, and zero with no head.
+  assign ack_rin_wait  = head_valid ? wait_reg[rd_ptr_reg] : {`MHN_ACK_WAIT_W{1'b0}};
 
   // FAULT RECORD
   reg flt_valid_reg;

@@ -39,6 +39,7 @@
 `define MHN_REQ_IN_CRD     4
 `define MHN_RSP_IN_CRD     8
 `define MHN_ACK_IN_CRD     8    // RSP in, acknowledgement lane
+`define MHN_ACK_WAIT_W     3    // queue wait of an acknowledgement-lane flit, up to MHN_ACK_IN_CRD - 1
 `define MHN_SNPRSP_IN_CRD  8    // RSP in, snoop-response lane
 `define MHN_DAT_IN_CRD     8
 `define MHN_OUT_CRD_MAX    15

@@ -224,6 +224,7 @@ module mhn_slice (
   // ACKNOWLEDGEMENT LANE
   wire                              ack_rin_valid;
   wire [`MHN_RSP_W-1:0]             ack_rin_flit;
+  wire [`MHN_ACK_WAIT_W-1:0]        ack_rin_wait;
   wire                              trk_rin_take;
 
   // DATA BUFFER
@@ -502,6 +503,7 @@ module mhn_slice (
       .se_done_owner_lost       (se_done_owner_lost),
       .ack_rin_valid            (ack_rin_valid),
       .ack_rin_flit             (ack_rin_flit),
+      .ack_rin_wait             (ack_rin_wait),
       .trk_rin_take             (trk_rin_take),
       .db_din_valid             (db_din_valid),
       .db_din_flit              (db_din_flit),
@@ -783,6 +785,7 @@ module mhn_slice (
       .s_rsp_ack_lcrdv(s_rsp_ack_lcrdv),
       .ack_rin_valid  (ack_rin_valid),
       .ack_rin_flit   (ack_rin_flit),
+      .ack_rin_wait   (ack_rin_wait),
       .trk_rin_take   (trk_rin_take),
       .ack_flt_valid  (ack_flt_valid),
       .ack_flt        (ack_flt)

@@ -89,6 +89,7 @@ module mhn_tracker (
     input  wire                              se_done_timeout,
     input  wire                              se_done_owner_lost,
     input  wire                              ack_rin_valid,
+    input  wire [       `MHN_ACK_WAIT_W-1:0] ack_rin_wait,
     input  wire [            `MHN_RSP_W-1:0] ack_rin_flit,
     output wire                              trk_rin_take,
     // data buffer
@@ -303,6 +304,9 @@ module mhn_tracker (
   wire                                fault_take_compack;
   wire                                fault_take_pull;
   wire                                fault_take_owner_lost;
+  wire                                fault_take_late_ack;
+  wire                                late_ack_convert;
+  wire [              `MHN_TRK_N-1:0] late_ack_pending_reg;
   wire [              `MHN_TRK_N-1:0] followup_ready;
   wire [              `MHN_TRK_N-1:0] followup_waiting_reg;
   wire [            `MHN_TRK_N*2-1:0] followup_condition_flat;
@@ -458,7 +462,7 @@ module mhn_tracker (
   wire [N-1:0] entry_busy = compack_expected_reg | snoop_outstanding_reg | back_invalidation_queued_reg | line_clear_queued_reg | write_data_expected_reg | write_waits_snoop_reg | memory_read_queued_reg |
       poison_write_queued_reg | memory_read_outstanding_reg | data_send_queued_reg | data_send_outstanding_reg | memory_write_queued_reg | response_queued_reg | followup_waiting_reg | lookup_pending_reg | lookup_busy_reg |
       dirty_claim_pending_reg | write_data_timeout_pending_reg |
-      compack_timeout_pending_reg | pull_timeout_pending_reg | owner_lost_pending_reg | atomic_slot_wanted_reg | atomic_compdata_wanted_reg | atomic_exec_wanted_reg | atomic_running_reg | pull_lookup_wanted_reg;
+      compack_timeout_pending_reg | pull_timeout_pending_reg | owner_lost_pending_reg | late_ack_pending_reg | atomic_slot_wanted_reg | atomic_compdata_wanted_reg | atomic_exec_wanted_reg | atomic_running_reg | pull_lookup_wanted_reg;
   assign head_release = valid_reg & active_reg & head_reg & lookup_done_reg & ~entry_busy;
 
   // PULLED WRITEUNIQUE*STASH
@@ -750,6 +754,8 @@ module mhn_tracker (
       .fault_take_compack            (fault_take_compack),
       .fault_take_pull               (fault_take_pull),
       .fault_take_owner_lost         (fault_take_owner_lost),
+      .fault_take_late_ack           (fault_take_late_ack),
+      .late_ack_convert              (late_ack_convert),
       .is_atomic_reg                 (is_atomic_reg),
       .atomic_slot_wanted_reg        (atomic_slot_wanted_reg),
       .compack_expected_reg          (compack_expected_reg),
@@ -775,6 +781,7 @@ module mhn_tracker (
       .compack_timeout_pending_reg   (compack_timeout_pending_reg),
       .pull_timeout_pending_reg      (pull_timeout_pending_reg),
       .owner_lost_pending_reg        (owner_lost_pending_reg),
+      .late_ack_pending_reg          (late_ack_pending_reg),
       .recorded_owner_flat           (recorded_owner_flat)
   );
 
@@ -924,6 +931,7 @@ module mhn_tracker (
       .er_to_compack                 (er_to_compack),
       .er_to_pull                    (er_to_pull),
       .ack_rin_valid                 (ack_rin_valid),
+      .ack_rin_wait                  (ack_rin_wait),
       .ack_rin_flit                  (ack_rin_flit),
       .trk_rin_take                  (trk_rin_take),
       .db_din_valid                  (db_din_valid),
@@ -972,6 +980,7 @@ module mhn_tracker (
       .compack_timeout_pending_reg   (compack_timeout_pending_reg),
       .pull_timeout_pending_reg      (pull_timeout_pending_reg),
       .owner_lost_pending_reg        (owner_lost_pending_reg),
+      .late_ack_pending_reg          (late_ack_pending_reg),
       .recorded_owner_flat           (recorded_owner_flat),
       .atomic_slot_wanted_reg        (atomic_slot_wanted_reg),
       .compack_take                  (compack_take),
@@ -996,6 +1005,8 @@ module mhn_tracker (
       .fault_take_compack            (fault_take_compack),
       .fault_take_pull               (fault_take_pull),
       .fault_take_owner_lost         (fault_take_owner_lost),
+      .fault_take_late_ack           (fault_take_late_ack),
+      .late_ack_convert              (late_ack_convert),
       .writes_settled                (writes_settled),
       .followup_ready                (followup_ready)
   );

@@ -13,6 +13,7 @@ module mhn_tracker_in (
     input  wire [               `MHN_TO_W-1:0] er_to_pull,
     // RSP input
     input  wire                                ack_rin_valid,
+    input  wire [         `MHN_ACK_WAIT_W-1:0] ack_rin_wait,
     /* verilator lint_off UNUSEDSIGNAL */  // only opcode, source and TxnID of a CompAck are used
     input  wire [              `MHN_RSP_W-1:0] ack_rin_flit,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -68,6 +69,7 @@ module mhn_tracker_in (
     input  wire [              `MHN_TRK_N-1:0] compack_timeout_pending_reg,
     input  wire [              `MHN_TRK_N-1:0] pull_timeout_pending_reg,
     input  wire [              `MHN_TRK_N-1:0] owner_lost_pending_reg,
+    input  wire [              `MHN_TRK_N-1:0] late_ack_pending_reg,
     input  wire [ `MHN_TRK_N*`MHN_CSLOT_W-1:0] recorded_owner_flat,
     input  wire [              `MHN_TRK_N-1:0] atomic_slot_wanted_reg,
     // events for the entry state
@@ -93,6 +95,8 @@ module mhn_tracker_in (
     output wire                                fault_take_compack,
     output wire                                fault_take_pull,
     output wire                                fault_take_owner_lost,
+    output wire                                fault_take_late_ack,
+    output wire                                late_ack_convert,
     output wire [              `MHN_TRK_N-1:0] writes_settled,
     output reg  [              `MHN_TRK_N-1:0] followup_ready
 );
@@ -169,9 +173,15 @@ module mhn_tracker_in (
     end
   end
   wire compack_source_known = |compack_source_slot;
-  wire compack_source_quarantined = |(compack_source_slot & er_quarantined);
+  // A node is quarantined from the cycle one of our timers blames it.
+  wire [`MHN_SLOT_N-1:0] quarantined;
+  wire compack_source_quarantined = |(compack_source_slot & quarantined);
+  // The CompAck met its wait when it was valid at the port no later than
+  // the deadline (see TIMERS).
+  wire compack_late;
   assign compack_take = compack_valid & compack_in_range & compack_source_ok &
-      compack_expected_reg[compack_index] & compack_source_known & ~compack_source_quarantined;
+      compack_expected_reg[compack_index] & compack_source_known & ~compack_source_quarantined &
+      ~compack_late;
   wire compack_duplicate = compack_in_range & compack_source_ok & compack_received_reg[compack_index];
   wire compack_refused = compack_valid & ~compack_take;
   assign trk_rin_take = compack_take;
@@ -231,23 +241,51 @@ module mhn_tracker_in (
   assign trk_din_to_alu = write_data_take & write_data_atomic;
 
   // QUARANTINED WAITS
-  // Waits on a quarantined node end at once and log nothing.
+  // Waits on a quarantined node end at once and log nothing. A timeout
+  // quarantines its node at once, and the error unit shows that in
+  // QUAR_STATUS a few cycles later; until then the slot is treated here as
+  // quarantined, so no second wait on it times out and its CompAcks are
+  // refused as QUARANTINED.
+  reg [`MHN_SLOT_N-1:0] timed_out_reg;
+  reg [`MHN_SLOT_N-1:0] timed_out_set;
+  assign quarantined = er_quarantined | timed_out_reg;
   always @(*) begin : comb_3
     integer iq;
     for (iq = 0; iq < N; iq = iq + 1) begin
       quarantine_wait_end[iq] = valid_reg[iq] & ~home_entry_reg[iq] &
-          er_quarantined[pull_reg[iq] ? {1'b0, stash_slot_of[iq]} : slot_of[iq]];
+          quarantined[pull_reg[iq] ? {1'b0, stash_slot_of[iq]} : slot_of[iq]];
     end
   end
 
   // TIMERS
+  // An entry's timer counts from zero in the cycle after its wait started,
+  // so it holds c - s - 1 in cycle c of a wait that started in cycle s (the
+  // port cycle of the last CompData beat or of the dataless grant).
+  //
+  // CompAck and pull waits are judged by the port cycle of the CompAck. A
+  // CompAck shown with lane wait w was valid at the port in cycle c - 1 - w,
+  // and once cycle c ends every flit valid at the port up to that cycle has
+  // been shown, since the lane keeps arrival order and w is zero with no
+  // head. So the CompAck met its wait of T cycles when timer <= T + w, and
+  // a wait with no CompAck expires in the first cycle with
+  // timer >= T + w (the equal case is the CompAck valid in cycle s + T, so
+  // a CompAck taken in that cycle stops the expiry).
   reg [1:0] timer_kind[0:N-1];
-  reg [`MHN_TO_W-1:0] timer_limit;
+  reg [`MHN_TO_W:0] timer_limit;
   wire [N-1:0] compack_wait_running = compack_expected_reg & compack_timer_started_reg;
+  wire [`MHN_TO_W:0] compack_deadline = {1'b0, er_to_compack} +
+      {{(`MHN_TO_W + 1 - `MHN_ACK_WAIT_W) {1'b0}}, ack_rin_wait};
+  wire [`MHN_TO_W:0] pull_deadline = {1'b0, er_to_pull} +
+      {{(`MHN_TO_W + 1 - `MHN_ACK_WAIT_W) {1'b0}}, ack_rin_wait};
+  wire [N-1:0] write_data_timed = write_data_expected_reg & ~response_queued_reg & ~atomic_slot_wanted_reg;
+  wire [N-1:0] ack_timed = compack_wait_running & ~write_data_timed;
+  assign compack_late = ack_timed[compack_index] & ({1'b0, timer_of[compack_index]} >
+      (pull_reg[compack_index] ? pull_deadline : compack_deadline));
   always @(*) begin : comb_4
     integer i4;
+    timed_out_set = {`MHN_SLOT_N{1'b0}};
     for (i4 = 0; i4 < N; i4 = i4 + 1) begin
-      if (write_data_expected_reg[i4] & ~response_queued_reg[i4] & ~atomic_slot_wanted_reg[i4]) begin
+      if (write_data_timed[i4]) begin
         timer_kind[i4] = TIMER_WDATA;
       end else if (compack_wait_running[i4]) begin
         timer_kind[i4] = pull_reg[i4] ? TIMER_PULL : TIMER_COMPACK;
@@ -255,23 +293,43 @@ module mhn_tracker_in (
         timer_kind[i4] = TIMER_NONE;
       end
       case (timer_kind[i4])
-        TIMER_WDATA: timer_limit = er_to_wdata;
-        TIMER_COMPACK: timer_limit = er_to_compack;
-        default: timer_limit = er_to_pull;
+        TIMER_WDATA: timer_limit = {1'b0, er_to_wdata};
+        TIMER_COMPACK: timer_limit = compack_deadline;
+        default: timer_limit = pull_deadline;
       endcase
       timer_run[i4] = valid_reg[i4] & ~quarantine_wait_end[i4] & (timer_kind[i4] != TIMER_NONE);
-      timer_expired[i4] = timer_run[i4] & (timer_of[i4] >= timer_limit);
+      timer_expired[i4] = timer_run[i4] & ({1'b0, timer_of[i4]} >= timer_limit) &
+          ~(compack_take & (compack_index == i4[TW-1:0]));
       timer_write_data[i4] = (timer_kind[i4] == TIMER_WDATA);
       timer_pull[i4] = (timer_kind[i4] == TIMER_PULL);
+      if (timer_expired[i4]) begin
+        timed_out_set[(timer_kind[i4] == TIMER_PULL) ? {1'b0, stash_slot_of[i4]} : slot_of[i4]] = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      timed_out_reg <= {`MHN_SLOT_N{1'b0}};
+    end else begin
+      timed_out_reg <= (timed_out_reg & ~er_quarantined & er_node_valid) | timed_out_set;
     end
   end
 
   // FAULT OUTPUT
   // Every entry keeps one pending bit per fault class. The pick takes one
   // entry a cycle and logs its first pending class, so no fault is lost.
+  //
+  // A refused CompAck is logged in its cycle, except the late CompAck of an
+  // entry whose CompAck or pull timeout is not logged yet: the timeout is
+  // logged in that cycle instead and the CompAck is left pending on the
+  // entry as QUARANTINED, so the log shows the timeout first.
+  assign late_ack_convert = compack_refused & compack_in_range & compack_source_ok &
+      (compack_timeout_pending_reg[compack_index] | pull_timeout_pending_reg[compack_index] |
+       timer_expired[compack_index]);
   wire [N-1:0] fault_request = valid_reg & (dirty_claim_pending_reg |
       write_data_timeout_pending_reg | compack_timeout_pending_reg | pull_timeout_pending_reg |
-      owner_lost_pending_reg);
+      owner_lost_pending_reg | late_ack_pending_reg);
   wire fault_pick_valid;
   assign fault_fire = fault_pick_valid & ~compack_refused;
   mhn_rr_arbiter #(
@@ -290,13 +348,16 @@ module mhn_tracker_in (
   wire fault_write_data = |(fault_grant & write_data_timeout_pending_reg);
   wire fault_compack = |(fault_grant & compack_timeout_pending_reg);
   wire fault_pull = |(fault_grant & pull_timeout_pending_reg);
+  wire fault_owner_lost = |(fault_grant & owner_lost_pending_reg);
   assign fault_take_dirty_claim = fault_fire & fault_dirty_claim;
   assign fault_take_write_data = fault_fire & ~fault_dirty_claim & fault_write_data;
   assign fault_take_compack = fault_fire & ~fault_dirty_claim & ~fault_write_data & fault_compack;
   assign fault_take_pull = fault_fire & ~fault_dirty_claim & ~fault_write_data & ~fault_compack &
       fault_pull;
   assign fault_take_owner_lost = fault_fire & ~fault_dirty_claim & ~fault_write_data &
-      ~fault_compack & ~fault_pull;
+      ~fault_compack & ~fault_pull & fault_owner_lost;
+  assign fault_take_late_ack = fault_fire & ~fault_dirty_claim & ~fault_write_data &
+      ~fault_compack & ~fault_pull & ~fault_owner_lost;
 
   // Write data faults name the requester even after a pull made the
   // stashee the entry's data target.
@@ -316,7 +377,7 @@ module mhn_tracker_in (
       fault_entry_class = `MHN_FC_PULL_TIMEOUT;
     end else begin
       fault_entry_class_valid = 1'b0;
-      fault_entry_class = `MHN_FC_OWNER_LOST;
+      fault_entry_class = fault_owner_lost ? `MHN_FC_OWNER_LOST : `MHN_FC_QUARANTINED;
     end
   end
 
@@ -325,7 +386,16 @@ module mhn_tracker_in (
   reg [`MHN_FLT_W-1:0] fault_record;
   always @(*) begin : comb_5
     fault_record = {`MHN_FLT_W{1'b0}};
-    if (compack_refused) begin
+    if (late_ack_convert) begin
+      fault_record[`MHN_FLT_CLASS]  = pull_reg[compack_index] ? `MHN_FC_PULL_TIMEOUT :
+          `MHN_FC_COMPACK_TIMEOUT;
+      fault_record[`MHN_FLT_NID]    = data_target_nid_of[compack_index];
+      fault_record[`MHN_FLT_TXN]    = data_target_txn_of[compack_index];
+      fault_record[`MHN_FLT_OPCODE] = opcode_of[compack_index];
+      fault_record[`MHN_FLT_ADDR]   = {addr_of[compack_index], 6'd0};
+      fault_record[`MHN_FLT_TRK]    = compack_index;
+      fault_record[`MHN_FLT_TRKV]   = 1'b1;
+    end else if (compack_refused) begin
       if (!compack_source_known) begin
         fault_record[`MHN_FLT_CLASS] = `MHN_FC_UNKNOWN_SRC;
       end else if (compack_source_quarantined) begin
@@ -342,6 +412,15 @@ module mhn_tracker_in (
           {`MHN_PA_W{1'b0}};
       fault_record[`MHN_FLT_TRK] = compack_index;
       fault_record[`MHN_FLT_TRKV] = compack_in_range & valid_reg[compack_index];
+    end else if (!fault_entry_class_valid && !fault_owner_lost) begin
+      // the late CompAck of a timed-out wait, as it would have been logged
+      fault_record[`MHN_FLT_CLASS]  = `MHN_FC_QUARANTINED;
+      fault_record[`MHN_FLT_NID]    = data_target_nid_of[fault_index];
+      fault_record[`MHN_FLT_TXN]    = {{(`MHN_TXN_W - TW) {1'b0}}, fault_index};
+      fault_record[`MHN_FLT_OPCODE] = {2'b00, `MHN_RSP_COMP_ACK};
+      fault_record[`MHN_FLT_ADDR]   = {addr_of[fault_index], 6'd0};
+      fault_record[`MHN_FLT_TRK]    = fault_index;
+      fault_record[`MHN_FLT_TRKV]   = 1'b1;
     end else if (!fault_entry_class_valid) begin
       fault_record[`MHN_FLT_CLASS] = `MHN_FC_OWNER_LOST;
       fault_record[`MHN_FLT_NID]    = er_node_nid[{1'b0, recorded_owner_of[fault_index]}*`MHN_NID_W+:`MHN_NID_W];

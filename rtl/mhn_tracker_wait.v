@@ -81,6 +81,8 @@ module mhn_tracker_wait (
     input  wire                               fault_take_compack,
     input  wire                               fault_take_pull,
     input  wire                               fault_take_owner_lost,
+    input  wire                               fault_take_late_ack,
+    input  wire                               late_ack_convert,
     // entry record and action state
     input  wire [             `MHN_TRK_N-1:0] is_atomic_reg,
     input  wire [             `MHN_TRK_N-1:0] atomic_slot_wanted_reg,
@@ -108,6 +110,7 @@ module mhn_tracker_wait (
     output reg  [             `MHN_TRK_N-1:0] compack_timeout_pending_reg,
     output reg  [             `MHN_TRK_N-1:0] pull_timeout_pending_reg,
     output reg  [             `MHN_TRK_N-1:0] owner_lost_pending_reg,
+    output reg  [             `MHN_TRK_N-1:0] late_ack_pending_reg,
     output wire [`MHN_TRK_N*`MHN_CSLOT_W-1:0] recorded_owner_flat
 );
 
@@ -148,6 +151,7 @@ module mhn_tracker_wait (
   reg [N-1:0] dirty_claim_pending_next;
   reg [N-1:0] write_data_timeout_pending_next;
   reg [N-1:0] compack_timeout_pending_next;
+  reg [N-1:0] late_ack_pending_next;
   reg [N-1:0] pull_timeout_pending_next;
   reg [N-1:0] owner_lost_pending_next;
   reg [N-1:0] recorded_owner_valid_reg;
@@ -179,6 +183,28 @@ module mhn_tracker_wait (
     end
   end
 
+  // A response taken by the RSP output arbiter is valid at m_rsp in the next
+  // cycle, when a dataless grant starts the CompAck wait.
+  reg          grant_left_valid_reg;
+  reg [TW-1:0] grant_left_index_reg;
+  reg [TW-1:0] response_index;
+  always @(*) begin : comb_grant_index
+    integer ig;
+    response_index = {TW{1'b0}};
+    for (ig = 0; ig < N; ig = ig + 1) begin
+      response_index = response_index | ({TW{response_grant[ig]}} & ig[TW-1:0]);
+    end
+  end
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      grant_left_valid_reg <= 1'b0;
+      grant_left_index_reg <= {TW{1'b0}};
+    end else begin
+      grant_left_valid_reg <= response_take;
+      grant_left_index_reg <= response_index;
+    end
+  end
+
   // POISON ACTION OF THE REQUEST OR COMPLETION TABLE
   wire action_l4 = l4_go & pe_l4_valid;
   reg  action_from_l4;
@@ -206,6 +232,7 @@ module mhn_tracker_wait (
     dirty_claim_pending_next        = dirty_claim_pending_reg;
     write_data_timeout_pending_next = write_data_timeout_pending_reg;
     compack_timeout_pending_next    = compack_timeout_pending_reg;
+    late_ack_pending_next           = late_ack_pending_reg;
     pull_timeout_pending_next       = pull_timeout_pending_reg;
     owner_lost_pending_next         = owner_lost_pending_reg;
     recorded_owner_valid_next       = recorded_owner_valid_reg;
@@ -238,6 +265,7 @@ module mhn_tracker_wait (
         dirty_claim_pending_next[i]        = 1'b0;
         write_data_timeout_pending_next[i] = 1'b0;
         compack_timeout_pending_next[i]    = 1'b0;
+        late_ack_pending_next[i]           = 1'b0;
         pull_timeout_pending_next[i]       = 1'b0;
         owner_lost_pending_next[i]         = 1'b0;
         recorded_owner_valid_next[i]       = 1'b0;
@@ -330,11 +358,12 @@ module mhn_tracker_wait (
 
       // The CompAck wait starts when the last beat of the data sent to the
       // data target has left, when the dataless grant has left, or when the
-      // owner's forwarded answer is in.
+      // owner's forwarded answer is in. Each of the first two is seen in the
+      // cycle the flit is valid at its port.
       if (compack_expected_reg[i] &&
           ((db_ds_done_valid && (db_ds_done_trk == i[TW-1:0])) ||
            (mi_mr_done_valid && (mi_mr_done_trk == i[TW-1:0]) && (mi_mr_done_sent == 2'b11)) ||
-           (response_take && response_grant[i]) ||
+           (grant_left_valid_reg && (grant_left_index_reg == i[TW-1:0])) ||
            (se_done_valid && se_done_fwded && (se_done_trk == i[TW-1:0])))) begin
         compack_timer_started_next[i] = 1'b1;
       end
@@ -406,6 +435,14 @@ module mhn_tracker_wait (
         end
       end
 
+      // A late CompAck logs the entry's timeout in its cycle and waits to
+      // be logged as QUARANTINED.
+      if (late_ack_convert && (compack_index == i[TW-1:0])) begin
+        compack_timeout_pending_next[i] = 1'b0;
+        pull_timeout_pending_next[i]    = 1'b0;
+        late_ack_pending_next[i]        = 1'b1;
+      end
+
       // one pending fault class logged
       if (fault_fire && fault_grant[i]) begin
         if (fault_take_dirty_claim) begin
@@ -422,6 +459,9 @@ module mhn_tracker_wait (
         end
         if (fault_take_owner_lost) begin
           owner_lost_pending_next[i] = 1'b0;
+        end
+        if (fault_take_late_ack) begin
+          late_ack_pending_next[i] = 1'b0;
         end
       end
 
@@ -456,6 +496,7 @@ module mhn_tracker_wait (
       dirty_claim_pending_reg        <= {N{1'b0}};
       write_data_timeout_pending_reg <= {N{1'b0}};
       compack_timeout_pending_reg    <= {N{1'b0}};
+      late_ack_pending_reg           <= {N{1'b0}};
       pull_timeout_pending_reg       <= {N{1'b0}};
       owner_lost_pending_reg         <= {N{1'b0}};
       recorded_owner_valid_reg       <= {N{1'b0}};
@@ -484,6 +525,7 @@ module mhn_tracker_wait (
       dirty_claim_pending_reg        <= dirty_claim_pending_next;
       write_data_timeout_pending_reg <= write_data_timeout_pending_next;
       compack_timeout_pending_reg    <= compack_timeout_pending_next;
+      late_ack_pending_reg           <= late_ack_pending_next;
       pull_timeout_pending_reg       <= pull_timeout_pending_next;
       owner_lost_pending_reg         <= owner_lost_pending_next;
       recorded_owner_valid_reg       <= recorded_owner_valid_next;

@@ -85,6 +85,7 @@ module tb_tracker;
   logic [`MHN_TXN_W-1:0] se_done_pull_txn = '0;
   logic ack_rin_valid = 1'b0;
   logic [`MHN_RSP_W-1:0] ack_rin_flit = '0;
+  logic [`MHN_ACK_WAIT_W-1:0] ack_rin_wait = '0;
   logic trk_rin_take;
   logic db_din_valid = 1'b0;
   logic [`MHN_DAT_W-1:0] db_din_flit = '0;
@@ -168,7 +169,24 @@ module tb_tracker;
   logic [`MHN_CSLOT_N-1:0] st_snp_targets;
   logic [1:0] st_cmp_fu_cond;
 
-  mhn_tracker u_tracker (.*);
+  // ERROR UNIT MODEL
+  // A timeout record quarantines its node, which the error unit shows three
+  // cycles after the fault port. The model shows it for one cycle only, so
+  // later tests can use the node again.
+  logic [`MHN_SLOT_N-1:0] timeout_quar_q[3] = '{default: '0};
+  wire [`MHN_SLOT_N-1:0] timeout_quar = timeout_quar_q[2];
+  wire [`MHN_FC_W-1:0] trk_flt_class = trk_flt[`MHN_FLT_CLASS];
+  wire [`MHN_NID_W-1:0] trk_flt_nid = trk_flt[`MHN_FLT_NID];
+  always @(posedge clk) begin
+    timeout_quar_q[0] <= (trk_flt_valid && trk_flt_class >= `MHN_FC_SNP_TIMEOUT &&
+                          trk_flt_class <= `MHN_FC_PULL_TIMEOUT &&
+                          trk_flt_nid >= 11'h100 && trk_flt_nid < 11'h100 + `MHN_SLOT_N) ?
+        (`MHN_SLOT_N'(1) << (trk_flt_nid - 11'h100)) : '0;
+    timeout_quar_q[1] <= timeout_quar_q[0];
+    timeout_quar_q[2] <= timeout_quar_q[1];
+  end
+
+  mhn_tracker u_tracker (.*, .er_quarantined(er_quarantined | timeout_quar));
 
   mhn_proto_engine u_proto_engine (.*);
 
@@ -316,6 +334,7 @@ module tb_tracker;
   ata_t ata_q[$];
   atx_t atx_q[$];
   int ds_done_cyc[logic [6:0]];
+  int mr_done_cyc[logic [6:0]];  // a read whose beats all went out as cut-through
   snp_t snp_q[$];
   mr_t mr_q[$];
   mw_t mw_q[$];
@@ -367,6 +386,7 @@ module tb_tracker;
       ata_q.push_back('{cyc, trk_at_alloc_trk, trk_at_opcode, trk_at_offset, trk_at_size});
     if (trk_at_exec_valid) atx_q.push_back('{cyc, trk_at_exec_trk});
     if (db_ds_done_valid) ds_done_cyc[db_ds_done_trk] = cyc;
+    if (mi_mr_done_valid && mi_mr_done_sent == 2'b11) mr_done_cyc[mi_mr_done_trk] = cyc;
   end
 
   // MEMORY AND DATA BUFFER MODELS
@@ -483,6 +503,30 @@ module tb_tracker;
     ack_rin_valid = 1'b0;
   endtask
 
+  // The acknowledgement lane shows heads with lane wait w_before from cycle
+  // first on, and in cycle show its head is the CompAck with lane wait w
+  // (valid at the port in cycle show - 1 - w).
+  task automatic compack_lane(input int trk, input int slot, input int first, input int show,
+                              input int w_before, input int w);
+    @(negedge clk);
+    while (cyc < first) @(negedge clk);
+    while (cyc < show) begin
+      ack_rin_wait = `MHN_ACK_WAIT_W'(w_before);
+      @(negedge clk);
+    end
+    ack_rin_flit = '0;
+    ack_rin_flit[`MHN_RSP_OPCODE] = `MHN_RSP_COMP_ACK;
+    ack_rin_flit[`MHN_RSP_SRC] = nid_of(slot);
+    ack_rin_flit[`MHN_RSP_TGT] = HOME;
+    ack_rin_flit[`MHN_RSP_TXN] = 12'(trk);
+    ack_rin_wait = `MHN_ACK_WAIT_W'(w);
+    ack_rin_valid = 1'b1;
+    #1 ack_took = trk_rin_take;
+    @(negedge clk);
+    ack_rin_valid = 1'b0;
+    ack_rin_wait = '0;
+  endtask
+
   task automatic compack(input int trk, input int slot);
     @(negedge clk);
     ack_rin_flit = '0;
@@ -587,6 +631,7 @@ module tb_tracker;
     ata_q.delete();
     atx_q.delete();
     ds_done_cyc.delete();
+    mr_done_cyc.delete();
   endtask
 
   // one operand beat of an atomic
@@ -1055,6 +1100,59 @@ module tb_tracker;
             "timeout record names node and tracker");
     end
     check(entry_free(t0), "entry released after CompAck timeout");
+
+    // 10b. The CompAck wait is judged by the port cycle of the CompAck, which
+    // the lane wait gives back. The wait starts in the cycle the last
+    // CompData beat is valid at the port.
+    $display("test 10b: CompAck judged by its port cycle");
+    begin
+      int d;
+      int kq;
+      er_to_compack = 12'd16;
+      // met: valid at the port in cycle d + 16, shown after 5 cycles in the lane
+      clear_qs();
+      req(`MHN_OP_READ_SHARED, line(80), 2, 12'h0a2, 1);
+      t0 = last_trk;
+      while (!ds_done_cyc.exists(t0) && !mr_done_cyc.exists(t0)) @(posedge clk);
+      d = ds_done_cyc.exists(t0) ? ds_done_cyc[t0] : mr_done_cyc[t0];
+      compack_lane(t0, 2, d + 1, d + 16 + 1 + 5, 5, 5);
+      check(ack_took, "CompAck valid at the deadline taken after its lane wait");
+      idle(4);
+      check(flt_find(`MHN_FC_COMPACK_TIMEOUT) < 0, "no timeout for a CompAck at the deadline");
+      check(entry_free(t0), "entry released");
+      // late: valid at the port in cycle d + 17, shown after 5 cycles
+      clear_qs();
+      req(`MHN_OP_READ_SHARED, line(81), 3, 12'h0a3, 1);
+      t0 = last_trk;
+      while (!ds_done_cyc.exists(t0) && !mr_done_cyc.exists(t0)) @(posedge clk);
+      d = ds_done_cyc.exists(t0) ? ds_done_cyc[t0] : mr_done_cyc[t0];
+      compack_lane(t0, 3, d + 1, d + 17 + 1 + 5, 5, 5);
+      check(!ack_took, "CompAck one cycle late refused");
+      idle(4);
+      k = flt_find(`MHN_FC_COMPACK_TIMEOUT);
+      kq = flt_find(`MHN_FC_QUARANTINED);
+      check(k >= 0 && flt_q[k][`MHN_FLT_NID] == nid_of(3), "timeout of the late CompAck logged");
+      check(kq > k && flt_q[kq][`MHN_FLT_NID] == nid_of(3) && flt_q[kq][`MHN_FLT_TXN] == 12'(t0),
+            "late CompAck logged QUARANTINED after the timeout");
+      check(flt_find(`MHN_FC_UNEXP_RSP) < 0, "late CompAck not logged UNEXP_RSP");
+      check(entry_free(t0), "entry released after the timeout");
+      // late, shown in the cycle the expiry is first known: the heads before
+      // it came from cycle d + 15 or earlier
+      clear_qs();
+      req(`MHN_OP_READ_SHARED, line(82), 4, 12'h0a4, 1);
+      t0 = last_trk;
+      while (!ds_done_cyc.exists(t0) && !mr_done_cyc.exists(t0)) @(posedge clk);
+      d = ds_done_cyc.exists(t0) ? ds_done_cyc[t0] : mr_done_cyc[t0];
+      compack_lane(t0, 4, d + 1, d + 17 + 1 + 4, 5, 4);
+      check(!ack_took, "late CompAck behind a backlog refused");
+      idle(4);
+      k = flt_find(`MHN_FC_COMPACK_TIMEOUT);
+      kq = flt_find(`MHN_FC_QUARANTINED);
+      check(k >= 0 && kq > k && flt_q[kq][`MHN_FLT_NID] == nid_of(4),
+            "timeout logged before the late CompAck in the cycle of both");
+      check(entry_free(t0), "entry released after the timeout");
+      er_to_compack = 12'd40;
+    end
 
     // 11. WriteNoSnp: DBIDResp, data, posted write, then Comp
     $display("test 11: WriteNoSnpFull");
