@@ -113,6 +113,9 @@ module mhn_tracker_action (
     input  wire [              `MHN_TRK_N-1:0] dirty_snoop_data_reg,
     input  wire [              `MHN_TRK_N-1:0] pulled_write_reg,
     input  wire [              `MHN_TRK_N-1:0] line_whole,
+    input  wire [              `MHN_TRK_N-1:0] compack_received_reg,
+    input  wire                                compack_take,
+    input  wire [              `MHN_TRK_W-1:0] compack_index,
     // action state
     output reg  [              `MHN_TRK_N-1:0] memory_read_queued_reg,
     output reg  [              `MHN_TRK_N-1:0] poison_write_queued_reg,
@@ -226,7 +229,13 @@ module mhn_tracker_action (
   wire [TW-1:0] send_done_line = send_line_index_reg[db_ds_done_trk];
 
   // ACTIONS FROM THE REQUEST TABLE (NO SNOOP) OR THE COMPLETION TABLE
+  // A completion that finds R's CompAck already in follows a forwarding
+  // snoop whose owner sent R its data and then timed out (or was lost): R
+  // has its line and may have reused its TxnID, so R gets nothing more and
+  // only the line's poisoning and writes are kept.
   wire action_l4 = l4_go & pe_l4_valid;
+  wire completion_after_ack = compack_received_reg[pe_cmp_trk] |
+      (compack_take & (compack_index == pe_cmp_trk));
   reg action_valid;
   reg action_from_l4;
   reg action_data_send;
@@ -357,15 +366,18 @@ module mhn_tracker_action (
       // request or completion table actions
       action_from_l4            = action_l4 && (l4_trk == i[TW-1:0]);
       action_valid              = action_from_l4 || (pe_cmp_valid && (pe_cmp_trk == i[TW-1:0]));
-      action_data_send          = action_from_l4 ? pe_l4_ds : pe_cmp_ds;
-      action_read               = action_from_l4 ? (pe_l4_rd & ~l4_memory_read) : pe_cmp_rd;
+      action_data_send          = action_from_l4 ? pe_l4_ds : (pe_cmp_ds & ~completion_after_ack);
+      action_read               = action_from_l4 ? (pe_l4_rd & ~l4_memory_read) :
+          (pe_cmp_rd & ~completion_after_ack);
       action_memory_write       = action_from_l4 ? pe_l4_mw : pe_cmp_mw;
       action_poison             = action_from_l4 ? pe_l4_pz : pe_cmp_pz;
       action_granted_state      = action_from_l4 ? pe_l4_grant : pe_cmp_grant;
-      action_response_valid     = action_from_l4 ? pe_l4_rsp_valid : pe_cmp_rsp_valid;
+      action_response_valid     = action_from_l4 ? pe_l4_rsp_valid :
+          (pe_cmp_rsp_valid & ~completion_after_ack);
       action_response_opcode    = action_from_l4 ? pe_l4_rsp_opcode : pe_cmp_rsp_opcode;
       action_response_state     = action_from_l4 ? pe_l4_rsp_resp : pe_cmp_rsp_resp;
-      action_followup_valid     = action_from_l4 ? pe_l4_fu_valid : pe_cmp_fu_valid;
+      action_followup_valid     = action_from_l4 ? pe_l4_fu_valid :
+          (pe_cmp_fu_valid & ~completion_after_ack);
       action_followup_opcode    = action_from_l4 ? pe_l4_fu_opcode : pe_cmp_fu_opcode;
       action_followup_condition = action_from_l4 ? pe_l4_fu_cond : pe_cmp_fu_cond;
       if (action_valid) begin

@@ -973,6 +973,44 @@ module tb_tracker;
     idle(3);
     check(entry_free(t0), "released after write posted and B");
 
+    // 4b. A forwarding snoop times out after R's CompAck is in: R has the
+    // owner's data already, so the slice sends R nothing and only posts the
+    // line poisoned (design review R23).
+    $display("test 4b: forwarding owner timed out after R's CompAck");
+    clear_qs();
+    sf_tab[line(83)] = '{16'h0020, 1'b1, 4'd5};
+    req(`MHN_OP_READ_SHARED, line(83), 3, 12'h045, 1);
+    t0 = last_trk;
+    idle(6);
+    check(snp_q.size() == 1 && snp_q[0].op == `MHN_SNP_SHARED_FWD, "SnpSharedFwd to the trusted owner");
+    compack(t0, 3);
+    check(ack_took, "R's CompAck taken while the snoop is open");
+    idle(3);
+    @(negedge clk);
+    se_done_valid      = 1'b1;
+    se_done_trk        = 7'(t0);
+    se_done_data       = 1'b0;
+    se_done_dirty      = 1'b0;
+    se_done_fwded      = 1'b0;
+    se_done_pull       = 1'b0;
+    se_done_timeout    = 1'b1;
+    se_done_owner_lost = 1'b1;
+    @(negedge clk);
+    se_done_valid      = 1'b0;
+    se_done_timeout    = 1'b0;
+    se_done_owner_lost = 1'b0;
+    idle(30);
+    check(ds_q.size() == 0, "no data send to R");
+    begin
+      bit ct_read = 0;
+      foreach (mr_q[m]) if (mr_q[m].ct) ct_read = 1;
+      check(!ct_read, "no CompData to R from memory");
+    end
+    check(rsp_find(`MHN_RSP_COMP, 12'h045) < 0, "no response to R");
+    check(mw_q.size() == 1 && mw_q[0].trk == t0 && mw_q[0].pz, "line posted poisoned");
+    check(flt_find(`MHN_FC_OWNER_LOST) >= 0, "OWNER_LOST logged");
+    check(entry_free(t0), "entry released");
+
     // 5. WriteBackFull from the owner
     $display("test 5: WriteBackFull");
     clear_qs();
