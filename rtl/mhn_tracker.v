@@ -757,6 +757,7 @@ module mhn_tracker (
       .fault_take_late_ack           (fault_take_late_ack),
       .late_ack_convert              (late_ack_convert),
       .is_atomic_reg                 (is_atomic_reg),
+      .pull_reg                      (pull_reg),
       .atomic_slot_wanted_reg        (atomic_slot_wanted_reg),
       .compack_expected_reg          (compack_expected_reg),
       .compack_received_reg          (compack_received_reg),

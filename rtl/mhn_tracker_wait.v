@@ -85,6 +85,7 @@ module mhn_tracker_wait (
     input  wire                               late_ack_convert,
     // entry record and action state
     input  wire [             `MHN_TRK_N-1:0] is_atomic_reg,
+    input  wire [             `MHN_TRK_N-1:0] pull_reg,
     input  wire [             `MHN_TRK_N-1:0] atomic_slot_wanted_reg,
     // wait state
     output reg  [             `MHN_TRK_N-1:0] compack_expected_reg,
@@ -359,11 +360,13 @@ module mhn_tracker_wait (
       // The CompAck wait starts when the last beat of the data sent to the
       // data target has left, when the dataless grant has left, or when the
       // owner's forwarded answer is in. Each of the first two is seen in the
-      // cycle the flit is valid at its port.
+      // cycle the flit is valid at its port. A pull's data target is the
+      // stashee, which always gets CompData; the RSP flits of a pulled entry
+      // (Comp, StashDone) go to the requester and start no wait.
       if (compack_expected_reg[i] &&
           ((db_ds_done_valid && (db_ds_done_trk == i[TW-1:0])) ||
            (mi_mr_done_valid && (mi_mr_done_trk == i[TW-1:0]) && (mi_mr_done_sent == 2'b11)) ||
-           (grant_left_valid_reg && (grant_left_index_reg == i[TW-1:0])) ||
+           (grant_left_valid_reg && (grant_left_index_reg == i[TW-1:0]) && !pull_reg[i]) ||
            (se_done_valid && se_done_fwded && (se_done_trk == i[TW-1:0])))) begin
         compack_timer_started_next[i] = 1'b1;
       end

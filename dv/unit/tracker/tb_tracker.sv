@@ -1376,6 +1376,37 @@ module tb_tracker;
     if (k >= 0) check(rsp_q[k][`MHN_RSP_GRP] == 8'h5a, "StashDone carries the group");
     check(entry_free(t0), "stash retired");
 
+    // 15b. The pull wait starts at the last CompData beat to the stashee;
+    // R's Comp leaving after the pull's lookup starts nothing.
+    $display("test 15b: R's late Comp does not start the pull wait");
+    begin
+      int d;
+      clear_qs();
+      er_to_pull = 12'd16;
+      hold_rsp_credits();
+      req(`MHN_OP_STASH_ONCE_SEP_SHARED, line(84), 20, 12'h0f2, 0, 0, 4);
+      t0 = last_trk;
+      idle(8);
+      check(rsp_find(`MHN_RSP_COMP, 12'h0f2) < 0, "R's Comp waits for a credit");
+      mr_lat = 30;
+      snoop_done(t0, 0, 0, 0, 1, 12'h3c8);
+      while (mr_q.size() == 0) @(posedge clk);
+      idle(2);
+      rsp_hold = 1'b0;
+      while (rsp_find(`MHN_RSP_COMP, 12'h0f2) < 0) @(posedge clk);
+      while (!mr_done_cyc.exists(t0)) @(posedge clk);
+      d = mr_done_cyc[t0];
+      check(flt_find(`MHN_FC_PULL_TIMEOUT) < 0, "no pull timeout before the CompData left");
+      compack_lane(t0, 4, d + 1, d + 16 + 1, 0, 0);
+      check(ack_took, "stashee's CompAck at the deadline taken");
+      idle(6);
+      check(flt_find(`MHN_FC_PULL_TIMEOUT) < 0, "no pull timeout");
+      check(rsp_find(`MHN_RSP_STASH_DONE, 12'h0f2) >= 0, "StashDone after the stashee's CompAck");
+      check(entry_free(t0), "stash retired");
+      mr_lat = 2;
+      er_to_pull = 12'd40;
+    end
+
     // 16. StashOnceUnique declined
     $display("test 16: declined stash");
     clear_qs();
