@@ -408,8 +408,11 @@ module mhn_tracker_chain (
         end
       end
 
+      // A credited entry reports its head once, even if a back-invalidation
+      // later goes ahead of it and it becomes head again.
       if (credit_head_fire && credit_head_grant[i]) begin
         credit_head_pending_next[i] = 1'b0;
+        credited_next[i] = 1'b0;
       end
     end
 

@@ -85,6 +85,7 @@ module tb_tracker;
   logic [`MHN_TXN_W-1:0] se_done_pull_txn = '0;
   logic ack_rin_valid = 1'b0;
   logic [`MHN_RSP_W-1:0] ack_rin_flit = '0;
+  logic [`MHN_ACK_WAIT_W-1:0] ack_rin_wait = '0;
   logic trk_rin_take;
   logic db_din_valid = 1'b0;
   logic [`MHN_DAT_W-1:0] db_din_flit = '0;
@@ -170,7 +171,24 @@ module tb_tracker;
   logic [`MHN_CSLOT_N-1:0] st_snp_targets;
   logic [1:0] st_cmp_fu_cond;
 
-  mhn_tracker u_tracker (.*);
+  // ERROR UNIT MODEL
+  // A timeout record quarantines its node, which the error unit shows three
+  // cycles after the fault port. The model shows it for one cycle only, so
+  // later tests can use the node again.
+  logic [`MHN_SLOT_N-1:0] timeout_quar_q[3] = '{default: '0};
+  wire [`MHN_SLOT_N-1:0] timeout_quar = timeout_quar_q[2];
+  wire [`MHN_FC_W-1:0] trk_flt_class = trk_flt[`MHN_FLT_CLASS];
+  wire [`MHN_NID_W-1:0] trk_flt_nid = trk_flt[`MHN_FLT_NID];
+  always @(posedge clk) begin
+    timeout_quar_q[0] <= (trk_flt_valid && trk_flt_class >= `MHN_FC_SNP_TIMEOUT &&
+                          trk_flt_class <= `MHN_FC_PULL_TIMEOUT &&
+                          trk_flt_nid >= 11'h100 && trk_flt_nid < 11'h100 + `MHN_SLOT_N) ?
+        (`MHN_SLOT_N'(1) << (trk_flt_nid - 11'h100)) : '0;
+    timeout_quar_q[1] <= timeout_quar_q[0];
+    timeout_quar_q[2] <= timeout_quar_q[1];
+  end
+
+  mhn_tracker u_tracker (.*, .er_quarantined(er_quarantined | timeout_quar));
 
   mhn_proto_engine u_proto_engine (.*);
 
@@ -318,6 +336,7 @@ module tb_tracker;
   ata_t ata_q[$];
   atx_t atx_q[$];
   int ds_done_cyc[logic [6:0]];
+  int mr_done_cyc[logic [6:0]];  // a read whose beats all went out as cut-through
   snp_t snp_q[$];
   mr_t mr_q[$];
   mw_t mw_q[$];
@@ -369,6 +388,7 @@ module tb_tracker;
       ata_q.push_back('{cyc, trk_at_alloc_trk, trk_at_opcode, trk_at_offset, trk_at_size});
     if (trk_at_exec_valid) atx_q.push_back('{cyc, trk_at_exec_trk});
     if (db_ds_done_valid) ds_done_cyc[db_ds_done_trk] = cyc;
+    if (mi_mr_done_valid && mi_mr_done_sent == 2'b11) mr_done_cyc[mi_mr_done_trk] = cyc;
   end
 
   // MEMORY AND DATA BUFFER MODELS
@@ -485,6 +505,30 @@ module tb_tracker;
     ack_rin_valid = 1'b0;
   endtask
 
+  // The acknowledgement lane shows heads with lane wait w_before from cycle
+  // first on, and in cycle show its head is the CompAck with lane wait w
+  // (valid at the port in cycle show - 1 - w).
+  task automatic compack_lane(input int trk, input int slot, input int first, input int show,
+                              input int w_before, input int w);
+    @(negedge clk);
+    while (cyc < first) @(negedge clk);
+    while (cyc < show) begin
+      ack_rin_wait = `MHN_ACK_WAIT_W'(w_before);
+      @(negedge clk);
+    end
+    ack_rin_flit = '0;
+    ack_rin_flit[`MHN_RSP_OPCODE] = `MHN_RSP_COMP_ACK;
+    ack_rin_flit[`MHN_RSP_SRC] = nid_of(slot);
+    ack_rin_flit[`MHN_RSP_TGT] = HOME;
+    ack_rin_flit[`MHN_RSP_TXN] = 12'(trk);
+    ack_rin_wait = `MHN_ACK_WAIT_W'(w);
+    ack_rin_valid = 1'b1;
+    #1 ack_took = trk_rin_take;
+    @(negedge clk);
+    ack_rin_valid = 1'b0;
+    ack_rin_wait = '0;
+  endtask
+
   task automatic compack(input int trk, input int slot);
     @(negedge clk);
     ack_rin_flit = '0;
@@ -589,6 +633,7 @@ module tb_tracker;
     ata_q.delete();
     atx_q.delete();
     ds_done_cyc.delete();
+    mr_done_cyc.delete();
   endtask
 
   // one operand beat of an atomic
@@ -930,6 +975,44 @@ module tb_tracker;
     idle(3);
     check(entry_free(t0), "released after write posted and B");
 
+    // 4b. A forwarding snoop times out after R's CompAck is in: R has the
+    // owner's data already, so the slice sends R nothing and only posts the
+    // line poisoned (design review R23).
+    $display("test 4b: forwarding owner timed out after R's CompAck");
+    clear_qs();
+    sf_tab[line(83)] = '{16'h0020, 1'b1, 4'd5};
+    req(`MHN_OP_READ_SHARED, line(83), 3, 12'h045, 1);
+    t0 = last_trk;
+    idle(6);
+    check(snp_q.size() == 1 && snp_q[0].op == `MHN_SNP_SHARED_FWD, "SnpSharedFwd to the trusted owner");
+    compack(t0, 3);
+    check(ack_took, "R's CompAck taken while the snoop is open");
+    idle(3);
+    @(negedge clk);
+    se_done_valid      = 1'b1;
+    se_done_trk        = 7'(t0);
+    se_done_data       = 1'b0;
+    se_done_dirty      = 1'b0;
+    se_done_fwded      = 1'b0;
+    se_done_pull       = 1'b0;
+    se_done_timeout    = 1'b1;
+    se_done_owner_lost = 1'b1;
+    @(negedge clk);
+    se_done_valid      = 1'b0;
+    se_done_timeout    = 1'b0;
+    se_done_owner_lost = 1'b0;
+    idle(30);
+    check(ds_q.size() == 0, "no data send to R");
+    begin
+      bit ct_read = 0;
+      foreach (mr_q[m]) if (mr_q[m].ct) ct_read = 1;
+      check(!ct_read, "no CompData to R from memory");
+    end
+    check(rsp_find(`MHN_RSP_COMP, 12'h045) < 0, "no response to R");
+    check(mw_q.size() == 1 && mw_q[0].trk == t0 && mw_q[0].pz, "line posted poisoned");
+    check(flt_find(`MHN_FC_OWNER_LOST) >= 0, "OWNER_LOST logged");
+    check(entry_free(t0), "entry released");
+
     // 5. WriteBackFull from the owner
     $display("test 5: WriteBackFull");
     clear_qs();
@@ -1057,6 +1140,59 @@ module tb_tracker;
             "timeout record names node and tracker");
     end
     check(entry_free(t0), "entry released after CompAck timeout");
+
+    // 10b. The CompAck wait is judged by the port cycle of the CompAck, which
+    // the lane wait gives back. The wait starts in the cycle the last
+    // CompData beat is valid at the port.
+    $display("test 10b: CompAck judged by its port cycle");
+    begin
+      int d;
+      int kq;
+      er_to_compack = 12'd16;
+      // met: valid at the port in cycle d + 16, shown after 5 cycles in the lane
+      clear_qs();
+      req(`MHN_OP_READ_SHARED, line(80), 2, 12'h0a2, 1);
+      t0 = last_trk;
+      while (!ds_done_cyc.exists(t0) && !mr_done_cyc.exists(t0)) @(posedge clk);
+      d = ds_done_cyc.exists(t0) ? ds_done_cyc[t0] : mr_done_cyc[t0];
+      compack_lane(t0, 2, d + 1, d + 16 + 1 + 5, 5, 5);
+      check(ack_took, "CompAck valid at the deadline taken after its lane wait");
+      idle(4);
+      check(flt_find(`MHN_FC_COMPACK_TIMEOUT) < 0, "no timeout for a CompAck at the deadline");
+      check(entry_free(t0), "entry released");
+      // late: valid at the port in cycle d + 17, shown after 5 cycles
+      clear_qs();
+      req(`MHN_OP_READ_SHARED, line(81), 3, 12'h0a3, 1);
+      t0 = last_trk;
+      while (!ds_done_cyc.exists(t0) && !mr_done_cyc.exists(t0)) @(posedge clk);
+      d = ds_done_cyc.exists(t0) ? ds_done_cyc[t0] : mr_done_cyc[t0];
+      compack_lane(t0, 3, d + 1, d + 17 + 1 + 5, 5, 5);
+      check(!ack_took, "CompAck one cycle late refused");
+      idle(4);
+      k = flt_find(`MHN_FC_COMPACK_TIMEOUT);
+      kq = flt_find(`MHN_FC_QUARANTINED);
+      check(k >= 0 && flt_q[k][`MHN_FLT_NID] == nid_of(3), "timeout of the late CompAck logged");
+      check(kq > k && flt_q[kq][`MHN_FLT_NID] == nid_of(3) && flt_q[kq][`MHN_FLT_TXN] == 12'(t0),
+            "late CompAck logged QUARANTINED after the timeout");
+      check(flt_find(`MHN_FC_UNEXP_RSP) < 0, "late CompAck not logged UNEXP_RSP");
+      check(entry_free(t0), "entry released after the timeout");
+      // late, shown in the cycle the expiry is first known: the heads before
+      // it came from cycle d + 15 or earlier
+      clear_qs();
+      req(`MHN_OP_READ_SHARED, line(82), 4, 12'h0a4, 1);
+      t0 = last_trk;
+      while (!ds_done_cyc.exists(t0) && !mr_done_cyc.exists(t0)) @(posedge clk);
+      d = ds_done_cyc.exists(t0) ? ds_done_cyc[t0] : mr_done_cyc[t0];
+      compack_lane(t0, 4, d + 1, d + 17 + 1 + 4, 5, 4);
+      check(!ack_took, "late CompAck behind a backlog refused");
+      idle(4);
+      k = flt_find(`MHN_FC_COMPACK_TIMEOUT);
+      kq = flt_find(`MHN_FC_QUARANTINED);
+      check(k >= 0 && kq > k && flt_q[kq][`MHN_FLT_NID] == nid_of(4),
+            "timeout logged before the late CompAck in the cycle of both");
+      check(entry_free(t0), "entry released after the timeout");
+      er_to_compack = 12'd40;
+    end
 
     // 11. WriteNoSnp: DBIDResp, data, posted write, then Comp
     $display("test 11: WriteNoSnpFull");
@@ -1241,6 +1377,37 @@ module tb_tracker;
     check(k >= 0, "StashDone sent");
     if (k >= 0) check(rsp_q[k][`MHN_RSP_GRP] == 8'h5a, "StashDone carries the group");
     check(entry_free(t0), "stash retired");
+
+    // 15b. The pull wait starts at the last CompData beat to the stashee;
+    // R's Comp leaving after the pull's lookup starts nothing.
+    $display("test 15b: R's late Comp does not start the pull wait");
+    begin
+      int d;
+      clear_qs();
+      er_to_pull = 12'd16;
+      hold_rsp_credits();
+      req(`MHN_OP_STASH_ONCE_SEP_SHARED, line(84), 20, 12'h0f2, 0, 0, 4);
+      t0 = last_trk;
+      idle(8);
+      check(rsp_find(`MHN_RSP_COMP, 12'h0f2) < 0, "R's Comp waits for a credit");
+      mr_lat = 30;
+      snoop_done(t0, 0, 0, 0, 1, 12'h3c8);
+      while (mr_q.size() == 0) @(posedge clk);
+      idle(2);
+      rsp_hold = 1'b0;
+      while (rsp_find(`MHN_RSP_COMP, 12'h0f2) < 0) @(posedge clk);
+      while (!mr_done_cyc.exists(t0)) @(posedge clk);
+      d = mr_done_cyc[t0];
+      check(flt_find(`MHN_FC_PULL_TIMEOUT) < 0, "no pull timeout before the CompData left");
+      compack_lane(t0, 4, d + 1, d + 16 + 1, 0, 0);
+      check(ack_took, "stashee's CompAck at the deadline taken");
+      idle(6);
+      check(flt_find(`MHN_FC_PULL_TIMEOUT) < 0, "no pull timeout");
+      check(rsp_find(`MHN_RSP_STASH_DONE, 12'h0f2) >= 0, "StashDone after the stashee's CompAck");
+      check(entry_free(t0), "stash retired");
+      mr_lat = 2;
+      er_to_pull = 12'd40;
+    end
 
     // 16. StashOnceUnique declined
     $display("test 16: declined stash");
