@@ -550,7 +550,14 @@ function automatic void settle_lost(rm_txn t, int s, bit timed_out);
     ));
   if (t.pre_own_v && t.pre_own == s)
     owner_lost(t, s, timed_out ? "owner snoop timeout" : "owner quarantined");
+  if (timed_out && fwd_sent(t, s) && t.ack_got && t.cd_beats == 0) t.fwd_nomore = 1;
   if (timed_out) quarantine(s, 0, "snoop timeout");
+endfunction
+
+// A forwarding snoop already sent to slot s. It stays open when s is
+// quarantined, until its answer or its timeout.
+function automatic bit fwd_sent(rm_txn t, int s);
+  return t.fwd && t.fwd_slot == s && t.sent[s] && rm_snp_is_fwd(t.sop[s]);
 endfunction
 
 // True once every snoop of t is answered with all its data, or settled.
@@ -559,7 +566,7 @@ endfunction
 function automatic bit snp_settled(rm_txn t, bit eager);
   for (int i = 0; i < 16; i++) begin
     if (!t.tgt[i] || (t.ans[i] && t.sbeats[i] == 2'b11)) continue;
-    if (eager && (t.sent[i] || t.q_ambig[i]) && quar[i]) begin
+    if (eager && (t.sent[i] || t.q_ambig[i]) && quar[i] && !fwd_sent(t, i)) begin
       settle_lost(t, i, 0);
       continue;
     end
@@ -582,7 +589,7 @@ endfunction
 
 function automatic bit finals_done(rm_txn t);
   case (t.ck)
-    CK_COMPDATA: if (!(t.cd_done || t.fwded)) return 0;
+    CK_COMPDATA: if (!(t.cd_done || t.fwded || t.fwd_nomore)) return 0;
     CK_COMP: if (!t.comp_sent) return 0;
     CK_COMPDBID: if (!t.cdbid_sent) return 0;
     CK_DBID_COMP: if (!(t.dbid_sent && t.comp_sent)) return 0;

@@ -718,6 +718,7 @@ package mhn_ref_pkg;
     bit          [ 4:0] sop                                                                [16];
     bit                 fwd;
     int                 fwd_slot;
+    bit                 fwd_nomore;  // forward timed out after R's CompAck: R gets nothing more
     bit          [ 2:0] g_state;  // grant state, before a PD upgrade
     bit                 g_pd_ok;  // grant becomes UC_PD when dirty data passes
     bit                 coherent;  // data is the coherent value, not memory side

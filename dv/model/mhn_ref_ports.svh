@@ -681,6 +681,10 @@
       fail("DUPLICATE", {what, ": the owner already forwarded the data"});
       return;
     end
+    if (t.fwd_nomore) begin
+      fail("DUPLICATE", {what, ": the forwarding snoop timed out after R's CompAck, so R gets nothing more"});
+      return;
+    end
     if (t.cd_beats[d.dataid]) begin
       fail("DUPLICATE", {what, ": beat sent twice"});
       return;
@@ -1063,6 +1067,19 @@
     progress(t);
   endfunction
 
+  // An answer to a forwarding snoop sent before its target's quarantine is
+  // checked and merged like any other
+  function automatic bit answers_open_fwd(rm_txn_t txn, int s);
+    rm_txn c[2];
+    if (s < 0 || s >= 16 || txn >= `MHN_TRK_N || trk[txn] == null) return 0;
+    c[0] = trk[txn].child;
+    c[1] = trk[txn];
+    foreach (c[i])
+      if (c[i] != null && c[i].st == TS_ACCEPT && fwd_sent(c[i], s) && !(c[i].ans[s] && c[i].sbeats[s] == 2'b11))
+        return 1;
+    return 0;
+  endfunction
+
   // Opcodes each RSP lane carries; the single RSP link carries both sets
   function automatic bit lane_carries(int lane, bit [4:0] op);
     if (lane == IN_ACK) return op == `MHN_RSP_COMP_ACK;
@@ -1084,7 +1101,7 @@
       in_fault(`MHN_FC_UNKNOWN_SRC, 0, r.src, r.txn, 0, "RSP from an unknown source");
       return;
     end
-    if (quar[s]) begin
+    if (quar[s] && !(r.op != `MHN_RSP_COMP_ACK && answers_open_fwd(r.txn, s))) begin
       in_fault(`MHN_FC_QUARANTINED, 0, r.src, r.txn, 0, "RSP from a quarantined node");
       if (!quar_fuzzy(s)) return;
       // the quarantine may not have landed yet: taken as accepted
@@ -1154,7 +1171,8 @@
       in_fault(`MHN_FC_UNKNOWN_SRC, 0, d.src, d.txn, 0, "DAT from an unknown source");
       return;
     end
-    if (quar[s]) begin
+    if (quar[s] && !(d.op inside {`MHN_DAT_SNP_RESP_DATA, `MHN_DAT_SNP_RESP_DATA_PTL, `MHN_DAT_SNP_RESP_DATA_FWDED} &&
+                     answers_open_fwd(d.txn, s))) begin
       in_fault(`MHN_FC_QUARANTINED, 0, d.src, d.txn, 0, "DAT from a quarantined node");
       if (!quar_fuzzy(s)) return;
       // the quarantine may not have landed yet: taken as accepted

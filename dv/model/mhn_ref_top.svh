@@ -29,7 +29,7 @@
   // awaited write data as a write data timeout, an awaited CompAck as received
   function automatic void waive(rm_txn t, int s);
     if (s < 16) begin
-      if (t.sent[s] && !(t.ans[s] && t.sbeats[s] == 2'b11)) settle_lost(t, s, 0);
+      if (t.sent[s] && !(t.ans[s] && t.sbeats[s] == 2'b11) && !fwd_sent(t, s)) settle_lost(t, s, 0);
       if (t.st_sent && !t.st_ans && t.stash_slot == s) stash_lost(t, 0);
     end
     if (t.slot == s) begin
