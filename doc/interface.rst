@@ -2089,7 +2089,10 @@ it completes with OK.
   line. A failure of that rewrite is AXI_WR_LOST and sets
   IRQ_STATUS.UNRECOVERABLE. A read ordered after the failed write sees
   either the written data (when it was forwarded from the posted line before
-  the B came back) or every chunk poisoned.
+  the B came back) or every chunk poisoned. At the ports, a read whose
+  request arrived before the B and before any newer write of the line was
+  posted may get the written data, even when its CompData leaves after the
+  B; a read that arrives after the B gets every chunk poisoned.
 * Memory (the testbench model and any real controller) keeps poison per
   chunk: a fully strobed chunk takes the WUSER bit, a partly strobed chunk
   ORs it into the bit it had.

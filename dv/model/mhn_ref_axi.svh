@@ -336,6 +336,7 @@ function automatic void match_write(rm_axw w);
       if (newer_written) break;
       if (v.any_data || v.rewrite || (w.strb & ~v.k) != 0 || (w.strb & v.need) != v.need) continue;
       if (rm_diff(w.d, v.d, w.strb) != 0 || ((w.p ^ v.p[7:0]) & full & v.p[15:8]) != 0) continue;
+      w.seq = v.seq;
       L.mem = rm_merge(L.mem, w.d, w.strb);
       L.memk |= w.strb;
       for (int c = 0; c < 8; c++)
@@ -394,6 +395,7 @@ function automatic void match_write(rm_axw w);
     end
     best.covered = 1;
     best.aw_tag  = w.tag;
+    w.seq = best.seq;
     w.vers.push_back(best);
     w.rewrite = best.rewrite;
     foreach (L.wq[i]) begin
@@ -464,24 +466,40 @@ function automatic void write_error(rm_line L, rm_axw w, string what);
   int top = 0;
   bit newer_v = 0;
   rm_chunk_t covered_c = '0;
+  rm_mask_t later = '0;
   if (w.rewrite) begin
     f = predict(`MHN_FC_AXI_WR_LOST, 0, 0, 0, what);
     f.addr = {L.line, 6'd0};
-    // the line holds unknown data from now on
+    // The line holds unknown data until it is written again; only the
+    // bytes a newer posted write still carries stay known.
+    foreach (L.wq[i]) if (!L.wq[i].b_done && L.wq[i].seq > w.seq) later |= L.wq[i].need;
     L.memk = '0;
     L.memp = '0;
-    if (!posted_open(L)) begin
-      L.msk = '0;
-      L.msp = '0;
+    L.msk &= later;
+    if (!L.newer) L.vk &= later;
+    for (int c = 0; c < 8; c++)
+    if (later[c*8+:8] != 8'hFF) begin
+      L.msp[c] = 0;
+      L.msp[8+c] = 0;
       if (!L.newer) begin
-        L.vk = '0;
-        L.vp = '0;
+        L.vp[c] = 0;
+        L.vp[8+c] = 0;
       end
     end
     return;
   end
   f = predict(`MHN_FC_AXI_WR_ERR, 0, 0, 0, what);
+  L.err_v = 1;
+  L.err_c = cyc;
+  L.err_seq = L.wseq;
+  L.err_val = L.val;
+  L.err_vk = L.vk;
+  L.err_vp = L.vp;
+  L.err_ms = L.ms;
+  L.err_msk = L.msk;
+  L.err_msp = L.msp;
   foreach (w.vers[i]) if (w.vers[i].seq > top) top = w.vers[i].seq;
+  if (w.seq > top) top = w.seq;
   begin
     rm_wver v = new;
     v.seq = top;

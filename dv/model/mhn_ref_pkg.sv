@@ -660,6 +660,17 @@ package mhn_ref_pkg;
     rm_mask_t memk;
     rm_pois_t memp;
     int wseq;
+    // Line values just before a write error's B. A read that arrived
+    // before that B may still get them while no newer version is posted.
+    bit err_v;
+    int unsigned err_c;
+    int err_seq;
+    rm_data_t err_val;
+    rm_mask_t err_vk;
+    rm_pois_t err_vp;
+    rm_data_t err_ms;
+    rm_mask_t err_msk;
+    rm_pois_t err_msp;
     int wlast[64];  // newest version written per byte
     rm_wver wq[$];  // versions not yet done
     rm_txn q[$];  // chain: accepted or pending requests, oldest first
@@ -718,6 +729,7 @@ package mhn_ref_pkg;
     bit          [ 4:0] sop                                                                [16];
     bit                 fwd;
     int                 fwd_slot;
+    int                 err_pick;  // data after a write error: 1 as expected, 2 from before its B
     bit                 fwd_nomore;  // forward timed out after R's CompAck: R gets nothing more
     bit          [ 2:0] g_state;  // grant state, before a PD upgrade
     bit                 g_pd_ok;  // grant becomes UC_PD when dirty data passes
@@ -854,6 +866,7 @@ package mhn_ref_pkg;
     rm_wver      vers    [$];
     int unsigned c_aw;
     bit          rewrite;
+    int          seq;  // newest version it writes, even one written before
   endclass
 
   // A fault the slice must log

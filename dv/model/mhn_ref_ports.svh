@@ -666,6 +666,25 @@
     if (t.mem_err && !t.got_sdata) t.exp_err = t.mem_err_code;
   endfunction
 
+  // A read that arrived before a write error's B may have been forwarded
+  // the posted line before the B came back
+  function automatic bit write_error_alt(rm_txn t);
+    rm_line L = get_line(t.line);
+    return L.err_v && t.c_req < L.err_c && L.wseq == L.err_seq && !t.got_sdata && !t.pull &&
+        !rm_op_atomic(t.r.op);
+  endfunction
+
+  function automatic bit before_write_error(rm_txn t, rm_dat_s d, rm_mask_t bm, bit [1:0] be_err);
+    rm_line L = get_line(t.line);
+    rm_data_t dv = d.dataid ? {d.data, 256'h0} : {256'h0, d.data};
+    rm_data_t ed = t.coherent ? L.err_val : L.err_ms;
+    rm_mask_t ek = t.coherent ? L.err_vk : L.err_msk;
+    rm_pois_t ep = t.coherent ? L.err_vp : L.err_msp;
+    if (!write_error_alt(t)) return 0;
+    if (be_err == `MHN_ERR_OK && rm_diff(dv, ed, bm & ek) != 0) return 0;
+    return ((d.poison ^ ep[d.dataid*4+:4]) & ep[8+d.dataid*4+:4]) == 0;
+  endfunction
+
   function automatic void out_compdata(rm_txn t, rm_dat_s d);
     string what = $sformatf("CompData beat %0d for %s", d.dataid, tname(t));
     bit [2:0] g;
@@ -673,6 +692,7 @@
     rm_mask_t dm;
     rm_data_t dv;
     bit [1:0] be_err;
+    bit main_ok;
     if (!(t.ck inside {CK_COMPDATA, CK_DBID_COMPDATA})) begin
       fail("COMPLETION", {what, ": this request completes with another message"});
       return;
@@ -705,10 +725,19 @@
     bm = d.dataid ? {32'hFFFF_FFFF, 32'h0} : {32'h0, 32'hFFFF_FFFF};
     dv = d.dataid ? {d.data, 256'h0} : {256'h0, d.data};
     dm = rm_diff(dv, t.exp_d, bm & t.exp_k);
-    if (be_err == `MHN_ERR_OK && dm != 0)
+    main_ok = !(be_err == `MHN_ERR_OK && dm != 0) &&
+        ((d.poison ^ t.exp_p[d.dataid*4+:4]) & t.exp_p[8+d.dataid*4+:4]) == 0;
+    // both beats of one read come from the same side of the error
+    if (t.err_pick != 1 && before_write_error(t, d, bm, be_err)) begin
+      if (!main_ok) t.err_pick = 2;
+    end else if (t.err_pick == 2) begin
+      fail("DATA", $sformatf("%s: the other beat was the line from before a write error's B, this one is not", what));
+    end else if (write_error_alt(t)) t.err_pick = 1;
+    if (t.err_pick == 2) ;
+    else if (be_err == `MHN_ERR_OK && dm != 0)
       fail("DATA", $sformatf("%s: data differs at bytes %016h; expected%s; seen%s", what, dm,
                              rm_hex_bytes(t.exp_d, dm), rm_hex_bytes(dv, dm)));
-    if (((d.poison ^ t.exp_p[d.dataid*4+:4]) & t.exp_p[8+d.dataid*4+:4]) != 0)
+    if (t.err_pick != 2 && ((d.poison ^ t.exp_p[d.dataid*4+:4]) & t.exp_p[8+d.dataid*4+:4]) != 0)
       fail("POISON", $sformatf("%s: poison %h, expected %h (known %h)", what, d.poison, t.exp_p[d.dataid*4+:4],
                                t.exp_p[8+d.dataid*4+:4]));
     t.cd_beats[d.dataid] = 1;
