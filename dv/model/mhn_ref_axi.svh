@@ -461,6 +461,16 @@ function automatic void axi_b(int id, bit [1:0] resp);
   foreach (active[i]) if (active[i].line == L.line) progress(active[i]);
 endfunction
 
+// Bytes outside keep become unknown, with their chunks' poison
+function automatic void forget_bytes(ref rm_mask_t k, ref rm_pois_t p, input rm_mask_t keep);
+  k &= keep;
+  for (int c = 0; c < 8; c++)
+  if (keep[c*8+:8] != 8'hFF) begin
+    p[c] = 0;
+    p[8+c] = 0;
+  end
+endfunction
+
 function automatic void write_error(rm_line L, rm_axw w, string what);
   rm_fault f;
   int top = 0;
@@ -475,6 +485,13 @@ function automatic void write_error(rm_line L, rm_axw w, string what);
     foreach (L.wq[i]) if (!L.wq[i].b_done && L.wq[i].seq > w.seq) later |= L.wq[i].need;
     L.memk = '0;
     L.memp = '0;
+    // requests that will read it take the same unknown bytes
+    foreach (active[i]) begin
+      rm_txn t = active[i];
+      if (t.line != L.line || t.got_sdata || t.pull || t.cd_beats != 0) continue;
+      if (t.old_fixed) forget_bytes(t.old_k, t.old_p, later);
+      if (t.exp_fixed) forget_bytes(t.exp_k, t.exp_p, later);
+    end
     L.msk &= later;
     if (!L.newer) L.vk &= later;
     for (int c = 0; c < 8; c++)
