@@ -17,49 +17,47 @@ Failing tests and missed targets
 
    * - item
      - reason
-   * - compack_timer
-     - A CompAck valid at the port exactly COMPACK_TIMEOUT cycles after the
-       last CompData beat left the slice is timed out, and one a cycle late
-       is logged UNEXP_RSP rather than QUARANTINED. The specification says
-       the first meets its wait.
-   * - unknown_src_ack
-     - Write data from an unknown SrcID or a quarantined slot is logged
-       UNEXP_DAT rather than UNKNOWN_SRC or QUARANTINED.
-   * - quar_fwd_race, quar_fwd_timeout
-     - After a forwarding snoop to an owner that was then quarantined times
-       out, and the requester's CompAck is already in, the slice still sends
-       the requester CompData with its finished TxnID. It must send nothing
-       and only post the line poisoned. quar_fwd_race also fails on a
-       reference-model check of the owner's SnpRespFwded.
    * - atomic_poison
      - An AtomicLoad whose target chunk is poisoned in memory answers
        RespErr OK. It must answer DERR. The poison is seen only by the ALU,
        after the CompData has left.
    * - flt_axi_flood
-     - A read that arrives after a failed write's B gets the written data
-       unpoisoned, and a CleanSharedPersist whose own posted write failed
-       answers RespErr OK instead of DERR.
+     - A CleanSharedPersist or CleanSharedPersistSep whose line had a posted
+       write that got SLVERR answers RespErr OK instead of DERR. The tracker
+       does not use the error the memory interface reports with the write's
+       B. A read whose forward from a posted line is decided in the cycle of
+       that line's error B can also get the written data unpoisoned.
    * - flt_mixed_1pct
-     - Fails on reference-model checks only (OWNER_LOST and QUARANTINED
-       records, lost writes and poison on lines of released nodes). The
-       test's own checks pass: every injected fault kind is logged within
-       64 cycles and every request retires within 4,096 cycles.
-   * - rand_coh seed 4
-     - A well-formed ReadNoSnp is rejected with Comp NDERR, and a
-       StashOnceSepShared sends StashDone before its stash ended.
-   * - rand_conflict seeds 2 and 4
-     - The ingress assertion ``a_head_has_arrival`` fails, and the line a
-       pulled StashOnceShared holds is back-invalidated, because a stash
-       does not hold its filter way.
+     - Fails on reference-model checks (OWNER_LOST and QUARANTINED records,
+       lost writes and poison on lines of released nodes); not all of them
+       are settled. The test's own checks pass: every injected fault kind is
+       logged within 64 cycles and every request retires within 4,096
+       cycles.
+   * - quar_fwd_timeout
+     - The R23 case itself passes. A later ReadShared to the poisoned line
+       gets SC where the reference model expects UC. The model skips that
+       lookup's OWNER_LOST for the quarantined owner, so the model is
+       probably wrong, but this is not settled.
+   * - rand_conflict seed 1
+     - A RetryAck is sent with three older entries on the line, one below
+       the cap of four that the reference model can see. Whether a
+       back-invalidation whose dirty data is in still counts toward the cap
+       is not settled.
+   * - rand_conflict seeds 2 and 3
+     - The line a pulled StashOnceShared holds is back-invalidated where the
+       pull's own snoop must go, because a stash does not yet hold its
+       filter way to its end.
    * - synthesis
-     - ``make synth`` was started on the integrated RTL and had not
-       finished when the session ended. Yosys spent over an hour in its
-       memory passes, which we attribute to per-entry arrays written in
-       loops being inferred as memories with many write ports. No cell
-       count, area or slack is available yet, and no path has been fixed.
+     - ``make synth`` ran on the integrated RTL for 90 minutes and was
+       stopped in Yosys's memory passes (opt_mem_priority) on a loaded
+       machine. We attribute the time to per-entry arrays written in loops,
+       which Yosys infers as memories with many write ports. No cell count,
+       area or slack is available, and no path has been fixed.
    * - mutants
-     - See ``dv/mutants/README.md`` for the full-table run and its
-       survivors.
+     - The whole table ran in ``make ci`` (1,102 seconds, four jobs): 21
+       killed, 2 proved equivalent, 7 survived. M03, M05, M17, M19, M25
+       and M27 have no killing test yet, and M02 is waived; all are listed
+       in dv/mutants/known_survivors.txt, so they do not fail CI.
    * - message model
      - The message model is checked exhaustively at three requesters and
        one line, family by family. At two lines no family finishes within
@@ -104,6 +102,14 @@ Weaknesses
   settled can be taken as in time. A snoop-data beat that met its deadline
   but waited more than 15 cycles in the DAT input queue is taken as late,
   and nothing bounds that wait.
+* A CompAck, write data or pull answer that arrives after its node's wait
+  expired but before the quarantine shows in QUAR_STATUS is judged by the
+  tracker's own view of the timeout; the snoop engine and the data buffer
+  see only QUAR_STATUS, so such a flit on their inputs is not logged
+  QUARANTINED.
+* The reference model tolerates a RetryAck when the atomic operand slots
+  are full or every way of a set is pinned, which the specification does
+  not allow. That tolerance could hide a design fault.
 * A continuous stream of refused CompAcks takes the tracker's fault port
   every cycle, so entry faults wait behind it (none are lost) and can miss
   the 64-cycle logging bound. A second fault of the same class in one entry

@@ -38,68 +38,83 @@ software over APB4. The RTL is Verilog-2005; the testbench is SystemVerilog.
 
 ## Building and testing
 
-The tools are Verilator 5.052, slang, Yosys with read_slang, and rumur for
-the models. `bash .ci/run` installs what is missing and runs `make ci`.
+The tools are Verilator 5.052, slang, Yosys with read_slang, rumur for the
+models and the OpenROAD flow for synthesis. `bash .ci/run` installs what is
+missing and runs `make ci`.
 
 | target | what it runs |
 |---|---|
-| `make lint` | Verilator -Wall and slang on the shipped RTL |
+| `make lint` | Verilator -Wall and slang on the shipped RTL with the RAM models |
 | `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets |
-| `make test` | unit testbenches and the top-level tests, assertions on |
-| `make ci` | lint, elab and test; this is the test command |
+| `make test` | unit testbenches and the top-level tests, assertions on; a test with any assertion or model error fails |
+| `make mutants` | the mutation table of dv/mutants, each deliberate test bug on its own copy |
+| `make ci` | lint, elab, test and mutants; this is the test command |
 | `make model` | the Murphi models (outside CI) |
+| `make synth` | the OpenROAD flow on asap7 to synthesis, then static timing at the slow corner (outside CI; needs FLOW_HOME) |
 
 ## Features
 
-* REQ, RSP and DAT inputs and RSP, SNP and DAT outputs, credit-flowed, one
-  flit a cycle each; no credit is granted before the filter's init sweep
-  ends.
-* Field, opcode-attribute, size, stash valid-bit, source and address checks
-  at the ingress; a rejected request gets one Comp NDERR and no tracker.
-  RetryAck and PCrdGrant when trackers run short, at most two grants
-  counting, unused grants reclaimed and logged.
+* REQ, DAT and two RSP inputs (an acknowledgement lane for CompAck and a
+  snoop-response lane) and RSP, SNP and DAT outputs, credit-flowed, one
+  flit a cycle each. No credit is granted before the filter's init sweep
+  ends, and a flit on the wrong RSP lane is logged and dropped.
+* TgtID, field, opcode-attribute, size, stash valid-bit, source and address
+  checks at the ingress. A rejected request gets one Comp NDERR and no
+  tracker. RetryAck and PCrdGrant when trackers run short, at most two
+  grants counting, and unused grants reclaimed and logged.
 * 128 trackers with an address CAM, a same-line hazard chain served in
   arrival order, a chain cap of four for new requests, release on CompAck
-  for every request that expects one, and per-wait timers.
-* A 49,152-entry, 12-way filter in eight banks behind a single-port RAM
-  wrapper, a three-stage lookup pipeline with the same-set rule and write
-  queue forwarding, not-recently-used replacement skipping pinned ways,
-  back-invalidation, and init and release sweeps.
+  for every request that expects one, and per-wait timers judged at the
+  ports.
+* A 49,152-entry, 12-way filter in eight banks, each on six 256x256 RAM
+  macros, a three-stage lookup pipeline with the same-set rule and write
+  queue forwarding, replacement skipping pinned ways, back-invalidation, an
+  init sweep, and a release sweep that uses free bank cycles and takes no
+  lookup slot.
 * Snoops multicast one flit a cycle, every answer checked on arrival against
   the presence and owner recorded at issue, forwarded snoops only to trusted
   owners that are the only other holder when the result is unique, and a
-  timeout per snoop.
+  timeout per snoop judged by the port cycle of the answer.
 * The read classes, the dataless CMOs including the persist forms and the
   MakeInvalid discard, the copy-backs and evictions, WriteUnique and
   WriteNoSnp, the stash family with DataPull and StashDone, and far
   atomics (store, load, swap, compare) at the home.
-* A 128-line data buffer with byte-enable merge and poison per 64 bits, an
-  AXI4 master with 64 read and 64 write IDs, read cut-through, posted
+* A 128-line data buffer on four 64x256 RAM macros, with read-modify-write
+  merges of partial writes and poison per 64 bits, and an AXI4 master with
+  64 read and 64 write IDs, one read AR a cycle, read cut-through, posted
   writes, forwarding from a whole posted line, writeback collapse of whole
-  lines, and a poisoned rewrite after a write error.
-* APB4 registers with the node table, timeouts, a 32-entry syndrome log,
-  per-class and per-node counters, quarantine with release, and an
-  interrupt.
+  and partial lines, and a poisoned rewrite after a write error.
+* APB4 registers with the node table, timeouts, a 32-entry syndrome log
+  whose records merge repeated faults of one class and node with a repeat
+  count, per-class and per-node counters that count every fault,
+  quarantine with release, and an interrupt.
+* One round-robin arbiter module (a masked priority pick) for every
+  round-robin choice in the design.
 
 The features not built yet and every known weakness are in
 doc/known_issues.rst.
 
 ## Measured results
 
-All figures come from one run of `make test` (the top-level tests run with
-the reference model and every bound checker on).
+Figures come from one run of `bash .ci/run` (`make test`) on the committed
+RTL, with the reference model and every bound checker on. stride_4k also
+reports 0.998 lookups a cycle for CleanShared at a 4 KB stride against
+0.996 spread over the banks.
 
 | figure | target | measured | test |
 |---|---|---|---|
 | unloaded REQ-to-ARVALID latency | 6 cycles or less | 5 cycles | lat_unloaded |
-| DAT-out beats a cycle, mixed read and CMO workload, 40-cycle memory | 0.9 or more | 0.760, missed (RSP in busy 0.939 of cycles) | tput_mixed |
-| worst fault-logging latency, 1% malformed messages | 64 cycles or less | 7 cycles over 153 records | flt_mixed_1pct |
-| longest request life, 1% malformed messages | 4,096 cycles or less | 563 cycles | flt_mixed_1pct |
-| DAT-out beats a cycle with 1% malformed messages | no more than 10% below the fault-free run | 0.759 | flt_mixed_1pct |
-| top-level tests | all pass | 33 passed, 11 failed (listed in dv/tests/known_fail.txt) | make test-top |
-| unit testbenches | all pass | 4 passed, 0 failed | make test-unit |
+| DAT-out beats a cycle, mixed read and CMO workload, 40-cycle memory | 0.9 or more | 1.000 (the DAT-out link is full) | tput_mixed |
+| worst fault-logging latency, 1% malformed messages | 64 cycles or less | 20 cycles over 149 injected faults of seven kinds | flt_mixed_1pct |
+| longest request life, 1% malformed messages | 4,096 cycles or less | 355 cycles | flt_mixed_1pct |
+| DAT-out beats to the good models with 1% malformed messages | no more than 10% below tput_mixed | 39,368 beats to models 0 to 11, against 29,988 in tput_mixed (the test checks at least 90%) | flt_mixed_1pct |
+| worst fault-logging latency, two nodes flooding every input | 64 cycles or less | 64 cycles over 14,654 faults in 362 records | flt_flood |
+| overload run, eight outstanding per model | no deadlock, every request within 4,096 cycles | 1.000 beats, 0.073 retries a cycle, longest request life 552 cycles | tput_overload |
+| entries ahead of a joining entry, chain grown by credited requests | 5 or fewer | 5 | chain_credit |
+| top-level tests | all pass | 74 passed, 7 failed (all listed in dv/tests/known_fail.txt and doc/known_issues.rst) | make test-top |
+| unit testbenches | all pass | 5 passed, 0 failed | make test-unit |
+| mutants | every mutant killed, at most two waived | 21 killed, 2 proved equivalent, 7 survived (M02 waived, six not yet killed) | make mutants |
+| synthesis and timing at 400 MHz | no negative slack | not measured, see doc/known_issues.rst | make synth |
 
 The Murphi message model and the pipeline model are run by `make model`,
 outside CI; doc/models.rst gives their sizes, run times and results.
-Mutation testing (`make mutants`) has not had a complete run; see
-doc/known_issues.rst.

@@ -57,11 +57,11 @@ proves both equivalent with eqy (sat strategy on every partition).
 ## Results
 
 These are the results of deliberate test bugs applied to copies, never to
-the product. They come from one run on the committed table and RTL, stopped
-by hand after 38 minutes: `make mutants` (four jobs) took the rows in table
-order, and `run.sh M20 M21 M22 M23 M24 M25 M26 M27 M29 M30 M31` (two jobs,
-on a copy of the same commit) took the rows from M20 on. The machine was
-shared and heavily loaded, so the times say little about CI.
+the product. They come from the whole table in one `make ci` run (`bash
+.ci/run` on a clean clone, `make mutants` after lint, elab and test): four
+jobs on an eight-core machine, 1,102 seconds for the table including the
+unmutated control copy, which passed every test of every row. The result
+was 21 killed, 2 proved equivalent and 7 survived.
 
 | id | unit | result | killed by |
 |----|------|--------|-----------|
@@ -79,31 +79,24 @@ shared and heavily loaded, so the times say little about CI.
 | M12 | stash | killed | unit-tracker |
 | M13 | filter | killed | unit-snoop_filter |
 | M14 | filter | killed | unit-snoop_filter |
-| M15 | filter | not run |  |
+| M15 | filter | equivalent |  |
 | M16 | snoop | killed | unit-snoop_engine |
-| M17 | snoop | not run |  |
-| M18 | snoop | not run |  |
-| M19 | buffer | not run |  |
+| M17 | snoop | survived |  |
+| M18 | snoop | equivalent |  |
+| M19 | buffer | survived |  |
 | M20 | buffer | killed | unit-mem_if |
 | M21 | buffer | killed | unit-mem_if |
 | M22 | memif | killed | unit-mem_if |
 | M23 | memif | killed | unit-mem_if |
 | M24 | memif | killed | unit-mem_if |
 | M25 | atomic | survived |  |
-| M26 | atomic | not run |  |
-| M27 | atomic | not run |  |
-| M29 | regs | not run |  |
-| M30 | regs | not run |  |
-| M31 | regs | not run |  |
+| M26 | atomic | killed | atomics |
+| M27 | atomic | survived |  |
+| M29 | regs | killed | unit-err_regs |
+| M30 | regs | killed | unit-err_regs |
+| M31 | regs | killed | unit-err_regs |
 
-Seventeen rows were killed, four survived and nine did not run before the
-run was stopped. M15 and M18 were proved equivalent by the same rows in an
-earlier run, before the last merge of RTL that left both files unchanged. The control copy of the second run
-passed every test of rows M20 to M31. The control copy of the first run
-passed the five unit testbenches and smoke, reject_logged, stash,
-corner_stash_decline and retry_credit, then hit the wall-clock limit in
-tput_overload, which no row runs any longer, so read_owned_trusted (the kill
-of M09) was not run on the control copy. M25 has a killing test,
-atomic_poison, but the product fails it (it answers OK where the
-specification asks for DERR), so that test is listed as a known failure and
-M25 stays "not yet killed".
+Survivors are listed in `known_survivors.txt`. M02 is waived with its
+reason. M03, M05, M17, M19, M25 and M27 have no killing test yet and stand
+in the known-issues list. The test written for M25 (atomic_poison) fails on
+the design itself, so it cannot count as a kill until the design is fixed.
