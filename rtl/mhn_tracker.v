@@ -617,6 +617,7 @@ module mhn_tracker (
       .sf_res_way                  (sf_res_way),
       .sf_res_hit                  (sf_res_hit),
       .pe_upd_valid                (pe_upd_valid),
+      .l4_hold_way                 (trk_pe_stash & l4_engine_go),
       .pe_upd_line_valid           (pe_upd_line_valid),
       .victim_alloc                (victim_alloc),
       .spare_index                 (spare_index),

@@ -29,6 +29,7 @@ module mhn_tracker_chain (
     input  wire                                sf_res_hit,
     input  wire                                pe_upd_valid,
     input  wire                                pe_upd_line_valid,
+    input  wire                                l4_hold_way,
     // back-invalidation and sweep entries
     input  wire                                victim_alloc,
     input  wire [              `MHN_TRK_W-1:0] spare_index,
@@ -309,9 +310,12 @@ module mhn_tracker_chain (
         end else if (l4_redo) begin
           lookup_pending_next[i] = 1'b1;
         end else begin
+          // A stash holds the way of its line from this lookup to its end,
+          // also when a WriteUnique*Stash offer takes the line out.
           lookup_done_next[i] = 1'b1;
           way_next[i]    = sf_res_way;
-          way_valid_next[i]   = pe_upd_valid ? pe_upd_line_valid : sf_res_hit;
+          way_valid_next[i]   = (pe_upd_valid ? pe_upd_line_valid : sf_res_hit) |
+              (l4_hold_way & sf_res_hit);
         end
       end
 
@@ -383,13 +387,13 @@ module mhn_tracker_chain (
         victim_owner_valid_next[i]  = 1'b0;
       end
 
-      // stash pull: a second lookup with the stashee as requester
+      // stash pull: a second lookup with the stashee as requester. The way
+      // of the first lookup stays held (pinned) through it.
       if (st_cmp_valid && st_cmp_pull && (st_cmp_trk == i[TW-1:0])) begin
         pull_next[i] = 1'b1;
         pull_opcode_next[i] = st_cmp_pull_opcode;
         lookup_pending_next[i] = 1'b1;
         lookup_done_next[i] = 1'b0;
-        way_valid_next[i] = 1'b0;
       end
 
       // pulled WriteUnique*Stash: the second lookup records the stashee
@@ -398,7 +402,6 @@ module mhn_tracker_chain (
         pull_opcode_next[i] = opcode_reg[i];
         lookup_pending_next[i] = 1'b1;
         lookup_done_next[i] = 1'b0;
-        way_valid_next[i] = 1'b0;
       end
 
       // retirement of a posted entry on its B
@@ -408,8 +411,12 @@ module mhn_tracker_chain (
         end
       end
 
+      // A credited entry is reported at the head once: a back-invalidation
+      // put ahead of it makes it head a second time, but its grant no longer
+      // counts.
       if (credit_head_fire && credit_head_grant[i]) begin
         credit_head_pending_next[i] = 1'b0;
+        credited_next[i] = 1'b0;
       end
     end
 

@@ -404,13 +404,17 @@ module mhn_tracker_front (
   assign trk_pcrd_head = credit_head_reg;
 
   // PINNED WAYS
+  // A head pins its way once its lookup is done, and a stash keeps its way
+  // pinned through the second lookup of its pull. A lookup is never kept
+  // from the way its own entry holds.
   reg [`MHN_SF_WAYS-1:0] pin_ways;
   always @(*) begin : comb_6
     integer i6;
     pin_ways = {`MHN_SF_WAYS{1'b0}};
     for (i6 = 0; i6 < N; i6 = i6 + 1) begin
-      if (set_match[i6] & valid_reg[i6] & active_reg[i6] & head_reg[i6] & lookup_done_reg[i6] &
-          way_valid_reg[i6]) begin
+      if (set_match[i6] & valid_reg[i6] & active_reg[i6] & head_reg[i6] &
+          (lookup_done_reg[i6] | pull_reg[i6]) & way_valid_reg[i6] &
+          ~(l2_valid_reg & (l2_trk_reg == i6[TW-1:0]))) begin
         pin_ways = pin_ways | ({{(`MHN_SF_WAYS - 1) {1'b0}}, 1'b1} << way_of[i6]);
       end
     end

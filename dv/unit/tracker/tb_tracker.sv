@@ -1407,6 +1407,44 @@ module tb_tracker;
       er_to_pull = 12'd40;
     end
 
+    // 15c. A stash holds the way of its line from its first lookup to its
+    // end, through the second lookup of its pull, so no other lookup of the
+    // set takes it as a victim; the pull's own lookup is not kept from it.
+    $display("test 15c: stash way held through the pull");
+    clear_qs();
+    sf_tab[line(85)] = '{16'h0008, 1'b1, 4'd3};
+    req(`MHN_OP_STASH_ONCE_SHARED, line(85), 20, 12'h0f3, 0, 0, 4);
+    t0 = last_trk;
+    idle(8);
+    check(snp_q.size() == 1 && snp_q[0].op == `MHN_SNP_STASH_SHARED, "SnpStashShared to the stashee");
+    @(negedge clk);
+    sf_pin_set = line(85) [14:3];
+    #1 check(trk_pin_ways == 12'h008, "stash pins its way after its first lookup");
+    sf_stall = 1'b1;
+    snoop_done(t0, 0, 0, 0, 1, 12'h3c9);
+    idle(4);
+    @(negedge clk);
+    #1 check(trk_pin_ways == 12'h008, "way still pinned while the pull waits for its lookup");
+    while (!(trk_lk_valid && trk_lk_trk == t0)) @(negedge clk);
+    sf_stall = 1'b0;
+    @(negedge clk);
+    #1 check(trk_pin_ways == 12'h000, "the pull's own lookup is not kept from its way");
+    @(negedge clk);
+    #1 check(trk_pin_ways == 12'h008, "way pinned again once the pull's lookup has left L2");
+    idle(6);
+    check(snp_q.size() == 2 && snp_q[1].fwd && snp_q[1].tg == 16'h0008,
+          "pull's own snoop goes to the owner");
+    @(negedge clk);
+    #1 check(trk_pin_ways == 12'h008, "way pinned after the pull's lookup");
+    snoop_done(t0, 0, 0, 1);
+    idle(4);
+    compack(t0, 4);
+    idle(6);
+    check(entry_free(t0), "stash retired");
+    @(negedge clk);
+    #1 check(trk_pin_ways == 12'h000, "pin dropped at the end of the stash");
+    sf_pin_set = '0;
+
     // 16. StashOnceUnique declined
     $display("test 16: declined stash");
     clear_qs();
