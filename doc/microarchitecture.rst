@@ -367,8 +367,12 @@ write covers the whole chunk.
 Buffer lines and data sends
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``trk_alloc_valid`` pulses when an entry is allocated and clears the byte
-valid and poison bits of its line. ``trk_ds_valid`` pulses to send beats
+``trk_alloc_valid`` pulses when a request entry is allocated and clears the
+byte valid and poison bits of its line. ``trk_clear_valid`` clears the line
+of a back-invalidation or sweep entry in the same way, in a cycle of its
+own choosing, so both kinds of entry can clear a line in one cycle. The two
+lines always differ. A back-invalidation sends its snoop only after its
+line is cleared. ``trk_ds_valid`` pulses to send beats
 ``trk_ds_beats`` of line ``trk_ds_line`` as DAT flits with the given header
 (HomeNID is ``home_nid``, DBID is ``trk_ds_trk``, DataID is the beat, every
 byte enable set). At most one send per tracker index is outstanding, and
@@ -402,8 +406,13 @@ buffered send that has waited four cycles wins over cut-through.
 Memory reads and writes
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-``trk_mr_valid`` pulses a line read for tracker entry ``trk_mr_trk``. The
-AR is registered in the next cycle when the read queue is empty. Every R
+``trk_mr_valid`` pulses a line read for tracker entry ``trk_mr_trk``. The AR
+is registered in the next cycle when no read waits. Waiting reads leave from
+an eight-place head queue in flops, one AR a cycle while an ID is free. A
+new read that finds the head queue full goes to the read table, a RAM
+indexed by tracker with the order of its reads kept beside it, and the table
+refills the head queue in cycles with no table write. A new read may pass
+reads that wait, as reads of different lines have no order on AXI. Every R
 beat is written into the entry's line through ``mi_fill_*`` (always taken,
 fills invalid bytes only). With ``trk_mr_ct`` set, each beat is also offered
 as CompData cut-through; a beat the arbiter does not take stays in the line.
@@ -417,8 +426,8 @@ as WSTRB and the poison bits as WUSER (all set with ``trk_mw_poison_all``).
 every entry, in the cycle of the post. A posted entry stays in the CAM until
 its ``mi_mw_done_valid``, so the memory interface finds the newest posted
 write of the line from that vector and needs no address compare of its own.
-It keeps the line addresses in a RAM written on post and read on grant, and
-a grant waits in a cycle with a post. This saves 128 compares of 42 bits and
+It keeps the line addresses in a ``fakeram7_128x64`` written on post and
+read on grant, and a grant waits in a cycle with a post. This saves 128 compares of 42 bits and
 5,376 address flops against a table of its own.
 
 A line with no valid byte makes no AXI write. One AXI write per line is in
@@ -561,14 +570,14 @@ held read data fails in simulation.
      - a push and a fetch never share a cycle
    * - byte valid and poison bits
      - 9,216
-     - up to six reads, writes and a line clear
+     - up to six reads, writes and two line clears
      - flops
      - read at several rows every cycle
    * - memory read table (``mhn_mi_read``)
      - 8,832
      - one write or one read
-     - two ``fakeram7_128x64`` side by side, proposed
-     - it sits on the behavioural ``mhn_ram_sp`` today, which the flow refuses
+     - two ``fakeram7_128x64`` side by side
+     - a write and a read never share a cycle; the head queue in flops feeds the AR
    * - snoop timeout queue (``mhn_se_timer``)
      - 5,888
      - one push and one head read
@@ -584,11 +593,16 @@ held read data fails in simulation.
      - every entry at once
      - flops
      - the address compare and the per-entry schedulers look at all entries
+   * - memory write line addresses (``mhn_mi_write``)
+     - 5,376
+     - one write or one read
+     - one ``fakeram7_128x64``, 42 of 64 bits used
+     - written on post and read on grant, never both in one cycle
    * - memory write table (``mhn_mi_write``)
-     - about 7,000
+     - 3,200
      - every entry at once
      - flops
-     - every entry compares its line address to chain posted writes
+     - every entry's state feeds the grant pick
    * - memory read ID table (``mhn_mi_read``)
      - 4,928
      - a write at AR, a read at R, a fault read

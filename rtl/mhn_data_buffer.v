@@ -7,6 +7,10 @@ module mhn_data_buffer (
     input  wire                     rst_n,
     input  wire [   `MHN_NID_W-1:0] home_nid,
     input  wire                     sf_init_done,
+    // node table and quarantine vector
+    input  wire [`MHN_SLOT_N*`MHN_NID_W-1:0] er_node_nid,
+    input  wire [           `MHN_SLOT_N-1:0] er_node_valid,
+    input  wire [           `MHN_SLOT_N-1:0] er_quarantined,
     // DAT in
     input  wire                     s_dat_flitv,
     input  wire [   `MHN_DAT_W-1:0] s_dat_flit,
@@ -26,6 +30,8 @@ module mhn_data_buffer (
     // line allocation
     input  wire                     trk_alloc_valid,
     input  wire [   `MHN_TRK_W-1:0] trk_alloc_trk,
+    input  wire                     trk_clear_valid,
+    input  wire [   `MHN_TRK_W-1:0] trk_clear_trk,
     // data sends
     input  wire                     trk_ds_valid,
     input  wire [   `MHN_TRK_W-1:0] trk_ds_trk,
@@ -162,6 +168,13 @@ module mhn_data_buffer (
   wire [`MHN_BE_W-1:0] dh_be = dh_flit[`MHN_DAT_BE];
   wire [`MHN_BE_W-1:0] dh_old = valid_reg[dh_row];
 
+  // LINE CLEARS
+  // Two lines can clear in one cycle: a new request's line and a back-invalidation's or
+  // sweep entry's line. They are always different lines.
+  wire [`MHN_TRK_N-1:0] alloc_clear = {{(`MHN_TRK_N - 1) {1'b0}}, trk_alloc_valid} << trk_alloc_trk;
+  wire [`MHN_TRK_N-1:0] queued_clear = {{(`MHN_TRK_N - 1) {1'b0}}, trk_clear_valid} << trk_clear_trk;
+  wire [`MHN_TRK_N-1:0] line_clear = alloc_clear | queued_clear;
+
   // FILL STAGE AND FILL STORE
   // R beats are always taken and written in the cycle after they arrive. A beat whose row
   // already holds valid bytes, or whose bank is taken by a merge write, is parked in the fill
@@ -180,7 +193,7 @@ module mhn_data_buffer (
   wire [`MHN_BE_W-1:0] fs_old = valid_reg[fs_row];
   wire fs_parked = parked_reg[fs_row];
   wire [`MHN_BE_W-1:0] fill_mask = fs_parked ? {`MHN_BE_W{1'b0}} : ~fs_old;
-  wire fs_killed = trk_alloc_valid && (trk_alloc_trk == fs_line_reg);
+  wire fs_killed = line_clear[fs_line_reg];
   wire fill_use = fs_valid_reg && fs_live_reg && !fs_killed && (fill_mask != {`MHN_BE_W{1'b0}});
 
   // MERGE WRITES
@@ -421,7 +434,7 @@ module mhn_data_buffer (
       parked_reg <= {ROW_N{1'b0}};
     end else begin
       for (p = 0; p < ROW_N; p = p + 1) begin
-        if (trk_alloc_valid && (trk_alloc_trk == p[ROW_W-1:1])) begin
+        if (line_clear[p[ROW_W-1:1]]) begin
           parked_reg[p] <= 1'b0;
         end else if (fill_to_store && (fs_row == p[ROW_W-1:0])) begin
           parked_reg[p] <= 1'b1;
@@ -449,7 +462,7 @@ module mhn_data_buffer (
       fs_live_reg  <= 1'b0;
     end else begin
       fs_valid_reg <= mi_fill_valid;
-      fs_live_reg  <= mi_fill_valid && !(trk_alloc_valid && (trk_alloc_trk == mi_fill_line));
+      fs_live_reg  <= mi_fill_valid && !line_clear[mi_fill_line];
     end
   end
 
@@ -466,7 +479,7 @@ module mhn_data_buffer (
       end
     end else begin
       for (r = 0; r < ROW_N; r = r + 1) begin
-        if (trk_alloc_valid && (trk_alloc_trk == r[ROW_W-1:1])) begin
+        if (line_clear[r[ROW_W-1:1]]) begin
           valid_reg[r]  <= {`MHN_BE_W{1'b0}};
           poison_reg[r] <= {`MHN_POISON_W{1'b0}};
         end else if (fill_use && (fs_row == r[ROW_W-1:0])) begin
@@ -526,9 +539,37 @@ module mhn_data_buffer (
   assign db_at_brd_data   = ram_rdata[atr_bank_reg];
   assign db_at_brd_poison = atr_poison_reg;
 
+  // SOURCE OF THE DAT HEAD
+  // The lowest valid slot whose NID matches names the source, as at the ingress.
+  wire [ `MHN_NID_W-1:0] dh_src = dh_flit[`MHN_DAT_SRC];
+  reg  [`MHN_SLOT_N-1:0] dh_src_match;
+  integer n;
+
+  always @(*) begin
+    for (n = 0; n < `MHN_SLOT_N; n = n + 1) begin
+      dh_src_match[n] = er_node_valid[n] && (er_node_nid[n*`MHN_NID_W+:`MHN_NID_W] == dh_src);
+    end
+  end
+
+  wire [`MHN_SLOT_N-1:0] dh_src_lowest = dh_src_match & (~dh_src_match + 1'b1);
+  wire                   dh_src_known = |dh_src_match;
+  wire                   dh_src_quarantined = |(dh_src_lowest & er_quarantined);
+
   // UNEXPECTED DATA FAULT
+  // Data from an unknown or quarantined source is logged as such, whatever its TxnID.
   reg                  flt_valid_reg;
   reg [`MHN_FLT_W-1:0] flt_reg;
+  reg [ `MHN_FC_W-1:0] unexp_class;
+
+  always @(*) begin
+    if (!dh_src_known) begin
+      unexp_class = `MHN_FC_UNKNOWN_SRC;
+    end else if (dh_src_quarantined) begin
+      unexp_class = `MHN_FC_QUARANTINED;
+    end else begin
+      unexp_class = `MHN_FC_UNEXP_DAT;
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -541,8 +582,8 @@ module mhn_data_buffer (
   always @(posedge clk) begin
     if (din_unexp) begin
       flt_reg <= {`MHN_FLT_W{1'b0}};
-      flt_reg[`MHN_FLT_CLASS] <= `MHN_FC_UNEXP_DAT;
-      flt_reg[`MHN_FLT_NID] <= dh_flit[`MHN_DAT_SRC];
+      flt_reg[`MHN_FLT_CLASS] <= unexp_class;
+      flt_reg[`MHN_FLT_NID] <= dh_src;
       flt_reg[`MHN_FLT_TXN] <= dh_txn;
       flt_reg[`MHN_FLT_OPCODE] <= {
         {(`MHN_REQ_OP_W - `MHN_DAT_OP_W) {1'b0}}, dh_flit[`MHN_DAT_OPCODE]

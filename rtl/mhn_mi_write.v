@@ -232,18 +232,23 @@ module mhn_mi_write (
   reg                    address_return_reg;
   reg  [`MHN_LINE_W-1:0] read_line_reg;
 
-  mhn_ram_sp #(
-      .WIDTH (`MHN_LINE_W),
-      .DEPTH (TRK_N),
-      .ADDR_W(TRK_W)
-  ) u_address_table (
+  // The 42-bit line address sits in the low bits of a 128x64 macro.
+  localparam integer ADDRESS_PAD_W = 64 - `MHN_LINE_W;
+
+  /* verilator lint_off UNUSEDSIGNAL */  // the pad bits read back as written zeros
+  wire [63:0] address_word;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  mhn_ram_128x64 u_address_table (
       .clk  (clk),
       .en   (trk_mw_valid || address_read),
       .we   (trk_mw_valid),
       .addr (trk_mw_valid ? trk_mw_trk : grant_index),
-      .wdata(trk_mw_addr),
-      .rdata(address_rdata)
+      .wdata({{ADDRESS_PAD_W{1'b0}}, trk_mw_addr}),
+      .rdata(address_word)
   );
+
+  assign address_rdata = address_word[`MHN_LINE_W-1:0];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -565,8 +570,12 @@ module mhn_mi_write (
   reg [`MHN_FLT_W-1:0] fault_record_reg;
   reg [`MHN_FLT_W-1:0] fault_record;
 
-  // A finished rewrite reports the error of the first attempt, since that data was lost.
-  wire [1:0] rewrite_error = b_error ? b_resp_error : first_error_reg[b_trk];
+  // A finished rewrite reports the error of the first attempt, since that data
+  // was lost, or the stronger of both errors when the rewrite fails too, so
+  // that NDERR wins for a persist waiting on the line.
+  wire [1:0] first_error = first_error_reg[b_trk];
+  wire rewrite_nderr = (first_error == `MHN_ERR_NDERR) || (b_error && (b_resp_error == `MHN_ERR_NDERR));
+  wire [1:0] rewrite_error = rewrite_nderr ? `MHN_ERR_NDERR : first_error;
   wire [1:0] b_done_error = rewrite_reg[b_trk] ? rewrite_error : b_resp_error;
 
   always @(posedge clk) begin

@@ -237,6 +237,8 @@ module mhn_slice (
   wire                              se_din_write;
   wire                              trk_alloc_valid;
   wire [`MHN_TRK_W-1:0]             trk_alloc_trk;
+  wire                              trk_clear_valid;
+  wire [`MHN_TRK_W-1:0]             trk_clear_trk;
   wire                              trk_ds_valid;
   wire [`MHN_TRK_W-1:0]             trk_ds_trk;
   wire [`MHN_TRK_W-1:0]             trk_ds_line;
@@ -511,6 +513,8 @@ module mhn_slice (
       .trk_din_to_alu           (trk_din_to_alu),
       .trk_alloc_valid          (trk_alloc_valid),
       .trk_alloc_trk            (trk_alloc_trk),
+      .trk_clear_valid          (trk_clear_valid),
+      .trk_clear_trk            (trk_clear_trk),
       .trk_ds_valid             (trk_ds_valid),
       .trk_ds_trk               (trk_ds_trk),
       .trk_ds_line              (trk_ds_line),
@@ -855,6 +859,9 @@ module mhn_slice (
       .rst_n            (rst_n),
       .home_nid         (home_nid),
       .sf_init_done     (sf_init_done),
+      .er_node_nid      (er_node_nid),
+      .er_node_valid    (er_node_valid),
+      .er_quarantined   (er_quarantined),
       .s_dat_flitv      (s_dat_flitv),
       .s_dat_flit       (s_dat_flit),
       .s_dat_lcrdv      (s_dat_lcrdv),
@@ -870,6 +877,8 @@ module mhn_slice (
       .se_din_write     (se_din_write),
       .trk_alloc_valid  (trk_alloc_valid),
       .trk_alloc_trk    (trk_alloc_trk),
+      .trk_clear_valid  (trk_clear_valid),
+      .trk_clear_trk    (trk_clear_trk),
       .trk_ds_valid     (trk_ds_valid),
       .trk_ds_trk       (trk_ds_trk),
       .trk_ds_line      (trk_ds_line),

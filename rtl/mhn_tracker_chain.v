@@ -411,9 +411,8 @@ module mhn_tracker_chain (
         end
       end
 
-      // A credited entry is reported at the head once: a back-invalidation
-      // put ahead of it makes it head a second time, but its grant no longer
-      // counts.
+      // A credited entry reports its head once, even if a back-invalidation
+      // later goes ahead of it and it becomes head again.
       if (credit_head_fire && credit_head_grant[i]) begin
         credit_head_pending_next[i] = 1'b0;
         credited_next[i] = 1'b0;

@@ -100,6 +100,8 @@ module tb_mem_if;
   logic trk_din_take, trk_din_to_alu, se_din_take, se_din_write;
   logic                  trk_alloc_valid = 0;
   logic [`MHN_TRK_W-1:0] trk_alloc_trk = 0;
+  logic                  trk_clear_valid = 0;
+  logic [`MHN_TRK_W-1:0] trk_clear_trk = 0;
   logic                  trk_ds_valid = 0;
   logic [`MHN_TRK_W-1:0] trk_ds_trk = 0, trk_ds_line = 0;
   logic [              1:0] trk_ds_beats = 0;
@@ -119,6 +121,30 @@ module tb_mem_if;
   logic [           3:0] db_at_brd_poison;
   logic                  db_flt_valid;
   logic [`MHN_FLT_W-1:0] db_flt;
+
+  // NODE TABLE
+  // Slot 0 is the usual writer. Slot 3 is quarantined. Slot 5 repeats slot 0's NID and is
+  // quarantined, but the lower slot matches. Slot 6 is invalid.
+  localparam logic [10:0] WRITER = 11'h044;
+  localparam logic [10:0] QUAR_NODE = 11'h061;
+  localparam logic [10:0] STALE_NODE = 11'h05A;
+  localparam logic [10:0] STRANGER = 11'h5A5;
+  logic [`MHN_SLOT_N*`MHN_NID_W-1:0] er_node_nid = '0;
+  logic [           `MHN_SLOT_N-1:0] er_node_valid = '0;
+  logic [           `MHN_SLOT_N-1:0] er_quarantined = '0;
+  logic [            `MHN_NID_W-1:0] dat_src = WRITER;
+
+  initial begin
+    er_node_nid[0*`MHN_NID_W+:`MHN_NID_W] = WRITER;
+    er_node_nid[3*`MHN_NID_W+:`MHN_NID_W] = QUAR_NODE;
+    er_node_nid[5*`MHN_NID_W+:`MHN_NID_W] = WRITER;
+    er_node_nid[6*`MHN_NID_W+:`MHN_NID_W] = STALE_NODE;
+    er_node_valid[0] = 1'b1;
+    er_node_valid[3] = 1'b1;
+    er_node_valid[5] = 1'b1;
+    er_quarantined[3] = 1'b1;
+    er_quarantined[5] = 1'b1;
+  end
 
   mhn_mem_if u_mem_if (
       .clk(clk),
@@ -210,6 +236,9 @@ module tb_mem_if;
       .rst_n(rst_n),
       .home_nid(HOME),
       .sf_init_done(sf_init_done),
+      .er_node_nid(er_node_nid),
+      .er_node_valid(er_node_valid),
+      .er_quarantined(er_quarantined),
       .s_dat_flitv(s_dat_flitv),
       .s_dat_flit(s_dat_flit),
       .s_dat_lcrdv(s_dat_lcrdv),
@@ -224,6 +253,8 @@ module tb_mem_if;
       .se_din_write(se_din_write),
       .trk_alloc_valid(trk_alloc_valid),
       .trk_alloc_trk(trk_alloc_trk),
+      .trk_clear_valid(trk_clear_valid),
+      .trk_clear_trk(trk_clear_trk),
       .trk_ds_valid(trk_ds_valid),
       .trk_ds_trk(trk_ds_trk),
       .trk_ds_line(trk_ds_line),
@@ -275,6 +306,7 @@ module tb_mem_if;
   int           rd_err    [longint];  // RRESP to return for a line
   int           rd_err1   [longint];  // RRESP for the second beat only
   int           wr_fails  [longint];  // B errors still to inject for a line
+  int           wr_decerr [longint];  // DECERR B responses to inject before them
   int           aw_count  [longint];
 
   function automatic logic [511:0] pattern(input longint line);
@@ -403,7 +435,10 @@ module tb_mem_if;
         if (w_beat == 1) begin
           logic [1:0] resp;
           resp = 2'b00;
-          if (wr_fails.exists(line) && wr_fails[line] > 0) begin
+          if (wr_decerr.exists(line) && wr_decerr[line] > 0) begin
+            resp = 2'b11;
+            wr_decerr[line]--;
+          end else if (wr_fails.exists(line) && wr_fails[line] > 0) begin
             resp = 2'b10;
             wr_fails[line]--;
           end
@@ -627,7 +662,7 @@ module tb_mem_if;
     logic [`MHN_DAT_W-1:0] f;
     f = '0;
     f[`MHN_DAT_TGT] = HOME;
-    f[`MHN_DAT_SRC] = 11'h044;
+    f[`MHN_DAT_SRC] = dat_src;
     f[`MHN_DAT_TXN] = 12'(txn);
     f[`MHN_DAT_OPCODE] = 4'(opcode);
     f[`MHN_DAT_DATAID] = 1'(beat);
@@ -1074,6 +1109,24 @@ module tb_mem_if;
     tick(4);
   endtask
 
+  // Data nobody takes: the class names an unknown or quarantined source before the data.
+  task automatic unexpected_from(input logic [10:0] src, input int txn, input int fclass,
+                                 input string what);
+    flt_q.delete();
+    dat_src = src;
+    dat_in(txn, 0, '0, '1, 0, `MHN_DAT_NON_COPY_BACK_WR_DATA);
+    dat_src = WRITER;
+    tick(5);
+    check(flt_q.size() == 1, {what, ": one record"});
+    if (flt_q.size() == 1) begin
+      check(flt_q[0][`MHN_FLT_CLASS] == fclass, $sformatf("%s: class %0d, expected %0d", what,
+            flt_q[0][`MHN_FLT_CLASS], fclass));
+      check(flt_q[0][`MHN_FLT_TXN] == 12'(txn) && flt_q[0][`MHN_FLT_NID] == src,
+            {what, ": TxnID and source"});
+    end
+    flt_q.delete();
+  endtask
+
   task automatic t_unexpected();
     flt_q.delete();
     dat_in(12'h050, 0, '0, '1, 0, `MHN_DAT_COPY_BACK_WR_DATA);
@@ -1083,6 +1136,10 @@ module tb_mem_if;
           flt_q[0][`MHN_FLT_TXN] == 12'h050 && flt_q[0][`MHN_FLT_NID] == 11'h044,
         "unexpected DAT logged");
     flt_q.delete();
+    unexpected_from(STRANGER, 12'h051, `MHN_FC_UNKNOWN_SRC, "DAT from an unknown source");
+    unexpected_from(STALE_NODE, 12'h052, `MHN_FC_UNKNOWN_SRC, "DAT from an invalid slot's NID");
+    unexpected_from(QUAR_NODE, 12'h053, `MHN_FC_QUARANTINED, "DAT from a quarantined slot");
+    unexpected_from(WRITER, 12'h054, `MHN_FC_UNEXP_DAT, "DAT whose NID a lower slot matches first");
   endtask
 
   // Many reads with cut-through while a buffered send waits: all data delivered, none twice.
@@ -1566,6 +1623,40 @@ module tb_mem_if;
     flt_q.delete();
   endtask
 
+  // A write and its rewrite both fail with different errors: the done report
+  // carries NDERR whichever of the two B responses was DECERR.
+  task automatic t_rewrite_error_mix();
+    longint line = 42'hD400;
+    flt_q.delete();
+    for (int k = 0; k < 2; k++) begin
+      alloc(121 + k);
+      take_mode[121+k] = TAKE_TRK;
+      dat_in(121 + k, 0, rand256(), '1, 0, `MHN_DAT_COPY_BACK_WR_DATA);
+      dat_in(121 + k, 1, rand256(), '1, 0, `MHN_DAT_COPY_BACK_WR_DATA);
+    end
+    tick(3);
+    // DECERR, then SLVERR on the rewrite
+    wr_decerr[line] = 1;
+    wr_fails[line]  = 1;
+    mw(121, line, 0, 0);
+    wait_mw(1);
+    check(mw_done_q[0].trk == 121 && mw_done_q[0].err == `MHN_ERR_NDERR,
+          "DECERR then SLVERR reports NDERR");
+    mw_done_q.delete();
+    // SLVERR, then DECERR on the rewrite
+    wr_fails[line+1]  = 1;
+    mw(122, line + 1, 0, 0);
+    wait (aw_count.exists(line + 1));
+    wr_decerr[line+1] = 1;
+    wait_mw(1);
+    check(mw_done_q[0].trk == 122 && mw_done_q[0].err == `MHN_ERR_NDERR,
+          "SLVERR then DECERR reports NDERR");
+    mw_done_q.delete();
+    tick(6);
+    check(flt_q.size() == 4, $sformatf("two write faults per line (%0d)", flt_q.size()));
+    flt_q.delete();
+  endtask
+
   // Many read and write errors at once: BREADY stays high and every fault is logged.
   task automatic t_error_burst();
     localparam int N = 20;
@@ -1733,6 +1824,106 @@ module tb_mem_if;
     flt_q.delete();
   endtask
 
+  // AR HANDSHAKE LOG
+  longint ar_line_log[$];
+  int ar_cycle_log[$];
+  always @(posedge clk) begin
+    if (rst_n && arvalid && arready) begin
+      ar_line_log.push_back(longint'(araddr >> 6));
+      ar_cycle_log.push_back(cycle);
+    end
+  end
+
+  task automatic read_pulse(input int trk, input longint line, input int txn);
+    trk_mr_valid = 1;
+    trk_mr_trk = 7'(trk);
+    trk_mr_addr = 42'(line);
+    trk_mr_ct = 0;
+    trk_mr_tgt = 11'h021;
+    trk_mr_txn = 12'(txn);
+    trk_mr_resp = `MHN_ST_SC;
+  endtask
+
+  // Reads pulsed every cycle while ARREADY is low wait; once it is high they leave one a
+  // cycle, together with reads pulsed every other cycle during the drain.
+  task automatic t_ar_back_to_back();
+    localparam int NQ = 24, NN = 8;
+    int gaps;
+    bit seen[longint];
+    for (int t = 0; t < NQ + NN; t++) alloc(t);
+    tick(2);
+    bp_pct = 100;
+    tick(2);
+    ar_line_log.delete();
+    ar_cycle_log.delete();
+    for (int k = 0; k < NQ; k++) begin
+      read_pulse(k, 42'hC800 + k, 12'h900 + k);
+      @(negedge clk);
+    end
+    trk_mr_valid = 0;
+    tick(4);
+    check(ar_line_log.size() == 0, "no AR handshake while ARREADY is low");
+    bp_pct = 0;
+    for (int k = 0; k < NN; k++) begin
+      read_pulse(NQ + k, 42'hC800 + NQ + k, 12'h900 + NQ + k);
+      @(negedge clk);
+      trk_mr_valid = 0;
+      @(negedge clk);
+    end
+    wait_mr(NQ + NN);
+    check(ar_line_log.size() == NQ + NN, $sformatf(
+          "one AR per read (%0d of %0d)", ar_line_log.size(), NQ + NN));
+    foreach (ar_line_log[i]) seen[ar_line_log[i]] = 1;
+    for (int k = 0; k < NQ + NN; k++)
+    check(seen.exists(42'hC800 + k), $sformatf("AR for read %0d", k));
+    gaps = 0;
+    for (int i = 1; i < ar_cycle_log.size(); i++)
+    if (ar_cycle_log[i] != ar_cycle_log[i-1] + 1) gaps++;
+    check(gaps == 0, $sformatf("waiting reads leave back to back (%0d gaps)", gaps));
+    mr_done_q.delete();
+    tick(4);
+  endtask
+
+  // A new request's line and a back-invalidation's line clear in the same cycle: both lose
+  // their bytes, and a memory read then fills each line whole.
+  task automatic t_two_clears();
+    logic [`MHN_DAT_W-1:0] fl[$];
+    take_mode[40] = TAKE_TRK;
+    take_mode[41] = TAKE_TRK;
+    alloc(40);
+    alloc(41);
+    dat_in(40, 0, rand256(), '1, 4'h0, `MHN_DAT_NON_COPY_BACK_WR_DATA);
+    dat_in(41, 1, rand256(), '1, 4'hF, `MHN_DAT_NON_COPY_BACK_WR_DATA);
+    tick(3);
+    @(negedge clk);
+    trk_alloc_valid = 1;
+    trk_alloc_trk   = 7'd40;
+    trk_clear_valid = 1;
+    trk_clear_trk   = 7'd41;
+    @(negedge clk);
+    trk_alloc_valid = 0;
+    trk_clear_valid = 0;
+    mr(40, 42'hC900, 0, 12'h040);
+    mr(41, 42'hC901, 0, 12'h041);
+    wait_mr(2);
+    mr_done_q.delete();
+    ds(40, 40, 2'b11, 12'h040);
+    get_flits(2, fl, "line cleared on the allocation port");
+    if (fl.size() == 2) begin
+      check(fl[0][`MHN_DAT_DATA] == beat_of(pattern(42'hC900), 0), "allocation clear: beat 0 from memory");
+      check(fl[1][`MHN_DAT_DATA] == beat_of(pattern(42'hC900), 1), "allocation clear: beat 1 from memory");
+    end
+    ds(41, 41, 2'b11, 12'h041);
+    get_flits(2, fl, "line cleared on the clear port");
+    if (fl.size() == 2) begin
+      check(fl[0][`MHN_DAT_DATA] == beat_of(pattern(42'hC901), 0), "second clear: beat 0 from memory");
+      check(fl[1][`MHN_DAT_DATA] == beat_of(pattern(42'hC901), 1), "second clear: beat 1 from memory");
+      check(fl[1][`MHN_DAT_POISON] == mem_pz(42'hC901) [7:4], "second clear: poison from memory");
+    end
+    tick(4);
+    ds_done_q.delete();
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -1759,6 +1950,7 @@ module tb_mem_if;
     t_poisoned_strobes();
     t_rewrite_not_cancelled();
     t_rewrite_window();
+    t_rewrite_error_mix();
     t_error_burst();
     t_error_flood();
     t_write_stress();
@@ -1789,6 +1981,8 @@ module tb_mem_if;
     lat_max = LAT;
     check(aw_stall > 10 && w_stall > 10 && ar_stall > 10, $sformatf(
           "handshakes stalled (AW %0d, W %0d, AR %0d cycles)", aw_stall, w_stall, ar_stall));
+    t_ar_back_to_back();
+    t_two_clears();
     t_reset();
     tick(10);
     if (failed == 0) $display("PASS");
