@@ -17,24 +17,17 @@ Failing tests and missed targets
 
    * - item
      - reason
-   * - compack_timer
-     - A CompAck valid at the port exactly COMPACK_TIMEOUT cycles after the
-       last CompData beat left the slice is timed out, and one a cycle late
-       is logged UNEXP_RSP rather than QUARANTINED. The specification says
-       the first meets its wait.
    * - unknown_src_ack
      - Write data from an unknown SrcID or a quarantined slot is logged
        UNEXP_DAT rather than UNKNOWN_SRC or QUARANTINED.
    * - quar_fwd_race, quar_fwd_timeout
-     - After a forwarding snoop to an owner that was then quarantined times
-       out, and the requester's CompAck is already in, the slice still sends
-       the requester CompData with its finished TxnID. It must send nothing
-       and only post the line poisoned. quar_fwd_race also fails on a
-       reference-model check of the owner's SnpRespFwded.
-   * - atomic_poison
-     - An AtomicLoad whose target chunk is poisoned in memory answers
-       RespErr OK. It must answer DERR. The poison is seen only by the ALU,
-       after the CompData has left.
+     - Fail on reference-model checks only; the tests' own checks pass. The
+       reference model settles a forwarding snoop to an owner quarantined
+       after the snoop was sent as answered I without data, instead of
+       keeping it open until its answer or SNP_TIMEOUT (design review R23).
+       It therefore predicts OWNER_LOST and QUARANTINED (race) or no
+       SNP_TIMEOUT (timeout) and holds the requester's finished ReadShared
+       outstanding.
    * - flt_axi_flood
      - A read that arrives after a failed write's B gets the written data
        unpoisoned, and a CleanSharedPersist whose own posted write failed
@@ -44,13 +37,6 @@ Failing tests and missed targets
        records, lost writes and poison on lines of released nodes). The
        test's own checks pass: every injected fault kind is logged within
        64 cycles and every request retires within 4,096 cycles.
-   * - rand_coh seed 4
-     - A well-formed ReadNoSnp is rejected with Comp NDERR, and a
-       StashOnceSepShared sends StashDone before its stash ended.
-   * - rand_conflict seeds 2 and 4
-     - The ingress assertion ``a_head_has_arrival`` fails, and the line a
-       pulled StashOnceShared holds is back-invalidated, because a stash
-       does not hold its filter way.
    * - synthesis
      - ``make synth`` was started on the integrated RTL and had not
        finished when the session ended. Yosys spent over an hour in its
@@ -70,8 +56,11 @@ Failing tests and missed targets
 Features not yet built
 ----------------------
 
-* A stash does not hold a filter way from its first lookup to its end. A
-  pulled WriteUnique*Stash allocates a way again at its second lookup.
+* A stash holds a filter way only when its first lookup hits; a stash of a
+  line absent from the filter reserves no way, and its pull may need a
+  back-invalidation. A pulled WriteUnique*Stash holds the way its line was
+  taken out of, but its second lookup may take another invalid way of the
+  set.
 * A pull and an atomic never take the newest whole posted line. They wait
   for the B and read memory.
 * A WriteUniqueFull that discarded an owner's data does not poison the

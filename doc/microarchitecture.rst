@@ -250,7 +250,12 @@ the way ``sf_res_way`` of the set of ``sf_res_addr``: presence, owner, and
 unchanged.
 
 ``sf_pin_set`` is the set in L2. ``trk_pin_ways`` answers in the same cycle
-with the ways of that set held by chain heads that finished their lookup.
+with the ways of that set held by chain heads that finished their lookup. A
+stash holds the way its first lookup found from that lookup to its end, so
+it stays pinned through the second lookup of a pull, and a
+WriteUnique*Stash offer that takes its line out keeps that way held. The
+ways of the entry whose lookup is in L2 are left out, so a lookup is never
+kept from the way its own entry holds.
 
 ``sf_pz_valid`` / ``trk_pz_ready`` hands over a line found by the release
 sweep whose owner was the released node (``sf_pz_slot``), so the tracker can
@@ -474,11 +479,17 @@ Atomics
 
 ``at_slot_avail`` says an operand slot is free. ``trk_at_alloc_valid``
 takes one for an entry, and only then is DBIDResp sent. Operand beats reach
-the slot from the DAT input bus. ``trk_at_exec_valid`` starts the operation
-once the whole old line is in the buffer and CompData (if any) has been
-sent. ``at_done_valid`` pulses when the new line is written, with
-``at_done_poison`` when the operation was not performed because a chunk it
-touches is poisoned.
+the slot from the DAT input bus. An atomic that returns the old line
+(AtomicLoad, AtomicSwap, AtomicCompare) first asks the ALU to check it:
+``trk_at_check_valid`` / ``trk_at_check_trk`` pulses once the whole old line
+is in the buffer, the ALU reads the target beat (checks go before
+executions) and answers with ``at_check_valid`` / ``at_check_trk`` and
+``at_check_poison``, high when a chunk of the old line the operation touches
+is poisoned. The tracker then sends the CompData, with DERR on a poisoned
+target. ``trk_at_exec_valid`` starts the operation once the whole old line
+is in the buffer and CompData (if any) has been sent. ``at_done_valid``
+pulses when the new line is written, with ``at_done_poison`` when the
+operation was not performed because a chunk it touches is poisoned.
 
 Faults and registers
 ~~~~~~~~~~~~~~~~~~~~

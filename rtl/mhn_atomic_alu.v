@@ -1,4 +1,4 @@
-// Atomics ALU: operand slots and the read-modify-write of one beat.
+// Atomics ALU: operand slots, the poison check of the target and the read-modify-write of one beat.
 
 `include "mhn_defs.vh"
 
@@ -19,6 +19,11 @@ module mhn_atomic_alu (
     input  wire                     trk_din_to_alu,
     input  wire                     trk_at_exec_valid,
     input  wire [   `MHN_TRK_W-1:0] trk_at_exec_trk,
+    input  wire                     trk_at_check_valid,
+    input  wire [   `MHN_TRK_W-1:0] trk_at_check_trk,
+    output wire                     at_check_valid,
+    output wire [   `MHN_TRK_W-1:0] at_check_trk,
+    output wire                     at_check_poison,
     output wire                     at_brd_valid,
     input  wire                     db_at_brd_ready,
     output wire [   `MHN_TRK_W-1:0] at_brd_line,
@@ -65,6 +70,7 @@ module mhn_atomic_alu (
   reg     [              SLOT_N-1:0] slot_used_reg;
   reg     [              SLOT_N-1:0] slot_operand_valid_reg;
   reg     [              SLOT_N-1:0] slot_exec_reg;
+  reg     [              SLOT_N-1:0] slot_check_reg;
   reg     [        SLOT_N*TRK_W-1:0] slot_trk_reg;
   reg     [SLOT_N*`MHN_REQ_OP_W-1:0] slot_opcode_reg;
   reg     [            SLOT_N*6-1:0] slot_offset_reg;
@@ -75,6 +81,7 @@ module mhn_atomic_alu (
   reg     [              SLOT_N-1:0] slot_used_next;
   reg     [              SLOT_N-1:0] slot_operand_valid_next;
   reg     [              SLOT_N-1:0] slot_exec_next;
+  reg     [              SLOT_N-1:0] slot_check_next;
 
   // lowest free slot
   reg     [              SLOT_W-1:0] free_slot;
@@ -98,6 +105,7 @@ module mhn_atomic_alu (
 
   reg [SLOT_N-1:0] operand_hit;
   reg [SLOT_N-1:0] exec_hit;
+  reg [SLOT_N-1:0] check_hit;
   always @* begin
     for (i2 = 0; i2 < SLOT_N; i2 = i2 + 1) begin
       operand_hit[i2] = operand_arrives && operand_txn_ok && slot_used_reg[i2] &&
@@ -105,25 +113,41 @@ module mhn_atomic_alu (
           (slot_offset_reg[i2*6+5] == operand_beat);
       exec_hit[i2] = trk_at_exec_valid && slot_used_reg[i2] &&
           (slot_trk_reg[i2*TRK_W+:TRK_W] == trk_at_exec_trk);
+      check_hit[i2] = trk_at_check_valid && slot_used_reg[i2] &&
+          (slot_trk_reg[i2*TRK_W+:TRK_W] == trk_at_check_trk);
     end
   end
 
   // EXECUTION STATE
+  // A poison check reads the target beat of the old line, as an execution
+  // does, and answers whether a chunk the operation touches is poisoned.
+  // Checks go before executions: the tracker holds the CompData of the old
+  // line for the answer, and the execution follows that CompData.
   reg [       2:0] state_reg;
   reg [       2:0] state_next;
   reg [SLOT_W-1:0] current_slot_reg;
+  reg              checking_reg;
   reg [SLOT_W-1:0] exec_pick;
   reg              exec_any;
+  reg [SLOT_W-1:0] check_pick;
+  reg              check_any;
 
   always @* begin
-    exec_pick = {SLOT_W{1'b0}};
-    exec_any  = |slot_exec_reg;
+    exec_pick  = {SLOT_W{1'b0}};
+    exec_any   = |slot_exec_reg;
+    check_pick = {SLOT_W{1'b0}};
+    check_any  = |slot_check_reg;
     for (i3 = SLOT_N - 1; i3 >= 0; i3 = i3 - 1) begin
       if (slot_exec_reg[i3]) begin
         exec_pick = i3[SLOT_W-1:0];
       end
+      if (slot_check_reg[i3]) begin
+        check_pick = i3[SLOT_W-1:0];
+      end
     end
   end
+  wire start_any = check_any || exec_any;
+  wire [SLOT_W-1:0] start_pick = check_any ? check_pick : exec_pick;
 
   wire [TRK_W-1:0] current_trk = slot_trk_reg[current_slot_reg*TRK_W+:TRK_W];
   wire [`MHN_REQ_OP_W-1:0] current_opcode = slot_opcode_reg[current_slot_reg*`MHN_REQ_OP_W+:`MHN_REQ_OP_W];
@@ -138,7 +162,10 @@ module mhn_atomic_alu (
     slot_used_next          = slot_used_reg;
     slot_operand_valid_next = slot_operand_valid_reg | operand_hit;
     slot_exec_next          = slot_exec_reg | exec_hit;
-    if (state_reg == ST_IDLE && exec_any) begin
+    slot_check_next         = slot_check_reg | check_hit;
+    if (state_reg == ST_IDLE && check_any) begin
+      slot_check_next[check_pick] = 1'b0;
+    end else if (state_reg == ST_IDLE && exec_any) begin
       slot_exec_next[exec_pick] = 1'b0;
     end
     if (state_reg == ST_DONE) begin
@@ -149,6 +176,7 @@ module mhn_atomic_alu (
       slot_used_next[free_slot]          = 1'b1;
       slot_operand_valid_next[free_slot] = 1'b0;
       slot_exec_next[free_slot]          = 1'b0;
+      slot_check_next[free_slot]         = 1'b0;
     end
   end
 
@@ -157,10 +185,12 @@ module mhn_atomic_alu (
       slot_used_reg          <= {SLOT_N{1'b0}};
       slot_operand_valid_reg <= {SLOT_N{1'b0}};
       slot_exec_reg          <= {SLOT_N{1'b0}};
+      slot_check_reg         <= {SLOT_N{1'b0}};
     end else begin
       slot_used_reg          <= slot_used_next;
       slot_operand_valid_reg <= slot_operand_valid_next;
       slot_exec_reg          <= slot_exec_next;
+      slot_check_reg         <= slot_check_next;
     end
   end
 
@@ -185,10 +215,10 @@ module mhn_atomic_alu (
   always @* begin
     state_next = state_reg;
     case (state_reg)
-      ST_IDLE:    if (exec_any) state_next = ST_READ;
+      ST_IDLE:    if (start_any) state_next = ST_READ;
       ST_READ:    if (db_at_brd_ready) state_next = ST_WAIT;
       ST_WAIT:    if (db_at_brd_rvalid) state_next = ST_EXTRACT;
-      ST_EXTRACT: state_next = ST_COMPUTE;
+      ST_EXTRACT: state_next = checking_reg ? ST_IDLE : ST_COMPUTE;
       ST_COMPUTE: state_next = ST_MERGE;
       ST_MERGE:   state_next = skip_write ? ST_DONE : ST_WRITE;
       ST_WRITE:   if (db_at_bwr_ready) state_next = ST_DONE;
@@ -200,10 +230,12 @@ module mhn_atomic_alu (
     if (!rst_n) begin
       state_reg <= ST_IDLE;
       current_slot_reg <= {SLOT_W{1'b0}};
+      checking_reg <= 1'b0;
     end else begin
       state_reg <= state_next;
-      if (state_reg == ST_IDLE && exec_any) begin
-        current_slot_reg <= exec_pick;
+      if (state_reg == ST_IDLE && start_any) begin
+        current_slot_reg <= start_pick;
+        checking_reg     <= check_any;
       end
     end
   end
@@ -350,6 +382,26 @@ module mhn_atomic_alu (
     end
   end
 
+  // CHECK ANSWER
+  // Only the chunks of the old line the operation touches count here; a
+  // poisoned operand is seen by the tracker when it takes the beat.
+  reg check_valid_reg;
+  reg [TRK_W-1:0] check_trk_reg;
+  reg check_poison_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      check_valid_reg  <= 1'b0;
+      check_trk_reg    <= {TRK_W{1'b0}};
+      check_poison_reg <= 1'b0;
+    end else begin
+      check_valid_reg <= (state_reg == ST_EXTRACT) && checking_reg;
+      if ((state_reg == ST_EXTRACT) && checking_reg) begin
+        check_trk_reg    <= current_trk;
+        check_poison_reg <= |(old_poison_reg & line_chunks);
+      end
+    end
+  end
+
   // DONE
   reg done_valid_reg;
   reg [TRK_W-1:0] done_trk_reg;
@@ -380,5 +432,8 @@ module mhn_atomic_alu (
   assign at_done_valid  = done_valid_reg;
   assign at_done_trk    = done_trk_reg;
   assign at_done_poison = done_poison_reg;
+  assign at_check_valid  = check_valid_reg;
+  assign at_check_trk    = check_trk_reg;
+  assign at_check_poison = check_poison_reg;
 
 endmodule

@@ -300,6 +300,11 @@ module mhn_slice (
   wire [2:0]                        trk_at_size;
   wire                              trk_at_exec_valid;
   wire [`MHN_TRK_W-1:0]             trk_at_exec_trk;
+  wire                              trk_at_check_valid;
+  wire [`MHN_TRK_W-1:0]             trk_at_check_trk;
+  wire                              at_check_valid;
+  wire [`MHN_TRK_W-1:0]             at_check_trk;
+  wire                              at_check_poison;
   wire                              at_done_valid;
   wire [`MHN_TRK_W-1:0]             at_done_trk;
   wire                              at_done_poison;
@@ -556,6 +561,11 @@ module mhn_slice (
       .trk_at_size              (trk_at_size),
       .trk_at_exec_valid        (trk_at_exec_valid),
       .trk_at_exec_trk          (trk_at_exec_trk),
+      .trk_at_check_valid       (trk_at_check_valid),
+      .trk_at_check_trk         (trk_at_check_trk),
+      .at_check_valid           (at_check_valid),
+      .at_check_trk             (at_check_trk),
+      .at_check_poison          (at_check_poison),
       .at_done_valid            (at_done_valid),
       .at_done_trk              (at_done_trk),
       .at_done_poison           (at_done_poison),
@@ -1025,6 +1035,11 @@ module mhn_slice (
       .trk_din_to_alu    (trk_din_to_alu),
       .trk_at_exec_valid (trk_at_exec_valid),
       .trk_at_exec_trk   (trk_at_exec_trk),
+      .trk_at_check_valid(trk_at_check_valid),
+      .trk_at_check_trk  (trk_at_check_trk),
+      .at_check_valid    (at_check_valid),
+      .at_check_trk      (at_check_trk),
+      .at_check_poison   (at_check_poison),
       .at_brd_valid      (at_brd_valid),
       .db_at_brd_ready   (db_at_brd_ready),
       .at_brd_line       (at_brd_line),

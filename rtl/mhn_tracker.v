@@ -144,6 +144,11 @@ module mhn_tracker (
     output wire [                       2:0] trk_at_size,
     output wire                              trk_at_exec_valid,
     output wire [            `MHN_TRK_W-1:0] trk_at_exec_trk,
+    output wire                              trk_at_check_valid,
+    output wire [            `MHN_TRK_W-1:0] trk_at_check_trk,
+    input  wire                              at_check_valid,
+    input  wire [            `MHN_TRK_W-1:0] at_check_trk,
+    input  wire                              at_check_poison,
     input  wire                              at_done_valid,
     input  wire [            `MHN_TRK_W-1:0] at_done_trk,
     input  wire                              at_done_poison,
@@ -251,6 +256,10 @@ module mhn_tracker (
   wire [              `MHN_TRK_N-1:0] atomic_exec_wanted_reg;
   wire [              `MHN_TRK_N-1:0] atomic_exec_grant;
   wire                                atomic_exec_fire;
+  wire [              `MHN_TRK_N-1:0] atomic_check_wanted_reg;
+  wire [              `MHN_TRK_N-1:0] atomic_check_running_reg;
+  wire [              `MHN_TRK_N-1:0] atomic_check_grant;
+  wire                                atomic_check_fire;
   wire [              `MHN_TRK_N-1:0] posted_writes_clear_reg;
   wire                                victim_alloc;
   wire [              `MHN_TRK_W-1:0] spare_index;
@@ -464,7 +473,8 @@ module mhn_tracker (
   wire [N-1:0] entry_busy = compack_expected_reg | snoop_outstanding_reg | back_invalidation_queued_reg | line_clear_queued_reg | write_data_expected_reg | write_waits_snoop_reg | memory_read_queued_reg |
       poison_write_queued_reg | memory_read_outstanding_reg | data_send_queued_reg | data_send_outstanding_reg | memory_write_queued_reg | response_queued_reg | followup_waiting_reg | lookup_pending_reg | lookup_busy_reg |
       dirty_claim_pending_reg | write_data_timeout_pending_reg |
-      compack_timeout_pending_reg | pull_timeout_pending_reg | owner_lost_pending_reg | late_ack_pending_reg | atomic_slot_wanted_reg | atomic_compdata_wanted_reg | atomic_exec_wanted_reg | atomic_running_reg | pull_lookup_wanted_reg;
+      compack_timeout_pending_reg | pull_timeout_pending_reg | owner_lost_pending_reg | late_ack_pending_reg | atomic_slot_wanted_reg | atomic_compdata_wanted_reg | atomic_exec_wanted_reg | atomic_running_reg | pull_lookup_wanted_reg |
+      atomic_check_wanted_reg | atomic_check_running_reg;
   assign head_release = valid_reg & active_reg & head_reg & lookup_done_reg & ~entry_busy;
 
   // PULLED WRITEUNIQUE*STASH
@@ -858,6 +868,11 @@ module mhn_tracker (
       .atomic_compdata_go          (atomic_compdata_go),
       .atomic_exec_fire            (atomic_exec_fire),
       .atomic_exec_grant           (atomic_exec_grant),
+      .atomic_check_fire           (atomic_check_fire),
+      .atomic_check_grant          (atomic_check_grant),
+      .at_check_valid              (at_check_valid),
+      .at_check_trk                (at_check_trk),
+      .at_check_poison             (at_check_poison),
       .at_done_valid               (at_done_valid),
       .at_done_trk                 (at_done_trk),
       .at_done_poison              (at_done_poison),
@@ -920,6 +935,8 @@ module mhn_tracker (
       .posted_writes_clear_reg     (posted_writes_clear_reg),
       .atomic_slot_wanted_reg      (atomic_slot_wanted_reg),
       .atomic_compdata_wanted_reg  (atomic_compdata_wanted_reg),
+      .atomic_check_wanted_reg     (atomic_check_wanted_reg),
+      .atomic_check_running_reg    (atomic_check_running_reg),
       .atomic_exec_wanted_reg      (atomic_exec_wanted_reg),
       .atomic_running_reg          (atomic_running_reg),
       .atomic_line_loaded_reg      (atomic_line_loaded_reg),
@@ -1096,6 +1113,8 @@ module mhn_tracker (
       .trk_at_size                 (trk_at_size),
       .trk_at_exec_valid           (trk_at_exec_valid),
       .trk_at_exec_trk             (trk_at_exec_trk),
+      .trk_at_check_valid          (trk_at_check_valid),
+      .trk_at_check_trk            (trk_at_check_trk),
       .ing_rsp_valid               (ing_rsp_valid),
       .ing_rsp_flit                (ing_rsp_flit),
       .trk_ing_rsp_ready           (trk_ing_rsp_ready),
@@ -1159,6 +1178,8 @@ module mhn_tracker (
       .posted_writes_clear_reg     (posted_writes_clear_reg),
       .atomic_slot_wanted_reg      (atomic_slot_wanted_reg),
       .atomic_compdata_wanted_reg  (atomic_compdata_wanted_reg),
+      .atomic_check_wanted_reg     (atomic_check_wanted_reg),
+      .atomic_check_running_reg    (atomic_check_running_reg),
       .atomic_exec_wanted_reg      (atomic_exec_wanted_reg),
       .atomic_line_loaded_reg      (atomic_line_loaded_reg),
       .l4_snoop                    (l4_snoop),
@@ -1181,7 +1202,9 @@ module mhn_tracker (
       .atomic_slot_grant           (atomic_slot_grant),
       .atomic_compdata_go          (atomic_compdata_go),
       .atomic_exec_fire            (atomic_exec_fire),
-      .atomic_exec_grant           (atomic_exec_grant)
+      .atomic_exec_grant           (atomic_exec_grant),
+      .atomic_check_fire           (atomic_check_fire),
+      .atomic_check_grant          (atomic_check_grant)
   );
 
   // UNUSED INPUTS AND PICK OUTPUTS

@@ -73,6 +73,11 @@ module mhn_tracker_action (
     input  wire [              `MHN_TRK_N-1:0] atomic_compdata_go,
     input  wire                                atomic_exec_fire,
     input  wire [              `MHN_TRK_N-1:0] atomic_exec_grant,
+    input  wire                                atomic_check_fire,
+    input  wire [              `MHN_TRK_N-1:0] atomic_check_grant,
+    input  wire                                at_check_valid,
+    input  wire [              `MHN_TRK_W-1:0] at_check_trk,
+    input  wire                                at_check_poison,
     input  wire                                at_done_valid,
     input  wire [              `MHN_TRK_W-1:0] at_done_trk,
     input  wire                                at_done_poison,
@@ -137,6 +142,8 @@ module mhn_tracker_action (
     output reg  [              `MHN_TRK_N-1:0] posted_writes_clear_reg,
     output reg  [              `MHN_TRK_N-1:0] atomic_slot_wanted_reg,
     output reg  [              `MHN_TRK_N-1:0] atomic_compdata_wanted_reg,
+    output reg  [              `MHN_TRK_N-1:0] atomic_check_wanted_reg,
+    output reg  [              `MHN_TRK_N-1:0] atomic_check_running_reg,
     output reg  [              `MHN_TRK_N-1:0] atomic_exec_wanted_reg,
     output reg  [              `MHN_TRK_N-1:0] atomic_running_reg,
     output reg  [              `MHN_TRK_N-1:0] atomic_line_loaded_reg,
@@ -193,6 +200,8 @@ module mhn_tracker_action (
   reg [N-1:0] posted_writes_clear_next;
   reg [N-1:0] atomic_slot_wanted_next;
   reg [N-1:0] atomic_compdata_wanted_next;
+  reg [N-1:0] atomic_check_wanted_next;
+  reg [N-1:0] atomic_check_running_next;
   reg [N-1:0] atomic_exec_wanted_next;
   reg [N-1:0] atomic_running_next;
   reg [N-1:0] atomic_line_loaded_next;
@@ -267,6 +276,8 @@ module mhn_tracker_action (
     posted_writes_clear_next      = posted_writes_clear_reg;
     atomic_slot_wanted_next       = atomic_slot_wanted_reg;
     atomic_compdata_wanted_next   = atomic_compdata_wanted_reg;
+    atomic_check_wanted_next      = atomic_check_wanted_reg;
+    atomic_check_running_next     = atomic_check_running_reg;
     atomic_exec_wanted_next       = atomic_exec_wanted_reg;
     atomic_running_next           = atomic_running_reg;
     atomic_line_loaded_next       = atomic_line_loaded_reg;
@@ -314,6 +325,8 @@ module mhn_tracker_action (
         posted_writes_clear_next[i]      = 1'b0;
         atomic_slot_wanted_next[i]       = 1'b0;
         atomic_compdata_wanted_next[i]   = 1'b0;
+        atomic_check_wanted_next[i]      = 1'b0;
+        atomic_check_running_next[i]     = 1'b0;
         atomic_exec_wanted_next[i]       = 1'b0;
         atomic_running_next[i]           = 1'b0;
         atomic_line_loaded_next[i]       = 1'b0;
@@ -343,6 +356,8 @@ module mhn_tracker_action (
             atomic_slot_wanted_next[i]     = 1'b1;
             atomic_exec_wanted_next[i]     = 1'b1;
             atomic_compdata_wanted_next[i] = (opcode_of[i] >= `MHN_OP_ATOMIC_LOAD);
+            atomic_check_wanted_next[i]    = (opcode_of[i] >= `MHN_OP_ATOMIC_LOAD);
+            atomic_check_running_next[i]   = 1'b0;
             atomic_line_loaded_next[i]     = 1'b0;
             atomic_line_dirty_next[i]      = 1'b0;
           end
@@ -447,6 +462,17 @@ module mhn_tracker_action (
         response_queued_next[i]    = 1'b1;
         response_opcode_next[i]    = `MHN_RSP_DBID_RESP;
         response_state_next[i]     = `MHN_ST_I;
+      end
+      // poison check of the target before the CompData of the old line
+      if (atomic_check_fire && atomic_check_grant[i]) begin
+        atomic_check_wanted_next[i]  = 1'b0;
+        atomic_check_running_next[i] = 1'b1;
+      end
+      if (at_check_valid && (at_check_trk == i[TW-1:0])) begin
+        atomic_check_running_next[i] = 1'b0;
+        if (at_check_poison) begin
+          response_error_next[i] = err_max(response_error_reg[i], `MHN_ERR_DERR);
+        end
       end
       if (atomic_compdata_go[i]) begin
         atomic_compdata_wanted_next[i] = 1'b0;
@@ -604,6 +630,8 @@ module mhn_tracker_action (
       posted_writes_clear_reg      <= {N{1'b0}};
       atomic_slot_wanted_reg       <= {N{1'b0}};
       atomic_compdata_wanted_reg   <= {N{1'b0}};
+      atomic_check_wanted_reg      <= {N{1'b0}};
+      atomic_check_running_reg     <= {N{1'b0}};
       atomic_exec_wanted_reg       <= {N{1'b0}};
       atomic_running_reg           <= {N{1'b0}};
       atomic_line_loaded_reg       <= {N{1'b0}};
@@ -626,6 +654,8 @@ module mhn_tracker_action (
       posted_writes_clear_reg      <= posted_writes_clear_next;
       atomic_slot_wanted_reg       <= atomic_slot_wanted_next;
       atomic_compdata_wanted_reg   <= atomic_compdata_wanted_next;
+      atomic_check_wanted_reg      <= atomic_check_wanted_next;
+      atomic_check_running_reg     <= atomic_check_running_next;
       atomic_exec_wanted_reg       <= atomic_exec_wanted_next;
       atomic_running_reg           <= atomic_running_next;
       atomic_line_loaded_reg       <= atomic_line_loaded_next;

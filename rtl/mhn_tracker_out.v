@@ -83,6 +83,8 @@ module mhn_tracker_out (
     output wire [                         2:0] trk_at_size,
     output wire                                trk_at_exec_valid,
     output wire [              `MHN_TRK_W-1:0] trk_at_exec_trk,
+    output wire                                trk_at_check_valid,
+    output wire [              `MHN_TRK_W-1:0] trk_at_check_trk,
     // RSP out
     input  wire                                ing_rsp_valid,
     input  wire [              `MHN_RSP_W-1:0] ing_rsp_flit,
@@ -150,6 +152,8 @@ module mhn_tracker_out (
     input  wire [              `MHN_TRK_N-1:0] posted_writes_clear_reg,
     input  wire [              `MHN_TRK_N-1:0] atomic_slot_wanted_reg,
     input  wire [              `MHN_TRK_N-1:0] atomic_compdata_wanted_reg,
+    input  wire [              `MHN_TRK_N-1:0] atomic_check_wanted_reg,
+    input  wire [              `MHN_TRK_N-1:0] atomic_check_running_reg,
     input  wire [              `MHN_TRK_N-1:0] atomic_exec_wanted_reg,
     input  wire [              `MHN_TRK_N-1:0] atomic_line_loaded_reg,
     // events for the entry state
@@ -173,7 +177,9 @@ module mhn_tracker_out (
     output wire [              `MHN_TRK_N-1:0] atomic_slot_grant,
     output wire [              `MHN_TRK_N-1:0] atomic_compdata_go,
     output wire                                atomic_exec_fire,
-    output wire [              `MHN_TRK_N-1:0] atomic_exec_grant
+    output wire [              `MHN_TRK_N-1:0] atomic_exec_grant,
+    output wire                                atomic_check_fire,
+    output wire [              `MHN_TRK_N-1:0] atomic_check_grant
 );
 
   localparam integer N = `MHN_TRK_N;
@@ -463,7 +469,11 @@ module mhn_tracker_out (
   // The old line is settled when no snoop, read or poison rewrite is left.
   wire [N-1:0] atomic_line_settled = valid_reg & atomic_line_loaded_reg & ~atomic_slot_wanted_reg & ~write_data_expected_reg & ~snoop_outstanding_reg & ~memory_read_queued_reg &
       ~memory_read_outstanding_reg & ~poison_write_queued_reg & ~response_queued_reg & ~data_send_queued_reg & ~data_send_outstanding_reg;
-  assign atomic_compdata_go = atomic_line_settled & atomic_compdata_wanted_reg;
+  // The CompData of the old line waits for the ALU's poison check of the
+  // target, so that it carries DERR when the target chunk is poisoned.
+  wire [N-1:0] atomic_check_request = atomic_line_settled & atomic_check_wanted_reg;
+  assign atomic_compdata_go = atomic_line_settled & atomic_compdata_wanted_reg &
+      ~atomic_check_wanted_reg & ~atomic_check_running_reg;
   wire [N-1:0] atomic_exec_request = atomic_line_settled & atomic_exec_wanted_reg & ~atomic_compdata_wanted_reg;
 
   wire atomic_slot_pick_valid;
@@ -500,5 +510,21 @@ module mhn_tracker_out (
   );
   assign trk_at_exec_valid = atomic_exec_fire;
   assign trk_at_exec_trk   = atomic_exec_index;
+
+  wire [TW-1:0] atomic_check_index;
+  mhn_rr_arbiter #(
+      .N(N),
+      .W(TW)
+  ) u_pick_atomic_check (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (atomic_check_request),
+      .take       (atomic_check_fire),
+      .grant_valid(atomic_check_fire),
+      .grant      (atomic_check_grant),
+      .grant_index(atomic_check_index)
+  );
+  assign trk_at_check_valid = atomic_check_fire;
+  assign trk_at_check_trk   = atomic_check_index;
 
 endmodule

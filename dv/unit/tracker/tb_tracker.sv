@@ -138,6 +138,11 @@ module tb_tracker;
   logic at_done_valid = 1'b0;
   logic [`MHN_TRK_W-1:0] at_done_trk = '0;
   logic at_done_poison = 1'b0;
+  logic trk_at_check_valid;
+  logic [`MHN_TRK_W-1:0] trk_at_check_trk;
+  logic at_check_valid = 1'b0;
+  logic [`MHN_TRK_W-1:0] at_check_trk = '0;
+  logic at_check_poison = 1'b0;
 
   // engine wires
   logic trk_pe_valid, trk_pe_trusted, trk_pe_bi_free, trk_pe_bi_valid;
@@ -335,6 +340,7 @@ module tb_tracker;
   } atx_t;
   ata_t ata_q[$];
   atx_t atx_q[$];
+  atx_t atc_q[$];  // poison checks asked of the ALU
   int ds_done_cyc[logic [6:0]];
   int mr_done_cyc[logic [6:0]];  // a read whose beats all went out as cut-through
   snp_t snp_q[$];
@@ -387,6 +393,7 @@ module tb_tracker;
     if (trk_at_alloc_valid)
       ata_q.push_back('{cyc, trk_at_alloc_trk, trk_at_opcode, trk_at_offset, trk_at_size});
     if (trk_at_exec_valid) atx_q.push_back('{cyc, trk_at_exec_trk});
+    if (trk_at_check_valid) atc_q.push_back('{cyc, trk_at_check_trk});
     if (db_ds_done_valid) ds_done_cyc[db_ds_done_trk] = cyc;
     if (mi_mr_done_valid && mi_mr_done_sent == 2'b11) mr_done_cyc[mi_mr_done_trk] = cyc;
   end
@@ -632,6 +639,7 @@ module tb_tracker;
     flt_q.delete();
     ata_q.delete();
     atx_q.delete();
+    atc_q.delete();
     ds_done_cyc.delete();
     mr_done_cyc.delete();
   endtask
@@ -652,6 +660,30 @@ module tb_tracker;
     @(negedge clk);
     db_din_valid = 1'b0;
   endtask
+
+  // ALU MODEL OF THE POISON CHECK
+  // Answers every check chk_lat cycles later; the target chunk is poisoned
+  // when chk_poison is set.
+  int chk_lat = 3;
+  logic chk_poison = 1'b0;
+  always @(posedge clk) begin
+    if (trk_at_check_valid) begin
+      automatic logic [`MHN_TRK_W-1:0] t = trk_at_check_trk;
+      automatic logic p = chk_poison;
+      fork
+        begin
+          repeat (chk_lat - 1) @(posedge clk);
+          @(negedge clk);
+          at_check_valid  = 1'b1;
+          at_check_trk    = t;
+          at_check_poison = p;
+          @(negedge clk);
+          at_check_valid  = 1'b0;
+          at_check_poison = 1'b0;
+        end
+      join_none
+    end
+  end
 
   task automatic alu_done(input int trk, input bit poison);
     @(negedge clk);
@@ -1864,8 +1896,9 @@ module tb_tracker;
     idle(3);
     check(ds_q.size() == 0 && atx_q.size() == 0, "nothing before the old line is in");
     snoop_done(t0, 1, 1, 0);
-    idle(8);
+    idle(12);
     check(mr_q.size() == 0, "no memory read with dirty snoop data");
+    check(atc_q.size() == 1 && atc_q[0].trk == t0, "poison check of the target asked before the CompData");
     check(ds_q.size() == 1, "old line returned");
     if (ds_q.size() == 1) begin
       check(
@@ -1932,7 +1965,7 @@ module tb_tracker;
     idle(6);
     operand(t0, 20, 1, 32'hffff_0000, 4'b1000);
     check(took, "operand taken");
-    idle(6);
+    idle(10);
     check(ds_q.size() == 1 && ds_q[0].err == `MHN_ERR_DERR && ds_q[0].resp == `MHN_ST_I,
           "CompData DERR");
     idle(2);
@@ -1969,12 +2002,35 @@ module tb_tracker;
     idle(6);
     mr_err = `MHN_ERR_OK;
     operand(t0, 20, 0, 32'h0000_0001);
-    idle(8);
+    idle(12);
     check(ds_q.size() == 1 && ds_q[0].err == `MHN_ERR_DERR, "CompData DERR");
     check(atx_q.size() == 1, "executed to free the slot");
     alu_done(t0, 0);
     idle(4);
     check(mw_q.size() == 0, "nothing posted after a failed read");
+    check(entry_free(t0), "retired");
+
+    // 31b. AtomicLoad whose target chunk is poisoned in memory: the ALU's
+    // check of the old line answers before the CompData, which carries DERR,
+    // and the execution follows the CompData and is not performed.
+    $display("test 31b: AtomicLoad with a poisoned target chunk");
+    clear_qs();
+    chk_poison = 1'b1;
+    req(`MHN_OP_ATOMIC_LOAD, line(87), 20, 12'h1f2, 0, 0, -1, 8'h0, 6'h10, 3'd3);
+    t0 = last_trk;
+    idle(6);
+    operand(t0, 20, 0, 32'h0000_0001);
+    idle(14);
+    chk_poison = 1'b0;
+    check(atc_q.size() == 1 && atc_q[0].trk == t0, "poison check asked once");
+    check(ds_q.size() == 1 && ds_q[0].err == `MHN_ERR_DERR, "CompData DERR for a poisoned target");
+    check(ds_q.size() == 1 && atc_q.size() == 1 && ds_q[0].cyc > atc_q[0].cyc,
+          "CompData after the check");
+    check(atx_q.size() == 1 && ds_done_cyc.exists(t0) && atx_q[0].cyc > ds_done_cyc[t0],
+          "execution after the CompData left");
+    alu_done(t0, 1);
+    idle(4);
+    check(mw_q.size() == 0, "nothing posted");
     check(entry_free(t0), "retired");
 
     // 32. Quarantined requester at L4: one Comp NDERR and nothing else
