@@ -24,6 +24,9 @@ module mhn_atomic_alu_sva (
     input wire [            7:0] slot_used_reg,
     input wire [        8*7-1:0] slot_trk_reg,
     input wire [            7:0] exec_hit,
+    input wire                   trk_at_check_valid,
+    input wire [            7:0] check_hit,
+    input wire                   at_check_valid,
     input wire [            2:0] state_reg
 );
 
@@ -34,6 +37,14 @@ module mhn_atomic_alu_sva (
   assert property (@(posedge clk) disable iff (!rst_n) trk_at_alloc_valid |-> at_slot_avail);
   a_exec_known :
   assert property (@(posedge clk) disable iff (!rst_n) trk_at_exec_valid |-> exec_hit != 0);
+  a_check_known :
+  assert property (@(posedge clk) disable iff (!rst_n) trk_at_check_valid |-> check_hit != 0);
+
+  // CHECK ANSWERS
+  a_check_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) at_check_valid |=> !at_check_valid);
+  a_check_not_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) at_check_valid |-> !at_done_valid);
 
   reg alloc_dup;
   integer i;

@@ -57,6 +57,13 @@ module mhn_tracker_sva (
     input logic [            `MHN_TRK_W-1:0] trk_at_exec_trk,
     input logic                              at_done_valid,
     input logic [            `MHN_TRK_W-1:0] at_done_trk,
+    input logic                              trk_at_check_valid,
+    input logic [            `MHN_TRK_W-1:0] trk_at_check_trk,
+    input logic                              at_check_valid,
+    input logic [            `MHN_TRK_W-1:0] at_check_trk,
+    input logic [            `MHN_TRK_N-1:0] atomic_check_wanted_reg,
+    input logic [            `MHN_TRK_N-1:0] atomic_check_running_reg,
+    input logic [            `MHN_TRK_N-1:0] atomic_compdata_wanted_reg,
     input logic [            `MHN_TRK_N-1:0] is_atomic_reg,
     input logic [            `MHN_TRK_N-1:0] atomic_slot_wanted_reg,
     input logic [            `MHN_TRK_N-1:0] atomic_exec_wanted_reg,
@@ -159,6 +166,14 @@ module mhn_tracker_sva (
                    atomic_line_loaded_reg[trk_at_exec_trk]);
   a_at_done_expected :
   assert property (at_done_valid |-> atomic_running_reg[at_done_trk]);
+  // The poison check of an atomic that returns the old line comes after the
+  // whole old line and before its CompData, and is answered once.
+  a_at_check_ready :
+  assert property (trk_at_check_valid |-> is_atomic_reg[trk_at_check_trk] &&
+                   atomic_check_wanted_reg[trk_at_check_trk] && atomic_compdata_wanted_reg[trk_at_check_trk] &&
+                   atomic_line_loaded_reg[trk_at_check_trk] && !atomic_slot_wanted_reg[trk_at_check_trk]);
+  a_at_check_expected :
+  assert property (at_check_valid |-> atomic_check_running_reg[at_check_trk]);
   a_din_to_alu_taken :
   assert property (trk_din_to_alu |-> trk_din_take);
 
