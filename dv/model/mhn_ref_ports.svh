@@ -666,6 +666,25 @@
     if (t.mem_err && !t.got_sdata) t.exp_err = t.mem_err_code;
   endfunction
 
+  // A read that arrived before a write error's B may have been forwarded
+  // the posted line before the B came back
+  function automatic bit write_error_alt(rm_txn t);
+    rm_line L = get_line(t.line);
+    return L.err_v && t.c_req < L.err_c && L.wseq == L.err_seq && !t.got_sdata && !t.pull &&
+        !rm_op_atomic(t.r.op);
+  endfunction
+
+  function automatic bit before_write_error(rm_txn t, rm_dat_s d, rm_mask_t bm, bit [1:0] be_err);
+    rm_line L = get_line(t.line);
+    rm_data_t dv = d.dataid ? {d.data, 256'h0} : {256'h0, d.data};
+    rm_data_t ed = t.coherent ? L.err_val : L.err_ms;
+    rm_mask_t ek = t.coherent ? L.err_vk : L.err_msk;
+    rm_pois_t ep = t.coherent ? L.err_vp : L.err_msp;
+    if (!write_error_alt(t)) return 0;
+    if (be_err == `MHN_ERR_OK && rm_diff(dv, ed, bm & ek) != 0) return 0;
+    return ((d.poison ^ ep[d.dataid*4+:4]) & ep[8+d.dataid*4+:4]) == 0;
+  endfunction
+
   function automatic void out_compdata(rm_txn t, rm_dat_s d);
     string what = $sformatf("CompData beat %0d for %s", d.dataid, tname(t));
     bit [2:0] g;
@@ -673,12 +692,17 @@
     rm_mask_t dm;
     rm_data_t dv;
     bit [1:0] be_err;
+    bit main_ok;
     if (!(t.ck inside {CK_COMPDATA, CK_DBID_COMPDATA})) begin
       fail("COMPLETION", {what, ": this request completes with another message"});
       return;
     end
     if (t.fwded) begin
       fail("DUPLICATE", {what, ": the owner already forwarded the data"});
+      return;
+    end
+    if (t.fwd_nomore) begin
+      fail("DUPLICATE", {what, ": the forwarding snoop timed out after R's CompAck, so R gets nothing more"});
       return;
     end
     if (t.cd_beats[d.dataid]) begin
@@ -701,10 +725,19 @@
     bm = d.dataid ? {32'hFFFF_FFFF, 32'h0} : {32'h0, 32'hFFFF_FFFF};
     dv = d.dataid ? {d.data, 256'h0} : {256'h0, d.data};
     dm = rm_diff(dv, t.exp_d, bm & t.exp_k);
-    if (be_err == `MHN_ERR_OK && dm != 0)
+    main_ok = !(be_err == `MHN_ERR_OK && dm != 0) &&
+        ((d.poison ^ t.exp_p[d.dataid*4+:4]) & t.exp_p[8+d.dataid*4+:4]) == 0;
+    // both beats of one read come from the same side of the error
+    if (t.err_pick != 1 && before_write_error(t, d, bm, be_err)) begin
+      if (!main_ok) t.err_pick = 2;
+    end else if (t.err_pick == 2) begin
+      fail("DATA", $sformatf("%s: the other beat was the line from before a write error's B, this one is not", what));
+    end else if (write_error_alt(t)) t.err_pick = 1;
+    if (t.err_pick == 2) ;
+    else if (be_err == `MHN_ERR_OK && dm != 0)
       fail("DATA", $sformatf("%s: data differs at bytes %016h; expected%s; seen%s", what, dm,
                              rm_hex_bytes(t.exp_d, dm), rm_hex_bytes(dv, dm)));
-    if (((d.poison ^ t.exp_p[d.dataid*4+:4]) & t.exp_p[8+d.dataid*4+:4]) != 0)
+    if (t.err_pick != 2 && ((d.poison ^ t.exp_p[d.dataid*4+:4]) & t.exp_p[8+d.dataid*4+:4]) != 0)
       fail("POISON", $sformatf("%s: poison %h, expected %h (known %h)", what, d.poison, t.exp_p[d.dataid*4+:4],
                                t.exp_p[8+d.dataid*4+:4]));
     t.cd_beats[d.dataid] = 1;
@@ -1063,6 +1096,19 @@
     progress(t);
   endfunction
 
+  // An answer to a forwarding snoop sent before its target's quarantine is
+  // checked and merged like any other
+  function automatic bit answers_open_fwd(rm_txn_t txn, int s);
+    rm_txn c[2];
+    if (s < 0 || s >= 16 || txn >= `MHN_TRK_N || trk[txn] == null) return 0;
+    c[0] = trk[txn].child;
+    c[1] = trk[txn];
+    foreach (c[i])
+      if (c[i] != null && c[i].st == TS_ACCEPT && fwd_sent(c[i], s) && !(c[i].ans[s] && c[i].sbeats[s] == 2'b11))
+        return 1;
+    return 0;
+  endfunction
+
   // Opcodes each RSP lane carries; the single RSP link carries both sets
   function automatic bit lane_carries(int lane, bit [4:0] op);
     if (lane == IN_ACK) return op == `MHN_RSP_COMP_ACK;
@@ -1084,7 +1130,7 @@
       in_fault(`MHN_FC_UNKNOWN_SRC, 0, r.src, r.txn, 0, "RSP from an unknown source");
       return;
     end
-    if (quar[s]) begin
+    if (quar[s] && !(r.op != `MHN_RSP_COMP_ACK && answers_open_fwd(r.txn, s))) begin
       in_fault(`MHN_FC_QUARANTINED, 0, r.src, r.txn, 0, "RSP from a quarantined node");
       if (!quar_fuzzy(s)) return;
       // the quarantine may not have landed yet: taken as accepted
@@ -1154,7 +1200,8 @@
       in_fault(`MHN_FC_UNKNOWN_SRC, 0, d.src, d.txn, 0, "DAT from an unknown source");
       return;
     end
-    if (quar[s]) begin
+    if (quar[s] && !(d.op inside {`MHN_DAT_SNP_RESP_DATA, `MHN_DAT_SNP_RESP_DATA_PTL, `MHN_DAT_SNP_RESP_DATA_FWDED} &&
+                     answers_open_fwd(d.txn, s))) begin
       in_fault(`MHN_FC_QUARANTINED, 0, d.src, d.txn, 0, "DAT from a quarantined node");
       if (!quar_fuzzy(s)) return;
       // the quarantine may not have landed yet: taken as accepted
