@@ -20,14 +20,11 @@ Failing tests and missed targets
    * - unknown_src_ack
      - Write data from an unknown SrcID or a quarantined slot is logged
        UNEXP_DAT rather than UNKNOWN_SRC or QUARANTINED.
-   * - quar_fwd_race, quar_fwd_timeout
-     - Fail on reference-model checks only; the tests' own checks pass. The
-       reference model settles a forwarding snoop to an owner quarantined
-       after the snoop was sent as answered I without data, instead of
-       keeping it open until its answer or SNP_TIMEOUT (design review R23).
-       It therefore predicts OWNER_LOST and QUARANTINED (race) or no
-       SNP_TIMEOUT (timeout) and holds the requester's finished ReadShared
-       outstanding.
+   * - quar_fwd_timeout
+     - Fails on reference-model checks only; the test's own checks pass. A
+       later ReadShared of the line gets CompData SC, because the requester
+       of the forwarded read still holds the line SC, where the model
+       expects UC.
    * - flt_axi_flood
      - A read that arrives after a failed write's B gets the written data
        unpoisoned, and a CleanSharedPersist whose own posted write failed
