@@ -17,10 +17,6 @@ Failing tests and missed targets
 
    * - item
      - reason
-   * - atomic_poison
-     - An AtomicLoad whose target chunk is poisoned in memory answers
-       RespErr OK. It must answer DERR. The poison is seen only by the ALU,
-       after the CompData has left.
    * - flt_axi_flood
      - A CleanSharedPersist or CleanSharedPersistSep whose line had a posted
        write that got SLVERR answers RespErr OK instead of DERR. The tracker
@@ -38,15 +34,6 @@ Failing tests and missed targets
        gets SC where the reference model expects UC. The model skips that
        lookup's OWNER_LOST for the quarantined owner, so the model is
        probably wrong, but this is not settled.
-   * - rand_conflict seed 1
-     - A RetryAck is sent with three older entries on the line, one below
-       the cap of four that the reference model can see. Whether a
-       back-invalidation whose dirty data is in still counts toward the cap
-       is not settled.
-   * - rand_conflict seeds 2 and 3
-     - The line a pulled StashOnceShared holds is back-invalidated where the
-       pull's own snoop must go, because a stash does not yet hold its
-       filter way to its end.
    * - synthesis
      - ``make synth`` ran on the integrated RTL for 90 minutes and was
        stopped in Yosys's memory passes (opt_mem_priority) on a loaded
@@ -68,8 +55,10 @@ Failing tests and missed targets
 Features not yet built
 ----------------------
 
-* A stash does not hold a filter way from its first lookup to its end. A
-  pulled WriteUnique*Stash allocates a way again at its second lookup.
+* A stash holds its filter way from its first lookup to its end only when
+  its line is in the filter. A stash whose line is absent reserves no way,
+  and a pulled WriteUnique*Stash may take another invalid way at its second
+  lookup.
 * A pull and an atomic never take the newest whole posted line. They wait
   for the B and read memory.
 * A WriteUniqueFull that discarded an owner's data does not poison the
@@ -110,6 +99,12 @@ Weaknesses
 * The reference model tolerates a RetryAck when the atomic operand slots
   are full or every way of a set is pinned, which the specification does
   not allow. That tolerance could hide a design fault.
+* A CompAck wait that starts with the owner's SnpRespFwded starts when the
+  snoop job completes, a few cycles after the answer was at the port.
+* The ALU's buffer write can wait behind fills, DAT input, sends and a
+  memory-interface read on one bank; the data buffer's starvation guard
+  holds DAT input and sends only every other cycle, so the checker's
+  eight-cycle bound is not proven (it fired once on an intermediate build).
 * A continuous stream of refused CompAcks takes the tracker's fault port
   every cycle, so entry faults wait behind it (none are lost) and can miss
   the 64-cycle logging bound. A second fault of the same class in one entry

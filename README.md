@@ -108,10 +108,10 @@ reports 0.998 lookups a cycle for CleanShared at a 4 KB stride against
 | worst fault-logging latency, 1% malformed messages | 64 cycles or less | 20 cycles over 149 injected faults of seven kinds | flt_mixed_1pct |
 | longest request life, 1% malformed messages | 4,096 cycles or less | 355 cycles | flt_mixed_1pct |
 | DAT-out beats to the good models with 1% malformed messages | no more than 10% below tput_mixed | 39,368 beats to models 0 to 11, against 29,988 in tput_mixed (the test checks at least 90%) | flt_mixed_1pct |
-| worst fault-logging latency, two nodes flooding every input | 64 cycles or less | 64 cycles over 14,654 faults in 362 records | flt_flood |
+| worst fault-logging latency, two nodes flooding every input | 64 cycles or less | 64 cycles over 14,662 faults in 362 records | flt_flood |
 | overload run, eight outstanding per model | no deadlock, every request within 4,096 cycles | 1.000 beats, 0.073 retries a cycle, longest request life 552 cycles | tput_overload |
 | entries ahead of a joining entry, chain grown by credited requests | 5 or fewer | 5 | chain_credit |
-| top-level tests | all pass | 74 passed, 7 failed (all listed in dv/tests/known_fail.txt and doc/known_issues.rst) | make test-top |
+| top-level tests | all pass | 78 passed, 3 failed (all listed in dv/tests/known_fail.txt and doc/known_issues.rst) | make test-top |
 | unit testbenches | all pass | 5 passed, 0 failed | make test-unit |
 | mutants | every mutant killed, at most two waived | 21 killed, 2 proved equivalent, 7 survived (M02 waived, six not yet killed) | make mutants |
 | synthesis and timing at 400 MHz | no negative slack | not measured, see doc/known_issues.rst | make synth |
