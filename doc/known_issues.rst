@@ -41,7 +41,7 @@ Failing tests and missed targets
        which Yosys infers as memories with many write ports. No cell count,
        area or slack is available, and no path has been fixed.
    * - mutants
-     - The whole table ran in ``make ci`` (1,102 seconds, four jobs): 21
+     - The whole table ran in ``make ci`` (793 seconds, four jobs): 21
        killed, 2 proved equivalent, 7 survived. M03, M05, M17, M19, M25
        and M27 have no killing test yet, and M02 is waived; all are listed
        in dv/mutants/known_survivors.txt, so they do not fail CI.

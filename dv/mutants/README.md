@@ -59,7 +59,7 @@ proves both equivalent with eqy (sat strategy on every partition).
 These are the results of deliberate test bugs applied to copies, never to
 the product. They come from the whole table in one `make ci` run (`bash
 .ci/run` on a clean clone, `make mutants` after lint, elab and test): four
-jobs on an eight-core machine, 1,102 seconds for the table including the
+jobs on an eight-core machine, 793 seconds for the table including the
 unmutated control copy, which passed every test of every row. The result
 was 21 killed, 2 proved equivalent and 7 survived.
 
