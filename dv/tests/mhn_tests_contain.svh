@@ -1,0 +1,689 @@
+// CONTAINMENT CASES FROM THE SPECIFICATION
+class mhn_tests_contain extends mhn_tests_mutants;
+  function new(mhn_cfg c);
+    super.new(c);
+  endfunction
+
+// KNOBS PER TEST
+function void configure_test(string name);
+  super.configure_test(name);
+  if (name == "contain_entry_repeat") begin
+    cfg.n_cache = 8;
+    cfg.untrusted = 32'h0000_0070;
+  end
+  if (name == "contain_sweep_backinv" || name == "contain_sweep_wait" || name == "contain_backinv_quar") begin
+    cfg.n_cache = 8;
+    cfg.untrusted = 32'h0000_000C;
+  end
+endfunction
+
+// HELPERS
+// Faults of a class from a node, merged ones included, over the records
+// popped so far
+function int fault_total(int cls, nid_t src);
+  log_rec_t found[$];
+  int n = 0;
+  void'(records_of(cls, src, found));
+  foreach (found[i]) n += found[i].repeats + 1;
+  return n;
+endfunction
+
+task expect_class_count(int cls, int n, string what);
+  bit [31:0] w;
+  apb_read(`MHN_REG_CLASS_COUNT + 12'(4 * cls), w);
+  check(w == n, $sformatf("%s: CLASS_COUNT of %s is %0d (%0d)", what, fault_name(cls), n, w));
+endtask
+
+task expect_node_faults(int slot, int n, string what);
+  bit [31:0] w;
+  apb_read(`MHN_REG_NODE_FAULTS + 12'(4 * slot), w);
+  check(w == n, $sformatf("%s: NODE_FAULTS of slot %0d is %0d (%0d)", what, slot, n, w));
+endtask
+
+// Every record of a class from a node shows the flit of its first fault
+// and is written within 64 cycles of it. With entry_known the record names
+// the entry and its line. Otherwise it may name either the entry and its
+// line or no entry and address 0, since whether a repeated write beat
+// belongs to its entry is left open.
+function void expect_entry_records(int cls, nid_t src, int trk, int opcode, txn_t txn, laddr_t l,
+                                   int first_port, bit entry_known, string what);
+  log_rec_t found[$];
+  void'(records_of(cls, src, found));
+  foreach (found[i]) begin
+    log_rec_t r = found[i];
+    if (entry_known || r.trk_valid) begin
+      check(r.trk_valid && r.trk == trk, $sformatf("%s: %s record names entry %0d (valid %0d, entry %0d)", what,
+                                                   fault_name(cls), trk, r.trk_valid, r.trk));
+      check(r.addr == pa_of(l), $sformatf("%s: %s record shows the entry's line (%012h)", what, fault_name(cls),
+                                          r.addr));
+    end else
+      check(r.trk == 0 && r.addr == 0,
+            $sformatf("%s: %s record without an entry shows entry 0 and address 0 (%0d, %012h)", what,
+                      fault_name(cls), r.trk, r.addr));
+    check(r.opcode == opcode && r.txn == txn,
+          $sformatf("%s: %s record shows the flit's opcode %02h and TxnID %03h (%02h, %03h)", what,
+                    fault_name(cls), opcode, txn, r.opcode, r.txn));
+    check(r.cyc >= spec_cycle(first_port) && r.cyc <= spec_cycle(first_port) + 64,
+          $sformatf("%s: %s record written %0d cycles after the first fault's flit", what, fault_name(cls),
+                    r.cyc - spec_cycle(first_port)));
+  end
+endfunction
+
+// One NonCopyBackWrData beat of a held write, sent now
+function void send_beat_now(int slot, mhn_txn t, int beat);
+  dat_t d = '{default: 0};
+  d.opcode = `MHN_DAT_NON_COPY_BACK_WR_DATA;
+  d.tgt = t.home;
+  d.txn = t.dbid;
+  d.dataid = beat[0];
+  d.be = t.wbe[beat*32+:32];
+  d.data = t.wdata[beat*256+:256];
+  d.poison = t.wpoison[beat*4+:4];
+  t.data_sent = 1;
+  env.agents[slot].send_dat(d, 1);
+endfunction
+
+function void send_rsp_now(int slot, bit [4:0] opcode, txn_t txn);
+  rsp_t r = '{default: 0};
+  r.opcode = opcode;
+  r.txn = txn;
+  env.agents[slot].send_rsp_home(r);
+endfunction
+
+// A write from a slot whose data the test sends beat by beat
+task held_write(int slot, laddr_t l, line_t v, output mhn_txn t);
+  mhn_req_opts o = opts();
+  o.has_data = 1;
+  o.data = v;
+  env.agents[slot].hold_wdata = 1;
+  t = env.agents[slot].issue(`MHN_OP_WRITE_UNIQUE_FULL, pa_of(l), o);
+  wait_dbid(t);
+  take_held(slot, t);
+  env.agents[slot].hold_wdata = 0;
+  step(2);
+endtask
+
+// REPEATED FAULTS IN ONE TRACKER ENTRY
+// Logging: a fault of the class and node of a waiting record merges into it,
+// and counters count every fault. Whether the first record was already
+// written when the second fault came is not visible, so each case checks
+// that the records of its class and node hold exactly its faults, and
+// CLASS_COUNT and NODE_FAULTS count each one. Faults of one class and node
+// in the same port cycle must share one record.
+task test_contain_entry_repeat();
+  mhn_txn t;
+  mhn_txn ta;
+  mhn_txn tb;
+  mhn_txn tc;
+  laddr_t la;
+  laddr_t lb;
+  laddr_t lc;
+  line_t vb;
+  line_t vc;
+  int snp;
+  int ack;
+  int dup[2];
+  int fwded;
+  int beat_port[4];
+  int same_port[3];
+  bring_up();
+  env.keep_port_log = 1;
+  apb_write(`MHN_REG_QUAR_THRESHOLD, 0);
+
+  // two duplicate CompAcks while the entry waits for the owner's SnpRespFwded
+  la = fresh_line();
+  req(1, `MHN_OP_READ_UNIQUE, la, t);
+  check(t.done && t.rresp == `MHN_ST_UC, "trusted owner holds the line UC");
+  force_ans(1, la, ST_SC, 0, 0, 1, `MHN_ST_SC);
+  env.agents[1].answer_rsp_delay = 60;
+  env.agents[4].faults_total++;
+  ta = env.agents[4].issue(`MHN_OP_READ_SHARED, pa_of(la));
+  wait_done(ta);
+  check(ta.done && ta.rsrc == cfg.slot_nid[1] && ta.rresp == `MHN_ST_SC,
+        "untrusted requester gets the owner's forwarded CompData SC");
+  send_rsp_now(4, `MHN_RSP_COMP_ACK, ta.rdbid);
+  step(1);
+  send_rsp_now(4, `MHN_RSP_COMP_ACK, ta.rdbid);
+  step(120);
+  env.agents[1].answer_rsp_delay = 0;
+  snp = port_cycle_of(0, CH_SNP, cfg.slot_nid[1], `MHN_SNP_SHARED_FWD, -1, ta.sent_cycle);
+  ack = port_cycle_of(1, CH_RSP, cfg.slot_nid[4], `MHN_RSP_COMP_ACK, ta.rdbid, ta.sent_cycle);
+  dup[0] = port_cycle_of(1, CH_RSP, cfg.slot_nid[4], `MHN_RSP_COMP_ACK, ta.rdbid, ack + 1);
+  dup[1] = port_cycle_of(1, CH_RSP, cfg.slot_nid[4], `MHN_RSP_COMP_ACK, ta.rdbid, dup[0] + 1);
+  fwded = port_cycle_of(1, CH_RSP, cfg.slot_nid[1], `MHN_RSP_SNP_RESP_FWDED, -1, snp);
+  check(snp >= 0, "stimulus: SnpSharedFwd sent to the trusted owner");
+  check(ack >= 0 && dup[0] > ack && dup[1] > dup[0] && dup[1] - ack <= 3,
+        $sformatf("stimulus: CompAck and two duplicates within three cycles (%0d, %0d, %0d)", ack, dup[0], dup[1]));
+  check(fwded > dup[1], $sformatf("stimulus: the entry still waits for SnpRespFwded (%0d) after both duplicates",
+                                  fwded));
+
+  // two repeated DataID 0 beats of one WriteUniqueFull
+  lb = fresh_line();
+  vb = env.rng.line();
+  env.agents[5].faults_total++;
+  held_write(5, lb, vb, tb);
+  for (int k = 0; k < 3; k++) begin
+    send_beat_now(5, tb, 0);
+    step(1);
+  end
+  send_beat_now(5, tb, 1);
+  wait_done(tb);
+  check(tb.done && tb.comp_err == `MHN_ERR_OK, "the write with repeated beats completes OK");
+  for (int k = 0; k < 4; k++)
+    beat_port[k] = port_cycle_of(1, CH_DAT, cfg.slot_nid[5], `MHN_DAT_NON_COPY_BACK_WR_DATA, tb.dbid,
+                                 k == 0 ? tb.sent_cycle : beat_port[k-1] + 1);
+  check(beat_port[1] == beat_port[0] + 1 && beat_port[2] == beat_port[0] + 2 && beat_port[3] == beat_port[0] + 3,
+        "stimulus: the four beats in consecutive cycles");
+
+  // two classes in one entry, and two faults of one class in one cycle: a
+  // repeated beat, a CompAck to a write and a SnpResp from a node the
+  // entry never snooped, all in the same cycle
+  lc = fresh_line();
+  vc = env.rng.line();
+  env.agents[6].faults_total++;
+  held_write(6, lc, vc, tc);
+  send_beat_now(6, tc, 0);
+  step(2);
+  send_beat_now(6, tc, 0);
+  send_rsp_now(6, `MHN_RSP_COMP_ACK, tc.dbid);
+  send_rsp_now(6, `MHN_RSP_SNP_RESP, tc.dbid);
+  step(2);
+  send_beat_now(6, tc, 1);
+  wait_done(tc);
+  check(tc.done && tc.comp_err == `MHN_ERR_OK, "the write with the faulty flits completes OK");
+  begin
+    int first = port_cycle_of(1, CH_DAT, cfg.slot_nid[6], `MHN_DAT_NON_COPY_BACK_WR_DATA, tc.dbid, tc.sent_cycle);
+    same_port[0] = port_cycle_of(1, CH_DAT, cfg.slot_nid[6], `MHN_DAT_NON_COPY_BACK_WR_DATA, tc.dbid, first + 1);
+  end
+  same_port[1] = port_cycle_of(1, CH_RSP, cfg.slot_nid[6], `MHN_RSP_COMP_ACK, tc.dbid, tc.sent_cycle);
+  same_port[2] = port_cycle_of(1, CH_RSP, cfg.slot_nid[6], `MHN_RSP_SNP_RESP, tc.dbid, tc.sent_cycle);
+  check(same_port[0] >= 0 && same_port[1] == same_port[0] && same_port[2] == same_port[0],
+        $sformatf("stimulus: repeated beat, CompAck and SnpResp in one cycle (%0d, %0d, %0d)", same_port[0],
+                  same_port[1], same_port[2]));
+
+  step(150);
+  drain_log();
+  mem_settle();
+  check(mem_line(lb) == vb && env.mem.read_poison(lb) == 0, "memory holds the write with repeated beats");
+  check(mem_line(lc) == vc && env.mem.read_poison(lc) == 0, "memory holds the write with the faulty flits");
+
+  // duplicate CompAcks: two faults, DUP_COMPACK, on the active entry
+  check(fault_total(`MHN_FC_DUP_COMPACK, cfg.slot_nid[4]) == 2,
+        $sformatf("two duplicate CompAcks logged as DUP_COMPACK, merged or not (%0d)",
+                  fault_total(`MHN_FC_DUP_COMPACK, cfg.slot_nid[4])));
+  check(fault_total(`MHN_FC_UNEXP_RSP, cfg.slot_nid[4]) == 0, "no duplicate CompAck of the active entry is UNEXP_RSP");
+  expect_entry_records(`MHN_FC_DUP_COMPACK, cfg.slot_nid[4], int'(ta.rdbid), `MHN_RSP_COMP_ACK, ta.rdbid, la, dup[0], 1,
+                       "duplicate CompAcks");
+  expect_node_faults(4, 2, "duplicate CompAcks");
+
+  // repeated beats: two UNEXP_DAT faults
+  check(fault_total(`MHN_FC_UNEXP_DAT, cfg.slot_nid[5]) == 2,
+        $sformatf("two repeated beats logged as UNEXP_DAT, merged or not (%0d)",
+                  fault_total(`MHN_FC_UNEXP_DAT, cfg.slot_nid[5])));
+  expect_entry_records(`MHN_FC_UNEXP_DAT, cfg.slot_nid[5], int'(tb.dbid), `MHN_DAT_NON_COPY_BACK_WR_DATA, tb.dbid, lb,
+                       beat_port[1], 0, "repeated beats");
+  expect_node_faults(5, 2, "repeated beats");
+
+  // one cycle: UNEXP_DAT alone, and the two UNEXP_RSP in one record
+  begin
+    log_rec_t found[$];
+    int n;
+    check(fault_total(`MHN_FC_UNEXP_DAT, cfg.slot_nid[6]) == 1 && records_of(`MHN_FC_UNEXP_DAT, cfg.slot_nid[6], found) == 1,
+          $sformatf("the repeated beat beside other classes has its own UNEXP_DAT record (%0d faults)",
+                    fault_total(`MHN_FC_UNEXP_DAT, cfg.slot_nid[6])));
+    expect_entry_records(`MHN_FC_UNEXP_DAT, cfg.slot_nid[6], int'(tc.dbid), `MHN_DAT_NON_COPY_BACK_WR_DATA, tc.dbid,
+                         lc, same_port[0], 0, "repeated beat beside other classes");
+    n = records_of(`MHN_FC_UNEXP_RSP, cfg.slot_nid[6], found);
+    check(n == 1 && found[0].repeats == 1,
+          $sformatf("CompAck to a write and SnpResp to an entry that never snooped the node, in one cycle: one UNEXP_RSP record with REPEAT 1 (%0d records, %0d faults)",
+                    n, fault_total(`MHN_FC_UNEXP_RSP, cfg.slot_nid[6])));
+    if (n == 1) begin
+      check(found[0].txn == tc.dbid && (found[0].opcode == `MHN_RSP_COMP_ACK || found[0].opcode == `MHN_RSP_SNP_RESP),
+            $sformatf("UNEXP_RSP record shows one of the two flits (opcode %02h, TxnID %03h)", found[0].opcode,
+                      found[0].txn));
+      check(found[0].cyc >= spec_cycle(same_port[0]) && found[0].cyc <= spec_cycle(same_port[0]) + 64,
+            $sformatf("UNEXP_RSP record written %0d cycles after its flits", found[0].cyc - spec_cycle(same_port[0])));
+    end
+  end
+  expect_node_faults(6, 3, "two classes in one entry");
+
+  // nothing else, and the counters count every fault
+  expect_class_count(`MHN_FC_DUP_COMPACK, 2, "all cases");
+  expect_class_count(`MHN_FC_UNEXP_DAT, 3, "all cases");
+  expect_class_count(`MHN_FC_UNEXP_RSP, 2, "all cases");
+  begin
+    int others = 0;
+    foreach (log_recs[i])
+      if (!(log_recs[i].cls inside {`MHN_FC_DUP_COMPACK, `MHN_FC_UNEXP_DAT, `MHN_FC_UNEXP_RSP})) others++;
+    check(others == 0, $sformatf("no record of another class (%0d)", others));
+  end
+  expect_quarantined(4, 0, "threshold off");
+  drain();
+  check_memory();
+endtask
+
+// RELEASE SWEEP AGAINST BACK-INVALIDATIONS
+// Slot 2 owns dirty lines in four sets and slot 3 in a fifth, and both are
+// quarantined. Slot 3's release runs first, so slot 2's release waits for a
+// whole sweep. Meanwhile the good nodes read far more lines of those sets
+// than a set has ways, so the filter evicts slot 2's lines with
+// back-invalidations, and a good node reads some of slot 2's lines itself.
+// Whichever path hands a line over (the lookup, a back-invalidation or the
+// sweep), the line is posted poisoned once and logged OWNER_LOST against
+// its owner once. A line that loses its owner record without that reads
+// clean, and the test names it. Without the fills (contain_sweep_wait) only
+// the sweeps and the two reads hand the lines over. With the fills before
+// any release is asked (contain_backinv_quar) the back-invalidations and
+// the two reads hand them over before the sweeps start.
+laddr_t q_lines[$];
+int q_slot_of[laddr_t];
+laddr_t shared_lines[$];
+
+task read_fill(laddr_t fill[$], int good[$], ref mhn_txn ts[$]);
+  foreach (fill[i]) begin
+    ts.push_back(env.agents[good[i % good.size()]].issue(`MHN_OP_READ_SHARED, pa_of(fill[i])));
+    step(3);
+  end
+endtask
+
+task check_owned_read(int slot, laddr_t l, string when);
+  mhn_txn t;
+  req(slot, `MHN_OP_READ_SHARED, l, t, null, 8000);
+  check(t.done && !t.rejected && t.rresperr == `MHN_ERR_OK && t.rpoison == 8'hFF,
+        $sformatf("line %011h owned by quarantined slot %0d, read %s: every chunk poisoned with RespErr OK (poison %02h, RespErr %0d)%s",
+                  l, q_slot_of[l], when, t.rpoison, t.rresperr,
+                  t.rpoison == 0 ? "; the owner record was lost without a poisoned write" : ""));
+  if (t.done) req(slot, `MHN_OP_EVICT, l, t);
+endtask
+
+task sweep_case(bit with_fill, bit fill_first, string name);
+  int sets[5] = '{12'h0A3, 12'h1C5, 12'h2E9, 12'h35B, 12'h471};
+  int good[$] = '{0, 1, 4, 5, 6, 7};
+  laddr_t fill[5][$];
+  laddr_t lines[$];
+  mhn_txn ts[$];
+  mhn_txn t;
+  line_t v;
+  bit [31:0] w;
+  int n;
+  int n_bi = 0;
+  int since;
+  int rel_since;
+  int q_done = -1;
+  int q2_done = -1;
+  bring_up();
+  env.keep_port_log = 1;
+  apb_write(`MHN_REG_QUAR_THRESHOLD, 1);
+
+  // owners: slot 2 three lines in each of sets 0 to 3, slot 3 two in set 4;
+  // each of sets 0 to 3 also has a line slot 2 holds shared under a good owner
+  for (int s = 0; s < 5; s++) begin
+    int owner = (s < 4) ? 2 : 3;
+    lines.delete();
+    set_lines_of(sets[s], (s < 4) ? 4 : 2, lines);
+    foreach (lines[i]) begin
+      if (s < 4 && i == 3) begin
+        req(0, `MHN_OP_READ_SHARED, lines[i], t);
+        req(2, `MHN_OP_READ_SHARED, lines[i], t);
+        check(env.agents[2].state(lines[i]) == ST_SC, "slot 2 holds a good owner's line shared");
+        shared_lines.push_back(lines[i]);
+        continue;
+      end
+      own_dirty(owner, lines[i], v);
+      q_lines.push_back(lines[i]);
+      q_slot_of[lines[i]] = owner;
+    end
+    set_lines_of(sets[s], 20, fill[s]);
+  end
+
+  // both quarantined by one counted fault at threshold 1, then reset
+  for (int s = 2; s <= 3; s++) begin
+    env.leave_checks(env.agents[s]);
+    env.agents[s].faults_total++;
+    send_rsp_now(s, `MHN_RSP_COMP_ACK, 12'hF40);
+  end
+  step(100);
+  for (int s = 2; s <= 3; s++) begin
+    expect_quarantined(s, 1, "one fault at threshold 1");
+    env.agents[s].reset();
+    env.agents[s].silent = 1;
+  end
+  start_log_popper(0);
+  since = mhn_log::cycle;
+
+  // every set filled before any release is asked
+  if (fill_first) begin
+    foreach (fill[s]) read_fill(fill[s], good, ts);
+    foreach (ts[i]) wait_done(ts[i], 8000);
+    check_owned_read(0, q_lines[0], "after the fills, no release asked");
+    check_owned_read(1, q_lines[6], "after the fills, no release asked");
+  end
+
+  // slot 3's sweep runs while slot 2's release waits
+  apb_write(`MHN_REG_QUAR_RELEASE, 3);
+  step(4);
+  apb_write(`MHN_REG_QUAR_RELEASE, 2);
+  step(4);
+  apb_read(`MHN_REG_STATUS, w);
+  check(w[1], "STATUS.RELEASE_BUSY while the releases wait and run");
+  rel_since = mhn_log::cycle;
+
+  // fill sets 0 and 1 while slot 2's release waits, and read one of its lines
+  if (with_fill) begin
+    read_fill(fill[0], good, ts);
+    read_fill(fill[1], good, ts);
+  end else step(120);
+  check_owned_read(0, q_lines[0], "while its release waits");
+  foreach (ts[i]) wait_done(ts[i], 8000);
+  apb_read(`MHN_REG_QUAR_STATUS, w);
+  check(w[2], "slot 2 still quarantined after the first fills");
+  if (!w[3]) mhn_log::info("slot 3's sweep ended before the first fills completed");
+
+  // wait for slot 3's sweep to end, then fill sets 2 and 3 while slot 2's runs
+  n = 0;
+  do begin
+    step(50);
+    n += 50;
+    apb_read(`MHN_REG_QUAR_STATUS, w);
+  end while (w[3] && n < 80000);
+  q2_done = mhn_log::cycle - rel_since;
+  check(!w[3], $sformatf("slot 3's release done (%0d cycles after the request)", q2_done));
+  check(w[2], "slot 2's release still running when slot 3's ends");
+  if (with_fill) begin
+    read_fill(fill[2], good, ts);
+    read_fill(fill[3], good, ts);
+    read_fill(fill[4], good, ts);
+  end
+  check_owned_read(1, q_lines[6], "while its sweep runs");
+  foreach (ts[i]) wait_done(ts[i], 8000);
+  n = 0;
+  do begin
+    step(50);
+    n += 50;
+    apb_read(`MHN_REG_QUAR_STATUS, w);
+  end while (w[2] && n < 80000);
+  q_done = mhn_log::cycle - rel_since;
+  check(!w[2], $sformatf("slot 2's release done (%0d cycles after the request)", q_done));
+
+  // the fills took victims with back-invalidations
+  foreach (fill[s]) foreach (fill[s][i]) for (int g = 0; g < 8; g++)
+    n_bi += snoops_seen(g, `MHN_SNP_CLEAN_INVALID, fill[s][i], since);
+  $display("%s releases done %0d (slot 3) and %0d (slot 2) cycles after the requests, back-invalidations of filler lines %0d",
+           name, q2_done, q_done, n_bi);
+  if (with_fill || fill_first) check(n_bi > 0, "the fills evicted lines of the full sets");
+  foreach (ts[i]) check(ts[i].done && ts[i].rpoison == 0 && ts[i].rresperr == `MHN_ERR_OK,
+                        $sformatf("good node's read of a line no faulty node owned is clean (%011h poison %02h)",
+                                  ts[i].line, ts[i].rpoison));
+
+  // every owned line reads poisoned, a shared one clean
+  foreach (q_lines[i]) if (i != 0 && i != 6) check_owned_read(good[i % good.size()], q_lines[i], "after the releases");
+  foreach (shared_lines[i]) begin
+    req(4, `MHN_OP_READ_ONCE, shared_lines[i], t);
+    check(t.done && t.rpoison == 0 && t.rresperr == `MHN_ERR_OK,
+          $sformatf("line %011h that slot 2 held only shared reads clean (poison %02h)", shared_lines[i], t.rpoison));
+  end
+  mem_settle();
+  foreach (q_lines[i])
+    check(env.mem.read_poison(q_lines[i]) == 8'hFF,
+          $sformatf("memory holds line %011h of slot %0d with every chunk poisoned (%02h)", q_lines[i],
+                    q_slot_of[q_lines[i]], env.mem.read_poison(q_lines[i])));
+
+  // one OWNER_LOST a line, against its owner
+  step(100);
+  stop_log_popper();
+  drain_log();
+  check(fault_total(`MHN_FC_OWNER_LOST, cfg.slot_nid[2]) == 12,
+        $sformatf("twelve OWNER_LOST faults against slot 2, one a line (%0d)", fault_total(`MHN_FC_OWNER_LOST,
+                                                                                       cfg.slot_nid[2])));
+  check(fault_total(`MHN_FC_OWNER_LOST, cfg.slot_nid[3]) == 2,
+        $sformatf("two OWNER_LOST faults against slot 3, one a line (%0d)", fault_total(`MHN_FC_OWNER_LOST,
+                                                                                     cfg.slot_nid[3])));
+  n = 0;
+  foreach (log_recs[i]) if (log_recs[i].cls == `MHN_FC_OWNER_LOST) n += log_recs[i].repeats + 1;
+  check(n == 14, $sformatf("no other OWNER_LOST (%0d in all)", n));
+  drain();
+endtask
+
+// ATOMICS AFTER A FAILED WRITE OF THEIR LINE
+// A WriteUniqueFull posts line v and its B comes back SLVERR. An atomic
+// whose request arrives after that B sees every chunk poisoned, so it is
+// not performed and answers DERR, and memory keeps every chunk poisoned. An
+// atomic whose request arrived before the B may take v or the poisoned
+// line, and memory ends with what it then posts. With a newer write that
+// rewrote the target chunk after the failure, the atomic is performed on
+// that chunk and every chunk it did not write stays poisoned.
+task failed_write(laddr_t l, line_t v, bit release_b);
+  mhn_txn tw;
+  mhn_req_opts o = opts();
+  int n = 0;
+  o.has_data = 1;
+  o.data = v;
+  env.mem.wr_err_once[l] = 2'b10;
+  env.mem.hold_b[l] = 1;
+  req(17, `MHN_OP_WRITE_UNIQUE_FULL, l, tw, o);
+  check(tw.done && tw.comp_err == `MHN_ERR_OK, "the write is posted while its B is held");
+  while (env.mem.writes_to(l) == 0 && n < 1000) begin
+    step(1);
+    n++;
+  end
+  check(env.mem.writes_to(l) == 1, "the write is on AXI");
+  env.golden.make_unknown(l, 1);
+  if (!release_b) return;
+  step(cfg.wr_lat + 4);
+  env.mem.hold_b.delete(l);
+  n = 0;
+  while (b_cycle_of(l, 0) < 0 && n < 1000) begin
+    step(1);
+    n++;
+  end
+  check(b_cycle_of(l, 0) >= 0, "the SLVERR B is back");
+endtask
+
+task read_back(laddr_t l, poison_t pz, line_t v, line_t known, string what);
+  mhn_txn t;
+  env.golden.make_unknown(l, 1);
+  req(17, `MHN_OP_READ_ONCE, l, t);
+  check(t.done && t.rresperr == `MHN_ERR_OK && t.rpoison == pz,
+        $sformatf("%s: a later read gets poison %02h with RespErr OK (%02h, RespErr %0d)", what, pz, t.rpoison,
+                  t.rresperr));
+  check((t.rdata & known) == (v & known), $sformatf("%s: a later read gets the expected bytes", what));
+  mem_settle();
+  check(env.mem.read_poison(l) == pz, $sformatf("%s: memory poison %02h (%02h)", what, pz, env.mem.read_poison(l)));
+  check((mem_line(l) & known) == (v & known), $sformatf("%s: memory holds the expected bytes", what));
+endtask
+
+function line_t chunk_bits(poison_t keep);
+  line_t m = 0;
+  for (int c = 0; c < 8; c++) if (keep[c]) m[c*64+:64] = '1;
+  return m;
+endfunction
+
+task test_contain_atomic_wr_err();
+  mhn_txn t;
+  mhn_txn tw;
+  mhn_req_opts o;
+  laddr_t l;
+  line_t v;
+  line_t w2;
+  line_t pay;
+  bemask_t be;
+  bit [6:0] op = `MHN_OP_ATOMIC_LOAD + `MHN_AOP_ADD;
+  bring_up();
+  apb_write(`MHN_REG_QUAR_THRESHOLD, 0);
+
+  // request after the failing B, the poisoned rewrite's B held
+  l = fresh_line();
+  v = env.rng.line();
+  failed_write(l, v, 1);
+  env.mem.hold_b[l] = 1;
+  o = opts();
+  o.atomic_bytes = 8;
+  o.operand = 128'h1111_2222_3333_4444;
+  t = env.agents[16].issue(op, pa_of(l) + 48'd8, o);
+  step(80);
+  env.mem.hold_b.delete(l);
+  wait_done(t);
+  check(t.done && t.got_dbid && t.rresperr == `MHN_ERR_DERR && t.rpoison == 8'hFF,
+        $sformatf("AtomicLoad after the SLVERR B: old line every chunk poisoned, DERR (poison %02h, RespErr %0d)",
+                  t.rpoison, t.rresperr));
+  read_back(l, 8'hFF, 0, 0, "AtomicLoad after the SLVERR B");
+  check(env.mem.writes_to(l) == 2, $sformatf("the write and its poisoned rewrite only (%0d AXI writes)",
+                                             env.mem.writes_to(l)));
+
+  // the same with AtomicStore
+  l = fresh_line();
+  v = env.rng.line();
+  failed_write(l, v, 1);
+  o = opts();
+  o.atomic_bytes = 4;
+  o.operand = 128'h5555_6666;
+  t = env.agents[16].issue(`MHN_OP_ATOMIC_STORE + `MHN_AOP_EOR, pa_of(l) + 48'd36, o);
+  wait_done(t);
+  check(t.done && t.got_comp && t.comp_err == `MHN_ERR_DERR,
+        $sformatf("AtomicStore after the SLVERR B: Comp DERR (%0d)", t.comp_err));
+  read_back(l, 8'hFF, 0, 0, "AtomicStore after the SLVERR B");
+
+  // request before the failing B: the old line is v or every chunk poisoned
+  l = fresh_line();
+  v = env.rng.line();
+  failed_write(l, v, 0);
+  o = opts();
+  o.atomic_bytes = 8;
+  o.operand = 128'h0123_4567_89AB_CDEF;
+  t = env.agents[16].issue(op, pa_of(l) + 48'd8, o);
+  begin
+    int n = 0;
+    while (!t.done && n < 400) begin
+      step(1);
+      n++;
+    end
+  end
+  env.mem.hold_b.delete(l);
+  wait_done(t);
+  atomic_fill(op, 8, 8, o.operand, 0, pay, be);
+  $display("contain_atomic_wr_err AtomicLoad before the SLVERR B: old line poison %02h, RespErr %0d", t.rpoison,
+           t.rresperr);
+  if (t.rresperr == `MHN_ERR_OK && t.rpoison == 0) begin
+    expect_data(t, v, "AtomicLoad before the SLVERR B takes the written line");
+    read_back(l, 8'h00, atomic_result(op, 8, 8, v, pay), '1, "AtomicLoad performed on the written line");
+  end else begin
+    check(t.rresperr == `MHN_ERR_DERR && t.rpoison == 8'hFF,
+          $sformatf("AtomicLoad before the SLVERR B gets v or every chunk poisoned with DERR (poison %02h, RespErr %0d)",
+                    t.rpoison, t.rresperr));
+    read_back(l, 8'hFF, 0, 0, "AtomicLoad refused on the poisoned line");
+  end
+
+  // a newer write rewrites chunk 1 after the failure; the atomic on chunk 1
+  // is performed and the chunks it did not write stay poisoned
+  l = fresh_line();
+  v = env.rng.line();
+  failed_write(l, v, 1);
+  w2 = env.rng.line();
+  o = opts();
+  o.has_data = 1;
+  o.data = w2;
+  o.be = byte_range_mask(8, 8);
+  req(17, `MHN_OP_WRITE_UNIQUE_PTL, l, tw, o);
+  check(tw.done && tw.comp_err == `MHN_ERR_OK, "partial write of chunk 1 after the failure");
+  env.golden.make_unknown(l, 1);
+  o = opts();
+  o.atomic_bytes = 8;
+  o.operand = 128'h0F0F_0F0F_0F0F_0F0F;
+  t = env.agents[16].issue(op, pa_of(l) + 48'd8, o);
+  wait_done(t);
+  check(t.done && t.rresperr == `MHN_ERR_OK && t.rpoison == 8'b1111_1101,
+        $sformatf("AtomicLoad on the rewritten chunk is performed, old line poisoned outside chunk 1 (poison %02h, RespErr %0d)",
+                  t.rpoison, t.rresperr));
+  check(t.rdata[127:64] == w2[127:64], "AtomicLoad returns the newer write's chunk 1");
+  atomic_fill(op, 8, 8, o.operand, 0, pay, be);
+  read_back(l, 8'b1111_1101, atomic_result(op, 8, 8, w2, pay), chunk_bits(8'b0000_0010),
+            "atomic on a chunk rewritten after the failure");
+  drain();
+endtask
+
+// PULLED WRITEUNIQUEPTLSTASH AFTER A FAILED WRITE
+// The offer writes chunks 2 to 4. A pull is never written to memory, so the
+// stashee holds the line and memory keeps the poisoned rewrite until a
+// later read takes the stashee's dirty data and writes it. When the offer
+// arrived after the SLVERR B, every chunk it did not write is poisoned.
+task stash_after_error(bit after_b, string what);
+  mhn_txn t;
+  mhn_txn tr;
+  mhn_req_opts o;
+  laddr_t l = fresh_line();
+  line_t v = env.rng.line();
+  line_t w = env.rng.line();
+  bemask_t be = byte_range_mask(16, 24);
+  line_t whole = merge_bytes(v, w, be);
+  line_t sdata;
+  poison_t pz;
+  int n = 0;
+  failed_write(l, v, after_b);
+  env.agents[2].pull_policy = 1;
+  o = opts();
+  o.stash_slot = 2;
+  o.has_data = 1;
+  o.data = w;
+  o.be = be;
+  t = env.agents[16].issue(`MHN_OP_WRITE_UNIQUE_PTL_STASH, pa_of(l), o);
+  while (env.agents[2].state(l) == ST_I && n < 600) begin
+    step(1);
+    n++;
+  end
+  check(env.agents[2].state(l) == ST_UD, $sformatf("%s: the stashee pulls the offer (%s)", what,
+                                                  st_name(env.agents[2].state(l))));
+  pz = env.agents[2].line(l).poison;
+  $display("contain_stash_wr_err %s: the stashee's line poison %02h", what, pz);
+  if (after_b)
+    check(pz == 8'b1110_0011, $sformatf("%s: the stashee's line is poisoned outside chunks 2 to 4 (%02h)", what, pz));
+  else
+    check(pz == 8'b1110_0011 || pz == 0 && env.agents[2].line(l).data == whole,
+          $sformatf("%s: the stashee's line is the offer over v, or poisoned outside chunks 2 to 4 (%02h)", what, pz));
+  check((env.agents[2].line(l).data & chunk_bits(8'b0001_1100)) == (w & chunk_bits(8'b0001_1100)),
+        $sformatf("%s: the stashee's chunks 2 to 4 are the offered bytes", what));
+  env.mem.hold_b.delete(l);
+  wait_done(t);
+  check(t.done && t.comp_err == `MHN_ERR_OK, $sformatf("%s: the offer's requester gets Comp OK", what));
+  mem_settle();
+  check(env.mem.writes_to(l) == 2 && env.mem.read_poison(l) == 8'hFF,
+        $sformatf("%s: memory holds only the poisoned rewrite while the stashee owns the line (%0d writes, poison %02h)",
+                  what, env.mem.writes_to(l), env.mem.read_poison(l)));
+
+  // a later read takes the stashee's dirty line and writes it
+  sdata = env.agents[2].line(l).data;
+  env.golden.make_unknown(l, 1);
+  force_ans(2, l, ST_I, 1, 1);
+  req(3, `MHN_OP_READ_SHARED, l, tr);
+  check(tr.done && tr.rresperr == `MHN_ERR_OK && tr.rpoison == pz,
+        $sformatf("%s: the later read gets the stashee's poison %02h (%02h)", what, pz, tr.rpoison));
+  check((tr.rdata & chunk_bits(~pz)) == (sdata & chunk_bits(~pz)),
+        $sformatf("%s: the later read gets the stashee's clean chunks", what));
+  mem_settle();
+  check(env.mem.read_poison(l) == pz, $sformatf("%s: memory poison %02h (%02h)", what, pz, env.mem.read_poison(l)));
+  check((mem_line(l) & chunk_bits(8'b0001_1100)) == (w & chunk_bits(8'b0001_1100)),
+        $sformatf("%s: memory holds the offered chunks 2 to 4", what));
+  if (pz == 0) check(mem_line(l) == whole, $sformatf("%s: memory holds the offer over v", what));
+  req(3, `MHN_OP_EVICT, l, tr);
+endtask
+
+task test_contain_stash_wr_err();
+  bring_up();
+  apb_write(`MHN_REG_QUAR_THRESHOLD, 0);
+  stash_after_error(1, "offer after the SLVERR B");
+  stash_after_error(0, "offer before the SLVERR B");
+  drain();
+endtask
+
+// DISPATCH
+task run_test(string name);
+  case (name)
+    "contain_entry_repeat": test_contain_entry_repeat();
+    "contain_sweep_backinv": sweep_case(1, 0, name);
+    "contain_sweep_wait": sweep_case(0, 0, name);
+    "contain_backinv_quar": sweep_case(0, 1, name);
+    "contain_atomic_wr_err": test_contain_atomic_wr_err();
+    "contain_stash_wr_err": test_contain_stash_wr_err();
+    default: super.run_test(name);
+  endcase
+endtask
+endclass
