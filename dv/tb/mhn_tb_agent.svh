@@ -109,6 +109,8 @@ class mhn_agent;
   snp_ans_t forced[laddr_t][$];
   int pull_policy;  // 0 random, 1 always pull, 2 never pull
   bit hold_compack;  // CompAcks wait until released by the test
+  bit hold_pull_ack;  // a stashee's CompAck waits for the test to send it
+  rsp_t held_pull_acks[$];
   mhn_txn held_acks[$];
   bit hold_wdata;
   mhn_txn held_wdata[$];
@@ -221,6 +223,8 @@ function void mhn_agent::reset();
   pulls.delete();
   forced.delete();
   held_acks.delete();
+  held_pull_acks.delete();
+  hold_pull_ack = 0;
   held_wdata.delete();
   before_answer.delete();
   late_rsp.delete();
@@ -1032,7 +1036,8 @@ function void mhn_agent::pull_data(txn_t key, dat_t d);
   line(p.line).pull_pending = 0;
   r.opcode = `MHN_RSP_COMP_ACK;
   r.txn = d.dbid;
-  send_rsp_home(r);
+  if (hold_pull_ack) held_pull_acks.push_back(r);
+  else send_rsp_home(r);
   pulls.delete(key);
   mhn_log::debug($sformatf("slot %0d pull of %011h done, %s", slot, p.line, st_name(ns)));
 endfunction

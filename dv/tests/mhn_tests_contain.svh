@@ -674,6 +674,100 @@ task test_contain_stash_wr_err();
   drain();
 endtask
 
+// WRITE DATA AND PULL TIMERS AT THEIR DEADLINES
+// A wait of T cycles that starts in cycle s is met by a flit valid at the
+// port in cycle s + T. The last write beat lands exactly then; a stashee's
+// CompAck lands exactly then, and for a second stashee one cycle later.
+task send_pull_ack_at(int slot, int port);
+  mhn_agent a = env.agents[slot];
+  int n = 0;
+  while (a.held_pull_acks.size() == 0 && n < 400) begin
+    step(1);
+    n++;
+  end
+  check(a.held_pull_acks.size() == 1, $sformatf("slot %0d holds its pull CompAck", slot));
+  wait_cycle(port - 2);
+  if (a.held_pull_acks.size() != 0) a.send_rsp_home(a.held_pull_acks.pop_front());
+endtask
+
+task pull_edge(int slot, int late, int P);
+  mhn_txn ts;
+  mhn_req_opts o;
+  laddr_t l = fresh_line();
+  int last;
+  int ack;
+  int n = 0;
+  string what = late ? "pull CompAck one cycle late" : "pull CompAck at the deadline";
+  env.agents[slot].pull_policy = 1;
+  env.agents[slot].hold_pull_ack = 1;
+  if (late) begin
+    env.leave_checks(env.agents[slot]);
+    env.agents[slot].faults_total++;
+  end
+  o = opts();
+  o.stash_slot = slot;
+  o.grp = 8'h21;
+  ts = env.agents[16].issue(`MHN_OP_STASH_ONCE_SEP_SHARED, pa_of(l), o);
+  while (env.agents[slot].held_pull_acks.size() == 0 && n < 400) begin
+    step(1);
+    n++;
+  end
+  last = last_port_cycle_of(0, CH_DAT, cfg.slot_nid[slot], `MHN_DAT_COMP_DATA, -1, ts.sent_cycle);
+  check(last >= 0, $sformatf("%s: the stashee got its CompData", what));
+  send_pull_ack_at(slot, last + P + late);
+  env.agents[slot].hold_pull_ack = 0;
+  wait_done(ts);
+  check(ts.done && ts.got_comp && ts.got_stashdone, $sformatf("%s: Comp and StashDone", what));
+  ack = port_cycle_of(1, CH_RSP, cfg.slot_nid[slot], `MHN_RSP_COMP_ACK, -1, last);
+  check(ack == last + P + late, $sformatf("%s: stimulus CompAck valid %0d cycles after the last CompData beat",
+                                          what, ack - last));
+endtask
+
+task test_contain_timer_edges();
+  mhn_txn tw;
+  mhn_req_opts o;
+  laddr_t l;
+  line_t v;
+  int s;
+  int W = 16;
+  int P = 16;
+  int last_pull;
+  bring_up();
+  env.keep_port_log = 1;
+  apb_write(`MHN_REG_WDATA_TIMEOUT, W);
+  apb_write(`MHN_REG_PULL_TIMEOUT, P);
+
+  // last write beat at the deadline
+  l = fresh_line();
+  v = env.rng.line();
+  held_write(17, l, v, tw);
+  s = port_cycle_of(0, CH_RSP, cfg.slot_nid[17], `MHN_RSP_DBID_RESP, tw.txnid, tw.sent_cycle);
+  send_beat_at(17, tw, 0, s + W - 1);
+  send_beat_at(17, tw, 1, s + W);
+  wait_done(tw);
+  check(last_port_cycle_of(1, CH_DAT, cfg.slot_nid[17], `MHN_DAT_NON_COPY_BACK_WR_DATA, tw.dbid, s) == s + W,
+        "stimulus: last write beat valid W cycles after the DBIDResp");
+  check(tw.done && tw.comp_err == `MHN_ERR_OK, $sformatf("write with its last beat at the deadline: Comp OK (%0d)",
+                                                         tw.comp_err));
+  mem_settle();
+  check(mem_line(l) == v && env.mem.read_poison(l) == 0, "write with its last beat at the deadline reaches memory");
+
+  // stashee CompAck at the deadline, then one cycle late
+  pull_edge(1, 0, P);
+  pull_edge(2, 1, P);
+  step(100);
+  drain_log();
+  expect_no_record(`MHN_FC_WDATA_TIMEOUT, cfg.slot_nid[17], "last write beat at the deadline");
+  expect_quarantined(17, 0, "last write beat at the deadline");
+  expect_no_record(`MHN_FC_PULL_TIMEOUT, cfg.slot_nid[1], "pull CompAck at the deadline");
+  expect_quarantined(1, 0, "pull CompAck at the deadline");
+  last_pull = last_port_cycle_of(0, CH_DAT, cfg.slot_nid[2], `MHN_DAT_COMP_DATA, -1, 0);
+  expect_record(`MHN_FC_PULL_TIMEOUT, cfg.slot_nid[2], last_pull + P + 1, "pull CompAck one cycle late");
+  expect_record(`MHN_FC_QUARANTINED, cfg.slot_nid[2], last_pull + P + 1, "pull CompAck one cycle late");
+  expect_quarantined(2, 1, "pull CompAck one cycle late");
+  drain();
+endtask
+
 // DISPATCH
 task run_test(string name);
   case (name)
@@ -683,6 +777,7 @@ task run_test(string name);
     "contain_backinv_quar": sweep_case(0, 1, name);
     "contain_atomic_wr_err": test_contain_atomic_wr_err();
     "contain_stash_wr_err": test_contain_stash_wr_err();
+    "contain_timer_edges": test_contain_timer_edges();
     default: super.run_test(name);
   endcase
 endtask
