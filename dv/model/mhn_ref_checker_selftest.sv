@@ -664,6 +664,50 @@ module mhn_ref_checker_selftest;
       end_case();
     endtask
 
+    // The SnpCleanInvalid may be the ReadOnceCleanInvalid's or a
+    // back-invalidation's until the WriteUniqueFull ahead of it is answered,
+    // so four entries may be ahead of the retried ReadOnce
+    task automatic case_retry_maybe_bi();
+      bit [47:0] a = line_addr(54);
+      bit [511:0] d1 = pattern(541);
+      bit [511:0] d2 = pattern(542);
+      begin_case("RetryAck while a SnpCleanInvalid may be a back-invalidation's");
+      read_miss(NA, 12'h1, `MHN_OP_READ_SHARED, a, 7'd1, 6'd1, d1, `MHN_ST_UC);
+      tick(30);
+      req(NX, 12'h2, `MHN_OP_WRITE_UNIQUE_FULL, a, 0);
+      tick(1);
+      req(NX, 12'h3, `MHN_OP_READ_ONCE_CLEAN_INV, a, 0);
+      tick(1);
+      req(NX, 12'h4, `MHN_OP_READ_ONCE, a, 0);
+      tick(3);
+      snp_out(NA, 7'd124, `MHN_SNP_CLEAN_INVALID, a);
+      tick(2);
+      req(NX, 12'h5, `MHN_OP_READ_ONCE, a, 0);
+      tick(3);
+      rsp_out(NX, 12'h5, `MHN_RSP_RETRY_ACK);
+      tick(2);
+      rsp_in(NA, 12'd124, `MHN_RSP_SNP_RESP, `MHN_ST_I);
+      tick(3);
+      rsp_out(NX, 12'h2, `MHN_RSP_DBID_RESP, 0, 7'd2);
+      dat_in(NX, 7'd2, `MHN_DAT_NON_COPY_BACK_WR_DATA, d2);
+      tick(2);
+      axw(6'd2, a, d2);
+      rsp_out(NX, 12'h2, `MHN_RSP_COMP, `MHN_ST_I, 7'd2);
+      tick(3);
+      bresp_in(6'd2);
+      tick(2);
+      ar(6'd3, a);
+      tick(3);
+      rdat(6'd3, d2);
+      cdata(NX, 12'h3, 7'd3, `MHN_ST_I, d2);
+      tick(2);
+      ar(6'd4, a);
+      tick(3);
+      rdat(6'd4, d2);
+      cdata(NX, 12'h4, 7'd4, `MHN_ST_I, d2);
+      end_case();
+    endtask
+
     task automatic case_reject_log();
       bit [47:0] a = line_addr(5);
       bit [31:0] w0;
@@ -1609,6 +1653,7 @@ module mhn_ref_checker_selftest;
       case_persist_and_clean();
       case_stash_pull();
       case_retry_credit();
+      case_retry_maybe_bi();
       case_reject_log();
       case_snoop_timeout();
       case_romi_discard();

@@ -441,6 +441,18 @@ endfunction
 
 // BACK-INVALIDATION TAKEN FOR A REQUEST
 
+// The SnpCleanInvalid group taken for request t may still turn out to be a
+// back-invalidation's
+function automatic bit bi_convertible(rm_txn t);
+  // An AXI read names no tracker, so a read already taken for t stays its own
+  if (t.bi || t.pull || !t.planned || t.dbid_sent || t.cdbid_sent || t.comp_sent || t.cd_beats != 0 ||
+        t.fwded || t.st_sent)
+    return 0;
+  for (int i = 0; i < 16; i++) if (t.tgt[i] && t.sop[i] != `MHN_SNP_CLEAN_INVALID) return 0;
+  if ((t.sent & ~(t.pre_pres & ~qmask())) != 0) return 0;
+  return 1;
+endfunction
+
 // A SnpCleanInvalid group first taken for pending request t came from a
 // back-invalidation that entered the chain ahead of it. The group moves to
 // a new back-invalidation entry, and t looks the line up again later.
@@ -448,12 +460,7 @@ function automatic bit convert_to_bi(rm_txn t);
   rm_line L = get_line(t.line);
   rm_txn b;
   int pos = 0;
-  // An AXI read names no tracker, so a read already taken for t stays its own
-  if (t.bi || t.pull || !t.planned || t.dbid_sent || t.cdbid_sent || t.comp_sent || t.cd_beats != 0 ||
-        t.fwded || t.st_sent)
-    return 0;
-  for (int i = 0; i < 16; i++) if (t.tgt[i] && t.sop[i] != `MHN_SNP_CLEAN_INVALID) return 0;
-  if ((t.sent & ~(t.pre_pres & ~qmask())) != 0) return 0;
+  if (!bi_convertible(t)) return 0;
   L.pres = t.pre_pres;
   L.own_v = t.pre_own_v;
   L.own = t.pre_own;

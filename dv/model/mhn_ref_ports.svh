@@ -124,16 +124,30 @@
     return n + n_ver_open;
   endfunction
 
-  function automatic int chain_ahead(rm_txn t);
+  function automatic int chain_ahead(rm_txn t, output string why);
     rm_line L = get_line(t.line);
     int n = 0;
     int owners[$];
+    why = "";
     foreach (L.q[i]) begin
       if (L.q[i] == t) break;
-      if (L.q[i].st == TS_ACCEPT || L.q[i].st == TS_PEND) n++;
+      if (L.q[i].st == TS_ACCEPT || L.q[i].st == TS_PEND) begin
+        n++;
+        why = {why, "\n    in the chain: ", tname(L.q[i])};
+        // Until its request answers, a SnpCleanInvalid group may be a
+        // back-invalidation's, which is one more entry ahead.
+        if (!L.q[i].bi && bi_convertible(L.q[i])) begin
+          n++;
+          why = {why, " (its SnpCleanInvalid may be a back-invalidation's)"};
+        end
+      end
     end
     // the slice frees an entry a few cycles after the port event that releases it
-    foreach (L.rel_c[i]) if (L.rel_c[i] >= t.c_req) n++;
+    foreach (L.rel_c[i])
+      if (L.rel_c[i] >= t.c_req) begin
+        n++;
+        why = {why, $sformatf("\n    released, counted until cycle %0d", L.rel_c[i])};
+      end
     // A request releases only once its write is handed to the memory
     // interface, which the ports show no earlier than the AW. Until then
     // its entry may still count.
@@ -143,7 +157,10 @@
       if (v.covered || v.owner_id <= 0 || v.c_made > t.c_req) continue;
       foreach (L.q[j]) if (L.q[j].id == v.owner_id) seen = 1;
       foreach (owners[j]) if (owners[j] == v.owner_id) seen = 1;
-      if (!seen) owners.push_back(v.owner_id);
+      if (!seen) begin
+        owners.push_back(v.owner_id);
+        why = {why, $sformatf("\n    request #%0d, its write posted in cycle %0d without AW", v.owner_id, v.c_made)};
+      end
     end
     return n + owners.size();
   endfunction
@@ -180,6 +197,8 @@
     bit [22:0] k = {r.tgt, r.txn};
     rm_txn t;
     int total;
+    int ahead;
+    string why;
     if (!by_key.exists(k)) begin
       fail("NOT_OUTSTANDING", $sformatf("RetryAck to %0h TxnID %0h, no such request outstanding", r.tgt, r.txn));
       return;
@@ -196,10 +215,10 @@
     // Only the ingress retries: a request whose set has every way pinned
     // looks its line up again, and an atomic waits for an operand slot.
     total = occupancy_bound();
-    if (chain_ahead(t) < `MHN_CHAIN_CAP &&
-        total + RETRY_SLACK < `MHN_TRK_N - `MHN_TRK_BI_RESERVE - `MHN_PCRD_MAX)
-      fail("RETRY", $sformatf("RetryAck for %s with %0d older requests to the line and at most %0d trackers in use",
-                              tname(t), chain_ahead(t), total));
+    ahead = chain_ahead(t, why);
+    if (ahead < `MHN_CHAIN_CAP && total + RETRY_SLACK < `MHN_TRK_N - `MHN_TRK_BI_RESERVE - `MHN_PCRD_MAX)
+      fail("RETRY", $sformatf("RetryAck for %s with %0d older requests to the line and at most %0d trackers in use:%s",
+                              tname(t), ahead, total, why));
     t.st = TS_RETRIED;
     n_retry++;
     drop_from_chain(t);
@@ -254,6 +273,21 @@
     return 1;
   endfunction
 
+  // Writes a persist response still waits for, for failure messages
+  function automatic string persist_open(rm_txn t);
+    rm_line L = get_line(t.line);
+    string s = "";
+    foreach (L.wq[i]) begin
+      rm_wver v = L.wq[i];
+      string axi = "no AW yet";
+      if (v.seq > t.persist_seq || v.b_done) continue;
+      if (v.covered) axi = "AW sent, no B yet";
+      s = {s, $sformatf("\n    write seq %0d need %016h posted in cycle %0d by request #%0d (REQ at %0d), %s", v.seq,
+                        v.need, v.c_made, v.owner_id, v.c_req, axi)};
+    end
+    return {s, "; history:", L.history()};
+  endfunction
+
   // RespErr of a persist response. An error B that came before the request
   // never counts, and one that came after the first message sent for it
   // always does. One in between may count. The B of a poisoned rewrite
@@ -298,7 +332,8 @@
         if (t.r.op == `MHN_OP_CLEAN_SHARED_PERSIST) begin
           string exp_s;
           if (t.persist_seq < 0) t.persist_seq = get_line(t.line).wseq;
-          if (!persist_ok(t)) fail("ORDER", {what, " before every write of the line had its B response"});
+          if (!persist_ok(t))
+            fail("ORDER", {what, " before every write of the line had its B response:", persist_open(t)});
           if (!persist_resperr_ok(t, r.resperr, exp_s))
             fail("RESPERR", $sformatf("%s: RespErr %0d, expected %s", what, r.resperr, exp_s));
           t.exp_err = r.resperr;
@@ -446,7 +481,8 @@
           if (!t.comp_sent) fail("ORDER", $sformatf("Persist before Comp for %s", tname(t)));
           if (t.persist_seq < 0) t.persist_seq = get_line(t.line).wseq;
           if (!persist_ok(t))
-            fail("ORDER", $sformatf("Persist for %s before every write of the line had its B response", tname(t)));
+            fail("ORDER", $sformatf("Persist for %s before every write of the line had its B response:%s", tname(t),
+                                    persist_open(t)));
           if (r.grp != t.r.grp)
             fail("FIELD", $sformatf("Persist for %s carries PGroupID %0h, expected %0h", tname(t), r.grp, t.r.grp));
           if (!persist_resperr_ok(t, r.resperr, exp_s))
