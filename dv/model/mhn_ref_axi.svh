@@ -222,8 +222,8 @@ function automatic void axi_r(int id, bit [255:0] data, bit [1:0] resp, bit last
       a.t.mem_err = 1;
       a.t.mem_err_code = (a.t.mem_beat_err[0] == `MHN_ERR_NDERR || a.t.mem_beat_err[1] == `MHN_ERR_NDERR) ?
             `MHN_ERR_NDERR : `MHN_ERR_DERR;
-      if (rm_op_atomic(a.t.r.op) && !a.t.pull && a.t.w_applied && !a.t.got_sdata && !a.t.comp_sent &&
-          a.t.cd_beats == 0)
+      if (rm_op_atomic(a.t.r.op) && !a.t.pull && a.t.w_applied && (!a.t.got_sdata || a.t.ptl_fill) &&
+          !a.t.comp_sent && a.t.cd_beats == 0)
         unapply_atomic(a.t, L);
     end
     progress(a.t);
@@ -233,8 +233,10 @@ function automatic void axi_r(int id, bit [255:0] data, bit [1:0] resp, bit last
 endfunction
 
 // The model took an atomic's old line from a posted line that retired
-// before the slice read it, so the slice read memory instead. That read
-// failed: the operation is not performed and its new line is never owed.
+// before the slice read it, so the slice read memory instead, or from partial
+// snoop data whose bytes it knew, while the slice still read memory under
+// them. That read failed: the operation is not performed and its new line is
+// never owed, but partial dirty snoop data is.
 function automatic void unapply_atomic(rm_txn t, rm_line L);
   for (int i = L.wq.size() - 1; i >= 0; i--)
     if (L.wq[i].owner_id == t.id && !L.wq[i].covered) begin
@@ -251,6 +253,7 @@ function automatic void unapply_atomic(rm_txn t, rm_line L);
     L.vp  = t.old_p;
   end
   t.exp_err = t.mem_err_code;
+  if (t.got_sdata && t.spd) void'(post_line(t, L, t.old_d, t.old_k, t.old_p, t.sneed, 1));
 endfunction
 
 function automatic void axi_aw(int id, bit [47:0] addr, bit [7:0] len, bit [2:0] size,

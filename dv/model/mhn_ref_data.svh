@@ -212,8 +212,11 @@ function automatic void apply_atomic(rm_txn t, rm_line L);
     if (t.spd) void'(post_line(t, L, d, k, p, t.sneed, 1));
     return;
   end
-  if (t.mem_err && !t.got_sdata) begin
+  // A failed read under partial snoop data performs no operation either,
+  // and the dirty bytes are still owed.
+  if (t.mem_err && (!t.got_sdata || t.ptl_fill)) begin
     t.exp_err = t.mem_err_code;
+    if (t.got_sdata && t.spd) void'(post_line(t, L, d, k, p, t.sneed, 1));
     return;
   end
   if ((p[7:0] & rm_chunks(tgt)) != 0 || (t.wpois & rm_chunks(opnd)) != 0) begin
