@@ -1307,6 +1307,19 @@ its first attempt counts, whatever the rewrite gets. Poisoned
 data does not change RespErr. It is written with its poison and stays
 poisoned in memory.
 
+A posted write is older than the request when it was posted before the
+persist CMO's lookup. Every request holds its line until each write it
+causes is posted, so the writes of every request that looked the line up
+before the persist CMO count, also those posted after the persist CMO's REQ
+arrived. These include an atomic's new line, the dirty
+snoop data an atomic posts when it writes no new line, and the write of a
+back-invalidation. A write that collapse cancelled before the lookup counts
+through the newer posted line that took its bytes. From its lookup until its
+Comp (CleanSharedPersist) or Persist (CleanSharedPersistSep) the persist CMO
+holds the line, so no other write of the line is posted in that time, and
+the reference model checks the condition against every write of the line
+posted before that response.
+
 When a line is removed, or a request leaves P empty, the filter way is
 freed.
 
