@@ -16,6 +16,7 @@ package mhn_tb_pkg;
   `include "mhn_tests_model.svh"
   `include "mhn_tests_features.svh"
   `include "mhn_tests_mutants.svh"
-  typedef mhn_tests_mutants mhn_test_library;
+  `include "mhn_tests_persist.svh"
+  typedef mhn_tests_persist mhn_test_library;
 
 endpackage
