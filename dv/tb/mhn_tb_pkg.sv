@@ -17,6 +17,7 @@ package mhn_tb_pkg;
   `include "mhn_tests_features.svh"
   `include "mhn_tests_mutants.svh"
   `include "mhn_tests_contain.svh"
-  typedef mhn_tests_contain mhn_test_library;
+  `include "mhn_tests_persist.svh"
+  typedef mhn_tests_persist mhn_test_library;
 
 endpackage
