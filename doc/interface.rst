@@ -2821,6 +2821,20 @@ Syndrome log record
 The address is the line of the flit for REQ faults, and the line of the
 entry when TRK_VALID is 1. It is 0 when neither applies.
 
+A record names a tracker entry (TRK_VALID 1) in these cases.
+
+* Timeouts, OWNER_LOST and the faults the tracker finds on an entry's own
+  state name that entry.
+* A CompAck fault names the entry its TxnID gives, when that entry is
+  active.
+* A fault of a snoop answer (RSP lane or snoop data) names the entry whose
+  live snoop its TxnID gives, when its source was sent that snoop. An answer
+  from a node that was not snooped names no entry, even when its TxnID is an
+  active entry's index.
+* AXI faults name the entry of the access.
+* REQ faults and faults of write data beats name no entry. A write beat's
+  TxnID is the entry's DBID, so the record's TXNID already gives it.
+
 Performance measurement
 -----------------------
 
