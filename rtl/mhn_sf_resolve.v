@@ -23,6 +23,7 @@ module mhn_sf_resolve (
     output wire [  `MHN_LINE_W-1:0] victim_addr,
     output wire [ `MHN_CSLOT_N-1:0] victim_presence,
     output wire                     victim_owner_valid,
+    output wire                     victim_owner_quar,
     output wire [ `MHN_CSLOT_W-1:0] victim_owner
 );
 
@@ -111,11 +112,12 @@ module mhn_sf_resolve (
   assign owner = (hit && entry[`MHN_SF_E_OWNV]) ? entry[`MHN_SF_E_OWNER] : {`MHN_CSLOT_W{1'b0}};
 
   // VICTIM
-  // The victim owner is reported even when quarantined, because the
-  // back-invalidation must poison the line it owned.
+  // The victim owner is reported even when quarantined, and flagged then,
+  // because the back-invalidation must poison the line it owned.
   assign victim_valid = !hit && alloc_ok && entry[`MHN_SF_E_VALID];
   assign victim_presence = victim_valid ? entry[`MHN_SF_E_PRES] & ~quarantined : {`MHN_CSLOT_N{1'b0}};
   assign victim_owner_valid = victim_valid && entry[`MHN_SF_E_OWNV];
+  assign victim_owner_quar = victim_valid && entry_owner_quar;
   assign victim_owner = victim_owner_valid ? entry[`MHN_SF_E_OWNER] : {`MHN_CSLOT_W{1'b0}};
 
   mhn_sf_line_addr u_victim_addr (

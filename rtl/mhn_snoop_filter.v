@@ -35,6 +35,7 @@ module mhn_snoop_filter (
     output wire [           `MHN_LINE_W-1:0] sf_res_victim_addr,
     output wire [          `MHN_CSLOT_N-1:0] sf_res_victim_presence,
     output wire                              sf_res_victim_owner_valid,
+    output wire                              sf_res_victim_owner_quar,
     output wire [          `MHN_CSLOT_W-1:0] sf_res_victim_owner,
     // update (L4)
     input  wire                              trk_upd_valid,
@@ -120,6 +121,7 @@ module mhn_snoop_filter (
   reg  [       LineW-1:0] res_victim_addr_reg;
   reg  [`MHN_CSLOT_N-1:0] res_victim_presence_reg;
   reg                     res_victim_owner_valid_reg;
+  reg                     res_victim_owner_quar_reg;
   reg  [`MHN_CSLOT_W-1:0] res_victim_owner_reg;
 
   wire [        SetW-1:0] l2_set;
@@ -306,6 +308,7 @@ module mhn_snoop_filter (
   wire [       LineW-1:0] l3_victim_addr;
   wire [`MHN_CSLOT_N-1:0] l3_victim_presence;
   wire                    l3_victim_owner_valid;
+  wire                    l3_victim_owner_quar;
   wire [`MHN_CSLOT_W-1:0] l3_victim_owner;
 
   mhn_sf_resolve u_resolve (
@@ -328,6 +331,7 @@ module mhn_snoop_filter (
       .victim_addr       (l3_victim_addr),
       .victim_presence   (l3_victim_presence),
       .victim_owner_valid(l3_victim_owner_valid),
+      .victim_owner_quar (l3_victim_owner_quar),
       .victim_owner      (l3_victim_owner)
   );
 
@@ -452,6 +456,7 @@ module mhn_snoop_filter (
       res_victim_addr_reg        <= {LineW{1'b0}};
       res_victim_presence_reg    <= {`MHN_CSLOT_N{1'b0}};
       res_victim_owner_valid_reg <= 1'b0;
+      res_victim_owner_quar_reg  <= 1'b0;
       res_victim_owner_reg       <= {`MHN_CSLOT_W{1'b0}};
     end else begin
       init_row_reg               <= init_row_next;
@@ -483,6 +488,7 @@ module mhn_snoop_filter (
       res_victim_addr_reg        <= l3_victim_addr;
       res_victim_presence_reg    <= l3_victim_presence;
       res_victim_owner_valid_reg <= l3_victim_owner_valid;
+      res_victim_owner_quar_reg  <= l3_victim_owner_quar;
       res_victim_owner_reg       <= l3_victim_owner;
     end
   end
@@ -508,6 +514,7 @@ module mhn_snoop_filter (
   assign sf_res_victim_addr        = res_victim_addr_reg;
   assign sf_res_victim_presence    = res_victim_presence_reg;
   assign sf_res_victim_owner_valid = res_victim_owner_valid_reg;
+  assign sf_res_victim_owner_quar  = res_victim_owner_quar_reg;
   assign sf_res_victim_owner       = res_victim_owner_reg;
 
 endmodule

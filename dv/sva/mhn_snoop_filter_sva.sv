@@ -25,6 +25,9 @@ module mhn_snoop_filter_sva (
     input logic                        sf_res_victim_valid,
     input logic [     `MHN_LINE_W-1:0] sf_res_victim_addr,
     input logic [    `MHN_CSLOT_N-1:0] sf_res_victim_presence,
+    input logic                        sf_res_victim_owner_valid,
+    input logic                        sf_res_victim_owner_quar,
+    input logic [    `MHN_CSLOT_W-1:0] sf_res_victim_owner,
     input logic                        trk_upd_valid,
     input logic                        trk_upd_line_valid,
     input logic                        er_rel_valid,
@@ -162,6 +165,16 @@ module mhn_snoop_filter_sva (
   )) == '0 && (sf_res_victim_presence & $past(
       er_quarantined
   )) == '0);
+
+  // A quarantined victim owner is flagged, so its line gets poisoned
+  logic [`MHN_CSLOT_N-1:0] quarantined_l3;
+  always_ff @(posedge clk) quarantined_l3 <= er_quarantined;
+
+  a_victim_owner_quar :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sf_res_valid |-> sf_res_victim_owner_quar == (sf_res_victim_valid &&
+      sf_res_victim_owner_valid && quarantined_l3[sf_res_victim_owner]));
+
   logic [`MHN_SF_WAYS-1:0] pinned_l4;
   always_ff @(posedge clk) pinned_l4 <= l3_pinned_reg;
 

@@ -43,6 +43,7 @@ module tb_snoop_filter;
   logic [                 LineW-1:0] sf_res_victim_addr;
   logic [          `MHN_CSLOT_N-1:0] sf_res_victim_presence;
   logic                              sf_res_victim_owner_valid;
+  logic                              sf_res_victim_owner_quar;
   logic [          `MHN_CSLOT_W-1:0] sf_res_victim_owner;
   logic                              trk_upd_valid = 1'b0;
   logic                              trk_upd_line_valid = 1'b0;
@@ -91,6 +92,7 @@ module tb_snoop_filter;
       .sf_res_victim_addr       (sf_res_victim_addr),
       .sf_res_victim_presence   (sf_res_victim_presence),
       .sf_res_victim_owner_valid(sf_res_victim_owner_valid),
+      .sf_res_victim_owner_quar (sf_res_victim_owner_quar),
       .sf_res_victim_owner      (sf_res_victim_owner),
       .trk_upd_valid            (trk_upd_valid),
       .trk_upd_line_valid       (trk_upd_line_valid),
@@ -229,6 +231,7 @@ module tb_snoop_filter;
     logic [LineW-1:0] victim_addr;
     logic [Slots-1:0] victim_presence;
     bit               victim_owner_valid;
+    bit               victim_owner_quar;
     logic [3:0]       victim_owner;
   } result_t;
 
@@ -270,6 +273,7 @@ module tb_snoop_filter;
       r.victim_addr = make_line(m_tag[s][pick], 12'(s));
       r.victim_presence = m_pres[s][pick] & ~quar;
       r.victim_owner_valid = m_ownv[s][pick];
+      r.victim_owner_quar = m_ownv[s][pick] && quar[m_own[s][pick]];
       r.victim_owner = m_ownv[s][pick] ? m_own[s][pick] : 4'd0;
     end
     return r;
@@ -323,6 +327,7 @@ module tb_snoop_filter;
   int                  victims = 0;
   int                  no_alloc = 0;
   int                  quar_owner = 0;
+  int                  quar_victim_owner = 0;
   int                  ready_low = 0;
 
   // TRAFFIC CONTROLS
@@ -461,11 +466,15 @@ module tb_snoop_filter;
             "victim addr %h expected %h", sf_res_victim_addr, r.victim_addr));
       check(sf_res_victim_presence == r.victim_presence, "victim presence");
       check(sf_res_victim_owner_valid == r.victim_owner_valid, "victim owner_valid");
+      check(sf_res_victim_owner_quar == r.victim_owner_quar, "victim owner_quar");
       if (r.victim_owner_valid) check(sf_res_victim_owner == r.victim_owner, "victim owner");
+    end else begin
+      check(!sf_res_victim_owner_quar, "victim owner_quar without a victim");
     end
     lookups++;
     if (r.hit) hits++;
     if (r.victim_valid) victims++;
+    if (r.victim_owner_quar) quar_victim_owner++;
     if (!r.alloc_ok) no_alloc++;
     if (r.owner_quar) quar_owner++;
 
@@ -1071,6 +1080,8 @@ module tb_snoop_filter;
     $display(
         "total: %0d lookups, %0d hits, %0d victims, %0d all pinned, %0d quarantined owners, %0d stalls",
         lookups, hits, victims, no_alloc, quar_owner, ready_low);
+    $display("%0d victims with a quarantined owner", quar_victim_owner);
+    check(quar_victim_owner > 0, "no victim with a quarantined owner was looked up");
     $display(
         "coverage: %0d forwarded rows, write queue peak %0d, %0d sweep steps, %0d urgent cycles",
         cov_forward, cov_wq_max, cov_sweep_steps, cov_urgent);
