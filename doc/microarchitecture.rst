@@ -296,6 +296,12 @@ For a miss, ``sf_res_way`` is the way a new line would take,
 ``sf_res_alloc_ok`` says such a way exists, and ``sf_res_victim_*`` describe
 the valid line held there. A tracker that writes a new line into that way,
 or frees it for a stash, owns the back-invalidation of the victim.
+``sf_res_victim_presence`` has quarantined slots masked out, so the
+back-invalidation never snoops a quarantined owner.
+``sf_res_victim_owner_valid`` still names such an owner, and
+``sf_res_victim_owner_quar`` is high with it. The back-invalidation entry
+then posts the line with every poison bit set and logs OWNER_LOST against
+that owner, as a lookup that finds the owner does.
 
 ``trk_upd_*`` may be high only in a cycle with ``sf_res_valid``. It writes
 the way ``sf_res_way`` of the set of ``sf_res_addr``: presence, owner, and

@@ -189,6 +189,7 @@ module mhn_slice (
   wire [`MHN_LINE_W-1:0]            sf_res_victim_addr;
   wire [`MHN_CSLOT_N-1:0]           sf_res_victim_presence;
   wire                              sf_res_victim_owner_valid;
+  wire                              sf_res_victim_owner_quar;
   wire [`MHN_CSLOT_W-1:0]           sf_res_victim_owner;
   wire                              trk_upd_valid;
   wire                              trk_upd_line_valid;
@@ -500,6 +501,7 @@ module mhn_slice (
       .sf_res_victim_addr       (sf_res_victim_addr),
       .sf_res_victim_presence   (sf_res_victim_presence),
       .sf_res_victim_owner_valid(sf_res_victim_owner_valid),
+      .sf_res_victim_owner_quar (sf_res_victim_owner_quar),
       .sf_res_victim_owner      (sf_res_victim_owner),
       .trk_upd_valid            (trk_upd_valid),
       .trk_upd_line_valid       (trk_upd_line_valid),
@@ -820,6 +822,7 @@ module mhn_slice (
       .sf_res_victim_addr       (sf_res_victim_addr),
       .sf_res_victim_presence   (sf_res_victim_presence),
       .sf_res_victim_owner_valid(sf_res_victim_owner_valid),
+      .sf_res_victim_owner_quar (sf_res_victim_owner_quar),
       .sf_res_victim_owner      (sf_res_victim_owner),
       .trk_upd_valid            (trk_upd_valid),
       .trk_upd_line_valid       (trk_upd_line_valid),

@@ -51,6 +51,7 @@ module mhn_tracker (
     input  wire [           `MHN_LINE_W-1:0] sf_res_victim_addr,
     input  wire [          `MHN_CSLOT_N-1:0] sf_res_victim_presence,
     input  wire                              sf_res_victim_owner_valid,
+    input  wire                              sf_res_victim_owner_quar,
     input  wire [          `MHN_CSLOT_W-1:0] sf_res_victim_owner,
     output wire                              trk_upd_valid,
     output wire                              trk_upd_line_valid,
@@ -280,6 +281,7 @@ module mhn_tracker (
   wire                                atomic_check_fire;
   wire [              `MHN_TRK_N-1:0] posted_writes_clear_reg;
   wire                                victim_alloc;
+  wire                                victim_owner_lost;
   wire [              `MHN_TRK_W-1:0] spare_index;
   wire [              `MHN_TRK_N-1:0] home_entry_reg;
   wire [              `MHN_TRK_N-1:0] back_invalidation_queued_reg;
@@ -564,6 +566,9 @@ module mhn_tracker (
   // A quarantined owner found at L4 gets its line posted poisoned first.
   assign l4_owner_quarantined = l4_engine_go & sf_res_hit & sf_res_owner_quar;
 
+  // So does the line of a victim whose owner is quarantined.
+  assign victim_owner_lost = victim_alloc & sf_res_victim_owner_quar;
+
   // FILTER UPDATE
   // A stash that takes a victim's way frees it; the engine writes nothing then.
   assign trk_upd_valid        = pe_upd_valid | stash_victim_clear;
@@ -777,6 +782,7 @@ module mhn_tracker (
       .req_accept                    (trk_req_accept),
       .alloc_index                   (alloc_index),
       .victim_alloc                  (victim_alloc),
+      .victim_owner_lost             (victim_owner_lost),
       .sweep_alloc                   (sweep_alloc),
       .spare_index                   (spare_index),
       .sf_res_victim_presence        (sf_res_victim_presence),
@@ -885,6 +891,7 @@ module mhn_tracker (
       .req_accept                  (trk_req_accept),
       .alloc_index                 (alloc_index),
       .victim_alloc                (victim_alloc),
+      .victim_owner_lost           (victim_owner_lost),
       .sweep_alloc                 (sweep_alloc),
       .spare_index                 (spare_index),
       .l4                          (l4),

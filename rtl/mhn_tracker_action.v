@@ -9,6 +9,7 @@ module mhn_tracker_action (
     input  wire                                req_accept,
     input  wire [              `MHN_TRK_W-1:0] alloc_index,
     input  wire                                victim_alloc,
+    input  wire                                victim_owner_lost,
     input  wire                                sweep_alloc,
     input  wire [              `MHN_TRK_W-1:0] spare_index,
     // L4 decision
@@ -364,6 +365,9 @@ module mhn_tracker_action (
         granted_state_next[i]            = `MHN_ST_I;
       end
       if (sweep_alloc && !victim_alloc && (spare_index == i[TW-1:0])) begin
+        poison_write_queued_next[i] = 1'b1;
+      end
+      if (victim_owner_lost && (spare_index == i[TW-1:0])) begin
         poison_write_queued_next[i] = 1'b1;
       end
 

@@ -9,6 +9,7 @@ module mhn_tracker_wait (
     input  wire                               req_accept,
     input  wire [             `MHN_TRK_W-1:0] alloc_index,
     input  wire                               victim_alloc,
+    input  wire                               victim_owner_lost,
     input  wire                               sweep_alloc,
     input  wire [             `MHN_TRK_W-1:0] spare_index,
     input  wire [           `MHN_CSLOT_N-1:0] sf_res_victim_presence,
@@ -283,6 +284,7 @@ module mhn_tracker_wait (
         line_clear_queued_next[i]        = 1'b1;
         recorded_owner_valid_next[i]     = sf_res_victim_owner_valid;
         recorded_owner_next[i]           = sf_res_victim_owner;
+        owner_lost_pending_next[i]       = victim_owner_lost;
       end
       if (sweep_alloc && !victim_alloc && (spare_index == i[TW-1:0])) begin
         line_clear_queued_next[i] = 1'b1;
