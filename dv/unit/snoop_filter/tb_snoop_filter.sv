@@ -353,6 +353,8 @@ module tb_snoop_filter;
   bit                  check_stalls = 0;
   bit                  allow_urgent = 0;
   bit                  one_bank_lines = 0;
+  bit                  follow_sweep = 0;
+  int                  release_limit = 100000;
   int                  p_update = 100;
   int                  stall_urgent = 0;
   bit                  flt_due = 0;
@@ -406,8 +408,22 @@ module tb_snoop_filter;
     return make_line(TagW'($urandom), set);
   endfunction
 
+  // a set of the bank the sweep works in, neither of its held sets
+  function automatic logic [LineW-1:0] sweep_bank_line();
+    logic [11:0] set;
+    logic [ 2:0] bank;
+    bank = 3'd0;
+    for (int b = 0; b < `MHN_SF_BANKS; b++) if (dut.sweep_bank[b]) bank = 3'(b);
+    do begin
+      set = 12'($urandom);
+      set[2:0] = bank ^ set[5:3] ^ set[8:6] ^ set[11:9];
+    end while (set == dut.sweep_set || set == dut.ahead_set);
+    return make_line(TagW'($urandom), set);
+  endfunction
+
   function automatic logic [LineW-1:0] random_line();
     int h;
+    if (follow_sweep) return sweep_bank_line();
     if (uniform) return uniform_line();
     if (one_bank_lines) return bank_line();
     if (urand(100) < 85) begin
@@ -780,7 +796,7 @@ module tb_snoop_filter;
     check(sf_rel_busy, "sf_rel_busy after er_rel_valid");
     step();
     waited = 0;
-    while (sf_rel_busy && waited < 100000 && (abort_after == 0 || waited < abort_after)) begin
+    while (sf_rel_busy && waited < release_limit && (abort_after == 0 || waited < abort_after)) begin
       @(negedge clk);
       step();
       waited++;
@@ -1018,6 +1034,25 @@ module tb_snoop_filter;
       $display("one-bank sweep, few updates: %0d lookups held by the urgent sweep",
                stall_urgent - urgent0);
       check(stall_urgent > urgent0, "the sweep turned urgent under one-bank reads");
+      check_swept_lines();
+
+      // every lookup reads the bank of the set being swept, few updates
+      urgent0 = stall_urgent;
+      p_lookup = 100;
+      p_update = 10;
+      check_stalls = 1;
+      allow_urgent = 1;
+      follow_sweep = 1;
+      release_limit = 400000;
+      run_release(4'(urand(Slots)), 0);
+      release_limit = 100000;
+      follow_sweep = 0;
+      check_stalls = 0;
+      allow_urgent = 0;
+      p_update = 100;
+      p_lookup = 70;
+      $display("sweep-bank lookups: %0d lookups held by the urgent sweep", stall_urgent - urgent0);
+      check(stall_urgent > urgent0, "the sweep turned urgent under lookups to its bank");
       check_swept_lines();
     end
 
