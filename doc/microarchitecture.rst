@@ -225,8 +225,26 @@ entries.
 Every wait of the sweep thus ends. An urgent access waits only for the
 lookups already in L2 to L4 and for the rows its bank already has in the
 queue, because no new lookup reads that bank. A refused line waits only for
-the lookups in L2 to L4 and for two free tracker entries. We have not added
-these terms up to a figure for a whole sweep.
+the lookups in L2 to L4 and for two free tracker entries.
+
+We add these waits up, from the RTL and not from a run, for a lookup stream
+that reads only the bank of the set being swept, in every cycle it may. A
+set then waits up to four cycles for its same-set check, 31 counted cycles
+before it turns urgent, up to eight cycles for the queue to drain (it holds
+at most eight rows, and one drains in every cycle while lookups to the bank
+are held), and two cycles to be read. A changed set waits another 31 cycles
+before its write turns urgent and two cycles to be written. That is up to
+45 cycles for a set that does not change and 78 for one that does, so
+184,320 to 319,488 cycles for the 4,096 sets. Each owned
+line adds up to 34 cycles before the tracker must take it, plus its wait
+for two free tracker entries. Those entries free only as the poisoned writes
+get their B responses, and each poisoned write takes two W beats, so once
+the tracker is full a node with L owned lines adds at least 2L cycles. The
+20,480 cycles the specification states for a sweep under any traffic are
+therefore not met. They leave five cycles a set. Without owned lines the
+sweep would need its bank within a cycle or two of asking, which a stream
+of lookups to that bank does not leave, and a node that owns more than
+10,240 lines exceeds the figure on the W channel alone.
 
 .. list-table::
    :header-rows: 1
@@ -235,22 +253,26 @@ these terms up to a figure for a whole sweep.
    * - traffic during the sweep (``make unit-snoop_filter``, seed 1)
      - sweep length in cycles
    * - lookups in 70% of cycles, mostly to 24 sets
-     - 9,141 to 9,770
+     - 9,180 to 9,770
    * - a lookup in every cycle over all sets
      - 11,860
    * - a lookup in every cycle to one bank
      - 28,650
    * - a lookup in every cycle to one bank, one in ten updating
      - 33,503
-   * - a lookup offered in every cycle over all sets, 700 owned lines, a
+   * - a lookup in every cycle to the bank of the set being swept, one in
+       ten updating
+     - 144,388
+   * - a lookup offered in every cycle over all sets, 682 owned lines, a
        tracker that takes a line only without a lookup in L4
-     - 28,496
+     - 27,841
 
-The last three cases are above the 20,480 cycles the specification states
-for a sweep under any traffic. Two need a lookup stream that reads one bank
-in nearly every cycle, and the third hands 700 owned lines to a tracker that
-takes one only in a cycle without a lookup in L4. There the longest wait of
-a line for the tracker was 34 cycles.
+The last four cases are above the 20,480 cycles. Three need a lookup stream
+that reads one bank in nearly every cycle, and the fourth hands 682 owned
+lines to a tracker that takes one only in a cycle without a lookup in L4.
+There the longest wait of a line for the tracker was 34 cycles. The stream
+that follows the sweep gives 35 cycles a set, inside the derived bound,
+because few of its sets change.
 
 Internal interfaces
 -------------------
