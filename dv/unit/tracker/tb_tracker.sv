@@ -59,6 +59,7 @@ module tb_tracker;
   logic [`MHN_LINE_W-1:0] sf_res_victim_addr;
   logic [`MHN_CSLOT_N-1:0] sf_res_victim_presence;
   logic sf_res_victim_owner_valid;
+  logic sf_res_victim_owner_quar;
   logic [`MHN_CSLOT_W-1:0] sf_res_victim_owner;
   logic trk_upd_valid, trk_upd_line_valid, trk_upd_owner_valid;
   logic [`MHN_CSLOT_N-1:0] trk_upd_presence;
@@ -313,6 +314,7 @@ module tb_tracker;
     sf_res_victim_addr = vic_addr;
     sf_res_victim_presence = vic_pres;
     sf_res_victim_owner_valid = 1'b0;
+    sf_res_victim_owner_quar = 1'b0;
     sf_res_victim_owner = '0;
   end
   logic upd_seen = 0;
