@@ -43,6 +43,7 @@ module tb_snoop_filter;
   logic [                 LineW-1:0] sf_res_victim_addr;
   logic [          `MHN_CSLOT_N-1:0] sf_res_victim_presence;
   logic                              sf_res_victim_owner_valid;
+  logic                              sf_res_victim_owner_quar;
   logic [          `MHN_CSLOT_W-1:0] sf_res_victim_owner;
   logic                              trk_upd_valid = 1'b0;
   logic                              trk_upd_line_valid = 1'b0;
@@ -91,6 +92,7 @@ module tb_snoop_filter;
       .sf_res_victim_addr       (sf_res_victim_addr),
       .sf_res_victim_presence   (sf_res_victim_presence),
       .sf_res_victim_owner_valid(sf_res_victim_owner_valid),
+      .sf_res_victim_owner_quar (sf_res_victim_owner_quar),
       .sf_res_victim_owner      (sf_res_victim_owner),
       .trk_upd_valid            (trk_upd_valid),
       .trk_upd_line_valid       (trk_upd_line_valid),
@@ -229,6 +231,7 @@ module tb_snoop_filter;
     logic [LineW-1:0] victim_addr;
     logic [Slots-1:0] victim_presence;
     bit               victim_owner_valid;
+    bit               victim_owner_quar;
     logic [3:0]       victim_owner;
   } result_t;
 
@@ -270,6 +273,7 @@ module tb_snoop_filter;
       r.victim_addr = make_line(m_tag[s][pick], 12'(s));
       r.victim_presence = m_pres[s][pick] & ~quar;
       r.victim_owner_valid = m_ownv[s][pick];
+      r.victim_owner_quar = m_ownv[s][pick] && quar[m_own[s][pick]];
       r.victim_owner = m_ownv[s][pick] ? m_own[s][pick] : 4'd0;
     end
     return r;
@@ -323,6 +327,7 @@ module tb_snoop_filter;
   int                  victims = 0;
   int                  no_alloc = 0;
   int                  quar_owner = 0;
+  int                  quar_victim_owner = 0;
   int                  ready_low = 0;
 
   // TRAFFIC CONTROLS
@@ -348,6 +353,8 @@ module tb_snoop_filter;
   bit                  check_stalls = 0;
   bit                  allow_urgent = 0;
   bit                  one_bank_lines = 0;
+  bit                  follow_sweep = 0;
+  int                  release_limit = 100000;
   int                  p_update = 100;
   int                  stall_urgent = 0;
   bit                  flt_due = 0;
@@ -401,8 +408,22 @@ module tb_snoop_filter;
     return make_line(TagW'($urandom), set);
   endfunction
 
+  // a set of the bank the sweep works in, neither of its held sets
+  function automatic logic [LineW-1:0] sweep_bank_line();
+    logic [11:0] set;
+    logic [ 2:0] bank;
+    bank = 3'd0;
+    for (int b = 0; b < `MHN_SF_BANKS; b++) if (dut.sweep_bank[b]) bank = 3'(b);
+    do begin
+      set = 12'($urandom);
+      set[2:0] = bank ^ set[5:3] ^ set[8:6] ^ set[11:9];
+    end while (set == dut.sweep_set || set == dut.ahead_set);
+    return make_line(TagW'($urandom), set);
+  endfunction
+
   function automatic logic [LineW-1:0] random_line();
     int h;
+    if (follow_sweep) return sweep_bank_line();
     if (uniform) return uniform_line();
     if (one_bank_lines) return bank_line();
     if (urand(100) < 85) begin
@@ -461,11 +482,15 @@ module tb_snoop_filter;
             "victim addr %h expected %h", sf_res_victim_addr, r.victim_addr));
       check(sf_res_victim_presence == r.victim_presence, "victim presence");
       check(sf_res_victim_owner_valid == r.victim_owner_valid, "victim owner_valid");
+      check(sf_res_victim_owner_quar == r.victim_owner_quar, "victim owner_quar");
       if (r.victim_owner_valid) check(sf_res_victim_owner == r.victim_owner, "victim owner");
+    end else begin
+      check(!sf_res_victim_owner_quar, "victim owner_quar without a victim");
     end
     lookups++;
     if (r.hit) hits++;
     if (r.victim_valid) victims++;
+    if (r.victim_owner_quar) quar_victim_owner++;
     if (!r.alloc_ok) no_alloc++;
     if (r.owner_quar) quar_owner++;
 
@@ -771,7 +796,7 @@ module tb_snoop_filter;
     check(sf_rel_busy, "sf_rel_busy after er_rel_valid");
     step();
     waited = 0;
-    while (sf_rel_busy && waited < 100000 && (abort_after == 0 || waited < abort_after)) begin
+    while (sf_rel_busy && waited < release_limit && (abort_after == 0 || waited < abort_after)) begin
       @(negedge clk);
       step();
       waited++;
@@ -1010,6 +1035,25 @@ module tb_snoop_filter;
                stall_urgent - urgent0);
       check(stall_urgent > urgent0, "the sweep turned urgent under one-bank reads");
       check_swept_lines();
+
+      // every lookup reads the bank of the set being swept, few updates
+      urgent0 = stall_urgent;
+      p_lookup = 100;
+      p_update = 10;
+      check_stalls = 1;
+      allow_urgent = 1;
+      follow_sweep = 1;
+      release_limit = 400000;
+      run_release(4'(urand(Slots)), 0);
+      release_limit = 100000;
+      follow_sweep = 0;
+      check_stalls = 0;
+      allow_urgent = 0;
+      p_update = 100;
+      p_lookup = 70;
+      $display("sweep-bank lookups: %0d lookups held by the urgent sweep", stall_urgent - urgent0);
+      check(stall_urgent > urgent0, "the sweep turned urgent under lookups to its bank");
+      check_swept_lines();
     end
 
     // lookups that take the way their entry holds: a miss must get that way
@@ -1071,6 +1115,8 @@ module tb_snoop_filter;
     $display(
         "total: %0d lookups, %0d hits, %0d victims, %0d all pinned, %0d quarantined owners, %0d stalls",
         lookups, hits, victims, no_alloc, quar_owner, ready_low);
+    $display("%0d victims with a quarantined owner", quar_victim_owner);
+    check(quar_victim_owner > 0, "no victim with a quarantined owner was looked up");
     $display(
         "coverage: %0d forwarded rows, write queue peak %0d, %0d sweep steps, %0d urgent cycles",
         cov_forward, cov_wq_max, cov_sweep_steps, cov_urgent);
