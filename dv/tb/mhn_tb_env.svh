@@ -184,7 +184,12 @@ class mhn_env;
   // Lines it owns, or may have been made owner of by a request still open,
   // may be poisoned when it is quarantined.
   function void leave_checks(mhn_agent a);
-    if (a.dead) return;
+    // requests sent after the first leave may still make it an owner
+    if (a.dead) begin
+      foreach (a.out[k]) golden.make_unknown(a.out[k].line, 1);
+      foreach (a.pulls[k]) golden.make_unknown(a.pulls[k].line, 1);
+      return;
+    end
     a.dead = 1;
     foreach (a.lines[l]) begin
       if (st_owner(a.lines[l].st) || a.lines[l].was_owner) golden.make_unknown(l, 1);
