@@ -313,7 +313,7 @@
 `define MHN_QUAR_THRESHOLD_DEFAULT  8'd8
 
 // FAULT RECORD (unit fault ports into the error unit)
-`define MHN_FLT_W          91
+`define MHN_FLT_W          94
 `define MHN_FLT_CLASS      4:0
 `define MHN_FLT_NID        15:5
 `define MHN_FLT_TXN        27:16
@@ -321,6 +321,9 @@
 `define MHN_FLT_ADDR       82:35
 `define MHN_FLT_TRK        89:83
 `define MHN_FLT_TRKV       90
+`define MHN_FLT_REPEAT     93:91   // further faults of the same class and node the record carries
+`define MHN_FLT_REPEAT_W   3
+`define MHN_FLT_REPEAT_LSB 91
 
 // FAULT PORTS (index into the error unit's fault port vector)
 `define MHN_FLT_PORTS      8

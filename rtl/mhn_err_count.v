@@ -25,7 +25,7 @@ module mhn_err_count #(
 
   localparam integer CLASS_CNT_W = 32;
   localparam integer NODE_CNT_W = 16;
-  localparam integer ADD_W = 4;
+  localparam integer ADD_W = 4 + `MHN_FLT_REPEAT_W;  // faults of one cycle, with repeats
   localparam [CLASS_CNT_W-1:0] CLASS_CNT_MAX = {CLASS_CNT_W{1'b1}};
   localparam [NODE_CNT_W-1:0] NODE_CNT_MAX = {NODE_CNT_W{1'b1}};
 
@@ -41,6 +41,7 @@ module mhn_err_count #(
   reg [`MHN_FLT_W-1:0] record;
   /* verilator lint_on UNUSEDSIGNAL */
   reg [`MHN_FC_W-1:0] class_code;
+  reg [ADD_W-1:0] faults;
   reg counts;
   reg timeout;
   reg [ADD_W-1:0] node_add_next[0:`MHN_SLOT_N-1];
@@ -58,6 +59,7 @@ module mhn_err_count #(
     for (s = 0; s < SRC_N; s = s + 1) begin
       record = in_flt[s*`MHN_FLT_W+:`MHN_FLT_W];
       class_code = record[`MHN_FLT_CLASS];
+      faults = {{(ADD_W - `MHN_FLT_REPEAT_W) {1'b0}}, record[`MHN_FLT_REPEAT]} + 1'b1;
       counts = (class_code >= `MHN_FC_BAD_OPCODE && class_code <= `MHN_FC_PULL_TIMEOUT &&
           class_code != `MHN_FC_UNKNOWN_SRC) || class_code == `MHN_FC_WRONG_LANE ||
           class_code == `MHN_FC_BAD_TGT;
@@ -71,7 +73,7 @@ module mhn_err_count #(
       end
       for (k = 0; k < `MHN_SLOT_N; k = k + 1) begin
         if (in_valid[s] && counts && slot_match[k] && !slot_lower[k]) begin
-          node_add_next[k] = node_add_next[k] + 1'b1;
+          node_add_next[k] = node_add_next[k] + faults;
           if (timeout) begin
             node_timeout_next[k] = 1'b1;
           end
@@ -79,7 +81,7 @@ module mhn_err_count #(
       end
       for (c = 1; c < CLASS_N; c = c + 1) begin
         if (in_valid[s] && class_code == c[`MHN_FC_W-1:0]) begin
-          class_add_next[c] = class_add_next[c] + 1'b1;
+          class_add_next[c] = class_add_next[c] + faults;
         end
       end
     end

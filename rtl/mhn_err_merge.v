@@ -20,6 +20,7 @@ module mhn_err_merge #(
 
   localparam integer KEY_W = `MHN_FC_W + `MHN_NID_W;
   localparam integer RANK_W = 4;
+  localparam integer ADD_W = RANK_W + `MHN_FLT_REPEAT_W;  // faults of one cycle, with repeats
   localparam [PTR_W:0] ENTRIES = ENTRY_N[PTR_W:0];
   localparam [PTR_W:0] LAST_WIDE = ENTRIES - 1'b1;
   localparam [PTR_W-1:0] LAST = LAST_WIDE[PTR_W-1:0];
@@ -66,12 +67,19 @@ module mhn_err_merge #(
 
   // KEYS
   reg [KEY_W-1:0] in_key[0:SRC_N-1];
+  reg [ADD_W-1:0] in_repeat[0:SRC_N-1];
+  reg [ADD_W-1:0] in_faults[0:SRC_N-1];
   reg [KEY_W-1:0] entry_key[0:ENTRY_N-1];
   reg [ENTRY_N-1:0] entry_live;
 
   always @(*) begin
     for (s = 0; s < SRC_N; s = s + 1) begin
       in_key[s] = key_of(in_flt[s*`MHN_FLT_W+:`MHN_FLT_W]);
+      in_repeat[s] = {
+        {(ADD_W - `MHN_FLT_REPEAT_W) {1'b0}},
+        in_flt[s*`MHN_FLT_W+`MHN_FLT_REPEAT_LSB+:`MHN_FLT_REPEAT_W]
+      };
+      in_faults[s] = in_repeat[s] + 1'b1;
     end
     for (e = 0; e < ENTRY_N; e = e + 1) begin
       entry_key[e]  = key_reg[e];
@@ -95,11 +103,11 @@ module mhn_err_merge #(
 
   // SAME KEY IN ONE CYCLE
   // The lowest source of a new key opens the record, and the others with that key are merged into
-  // it at once.
+  // it at once. A record that carries repeats brings them along.
   reg [SRC_N*SRC_N-1:0] same;
   reg [SRC_N-1:0] earlier_same;
   reg [SRC_N-1:0] first;
-  reg [RANK_W-1:0] extra[0:SRC_N-1];
+  reg [ADD_W-1:0] extra[0:SRC_N-1];
 
   always @(*) begin
     for (s = 0; s < SRC_N; s = s + 1) begin
@@ -109,13 +117,13 @@ module mhn_err_merge #(
     end
     for (s = 0; s < SRC_N; s = s + 1) begin
       earlier_same[s] = 1'b0;
-      extra[s] = {RANK_W{1'b0}};
+      extra[s] = in_repeat[s];
       for (q = 0; q < SRC_N; q = q + 1) begin
         if (q < s) begin
           earlier_same[s] = earlier_same[s] || same[s*SRC_N+q];
         end
         if (q > s) begin
-          extra[s] = extra[s] + {{(RANK_W - 1) {1'b0}}, same[s*SRC_N+q]};
+          extra[s] = extra[s] + (in_faults[q] & {ADD_W{same[s*SRC_N+q]}});
         end
       end
       first[s] = in_valid[s] && !hit[s] && !earlier_same[s];
@@ -163,7 +171,7 @@ module mhn_err_merge #(
   reg [SRC_N-1:0] new_valid;
   reg [`MHN_FLT_W-1:0] new_flt[0:SRC_N-1];
   reg [KEY_W-1:0] new_key[0:SRC_N-1];
-  reg [RANK_W-1:0] new_extra[0:SRC_N-1];
+  reg [ADD_W-1:0] new_extra[0:SRC_N-1];
   reg pick;
 
   always @(*) begin
@@ -171,13 +179,13 @@ module mhn_err_merge #(
       new_valid[d] = 1'b0;
       new_flt[d]   = {`MHN_FLT_W{1'b0}};
       new_key[d]   = {KEY_W{1'b0}};
-      new_extra[d] = {RANK_W{1'b0}};
+      new_extra[d] = {ADD_W{1'b0}};
       for (s = d; s < SRC_N; s = s + 1) begin
         pick         = first[s] && rank_room[d] && rank[s] == d[RANK_W-1:0];
         new_valid[d] = new_valid[d] || pick;
         new_flt[d]   = new_flt[d] | (in_flt[s*`MHN_FLT_W+:`MHN_FLT_W] & {`MHN_FLT_W{pick}});
         new_key[d]   = new_key[d] | (in_key[s] & {KEY_W{pick}});
-        new_extra[d] = new_extra[d] | (extra[s] & {RANK_W{pick}});
+        new_extra[d] = new_extra[d] | (extra[s] & {ADD_W{pick}});
       end
     end
   end
@@ -191,7 +199,7 @@ module mhn_err_merge #(
   reg [MERGED_W-1:0] alloc_merged[0:ENTRY_N-1];
   reg [MERGED_W-1:0] merged_next[0:ENTRY_N-1];
   reg [MERGED_W:0] merged_sum;
-  reg [RANK_W-1:0] merge_add;
+  reg [ADD_W-1:0] merge_add;
   reg select;
 
   always @(*) begin
@@ -206,13 +214,13 @@ module mhn_err_merge #(
         alloc_flt[e] = alloc_flt[e] | (new_flt[d] & {`MHN_FLT_W{select}});
         alloc_key[e] = alloc_key[e] | (new_key[d] & {KEY_W{select}});
         alloc_merged[e] = alloc_merged[e] |
-            ({{(MERGED_W - RANK_W) {1'b0}}, new_extra[d]} & {MERGED_W{select}});
+            ({{(MERGED_W - ADD_W) {1'b0}}, new_extra[d]} & {MERGED_W{select}});
       end
-      merge_add = {RANK_W{1'b0}};
+      merge_add = {ADD_W{1'b0}};
       for (s = 0; s < SRC_N; s = s + 1) begin
-        merge_add = merge_add + {{(RANK_W - 1) {1'b0}}, match[s*ENTRY_N+e]};
+        merge_add = merge_add + (in_faults[s] & {ADD_W{match[s*ENTRY_N+e]}});
       end
-      merged_sum = {1'b0, merged_reg[e]} + {{(MERGED_W + 1 - RANK_W) {1'b0}}, merge_add};
+      merged_sum = {1'b0, merged_reg[e]} + {{(MERGED_W + 1 - ADD_W) {1'b0}}, merge_add};
       merged_next[e] = merged_sum[MERGED_W] ? MERGED_MAX : merged_sum[MERGED_W-1:0];
     end
   end

@@ -156,7 +156,9 @@ module mhn_err_regs (
   // WAITING RECORDS
   wire [     SRC_N-1:0] in_lost;
   wire                  head_valid;
+  /* verilator lint_off UNUSEDSIGNAL */  // a record's repeats are counted in head_merged
   wire [`MHN_FLT_W-1:0] head_flt;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [  MERGED_W-1:0] head_merged;
 
   mhn_err_merge #(
@@ -416,8 +418,9 @@ module mhn_err_regs (
 
   // OVERFLOW COUNT
   // A record the full log refuses counts every fault merged into it. A fault that found no free
-  // waiting record counts on its own.
+  // waiting record counts on its own, with the repeats it carries.
   reg  [OVF_CNT_W-1:0] ovf_add;
+  reg  [OVF_CNT_W-1:0] lost_faults;
   reg  [  OVF_CNT_W:0] ovf_sum;
   reg                  lost_fault;
   wire                 ovf_clear = wr_log_status && s_apb_pwdata[LS_OVF_FLAG] && s_apb_pstrb[1];
@@ -426,7 +429,9 @@ module mhn_err_regs (
     ovf_add = log_lost ? {{(OVF_CNT_W - MERGED_W) {1'b0}}, head_merged} + 1'b1 : {OVF_CNT_W{1'b0}};
     lost_fault = 1'b0;
     for (oi = 0; oi < SRC_N; oi = oi + 1) begin
-      ovf_add = ovf_add + {{(OVF_CNT_W - 1) {1'b0}}, in_lost[oi]};
+      lost_faults = {{(OVF_CNT_W - `MHN_FLT_REPEAT_W) {1'b0}},
+                     in_flt_reg[oi*`MHN_FLT_W+`MHN_FLT_REPEAT_LSB+:`MHN_FLT_REPEAT_W]} + 1'b1;
+      ovf_add = ovf_add + (lost_faults & {OVF_CNT_W{in_lost[oi]}});
       if (in_lost[oi] && in_flt_reg[oi*`MHN_FLT_W+:`MHN_FC_W] != `MHN_FC_QUARANTINE) begin
         lost_fault = 1'b1;
       end

@@ -61,6 +61,7 @@ module tb_err_regs;
     logic [47:0] addr;
     logic [6:0]  trk;
     logic        trkv;
+    logic [2:0]  rep;   // further faults of the same class and node the record carries
   } fault_t;
 
   typedef struct {
@@ -141,29 +142,33 @@ module tb_err_regs;
     f.addr = {16'($urandom), 32'($urandom)};
     f.trkv = 1'($urandom);
     f.trk  = 7'($urandom);
+    f.rep  = 3'd0;
     return f;
   endfunction
 
-  // Counts one fault sent in this cycle and decides quarantine as the register map describes.
+  // Counts the faults a record sends in this cycle, itself and its repeats, and decides quarantine
+  // as the register map describes.
   function automatic void book(fault_t f);
     int s;
     int k;
-    faults_sent++;
-    class_exp[f.cls]++;
-    k = key_of(f.cls, f.nid);
-    pend[k].push_back(f);
-    s = slot_of(f.nid);
-    if (s >= 0 && counts(f.cls)) begin
-      if (node_exp[s] < 65535) node_exp[s]++;
-      if (!quar_exp_vec[s] && (is_timeout(
-              f.cls
-          ) || (quar_thr != 0 && node_exp[s] >= quar_thr))) begin
-        quar_t q;
-        quar_exp_vec[s] = 1'b1;
-        q.d = f.d;
-        q.nid = f.nid;
-        quar_exp.push_back(q);
-        class_exp[`MHN_FC_QUARANTINE]++;
+    for (int r = 0; r <= int'(f.rep); r++) begin
+      faults_sent++;
+      class_exp[f.cls]++;
+      k = key_of(f.cls, f.nid);
+      pend[k].push_back(f);
+      s = slot_of(f.nid);
+      if (s >= 0 && counts(f.cls)) begin
+        if (node_exp[s] < 65535) node_exp[s]++;
+        if (!quar_exp_vec[s] && (is_timeout(
+                f.cls
+            ) || (quar_thr != 0 && node_exp[s] >= quar_thr))) begin
+          quar_t q;
+          quar_exp_vec[s] = 1'b1;
+          q.d = f.d;
+          q.nid = f.nid;
+          quar_exp.push_back(q);
+          class_exp[`MHN_FC_QUARANTINE]++;
+        end
       end
     end
   endfunction
@@ -304,7 +309,7 @@ module tb_err_regs;
         fault_t g;
         g = f[p];
         g.d = cyc;
-        flt[p*`MHN_FLT_W+:`MHN_FLT_W] = {g.trkv, g.trk, g.addr, g.op, g.txn, g.nid, g.cls};
+        flt[p*`MHN_FLT_W+:`MHN_FLT_W] = {g.rep, g.trkv, g.trk, g.addr, g.op, g.txn, g.nid, g.cls};
         book(g);
       end
     end
@@ -325,6 +330,8 @@ module tb_err_regs;
         logic [4:0] cls;
         cls  = port_classes[p][$urandom_range(port_classes[p].size()-1)];
         f[p] = make_fault(cls, slot_nid[$urandom_range(1)?NodeA : NodeB]);
+        // the tracker's records carry the repeats of one entry
+        if (p == `MHN_FLT_PORT_TRK) f[p].rep = 3'($urandom_range(6));
         v[p] = 1'b1;
       end
       drive(f, v);
@@ -489,6 +496,28 @@ module tb_err_regs;
     check_counters("several ports");
     apb_read(`MHN_REG_IRQ_STATUS, v);
     check(v[`MHN_IRQ_FAULT] && !v[`MHN_IRQ_LOG_OVERFLOW], $sformatf("IRQ_STATUS %h", v));
+    apb_write(`MHN_REG_IRQ_STATUS, 32'h3f);
+
+    // REPEATS CARRIED BY A RECORD
+    // A tracker record that carries five repeats, and one more fault of its key on another port.
+    records_seen    = 0;
+    max_repeat_seen = 0;
+    for (int p = 0; p < Ports; p++) fv[p] = 1'b0;
+    f[`MHN_FLT_PORT_TRK] = make_fault(`MHN_FC_DIRTY_CLAIM, slot_nid[2]);
+    f[`MHN_FLT_PORT_TRK].rep = 3'd5;
+    f[`MHN_FLT_PORT_SE] = make_fault(`MHN_FC_DIRTY_CLAIM, slot_nid[2]);
+    fv[`MHN_FLT_PORT_TRK] = 1'b1;
+    fv[`MHN_FLT_PORT_SE] = 1'b1;
+    @(negedge clk);
+    drive(f, fv);
+    @(negedge clk);
+    idle_ports();
+    settle();
+    check(max_repeat_seen == 6, $sformatf("repeats: REPEAT %0d, expected 6", max_repeat_seen));
+    check(records_seen == 1, $sformatf("repeats: %0d records, expected 1", records_seen));
+    check(pending_count() == 0, "repeats: faults left without a record");
+    drain_log();
+    check_counters("repeats");
     apb_write(`MHN_REG_IRQ_STATUS, 32'h3f);
 
     // FLOOD
