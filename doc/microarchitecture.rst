@@ -72,25 +72,44 @@ mhn_tracker_front       free entry and chain check in L1, lookup launch and
 mhn_tracker_cam         line address compares across the entries
 mhn_tracker_chain       entry record, hazard chain and lookup state
 mhn_tracker_wait        waits on other nodes (snoop jobs, CompAck, write
-                        data, stash offers), timers and pending faults
+                        data, stash offers), timers and the faults they
+                        raise
+mhn_tracker_fault       pending entry faults by class and the fault port
 mhn_tracker_way_wait    queue of the requests waiting for a way of a
                         pinned set
 mhn_tracker_action      memory reads and writes, data sends, responses,
                         follow-ups, atomics and forwarding from posted lines
 mhn_tracker_in          CompAck and write data inputs, quarantined waits,
-                        timer kinds, the fault port and follow-up conditions
+                        timer kinds, refused CompAcks and follow-up
+                        conditions
 mhn_tracker_out         snoop jobs, posted-write check, memory reads and
                         writes, data sends, RSP flits and atomics requests
 mhn_tracker_rsp_arb     RSP output arbiter and its link credits
 ======================  =====================================================
 
-Each entry keeps one pending bit per fault class it can raise
+Each entry keeps a pending count per fault class it can raise
 (DIRTY_CLAIM, WDATA_TIMEOUT, COMPACK_TIMEOUT, PULL_TIMEOUT and OWNER_LOST,
-and QUARANTINED for a late CompAck), so a second fault of an entry never
-replaces the first. The tracker's fault port carries one entry record a
-cycle, one class of the picked entry. A refused CompAck is logged in its
-cycle on a second record (``trk_ack_flt``), which the acknowledgement lane
-sends on its own fault port. The lane shows one flit a cycle and logs only
+and QUARANTINED for a late CompAck). A fault adds one to its count, so a
+second fault of an entry is neither lost nor taken for the first. The
+tracker's fault port carries one entry record a cycle, the first pending
+class of the picked entry, and the record's REPEAT field
+(``MHN_FLT_REPEAT``) carries the other faults of that class. Each class
+names one node of the entry (the requester, the data target or the
+recorded owner). Faults that wait in an entry are still waiting records in
+the sense of the specification, so the error unit merges them into one
+record and counts each one. A fault raised in the cycle its class is taken
+stays for the next pick.
+
+The counts are three bits wide. An entry raises at most four faults of one
+class in its life (OWNER_LOST at its two lookups, at its snoop completion
+and for R's copy-back). The bound checker asserts that no count reaches its
+maximum and that every fault raised reaches the port, and
+``tb_tracker_fault`` drives repeated faults of one entry straight into
+``mhn_tracker_fault``.
+
+A refused CompAck is logged in its cycle on a second record
+(``trk_ack_flt``), which the acknowledgement lane sends on its own fault
+port. The lane shows one flit a cycle and logs only
 the flits it does not show, so the two never meet, and a stream of refused
 CompAcks never holds back the entry faults. One exception keeps a timeout
 ahead of the late CompAck it explains: a CompAck refused as late while its
@@ -634,8 +653,9 @@ A fault takes these steps.
   record, which makes nine sources.
 * In the next cycle ``mhn_err_merge`` compares each source with every
   waiting record and with the lower sources of the same cycle. A source
-  whose class and node match a waiting record adds one to that record's
-  merged count. The lowest source of a new class and node opens a record at
+  whose class and node match a waiting record adds its faults (one, plus
+  the repeats its record carries) to that record's merged count. The
+  lowest source of a new class and node opens a record at
   the tail, and the higher sources with the same key are merged into it at
   once. A new key that finds every record taken is counted as overflow in
   that cycle.
@@ -645,7 +665,8 @@ A fault takes these steps.
 
 ``mhn_err_count`` works beside the merge on the same registered sources. It
 matches each source's NID against the node table, and in the next cycle it
-adds the faults of the cycle to each class and slot counter and compares the
+adds the faults of the cycle, repeats included, to each class and slot
+counter and compares the
 new slot count with QUAR_THRESHOLD. A quarantine therefore shows in
 QUAR_STATUS three cycles after the fault port, and its QUARANTINE record
 joins the sources in the next cycle, one slot a cycle.

@@ -323,22 +323,15 @@ module mhn_tracker (
   wire [   `MHN_TRK_N*`MHN_TXN_W-1:0] data_target_txn_flat;
   wire [            `MHN_TRK_N*2-1:0] response_error_flat;
   wire [              `MHN_TRK_N-1:0] expect_compack_reg;
-  wire                                fault_fire;
-  wire [              `MHN_TRK_N-1:0] fault_grant;
-
-  wire [              `MHN_TRK_N-1:0] owner_lost_pending_reg;
-  wire [              `MHN_TRK_N-1:0] dirty_claim_pending_reg;
-  wire [              `MHN_TRK_N-1:0] write_data_timeout_pending_reg;
-  wire [              `MHN_TRK_N-1:0] compack_timeout_pending_reg;
-  wire [              `MHN_TRK_N-1:0] pull_timeout_pending_reg;
-  wire                                fault_take_dirty_claim;
-  wire                                fault_take_write_data;
-  wire                                fault_take_compack;
-  wire                                fault_take_pull;
-  wire                                fault_take_owner_lost;
-  wire                                fault_take_late_ack;
+  wire [              `MHN_TRK_N-1:0] dirty_claim_set;
+  wire [              `MHN_TRK_N-1:0] write_data_timeout_set;
+  wire [              `MHN_TRK_N-1:0] compack_timeout_set;
+  wire [              `MHN_TRK_N-1:0] pull_timeout_set;
+  wire [            `MHN_TRK_N*2-1:0] owner_lost_add_flat;
+  wire [              `MHN_TRK_N-1:0] fault_pending;
+  wire [              `MHN_TRK_N-1:0] compack_timeout_pending;
+  wire [              `MHN_TRK_N-1:0] pull_timeout_pending;
   wire                                late_ack_convert;
-  wire [              `MHN_TRK_N-1:0] late_ack_pending_reg;
   wire [              `MHN_TRK_N-1:0] followup_ready;
   wire [              `MHN_TRK_N-1:0] followup_waiting_reg;
   wire [            `MHN_TRK_N*2-1:0] followup_condition_flat;
@@ -529,8 +522,7 @@ module mhn_tracker (
   // RELEASE
   wire [N-1:0] entry_busy = compack_expected_reg | snoop_outstanding_reg | back_invalidation_queued_reg | line_clear_queued_reg | write_data_expected_reg | write_waits_snoop_reg | memory_read_queued_reg |
       poison_write_queued_reg | memory_read_outstanding_reg | data_send_queued_reg | data_send_outstanding_reg | memory_write_queued_reg | response_queued_reg | followup_waiting_reg | lookup_pending_reg | lookup_busy_reg |
-      dirty_claim_pending_reg | write_data_timeout_pending_reg |
-      compack_timeout_pending_reg | pull_timeout_pending_reg | owner_lost_pending_reg | late_ack_pending_reg | atomic_slot_wanted_reg | atomic_compdata_wanted_reg | atomic_exec_wanted_reg | atomic_running_reg | pull_lookup_wanted_reg |
+      fault_pending | atomic_slot_wanted_reg | atomic_compdata_wanted_reg | atomic_exec_wanted_reg | atomic_running_reg | pull_lookup_wanted_reg |
       atomic_check_wanted_reg | atomic_check_running_reg;
   assign head_release = valid_reg & active_reg & head_reg & lookup_done_reg & ~entry_busy;
 
@@ -840,15 +832,6 @@ module mhn_tracker (
       .timer_expired                 (timer_expired),
       .timer_write_data              (timer_write_data),
       .timer_pull                    (timer_pull),
-      .fault_fire                    (fault_fire),
-      .fault_grant                   (fault_grant),
-      .fault_take_dirty_claim        (fault_take_dirty_claim),
-      .fault_take_write_data         (fault_take_write_data),
-      .fault_take_compack            (fault_take_compack),
-      .fault_take_pull               (fault_take_pull),
-      .fault_take_owner_lost         (fault_take_owner_lost),
-      .fault_take_late_ack           (fault_take_late_ack),
-      .late_ack_convert              (late_ack_convert),
       .is_atomic_reg                 (is_atomic_reg),
       .pull_reg                      (pull_reg),
       .atomic_slot_wanted_reg        (atomic_slot_wanted_reg),
@@ -870,12 +853,11 @@ module mhn_tracker (
       .pull_lookup_wanted_reg        (pull_lookup_wanted_reg),
       .pulled_write_reg              (pulled_write_reg),
       .timer_flat                    (timer_flat),
-      .dirty_claim_pending_reg       (dirty_claim_pending_reg),
-      .write_data_timeout_pending_reg(write_data_timeout_pending_reg),
-      .compack_timeout_pending_reg   (compack_timeout_pending_reg),
-      .pull_timeout_pending_reg      (pull_timeout_pending_reg),
-      .owner_lost_pending_reg        (owner_lost_pending_reg),
-      .late_ack_pending_reg          (late_ack_pending_reg),
+      .dirty_claim_set               (dirty_claim_set),
+      .write_data_timeout_set        (write_data_timeout_set),
+      .compack_timeout_set           (compack_timeout_set),
+      .pull_timeout_set              (pull_timeout_set),
+      .owner_lost_add_flat           (owner_lost_add_flat),
       .recorded_owner_flat           (recorded_owner_flat)
   );
 
@@ -1058,8 +1040,6 @@ module mhn_tracker (
       .db_din_flit                   (db_din_flit),
       .trk_din_take                  (trk_din_take),
       .trk_din_to_alu                (trk_din_to_alu),
-      .trk_flt_valid                 (trk_flt_valid),
-      .trk_flt                       (trk_flt),
       .trk_ack_flt_valid             (trk_ack_flt_valid),
       .trk_ack_flt                   (trk_ack_flt),
       .valid_reg                     (valid_reg),
@@ -1072,7 +1052,6 @@ module mhn_tracker (
       .addr_flat                     (addr_flat),
       .opcode_flat                   (opcode_flat),
       .nid_flat                      (nid_flat),
-      .txn_flat                      (txn_flat),
       .slot_flat                     (slot_flat),
       .stash_slot_flat               (stash_slot_flat),
       .atomic_offset_flat            (atomic_offset_flat),
@@ -1097,13 +1076,8 @@ module mhn_tracker (
       .followup_condition_flat       (followup_condition_flat),
       .posted_writes_clear_reg       (posted_writes_clear_reg),
       .timer_flat                    (timer_flat),
-      .dirty_claim_pending_reg       (dirty_claim_pending_reg),
-      .write_data_timeout_pending_reg(write_data_timeout_pending_reg),
-      .compack_timeout_pending_reg   (compack_timeout_pending_reg),
-      .pull_timeout_pending_reg      (pull_timeout_pending_reg),
-      .owner_lost_pending_reg        (owner_lost_pending_reg),
-      .late_ack_pending_reg          (late_ack_pending_reg),
-      .recorded_owner_flat           (recorded_owner_flat),
+      .compack_timeout_pending       (compack_timeout_pending),
+      .pull_timeout_pending          (pull_timeout_pending),
       .atomic_slot_wanted_reg        (atomic_slot_wanted_reg),
       .compack_take                  (compack_take),
       .compack_index                 (compack_index),
@@ -1120,17 +1094,41 @@ module mhn_tracker (
       .timer_expired                 (timer_expired),
       .timer_write_data              (timer_write_data),
       .timer_pull                    (timer_pull),
-      .fault_fire                    (fault_fire),
-      .fault_grant                   (fault_grant),
-      .fault_take_dirty_claim        (fault_take_dirty_claim),
-      .fault_take_write_data         (fault_take_write_data),
-      .fault_take_compack            (fault_take_compack),
-      .fault_take_pull               (fault_take_pull),
-      .fault_take_owner_lost         (fault_take_owner_lost),
-      .fault_take_late_ack           (fault_take_late_ack),
       .late_ack_convert              (late_ack_convert),
       .writes_settled                (writes_settled),
       .followup_ready                (followup_ready)
+  );
+
+  mhn_tracker_fault u_fault (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .er_node_nid            (er_node_nid),
+      .req_accept             (trk_req_accept),
+      .alloc_index            (alloc_index),
+      .victim_alloc           (victim_alloc),
+      .sweep_alloc            (sweep_alloc),
+      .spare_index            (spare_index),
+      .dirty_claim_set        (dirty_claim_set),
+      .write_data_timeout_set (write_data_timeout_set),
+      .compack_timeout_set    (compack_timeout_set),
+      .pull_timeout_set       (pull_timeout_set),
+      .owner_lost_add_flat    (owner_lost_add_flat),
+      .late_ack_convert       (late_ack_convert),
+      .compack_index          (compack_index),
+      .valid_reg              (valid_reg),
+      .pull_reg               (pull_reg),
+      .addr_flat              (addr_flat),
+      .opcode_flat            (opcode_flat),
+      .nid_flat               (nid_flat),
+      .txn_flat               (txn_flat),
+      .data_target_nid_flat   (data_target_nid_flat),
+      .data_target_txn_flat   (data_target_txn_flat),
+      .recorded_owner_flat    (recorded_owner_flat),
+      .fault_pending          (fault_pending),
+      .compack_timeout_pending(compack_timeout_pending),
+      .pull_timeout_pending   (pull_timeout_pending),
+      .trk_flt_valid          (trk_flt_valid),
+      .trk_flt                (trk_flt)
   );
 
   mhn_tracker_out u_out (

@@ -1,4 +1,4 @@
-// Tracker inputs: CompAck and write data, quarantined waits, timers, faults and follow-up conditions.
+// Tracker inputs: CompAck and write data, quarantined waits, timers, refused CompAcks and follow-up conditions.
 
 `include "mhn_defs.vh"
 
@@ -27,9 +27,7 @@ module mhn_tracker_in (
     /* verilator lint_on UNUSEDSIGNAL */
     output wire                                trk_din_take,
     output wire                                trk_din_to_alu,
-    // faults
-    output wire                                trk_flt_valid,
-    output wire [              `MHN_FLT_W-1:0] trk_flt,
+    // refused CompAck fault
     output wire                                trk_ack_flt_valid,
     output wire [              `MHN_FLT_W-1:0] trk_ack_flt,
     // entry state
@@ -43,7 +41,6 @@ module mhn_tracker_in (
     input  wire [  `MHN_TRK_N*`MHN_LINE_W-1:0] addr_flat,
     input  wire [`MHN_TRK_N*`MHN_REQ_OP_W-1:0] opcode_flat,
     input  wire [   `MHN_TRK_N*`MHN_NID_W-1:0] nid_flat,
-    input  wire [   `MHN_TRK_N*`MHN_TXN_W-1:0] txn_flat,
     input  wire [  `MHN_TRK_N*`MHN_SLOT_W-1:0] slot_flat,
     input  wire [ `MHN_TRK_N*`MHN_CSLOT_W-1:0] stash_slot_flat,
     input  wire [            `MHN_TRK_N*6-1:0] atomic_offset_flat,
@@ -68,13 +65,8 @@ module mhn_tracker_in (
     input  wire [            `MHN_TRK_N*2-1:0] followup_condition_flat,
     input  wire [              `MHN_TRK_N-1:0] posted_writes_clear_reg,
     input  wire [    `MHN_TRK_N*`MHN_TO_W-1:0] timer_flat,
-    input  wire [              `MHN_TRK_N-1:0] dirty_claim_pending_reg,
-    input  wire [              `MHN_TRK_N-1:0] write_data_timeout_pending_reg,
-    input  wire [              `MHN_TRK_N-1:0] compack_timeout_pending_reg,
-    input  wire [              `MHN_TRK_N-1:0] pull_timeout_pending_reg,
-    input  wire [              `MHN_TRK_N-1:0] owner_lost_pending_reg,
-    input  wire [              `MHN_TRK_N-1:0] late_ack_pending_reg,
-    input  wire [ `MHN_TRK_N*`MHN_CSLOT_W-1:0] recorded_owner_flat,
+    input  wire [              `MHN_TRK_N-1:0] compack_timeout_pending,
+    input  wire [              `MHN_TRK_N-1:0] pull_timeout_pending,
     input  wire [              `MHN_TRK_N-1:0] atomic_slot_wanted_reg,
     // events for the entry state
     output wire                                compack_take,
@@ -92,14 +84,6 @@ module mhn_tracker_in (
     output reg  [              `MHN_TRK_N-1:0] timer_expired,
     output reg  [              `MHN_TRK_N-1:0] timer_write_data,
     output reg  [              `MHN_TRK_N-1:0] timer_pull,
-    output wire                                fault_fire,
-    output wire [              `MHN_TRK_N-1:0] fault_grant,
-    output wire                                fault_take_dirty_claim,
-    output wire                                fault_take_write_data,
-    output wire                                fault_take_compack,
-    output wire                                fault_take_pull,
-    output wire                                fault_take_owner_lost,
-    output wire                                fault_take_late_ack,
     output wire                                late_ack_convert,
     output wire [              `MHN_TRK_N-1:0] writes_settled,
     output reg  [              `MHN_TRK_N-1:0] followup_ready
@@ -107,7 +91,6 @@ module mhn_tracker_in (
 
   localparam integer N = `MHN_TRK_N;
   localparam integer TW = `MHN_TRK_W;
-  wire [TW-1:0] fault_index;
 
   // TIMER KINDS
   localparam [1:0] TIMER_NONE = 2'd0;
@@ -119,7 +102,6 @@ module mhn_tracker_in (
   wire [`MHN_LINE_W-1:0] addr_of[0:N-1];
   wire [`MHN_REQ_OP_W-1:0] opcode_of[0:N-1];
   wire [`MHN_NID_W-1:0] nid_of[0:N-1];
-  wire [`MHN_TXN_W-1:0] txn_of[0:N-1];
   wire [`MHN_SLOT_W-1:0] slot_of[0:N-1];
   wire [`MHN_CSLOT_W-1:0] stash_slot_of[0:N-1];
   wire [6-1:0] atomic_offset_of[0:N-1];
@@ -129,15 +111,12 @@ module mhn_tracker_in (
   wire [2-1:0] write_mode_of[0:N-1];
   wire [2-1:0] followup_condition_of[0:N-1];
   wire [`MHN_TO_W-1:0] timer_of[0:N-1];
-
-  wire [`MHN_CSLOT_W-1:0] recorded_owner_of[0:N-1];
   genvar g;
   generate
     for (g = 0; g < N; g = g + 1) begin : g_unflat
       assign addr_of[g] = addr_flat[g*`MHN_LINE_W+:`MHN_LINE_W];
       assign opcode_of[g] = opcode_flat[g*`MHN_REQ_OP_W+:`MHN_REQ_OP_W];
       assign nid_of[g] = nid_flat[g*`MHN_NID_W+:`MHN_NID_W];
-      assign txn_of[g] = txn_flat[g*`MHN_TXN_W+:`MHN_TXN_W];
       assign slot_of[g] = slot_flat[g*`MHN_SLOT_W+:`MHN_SLOT_W];
       assign stash_slot_of[g] = stash_slot_flat[g*`MHN_CSLOT_W+:`MHN_CSLOT_W];
       assign atomic_offset_of[g] = atomic_offset_flat[g*6+:6];
@@ -147,8 +126,6 @@ module mhn_tracker_in (
       assign write_mode_of[g] = write_mode_flat[g*2+:2];
       assign followup_condition_of[g] = followup_condition_flat[g*2+:2];
       assign timer_of[g] = timer_flat[g*`MHN_TO_W+:`MHN_TO_W];
-
-      assign recorded_owner_of[g] = recorded_owner_flat[g*`MHN_CSLOT_W+:`MHN_CSLOT_W];
     end
   endgenerate
 
@@ -314,74 +291,18 @@ module mhn_tracker_in (
     end
   end
 
-  // FAULT OUTPUT
-  // Every entry keeps one pending bit per fault class. The pick takes one
-  // entry a cycle and logs its first pending class, so no fault is lost.
-  //
+  // REFUSED COMPACK
   // A refused CompAck is logged in its cycle on a record of its own, which
   // the acknowledgement lane sends on its fault port, so a stream of them
   // never holds back the entry faults. The late CompAck of an entry whose
   // CompAck or pull timeout is not logged yet logs that timeout in its cycle
   // instead and is left pending on the entry as QUARANTINED, so the log
-  // shows the timeout first. The entry pick skips that entry in that cycle.
+  // shows the timeout first.
   assign late_ack_convert = compack_refused & compack_in_range & compack_source_ok &
-      (compack_timeout_pending_reg[compack_index] | pull_timeout_pending_reg[compack_index] |
+      (compack_timeout_pending[compack_index] | pull_timeout_pending[compack_index] |
        timer_expired[compack_index]);
-  wire [N-1:0] fault_request = valid_reg & (dirty_claim_pending_reg |
-      write_data_timeout_pending_reg | compack_timeout_pending_reg | pull_timeout_pending_reg |
-      owner_lost_pending_reg | late_ack_pending_reg);
-  wire fault_pick_valid;
-  assign fault_fire = fault_pick_valid & ~(late_ack_convert & fault_grant[compack_index]);
-  mhn_rr_arbiter #(
-      .N(N),
-      .W(TW)
-  ) u_pick_fault (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .request    (fault_request),
-      .take       (fault_fire),
-      .grant_valid(fault_pick_valid),
-      .grant      (fault_grant),
-      .grant_index(fault_index)
-  );
-  wire fault_dirty_claim = |(fault_grant & dirty_claim_pending_reg);
-  wire fault_write_data = |(fault_grant & write_data_timeout_pending_reg);
-  wire fault_compack = |(fault_grant & compack_timeout_pending_reg);
-  wire fault_pull = |(fault_grant & pull_timeout_pending_reg);
-  wire fault_owner_lost = |(fault_grant & owner_lost_pending_reg);
-  assign fault_take_dirty_claim = fault_fire & fault_dirty_claim;
-  assign fault_take_write_data = fault_fire & ~fault_dirty_claim & fault_write_data;
-  assign fault_take_compack = fault_fire & ~fault_dirty_claim & ~fault_write_data & fault_compack;
-  assign fault_take_pull = fault_fire & ~fault_dirty_claim & ~fault_write_data & ~fault_compack &
-      fault_pull;
-  assign fault_take_owner_lost = fault_fire & ~fault_dirty_claim & ~fault_write_data &
-      ~fault_compack & ~fault_pull & fault_owner_lost;
-  assign fault_take_late_ack = fault_fire & ~fault_dirty_claim & ~fault_write_data &
-      ~fault_compack & ~fault_pull & ~fault_owner_lost;
 
-  // Write data faults name the requester even after a pull made the
-  // stashee the entry's data target.
-  wire fault_requester = fault_dirty_claim | fault_write_data;
-
-  reg fault_entry_class_valid;
-  reg [`MHN_FC_W-1:0] fault_entry_class;
-  always @(*) begin : comb_class
-    fault_entry_class_valid = 1'b1;
-    if (fault_dirty_claim) begin
-      fault_entry_class = `MHN_FC_DIRTY_CLAIM;
-    end else if (fault_write_data) begin
-      fault_entry_class = `MHN_FC_WDATA_TIMEOUT;
-    end else if (fault_compack) begin
-      fault_entry_class = `MHN_FC_COMPACK_TIMEOUT;
-    end else if (fault_pull) begin
-      fault_entry_class = `MHN_FC_PULL_TIMEOUT;
-    end else begin
-      fault_entry_class_valid = 1'b0;
-      fault_entry_class = fault_owner_lost ? `MHN_FC_OWNER_LOST : `MHN_FC_QUARANTINED;
-    end
-  end
-
-  // refused CompAck
+  // CompAck record
   reg [`MHN_FLT_W-1:0] ack_record;
   always @(*) begin : comb_ack
     ack_record = {`MHN_FLT_W{1'b0}};
@@ -414,59 +335,17 @@ module mhn_tracker_in (
     end
   end
 
-  // entry faults
-  reg [`MHN_FLT_W-1:0] fault_record;
-  always @(*) begin : comb_5
-    fault_record = {`MHN_FLT_W{1'b0}};
-    if (!fault_entry_class_valid && !fault_owner_lost) begin
-      // the late CompAck of a timed-out wait, as it would have been logged
-      fault_record[`MHN_FLT_CLASS]  = `MHN_FC_QUARANTINED;
-      fault_record[`MHN_FLT_NID]    = data_target_nid_of[fault_index];
-      fault_record[`MHN_FLT_TXN]    = {{(`MHN_TXN_W - TW) {1'b0}}, fault_index};
-      fault_record[`MHN_FLT_OPCODE] = {2'b00, `MHN_RSP_COMP_ACK};
-      fault_record[`MHN_FLT_ADDR]   = {addr_of[fault_index], 6'd0};
-      fault_record[`MHN_FLT_TRK]    = fault_index;
-      fault_record[`MHN_FLT_TRKV]   = 1'b1;
-    end else if (!fault_entry_class_valid) begin
-      fault_record[`MHN_FLT_CLASS] = `MHN_FC_OWNER_LOST;
-      fault_record[`MHN_FLT_NID]    = er_node_nid[{1'b0, recorded_owner_of[fault_index]}*`MHN_NID_W+:`MHN_NID_W];
-      fault_record[`MHN_FLT_TXN] = data_target_txn_of[fault_index];
-      fault_record[`MHN_FLT_OPCODE] = opcode_of[fault_index];
-      fault_record[`MHN_FLT_ADDR] = {addr_of[fault_index], 6'd0};
-      fault_record[`MHN_FLT_TRK] = fault_index;
-      fault_record[`MHN_FLT_TRKV] = 1'b1;
-    end else begin
-      fault_record[`MHN_FLT_CLASS] = fault_entry_class;
-      fault_record[`MHN_FLT_NID]    = fault_requester ? nid_of[fault_index] :
-          data_target_nid_of[fault_index];
-      fault_record[`MHN_FLT_TXN]    = fault_requester ? txn_of[fault_index] :
-          data_target_txn_of[fault_index];
-      fault_record[`MHN_FLT_OPCODE] = opcode_of[fault_index];
-      fault_record[`MHN_FLT_ADDR] = {addr_of[fault_index], 6'd0};
-      fault_record[`MHN_FLT_TRK] = fault_index;
-      fault_record[`MHN_FLT_TRKV] = 1'b1;
-    end
-  end
-
-  reg                  fault_valid_reg;
-  reg [`MHN_FLT_W-1:0] fault_record_reg;
   reg                  ack_fault_valid_reg;
   reg [`MHN_FLT_W-1:0] ack_record_reg;
   always @(posedge clk) begin
     if (!rst_n) begin
-      fault_valid_reg     <= 1'b0;
-      fault_record_reg    <= {`MHN_FLT_W{1'b0}};
       ack_fault_valid_reg <= 1'b0;
       ack_record_reg      <= {`MHN_FLT_W{1'b0}};
     end else begin
-      fault_valid_reg     <= fault_fire;
-      fault_record_reg    <= fault_record;
       ack_fault_valid_reg <= compack_refused;
       ack_record_reg      <= ack_record;
     end
   end
-  assign trk_flt_valid     = fault_valid_reg;
-  assign trk_flt           = fault_record_reg;
   assign trk_ack_flt_valid = ack_fault_valid_reg;
   assign trk_ack_flt       = ack_record_reg;
 

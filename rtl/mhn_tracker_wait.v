@@ -1,4 +1,4 @@
-// Tracker waits on other nodes: snoop jobs, CompAck, write data and stash offers, with timers and pending faults.
+// Tracker waits on other nodes: snoop jobs, CompAck, write data and stash offers, with timers and the faults they raise.
 
 `include "mhn_defs.vh"
 
@@ -75,15 +75,6 @@ module mhn_tracker_wait (
     input  wire [             `MHN_TRK_N-1:0] timer_expired,
     input  wire [             `MHN_TRK_N-1:0] timer_write_data,
     input  wire [             `MHN_TRK_N-1:0] timer_pull,
-    input  wire                               fault_fire,
-    input  wire [             `MHN_TRK_N-1:0] fault_grant,
-    input  wire                               fault_take_dirty_claim,
-    input  wire                               fault_take_write_data,
-    input  wire                               fault_take_compack,
-    input  wire                               fault_take_pull,
-    input  wire                               fault_take_owner_lost,
-    input  wire                               fault_take_late_ack,
-    input  wire                               late_ack_convert,
     // entry record and action state
     input  wire [             `MHN_TRK_N-1:0] is_atomic_reg,
     input  wire [             `MHN_TRK_N-1:0] pull_reg,
@@ -107,12 +98,11 @@ module mhn_tracker_wait (
     output reg  [             `MHN_TRK_N-1:0] pull_lookup_wanted_reg,
     output reg  [             `MHN_TRK_N-1:0] pulled_write_reg,
     output wire [   `MHN_TRK_N*`MHN_TO_W-1:0] timer_flat,
-    output reg  [             `MHN_TRK_N-1:0] dirty_claim_pending_reg,
-    output reg  [             `MHN_TRK_N-1:0] write_data_timeout_pending_reg,
-    output reg  [             `MHN_TRK_N-1:0] compack_timeout_pending_reg,
-    output reg  [             `MHN_TRK_N-1:0] pull_timeout_pending_reg,
-    output reg  [             `MHN_TRK_N-1:0] owner_lost_pending_reg,
-    output reg  [             `MHN_TRK_N-1:0] late_ack_pending_reg,
+    output reg  [             `MHN_TRK_N-1:0] dirty_claim_set,
+    output reg  [             `MHN_TRK_N-1:0] write_data_timeout_set,
+    output reg  [             `MHN_TRK_N-1:0] compack_timeout_set,
+    output reg  [             `MHN_TRK_N-1:0] pull_timeout_set,
+    output wire [           `MHN_TRK_N*2-1:0] owner_lost_add_flat,
     output wire [`MHN_TRK_N*`MHN_CSLOT_W-1:0] recorded_owner_flat
 );
 
@@ -148,12 +138,7 @@ module mhn_tracker_wait (
   reg [N-1:0] write_written_next;
   reg [`MHN_TO_W-1:0] timer_reg[0:N-1];
   reg [`MHN_TO_W-1:0] timer_next[0:N-1];
-  reg [N-1:0] dirty_claim_pending_next;
-  reg [N-1:0] write_data_timeout_pending_next;
-  reg [N-1:0] compack_timeout_pending_next;
-  reg [N-1:0] late_ack_pending_next;
-  reg [N-1:0] pull_timeout_pending_next;
-  reg [N-1:0] owner_lost_pending_next;
+  reg [1:0] owner_lost_add[0:N-1];  // OWNER_LOST faults raised this cycle
   reg [N-1:0] recorded_owner_valid_reg;
   reg [N-1:0] recorded_owner_valid_next;
   reg [`MHN_CSLOT_W-1:0] recorded_owner_reg[0:N-1];  // owner recorded at L4
@@ -168,6 +153,7 @@ module mhn_tracker_wait (
       assign timer_flat[g*`MHN_TO_W+:`MHN_TO_W] = timer_reg[g];
 
       assign recorded_owner_flat[g*`MHN_CSLOT_W+:`MHN_CSLOT_W] = recorded_owner_reg[g];
+      assign owner_lost_add_flat[g*2+:2] = owner_lost_add[g];
       assign line_whole[g] = snoop_line_whole_reg[g] | (write_beats_full_reg[g] == 2'b11);
     end
   endgenerate
@@ -213,32 +199,30 @@ module mhn_tracker_wait (
   // NEXT STATE
   always @(*) begin : comb_1
     integer i;
-    compack_expected_next           = compack_expected_reg;
-    compack_received_next           = compack_received_reg;
-    compack_timer_started_next      = compack_timer_started_reg;
-    snoop_outstanding_next          = snoop_outstanding_reg;
-    back_invalidation_queued_next   = back_invalidation_queued_reg;
-    line_clear_queued_next          = line_clear_queued_reg;
-    write_data_expected_next        = write_data_expected_reg;
-    requester_owner_next            = requester_owner_reg;
-    write_waits_snoop_next          = write_waits_snoop_reg;
-    write_without_data_next         = write_without_data_reg;
-    dirty_snoop_data_next           = dirty_snoop_data_reg;
-    snoop_line_whole_next           = snoop_line_whole_reg;
-    forward_blocked_next            = forward_blocked_reg;
-    stash_offer_pending_next        = stash_offer_pending_reg;
-    pull_lookup_wanted_next         = pull_lookup_wanted_reg;
-    pulled_write_next               = pulled_write_reg;
-    write_written_next              = write_written_reg;
-    dirty_claim_pending_next        = dirty_claim_pending_reg;
-    write_data_timeout_pending_next = write_data_timeout_pending_reg;
-    compack_timeout_pending_next    = compack_timeout_pending_reg;
-    late_ack_pending_next           = late_ack_pending_reg;
-    pull_timeout_pending_next       = pull_timeout_pending_reg;
-    owner_lost_pending_next         = owner_lost_pending_reg;
-    recorded_owner_valid_next       = recorded_owner_valid_reg;
-    action_from_l4                  = 1'b0;
-    action_poison                   = 1'b0;
+    compack_expected_next         = compack_expected_reg;
+    compack_received_next         = compack_received_reg;
+    compack_timer_started_next    = compack_timer_started_reg;
+    snoop_outstanding_next        = snoop_outstanding_reg;
+    back_invalidation_queued_next = back_invalidation_queued_reg;
+    line_clear_queued_next        = line_clear_queued_reg;
+    write_data_expected_next      = write_data_expected_reg;
+    requester_owner_next          = requester_owner_reg;
+    write_waits_snoop_next        = write_waits_snoop_reg;
+    write_without_data_next       = write_without_data_reg;
+    dirty_snoop_data_next         = dirty_snoop_data_reg;
+    snoop_line_whole_next         = snoop_line_whole_reg;
+    forward_blocked_next          = forward_blocked_reg;
+    stash_offer_pending_next      = stash_offer_pending_reg;
+    pull_lookup_wanted_next       = pull_lookup_wanted_reg;
+    pulled_write_next             = pulled_write_reg;
+    write_written_next            = write_written_reg;
+    dirty_claim_set               = {N{1'b0}};
+    write_data_timeout_set        = {N{1'b0}};
+    compack_timeout_set           = {N{1'b0}};
+    pull_timeout_set              = {N{1'b0}};
+    recorded_owner_valid_next     = recorded_owner_valid_reg;
+    action_from_l4                = 1'b0;
+    action_poison                 = 1'b0;
 
     for (i = 0; i < N; i = i + 1) begin
       write_beats_next[i] = write_beats_reg[i];
@@ -246,37 +230,32 @@ module mhn_tracker_wait (
       write_beats_full_next[i] = write_beats_full_reg[i];
 
       recorded_owner_next[i] = recorded_owner_reg[i];
+      owner_lost_add[i] = 2'd0;
       timer_next[i] = timer_run[i] ? ((&timer_reg[i]) ? timer_reg[i] : timer_reg[i] + 1'b1) :
           {`MHN_TO_W{1'b0}};
 
       // a new entry starts with nothing outstanding
       if ((req_accept && (alloc_index == i[TW-1:0])) ||
           ((victim_alloc || sweep_alloc) && (spare_index == i[TW-1:0]))) begin
-        compack_expected_next[i]           = 1'b0;
-        compack_received_next[i]           = 1'b0;
-        compack_timer_started_next[i]      = 1'b0;
-        snoop_outstanding_next[i]          = 1'b0;
-        back_invalidation_queued_next[i]   = 1'b0;
-        line_clear_queued_next[i]          = 1'b0;
-        write_data_expected_next[i]        = 1'b0;
-        write_beats_next[i]                = 2'b00;
-        write_waits_snoop_next[i]          = 1'b0;
-        write_without_data_next[i]         = 1'b0;
-        dirty_snoop_data_next[i]           = 1'b0;
-        dirty_claim_pending_next[i]        = 1'b0;
-        write_data_timeout_pending_next[i] = 1'b0;
-        compack_timeout_pending_next[i]    = 1'b0;
-        late_ack_pending_next[i]           = 1'b0;
-        pull_timeout_pending_next[i]       = 1'b0;
-        owner_lost_pending_next[i]         = 1'b0;
-        recorded_owner_valid_next[i]       = 1'b0;
-        snoop_line_whole_next[i]           = 1'b0;
-        write_beats_full_next[i]           = 2'b00;
-        forward_blocked_next[i]            = 1'b0;
-        stash_offer_pending_next[i]        = 1'b0;
-        pull_lookup_wanted_next[i]         = 1'b0;
-        pulled_write_next[i]               = 1'b0;
-        write_written_next[i]              = 1'b0;
+        compack_expected_next[i]         = 1'b0;
+        compack_received_next[i]         = 1'b0;
+        compack_timer_started_next[i]    = 1'b0;
+        snoop_outstanding_next[i]        = 1'b0;
+        back_invalidation_queued_next[i] = 1'b0;
+        line_clear_queued_next[i]        = 1'b0;
+        write_data_expected_next[i]      = 1'b0;
+        write_beats_next[i]              = 2'b00;
+        write_waits_snoop_next[i]        = 1'b0;
+        write_without_data_next[i]       = 1'b0;
+        dirty_snoop_data_next[i]         = 1'b0;
+        recorded_owner_valid_next[i]     = 1'b0;
+        snoop_line_whole_next[i]         = 1'b0;
+        write_beats_full_next[i]         = 2'b00;
+        forward_blocked_next[i]          = 1'b0;
+        stash_offer_pending_next[i]      = 1'b0;
+        pull_lookup_wanted_next[i]       = 1'b0;
+        pulled_write_next[i]             = 1'b0;
+        write_written_next[i]            = 1'b0;
       end
       if (victim_alloc && (spare_index == i[TW-1:0])) begin
         back_invalidation_queued_next[i] = |sf_res_victim_presence;
@@ -293,7 +272,7 @@ module mhn_tracker_wait (
         recorded_owner_next[i] = sf_res_owner;
         recorded_owner_valid_next[i] = sf_res_hit & (sf_res_owner_valid | sf_res_owner_quar);
         if (l4_owner_quarantined) begin
-          owner_lost_pending_next[i] = 1'b1;
+          owner_lost_add[i] = owner_lost_add[i] + 2'd1;
         end
         if (l4_snoop) begin
           snoop_outstanding_next[i] = 1'b1;
@@ -316,8 +295,8 @@ module mhn_tracker_wait (
       action_from_l4 = action_l4 && (l4_trk == i[TW-1:0]);
       action_poison  = action_from_l4 ? pe_l4_pz :
           (pe_cmp_valid && (pe_cmp_trk == i[TW-1:0]) && pe_cmp_pz);
-      if (action_poison) begin
-        owner_lost_pending_next[i] = recorded_owner_valid_reg[i];
+      if (action_poison && recorded_owner_valid_reg[i]) begin
+        owner_lost_add[i] = owner_lost_add[i] + 2'd1;
       end
 
       // snoop outcome
@@ -406,7 +385,7 @@ module mhn_tracker_wait (
             write_without_data_next[i] = 1'b1;
           end
           if (write_data_claim) begin
-            dirty_claim_pending_next[i] = 1'b1;
+            dirty_claim_set[i] = 1'b1;
           end
         end
       end
@@ -416,7 +395,7 @@ module mhn_tracker_wait (
         write_data_expected_next[i] = 1'b0;
         if (write_mode_reg[i] == `MHN_WD_COPYBACK) begin
           if (requester_owner_reg[i]) begin
-            owner_lost_pending_next[i] = 1'b1;
+            owner_lost_add[i] = owner_lost_add[i] + 2'd1;
           end
         end else if (write_keeps_snoop_data[i]) begin
           write_waits_snoop_next[i]  = 1'b1;
@@ -430,51 +409,21 @@ module mhn_tracker_wait (
       // timer expiry
       if (timer_expired[i]) begin
         if (timer_write_data[i]) begin
-          write_data_timeout_pending_next[i] = 1'b1;
-          write_data_expected_next[i]        = 1'b0;
+          write_data_timeout_set[i]   = 1'b1;
+          write_data_expected_next[i] = 1'b0;
           if ((write_mode_reg[i] == `MHN_WD_COPYBACK) && requester_owner_reg[i]) begin
-            owner_lost_pending_next[i] = 1'b1;
+            owner_lost_add[i] = owner_lost_add[i] + 2'd1;
           end
           if (write_keeps_snoop_data[i]) begin
             write_waits_snoop_next[i]  = 1'b1;
             write_without_data_next[i] = 1'b1;
           end
         end else if (timer_pull[i]) begin
-          pull_timeout_pending_next[i] = 1'b1;
-          compack_expected_next[i]     = 1'b0;
+          pull_timeout_set[i]      = 1'b1;
+          compack_expected_next[i] = 1'b0;
         end else begin
-          compack_timeout_pending_next[i] = 1'b1;
-          compack_expected_next[i]        = 1'b0;
-        end
-      end
-
-      // A late CompAck logs the entry's timeout in its cycle and waits to
-      // be logged as QUARANTINED.
-      if (late_ack_convert && (compack_index == i[TW-1:0])) begin
-        compack_timeout_pending_next[i] = 1'b0;
-        pull_timeout_pending_next[i]    = 1'b0;
-        late_ack_pending_next[i]        = 1'b1;
-      end
-
-      // one pending fault class logged
-      if (fault_fire && fault_grant[i]) begin
-        if (fault_take_dirty_claim) begin
-          dirty_claim_pending_next[i] = 1'b0;
-        end
-        if (fault_take_write_data) begin
-          write_data_timeout_pending_next[i] = 1'b0;
-        end
-        if (fault_take_compack) begin
-          compack_timeout_pending_next[i] = 1'b0;
-        end
-        if (fault_take_pull) begin
-          pull_timeout_pending_next[i] = 1'b0;
-        end
-        if (fault_take_owner_lost) begin
-          owner_lost_pending_next[i] = 1'b0;
-        end
-        if (fault_take_late_ack) begin
-          late_ack_pending_next[i] = 1'b0;
+          compack_timeout_set[i]   = 1'b1;
+          compack_expected_next[i] = 1'b0;
         end
       end
 
@@ -490,60 +439,48 @@ module mhn_tracker_wait (
   always @(posedge clk) begin : seq_2
     integer i2;
     if (!rst_n) begin
-      compack_expected_reg           <= {N{1'b0}};
-      compack_received_reg           <= {N{1'b0}};
-      compack_timer_started_reg      <= {N{1'b0}};
-      snoop_outstanding_reg          <= {N{1'b0}};
-      back_invalidation_queued_reg   <= {N{1'b0}};
-      line_clear_queued_reg          <= {N{1'b0}};
-      write_data_expected_reg        <= {N{1'b0}};
-      requester_owner_reg            <= {N{1'b0}};
-      write_waits_snoop_reg          <= {N{1'b0}};
-      write_without_data_reg         <= {N{1'b0}};
-      dirty_snoop_data_reg           <= {N{1'b0}};
-      snoop_line_whole_reg           <= {N{1'b0}};
-      forward_blocked_reg            <= {N{1'b0}};
-      stash_offer_pending_reg        <= {N{1'b0}};
-      pull_lookup_wanted_reg         <= {N{1'b0}};
-      pulled_write_reg               <= {N{1'b0}};
-      write_written_reg              <= {N{1'b0}};
-      dirty_claim_pending_reg        <= {N{1'b0}};
-      write_data_timeout_pending_reg <= {N{1'b0}};
-      compack_timeout_pending_reg    <= {N{1'b0}};
-      late_ack_pending_reg           <= {N{1'b0}};
-      pull_timeout_pending_reg       <= {N{1'b0}};
-      owner_lost_pending_reg         <= {N{1'b0}};
-      recorded_owner_valid_reg       <= {N{1'b0}};
+      compack_expected_reg         <= {N{1'b0}};
+      compack_received_reg         <= {N{1'b0}};
+      compack_timer_started_reg    <= {N{1'b0}};
+      snoop_outstanding_reg        <= {N{1'b0}};
+      back_invalidation_queued_reg <= {N{1'b0}};
+      line_clear_queued_reg        <= {N{1'b0}};
+      write_data_expected_reg      <= {N{1'b0}};
+      requester_owner_reg          <= {N{1'b0}};
+      write_waits_snoop_reg        <= {N{1'b0}};
+      write_without_data_reg       <= {N{1'b0}};
+      dirty_snoop_data_reg         <= {N{1'b0}};
+      snoop_line_whole_reg         <= {N{1'b0}};
+      forward_blocked_reg          <= {N{1'b0}};
+      stash_offer_pending_reg      <= {N{1'b0}};
+      pull_lookup_wanted_reg       <= {N{1'b0}};
+      pulled_write_reg             <= {N{1'b0}};
+      write_written_reg            <= {N{1'b0}};
+      recorded_owner_valid_reg     <= {N{1'b0}};
       for (i2 = 0; i2 < N; i2 = i2 + 1) begin
         write_beats_reg[i2]      <= 2'b00;
         write_beats_full_reg[i2] <= 2'b00;
         timer_reg[i2]            <= {`MHN_TO_W{1'b0}};
       end
     end else begin
-      compack_expected_reg           <= compack_expected_next;
-      compack_received_reg           <= compack_received_next;
-      compack_timer_started_reg      <= compack_timer_started_next;
-      snoop_outstanding_reg          <= snoop_outstanding_next;
-      back_invalidation_queued_reg   <= back_invalidation_queued_next;
-      line_clear_queued_reg          <= line_clear_queued_next;
-      write_data_expected_reg        <= write_data_expected_next;
-      requester_owner_reg            <= requester_owner_next;
-      write_waits_snoop_reg          <= write_waits_snoop_next;
-      write_without_data_reg         <= write_without_data_next;
-      dirty_snoop_data_reg           <= dirty_snoop_data_next;
-      snoop_line_whole_reg           <= snoop_line_whole_next;
-      forward_blocked_reg            <= forward_blocked_next;
-      stash_offer_pending_reg        <= stash_offer_pending_next;
-      pull_lookup_wanted_reg         <= pull_lookup_wanted_next;
-      pulled_write_reg               <= pulled_write_next;
-      write_written_reg              <= write_written_next;
-      dirty_claim_pending_reg        <= dirty_claim_pending_next;
-      write_data_timeout_pending_reg <= write_data_timeout_pending_next;
-      compack_timeout_pending_reg    <= compack_timeout_pending_next;
-      late_ack_pending_reg           <= late_ack_pending_next;
-      pull_timeout_pending_reg       <= pull_timeout_pending_next;
-      owner_lost_pending_reg         <= owner_lost_pending_next;
-      recorded_owner_valid_reg       <= recorded_owner_valid_next;
+      compack_expected_reg         <= compack_expected_next;
+      compack_received_reg         <= compack_received_next;
+      compack_timer_started_reg    <= compack_timer_started_next;
+      snoop_outstanding_reg        <= snoop_outstanding_next;
+      back_invalidation_queued_reg <= back_invalidation_queued_next;
+      line_clear_queued_reg        <= line_clear_queued_next;
+      write_data_expected_reg      <= write_data_expected_next;
+      requester_owner_reg          <= requester_owner_next;
+      write_waits_snoop_reg        <= write_waits_snoop_next;
+      write_without_data_reg       <= write_without_data_next;
+      dirty_snoop_data_reg         <= dirty_snoop_data_next;
+      snoop_line_whole_reg         <= snoop_line_whole_next;
+      forward_blocked_reg          <= forward_blocked_next;
+      stash_offer_pending_reg      <= stash_offer_pending_next;
+      pull_lookup_wanted_reg       <= pull_lookup_wanted_next;
+      pulled_write_reg             <= pulled_write_next;
+      write_written_reg            <= write_written_next;
+      recorded_owner_valid_reg     <= recorded_owner_valid_next;
       for (i2 = 0; i2 < N; i2 = i2 + 1) begin
         write_beats_reg[i2]      <= write_beats_next[i2];
         write_beats_full_reg[i2] <= write_beats_full_next[i2];

@@ -343,6 +343,87 @@ module mhn_tracker_way_wait_sva (
 
 endmodule
 
+// Entry faults: every fault an entry raises is logged on the fault port,
+// carried as a repeat of a record, or taken by a late CompAck's record, and
+// none is dropped by a saturated count or a reused entry.
+module mhn_tracker_fault_sva #(
+    parameter int COUNT_W = `MHN_FLT_REPEAT_W,
+    parameter int CLASS_N = 6
+) (
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic [  `MHN_TRK_N-1:0] dirty_claim_set,
+    input logic [  `MHN_TRK_N-1:0] write_data_timeout_set,
+    input logic [  `MHN_TRK_N-1:0] compack_timeout_set,
+    input logic [  `MHN_TRK_N-1:0] pull_timeout_set,
+    input logic [`MHN_TRK_N*2-1:0] owner_lost_add_flat,
+    input logic                    late_ack_convert,
+    input logic [  `MHN_TRK_N-1:0] valid_reg,
+    input logic [  `MHN_TRK_N-1:0] fault_pending,
+    input logic                    trk_flt_valid,
+    input logic [  `MHN_FLT_W-1:0] trk_flt,
+    input logic [     COUNT_W-1:0] count_reg             [0:`MHN_TRK_N-1][0:CLASS_N-1]
+);
+
+  localparam int N = `MHN_TRK_N;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // FAULT TOTALS
+  longint faults_in;
+  longint faults_out;
+  longint raised_now;
+  longint logged_now;
+  longint waiting;
+  logic   count_full;
+
+  always_comb begin
+    raised_now = longint'($countones(dirty_claim_set)) +
+        longint'($countones(write_data_timeout_set)) + longint'($countones(compack_timeout_set)) +
+        longint'($countones(pull_timeout_set)) + longint'(late_ack_convert);
+    for (int i = 0; i < N; i++) begin
+      raised_now += longint'(owner_lost_add_flat[i*2+:2]);
+    end
+    logged_now = longint'(late_ack_convert);
+    if (trk_flt_valid) begin
+      logged_now += longint'(trk_flt[`MHN_FLT_REPEAT]) + 1;
+    end
+    waiting = 0;
+    count_full = 1'b0;
+    for (int i = 0; i < N; i++) begin
+      for (int k = 0; k < CLASS_N; k++) begin
+        waiting += longint'(count_reg[i][k]);
+        if (count_reg[i][k] == {COUNT_W{1'b1}}) count_full = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      faults_in  <= 0;
+      faults_out <= 0;
+    end else begin
+      faults_in  <= faults_in + raised_now;
+      faults_out <= faults_out + logged_now;
+    end
+  end
+
+  // The record on the port left the counts in the cycle before.
+  a_no_fault_dropped :
+  assert property (faults_in == faults_out + waiting +
+      (trk_flt_valid ? longint'(trk_flt[`MHN_FLT_REPEAT]) + 1 : 0));
+
+  a_count_below_max :
+  assert property (!count_full);
+
+  a_pending_on_valid_entry :
+  assert property ((fault_pending & ~valid_reg) == '0);
+
+endmodule
+
 bind mhn_tracker mhn_tracker_sva u_sva (.*);
+bind mhn_tracker_fault mhn_tracker_fault_sva u_fault_sva (.*);
 bind mhn_tracker_way_wait mhn_tracker_way_wait_sva u_sva (.*);
 bind mhn_tracker_rsp_arb mhn_tracker_rsp_arb_sva u_sva (.*);

@@ -2,7 +2,7 @@
 # Included by the top Makefile. Every output goes under build/unit/.
 
 UNIT_DIR   := build/unit
-UNIT_NAMES := tracker snoop_filter snoop_engine mem_if err_regs
+UNIT_NAMES := tracker tracker_fault snoop_filter snoop_engine mem_if err_regs
 UNIT_BUILD_JOBS ?= 0
 UNIT_FLAGS := --binary --timing --assert -j $(UNIT_BUILD_JOBS) --x-assign unique --x-initial unique \
 	--timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style -Irtl -Idv
@@ -10,6 +10,7 @@ UNIT_SVA   := $(wildcard dv/sva/*.sv)
 
 unit_rtl_tracker      := $(wildcard rtl/mhn_tracker*.v) rtl/mhn_rr_arbiter.v rtl/mhn_proto_engine.v \
 	rtl/mhn_stash_unit.v
+unit_rtl_tracker_fault := rtl/mhn_tracker_fault.v rtl/mhn_rr_arbiter.v
 unit_rtl_snoop_filter := rtl/mhn_ram_256x256.v $(wildcard rtl/mhn_sf_*.v) rtl/mhn_snoop_filter.v \
 	dv/ram/fakeram7_core.v dv/ram/fakeram7_256x256.v
 unit_rtl_snoop_engine := $(wildcard rtl/mhn_se_*.v) rtl/mhn_fifo_control.v rtl/mhn_rr_arbiter.v \
