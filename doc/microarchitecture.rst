@@ -77,8 +77,10 @@ mhn_tracker_wait        waits on other nodes (snoop jobs, CompAck, write
 mhn_tracker_fault       pending entry faults by class and the fault port
 mhn_tracker_way_wait    queue of the requests waiting for a way of a
                         pinned set
-mhn_tracker_action      memory reads and writes, data sends, responses,
-                        follow-ups, atomics and forwarding from posted lines
+mhn_tracker_action      memory reads and writes, data sends, atomics and
+                        forwarding from posted lines
+mhn_tracker_reply       queued responses, follow-ups and the RespErr of
+                        each entry
 mhn_tracker_in          CompAck and write data inputs, quarantined waits,
                         timer kinds, refused CompAcks and follow-up
                         conditions

@@ -45,6 +45,7 @@ rtl/mhn_tracker_in.v
 rtl/mhn_tracker_out.v
 rtl/mhn_tracker_rsp_arb.v
 rtl/mhn_tracker_action.v
+rtl/mhn_tracker_reply.v
 rtl/mhn_tracker_wait.v
 rtl/mhn_tracker_fault.v
 rtl/mhn_tracker_way_wait.v

@@ -1,4 +1,4 @@
-// Tracker queued actions: memory reads and writes, data sends, responses, follow-ups and atomics.
+// Tracker queued actions: memory reads and writes, data sends, atomics and posted-line forwarding.
 
 `include "mhn_defs.vh"
 
@@ -23,24 +23,12 @@ module mhn_tracker_action (
     input  wire                                l4_snoop,
     input  wire                                l4_owner_discarded,
     input  wire                                l4_memory_read,
-    input  wire                                stash_path,
-    input  wire                                pe_rsp_valid,
-    input  wire [           `MHN_RSP_OP_W-1:0] pe_rsp_opcode,
-    input  wire [               `MHN_ST_W-1:0] pe_rsp_resp,
-    input  wire                                st_rsp_valid,
-    input  wire                                st_fu_valid,
     input  wire                                pe_l4_valid,
     input  wire                                pe_l4_ds,
     input  wire                                pe_l4_rd,
     input  wire                                pe_l4_mw,
     input  wire                                pe_l4_pz,
     input  wire [               `MHN_ST_W-1:0] pe_l4_grant,
-    input  wire                                pe_l4_rsp_valid,
-    input  wire [           `MHN_RSP_OP_W-1:0] pe_l4_rsp_opcode,
-    input  wire [               `MHN_ST_W-1:0] pe_l4_rsp_resp,
-    input  wire                                pe_l4_fu_valid,
-    input  wire [           `MHN_RSP_OP_W-1:0] pe_l4_fu_opcode,
-    input  wire [                         1:0] pe_l4_fu_cond,
     // completion after snoops
     input  wire                                pe_cmp_valid,
     input  wire [              `MHN_TRK_W-1:0] pe_cmp_trk,
@@ -49,27 +37,16 @@ module mhn_tracker_action (
     input  wire                                pe_cmp_mw,
     input  wire                                pe_cmp_pz,
     input  wire [               `MHN_ST_W-1:0] pe_cmp_grant,
-    input  wire                                pe_cmp_rsp_valid,
-    input  wire [           `MHN_RSP_OP_W-1:0] pe_cmp_rsp_opcode,
-    input  wire [               `MHN_ST_W-1:0] pe_cmp_rsp_resp,
-    input  wire                                pe_cmp_fu_valid,
-    input  wire [           `MHN_RSP_OP_W-1:0] pe_cmp_fu_opcode,
-    input  wire [                         1:0] pe_cmp_fu_cond,
     input  wire                                se_done_valid,
     input  wire [              `MHN_TRK_W-1:0] se_done_trk,
     input  wire                                se_done_data,
     input  wire                                se_done_dirty,
     input  wire                                se_done_owner_lost,
-    input  wire                                st_cmp_valid,
-    input  wire [              `MHN_TRK_W-1:0] st_cmp_trk,
-    input  wire                                st_cmp_fu_valid,
-    input  wire [                         1:0] st_cmp_fu_cond,
     // scheduler and input events
     input  wire                                write_data_take,
     input  wire [              `MHN_TRK_W-1:0] write_data_index,
     input  wire                                write_data_last,
     input  wire                                write_data_write,
-    input  wire                                write_data_operand_poison,
     input  wire                                atomic_slot_fire,
     input  wire [              `MHN_TRK_N-1:0] atomic_slot_grant,
     input  wire [              `MHN_TRK_N-1:0] atomic_compdata_go,
@@ -79,7 +56,6 @@ module mhn_tracker_action (
     input  wire [              `MHN_TRK_N-1:0] atomic_check_grant,
     input  wire                                at_check_valid,
     input  wire [              `MHN_TRK_W-1:0] at_check_trk,
-    input  wire                                at_check_poison,
     input  wire                                at_done_valid,
     input  wire [              `MHN_TRK_W-1:0] at_done_trk,
     input  wire                                at_done_poison,
@@ -87,7 +63,6 @@ module mhn_tracker_action (
     input  wire [              `MHN_TRK_N-1:0] quarantine_wait_end,
     input  wire                                mi_mr_done_valid,
     input  wire [              `MHN_TRK_W-1:0] mi_mr_done_trk,
-    input  wire [                         1:0] mi_mr_done_err,
     input  wire [                         1:0] mi_mr_done_sent,
     input  wire                                check_fire,
     input  wire [              `MHN_TRK_N-1:0] check_grant,
@@ -108,12 +83,6 @@ module mhn_tracker_action (
     input  wire [              `MHN_TRK_N-1:0] memory_write_grant,
     input  wire                                mi_mw_done_valid,
     input  wire [              `MHN_TRK_W-1:0] mi_mw_done_trk,
-    input  wire                                write_error_valid,
-    input  wire [                         1:0] write_error_resp,
-    input  wire [              `MHN_TRK_N-1:0] write_error_match,
-    input  wire                                response_take,
-    input  wire [              `MHN_TRK_N-1:0] response_grant,
-    input  wire [              `MHN_TRK_N-1:0] followup_ready,
     input  wire [              `MHN_TRK_N-1:0] timer_expired,
     input  wire [              `MHN_TRK_N-1:0] timer_write_data,
     // entry record and wait state
@@ -130,6 +99,7 @@ module mhn_tracker_action (
     input  wire [              `MHN_TRK_N-1:0] pull_lookup_wanted_reg,
     input  wire [              `MHN_TRK_N-1:0] line_whole,
     input  wire [              `MHN_TRK_N-1:0] compack_received_reg,
+    input  wire [            `MHN_TRK_N*2-1:0] response_error_flat,
     input  wire                                compack_take,
     input  wire [              `MHN_TRK_W-1:0] compack_index,
     // action state
@@ -145,14 +115,6 @@ module mhn_tracker_action (
     output reg  [              `MHN_TRK_N-1:0] memory_write_poisoned_reg,
     output reg  [              `MHN_TRK_N-1:0] memory_write_outstanding_reg,
     output wire [    `MHN_TRK_N*`MHN_ST_W-1:0] granted_state_flat,
-    output wire [            `MHN_TRK_N*2-1:0] response_error_flat,
-    output reg  [              `MHN_TRK_N-1:0] response_queued_reg,
-    output reg  [              `MHN_TRK_N-1:0] response_stashee_reg,
-    output wire [`MHN_TRK_N*`MHN_RSP_OP_W-1:0] response_opcode_flat,
-    output wire [    `MHN_TRK_N*`MHN_ST_W-1:0] response_state_flat,
-    output reg  [              `MHN_TRK_N-1:0] followup_waiting_reg,
-    output wire [            `MHN_TRK_N*2-1:0] followup_condition_flat,
-    output reg  [              `MHN_TRK_N-1:0] posted_writes_clear_reg,
     output reg  [              `MHN_TRK_N-1:0] atomic_slot_wanted_reg,
     output reg  [              `MHN_TRK_N-1:0] atomic_compdata_wanted_reg,
     output reg  [              `MHN_TRK_N-1:0] atomic_check_wanted_reg,
@@ -171,15 +133,6 @@ module mhn_tracker_action (
   localparam integer N = `MHN_TRK_N;
   localparam integer TW = `MHN_TRK_W;
 
-  // The stronger of two RespErr values: NDERR over DERR over OK.
-  function [1:0] err_max;
-    input [1:0] a;
-    input [1:0] b;
-    begin
-      err_max = (a > b) ? a : b;
-    end
-  endfunction
-
   // STATE
   reg [N-1:0] memory_read_queued_next;
   reg [N-1:0] pull_fill_reg;  // a pulled write's line is being made whole before its lookup
@@ -197,22 +150,6 @@ module mhn_tracker_action (
   reg [N-1:0] memory_write_outstanding_next;  // until B
   reg [`MHN_ST_W-1:0] granted_state_reg[0:N-1];
   reg [`MHN_ST_W-1:0] granted_state_next[0:N-1];
-  reg [1:0] response_error_reg[0:N-1];
-  reg [1:0] response_error_next[0:N-1];
-  reg [1:0] write_error_reg[0:N-1];  // worst first B of the line's posted writes
-  reg [1:0] write_error_next[0:N-1];
-  reg [N-1:0] response_queued_next;
-  reg [N-1:0] response_stashee_next;  // the queued Comp goes to a quarantined stashee
-  reg [`MHN_RSP_OP_W-1:0] response_opcode_reg[0:N-1];
-  reg [`MHN_RSP_OP_W-1:0] response_opcode_next[0:N-1];
-  reg [`MHN_ST_W-1:0] response_state_reg[0:N-1];
-  reg [`MHN_ST_W-1:0] response_state_next[0:N-1];
-  reg [N-1:0] followup_waiting_next;
-  reg [`MHN_RSP_OP_W-1:0] followup_opcode_reg[0:N-1];
-  reg [`MHN_RSP_OP_W-1:0] followup_opcode_next[0:N-1];
-  reg [1:0] followup_condition_reg[0:N-1];
-  reg [1:0] followup_condition_next[0:N-1];
-  reg [N-1:0] posted_writes_clear_next;
   reg [N-1:0] atomic_slot_wanted_next;
   reg [N-1:0] atomic_compdata_wanted_next;
   reg [N-1:0] atomic_check_wanted_next;
@@ -232,6 +169,7 @@ module mhn_tracker_action (
   // ENTRY FIELDS
   wire [1:0] write_mode_of[0:N-1];
   wire [`MHN_REQ_OP_W-1:0] opcode_of[0:N-1];
+  wire [1:0] response_error_of[0:N-1];
 
   // FLAT OUTPUTS
   genvar g;
@@ -241,10 +179,7 @@ module mhn_tracker_action (
       assign opcode_of[g] = opcode_flat[g*`MHN_REQ_OP_W+:`MHN_REQ_OP_W];
       assign data_send_beats_flat[g*2+:2] = data_send_beats_reg[g];
       assign granted_state_flat[g*`MHN_ST_W+:`MHN_ST_W] = granted_state_reg[g];
-      assign response_error_flat[g*2+:2] = response_error_reg[g];
-      assign response_opcode_flat[g*`MHN_RSP_OP_W+:`MHN_RSP_OP_W] = response_opcode_reg[g];
-      assign response_state_flat[g*`MHN_ST_W+:`MHN_ST_W] = response_state_reg[g];
-      assign followup_condition_flat[g*2+:2] = followup_condition_reg[g];
+      assign response_error_of[g] = response_error_flat[g*2+:2];
       assign send_line_index_flat[g*TW+:TW] = send_line_index_reg[g];
     end
   endgenerate
@@ -268,12 +203,6 @@ module mhn_tracker_action (
   reg action_memory_write;
   reg action_poison;
   reg [`MHN_ST_W-1:0] action_granted_state;
-  reg action_response_valid;
-  reg [`MHN_RSP_OP_W-1:0] action_response_opcode;
-  reg [`MHN_ST_W-1:0] action_response_state;
-  reg action_followup_valid;
-  reg [`MHN_RSP_OP_W-1:0] action_followup_opcode;
-  reg [1:0] action_followup_condition;
 
   // NEXT STATE
   always @(*) begin : comb_1
@@ -289,10 +218,6 @@ module mhn_tracker_action (
     memory_write_queued_next      = memory_write_queued_reg;
     memory_write_poisoned_next    = memory_write_poisoned_reg;
     memory_write_outstanding_next = memory_write_outstanding_reg;
-    response_queued_next          = response_queued_reg;
-    response_stashee_next         = response_stashee_reg;
-    followup_waiting_next         = followup_waiting_reg;
-    posted_writes_clear_next      = posted_writes_clear_reg;
     atomic_slot_wanted_next       = atomic_slot_wanted_reg;
     atomic_compdata_wanted_next   = atomic_compdata_wanted_reg;
     atomic_check_wanted_next      = atomic_check_wanted_reg;
@@ -312,22 +237,10 @@ module mhn_tracker_action (
     action_memory_write           = 1'b0;
     action_poison                 = 1'b0;
     action_granted_state          = `MHN_ST_I;
-    action_response_valid         = 1'b0;
-    action_response_opcode        = `MHN_RSP_COMP;
-    action_response_state         = `MHN_ST_I;
-    action_followup_valid         = 1'b0;
-    action_followup_opcode        = `MHN_RSP_COMP;
-    action_followup_condition     = `MHN_FU_NOW;
 
     for (i = 0; i < N; i = i + 1) begin
       data_send_beats_next[i] = data_send_beats_reg[i];
-      granted_state_next[i] = granted_state_reg[i];
-      response_error_next[i] = response_error_reg[i];
-      write_error_next[i] = write_error_reg[i];
-      response_opcode_next[i] = response_opcode_reg[i];
-      response_state_next[i] = response_state_reg[i];
-      followup_opcode_next[i] = followup_opcode_reg[i];
-      followup_condition_next[i] = followup_condition_reg[i];
+      granted_state_next[i]   = granted_state_reg[i];
       send_line_index_next[i] = send_line_index_reg[i];
 
       // a new entry starts with nothing outstanding
@@ -341,12 +254,8 @@ module mhn_tracker_action (
         memory_write_queued_next[i]      = 1'b0;
         memory_write_poisoned_next[i]    = 1'b0;
         memory_write_outstanding_next[i] = 1'b0;
-        response_queued_next[i]          = 1'b0;
-        response_stashee_next[i]         = 1'b0;
         pull_fill_next[i]                = 1'b0;
         pull_filled_next[i]              = 1'b0;
-        followup_waiting_next[i]         = 1'b0;
-        posted_writes_clear_next[i]      = 1'b0;
         atomic_slot_wanted_next[i]       = 1'b0;
         atomic_compdata_wanted_next[i]   = 1'b0;
         atomic_check_wanted_next[i]      = 1'b0;
@@ -359,82 +268,43 @@ module mhn_tracker_action (
         newest_post_next[i]              = 1'b0;
         forward_source_busy_next[i]      = 1'b0;
         send_other_line_next[i]          = 1'b0;
-        response_error_next[i]           = `MHN_ERR_OK;
-        write_error_next[i]              = `MHN_ERR_OK;
         granted_state_next[i]            = `MHN_ST_I;
       end
       if (sweep_alloc && !victim_alloc && (spare_index == i[TW-1:0])) begin
         poison_write_queued_next[i] = 1'b1;
       end
 
-      // L4 outcome
-      if (l4 && (l4_trk == i[TW-1:0])) begin
-        if (l4_requester_quarantined) begin
-          response_queued_next[i] = 1'b1;
-          response_opcode_next[i] = `MHN_RSP_COMP;
-          response_state_next[i]  = `MHN_ST_I;
-          response_error_next[i]  = `MHN_ERR_NDERR;
-        end else if (l4_pull_quarantined) begin
-          // The stashee gets Comp NDERR. A pulled write then completes as a
-          // declined offer: its line is posted and R gets Comp after it.
-          response_queued_next[i]  = 1'b1;
-          response_stashee_next[i] = 1'b1;
-          response_opcode_next[i]  = `MHN_RSP_COMP;
-          response_state_next[i]   = `MHN_ST_I;
-          if (pulled_write_reg[i]) begin
-            followup_waiting_next[i]    = 1'b1;
-            followup_opcode_next[i]     = `MHN_RSP_COMP;
-            followup_condition_next[i]  = `MHN_FU_POSTED;
-            posted_writes_clear_next[i] = 1'b0;
-          end
-        end else if (!l4_redo) begin
-          if (l4_owner_quarantined) begin
-            poison_write_queued_next[i] = 1'b1;
-          end
-          if (l4_engine_go && is_atomic_reg[i]) begin
-            atomic_slot_wanted_next[i]     = 1'b1;
-            atomic_exec_wanted_next[i]     = 1'b1;
-            atomic_compdata_wanted_next[i] = (opcode_of[i] >= `MHN_OP_ATOMIC_LOAD);
-            atomic_check_wanted_next[i]    = (opcode_of[i] >= `MHN_OP_ATOMIC_LOAD);
-            atomic_check_running_next[i]   = 1'b0;
-            atomic_line_loaded_next[i]     = 1'b0;
-            atomic_line_dirty_next[i]      = 1'b0;
-          end
-          if (pe_rsp_valid || st_rsp_valid) begin
-            response_queued_next[i] = 1'b1;
-            response_opcode_next[i] = stash_path ? `MHN_RSP_COMP : pe_rsp_opcode;
-            response_state_next[i]  = stash_path ? `MHN_ST_I : pe_rsp_resp;
-          end
-          if (st_fu_valid) begin
-            followup_waiting_next[i]   = 1'b1;
-            followup_opcode_next[i]    = `MHN_RSP_STASH_DONE;
-            followup_condition_next[i] = `MHN_FU_NOW;
-          end
-          if (l4_memory_read) begin
-            memory_read_outstanding_next[i] = 1'b1;
-            memory_read_for_poison_next[i]  = 1'b0;
-          end
-          owner_discarded_next[i] = l4_owner_discarded;
+      // L4 outcome; a quarantined requester or stashee gets only a response
+      if (l4 && (l4_trk == i[TW-1:0]) && !l4_requester_quarantined && !l4_pull_quarantined &&
+          !l4_redo) begin
+        if (l4_owner_quarantined) begin
+          poison_write_queued_next[i] = 1'b1;
         end
+        if (l4_engine_go && is_atomic_reg[i]) begin
+          atomic_slot_wanted_next[i]     = 1'b1;
+          atomic_exec_wanted_next[i]     = 1'b1;
+          atomic_compdata_wanted_next[i] = (opcode_of[i] >= `MHN_OP_ATOMIC_LOAD);
+          atomic_check_wanted_next[i]    = (opcode_of[i] >= `MHN_OP_ATOMIC_LOAD);
+          atomic_check_running_next[i]   = 1'b0;
+          atomic_line_loaded_next[i]     = 1'b0;
+          atomic_line_dirty_next[i]      = 1'b0;
+        end
+        if (l4_memory_read) begin
+          memory_read_outstanding_next[i] = 1'b1;
+          memory_read_for_poison_next[i]  = 1'b0;
+        end
+        owner_discarded_next[i] = l4_owner_discarded;
       end
 
       // request or completion table actions
-      action_from_l4            = action_l4 && (l4_trk == i[TW-1:0]);
-      action_valid              = action_from_l4 || (pe_cmp_valid && (pe_cmp_trk == i[TW-1:0]));
-      action_data_send          = action_from_l4 ? pe_l4_ds : (pe_cmp_ds & ~completion_after_ack);
+      action_from_l4 = action_l4 && (l4_trk == i[TW-1:0]);
+      action_valid = action_from_l4 || (pe_cmp_valid && (pe_cmp_trk == i[TW-1:0]));
+      action_data_send = action_from_l4 ? pe_l4_ds : (pe_cmp_ds & ~completion_after_ack);
       action_read               = action_from_l4 ? (pe_l4_rd & ~l4_memory_read) :
           (pe_cmp_rd & ~completion_after_ack);
-      action_memory_write       = action_from_l4 ? pe_l4_mw : pe_cmp_mw;
-      action_poison             = action_from_l4 ? pe_l4_pz : pe_cmp_pz;
-      action_granted_state      = action_from_l4 ? pe_l4_grant : pe_cmp_grant;
-      action_response_valid     = action_from_l4 ? pe_l4_rsp_valid :
-          (pe_cmp_rsp_valid & ~completion_after_ack);
-      action_response_opcode    = action_from_l4 ? pe_l4_rsp_opcode : pe_cmp_rsp_opcode;
-      action_response_state     = action_from_l4 ? pe_l4_rsp_resp : pe_cmp_rsp_resp;
-      action_followup_valid     = action_from_l4 ? pe_l4_fu_valid :
-          (pe_cmp_fu_valid & ~completion_after_ack);
-      action_followup_opcode    = action_from_l4 ? pe_l4_fu_opcode : pe_cmp_fu_opcode;
-      action_followup_condition = action_from_l4 ? pe_l4_fu_cond : pe_cmp_fu_cond;
+      action_memory_write = action_from_l4 ? pe_l4_mw : pe_cmp_mw;
+      action_poison = action_from_l4 ? pe_l4_pz : pe_cmp_pz;
+      action_granted_state = action_from_l4 ? pe_l4_grant : pe_cmp_grant;
       if (action_valid) begin
         granted_state_next[i] = action_granted_state;
         if (action_data_send) begin
@@ -454,17 +324,6 @@ module mhn_tracker_action (
         if (action_poison) begin
           poison_write_queued_next[i] = 1'b1;
         end
-        if (action_response_valid) begin
-          response_queued_next[i] = 1'b1;
-          response_opcode_next[i] = action_response_opcode;
-          response_state_next[i]  = action_response_state;
-        end
-        if (action_followup_valid) begin
-          followup_waiting_next[i]    = 1'b1;
-          followup_opcode_next[i]     = action_followup_opcode;
-          followup_condition_next[i]  = action_followup_condition;
-          posted_writes_clear_next[i] = 1'b0;
-        end
       end
 
       // snoop outcome
@@ -473,17 +332,12 @@ module mhn_tracker_action (
         atomic_line_loaded_next[i] = 1'b1;
         atomic_line_dirty_next[i]  = se_done_dirty;
       end
-      if (st_cmp_valid && st_cmp_fu_valid && (st_cmp_trk == i[TW-1:0])) begin
-        followup_waiting_next[i]   = 1'b1;
-        followup_opcode_next[i]    = `MHN_RSP_STASH_DONE;
-        followup_condition_next[i] = st_cmp_fu_cond;
-      end
       // Without R's data the line is still posted when it holds dirty snoop
       // data, or written whole and poisoned in place of an owner's discarded
       // copy, because R's data counts as cancelled.
       if (write_waits_snoop_reg[i] && !snoop_outstanding_reg[i] &&
           (!write_without_data_reg[i] || dirty_snoop_data_reg[i] || owner_discarded_reg[i])) begin
-        memory_write_queued_next[i]   = 1'b1;
+        memory_write_queued_next[i] = 1'b1;
         memory_write_poisoned_next[i] = write_without_data_reg[i] & ~dirty_snoop_data_reg[i] &
             owner_discarded_reg[i];
       end
@@ -495,17 +349,11 @@ module mhn_tracker_action (
           memory_write_queued_next[i]   = 1'b1;
           memory_write_poisoned_next[i] = 1'b0;
         end
-        if (is_atomic_reg[i] && write_data_operand_poison) begin
-          response_error_next[i] = err_max(response_error_reg[i], `MHN_ERR_DERR);
-        end
       end
 
       // atomic slot, CompData of the old line, execution and result
       if (atomic_slot_fire && atomic_slot_grant[i]) begin
         atomic_slot_wanted_next[i] = 1'b0;
-        response_queued_next[i]    = 1'b1;
-        response_opcode_next[i]    = `MHN_RSP_DBID_RESP;
-        response_state_next[i]     = `MHN_ST_I;
       end
       // poison check of the target before the CompData of the old line
       if (atomic_check_fire && atomic_check_grant[i]) begin
@@ -514,9 +362,6 @@ module mhn_tracker_action (
       end
       if (at_check_valid && (at_check_trk == i[TW-1:0])) begin
         atomic_check_running_next[i] = 1'b0;
-        if (at_check_poison) begin
-          response_error_next[i] = err_max(response_error_reg[i], `MHN_ERR_DERR);
-        end
       end
       if (atomic_compdata_go[i]) begin
         atomic_compdata_wanted_next[i] = 1'b0;
@@ -532,29 +377,16 @@ module mhn_tracker_action (
         atomic_running_next[i] = 1'b0;
         // a compare that does not match leaves memory as it is
         if (atomic_line_dirty_reg[i] ||
-            (!at_done_poison && !at_done_unchanged && (response_error_reg[i] == `MHN_ERR_OK))) begin
+            (!at_done_poison && !at_done_unchanged && (response_error_of[i] == `MHN_ERR_OK))) begin
           memory_write_queued_next[i]   = 1'b1;
           memory_write_poisoned_next[i] = 1'b0;
-        end
-        if (at_done_poison) begin
-          response_error_next[i] = err_max(response_error_reg[i], `MHN_ERR_DERR);
-        end
-        if (opcode_of[i] < `MHN_OP_ATOMIC_LOAD) begin
-          followup_waiting_next[i]    = 1'b1;
-          followup_opcode_next[i]     = `MHN_RSP_COMP;
-          followup_condition_next[i]  = `MHN_FU_POSTED;
-          posted_writes_clear_next[i] = 1'b0;
         end
       end
 
       // waits on a quarantined node
       if (quarantine_wait_end[i] && write_data_expected_reg[i] && !atomic_slot_wanted_reg[i]) begin
-        if (write_mode_of[i] == `MHN_WD_COPYBACK) begin
-          if (requester_owner_reg[i]) begin
-            poison_write_queued_next[i] = 1'b1;
-          end
-        end else begin
-          response_error_next[i] = `MHN_ERR_NDERR;
+        if ((write_mode_of[i] == `MHN_WD_COPYBACK) && requester_owner_reg[i]) begin
+          poison_write_queued_next[i] = 1'b1;
         end
       end
 
@@ -566,16 +398,12 @@ module mhn_tracker_action (
           memory_write_poisoned_next[i] = 1'b1;
         end else if (is_atomic_reg[i]) begin
           atomic_line_loaded_next[i] = 1'b1;
-          response_error_next[i]     = err_max(response_error_reg[i], mi_mr_done_err);
-        end else begin
-          response_error_next[i] = mi_mr_done_err;
-          if (pull_fill_reg[i]) begin
-            pull_fill_next[i]   = 1'b0;
-            pull_filled_next[i] = 1'b1;
-          end else if (mi_mr_done_sent != 2'b11) begin
-            data_send_queued_next[i] = 1'b1;
-            data_send_beats_next[i]  = ~mi_mr_done_sent;
-          end
+        end else if (pull_fill_reg[i]) begin
+          pull_fill_next[i]   = 1'b0;
+          pull_filled_next[i] = 1'b1;
+        end else if (mi_mr_done_sent != 2'b11) begin
+          data_send_queued_next[i] = 1'b1;
+          data_send_beats_next[i]  = ~mi_mr_done_sent;
         end
       end
 
@@ -588,18 +416,14 @@ module mhn_tracker_action (
       end
 
       // posted-write check and memory read issue
-      if (check_fire && check_grant[i]) begin
-        if (!check_is_read) begin
-          posted_writes_clear_next[i] = check_clear;
-        end else if (check_clear) begin
-          memory_read_outstanding_next[i] = 1'b1;
-          if (poison_write_queued_reg[i]) begin
-            poison_write_queued_next[i]    = 1'b0;
-            memory_read_for_poison_next[i] = 1'b1;
-          end else begin
-            memory_read_queued_next[i]     = 1'b0;
-            memory_read_for_poison_next[i] = 1'b0;
-          end
+      if (check_fire && check_grant[i] && check_is_read && check_clear) begin
+        memory_read_outstanding_next[i] = 1'b1;
+        if (poison_write_queued_reg[i]) begin
+          poison_write_queued_next[i]    = 1'b0;
+          memory_read_for_poison_next[i] = 1'b1;
+        end else begin
+          memory_read_queued_next[i]     = 1'b0;
+          memory_read_for_poison_next[i] = 1'b0;
         end
       end
 
@@ -629,11 +453,9 @@ module mhn_tracker_action (
         if (is_atomic_reg[i]) begin
           atomic_line_loaded_next[i] = 1'b1;
         end else if (pull_fill_reg[i]) begin
-          response_error_next[i] = `MHN_ERR_OK;
-          pull_fill_next[i]      = 1'b0;
-          pull_filled_next[i]    = 1'b1;
+          pull_fill_next[i]   = 1'b0;
+          pull_filled_next[i] = 1'b1;
         end else begin
-          response_error_next[i]   = `MHN_ERR_OK;
           data_send_queued_next[i] = 1'b1;
           data_send_beats_next[i]  = 2'b11;
         end
@@ -650,13 +472,6 @@ module mhn_tracker_action (
       if (db_ds_done_valid && (db_ds_done_trk == i[TW-1:0])) begin
         data_send_outstanding_next[i] = 1'b0;
         send_other_line_next[i]       = 1'b0;
-        // R's Comp follows the CompData to the stashee
-        if (pulled_write_reg[i]) begin
-          followup_waiting_next[i]    = 1'b1;
-          followup_opcode_next[i]     = `MHN_RSP_COMP;
-          followup_condition_next[i]  = `MHN_FU_NOW;
-          posted_writes_clear_next[i] = 1'b0;
-        end
       end
 
       // memory write; the newest post of an address hides the older ones
@@ -671,37 +486,10 @@ module mhn_tracker_action (
         memory_write_outstanding_next[i] = 1'b0;
       end
 
-      // first failing B of a posted write of the line, own or older, for a
-      // persist. An entry allocated in this cycle has no address in the CAM
-      // yet, and its request arrived before the B, where the persist rule
-      // lets the write count or not.
-      if (write_error_valid && write_error_match[i] &&
-          !(req_accept && (alloc_index == i[TW-1:0]))) begin
-        write_error_next[i] = err_max(write_error_reg[i], write_error_resp);
-      end
-
-      // responses
-      if (response_take && response_grant[i]) begin
-        response_queued_next[i]  = 1'b0;
-        response_stashee_next[i] = 1'b0;
-      end
-      if (followup_waiting_reg[i] && followup_ready[i] &&
-          (!response_queued_reg[i] || (response_take && response_grant[i]))) begin
-        followup_waiting_next[i] = 1'b0;
-        response_queued_next[i]  = 1'b1;
-        response_opcode_next[i]  = followup_opcode_reg[i];
-        response_state_next[i]   = `MHN_ST_I;
-        if (followup_condition_reg[i] == `MHN_FU_B) begin
-          response_error_next[i] = err_max(response_error_reg[i], write_error_reg[i]);
-        end
-      end
-
       // write data timeout
-      if (timer_expired[i] && timer_write_data[i]) begin
-        response_error_next[i] = `MHN_ERR_NDERR;
-        if ((write_mode_of[i] == `MHN_WD_COPYBACK) && requester_owner_reg[i]) begin
-          poison_write_queued_next[i] = 1'b1;
-        end
+      if (timer_expired[i] && timer_write_data[i] && (write_mode_of[i] == `MHN_WD_COPYBACK) &&
+          requester_owner_reg[i]) begin
+        poison_write_queued_next[i] = 1'b1;
       end
     end
   end
@@ -720,10 +508,6 @@ module mhn_tracker_action (
       memory_write_queued_reg      <= {N{1'b0}};
       memory_write_poisoned_reg    <= {N{1'b0}};
       memory_write_outstanding_reg <= {N{1'b0}};
-      response_queued_reg          <= {N{1'b0}};
-      response_stashee_reg         <= {N{1'b0}};
-      followup_waiting_reg         <= {N{1'b0}};
-      posted_writes_clear_reg      <= {N{1'b0}};
       atomic_slot_wanted_reg       <= {N{1'b0}};
       atomic_compdata_wanted_reg   <= {N{1'b0}};
       atomic_check_wanted_reg      <= {N{1'b0}};
@@ -748,10 +532,6 @@ module mhn_tracker_action (
       memory_write_queued_reg      <= memory_write_queued_next;
       memory_write_poisoned_reg    <= memory_write_poisoned_next;
       memory_write_outstanding_reg <= memory_write_outstanding_next;
-      response_queued_reg          <= response_queued_next;
-      response_stashee_reg         <= response_stashee_next;
-      followup_waiting_reg         <= followup_waiting_next;
-      posted_writes_clear_reg      <= posted_writes_clear_next;
       atomic_slot_wanted_reg       <= atomic_slot_wanted_next;
       atomic_compdata_wanted_reg   <= atomic_compdata_wanted_next;
       atomic_check_wanted_reg      <= atomic_check_wanted_next;
@@ -771,15 +551,9 @@ module mhn_tracker_action (
   always @(posedge clk) begin : seq_3
     integer i3;
     for (i3 = 0; i3 < N; i3 = i3 + 1) begin
-      data_send_beats_reg[i3]    <= data_send_beats_next[i3];
-      granted_state_reg[i3]      <= granted_state_next[i3];
-      response_error_reg[i3]     <= response_error_next[i3];
-      write_error_reg[i3]        <= write_error_next[i3];
-      response_opcode_reg[i3]    <= response_opcode_next[i3];
-      response_state_reg[i3]     <= response_state_next[i3];
-      followup_opcode_reg[i3]    <= followup_opcode_next[i3];
-      followup_condition_reg[i3] <= followup_condition_next[i3];
-      send_line_index_reg[i3]    <= send_line_index_next[i3];
+      data_send_beats_reg[i3] <= data_send_beats_next[i3];
+      granted_state_reg[i3]   <= granted_state_next[i3];
+      send_line_index_reg[i3] <= send_line_index_next[i3];
     end
   end
 
