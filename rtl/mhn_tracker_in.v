@@ -1,4 +1,4 @@
-// Tracker inputs: CompAck and write data, quarantined waits, timers, refused CompAcks and follow-up conditions.
+// Tracker inputs: CompAck and write data, quarantined waits, timers and follow-up conditions.
 
 `include "mhn_defs.vh"
 
@@ -297,10 +297,11 @@ module mhn_tracker_in (
   // never holds back the entry faults. The late CompAck of an entry whose
   // CompAck or pull timeout is not logged yet logs that timeout in its cycle
   // instead and is left pending on the entry as QUARANTINED, so the log
-  // shows the timeout first.
+  // shows the timeout first. A write data timer that expires as a CompAck
+  // is refused is no CompAck wait, so that CompAck is logged as usual.
   assign late_ack_convert = compack_refused & compack_in_range & compack_source_ok &
       (compack_timeout_pending[compack_index] | pull_timeout_pending[compack_index] |
-       timer_expired[compack_index]);
+       (timer_expired[compack_index] & ~timer_write_data[compack_index]));
 
   // CompAck record
   reg [`MHN_FLT_W-1:0] ack_record;
