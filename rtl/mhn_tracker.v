@@ -325,22 +325,15 @@ module mhn_tracker (
   wire [   `MHN_TRK_N*`MHN_TXN_W-1:0] data_target_txn_flat;
   wire [            `MHN_TRK_N*2-1:0] response_error_flat;
   wire [              `MHN_TRK_N-1:0] expect_compack_reg;
-  wire                                fault_fire;
-  wire [              `MHN_TRK_N-1:0] fault_grant;
-
-  wire [              `MHN_TRK_N-1:0] owner_lost_pending_reg;
-  wire [              `MHN_TRK_N-1:0] dirty_claim_pending_reg;
-  wire [              `MHN_TRK_N-1:0] write_data_timeout_pending_reg;
-  wire [              `MHN_TRK_N-1:0] compack_timeout_pending_reg;
-  wire [              `MHN_TRK_N-1:0] pull_timeout_pending_reg;
-  wire                                fault_take_dirty_claim;
-  wire                                fault_take_write_data;
-  wire                                fault_take_compack;
-  wire                                fault_take_pull;
-  wire                                fault_take_owner_lost;
-  wire                                fault_take_late_ack;
+  wire [              `MHN_TRK_N-1:0] dirty_claim_set;
+  wire [              `MHN_TRK_N-1:0] write_data_timeout_set;
+  wire [              `MHN_TRK_N-1:0] compack_timeout_set;
+  wire [              `MHN_TRK_N-1:0] pull_timeout_set;
+  wire [            `MHN_TRK_N*2-1:0] owner_lost_add_flat;
+  wire [              `MHN_TRK_N-1:0] fault_pending;
+  wire [              `MHN_TRK_N-1:0] compack_timeout_pending;
+  wire [              `MHN_TRK_N-1:0] pull_timeout_pending;
   wire                                late_ack_convert;
-  wire [              `MHN_TRK_N-1:0] late_ack_pending_reg;
   wire [              `MHN_TRK_N-1:0] followup_ready;
   wire [              `MHN_TRK_N-1:0] followup_waiting_reg;
   wire [            `MHN_TRK_N*2-1:0] followup_condition_flat;
@@ -531,8 +524,7 @@ module mhn_tracker (
   // RELEASE
   wire [N-1:0] entry_busy = compack_expected_reg | snoop_outstanding_reg | back_invalidation_queued_reg | line_clear_queued_reg | write_data_expected_reg | write_waits_snoop_reg | memory_read_queued_reg |
       poison_write_queued_reg | memory_read_outstanding_reg | data_send_queued_reg | data_send_outstanding_reg | memory_write_queued_reg | response_queued_reg | followup_waiting_reg | lookup_pending_reg | lookup_busy_reg |
-      dirty_claim_pending_reg | write_data_timeout_pending_reg |
-      compack_timeout_pending_reg | pull_timeout_pending_reg | owner_lost_pending_reg | late_ack_pending_reg | atomic_slot_wanted_reg | atomic_compdata_wanted_reg | atomic_exec_wanted_reg | atomic_running_reg | pull_lookup_wanted_reg |
+      fault_pending | atomic_slot_wanted_reg | atomic_compdata_wanted_reg | atomic_exec_wanted_reg | atomic_running_reg | pull_lookup_wanted_reg |
       atomic_check_wanted_reg | atomic_check_running_reg;
   assign head_release = valid_reg & active_reg & head_reg & lookup_done_reg & ~entry_busy;
 
@@ -846,15 +838,6 @@ module mhn_tracker (
       .timer_expired                 (timer_expired),
       .timer_write_data              (timer_write_data),
       .timer_pull                    (timer_pull),
-      .fault_fire                    (fault_fire),
-      .fault_grant                   (fault_grant),
-      .fault_take_dirty_claim        (fault_take_dirty_claim),
-      .fault_take_write_data         (fault_take_write_data),
-      .fault_take_compack            (fault_take_compack),
-      .fault_take_pull               (fault_take_pull),
-      .fault_take_owner_lost         (fault_take_owner_lost),
-      .fault_take_late_ack           (fault_take_late_ack),
-      .late_ack_convert              (late_ack_convert),
       .is_atomic_reg                 (is_atomic_reg),
       .pull_reg                      (pull_reg),
       .atomic_slot_wanted_reg        (atomic_slot_wanted_reg),
@@ -876,12 +859,11 @@ module mhn_tracker (
       .pull_lookup_wanted_reg        (pull_lookup_wanted_reg),
       .pulled_write_reg              (pulled_write_reg),
       .timer_flat                    (timer_flat),
-      .dirty_claim_pending_reg       (dirty_claim_pending_reg),
-      .write_data_timeout_pending_reg(write_data_timeout_pending_reg),
-      .compack_timeout_pending_reg   (compack_timeout_pending_reg),
-      .pull_timeout_pending_reg      (pull_timeout_pending_reg),
-      .owner_lost_pending_reg        (owner_lost_pending_reg),
-      .late_ack_pending_reg          (late_ack_pending_reg),
+      .dirty_claim_set               (dirty_claim_set),
+      .write_data_timeout_set        (write_data_timeout_set),
+      .compack_timeout_set           (compack_timeout_set),
+      .pull_timeout_set              (pull_timeout_set),
+      .owner_lost_add_flat           (owner_lost_add_flat),
       .recorded_owner_flat           (recorded_owner_flat)
   );
 
@@ -905,24 +887,12 @@ module mhn_tracker (
       .l4_snoop                    (l4_snoop),
       .l4_owner_discarded          (l4_owner_discarded),
       .l4_memory_read              (l4_memory_read),
-      .stash_path                  (stash_path),
-      .pe_rsp_valid                (pe_rsp_valid),
-      .pe_rsp_opcode               (pe_rsp_opcode),
-      .pe_rsp_resp                 (pe_rsp_resp),
-      .st_rsp_valid                (st_rsp_valid),
-      .st_fu_valid                 (st_fu_valid),
       .pe_l4_valid                 (pe_l4_valid),
       .pe_l4_ds                    (pe_l4_ds),
       .pe_l4_rd                    (pe_l4_rd),
       .pe_l4_mw                    (pe_l4_mw),
       .pe_l4_pz                    (pe_l4_pz),
       .pe_l4_grant                 (pe_l4_grant),
-      .pe_l4_rsp_valid             (pe_l4_rsp_valid),
-      .pe_l4_rsp_opcode            (pe_l4_rsp_opcode),
-      .pe_l4_rsp_resp              (pe_l4_rsp_resp),
-      .pe_l4_fu_valid              (pe_l4_fu_valid),
-      .pe_l4_fu_opcode             (pe_l4_fu_opcode),
-      .pe_l4_fu_cond               (pe_l4_fu_cond),
       .pe_cmp_valid                (pe_cmp_valid),
       .pe_cmp_trk                  (pe_cmp_trk),
       .pe_cmp_ds                   (pe_cmp_ds),
@@ -930,26 +900,15 @@ module mhn_tracker (
       .pe_cmp_mw                   (pe_cmp_mw),
       .pe_cmp_pz                   (pe_cmp_pz),
       .pe_cmp_grant                (pe_cmp_grant),
-      .pe_cmp_rsp_valid            (pe_cmp_rsp_valid),
-      .pe_cmp_rsp_opcode           (pe_cmp_rsp_opcode),
-      .pe_cmp_rsp_resp             (pe_cmp_rsp_resp),
-      .pe_cmp_fu_valid             (pe_cmp_fu_valid),
-      .pe_cmp_fu_opcode            (pe_cmp_fu_opcode),
-      .pe_cmp_fu_cond              (pe_cmp_fu_cond),
       .se_done_valid               (se_done_valid),
       .se_done_trk                 (se_done_trk),
       .se_done_data                (se_done_data),
       .se_done_dirty               (se_done_dirty),
       .se_done_owner_lost          (se_done_owner_lost),
-      .st_cmp_valid                (st_cmp_valid),
-      .st_cmp_trk                  (st_cmp_trk),
-      .st_cmp_fu_valid             (st_cmp_fu_valid),
-      .st_cmp_fu_cond              (st_cmp_fu_cond),
       .write_data_take             (write_data_take),
       .write_data_index            (write_data_index),
       .write_data_last             (write_data_last),
       .write_data_write            (write_data_write),
-      .write_data_operand_poison   (write_data_operand_poison),
       .atomic_slot_fire            (atomic_slot_fire),
       .atomic_slot_grant           (atomic_slot_grant),
       .atomic_compdata_go          (atomic_compdata_go),
@@ -959,7 +918,6 @@ module mhn_tracker (
       .atomic_check_grant          (atomic_check_grant),
       .at_check_valid              (at_check_valid),
       .at_check_trk                (at_check_trk),
-      .at_check_poison             (at_check_poison),
       .at_done_valid               (at_done_valid),
       .at_done_trk                 (at_done_trk),
       .at_done_poison              (at_done_poison),
@@ -967,7 +925,6 @@ module mhn_tracker (
       .quarantine_wait_end         (quarantine_wait_end),
       .mi_mr_done_valid            (mi_mr_done_valid),
       .mi_mr_done_trk              (mi_mr_done_trk),
-      .mi_mr_done_err              (mi_mr_done_err),
       .mi_mr_done_sent             (mi_mr_done_sent),
       .check_fire                  (check_fire),
       .check_grant                 (check_grant),
@@ -988,12 +945,6 @@ module mhn_tracker (
       .memory_write_grant          (memory_write_grant),
       .mi_mw_done_valid            (mi_mw_done_valid),
       .mi_mw_done_trk              (mi_mw_done_trk),
-      .write_error_valid           (write_error_valid_reg),
-      .write_error_resp            (write_error_resp_reg),
-      .write_error_match           (write_error_match),
-      .response_take               (response_take),
-      .response_grant              (response_grant),
-      .followup_ready              (followup_ready),
       .timer_expired               (timer_expired),
       .timer_write_data            (timer_write_data),
       .is_atomic_reg               (is_atomic_reg),
@@ -1009,6 +960,7 @@ module mhn_tracker (
       .pull_lookup_wanted_reg      (pull_lookup_wanted_reg),
       .line_whole                  (line_whole),
       .compack_received_reg        (compack_received_reg),
+      .response_error_flat         (response_error_flat),
       .compack_take                (compack_take),
       .compack_index               (compack_index),
       .memory_read_queued_reg      (memory_read_queued_reg),
@@ -1023,14 +975,6 @@ module mhn_tracker (
       .memory_write_poisoned_reg   (memory_write_poisoned_reg),
       .memory_write_outstanding_reg(memory_write_outstanding_reg),
       .granted_state_flat          (granted_state_flat),
-      .response_error_flat         (response_error_flat),
-      .response_queued_reg         (response_queued_reg),
-      .response_stashee_reg        (response_stashee_reg),
-      .response_opcode_flat        (response_opcode_flat),
-      .response_state_flat         (response_state_flat),
-      .followup_waiting_reg        (followup_waiting_reg),
-      .followup_condition_flat     (followup_condition_flat),
-      .posted_writes_clear_reg     (posted_writes_clear_reg),
       .atomic_slot_wanted_reg      (atomic_slot_wanted_reg),
       .atomic_compdata_wanted_reg  (atomic_compdata_wanted_reg),
       .atomic_check_wanted_reg     (atomic_check_wanted_reg),
@@ -1043,6 +987,97 @@ module mhn_tracker (
       .forward_source_busy_reg     (forward_source_busy_reg),
       .send_other_line_reg         (send_other_line_reg),
       .send_line_index_flat        (send_line_index_flat)
+  );
+
+  mhn_tracker_reply u_reply (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .req_accept                (trk_req_accept),
+      .alloc_index               (alloc_index),
+      .victim_alloc              (victim_alloc),
+      .sweep_alloc               (sweep_alloc),
+      .spare_index               (spare_index),
+      .l4                        (l4),
+      .l4_go                     (l4_go),
+      .l4_trk                    (l4_trk_reg),
+      .l4_requester_quarantined  (l4_requester_quarantined),
+      .l4_pull_quarantined       (l4_pull_quarantined),
+      .l4_redo                   (l4_redo),
+      .stash_path                (stash_path),
+      .pe_rsp_valid              (pe_rsp_valid),
+      .pe_rsp_opcode             (pe_rsp_opcode),
+      .pe_rsp_resp               (pe_rsp_resp),
+      .st_rsp_valid              (st_rsp_valid),
+      .st_fu_valid               (st_fu_valid),
+      .pe_l4_valid               (pe_l4_valid),
+      .pe_l4_rsp_valid           (pe_l4_rsp_valid),
+      .pe_l4_rsp_opcode          (pe_l4_rsp_opcode),
+      .pe_l4_rsp_resp            (pe_l4_rsp_resp),
+      .pe_l4_fu_valid            (pe_l4_fu_valid),
+      .pe_l4_fu_opcode           (pe_l4_fu_opcode),
+      .pe_l4_fu_cond             (pe_l4_fu_cond),
+      .pe_cmp_valid              (pe_cmp_valid),
+      .pe_cmp_trk                (pe_cmp_trk),
+      .pe_cmp_rsp_valid          (pe_cmp_rsp_valid),
+      .pe_cmp_rsp_opcode         (pe_cmp_rsp_opcode),
+      .pe_cmp_rsp_resp           (pe_cmp_rsp_resp),
+      .pe_cmp_fu_valid           (pe_cmp_fu_valid),
+      .pe_cmp_fu_opcode          (pe_cmp_fu_opcode),
+      .pe_cmp_fu_cond            (pe_cmp_fu_cond),
+      .st_cmp_valid              (st_cmp_valid),
+      .st_cmp_trk                (st_cmp_trk),
+      .st_cmp_fu_valid           (st_cmp_fu_valid),
+      .st_cmp_fu_cond            (st_cmp_fu_cond),
+      .write_data_take           (write_data_take),
+      .write_data_index          (write_data_index),
+      .write_data_last           (write_data_last),
+      .write_data_operand_poison (write_data_operand_poison),
+      .atomic_slot_fire          (atomic_slot_fire),
+      .atomic_slot_grant         (atomic_slot_grant),
+      .at_check_valid            (at_check_valid),
+      .at_check_trk              (at_check_trk),
+      .at_check_poison           (at_check_poison),
+      .at_done_valid             (at_done_valid),
+      .at_done_trk               (at_done_trk),
+      .at_done_poison            (at_done_poison),
+      .quarantine_wait_end       (quarantine_wait_end),
+      .mi_mr_done_valid          (mi_mr_done_valid),
+      .mi_mr_done_trk            (mi_mr_done_trk),
+      .mi_mr_done_err            (mi_mr_done_err),
+      .check_fire                (check_fire),
+      .check_grant               (check_grant),
+      .check_is_read             (check_is_read),
+      .check_clear               (check_clear),
+      .db_cp_done_valid          (db_cp_done_valid),
+      .db_cp_done_trk            (db_cp_done_trk),
+      .db_ds_done_valid          (db_ds_done_valid),
+      .db_ds_done_trk            (db_ds_done_trk),
+      .write_error_valid         (write_error_valid_reg),
+      .write_error_resp          (write_error_resp_reg),
+      .write_error_match         (write_error_match),
+      .response_take             (response_take),
+      .response_grant            (response_grant),
+      .followup_ready            (followup_ready),
+      .timer_expired             (timer_expired),
+      .timer_write_data          (timer_write_data),
+      .is_atomic_reg             (is_atomic_reg),
+      .opcode_flat               (opcode_flat),
+      .write_data_expected_reg   (write_data_expected_reg),
+      .write_mode_flat           (write_mode_flat),
+      .pulled_write_reg          (pulled_write_reg),
+      .compack_received_reg      (compack_received_reg),
+      .compack_take              (compack_take),
+      .compack_index             (compack_index),
+      .memory_read_for_poison_reg(memory_read_for_poison_reg),
+      .atomic_slot_wanted_reg    (atomic_slot_wanted_reg),
+      .response_error_flat       (response_error_flat),
+      .response_queued_reg       (response_queued_reg),
+      .response_stashee_reg      (response_stashee_reg),
+      .response_opcode_flat      (response_opcode_flat),
+      .response_state_flat       (response_state_flat),
+      .followup_waiting_reg      (followup_waiting_reg),
+      .followup_condition_flat   (followup_condition_flat),
+      .posted_writes_clear_reg   (posted_writes_clear_reg)
   );
 
 
@@ -1065,8 +1100,6 @@ module mhn_tracker (
       .db_din_flit                   (db_din_flit),
       .trk_din_take                  (trk_din_take),
       .trk_din_to_alu                (trk_din_to_alu),
-      .trk_flt_valid                 (trk_flt_valid),
-      .trk_flt                       (trk_flt),
       .trk_ack_flt_valid             (trk_ack_flt_valid),
       .trk_ack_flt                   (trk_ack_flt),
       .valid_reg                     (valid_reg),
@@ -1079,7 +1112,6 @@ module mhn_tracker (
       .addr_flat                     (addr_flat),
       .opcode_flat                   (opcode_flat),
       .nid_flat                      (nid_flat),
-      .txn_flat                      (txn_flat),
       .slot_flat                     (slot_flat),
       .stash_slot_flat               (stash_slot_flat),
       .atomic_offset_flat            (atomic_offset_flat),
@@ -1104,13 +1136,8 @@ module mhn_tracker (
       .followup_condition_flat       (followup_condition_flat),
       .posted_writes_clear_reg       (posted_writes_clear_reg),
       .timer_flat                    (timer_flat),
-      .dirty_claim_pending_reg       (dirty_claim_pending_reg),
-      .write_data_timeout_pending_reg(write_data_timeout_pending_reg),
-      .compack_timeout_pending_reg   (compack_timeout_pending_reg),
-      .pull_timeout_pending_reg      (pull_timeout_pending_reg),
-      .owner_lost_pending_reg        (owner_lost_pending_reg),
-      .late_ack_pending_reg          (late_ack_pending_reg),
-      .recorded_owner_flat           (recorded_owner_flat),
+      .compack_timeout_pending       (compack_timeout_pending),
+      .pull_timeout_pending          (pull_timeout_pending),
       .atomic_slot_wanted_reg        (atomic_slot_wanted_reg),
       .compack_take                  (compack_take),
       .compack_index                 (compack_index),
@@ -1127,17 +1154,41 @@ module mhn_tracker (
       .timer_expired                 (timer_expired),
       .timer_write_data              (timer_write_data),
       .timer_pull                    (timer_pull),
-      .fault_fire                    (fault_fire),
-      .fault_grant                   (fault_grant),
-      .fault_take_dirty_claim        (fault_take_dirty_claim),
-      .fault_take_write_data         (fault_take_write_data),
-      .fault_take_compack            (fault_take_compack),
-      .fault_take_pull               (fault_take_pull),
-      .fault_take_owner_lost         (fault_take_owner_lost),
-      .fault_take_late_ack           (fault_take_late_ack),
       .late_ack_convert              (late_ack_convert),
       .writes_settled                (writes_settled),
       .followup_ready                (followup_ready)
+  );
+
+  mhn_tracker_fault u_fault (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .er_node_nid            (er_node_nid),
+      .req_accept             (trk_req_accept),
+      .alloc_index            (alloc_index),
+      .victim_alloc           (victim_alloc),
+      .sweep_alloc            (sweep_alloc),
+      .spare_index            (spare_index),
+      .dirty_claim_set        (dirty_claim_set),
+      .write_data_timeout_set (write_data_timeout_set),
+      .compack_timeout_set    (compack_timeout_set),
+      .pull_timeout_set       (pull_timeout_set),
+      .owner_lost_add_flat    (owner_lost_add_flat),
+      .late_ack_convert       (late_ack_convert),
+      .compack_index          (compack_index),
+      .valid_reg              (valid_reg),
+      .pull_reg               (pull_reg),
+      .addr_flat              (addr_flat),
+      .opcode_flat            (opcode_flat),
+      .nid_flat               (nid_flat),
+      .txn_flat               (txn_flat),
+      .data_target_nid_flat   (data_target_nid_flat),
+      .data_target_txn_flat   (data_target_txn_flat),
+      .recorded_owner_flat    (recorded_owner_flat),
+      .fault_pending          (fault_pending),
+      .compack_timeout_pending(compack_timeout_pending),
+      .pull_timeout_pending   (pull_timeout_pending),
+      .trk_flt_valid          (trk_flt_valid),
+      .trk_flt                (trk_flt)
   );
 
   mhn_tracker_out u_out (
