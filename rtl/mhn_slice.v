@@ -112,6 +112,9 @@ module mhn_slice (
   wire [`MHN_CSLOT_N-1:0]           se_timed_out;
   wire [`MHN_SLOT_N-1:0]            quarantine_view = er_quarantined | trk_timed_out |
       {{(`MHN_SLOT_N - `MHN_CSLOT_N) {1'b0}}, se_timed_out};
+  wire [`MHN_CSLOT_N-1:0]           se_expiring;
+  wire [`MHN_SLOT_N-1:0]            quarantine_view_now = quarantine_view |
+      {{(`MHN_SLOT_N - `MHN_CSLOT_N) {1'b0}}, se_expiring};
 
   // FAULT PORTS
   wire                              ing_flt_valid;
@@ -436,7 +439,7 @@ module mhn_slice (
       .er_node_valid    (er_node_valid),
       .er_node_trusted  (er_node_trusted),
       .er_quarantined   (er_quarantined),
-      .quarantine_view  (quarantine_view),
+      .quarantine_view  (quarantine_view_now),
       .er_to_credit     (er_to_credit),
       .ing_req_valid    (ing_req_valid),
       .ing_req          (ing_req),
@@ -462,7 +465,7 @@ module mhn_slice (
       .er_node_valid            (er_node_valid),
       .er_node_trusted          (er_node_trusted),
       .er_quarantined           (er_quarantined),
-      .quarantine_view          (quarantine_view),
+      .quarantine_view          (quarantine_view_now),
       .trk_timed_out            (trk_timed_out),
       .er_to_wdata              (er_to_wdata),
       .er_to_compack            (er_to_compack),
@@ -869,6 +872,7 @@ module mhn_slice (
       .er_quarantined     (er_quarantined),
       .quarantine_view    (quarantine_view),
       .se_timed_out       (se_timed_out),
+      .se_expiring        (se_expiring),
       .er_to_snp          (er_to_snp),
       .s_rsp_snp_flitv    (s_rsp_snp_flitv),
       .s_rsp_snp_flit     (s_rsp_snp_flit),
@@ -928,7 +932,7 @@ module mhn_slice (
       .sf_init_done     (sf_init_done),
       .er_node_nid      (er_node_nid),
       .er_node_valid    (er_node_valid),
-      .quarantine_view  (quarantine_view),
+      .quarantine_view  (quarantine_view_now),
       .s_dat_flitv      (s_dat_flitv),
       .s_dat_flit       (s_dat_flit),
       .s_dat_lcrdv      (s_dat_lcrdv),

@@ -14,6 +14,7 @@ module mhn_snoop_engine (
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [           `MHN_SLOT_N-1:0] quarantine_view,
     output wire [          `MHN_CSLOT_N-1:0] se_timed_out,
+    output wire [          `MHN_CSLOT_N-1:0] se_expiring,
     input  wire [             `MHN_TO_W-1:0] er_to_snp,
     input  wire                              s_rsp_snp_flitv,
     input  wire [            `MHN_RSP_W-1:0] s_rsp_snp_flit,
@@ -380,6 +381,10 @@ module mhn_snoop_engine (
   end
 
   assign se_timed_out = timed_out_reg;
+
+  // The slot whose snoop expires this cycle, for the other units' inputs.
+  // The snoop engine's own lanes see timer_fire directly.
+  assign se_expiring = {CS_N{timer_fire}} & ({{(CS_N - 1) {1'b0}}, 1'b1} << timer_slot);
 
   // JOB TABLE
   wire send_any;
