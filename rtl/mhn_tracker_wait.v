@@ -263,7 +263,9 @@ module mhn_tracker_wait (
         line_clear_queued_next[i]        = 1'b1;
         recorded_owner_valid_next[i]     = sf_res_victim_owner_valid;
         recorded_owner_next[i]           = sf_res_victim_owner;
-        owner_lost_pending_next[i]       = victim_owner_lost;
+        if (victim_owner_lost) begin
+          owner_lost_add[i] = owner_lost_add[i] + 2'd1;
+        end
       end
       if (sweep_alloc && !victim_alloc && (spare_index == i[TW-1:0])) begin
         line_clear_queued_next[i] = 1'b1;
