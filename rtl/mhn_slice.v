@@ -248,6 +248,8 @@ module mhn_slice (
   wire                              trk_din_take;
   wire                              trk_din_to_alu;
   wire                              se_din_hold;
+  wire                              trk_din_hold;
+  wire                              din_hold = se_din_hold | trk_din_hold;
   wire                              se_din_take;
   wire                              se_din_write;
   wire                              trk_alloc_valid;
@@ -544,6 +546,9 @@ module mhn_slice (
       .ack_rin_flit             (ack_rin_flit),
       .ack_rin_wait             (ack_rin_wait),
       .trk_rin_take             (trk_rin_take),
+      .db_din_head              (db_din_head),
+      .db_din_wait              (db_din_wait),
+      .trk_din_hold             (trk_din_hold),
       .db_din_valid             (db_din_valid),
       .db_din_flit              (db_din_flit),
       .trk_din_take             (trk_din_take),
@@ -938,7 +943,7 @@ module mhn_slice (
       .db_din_wait      (db_din_wait),
       .trk_din_take     (trk_din_take),
       .trk_din_to_alu   (trk_din_to_alu),
-      .se_din_hold      (se_din_hold),
+      .se_din_hold      (din_hold),
       .se_din_take      (se_din_take),
       .se_din_write     (se_din_write),
       .trk_alloc_valid  (trk_alloc_valid),

@@ -21,6 +21,9 @@ module mhn_tracker_in (
     /* verilator lint_on UNUSEDSIGNAL */
     output wire                                trk_rin_take,
     // DAT input
+    input  wire                                db_din_head,
+    input  wire [               `MHN_TO_W-1:0] db_din_wait,
+    output wire                                trk_din_hold,
     input  wire                                db_din_valid,
     /* verilator lint_off UNUSEDSIGNAL */  // data bytes go to the buffer or the ALU, not through here
     input  wire [              `MHN_DAT_W-1:0] db_din_flit,
@@ -268,6 +271,14 @@ module mhn_tracker_in (
   // a wait with no CompAck expires in the first cycle with
   // timer >= T + w (the equal case is the CompAck valid in cycle s + T, so
   // a CompAck taken in that cycle stops the expiry).
+  //
+  // The write data timer runs from the cycle its DBIDResp is valid at the
+  // port, so it holds c - s in cycle c. The DAT queue head shown with wait w
+  // was valid at the port in cycle c - 1 - w, and the queue keeps arrival
+  // order. So a wait with no head expires once timer >= W + 1, and with a
+  // head once the head came after s + W, timer >= W + w + 2. In that cycle
+  // the queue is held, so a late beat is shown after its node is in
+  // timed_out_reg and is logged as QUARANTINED.
   reg [1:0] timer_kind[0:N-1];
   reg [`MHN_TO_W:0] timer_limit;
   wire [N-1:0] compack_wait_running = compack_expected_reg & compack_timer_started_reg;
@@ -275,7 +286,10 @@ module mhn_tracker_in (
       {{(`MHN_TO_W + 1 - `MHN_ACK_WAIT_W) {1'b0}}, ack_rin_wait};
   wire [`MHN_TO_W:0] pull_deadline = {1'b0, er_to_pull} +
       {{(`MHN_TO_W + 1 - `MHN_ACK_WAIT_W) {1'b0}}, ack_rin_wait};
+  wire [`MHN_TO_W:0] write_data_deadline = {1'b0, er_to_wdata} + {{`MHN_TO_W{1'b0}}, 1'b1} +
+      (db_din_head ? ({1'b0, db_din_wait} + {{`MHN_TO_W{1'b0}}, 1'b1}) : {(`MHN_TO_W + 1) {1'b0}});
   wire [N-1:0] write_data_timed = write_data_expected_reg & ~response_queued_reg & ~atomic_slot_wanted_reg;
+  assign trk_din_hold = db_din_head & |(timer_expired & timer_write_data);
   wire [N-1:0] ack_timed = compack_wait_running & ~write_data_timed;
   assign compack_late = ack_timed[compack_index] & ({1'b0, timer_of[compack_index]} >
       (pull_reg[compack_index] ? pull_deadline : compack_deadline));
@@ -291,7 +305,7 @@ module mhn_tracker_in (
         timer_kind[i4] = TIMER_NONE;
       end
       case (timer_kind[i4])
-        TIMER_WDATA: timer_limit = {1'b0, er_to_wdata};
+        TIMER_WDATA: timer_limit = write_data_deadline;
         TIMER_COMPACK: timer_limit = compack_deadline;
         default: timer_limit = pull_deadline;
       endcase

@@ -32,6 +32,8 @@ module mhn_tracker_sva (
     input logic [            `MHN_RSP_W-1:0] ack_rin_flit,
     input logic                              trk_din_take,
     input logic                              db_din_valid,
+    input logic                              db_din_head,
+    input logic                              trk_din_hold,
     input logic                              trk_flt_valid,
     input logic [            `MHN_FLT_W-1:0] trk_flt,
     input logic                              trk_pz_ready,
@@ -185,6 +187,8 @@ module mhn_tracker_sva (
                                 (ack_rin_flit[`MHN_RSP_OPCODE] == `MHN_RSP_COMP_ACK));
   a_din_take :
   assert property (trk_din_take |-> db_din_valid);
+  a_din_hold_head :
+  assert property (trk_din_hold |-> db_din_head);
   a_flt_class :
   assert property (trk_flt_valid |-> trk_flt[`MHN_FLT_CLASS] != `MHN_FC_NONE);
 

@@ -93,6 +93,10 @@ module tb_tracker;
   logic trk_rin_take;
   logic db_din_valid = 1'b0;
   logic [`MHN_DAT_W-1:0] db_din_flit = '0;
+  // The flit shown is the queue head, valid at the port in the cycle before.
+  wire db_din_head = db_din_valid;
+  logic [`MHN_TO_W-1:0] db_din_wait = '0;
+  wire trk_din_hold;
   logic trk_din_take, trk_din_to_alu;
   logic trk_alloc_valid;
   logic [`MHN_TRK_W-1:0] trk_alloc_trk;
