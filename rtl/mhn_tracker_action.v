@@ -471,7 +471,10 @@ module mhn_tracker_action (
       if (se_done_valid && (se_done_trk == i[TW-1:0]) && is_atomic_reg[i] && se_done_data &&
           !se_done_owner_lost) begin
         atomic_line_loaded_next[i] = 1'b1;
-        atomic_line_dirty_next[i]  = se_done_dirty;
+      end
+      // Partial dirty snoop data is posted too, merged over memory.
+      if (se_done_valid && (se_done_trk == i[TW-1:0]) && is_atomic_reg[i] && !se_done_owner_lost) begin
+        atomic_line_dirty_next[i] = se_done_dirty;
       end
       if (st_cmp_valid && st_cmp_fu_valid && (st_cmp_trk == i[TW-1:0])) begin
         followup_waiting_next[i]   = 1'b1;
@@ -567,6 +570,11 @@ module mhn_tracker_action (
         end else if (is_atomic_reg[i]) begin
           atomic_line_loaded_next[i] = 1'b1;
           response_error_next[i]     = err_max(response_error_reg[i], mi_mr_done_err);
+          // A failed read filled the bytes under partial snoop data, so the
+          // line is not posted.
+          if (mi_mr_done_err != `MHN_ERR_OK) begin
+            atomic_line_dirty_next[i] = 1'b0;
+          end
         end else begin
           response_error_next[i] = mi_mr_done_err;
           if (pull_fill_reg[i]) begin
