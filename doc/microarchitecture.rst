@@ -139,6 +139,17 @@ shown (zero with no head), because the lane keeps arrival order. A timeout
 quarantines its node at once, as described under the quarantine view
 below.
 
+The write data wait starts in the cycle the DBIDResp or CompDBIDResp is
+valid at ``m_rsp``, and is judged by the port cycle of the DAT input queue
+head, which ``db_din_head`` and ``db_din_wait`` give back. With no head
+every beat that was valid at the port up to the cycle before has been
+shown, so a wait of W cycles expires once W + 1 cycles have passed. With a
+head it expires once the head arrived after the deadline, since the queue
+keeps arrival order. In the expiry cycle the tracker raises
+``trk_din_hold`` and the data buffer shows no flit, so a late beat at the
+head is shown one cycle later, when its node is already in the quarantine
+view, and is logged as QUARANTINED.
+
 Lookup pipeline
 ---------------
 
@@ -426,9 +437,10 @@ not enter the line) or the snoop engine may take it as snoop data
 (``se_din_take``, with ``se_din_write`` low to drop a contradicted claim).
 A flit nobody takes is logged by the data buffer as unexpected.
 ``db_din_wait`` gives the number of cycles the flit waited in the DAT input
-queue (saturating at all ones), so the snoop engine judges a snoop deadline
+queue (saturating at all ones), so the snoop engine and the tracker judge a deadline
 by the cycle the beat was valid at the port. The data buffer shows no flit
-while the snoop engine raises ``se_din_hold`` (see Snoop timeouts). It is zero for a flit shown in
+while the snoop engine raises ``se_din_hold`` (see Snoop timeouts) or the
+tracker raises ``trk_din_hold`` (see the write data wait). It is zero for a flit shown in
 the cycle after it was valid at the port, so that cycle is the show cycle
 minus ``db_din_wait`` minus one.
 
@@ -614,7 +626,11 @@ pulses when the new line is written, with ``at_done_poison`` when the
 operation was not performed because a chunk it touches is poisoned, and
 with ``at_done_unchanged`` when an AtomicCompare did not match. In both
 cases the ALU writes nothing, and the tracker posts the old line only when
-it came as dirty snoop data.
+it came as dirty snoop data, whole or partial (SnpRespDataPtl merged over
+memory). When the memory read under partial snoop data fails, the tracker
+posts nothing, because the read's beats filled the other bytes of the
+buffer line and the ALU still runs. The dirty bytes are then lost, which
+the specification does not allow.
 
 Faults and registers
 ~~~~~~~~~~~~~~~~~~~~
