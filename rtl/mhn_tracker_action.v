@@ -64,6 +64,7 @@ module mhn_tracker_action (
     input  wire [              `MHN_TRK_N-1:0] quarantine_wait_end,
     input  wire                                mi_mr_done_valid,
     input  wire [              `MHN_TRK_W-1:0] mi_mr_done_trk,
+    input  wire [                         1:0] mi_mr_done_err,
     input  wire [                         1:0] mi_mr_done_sent,
     input  wire                                check_fire,
     input  wire [              `MHN_TRK_N-1:0] check_grant,
@@ -334,7 +335,10 @@ module mhn_tracker_action (
       if (se_done_valid && (se_done_trk == i[TW-1:0]) && is_atomic_reg[i] && se_done_data &&
           !se_done_owner_lost) begin
         atomic_line_loaded_next[i] = 1'b1;
-        atomic_line_dirty_next[i]  = se_done_dirty;
+      end
+      // Partial dirty snoop data is posted too, merged over memory.
+      if (se_done_valid && (se_done_trk == i[TW-1:0]) && is_atomic_reg[i] && !se_done_owner_lost) begin
+        atomic_line_dirty_next[i] = se_done_dirty;
       end
       // Without R's data the line is still posted when it holds dirty snoop
       // data, or written whole and poisoned in place of an owner's discarded
@@ -402,6 +406,11 @@ module mhn_tracker_action (
           memory_write_poisoned_next[i] = 1'b1;
         end else if (is_atomic_reg[i]) begin
           atomic_line_loaded_next[i] = 1'b1;
+          // A failed read filled the bytes under partial snoop data, so the
+          // line is not posted.
+          if (mi_mr_done_err != `MHN_ERR_OK) begin
+            atomic_line_dirty_next[i] = 1'b0;
+          end
         end else if (pull_fill_reg[i]) begin
           pull_fill_next[i]   = 1'b0;
           pull_filled_next[i] = 1'b1;
