@@ -6,7 +6,7 @@ RAM_F    := dv/ram/ram_models.f
 BUILD    := build
 export TMPDIR ?= /tmp
 
-.PHONY: ci lint lint-verilator lint-slang elab test test-unit model mutants synth synth-unit clean
+.PHONY: ci lint lint-verilator lint-slang elab test test-unit model mutants mutant-proofs synth synth-unit clean
 
 ci: lint elab test mutants
 
@@ -62,6 +62,12 @@ endif
 
 mutants:
 	dv/mutants/run.sh $(MUTANT_UNITS)
+
+# MUTANT PROOFS (outside CI)
+MUTANT_PROOFS ?= M05 M17
+
+mutant-proofs:
+	dv/formal/mutant_proof.py $(MUTANT_PROOFS)
 
 # UNIT TIMING (outside CI)
 # make synth-unit UNIT=mhn_err_merge times one unit with its submodules.

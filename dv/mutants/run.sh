@@ -25,7 +25,7 @@ done > "$out/ids.txt"
 # The control copy is not mutated and runs every test of the selected rows,
 # because a failure counts as a kill only where the product passes the test.
 awk -F'\t' 'NR == FNR { want[$1] = 1; next } FNR > 1 && want[$1] { print $8 }' "$out/ids.txt" "$table" \
-  | tr ';' '\n' | grep -v '^eqy' | sed 's/^top://' | tr ',' '\n' | awk '!seen[$0]++' \
+  | tr ';' '\n' | grep -v -e '^eqy' -e '^proof$' | sed 's/^top://' | tr ',' '\n' | awk '!seen[$0]++' \
   | awk '/^unit-/ { u = u (u == "" ? "" : ";") $0; next } { t = t (t == "" ? "top:" : ",") $0 }
          END { print u (u != "" && t != "" ? ";" : "") t }' > "$out/control_tests.txt"
 sed -i '1i control' "$out/ids.txt"
@@ -89,6 +89,13 @@ run_one() {
           break
         fi
       done
+    elif [ "$t" = proof ]; then
+      # A mutant that only changes a register while its valid is low is
+      # proved equivalent by the miter of dv/formal/<id>.proof.
+      if timeout 3600 dv/formal/mutant_proof.py "$id" > "$dir/proof.log" 2>&1; then
+        res=equivalent
+      fi
+      break
     elif [[ "$t" == eqy* ]]; then
       # A mutant no test can see is proved equivalent instead. The group
       # names the files that the mutated module instantiates.

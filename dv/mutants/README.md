@@ -32,8 +32,9 @@ the script now skips reset branches for later draws.
 A row's tests are a list of groups separated by `;`. `unit-<name>` runs a
 unit testbench, `top:<test>,<test>` runs top-level tests with seed 1, and
 `eqy[:<file>,...]` proves the mutated module equivalent to the unmutated
-one with `equiv.sh` (the files listed are the modules it instantiates). The
-first test of each row is the one drawn with it and always runs first; the
+one with `equiv.sh` (the files listed are the modules it instantiates).
+`proof` proves the row equivalent with the miter that `dv/formal/<id>.proof`
+describes (see below). The first test of each row is the one drawn with it and always runs first; the
 tests after it are ordered so that the one most likely to kill runs next.
 
 A mutant is killed when a test fails: a check, an assertion or the cycle
@@ -49,10 +50,41 @@ Before any kill counts, an unmutated control copy runs every test of the
 selected rows; if the product fails one of them, the run fails.
 
 A survivor fails the run unless `known_survivors.txt` lists it with its
-reason. At most two survivors may be waived there; any other entry reads
-"not yet killed" and stands in the known-issues list. M15 and M18 write one
+reason. At most two survivors may be waived there. A row that its `proof`
+group proves equivalent reads "equivalent" with the way it was proved, and
+any other entry reads "not yet killed" and stands in the known-issues list. M15 and M18 write one
 place past the end of a vector or array, which Verilog drops; `equiv.sh`
 proves both equivalent with eqy (sat strategy on every partition).
+
+## Proofs of reset values
+
+M05 and M17 change the reset value of a register that is loaded together
+with its valid bit, `l4_pull_reg` with the L4 valid and `done_fwded_reg`
+with `done_valid_reg`. The mutated module shows the other value at its
+output until the register is next loaded, so `equiv.sh` cannot match the two
+modules, and only the modules that read the register can show that nothing
+depends on it. `dv/formal/mutant_proof.py` proves such rows with SymbiYosys
+(`make mutant-proofs`, outside CI, or the `proof` group of the row).
+
+The script takes the statement from the row of `mutants.tsv` and applies it
+to a copy as `run.sh` does, so the proof follows the statement when the file
+changes. `dv/formal/<id>.proof` lists the modules that hold every reader of
+the register, the ports wired between them as in the slice, the outputs
+whose only readers are inside that group, and the registers that may differ
+while their valid bit is low. Every other input is free and the same for
+both copies.
+
+Each copy is flattened and its flip-flops turned into ports. The harness
+holds one register per pair, read by both copies, and asserts that both
+copies compute the same next value and the same outputs. A shared register
+stands for a pair that starts equal and stays equal by that assertion, so
+the proof covers the miter of two whole copies. Only the registers named as
+differing are held once per copy, and the harness asserts them equal
+whenever their valid bit is set. Registers without reset start from the
+same arbitrary value in both copies, reset is asserted in the first cycle,
+and it is free after that. sby proves the miter by k-induction with
+`smtbmc yices`. The same miter without its exceptions must then fail in the
+base case, which shows that the mutation reached the proof.
 
 ## Results
 
