@@ -167,6 +167,9 @@ def build_side(label, rtl_dir, work):
         out.write("prep -top side\nflatten\nmemory_map\nopt_clean\n")
         out.write(f"{FF_CHECK}\n")
         out.write(f"{CLOCK_CHECK}\n")
+        out.write(f"tee -q -o {label}_flops.txt select -count t:$dff\n")
+        out.write("design -save flat\nopt_merge -share_all\n")
+        out.write(f"tee -q -o {label}_merged.txt select -count t:$dff\ndesign -load flat\n")
         out.write("expose -evert-dff t:$dff\nopt_clean\n")
         out.write("select -assert-none t:$dff\n")
         out.write(f"rename side {label}_side\n")
@@ -186,6 +189,14 @@ def build_side(label, rtl_dir, work):
     grouped = {name for names in groups for name in names}
     groups += [[name[:-2]] for direction, _, name in ports
                if name.endswith(".d") and name[:-2] not in grouped]
+    counts = []
+    for name in (f"{label}_flops.txt", f"{label}_merged.txt"):
+        with open(os.path.join(work, name)) as text:
+            counts.append(int(text.read().split()[0]))
+    # Flip-flops with the same next value are held as one register, which
+    # would make two of them without reset start equal.
+    if counts[0] != counts[1]:
+        print(f"{label}: {counts[0] - counts[1]} flip-flops share their next value with another")
     return sorted(ports), sorted(groups)
 
 

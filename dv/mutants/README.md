@@ -86,6 +86,14 @@ and it is free after that. sby proves the miter by k-induction with
 `smtbmc yices`. The same miter without its exceptions must then fail in the
 base case, which shows that the mutation reached the proof.
 
+Two limits remain. The outputs that a `.proof` file calls internal were
+found to have no other reader by reading `mhn_slice.v`, `mhn_tracker.v`,
+`mhn_snoop_engine.v` and the bound checkers; the script does not check
+this. Flip-flops whose next value is the same net are held as one
+register, which would make two such flip-flops without reset start equal.
+The script prints how many flip-flops `opt_merge -share_all` would merge,
+and it merged none in either miter.
+
 ## Results
 
 These are the results of deliberate test bugs applied to copies, never to
@@ -147,7 +155,17 @@ together with its valid bit (`l4_pull_reg` with the L4 valid,
 `done_fwded_reg` with `done_valid_reg`). No test can see them, and
 `equiv.sh` cannot prove them, because the output of the mutated module
 shows the reset value in the cycle after reset and only the modules that
-read it ignore it. They stand in the known-issues list. For M27 `equiv.sh`
+read it ignore it. `make mutant-proofs` proves both equivalent (see Proofs
+of reset values), and their rows now end in that proof.
+
+| id | miter | depth | result | seconds |
+|----|-------|-------|--------|---------|
+| M05 | `mhn_tracker_front`, `mhn_proto_engine` | 3 | proved, fails without its exceptions | 592 |
+| M17 | `mhn_se_jobs`, `mhn_proto_engine`, `mhn_tracker_wait`, `mhn_tracker_action` | 2 | proved, fails without its exceptions | 3,329 |
+
+The seconds are those of one `dv/formal/mutant_proof.py` run per row on an
+eight-core machine that other jobs loaded to more than twice its cores, and
+include building both copies and the run without exceptions. For M27 `equiv.sh`
 leaves one of 120 partitions unproved, the register `less_signed_reg`
 itself. With that register left unmatched and a depth of 4, the partition
 of `new_value`, which then holds it, is left unproved instead.
