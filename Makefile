@@ -63,7 +63,7 @@ endif
 mutants:
 	dv/mutants/run.sh $(MUTANT_UNITS)
 
-# MUTANT PROOFS (outside CI)
+# MUTANT PROOFS (alone; make mutants runs each as the last group of its row)
 MUTANT_PROOFS ?= M05 M17
 
 mutant-proofs:

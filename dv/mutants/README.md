@@ -63,8 +63,9 @@ with its valid bit, `l4_pull_reg` with the L4 valid and `done_fwded_reg`
 with `done_valid_reg`. The mutated module shows the other value at its
 output until the register is next loaded, so `equiv.sh` cannot match the two
 modules, and only the modules that read the register can show that nothing
-depends on it. `dv/formal/mutant_proof.py` proves such rows with SymbiYosys
-(`make mutant-proofs`, outside CI, or the `proof` group of the row).
+depends on it. `dv/formal/mutant_proof.py` proves such rows with SymbiYosys.
+`make mutant-proofs` runs the proofs alone, and `make mutants`, so also
+`make ci`, runs each as the last group of its row.
 
 The script takes the statement from the row of `mutants.tsv` and applies it
 to a copy as `run.sh` does, so the proof follows the statement when the file
