@@ -159,14 +159,19 @@ shows the reset value in the cycle after reset and only the modules that
 read it ignore it. `make mutant-proofs` proves both equivalent (see Proofs
 of reset values), and their rows now end in that proof.
 
-| id | miter | depth | result | seconds |
-|----|-------|-------|--------|---------|
-| M05 | `mhn_tracker_front`, `mhn_proto_engine` | 3 | proved, fails without its exceptions | 592 |
-| M17 | `mhn_se_jobs`, `mhn_proto_engine`, `mhn_tracker_wait`, `mhn_tracker_action` | 2 | proved, fails without its exceptions | 3,329 |
+We then ran both rows again with their proofs (`MUTANT_JOBS=2
+dv/mutants/run.sh M05 M17`, 3,985 seconds, the control copy passing every
+test of the rows). The tests of both rows passed on the mutants, and the
+proofs decided both rows.
 
-The seconds are those of one `dv/formal/mutant_proof.py` run per row on an
-eight-core machine that other jobs loaded to more than twice its cores, and
-include building both copies and the run without exceptions. For M27 `equiv.sh`
+| id | miter | depth | result | proof seconds |
+|----|-------|-------|--------|---------------|
+| M05 | `mhn_tracker_front`, `mhn_proto_engine` | 3 | equivalent, fails without its exceptions | 521 |
+| M17 | `mhn_se_jobs`, `mhn_proto_engine`, `mhn_tracker_wait`, `mhn_tracker_action` | 2 | equivalent, fails without its exceptions | 2,075 |
+
+The proof seconds include building both copies and the run without
+exceptions, on an eight-core machine that other jobs loaded to two to three
+times its cores. For M27 `equiv.sh`
 leaves one of 120 partitions unproved, the register `less_signed_reg`
 itself. With that register left unmatched and a depth of 4, the partition
 of `new_value`, which then holds it, is left unproved instead.
