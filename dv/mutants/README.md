@@ -32,8 +32,9 @@ the script now skips reset branches for later draws.
 A row's tests are a list of groups separated by `;`. `unit-<name>` runs a
 unit testbench, `top:<test>,<test>` runs top-level tests with seed 1, and
 `eqy[:<file>,...]` proves the mutated module equivalent to the unmutated
-one with `equiv.sh` (the files listed are the modules it instantiates). The
-first test of each row is the one drawn with it and always runs first; the
+one with `equiv.sh` (the files listed are the modules it instantiates).
+`proof` proves the row equivalent with the miter that `dv/formal/<id>.proof`
+describes (see below). The first test of each row is the one drawn with it and always runs first; the
 tests after it are ordered so that the one most likely to kill runs next.
 
 A mutant is killed when a test fails: a check, an assertion or the cycle
@@ -49,10 +50,50 @@ Before any kill counts, an unmutated control copy runs every test of the
 selected rows; if the product fails one of them, the run fails.
 
 A survivor fails the run unless `known_survivors.txt` lists it with its
-reason. At most two survivors may be waived there; any other entry reads
-"not yet killed" and stands in the known-issues list. M15 and M18 write one
+reason. At most two survivors may be waived there. A row that its `proof`
+group proves equivalent reads "equivalent" with the way it was proved, and
+any other entry reads "not yet killed" and stands in the known-issues list. M15 and M18 write one
 place past the end of a vector or array, which Verilog drops; `equiv.sh`
 proves both equivalent with eqy (sat strategy on every partition).
+
+## Proofs of reset values
+
+M05 and M17 change the reset value of a register that is loaded together
+with its valid bit, `l4_pull_reg` with the L4 valid and `done_fwded_reg`
+with `done_valid_reg`. The mutated module shows the other value at its
+output until the register is next loaded, so `equiv.sh` cannot match the two
+modules, and only the modules that read the register can show that nothing
+depends on it. `dv/formal/mutant_proof.py` proves such rows with SymbiYosys.
+`make mutant-proofs` runs the proofs alone, and `make mutants`, so also
+`make ci`, runs each as the last group of its row.
+
+The script takes the statement from the row of `mutants.tsv` and applies it
+to a copy as `run.sh` does, so the proof follows the statement when the file
+changes. `dv/formal/<id>.proof` lists the modules that hold every reader of
+the register, the ports wired between them as in the slice, the outputs
+whose only readers are inside that group, and the registers that may differ
+while their valid bit is low. Every other input is free and the same for
+both copies.
+
+Each copy is flattened and its flip-flops turned into ports. The harness
+holds one register per pair, read by both copies, and asserts that both
+copies compute the same next value and the same outputs. A shared register
+stands for a pair that starts equal and stays equal by that assertion, so
+the proof covers the miter of two whole copies. Only the registers named as
+differing are held once per copy, and the harness asserts them equal
+whenever their valid bit is set. Registers without reset start from the
+same arbitrary value in both copies, reset is asserted in the first cycle,
+and it is free after that. sby proves the miter by k-induction with
+`smtbmc yices`. The same miter without its exceptions must then fail in the
+base case, which shows that the mutation reached the proof.
+
+Two limits remain. The outputs that a `.proof` file calls internal were
+found to have no other reader by reading `mhn_slice.v`, `mhn_tracker.v`,
+`mhn_snoop_engine.v` and the bound checkers; the script does not check
+this. Flip-flops whose next value is the same net are held as one
+register, which would make two such flip-flops without reset start equal.
+The script prints how many flip-flops `opt_merge -share_all` would merge,
+and it merged none in either miter.
 
 ## Results
 
@@ -115,7 +156,22 @@ together with its valid bit (`l4_pull_reg` with the L4 valid,
 `done_fwded_reg` with `done_valid_reg`). No test can see them, and
 `equiv.sh` cannot prove them, because the output of the mutated module
 shows the reset value in the cycle after reset and only the modules that
-read it ignore it. They stand in the known-issues list. For M27 `equiv.sh`
+read it ignore it. `make mutant-proofs` proves both equivalent (see Proofs
+of reset values), and their rows now end in that proof.
+
+We then ran both rows again with their proofs (`MUTANT_JOBS=2
+dv/mutants/run.sh M05 M17`, 3,985 seconds, the control copy passing every
+test of the rows). The tests of both rows passed on the mutants, and the
+proofs decided both rows.
+
+| id | miter | depth | result | proof seconds |
+|----|-------|-------|--------|---------------|
+| M05 | `mhn_tracker_front`, `mhn_proto_engine` | 3 | equivalent, fails without its exceptions | 521 |
+| M17 | `mhn_se_jobs`, `mhn_proto_engine`, `mhn_tracker_wait`, `mhn_tracker_action` | 2 | equivalent, fails without its exceptions | 2,075 |
+
+The proof seconds include building both copies and the run without
+exceptions, on an eight-core machine that other jobs loaded to two to three
+times its cores. For M27 `equiv.sh`
 leaves one of 120 partitions unproved, the register `less_signed_reg`
 itself. With that register left unmatched and a depth of 4, the partition
 of `new_value`, which then holds it, is left unproved instead.
