@@ -2211,8 +2211,15 @@ A fault of the same class and the same source node as a record that is
 still waiting to be written merges into that record and adds one to its
 REPEAT field. Faults with no source node (the AXI faults) merge by class
 alone. The merged record keeps the fields of its first fault. When several
-faults of one class and node show in the same cycle, the record keeps the
-fields of one of them, and which one is not specified. REPEAT saturates at
+faults of one class and node become waiting records in the same cycle, the
+record keeps the fields of one of them, and which one is not specified.
+
+A fault becomes a waiting record when the unit that checks its input
+reports it, a few cycles after its port cycle. That delay differs between
+inputs (a CompAck and a snoop answer are checked by different units), so two
+faults valid at their ports in one cycle merge only if the first is still
+waiting when the second is reported. Either way each fault is counted and
+has its own or a merged record within the bound above. REPEAT saturates at
 255.
 
 Counters count every fault, merged or not. CLASS_COUNT and NODE_FAULTS add
