@@ -432,10 +432,30 @@ while the snoop engine raises ``se_din_hold`` (see Snoop timeouts). It is zero f
 the cycle after it was valid at the port, so that cycle is the show cycle
 minus ``db_din_wait`` minus one.
 
-Requester write data overwrites the bytes it enables. Snoop data and memory
-data fill only bytes that are still invalid. A 64-bit chunk's poison bit is
-set when any source that wrote into it had it set, and is replaced when one
-write covers the whole chunk.
+Requester write data overwrites the bytes it enables. Memory data and copies
+fill only bytes that are still invalid. Snoop data also fills only invalid
+bytes of a row that the requester, the ALU or an earlier answer wrote, but
+it replaces bytes that came only from memory or a copy, because a copy from
+a posted line can land before the owner's answer and the owner's dirty data
+is newer. A 64-bit chunk's poison bit is set when any source that wrote into
+it had it set, and is replaced when one write covers the whole chunk. A
+WriteDataCancel beat writes nothing.
+
+The tracker raises ``trk_din_hold`` with ``trk_din_take`` for every beat of
+a write that is not its last. The data buffer keeps such a beat apart in a
+hold store with one row per line (two ``fakeram7_64x256`` by line parity for
+the data and one ``fakeram7_128x64`` for the byte enables and poison), so
+the line does not change. The write's last beat releases the held beat. The
+store is read in the cycle the last beat is shown, the row lands in a
+release register in the next cycle, and the release then takes its bank
+right after merge writes, merging by read-modify-write when the row holds
+other valid bytes. A whole held beat goes straight in. Reads of the row wait
+until the release is in the bank. A WriteDataCancel last beat drops the
+held beat. A write that ends without its last beat (a write data timeout or
+a quarantined requester) leaves its held beat unused until the line is
+allocated again, so nothing of the requester's is written, as the
+specification asks. A flit whose line holds a beat is shown only when the
+release register will be free, which allows a last beat every other cycle.
 
 Buffer lines and data sends
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -483,7 +503,7 @@ written by anything else until its merge, and a new allocation of the line
 drops it. Reads of a row also wait while a fill for it is in flight.
 
 An ALU write that is refused its bank holds that bank in the next cycle.
-No fill, parked-row merge, DAT input, send, read or copy starts there, and
+No release, fill, parked-row merge, DAT input, send, read or copy starts there, and
 a fill for the bank is parked instead, so only a merge write issued in the
 cycle of the refusal can still take the bank. The ALU write therefore goes
 in within two cycles of its first refusal.
@@ -723,6 +743,11 @@ held read data fails in simulation.
      - one write or one read
      - one ``fakeram7_256x256``
      - one row per buffer row, so it never overflows
+   * - held first beats
+     - 32,768 and 4,608
+     - one write or one read
+     - two ``fakeram7_64x256`` by line parity, one ``fakeram7_128x64``
+     - one row per line, and one DAT flit is shown a cycle
    * - data send table
      - 5,248
      - one write or one read

@@ -1,9 +1,14 @@
 rtl/mhn_ack_lane.v
 rtl/mhn_atomic_alu.v
 rtl/mhn_data_buffer.v
+rtl/mhn_db_banks.v
 rtl/mhn_db_copy.v
 rtl/mhn_db_dat_out.v
 rtl/mhn_db_din_queue.v
+rtl/mhn_db_fill.v
+rtl/mhn_db_hold.v
+rtl/mhn_db_row_bits.v
+rtl/mhn_db_unexpected.v
 rtl/mhn_err_log.v
 rtl/mhn_fifo_control.v
 rtl/mhn_err_merge.v

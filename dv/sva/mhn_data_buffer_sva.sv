@@ -25,17 +25,12 @@ module mhn_data_buffer_sva (
     input logic                  db_flt_valid,
     input logic [`MHN_FLT_W-1:0] db_flt,
     // internal state
-    input logic                  fs_valid_reg,
-    input logic                  fs_live_reg,
-    input logic                  fs_killed,
-    input logic [          31:0] fs_old,
-    input logic [          31:0] fill_mask,
     input logic                  fill_use,
     input logic                  fill_to_bank,
     input logic                  fill_to_store,
     input logic                  store_merge,
     input logic [           1:0] store_pick_bank,
-    input logic [         255:0] parked_reg,
+    input logic [         255:0] parked,
     input logic [           7:0] dh_row,
     input logic [           7:0] ds_row,
     input logic [           7:0] mi_row,
@@ -49,6 +44,9 @@ module mhn_data_buffer_sva (
     input logic                  din_wr,
     input logic                  din_rmw,
     input logic [          31:0] din_mask,
+    input logic                  din_take_line,
+    input logic                  trk_din_hold,
+    input logic                  dh_cancel,
     input logic                  bwr_wr,
     input logic                  bwr_rmw,
     input logic [           1:0] fs_bank,
@@ -57,10 +55,15 @@ module mhn_data_buffer_sva (
     input logic [           1:0] mi_bank,
     input logic [           1:0] at_bank,
     input logic [           1:0] bwr_bank,
-    input logic [           3:0] mw_valid_reg,
-    input logic [           3:0] rmw_issue,
-    input logic [           3:0] ram_en,
-    input logic [           3:0] ram_we,
+    input logic [           3:0] mw_valid,
+    input logic                  release_valid,
+    input logic                  release_wr,
+    input logic                  release_rmw,
+    input logic [           7:0] release_row,
+    input logic [           1:0] release_bank,
+    input logic [          31:0] release_be,
+    input logic                  landing_valid,
+    input logic [           7:0] landing_row,
     input logic                  trk_cp_valid,
     input logic                  db_cp_ready,
     input logic                  cp_rd_valid,
@@ -88,50 +91,48 @@ module mhn_data_buffer_sva (
       db_flt_valid |-> db_flt[`MHN_FLT_CLASS] inside {`MHN_FC_UNKNOWN_SRC, `MHN_FC_QUARANTINED,
       `MHN_FC_UNEXP_DAT});
 
-  // FILLS
-  // R beats cannot be held back: every beat with bytes to fill is written in its stage cycle,
-  // into its bank or into the fill store.
-  a_fill_never_lost :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      fs_valid_reg && fs_live_reg && !fs_killed && fill_mask != '0 |-> fill_to_bank || fill_to_store);
-
-  a_fill_one_place :
-  assert property (@(posedge clk) disable iff (!rst_n) !(fill_to_bank && fill_to_store));
-
-  a_fill_staged :
-  assert property (@(posedge clk) disable iff (!rst_n) mi_fill_valid |=> fs_valid_reg);
-
-  // The fill store has one port: a parked fill and a merge never share a cycle.
-  a_store_single :
-  assert property (@(posedge clk) disable iff (!rst_n) !(fill_to_store && store_merge));
-
-  // Only a row with no valid byte is filled straight into its bank.
-  a_fill_bank_empty_row :
-  assert property (@(posedge clk) disable iff (!rst_n) fill_to_bank |-> fs_old == '0);
-
   // A parked row is neither read nor written until its merge.
   a_parked_no_din :
-  assert property (@(posedge clk) disable iff (!rst_n) din_show && din_wr |-> !parked_reg[dh_row]);
+  assert property (@(posedge clk) disable iff (!rst_n) din_show && din_wr |-> !parked[dh_row]);
 
   a_parked_no_bwr :
-  assert property (@(posedge clk) disable iff (!rst_n) bwr_go |-> !parked_reg[bwr_row]);
+  assert property (@(posedge clk) disable iff (!rst_n) bwr_go |-> !parked[bwr_row]);
 
   a_parked_no_read :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(ds_go && parked_reg[ds_row]) && !(mi_go && parked_reg[mi_row]) &&
-      !(at_go && parked_reg[at_row]));
+      !(ds_go && parked[ds_row]) && !(mi_go && parked[mi_row]) &&
+      !(at_go && parked[at_row]));
 
-  c_fill_parked :
-  cover property (@(posedge clk) disable iff (!rst_n) fill_to_store && fs_old != '0);
+  // HELD FIRST BEATS
+  // A held beat and a WriteDataCancel beat write nothing into the line.
+  a_held_beat_no_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      din_take_line && (trk_din_hold || dh_cancel) |-> !din_wr);
 
-  c_store_merge :
-  cover property (@(posedge clk) disable iff (!rst_n) store_merge);
+  // No row is read while its held beat is on its way into the bank.
+  a_release_before_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(ds_go && ((release_valid && release_row == ds_row) || (landing_valid && landing_row == ds_row))) &&
+      !(mi_go && ((release_valid && release_row == mi_row) || (landing_valid && landing_row == mi_row))) &&
+      !(at_go && ((release_valid && release_row == at_row) || (landing_valid && landing_row == at_row))) &&
+      !(cp_rd_go && ((release_valid && release_row == cpr_row) ||
+      (landing_valid && landing_row == cpr_row))));
+
+  a_release_not_parked :
+  assert property (@(posedge clk) disable iff (!rst_n) release_wr |-> !parked[release_row]);
+
+  a_whole_release_no_read :
+  assert property (@(posedge clk) disable iff (!rst_n) release_wr && release_be == '1 |-> !release_rmw);
+
+  c_release_rmw :
+  cover property (@(posedge clk) disable iff (!rst_n) release_rmw);
 
   // BANK USE
   // Every bank does at most one operation a cycle, a merge write included.
   function automatic int bank_users(input int bank);
     int n;
-    n = mw_valid_reg[bank] ? 1 : 0;
+    n = mw_valid[bank] ? 1 : 0;
+    if (release_wr && int'(release_bank) == bank) n++;
     if (fill_to_bank && int'(fs_bank) == bank) n++;
     if (store_merge && int'(store_pick_bank) == bank) n++;
     if (din_show && din_wr && int'(dh_bank) == bank) n++;
@@ -152,20 +153,6 @@ module mhn_data_buffer_sva (
   assert property (@(posedge clk) disable iff (!rst_n) bank_users(3) <= 1);
 
   // READ-MODIFY-WRITE
-  // The row read of a merge is followed by its merged write to the same bank in the next
-  // cycle, and a merge write never comes without that read.
-  a_merge_follows_read :
-  assert property (@(posedge clk) disable iff (!rst_n) mw_valid_reg == $past(rmw_issue));
-
-  a_merge_writes :
-  assert property (@(posedge clk) disable iff (!rst_n) (ram_en & ram_we & mw_valid_reg) == mw_valid_reg);
-
-  a_rmw_reads :
-  assert property (@(posedge clk) disable iff (!rst_n) (ram_en & ~ram_we & rmw_issue) == rmw_issue);
-
-  a_rmw_not_on_merge :
-  assert property (@(posedge clk) disable iff (!rst_n) (rmw_issue & mw_valid_reg) == 4'b0000);
-
   // A write that covers the whole beat never reads.
   a_whole_din_no_read :
   assert property (@(posedge clk) disable iff (!rst_n) din_wr && din_mask == '1 |-> !din_rmw);
@@ -337,6 +324,142 @@ module mhn_db_dat_out_sva (
 
 endmodule
 
+module mhn_db_fill_sva (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         mi_fill_valid,
+    input logic         fs_valid_reg,
+    input logic         fs_live_reg,
+    input logic         fs_killed,
+    input logic [ 31:0] fs_old,
+    input logic [ 31:0] fill_mask,
+    input logic         fill_to_bank,
+    input logic         fill_to_store,
+    input logic         store_merge
+);
+
+  // FILLS
+  // R beats cannot be held back: every beat with bytes to fill is written in its stage cycle,
+  // into its bank or into the fill store.
+  a_fill_never_lost :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fs_valid_reg && fs_live_reg && !fs_killed && fill_mask != '0 |-> fill_to_bank || fill_to_store);
+
+  a_fill_one_place :
+  assert property (@(posedge clk) disable iff (!rst_n) !(fill_to_bank && fill_to_store));
+
+  a_fill_staged :
+  assert property (@(posedge clk) disable iff (!rst_n) mi_fill_valid |=> fs_valid_reg);
+
+  // The fill store has one port: a parked fill and a merge never share a cycle.
+  a_store_single :
+  assert property (@(posedge clk) disable iff (!rst_n) !(fill_to_store && store_merge));
+
+  // Only a row with no valid byte is filled straight into its bank.
+  a_fill_bank_empty_row :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_to_bank |-> fs_old == '0);
+
+  c_fill_parked :
+  cover property (@(posedge clk) disable iff (!rst_n) fill_to_store && fs_old != '0);
+
+  c_store_merge :
+  cover property (@(posedge clk) disable iff (!rst_n) store_merge);
+
+endmodule
+
+module mhn_db_banks_sva (
+    input logic       clk,
+    input logic       rst_n,
+    input logic [3:0] mw_valid_reg,
+    input logic [3:0] rmw_issue,
+    input logic [3:0] ram_en,
+    input logic [3:0] ram_we
+);
+
+  // READ-MODIFY-WRITE
+  // The row read of a merge is followed by its merged write to the same bank in the next
+  // cycle, and a merge write never comes without that read.
+  a_merge_follows_read :
+  assert property (@(posedge clk) disable iff (!rst_n) mw_valid_reg == $past(rmw_issue));
+
+  a_merge_writes :
+  assert property (@(posedge clk) disable iff (!rst_n) (ram_en & ram_we & mw_valid_reg) == mw_valid_reg);
+
+  a_rmw_reads :
+  assert property (@(posedge clk) disable iff (!rst_n) (ram_en & ~ram_we & rmw_issue) == rmw_issue);
+
+  a_rmw_not_on_merge :
+  assert property (@(posedge clk) disable iff (!rst_n) (rmw_issue & mw_valid_reg) == 4'b0000);
+
+endmodule
+
+module mhn_db_hold_sva (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic [`MHN_TRK_W-1:0] head_line,
+    input logic                  head_beat,
+    input logic                  head_cancel,
+    input logic                  head_held,
+    input logic                  head_blocked,
+    input logic                  take_valid,
+    input logic                  take_hold,
+    input logic                  hold,
+    input logic                  finish,
+    input logic                  release_start,
+    input logic                  landing_valid_reg,
+    input logic                  release_valid_reg,
+    input logic                  release_valid,
+    input logic                  release_go
+);
+
+  // The DataID of each line's held beat, kept here to check the tracker's beats.
+  logic [`MHN_TRK_N-1:0] held_beat;
+
+  always_ff @(posedge clk) begin
+    if (hold) held_beat[head_line] <= head_beat;
+  end
+
+  // HOLD AND RELEASE
+  // A line holds at most one beat, and its last beat is the other DataID.
+  a_hold_once :
+  assert property (@(posedge clk) disable iff (!rst_n) hold |-> !head_held);
+
+  a_release_other_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) finish |-> head_beat != held_beat[head_line]);
+
+  // A head that could release waits while the stage is full, so a landing
+  // row never finds the stage taken.
+  a_head_waits :
+  assert property (@(posedge clk) disable iff (!rst_n) take_valid |-> !head_blocked);
+
+  a_landing_free_stage :
+  assert property (@(posedge clk) disable iff (!rst_n) landing_valid_reg |-> !release_valid_reg);
+
+  a_landing_follows :
+  assert property (@(posedge clk) disable iff (!rst_n) release_start |=> landing_valid_reg);
+
+  // Not proven: the release yields only to merge writes, a starved ALU
+  // write and fills of its own row, and 16 cycles is the bound simulated.
+  a_release_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) release_valid |-> ##[0:16] release_go);
+
+  c_hold :
+  cover property (@(posedge clk) disable iff (!rst_n) hold);
+
+  c_release :
+  cover property (@(posedge clk) disable iff (!rst_n) release_start);
+
+  c_cancel_drop :
+  cover property (@(posedge clk) disable iff (!rst_n) finish && head_cancel);
+
+  c_head_blocked :
+  cover property (@(posedge clk) disable iff (!rst_n) head_blocked);
+
+endmodule
+
 bind mhn_data_buffer mhn_data_buffer_sva u_sva (.*);
 bind mhn_db_din_queue mhn_db_din_queue_sva u_sva (.*);
 bind mhn_db_dat_out mhn_db_dat_out_sva u_sva (.*);
+bind mhn_db_fill mhn_db_fill_sva u_sva (.*);
+bind mhn_db_banks mhn_db_banks_sva u_sva (.*);
+bind mhn_db_hold mhn_db_hold_sva u_sva (.*);

@@ -97,7 +97,7 @@ module tb_mem_if;
   logic                  m_dat_lcrdv = 0;
   logic                  db_din_valid;
   logic [`MHN_DAT_W-1:0] db_din_flit;
-  logic trk_din_take, trk_din_to_alu, se_din_take, se_din_write;
+  logic trk_din_take, trk_din_to_alu, trk_din_hold, se_din_take, se_din_write;
   logic                  trk_alloc_valid = 0;
   logic [`MHN_TRK_W-1:0] trk_alloc_trk = 0;
   logic                  trk_clear_valid = 0;
@@ -255,6 +255,7 @@ module tb_mem_if;
       .db_din_flit(db_din_flit),
       .trk_din_take(trk_din_take),
       .trk_din_to_alu(trk_din_to_alu),
+      .trk_din_hold(trk_din_hold),
       .se_din_hold(1'b0),
       .se_din_take(se_din_take),
       .se_din_write(se_din_write),
@@ -569,13 +570,14 @@ module tb_mem_if;
   end
 
   // Tracker and snoop engine stand-in: takes each DAT flit by its TxnID.
-  localparam int TAKE_NONE = 0, TAKE_TRK = 1, TAKE_SE = 2, TAKE_SE_DROP = 3, TAKE_ALU = 4;
+  localparam int TAKE_NONE = 0, TAKE_TRK = 1, TAKE_SE = 2, TAKE_SE_DROP = 3, TAKE_ALU = 4, TAKE_HOLD = 5;
   int take_mode[int];
   wire [11:0] din_txn = db_din_flit[`MHN_DAT_TXN];
   int din_mode;
   always_comb din_mode = take_mode.exists(int'(din_txn)) ? take_mode[int'(din_txn)] : TAKE_NONE;
-  assign trk_din_take   = db_din_valid && (din_mode == TAKE_TRK || din_mode == TAKE_ALU);
+  assign trk_din_take   = db_din_valid && (din_mode == TAKE_TRK || din_mode == TAKE_ALU || din_mode == TAKE_HOLD);
   assign trk_din_to_alu = db_din_valid && (din_mode == TAKE_ALU);
+  assign trk_din_hold   = db_din_valid && (din_mode == TAKE_HOLD);
   assign se_din_take    = db_din_valid && (din_mode == TAKE_SE || din_mode == TAKE_SE_DROP);
   assign se_din_write   = db_din_valid && (din_mode == TAKE_SE);
 
@@ -672,8 +674,9 @@ module tb_mem_if;
     trk_ds_valid = 0;
   endtask
 
-  task automatic dat_in(input int txn, input int beat, input logic [255:0] data,
-                        input logic [31:0] be, input logic [3:0] poison, input int opcode);
+  function automatic logic [`MHN_DAT_W-1:0] dat_flit(input int txn, input int beat, input logic [255:0] data,
+                                                     input logic [31:0] be, input logic [3:0] poison,
+                                                     input int opcode);
     logic [`MHN_DAT_W-1:0] f;
     f = '0;
     f[`MHN_DAT_TGT] = HOME;
@@ -684,6 +687,13 @@ module tb_mem_if;
     f[`MHN_DAT_BE] = be;
     f[`MHN_DAT_DATA] = data;
     f[`MHN_DAT_POISON] = poison;
+    return f;
+  endfunction
+
+  task automatic dat_in(input int txn, input int beat, input logic [255:0] data,
+                        input logic [31:0] be, input logic [3:0] poison, input int opcode);
+    logic [`MHN_DAT_W-1:0] f;
+    f = dat_flit(txn, beat, data, be, poison, opcode);
     while (dat_in_credits == 0) @(negedge clk);
     @(negedge clk);
     dat_in_credits--;
@@ -1369,6 +1379,32 @@ module tb_mem_if;
           "copy done names its lines");
     @(negedge clk);
     check(!db_cp_done_valid, "copy done is one pulse");
+  endtask
+
+  // Snoop data that arrives after a copy or a memory fill replaces those
+  // bytes, since only the owner's data is newer than them.
+  task automatic t_snoop_after_copy(input int src, input int dst);
+    logic [`MHN_DAT_W-1:0] fl[$];
+    logic [255:0] a0 = rand256(), a1 = rand256(), s0 = rand256(), s1 = rand256();
+    logic [31:0] be0 = 32'h0007_F000;
+    alloc(src);
+    alloc(dst);
+    take_mode[src] = TAKE_TRK;
+    dat_in(src, 0, a0, '1, 4'b0000, `MHN_DAT_NON_COPY_BACK_WR_DATA);
+    dat_in(src, 1, a1, '1, 4'b0000, `MHN_DAT_NON_COPY_BACK_WR_DATA);
+    tick(4);
+    line_copy(src, dst);
+    take_mode[dst] = TAKE_SE;
+    dat_in(dst, 0, s0, be0, 4'b0000, `MHN_DAT_SNP_RESP_DATA_PTL);
+    dat_in(dst, 1, s1, 32'h0000_0000, 4'b0000, `MHN_DAT_SNP_RESP_DATA_PTL);
+    tick(4);
+    ds(dst, dst, 2'b11, 12'(dst));
+    get_flits(2, fl, "copied line with later snoop data");
+    if (fl.size() == 2) begin
+      check(fl[0][`MHN_DAT_DATA] == merge_bytes(s0, a0, be0), "snoop bytes replace copied bytes");
+      check(fl[1][`MHN_DAT_DATA] == a1, "copied beat without snoop bytes unchanged");
+    end
+    ds_done_q.delete();
   endtask
 
   task automatic t_line_copy(input int src, input int dst);
@@ -2066,6 +2102,122 @@ module tb_mem_if;
     ds_done_q.delete();
   endtask
 
+  // HELD FIRST BEATS
+  // A first beat taken with hold stays out of the line until the last beat
+  // arrives, so a write that ends after one beat leaves snoop data whole.
+  function automatic logic [255:0] bytes_over(input logic [255:0] old, input logic [255:0] nw,
+                                              input logic [31:0] be);
+    logic [255:0] d = old;
+    for (int i = 0; i < 32; i++) if (be[i]) d[8*i+:8] = nw[8*i+:8];
+    return d;
+  endfunction
+
+  task automatic t_held_beat();
+    logic [255:0] r0 = rand256(), r1 = rand256(), s0 = rand256(), s1 = rand256();
+    logic [255:0] q0 = rand256(), q1 = rand256();
+    logic [31:0] be0 = 32'h00FF_0F00, be1 = 32'h0000_00F0;
+    longint line = 42'hE500;
+    // first beat held, snoop data, no last beat: only snoop data is written
+    alloc(32);
+    take_mode[32] = TAKE_HOLD;
+    dat_in(32, 0, r0, be0, 4'h0, `MHN_DAT_NON_COPY_BACK_WR_DATA);
+    tick(3);
+    take_mode[32] = TAKE_SE;
+    dat_in(32, 0, s0, '1, 4'h0, `MHN_DAT_SNP_RESP_DATA);
+    dat_in(32, 1, s1, '1, 4'h0, `MHN_DAT_SNP_RESP_DATA);
+    tick(3);
+    mw(32, line, 0, 0);
+    wait (mw_done_q.size() != 0);
+    mw_done_q.delete();
+    check(mem_line(line) == {s1, s0}, "held beat without its last beat writes nothing");
+    check(last_wstrb[0] == '1 && last_wstrb[1] == '1, "snoop data strobed whole");
+    // first beat held, snoop data, then the last beat: both beats over snoop data
+    alloc(33);
+    take_mode[33] = TAKE_HOLD;
+    dat_in(33, 0, r0, be0, 4'h2, `MHN_DAT_NON_COPY_BACK_WR_DATA);
+    tick(3);
+    take_mode[33] = TAKE_SE;
+    dat_in(33, 0, s0, '1, 4'h0, `MHN_DAT_SNP_RESP_DATA);
+    dat_in(33, 1, s1, '1, 4'h0, `MHN_DAT_SNP_RESP_DATA);
+    tick(3);
+    take_mode[33] = TAKE_TRK;
+    dat_in(33, 1, r1, be1, 4'h0, `MHN_DAT_NON_COPY_BACK_WR_DATA);
+    mw(33, line + 1, 0, 0);
+    wait (mw_done_q.size() != 0);
+    mw_done_q.delete();
+    check(mem_line(line + 1) == {bytes_over(s1, r1, be1), bytes_over(s0, r0, be0)},
+          "held beat released over snoop data with the last beat");
+    check(mem_pz(line + 1) == 8'h02, "held beat poison merged into its chunk");
+    // the last beat before the snoop data: snoop data fills around both
+    alloc(34);
+    take_mode[34] = TAKE_HOLD;
+    dat_in(34, 1, r1, be1, 4'h0, `MHN_DAT_NON_COPY_BACK_WR_DATA);
+    tick(3);
+    take_mode[34] = TAKE_TRK;
+    dat_in(34, 0, r0, be0, 4'h0, `MHN_DAT_NON_COPY_BACK_WR_DATA);
+    tick(3);
+    take_mode[34] = TAKE_SE;
+    dat_in(34, 0, s0, '1, 4'h0, `MHN_DAT_SNP_RESP_DATA);
+    dat_in(34, 1, s1, '1, 4'h0, `MHN_DAT_SNP_RESP_DATA);
+    tick(3);
+    mw(34, line + 2, 0, 0);
+    wait (mw_done_q.size() != 0);
+    mw_done_q.delete();
+    check(mem_line(line + 2) == {bytes_over(s1, r1, be1), bytes_over(s0, r0, be0)},
+          "snoop data after the release fills only the other bytes");
+    // a WriteDataCancel last beat drops the held beat
+    alloc(35);
+    take_mode[35] = TAKE_HOLD;
+    dat_in(35, 0, r0, '1, 4'h0, `MHN_DAT_NON_COPY_BACK_WR_DATA);
+    tick(3);
+    take_mode[35] = TAKE_TRK;
+    dat_in(35, 1, r1, '1, 4'h0, `MHN_DAT_WRITE_DATA_CANCEL);
+    tick(3);
+    aw_count.delete(line + 3);
+    mw(35, line + 3, 0, 0);
+    wait (mw_done_q.size() != 0);
+    mw_done_q.delete();
+    check(!aw_count.exists(line + 3), "cancelled write leaves no byte to write");
+    // two writes interleaved: the second last beat waits for the release stage
+    alloc(36);
+    alloc(37);
+    take_mode[36] = TAKE_HOLD;
+    take_mode[37] = TAKE_HOLD;
+    dat_in(36, 0, r0, '1, 4'h0, `MHN_DAT_NON_COPY_BACK_WR_DATA);
+    dat_in(37, 1, q1, '1, 4'h0, `MHN_DAT_NON_COPY_BACK_WR_DATA);
+    tick(3);
+    take_mode[36] = TAKE_TRK;
+    take_mode[37] = TAKE_TRK;
+    while (dat_in_credits < 2) @(negedge clk);
+    @(negedge clk);
+    dat_in_credits -= 2;
+    s_dat_flitv = 1;
+    s_dat_flit  = dat_flit(36, 1, r1, '1, 4'h0, `MHN_DAT_NON_COPY_BACK_WR_DATA);
+    @(negedge clk);
+    s_dat_flit = dat_flit(37, 0, q0, '1, 4'h0, `MHN_DAT_NON_COPY_BACK_WR_DATA);
+    @(negedge clk);
+    s_dat_flitv = 0;
+    tick(3);
+    mw(36, line + 4, 0, 0);
+    wait (mw_done_q.size() != 0);
+    mw_done_q.delete();
+    mw(37, line + 5, 0, 0);
+    wait (mw_done_q.size() != 0);
+    mw_done_q.delete();
+    check(mem_line(line + 4) == {r1, r0}, "whole write through the hold, first line");
+    check(mem_line(line + 5) == {q1, q0}, "whole write through the hold, second line");
+    // a send of the line reads the released beat
+    ds(36, 36, 2'b11, 12'h036);
+    begin
+      logic [`MHN_DAT_W-1:0] fl[$];
+      get_flits(2, fl, "send after release");
+      if (fl.size() == 2) begin
+        check(fl[0][`MHN_DAT_DATA] == r0 && fl[1][`MHN_DAT_DATA] == r1, "send carries the released beat");
+      end
+    end
+    ds_done_q.delete();
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -2083,6 +2235,7 @@ module tb_mem_if;
     t_errors();
     t_poison();
     t_poison_unwritten();
+    t_held_beat();
     t_collapse();
     t_collapse_partial();
     t_unexpected();
@@ -2100,6 +2253,7 @@ module tb_mem_if;
     t_write_stress();
     t_line_copy(50, 51);
     t_line_copy(52, 54);
+    t_snoop_after_copy(42, 43);
     // AXI BACKPRESSURE
     bp_pct = 30;
     lat_min = 6;

@@ -1,0 +1,145 @@
+// Data buffer fill path: R beat stage, fill store and parked-row merges.
+
+`include "mhn_defs.vh"
+
+module mhn_db_fill (
+    input  wire                     clk,
+    input  wire                     rst_n,
+    input  wire [   `MHN_TRK_N-1:0] line_clear,
+    // memory fills
+    input  wire                     mi_fill_valid,
+    input  wire [   `MHN_TRK_W-1:0] mi_fill_line,
+    input  wire                     mi_fill_beat,
+    input  wire [  `MHN_DATA_W-1:0] mi_fill_data,
+    input  wire [`MHN_POISON_W-1:0] mi_fill_poison,
+    // row state and bank use
+    input  wire [    `MHN_BE_W-1:0] fs_old,
+    input  wire [    `MHN_BE_W-1:0] store_pick_old,
+    input  wire [              3:0] fill_bank_busy,
+    input  wire [              3:0] merge_bank_busy,
+    input  wire [              3:0] bwr_hold,
+    input  wire [     `MHN_TRK_W:0] bwr_hold_row,
+    // staged beat
+    output wire                     fs_valid,
+    output wire [     `MHN_TRK_W:0] fs_row,
+    output wire [              1:0] fs_bank,
+    output wire [  `MHN_DATA_W-1:0] fs_data,
+    output wire [`MHN_POISON_W-1:0] fs_poison,
+    output wire [    `MHN_BE_W-1:0] fill_mask,
+    output wire                     fill_use,
+    output wire                     fill_to_bank,
+    output wire                     fill_to_store,
+    // parked rows
+    output wire [ 2*`MHN_TRK_N-1:0] parked,
+    output wire                     store_merge,
+    output wire [ 2*`MHN_TRK_N-1:0] store_pick_onehot,
+    output wire [     `MHN_TRK_W:0] store_pick_row,
+    output wire [              1:0] store_pick_bank,
+    output wire [    `MHN_BE_W-1:0] store_pick_mask,
+    output wire [  `MHN_DATA_W-1:0] store_rdata
+);
+
+  localparam integer ROW_N = 2 * `MHN_TRK_N;
+  localparam integer ROW_W = `MHN_TRK_W + 1;
+
+  // FILL STAGE
+  // R beats are always taken and written in the cycle after they arrive. A beat whose row
+  // already holds valid bytes, or whose bank is taken, is parked in the fill store at its
+  // row and merged into the bank later. A parked row keeps its valid bits until that merge,
+  // and nothing else writes or reads it meanwhile.
+  reg fs_valid_reg;
+  reg fs_live_reg;
+  reg [`MHN_TRK_W-1:0] fs_line_reg;
+  reg fs_beat_reg;
+  reg [`MHN_DATA_W-1:0] fs_data_reg;
+  reg [`MHN_POISON_W-1:0] fs_poison_reg;
+  reg [ROW_N-1:0] parked_reg;
+
+  assign fs_row  = {fs_line_reg, fs_beat_reg};
+  assign fs_bank = {fs_line_reg[0], fs_beat_reg};
+
+  wire fs_parked = parked_reg[fs_row];
+  assign fill_mask = fs_parked ? {`MHN_BE_W{1'b0}} : ~fs_old;
+  wire fs_killed = line_clear[fs_line_reg];
+  assign fill_use = fs_valid_reg && fs_live_reg && !fs_killed && (fill_mask != {`MHN_BE_W{1'b0}});
+
+  assign fill_to_bank = fill_use && (fs_old == {`MHN_BE_W{1'b0}}) && !fill_bank_busy[fs_bank];
+  assign fill_to_store = fill_use && !fill_to_bank;
+
+  // PARKED ROW MERGE
+  wire store_pick_valid;
+  wire [3:0] taken_fill = merge_bank_busy | (fill_to_bank ? (4'b0001 << fs_bank) : 4'b0000);
+
+  assign store_pick_bank = store_pick_row[1:0];
+  assign store_merge = store_pick_valid && !fill_to_store && !taken_fill[store_pick_bank] &&
+      !(bwr_hold[store_pick_bank] && (store_pick_row != bwr_hold_row));
+  assign store_pick_mask = ~store_pick_old;
+
+  mhn_rr_arbiter #(
+      .N(ROW_N),
+      .W(ROW_W)
+  ) u_store_pick (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (parked_reg),
+      .take       (store_merge),
+      .grant_valid(store_pick_valid),
+      .grant      (store_pick_onehot),
+      .grant_index(store_pick_row)
+  );
+
+  mhn_ram_256x256 u_fill_store (
+      .clk  (clk),
+      .en   (fill_to_store || store_merge),
+      .we   (fill_to_store),
+      .addr (fill_to_store ? fs_row : store_pick_row),
+      .wdata(fs_data_reg),
+      .rdata(store_rdata)
+  );
+
+  // PARKED ROWS
+  // A new allocation of a line drops whatever is parked for its previous owner.
+  integer p;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      parked_reg <= {ROW_N{1'b0}};
+    end else begin
+      for (p = 0; p < ROW_N; p = p + 1) begin
+        if (line_clear[p[ROW_W-1:1]]) begin
+          parked_reg[p] <= 1'b0;
+        end else if (fill_to_store && (fs_row == p[ROW_W-1:0])) begin
+          parked_reg[p] <= 1'b1;
+        end else if (store_merge && store_pick_onehot[p]) begin
+          parked_reg[p] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // FILL STAGE UPDATE
+  always @(posedge clk) begin
+    if (mi_fill_valid) begin
+      fs_line_reg   <= mi_fill_line;
+      fs_beat_reg   <= mi_fill_beat;
+      fs_data_reg   <= mi_fill_data;
+      fs_poison_reg <= mi_fill_poison;
+    end
+  end
+
+  // A new allocation of a line kills a fill still staged for its previous owner.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fs_valid_reg <= 1'b0;
+      fs_live_reg  <= 1'b0;
+    end else begin
+      fs_valid_reg <= mi_fill_valid;
+      fs_live_reg  <= mi_fill_valid && !line_clear[mi_fill_line];
+    end
+  end
+
+  assign fs_valid  = fs_valid_reg;
+  assign fs_data   = fs_data_reg;
+  assign fs_poison = fs_poison_reg;
+  assign parked    = parked_reg;
+
+endmodule
