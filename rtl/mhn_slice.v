@@ -247,6 +247,7 @@ module mhn_slice (
   wire [`MHN_TO_W-1:0]              db_din_wait;
   wire                              trk_din_take;
   wire                              trk_din_to_alu;
+  wire                              trk_din_hold;
   wire                              se_din_hold;
   wire                              se_din_take;
   wire                              se_din_write;
@@ -548,6 +549,7 @@ module mhn_slice (
       .db_din_flit              (db_din_flit),
       .trk_din_take             (trk_din_take),
       .trk_din_to_alu           (trk_din_to_alu),
+      .trk_din_hold             (trk_din_hold),
       .trk_alloc_valid          (trk_alloc_valid),
       .trk_alloc_trk            (trk_alloc_trk),
       .trk_clear_valid          (trk_clear_valid),
@@ -938,6 +940,7 @@ module mhn_slice (
       .db_din_wait      (db_din_wait),
       .trk_din_take     (trk_din_take),
       .trk_din_to_alu   (trk_din_to_alu),
+      .trk_din_hold     (trk_din_hold),
       .se_din_hold      (se_din_hold),
       .se_din_take      (se_din_take),
       .se_din_write     (se_din_write),

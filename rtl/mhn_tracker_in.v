@@ -27,6 +27,7 @@ module mhn_tracker_in (
     /* verilator lint_on UNUSEDSIGNAL */
     output wire                                trk_din_take,
     output wire                                trk_din_to_alu,
+    output wire                                trk_din_hold,
     // faults
     output wire                                trk_flt_valid,
     output wire [              `MHN_FLT_W-1:0] trk_flt,
@@ -235,6 +236,7 @@ module mhn_tracker_in (
   end
   assign trk_din_take   = write_data_take;
   assign trk_din_to_alu = write_data_take & write_data_atomic;
+  assign trk_din_hold   = write_data_take & ~write_data_last;
 
   // QUARANTINED WAITS
   // Waits on a quarantined node end at once and log nothing. A timeout
