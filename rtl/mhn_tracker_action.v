@@ -468,10 +468,13 @@ module mhn_tracker_action (
       end
 
       // snoop outcome
-      if (se_done_valid && (se_done_trk == i[TW-1:0]) && is_atomic_reg[i] && se_done_data &&
-          !se_done_owner_lost) begin
-        atomic_line_loaded_next[i] = 1'b1;
-        atomic_line_dirty_next[i]  = se_done_dirty;
+      // Partial dirty snoop data still needs memory or a copy for the rest
+      // of the line, but must be posted even when the operation is not.
+      if (se_done_valid && (se_done_trk == i[TW-1:0]) && is_atomic_reg[i] && !se_done_owner_lost) begin
+        if (se_done_data) begin
+          atomic_line_loaded_next[i] = 1'b1;
+        end
+        atomic_line_dirty_next[i] = se_done_dirty;
       end
       if (st_cmp_valid && st_cmp_fu_valid && (st_cmp_trk == i[TW-1:0])) begin
         followup_waiting_next[i]   = 1'b1;
