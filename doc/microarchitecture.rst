@@ -534,8 +534,19 @@ a whole old line with its result. A chain of atomics on one line therefore
 reads memory once and then passes the line from each posted result to the
 next.
 
+When a write of the line fails, ``trk_cp_stale_lines`` marks the lines of
+copy-filled entries that are not atomics. The data buffer then poisons every
+chunk of those lines that the entry's own data (requester bytes or snoop
+data) had not filled whole before the copy, and a copy still running for
+such a line poisons those chunks as it writes them. Memory holds poison under
+the copied bytes after the rewrite, so a later post or send of the line must
+not carry them as good data. An atomic is left alone, because it took its old
+line before the B and posts its whole new line, which is the newest write of
+the line.
+
 The copy takes a bank only after every other user, and a refused copy
-blocks DAT input and sends for a cycle as the external ports do. One copy
+blocks DAT input and sends for a cycle as the external ports do. A copy
+write waits while a held beat of its row is being released. One copy
 runs at a time, three cycles a beat when its banks are free. A check that
 finds the copy unit busy leaves the entry waiting for its next check.
 

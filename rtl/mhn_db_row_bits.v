@@ -7,6 +7,7 @@ module mhn_db_row_bits (
     input  wire                     rst_n,
     input  wire [   `MHN_TRK_N-1:0] line_clear,
     input  wire [   `MHN_TRK_N-1:0] trk_pu_lines,
+    input  wire [   `MHN_TRK_N-1:0] trk_cp_stale_lines,
     // fills and parked-row merges
     input  wire                     fill_use,
     input  wire                     fill_to_store,
@@ -79,6 +80,14 @@ module mhn_db_row_bits (
 
   reg [`MHN_BE_W-1:0] valid_reg[0:ROW_N-1];
   reg [`MHN_POISON_W-1:0] poison_reg[0:ROW_N-1];
+
+  // COPIED BYTES OF A FAILED WRITE
+  // A copy records which chunks its row already held whole. When an older
+  // write of the line fails, memory holds poison under the copied bytes, so
+  // every other chunk of the row is poisoned, now or when the copy writes it.
+  reg [`MHN_POISON_W-1:0] own_chunks_reg[0:ROW_N-1];
+  reg [`MHN_TRK_N-1:0] stale_line_reg;
+  wire [`MHN_TRK_N-1:0] stale_line = stale_line_reg | trk_cp_stale_lines;
   reg [ROW_N-1:0] owned_reg;  // written by the requester, snoop data or the ALU
 
   // ROW READS
@@ -99,7 +108,9 @@ module mhn_db_row_bits (
   // One merge per row, on the inputs of the write that reaches it, keeps the
   // row loop below free of nested function loops.
   wire [`MHN_POISON_W-1:0] row_poison_merged[0:ROW_N-1];
-  wire [`MHN_POISON_W-1:0] row_poison_unwritten[0:ROW_N-1];
+  wire [`MHN_POISON_W-1:0] row_unwritten[0:ROW_N-1];
+  wire [`MHN_POISON_W-1:0] row_poison_copied[0:ROW_N-1];
+  wire [`MHN_POISON_W-1:0] row_poison_marked[0:ROW_N-1];
   genvar row;
   genvar chunk;
   generate
@@ -125,7 +136,12 @@ module mhn_db_row_bits (
       for (chunk = 0; chunk < `MHN_POISON_W; chunk = chunk + 1) begin : g_chunk
         assign unwritten[chunk] = !(&valid_reg[row][8*chunk+:8]);
       end
-      assign row_poison_unwritten[row] = poison_reg[row] | unwritten;
+      assign row_unwritten[row] = unwritten;
+      assign row_poison_copied[row] = row_poison_merged[row] |
+          (stale_line[row>>1] ? unwritten : {`MHN_POISON_W{1'b0}});
+      assign row_poison_marked[row] = poison_reg[row] |
+          (trk_pu_lines[row>>1] ? unwritten : {`MHN_POISON_W{1'b0}}) |
+          (trk_cp_stale_lines[row>>1] ? ~own_chunks_reg[row] : {`MHN_POISON_W{1'b0}});
     end
   endgenerate
 
@@ -144,6 +160,26 @@ module mhn_db_row_bits (
                      (din_wr && (dh_row == w[ROW_W-1:0])) ||
                      (bwr_wr && (bwr_row == w[ROW_W-1:0]))) begin
           owned_reg[w] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // A row no copy has written owns every chunk.
+  integer o;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stale_line_reg <= {`MHN_TRK_N{1'b0}};
+      for (o = 0; o < ROW_N; o = o + 1) begin
+        own_chunks_reg[o] <= {`MHN_POISON_W{1'b1}};
+      end
+    end else begin
+      stale_line_reg <= ~line_clear & stale_line;
+      for (o = 0; o < ROW_N; o = o + 1) begin
+        if (line_clear[o[ROW_W-1:1]]) begin
+          own_chunks_reg[o] <= {`MHN_POISON_W{1'b1}};
+        end else if (cpw_wr && (cpw_row == o[ROW_W-1:0])) begin
+          own_chunks_reg[o] <= ~row_unwritten[o];
         end
       end
     end
@@ -181,10 +217,10 @@ module mhn_db_row_bits (
           poison_reg[r] <= row_poison_merged[r];
         end else if (cpw_wr && (cpw_row == r[ROW_W-1:0])) begin
           valid_reg[r]  <= {`MHN_BE_W{1'b1}};
-          poison_reg[r] <= row_poison_merged[r];
-        end else if (trk_pu_lines[r[ROW_W-1:1]]) begin
-          valid_reg[r]  <= {`MHN_BE_W{1'b1}};
-          poison_reg[r] <= row_poison_unwritten[r];
+          poison_reg[r] <= row_poison_copied[r];
+        end else if (trk_pu_lines[r[ROW_W-1:1]] || trk_cp_stale_lines[r[ROW_W-1:1]]) begin
+          valid_reg[r]  <= trk_pu_lines[r[ROW_W-1:1]] ? {`MHN_BE_W{1'b1}} : valid_reg[r];
+          poison_reg[r] <= row_poison_marked[r];
         end
       end
     end

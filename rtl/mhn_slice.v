@@ -270,6 +270,7 @@ module mhn_slice (
   wire                              trk_cp_valid;
   wire [`MHN_TRK_W-1:0]             trk_cp_src;
   wire [`MHN_TRK_W-1:0]             trk_cp_dst;
+  wire [`MHN_TRK_N-1:0]             trk_cp_stale_lines;
   wire                              db_cp_ready;
   wire                              db_cp_done_valid;
   wire [`MHN_TRK_W-1:0]             db_cp_done_trk;
@@ -569,6 +570,7 @@ module mhn_slice (
       .trk_cp_valid             (trk_cp_valid),
       .trk_cp_src               (trk_cp_src),
       .trk_cp_dst               (trk_cp_dst),
+      .trk_cp_stale_lines       (trk_cp_stale_lines),
       .db_cp_ready              (db_cp_ready),
       .db_cp_done_valid         (db_cp_done_valid),
       .db_cp_done_trk           (db_cp_done_trk),
@@ -992,6 +994,7 @@ module mhn_slice (
       .trk_cp_valid     (trk_cp_valid),
       .trk_cp_src       (trk_cp_src),
       .trk_cp_dst       (trk_cp_dst),
+      .trk_cp_stale_lines(trk_cp_stale_lines),
       .db_cp_ready      (db_cp_ready),
       .db_cp_done_valid (db_cp_done_valid),
       .db_cp_done_trk   (db_cp_done_trk),

@@ -78,6 +78,7 @@ module mhn_tracker_out (
     output wire                                trk_cp_valid,
     output wire [              `MHN_TRK_W-1:0] trk_cp_src,
     output wire [              `MHN_TRK_W-1:0] trk_cp_dst,
+    output wire [              `MHN_TRK_N-1:0] trk_cp_stale_lines,
     input  wire                                db_cp_ready,
     // atomics
     input  wire                                at_slot_avail,
@@ -411,6 +412,10 @@ module mhn_tracker_out (
   assign trk_cp_valid = check_copy;
   assign trk_cp_src = forward_source;
   assign trk_cp_dst = check_index;
+
+  // An atomic took its old line before the B and posts its whole result, so
+  // only the other copy-filled lines lose the copied bytes to poison.
+  assign trk_cp_stale_lines = copy_failing & ~is_atomic_reg;
 
   // MEMORY READ OUTPUT
   // A pulled WriteUnique*Stash whose line is already whole reads nothing.

@@ -118,6 +118,7 @@ module tb_mem_if;
   logic [         255:0] at_bwr_data = 0;
   logic [          31:0] at_bwr_be = 0;
   logic [`MHN_TRK_N-1:0] trk_pu_lines = '0;
+  logic [`MHN_TRK_N-1:0] trk_cp_stale_lines = '0;
   logic trk_cp_valid = 0;
   logic [`MHN_TRK_W-1:0] trk_cp_src = 0, trk_cp_dst = 0;
   logic db_cp_ready, db_cp_done_valid;
@@ -264,6 +265,7 @@ module tb_mem_if;
       .trk_clear_valid(trk_clear_valid),
       .trk_clear_trk(trk_clear_trk),
       .trk_pu_lines(trk_pu_lines),
+      .trk_cp_stale_lines(trk_cp_stale_lines),
       .trk_ds_valid(trk_ds_valid),
       .trk_ds_trk(trk_ds_trk),
       .trk_ds_line(trk_ds_line),
@@ -1407,6 +1409,49 @@ module tb_mem_if;
     ds_done_q.delete();
   endtask
 
+  // A copy-filled line whose source write failed keeps only the chunks its
+  // own data filled whole; the others are poisoned, before or after the copy.
+  task automatic t_copy_stale(input int src, input int dst, input bit stale_first);
+    logic [`MHN_DAT_W-1:0] fl[$];
+    logic [255:0] a0 = rand256(), a1 = rand256(), d0 = rand256();
+    logic [31:0] be0 = 32'h00FF_FFF0;
+    alloc(src);
+    alloc(dst);
+    take_mode[src] = TAKE_TRK;
+    take_mode[dst] = TAKE_TRK;
+    dat_in(src, 0, a0, '1, 4'b0000, `MHN_DAT_NON_COPY_BACK_WR_DATA);
+    dat_in(src, 1, a1, '1, 4'b0000, `MHN_DAT_NON_COPY_BACK_WR_DATA);
+    dat_in(dst, 0, d0, be0, 4'b0000, `MHN_DAT_NON_COPY_BACK_WR_DATA);
+    tick(4);
+    if (stale_first) begin
+      @(negedge clk);
+      trk_cp_stale_lines[dst] = 1'b1;
+      @(negedge clk);
+      trk_cp_stale_lines = '0;
+    end
+    line_copy(src, dst);
+    if (!stale_first) begin
+      @(negedge clk);
+      trk_cp_stale_lines[dst] = 1'b1;
+      @(negedge clk);
+      trk_cp_stale_lines = '0;
+    end
+    ds(dst, dst, 2'b11, 12'(dst));
+    get_flits(2, fl, "copy-filled line after its source failed");
+    if (fl.size() == 2) begin
+      check(fl[0][`MHN_DAT_DATA] == merge_bytes(d0, a0, be0), "data bytes kept under the poison");
+      check(fl[0][`MHN_DAT_POISON] == 4'b1001, $sformatf(
+            "chunks the own write filled whole stay unpoisoned (%b)", fl[0][`MHN_DAT_POISON]));
+      check(fl[1][`MHN_DAT_POISON] == 4'b1111, "copied beat poisoned whole");
+    end
+    ds(src, src, 2'b11, 12'(src));
+    get_flits(2, fl, "source of the stale copy");
+    if (fl.size() == 2) begin
+      check(fl[0][`MHN_DAT_POISON] == 4'b0000 && fl[1][`MHN_DAT_POISON] == 4'b0000, "source line unchanged");
+    end
+    ds_done_q.delete();
+  endtask
+
   task automatic t_line_copy(input int src, input int dst);
     logic [`MHN_DAT_W-1:0] fl[$];
     logic [255:0] a0 = rand256(), a1 = rand256(), d1 = rand256();
@@ -2254,6 +2299,8 @@ module tb_mem_if;
     t_line_copy(50, 51);
     t_line_copy(52, 54);
     t_snoop_after_copy(42, 43);
+    t_copy_stale(44, 45, 0);
+    t_copy_stale(46, 47, 1);
     // AXI BACKPRESSURE
     bp_pct = 30;
     lat_min = 6;
