@@ -167,6 +167,10 @@ module mhn_data_buffer (
   wire [ROW_W-1:0] hold_row = {at_bwr_line, at_bwr_beat};
   wire [3:0] bwr_hold = bwr_starved_reg ? onehot4(bank_of(at_bwr_line[0], at_bwr_beat)) : 4'b0000;
 
+  // starvation guards
+  reg ext_starved_reg;
+  reg ds_starved_reg;
+
   // HELD FIRST BEATS
   // A write's first beat waits apart from its line until the last beat, so a
   // write that ends without it leaves the snoop data under it untouched.
@@ -233,12 +237,13 @@ module mhn_data_buffer (
   wire [`MHN_BE_W-1:0] store_pick_mask;
   wire [`MHN_DATA_W-1:0] store_rdata;
 
-  // The release takes its bank after merge writes, so only a parked or
-  // pending fill of its own row, or a line poisoned in this cycle, holds it.
+  // The release takes its bank after merge writes. A parked or pending fill
+  // of its own row or a line poisoned in this cycle holds it, and it yields
+  // to a refused external port for a cycle as DAT input does.
   wire release_row_busy = parked[release_row] || (fill_use && (fs_row == release_row)) ||
       trk_pu_lines[release_line];
   wire release_wr = release_valid && (release_be != {`MHN_BE_W{1'b0}}) &&
-      !mw_valid[release_bank] && !bwr_hold[release_bank] && !release_row_busy;
+      !mw_valid[release_bank] && !bwr_hold[release_bank] && !release_row_busy && !ext_starved_reg;
   wire release_rmw = release_wr && ((release_old & ~release_be) != {`MHN_BE_W{1'b0}});
   wire [3:0] release_taken = release_wr ? onehot4(release_bank) : 4'b0000;
   assign release_go = release_wr || (release_valid && (release_be == {`MHN_BE_W{1'b0}}));
@@ -293,9 +298,6 @@ module mhn_data_buffer (
   reg [BANK_W-1:0] cpr_bank_reg;
   reg [`MHN_POISON_W-1:0] cpr_poison_reg;
 
-  // starvation guards
-  reg ext_starved_reg;
-  reg ds_starved_reg;
 
   wire [BANK_N*`MHN_DATA_W-1:0] bank_rdata;
   wire [`MHN_DATA_W-1:0] ram_rdata[0:BANK_N-1];

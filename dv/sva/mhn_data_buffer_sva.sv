@@ -439,7 +439,8 @@ module mhn_db_hold_sva (
   assert property (@(posedge clk) disable iff (!rst_n) release_start |=> landing_valid_reg);
 
   // Not proven: the release yields only to merge writes, a starved ALU
-  // write and fills of its own row, and 16 cycles is the bound simulated.
+  // write, a refused external port and fills of its own row, and 16 cycles
+  // is the bound simulated.
   a_release_progress :
   assert property (@(posedge clk) disable iff (!rst_n) release_valid |-> ##[0:16] release_go);
 
