@@ -251,6 +251,7 @@ module mhn_slice (
   wire [`MHN_TO_W-1:0]              db_din_wait;
   wire                              trk_din_take;
   wire                              trk_din_to_alu;
+  wire                              trk_din_first_beat;
   wire                              se_din_hold;
   wire                              trk_din_hold;
   wire                              din_hold = se_din_hold | trk_din_hold;
@@ -275,6 +276,7 @@ module mhn_slice (
   wire                              trk_cp_valid;
   wire [`MHN_TRK_W-1:0]             trk_cp_src;
   wire [`MHN_TRK_W-1:0]             trk_cp_dst;
+  wire [`MHN_TRK_N-1:0]             trk_cp_stale_lines;
   wire                              db_cp_ready;
   wire                              db_cp_done_valid;
   wire [`MHN_TRK_W-1:0]             db_cp_done_trk;
@@ -558,6 +560,7 @@ module mhn_slice (
       .db_din_flit              (db_din_flit),
       .trk_din_take             (trk_din_take),
       .trk_din_to_alu           (trk_din_to_alu),
+      .trk_din_first_beat       (trk_din_first_beat),
       .trk_alloc_valid          (trk_alloc_valid),
       .trk_alloc_trk            (trk_alloc_trk),
       .trk_clear_valid          (trk_clear_valid),
@@ -577,6 +580,7 @@ module mhn_slice (
       .trk_cp_valid             (trk_cp_valid),
       .trk_cp_src               (trk_cp_src),
       .trk_cp_dst               (trk_cp_dst),
+      .trk_cp_stale_lines       (trk_cp_stale_lines),
       .db_cp_ready              (db_cp_ready),
       .db_cp_done_valid         (db_cp_done_valid),
       .db_cp_done_trk           (db_cp_done_trk),
@@ -950,6 +954,7 @@ module mhn_slice (
       .db_din_wait      (db_din_wait),
       .trk_din_take     (trk_din_take),
       .trk_din_to_alu   (trk_din_to_alu),
+      .trk_din_first_beat (trk_din_first_beat),
       .se_din_hold      (din_hold),
       .se_din_take      (se_din_take),
       .se_din_write     (se_din_write),
@@ -1001,6 +1006,7 @@ module mhn_slice (
       .trk_cp_valid     (trk_cp_valid),
       .trk_cp_src       (trk_cp_src),
       .trk_cp_dst       (trk_cp_dst),
+      .trk_cp_stale_lines(trk_cp_stale_lines),
       .db_cp_ready      (db_cp_ready),
       .db_cp_done_valid (db_cp_done_valid),
       .db_cp_done_trk   (db_cp_done_trk),

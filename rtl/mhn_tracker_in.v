@@ -30,6 +30,7 @@ module mhn_tracker_in (
     /* verilator lint_on UNUSEDSIGNAL */
     output wire                                trk_din_take,
     output wire                                trk_din_to_alu,
+    output wire                                trk_din_first_beat,
     // refused CompAck fault
     output wire                                trk_ack_flt_valid,
     output wire [              `MHN_FLT_W-1:0] trk_ack_flt,
@@ -215,6 +216,7 @@ module mhn_tracker_in (
   end
   assign trk_din_take   = write_data_take;
   assign trk_din_to_alu = write_data_take & write_data_atomic;
+  assign trk_din_first_beat = write_data_take & ~write_data_last;
 
   // QUARANTINED WAITS
   // Waits on a quarantined node end at once and log nothing. A timeout
