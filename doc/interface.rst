@@ -2189,6 +2189,11 @@ it completes with OK.
   request arrived before the B and before any newer write of the line was
   posted may get the written data, even when its CompData leaves after the
   B; a read that arrives after the B gets every chunk poisoned.
+* An atomic whose old line was taken from the posted line before the B
+  posts its whole new line. Any other line that took bytes from that posted
+  line (a pulled write, a read merged over partial snoop data) and is posted
+  or sent after the B has every chunk poisoned that its own data did not
+  fill whole.
 * Memory (the testbench model and any real controller) keeps poison per
   chunk: a fully strobed chunk takes the WUSER bit, a partly strobed chunk
   ORs it into the bit it had.
