@@ -415,6 +415,13 @@ A quarantined target counts as answered I at once, except the target of a
 forwarding snoop that was already sent. That snoop stays open until its
 answer, which is taken like any other, or its timeout.
 
+The send pick reads the unsent targets of each job, which already leave out
+the targets quarantined a cycle before, so the pick does not wait for the
+quarantine view of its own cycle. A target quarantined in the pick cycle
+itself can still win. Its snoop is then dropped in the build stage, its SNP
+credit is given back and no timer entry is pushed, while the job counts the
+target as answered I as before.
+
 DAT input
 ~~~~~~~~~
 

@@ -262,13 +262,16 @@ module mhn_se_jobs #(
   assign build_lpid_valid = !build_dndp && lpid_valid_reg[build_trk];
 
   // SEND PICK
+  // unsent_reg already leaves out the targets quarantined in the cycle
+  // before, so the pick does not wait for this cycle's quarantine. A target
+  // quarantined in the pick cycle is dropped in mhn_se_send's build stage.
   reg  [TRK_N-1:0] send_request;
   wire [TRK_N-1:0] send_grant;
   reg  [ CS_N-1:0] send_unsent;
 
   always @* begin
     for (idx1 = 0; idx1 < TRK_N; idx1 = idx1 + 1) begin
-      send_request[idx1] = active_reg[idx1] && |(unsent_reg[idx1*CS_N+:CS_N] & ~quarantined);
+      send_request[idx1] = active_reg[idx1] && |unsent_reg[idx1*CS_N+:CS_N];
     end
   end
 
@@ -291,8 +294,7 @@ module mhn_se_jobs #(
     for (idx1 = 0; idx1 < TRK_N; idx1 = idx1 + 1) begin
       send_unsent = send_unsent | ({CS_N{send_grant[idx1]}} & unsent_reg[idx1*CS_N+:CS_N]);
     end
-    send_unsent = send_unsent & ~quarantined;
-    send_slot   = {CS_W{1'b0}};
+    send_slot = {CS_W{1'b0}};
     for (idx2 = CS_N - 1; idx2 >= 0; idx2 = idx2 - 1) begin
       if (send_unsent[idx2]) begin
         send_slot = idx2[CS_W-1:0];

@@ -7,6 +7,7 @@ module mhn_se_send (
     input  wire                               rst_n,
     input  wire [             `MHN_NID_W-1:0] home_nid,
     input  wire [`MHN_CSLOT_N*`MHN_NID_W-1:0] er_node_nid,
+    input  wire [           `MHN_CSLOT_N-1:0] quarantined,
     input  wire                               m_snp_lcrdv,
     output wire                               m_snp_flitv,
     output wire [             `MHN_SNP_W-1:0] m_snp_flit,
@@ -17,7 +18,7 @@ module mhn_se_send (
     input  wire                               timer_room,
     output wire                               send_go,
     // flit build stage, read back from the job table
-    output reg                                build_valid_reg,
+    output wire                               build_valid,
     output reg  [             `MHN_TRK_W-1:0] build_trk_reg,
     output reg  [           `MHN_CSLOT_W-1:0] build_slot_reg,
     input  wire [          `MHN_SNP_OP_W-1:0] build_opcode,
@@ -36,6 +37,16 @@ module mhn_se_send (
   localparam integer NID_W = `MHN_NID_W;
   localparam integer CRD_W = `MHN_CRD_W;
 
+  // BUILD STAGE
+  // The job table picks from targets that were unsent and not quarantined
+  // in the cycle before, so a target quarantined in the pick cycle itself
+  // can still win. Its snoop is dropped here and its credit given back.
+  reg  build_valid_reg;
+  reg  build_quarantined_reg;
+  wire build_dropped = build_valid_reg && build_quarantined_reg;
+
+  assign build_valid = build_valid_reg && !build_quarantined_reg;
+
   // CREDITS
   reg [CRD_W-1:0] credit_reg;
   reg [CRD_W-1:0] credit_next;
@@ -45,6 +56,9 @@ module mhn_se_send (
   always @* begin
     credit_next = credit_reg;
     if (m_snp_lcrdv && (credit_reg != `MHN_OUT_CRD_MAX)) begin
+      credit_next = credit_next + {{(CRD_W - 1) {1'b0}}, 1'b1};
+    end
+    if (build_dropped) begin
       credit_next = credit_next + {{(CRD_W - 1) {1'b0}}, 1'b1};
     end
     if (send_go) begin
@@ -75,21 +89,23 @@ module mhn_se_send (
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      credit_reg    <= {CRD_W{1'b0}};
-      build_valid_reg  <= 1'b0;
-      build_trk_reg    <= {TRK_W{1'b0}};
-      build_slot_reg   <= {CS_W{1'b0}};
-      snp_valid_reg <= 1'b0;
-      snp_flit_reg  <= {`MHN_SNP_W{1'b0}};
+      credit_reg            <= {CRD_W{1'b0}};
+      build_valid_reg       <= 1'b0;
+      build_quarantined_reg <= 1'b0;
+      build_trk_reg         <= {TRK_W{1'b0}};
+      build_slot_reg        <= {CS_W{1'b0}};
+      snp_valid_reg         <= 1'b0;
+      snp_flit_reg          <= {`MHN_SNP_W{1'b0}};
     end else begin
-      credit_reg    <= credit_next;
-      build_valid_reg  <= send_go;
-      snp_valid_reg <= build_valid_reg;
+      credit_reg      <= credit_next;
+      build_valid_reg <= send_go;
+      snp_valid_reg   <= build_valid;
       if (send_go) begin
-        build_trk_reg  <= send_trk;
-        build_slot_reg <= send_slot;
+        build_quarantined_reg <= quarantined[send_slot];
+        build_trk_reg         <= send_trk;
+        build_slot_reg        <= send_slot;
       end
-      if (build_valid_reg) begin
+      if (build_valid) begin
         snp_flit_reg <= snp_flit_next;
       end
     end

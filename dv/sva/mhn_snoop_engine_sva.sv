@@ -77,6 +77,36 @@ module mhn_snoop_engine_sva (
   a_partner_credit_max :
   assert property (@(posedge clk) disable iff (!rst_n) m_snp_lcrdv |-> credit_reg != CRD_MAX);
 
+  // NO SNOOP TO A QUARANTINED TARGET
+  // The pick may choose a target quarantined in its own cycle. The build
+  // stage must then drop the snoop and give its credit back.
+  wire [`MHN_CSLOT_N-1:0] quarantined = u_jobs.quarantined;
+  wire                    build_valid_reg = u_send.build_valid_reg;
+  wire [`MHN_CSLOT_W-1:0] build_slot = u_send.build_slot_reg;
+  reg  [`MHN_CSLOT_N-1:0] quarantined_past;
+  reg  [`MHN_CSLOT_N-1:0] quarantined_at_pick;
+  reg  [`MHN_CSLOT_W-1:0] flit_slot;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      quarantined_past    <= '0;
+      quarantined_at_pick <= '0;
+      flit_slot           <= '0;
+    end else begin
+      quarantined_past    <= quarantined;
+      quarantined_at_pick <= quarantined_past;
+      flit_slot           <= build_slot;
+    end
+  end
+
+  a_snp_target_not_quarantined :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_snp_flitv |-> !quarantined_at_pick[flit_slot]);
+  a_dropped_snoop_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      build_valid_reg && quarantined_past[build_slot] && !m_snp_lcrdv && !send_go
+      |=> credit_reg == $past(credit_reg) + 1);
+
   // SNP FLIT FIELDS
   a_snp_src :
   assert property (@(posedge clk) disable iff (!rst_n)

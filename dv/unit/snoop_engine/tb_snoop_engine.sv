@@ -940,6 +940,19 @@ module tb_snoop_engine;
     expect_no_fault("forwarding snoop timeout");
     er_quarantined = '0;
     tick(4);
+
+    // A target quarantined in the cycle its snoop would be picked gets no
+    // snoop, and the other target still gets its own.
+    issue(60, `MHN_SNP_SHARED, 16'h0006, 16'h0006, 0, 0);
+    er_quarantined = 32'h0000_0002;
+    expect_snp(2, 60, `MHN_SNP_SHARED, "target beside one quarantined at its pick");
+    tick(4);
+    check(snps.size() == 0, "no snoop to a target quarantined at its pick");
+    send_rsp(2, 60, `MHN_RSP_SNP_RESP, `MHN_ST_I);
+    expect_done(60, 0, 0, 0, 0, 0, 0, 0, "target quarantined at its pick");
+    expect_no_fault("target quarantined at its pick");
+    er_quarantined = '0;
+    tick(2);
   endtask
 
   // FAULT LATENCY
