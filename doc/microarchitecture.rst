@@ -99,8 +99,9 @@ CompAck record in its cycle, and is itself left pending on the entry as
 QUARANTINED. The entry pick does not log that entry in that cycle.
 
 The way queue keeps, per entry, a waiting bit and the number of waiters
-ahead of it in its set. In L2 the entry of the lookup counts the other
-waiters of its set with ``set_match``. Lookups of one set are serialized
+ahead of it in its set. In L2 the entry of the lookup takes the other
+waiters of its set with ``set_match``, and in L3 a balanced adder tree
+counts them. Lookups of one set are serialized
 from L1 to L4, so that count and the set's waiters are still the same when
 the lookup reaches L4. There the lookup yields (``l4_way_yield``, taken as a
 redo) when an older waiter exists, and joins the queue behind the others. A

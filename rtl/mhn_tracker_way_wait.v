@@ -26,45 +26,54 @@ module mhn_tracker_way_wait (
   localparam integer N = `MHN_TRK_N;
   localparam integer TW = `MHN_TRK_W;
 
-  reg  [   N-1:0] waiting_reg;
-  reg  [   N-1:0] waiting_next;
-  reg  [  TW-1:0] ahead_reg         [0:N-1];
-  reg  [  TW-1:0] ahead_next        [0:N-1];
+  reg  [ N-1:0] waiting_reg;
+  reg  [ N-1:0] waiting_next;
+  reg  [TW-1:0] ahead_reg                                      [0:N-1];
+  reg  [TW-1:0] ahead_next                                     [0:N-1];
 
   // L2: OTHER WAITERS OF THE SET
   // Lookups of one set are serialized from L1 to L4, so this count is still
   // exact when the lookup reaches L4.
-  wire [   N-1:0] l2_self = {{(N - 1) {1'b0}}, 1'b1} << l2_trk;
-  wire [   N-1:0] l2_others = set_match & waiting_reg & ~l2_self;
-  reg  [    TW:0] l2_count;
-  always @(*) begin : comb_count
-    integer ic;
-    l2_count = {(TW + 1) {1'b0}};
-    for (ic = 0; ic < N; ic = ic + 1) begin
-      l2_count = l2_count + {{TW{1'b0}}, l2_others[ic]};
-    end
-  end
+  wire [ N-1:0] l2_self = {{(N - 1) {1'b0}}, 1'b1} << l2_trk;
+  wire [ N-1:0] l2_others = set_match & waiting_reg & ~l2_self;
 
   reg           l3_any_reg;
-  reg  [  TW-1:0] l3_count_reg;
-  reg  [   N-1:0] l3_others_reg;
+  reg  [ N-1:0] l3_others_reg;
   reg           l4_any_reg;
-  reg  [  TW-1:0] l4_count_reg;
-  reg  [   N-1:0] l4_others_reg;
+  reg  [TW-1:0] l4_count_reg;
+  reg  [ N-1:0] l4_others_reg;
+
+  // L3: POPULATION COUNT
+  // A balanced adder tree keeps the 128-bit count off a serial chain. Node k
+  // adds nodes 2k + 1 and 2k + 2, and the leaves are the waiter bits.
+  genvar node;
+  wire [TW:0] count_tree[0:2*N-2];
+
+  generate
+    for (node = 0; node < N; node = node + 1) begin : g_leaf
+      assign count_tree[N-1+node] = {{TW{1'b0}}, l3_others_reg[node]};
+    end
+    for (node = 0; node < N - 1; node = node + 1) begin : g_add
+      assign count_tree[node] = count_tree[2*node+1] + count_tree[2*node+2];
+    end
+  endgenerate
+
+  /* verilator lint_off UNUSEDSIGNAL */  // the waiter is never counted, so the count stays below N
+  wire [TW:0] l3_count = count_tree[0];
+  /* verilator lint_on UNUSEDSIGNAL */
+
   always @(posedge clk) begin
     if (!rst_n) begin
       l3_any_reg    <= 1'b0;
-      l3_count_reg  <= {TW{1'b0}};
       l3_others_reg <= {N{1'b0}};
       l4_any_reg    <= 1'b0;
       l4_count_reg  <= {TW{1'b0}};
       l4_others_reg <= {N{1'b0}};
     end else begin
       l3_any_reg    <= l2_valid & (|l2_others);
-      l3_count_reg  <= l2_count[TW-1:0];
       l3_others_reg <= l2_valid ? l2_others : {N{1'b0}};
       l4_any_reg    <= l3_any_reg;
-      l4_count_reg  <= l3_count_reg;
+      l4_count_reg  <= l3_count[TW-1:0];
       l4_others_reg <= l3_others_reg;
     end
   end

@@ -340,6 +340,8 @@ module mhn_tracker_way_wait_sva (
   assert property ((l4_others_reg & ~waiting_reg) == '0);
   a_others_behind :
   assert property (leave |-> (l4_others_reg & ~way_queued) == '0);
+  a_count_of_others :
+  assert property (l4_count_reg == $countones(l4_others_reg));
 
 endmodule
 
