@@ -277,7 +277,10 @@ NDERR, its RetryAck and its PCrdGrant flits through ``ing_rsp_valid`` /
 so the tracker holds that many entries back. ``trk_free_count`` is the
 registered number of free entries. ``trk_pcrd_head`` pulses when the entry
 of a credited request becomes head of its chain, which ends that grant's
-count against the limit of two. ``trk_ing_rsp_sent`` pulses in the cycle a
+count against the limit of two. The credit head pick and the pick of
+back-invalidation and sweep line clears are registered a cycle ahead of
+their grants, and a held pick is granted only while its entry still asks.
+``trk_ing_rsp_sent`` pulses in the cycle a
 flit taken from ``ing_rsp_flit`` is valid at ``m_rsp``, so the ingress
 starts a credit timeout when its PCrdGrant is on the port.
 

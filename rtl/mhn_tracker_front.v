@@ -448,35 +448,50 @@ module mhn_tracker_front (
   // BUFFER LINE CLEAR
   // Request entries clear their line in L2 on the allocation port. Back-invalidation and
   // sweep entries take a later cycle on the second port, so neither kind waits for the other.
+  // The line clear and credit head picks are registered a cycle ahead of their
+  // grants, since a 128-entry pick leaves the entry update no time in its own
+  // cycle. A held pick is granted only while its entry still asks, and it is
+  // kept out of the next pick.
   reg request_clear_valid_reg;
   reg [TW-1:0] request_clear_trk_reg;
   reg line_clear_valid_reg;
   reg [TW-1:0] line_clear_trk_reg;
+  reg [N-1:0] line_clear_pick_reg;
+  reg [TW-1:0] line_clear_pick_index_reg;
+  wire [N-1:0] line_clear_request = valid_reg & line_clear_queued_reg;
+  /* verilator lint_off UNUSEDSIGNAL */  // the held pick is qualified by the request instead
   wire line_clear_pick_valid;
-  assign line_clear_fire = line_clear_pick_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [N-1:0] line_clear_pick;
+  assign line_clear_grant = line_clear_pick_reg & line_clear_request;
+  assign line_clear_fire  = |line_clear_grant;
   mhn_rr_arbiter #(
       .N(N),
       .W(TW)
   ) u_pick_line_clear (
       .clk        (clk),
       .rst_n      (rst_n),
-      .request    (valid_reg & line_clear_queued_reg),
-      .take       (line_clear_fire),
+      .request    (line_clear_request & ~line_clear_pick_reg),
+      .take       (1'b1),
       .grant_valid(line_clear_pick_valid),
-      .grant      (line_clear_grant),
+      .grant      (line_clear_pick),
       .grant_index(line_clear_index)
   );
   always @(posedge clk) begin
     if (!rst_n) begin
-      request_clear_valid_reg <= 1'b0;
-      request_clear_trk_reg   <= {TW{1'b0}};
-      line_clear_valid_reg    <= 1'b0;
-      line_clear_trk_reg      <= {TW{1'b0}};
+      request_clear_valid_reg   <= 1'b0;
+      request_clear_trk_reg     <= {TW{1'b0}};
+      line_clear_valid_reg      <= 1'b0;
+      line_clear_trk_reg        <= {TW{1'b0}};
+      line_clear_pick_reg       <= {N{1'b0}};
+      line_clear_pick_index_reg <= {TW{1'b0}};
     end else begin
-      request_clear_valid_reg <= trk_req_accept;
-      request_clear_trk_reg   <= alloc_index;
-      line_clear_valid_reg    <= line_clear_fire;
-      line_clear_trk_reg      <= line_clear_index;
+      request_clear_valid_reg   <= trk_req_accept;
+      request_clear_trk_reg     <= alloc_index;
+      line_clear_valid_reg      <= line_clear_fire;
+      line_clear_trk_reg        <= line_clear_pick_index_reg;
+      line_clear_pick_reg       <= line_clear_pick;
+      line_clear_pick_index_reg <= line_clear_index;
     end
   end
   assign trk_alloc_valid = request_clear_valid_reg;
@@ -485,24 +500,34 @@ module mhn_tracker_front (
   assign trk_clear_trk   = line_clear_trk_reg;
 
   // PROTOCOL CREDIT HEAD REPORT
+  reg [N-1:0] credit_head_pick_reg;
+  wire [N-1:0] credit_head_request = valid_reg & credit_head_pending_reg;
+  /* verilator lint_off UNUSEDSIGNAL */  // the held pick is qualified by the request instead
+  wire credit_head_pick_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [N-1:0] credit_head_pick;
+  assign credit_head_grant = credit_head_pick_reg & credit_head_request;
+  assign credit_head_fire  = |credit_head_grant;
   mhn_rr_arbiter #(
       .N(N),
       .W(TW)
   ) u_pick_credit_head (
       .clk        (clk),
       .rst_n      (rst_n),
-      .request    (valid_reg & credit_head_pending_reg),
-      .take       (credit_head_fire),
-      .grant_valid(credit_head_fire),
-      .grant      (credit_head_grant),
+      .request    (credit_head_request & ~credit_head_pick_reg),
+      .take       (1'b1),
+      .grant_valid(credit_head_pick_valid),
+      .grant      (credit_head_pick),
       .grant_index(credit_head_index)
   );
   reg credit_head_reg;
   always @(posedge clk) begin
     if (!rst_n) begin
-      credit_head_reg <= 1'b0;
+      credit_head_reg      <= 1'b0;
+      credit_head_pick_reg <= {N{1'b0}};
     end else begin
-      credit_head_reg <= credit_head_fire;
+      credit_head_reg      <= credit_head_fire;
+      credit_head_pick_reg <= credit_head_pick;
     end
   end
   assign trk_pcrd_head = credit_head_reg;

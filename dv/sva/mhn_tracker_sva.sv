@@ -345,6 +345,40 @@ module mhn_tracker_way_wait_sva (
 
 endmodule
 
+// Line clear and credit head picks, registered a cycle ahead: a grant goes
+// to at most one entry, and only to one that still asks.
+module mhn_tracker_front_sva (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic [`MHN_TRK_N-1:0] valid_reg,
+    input logic [`MHN_TRK_N-1:0] credit_head_pending_reg,
+    input logic [`MHN_TRK_N-1:0] line_clear_queued_reg,
+    input logic                  line_clear_fire,
+    input logic [`MHN_TRK_N-1:0] line_clear_grant,
+    input logic                  credit_head_fire,
+    input logic [`MHN_TRK_N-1:0] credit_head_grant
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  a_line_clear_onehot :
+  assert property ($onehot0(line_clear_grant));
+  a_line_clear_asked :
+  assert property ((line_clear_grant & ~(valid_reg & line_clear_queued_reg)) == '0);
+  a_line_clear_fire :
+  assert property (line_clear_fire == |line_clear_grant);
+  a_credit_head_onehot :
+  assert property ($onehot0(credit_head_grant));
+  a_credit_head_asked :
+  assert property ((credit_head_grant & ~(valid_reg & credit_head_pending_reg)) == '0);
+  a_credit_head_fire :
+  assert property (credit_head_fire == |credit_head_grant);
+
+endmodule
+
 bind mhn_tracker mhn_tracker_sva u_sva (.*);
 bind mhn_tracker_way_wait mhn_tracker_way_wait_sva u_sva (.*);
+bind mhn_tracker_front mhn_tracker_front_sva u_sva (.*);
 bind mhn_tracker_rsp_arb mhn_tracker_rsp_arb_sva u_sva (.*);
