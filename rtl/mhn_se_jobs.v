@@ -135,6 +135,8 @@ module mhn_se_jobs #(
   integer idx3;
   integer idx4;
   integer idx5;
+  integer idx6;
+  integer idx7;
 
   // JOB STATE
   reg [TRK_N-1:0] active_reg;
@@ -194,23 +196,55 @@ module mhn_se_jobs #(
 
   wire [CS_N-1:0] one = {{(CS_N - 1) {1'b0}}, 1'b1};
 
+  // DAT RECORD READ
+  // The DAT answer reads the address and the opcode fields of its job by a
+  // decoded index and an AND-OR, which is shallower than a shifter select.
+  localparam integer DAT_READ_W = LINE_W + 2 * OP_W + RQOP_W + 2 * CS_W + 2;
+  wire [     TRK_N-1:0] dat_select = {{(TRK_N - 1) {1'b0}}, 1'b1} << dat_trk;
+  reg  [DAT_READ_W-1:0] dat_read;
+
+  always @* begin
+    dat_read = {DAT_READ_W{1'b0}};
+    for (idx7 = 0; idx7 < TRK_N; idx7 = idx7 + 1) begin
+      dat_read = dat_read | ({DAT_READ_W{dat_select[idx7]}} & {
+        addr_reg[idx7*LINE_W+:LINE_W],
+        opcode_reg[idx7*OP_W+:OP_W],
+        stash_op_reg[idx7*OP_W+:OP_W],
+        req_op_reg[idx7*RQOP_W+:RQOP_W],
+        owner_reg[idx7*CS_W+:CS_W],
+        stash_slot_reg[idx7*CS_W+:CS_W],
+        owner_valid_reg[idx7],
+        stash_reg[idx7]
+      });
+    end
+  end
+
+  wire [LINE_W-1:0] dat_read_addr = dat_read[DAT_READ_W-1-:LINE_W];
+  wire [OP_W-1:0] dat_read_opcode = dat_read[DAT_READ_W-LINE_W-1-:OP_W];
+  wire [OP_W-1:0] dat_read_stash_op = dat_read[DAT_READ_W-LINE_W-OP_W-1-:OP_W];
+  wire [RQOP_W-1:0] dat_read_req_op = dat_read[2*CS_W+2+:RQOP_W];
+  wire [CS_W-1:0] dat_read_owner = dat_read[CS_W+2+:CS_W];
+  wire [CS_W-1:0] dat_read_stash_slot = dat_read[2+:CS_W];
+  wire dat_read_owner_valid = dat_read[1];
+  wire dat_read_stash = dat_read[0];
+
   // PER-TARGET OPCODE
   // A job may carry one stash target beside its other targets. That target
   // gets the stash opcode, DoNotDataPull 0 and the StashLPID fields.
   wire rsp_stash = stash_reg[rsp_trk] && (stash_slot_reg[rsp_trk*CS_W+:CS_W] == rsp_slot);
-  wire dat_stash = stash_reg[dat_trk] && (stash_slot_reg[dat_trk*CS_W+:CS_W] == dat_slot);
+  wire dat_stash = dat_read_stash && (dat_read_stash_slot == dat_slot);
   wire build_stash = stash_reg[build_trk] && (stash_slot_reg[build_trk*CS_W+:CS_W] == build_slot);
 
   // ReadOnceMakeInvalid sends SnpUnique to the owner and SnpMakeInvalid to
   // the other holders, so the owner's dirty data comes back for R.
   wire rsp_make_inv_owner = (req_op_reg[rsp_trk*RQOP_W+:RQOP_W] == `MHN_OP_READ_ONCE_MAKE_INV) &&
       owner_valid_reg[rsp_trk] && (owner_reg[rsp_trk*CS_W+:CS_W] == rsp_slot);
-  wire dat_make_inv_owner = (req_op_reg[dat_trk*RQOP_W+:RQOP_W] == `MHN_OP_READ_ONCE_MAKE_INV) &&
-      owner_valid_reg[dat_trk] && (owner_reg[dat_trk*CS_W+:CS_W] == dat_slot);
+  wire dat_make_inv_owner = (dat_read_req_op == `MHN_OP_READ_ONCE_MAKE_INV) &&
+      dat_read_owner_valid && (dat_read_owner == dat_slot);
   wire build_make_inv_owner = (req_op_reg[build_trk*RQOP_W+:RQOP_W] == `MHN_OP_READ_ONCE_MAKE_INV) &&
       owner_valid_reg[build_trk] && (owner_reg[build_trk*CS_W+:CS_W] == build_slot);
   wire [OP_W-1:0] rsp_plain_op = rsp_make_inv_owner ? `MHN_SNP_UNIQUE : opcode_reg[rsp_trk*OP_W+:OP_W];
-  wire [OP_W-1:0] dat_plain_op = dat_make_inv_owner ? `MHN_SNP_UNIQUE : opcode_reg[dat_trk*OP_W+:OP_W];
+  wire [OP_W-1:0] dat_plain_op = dat_make_inv_owner ? `MHN_SNP_UNIQUE : dat_read_opcode;
   wire [OP_W-1:0] build_plain_op = build_make_inv_owner ? `MHN_SNP_UNIQUE : opcode_reg[build_trk*OP_W+:OP_W];
 
   // READ PORTS
@@ -230,12 +264,12 @@ module mhn_se_jobs #(
   assign dat_sent = targets_reg[{dat_trk, dat_slot}] && !unsent_reg[{dat_trk, dat_slot}];
   assign dat_waiting = waiting_reg[{dat_trk, dat_slot}];
   assign dat_half = half_reg[{dat_trk, dat_slot}];
-  assign dat_is_owner = owner_valid_reg[dat_trk] && (owner_reg[dat_trk*CS_W+:CS_W] == dat_slot);
+  assign dat_is_owner = dat_read_owner_valid && (dat_read_owner == dat_slot);
   assign dat_in_presence = presence_reg[{dat_trk, dat_slot}];
   assign dat_dndp = do_not_pull_reg[dat_trk] && !dat_stash;
   assign dat_accepted = accepted_reg[dat_trk];
-  assign dat_snp_opcode = dat_stash ? stash_op_reg[dat_trk*OP_W+:OP_W] : dat_plain_op;
-  assign dat_addr = addr_reg[dat_trk*LINE_W+:LINE_W];
+  assign dat_snp_opcode = dat_stash ? dat_read_stash_op : dat_plain_op;
+  assign dat_addr = dat_read_addr;
 
   // The second beat must repeat the first beat's Opcode, Resp and FwdState
   // and carry the other DataID.
@@ -291,8 +325,8 @@ module mhn_se_jobs #(
   // The one-hot grant selects the winner's targets by AND-OR.
   always @* begin
     send_unsent = {CS_N{1'b0}};
-    for (idx1 = 0; idx1 < TRK_N; idx1 = idx1 + 1) begin
-      send_unsent = send_unsent | ({CS_N{send_grant[idx1]}} & unsent_reg[idx1*CS_N+:CS_N]);
+    for (idx6 = 0; idx6 < TRK_N; idx6 = idx6 + 1) begin
+      send_unsent = send_unsent | ({CS_N{send_grant[idx6]}} & unsent_reg[idx6*CS_N+:CS_N]);
     end
     send_slot = {CS_W{1'b0}};
     for (idx2 = CS_N - 1; idx2 >= 0; idx2 = idx2 - 1) begin
