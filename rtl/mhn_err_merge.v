@@ -65,16 +65,36 @@ module mhn_err_merge #(
   assign out_merged = merged_reg[head_reg];
 
   // KEYS
+  // Class and node are compared apart, and a record without a source node
+  // ignores the node, so the compares need no key select on the input side.
+  /* verilator lint_off UNUSEDSIGNAL */  // only the class and the source node are read
+  reg [`MHN_FLT_W-1:0] in_word;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg [KEY_W-1:0] in_key[0:SRC_N-1];
+  reg [`MHN_FC_W-1:0] in_class[0:SRC_N-1];
+  reg [`MHN_NID_W-1:0] in_nid[0:SRC_N-1];
+  reg [SRC_N-1:0] in_no_source;
   reg [KEY_W-1:0] entry_key[0:ENTRY_N-1];
+  reg [`MHN_FC_W-1:0] entry_class[0:ENTRY_N-1];
+  reg [`MHN_NID_W-1:0] entry_nid[0:ENTRY_N-1];
+  reg [ENTRY_N-1:0] entry_no_source;
   reg [ENTRY_N-1:0] entry_live;
 
   always @(*) begin
     for (s = 0; s < SRC_N; s = s + 1) begin
-      in_key[s] = key_of(in_flt[s*`MHN_FLT_W+:`MHN_FLT_W]);
+      in_word = in_flt[s*`MHN_FLT_W+:`MHN_FLT_W];
+      in_key[s] = key_of(in_word);
+      in_class[s] = in_word[`MHN_FLT_CLASS];
+      in_nid[s] = in_word[`MHN_FLT_NID];
+      in_no_source[s] = in_class[s] == `MHN_FC_AXI_RD_ERR || in_class[s] == `MHN_FC_AXI_WR_ERR ||
+          in_class[s] == `MHN_FC_AXI_WR_LOST;
     end
     for (e = 0; e < ENTRY_N; e = e + 1) begin
-      entry_key[e]  = key_reg[e];
+      entry_key[e] = key_reg[e];
+      entry_class[e] = entry_key[e][`MHN_NID_W+:`MHN_FC_W];
+      entry_nid[e] = entry_key[e][0+:`MHN_NID_W];
+      entry_no_source[e] = entry_class[e] == `MHN_FC_AXI_RD_ERR ||
+          entry_class[e] == `MHN_FC_AXI_WR_ERR || entry_class[e] == `MHN_FC_AXI_WR_LOST;
       entry_live[e] = valid_reg[e] && !(head_leaves && head_reg == e[PTR_W-1:0]);
     end
   end
@@ -87,7 +107,8 @@ module mhn_err_merge #(
     for (s = 0; s < SRC_N; s = s + 1) begin
       hit[s] = 1'b0;
       for (e = 0; e < ENTRY_N; e = e + 1) begin
-        match[s*ENTRY_N+e] = in_valid[s] && entry_live[e] && entry_key[e] == in_key[s];
+        match[s*ENTRY_N+e] = in_valid[s] && entry_live[e] && entry_class[e] == in_class[s] &&
+            (entry_no_source[e] || entry_nid[e] == in_nid[s]);
         hit[s] = hit[s] || match[s*ENTRY_N+e];
       end
     end
@@ -104,7 +125,8 @@ module mhn_err_merge #(
   always @(*) begin
     for (s = 0; s < SRC_N; s = s + 1) begin
       for (q = 0; q < SRC_N; q = q + 1) begin
-        same[s*SRC_N+q] = in_valid[s] && in_valid[q] && in_key[s] == in_key[q];
+        same[s*SRC_N+q] = in_valid[s] && in_valid[q] && in_class[s] == in_class[q] &&
+            (in_no_source[s] || in_nid[s] == in_nid[q]);
       end
     end
     for (s = 0; s < SRC_N; s = s + 1) begin
@@ -133,14 +155,26 @@ module mhn_err_merge #(
   reg [RANK_W-1:0] alloc_count;
   reg [SRC_N-1:0] lost;
 
+  // The ranks are prefix counts of the first sources, summed by doubling
+  // spans, so the count behind the waiting record compare is log deep.
+  reg [RANK_W-1:0] prefix[0:SRC_N-1];
+  integer span;
+
   always @(*) begin
+    for (s = 0; s < SRC_N; s = s + 1) begin
+      prefix[s] = {{(RANK_W - 1) {1'b0}}, first[s]};
+    end
+    for (span = 1; span < SRC_N; span = span * 2) begin
+      for (s = SRC_N - 1; s >= span; s = s - 1) begin
+        prefix[s] = prefix[s] + prefix[s-span];
+      end
+    end
     alloc_count = {RANK_W{1'b0}};
     for (s = 0; s < SRC_N; s = s + 1) begin
-      rank[s] = {RANK_W{1'b0}};
-      for (q = 0; q < SRC_N; q = q + 1) begin
-        if (q < s) begin
-          rank[s] = rank[s] + {{(RANK_W - 1) {1'b0}}, first[q]};
-        end
+      if (s == 0) begin
+        rank[s] = {RANK_W{1'b0}};
+      end else begin
+        rank[s] = prefix[s-1];
       end
       rank_room[s] = s < free_slots;
       room[s]      = {{(PTR_W + 1 - RANK_W) {1'b0}}, rank[s]} < free_slots;
