@@ -88,4 +88,5 @@ synth-unit:
 		sh -c 'yosys -q -l $$UNIT_OUT/yosys.log -c syn/unit/synth.tcl > /dev/null && \
 		sta -no_init -exit syn/unit/sta.tcl > $$UNIT_OUT/sta.log 2>&1' \
 		|| { tail -20 $(UNIT_OUT_DIR)/yosys.log $(UNIT_OUT_DIR)/sta.log; exit 1; }
-	syn/unit/report.sh $(UNIT_OUT_DIR) | tee $(UNIT_OUT_DIR)/summary.txt
+	syn/unit/report.sh $(UNIT_OUT_DIR) > $(UNIT_OUT_DIR)/summary.txt; \
+		rc=$$?; cat $(UNIT_OUT_DIR)/summary.txt; exit $$rc

@@ -19,6 +19,8 @@ echo "cells            $cells"
 echo "area (um^2)      $area"
 echo "worst slack (ps) $slack"
 echo "total neg. (ps)  $tns"
+# The rows are read whole, since head closing a pipe would fail the grep.
+rows=$(grep -E '\((MET|VIOLATED)\)$' "$dir/worst_endpoints.rpt" || true)
+[ -n "$rows" ] || { echo "no endpoint rows in worst_endpoints.rpt" >&2; exit 1; }
 echo "worst endpoints:"
-grep -E '\((MET|VIOLATED)\)$' "$dir/worst_endpoints.rpt" | head -10 \
-  || { echo "no endpoint rows in worst_endpoints.rpt" >&2; exit 1; }
+sed -n '1,10p' <<< "$rows"
