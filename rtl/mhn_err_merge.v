@@ -160,6 +160,11 @@ module mhn_err_merge #(
   reg [RANK_W-1:0] prefix[0:SRC_N-1];
   integer span;
 
+  // A rank is below SRC_N, so it always finds room when SRC_N records are
+  // free, and otherwise the low bits of the free count decide.
+  wire free_many = free_slots >= SRC_N[PTR_W:0];
+  wire [RANK_W-1:0] free_low = free_slots[RANK_W-1:0];
+
   always @(*) begin
     for (s = 0; s < SRC_N; s = s + 1) begin
       prefix[s] = {{(RANK_W - 1) {1'b0}}, first[s]};
@@ -177,7 +182,7 @@ module mhn_err_merge #(
         rank[s] = prefix[s-1];
       end
       rank_room[s] = s < free_slots;
-      room[s]      = {{(PTR_W + 1 - RANK_W) {1'b0}}, rank[s]} < free_slots;
+      room[s]      = free_many || rank[s] < free_low;
       alloc[s]     = first[s] && room[s];
       alloc_count  = alloc_count + {{(RANK_W - 1) {1'b0}}, alloc[s]};
     end
