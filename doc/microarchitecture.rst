@@ -120,8 +120,9 @@ CompAck record in its cycle, and is itself left pending on the entry as
 QUARANTINED. The entry pick does not log that entry in that cycle.
 
 The way queue keeps, per entry, a waiting bit and the number of waiters
-ahead of it in its set. In L2 the entry of the lookup counts the other
-waiters of its set with ``set_match``. Lookups of one set are serialized
+ahead of it in its set. In L2 the entry of the lookup takes the other
+waiters of its set with ``set_match``, and in L3 a balanced adder tree
+counts them. Lookups of one set are serialized
 from L1 to L4, so that count and the set's waiters are still the same when
 the lookup reaches L4. There the lookup yields (``l4_way_yield``, taken as a
 redo) when an older waiter exists, and joins the queue behind the others. A
@@ -330,7 +331,10 @@ NDERR, its RetryAck and its PCrdGrant flits through ``ing_rsp_valid`` /
 so the tracker holds that many entries back. ``trk_free_count`` is the
 registered number of free entries. ``trk_pcrd_head`` pulses when the entry
 of a credited request becomes head of its chain, which ends that grant's
-count against the limit of two. ``trk_ing_rsp_sent`` pulses in the cycle a
+count against the limit of two. The credit head pick and the pick of
+back-invalidation and sweep line clears are registered a cycle ahead of
+their grants, and a held pick is granted only while its entry still asks.
+``trk_ing_rsp_sent`` pulses in the cycle a
 flit taken from ``ing_rsp_flit`` is valid at ``m_rsp``, so the ingress
 starts a credit timeout when its PCrdGrant is on the port.
 
@@ -474,6 +478,13 @@ the queue, and a late beat is shown only after its own snoop has timed out.
 A quarantined target counts as answered I at once, except the target of a
 forwarding snoop that was already sent. That snoop stays open until its
 answer, which is taken like any other, or its timeout.
+
+The send pick reads the unsent targets of each job, which already leave out
+the targets quarantined a cycle before, so the pick does not wait for the
+quarantine view of its own cycle. A target quarantined in the pick cycle
+itself can still win. Its snoop is then dropped in the build stage, its SNP
+credit is given back and no timer entry is pushed, while the job counts the
+target as answered I as before.
 
 DAT input
 ~~~~~~~~~
