@@ -813,6 +813,23 @@
     fault_entry(f, t, 1);
   endfunction
 
+  // Same, for a flit that names no entry (TRK_VALID 0, address 0)
+  function automatic void in_fault_none(int fc, bit [31:0] alt, rm_nid_t nid, rm_txn_t txn, string why);
+    rm_fault f = flit_fault(fc, cur_chan, nid, txn, cur_op, why);
+    f.alt = alt;
+    fault_entry(f, null, 1);
+  endfunction
+
+  // The entry a CompAck's TxnID gives, when the model has it active
+  function automatic rm_txn active_entry(rm_txn_t txn);
+    rm_txn c[2];
+    if (txn >= `MHN_TRK_N || trk[txn] == null) return null;
+    c[0] = trk[txn].child;
+    c[1] = trk[txn];
+    foreach (c[i]) if (c[i] != null && c[i].st == TS_ACCEPT) return c[i];
+    return null;
+  endfunction
+
   // Which snoop of tracker idx the answer of slot s belongs to
   function automatic rm_txn snp_owner(int idx, int s, output bit stash, output bit dup, output bit late);
     rm_txn c[2];
@@ -1097,15 +1114,15 @@
     bit is_dat = kind inside {AK_DATA, AK_PTL, AK_DATAFWDED};
     int ufc = is_dat ? `MHN_FC_UNEXP_DAT : `MHN_FC_UNEXP_RSP;
     if (s < 0 || s >= 16) begin
-      in_fault(ufc, 0, src, txn, 0, "snoop answer from a node that is not a caching slot");
+      in_fault_none(ufc, 0, src, txn, "snoop answer from a node that is not a caching slot");
       return null;
     end
     t = snp_owner(txn, s, stash, dup, late);
     if (t == null) begin
       if (late) return null;  // settled by timeout or quarantine, dropped
-      if (pull && !is_dat) in_fault(`MHN_FC_BAD_DATAPULL, 0, src, txn, 0, "DataPull with no stash snoop to answer");
+      if (pull && !is_dat) in_fault_none(`MHN_FC_BAD_DATAPULL, 0, src, txn, "DataPull with no stash snoop to answer");
       else if (dup) in_fault(`MHN_FC_DUP_SNPRESP, 0, src, txn, 0, "second answer to one snoop");
-      else in_fault(ufc, 0, src, txn, 0, "answer to no outstanding snoop");
+      else in_fault_none(ufc, 0, src, txn, "answer to no outstanding snoop");
       return null;
     end
     if (stash) begin
@@ -1150,17 +1167,24 @@
     foreach (c[i]) if (t == null && c[i] != null && c[i].ack_waived && c[i].r.src == r.src) return;
     if (t == null) begin
       bit was = 0;
+      rm_txn active = active_entry(r.txn);
+      rm_fault f;
       foreach (c[i]) if (c[i] != null && c[i].exp_ack && c[i].r.src == r.src && c[i].ack_got) was = 1;
-      if (was) in_fault(`MHN_FC_DUP_COMPACK, (32'd1 << `MHN_FC_UNEXP_RSP), r.src, r.txn, 0, "second CompAck");
-      else in_fault(`MHN_FC_UNEXP_RSP, 0, r.src, r.txn, 0, "CompAck the tracker does not expect");
+      if (was) begin
+        f = flit_fault(`MHN_FC_DUP_COMPACK, cur_chan, r.src, r.txn, cur_op, "second CompAck");
+        f.alt = 32'd1 << `MHN_FC_UNEXP_RSP;
+      end else f = flit_fault(`MHN_FC_UNEXP_RSP, cur_chan, r.src, r.txn, cur_op, "CompAck the tracker does not expect");
+      // an entry the model has active is named; a retired one may already
+      // have been given to a request whose DBID the ports have not shown
+      if (active != null) fault_entry(f, active, 1);
       return;
     end
     if (t.ack_got) begin
-      in_fault(`MHN_FC_DUP_COMPACK, 0, r.src, r.txn, 0, "second CompAck");
+      in_fault_t(`MHN_FC_DUP_COMPACK, t, r.src, r.txn, "second CompAck");
       return;
     end
     if (!(t.cd_done || t.comp_sent || (t.fwd && t.sent[t.fwd_slot]))) begin
-      in_fault(`MHN_FC_UNEXP_RSP, 0, r.src, r.txn, 0, "CompAck before the grant");
+      in_fault_t(`MHN_FC_UNEXP_RSP, t, r.src, r.txn, "CompAck before the grant");
       return;
     end
     t.ack_got = 1;
@@ -1229,25 +1253,25 @@
     rm_mask_t be;
     rm_data_t dv;
     if (t == null || t.st != TS_ACCEPT || !t.exp_wd || t.r.src != d.src || t.wd_done || t.wd_cancel) begin
-      in_fault(`MHN_FC_UNEXP_DAT, 0, d.src, d.txn, 0, "write data no tracker expects");
+      in_fault_none(`MHN_FC_UNEXP_DAT, 0, d.src, d.txn, "write data no tracker expects");
       return;
     end
     if (!(t.dbid_sent || t.cdbid_sent)) begin
-      in_fault(`MHN_FC_UNEXP_DAT, 0, d.src, d.txn, 0, "write data before DBIDResp");
+      in_fault_none(`MHN_FC_UNEXP_DAT, 0, d.src, d.txn, "write data before DBIDResp");
       return;
     end
     atomic = rm_op_atomic(t.r.op);
     if (!(d.op == t.wd_op || (d.op == `MHN_DAT_WRITE_DATA_CANCEL && rm_op_ptl(t.r.op) &&
                               t.r.op != `MHN_OP_WRITE_BACK_PTL))) begin
-      in_fault(`MHN_FC_UNEXP_DAT, 0, d.src, d.txn, 0, "write data opcode does not match the request");
+      in_fault_none(`MHN_FC_UNEXP_DAT, 0, d.src, d.txn, "write data opcode does not match the request");
       return;
     end
     if (t.wd_beats[d.dataid] || (atomic && d.dataid != t.r.addr[5])) begin
-      in_fault(`MHN_FC_UNEXP_DAT, 0, d.src, d.txn, 0, "write data beat repeated or misplaced");
+      in_fault_none(`MHN_FC_UNEXP_DAT, 0, d.src, d.txn, "write data beat repeated or misplaced");
       return;
     end
     if (t.wd_beats != 0 && (d.op != t.wd_first_op || (d.op == `MHN_DAT_COPY_BACK_WR_DATA && d.resp != t.wresp))) begin
-      in_fault(`MHN_FC_UNEXP_DAT, 0, d.src, d.txn, 0, "write data beats disagree");
+      in_fault_none(`MHN_FC_UNEXP_DAT, 0, d.src, d.txn, "write data beats disagree");
       t.wd_cancel = 1;
       t.wresp = `MHN_ST_I;
       progress(t);
@@ -1311,7 +1335,11 @@
     end
     if (t != null) begin
       if (t.sbeats[s][d.dataid]) begin
-        in_fault(`MHN_FC_UNEXP_DAT, (32'd1 << `MHN_FC_DIRTY_CLAIM), d.src, d.txn, 0, "snoop data beat repeated");
+        begin
+          rm_fault g = flit_fault(`MHN_FC_UNEXP_DAT, cur_chan, d.src, d.txn, cur_op, "snoop data beat repeated");
+          g.alt = 32'd1 << `MHN_FC_DIRTY_CLAIM;
+          fault_entry(g, t, 1);
+        end
         return;
       end
       t.sbeats[s][d.dataid] = 1;

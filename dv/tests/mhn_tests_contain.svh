@@ -41,25 +41,25 @@ task expect_node_faults(int slot, int n, string what);
 endtask
 
 // Every record of a class from a node shows the flit of its first fault
-// and is written within 64 cycles of it. With entry_known the record names
-// the entry and its line. Otherwise it may name either the entry and its
-// line or no entry and address 0, since whether a repeated write beat
-// belongs to its entry is left open.
+// and is written within 64 cycles of it. With names_entry the record names
+// the entry and its line, as a CompAck fault on an active entry does.
+// Otherwise it names no entry and shows address 0, as a fault of a write
+// data beat does.
 function void expect_entry_records(int cls, nid_t src, int trk, int opcode, txn_t txn, laddr_t l,
-                                   int first_port, bit entry_known, string what);
+                                   int first_port, bit names_entry, string what);
   log_rec_t found[$];
   void'(records_of(cls, src, found));
   foreach (found[i]) begin
     log_rec_t r = found[i];
-    if (entry_known || r.trk_valid) begin
+    if (names_entry) begin
       check(r.trk_valid && r.trk == trk, $sformatf("%s: %s record names entry %0d (valid %0d, entry %0d)", what,
                                                    fault_name(cls), trk, r.trk_valid, r.trk));
       check(r.addr == pa_of(l), $sformatf("%s: %s record shows the entry's line (%012h)", what, fault_name(cls),
                                           r.addr));
     end else
-      check(r.trk == 0 && r.addr == 0,
-            $sformatf("%s: %s record without an entry shows entry 0 and address 0 (%0d, %012h)", what,
-                      fault_name(cls), r.trk, r.addr));
+      check(!r.trk_valid && r.trk == 0 && r.addr == 0,
+            $sformatf("%s: %s record names no entry and shows address 0 (valid %0d, entry %0d, %012h)", what,
+                      fault_name(cls), r.trk_valid, r.trk, r.addr));
     check(r.opcode == opcode && r.txn == txn,
           $sformatf("%s: %s record shows the flit's opcode %02h and TxnID %03h (%02h, %03h)", what,
                     fault_name(cls), opcode, txn, r.opcode, r.txn));
@@ -237,6 +237,16 @@ task test_contain_entry_repeat();
     check(n == 1 && found[0].repeats == 1,
           $sformatf("CompAck to a write and SnpResp to an entry that never snooped the node, in one cycle: one UNEXP_RSP record with REPEAT 1 (%0d records, %0d faults)",
                     n, fault_total(`MHN_FC_UNEXP_RSP, cfg.slot_nid[6])));
+    // the CompAck names its active entry, the SnpResp of a node never snooped names none
+    foreach (found[i])
+      if (found[i].opcode == `MHN_RSP_COMP_ACK)
+        check(found[i].trk_valid && found[i].trk == int'(tc.dbid) && found[i].addr == pa_of(lc),
+              $sformatf("UNEXP_RSP record of the CompAck names entry %0d and its line (valid %0d, entry %0d, %012h)",
+                        tc.dbid, found[i].trk_valid, found[i].trk, found[i].addr));
+      else
+        check(!found[i].trk_valid && found[i].trk == 0 && found[i].addr == 0,
+              $sformatf("UNEXP_RSP record of the SnpResp names no entry (valid %0d, entry %0d, %012h)",
+                        found[i].trk_valid, found[i].trk, found[i].addr));
     if (n == 1) begin
       check(found[0].txn == tc.dbid && (found[0].opcode == `MHN_RSP_COMP_ACK || found[0].opcode == `MHN_RSP_SNP_RESP),
             $sformatf("UNEXP_RSP record shows one of the two flits (opcode %02h, TxnID %03h)", found[0].opcode,
