@@ -384,7 +384,9 @@ function automatic void match_write(rm_axw w);
   if (best == null && L.own_v && quar[L.own] && w.strb == '1 && w.p == '1) begin
     if (releasing[L.own]) begin
       // the release sweep reached the line; its fault was predicted when
-      // the release was asked
+      // the release was asked. A victim record read before the write was
+      // logged by a lookup before the release, and stands for that fault.
+      if (take_early_victim(L.line, nt_nid[L.own])) take_release_fault(L.line, nt_nid[L.own]);
       lose_line(L, "release sweep");
       L.pres[L.own] = 0;
       L.own_v = 0;
@@ -393,8 +395,14 @@ function automatic void match_write(rm_axw w);
       rm_fault f = predict(
           `MHN_FC_OWNER_LOST, 0, nt_nid[L.own], 1, "victim line owned by a quarantined node"
       );
-      f.c_fault = cyc > 200 ? cyc - 200 : 0;
-      f.window  = 200 + LOG_WINDOW;
+      // the back-invalidation writes the line within its life, which
+      // starts at the lookup that took the victim's way
+      f.c_fault = cyc > LIFE_MAX ? cyc - LIFE_MAX : 0;
+      f.window  = LIFE_MAX + LOG_WINDOW;
+      f.addr = {L.line, 6'd0};
+      f.line_known = 1;
+      // its record may already have been read
+      if (take_early_victim(L.line, nt_nid[L.own])) f.matched = 1;
       lose_line(L, "quarantined owner evicted");
       L.own_v = 0;
       L.pres  = '0;

@@ -902,7 +902,17 @@ package mhn_ref_pkg;
     int unsigned        merged_rc;  // CYCLE of that record
     bit                 optional;  // the slice may or may not log it
     bit                 addr_known;
+    bit                 at_release;  // OWNER_LOST predicted at a release ask
     string              why;
+  endclass
+
+  // An OWNER_LOST record held until a victim write shows its fault
+  class rm_early_lost;
+    rm_line_t    line;
+    bit          line_open;  // the named line's write is still to come
+    rm_nid_t     nid;
+    int unsigned rc;
+    int          left;  // faults of the record still to be shown
   endclass
 
   // THE MODEL

@@ -627,6 +627,13 @@
                               s.rettosrc, s.dndp, s.dngtsd, s.lpidv));
     t.sent[ts] = 1;
     t.c_snp[ts] = cyc;
+    // A snoop planned before its target's quarantine may leave after it.
+    // It is then a wait on a quarantined node and ends at once, unless it
+    // forwards.
+    if (quar_sure(ts) && !fwd_sent(t, ts)) begin
+      settle_lost(t, ts, 0);
+      progress(t);
+    end
   endfunction
 
   // A back-invalidation of a filter victim: SnpCleanInvalid to the holders

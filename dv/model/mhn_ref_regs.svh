@@ -79,6 +79,13 @@ function automatic void release_slot(int s);
       f.addr = {L.line, 6'd0};
       f.line_known = 1;
       f.window = 16 * RELEASE_MAX + LOG_WINDOW;
+      f.at_release = 1;
+      // a waiting request of the line may have looked it up before the ask
+      foreach (L.q[i])
+        if (!(L.q[i].st inside {TS_DONE, TS_RETRIED, TS_REJECT}) && !L.q[i].bi && L.q[i].c_req < f.c_fault) begin
+          f.window += f.c_fault - L.q[i].c_req;
+          f.c_fault = L.q[i].c_req;
+        end
     end
   end
 endfunction
@@ -400,6 +407,7 @@ function automatic void log_pop();
     take_repeats(repeat_n, cls, nid, srcv, rc);
     return;
   end
+  if (early_victim(cls, chan, trkv, line, nid, srcv, rc, repeat_n)) return;
   log_unpredicted++;
   fail("LOG", $sformatf(
        "record %s channel %0d src %0h/%0d TxnID %0h opcode %0h trk %0d/%0d line %h cycle %0d matches no predicted fault%s",
@@ -453,6 +461,14 @@ function automatic void take_repeats(int repeat_n, int cls, rm_nid_t nid, bit sr
       f.merged_rc = rc;
       got++;
     end
+  if (got < repeat_n && cls == `MHN_FC_OWNER_LOST && srcv && owns_quarantined(nid)) begin
+    rm_early_lost e = new;
+    e.nid = nid;
+    e.rc = rc;
+    e.left = repeat_n - got;
+    early_lost.push_back(e);
+    got = repeat_n;
+  end
   if (got < repeat_n)
     fail("LOG", $sformatf("record %s of %0h/%0d at cycle %0d has REPEAT %0d, but only %0d such faults were due",
                           rm_fc_name(cls), nid, srcv, rc, repeat_n, got));
@@ -483,6 +499,80 @@ function automatic bit swap_merged(int cls, int chan, bit trkv, int trk_i, bit [
     f.matched = 1;
   end
   return 0;
+endfunction
+
+// EARLY VICTIM RECORDS
+// A back-invalidation logs OWNER_LOST for a victim of a quarantined owner
+// when its lookup takes the way, which the ports show only with the
+// poisoned write of the victim. A record read before that write is held
+// when the model has the named line owned by that quarantined node, and
+// each fault it stands for must then be met by such a write within
+// LIFE_MAX cycles of the record, since the back-invalidation retires
+// within LIFE_MAX of its lookup.
+
+function automatic bit owns_quarantined(rm_nid_t nid);
+  int s = slot_of(nid);
+  if (s < 0 || s >= 16 || !quar[s]) return 0;
+  foreach (lines[l]) if (lines[l].own_v && lines[l].own == s) return 1;
+  return 0;
+endfunction
+
+function automatic bit early_victim(int cls, int chan, bit trkv, rm_line_t line, rm_nid_t nid, bit srcv,
+                                    int unsigned rc, int repeat_n);
+  rm_early_lost e;
+  rm_line L;
+  if (cls != `MHN_FC_OWNER_LOST || chan != 0 || !trkv || !srcv || !lines.exists(line)) return 0;
+  L = lines[line];
+  if (!L.own_v || !quar[L.own] || nt_nid[L.own] != nid) return 0;
+  e = new;
+  e.line = line;
+  e.line_open = 1;
+  e.nid = nid;
+  e.rc = rc;
+  e.left = repeat_n + 1;
+  early_lost.push_back(e);
+  if (trace) $display("mhn_ref %0d holds OWNER_LOST record of %0h for line %h (CYCLE %0d, REPEAT %0d)", cyc, nid,
+                      line, rc, repeat_n);
+  return 1;
+endfunction
+
+// Takes the held record that a poisoned victim write of a line nid owned
+// belongs to
+function automatic bit take_early_victim(rm_line_t line, rm_nid_t nid);
+  int pick = -1;
+  foreach (early_lost[i]) begin
+    rm_early_lost e = early_lost[i];
+    if (e.nid != nid || e.rc + LIFE_MAX < cyc || e.rc > cyc + LOG_WINDOW) continue;
+    if (e.line_open && e.line == line) begin
+      pick = i;
+      break;
+    end
+    if (pick < 0 && e.left > int'(e.line_open)) pick = i;
+  end
+  if (pick < 0) return 0;
+  if (early_lost[pick].line_open && early_lost[pick].line == line) early_lost[pick].line_open = 0;
+  early_lost[pick].left--;
+  if (early_lost[pick].left == 0) early_lost.delete(pick);
+  return 1;
+endfunction
+
+// Takes the fault predicted at the release ask for a line nid owned
+function automatic void take_release_fault(rm_line_t line, rm_nid_t nid);
+  foreach (faults[i]) begin
+    rm_fault f = faults[i];
+    if (f.matched || !f.at_release || f.nid != nid || f.addr[47:6] != line) continue;
+    f.matched = 1;
+    return;
+  end
+endfunction
+
+// Held records whose writes never came
+function automatic void early_victims_unmet();
+  foreach (early_lost[i])
+    fail("LOG", $sformatf(
+         "OWNER_LOST record of %0h at cycle %0d (line %h) read before its victim write, and %0d of its faults were never shown by a poisoned write of a line that node owned",
+         early_lost[i].nid, early_lost[i].rc, early_lost[i].line, early_lost[i].left));
+  early_lost.delete();
 endfunction
 
 // Faults that must have been logged, counted after the log was drained

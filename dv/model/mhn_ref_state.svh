@@ -51,6 +51,9 @@ int unsigned grant_c[rm_nid_t][$];
 
 // faults the slice must log
 rm_fault faults[$];
+// OWNER_LOST records of victims read before the poisoned write that shows
+// the eviction at the ports
+rm_early_lost early_lost[$];
 int log_seen;
 int log_unpredicted;
 

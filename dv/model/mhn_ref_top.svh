@@ -371,6 +371,7 @@
     end
     if (!axi_idle()) fail("AXI", "AXI transactions outstanding at the end of the test");
     void'(missing_faults(1));
+    early_victims_unmet();
   endfunction
 
   // End-of-test checks and summary; returns the error count
