@@ -233,9 +233,12 @@ task test_contain_entry_repeat();
                     fault_total(`MHN_FC_UNEXP_DAT, cfg.slot_nid[6])));
     expect_entry_records(`MHN_FC_UNEXP_DAT, cfg.slot_nid[6], int'(tc.dbid), `MHN_DAT_NON_COPY_BACK_WR_DATA, tc.dbid,
                          lc, same_port[0], 0, "repeated beat beside other classes");
+    // The two lanes are checked by different units, so the faults merge only
+    // if the first record still waits when the second is reported.
     n = records_of(`MHN_FC_UNEXP_RSP, cfg.slot_nid[6], found);
-    check(n == 1 && found[0].repeats == 1,
-          $sformatf("CompAck to a write and SnpResp to an entry that never snooped the node, in one cycle: one UNEXP_RSP record with REPEAT 1 (%0d records, %0d faults)",
+    check((n == 1 && found[0].repeats == 1) ||
+              (n == 2 && found[0].repeats == 0 && found[1].repeats == 0 && found[0].opcode != found[1].opcode),
+          $sformatf("CompAck to a write and SnpResp to an entry that never snooped the node, in one cycle: one UNEXP_RSP record with REPEAT 1 or one record each (%0d records, %0d faults)",
                     n, fault_total(`MHN_FC_UNEXP_RSP, cfg.slot_nid[6])));
     // the CompAck names its active entry, the SnpResp of a node never snooped names none
     foreach (found[i])
@@ -247,12 +250,12 @@ task test_contain_entry_repeat();
         check(!found[i].trk_valid && found[i].trk == 0 && found[i].addr == 0,
               $sformatf("UNEXP_RSP record of the SnpResp names no entry (valid %0d, entry %0d, %012h)",
                         found[i].trk_valid, found[i].trk, found[i].addr));
-    if (n == 1) begin
-      check(found[0].txn == tc.dbid && (found[0].opcode == `MHN_RSP_COMP_ACK || found[0].opcode == `MHN_RSP_SNP_RESP),
-            $sformatf("UNEXP_RSP record shows one of the two flits (opcode %02h, TxnID %03h)", found[0].opcode,
-                      found[0].txn));
-      check(found[0].cyc >= spec_cycle(same_port[0]) && found[0].cyc <= spec_cycle(same_port[0]) + 64,
-            $sformatf("UNEXP_RSP record written %0d cycles after its flits", found[0].cyc - spec_cycle(same_port[0])));
+    foreach (found[i]) begin
+      check(found[i].txn == tc.dbid && (found[i].opcode == `MHN_RSP_COMP_ACK || found[i].opcode == `MHN_RSP_SNP_RESP),
+            $sformatf("UNEXP_RSP record shows one of the two flits (opcode %02h, TxnID %03h)", found[i].opcode,
+                      found[i].txn));
+      check(found[i].cyc >= spec_cycle(same_port[0]) && found[i].cyc <= spec_cycle(same_port[0]) + 64,
+            $sformatf("UNEXP_RSP record written %0d cycles after its flits", found[i].cyc - spec_cycle(same_port[0])));
     end
   end
   expect_node_faults(6, 3, "two classes in one entry");
