@@ -48,7 +48,8 @@ synth:
 	SYN_SDC=$(CURDIR)/syn/constraints.sdc SYN_REPORT_DIR=$(CURDIR)/$(SYN_DIR)/sta \
 		sta -no_init -exit syn/sta.tcl > $(SYN_DIR)/sta/sta.log 2>&1 \
 		|| { tail -20 $(SYN_DIR)/sta/sta.log; exit 1; }
-	syn/report.sh $(SYN_DIR) | tee $(SYN_DIR)/summary.txt
+	syn/report.sh $(SYN_DIR) > $(SYN_DIR)/summary.txt; \
+		rc=$$?; cat $(SYN_DIR)/summary.txt; exit $$rc
 
 clean:
 	rm -rf $(BUILD)

@@ -232,6 +232,7 @@ marked "not yet" has no test, and is listed in the known issues.
      - medium
      - A fault of the same class and node as a waiting record merges into
        it with a repeat count. Counters count every fault, and logging never
-       stalls an input.
-     - flt_flood; flt_axi_flood; unit-err_regs flood of all eight fault
-       ports
+       stalls an input. A tracker entry keeps a count per fault class, so
+       repeated faults of one entry reach the log with their REPEAT.
+     - flt_flood; flt_axi_flood; contain_entry_repeat; unit-err_regs flood
+       of all eight fault ports; unit-tracker_fault
