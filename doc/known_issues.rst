@@ -17,48 +17,42 @@ Failing tests and missed targets
 
    * - item
      - reason
-   * - flt_mixed_1pct
-     - The test's fault checks pass (every injected kind logged within 64
-       cycles, every request retired within 4,096 cycles), but the test
-       fails. Lines owned by quarantined nodes lose their owner record with
-       no poisoned write and no OWNER_LOST (65 LOST_WRITE and 71 POISON
-       reference-model errors in seed 1), and a good node's ReadShared got
-       poisoned data at cycle 74411. The first bad line is traced to an
-       owner record of a node waiting for its release that is cleared
-       before its own sweep. The release sweep and the sweep-row logic clear
-       only their own node, so a back-invalidation of a victim with a
-       quarantined owner, or the filter write queue overwriting a row, are
-       the candidates not yet checked.
-   * - rand_coh seed 6
-     - A CleanSharedPersistSep (line 3cbd0e960cd, REQ at cycle 8618) gets
-       its Persist at cycle 8710 before every write of the line has its B
-       response, by the reference model's ORDER check. It is not yet settled
-       which side is wrong. The seed failed earlier on a RetryAck behind an
-       atomic, which the model now allows, so this failure was hidden until
-       then.
-   * - wu_ptl_timeout_beat
-     - A WriteUniquePtl that times out after its first beat posts that beat
-       over the owner's dirty data. The data buffer keeps one copy of each
-       byte, so the owner's bytes under the beat are already gone. The fix
-       needs the first beat held apart until the second arrives.
+   * - flt_mixed_1pct seed 2
+     - Line 1cbad698498 is owned by quarantined node 3d, whose release was
+       asked at reference-model cycle 2458. A CleanShared (REQ 2441) logs
+       OWNER_LOST at CYCLE 2451 and posts the line poisoned, but the owner
+       record survives that lookup. A CleanInvalid (REQ 2451) then logs a
+       second OWNER_LOST at CYCLE 2656 and posts the line poisoned again.
+       The specification says the first lookup that finds the owner clears
+       it. Seed 1 passes.
+   * - contain_timer_edges
+     - The write-data and pull timer edges pass. The PULL_TIMEOUT record
+       of a late StashOnceSepShared pull carries the stash request's TxnID
+       and opcode, as the record rule gives, and the reference model
+       predicts another TxnID.
+   * - persist_after_atomic
+     - An AtomicCompare whose memory read under partial dirty snoop data
+       fails posts nothing, so the owner's dirty bytes are lost and a
+       CleanSharedPersistSep behind it answers at once (ORDER, then
+       LOST_WRITE). The cases without a read error pass.
    * - synthesis
-     - ``make synth`` has still not produced a netlist. With
-       ``--no-implicit-memories`` Yosys gets through coarse synthesis in
-       about 10 minutes, but ABC's mapping of the flat design (about 1.3
-       million generic gates) ran for over an hour without finishing and was
-       stopped. Two flows at once ran out of memory at about 8 GB each. No
-       cell count, area or slack exists for the whole slice.
-       ``SYNTH_HIERARCHICAL=1`` is the next thing to try.
+     - ``make synth`` has not produced a netlist in three attempts. Flat
+       ABC mapping of about 1.3 million generic gates ran over an hour and
+       was stopped. The third attempt kept the hierarchy
+       (``SYNTH_HIERARCHICAL=1``) and used the flow's area script
+       (``ABC_AREA=1``). ABC then took about 90 minutes for the data buffer
+       alone and went on through the other modules one by one. No cell
+       count, area or slack exists for the whole slice.
    * - unit timing misses
-     - ``make synth-unit UNIT=mhn_se_jobs UNIT_ABC=quick``: ``send_slot``
-       misses by 506.8 ps and ``send_trk`` by 291.3 ps, from ``quarantined``
-       through the send pick. ``make synth-unit UNIT=mhn_tracker_front
-       UNIT_ABC=quick``: ``credit_head_grant`` misses by 147.2 ps and
-       ``line_clear_grant`` by 17.0 ps, with inputs at 30% of the period.
-       ``make synth-unit UNIT=mhn_err_merge UNIT_ABC=quick``: ``in_lost``
-       misses by 159.5 ps at unit level, while ``mhn_err_regs``, which
-       holds it, meets at +352.5 ps. ``mhn_tracker_chain``,
-       ``mhn_snoop_engine`` and the data buffer were not timed.
+     - ``make synth-unit UNIT=mhn_err_merge UNIT_ABC=quick``: ``in_lost[8]``
+       misses by 49.6 ps (input fan-out 190 ps, record compare 317 ps, rank
+       prefix 263 ps, room and lost 280 ps). Registering ``in_lost`` would
+       need the error unit to delay the class it reads.
+       ``make synth-unit UNIT=mhn_se_jobs UNIT_ABC=quick`` missed by 6.6 ps
+       at ``dat_addr`` before the DAT job read was rebuilt, and was not
+       timed again after it. ``mhn_snoop_engine`` (stopped after 30
+       minutes in resource sharing), ``mhn_tracker_chain`` (stopped in ABC
+       after 22 minutes) and the data buffer were not timed.
    * - tracker life with pinned sets
      - The 3,712-cycle worst case assumes no entry of a chain finds every
        way of its set pinned. A request that does waits in the set's queue,
@@ -66,17 +60,15 @@ Failing tests and missed targets
        whose entries each meet a pinned set can live 8,512 cycles, so the
        4,096-cycle life is not guaranteed there.
    * - release sweep length
-     - No worst-case sweep length is derived. Every wait of the sweep now
-       ends, but the terms are not summed. ``make unit-snoop_filter``
-       measured 28,650 and 33,503 cycles under one-bank lookup streams and
-       28,496 cycles for 700 owned lines under a lookup every cycle, all
-       above the specification's 20,480.
-   * - mutants
-     - M05 and M17 survive. Each changes the reset value of a register
-       read only together with its valid bit (``l4_pull_reg``,
-       ``done_fwded_reg``), so no test sees it, and eqy cannot prove them
-       because the module output differs in the cycle after reset. M02 and
-       M27 are waived with their reasons in dv/mutants/known_survivors.txt.
+     - The specification gives 20,480 cycles. Derived from the sweep's
+       waits, with every lookup reading the bank of the set being swept, a
+       set takes up to 45 cycles (78 when it changes), which is 184,320 to
+       319,488 cycles for the 4,096 sets. Each owned line adds up to 34
+       cycles and its wait for two free tracker entries. ``make
+       unit-snoop_filter`` measured 144,388 cycles under lookups that follow
+       the sweep's bank, and 28,650, 33,503 and 27,841 cycles (682 owned
+       lines) under the other streams. Meeting the figure would take lookup
+       slots, which the specification forbids the sweep.
    * - message model
      - The message model is checked exhaustively at three requesters and
        one line, family by family. At two lines no family finishes within
@@ -86,28 +78,26 @@ Failing tests and missed targets
 Features not yet built
 ----------------------
 
-* A WriteUniquePtl that times out after one of two beats writes nothing
-  from the requester (see wu_ptl_timeout_beat above).
 * The snoop engine's timeout queue (5,888 bits) stays in flops. Two
   fakeram7_128x64 macros by entry parity would need a two-entry prefetch and
   a one-entry write skid, which are not built.
-* A second fault of the same class in one tracker entry before it is logged
-  gives one record, not a repeat count.
-* An atomic or pulled write whose line was filled from a posted line writes
-  that whole line to memory even after an older write of the line failed,
-  so stale unpoisoned bytes can overwrite the poisoned rewrite where the
-  specification keeps the chunks the atomic did not write poisoned. A read
-  is no longer served from such a line. flt_axi_flood passes, but the write
-  itself is not fixed.
+* The tracker does not apply the rule that two write beats whose opcode or
+  Resp disagree are UNEXP_DAT and cancel the write. It takes both beats, so
+  a cancelled first beat followed by a data beat writes the data beat.
 
 Weaknesses
 ----------
 
-* ``mhn_data_buffer.v`` and ``mhn_tracker_action.v`` are past the 600-line
-  split point (about 770 and 790 lines with their port lists).
+* ``mhn_data_buffer.v`` is 647 lines after its split, most of them port
+  lists and instance wiring.
+* ``mhn_tracker_chain.v`` writes ``head_next``, ``lookup_pending_next`` and
+  ``credit_head_pending_next`` by a variable index in every iteration of its
+  loop over released heads, which the style rules forbid.
 * Units check quarantine in the cycle they show a flit. A flit that met its
   deadline but waited in the DAT or snoop-response input queue past the
-  node's expiry is logged QUARANTINED.
+  node's expiry is logged QUARANTINED. A snoop's expiry cycle now reaches
+  the other units' quarantine view combinationally from the snoop timer,
+  which has not been timed.
 * A persist does not count a failing first B that arrives between its REQ
   and its tracker allocation (two cycles, longer while the ingress holds the
   REQ). The specification allows either.
@@ -115,7 +105,12 @@ Weaknesses
   oldest expired snoop's deadline. That puts the timer head read, two
   subtracts and a compare in front of the data buffer's show decision,
   which has not been timed. The hold also delays write data, and how long
-  it gets is not measured.
+  it gets is not measured. The tracker holds the DAT input the same way in
+  the cycle a write-data wait expires, from ``db_din_wait`` through its
+  timer compare, also untimed, and no directed test shows a late beat at
+  the queue head in that cycle.
+* The write-data timer restarts whenever a response is queued while write
+  data is still expected. No flow was checked for doing that.
 * Atomics hold their line for about 19 cycles after their CompData while
   the ALU runs, so requests behind an atomic meet the chain cap more often.
   The specification now bounds that time by 32 cycles after the last
@@ -130,15 +125,35 @@ Weaknesses
 * The copy unit that fills a line from a posted line takes a bank after
   every other user. Its checker bounds (32 cycles) are simulated, not
   proven. A chunk poisoned for a discarded owner is written whole with
-  stale buffer bytes under the poison.
-* A pulled WriteUniqueFullStash whose data timed out keeps the beat it got
-  and poisons only the chunks not fully written. No test covers it.
+  stale buffer bytes under the poison. Poisoned data is undefined by the
+  specification, but those bytes can belong to an unrelated earlier line.
+* A pulled WriteUniqueFullStash whose data timed out drops the beat it got,
+  so every chunk goes out poisoned. No test covers it.
+* A write's first beat waits in the hold store and reaches its bank about
+  two cycles after the last beat, and reads of that row wait for it. A line
+  holding a beat accepts a last beat at most every other cycle. tput_mixed
+  has no writes, so the effect on write throughput is not measured. The
+  release progress bound (16 cycles) is simulated, not proven.
+* A send or post that reads a copy-filled row in the cycle or two after the
+  failing B of its line still gets the old poison.
 * Refusing a copy-filled line as a source after a write of its line fails
   also refuses a newer whole write posted after the failure. The read then
   waits for the B and reads memory.
 * The tracker's cap check counts an entry in the cycle it releases.
-* A continuous stream of refused CompAcks now has its own fault port, but
-  entry faults of one entry before the first is logged still merge.
+* A tracker entry counts its pending faults of each class in three bits.
+  The limit of four faults per class per entry (OWNER_LOST) is worked out
+  by hand and checked only in simulation (``a_count_below_max``). No
+  top-level test makes two faults of one class in one tracker entry; the
+  repeat path is checked by ``make unit-tracker_fault`` and the bound
+  checker.
+* OWNER_LOST takes its node at log time. A pull's second lookup can
+  overwrite the recorded owner, so a still-pending OWNER_LOST would name
+  the new owner.
+* The victim of a quarantined owner is posted poisoned from the tracker's
+  back-invalidation entry. No bound assertion checks that path.
+* Faults of one port cycle on the two RSP lanes are checked by different
+  units and usually give two records. The specification now says they
+  merge only when the first record still waits.
 * The error unit writes or counts every fault within 46 cycles of its fault
   port, which leaves a unit 18 cycles from the flit or timer to its port.
 * Under a long R stream into partly written buffer rows every beat is
@@ -174,3 +189,25 @@ Weaknesses
   specification does not say what a read sees.
 * ``tb_snoop_filter``'s seed does not fix its stimulus, so its sweep
   figures move with unrelated changes.
+* The snoop send pick now leaves a target quarantined in its pick cycle to
+  the build stage, which drops the snoop and returns its credit. The
+  longest request life in tput_overload rose from 514 to 597 cycles after
+  the timing changes, within 4,096; the cause was not traced.
+* M05 and M17 are proved equivalent by ``make mutant-proofs`` (k-induction
+  of a miter). That the outputs the proofs do not compare have no other
+  reader was checked by reading the RTL, not by the script.
+* The reference model accepts either TRK_VALID form for DUP_SNPRESP,
+  WRONG_LANE, UNKNOWN_SRC and QUARANTINED records and for a CompAck to an
+  entry it sees retired, because the specification does not say. It also
+  accepts a memory read that fills a line whose newest posted version is a
+  lost owner's poisoned line, which the specification neither allows nor
+  forbids.
+* snp_deadline's queued-answer case does not show that the DAT input queue
+  was ever full.
+* An intermediate build showed a stash way error in rand_conflict seed 1 (a
+  WriteUniquePtlStash served without its stash although the set had a way
+  to hold). It went away with later changes, so a timing-dependent fault in
+  the filter or stash unit may remain.
+* The model's write-error rule for lines taken from a posted line excludes
+  atomics. If the slice copied an atomic's old line before the B while the
+  model places it after, the model would expect DERR. Not seen.
