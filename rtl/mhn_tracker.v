@@ -1126,7 +1126,7 @@ module mhn_tracker (
       .stash_slot_flat               (stash_slot_flat),
       .atomic_offset_flat            (atomic_offset_flat),
       .data_target_nid_flat          (data_target_nid_flat),
-      .data_target_txn_flat          (data_target_txn_flat),
+      .txn_flat                      (txn_flat),
       .compack_expected_reg          (compack_expected_reg),
       .compack_received_reg          (compack_received_reg),
       .compack_timer_started_reg     (compack_timer_started_reg),

@@ -235,7 +235,8 @@ module mhn_tracker_fault (
     fault_record[`MHN_FLT_TRKV] = 1'b1;
     fault_record[`MHN_FLT_NID] = take_requester ? nid_of[fault_index] :
         data_target_nid_of[fault_index];
-    fault_record[`MHN_FLT_TXN] = take_requester ? txn_of[fault_index] :
+    // A pull timeout names the stashee but the stash request's TxnID.
+    fault_record[`MHN_FLT_TXN] = (take_requester | take_class[K_PULL]) ? txn_of[fault_index] :
         data_target_txn_of[fault_index];
     if (take_class[K_DIRTY_CLAIM]) begin
       fault_record[`MHN_FLT_CLASS] = `MHN_FC_DIRTY_CLAIM;

@@ -49,7 +49,7 @@ module mhn_tracker_in (
     input  wire [ `MHN_TRK_N*`MHN_CSLOT_W-1:0] stash_slot_flat,
     input  wire [            `MHN_TRK_N*6-1:0] atomic_offset_flat,
     input  wire [   `MHN_TRK_N*`MHN_NID_W-1:0] data_target_nid_flat,
-    input  wire [   `MHN_TRK_N*`MHN_TXN_W-1:0] data_target_txn_flat,
+    input  wire [   `MHN_TRK_N*`MHN_TXN_W-1:0] txn_flat,
     input  wire [              `MHN_TRK_N-1:0] compack_expected_reg,
     input  wire [              `MHN_TRK_N-1:0] compack_received_reg,
     input  wire [              `MHN_TRK_N-1:0] compack_timer_started_reg,
@@ -110,7 +110,7 @@ module mhn_tracker_in (
   wire [`MHN_CSLOT_W-1:0] stash_slot_of[0:N-1];
   wire [6-1:0] atomic_offset_of[0:N-1];
   wire [`MHN_NID_W-1:0] data_target_nid_of[0:N-1];
-  wire [`MHN_TXN_W-1:0] data_target_txn_of[0:N-1];
+  wire [`MHN_TXN_W-1:0] txn_of[0:N-1];
   wire [2-1:0] write_beats_of[0:N-1];
   wire [2-1:0] write_mode_of[0:N-1];
   wire [2-1:0] followup_condition_of[0:N-1];
@@ -125,7 +125,7 @@ module mhn_tracker_in (
       assign stash_slot_of[g] = stash_slot_flat[g*`MHN_CSLOT_W+:`MHN_CSLOT_W];
       assign atomic_offset_of[g] = atomic_offset_flat[g*6+:6];
       assign data_target_nid_of[g] = data_target_nid_flat[g*`MHN_NID_W+:`MHN_NID_W];
-      assign data_target_txn_of[g] = data_target_txn_flat[g*`MHN_TXN_W+:`MHN_TXN_W];
+      assign txn_of[g] = txn_flat[g*`MHN_TXN_W+:`MHN_TXN_W];
       assign write_beats_of[g] = write_beats_flat[g*2+:2];
       assign write_mode_of[g] = write_mode_flat[g*2+:2];
       assign followup_condition_of[g] = followup_condition_flat[g*2+:2];
@@ -327,7 +327,7 @@ module mhn_tracker_in (
       ack_record[`MHN_FLT_CLASS]  = pull_reg[compack_index] ? `MHN_FC_PULL_TIMEOUT :
           `MHN_FC_COMPACK_TIMEOUT;
       ack_record[`MHN_FLT_NID]    = data_target_nid_of[compack_index];
-      ack_record[`MHN_FLT_TXN]    = data_target_txn_of[compack_index];
+      ack_record[`MHN_FLT_TXN]    = txn_of[compack_index];
       ack_record[`MHN_FLT_OPCODE] = opcode_of[compack_index];
       ack_record[`MHN_FLT_ADDR]   = {addr_of[compack_index], 6'd0};
       ack_record[`MHN_FLT_TRK]    = compack_index;
