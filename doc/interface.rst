@@ -1476,7 +1476,7 @@ posts the new line.
   the old line is posted unchanged if it came from dirty snoop data.
 * When the memory read fails, the operation is not performed, the response
   carries DERR (SLVERR) or NDERR (DECERR), and dirty snoop data, if any, is
-  posted.
+  posted as it came, with only the snoop bytes strobed.
 
 Back-invalidation
 ~~~~~~~~~~~~~~~~~

@@ -24,7 +24,10 @@ Failing tests and missed targets
        record survives that lookup. A CleanInvalid (REQ 2451) then logs a
        second OWNER_LOST at CYCLE 2656 and posts the line poisoned again.
        The specification says the first lookup that finds the owner clears
-       it. Seed 1 passes.
+       it. By reading, the protocol engine's update for that CleanShared
+       clears the owner, and neither the filter write queue nor the sweep
+       restores it, so whether the update reaches the bank is still to be
+       traced. Seed 1 passes.
    * - contain_timer_edges
      - The write-data and pull timer edges pass. The PULL_TIMEOUT record
        of a late StashOnceSepShared pull carries the stash request's TxnID
@@ -34,7 +37,11 @@ Failing tests and missed targets
      - An AtomicCompare whose memory read under partial dirty snoop data
        fails posts nothing, so the owner's dirty bytes are lost and a
        CleanSharedPersistSep behind it answers at once (ORDER, then
-       LOST_WRITE). The cases without a read error pass.
+       LOST_WRITE). The specification posts the snoop bytes as they came,
+       with only those bytes strobed. A fix (drop the failed R beats for an
+       atomic's line in the fill stage, let the ALU skip the operation and
+       post the line) was written but not built or tested, and is not on
+       main. The cases without a read error pass.
    * - synthesis
      - ``make synth`` has not produced a netlist in three attempts. Flat
        ABC mapping of about 1.3 million generic gates ran over an hour and
@@ -211,3 +218,9 @@ Weaknesses
 * The model's write-error rule for lines taken from a posted line excludes
   atomics. If the slice copied an atomic's old line before the B while the
   model places it after, the model would expect DERR. Not seen.
+* Any lookup that writes a filter row drops the presence bits of every
+  quarantined slot of that row, not only the owner's. Between a node's
+  quarantine and its reset the filter may then no longer cover every line
+  that node holds. Found by reading, not by a test.
+* ``dv/sim.mk`` defaults ``SIM_BUILD_JOBS`` to 0, so a plain ``make
+  sim-build`` compiles on every core.
