@@ -103,7 +103,8 @@ module tb_tracker_fault;
   endfunction
 
   // Fields of a record from the entry record, by the rules of the fault table: write data faults
-  // name the requester, OWNER_LOST the recorded owner, the others the data target.
+  // name the requester, OWNER_LOST the recorded owner, the others the data target. A pull
+  // timeout names the stashee with the stash request's TxnID.
   function automatic void check_record(logic [`MHN_FLT_W-1:0] r);
     int e;
     int k;
@@ -123,6 +124,9 @@ module tb_tracker_fault;
     end else if (k == OwnerLost) begin
       nid_exp = 11'h200 + 11'(recorded_owner_flat[e*`MHN_CSLOT_W+:`MHN_CSLOT_W]);
       txn_exp = data_target_txn_flat[e*`MHN_TXN_W+:`MHN_TXN_W];
+    end else if (k == Pull) begin
+      nid_exp = data_target_nid_flat[e*`MHN_NID_W+:`MHN_NID_W];
+      txn_exp = txn_flat[e*`MHN_TXN_W+:`MHN_TXN_W];
     end else if (k == LateAck) begin
       nid_exp = data_target_nid_flat[e*`MHN_NID_W+:`MHN_NID_W];
       txn_exp = `MHN_TXN_W'(e);
