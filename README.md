@@ -48,6 +48,7 @@ missing and runs `make ci`.
 | `make elab` | Yosys reads the whole design and checks for latches, loops, undriven and multiply driven nets |
 | `make test` | unit testbenches and the top-level tests, assertions on; a test with any assertion or model error fails |
 | `make mutants` | the mutation table of dv/mutants, each deliberate test bug on its own copy |
+| `make mutant-proofs` | the sequential equivalence proofs (SymbiYosys) of the mutants recorded as equivalent by proof; `make mutants` runs them too |
 | `make ci` | lint, elab, test and mutants; this is the test command |
 | `make model` | the Murphi models (outside CI) |
 | `make synth` | the OpenROAD flow on asap7 to synthesis, then static timing at the slow corner (outside CI; needs FLOW_HOME) |
@@ -115,8 +116,8 @@ reports 0.998 lookups a cycle for CleanShared at a 4 KB stride against
 | top-level tests | all pass | 97 passed, 3 failed (all listed in dv/tests/known_fail.txt and doc/known_issues.rst) | make test-top |
 | unit testbenches | all pass | 5 passed, 0 failed | make test-unit |
 | mutants | every mutant killed, at most two waived | 24 killed, 2 proved equivalent, 4 survived (M02 and M27 waived, M05 and M17 not killed) | make mutants |
-| synthesis and timing at 400 MHz | no negative slack | not measured for the whole slice, see doc/known_issues.rst | make synth |
-| unit timing at 400 MHz, slow corner | no negative slack | met in mhn_rr_arbiter (128), mhn_tracker_cam, mhn_snoop_filter, mhn_sf_wq, mhn_sf_resolve and mhn_err_regs; missed in mhn_se_jobs (-506.8 ps), mhn_tracker_front (-147.2 ps) and mhn_err_merge alone (-159.5 ps) | make synth-unit |
+| synthesis and timing at 400 MHz | no negative slack | not measured for the whole slice: three attempts, the last with the hierarchy kept and the area mapping script, did not finish (see doc/known_issues.rst) | make synth |
+| unit timing at 400 MHz, slow corner | no negative slack | met in mhn_rr_arbiter (128), mhn_tracker_cam, mhn_snoop_filter, mhn_sf_wq, mhn_sf_resolve, mhn_err_regs, mhn_tracker_front (+103.2 ps), mhn_tracker_way_wait (+433.2 ps) and mhn_tracker_fault (+216.7 ps); missed in mhn_err_merge alone (-49.6 ps) and mhn_se_jobs (-6.6 ps, before its last change); mhn_snoop_engine, mhn_tracker_chain and the data buffer not timed | make synth-unit |
 
 The Murphi message model and the pipeline model are run by `make model`,
 outside CI; doc/models.rst gives their sizes, run times and results.
