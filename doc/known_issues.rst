@@ -17,6 +17,25 @@ Failing tests and missed targets
 
    * - item
      - reason
+   * - rand_coh seed 1, rand_reorder seed 1
+     - The data buffer's bound checkers fail: ``a_ext_progress`` (the
+       memory interface's buffer read waits more than 8 cycles for its bank)
+       and ``a_release_progress`` (a held first beat waits more than the 16
+       simulated cycles for its release). Both came with the hold store for
+       a write's first beat. The tests' own checks and the reference model
+       pass. Both tests passed before this change.
+   * - rand_conflict seed 3
+     - A WriteUniquePtlStash (line 21be3a00ab1, REQ at cycle 13235) is
+       served without its stash although the set had a way to hold, after a
+       SnpUniqueStash that uses the entry's tracker (reference-model STASH
+       and TRACKER errors). The same error showed in an intermediate build
+       of rand_conflict seed 1 and went away there.
+   * - flt_mixed_1pct seed 1
+     - Two OWNER_LOST records the reference model predicts for lines of
+       quarantined owners (node 37 at cycle 5704, node 3a at 50238) are
+       never logged. The test passed on main after the victim fix, before
+       the model's OWNER_LOST timing changes and the later RTL merges, and
+       the cause is not traced.
    * - flt_mixed_1pct seed 2
      - Line 1cbad698498 is owned by quarantined node 3d, whose release was
        asked at reference-model cycle 2458. A CleanShared (REQ 2441) logs
@@ -47,9 +66,11 @@ Failing tests and missed targets
        ABC mapping of about 1.3 million generic gates ran over an hour and
        was stopped. The third attempt kept the hierarchy
        (``SYNTH_HIERARCHICAL=1``) and used the flow's area script
-       (``ABC_AREA=1``). ABC then took about 90 minutes for the data buffer
-       alone and went on through the other modules one by one. No cell
-       count, area or slack exists for the whole slice.
+       (``ABC_AREA=1``). ABC took about 90 minutes for the data buffer
+       alone, then mapped the modules up to the snoop filter's in about an
+       hour, and had spent over 30 minutes on ``mhn_tracker_chain`` when the
+       run was stopped, 3 hours 40 minutes after its start. No cell count,
+       area or slack exists for the whole slice.
    * - unit timing misses
      - ``make synth-unit UNIT=mhn_err_merge UNIT_ABC=quick``: ``in_lost[8]``
        misses by 49.6 ps (input fan-out 190 ps, record compare 317 ps, rank
