@@ -107,15 +107,15 @@ reports 0.998 lookups a cycle for CleanShared at a 4 KB stride against
 |---|---|---|---|
 | unloaded REQ-to-ARVALID latency | 6 cycles or less | 5 cycles | lat_unloaded |
 | DAT-out beats a cycle, mixed read and CMO workload, 40-cycle memory | 0.9 or more | 1.000 (the DAT-out link is full) | tput_mixed |
-| worst fault-logging latency, 1% malformed messages | 64 cycles or less | 7 cycles over 154 injected faults of seven kinds (the test still fails on other checks, see doc/known_issues.rst) | flt_mixed_1pct |
+| worst fault-logging latency, 1% malformed messages | 64 cycles or less | 8 cycles over 170 injected faults of seven kinds (seed 1 still fails on two missing OWNER_LOST records, see doc/known_issues.rst) | flt_mixed_1pct |
 | longest request life, 1% malformed messages | 4,096 cycles or less | 393 cycles | flt_mixed_1pct |
-| DAT-out beats to the good models with 1% malformed messages | no more than 10% below tput_mixed | 39,470 beats to models 0 to 11, against 30,010 in tput_mixed (the test checks at least 90%) | flt_mixed_1pct |
-| worst fault-logging latency, two nodes flooding every input | 64 cycles or less | 64 cycles over 14,323 faults in 362 records | flt_flood |
-| overload run, eight outstanding per model | no deadlock, every request within 4,096 cycles | 1.000 beats, 0.079 retries a cycle, longest request life 514 cycles | tput_overload |
+| DAT-out beats to the good models with 1% malformed messages | no more than 10% below tput_mixed | 38,948 beats to models 0 to 11, against 30,004 in tput_mixed (the test checks at least 90%) | flt_mixed_1pct |
+| worst fault-logging latency, two nodes flooding every input | 64 cycles or less | 64 cycles over 13,953 faults in 362 records | flt_flood |
+| overload run, eight outstanding per model | no deadlock, every request within 4,096 cycles | 1.000 beats, 0.081 retries a cycle, longest request life 597 cycles | tput_overload |
 | entries ahead of a joining entry, chain grown by credited requests | 5 or fewer | 5 | chain_credit |
-| top-level tests | all pass | 97 passed, 3 failed (all listed in dv/tests/known_fail.txt and doc/known_issues.rst) | make test-top |
-| unit testbenches | all pass | 5 passed, 0 failed | make test-unit |
-| mutants | every mutant killed, at most two waived | 24 killed, 2 proved equivalent, 4 survived (M02 and M27 waived, M05 and M17 not killed) | make mutants |
+| top-level tests | all pass | 103 passed, 6 failed (all listed in dv/tests/known_fail.txt and doc/known_issues.rst; four of them passed before this version) | make test-top |
+| unit testbenches | all pass | 6 passed, 0 failed | make test-unit |
+| mutants | every mutant killed, at most two waived | 24 killed, 4 proved equivalent (M05 and M17 by make mutant-proofs), 2 survived (M02 and M27, both waived) in 1,665 s with 4 jobs | make mutants |
 | synthesis and timing at 400 MHz | no negative slack | not measured for the whole slice: three attempts, the last with the hierarchy kept and the area mapping script, did not finish (see doc/known_issues.rst) | make synth |
 | unit timing at 400 MHz, slow corner | no negative slack | met in mhn_rr_arbiter (128), mhn_tracker_cam, mhn_snoop_filter, mhn_sf_wq, mhn_sf_resolve, mhn_err_regs, mhn_tracker_front (+103.2 ps), mhn_tracker_way_wait (+433.2 ps) and mhn_tracker_fault (+216.7 ps); missed in mhn_err_merge alone (-49.6 ps) and mhn_se_jobs (-6.6 ps, before its last change); mhn_snoop_engine, mhn_tracker_chain and the data buffer not timed | make synth-unit |
 
