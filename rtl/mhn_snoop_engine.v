@@ -376,7 +376,7 @@ module mhn_snoop_engine (
       timed_out_reg <= {CS_N{1'b0}};
     end else begin
       timed_out_reg <= (timed_out_reg & ~er_quarantined[CS_N-1:0] & er_node_valid[CS_N-1:0]) |
-          ({CS_N{timer_fire}} & ({{(CS_N - 1) {1'b0}}, 1'b1} << timer_slot));
+          se_expiring;
     end
   end
 
