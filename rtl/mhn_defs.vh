@@ -3,6 +3,7 @@
 `define MHN_DEFS_VH
 
 // SIZES
+// The proofs under dv/formal set the guarded sizes smaller.
 `define MHN_NID_W          11
 `define MHN_TXN_W          12
 `define MHN_PA_W           48
@@ -12,17 +13,29 @@
 `define MHN_POISON_W       4    // one bit per 64 data bits
 `define MHN_LPID_W         5
 `define MHN_GRP_W          8
+`ifndef MHN_TRK_N
 `define MHN_TRK_N          128
+`endif
+`ifndef MHN_TRK_W
 `define MHN_TRK_W          7
+`endif
 `define MHN_TRK_BI_RESERVE 4    // entries kept for back-invalidations
 `define MHN_CHAIN_CAP      4    // new requests beyond this chain length are retried
 `define MHN_PCRD_MAX       2    // outstanding protocol credit grants
 `define MHN_SLOT_N         32   // node table slots, 0-15 caching, 16-31 I/O
 `define MHN_SLOT_W         5
+`ifndef MHN_CSLOT_N
 `define MHN_CSLOT_N        16   // caching slots, one presence bit each
+`endif
+`ifndef MHN_CSLOT_W
 `define MHN_CSLOT_W        4
+`endif
+`ifndef MHN_SF_SETS
 `define MHN_SF_SETS        4096
+`endif
+`ifndef MHN_SF_SET_W
 `define MHN_SF_SET_W       12   // PA[20:9]
+`endif
 `define MHN_SF_WAYS        12
 `define MHN_SF_WAY_W       4
 `define MHN_SF_TAG_W       27   // PA[47:21]
@@ -30,8 +43,12 @@
 `define MHN_SF_BANK_W      3
 `define MHN_SF_ROW_W       9    // PA[20:12]
 `define MHN_SF_WQ_N        8
+`ifndef MHN_AXI_ID_W
 `define MHN_AXI_ID_W       6
+`endif
+`ifndef MHN_AXI_ID_N
 `define MHN_AXI_ID_N       64
+`endif
 `define MHN_LOG_N          32
 `define MHN_CYCLE_W        32
 

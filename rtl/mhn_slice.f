@@ -21,11 +21,13 @@ rtl/mhn_proto_engine.v
 rtl/mhn_ram_128x64.v
 rtl/mhn_ram_256x256.v
 rtl/mhn_ram_64x256.v
+rtl/mhn_ram_128x64_1r1w.v
 rtl/mhn_req_credit.v
 rtl/mhn_req_decode.v
 rtl/mhn_req_ingress.v
 rtl/mhn_se_check.v
 rtl/mhn_se_fault_queue.v
+rtl/mhn_se_table_read.v
 rtl/mhn_se_jobs.v
 rtl/mhn_rr_arbiter.v
 rtl/mhn_se_rsp_queue.v
@@ -45,6 +47,7 @@ rtl/mhn_stash_unit.v
 rtl/mhn_tracker.v
 rtl/mhn_tracker_cam.v
 rtl/mhn_tracker_chain.v
+rtl/mhn_tracker_record.v
 rtl/mhn_tracker_front.v
 rtl/mhn_tracker_in.v
 rtl/mhn_tracker_out.v
