@@ -19,6 +19,7 @@ module mhn_atomic_alu (
     input  wire                     trk_din_to_alu,
     input  wire                     trk_at_exec_valid,
     input  wire [   `MHN_TRK_W-1:0] trk_at_exec_trk,
+    input  wire                     trk_at_exec_skip,
     input  wire                     trk_at_check_valid,
     input  wire [   `MHN_TRK_W-1:0] trk_at_check_trk,
     output wire                     at_check_valid,
@@ -71,6 +72,7 @@ module mhn_atomic_alu (
   reg     [              SLOT_N-1:0] slot_used_reg;
   reg     [              SLOT_N-1:0] slot_operand_valid_reg;
   reg     [              SLOT_N-1:0] slot_exec_reg;
+  reg     [              SLOT_N-1:0] slot_skip_reg;  // old line not loaded, operation not performed
   reg     [              SLOT_N-1:0] slot_check_reg;
   reg     [        SLOT_N*TRK_W-1:0] slot_trk_reg;
   reg     [SLOT_N*`MHN_REQ_OP_W-1:0] slot_opcode_reg;
@@ -178,6 +180,14 @@ module mhn_atomic_alu (
       slot_operand_valid_next[free_slot] = 1'b0;
       slot_exec_next[free_slot]          = 1'b0;
       slot_check_next[free_slot]         = 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      slot_skip_reg <= {SLOT_N{1'b0}};
+    end else begin
+      slot_skip_reg <= (slot_skip_reg & ~exec_hit) | (exec_hit & {SLOT_N{trk_at_exec_skip}});
     end
   end
 
@@ -324,7 +334,8 @@ module mhn_atomic_alu (
       old_signed_reg <= (old_shift[63:0] & value_mask[63:0]) | sign_fill;
       operand_signed_reg <= (operand_shift[63:0] & value_mask[63:0]) | operand_sign_fill;
       value_mask_reg <= value_mask;
-      poisoned_reg       <= !slot_operand_valid_reg[current_slot_reg] || |(old_poison_reg & line_chunks) ||
+      poisoned_reg       <= !slot_operand_valid_reg[current_slot_reg] || slot_skip_reg[current_slot_reg] ||
+          |(old_poison_reg & line_chunks) ||
           |(current_operand_poison & operand_chunks);
     end
   end

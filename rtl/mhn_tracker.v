@@ -1,6 +1,7 @@
 // Transaction tracker: 128 entries, address CAM, hazard chain, schedulers and timers.
 
 `include "mhn_defs.vh"
+`include "mhn_tracker_record.vh"
 
 module mhn_tracker (
     input  wire                              clk,
@@ -165,6 +166,8 @@ module mhn_tracker (
     output wire [                       2:0] trk_at_size,
     output wire                              trk_at_exec_valid,
     output wire [            `MHN_TRK_W-1:0] trk_at_exec_trk,
+    output wire                              trk_at_exec_skip,
+    output wire [              `MHN_TRK_N-1:0] trk_atomic_lines,
     output wire                              trk_at_check_valid,
     output wire [            `MHN_TRK_W-1:0] trk_at_check_trk,
     input  wire                              at_check_valid,
@@ -256,10 +259,28 @@ module mhn_tracker (
 );
 
   localparam integer N = `MHN_TRK_N;
-  localparam integer NW = `MHN_NID_W;
-  localparam integer XW = `MHN_TXN_W;
 
   // INTERNAL NETS
+  wire [              `MHN_TRK_W-1:0] replay_index;
+  wire [              `MHN_TRK_W-1:0] l3_trk_reg;
+  wire [              `MHN_TRK_W-1:0] response_index;
+  wire [              `MHN_TRK_W-1:0] fault_index;
+  /* verilator lint_off UNUSEDSIGNAL */  // each record port word is read only in the fields its user needs
+  wire [               `MHN_TR_W-1:0] replay_record;
+  wire [               `MHN_TR_W-1:0] l3_record;
+  wire [               `MHN_TR_W-1:0] l4_record;
+  wire [               `MHN_TR_W-1:0] snoop_record;
+  wire [               `MHN_TR_W-1:0] check_record;
+  wire [               `MHN_TR_W-1:0] memory_read_record;
+  wire [               `MHN_TR_W-1:0] memory_write_record;
+  wire [               `MHN_TR_W-1:0] data_send_record;
+  wire [               `MHN_TR_W-1:0] response_record;
+  wire [               `MHN_TR_W-1:0] atomic_record;
+  wire [               `MHN_TR_W-1:0] compack_record;
+  wire [               `MHN_TR_W-1:0] write_data_record;
+  wire [               `MHN_TR_W-1:0] fault_record;
+  wire [               `MHN_TR_W-1:0] write_error_record;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [              `MHN_TRK_N-1:0] compack_expected_reg;
   wire [              `MHN_TRK_N-1:0] compack_received_reg;
   wire [              `MHN_TRK_N-1:0] compack_timer_started_reg;
@@ -273,9 +294,7 @@ module mhn_tracker (
   wire [              `MHN_TRK_N-1:0] atomic_slot_grant;
   wire [              `MHN_TRK_N-1:0] atomic_compdata_go;
   wire [              `MHN_TRK_N-1:0] atomic_compdata_wanted_reg;
-  wire [            `MHN_TRK_N*6-1:0] atomic_offset_flat;
   wire [              `MHN_TRK_N-1:0] atomic_slot_wanted_reg;
-  wire [            `MHN_TRK_N*3-1:0] atomic_size_flat;
   wire [              `MHN_TRK_N-1:0] atomic_running_reg;
   wire [              `MHN_TRK_N-1:0] atomic_exec_wanted_reg;
   wire [              `MHN_TRK_N-1:0] atomic_exec_grant;
@@ -326,8 +345,6 @@ module mhn_tracker (
   wire [            `MHN_TRK_N*2-1:0] data_send_beats_flat;
   wire [              `MHN_TRK_N-1:0] data_send_outstanding_reg;
   wire [              `MHN_TRK_N-1:0] data_send_queued_reg;
-  wire [   `MHN_TRK_N*`MHN_NID_W-1:0] data_target_nid_flat;
-  wire [   `MHN_TRK_N*`MHN_TXN_W-1:0] data_target_txn_flat;
   wire [            `MHN_TRK_N*2-1:0] response_error_flat;
   wire [              `MHN_TRK_N-1:0] expect_compack_reg;
   wire [              `MHN_TRK_N-1:0] dirty_claim_set;
@@ -343,9 +360,11 @@ module mhn_tracker (
   wire [              `MHN_TRK_N-1:0] followup_waiting_reg;
   wire [            `MHN_TRK_N*2-1:0] followup_condition_flat;
   wire [    `MHN_TRK_N*`MHN_ST_W-1:0] granted_state_flat;
-  wire [   `MHN_TRK_N*`MHN_GRP_W-1:0] stash_group_flat;
   wire [              `MHN_TRK_N-1:0] head_reg;
   wire [              `MHN_TRK_N-1:0] is_atomic_reg;
+  wire [              `MHN_TRK_N-1:0] atomic_data_reg;
+  wire [              `MHN_TRK_N-1:0] write_unique_full_reg;
+  wire [              `MHN_TRK_N-1:0] full_stash_reg;
   wire                                l4;
   wire                                l4_go;
   wire                                l4_memory_read;
@@ -365,7 +384,6 @@ module mhn_tracker (
   wire [              `MHN_TRK_N-1:0] lookup_done_reg;
   wire [              `MHN_TRK_N-1:0] lookup_pending_reg;
   wire [             `MHN_LINE_W-1:0] lookup_addr;
-  wire [  `MHN_TRK_N*`MHN_LPID_W-1:0] stash_lpid_flat;
   wire [              `MHN_TRK_N-1:0] stash_lpid_valid_reg;
   wire [              `MHN_TRK_N-1:0] memory_read_outstanding_reg;
   wire [              `MHN_TRK_N-1:0] memory_read_for_poison_reg;
@@ -376,14 +394,11 @@ module mhn_tracker (
   wire [              `MHN_TRK_N-1:0] memory_write_poisoned_reg;
   wire [   `MHN_TRK_N*`MHN_TRK_W-1:0] successor_flat;
   wire [              `MHN_TRK_N-1:0] successor_valid_reg;
-  wire [   `MHN_TRK_N*`MHN_NID_W-1:0] nid_flat;
-  wire [`MHN_TRK_N*`MHN_REQ_OP_W-1:0] opcode_flat;
   wire [ `MHN_TRK_N*`MHN_CSLOT_W-1:0] recorded_owner_flat;
   wire [              `MHN_TRK_N-1:0] credit_head_grant;
   wire                                credit_head_fire;
   wire [              `MHN_TRK_N-1:0] credit_head_pending_reg;
   wire [              `MHN_TRK_N-1:0] pull_reg;
-  wire [`MHN_TRK_N*`MHN_REQ_OP_W-1:0] pull_opcode_flat;
   wire                                sweep_alloc;
   wire [              `MHN_TRK_N-1:0] poison_write_queued_reg;
   wire                                l4_read_blocked_reg;
@@ -406,7 +421,6 @@ module mhn_tracker (
   wire                                stash_path;
   wire                                stash_hold_way;
   wire                                stash_victim_clear;
-  wire [   `MHN_TRK_N*`MHN_NID_W-1:0] stash_nid_flat;
   wire [              `MHN_TRK_N-1:0] stash_ok_reg;
   wire [ `MHN_TRK_N*`MHN_CSLOT_W-1:0] stash_slot_flat;
   wire                                tail_release;
@@ -418,7 +432,6 @@ module mhn_tracker (
   wire [              `MHN_TRK_N-1:0] timer_run;
   wire [              `MHN_TRK_N-1:0] timer_write_data;
   wire [              `MHN_TRK_N-1:0] trusted_reg;
-  wire [   `MHN_TRK_N*`MHN_TXN_W-1:0] txn_flat;
   wire [              `MHN_TRK_N-1:0] valid_reg;
   wire                                victim_chained;
   wire [              `MHN_TRK_N-1:0] victim_head;
@@ -477,7 +490,7 @@ module mhn_tracker (
     end
   end
 
-  assign write_error_addr = addr_flat[write_error_trk_reg*`MHN_LINE_W+:`MHN_LINE_W];
+  assign write_error_addr = write_error_record[`MHN_TR_ADDR];
 
   // ADDRESS COMPARES
   mhn_tracker_cam u_cam (
@@ -499,26 +512,6 @@ module mhn_tracker (
   );
 
   assign trk_mw_match = post_match;
-
-  // STASHEE TXNID
-  // Taken from the DBID of the accepted DataPull answer and qualified by
-  // pull_reg, which is set from the same snoop outcome.
-  reg [XW-1:0] pull_txn_reg[0:N-1];
-
-  always @(posedge clk) begin
-    if (se_done_valid && se_done_pull) begin
-      pull_txn_reg[se_done_trk] <= se_done_pull_txn;
-    end
-  end
-
-  // DATA TARGET (the stashee while a pull is served)
-  genvar g;
-  generate
-    for (g = 0; g < N; g = g + 1) begin : g_target
-      assign data_target_nid_flat[g*NW+:NW] = pull_reg[g] ? stash_nid_flat[g*NW+:NW] : nid_flat[g*NW+:NW];
-      assign data_target_txn_flat[g*XW+:XW] = pull_reg[g] ? pull_txn_reg[g] : txn_flat[g*XW+:XW];
-    end
-  endgenerate
 
   // POSTED LINES
   // A poison rewrite counts as a write from its read on. Reads also wait for
@@ -568,6 +561,7 @@ module mhn_tracker (
 
   // FILTER UPDATE
   // A stash that takes a victim's way frees it; the engine writes nothing then.
+  assign trk_atomic_lines     = is_atomic_reg;
   assign trk_upd_valid        = pe_upd_valid | stash_victim_clear;
   assign trk_upd_line_valid   = pe_upd_valid & pe_upd_line_valid;
   assign trk_upd_presence     = pe_upd_valid ? pe_upd_presence : {`MHN_CSLOT_N{1'b0}};
@@ -646,11 +640,11 @@ module mhn_tracker (
       .trusted_reg             (trusted_reg),
       .expect_compack_reg      (expect_compack_reg),
       .stash_ok_reg            (stash_ok_reg),
-      .addr_flat               (addr_flat),
-      .opcode_flat             (opcode_flat),
-      .pull_opcode_flat        (pull_opcode_flat),
-      .slot_flat               (slot_flat),
-      .stash_slot_flat         (stash_slot_flat),
+      .replay_index            (replay_index),
+      .l3_trk_reg              (l3_trk_reg),
+      .replay_record           (replay_record),
+      .l3_record               (l3_record),
+      .l4_record               (l4_record),
       .read_blocker            (read_blocker),
       .head_release            (head_release),
       .alloc_index             (alloc_index),
@@ -691,7 +685,6 @@ module mhn_tracker (
   mhn_tracker_chain u_chain (
       .clk                         (clk),
       .rst_n                       (rst_n),
-      .home_nid                    (home_nid),
       .req_accept                  (trk_req_accept),
       .alloc_index                 (alloc_index),
       .ing_req                     (ing_req),
@@ -714,7 +707,6 @@ module mhn_tracker (
       .pe_upd_line_valid           (pe_upd_line_valid),
       .victim_alloc                (victim_alloc),
       .spare_index                 (spare_index),
-      .sf_res_victim_addr          (sf_res_victim_addr),
       .sf_res_victim_presence      (sf_res_victim_presence),
       .sf_res_victim_owner_valid   (sf_res_victim_owner_valid),
       .sf_res_victim_owner         (sf_res_victim_owner),
@@ -723,11 +715,9 @@ module mhn_tracker (
       .victim_head_position        (victim_head_position),
       .victim_head                 (victim_head),
       .sweep_alloc                 (sweep_alloc),
-      .sf_pz_addr                  (sf_pz_addr),
       .st_cmp_valid                (st_cmp_valid),
       .st_cmp_trk                  (st_cmp_trk),
       .st_cmp_pull                 (st_cmp_pull),
-      .st_cmp_pull_opcode          (st_cmp_pull_opcode),
       .pull_lookup_fire            (pull_lookup_fire),
       .pull_lookup_grant           (pull_lookup_grant),
       .head_release                (head_release),
@@ -754,23 +744,70 @@ module mhn_tracker (
       .victim_owner_flat           (victim_owner_flat),
       .pull_reg                    (pull_reg),
       .credit_head_pending_reg     (credit_head_pending_reg),
-      .addr_flat                   (addr_flat),
-      .opcode_flat                 (opcode_flat),
-      .nid_flat                    (nid_flat),
-      .txn_flat                    (txn_flat),
-      .slot_flat                   (slot_flat),
-      .stash_slot_flat             (stash_slot_flat),
-      .stash_nid_flat              (stash_nid_flat),
-      .stash_lpid_flat             (stash_lpid_flat),
-      .stash_group_flat            (stash_group_flat),
-      .pull_opcode_flat            (pull_opcode_flat),
-      .atomic_offset_flat          (atomic_offset_flat),
-      .atomic_size_flat            (atomic_size_flat),
       .expect_compack_reg          (expect_compack_reg),
       .trusted_reg                 (trusted_reg),
       .stash_ok_reg                (stash_ok_reg),
-      .stash_lpid_valid_reg        (stash_lpid_valid_reg),
-      .is_atomic_reg               (is_atomic_reg)
+      .stash_lpid_valid_reg        (stash_lpid_valid_reg)
+  );
+
+  mhn_tracker_record u_record (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .home_nid           (home_nid),
+      .req_accept         (trk_req_accept),
+      .alloc_index        (alloc_index),
+      .ing_req            (ing_req),
+      .victim_alloc       (victim_alloc),
+      .sweep_alloc        (sweep_alloc),
+      .spare_index        (spare_index),
+      .sf_res_victim_addr (sf_res_victim_addr),
+      .sf_pz_addr         (sf_pz_addr),
+      .st_cmp_valid       (st_cmp_valid),
+      .st_cmp_trk         (st_cmp_trk),
+      .st_cmp_pull        (st_cmp_pull),
+      .st_cmp_pull_opcode (st_cmp_pull_opcode),
+      .pull_lookup_fire   (pull_lookup_fire),
+      .pull_lookup_grant  (pull_lookup_grant),
+      .se_done_valid      (se_done_valid),
+      .se_done_pull       (se_done_pull),
+      .se_done_trk        (se_done_trk),
+      .se_done_pull_txn   (se_done_pull_txn),
+      .pull_reg           (pull_reg),
+      .addr_flat          (addr_flat),
+      .slot_flat          (slot_flat),
+      .stash_slot_flat    (stash_slot_flat),
+      .is_atomic_reg      (is_atomic_reg),
+      .atomic_data_reg    (atomic_data_reg),
+      .write_unique_full_reg(write_unique_full_reg),
+      .full_stash_reg     (full_stash_reg),
+      .replay_index       (replay_index),
+      .replay_record      (replay_record),
+      .l3_index           (l3_trk_reg),
+      .l3_record          (l3_record),
+      .l4_index           (l4_trk_reg),
+      .l4_record          (l4_record),
+      .snoop_index        (trk_snp_trk),
+      .snoop_record       (snoop_record),
+      .check_index        (trk_cp_dst),
+      .check_record       (check_record),
+      .memory_read_index  (trk_mr_trk),
+      .memory_read_record (memory_read_record),
+      .memory_write_index (trk_mw_trk),
+      .memory_write_record(memory_write_record),
+      .data_send_index    (trk_ds_trk),
+      .data_send_record   (data_send_record),
+      .response_index     (response_index),
+      .response_record    (response_record),
+      .atomic_index       (trk_at_alloc_trk),
+      .atomic_record      (atomic_record),
+      .compack_index      (compack_index),
+      .compack_record     (compack_record),
+      .write_data_index   (write_data_index),
+      .write_data_record  (write_data_record),
+      .fault_index        (fault_index),
+      .fault_record       (fault_record),
+      .write_error_index  (write_error_trk_reg),
+      .write_error_record (write_error_record)
   );
 
   mhn_tracker_wait u_wait (
@@ -930,7 +967,6 @@ module mhn_tracker (
       .quarantine_wait_end         (quarantine_wait_end),
       .mi_mr_done_valid            (mi_mr_done_valid),
       .mi_mr_done_trk              (mi_mr_done_trk),
-      .mi_mr_done_err              (mi_mr_done_err),
       .mi_mr_done_sent             (mi_mr_done_sent),
       .check_fire                  (check_fire),
       .check_grant                 (check_grant),
@@ -954,7 +990,7 @@ module mhn_tracker (
       .timer_expired               (timer_expired),
       .timer_write_data            (timer_write_data),
       .is_atomic_reg               (is_atomic_reg),
-      .opcode_flat                 (opcode_flat),
+      .atomic_data_reg             (atomic_data_reg),
       .snoop_outstanding_reg       (snoop_outstanding_reg),
       .write_data_expected_reg     (write_data_expected_reg),
       .write_mode_flat             (write_mode_flat),
@@ -1067,7 +1103,7 @@ module mhn_tracker (
       .timer_expired             (timer_expired),
       .timer_write_data          (timer_write_data),
       .is_atomic_reg             (is_atomic_reg),
-      .opcode_flat               (opcode_flat),
+      .atomic_data_reg           (atomic_data_reg),
       .write_data_expected_reg   (write_data_expected_reg),
       .write_mode_flat           (write_mode_flat),
       .pulled_write_reg          (pulled_write_reg),
@@ -1119,14 +1155,10 @@ module mhn_tracker (
       .lookup_busy_reg               (lookup_busy_reg),
       .lookup_done_reg               (lookup_done_reg),
       .is_atomic_reg                 (is_atomic_reg),
-      .addr_flat                     (addr_flat),
-      .opcode_flat                   (opcode_flat),
-      .nid_flat                      (nid_flat),
       .slot_flat                     (slot_flat),
       .stash_slot_flat               (stash_slot_flat),
-      .atomic_offset_flat            (atomic_offset_flat),
-      .data_target_nid_flat          (data_target_nid_flat),
-      .txn_flat                      (txn_flat),
+      .compack_record                (compack_record),
+      .write_data_record             (write_data_record),
       .compack_expected_reg          (compack_expected_reg),
       .compack_received_reg          (compack_received_reg),
       .compack_timer_started_reg     (compack_timer_started_reg),
@@ -1187,12 +1219,8 @@ module mhn_tracker (
       .compack_index          (compack_index),
       .valid_reg              (valid_reg),
       .pull_reg               (pull_reg),
-      .addr_flat              (addr_flat),
-      .opcode_flat            (opcode_flat),
-      .nid_flat               (nid_flat),
-      .txn_flat               (txn_flat),
-      .data_target_nid_flat   (data_target_nid_flat),
-      .data_target_txn_flat   (data_target_txn_flat),
+      .fault_index            (fault_index),
+      .entry_record           (fault_record),
       .recorded_owner_flat    (recorded_owner_flat),
       .fault_pending          (fault_pending),
       .compack_timeout_pending(compack_timeout_pending),
@@ -1220,7 +1248,7 @@ module mhn_tracker (
       .pe_snp_fwd                  (pe_snp_fwd),
       .st_snp_valid                (st_snp_valid),
       .pe_stash                    (trk_pe_stash),
-      .pe_stash_slot               (stash_slot_flat[l4_trk_reg*`MHN_CSLOT_W+:`MHN_CSLOT_W]),
+      .pe_stash_slot               (l4_record[`MHN_TR_STASH_SLOT]),
       .st_snp_opcode               (st_snp_opcode),
       .st_snp_targets              (st_snp_targets),
       .pe_l4_valid                 (pe_l4_valid),
@@ -1282,6 +1310,7 @@ module mhn_tracker (
       .trk_at_size                 (trk_at_size),
       .trk_at_exec_valid           (trk_at_exec_valid),
       .trk_at_exec_trk             (trk_at_exec_trk),
+      .trk_at_exec_skip            (trk_at_exec_skip),
       .trk_at_check_valid          (trk_at_check_valid),
       .trk_at_check_trk            (trk_at_check_trk),
       .ing_rsp_valid               (ing_rsp_valid),
@@ -1316,18 +1345,18 @@ module mhn_tracker (
       .victim_owner_valid_reg      (victim_owner_valid_reg),
       .stash_lpid_valid_reg        (stash_lpid_valid_reg),
       .is_atomic_reg               (is_atomic_reg),
-      .addr_flat                   (addr_flat),
-      .opcode_flat                 (opcode_flat),
-      .nid_flat                    (nid_flat),
-      .txn_flat                    (txn_flat),
-      .stash_lpid_flat             (stash_lpid_flat),
-      .stash_group_flat            (stash_group_flat),
-      .atomic_offset_flat          (atomic_offset_flat),
-      .atomic_size_flat            (atomic_size_flat),
+      .write_unique_full_reg       (write_unique_full_reg),
+      .full_stash_reg              (full_stash_reg),
+      .l4_record                   (l4_record),
+      .snoop_record                (snoop_record),
+      .check_record                (check_record),
+      .memory_read_record          (memory_read_record),
+      .memory_write_record         (memory_write_record),
+      .data_send_record            (data_send_record),
+      .response_record             (response_record),
+      .atomic_record               (atomic_record),
       .victim_presence_flat        (victim_presence_flat),
       .victim_owner_flat           (victim_owner_flat),
-      .data_target_nid_flat        (data_target_nid_flat),
-      .data_target_txn_flat        (data_target_txn_flat),
       .snoop_outstanding_reg       (snoop_outstanding_reg),
       .back_invalidation_queued_reg(back_invalidation_queued_reg),
       .line_clear_queued_reg       (line_clear_queued_reg),
@@ -1375,6 +1404,7 @@ module mhn_tracker (
       .data_send_grant             (data_send_grant),
       .response_take               (response_take),
       .response_grant              (response_grant),
+      .response_index              (response_index),
       .atomic_slot_fire            (atomic_slot_fire),
       .atomic_slot_grant           (atomic_slot_grant),
       .atomic_compdata_go          (atomic_compdata_go),

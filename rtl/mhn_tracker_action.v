@@ -64,7 +64,6 @@ module mhn_tracker_action (
     input  wire [              `MHN_TRK_N-1:0] quarantine_wait_end,
     input  wire                                mi_mr_done_valid,
     input  wire [              `MHN_TRK_W-1:0] mi_mr_done_trk,
-    input  wire [                         1:0] mi_mr_done_err,
     input  wire [                         1:0] mi_mr_done_sent,
     input  wire                                check_fire,
     input  wire [              `MHN_TRK_N-1:0] check_grant,
@@ -89,7 +88,7 @@ module mhn_tracker_action (
     input  wire [              `MHN_TRK_N-1:0] timer_write_data,
     // entry record and wait state
     input  wire [              `MHN_TRK_N-1:0] is_atomic_reg,
-    input  wire [`MHN_TRK_N*`MHN_REQ_OP_W-1:0] opcode_flat,
+    input  wire [              `MHN_TRK_N-1:0] atomic_data_reg,
     input  wire [              `MHN_TRK_N-1:0] snoop_outstanding_reg,
     input  wire [              `MHN_TRK_N-1:0] write_data_expected_reg,
     input  wire [            `MHN_TRK_N*2-1:0] write_mode_flat,
@@ -170,7 +169,6 @@ module mhn_tracker_action (
 
   // ENTRY FIELDS
   wire [1:0] write_mode_of[0:N-1];
-  wire [`MHN_REQ_OP_W-1:0] opcode_of[0:N-1];
   wire [1:0] response_error_of[0:N-1];
 
   // FLAT OUTPUTS
@@ -178,7 +176,6 @@ module mhn_tracker_action (
   generate
     for (g = 0; g < N; g = g + 1) begin : g_flat
       assign write_mode_of[g] = write_mode_flat[g*2+:2];
-      assign opcode_of[g] = opcode_flat[g*`MHN_REQ_OP_W+:`MHN_REQ_OP_W];
       assign data_send_beats_flat[g*2+:2] = data_send_beats_reg[g];
       assign granted_state_flat[g*`MHN_ST_W+:`MHN_ST_W] = granted_state_reg[g];
       assign response_error_of[g] = response_error_flat[g*2+:2];
@@ -288,8 +285,8 @@ module mhn_tracker_action (
         if (l4_engine_go && is_atomic_reg[i]) begin
           atomic_slot_wanted_next[i]     = 1'b1;
           atomic_exec_wanted_next[i]     = 1'b1;
-          atomic_compdata_wanted_next[i] = (opcode_of[i] >= `MHN_OP_ATOMIC_LOAD);
-          atomic_check_wanted_next[i]    = (opcode_of[i] >= `MHN_OP_ATOMIC_LOAD);
+          atomic_compdata_wanted_next[i] = atomic_data_reg[i];
+          atomic_check_wanted_next[i]    = atomic_data_reg[i];
           atomic_check_running_next[i]   = 1'b0;
           atomic_line_loaded_next[i]     = 1'b0;
           atomic_line_dirty_next[i]      = 1'b0;
@@ -406,11 +403,6 @@ module mhn_tracker_action (
           memory_write_poisoned_next[i] = 1'b1;
         end else if (is_atomic_reg[i]) begin
           atomic_line_loaded_next[i] = 1'b1;
-          // A failed read filled the bytes under partial snoop data, so the
-          // line is not posted.
-          if (mi_mr_done_err != `MHN_ERR_OK) begin
-            atomic_line_dirty_next[i] = 1'b0;
-          end
         end else if (pull_fill_reg[i]) begin
           pull_fill_next[i]   = 1'b0;
           pull_filled_next[i] = 1'b1;

@@ -1,15 +1,14 @@
-// Tracker entry record, hazard chain and lookup state.
+// Tracker entry flags, hazard chain and lookup state.
 
 `include "mhn_defs.vh"
 
 module mhn_tracker_chain (
     input  wire                                clk,
     input  wire                                rst_n,
-    input  wire [              `MHN_NID_W-1:0] home_nid,
     // new request
     input  wire                                req_accept,
     input  wire [              `MHN_TRK_W-1:0] alloc_index,
-    /* verilator lint_off UNUSEDSIGNAL */  // MemAttr and the caching flag are not kept
+    /* verilator lint_off UNUSEDSIGNAL */  // the request's fields are kept in the record
     input  wire [               `MHN_RQ_W-1:0] ing_req,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire                                chained,
@@ -33,7 +32,6 @@ module mhn_tracker_chain (
     // back-invalidation and sweep entries
     input  wire                                victim_alloc,
     input  wire [              `MHN_TRK_W-1:0] spare_index,
-    input  wire [             `MHN_LINE_W-1:0] sf_res_victim_addr,
     input  wire [            `MHN_CSLOT_N-1:0] sf_res_victim_presence,
     input  wire                                sf_res_victim_owner_valid,
     input  wire [            `MHN_CSLOT_W-1:0] sf_res_victim_owner,
@@ -42,12 +40,10 @@ module mhn_tracker_chain (
     input  wire [                         2:0] victim_head_position,
     input  wire [              `MHN_TRK_N-1:0] victim_head,
     input  wire                                sweep_alloc,
-    input  wire [             `MHN_LINE_W-1:0] sf_pz_addr,
     // stash pull, release, retirement, credit report
     input  wire                                st_cmp_valid,
     input  wire [              `MHN_TRK_W-1:0] st_cmp_trk,
     input  wire                                st_cmp_pull,
-    input  wire [           `MHN_REQ_OP_W-1:0] st_cmp_pull_opcode,
     input  wire                                pull_lookup_fire,
     input  wire [              `MHN_TRK_N-1:0] pull_lookup_grant,
     input  wire [              `MHN_TRK_N-1:0] head_release,
@@ -75,62 +71,23 @@ module mhn_tracker_chain (
     output wire [ `MHN_TRK_N*`MHN_CSLOT_W-1:0] victim_owner_flat,
     output reg  [              `MHN_TRK_N-1:0] pull_reg,
     output reg  [              `MHN_TRK_N-1:0] credit_head_pending_reg,
-    // record
-    output wire [  `MHN_TRK_N*`MHN_LINE_W-1:0] addr_flat,
-    output wire [`MHN_TRK_N*`MHN_REQ_OP_W-1:0] opcode_flat,
-    output wire [   `MHN_TRK_N*`MHN_NID_W-1:0] nid_flat,
-    output wire [   `MHN_TRK_N*`MHN_TXN_W-1:0] txn_flat,
-    output wire [  `MHN_TRK_N*`MHN_SLOT_W-1:0] slot_flat,
-    output wire [ `MHN_TRK_N*`MHN_CSLOT_W-1:0] stash_slot_flat,
-    output wire [   `MHN_TRK_N*`MHN_NID_W-1:0] stash_nid_flat,
-    output wire [  `MHN_TRK_N*`MHN_LPID_W-1:0] stash_lpid_flat,
-    output wire [   `MHN_TRK_N*`MHN_GRP_W-1:0] stash_group_flat,
-    output wire [`MHN_TRK_N*`MHN_REQ_OP_W-1:0] pull_opcode_flat,
-    output wire [            `MHN_TRK_N*6-1:0] atomic_offset_flat,
-    output wire [            `MHN_TRK_N*3-1:0] atomic_size_flat,
+    // request flags
     output reg  [              `MHN_TRK_N-1:0] expect_compack_reg,
     output reg  [              `MHN_TRK_N-1:0] trusted_reg,
     output reg  [              `MHN_TRK_N-1:0] stash_ok_reg,
-    output reg  [              `MHN_TRK_N-1:0] stash_lpid_valid_reg,
-    output reg  [              `MHN_TRK_N-1:0] is_atomic_reg
+    output reg  [              `MHN_TRK_N-1:0] stash_lpid_valid_reg
 );
 
   localparam integer N = `MHN_TRK_N;
   localparam integer TW = `MHN_TRK_W;
-  localparam integer LW = `MHN_LINE_W;
 
-  // RECORD
-  reg [LW-1:0] addr_reg[0:N-1];
-  reg [LW-1:0] addr_next[0:N-1];
-  reg [`MHN_REQ_OP_W-1:0] opcode_reg[0:N-1];
-  reg [`MHN_REQ_OP_W-1:0] opcode_next[0:N-1];
-  reg [`MHN_NID_W-1:0] nid_reg[0:N-1];
-  reg [`MHN_NID_W-1:0] nid_next[0:N-1];
-  reg [`MHN_TXN_W-1:0] txn_reg[0:N-1];
-  reg [`MHN_TXN_W-1:0] txn_next[0:N-1];
-  reg [`MHN_SLOT_W-1:0] slot_reg[0:N-1];
-  reg [`MHN_SLOT_W-1:0] slot_next[0:N-1];
-  reg [`MHN_CSLOT_W-1:0] stash_slot_reg[0:N-1];
-  reg [`MHN_CSLOT_W-1:0] stash_slot_next[0:N-1];
-  reg [`MHN_NID_W-1:0] stash_nid_reg[0:N-1];
-  reg [`MHN_NID_W-1:0] stash_nid_next[0:N-1];
-  reg [`MHN_LPID_W-1:0] stash_lpid_reg[0:N-1];
-  reg [`MHN_LPID_W-1:0] stash_lpid_next[0:N-1];
-  reg [`MHN_GRP_W-1:0] stash_group_reg[0:N-1];
-  reg [`MHN_GRP_W-1:0] stash_group_next[0:N-1];
-  reg [`MHN_REQ_OP_W-1:0] pull_opcode_reg[0:N-1];
-  reg [`MHN_REQ_OP_W-1:0] pull_opcode_next[0:N-1];
-  reg [5:0] atomic_offset_reg[0:N-1];
-  reg [5:0] atomic_offset_next[0:N-1];
-  reg [2:0] atomic_size_reg[0:N-1];
-  reg [2:0] atomic_size_next[0:N-1];
+  // REQUEST FLAGS
   reg [N-1:0] expect_compack_next;
   reg [N-1:0] credited_reg;
   reg [N-1:0] credited_next;
   reg [N-1:0] trusted_next;
   reg [N-1:0] stash_ok_next;
   reg [N-1:0] stash_lpid_valid_next;
-  reg [N-1:0] is_atomic_next;
 
   // CHAIN AND LOOKUP STATE
   reg [N-1:0] valid_next;
@@ -158,8 +115,6 @@ module mhn_tracker_chain (
   reg [N-1:0] forward_source_last_reg;  // forward_source_busy of the last cycle
 
   // REQUEST FIELDS
-  wire [`MHN_PA_W-1:0] request_addr = ing_req[`MHN_RQ_ADDR];
-  wire [`MHN_REQ_OP_W-1:0] request_opcode = ing_req[`MHN_RQ_OPCODE];
   wire request_credited = ing_req[`MHN_RQ_CREDITED];
 
   // FLAT OUTPUTS
@@ -171,18 +126,30 @@ module mhn_tracker_chain (
       assign way_flat[g*`MHN_SF_WAY_W+:`MHN_SF_WAY_W] = way_reg[g];
       assign victim_presence_flat[g*`MHN_CSLOT_N+:`MHN_CSLOT_N] = victim_presence_reg[g];
       assign victim_owner_flat[g*`MHN_CSLOT_W+:`MHN_CSLOT_W] = victim_owner_reg[g];
-      assign addr_flat[g*LW+:LW] = addr_reg[g];
-      assign opcode_flat[g*`MHN_REQ_OP_W+:`MHN_REQ_OP_W] = opcode_reg[g];
-      assign nid_flat[g*`MHN_NID_W+:`MHN_NID_W] = nid_reg[g];
-      assign txn_flat[g*`MHN_TXN_W+:`MHN_TXN_W] = txn_reg[g];
-      assign slot_flat[g*`MHN_SLOT_W+:`MHN_SLOT_W] = slot_reg[g];
-      assign stash_slot_flat[g*`MHN_CSLOT_W+:`MHN_CSLOT_W] = stash_slot_reg[g];
-      assign stash_nid_flat[g*`MHN_NID_W+:`MHN_NID_W] = stash_nid_reg[g];
-      assign stash_lpid_flat[g*`MHN_LPID_W+:`MHN_LPID_W] = stash_lpid_reg[g];
-      assign stash_group_flat[g*`MHN_GRP_W+:`MHN_GRP_W] = stash_group_reg[g];
-      assign pull_opcode_flat[g*`MHN_REQ_OP_W+:`MHN_REQ_OP_W] = pull_opcode_reg[g];
-      assign atomic_offset_flat[g*6+:6] = atomic_offset_reg[g];
-      assign atomic_size_flat[g*3+:3] = atomic_size_reg[g];
+    end
+  endgenerate
+
+  // SUCCESSOR DECODE
+  // Every released head decodes its successor index in two groups of bits,
+  // and entry j becomes head when any row selects column j.
+  localparam integer HIGH_N = N / 16;
+  wire [N*N-1:0] handoff_matrix;  // column-major, bit j*N+i set when i hands over to j
+  wire [  N-1:0] handoff;
+  genvar h;
+  genvar l;
+  generate
+    for (g = 0; g < N; g = g + 1) begin : g_successor
+      wire pass = head_release[g] & successor_valid_reg[g];
+      wire [HIGH_N-1:0] high_select = {{(HIGH_N - 1) {1'b0}}, pass} << successor_reg[g][TW-1:4];
+      wire [15:0] low_select = 16'd1 << successor_reg[g][3:0];
+      for (h = 0; h < HIGH_N; h = h + 1) begin : g_high
+        for (l = 0; l < 16; l = l + 1) begin : g_low
+          assign handoff_matrix[(h*16+l)*N+g] = high_select[h] & low_select[l];
+        end
+      end
+    end
+    for (g = 0; g < N; g = g + 1) begin : g_handoff
+      assign handoff[g] = |handoff_matrix[g*N+:N];
     end
   endgenerate
 
@@ -206,21 +173,8 @@ module mhn_tracker_chain (
     trusted_next             = trusted_reg;
     stash_ok_next            = stash_ok_reg;
     stash_lpid_valid_next    = stash_lpid_valid_reg;
-    is_atomic_next           = is_atomic_reg;
 
     for (i = 0; i < N; i = i + 1) begin
-      addr_next[i]            = addr_reg[i];
-      opcode_next[i]          = opcode_reg[i];
-      nid_next[i]             = nid_reg[i];
-      txn_next[i]             = txn_reg[i];
-      slot_next[i]            = slot_reg[i];
-      stash_slot_next[i]      = stash_slot_reg[i];
-      stash_nid_next[i]       = stash_nid_reg[i];
-      stash_lpid_next[i]      = stash_lpid_reg[i];
-      stash_group_next[i]     = stash_group_reg[i];
-      pull_opcode_next[i]     = pull_opcode_reg[i];
-      atomic_offset_next[i]   = atomic_offset_reg[i];
-      atomic_size_next[i]     = atomic_size_reg[i];
       successor_next[i]       = successor_reg[i];
       chain_position_next[i]  = chain_position_reg[i];
       way_next[i]             = way_reg[i];
@@ -252,23 +206,11 @@ module mhn_tracker_chain (
       if (req_accept && (alloc_index == i[TW-1:0])) begin
         valid_next[i]            = 1'b1;
         active_next[i]           = 1'b1;
-        addr_next[i]             = request_addr[`MHN_PA_W-1:6];
-        opcode_next[i]           = request_opcode;
-        nid_next[i]              = ing_req[`MHN_RQ_SRCNID];
-        txn_next[i]              = ing_req[`MHN_RQ_TXN];
-        slot_next[i]             = ing_req[`MHN_RQ_SRCSLOT];
         expect_compack_next[i]   = ing_req[`MHN_RQ_EXPCOMPACK];
         credited_next[i]         = request_credited;
         trusted_next[i]          = ing_req[`MHN_RQ_TRUSTED];
         stash_ok_next[i]         = ing_req[`MHN_RQ_STASHOK];
-        stash_slot_next[i]       = ing_req[`MHN_RQ_STASHSLOT];
-        stash_nid_next[i]        = ing_req[`MHN_RQ_STASHNID];
-        stash_lpid_next[i]       = ing_req[`MHN_RQ_STASHLPID];
         stash_lpid_valid_next[i] = ing_req[`MHN_RQ_STASHLPIDV];
-        stash_group_next[i]      = ing_req[`MHN_RQ_STASHGRP];
-        is_atomic_next[i]        = (request_opcode >= `MHN_OP_ATOMIC_STORE);
-        atomic_offset_next[i]    = request_addr[5:0];
-        atomic_size_next[i]      = ing_req[`MHN_RQ_SIZE];
         home_entry_next[i]       = 1'b0;
         pull_next[i]             = 1'b0;
         successor_valid_next[i]  = 1'b0;
@@ -324,15 +266,9 @@ module mhn_tracker_chain (
         active_next[i]              = 1'b1;
         head_next[i]                = 1'b1;
         home_entry_next[i]          = 1'b1;
-        addr_next[i]                = sf_res_victim_addr;
-        opcode_next[i]              = {`MHN_REQ_OP_W{1'b0}};
-        nid_next[i]                 = home_nid;
-        txn_next[i]                 = {`MHN_TXN_W{1'b0}};
-        slot_next[i]                = {`MHN_SLOT_W{1'b0}};
         expect_compack_next[i]      = 1'b0;
         credited_next[i]            = 1'b0;
         stash_ok_next[i]            = 1'b0;
-        is_atomic_next[i]           = 1'b0;
         pull_next[i]                = 1'b0;
         credit_head_pending_next[i] = 1'b0;
         lookup_pending_next[i]      = 1'b0;
@@ -366,15 +302,9 @@ module mhn_tracker_chain (
         active_next[i]              = 1'b0;
         head_next[i]                = 1'b0;
         home_entry_next[i]          = 1'b1;
-        addr_next[i]                = sf_pz_addr;
-        opcode_next[i]              = {`MHN_REQ_OP_W{1'b0}};
-        nid_next[i]                 = home_nid;
-        txn_next[i]                 = {`MHN_TXN_W{1'b0}};
-        slot_next[i]                = {`MHN_SLOT_W{1'b0}};
         expect_compack_next[i]      = 1'b0;
         credited_next[i]            = 1'b0;
         stash_ok_next[i]            = 1'b0;
-        is_atomic_next[i]           = 1'b0;
         pull_next[i]                = 1'b0;
         credit_head_pending_next[i] = 1'b0;
         successor_valid_next[i]     = 1'b0;
@@ -390,7 +320,6 @@ module mhn_tracker_chain (
       // of the first lookup stays held (pinned) through it.
       if (st_cmp_valid && st_cmp_pull && (st_cmp_trk == i[TW-1:0])) begin
         pull_next[i] = 1'b1;
-        pull_opcode_next[i] = st_cmp_pull_opcode;
         lookup_pending_next[i] = 1'b1;
         lookup_done_next[i] = 1'b0;
       end
@@ -398,7 +327,6 @@ module mhn_tracker_chain (
       // pulled WriteUnique*Stash: the second lookup records the stashee
       if (pull_lookup_fire && pull_lookup_grant[i]) begin
         pull_next[i] = 1'b1;
-        pull_opcode_next[i] = opcode_reg[i];
         lookup_pending_next[i] = 1'b1;
         lookup_done_next[i] = 1'b0;
       end
@@ -419,15 +347,9 @@ module mhn_tracker_chain (
     end
 
     // successors of released heads
-    for (i = 0; i < N; i = i + 1) begin
-      if (head_release[i] && successor_valid_reg[i]) begin
-        head_next[successor_reg[i]] = 1'b1;
-        lookup_pending_next[successor_reg[i]] = 1'b1;
-        if (credited_reg[successor_reg[i]]) begin
-          credit_head_pending_next[successor_reg[i]] = 1'b1;
-        end
-      end
-    end
+    head_next                = head_next | handoff;
+    lookup_pending_next      = lookup_pending_next | handoff;
+    credit_head_pending_next = credit_head_pending_next | (handoff & credited_reg);
   end
 
   // REGISTERS
@@ -452,7 +374,6 @@ module mhn_tracker_chain (
       trusted_reg             <= {N{1'b0}};
       stash_ok_reg            <= {N{1'b0}};
       stash_lpid_valid_reg    <= {N{1'b0}};
-      is_atomic_reg           <= {N{1'b0}};
       for (i2 = 0; i2 < N; i2 = i2 + 1) begin
         successor_reg[i2] <= {TW{1'b0}};
         chain_position_reg[i2] <= 3'd0;
@@ -476,7 +397,6 @@ module mhn_tracker_chain (
       trusted_reg             <= trusted_next;
       stash_ok_reg            <= stash_ok_next;
       stash_lpid_valid_reg    <= stash_lpid_valid_next;
-      is_atomic_reg           <= is_atomic_next;
       for (i2 = 0; i2 < N; i2 = i2 + 1) begin
         successor_reg[i2] <= successor_next[i2];
         chain_position_reg[i2] <= chain_position_next[i2];
@@ -484,22 +404,10 @@ module mhn_tracker_chain (
     end
   end
 
-  // Record fields are qualified by the state above and need no reset.
+  // Ways and victim fields are qualified by the state above and need no reset.
   always @(posedge clk) begin : seq_3
     integer i3;
     for (i3 = 0; i3 < N; i3 = i3 + 1) begin
-      addr_reg[i3]            <= addr_next[i3];
-      opcode_reg[i3]          <= opcode_next[i3];
-      nid_reg[i3]             <= nid_next[i3];
-      txn_reg[i3]             <= txn_next[i3];
-      slot_reg[i3]            <= slot_next[i3];
-      stash_slot_reg[i3]      <= stash_slot_next[i3];
-      stash_nid_reg[i3]       <= stash_nid_next[i3];
-      stash_lpid_reg[i3]      <= stash_lpid_next[i3];
-      stash_group_reg[i3]     <= stash_group_next[i3];
-      pull_opcode_reg[i3]     <= pull_opcode_next[i3];
-      atomic_offset_reg[i3]   <= atomic_offset_next[i3];
-      atomic_size_reg[i3]     <= atomic_size_next[i3];
       way_reg[i3]             <= way_next[i3];
       victim_presence_reg[i3] <= victim_presence_next[i3];
       victim_owner_reg[i3]    <= victim_owner_next[i3];

@@ -1,41 +1,40 @@
 // Tracker entry faults: a pending count per entry and class, and one record a cycle.
 
 `include "mhn_defs.vh"
+`include "mhn_tracker_record.vh"
 
 module mhn_tracker_fault (
-    input  wire                                clk,
-    input  wire                                rst_n,
-    input  wire [  `MHN_SLOT_N*`MHN_NID_W-1:0] er_node_nid,
+    input  wire                               clk,
+    input  wire                               rst_n,
+    input  wire [ `MHN_SLOT_N*`MHN_NID_W-1:0] er_node_nid,
     // entry allocation
-    input  wire                                req_accept,
-    input  wire [              `MHN_TRK_W-1:0] alloc_index,
-    input  wire                                victim_alloc,
-    input  wire                                sweep_alloc,
-    input  wire [              `MHN_TRK_W-1:0] spare_index,
+    input  wire                               req_accept,
+    input  wire [             `MHN_TRK_W-1:0] alloc_index,
+    input  wire                               victim_alloc,
+    input  wire                               sweep_alloc,
+    input  wire [             `MHN_TRK_W-1:0] spare_index,
     // faults raised this cycle
-    input  wire [              `MHN_TRK_N-1:0] dirty_claim_set,
-    input  wire [              `MHN_TRK_N-1:0] write_data_timeout_set,
-    input  wire [              `MHN_TRK_N-1:0] compack_timeout_set,
-    input  wire [              `MHN_TRK_N-1:0] pull_timeout_set,
-    input  wire [            `MHN_TRK_N*2-1:0] owner_lost_add_flat,
-    input  wire                                late_ack_convert,
-    input  wire [              `MHN_TRK_W-1:0] compack_index,
-    // entry record
-    input  wire [              `MHN_TRK_N-1:0] valid_reg,
-    input  wire [              `MHN_TRK_N-1:0] pull_reg,
-    input  wire [  `MHN_TRK_N*`MHN_LINE_W-1:0] addr_flat,
-    input  wire [`MHN_TRK_N*`MHN_REQ_OP_W-1:0] opcode_flat,
-    input  wire [   `MHN_TRK_N*`MHN_NID_W-1:0] nid_flat,
-    input  wire [   `MHN_TRK_N*`MHN_TXN_W-1:0] txn_flat,
-    input  wire [   `MHN_TRK_N*`MHN_NID_W-1:0] data_target_nid_flat,
-    input  wire [   `MHN_TRK_N*`MHN_TXN_W-1:0] data_target_txn_flat,
-    input  wire [ `MHN_TRK_N*`MHN_CSLOT_W-1:0] recorded_owner_flat,
+    input  wire [             `MHN_TRK_N-1:0] dirty_claim_set,
+    input  wire [             `MHN_TRK_N-1:0] write_data_timeout_set,
+    input  wire [             `MHN_TRK_N-1:0] compack_timeout_set,
+    input  wire [             `MHN_TRK_N-1:0] pull_timeout_set,
+    input  wire [           `MHN_TRK_N*2-1:0] owner_lost_add_flat,
+    input  wire                               late_ack_convert,
+    input  wire [             `MHN_TRK_W-1:0] compack_index,
+    // entry state and the record read at fault_index
+    input  wire [             `MHN_TRK_N-1:0] valid_reg,
+    input  wire [             `MHN_TRK_N-1:0] pull_reg,
+    output wire [             `MHN_TRK_W-1:0] fault_index,
+    /* verilator lint_off UNUSEDSIGNAL */  // the port word is read only in the fields used here
+    input  wire [              `MHN_TR_W-1:0] entry_record,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [`MHN_TRK_N*`MHN_CSLOT_W-1:0] recorded_owner_flat,
     // pending faults and the fault port
-    output wire [              `MHN_TRK_N-1:0] fault_pending,
-    output wire [              `MHN_TRK_N-1:0] compack_timeout_pending,
-    output wire [              `MHN_TRK_N-1:0] pull_timeout_pending,
-    output wire                                trk_flt_valid,
-    output wire [              `MHN_FLT_W-1:0] trk_flt
+    output wire [             `MHN_TRK_N-1:0] fault_pending,
+    output wire [             `MHN_TRK_N-1:0] compack_timeout_pending,
+    output wire [             `MHN_TRK_N-1:0] pull_timeout_pending,
+    output wire                               trk_flt_valid,
+    output wire [             `MHN_FLT_W-1:0] trk_flt
 );
 
   localparam integer N = `MHN_TRK_N;
@@ -54,24 +53,12 @@ module mhn_tracker_fault (
   localparam integer K_LATE_ACK = 5;  // a late CompAck, logged as QUARANTINED
 
   // ENTRY FIELDS
-  wire [`MHN_LINE_W-1:0] addr_of[0:N-1];
-  wire [`MHN_REQ_OP_W-1:0] opcode_of[0:N-1];
-  wire [`MHN_NID_W-1:0] nid_of[0:N-1];
-  wire [`MHN_TXN_W-1:0] txn_of[0:N-1];
-  wire [`MHN_NID_W-1:0] data_target_nid_of[0:N-1];
-  wire [`MHN_TXN_W-1:0] data_target_txn_of[0:N-1];
   wire [`MHN_CSLOT_W-1:0] recorded_owner_of[0:N-1];
   wire [1:0] owner_lost_add[0:N-1];
 
   genvar g;
   generate
     for (g = 0; g < N; g = g + 1) begin : g_unflat
-      assign addr_of[g] = addr_flat[g*`MHN_LINE_W+:`MHN_LINE_W];
-      assign opcode_of[g] = opcode_flat[g*`MHN_REQ_OP_W+:`MHN_REQ_OP_W];
-      assign nid_of[g] = nid_flat[g*`MHN_NID_W+:`MHN_NID_W];
-      assign txn_of[g] = txn_flat[g*`MHN_TXN_W+:`MHN_TXN_W];
-      assign data_target_nid_of[g] = data_target_nid_flat[g*`MHN_NID_W+:`MHN_NID_W];
-      assign data_target_txn_of[g] = data_target_txn_flat[g*`MHN_TXN_W+:`MHN_TXN_W];
       assign recorded_owner_of[g] = recorded_owner_flat[g*`MHN_CSLOT_W+:`MHN_CSLOT_W];
       assign owner_lost_add[g] = owner_lost_add_flat[g*2+:2];
     end
@@ -115,7 +102,6 @@ module mhn_tracker_fault (
   // the entry's timeout now.
   wire fault_pick_valid;
   wire [N-1:0] fault_grant;
-  wire [TW-1:0] fault_index;
   wire fault_fire = fault_pick_valid & ~(late_ack_convert & fault_grant[compack_index]);
 
   mhn_rr_arbiter #(
@@ -229,15 +215,15 @@ module mhn_tracker_fault (
   always @(*) begin : comb_record
     fault_record = {`MHN_FLT_W{1'b0}};
     fault_record[`MHN_FLT_REPEAT] = take_count - 1'b1;
-    fault_record[`MHN_FLT_OPCODE] = opcode_of[fault_index];
-    fault_record[`MHN_FLT_ADDR] = {addr_of[fault_index], 6'd0};
+    fault_record[`MHN_FLT_OPCODE] = entry_record[`MHN_TR_OPCODE];
+    fault_record[`MHN_FLT_ADDR] = {entry_record[`MHN_TR_ADDR], 6'd0};
     fault_record[`MHN_FLT_TRK] = fault_index;
     fault_record[`MHN_FLT_TRKV] = 1'b1;
-    fault_record[`MHN_FLT_NID] = take_requester ? nid_of[fault_index] :
-        data_target_nid_of[fault_index];
+    fault_record[`MHN_FLT_NID] = take_requester ? entry_record[`MHN_TR_NID] :
+        entry_record[`MHN_TR_TARGET_NID];
     // A pull timeout names the stashee but the stash request's TxnID.
-    fault_record[`MHN_FLT_TXN] = (take_requester | take_class[K_PULL]) ? txn_of[fault_index] :
-        data_target_txn_of[fault_index];
+    fault_record[`MHN_FLT_TXN] = (take_requester | take_class[K_PULL]) ? entry_record[`MHN_TR_TXN] :
+        entry_record[`MHN_TR_TARGET_TXN];
     if (take_class[K_DIRTY_CLAIM]) begin
       fault_record[`MHN_FLT_CLASS] = `MHN_FC_DIRTY_CLAIM;
     end else if (take_class[K_WRITE_DATA]) begin

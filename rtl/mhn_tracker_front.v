@@ -1,6 +1,7 @@
 // Tracker front end: allocation and chain check in L1, lookup launch, L2 to L4 and the L4 hand-off.
 
 `include "mhn_defs.vh"
+`include "mhn_tracker_record.vh"
 
 module mhn_tracker_front (
     input  wire                                clk,
@@ -81,11 +82,14 @@ module mhn_tracker_front (
     input  wire [              `MHN_TRK_N-1:0] trusted_reg,
     input  wire [              `MHN_TRK_N-1:0] expect_compack_reg,
     input  wire [              `MHN_TRK_N-1:0] stash_ok_reg,
-    input  wire [  `MHN_TRK_N*`MHN_LINE_W-1:0] addr_flat,
-    input  wire [`MHN_TRK_N*`MHN_REQ_OP_W-1:0] opcode_flat,
-    input  wire [`MHN_TRK_N*`MHN_REQ_OP_W-1:0] pull_opcode_flat,
-    input  wire [  `MHN_TRK_N*`MHN_SLOT_W-1:0] slot_flat,
-    input  wire [ `MHN_TRK_N*`MHN_CSLOT_W-1:0] stash_slot_flat,
+    // record reads
+    output wire [              `MHN_TRK_W-1:0] replay_index,
+    output reg  [              `MHN_TRK_W-1:0] l3_trk_reg,
+    /* verilator lint_off UNUSEDSIGNAL */  // each port word is read only in the fields used here
+    input  wire [               `MHN_TR_W-1:0] replay_record,
+    input  wire [               `MHN_TR_W-1:0] l3_record,
+    input  wire [               `MHN_TR_W-1:0] l4_record,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [              `MHN_TRK_N-1:0] read_blocker,
     input  wire [              `MHN_TRK_N-1:0] head_release,
     // events for the entry state
@@ -126,27 +130,15 @@ module mhn_tracker_front (
 
   localparam integer N = `MHN_TRK_N;
   localparam integer TW = `MHN_TRK_W;
-  wire [TW-1:0] replay_index;
   wire [TW-1:0] line_clear_index;
   wire [TW-1:0] credit_head_index;
-  localparam integer LW = `MHN_LINE_W;
 
   // ENTRY FIELDS
-  wire [LW-1:0] addr_of[0:N-1];
-  wire [`MHN_REQ_OP_W-1:0] opcode_of[0:N-1];
-  wire [`MHN_REQ_OP_W-1:0] pull_opcode_of[0:N-1];
-  wire [`MHN_SLOT_W-1:0] slot_of[0:N-1];
-  wire [`MHN_CSLOT_W-1:0] stash_slot_of[0:N-1];
   wire [2:0] chain_position_of[0:N-1];
   wire [`MHN_SF_WAY_W-1:0] way_of[0:N-1];
   genvar g;
   generate
     for (g = 0; g < N; g = g + 1) begin : g_unflat
-      assign addr_of[g]           = addr_flat[g*LW+:LW];
-      assign opcode_of[g]         = opcode_flat[g*`MHN_REQ_OP_W+:`MHN_REQ_OP_W];
-      assign pull_opcode_of[g]    = pull_opcode_flat[g*`MHN_REQ_OP_W+:`MHN_REQ_OP_W];
-      assign slot_of[g]           = slot_flat[g*`MHN_SLOT_W+:`MHN_SLOT_W];
-      assign stash_slot_of[g]     = stash_slot_flat[g*`MHN_CSLOT_W+:`MHN_CSLOT_W];
       assign chain_position_of[g] = chain_position_flat[g*3+:3];
       assign way_of[g]            = way_flat[g*`MHN_SF_WAY_W+:`MHN_SF_WAY_W];
     end
@@ -259,7 +251,7 @@ module mhn_tracker_front (
   wire new_lookup = trk_req_accept & ~chained & ~victim_is_new;
   assign trk_lk_valid = replay_any | new_lookup;
   assign trk_lk_trk   = replay_any ? replay_index : alloc_index;
-  assign trk_lk_addr  = replay_any ? addr_of[replay_index] : request_line;
+  assign trk_lk_addr  = replay_any ? replay_record[`MHN_TR_ADDR] : request_line;
   assign lookup_fire  = trk_lk_valid & sf_lk_ready;
 
   wire replay_load = ~replay_any | lookup_fire;
@@ -294,7 +286,6 @@ module mhn_tracker_front (
   reg l2_valid_reg;
   reg [TW-1:0] l2_trk_reg;
   reg l3_valid_reg;
-  reg [TW-1:0] l3_trk_reg;
   always @(posedge clk) begin
     if (!rst_n) begin
       l2_valid_reg <= 1'b0;
@@ -312,7 +303,7 @@ module mhn_tracker_front (
       l4_trk_reg   <= l3_trk_reg;
     end
   end
-  assign lookup_addr = addr_of[l3_trk_reg];
+  assign lookup_addr = l3_record[`MHN_TR_ADDR];
 
   // L3 record read for L4
   reg [`MHN_REQ_OP_W-1:0] l4_opcode_reg;
@@ -330,9 +321,9 @@ module mhn_tracker_front (
       l4_read_blocked_reg   <= 1'b0;
     end else begin
       l4_pull_reg <= pull_reg[l3_trk_reg];
-      l4_opcode_reg <= pull_reg[l3_trk_reg] ? pull_opcode_of[l3_trk_reg] : opcode_of[l3_trk_reg];
-      l4_slot_reg <= pull_reg[l3_trk_reg] ? {1'b0, stash_slot_of[l3_trk_reg]} : slot_of[l3_trk_reg];
-      l4_trusted_reg <= pull_reg[l3_trk_reg] ? er_node_trusted[{1'b0, stash_slot_of[l3_trk_reg]}] :
+      l4_opcode_reg <= pull_reg[l3_trk_reg] ? l3_record[`MHN_TR_PULL_OPCODE] : l3_record[`MHN_TR_OPCODE];
+      l4_slot_reg <= pull_reg[l3_trk_reg] ? {1'b0, l3_record[`MHN_TR_STASH_SLOT]} : l3_record[`MHN_TR_SLOT];
+      l4_trusted_reg <= pull_reg[l3_trk_reg] ? er_node_trusted[{1'b0, l3_record[`MHN_TR_STASH_SLOT]}] :
           trusted_reg[l3_trk_reg];
       l4_expect_compack_reg <= pull_reg[l3_trk_reg] | expect_compack_reg[l3_trk_reg];
       l4_read_blocked_reg <= l3_read_blocked;
@@ -357,7 +348,7 @@ module mhn_tracker_front (
   // A usable target that the lookup does not find in P gets an offer.
   wire is_wu_stash = (l4_opcode_reg == `MHN_OP_WRITE_UNIQUE_FULL_STASH) ||
       (l4_opcode_reg == `MHN_OP_WRITE_UNIQUE_PTL_STASH);
-  wire [`MHN_CSLOT_W-1:0] l4_stash_slot = stash_slot_of[l4_trk_reg];
+  wire [`MHN_CSLOT_W-1:0] l4_stash_slot = l4_record[`MHN_TR_STASH_SLOT];
   wire [`MHN_CSLOT_N-1:0] l4_stash_bit = {{(`MHN_CSLOT_N - 1) {1'b0}}, 1'b1} << l4_stash_slot;
   wire l4_stashee_holds = sf_res_hit & (|(sf_res_presence & l4_stash_bit));
   wire l4_stashee_quarantined = er_quarantined[{1'b0, l4_stash_slot}];
@@ -399,7 +390,7 @@ module mhn_tracker_front (
   assign trk_st_trk               = l4_trk_reg;
   assign trk_st_opcode            = l4_opcode_reg;
   assign trk_st_ok                = stash_ok_reg[l4_trk_reg] & ~l4_stashee_quarantined;
-  assign trk_st_slot              = stash_slot_of[l4_trk_reg];
+  assign trk_st_slot              = l4_stash_slot;
 
   assign l4_redo = (trk_pe_valid & pe_redo) | stash_reserve_redo | l4_way_yield;
 
@@ -536,6 +527,20 @@ module mhn_tracker_front (
   // A head pins its way once its lookup is done, and a stash keeps its way
   // pinned through the second lookup of its pull. A lookup is never kept
   // from the way its own entry holds.
+  function automatic [`MHN_SF_WAYS-1:0] way_bit;
+    input [`MHN_SF_WAY_W-1:0] way;
+    reg [3:0] high;
+    reg [3:0] low;
+    integer w;
+    begin
+      high = 4'd1 << way[3:2];
+      low  = 4'd1 << way[1:0];
+      for (w = 0; w < `MHN_SF_WAYS; w = w + 1) begin
+        way_bit[w] = high[w/4] & low[w%4];
+      end
+    end
+  endfunction
+
   reg [`MHN_SF_WAYS-1:0] pin_ways;
   always @(*) begin : comb_6
     integer i6;
@@ -544,7 +549,7 @@ module mhn_tracker_front (
       if (set_match[i6] & valid_reg[i6] & active_reg[i6] & head_reg[i6] &
           (lookup_done_reg[i6] | pull_reg[i6]) & way_valid_reg[i6] &
           ~(l2_valid_reg & (l2_trk_reg == i6[TW-1:0]))) begin
-        pin_ways = pin_ways | ({{(`MHN_SF_WAYS - 1) {1'b0}}, 1'b1} << way_of[i6]);
+        pin_ways = pin_ways | way_bit(way_of[i6]);
       end
     end
   end

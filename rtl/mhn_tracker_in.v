@@ -1,6 +1,7 @@
 // Tracker inputs: CompAck and write data, quarantined waits, timers and follow-up conditions.
 
 `include "mhn_defs.vh"
+`include "mhn_tracker_record.vh"
 
 module mhn_tracker_in (
     input  wire                                clk,
@@ -42,14 +43,13 @@ module mhn_tracker_in (
     input  wire [              `MHN_TRK_N-1:0] lookup_busy_reg,
     input  wire [              `MHN_TRK_N-1:0] lookup_done_reg,
     input  wire [              `MHN_TRK_N-1:0] is_atomic_reg,
-    input  wire [  `MHN_TRK_N*`MHN_LINE_W-1:0] addr_flat,
-    input  wire [`MHN_TRK_N*`MHN_REQ_OP_W-1:0] opcode_flat,
-    input  wire [   `MHN_TRK_N*`MHN_NID_W-1:0] nid_flat,
     input  wire [  `MHN_TRK_N*`MHN_SLOT_W-1:0] slot_flat,
     input  wire [ `MHN_TRK_N*`MHN_CSLOT_W-1:0] stash_slot_flat,
-    input  wire [            `MHN_TRK_N*6-1:0] atomic_offset_flat,
-    input  wire [   `MHN_TRK_N*`MHN_NID_W-1:0] data_target_nid_flat,
-    input  wire [   `MHN_TRK_N*`MHN_TXN_W-1:0] txn_flat,
+    // record reads at compack_index and write_data_index
+    /* verilator lint_off UNUSEDSIGNAL */  // each port word is read only in the fields used here
+    input  wire [               `MHN_TR_W-1:0] compack_record,
+    input  wire [               `MHN_TR_W-1:0] write_data_record,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [              `MHN_TRK_N-1:0] compack_expected_reg,
     input  wire [              `MHN_TRK_N-1:0] compack_received_reg,
     input  wire [              `MHN_TRK_N-1:0] compack_timer_started_reg,
@@ -102,15 +102,21 @@ module mhn_tracker_in (
   localparam [1:0] TIMER_COMPACK = 2'd2;
   localparam [1:0] TIMER_PULL = 2'd3;
 
+  // SLOT DECODE
+  function automatic [`MHN_SLOT_N-1:0] slot_bit;
+    input [`MHN_SLOT_W-1:0] slot;
+    reg [3:0] high;
+    reg [7:0] low;
+    begin
+      high = 4'd1 << slot[4:3];
+      low = 8'd1 << slot[2:0];
+      slot_bit = {{8{high[3]}} & low, {8{high[2]}} & low, {8{high[1]}} & low, {8{high[0]}} & low};
+    end
+  endfunction
+
   // ENTRY FIELDS
-  wire [`MHN_LINE_W-1:0] addr_of[0:N-1];
-  wire [`MHN_REQ_OP_W-1:0] opcode_of[0:N-1];
-  wire [`MHN_NID_W-1:0] nid_of[0:N-1];
   wire [`MHN_SLOT_W-1:0] slot_of[0:N-1];
   wire [`MHN_CSLOT_W-1:0] stash_slot_of[0:N-1];
-  wire [6-1:0] atomic_offset_of[0:N-1];
-  wire [`MHN_NID_W-1:0] data_target_nid_of[0:N-1];
-  wire [`MHN_TXN_W-1:0] txn_of[0:N-1];
   wire [2-1:0] write_beats_of[0:N-1];
   wire [2-1:0] write_mode_of[0:N-1];
   wire [2-1:0] followup_condition_of[0:N-1];
@@ -118,14 +124,8 @@ module mhn_tracker_in (
   genvar g;
   generate
     for (g = 0; g < N; g = g + 1) begin : g_unflat
-      assign addr_of[g] = addr_flat[g*`MHN_LINE_W+:`MHN_LINE_W];
-      assign opcode_of[g] = opcode_flat[g*`MHN_REQ_OP_W+:`MHN_REQ_OP_W];
-      assign nid_of[g] = nid_flat[g*`MHN_NID_W+:`MHN_NID_W];
       assign slot_of[g] = slot_flat[g*`MHN_SLOT_W+:`MHN_SLOT_W];
       assign stash_slot_of[g] = stash_slot_flat[g*`MHN_CSLOT_W+:`MHN_CSLOT_W];
-      assign atomic_offset_of[g] = atomic_offset_flat[g*6+:6];
-      assign data_target_nid_of[g] = data_target_nid_flat[g*`MHN_NID_W+:`MHN_NID_W];
-      assign txn_of[g] = txn_flat[g*`MHN_TXN_W+:`MHN_TXN_W];
       assign write_beats_of[g] = write_beats_flat[g*2+:2];
       assign write_mode_of[g] = write_mode_flat[g*2+:2];
       assign followup_condition_of[g] = followup_condition_flat[g*2+:2];
@@ -138,7 +138,7 @@ module mhn_tracker_in (
   assign compack_index = compack_txn[TW-1:0];
   wire compack_in_range = (compack_txn[`MHN_TXN_W-1:TW] == {(`MHN_TXN_W - TW) {1'b0}});
   wire compack_valid = ack_rin_valid & (ack_rin_flit[`MHN_RSP_OPCODE] == `MHN_RSP_COMP_ACK);
-  wire compack_source_ok = valid_reg[compack_index] & (ack_rin_flit[`MHN_RSP_SRC] == data_target_nid_of[compack_index]);
+  wire compack_source_ok = valid_reg[compack_index] & (ack_rin_flit[`MHN_RSP_SRC] == compack_record[`MHN_TR_TARGET_NID]);
   // A CompAck from a node of no valid slot, or of a quarantined slot, is
   // dropped and logged as such.
   reg [`MHN_SLOT_N-1:0] compack_source_slot;
@@ -174,11 +174,11 @@ module mhn_tracker_in (
   wire write_data_opcode_ok = (write_data_opcode == `MHN_DAT_COPY_BACK_WR_DATA) ||
       (write_data_opcode == `MHN_DAT_NON_COPY_BACK_WR_DATA) || write_data_cancel;
   wire write_data_atomic = is_atomic_reg[write_data_index];
-  wire write_data_atomic_ok = (write_data_opcode == `MHN_DAT_NON_COPY_BACK_WR_DATA) & (write_data_beat == atomic_offset_of[write_data_index][5]);
+  wire write_data_atomic_ok = (write_data_opcode == `MHN_DAT_NON_COPY_BACK_WR_DATA) & (write_data_beat == write_data_record[`MHN_TR_ATOMIC_BEAT]);
   assign write_data_take = db_din_valid & write_data_opcode_ok &
       (write_data_txn[`MHN_TXN_W-1:TW] == {(`MHN_TXN_W - TW) {1'b0}}) & valid_reg[write_data_index] &
       write_data_expected_reg[write_data_index] & ~response_queued_reg[write_data_index] & ~atomic_slot_wanted_reg[write_data_index] & (~write_data_atomic | write_data_atomic_ok) &
-      ~|(write_beats_of[write_data_index] & write_data_beat_bit) & (db_din_flit[`MHN_DAT_SRC] == nid_of[write_data_index]);
+      ~|(write_beats_of[write_data_index] & write_data_beat_bit) & (db_din_flit[`MHN_DAT_SRC] == write_data_record[`MHN_TR_NID]);
   assign write_data_last = write_data_take & (write_data_atomic | ((write_beats_of[write_data_index] | write_data_beat_bit) == 2'b11));
 
   // operand poison: any poisoned 64-bit chunk that holds an enabled byte
@@ -233,7 +233,7 @@ module mhn_tracker_in (
     integer iq;
     for (iq = 0; iq < N; iq = iq + 1) begin
       quarantine_wait_end[iq] = valid_reg[iq] & ~home_entry_reg[iq] &
-          quarantined[pull_reg[iq] ? {1'b0, stash_slot_of[iq]} : slot_of[iq]];
+          |(quarantined & slot_bit(pull_reg[iq] ? {1'b0, stash_slot_of[iq]} : slot_of[iq]));
     end
   end
 
@@ -294,7 +294,8 @@ module mhn_tracker_in (
       timer_write_data[i4] = (timer_kind[i4] == TIMER_WDATA);
       timer_pull[i4] = (timer_kind[i4] == TIMER_PULL);
       if (timer_expired[i4]) begin
-        timed_out_set[(timer_kind[i4] == TIMER_PULL) ? {1'b0, stash_slot_of[i4]} : slot_of[i4]] = 1'b1;
+        timed_out_set = timed_out_set |
+            slot_bit((timer_kind[i4] == TIMER_PULL) ? {1'b0, stash_slot_of[i4]} : slot_of[i4]);
       end
     end
   end
@@ -326,10 +327,10 @@ module mhn_tracker_in (
     if (late_ack_convert) begin
       ack_record[`MHN_FLT_CLASS]  = pull_reg[compack_index] ? `MHN_FC_PULL_TIMEOUT :
           `MHN_FC_COMPACK_TIMEOUT;
-      ack_record[`MHN_FLT_NID]    = data_target_nid_of[compack_index];
-      ack_record[`MHN_FLT_TXN]    = txn_of[compack_index];
-      ack_record[`MHN_FLT_OPCODE] = opcode_of[compack_index];
-      ack_record[`MHN_FLT_ADDR]   = {addr_of[compack_index], 6'd0};
+      ack_record[`MHN_FLT_NID]    = compack_record[`MHN_TR_TARGET_NID];
+      ack_record[`MHN_FLT_TXN]    = compack_record[`MHN_TR_TXN];
+      ack_record[`MHN_FLT_OPCODE] = compack_record[`MHN_TR_OPCODE];
+      ack_record[`MHN_FLT_ADDR]   = {compack_record[`MHN_TR_ADDR], 6'd0};
       ack_record[`MHN_FLT_TRK]    = compack_index;
       ack_record[`MHN_FLT_TRKV]   = 1'b1;
     end else begin
@@ -345,7 +346,7 @@ module mhn_tracker_in (
       ack_record[`MHN_FLT_NID]    = ack_rin_flit[`MHN_RSP_SRC];
       ack_record[`MHN_FLT_TXN]    = compack_txn;
       ack_record[`MHN_FLT_OPCODE] = {2'b00, `MHN_RSP_COMP_ACK};
-      ack_record[`MHN_FLT_ADDR]   = (compack_in_range & valid_reg[compack_index]) ? {addr_of[compack_index], 6'd0} :
+      ack_record[`MHN_FLT_ADDR]   = (compack_in_range & valid_reg[compack_index]) ? {compack_record[`MHN_TR_ADDR], 6'd0} :
           {`MHN_PA_W{1'b0}};
       ack_record[`MHN_FLT_TRK]    = compack_index;
       ack_record[`MHN_FLT_TRKV]   = compack_in_range & valid_reg[compack_index];

@@ -1,6 +1,7 @@
 // Tracker outputs: snoop jobs, memory reads and writes, data sends, RSP flits and the atomics ALU.
 
 `include "mhn_defs.vh"
+`include "mhn_tracker_record.vh"
 
 module mhn_tracker_out (
     input  wire                                clk,
@@ -89,6 +90,7 @@ module mhn_tracker_out (
     output wire [                         2:0] trk_at_size,
     output wire                                trk_at_exec_valid,
     output wire [              `MHN_TRK_W-1:0] trk_at_exec_trk,
+    output wire                                trk_at_exec_skip,
     output wire                                trk_at_check_valid,
     output wire [              `MHN_TRK_W-1:0] trk_at_check_trk,
     // RSP out
@@ -127,18 +129,22 @@ module mhn_tracker_out (
     input  wire [              `MHN_TRK_N-1:0] victim_owner_valid_reg,
     input  wire [              `MHN_TRK_N-1:0] stash_lpid_valid_reg,
     input  wire [              `MHN_TRK_N-1:0] is_atomic_reg,
-    input  wire [  `MHN_TRK_N*`MHN_LINE_W-1:0] addr_flat,
-    input  wire [`MHN_TRK_N*`MHN_REQ_OP_W-1:0] opcode_flat,
-    input  wire [   `MHN_TRK_N*`MHN_NID_W-1:0] nid_flat,
-    input  wire [   `MHN_TRK_N*`MHN_TXN_W-1:0] txn_flat,
-    input  wire [  `MHN_TRK_N*`MHN_LPID_W-1:0] stash_lpid_flat,
-    input  wire [   `MHN_TRK_N*`MHN_GRP_W-1:0] stash_group_flat,
-    input  wire [            `MHN_TRK_N*6-1:0] atomic_offset_flat,
-    input  wire [            `MHN_TRK_N*3-1:0] atomic_size_flat,
+    input  wire [              `MHN_TRK_N-1:0] write_unique_full_reg,
+    input  wire [              `MHN_TRK_N-1:0] full_stash_reg,
+    // record reads at l4_trk_reg, trk_snp_trk, trk_cp_dst, trk_mr_trk, trk_mw_trk,
+    // trk_ds_trk, response_index and trk_at_alloc_trk
+    /* verilator lint_off UNUSEDSIGNAL */  // each port word is read only in the fields used here
+    input  wire [               `MHN_TR_W-1:0] l4_record,
+    input  wire [               `MHN_TR_W-1:0] snoop_record,
+    input  wire [               `MHN_TR_W-1:0] check_record,
+    input  wire [               `MHN_TR_W-1:0] memory_read_record,
+    input  wire [               `MHN_TR_W-1:0] memory_write_record,
+    input  wire [               `MHN_TR_W-1:0] data_send_record,
+    input  wire [               `MHN_TR_W-1:0] response_record,
+    input  wire [               `MHN_TR_W-1:0] atomic_record,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire [ `MHN_TRK_N*`MHN_CSLOT_N-1:0] victim_presence_flat,
     input  wire [ `MHN_TRK_N*`MHN_CSLOT_W-1:0] victim_owner_flat,
-    input  wire [   `MHN_TRK_N*`MHN_NID_W-1:0] data_target_nid_flat,
-    input  wire [   `MHN_TRK_N*`MHN_TXN_W-1:0] data_target_txn_flat,
     input  wire [              `MHN_TRK_N-1:0] snoop_outstanding_reg,
     input  wire [              `MHN_TRK_N-1:0] back_invalidation_queued_reg,
     input  wire [              `MHN_TRK_N-1:0] line_clear_queued_reg,
@@ -187,6 +193,7 @@ module mhn_tracker_out (
     output wire [              `MHN_TRK_N-1:0] data_send_grant,
     output wire                                response_take,
     output wire [              `MHN_TRK_N-1:0] response_grant,
+    output wire [              `MHN_TRK_W-1:0] response_index,
     output wire                                atomic_slot_fire,
     output wire [              `MHN_TRK_N-1:0] atomic_slot_grant,
     output wire [              `MHN_TRK_N-1:0] atomic_compdata_go,
@@ -202,23 +209,12 @@ module mhn_tracker_out (
   wire [TW-1:0] check_index;
   wire [TW-1:0] memory_write_index;
   wire [TW-1:0] data_send_index;
-  wire [TW-1:0] response_index;
   wire [TW-1:0] atomic_slot_index;
   wire [TW-1:0] atomic_exec_index;
 
   // ENTRY FIELDS
-  wire [`MHN_LINE_W-1:0] addr_of[0:N-1];
-  wire [`MHN_REQ_OP_W-1:0] opcode_of[0:N-1];
-  wire [`MHN_NID_W-1:0] nid_of[0:N-1];
-  wire [`MHN_TXN_W-1:0] txn_of[0:N-1];
-  wire [`MHN_LPID_W-1:0] stash_lpid_of[0:N-1];
-  wire [`MHN_GRP_W-1:0] stash_group_of[0:N-1];
-  wire [6-1:0] atomic_offset_of[0:N-1];
-  wire [3-1:0] atomic_size_of[0:N-1];
   wire [`MHN_CSLOT_N-1:0] victim_presence_of[0:N-1];
   wire [`MHN_CSLOT_W-1:0] victim_owner_of[0:N-1];
-  wire [`MHN_NID_W-1:0] data_target_nid_of[0:N-1];
-  wire [`MHN_TXN_W-1:0] data_target_txn_of[0:N-1];
   wire [2-1:0] data_send_beats_of[0:N-1];
   wire [`MHN_ST_W-1:0] granted_state_of[0:N-1];
   wire [2-1:0] response_error_of[0:N-1];
@@ -229,18 +225,8 @@ module mhn_tracker_out (
   genvar g;
   generate
     for (g = 0; g < N; g = g + 1) begin : g_unflat
-      assign addr_of[g] = addr_flat[g*`MHN_LINE_W+:`MHN_LINE_W];
-      assign opcode_of[g] = opcode_flat[g*`MHN_REQ_OP_W+:`MHN_REQ_OP_W];
-      assign nid_of[g] = nid_flat[g*`MHN_NID_W+:`MHN_NID_W];
-      assign txn_of[g] = txn_flat[g*`MHN_TXN_W+:`MHN_TXN_W];
-      assign stash_lpid_of[g] = stash_lpid_flat[g*`MHN_LPID_W+:`MHN_LPID_W];
-      assign stash_group_of[g] = stash_group_flat[g*`MHN_GRP_W+:`MHN_GRP_W];
-      assign atomic_offset_of[g] = atomic_offset_flat[g*6+:6];
-      assign atomic_size_of[g] = atomic_size_flat[g*3+:3];
       assign victim_presence_of[g] = victim_presence_flat[g*`MHN_CSLOT_N+:`MHN_CSLOT_N];
       assign victim_owner_of[g] = victim_owner_flat[g*`MHN_CSLOT_W+:`MHN_CSLOT_W];
-      assign data_target_nid_of[g] = data_target_nid_flat[g*`MHN_NID_W+:`MHN_NID_W];
-      assign data_target_txn_of[g] = data_target_txn_flat[g*`MHN_TXN_W+:`MHN_TXN_W];
       assign data_send_beats_of[g] = data_send_beats_flat[g*2+:2];
       assign granted_state_of[g] = granted_state_flat[g*`MHN_ST_W+:`MHN_ST_W];
       assign response_error_of[g] = response_error_flat[g*2+:2];
@@ -281,14 +267,14 @@ module mhn_tracker_out (
       (pe_snp_targets | (pe_stash ? stash_offer_bit : {`MHN_CSLOT_N{1'b0}}))) : victim_presence_of[back_invalidation_index];
   assign trk_snp_stash = l4_stash_offer;
   assign trk_snp_stash_slot = pe_stash_slot;
-  assign trk_snp_stash_opcode = (opcode_of[l4_trk_reg] == `MHN_OP_WRITE_UNIQUE_FULL_STASH) ?
+  assign trk_snp_stash_opcode = full_stash_reg[l4_trk_reg] ?
       `MHN_SNP_MAKE_INVALID_STASH : `MHN_SNP_UNIQUE_STASH;
-  assign trk_snp_req_opcode = opcode_of[trk_snp_trk];
-  assign trk_snp_req_txn = txn_of[trk_snp_trk];
-  assign trk_snp_addr = addr_of[trk_snp_trk];
+  assign trk_snp_req_opcode = snoop_record[`MHN_TR_OPCODE];
+  assign trk_snp_req_txn = snoop_record[`MHN_TR_TXN];
+  assign trk_snp_addr = snoop_record[`MHN_TR_ADDR];
   assign trk_snp_fwd = l4_snoop & ~stash_path & pe_snp_fwd;
-  assign trk_snp_fwd_nid = data_target_nid_of[l4_trk_reg];
-  assign trk_snp_fwd_txn = data_target_txn_of[l4_trk_reg];
+  assign trk_snp_fwd_nid = l4_record[`MHN_TR_TARGET_NID];
+  assign trk_snp_fwd_txn = l4_record[`MHN_TR_TARGET_TXN];
   assign trk_snp_ret_to_src = 1'b0;
   // SD is a permitted final state only after SnpOnce, SnpClean, SnpShared and SnpNotSharedDirty.
   reg snoop_sd_ok;
@@ -305,15 +291,14 @@ module mhn_tracker_out (
   assign trk_snp_dngtsd = ~snoop_sd_ok;
   // Only stash snoops may be answered with a DataPull.
   assign trk_snp_dndp = ~(l4_snoop & stash_path);
-  assign trk_snp_lpid = stash_lpid_of[l4_trk_reg];
+  assign trk_snp_lpid = l4_record[`MHN_TR_STASH_LPID];
   assign trk_snp_lpid_valid = l4_snoop & (stash_path | pe_stash) & stash_lpid_valid_reg[l4_trk_reg];
   assign trk_snp_presence    = l4_snoop ? (sf_res_hit ? sf_res_presence : {`MHN_CSLOT_N{1'b0}}) :
       victim_presence_of[back_invalidation_index];
   assign trk_snp_owner_valid = l4_snoop ? (sf_res_hit & sf_res_owner_valid) : victim_owner_valid_reg[back_invalidation_index];
   assign trk_snp_owner = l4_snoop ? sf_res_owner : victim_owner_of[back_invalidation_index];
   // A WriteUniqueFull's SnpMakeInvalid to the owner discards the owner's data.
-  wire l4_write_unique_full = (opcode_of[l4_trk_reg] == `MHN_OP_WRITE_UNIQUE_FULL) ||
-      (opcode_of[l4_trk_reg] == `MHN_OP_WRITE_UNIQUE_FULL_STASH);
+  wire l4_write_unique_full = write_unique_full_reg[l4_trk_reg];
   assign l4_owner_discarded = l4_snoop & ~stash_path & l4_write_unique_full & sf_res_hit & sf_res_owner_valid &
       pe_snp_targets[sf_res_owner];
 
@@ -351,7 +336,7 @@ module mhn_tracker_out (
       .grant      (check_grant),
       .grant_index(check_index)
   );
-  assign check_addr = addr_of[check_index];
+  assign check_addr = check_record[`MHN_TR_ADDR];
   wire check_memory_read = check_fire & check_is_read & check_clear;
 
   // FORWARDING FROM A POSTED LINE
@@ -363,8 +348,15 @@ module mhn_tracker_out (
   // A source whose failing B is on AXI in this cycle is not flagged as a
   // rewrite until the next cycle, so that B is compared here directly.
   // An atomic posts only a whole old line with its result, so its line is
-  // whole once loaded.
-  wire [N-1:0] posted_whole = line_whole | (is_atomic_reg & atomic_line_loaded_reg);
+  // whole once loaded. After a failed read it posts only its snoop bytes.
+  reg [N-1:0] response_ok;
+  always @(*) begin : comb_response_ok
+    integer k;
+    for (k = 0; k < N; k = k + 1) begin
+      response_ok[k] = response_error_of[k] == `MHN_ERR_OK;
+    end
+  end
+  wire [N-1:0] posted_whole = line_whole | (is_atomic_reg & atomic_line_loaded_reg & response_ok);
 
   // A line filled by a copy holds the old bytes of an older posted write. When
   // a write of the line fails, memory holds poison under those bytes, so the
@@ -426,12 +418,12 @@ module mhn_tracker_out (
   wire memory_read_poison = ~l4_memory_read & poison_write_queued_reg[check_index];
   assign trk_mr_valid = l4_memory_read | check_memory_read;
   assign trk_mr_trk = memory_read_index;
-  assign trk_mr_addr = addr_of[memory_read_index];
+  assign trk_mr_addr = memory_read_record[`MHN_TR_ADDR];
   // Memory only fills a pulled write's line, or a line holding partial snoop
   // data, so nothing cuts through. The merged line is sent from the buffer.
   assign trk_mr_ct    = ~memory_read_poison & ~is_atomic_reg[memory_read_index] & ~pulled_write_reg[memory_read_index] & ~forward_blocked_reg[memory_read_index];
-  assign trk_mr_tgt = data_target_nid_of[memory_read_index];
-  assign trk_mr_txn = data_target_txn_of[memory_read_index];
+  assign trk_mr_tgt = memory_read_record[`MHN_TR_TARGET_NID];
+  assign trk_mr_txn = memory_read_record[`MHN_TR_TARGET_TXN];
   assign trk_mr_resp = l4_memory_read ? pe_l4_grant : granted_state_of[memory_read_index];
 
   // MEMORY WRITE OUTPUT
@@ -450,7 +442,7 @@ module mhn_tracker_out (
   );
   assign trk_mw_valid = memory_write_fire;
   assign trk_mw_trk = memory_write_index;
-  assign trk_mw_addr = addr_of[memory_write_index];
+  assign trk_mw_addr = memory_write_record[`MHN_TR_ADDR];
   assign trk_mw_poison_all = memory_write_poisoned_reg[memory_write_index];
   assign trk_mw_owes_resp  = followup_waiting_reg[memory_write_index] & (followup_condition_of[memory_write_index] == `MHN_FU_B);
 
@@ -472,8 +464,8 @@ module mhn_tracker_out (
   assign trk_ds_trk = data_send_index;
   assign trk_ds_line     = send_other_line_reg[data_send_index] ? send_line_index_of[data_send_index] : data_send_index;
   assign trk_ds_beats = data_send_beats_of[data_send_index];
-  assign trk_ds_tgt = data_target_nid_of[data_send_index];
-  assign trk_ds_txn = data_target_txn_of[data_send_index];
+  assign trk_ds_tgt = data_send_record[`MHN_TR_TARGET_NID];
+  assign trk_ds_txn = data_send_record[`MHN_TR_TARGET_TXN];
   assign trk_ds_opcode = `MHN_DAT_COMP_DATA;
   assign trk_ds_resp = granted_state_of[data_send_index];
   assign trk_ds_resp_err = response_error_of[data_send_index];
@@ -498,16 +490,16 @@ module mhn_tracker_out (
   wire response_stashee = response_stashee_reg[response_index];
   always @(*) begin : comb_2
     response_flit                   = {`MHN_RSP_W{1'b0}};
-    response_flit[`MHN_RSP_TGT]     = response_stashee ? data_target_nid_of[response_index] :
-        nid_of[response_index];
+    response_flit[`MHN_RSP_TGT]     = response_stashee ? response_record[`MHN_TR_TARGET_NID] :
+        response_record[`MHN_TR_NID];
     response_flit[`MHN_RSP_SRC]     = home_nid;
-    response_flit[`MHN_RSP_TXN]     = response_stashee ? data_target_txn_of[response_index] :
-        txn_of[response_index];
+    response_flit[`MHN_RSP_TXN]     = response_stashee ? response_record[`MHN_TR_TARGET_TXN] :
+        response_record[`MHN_TR_TXN];
     response_flit[`MHN_RSP_OPCODE]  = response_opcode_of[response_index];
     response_flit[`MHN_RSP_RESPERR] = response_stashee ? `MHN_ERR_NDERR : response_error_of[response_index];
     response_flit[`MHN_RSP_RESP]    = response_state_of[response_index];
     response_flit[`MHN_RSP_DBID]    = {{(`MHN_TXN_W - TW) {1'b0}}, response_index};
-    response_flit[`MHN_RSP_GRP]     = stash_group_of[response_index];
+    response_flit[`MHN_RSP_GRP]     = response_record[`MHN_TR_STASH_GROUP];
   end
 
   mhn_tracker_rsp_arb u_rsp_arb (
@@ -552,9 +544,9 @@ module mhn_tracker_out (
   );
   assign trk_at_alloc_valid = atomic_slot_fire;
   assign trk_at_alloc_trk   = atomic_slot_index;
-  assign trk_at_opcode      = opcode_of[atomic_slot_index];
-  assign trk_at_offset      = atomic_offset_of[atomic_slot_index];
-  assign trk_at_size        = atomic_size_of[atomic_slot_index];
+  assign trk_at_opcode      = atomic_record[`MHN_TR_OPCODE];
+  assign trk_at_offset      = atomic_record[`MHN_TR_ATOMIC_OFFSET];
+  assign trk_at_size        = atomic_record[`MHN_TR_ATOMIC_SIZE];
 
   mhn_rr_arbiter #(
       .N(N),
@@ -570,6 +562,7 @@ module mhn_tracker_out (
   );
   assign trk_at_exec_valid = atomic_exec_fire;
   assign trk_at_exec_trk   = atomic_exec_index;
+  assign trk_at_exec_skip  = response_error_of[atomic_exec_index] != `MHN_ERR_OK;
 
   wire [TW-1:0] atomic_check_index;
   mhn_rr_arbiter #(

@@ -79,7 +79,7 @@ module mhn_tracker_reply (
     input  wire [              `MHN_TRK_N-1:0] timer_write_data,
     // entry record, wait and action state
     input  wire [              `MHN_TRK_N-1:0] is_atomic_reg,
-    input  wire [`MHN_TRK_N*`MHN_REQ_OP_W-1:0] opcode_flat,
+    input  wire [              `MHN_TRK_N-1:0] atomic_data_reg,
     input  wire [              `MHN_TRK_N-1:0] write_data_expected_reg,
     input  wire [            `MHN_TRK_N*2-1:0] write_mode_flat,
     input  wire [              `MHN_TRK_N-1:0] pulled_write_reg,
@@ -103,7 +103,7 @@ module mhn_tracker_reply (
   localparam integer TW = `MHN_TRK_W;
 
   // The stronger of two RespErr values: NDERR over DERR over OK.
-  function [1:0] err_max;
+  function automatic [1:0] err_max;
     input [1:0] a;
     input [1:0] b;
     begin
@@ -131,14 +131,12 @@ module mhn_tracker_reply (
 
   // ENTRY FIELDS
   wire [1:0] write_mode_of[0:N-1];
-  wire [`MHN_REQ_OP_W-1:0] opcode_of[0:N-1];
 
   // FLAT OUTPUTS
   genvar g;
   generate
     for (g = 0; g < N; g = g + 1) begin : g_flat
       assign write_mode_of[g] = write_mode_flat[g*2+:2];
-      assign opcode_of[g] = opcode_flat[g*`MHN_REQ_OP_W+:`MHN_REQ_OP_W];
       assign response_error_flat[g*2+:2] = response_error_reg[g];
       assign response_opcode_flat[g*`MHN_RSP_OP_W+:`MHN_RSP_OP_W] = response_opcode_reg[g];
       assign response_state_flat[g*`MHN_ST_W+:`MHN_ST_W] = response_state_reg[g];
@@ -283,7 +281,7 @@ module mhn_tracker_reply (
         if (at_done_poison) begin
           response_error_next[i] = err_max(response_error_reg[i], `MHN_ERR_DERR);
         end
-        if (opcode_of[i] < `MHN_OP_ATOMIC_LOAD) begin
+        if (!atomic_data_reg[i]) begin
           followup_waiting_next[i]    = 1'b1;
           followup_opcode_next[i]     = `MHN_RSP_COMP;
           followup_condition_next[i]  = `MHN_FU_POSTED;

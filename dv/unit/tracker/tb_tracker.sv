@@ -155,6 +155,8 @@ module tb_tracker;
   logic at_done_poison = 1'b0;
   logic at_done_unchanged = 1'b0;
   logic [`MHN_TRK_N-1:0] trk_pu_lines;
+  logic [`MHN_TRK_N-1:0] trk_atomic_lines;  // not checked by this bench
+  logic trk_at_exec_skip;  // not checked by this bench
   logic trk_cp_valid;
   logic [`MHN_TRK_W-1:0] trk_cp_src, trk_cp_dst;
   logic [`MHN_TRK_N-1:0] trk_cp_stale_lines;

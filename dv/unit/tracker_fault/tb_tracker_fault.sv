@@ -2,6 +2,7 @@
 
 `timescale 1ns / 1ps
 `include "mhn_defs.vh"
+`include "mhn_tracker_record.vh"
 
 module tb_tracker_fault;
 
@@ -45,6 +46,8 @@ module tb_tracker_fault;
   logic [N*`MHN_NID_W-1:0] data_target_nid_flat;
   logic [N*`MHN_TXN_W-1:0] data_target_txn_flat;
   logic [N*`MHN_CSLOT_W-1:0] recorded_owner_flat;
+  logic [TW-1:0] fault_index;
+  logic [`MHN_TR_W-1:0] entry_record;
   logic [N-1:0] fault_pending;
   logic [N-1:0] compack_timeout_pending;
   logic [N-1:0] pull_timeout_pending;
@@ -52,6 +55,17 @@ module tb_tracker_fault;
   logic [`MHN_FLT_W-1:0] trk_flt;
 
   mhn_tracker_fault dut (.*);
+
+  // RECORD READ PORT
+  always_comb begin
+    entry_record = '0;
+    entry_record[`MHN_TR_ADDR] = addr_flat[fault_index*`MHN_LINE_W+:`MHN_LINE_W];
+    entry_record[`MHN_TR_OPCODE] = opcode_flat[fault_index*`MHN_REQ_OP_W+:`MHN_REQ_OP_W];
+    entry_record[`MHN_TR_NID] = nid_flat[fault_index*`MHN_NID_W+:`MHN_NID_W];
+    entry_record[`MHN_TR_TXN] = txn_flat[fault_index*`MHN_TXN_W+:`MHN_TXN_W];
+    entry_record[`MHN_TR_TARGET_NID] = data_target_nid_flat[fault_index*`MHN_NID_W+:`MHN_NID_W];
+    entry_record[`MHN_TR_TARGET_TXN] = data_target_txn_flat[fault_index*`MHN_TXN_W+:`MHN_TXN_W];
+  end
 
   // ENTRY RECORDS
   initial begin

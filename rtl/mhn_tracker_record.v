@@ -1,0 +1,221 @@
+// Tracker request record: per-entry fields, opcode attributes and the read ports of their users.
+
+`include "mhn_defs.vh"
+`include "mhn_tracker_record.vh"
+
+module mhn_tracker_record (
+    input  wire                               clk,
+    input  wire                               rst_n,
+    input  wire [             `MHN_NID_W-1:0] home_nid,
+    // writes
+    input  wire                               req_accept,
+    input  wire [             `MHN_TRK_W-1:0] alloc_index,
+    /* verilator lint_off UNUSEDSIGNAL */  // the flags of a request are kept in the chain
+    input  wire [              `MHN_RQ_W-1:0] ing_req,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire                               victim_alloc,
+    input  wire                               sweep_alloc,
+    input  wire [             `MHN_TRK_W-1:0] spare_index,
+    input  wire [            `MHN_LINE_W-1:0] sf_res_victim_addr,
+    input  wire [            `MHN_LINE_W-1:0] sf_pz_addr,
+    input  wire                               st_cmp_valid,
+    input  wire [             `MHN_TRK_W-1:0] st_cmp_trk,
+    input  wire                               st_cmp_pull,
+    input  wire [          `MHN_REQ_OP_W-1:0] st_cmp_pull_opcode,
+    input  wire                               pull_lookup_fire,
+    input  wire [             `MHN_TRK_N-1:0] pull_lookup_grant,
+    input  wire                               se_done_valid,
+    input  wire                               se_done_pull,
+    input  wire [             `MHN_TRK_W-1:0] se_done_trk,
+    input  wire [             `MHN_TXN_W-1:0] se_done_pull_txn,
+    input  wire [             `MHN_TRK_N-1:0] pull_reg,
+    // fields every entry needs
+    output wire [ `MHN_TRK_N*`MHN_LINE_W-1:0] addr_flat,
+    output wire [ `MHN_TRK_N*`MHN_SLOT_W-1:0] slot_flat,
+    output wire [`MHN_TRK_N*`MHN_CSLOT_W-1:0] stash_slot_flat,
+    output wire [             `MHN_TRK_N-1:0] is_atomic_reg,
+    output wire [             `MHN_TRK_N-1:0] atomic_data_reg,
+    output wire [             `MHN_TRK_N-1:0] write_unique_full_reg,
+    output wire [             `MHN_TRK_N-1:0] full_stash_reg,
+    // read ports
+    input  wire [             `MHN_TRK_W-1:0] replay_index,
+    output wire [              `MHN_TR_W-1:0] replay_record,
+    input  wire [             `MHN_TRK_W-1:0] l3_index,
+    output wire [              `MHN_TR_W-1:0] l3_record,
+    input  wire [             `MHN_TRK_W-1:0] l4_index,
+    output wire [              `MHN_TR_W-1:0] l4_record,
+    input  wire [             `MHN_TRK_W-1:0] snoop_index,
+    output wire [              `MHN_TR_W-1:0] snoop_record,
+    input  wire [             `MHN_TRK_W-1:0] check_index,
+    output wire [              `MHN_TR_W-1:0] check_record,
+    input  wire [             `MHN_TRK_W-1:0] memory_read_index,
+    output wire [              `MHN_TR_W-1:0] memory_read_record,
+    input  wire [             `MHN_TRK_W-1:0] memory_write_index,
+    output wire [              `MHN_TR_W-1:0] memory_write_record,
+    input  wire [             `MHN_TRK_W-1:0] data_send_index,
+    output wire [              `MHN_TR_W-1:0] data_send_record,
+    input  wire [             `MHN_TRK_W-1:0] response_index,
+    output wire [              `MHN_TR_W-1:0] response_record,
+    input  wire [             `MHN_TRK_W-1:0] atomic_index,
+    output wire [              `MHN_TR_W-1:0] atomic_record,
+    input  wire [             `MHN_TRK_W-1:0] compack_index,
+    output wire [              `MHN_TR_W-1:0] compack_record,
+    input  wire [             `MHN_TRK_W-1:0] write_data_index,
+    output wire [              `MHN_TR_W-1:0] write_data_record,
+    input  wire [             `MHN_TRK_W-1:0] fault_index,
+    output wire [              `MHN_TR_W-1:0] fault_record,
+    input  wire [             `MHN_TRK_W-1:0] write_error_index,
+    output wire [              `MHN_TR_W-1:0] write_error_record
+);
+
+  localparam integer N = `MHN_TRK_N;
+  localparam integer TW = `MHN_TRK_W;
+  localparam integer LW = `MHN_LINE_W;
+
+  // ENTRY ATTRIBUTES
+  localparam integer ATTRIBUTE_W = 4;
+  localparam integer ATTRIBUTE_ATOMIC = 0;
+  localparam integer ATTRIBUTE_ATOMIC_DATA = 1;  // every atomic but AtomicStore
+  localparam integer ATTRIBUTE_WRITE_UNIQUE_FULL = 2;  // WriteUniqueFull or WriteUniqueFullStash
+  localparam integer ATTRIBUTE_FULL_STASH = 3;  // WriteUniqueFullStash
+
+  // STORAGE
+  reg [LW-1:0] addr_reg[0:N-1];
+  reg [`MHN_REQ_OP_W-1:0] opcode_reg[0:N-1];
+  reg [`MHN_NID_W-1:0] nid_reg[0:N-1];
+  reg [`MHN_TXN_W-1:0] txn_reg[0:N-1];
+  reg [`MHN_SLOT_W-1:0] slot_reg[0:N-1];
+  reg [`MHN_CSLOT_W-1:0] stash_slot_reg[0:N-1];
+  reg [`MHN_NID_W-1:0] stash_nid_reg[0:N-1];
+  reg [`MHN_LPID_W-1:0] stash_lpid_reg[0:N-1];
+  reg [`MHN_GRP_W-1:0] stash_group_reg[0:N-1];
+  reg [`MHN_REQ_OP_W-1:0] pull_opcode_reg[0:N-1];
+  reg [5:0] atomic_offset_reg[0:N-1];
+  reg [2:0] atomic_size_reg[0:N-1];
+  reg [`MHN_TXN_W-1:0] pull_txn_reg[0:N-1];  // DBID of the stashee's DataPull answer
+  reg [ATTRIBUTE_W-1:0] attribute_reg[0:N-1];
+
+  // OPCODE DECODE
+  wire [`MHN_PA_W-1:0] request_addr = ing_req[`MHN_RQ_ADDR];
+  wire [`MHN_REQ_OP_W-1:0] request_opcode = ing_req[`MHN_RQ_OPCODE];
+  reg [ATTRIBUTE_W-1:0] request_attribute;
+
+  always @(*) begin
+    request_attribute = {ATTRIBUTE_W{1'b0}};
+    request_attribute[ATTRIBUTE_ATOMIC] = (request_opcode >= `MHN_OP_ATOMIC_STORE);
+    request_attribute[ATTRIBUTE_ATOMIC_DATA] = (request_opcode >= `MHN_OP_ATOMIC_LOAD);
+    request_attribute[ATTRIBUTE_WRITE_UNIQUE_FULL] = (request_opcode == `MHN_OP_WRITE_UNIQUE_FULL) ||
+        (request_opcode == `MHN_OP_WRITE_UNIQUE_FULL_STASH);
+    request_attribute[ATTRIBUTE_FULL_STASH] = (request_opcode == `MHN_OP_WRITE_UNIQUE_FULL_STASH);
+  end
+
+  // WRITES
+  // Fields are qualified by the chain state and need no reset.
+  always @(posedge clk) begin : seq_fields
+    integer i;
+    for (i = 0; i < N; i = i + 1) begin
+      if (req_accept && (alloc_index == i[TW-1:0])) begin
+        addr_reg[i]          <= request_addr[`MHN_PA_W-1:6];
+        opcode_reg[i]        <= request_opcode;
+        nid_reg[i]           <= ing_req[`MHN_RQ_SRCNID];
+        txn_reg[i]           <= ing_req[`MHN_RQ_TXN];
+        slot_reg[i]          <= ing_req[`MHN_RQ_SRCSLOT];
+        stash_slot_reg[i]    <= ing_req[`MHN_RQ_STASHSLOT];
+        stash_nid_reg[i]     <= ing_req[`MHN_RQ_STASHNID];
+        stash_lpid_reg[i]    <= ing_req[`MHN_RQ_STASHLPID];
+        stash_group_reg[i]   <= ing_req[`MHN_RQ_STASHGRP];
+        atomic_offset_reg[i] <= request_addr[5:0];
+        atomic_size_reg[i]   <= ing_req[`MHN_RQ_SIZE];
+      end
+
+      // back-invalidation and sweep entries
+      if (victim_alloc && (spare_index == i[TW-1:0])) begin
+        addr_reg[i]   <= sf_res_victim_addr;
+        opcode_reg[i] <= {`MHN_REQ_OP_W{1'b0}};
+        nid_reg[i]    <= home_nid;
+        txn_reg[i]    <= {`MHN_TXN_W{1'b0}};
+        slot_reg[i]   <= {`MHN_SLOT_W{1'b0}};
+      end
+      if (sweep_alloc && !victim_alloc && (spare_index == i[TW-1:0])) begin
+        addr_reg[i]   <= sf_pz_addr;
+        opcode_reg[i] <= {`MHN_REQ_OP_W{1'b0}};
+        nid_reg[i]    <= home_nid;
+        txn_reg[i]    <= {`MHN_TXN_W{1'b0}};
+        slot_reg[i]   <= {`MHN_SLOT_W{1'b0}};
+      end
+
+      // stash pull and pulled WriteUnique*Stash
+      if (pull_lookup_fire && pull_lookup_grant[i]) begin
+        pull_opcode_reg[i] <= opcode_reg[i];
+      end else if (st_cmp_valid && st_cmp_pull && (st_cmp_trk == i[TW-1:0])) begin
+        pull_opcode_reg[i] <= st_cmp_pull_opcode;
+      end
+
+      if (se_done_valid && se_done_pull && (se_done_trk == i[TW-1:0])) begin
+        pull_txn_reg[i] <= se_done_pull_txn;
+      end
+    end
+  end
+
+  always @(posedge clk) begin : seq_attributes
+    integer i;
+    for (i = 0; i < N; i = i + 1) begin
+      if (!rst_n) begin
+        attribute_reg[i] <= {ATTRIBUTE_W{1'b0}};
+      end else if ((victim_alloc || sweep_alloc) && (spare_index == i[TW-1:0])) begin
+        attribute_reg[i] <= {ATTRIBUTE_W{1'b0}};
+      end else if (req_accept && (alloc_index == i[TW-1:0])) begin
+        attribute_reg[i] <= request_attribute;
+      end
+    end
+  end
+
+  // ENTRY WORDS
+  wire [`MHN_TR_W-1:0] entry_word[0:N-1];
+  genvar g;
+  generate
+    for (g = 0; g < N; g = g + 1) begin : g_entry
+      wire [`MHN_NID_W-1:0] target_nid = pull_reg[g] ? stash_nid_reg[g] : nid_reg[g];
+      wire [`MHN_TXN_W-1:0] target_txn = pull_reg[g] ? pull_txn_reg[g] : txn_reg[g];
+      assign entry_word[g] = {
+        target_txn,
+        target_nid,
+        atomic_size_reg[g],
+        atomic_offset_reg[g],
+        pull_opcode_reg[g],
+        stash_group_reg[g],
+        stash_lpid_reg[g],
+        stash_slot_reg[g],
+        slot_reg[g],
+        txn_reg[g],
+        nid_reg[g],
+        opcode_reg[g],
+        addr_reg[g]
+      };
+      assign addr_flat[g*LW+:LW] = addr_reg[g];
+      assign slot_flat[g*`MHN_SLOT_W+:`MHN_SLOT_W] = slot_reg[g];
+      assign stash_slot_flat[g*`MHN_CSLOT_W+:`MHN_CSLOT_W] = stash_slot_reg[g];
+      assign is_atomic_reg[g] = attribute_reg[g][ATTRIBUTE_ATOMIC];
+      assign atomic_data_reg[g] = attribute_reg[g][ATTRIBUTE_ATOMIC_DATA];
+      assign write_unique_full_reg[g] = attribute_reg[g][ATTRIBUTE_WRITE_UNIQUE_FULL];
+      assign full_stash_reg[g] = attribute_reg[g][ATTRIBUTE_FULL_STASH];
+    end
+  endgenerate
+
+  // READ PORTS
+  assign replay_record       = entry_word[replay_index];
+  assign l3_record           = entry_word[l3_index];
+  assign l4_record           = entry_word[l4_index];
+  assign snoop_record        = entry_word[snoop_index];
+  assign check_record        = entry_word[check_index];
+  assign memory_read_record  = entry_word[memory_read_index];
+  assign memory_write_record = entry_word[memory_write_index];
+  assign data_send_record    = entry_word[data_send_index];
+  assign response_record     = entry_word[response_index];
+  assign atomic_record       = entry_word[atomic_index];
+  assign compack_record      = entry_word[compack_index];
+  assign write_data_record   = entry_word[write_data_index];
+  assign fault_record        = entry_word[fault_index];
+  assign write_error_record  = entry_word[write_error_index];
+
+endmodule
