@@ -83,6 +83,7 @@ module mhn_se_jobs #(
     // timeout
     input  wire [   `MHN_TRK_W-1:0] timer_trk,
     input  wire [ `MHN_CSLOT_W-1:0] timer_slot,
+    input  wire [   `MHN_TRK_W-1:0] timer_next_trk,
     input  wire                     timer_fire,
     output wire                     timer_active,
     output wire                     timer_fwd_job,
@@ -92,7 +93,6 @@ module mhn_se_jobs #(
     output wire [   `MHN_TXN_W-1:0] timer_req_txn,
     output wire [  `MHN_LINE_W-1:0] timer_addr,
     // snoop flit fields of the job in the build stage
-    input  wire [   `MHN_TRK_W-1:0] build_trk,
     input  wire [ `MHN_CSLOT_W-1:0] build_slot,
     output wire [`MHN_SNP_OP_W-1:0] build_opcode,
     output wire [  `MHN_LINE_W-1:0] build_addr,
@@ -129,6 +129,17 @@ module mhn_se_jobs #(
   localparam integer ST_W = `MHN_ST_W;
   localparam integer HEAD_W = DOP_W + 2 * ST_W;
   localparam integer RQOP_W = `MHN_REQ_OP_W;
+  localparam integer RAM_W = 64;
+
+  // answer record, read by the RSP and DAT ports
+  localparam integer ANSWER_W = LINE_W + 2 * OP_W + 2 * CS_W + 4;
+  // per-target bits, read by the RSP and DAT ports
+  localparam integer TARGET_W = 4;
+  // timer record, read a cycle ahead from a RAM
+  localparam integer TIMER_W = RQOP_W + TXN_W + LINE_W;
+  // snoop flit fields, read from two RAMs in the pick cycle
+  localparam integer FLIT_W = LINE_W + NID_W + LPID_W + 4;
+  localparam integer FLIT_OP_W = TXN_W + 2 * OP_W + 2 * CS_W + 2;
 
   integer idx1;
   integer idx2;
@@ -136,7 +147,6 @@ module mhn_se_jobs #(
   integer idx4;
   integer idx5;
   integer idx6;
-  integer idx7;
 
   // JOB STATE
   reg [TRK_N-1:0] active_reg;
@@ -167,133 +177,349 @@ module mhn_se_jobs #(
   reg [TRK_N-1:0] out_timeout_next;
   reg [TRK_N-1:0] out_owner_lost_next;
 
-  // JOB RECORD
+  // JOB RECORD IN FLOPS
   // Written only with a new job and qualified by active_reg, so no reset.
-  reg [TRK_N*OP_W-1:0] opcode_reg;
+  // These fields are read in the cycle their index arrives: the RSP and DAT
+  // ports take it from their queue heads and the job state needs them per
+  // entry, so a RAM read a cycle ahead does not fit.
   reg [TRK_N*CS_N-1:0] targets_reg;
   reg [TRK_N*CS_N-1:0] presence_reg;
-  reg [TRK_N-1:0] owner_valid_reg;
   reg [TRK_N-1:0] fwd_reg;  // forwarding snoop, kept open through quarantine
+  reg [TRK_N-1:0] owner_valid_reg;
   reg [TRK_N*CS_W-1:0] owner_reg;
-  reg [TRK_N-1:0] do_not_pull_reg;
+  reg [TRK_N*ANSWER_W-1:0] answer_reg;
   reg [TRK_N*SEQ_W-1:0] seq_reg;  // timer sequence number at issue
-  reg [TRK_N*LINE_W-1:0] addr_reg;
-  reg [TRK_N*NID_W-1:0] fwd_nid_reg;
-  reg [TRK_N*TXN_W-1:0] fwd_txn_reg;
-  reg [TRK_N-1:0] ret_to_src_reg;
-  reg [TRK_N-1:0] do_not_go_sd_reg;
-  reg [TRK_N*LPID_W-1:0] lpid_reg;
-  reg [TRK_N-1:0] lpid_valid_reg;
-  reg [TRK_N-1:0] stash_reg;  // one target takes the stash opcode
-  reg [TRK_N*CS_W-1:0] stash_slot_reg;
-  reg [TRK_N*OP_W-1:0] stash_op_reg;
-  reg [TRK_N*RQOP_W-1:0] req_op_reg;  // request opcode and TxnID for fault records
-  reg [TRK_N*TXN_W-1:0] req_txn_reg;
 
   // First beat of the owner's data answer, qualified by accepted_reg.
-  reg [TRK_N*HEAD_W-1:0] head_reg;
-  reg [TRK_N-1:0] head_beat_reg;
+  reg [TRK_N*(HEAD_W+1)-1:0] head_reg;
 
   wire [CS_N-1:0] one = {{(CS_N - 1) {1'b0}}, 1'b1};
 
-  // DAT RECORD READ
-  // The DAT answer reads the address and the opcode fields of its job by a
-  // decoded index and an AND-OR, which is shallower than a shifter select.
-  localparam integer DAT_READ_W = LINE_W + 2 * OP_W + RQOP_W + 2 * CS_W + 2;
-  wire [     TRK_N-1:0] dat_select = {{(TRK_N - 1) {1'b0}}, 1'b1} << dat_trk;
-  reg  [DAT_READ_W-1:0] dat_read;
+  // INDEX DECODE
+  reg [TRK_N-1:0] issue_select;
+  reg [TRK_N-1:0] rsp_select;
+  reg [TRK_N-1:0] dat_select;
+  reg [TRK_N-1:0] timer_select;
 
+  // Each select has its own block, so the issue valid, which depends on this
+  // cycle's snoop expiry, does not seem to loop back into the timer read.
   always @* begin
-    dat_read = {DAT_READ_W{1'b0}};
-    for (idx7 = 0; idx7 < TRK_N; idx7 = idx7 + 1) begin
-      dat_read = dat_read | ({DAT_READ_W{dat_select[idx7]}} & {
-        addr_reg[idx7*LINE_W+:LINE_W],
-        opcode_reg[idx7*OP_W+:OP_W],
-        stash_op_reg[idx7*OP_W+:OP_W],
-        req_op_reg[idx7*RQOP_W+:RQOP_W],
-        owner_reg[idx7*CS_W+:CS_W],
-        stash_slot_reg[idx7*CS_W+:CS_W],
-        owner_valid_reg[idx7],
-        stash_reg[idx7]
-      });
+    for (idx1 = 0; idx1 < TRK_N; idx1 = idx1 + 1) begin
+      issue_select[idx1] = trk_snp_valid && (trk_snp_trk == idx1[TRK_W-1:0]);
     end
   end
 
-  wire [LINE_W-1:0] dat_read_addr = dat_read[DAT_READ_W-1-:LINE_W];
-  wire [OP_W-1:0] dat_read_opcode = dat_read[DAT_READ_W-LINE_W-1-:OP_W];
-  wire [OP_W-1:0] dat_read_stash_op = dat_read[DAT_READ_W-LINE_W-OP_W-1-:OP_W];
-  wire [RQOP_W-1:0] dat_read_req_op = dat_read[2*CS_W+2+:RQOP_W];
-  wire [CS_W-1:0] dat_read_owner = dat_read[CS_W+2+:CS_W];
-  wire [CS_W-1:0] dat_read_stash_slot = dat_read[2+:CS_W];
-  wire dat_read_owner_valid = dat_read[1];
-  wire dat_read_stash = dat_read[0];
+  always @* begin
+    for (idx1 = 0; idx1 < TRK_N; idx1 = idx1 + 1) begin
+      rsp_select[idx1] = (rsp_trk == idx1[TRK_W-1:0]);
+    end
+  end
+
+  always @* begin
+    for (idx1 = 0; idx1 < TRK_N; idx1 = idx1 + 1) begin
+      dat_select[idx1] = (dat_trk == idx1[TRK_W-1:0]);
+    end
+  end
+
+  always @* begin
+    for (idx1 = 0; idx1 < TRK_N; idx1 = idx1 + 1) begin
+      timer_select[idx1] = (timer_trk == idx1[TRK_W-1:0]);
+    end
+  end
+
+  // ISSUE DECODE
+  // ReadOnceMakeInvalid sends SnpUnique to the owner and SnpMakeInvalid to
+  // the other holders, so the owner's dirty data comes back for R.
+  wire issue_unique_owner = (trk_snp_req_opcode == `MHN_OP_READ_ONCE_MAKE_INV) &&
+      trk_snp_owner_valid;
+  wire [NID_W-1:0] issue_fwd_nid = trk_snp_fwd ? trk_snp_fwd_nid : {NID_W{1'b0}};
+  wire [TXN_W-1:0] issue_fwd_txn = trk_snp_fwd ? trk_snp_fwd_txn : {TXN_W{1'b0}};
+  wire [ANSWER_W-1:0] issue_answer = {
+    trk_snp_addr,
+    trk_snp_opcode,
+    trk_snp_stash_opcode,
+    trk_snp_stash_slot,
+    trk_snp_owner,
+    trk_snp_stash,
+    trk_snp_owner_valid,
+    issue_unique_owner,
+    trk_snp_dndp
+  };
+  wire [TIMER_W-1:0] issue_timer = {trk_snp_req_opcode, trk_snp_req_txn, trk_snp_addr};
+  wire [FLIT_W-1:0] issue_flit = {
+    trk_snp_addr,
+    issue_fwd_nid,
+    trk_snp_lpid,
+    trk_snp_lpid_valid,
+    trk_snp_ret_to_src,
+    trk_snp_dngtsd,
+    trk_snp_dndp
+  };
+  wire [FLIT_OP_W-1:0] issue_flit_op = {
+    issue_fwd_txn,
+    trk_snp_opcode,
+    trk_snp_stash_opcode,
+    trk_snp_stash_slot,
+    trk_snp_owner,
+    trk_snp_stash,
+    issue_unique_owner
+  };
+
+  // PER-TARGET TABLE
+  // A target counts as sent once it leaves unsent_reg, also when a
+  // quarantine removed it. A port reads the job's row and then its slot.
+  localparam integer ROW_W = CS_N * TARGET_W;
+  wire [TRK_N*ROW_W-1:0] target_table;
+
+  genvar entry;
+  generate
+    for (entry = 0; entry < TRK_N; entry = entry + 1) begin : g_target
+      assign target_table[entry*ROW_W+:ROW_W] = {
+        targets_reg[entry*CS_N+:CS_N] & ~unsent_reg[entry*CS_N+:CS_N],
+        waiting_reg[entry*CS_N+:CS_N],
+        half_reg[entry*CS_N+:CS_N],
+        presence_reg[entry*CS_N+:CS_N]
+      };
+    end
+  endgenerate
+
+  // RSP PORT
+  wire [ANSWER_W-1:0] rsp_record;
+  wire [ROW_W-1:0] rsp_row;
+
+  mhn_se_table_read #(
+      .WIDTH  (ANSWER_W),
+      .INDEX_W(TRK_W)
+  ) u_rsp_record (
+      .table_flat(answer_reg),
+      .index     (rsp_trk),
+      .word      (rsp_record)
+  );
+
+  mhn_se_table_read #(
+      .WIDTH  (ROW_W),
+      .INDEX_W(TRK_W)
+  ) u_rsp_row (
+      .table_flat(target_table),
+      .index     (rsp_trk),
+      .word      (rsp_row)
+  );
+
+  wire [TARGET_W-1:0] rsp_target_bits = {
+    rsp_row[{2'd3, rsp_slot}],
+    rsp_row[{2'd2, rsp_slot}],
+    rsp_row[{2'd1, rsp_slot}],
+    rsp_row[{2'd0, rsp_slot}]
+  };
+
+  // DAT PORT
+  wire [ANSWER_W-1:0] dat_record;
+  wire [ROW_W-1:0] dat_row;
+  wire [HEAD_W:0] dat_head_read;
+
+  mhn_se_table_read #(
+      .WIDTH  (ANSWER_W),
+      .INDEX_W(TRK_W)
+  ) u_dat_record (
+      .table_flat(answer_reg),
+      .index     (dat_trk),
+      .word      (dat_record)
+  );
+
+  mhn_se_table_read #(
+      .WIDTH  (ROW_W),
+      .INDEX_W(TRK_W)
+  ) u_dat_row (
+      .table_flat(target_table),
+      .index     (dat_trk),
+      .word      (dat_row)
+  );
+
+  wire [TARGET_W-1:0] dat_target_bits = {
+    dat_row[{2'd3, dat_slot}],
+    dat_row[{2'd2, dat_slot}],
+    dat_row[{2'd1, dat_slot}],
+    dat_row[{2'd0, dat_slot}]
+  };
+
+  mhn_se_table_read #(
+      .WIDTH  (HEAD_W + 1),
+      .INDEX_W(TRK_W)
+  ) u_dat_head (
+      .table_flat(head_reg),
+      .index     (dat_trk),
+      .word      (dat_head_read)
+  );
+
+  // TIMER PORT
+  // The sequence number and the job state are read from flops, since a new
+  // job in the cycle before must turn the head stale at once. The record for
+  // the fault is read from a RAM at the next head's index. A head that is
+  // not stale was pushed at least two cycles after its job was written, so
+  // the RAM read never meets that write.
+  wire [SEQ_W-1:0] timer_seq_read;
+  wire             timer_waiting_read;
+  /* verilator lint_off UNUSEDSIGNAL */  // the RAM word is wider than the record
+  wire [RAM_W-1:0] timer_word;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  mhn_se_table_read #(
+      .WIDTH  (SEQ_W),
+      .INDEX_W(TRK_W)
+  ) u_timer_seq (
+      .table_flat(seq_reg),
+      .index     (timer_trk),
+      .word      (timer_seq_read)
+  );
+
+  wire [CS_N-1:0] timer_waiting_row;
+
+  mhn_se_table_read #(
+      .WIDTH  (CS_N),
+      .INDEX_W(TRK_W)
+  ) u_timer_waiting (
+      .table_flat(waiting_reg),
+      .index     (timer_trk),
+      .word      (timer_waiting_row)
+  );
+
+  assign timer_waiting_read = timer_waiting_row[timer_slot];
+
+  mhn_ram_128x64_1r1w u_timer_record (
+      .clk    (clk),
+      .rd_en  (1'b1),
+      .rd_addr(timer_next_trk),
+      .rd_data(timer_word),
+      .wr_en  (trk_snp_valid),
+      .wr_addr(trk_snp_trk),
+      .wr_data({{(RAM_W - TIMER_W) {1'b0}}, issue_timer})
+  );
+
+  // BUILD PORT
+  // The flit fields are read in the pick cycle from two RAMs and used in the
+  // build stage. A job is never picked in the cycle it is written, because
+  // it is not active yet.
+  /* verilator lint_off UNUSEDSIGNAL */  // the RAM words are wider than their records
+  wire [RAM_W-1:0] flit_word;
+  wire [RAM_W-1:0] flit_op_word;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  mhn_ram_128x64_1r1w u_build_flit (
+      .clk    (clk),
+      .rd_en  (send_go),
+      .rd_addr(send_trk),
+      .rd_data(flit_word),
+      .wr_en  (trk_snp_valid),
+      .wr_addr(trk_snp_trk),
+      .wr_data({{(RAM_W - FLIT_W) {1'b0}}, issue_flit})
+  );
+
+  mhn_ram_128x64_1r1w u_build_op (
+      .clk    (clk),
+      .rd_en  (send_go),
+      .rd_addr(send_trk),
+      .rd_data(flit_op_word),
+      .wr_en  (trk_snp_valid),
+      .wr_addr(trk_snp_trk),
+      .wr_data({{(RAM_W - FLIT_OP_W) {1'b0}}, issue_flit_op})
+  );
+
+  // READ FIELDS
+  wire [LINE_W-1:0] rsp_read_addr = rsp_record[ANSWER_W-1-:LINE_W];
+  wire [OP_W-1:0] rsp_read_opcode = rsp_record[ANSWER_W-LINE_W-1-:OP_W];
+  wire [OP_W-1:0] rsp_read_stash_op = rsp_record[2*CS_W+4+:OP_W];
+  wire [CS_W-1:0] rsp_read_stash_slot = rsp_record[CS_W+4+:CS_W];
+  wire [CS_W-1:0] rsp_read_owner = rsp_record[4+:CS_W];
+  wire rsp_read_stash = rsp_record[3];
+  wire rsp_read_owner_valid = rsp_record[2];
+  wire rsp_read_unique_owner = rsp_record[1];
+  wire rsp_read_dndp = rsp_record[0];
+
+  wire [LINE_W-1:0] dat_read_addr = dat_record[ANSWER_W-1-:LINE_W];
+  wire [OP_W-1:0] dat_read_opcode = dat_record[ANSWER_W-LINE_W-1-:OP_W];
+  wire [OP_W-1:0] dat_read_stash_op = dat_record[2*CS_W+4+:OP_W];
+  wire [CS_W-1:0] dat_read_stash_slot = dat_record[CS_W+4+:CS_W];
+  wire [CS_W-1:0] dat_read_owner = dat_record[4+:CS_W];
+  wire dat_read_stash = dat_record[3];
+  wire dat_read_owner_valid = dat_record[2];
+  wire dat_read_unique_owner = dat_record[1];
+  wire dat_read_dndp = dat_record[0];
+
+  wire [TIMER_W-1:0] timer_read = timer_word[TIMER_W-1:0];
+  wire [FLIT_W-1:0] flit_read = flit_word[FLIT_W-1:0];
+  wire [FLIT_OP_W-1:0] flit_op_read = flit_op_word[FLIT_OP_W-1:0];
+
+  wire [OP_W-1:0] build_read_opcode = flit_op_read[FLIT_OP_W-TXN_W-1-:OP_W];
+  wire [OP_W-1:0] build_read_stash_op = flit_op_read[2*CS_W+2+:OP_W];
+  wire [CS_W-1:0] build_read_stash_slot = flit_op_read[CS_W+2+:CS_W];
+  wire [CS_W-1:0] build_read_owner = flit_op_read[2+:CS_W];
+  wire build_read_stash = flit_op_read[1];
+  wire build_read_unique_owner = flit_op_read[0];
+  wire build_read_dndp = flit_read[0];
+  wire [LPID_W-1:0] build_read_lpid = flit_read[4+:LPID_W];
+  wire build_read_lpid_valid = flit_read[3];
 
   // PER-TARGET OPCODE
   // A job may carry one stash target beside its other targets. That target
   // gets the stash opcode, DoNotDataPull 0 and the StashLPID fields.
-  wire rsp_stash = stash_reg[rsp_trk] && (stash_slot_reg[rsp_trk*CS_W+:CS_W] == rsp_slot);
+  wire rsp_stash = rsp_read_stash && (rsp_read_stash_slot == rsp_slot);
   wire dat_stash = dat_read_stash && (dat_read_stash_slot == dat_slot);
-  wire build_stash = stash_reg[build_trk] && (stash_slot_reg[build_trk*CS_W+:CS_W] == build_slot);
+  wire build_stash = build_read_stash && (build_read_stash_slot == build_slot);
 
-  // ReadOnceMakeInvalid sends SnpUnique to the owner and SnpMakeInvalid to
-  // the other holders, so the owner's dirty data comes back for R.
-  wire rsp_make_inv_owner = (req_op_reg[rsp_trk*RQOP_W+:RQOP_W] == `MHN_OP_READ_ONCE_MAKE_INV) &&
-      owner_valid_reg[rsp_trk] && (owner_reg[rsp_trk*CS_W+:CS_W] == rsp_slot);
-  wire dat_make_inv_owner = (dat_read_req_op == `MHN_OP_READ_ONCE_MAKE_INV) &&
-      dat_read_owner_valid && (dat_read_owner == dat_slot);
-  wire build_make_inv_owner = (req_op_reg[build_trk*RQOP_W+:RQOP_W] == `MHN_OP_READ_ONCE_MAKE_INV) &&
-      owner_valid_reg[build_trk] && (owner_reg[build_trk*CS_W+:CS_W] == build_slot);
-  wire [OP_W-1:0] rsp_plain_op = rsp_make_inv_owner ? `MHN_SNP_UNIQUE : opcode_reg[rsp_trk*OP_W+:OP_W];
-  wire [OP_W-1:0] dat_plain_op = dat_make_inv_owner ? `MHN_SNP_UNIQUE : dat_read_opcode;
-  wire [OP_W-1:0] build_plain_op = build_make_inv_owner ? `MHN_SNP_UNIQUE : opcode_reg[build_trk*OP_W+:OP_W];
+  wire rsp_unique = rsp_read_unique_owner && (rsp_read_owner == rsp_slot);
+  wire dat_unique = dat_read_unique_owner && (dat_read_owner == dat_slot);
+  wire build_unique = build_read_unique_owner && (build_read_owner == build_slot);
+  wire [OP_W-1:0] rsp_plain_op = rsp_unique ? `MHN_SNP_UNIQUE : rsp_read_opcode;
+  wire [OP_W-1:0] dat_plain_op = dat_unique ? `MHN_SNP_UNIQUE : dat_read_opcode;
+  wire [OP_W-1:0] build_plain_op = build_unique ? `MHN_SNP_UNIQUE : build_read_opcode;
 
   // READ PORTS
-  assign rsp_active = active_reg[rsp_trk];
-  assign rsp_fwd_job = fwd_reg[rsp_trk];
-  assign rsp_sent = targets_reg[{rsp_trk, rsp_slot}] && !unsent_reg[{rsp_trk, rsp_slot}];
-  assign rsp_waiting = waiting_reg[{rsp_trk, rsp_slot}];
-  assign rsp_half = half_reg[{rsp_trk, rsp_slot}];
-  assign rsp_is_owner = owner_valid_reg[rsp_trk] && (owner_reg[rsp_trk*CS_W+:CS_W] == rsp_slot);
-  assign rsp_in_presence = presence_reg[{rsp_trk, rsp_slot}];
-  assign rsp_dndp = do_not_pull_reg[rsp_trk] && !rsp_stash;
-  assign rsp_snp_opcode = rsp_stash ? stash_op_reg[rsp_trk*OP_W+:OP_W] : rsp_plain_op;
-  assign rsp_addr = addr_reg[rsp_trk*LINE_W+:LINE_W];
+  assign rsp_active = |(active_reg & rsp_select);
+  assign rsp_fwd_job = |(fwd_reg & rsp_select);
+  assign rsp_sent = rsp_target_bits[3];
+  assign rsp_waiting = rsp_target_bits[2];
+  assign rsp_half = rsp_target_bits[1];
+  assign rsp_is_owner = rsp_read_owner_valid && (rsp_read_owner == rsp_slot);
+  assign rsp_in_presence = rsp_target_bits[0];
+  assign rsp_dndp = rsp_read_dndp && !rsp_stash;
+  assign rsp_snp_opcode = rsp_stash ? rsp_read_stash_op : rsp_plain_op;
+  assign rsp_addr = rsp_read_addr;
 
-  assign dat_active = active_reg[dat_trk];
-  assign dat_fwd_job = fwd_reg[dat_trk];
-  assign dat_sent = targets_reg[{dat_trk, dat_slot}] && !unsent_reg[{dat_trk, dat_slot}];
-  assign dat_waiting = waiting_reg[{dat_trk, dat_slot}];
-  assign dat_half = half_reg[{dat_trk, dat_slot}];
+  assign dat_active = |(active_reg & dat_select);
+  assign dat_fwd_job = |(fwd_reg & dat_select);
+  assign dat_sent = dat_target_bits[3];
+  assign dat_waiting = dat_target_bits[2];
+  assign dat_half = dat_target_bits[1];
   assign dat_is_owner = dat_read_owner_valid && (dat_read_owner == dat_slot);
-  assign dat_in_presence = presence_reg[{dat_trk, dat_slot}];
-  assign dat_dndp = do_not_pull_reg[dat_trk] && !dat_stash;
-  assign dat_accepted = accepted_reg[dat_trk];
+  assign dat_in_presence = dat_target_bits[0];
+  assign dat_dndp = dat_read_dndp && !dat_stash;
+  assign dat_accepted = |(accepted_reg & dat_select);
   assign dat_snp_opcode = dat_stash ? dat_read_stash_op : dat_plain_op;
   assign dat_addr = dat_read_addr;
 
   // The second beat must repeat the first beat's Opcode, Resp and FwdState
   // and carry the other DataID.
   wire [HEAD_W-1:0] dat_head = {dat_opcode, dat_resp, dat_fwd_state};
-  wire [HEAD_W-1:0] dat_first_head = head_reg[dat_trk*HEAD_W+:HEAD_W];
-  assign dat_same_header = (dat_head == dat_first_head) && (dat_beat != head_beat_reg[dat_trk]);
+  wire [HEAD_W-1:0] dat_first_head = dat_head_read[HEAD_W:1];
+  assign dat_same_header = (dat_head == dat_first_head) && (dat_beat != dat_head_read[0]);
 
-  assign timer_active = active_reg[timer_trk];
-  assign timer_fwd_job = fwd_reg[timer_trk];
-  assign timer_waiting = waiting_reg[{timer_trk, timer_slot}];
-  assign timer_issue_seq = seq_reg[timer_trk*SEQ_W+:SEQ_W];
-  assign timer_req_opcode = req_op_reg[timer_trk*RQOP_W+:RQOP_W];
-  assign timer_req_txn = req_txn_reg[timer_trk*TXN_W+:TXN_W];
-  assign timer_addr = addr_reg[timer_trk*LINE_W+:LINE_W];
+  assign timer_active = |(active_reg & timer_select);
+  assign timer_fwd_job = |(fwd_reg & timer_select);
+  assign timer_waiting = timer_waiting_read;
+  assign timer_issue_seq = timer_seq_read;
+  assign timer_req_opcode = timer_read[TIMER_W-1-:RQOP_W];
+  assign timer_req_txn = timer_read[LINE_W+:TXN_W];
+  assign timer_addr = timer_read[0+:LINE_W];
 
-  assign build_opcode = build_stash ? stash_op_reg[build_trk*OP_W+:OP_W] : build_plain_op;
-  assign build_addr = addr_reg[build_trk*LINE_W+:LINE_W];
-  assign build_fwd_nid = fwd_nid_reg[build_trk*NID_W+:NID_W];
-  assign build_fwd_txn = fwd_txn_reg[build_trk*TXN_W+:TXN_W];
-  assign build_ret_to_src = ret_to_src_reg[build_trk];
-  assign build_dngtsd = do_not_go_sd_reg[build_trk];
-  assign build_dndp = do_not_pull_reg[build_trk] && !build_stash;
-  assign build_lpid = build_dndp ? {LPID_W{1'b0}} : lpid_reg[build_trk*LPID_W+:LPID_W];
-  assign build_lpid_valid = !build_dndp && lpid_valid_reg[build_trk];
+  assign build_opcode = build_stash ? build_read_stash_op : build_plain_op;
+  assign build_addr = flit_read[FLIT_W-1-:LINE_W];
+  assign build_fwd_nid = flit_read[LPID_W+4+:NID_W];
+  assign build_fwd_txn = flit_op_read[FLIT_OP_W-1-:TXN_W];
+  assign build_ret_to_src = flit_read[2];
+  assign build_dngtsd = flit_read[1];
+  assign build_dndp = build_read_dndp && !build_stash;
+  assign build_lpid = build_dndp ? {LPID_W{1'b0}} : build_read_lpid;
+  assign build_lpid_valid = !build_dndp && build_read_lpid_valid;
 
   // SEND PICK
   // unsent_reg already leaves out the targets quarantined in the cycle
@@ -301,11 +527,11 @@ module mhn_se_jobs #(
   // quarantined in the pick cycle is dropped in mhn_se_send's build stage.
   reg  [TRK_N-1:0] send_request;
   wire [TRK_N-1:0] send_grant;
-  reg  [ CS_N-1:0] send_unsent;
+  wire [ CS_N-1:0] send_unsent;
 
   always @* begin
-    for (idx1 = 0; idx1 < TRK_N; idx1 = idx1 + 1) begin
-      send_request[idx1] = active_reg[idx1] && |unsent_reg[idx1*CS_N+:CS_N];
+    for (idx2 = 0; idx2 < TRK_N; idx2 = idx2 + 1) begin
+      send_request[idx2] = active_reg[idx2] && |unsent_reg[idx2*CS_N+:CS_N];
     end
   end
 
@@ -322,12 +548,16 @@ module mhn_se_jobs #(
       .grant_index(send_trk)
   );
 
-  // The one-hot grant selects the winner's targets by AND-OR.
+  mhn_se_table_read #(
+      .WIDTH  (CS_N),
+      .INDEX_W(TRK_W)
+  ) u_send_unsent (
+      .table_flat(unsent_reg),
+      .index     (send_trk),
+      .word      (send_unsent)
+  );
+
   always @* begin
-    send_unsent = {CS_N{1'b0}};
-    for (idx6 = 0; idx6 < TRK_N; idx6 = idx6 + 1) begin
-      send_unsent = send_unsent | ({CS_N{send_grant[idx6]}} & unsent_reg[idx6*CS_N+:CS_N]);
-    end
     send_slot = {CS_W{1'b0}};
     for (idx2 = CS_N - 1; idx2 >= 0; idx2 = idx2 - 1) begin
       if (send_unsent[idx2]) begin
@@ -443,9 +673,13 @@ module mhn_se_jobs #(
   wire [ CS_N-1:0] timer_onehot = one << timer_slot;
   wire [ CS_N-1:0] issue_quar = trk_snp_targets & quarantined;
   wire [ CS_N-1:0] issue_owner = one << trk_snp_owner;
+  wire [TRK_N-1:0] send_select = send_grant & {TRK_N{send_go}};
+  wire [TRK_N-1:0] done_select = done_grant & {TRK_N{done_any}};
   wire [DOP_W-1:0] dat_first_opcode = dat_first_head[HEAD_W-1-:DOP_W];
   wire             dat_first_dirty = dat_first_head[2*ST_W-1];  // Resp bit 2, PassDirty
   wire [ ST_W-1:0] dat_first_fwd = dat_first_head[0+:ST_W];
+  wire             dat_second_data = (dat_first_opcode != `MHN_DAT_SNP_RESP_DATA_PTL);
+  wire             dat_second_fwded = (dat_first_opcode == `MHN_DAT_SNP_RESP_DATA_FWDED);
   reg  [ CS_N-1:0] clear;
   reg  [ CS_N-1:0] owner_bit;
   reg  [ CS_N-1:0] quar_end;
@@ -469,7 +703,7 @@ module mhn_se_jobs #(
     quar_end            = {CS_N{1'b0}};
 
     for (idx3 = 0; idx3 < TRK_N; idx3 = idx3 + 1) begin
-      if (trk_snp_valid && (trk_snp_trk == idx3[TRK_W-1:0])) begin
+      if (issue_select[idx3]) begin
         // quarantined targets count as answered I at once
         active_next[idx3]                    = 1'b1;
         unsent_next[idx3*CS_N+:CS_N]         = trk_snp_targets & ~quarantined;
@@ -499,18 +733,17 @@ module mhn_se_jobs #(
           out_owner_lost_next[idx3] = 1'b1;
         end
 
-        if (send_go && (send_trk == idx3[TRK_W-1:0])) begin
+        if (send_select[idx3]) begin
           unsent_next[idx3*CS_N+:CS_N] = unsent_next[idx3*CS_N+:CS_N] & ~send_onehot;
         end
 
         // the owner's answer fell outside its set
-        if ((rsp_lost && (rsp_trk == idx3[TRK_W-1:0])) ||
-            (dat_lost && (dat_trk == idx3[TRK_W-1:0]))) begin
+        if ((rsp_lost && rsp_select[idx3]) || (dat_lost && dat_select[idx3])) begin
           out_owner_lost_next[idx3] = 1'b1;
         end
 
         // RSP answer
-        if (rsp_answer && (rsp_trk == idx3[TRK_W-1:0])) begin
+        if (rsp_answer && rsp_select[idx3]) begin
           clear = clear | rsp_onehot;
           if (rsp_accept && rsp_fwded) begin
             out_fwded_next[idx3]                = 1'b1;
@@ -523,18 +756,18 @@ module mhn_se_jobs #(
         end
 
         // DAT answer
-        if (dat_first && (dat_trk == idx3[TRK_W-1:0])) begin
+        if (dat_first && dat_select[idx3]) begin
           half_next[idx3*CS_N+:CS_N] = half_next[idx3*CS_N+:CS_N] | dat_onehot;
           if (dat_first_ok) begin
             accepted_next[idx3] = 1'b1;
           end
         end
-        if (dat_finish && (dat_trk == idx3[TRK_W-1:0])) begin
+        if (dat_finish && dat_select[idx3]) begin
           clear = clear | dat_onehot;
           if (dat_second_ok) begin
-            out_data_next[idx3]  = (dat_first_opcode != `MHN_DAT_SNP_RESP_DATA_PTL);
+            out_data_next[idx3]  = dat_second_data;
             out_dirty_next[idx3] = dat_first_dirty;
-            if (dat_first_opcode == `MHN_DAT_SNP_RESP_DATA_FWDED) begin
+            if (dat_second_fwded) begin
               out_fwded_next[idx3]                = 1'b1;
               out_fwd_state_next[idx3*ST_W+:ST_W] = dat_first_fwd;
             end
@@ -542,7 +775,7 @@ module mhn_se_jobs #(
         end
 
         // timeout
-        if (timer_fire && (timer_trk == idx3[TRK_W-1:0])) begin
+        if (timer_fire && timer_select[idx3]) begin
           clear                  = clear | timer_onehot;
           out_timeout_next[idx3] = 1'b1;
           if (owner_valid_reg[idx3] && (owner_reg[idx3*CS_W+:CS_W] == timer_slot)) begin
@@ -554,7 +787,7 @@ module mhn_se_jobs #(
         half_next[idx3*CS_N+:CS_N]    = half_next[idx3*CS_N+:CS_N] & ~clear;
         unsent_next[idx3*CS_N+:CS_N]  = unsent_next[idx3*CS_N+:CS_N] & ~quarantined;
 
-        if (done_any && (done_trk == idx3[TRK_W-1:0])) begin
+        if (done_select[idx3]) begin
           active_next[idx3] = 1'b0;
         end
       end
@@ -595,31 +828,19 @@ module mhn_se_jobs #(
 
   // RECORD WRITE
   always @(posedge clk) begin
-    if (trk_snp_valid) begin
-      opcode_reg[trk_snp_trk*OP_W+:OP_W] <= trk_snp_opcode;
-      targets_reg[trk_snp_trk*CS_N+:CS_N] <= trk_snp_targets;
-      presence_reg[trk_snp_trk*CS_N+:CS_N] <= trk_snp_presence;
-      owner_valid_reg[trk_snp_trk] <= trk_snp_owner_valid;
-      fwd_reg[trk_snp_trk] <= trk_snp_fwd;
-      owner_reg[trk_snp_trk*CS_W+:CS_W] <= trk_snp_owner;
-      do_not_pull_reg[trk_snp_trk] <= trk_snp_dndp;
-      seq_reg[trk_snp_trk*SEQ_W+:SEQ_W] <= issue_seq;
-      addr_reg[trk_snp_trk*LINE_W+:LINE_W] <= trk_snp_addr;
-      fwd_nid_reg[trk_snp_trk*NID_W+:NID_W] <= trk_snp_fwd ? trk_snp_fwd_nid : {NID_W{1'b0}};
-      fwd_txn_reg[trk_snp_trk*TXN_W+:TXN_W] <= trk_snp_fwd ? trk_snp_fwd_txn : {TXN_W{1'b0}};
-      ret_to_src_reg[trk_snp_trk] <= trk_snp_ret_to_src;
-      do_not_go_sd_reg[trk_snp_trk] <= trk_snp_dngtsd;
-      lpid_reg[trk_snp_trk*LPID_W+:LPID_W] <= trk_snp_lpid;
-      lpid_valid_reg[trk_snp_trk] <= trk_snp_lpid_valid;
-      stash_reg[trk_snp_trk] <= trk_snp_stash;
-      stash_slot_reg[trk_snp_trk*CS_W+:CS_W] <= trk_snp_stash_slot;
-      stash_op_reg[trk_snp_trk*OP_W+:OP_W] <= trk_snp_stash_opcode;
-      req_op_reg[trk_snp_trk*RQOP_W+:RQOP_W] <= trk_snp_req_opcode;
-      req_txn_reg[trk_snp_trk*TXN_W+:TXN_W] <= trk_snp_req_txn;
-    end
-    if (dat_first_ok) begin
-      head_reg[dat_trk*HEAD_W+:HEAD_W] <= dat_head;
-      head_beat_reg[dat_trk]           <= dat_beat;
+    for (idx6 = 0; idx6 < TRK_N; idx6 = idx6 + 1) begin
+      if (issue_select[idx6]) begin
+        targets_reg[idx6*CS_N+:CS_N]        <= trk_snp_targets;
+        presence_reg[idx6*CS_N+:CS_N]       <= trk_snp_presence;
+        fwd_reg[idx6]                       <= trk_snp_fwd;
+        owner_valid_reg[idx6]               <= trk_snp_owner_valid;
+        owner_reg[idx6*CS_W+:CS_W]          <= trk_snp_owner;
+        answer_reg[idx6*ANSWER_W+:ANSWER_W] <= issue_answer;
+        seq_reg[idx6*SEQ_W+:SEQ_W]          <= issue_seq;
+      end
+      if (dat_first_ok && dat_select[idx6]) begin
+        head_reg[idx6*(HEAD_W+1)+:(HEAD_W+1)] <= {dat_head, dat_beat};
+      end
     end
   end
 

@@ -195,6 +195,7 @@ module mhn_snoop_engine (
   wire timer_fire;
   wire [TRK_W-1:0] timer_trk;
   wire [CS_W-1:0] timer_slot;
+  wire [TRK_W-1:0] timer_next_trk;
   wire rsp_job = rsp_active && (rsp_txn[TXN_W-1:TRK_W] == {(TXN_W - TRK_W) {1'b0}});
   wire rsp_target = rsp_job && rsp_caching && rsp_sent;
   // A flit from the slot whose wait expires in this cycle is late. A
@@ -354,21 +355,22 @@ module mhn_snoop_engine (
       .INDEX_W(TIMER_INDEX_W),
       .SEQ_W  (SEQ_W)
   ) u_timer (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .er_to_snp   (er_to_snp),
-      .push        (build_valid),
-      .push_trk    (build_trk),
-      .push_slot   (build_slot),
-      .pop         (timer_pop),
-      .head_expired(timer_expired),
-      .head_trk    (timer_trk),
-      .head_slot   (timer_slot),
-      .head_seq    (timer_seq),
-      .next_seq    (timer_next_seq),
-      .head_time   (timer_time),
-      .now         (now),
-      .room        (timer_room)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .er_to_snp    (er_to_snp),
+      .push         (build_valid),
+      .push_trk     (build_trk),
+      .push_slot    (build_slot),
+      .pop          (timer_pop),
+      .head_expired (timer_expired),
+      .head_trk     (timer_trk),
+      .head_slot    (timer_slot),
+      .head_seq     (timer_seq),
+      .next_head_trk(timer_next_trk),
+      .next_seq     (timer_next_seq),
+      .head_time    (timer_time),
+      .now          (now),
+      .room         (timer_room)
   );
 
   always @(posedge clk) begin
@@ -384,7 +386,7 @@ module mhn_snoop_engine (
 
   // The slot whose snoop expires this cycle, for the other units' inputs.
   // The snoop engine's own lanes see timer_fire directly.
-  assign se_expiring = {CS_N{timer_fire}} & ({{(CS_N - 1) {1'b0}}, 1'b1} << timer_slot);
+  assign se_expiring  = {CS_N{timer_fire}} & ({{(CS_N - 1) {1'b0}}, 1'b1} << timer_slot);
 
   // JOB TABLE
   wire send_any;
@@ -477,6 +479,7 @@ module mhn_snoop_engine (
       .dat_addr            (dat_addr),
       .timer_trk           (timer_trk),
       .timer_slot          (timer_slot),
+      .timer_next_trk      (timer_next_trk),
       .timer_fire          (timer_fire),
       .timer_active        (timer_active),
       .timer_fwd_job       (timer_fwd_job),
@@ -485,7 +488,6 @@ module mhn_snoop_engine (
       .timer_req_opcode    (timer_req_opcode),
       .timer_req_txn       (timer_req_txn),
       .timer_addr          (timer_addr),
-      .build_trk           (build_trk),
       .build_slot          (build_slot),
       .build_opcode        (build_opcode),
       .build_addr          (build_addr),

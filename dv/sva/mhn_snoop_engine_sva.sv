@@ -230,6 +230,13 @@ module mhn_snoop_engine_sva (
   assert property (@(posedge clk) disable iff (!rst_n) due_wait < HOLD_MAX);
   a_timer_bound :
   assert property (@(posedge clk) disable iff (!rst_n) u_timer.count <= 256);
+  // The head is in the prefetch buffer whenever the queue holds an entry.
+  a_timer_head_shown :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (u_timer.buffer_count_reg == 2'd0) == (u_timer.count == '0));
+  a_timer_buffer_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(u_timer.buffer_count_reg) + int'(u_timer.read_valid_reg) <= 2);
 
 endmodule
 
