@@ -167,6 +167,14 @@ module mhn_data_buffer (
   wire [ROW_W-1:0] hold_row = {at_bwr_line, at_bwr_beat};
   wire [3:0] bwr_hold = bwr_starved_reg ? onehot4(bank_of(at_bwr_line[0], at_bwr_beat)) : 4'b0000;
 
+  // BUFFER READ HOLD
+  // A memory interface read refused its bank for any reason but a pending
+  // fill or release of its row holds that bank in the next cycle. Only a
+  // merge write and the ALU hold come before it.
+  reg brd_hold_reg;
+  wire [3:0] brd_hold = brd_hold_reg ? onehot4(bank_of(mi_brd_line[0], mi_brd_beat)) : 4'b0000;
+  wire [3:0] bank_hold = bwr_hold | brd_hold;
+
   // starvation guards
   reg ext_starved_reg;
   reg ds_starved_reg;
@@ -230,55 +238,53 @@ module mhn_data_buffer (
   wire fill_to_store;
   wire [ROW_N-1:0] parked;
   wire store_merge;
-  wire [ROW_N-1:0] store_pick_onehot;
   wire [ROW_W-1:0] store_pick_row;
   wire [BANK_W-1:0] store_pick_bank;
   wire [`MHN_BE_W-1:0] store_pick_old;
   wire [`MHN_BE_W-1:0] store_pick_mask;
   wire [`MHN_DATA_W-1:0] store_rdata;
 
-  // The release takes its bank after merge writes. A parked or pending fill
-  // of its own row or a line poisoned in this cycle holds it, and it yields
-  // to a refused external port for a cycle as DAT input does.
-  wire release_row_busy = parked[release_row] || (fill_use && (fs_row == release_row)) ||
-      trk_pu_lines[release_line];
+  // The release takes its bank after merge writes and the two holds. It may
+  // write a parked row, because the merge fills only the bytes still invalid.
+  // The fill stage of its own row and a line poisoned in this cycle hold it,
+  // since both update the same valid bits.
+  wire release_row_busy = (fill_use && (fs_row == release_row)) || trk_pu_lines[release_line];
   wire release_wr = release_valid && (release_be != {`MHN_BE_W{1'b0}}) &&
-      !mw_valid[release_bank] && !bwr_hold[release_bank] && !release_row_busy && !ext_starved_reg;
+      !mw_valid[release_bank] && !bank_hold[release_bank] && !release_row_busy;
   wire release_rmw = release_wr && ((release_old & ~release_be) != {`MHN_BE_W{1'b0}});
   wire [3:0] release_taken = release_wr ? onehot4(release_bank) : 4'b0000;
   assign release_go = release_wr || (release_valid && (release_be == {`MHN_BE_W{1'b0}}));
 
   mhn_db_fill u_fill (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .line_clear       (line_clear),
-      .mi_fill_valid    (mi_fill_valid),
-      .mi_fill_line     (mi_fill_line),
-      .mi_fill_beat     (mi_fill_beat),
-      .mi_fill_data     (mi_fill_data),
-      .mi_fill_poison   (mi_fill_poison),
-      .fs_old           (fs_old),
-      .store_pick_old   (store_pick_old),
-      .fill_bank_busy   (mw_valid | bwr_hold | release_taken),
-      .merge_bank_busy  (mw_valid | release_taken),
-      .bwr_hold         (bwr_hold),
-      .bwr_hold_row     (hold_row),
-      .fs_valid         (fs_valid),
-      .fs_row           (fs_row),
-      .fs_bank          (fs_bank),
-      .fs_data          (fs_data),
-      .fs_poison        (fs_poison),
-      .fill_mask        (fill_mask),
-      .fill_use         (fill_use),
-      .fill_to_bank     (fill_to_bank),
-      .fill_to_store    (fill_to_store),
-      .parked           (parked),
-      .store_merge      (store_merge),
-      .store_pick_onehot(store_pick_onehot),
-      .store_pick_row   (store_pick_row),
-      .store_pick_bank  (store_pick_bank),
-      .store_pick_mask  (store_pick_mask),
-      .store_rdata      (store_rdata)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .line_clear     (line_clear),
+      .mi_fill_valid  (mi_fill_valid),
+      .mi_fill_line   (mi_fill_line),
+      .mi_fill_beat   (mi_fill_beat),
+      .mi_fill_data   (mi_fill_data),
+      .mi_fill_poison (mi_fill_poison),
+      .fs_old         (fs_old),
+      .store_pick_old (store_pick_old),
+      .fill_bank_busy (mw_valid | bank_hold | release_taken),
+      .merge_bank_busy(mw_valid | brd_hold | release_taken),
+      .bwr_hold       (bwr_hold),
+      .bwr_hold_row   (hold_row),
+      .fs_valid       (fs_valid),
+      .fs_row         (fs_row),
+      .fs_bank        (fs_bank),
+      .fs_data        (fs_data),
+      .fs_poison      (fs_poison),
+      .fill_mask      (fill_mask),
+      .fill_use       (fill_use),
+      .fill_to_bank   (fill_to_bank),
+      .fill_to_store  (fill_to_store),
+      .parked         (parked),
+      .store_merge    (store_merge),
+      .store_pick_row (store_pick_row),
+      .store_pick_bank(store_pick_bank),
+      .store_pick_mask(store_pick_mask),
+      .store_rdata    (store_rdata)
   );
 
   wire [3:0] taken_fill = mw_valid | release_taken | (fill_to_bank ? onehot4(fs_bank) : 4'b0000);
@@ -363,14 +369,14 @@ module mhn_data_buffer (
       (landing_valid && (landing_row == cpw_row)) || (release_valid && (release_row == cpw_row));
 
   // BANK SCHEDULE
-  // Order: merge writes, releases, fill, parked row merge, then DAT in and sends, then the
-  // external ports. A refused external port blocks DAT in and sends for a cycle so it cannot
-  // starve.
+  // Order: merge writes, the ALU and buffer read holds, releases, fill, parked row merge, then
+  // DAT in and sends, then the external ports. A refused external port blocks DAT in and sends
+  // for a cycle so it cannot starve.
   wire [3:0] taken_a = taken_fill | (store_merge ? onehot4(store_pick_bank) : 4'b0000);
 
-  wire din_ok = dinq_nonempty && !se_din_hold && !taken_a[dh_bank] && !bwr_hold[dh_bank] &&
+  wire din_ok = dinq_nonempty && !se_din_hold && !taken_a[dh_bank] && !bank_hold[dh_bank] &&
       !din_row_busy && !hold_head_blocked && !ext_starved_reg;
-  wire ds_ok = ds_rd_valid && !taken_a[ds_bank] && !bwr_hold[ds_bank] && !ds_fill_hit &&
+  wire ds_ok = ds_rd_valid && !taken_a[ds_bank] && !bank_hold[ds_bank] && !ds_fill_hit &&
       !ext_starved_reg;
   assign din_show = ds_starved_reg ? (din_ok && !(ds_ok && (ds_bank == dh_bank))) : din_ok;
   wire ds_go = ds_starved_reg ? ds_ok : (ds_ok && !(din_ok && (ds_bank == dh_bank)));
@@ -487,7 +493,6 @@ module mhn_data_buffer (
       .fill_mask         (fill_mask),
       .fs_poison         (fs_poison),
       .store_merge       (store_merge),
-      .store_pick_onehot (store_pick_onehot),
       .store_pick_row    (store_pick_row),
       .release_wr        (release_wr),
       .release_row       (release_row),
@@ -530,6 +535,7 @@ module mhn_data_buffer (
       dsr_rvalid_reg  <= 1'b0;
       cpr_rvalid_reg  <= 1'b0;
       bwr_starved_reg <= 1'b0;
+      brd_hold_reg    <= 1'b0;
       ext_starved_reg <= 1'b0;
       ds_starved_reg  <= 1'b0;
     end else begin
@@ -538,6 +544,7 @@ module mhn_data_buffer (
       dsr_rvalid_reg  <= ds_go;
       cpr_rvalid_reg  <= cp_rd_go;
       bwr_starved_reg <= at_bwr_valid && !db_at_bwr_ready;
+      brd_hold_reg    <= mi_brd_valid && !db_brd_ready && !mi_fill_hit;
       ext_starved_reg <= ext_refused && !ext_starved_reg;
       ds_starved_reg  <= ds_rd_valid && !ds_go;
     end

@@ -64,7 +64,7 @@ module mhn_db_banks (
   // and the rest is the row address inside the bank.
 
   // enabled bytes from the new beat, the others from the row read
-  function [`MHN_DATA_W-1:0] byte_merge;
+  function automatic [`MHN_DATA_W-1:0] byte_merge;
     input [`MHN_DATA_W-1:0] old_data;
     input [`MHN_DATA_W-1:0] new_data;
     input [`MHN_BE_W-1:0] mask;

@@ -32,7 +32,6 @@ module mhn_db_fill (
     // parked rows
     output wire [ 2*`MHN_TRK_N-1:0] parked,
     output wire                     store_merge,
-    output wire [ 2*`MHN_TRK_N-1:0] store_pick_onehot,
     output wire [     `MHN_TRK_W:0] store_pick_row,
     output wire [              1:0] store_pick_bank,
     output wire [    `MHN_BE_W-1:0] store_pick_mask,
@@ -68,6 +67,7 @@ module mhn_db_fill (
 
   // PARKED ROW MERGE
   wire store_pick_valid;
+  wire [ROW_N-1:0] store_pick_onehot;
   wire [3:0] taken_fill = merge_bank_busy | (fill_to_bank ? (4'b0001 << fs_bank) : 4'b0000);
 
   assign store_pick_bank = store_pick_row[1:0];

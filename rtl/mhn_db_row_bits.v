@@ -15,7 +15,6 @@ module mhn_db_row_bits (
     input  wire [    `MHN_BE_W-1:0] fill_mask,
     input  wire [`MHN_POISON_W-1:0] fs_poison,
     input  wire                     store_merge,
-    input  wire [ 2*`MHN_TRK_N-1:0] store_pick_onehot,
     input  wire [     `MHN_TRK_W:0] store_pick_row,
     // held beat releases
     input  wire                     release_wr,
@@ -90,6 +89,17 @@ module mhn_db_row_bits (
   wire [`MHN_TRK_N-1:0] stale_line = stale_line_reg | trk_cp_stale_lines;
   reg [ROW_N-1:0] owned_reg;  // written by the requester, snoop data or the ALU
 
+  // chunks not wholly valid
+  function [`MHN_POISON_W-1:0] unwritten_of;
+    input [`MHN_BE_W-1:0] valid;
+    integer c;
+    begin
+      for (c = 0; c < `MHN_POISON_W; c = c + 1) begin
+        unwritten_of[c] = !(&valid[8*c+:8]);
+      end
+    end
+  endfunction
+
   // ROW READS
   assign fs_old         = valid_reg[fs_row];
   assign store_pick_old = valid_reg[store_pick_row];
@@ -104,125 +114,173 @@ module mhn_db_row_bits (
   assign ds_poison      = poison_reg[ds_row];
   assign cpr_poison     = poison_reg[cpr_row];
 
-  // MERGED POISON PER ROW
-  // One merge per row, on the inputs of the write that reaches it, keeps the
-  // row loop below free of nested function loops.
-  wire [`MHN_POISON_W-1:0] row_poison_merged[0:ROW_N-1];
-  wire [`MHN_POISON_W-1:0] row_unwritten[0:ROW_N-1];
-  wire [`MHN_POISON_W-1:0] row_poison_copied[0:ROW_N-1];
-  wire [`MHN_POISON_W-1:0] row_poison_marked[0:ROW_N-1];
-  genvar row;
-  genvar chunk;
-  generate
-    for (row = 0; row < ROW_N; row = row + 1) begin : g_row_poison
-      wire fill_here = fill_use && (fs_row == row);
-      wire release_here = release_wr && (release_row == row);
-      wire din_here = din_wr && (dh_row == row);
-      wire bwr_here = bwr_wr && (bwr_row == row);
-      wire [`MHN_POISON_W-1:0] source_poison =
-          fill_here ? fs_poison :
-          release_here ? release_poison :
-          din_here ? din_poison :
-          bwr_here ? {`MHN_POISON_W{1'b0}} :
-          cpw_poison;
-      wire [`MHN_BE_W-1:0] source_mask =
-          fill_here ? fill_mask :
-          release_here ? release_mask :
-          din_here ? din_mask :
-          bwr_here ? bwr_mask :
-          cpw_mask;
-      assign row_poison_merged[row] = poison_merge(poison_reg[row], source_poison, source_mask);
-      wire [`MHN_POISON_W-1:0] unwritten;
-      for (chunk = 0; chunk < `MHN_POISON_W; chunk = chunk + 1) begin : g_chunk
-        assign unwritten[chunk] = !(&valid_reg[row][8*chunk+:8]);
+  // FILL PORT
+  // The fill stage's row never takes another write in the same cycle. A
+  // parked fill sets its poison at once but its valid bits only at its merge.
+  wire [`MHN_BE_W-1:0] fill_valid_next = fill_to_store ? fs_old : (fs_old | fill_mask);
+  wire [`MHN_POISON_W-1:0] fill_poison_next = poison_merge(
+      poison_reg[fs_row], fs_poison, fill_mask
+  );
+
+  // BANK PORTS
+  // Every other write goes with a bank operation, so each bank carries at
+  // most one a cycle. The new bits are formed once per bank, and a row only
+  // looks at its own bank's port.
+  localparam integer BANK_N = 4;
+  localparam integer BANK_W = 2;
+
+  reg [BANK_N-1:0] port_valid;
+  reg [BANK_N-1:0] port_poison_we;
+  reg [BANK_N-1:0] port_owned;
+  reg [BANK_N-1:0] port_copy;
+  reg [ROW_W-1:0] port_row[0:BANK_N-1];
+  reg [`MHN_BE_W-1:0] port_old[0:BANK_N-1];
+  reg [`MHN_BE_W-1:0] port_mask[0:BANK_N-1];
+  reg [`MHN_POISON_W-1:0] port_poison_in[0:BANK_N-1];
+  integer b;
+
+  always @(*) begin
+    for (b = 0; b < BANK_N; b = b + 1) begin
+      port_valid[b]     = 1'b0;
+      port_poison_we[b] = 1'b0;
+      port_owned[b]     = 1'b0;
+      port_copy[b]      = 1'b0;
+      port_row[b]       = {ROW_W{1'b0}};
+      port_old[b]       = {`MHN_BE_W{1'b0}};
+      port_mask[b]      = {`MHN_BE_W{1'b0}};
+      port_poison_in[b] = {`MHN_POISON_W{1'b0}};
+      if (store_merge && (store_pick_row[BANK_W-1:0] == b[BANK_W-1:0])) begin
+        port_valid[b] = 1'b1;
+        port_row[b]   = store_pick_row;
+        port_mask[b]  = {`MHN_BE_W{1'b1}};
+      end else if (release_wr && (release_row[BANK_W-1:0] == b[BANK_W-1:0])) begin
+        port_valid[b]     = 1'b1;
+        port_poison_we[b] = 1'b1;
+        port_owned[b]     = 1'b1;
+        port_row[b]       = release_row;
+        port_old[b]       = release_old;
+        port_mask[b]      = release_mask;
+        port_poison_in[b] = release_poison;
+      end else if (din_wr && (dh_row[BANK_W-1:0] == b[BANK_W-1:0])) begin
+        port_valid[b]     = 1'b1;
+        port_poison_we[b] = 1'b1;
+        port_owned[b]     = 1'b1;
+        port_row[b]       = dh_row;
+        port_old[b]       = dh_old;
+        port_mask[b]      = din_mask;
+        port_poison_in[b] = din_poison;
+      end else if (bwr_wr && (bwr_row[BANK_W-1:0] == b[BANK_W-1:0])) begin
+        port_valid[b]     = 1'b1;
+        port_poison_we[b] = 1'b1;
+        port_owned[b]     = 1'b1;
+        port_row[b]       = bwr_row;
+        port_old[b]       = bwr_old;
+        port_mask[b]      = bwr_mask;
+      end else if (cpw_wr && (cpw_row[BANK_W-1:0] == b[BANK_W-1:0])) begin
+        port_valid[b]     = 1'b1;
+        port_poison_we[b] = 1'b1;
+        port_copy[b]      = 1'b1;
+        port_row[b]       = cpw_row;
+        port_old[b]       = cpw_old;
+        port_mask[b]      = cpw_mask;
+        port_poison_in[b] = cpw_poison;
       end
-      assign row_unwritten[row] = unwritten;
-      assign row_poison_copied[row] = row_poison_merged[row] |
-          (stale_line[row>>1] ? unwritten : {`MHN_POISON_W{1'b0}});
-      assign row_poison_marked[row] = poison_reg[row] |
-          (trk_pu_lines[row>>1] ? unwritten : {`MHN_POISON_W{1'b0}}) |
-          (trk_cp_stale_lines[row>>1] ? ~own_chunks_reg[row] : {`MHN_POISON_W{1'b0}});
+    end
+  end
+
+  // A copy also poisons the chunks it fills when a write of its line failed.
+  wire [`MHN_POISON_W-1:0] copy_stale_poison = stale_line[cpw_row[ROW_W-1:1]] ? unwritten_of(
+      cpw_old
+  ) : {`MHN_POISON_W{1'b0}};
+  wire [`MHN_POISON_W-1:0] copy_own_chunks = ~unwritten_of(cpw_old);
+
+  wire [`MHN_BE_W-1:0] port_valid_next[0:BANK_N-1];
+  wire [`MHN_POISON_W-1:0] port_poison_next[0:BANK_N-1];
+  wire [`MHN_POISON_W-1:0] bank_poison[0:BANK_N-1][0:ROW_N/BANK_N-1];
+  genvar g;
+  genvar row;
+  generate
+    for (g = 0; g < BANK_N; g = g + 1) begin : g_port
+      for (row = 0; row < ROW_N / BANK_N; row = row + 1) begin : g_bank_row
+        assign bank_poison[g][row] = poison_reg[row*BANK_N+g];
+      end
+      wire [`MHN_POISON_W-1:0] old_poison = bank_poison[g][port_row[g][ROW_W-1:BANK_W]];
+      assign port_valid_next[g] = port_old[g] | port_mask[g];
+      assign port_poison_next[g] = poison_merge(
+          old_poison, port_poison_in[g], port_mask[g]
+      ) | (port_copy[g] ? copy_stale_poison : {`MHN_POISON_W{1'b0}});
     end
   endgenerate
 
-  // OWNED ROWS
-  // A row whose valid bytes all came from memory or a copy may still get
-  // snoop data, since a copy can land before the owner's answer.
-  integer w;
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      owned_reg <= {ROW_N{1'b0}};
-    end else begin
-      for (w = 0; w < ROW_N; w = w + 1) begin
-        if (line_clear[w[ROW_W-1:1]]) begin
-          owned_reg[w] <= 1'b0;
-        end else if ((release_wr && (release_row == w[ROW_W-1:0])) ||
-                     (din_wr && (dh_row == w[ROW_W-1:0])) ||
-                     (bwr_wr && (bwr_row == w[ROW_W-1:0]))) begin
-          owned_reg[w] <= 1'b1;
+  // ROW UPDATE
+  // Bits change when a write or its row read is issued, so later decisions see them before
+  // the RAM does. Nothing else can use the bank until the merged row is written.
+  generate
+    for (row = 0; row < ROW_N; row = row + 1) begin : g_row
+      localparam integer BANK = row % BANK_N;
+      localparam [ROW_W-1:0] ROW = row;
+      wire line_cleared = line_clear[row>>1];
+      wire fill_here = fill_use && (fs_row == ROW);
+      wire port_here = port_valid[BANK] && (port_row[BANK][ROW_W-1:BANK_W] == ROW[ROW_W-1:BANK_W]);
+      wire pu_here = trk_pu_lines[row>>1];
+      wire stale_here = trk_cp_stale_lines[row>>1];
+      wire [`MHN_POISON_W-1:0] marked = poison_reg[row] | (pu_here ? unwritten_of(
+          valid_reg[row]
+      ) : {`MHN_POISON_W{1'b0}}) | (stale_here ? ~own_chunks_reg[row] : {`MHN_POISON_W{1'b0}});
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          valid_reg[row]  <= {`MHN_BE_W{1'b0}};
+          poison_reg[row] <= {`MHN_POISON_W{1'b0}};
+        end else if (line_cleared) begin
+          valid_reg[row]  <= {`MHN_BE_W{1'b0}};
+          poison_reg[row] <= {`MHN_POISON_W{1'b0}};
+        end else if (fill_here) begin
+          valid_reg[row]  <= fill_valid_next;
+          poison_reg[row] <= fill_poison_next;
+        end else if (port_here) begin
+          valid_reg[row] <= port_valid_next[BANK];
+          if (port_poison_we[BANK]) begin
+            poison_reg[row] <= port_poison_next[BANK];
+          end
+        end else if (pu_here || stale_here) begin
+          if (pu_here) begin
+            valid_reg[row] <= {`MHN_BE_W{1'b1}};
+          end
+          poison_reg[row] <= marked;
+        end
+      end
+
+      // A row whose valid bytes all came from memory or a copy may still get
+      // snoop data, since a copy can land before the owner's answer.
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          owned_reg[row] <= 1'b0;
+        end else if (line_cleared) begin
+          owned_reg[row] <= 1'b0;
+        end else if (port_here && port_owned[BANK]) begin
+          owned_reg[row] <= 1'b1;
+        end
+      end
+
+      // A row no copy has written owns every chunk.
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          own_chunks_reg[row] <= {`MHN_POISON_W{1'b1}};
+        end else if (line_cleared) begin
+          own_chunks_reg[row] <= {`MHN_POISON_W{1'b1}};
+        end else if (port_here && port_copy[BANK]) begin
+          own_chunks_reg[row] <= copy_own_chunks;
         end
       end
     end
-  end
+  endgenerate
 
-  // A row no copy has written owns every chunk.
-  integer o;
   always @(posedge clk) begin
     if (!rst_n) begin
       stale_line_reg <= {`MHN_TRK_N{1'b0}};
-      for (o = 0; o < ROW_N; o = o + 1) begin
-        own_chunks_reg[o] <= {`MHN_POISON_W{1'b1}};
-      end
     end else begin
       stale_line_reg <= ~line_clear & stale_line;
-      for (o = 0; o < ROW_N; o = o + 1) begin
-        if (line_clear[o[ROW_W-1:1]]) begin
-          own_chunks_reg[o] <= {`MHN_POISON_W{1'b1}};
-        end else if (cpw_wr && (cpw_row == o[ROW_W-1:0])) begin
-          own_chunks_reg[o] <= ~row_unwritten[o];
-        end
-      end
-    end
-  end
-
-  // VALID AND POISON UPDATE
-  // Bits change when a write or its row read is issued, so later decisions see them before
-  // the RAM does. Nothing else can use the bank until the merged row is written. A parked
-  // fill sets its poison at once but its valid bits only at its merge, which still needs them.
-  integer r;
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      for (r = 0; r < ROW_N; r = r + 1) begin
-        valid_reg[r]  <= {`MHN_BE_W{1'b0}};
-        poison_reg[r] <= {`MHN_POISON_W{1'b0}};
-      end
-    end else begin
-      for (r = 0; r < ROW_N; r = r + 1) begin
-        if (line_clear[r[ROW_W-1:1]]) begin
-          valid_reg[r]  <= {`MHN_BE_W{1'b0}};
-          poison_reg[r] <= {`MHN_POISON_W{1'b0}};
-        end else if (fill_use && (fs_row == r[ROW_W-1:0])) begin
-          valid_reg[r]  <= fill_to_store ? valid_reg[r] : (valid_reg[r] | fill_mask);
-          poison_reg[r] <= row_poison_merged[r];
-        end else if (store_merge && store_pick_onehot[r]) begin
-          valid_reg[r] <= {`MHN_BE_W{1'b1}};
-        end else if (release_wr && (release_row == r[ROW_W-1:0])) begin
-          valid_reg[r]  <= valid_reg[r] | release_mask;
-          poison_reg[r] <= row_poison_merged[r];
-        end else if (din_wr && (dh_row == r[ROW_W-1:0])) begin
-          valid_reg[r]  <= valid_reg[r] | din_mask;
-          poison_reg[r] <= row_poison_merged[r];
-        end else if (bwr_wr && (bwr_row == r[ROW_W-1:0])) begin
-          valid_reg[r]  <= valid_reg[r] | bwr_mask;
-          poison_reg[r] <= row_poison_merged[r];
-        end else if (cpw_wr && (cpw_row == r[ROW_W-1:0])) begin
-          valid_reg[r]  <= {`MHN_BE_W{1'b1}};
-          poison_reg[r] <= row_poison_copied[r];
-        end else if (trk_pu_lines[r[ROW_W-1:1]] || trk_cp_stale_lines[r[ROW_W-1:1]]) begin
-          valid_reg[r]  <= trk_pu_lines[r[ROW_W-1:1]] ? {`MHN_BE_W{1'b1}} : valid_reg[r];
-          poison_reg[r] <= row_poison_marked[r];
-        end
-      end
     end
   end
 

@@ -43,6 +43,7 @@ module mhn_mem_if (
     output wire                     mi_fill_beat,
     output wire [  `MHN_DATA_W-1:0] mi_fill_data,
     output wire [`MHN_POISON_W-1:0] mi_fill_poison,
+    output wire                     mi_fill_err,
     // buffer reads
     output wire                     mi_brd_valid,
     input  wire                     db_brd_ready,
@@ -153,6 +154,7 @@ module mhn_mem_if (
       .mi_fill_beat    (mi_fill_beat),
       .mi_fill_data    (mi_fill_data),
       .mi_fill_poison  (mi_fill_poison),
+      .mi_fill_err     (mi_fill_err),
       .m_axi_arvalid   (m_axi_arvalid),
       .m_axi_arready   (m_axi_arready),
       .m_axi_arid      (m_axi_arid),

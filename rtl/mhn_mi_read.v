@@ -27,6 +27,7 @@ module mhn_mi_read (
     output wire                     mi_fill_beat,
     output wire [  `MHN_DATA_W-1:0] mi_fill_data,
     output wire [`MHN_POISON_W-1:0] mi_fill_poison,
+    output wire                     mi_fill_err,
     // AXI AR and R
     output wire                     m_axi_arvalid,
     input  wire                     m_axi_arready,
@@ -336,6 +337,7 @@ module mhn_mi_read (
   assign mi_fill_beat   = r_beat;
   assign mi_fill_data   = r_data_reg;
   assign mi_fill_poison = r_user_reg;
+  assign mi_fill_err    = r_error != `MHN_ERR_OK;
 
   // The ID is free at its last beat; the fault leaves as a record of its own.
   wire r_fault = r_done && (r_error_line != `MHN_ERR_OK);

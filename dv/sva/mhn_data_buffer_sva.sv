@@ -26,6 +26,7 @@ module mhn_data_buffer_sva (
     input logic [`MHN_FLT_W-1:0] db_flt,
     // internal state
     input logic                  fill_use,
+    input logic [           7:0] fs_row,
     input logic                  fill_to_bank,
     input logic                  fill_to_store,
     input logic                  store_merge,
@@ -91,7 +92,7 @@ module mhn_data_buffer_sva (
       db_flt_valid |-> db_flt[`MHN_FLT_CLASS] inside {`MHN_FC_UNKNOWN_SRC, `MHN_FC_QUARANTINED,
       `MHN_FC_UNEXP_DAT});
 
-  // A parked row is neither read nor written until its merge.
+  // A parked row is read by nothing and written only by a release until its merge.
   a_parked_no_din :
   assert property (@(posedge clk) disable iff (!rst_n) din_show && din_wr |-> !parked[dh_row]);
 
@@ -118,8 +119,13 @@ module mhn_data_buffer_sva (
       !(cp_rd_go && ((release_valid && release_row == cpr_row) ||
       (landing_valid && landing_row == cpr_row))));
 
-  a_release_not_parked :
-  assert property (@(posedge clk) disable iff (!rst_n) release_wr |-> !parked[release_row]);
+  // A release may write a parked row, never the row in the fill stage.
+  a_release_not_in_fill :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      release_wr |-> !(fill_use && fs_row == release_row));
+
+  c_release_parked :
+  cover property (@(posedge clk) disable iff (!rst_n) release_wr && parked[release_row]);
 
   a_whole_release_no_read :
   assert property (@(posedge clk) disable iff (!rst_n) release_wr && release_be == '1 |-> !release_rmw);
@@ -187,8 +193,13 @@ module mhn_data_buffer_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       at_brd_valid && db_at_brd_ready |=> db_at_brd_rvalid);
 
+  // Bound derived in the microarchitecture notes (bank order and wait
+  // bounds): a read behind its row's release waits for the landing cycle,
+  // the release's 14 blocked cycles and its own cycle, then one read hold
+  // episode of 4. It assumes the row has no parked fill, whose merge the
+  // bank arbitration does not bound.
   a_ext_progress :
-  assert property (@(posedge clk) disable iff (!rst_n) mi_brd_valid |-> ##[0:8] db_brd_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) mi_brd_valid |-> ##[0:20] db_brd_ready);
 
   // A refused ALU write holds its bank in the next cycle, so it goes in
   // within two cycles.
@@ -438,11 +449,10 @@ module mhn_db_hold_sva (
   a_landing_follows :
   assert property (@(posedge clk) disable iff (!rst_n) release_start |=> landing_valid_reg);
 
-  // Not proven: the release yields only to merge writes, a starved ALU
-  // write, a refused external port and fills of its own row, and 16 cycles
-  // is the bound simulated.
+  // Bound derived in the microarchitecture notes (bank order and wait
+  // bounds).
   a_release_progress :
-  assert property (@(posedge clk) disable iff (!rst_n) release_valid |-> ##[0:16] release_go);
+  assert property (@(posedge clk) disable iff (!rst_n) release_valid |-> ##[0:14] release_go);
 
   c_hold :
   cover property (@(posedge clk) disable iff (!rst_n) hold);

@@ -1,0 +1,369 @@
+// Unit testbench of the data buffer: held beat releases against memory interface reads of one bank.
+
+`timescale 1ns / 1ps
+`include "mhn_defs.vh"
+
+module tb_data_buffer;
+
+  localparam logic [10:0] HOME = 11'h0A5;
+  localparam logic [10:0] WRITER = 11'h044;
+  // buffer read bound of the microarchitecture notes (bank order and wait bounds)
+  localparam int READ_BOUND = 20;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  int passed = 0;
+  int failed = 0;
+  int cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  task automatic check(input bit cond, input string what);
+    if (cond) passed++;
+    else begin
+      failed++;
+      $display("FAIL [%0d] %s", cycle, what);
+    end
+  endtask
+
+  // DUT SIGNALS
+  logic                              sf_init_done = 0;
+  logic [`MHN_SLOT_N*`MHN_NID_W-1:0] er_node_nid = '0;
+  logic [           `MHN_SLOT_N-1:0] er_node_valid = '0;
+  logic                              s_dat_flitv = 0;
+  logic [            `MHN_DAT_W-1:0] s_dat_flit = 0;
+  logic                              s_dat_lcrdv;
+  logic                              m_dat_flitv;
+  logic [            `MHN_DAT_W-1:0] m_dat_flit;
+  logic                              db_din_valid;
+  logic [            `MHN_DAT_W-1:0] db_din_flit;
+  logic                              trk_din_take;
+  logic                              trk_din_first_beat;
+  logic                              trk_alloc_valid = 0;
+  logic [            `MHN_TRK_W-1:0] trk_alloc_trk = 0;
+  logic                              mi_fill_valid = 0;
+  logic [            `MHN_TRK_W-1:0] mi_fill_line = 0;
+  logic                              mi_fill_beat = 0;
+  logic [           `MHN_DATA_W-1:0] mi_fill_data = 0;
+  logic                              mi_brd_valid = 0;
+  logic                              db_brd_ready;
+  logic [            `MHN_TRK_W-1:0] mi_brd_line = 0;
+  logic                              mi_brd_beat = 0;
+  logic                              db_brd_rvalid;
+  logic [           `MHN_DATA_W-1:0] db_brd_data;
+  logic [             `MHN_BE_W-1:0] db_brd_be;
+  logic [         `MHN_POISON_W-1:0] db_brd_poison;
+
+  initial begin
+    er_node_nid[0+:`MHN_NID_W] = WRITER;
+    er_node_valid[0] = 1'b1;
+  end
+
+  mhn_data_buffer u_data_buffer (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .home_nid          (HOME),
+      .sf_init_done      (sf_init_done),
+      .er_node_nid       (er_node_nid),
+      .er_node_valid     (er_node_valid),
+      .quarantine_view   ('0),
+      .s_dat_flitv       (s_dat_flitv),
+      .s_dat_flit        (s_dat_flit),
+      .s_dat_lcrdv       (s_dat_lcrdv),
+      .m_dat_flitv       (m_dat_flitv),
+      .m_dat_flit        (m_dat_flit),
+      .m_dat_lcrdv       (1'b0),
+      .db_din_head       (),
+      .db_din_valid      (db_din_valid),
+      .db_din_flit       (db_din_flit),
+      .db_din_wait       (),
+      .trk_din_take      (trk_din_take),
+      .trk_din_to_alu    (1'b0),
+      .trk_din_first_beat(trk_din_first_beat),
+      .se_din_hold       (1'b0),
+      .se_din_take       (1'b0),
+      .se_din_write      (1'b0),
+      .trk_alloc_valid   (trk_alloc_valid),
+      .trk_alloc_trk     (trk_alloc_trk),
+      .trk_clear_valid   (1'b0),
+      .trk_clear_trk     ('0),
+      .trk_pu_lines      ('0),
+      .trk_cp_stale_lines('0),
+      .trk_ds_valid      (1'b0),
+      .trk_ds_trk        ('0),
+      .trk_ds_line       ('0),
+      .trk_ds_beats      ('0),
+      .trk_ds_tgt        ('0),
+      .trk_ds_txn        ('0),
+      .trk_ds_opcode     ('0),
+      .trk_ds_resp       ('0),
+      .trk_ds_resp_err   ('0),
+      .db_ds_done_valid  (),
+      .db_ds_done_trk    (),
+      .mi_ct_valid       (1'b0),
+      .mi_ct_flit        ('0),
+      .db_ct_ready       (),
+      .mi_fill_valid     (mi_fill_valid),
+      .mi_fill_line      (mi_fill_line),
+      .mi_fill_beat      (mi_fill_beat),
+      .mi_fill_data      (mi_fill_data),
+      .mi_fill_poison    ('0),
+      .mi_brd_valid      (mi_brd_valid),
+      .db_brd_ready      (db_brd_ready),
+      .mi_brd_line       (mi_brd_line),
+      .mi_brd_beat       (mi_brd_beat),
+      .db_brd_rvalid     (db_brd_rvalid),
+      .db_brd_data       (db_brd_data),
+      .db_brd_be         (db_brd_be),
+      .db_brd_poison     (db_brd_poison),
+      .at_brd_valid      (1'b0),
+      .db_at_brd_ready   (),
+      .at_brd_line       ('0),
+      .at_brd_beat       (1'b0),
+      .db_at_brd_rvalid  (),
+      .db_at_brd_data    (),
+      .db_at_brd_poison  (),
+      .at_bwr_valid      (1'b0),
+      .db_at_bwr_ready   (),
+      .at_bwr_line       ('0),
+      .at_bwr_beat       (1'b0),
+      .at_bwr_data       ('0),
+      .at_bwr_be         ('0),
+      .trk_cp_valid      (1'b0),
+      .trk_cp_src        ('0),
+      .trk_cp_dst        ('0),
+      .db_cp_ready       (),
+      .db_cp_done_valid  (),
+      .db_cp_done_trk    (),
+      .db_cp_done_src    (),
+      .db_flt_valid      (),
+      .db_flt            ()
+  );
+
+  // TRACKER STAND-IN
+  // Takes every beat by its TxnID, which is the line; first beats of held writes with hold.
+  localparam int TAKE_TRK = 1, TAKE_HOLD = 2;
+  int take_mode[int];
+  wire [11:0] din_txn = db_din_flit[`MHN_DAT_TXN];
+  int din_mode;
+  always_comb din_mode = take_mode.exists(int'(din_txn)) ? take_mode[int'(din_txn)] : TAKE_TRK;
+  assign trk_din_take       = db_din_valid;
+  assign trk_din_first_beat = db_din_valid && (din_mode == TAKE_HOLD);
+
+  // Last beats of held writes as they are taken, so a read of the line waits for them.
+  int last_taken[int];
+  always @(posedge clk) begin
+    if (rst_n && db_din_valid && din_mode != TAKE_HOLD) last_taken[int'(din_txn)] = cycle;
+  end
+
+  int dat_in_credits = 0;
+  always @(posedge clk) if (s_dat_lcrdv) dat_in_credits++;
+
+  // DRIVER TASKS
+  task automatic tick(input int n = 1);
+    repeat (n) @(negedge clk);
+  endtask
+
+  task automatic alloc(input int line);
+    @(negedge clk);
+    trk_alloc_valid = 1;
+    trk_alloc_trk   = 7'(line);
+    @(negedge clk);
+    trk_alloc_valid = 0;
+  endtask
+
+  task automatic dat_in(input int line, input int beat, input logic [255:0] data,
+                        input logic [31:0] be);
+    logic [`MHN_DAT_W-1:0] f;
+    f = '0;
+    f[`MHN_DAT_TGT] = HOME;
+    f[`MHN_DAT_SRC] = WRITER;
+    f[`MHN_DAT_TXN] = 12'(line);
+    f[`MHN_DAT_OPCODE] = `MHN_DAT_NON_COPY_BACK_WR_DATA;
+    f[`MHN_DAT_DATAID] = 1'(beat);
+    f[`MHN_DAT_BE] = be;
+    f[`MHN_DAT_DATA] = data;
+    while (dat_in_credits == 0) @(negedge clk);
+    @(negedge clk);
+    dat_in_credits--;
+    s_dat_flitv = 1;
+    s_dat_flit  = f;
+    @(negedge clk);
+    s_dat_flitv = 0;
+  endtask
+
+  // R beats back to back, one a cycle
+  task automatic fill_burst(input int lines[$], input int beat, input logic [255:0] data[$]);
+    foreach (lines[i]) begin
+      @(negedge clk);
+      mi_fill_valid = 1;
+      mi_fill_line  = 7'(lines[i]);
+      mi_fill_beat  = 1'(beat);
+      mi_fill_data  = data[i];
+    end
+    @(negedge clk);
+    mi_fill_valid = 0;
+  endtask
+
+  // One buffer read held valid until ready. The wait counts the cycles refused.
+  task automatic brd(input int line, input int beat, output logic [255:0] data,
+                     output logic [31:0] be, output int wait_cycles);
+    @(negedge clk);
+    mi_brd_valid = 1;
+    mi_brd_line  = 7'(line);
+    mi_brd_beat  = 1'(beat);
+    wait_cycles  = 0;
+    #0.5;
+    while (!db_brd_ready) begin
+      @(negedge clk);
+      wait_cycles++;
+      #0.5;
+    end
+    @(negedge clk);
+    mi_brd_valid = 0;
+    data = db_brd_data;
+    be   = db_brd_be;
+    check(db_brd_rvalid, "read data returns in the next cycle");
+  endtask
+
+  function automatic logic [255:0] rand256();
+    logic [255:0] v;
+    for (int i = 0; i < 8; i++) v[32*i+:32] = $urandom;
+    return v;
+  endfunction
+
+  function automatic logic [255:0] bytes_over(input logic [255:0] old, input logic [255:0] nw,
+                                              input logic [31:0] be);
+    logic [255:0] d = old;
+    for (int i = 0; i < 32; i++) if (be[i]) d[8*i+:8] = nw[8*i+:8];
+    return d;
+  endfunction
+
+  // TESTS
+  // A held beat of bank 0 is released while parked rows of bank 0 are merged
+  // one every two cycles and the memory interface waits to read the released
+  // row. The merges must not keep the release, or the read behind it, out
+  // of the bank. The offset moves the release against the merge cycles.
+  task automatic t_release_among_merges(input int offset);
+    localparam int MERGE_N = 14;
+    localparam logic [31:0] PART_BE = 32'h0000_00FF;
+    int held_line, parked_lines[$], w;
+    logic [255:0] held0, held1, part[$], fill[$], d;
+    logic [31:0] be;
+    held_line = 2 + 2 * offset;
+    held0 = rand256();
+    held1 = rand256();
+    for (int i = 0; i < MERGE_N; i++) begin
+      parked_lines.push_back(32 + 2 * i);
+      part.push_back(rand256());
+      fill.push_back(rand256());
+    end
+    alloc(held_line);
+    foreach (parked_lines[i]) alloc(parked_lines[i]);
+    take_mode[held_line] = TAKE_HOLD;
+    dat_in(held_line, 0, held0, '1);
+    foreach (parked_lines[i]) dat_in(parked_lines[i], 0, part[i], PART_BE);
+    tick(8);
+    // every fill finds written bytes in its row and is parked
+    fill_burst(parked_lines, 0, fill);
+    tick(offset);
+    take_mode[held_line] = TAKE_TRK;
+    last_taken.delete(held_line);
+    dat_in(held_line, 1, held1, '1);
+    while (!last_taken.exists(held_line)) @(negedge clk);
+    brd(held_line, 0, d, be, w);
+    check(w <= READ_BOUND, $sformatf(
+          "offset %0d: read behind a release waited %0d cycles (bound %0d)", offset, w, READ_BOUND));
+    check(d == held0 && be == '1, $sformatf("offset %0d: released beat read back", offset));
+    brd(held_line, 1, d, be, w);
+    check(d == held1 && be == '1, $sformatf("offset %0d: last beat read back", offset));
+    foreach (parked_lines[i]) begin
+      brd(parked_lines[i], 0, d, be, w);
+      check(d == bytes_over(fill[i], part[i], PART_BE) && be == '1, $sformatf(
+            "offset %0d: parked row %0d merged under the written bytes", offset, i));
+    end
+  endtask
+
+  // A read stream on bank 0 while a held beat of bank 0 and partial writes of
+  // bank 0 (read-modify-write) compete for it. Every read keeps to the bound.
+  task automatic t_release_among_reads(input int offset);
+    localparam int READ_N = 24;
+    localparam logic [31:0] PART_BE = 32'h00FF_0000;
+    int held_line, read_lines[$], write_lines[$], w, worst;
+    logic [255:0] held0, held1, whole[$], part[$], d;
+    logic [31:0] be;
+    held_line = 10 + 2 * offset;
+    held0 = rand256();
+    held1 = rand256();
+    for (int i = 0; i < READ_N; i++) begin
+      read_lines.push_back(64 + 2 * (i % 8));
+      whole.push_back(rand256());
+    end
+    for (int i = 0; i < 6; i++) begin
+      write_lines.push_back(96 + 2 * i);
+      part.push_back(rand256());
+    end
+    alloc(held_line);
+    for (int i = 0; i < 8; i++) alloc(read_lines[i]);
+    foreach (write_lines[i]) alloc(write_lines[i]);
+    for (int i = 0; i < 8; i++) dat_in(read_lines[i], 0, whole[i], '1);
+    foreach (write_lines[i]) dat_in(write_lines[i], 0, whole[i], '1);
+    take_mode[held_line] = TAKE_HOLD;
+    dat_in(held_line, 0, held0, '1);
+    tick(8);
+    take_mode[held_line] = TAKE_TRK;
+    worst = 0;
+    fork
+      begin
+        tick(offset);
+        dat_in(held_line, 1, held1, '1);
+        foreach (write_lines[i]) dat_in(write_lines[i], 0, part[i], PART_BE);
+      end
+      begin
+        foreach (read_lines[i]) begin
+          brd(read_lines[i], 0, d, be, w);
+          if (w > worst) worst = w;
+          check(d == whole[i % 8], $sformatf("offset %0d: stream read %0d data", offset, i));
+        end
+      end
+    join
+    check(worst <= READ_BOUND, $sformatf(
+          "offset %0d: stream read waited %0d cycles (bound %0d)", offset, worst, READ_BOUND));
+    tick(4);
+    brd(held_line, 0, d, be, w);
+    check(d == held0 && be == '1, $sformatf("offset %0d: released beat in its row", offset));
+    foreach (write_lines[i]) begin
+      brd(write_lines[i], 0, d, be, w);
+      check(d == bytes_over(whole[i], part[i], PART_BE), $sformatf(
+            "offset %0d: partial write %0d merged", offset, i));
+    end
+  endtask
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    tick(4);
+    rst_n = 1;
+    tick(4);
+    sf_init_done = 1;
+    tick(4);
+    for (int offset = 0; offset < 4; offset++) t_release_among_merges(offset);
+    for (int offset = 0; offset < 4; offset++) t_release_among_reads(offset);
+    tick(10);
+    if (failed == 0) $display("PASS");
+    else $display("FAIL");
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+  // cycle watchdog
+  initial begin
+    #200000;
+    $display("FAIL watchdog");
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $finish;
+  end
+
+endmodule
