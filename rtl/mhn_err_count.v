@@ -29,61 +29,98 @@ module mhn_err_count #(
   localparam [CLASS_CNT_W-1:0] CLASS_CNT_MAX = {CLASS_CNT_W{1'b1}};
   localparam [NODE_CNT_W-1:0] NODE_CNT_MAX = {NODE_CNT_W{1'b1}};
 
-  integer s;
+  localparam integer FAULT_W = `MHN_FLT_REPEAT_W + 1;  // faults of one source
+
   integer k;
   integer c;
 
+  // The sums of a level are masked to their exact width (a level adds twice the sources of the
+  // one below), so that synthesis trims the upper adder bits.
+  function automatic [ADD_W-1:0] tree_sum;
+    input [SRC_N*ADD_W-1:0] terms;
+    reg [SRC_N*ADD_W-1:0] sums;
+    reg [ADD_W-1:0] level_mask;
+    integer i;
+    integer span;
+    begin
+      sums = terms;
+      level_mask = {ADD_W{1'b1}} >> (ADD_W - FAULT_W);
+      for (span = 1; span < SRC_N; span = span * 2) begin
+        level_mask = {level_mask[ADD_W-2:0], 1'b1};
+        for (i = 0; i + span < SRC_N; i = i + 2 * span) begin
+          sums[i*ADD_W+:ADD_W] = (sums[i*ADD_W+:ADD_W] + sums[(i+span)*ADD_W+:ADD_W]) & level_mask;
+        end
+      end
+      tree_sum = sums[0+:ADD_W];
+    end
+  endfunction
+
   // SOURCE SLOT LOOKUP
   // The lowest valid slot with the source NID takes the fault, as at the ingress.
-  reg [`MHN_SLOT_N-1:0] slot_match;
-  reg [`MHN_SLOT_N-1:0] slot_lower;
-  /* verilator lint_off UNUSEDSIGNAL */  // counting needs the class and the source node only
-  reg [`MHN_FLT_W-1:0] record;
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg [`MHN_FC_W-1:0] class_code;
-  reg [ADD_W-1:0] faults;
-  reg counts;
-  reg timeout;
+  reg [`MHN_SLOT_N-1:0] node_take[0:SRC_N-1];
+  reg [CLASS_N-1:0] class_take[0:SRC_N-1];
+  reg [ADD_W-1:0] faults[0:SRC_N-1];
+  reg [SRC_N-1:0] timeout;
+
+  always @(*) begin : source_decode
+    integer s;
+    integer n;
+    integer m;
+    /* verilator lint_off UNUSEDSIGNAL */  // counting needs the class and the source node only
+    reg [`MHN_FLT_W-1:0] record;
+    /* verilator lint_on UNUSEDSIGNAL */
+    reg [`MHN_FC_W-1:0] class_code;
+    reg counts;
+    reg [`MHN_SLOT_N-1:0] slot_match;
+    reg [`MHN_SLOT_N-1:0] slot_lower;
+
+    for (s = 0; s < SRC_N; s = s + 1) begin
+      record = in_flt[s*`MHN_FLT_W+:`MHN_FLT_W];
+      class_code = record[`MHN_FLT_CLASS];
+      faults[s] = {{(ADD_W - `MHN_FLT_REPEAT_W) {1'b0}}, record[`MHN_FLT_REPEAT]} + 1'b1;
+      counts = (class_code >= `MHN_FC_BAD_OPCODE && class_code <= `MHN_FC_PULL_TIMEOUT &&
+          class_code != `MHN_FC_UNKNOWN_SRC) || class_code == `MHN_FC_WRONG_LANE ||
+          class_code == `MHN_FC_BAD_TGT;
+      timeout[s] = class_code >= `MHN_FC_SNP_TIMEOUT && class_code <= `MHN_FC_PULL_TIMEOUT;
+      for (n = 0; n < `MHN_SLOT_N; n = n + 1) begin
+        slot_match[n] = node_valid[n] && node_nid[n*`MHN_NID_W+:`MHN_NID_W] == record[`MHN_FLT_NID];
+      end
+      slot_lower = {`MHN_SLOT_N{1'b0}};
+      for (n = 1; n < `MHN_SLOT_N; n = n + 1) begin
+        slot_lower[n] = slot_lower[n-1] || slot_match[n-1];
+      end
+      node_take[s] = slot_match & ~slot_lower & {`MHN_SLOT_N{in_valid[s] && counts}};
+      class_take[s][0] = 1'b0;
+      for (m = 1; m < CLASS_N; m = m + 1) begin
+        class_take[s][m] = in_valid[s] && class_code == m[`MHN_FC_W-1:0];
+      end
+    end
+  end
+
+  // FAULTS OF THE CYCLE
   reg [ADD_W-1:0] node_add_next[0:`MHN_SLOT_N-1];
   reg [`MHN_SLOT_N-1:0] node_timeout_next;
   reg [ADD_W-1:0] class_add_next[0:CLASS_N-1];
 
-  always @(*) begin
-    for (k = 0; k < `MHN_SLOT_N; k = k + 1) begin
-      node_add_next[k] = {ADD_W{1'b0}};
+  always @(*) begin : cycle_sums
+    integer s;
+    integer n;
+    integer m;
+    reg [SRC_N*ADD_W-1:0] terms;
+
+    for (n = 0; n < `MHN_SLOT_N; n = n + 1) begin
+      node_timeout_next[n] = 1'b0;
+      for (s = 0; s < SRC_N; s = s + 1) begin
+        terms[s*ADD_W+:ADD_W] = faults[s] & {ADD_W{node_take[s][n]}};
+        node_timeout_next[n]  = node_timeout_next[n] || (node_take[s][n] && timeout[s]);
+      end
+      node_add_next[n] = tree_sum(terms);
     end
-    node_timeout_next = {`MHN_SLOT_N{1'b0}};
-    for (c = 0; c < CLASS_N; c = c + 1) begin
-      class_add_next[c] = {ADD_W{1'b0}};
-    end
-    for (s = 0; s < SRC_N; s = s + 1) begin
-      record = in_flt[s*`MHN_FLT_W+:`MHN_FLT_W];
-      class_code = record[`MHN_FLT_CLASS];
-      faults = {{(ADD_W - `MHN_FLT_REPEAT_W) {1'b0}}, record[`MHN_FLT_REPEAT]} + 1'b1;
-      counts = (class_code >= `MHN_FC_BAD_OPCODE && class_code <= `MHN_FC_PULL_TIMEOUT &&
-          class_code != `MHN_FC_UNKNOWN_SRC) || class_code == `MHN_FC_WRONG_LANE ||
-          class_code == `MHN_FC_BAD_TGT;
-      timeout = class_code >= `MHN_FC_SNP_TIMEOUT && class_code <= `MHN_FC_PULL_TIMEOUT;
-      for (k = 0; k < `MHN_SLOT_N; k = k + 1) begin
-        slot_match[k] = node_valid[k] && node_nid[k*`MHN_NID_W+:`MHN_NID_W] == record[`MHN_FLT_NID];
+    for (m = 0; m < CLASS_N; m = m + 1) begin
+      for (s = 0; s < SRC_N; s = s + 1) begin
+        terms[s*ADD_W+:ADD_W] = faults[s] & {ADD_W{class_take[s][m]}};
       end
-      slot_lower = {`MHN_SLOT_N{1'b0}};
-      for (k = 1; k < `MHN_SLOT_N; k = k + 1) begin
-        slot_lower[k] = slot_lower[k-1] || slot_match[k-1];
-      end
-      for (k = 0; k < `MHN_SLOT_N; k = k + 1) begin
-        if (in_valid[s] && counts && slot_match[k] && !slot_lower[k]) begin
-          node_add_next[k] = node_add_next[k] + faults;
-          if (timeout) begin
-            node_timeout_next[k] = 1'b1;
-          end
-        end
-      end
-      for (c = 1; c < CLASS_N; c = c + 1) begin
-        if (in_valid[s] && class_code == c[`MHN_FC_W-1:0]) begin
-          class_add_next[c] = class_add_next[c] + faults;
-        end
-      end
+      class_add_next[m] = tree_sum(terms);
     end
   end
 

@@ -120,17 +120,19 @@ module mhn_err_regs (
   end
 
   // INPUT REGISTER
-  reg  [                 SRC_N-1:0] in_valid_reg;
-  reg  [      SRC_N*`MHN_FLT_W-1:0] in_flt_reg;
+  reg  [                  SRC_N-1:0] in_valid_reg;
+  reg  [       SRC_N*`MHN_FLT_W-1:0] in_flt_reg;
+  reg  [SRC_N*`MHN_FLT_REPEAT_W-1:0] stage_repeat_reg;
+  reg  [                  SRC_N-1:0] stage_quarantine_reg;
 
   // COUNTERS AND QUARANTINE DECISION
-  wire [               CLASS_N-1:0] class_clear;
-  wire [           `MHN_SLOT_N-1:0] node_clear;
-  wire [   CLASS_N*CLASS_CNT_W-1:0] class_count;
-  wire [`MHN_SLOT_N*NODE_CNT_W-1:0] node_count;
-  wire [           `MHN_SLOT_N-1:0] quarantine;
-  wire                              wr_err_seen;
-  wire                              wr_lost_seen;
+  wire [                CLASS_N-1:0] class_clear;
+  wire [            `MHN_SLOT_N-1:0] node_clear;
+  wire [    CLASS_N*CLASS_CNT_W-1:0] class_count;
+  wire [ `MHN_SLOT_N*NODE_CNT_W-1:0] node_count;
+  wire [            `MHN_SLOT_N-1:0] quarantine;
+  wire                               wr_err_seen;
+  wire                               wr_lost_seen;
 
   mhn_err_count #(
       .SRC_N  (SRC_N),
@@ -430,9 +432,9 @@ module mhn_err_regs (
     lost_fault = 1'b0;
     for (oi = 0; oi < SRC_N; oi = oi + 1) begin
       lost_faults = {{(OVF_CNT_W - `MHN_FLT_REPEAT_W) {1'b0}},
-                     in_flt_reg[oi*`MHN_FLT_W+`MHN_FLT_REPEAT_LSB+:`MHN_FLT_REPEAT_W]} + 1'b1;
+                     stage_repeat_reg[oi*`MHN_FLT_REPEAT_W+:`MHN_FLT_REPEAT_W]} + 1'b1;
       ovf_add = ovf_add + (lost_faults & {OVF_CNT_W{in_lost[oi]}});
-      if (in_lost[oi] && in_flt_reg[oi*`MHN_FLT_W+:`MHN_FC_W] != `MHN_FC_QUARANTINE) begin
+      if (in_lost[oi] && !stage_quarantine_reg[oi]) begin
         lost_fault = 1'b1;
       end
     end
@@ -499,9 +501,9 @@ module mhn_err_regs (
       // release sequencer
       rel_valid_reg <= rel_start;
       if (rel_start) begin
-        rel_active_reg         <= 1'b1;
-        rel_slot_reg           <= rel_pick;
-        rel_pend_reg           <= rel_pend_reg & ~rel_grant;
+        rel_active_reg <= 1'b1;
+        rel_slot_reg   <= rel_pick;
+        rel_pend_reg   <= rel_pend_reg & ~rel_grant;
       end
       if (rel_req_ok && rel_req_caching) begin
         rel_pend_reg[rel_req_slot[`MHN_CSLOT_W-1:0]] <= 1'b1;
@@ -554,6 +556,19 @@ module mhn_err_regs (
   // FAULT INPUT DATA
   always @(posedge clk) begin
     in_flt_reg <= {qlog_flt, flt};
+  end
+
+  // MERGE STAGE SOURCES
+  // The merge reports a lost source one cycle after the source register, so its repeats and class
+  // are kept for that cycle.
+  always @(posedge clk) begin : merge_stage_sources
+    integer s;
+
+    for (s = 0; s < SRC_N; s = s + 1) begin
+      stage_repeat_reg[s*`MHN_FLT_REPEAT_W+:`MHN_FLT_REPEAT_W] <=
+          in_flt_reg[s*`MHN_FLT_W+`MHN_FLT_REPEAT_LSB+:`MHN_FLT_REPEAT_W];
+      stage_quarantine_reg[s] <= in_flt_reg[s*`MHN_FLT_W+:`MHN_FC_W] == `MHN_FC_QUARANTINE;
+    end
   end
 
 endmodule

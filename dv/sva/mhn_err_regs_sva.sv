@@ -134,7 +134,7 @@ module mhn_err_merge_sva #(
 ) (
     input logic                            clk,
     input logic                            rst_n,
-    input logic [               SRC_N-1:0] in_valid,
+    input logic [               SRC_N-1:0] stage_valid_reg,
     input logic [               SRC_N-1:0] hit,
     input logic [               SRC_N-1:0] first,
     input logic [               SRC_N-1:0] alloc,
@@ -146,9 +146,14 @@ module mhn_err_merge_sva #(
     input logic [             ENTRY_N-1:0] entry_alloc,
     input logic [                 PTR_W:0] count_reg,
     input logic                            head_leaves,
-    input logic [`MHN_FC_W+`MHN_NID_W-1:0] entry_key  [0:ENTRY_N-1],
+    input logic [               ENTRY_N-1:0] no_source_reg,
+    input logic [             `MHN_FC_W-1:0] class_reg [0:ENTRY_N-1],
+    input logic [            `MHN_NID_W-1:0] nid_reg   [0:ENTRY_N-1],
     input logic [            MERGED_W-1:0] merged_reg [0:ENTRY_N-1]
 );
+
+  logic [SRC_N-1:0] in_valid;
+  assign in_valid = stage_valid_reg;
 
   // NO FAULT LOST
   // Every valid source merges into a waiting record, opens one, joins one opened by a lower source
@@ -189,6 +194,13 @@ module mhn_err_merge_sva #(
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(match[gs*ENTRY_N+:ENTRY_N]));
   end
 
+  // The hit taken from the compare stage agrees with the match found in the merge stage.
+  for (genvar gh = 0; gh < SRC_N; gh++) begin : g_hit
+    a_hit_is_match :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        hit[gh] == |match[gh*ENTRY_N+:ENTRY_N]);
+  end
+
   // A fault is lost only when every waiting record is taken.
   a_lost_only_full :
   assert property (@(posedge clk) disable iff (!rst_n) |lost |-> count_reg + $countones(
@@ -209,7 +221,8 @@ module mhn_err_merge_sva #(
     key_unique = 1'b1;
     for (int e = 0; e < ENTRY_N; e++) begin
       for (int f = e + 1; f < ENTRY_N; f++) begin
-        if (valid_reg[e] && valid_reg[f] && entry_key[e] == entry_key[f]) begin
+        if (valid_reg[e] && valid_reg[f] && class_reg[e] == class_reg[f] &&
+            (no_source_reg[e] || nid_reg[e] == nid_reg[f])) begin
           key_unique = 1'b0;
         end
       end

@@ -7,8 +7,9 @@ module tb_err_regs;
 
   localparam int Ports = `MHN_FLT_PORTS;
   localparam int WaitN = `MHN_FLT_WAIT_N;
-  localparam int RecordBound = WaitN + 1;  // fault port to record written
-  localparam int QuarBound = WaitN + 4;  // fault that quarantines to its QUARANTINE record
+  localparam int MergeDelay = 3;  // fault port to the earliest record that can hold it
+  localparam int RecordBound = WaitN + MergeDelay - 1;  // fault port to record written
+  localparam int QuarBound = WaitN + MergeDelay + 2;  // fault that quarantines to its QUARANTINE record
   localparam int LogN = `MHN_LOG_N;
   localparam int FloodCycles = 4000;
   localparam int CycleLimit = 60000;
@@ -174,8 +175,8 @@ module tb_err_regs;
   endfunction
 
   // MONITOR AT THE LOG WRITE
-  // The record written in cycle W holds every fault of its class and node whose port cycle is W-2
-  // or earlier and that no earlier record took.
+  // The record written in cycle W holds every fault of its class and node whose port cycle is
+  // W - MergeDelay or earlier and that no earlier record took.
   logic         mon_valid = 1'b0;
   logic [127:0] mon_rec;
   bit           pop_now;
@@ -208,13 +209,13 @@ module tb_err_regs;
       return;
     end
     k = key_of(cls, nid);
-    if (!pend.exists(k) || pend[k].size() == 0 || pend[k][0].d > w - 2) begin
+    if (!pend.exists(k) || pend[k].size() == 0 || pend[k][0].d > w - MergeDelay) begin
       check(0, $sformatf("record class %0d NID %h with no waiting fault", cls, nid));
       return;
     end
     first = pend[k][0];
     n = 0;
-    while (pend[k].size() > 0 && pend[k][0].d <= w - 2) begin
+    while (pend[k].size() > 0 && pend[k][0].d <= w - MergeDelay) begin
       void'(pend[k].pop_front());
       n++;
     end
