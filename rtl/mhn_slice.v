@@ -316,6 +316,12 @@ module mhn_slice (
   wire                              mi_fill_beat;
   wire [`MHN_DATA_W-1:0]            mi_fill_data;
   wire [`MHN_POISON_W-1:0]          mi_fill_poison;
+  wire                              mi_fill_err;
+  wire                              trk_at_exec_skip;
+  wire [`MHN_TRK_N-1:0]             trk_atomic_lines;
+  // A failed R beat of an atomic's read is dropped, so the line keeps only
+  // its snoop bytes and is posted with those bytes strobed.
+  wire                              buffer_fill_valid = mi_fill_valid & ~(mi_fill_err & trk_atomic_lines[mi_fill_line]);
   wire                              mi_brd_valid;
   wire                              db_brd_ready;
   wire [`MHN_TRK_W-1:0]             mi_brd_line;
@@ -618,6 +624,8 @@ module mhn_slice (
       .trk_at_size              (trk_at_size),
       .trk_at_exec_valid        (trk_at_exec_valid),
       .trk_at_exec_trk          (trk_at_exec_trk),
+      .trk_at_exec_skip         (trk_at_exec_skip),
+      .trk_atomic_lines         (trk_atomic_lines),
       .trk_at_check_valid       (trk_at_check_valid),
       .trk_at_check_trk         (trk_at_check_trk),
       .at_check_valid           (at_check_valid),
@@ -809,7 +817,7 @@ module mhn_slice (
       .clk                      (clk),
       .rst_n                    (rst_n),
       .slice_id                 (slice_id),
-      .er_quarantined           (er_quarantined[`MHN_CSLOT_N-1:0]),
+      .er_quarantined           (quarantine_view[`MHN_CSLOT_N-1:0]),
       .er_node_nid              (er_node_nid),
       .sf_init_done             (sf_init_done),
       .trk_lk_valid             (trk_lk_valid),
@@ -976,7 +984,7 @@ module mhn_slice (
       .mi_ct_valid      (mi_ct_valid),
       .mi_ct_flit       (mi_ct_flit),
       .db_ct_ready      (db_ct_ready),
-      .mi_fill_valid    (mi_fill_valid),
+      .mi_fill_valid    (buffer_fill_valid),
       .mi_fill_line     (mi_fill_line),
       .mi_fill_beat     (mi_fill_beat),
       .mi_fill_data     (mi_fill_data),
@@ -1053,6 +1061,7 @@ module mhn_slice (
       .mi_fill_beat        (mi_fill_beat),
       .mi_fill_data        (mi_fill_data),
       .mi_fill_poison      (mi_fill_poison),
+      .mi_fill_err         (mi_fill_err),
       .mi_brd_valid        (mi_brd_valid),
       .db_brd_ready        (db_brd_ready),
       .mi_brd_line         (mi_brd_line),
@@ -1120,6 +1129,7 @@ module mhn_slice (
       .trk_din_to_alu    (trk_din_to_alu),
       .trk_at_exec_valid (trk_at_exec_valid),
       .trk_at_exec_trk   (trk_at_exec_trk),
+      .trk_at_exec_skip  (trk_at_exec_skip),
       .trk_at_check_valid(trk_at_check_valid),
       .trk_at_check_trk  (trk_at_check_trk),
       .at_check_valid    (at_check_valid),

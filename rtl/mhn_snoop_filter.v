@@ -500,15 +500,20 @@ module mhn_snoop_filter (
   end
 
   // RESULTS
+  // A node quarantined after the L3 read is masked again at L4, so that the
+  // lookup that sends no snoop to a quarantined owner is the one that finds
+  // it, posts its line poisoned and clears it.
+  wire                    res_owner_now_quar = res_owner_valid_reg && er_quarantined[res_owner_reg];
+
   assign sf_res_valid              = l4_valid_reg;
   assign sf_res_trk                = l4_trk_reg;
   assign sf_res_addr               = l4_addr_reg;
   assign sf_res_hit                = res_hit_reg;
   assign sf_res_way                = res_way_reg;
-  assign sf_res_presence           = res_presence_reg;
-  assign sf_res_owner_valid        = res_owner_valid_reg;
+  assign sf_res_presence           = res_presence_reg & ~er_quarantined;
+  assign sf_res_owner_valid        = res_owner_valid_reg & ~res_owner_now_quar;
   assign sf_res_owner              = res_owner_reg;
-  assign sf_res_owner_quar         = res_owner_quar_reg;
+  assign sf_res_owner_quar         = res_owner_quar_reg | res_owner_now_quar;
   assign sf_res_alloc_ok           = res_alloc_ok_reg;
   assign sf_res_victim_valid       = res_victim_valid_reg;
   assign sf_res_victim_addr        = res_victim_addr_reg;

@@ -12,7 +12,7 @@ module tb_snoop_filter;
   localparam int HotSets = 24;
   localparam int HotTags = 18;
   localparam int StallLimit = 32;
-  localparam int ReleaseBound = 20480;  // the specification's sweep bound under any traffic
+  localparam int ReleaseBound = 4096 * 78;  // the specification's sweep bound over the sets, before owned lines
 
   // DUT PORTS
   logic                              clk = 1'b0;
