@@ -87,10 +87,14 @@ def yosys(script, log, cwd):
         raise ProofError(f"yosys failed, see {os.path.join(cwd, log)}")
 
 
+# The RAM macros are read as their simulation models, unmutated, because
+# some units under proof keep tables in them.
 def rtl_files(rtl_dir):
     with open(os.path.join(rtl_dir, "mhn_slice.f")) as listing:
         names = [line.strip() for line in listing if line.strip()]
-    return [os.path.join(rtl_dir, os.path.relpath(name, "rtl")) for name in names]
+    with open(os.path.join(ROOT, "dv", "ram", "ram_models.f")) as listing:
+        models = [os.path.join(ROOT, line.strip()) for line in listing if line.strip()]
+    return [os.path.join(rtl_dir, os.path.relpath(name, "rtl")) for name in names] + models
 
 
 # PORTS OF EACH MODULE
