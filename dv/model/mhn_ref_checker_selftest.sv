@@ -776,6 +776,68 @@ module mhn_ref_checker_selftest;
       end_case();
     endtask
 
+    // X's CleanShared arrives just before A's quarantine and its lookup
+    // finds A quarantined: one poisoned write, A's owner record cleared
+    task automatic case_owner_quarantined_before_lookup();
+      bit [47:0] a = line_addr(55);
+      bit [47:0] b = line_addr(56);
+      int c_snp;
+      int c_lost;
+      begin_case("CleanShared arrives as its owner is quarantined: one OWNER_LOST, owner cleared");
+      read_miss(NA, 12'h1, `MHN_OP_READ_UNIQUE, a, 7'd1, 6'd1, pattern(551), `MHN_ST_UC);
+      read_miss(NA, 12'h2, `MHN_OP_READ_UNIQUE, b, 7'd2, 6'd2, pattern(561), `MHN_ST_UC);
+      req(NB, 12'h3, `MHN_OP_READ_SHARED, a, 1);
+      tick(2);
+      c_snp = t_cyc;
+      snp_out(NA, 7'd3, `MHN_SNP_SHARED_FWD, a, NB, 12'h3);
+      while (t_cyc < c_snp + 96) tick();
+      req(NX, 12'h4, `MHN_OP_CLEAN_SHARED, b, 0);
+      tick(1);
+
+      // A's timeout on line a
+      axw(6'd3, a, '0, '1, 8'hFF);
+      cdata(NB, 12'h3, 7'd3, `MHN_ST_SC, pattern(99), 8'hFF);
+      rsp_in(NB, 12'd3, `MHN_RSP_COMP_ACK);
+
+      // X's lookup finds A quarantined and posts line b poisoned
+      c_lost = t_cyc;
+      rsp_out(NX, 12'h4, `MHN_RSP_COMP, `MHN_ST_I, 7'd4);
+      axw(6'd4, b, '0, '1, 8'hFF);
+      tick(2);
+      bresp_in(6'd3);
+      bresp_in(6'd4);
+      tick(2);
+
+      // records: snoop timeout, owner lost, quarantine, owner lost
+      apb_rd(`MHN_REG_LOG_W0, {a[47:38], `MHN_OP_READ_SHARED, 7'd3, 1'b1, 2'd0, `MHN_FC_SNP_TIMEOUT});
+      apb_rd(`MHN_REG_LOG_W1, {8'd0, 1'b1, NA, 12'h3});
+      apb_rd(`MHN_REG_LOG_W2, a[37:6]);
+      apb_rd(`MHN_REG_LOG_W3, c_snp + 97 + 2);
+      apb_wr(`MHN_REG_LOG_POP, 0);
+      apb_rd(`MHN_REG_LOG_W0, {a[47:38], `MHN_OP_READ_SHARED, 7'd3, 1'b1, 2'd0, `MHN_FC_OWNER_LOST});
+      apb_rd(`MHN_REG_LOG_W1, {8'd0, 1'b1, NA, 12'h3});
+      apb_rd(`MHN_REG_LOG_W2, a[37:6]);
+      apb_rd(`MHN_REG_LOG_W3, c_snp + 97 + 3);
+      apb_wr(`MHN_REG_LOG_POP, 0);
+      apb_rd(`MHN_REG_LOG_W0, {10'd0, 7'd0, 7'd0, 1'b0, 2'd0, `MHN_FC_QUARANTINE});
+      apb_rd(`MHN_REG_LOG_W1, {8'd0, 1'b1, NA, 12'h0});
+      apb_rd(`MHN_REG_LOG_W2, 0);
+      apb_rd(`MHN_REG_LOG_W3, c_snp + 97 + 3);
+      apb_wr(`MHN_REG_LOG_POP, 0);
+      apb_rd(`MHN_REG_LOG_W0, {b[47:38], `MHN_OP_CLEAN_SHARED, 7'd4, 1'b1, 2'd0, `MHN_FC_OWNER_LOST});
+      apb_rd(`MHN_REG_LOG_W1, {8'd0, 1'b1, NA, 12'h4});
+      apb_rd(`MHN_REG_LOG_W2, b[37:6]);
+      apb_rd(`MHN_REG_LOG_W3, c_lost);
+      apb_wr(`MHN_REG_LOG_POP, 0);
+      apb_rd(`MHN_REG_LOG_STATUS, 0);
+
+      // B reads line b from memory with no snoop, write or further record
+      read_miss(NB, 12'h5, `MHN_OP_READ_SHARED, b, 7'd5, 6'd5, '0, `MHN_ST_UC, 1, 8'hFF);
+      tick(4);
+      apb_rd(`MHN_REG_LOG_STATUS, 0);
+      end_case();
+    endtask
+
     task automatic case_romi_discard();
       bit [47:0] a = line_addr(7);
       bit [511:0] d1 = pattern(71);
@@ -1656,6 +1718,7 @@ module mhn_ref_checker_selftest;
       case_retry_maybe_bi();
       case_reject_log();
       case_snoop_timeout();
+      case_owner_quarantined_before_lookup();
       case_romi_discard();
       case_dirty_claim_copyback();
       case_wu_full_stash_pull();

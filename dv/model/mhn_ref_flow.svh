@@ -565,10 +565,30 @@ function automatic void settle_lost(rm_txn t, int s, bit timed_out);
         $sformatf(
             "%s to slot %0d not answered", rm_snp_name(t.sop[s]), s)
     ));
-  if (t.pre_own_v && t.pre_own == s)
-    owner_lost(t, s, timed_out ? "owner snoop timeout" : "owner quarantined");
+  if (t.pre_own_v && t.pre_own == s) begin
+    if (!timed_out && !t.sent[s] && t.q_ambig[s]) quarantined_owner_found(t, L, s);
+    else owner_lost(t, s, timed_out ? "owner snoop timeout" : "owner quarantined");
+  end
   if (timed_out && fwd_sent(t, s) && t.ack_got && t.cd_beats == 0) t.fwd_nomore = 1;
   if (timed_out) quarantine(s, 0, "snoop timeout");
+endfunction
+
+// An owner snoop planned for a lookup that may have missed the owner's
+// quarantine and never sent shows that the lookup came after it. That
+// lookup found the quarantined owner, so the line is lost once and the
+// owner record is cleared. For a node waiting for its release the loss was
+// predicted when the release was asked.
+function automatic void quarantined_owner_found(rm_txn t, rm_line L, int s);
+  if (!releasing[s]) begin
+    rm_fault f = entry_fault(`MHN_FC_OWNER_LOST, nt_nid[s], 1, t, "lookup after the quarantine found the owner");
+    if (t.c_req < cyc) begin
+      f.window = cyc - t.c_req + LOG_WINDOW;
+      f.c_fault = t.c_req;
+    end
+  end
+  lose_line(L, "quarantined owner");
+  t.lost_data = 1;
+  if (L.own_v && L.own == s) L.own_v = 0;
 endfunction
 
 // A forwarding snoop already sent to slot s. It stays open when s is

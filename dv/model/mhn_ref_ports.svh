@@ -579,7 +579,12 @@
         // the entry in service has its own tracker: only a back-invalidation
         // can snoop with another, and it must wait for that entry
         if (s.op == `MHN_SNP_CLEAN_INVALID) t = start_bi(L, what);
-        else begin
+        else if (convert_to_bi(t)) begin
+          // The SnpCleanInvalid group taken for t was a back-invalidation's
+          // that entered the chain ahead of it, and this is t's own lookup.
+          start_service(t, what);
+          if (t.q_reject) requalify(t);
+        end else begin
           fail("TRACKER", $sformatf("%s: the line's entry in service, %s, uses tracker %0d", what, tname(t), t.trk));
           return;
         end

@@ -11,7 +11,7 @@ bit [5:0] irq_en;
 int unsigned c_irq_en;
 int unsigned c_fault_clear;
 bit init_done;
-localparam int RELEASE_MAX = 20480;
+localparam int RELEASE_MAX = 4096 * 78;  // sweep bound over the sets, before owned lines
 int unsigned c_rel_ask[32];
 
 function automatic void apb_reset();

@@ -18,6 +18,7 @@ package mhn_tb_pkg;
   `include "mhn_tests_mutants.svh"
   `include "mhn_tests_contain.svh"
   `include "mhn_tests_persist.svh"
-  typedef mhn_tests_persist mhn_test_library;
+  `include "mhn_tests_cover.svh"
+  typedef mhn_tests_cover mhn_test_library;
 
 endpackage

@@ -346,6 +346,8 @@ module mhn_tb_top;
       if (m_axi_arvalid && m_axi_arready) lib.perf_ar++;
       if (m_axi_rvalid && m_axi_rready) lib.perf_r_beats++;
       lib.perf_read_queue += u_dut.u_mem_if.u_read.read_queue_count;
+      lib.perf_sweep_bank = int'(u_dut.u_snoop_filter.u_release.sweep_set[2:0] ^ u_dut.u_snoop_filter.u_release.sweep_set[5:3] ^
+                                 u_dut.u_snoop_filter.u_release.sweep_set[8:6] ^ u_dut.u_snoop_filter.u_release.sweep_set[11:9]);
     end
   end
 

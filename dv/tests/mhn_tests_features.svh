@@ -883,6 +883,81 @@ task test_quar_late_wdata();
   check_memory();
 endtask
 
+// STASH BEHIND A BACK-INVALIDATION
+// Stash requests, back-invalidation
+// The stashee holds twelve lines of one set UC. A ReadShared of a thirteenth
+// line takes the oldest as its victim, and a WriteUniquePtlStash of that
+// line comes one cycle after the read. The back-invalidation enters the
+// chain ahead of the stash, which then finds the line absent, so the
+// stashee is a usable target and gets the offer. The stash's DBIDResp is
+// held back until after its SnpUniqueStash.
+task test_stash_behind_backinv();
+  mhn_txn t;
+  mhn_txn tx;
+  mhn_txn tw;
+  mhn_txn evicts[$];
+  mhn_req_opts o;
+  laddr_t lines[$];
+  laddr_t v;
+  line_t old;
+  line_t w = env.rng.line();
+  bemask_t be = byte_range_mask(8, 16);
+  int req_at;
+  int bi_at;
+  int offer_at;
+  int dbid_at;
+  bring_up();
+  env.keep_port_log = 1;
+  set_lines_of(12'h1C5, 13, lines);
+  for (int i = 0; i < 12; i++) begin
+    req(1, `MHN_OP_READ_UNIQUE, lines[i], t);
+    check(t.done && t.rresp == `MHN_ST_UC, $sformatf("stashee holds line %0d UC", i));
+  end
+  v = lines[0];
+  old = env.agents[1].line(v).data;
+  step(20);
+
+  // Evicts use up the slice's RSP credits, so the stash's DBIDResp leaves
+  // only after its SnpUniqueStash
+  env.cfg.bp_pct[CH_RSP] = 100;
+  for (int i = 0; i < 20; i++) evicts.push_back(env.agents[3].issue(`MHN_OP_EVICT, pa_of(fresh_line())));
+  step(100);
+
+  // the miss and the stash one cycle apart
+  env.agents[1].pull_policy = 1;
+  o = opts();
+  o.stash_slot = 1;
+  o.has_data = 1;
+  o.data = w;
+  o.be = be;
+  tx = env.agents[2].issue(`MHN_OP_READ_SHARED, pa_of(lines[12]));
+  step(1);
+  tw = env.agents[16].issue(`MHN_OP_WRITE_UNIQUE_PTL_STASH, pa_of(v), o);
+  step(60);
+  env.cfg.bp_pct[CH_RSP] = 0;
+  wait_done(tx);
+  wait_done(tw);
+  foreach (evicts[i]) wait_done(evicts[i]);
+  step(100);
+
+  dbid_at = port_cycle_of(0, CH_RSP, cfg.slot_nid[16], `MHN_RSP_DBID_RESP, tw.txnid, tw.sent_cycle);
+  req_at = port_cycle_of(1, CH_REQ, cfg.slot_nid[16], `MHN_OP_WRITE_UNIQUE_PTL_STASH, tw.txnid, tx.sent_cycle);
+  bi_at = first_snoop_of(v, `MHN_SNP_CLEAN_INVALID, tx.sent_cycle);
+  offer_at = first_snoop_of(v, `MHN_SNP_UNIQUE_STASH, tx.sent_cycle);
+  check(bi_at >= 0, "stimulus: the thirteenth line took the stash's line as its victim");
+  check(req_at >= 0 && req_at < bi_at,
+        $sformatf("stimulus: the stash REQ (%0d) came before the back-invalidation's snoop (%0d)", req_at, bi_at));
+  check(dbid_at > offer_at,
+        $sformatf("stimulus: the DBIDResp (%0d) left after the SnpUniqueStash (%0d)", dbid_at, offer_at));
+  check(offer_at > bi_at,
+        $sformatf("SnpUniqueStash (%0d) follows the back-invalidation (%0d)", offer_at, bi_at));
+  check(tx.done && tw.done && tw.comp_err == `MHN_ERR_OK, "both requests complete OK");
+  expect_state(1, v, ST_UD, "stashee after the pull");
+  check(env.agents[1].line(v).data == merge_bytes(old, w, be), "the stashee holds the merged line");
+  drain();
+  check_memory();
+endtask
+
 // DISPATCH
 task run_test(string name);
   case (name)
@@ -894,6 +969,7 @@ task run_test(string name);
     "stash_pull_quarantined": test_stash_pull_quarantined();
     "stash_way_absent": test_stash_way_absent();
     "stash_way_absent_once": test_stash_way_absent_once();
+    "stash_behind_backinv": test_stash_behind_backinv();
     "persist_wr_err": test_persist_wr_err();
     "read_err_b_sweep": test_read_err_b_sweep();
     "quar_late_ack": test_quar_late_ack();

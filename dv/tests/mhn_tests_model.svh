@@ -11,7 +11,7 @@ function void configure_test(string name);
     cfg.n_cache = 8;
     cfg.n_io = 4;
   end
-  if (name == "pipe_chain_worst" || name == "pipe_queue_sets" || name == "pipe_all_pinned") begin
+  if (name == "pipe_chain_worst" || name == "pipe_queue_sets" || name == "pipe_all_pinned" || name == "sweep_follow") begin
     cfg.n_cache = 16;
     cfg.n_io = 0;
   end
@@ -365,6 +365,90 @@ task test_release_wait_owner();
   drain();
 endtask
 
+// SWEEP UNDER A STREAM THAT FOLLOWS ITS BANK
+// CleanShared requests, one in ten a ReadShared so that lookups also update
+// rows, from fourteen models with six outstanding each, always to lines in
+// the filter bank of the set the release sweep is on. The specification bounds a sweep by 78 cycles a set when every
+// lookup reads that bank, and the quarantined node owns no line here.
+// Class members, so that the forked stream and the test share them
+bit sweep_stream_stop;
+int sweep_stream_sent;
+mhn_txn sweep_stream[$];
+mhn_txn sweep_reads[16];  // a model's ReadShared in flight; it sends nothing else meanwhile
+
+task test_sweep_follow();
+  laddr_t pool[8][$];
+  mhn_txn t;
+  laddr_t held;
+  bit [31:0] w;
+  int c0;
+  int n;
+  int bound = 4096 * 78;
+  bring_up();
+  for (int b = 0; b < 8; b++) begin
+    while (pool[b].size() < 64) begin
+      int set = env.rng.range(0, 4095);
+      if (bank_of_set(set) == b) set_lines_of(set, 1, pool[b]);
+    end
+  end
+
+  // node 1 holds a line shared, then one bad CompAck quarantines it
+  apb_write(`MHN_REG_QUAR_THRESHOLD, 1);
+  held = fresh_line();
+  req(1, `MHN_OP_READ_SHARED, held, t);
+  check(t.done, "node 1 reads a line");
+  env.leave_checks(env.agents[1]);
+  env.agents[1].faults_total++;
+  begin
+    rsp_t r = '{default: 0};
+    r.opcode = `MHN_RSP_COMP_ACK;
+    r.txn = 12'hF21;
+    env.agents[1].send_rsp_home(r);
+  end
+  step(100);
+  expect_quarantined(1, 1, "one fault at threshold 1");
+  env.agents[1].reset();
+
+  apb_write(`MHN_REG_QUAR_RELEASE, 1);
+  c0 = mhn_log::cycle;
+  sweep_stream_stop = 0;
+  sweep_stream_sent = 0;
+  sweep_stream.delete();
+  foreach (sweep_reads[s]) sweep_reads[s] = null;
+  fork
+    while (!sweep_stream_stop) begin
+      for (int s = 2; s < 16; s++) begin
+        laddr_t l = pool[perf_sweep_bank][env.rng.range(0, 63)];
+        bit read = env.rng.range(0, 9) == 0;
+        bit reading = sweep_reads[s] != null && !sweep_reads[s].done;
+        if (env.agents[s].out.num() < 6 && env.agents[s].state(l) == ST_I && !reading) begin
+          mhn_txn t = env.agents[s].issue(read ? `MHN_OP_READ_SHARED : `MHN_OP_CLEAN_SHARED, pa_of(l));
+          if (read) sweep_reads[s] = t;
+          sweep_stream.push_back(t);
+          sweep_stream_sent++;
+        end
+      end
+      step(1);
+    end
+  join_none
+  do begin
+    step(100);
+    apb_read(`MHN_REG_QUAR_STATUS, w);
+  end while (w[1] && mhn_log::cycle - c0 < bound + 2000);
+  n = mhn_log::cycle - c0;
+  sweep_stream_stop = 1;
+  step(2);
+  $display("sweep_follow release sweep %0d cycles (%0.1f a set, bound %0d), %0d requests, %0.3f a cycle (make test)",
+           n, real'(n) / 4096, bound, sweep_stream_sent, real'(sweep_stream_sent) / n);
+  check(!w[1], $sformatf("the sweep ended within the bound (%0d cycles)", n));
+  check(n <= bound + 200, $sformatf("sweep length %0d within %0d cycles and the 200-cycle poll", n, bound));
+  check(real'(sweep_stream_sent) / n > 0.5, "the stream offered a lookup in most cycles");
+  foreach (sweep_stream[i]) wait_done(sweep_stream[i], 20000);
+  foreach (sweep_stream[i]) check(sweep_stream[i].done, "every request of the stream completed");
+  drain_log();
+  drain();
+endtask
+
 // DISPATCH
 task run_test(string name);
   case (name)
@@ -373,6 +457,7 @@ task run_test(string name);
     "pipe_queue_sets": test_pipe_queue_sets();
     "pipe_all_pinned": test_pipe_all_pinned();
     "release_wait_owner": test_release_wait_owner();
+    "sweep_follow": test_sweep_follow();
     default: super.run_test(name);
   endcase
 endtask

@@ -1740,6 +1740,7 @@ longint perf_tracker_busy;  // sum over cycles of the valid tracker entries
 longint perf_ar;
 longint perf_r_beats;
 longint perf_read_queue;  // sum over cycles of the reads queued ahead of AR
+int perf_sweep_bank;  // filter bank of the set the release sweep is on
 
 typedef struct {
   longint dat_out;
@@ -1872,6 +1873,8 @@ task tput_run(string name, bit faults);
   tput_good_beats = c1.good - c0.good;
   $display("%s dat_out_beats_per_cycle=%0.3f target>=0.90 (make test)", name, rate);
   $display("%s good_models_dat_out_beats=%0d", name, tput_good_beats);
+  $display("%s models 0 to 11: %0.3f DAT-out beats a cycle over %0d cycles (make test)", name,
+           real'(tput_good_beats) / window, window);
   tput_report(name, c0, c1, window);
   if (!faults) check(rate >= 0.9, $sformatf("DAT-out %0.3f beats a cycle, target 0.9", rate));
   env.traffic_on = 0;
@@ -2016,6 +2019,8 @@ task test_flt_mixed_1pct();
   step(window - (mhn_log::cycle - w0));
   good = env.dat_out_good - good0;
   $display("flt_mixed_1pct good_models_dat_out_beats=%0d", good);
+  $display("flt_mixed_1pct models 0 to 11: %0.3f DAT-out beats a cycle over %0d cycles (make test)",
+           real'(good) / window, window);
   begin
     int n = 0;
     foreach (release_done_cycle[i]) if (release_done_cycle[i] > w0 && release_done_cycle[i] <= w0 + window) n++;
