@@ -20,10 +20,18 @@ export SYNTH_SLANG_ARGS    = --no-implicit-memories
 # finishing, with arrays in flops as well as with inferred memories, so
 # resource sharing is left to the RTL.
 export SYNTH_ARGS          = -noabc -noshare
+# Every module above 1,000 NAND2 equivalents keeps its own hierarchy, so ABC
+# maps each unit alone. Flat, ABC got the whole slice as one netlist of about
+# 1.3 million generic gates and did not finish. Note that the flow's first
+# coarse pass with the hierarchy kept does not take SYNTH_ARGS, so the share
+# pass still runs there (about 25 minutes on the slice).
+export SYNTH_HIERARCHICAL  = 1
+export SYNTH_MINIMUM_KEEP_SIZE = 1000
+export ABC_AREA            = 0
 export ADDER_MAP_FILE      =
 
 # RAM MACROS
-SYN_MACROS                 = fakeram7_64x256 fakeram7_256x256 fakeram7_128x64
+SYN_MACROS                 = fakeram7_64x256 fakeram7_256x256 fakeram7_128x64 fakeregfile_128x64
 export ADDITIONAL_LEFS     = $(foreach macro,$(SYN_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS     = $(foreach macro,$(SYN_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY     = fake.*

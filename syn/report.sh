@@ -16,12 +16,21 @@ fail() {
 }
 
 # CELLS, AREA AND MACROS
-cells=$(grep -m1 -E '^ +[0-9]+ +[0-9.]+ +cells$|Number of cells' "$stat" | grep -oE '[0-9]+' | head -1 || true)
-area=$(grep -m1 -E 'Chip area' "$stat" | grep -oE '[0-9]+(\.[0-9]+)?' | tail -1 || true)
+# With the hierarchy kept, each module section counts only its own cells, so
+# the totals are read from the design hierarchy section. A flat run has one
+# module section and no hierarchy section.
+if grep -q '^=== design hierarchy ===' "$stat"; then
+  totals=$(sed -n '/^=== design hierarchy ===/,$p' "$stat")
+else
+  totals=$(cat "$stat")
+fi
+cells=$(awk '$NF == "cells" && $1 ~ /^[0-9]+$/ {print $1; exit}' <<< "$totals")
+area=$(grep -m1 -E 'Chip area for (top )?module' <<< "$totals" | grep -oE '[0-9]+(\.[0-9]+)?$' || true)
 [ -n "$cells" ] || fail "no cell count in $stat"
 [ -n "$area" ] || fail "no chip area in $stat"
-macro_kinds=$(grep -oE '^ +fakeram[0-9a-z_]+ ' "$netlist" | sort | uniq -c | awk '{printf "%s %s x%s", sep, $2, $1; sep = ","}' || true)
-macros=$(grep -cE '^ +fakeram' "$netlist" || true)
+macros=$(awk '$NF ~ /^fake(ram|regfile)/ && $1 ~ /^[0-9]+$/ {count += $1} END {print count + 0}' <<< "$totals")
+macro_kinds=$(awk '$NF ~ /^fake(ram|regfile)/ && $1 ~ /^[0-9]+$/ {printf "%s%s x%s", sep, $NF, $1; sep = ", "}' <<< "$totals")
+[ "$macros" -gt 0 ] || fail "no RAM macros in $stat"
 
 # TIMING
 slack=$(grep -m1 -E '^worst slack max' "$sta/worst_slack.rpt" | grep -oE -- '-?[0-9]+(\.[0-9]+)?$' || true)
@@ -51,7 +60,7 @@ rows=$(printf '%s\n' "$paths" | wc -l)
 
 echo "cells                $cells"
 echo "area (um^2)          $area"
-echo "macros               $macros${macro_kinds:+ ($macro_kinds )}"
+echo "macros               $macros ($macro_kinds)"
 echo "worst slack (ps)     $slack"
 echo "total neg. slack     $tns"
 echo "failing endpoints    $failing of $endpoints"

@@ -2,7 +2,7 @@
 # Summary of a make synth-unit run; fails when a report or a section is missing.
 set -euo pipefail
 dir="$1"
-for file in "$dir/stat.txt" "$dir/worst_slack.rpt" "$dir/tns.rpt" "$dir/worst_endpoints.rpt" "$dir/worst_paths.rpt"; do
+for file in "$dir/stat.txt" "$dir/worst_slack.rpt" "$dir/tns.rpt" "$dir/worst_endpoints.rpt" "$dir/worst_summary.rpt" "$dir/worst_paths.rpt"; do
   [ -s "$file" ] || { echo "missing report: $file" >&2; exit 1; }
 done
 
@@ -19,8 +19,9 @@ echo "cells            $cells"
 echo "area (um^2)      $area"
 echo "worst slack (ps) $slack"
 echo "total neg. (ps)  $tns"
-# The rows are read whole, since head closing a pipe would fail the grep.
-rows=$(grep -E '\((MET|VIOLATED)\)$' "$dir/worst_endpoints.rpt" || true)
-[ -n "$rows" ] || { echo "no endpoint rows in worst_endpoints.rpt" >&2; exit 1; }
-echo "worst endpoints:"
-sed -n '1,10p' <<< "$rows"
+# Summary rows are "start (kind) end (kind) slack".
+rows=$(awk 'NF >= 5 && $2 ~ /^\(/ && $4 ~ /^\(/ && $NF ~ /^-?[0-9]+(\.[0-9]+)?$/ {
+  printf "%9s  %s -> %s\n", $NF, $1, $3 }' "$dir/worst_summary.rpt")
+[ -n "$rows" ] || { echo "no path rows in worst_summary.rpt" >&2; exit 1; }
+echo "worst paths (slack in ps, start -> end):"
+printf '%s\n' "$rows"

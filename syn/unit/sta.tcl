@@ -29,5 +29,7 @@ report_worst_slack -max -digits 1 > $out_dir/worst_slack.rpt
 report_tns -digits 1 > $out_dir/tns.rpt
 report_checks -path_delay max -group_path_count 1000 -endpoint_path_count 1 \
   -format end -digits 1 > $out_dir/worst_endpoints.rpt
+report_checks -path_delay max -group_path_count 10 -endpoint_path_count 1 \
+  -format summary -digits 1 > $out_dir/worst_summary.rpt
 report_checks -path_delay max -group_path_count 5 -endpoint_path_count 1 \
   -fields {fanout} -digits 1 > $out_dir/worst_paths.rpt

@@ -13,9 +13,17 @@ foreach lib $libs {
 # ELABORATION
 # Without --no-implicit-memories every unpacked array becomes a memory, and
 # arrays written per entry in loops give one write port per entry.
-yosys read_slang -I rtl -f rtl/mhn_slice.f --top $unit --no-implicit-memories
+set blackbox_args {}
+foreach module [expr {[info exists ::env(UNIT_BLACKBOXES)] ? $::env(UNIT_BLACKBOXES) : {}}] {
+  lappend blackbox_args --blackboxed-module $module
+}
+yosys read_slang -I rtl -f rtl/mhn_slice.f --top $unit --no-implicit-memories {*}$blackbox_args
 yosys hierarchy -check -top $unit
-yosys synth -top $unit -flatten -noabc
+# The SAT-based share pass ran for over 30 minutes on the snoop engine, so it
+# is left out here as in the full flow.
+yosys synth -top $unit -flatten -noabc -noshare
+# Flops take the names of the registers they drive, so paths read by name.
+yosys rename -wire
 
 # MAPPING
 # The full flow maps with the same abc script, but it also runs its own
@@ -29,7 +37,7 @@ yosys opt -purge
 
 set liberty_args {}
 foreach lib $libs {
-  if {![string match *fakeram* $lib]} {
+  if {![string match *fakeram* $lib] && ![string match *fakeregfile* $lib]} {
     lappend liberty_args -liberty $lib
   }
 }
@@ -47,3 +55,18 @@ yosys opt_clean -purge
 yosys hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
 yosys tee -o $out_dir/stat.txt stat {*}$liberty_args
 yosys write_verilog -noattr -noexpr -nohex -nodec $out_dir/netlist.v
+
+# Black box instances keep the parameters of their modules, which the timer
+# cannot read, so they are dropped.
+if {[llength $blackbox_args]} {
+  set file [open $out_dir/netlist.v]
+  set text [read $file]
+  close $file
+  foreach module $::env(UNIT_BLACKBOXES) {
+    regsub -all "\n(\[ \t\]*)$module #\\((\[ \t\n\]*\\.\[A-Za-z0-9_\]+\\(\[^()\]*\\),?)*\[ \t\n\]*\\) " \
+      $text "\n\\1$module " text
+  }
+  set file [open $out_dir/netlist.v w]
+  puts -nonewline $file $text
+  close $file
+}
