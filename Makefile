@@ -6,9 +6,36 @@ RAM_F    := dv/ram/ram_models.f
 BUILD    := build
 export TMPDIR ?= /tmp
 
-.PHONY: ci lint lint-verilator lint-slang elab test test-unit model mutants mutant-proofs synth synth-unit clean
+.PHONY: ci lint lint-verilator lint-slang elab test test-unit coverage formal model mutants mutant-proofs \
+	synth synth-split synth-unit clean
 
-ci: lint elab test mutants
+# CONTINUOUS INTEGRATION
+# Lint, elaboration, the unit benches and the top-level build run side by
+# side. The top-level tests run on the coverage build, so one build serves
+# both. The proofs run after the tests, alone, because each has a time limit.
+# Each step prints its wall time, and build/ci/times.txt keeps them.
+# make coverage stays out of ci until it passes, because three of its cover
+# points are not reached yet (doc/known_issues.rst).
+CI_DIR := $(BUILD)/ci
+
+ci:
+	@mkdir -p $(CI_DIR); rm -f $(CI_DIR)/times.txt; \
+	run() { start=$$(date +%s); $(MAKE) --no-print-directory "$$@" > $(CI_DIR)/$$1.log 2>&1; rc=$$?; \
+		cat $(CI_DIR)/$$1.log; \
+		echo "ci: $$1 $$(( $$(date +%s) - start )) s, exit $$rc" | tee -a $(CI_DIR)/times.txt; \
+		return $$rc; }; \
+	total=$$(date +%s); \
+	run lint & lint_pid=$$!; run elab & elab_pid=$$!; run sim-build & build_pid=$$!; \
+	run test-unit & unit_pid=$$!; \
+	status=0; \
+	wait $$lint_pid || status=1; wait $$elab_pid || status=1; wait $$unit_pid || status=1; \
+	if wait $$build_pid; then run test-top || status=1; else status=1; fi; \
+	run formal || status=1; \
+	checks=$$status; \
+	if [ $$checks -eq 0 ]; then run mutants || status=1; \
+	else echo "ci: mutants not run, because lint, elab, a test or a proof failed" | tee -a $(CI_DIR)/times.txt; fi; \
+	echo "ci: total $$(( $$(date +%s) - total )) s, exit $$status" | tee -a $(CI_DIR)/times.txt; \
+	exit $$status
 
 # LINT
 lint: lint-verilator lint-slang
@@ -30,6 +57,31 @@ include dv/unit/unit.mk
 
 test: test-unit test-top
 
+# PROOFS
+# make formal PROOFS="fifo_control_order" runs a subset.
+formal:
+	dv/formal/run_proofs.py $(PROOFS)
+
+# COVERAGE
+# Merges the counters of the last unit and top-level runs. COVERAGE_TESTS=
+# reports on the runs already made without running the tests again.
+COV_DIR        := $(BUILD)/coverage
+COVERAGE_TESTS ?= test
+
+coverage: $(COVERAGE_TESTS)
+	@test "$(SIM_COVERAGE)$(UNIT_COVERAGE)" = 11 || { echo "coverage needs SIM_COVERAGE=1 UNIT_COVERAGE=1" >&2; exit 1; }
+	@mkdir -p $(COV_DIR)
+	@ls $(UNIT_DIR)/*/coverage.dat $(SIM_COV_DIR)/top/*.dat > $(COV_DIR)/inputs.txt 2>/dev/null; \
+	for unit in $(UNIT_NAMES); do \
+		test -s $(UNIT_DIR)/$$unit/coverage.dat || { echo "coverage: no data from unit-$$unit" >&2; exit 1; }; \
+	done; \
+	grep -q '^$(SIM_COV_DIR)/top/' $(COV_DIR)/inputs.txt || { echo "coverage: no data from test-top" >&2; exit 1; }
+	verilator_coverage --write $(COV_DIR)/merged.dat $$(cat $(COV_DIR)/inputs.txt) > $(COV_DIR)/merge.log 2>&1 \
+		|| { cat $(COV_DIR)/merge.log; exit 1; }
+	@echo "coverage: $$(wc -l < $(COV_DIR)/inputs.txt) runs merged"
+	dv/coverage/report.py $(COV_DIR)/merged.dat --exclusions dv/coverage/exclusions.txt \
+		--rtl-list $(RTL_F) --missed $(COV_DIR)/missed.txt > $(COV_DIR)/report.txt; rc=$$?; cat $(COV_DIR)/report.txt; exit $$rc
+
 # MODEL CHECKING (outside CI)
 model:
 	$(MAKE) -C dv/murphi
@@ -39,28 +91,76 @@ SYN_DIR  := $(BUILD)/syn
 SYN_FLOW  = $(MAKE) -C $(SYN_DIR) -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(CURDIR)/syn/config.mk PROJECT_HOME=$(CURDIR) WORK_HOME=$(CURDIR)/$(SYN_DIR)
 
+SYN_LIBS = $(MAKE) -s -C $(1) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	PROJECT_HOME=$(CURDIR) WORK_HOME=$(CURDIR)/$(1) print-WC_LIB_FILES | sed 's/^WC_LIB_FILES: //'
+
+# Static timing and summary of a netlist in $(1), shared by synth and synth-split.
+define SYN_TIMING
+	mkdir -p $(1)/sta
+	SYN_LIBS="$$($(call SYN_LIBS,$(1)))" \
+	SYN_NETLIST=$(CURDIR)/$(1)/results/asap7/mhn_slice/base/1_2_yosys.v \
+	SYN_SDC=$(CURDIR)/syn/constraints.sdc SYN_REPORT_DIR=$(CURDIR)/$(1)/sta \
+		sta -no_init -exit syn/sta.tcl > $(1)/sta/sta.log 2>&1 \
+		|| { tail -20 $(1)/sta/sta.log; exit 1; }
+	syn/report.sh $(1) > $(1)/summary.txt; \
+		rc=$$?; cat $(1)/summary.txt; exit $$rc
+endef
+
 synth:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set" >&2; exit 1; }
-	mkdir -p $(SYN_DIR)/sta
+	mkdir -p $(SYN_DIR)
 	$(SYN_FLOW) synth
-	SYN_LIBS="$$($(SYN_FLOW) -s print-WC_LIB_FILES | sed 's/^WC_LIB_FILES: //')" \
-	SYN_NETLIST=$(CURDIR)/$(SYN_DIR)/results/asap7/mhn_slice/base/1_2_yosys.v \
-	SYN_SDC=$(CURDIR)/syn/constraints.sdc SYN_REPORT_DIR=$(CURDIR)/$(SYN_DIR)/sta \
-		sta -no_init -exit syn/sta.tcl > $(SYN_DIR)/sta/sta.log 2>&1 \
-		|| { tail -20 $(SYN_DIR)/sta/sta.log; exit 1; }
-	syn/report.sh $(SYN_DIR) > $(SYN_DIR)/summary.txt; \
-		rc=$$?; cat $(SYN_DIR)/summary.txt; exit $$rc
+	$(call SYN_TIMING,$(SYN_DIR))
+
+# SPLIT SYNTHESIS (outside CI)
+# Yosys maps the kept modules of one run one after another, so the slice in
+# one flow run takes hours in ABC. make synth-split runs the flow's own
+# synthesis on each listed unit alone and on the slice with those units as
+# black boxes, several runs at a time, then joins the netlists and times
+# them as make synth does. A listed unit must be instantiated exactly once
+# and with its default parameters, because it is synthesized as a top.
+SYN_SPLIT_DIR   := $(BUILD)/syn_split
+SYN_SPLIT_UNITS ?= mhn_se_jobs mhn_db_row_bits mhn_tracker_chain mhn_err_merge \
+	mhn_tracker_out mhn_tracker_cam mhn_tracker_in mhn_tracker_front mhn_tracker_reply \
+	mhn_tracker_action mhn_tracker_fault mhn_mi_write mhn_tracker_wait
+SYN_SPLIT_JOBS  ?= 4
+SPLIT_NETLIST    = $(SYN_SPLIT_DIR)/$(1)/results/asap7/$(1)/base/1_2_yosys.v
+SPLIT_RUNS       = $(addprefix synth-split-,$(SYN_SPLIT_UNITS) $(TOP))
+SPLIT_JOINED     = $(SYN_SPLIT_DIR)/results/asap7/$(TOP)/base/1_2_yosys.v
+SPLIT_STAT       = $(SYN_SPLIT_DIR)/reports/asap7/$(TOP)/base/synth_stat.txt
+SPLIT_TOP_ARGS   = SYNTH_BLACKBOXES="$(SYN_SPLIT_UNITS)" \
+	SYNTH_CANONICALIZE_TCL=$(CURDIR)/syn/split_blackboxes.tcl
+
+.PHONY: synth-split $(SPLIT_RUNS)
+
+synth-split:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set" >&2; exit 1; }
+	$(MAKE) -j$(SYN_SPLIT_JOBS) $(SPLIT_RUNS)
+	mkdir -p $(dir $(SPLIT_JOINED)) $(dir $(SPLIT_STAT))
+	SYN_LIBS="$$($(call SYN_LIBS,$(SYN_SPLIT_DIR)))" SYN_SPLIT_UNITS="$(SYN_SPLIT_UNITS)" \
+	SYN_SPLIT_NETLISTS="$(foreach unit,$(TOP) $(SYN_SPLIT_UNITS),$(call SPLIT_NETLIST,$(unit)))" \
+	SYN_NETLIST=$(SPLIT_JOINED) SYN_STAT=$(SPLIT_STAT) \
+		yosys -q -l $(SYN_SPLIT_DIR)/join.log -c syn/split_join.tcl > /dev/null \
+		|| { tail -20 $(SYN_SPLIT_DIR)/join.log; exit 1; }
+	$(call SYN_TIMING,$(SYN_SPLIT_DIR))
+
+# The slice run keeps the listed units as black boxes and inserts input
+# buffers. The unit runs insert none, since their ports are inner nets.
+$(SPLIT_RUNS): synth-split-%:
+	mkdir -p $(SYN_SPLIT_DIR)/$*
+	$(MAKE) -C $(SYN_SPLIT_DIR)/$* -f $(FLOW_HOME)/Makefile \
+		DESIGN_CONFIG=$(CURDIR)/syn/config.mk PROJECT_HOME=$(CURDIR) \
+		WORK_HOME=$(CURDIR)/$(SYN_SPLIT_DIR)/$* \
+		$(if $(filter $(TOP),$*),$(SPLIT_TOP_ARGS),DESIGN_NAME=$* DESIGN_NICKNAME=$* SYNTH_INSBUF=0) \
+		$(CURDIR)/$(call SPLIT_NETLIST,$*) > $(SYN_SPLIT_DIR)/$*.log 2>&1 \
+		|| { tail -20 $(SYN_SPLIT_DIR)/$*.log; exit 1; }
 
 clean:
 	rm -rf $(BUILD)
 
 # MUTANTS (deliberate test bugs on copies under build/mutants)
-# In ci the mutants wait for the other checks, because a kill means nothing
-# until the unmutated design passes the same tests.
-ifneq ($(filter ci,$(MAKECMDGOALS)),)
-mutants: lint elab test
-endif
-
+# In ci the mutants wait for lint, elab and the tests, because a kill means
+# nothing until the unmutated design passes the same tests.
 mutants:
 	dv/mutants/run.sh $(MUTANT_UNITS)
 
@@ -73,12 +173,14 @@ mutant-proofs:
 # UNIT TIMING (outside CI)
 # make synth-unit UNIT=mhn_err_merge times one unit with its submodules.
 # UNIT_ABC=quick maps with two abc rounds instead of the flow's five, for
-# units whose mapping would take too long.
+# units whose mapping would take too long. UNIT_BLACKBOXES lists submodules
+# left out as black boxes, so that the rest of a large unit can be timed.
+# Paths into and out of a black box are not timed.
 SYN_UNIT_DIR := $(BUILD)/syn_unit
 UNIT_FLOW  = $(MAKE) -s -C $(SYN_UNIT_DIR) -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(CURDIR)/syn/config.mk PROJECT_HOME=$(CURDIR) WORK_HOME=$(CURDIR)/$(SYN_UNIT_DIR)
 UNIT_PRINT = $(UNIT_FLOW) print-$(1) | sed 's/^$(1): //'
-UNIT_OUT_DIR = $(SYN_UNIT_DIR)/$(UNIT)$(if $(filter quick,$(UNIT_ABC)),-quick)
+UNIT_OUT_DIR = $(SYN_UNIT_DIR)/$(UNIT)$(if $(filter quick,$(UNIT_ABC)),-quick)$(if $(UNIT_BLACKBOXES),-boxed)
 
 synth-unit:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set" >&2; exit 1; }
@@ -91,9 +193,9 @@ synth-unit:
 	UNIT_ABC_DRIVER="$$($(call UNIT_PRINT,ABC_DRIVER_CELL))" \
 	UNIT_ABC_LOAD="$$($(call UNIT_PRINT,ABC_LOAD_IN_FF))" \
 	UNIT_ABC_SCRIPT="$(if $(filter quick,$(UNIT_ABC)),$(CURDIR)/syn/unit/abc_quick.script,$$($(call UNIT_PRINT,SCRIPTS_DIR))/abc_speed.script)" \
-	UNIT_PERIOD=2500 \
+	UNIT_PERIOD=2500 UNIT_BLACKBOXES="$(UNIT_BLACKBOXES)" \
 		sh -c 'yosys -q -l $$UNIT_OUT/yosys.log -c syn/unit/synth.tcl > /dev/null && \
 		sta -no_init -exit syn/unit/sta.tcl > $$UNIT_OUT/sta.log 2>&1' \
-		|| { tail -20 $(UNIT_OUT_DIR)/yosys.log $(UNIT_OUT_DIR)/sta.log; exit 1; }
+		|| { tail -n 20 $(UNIT_OUT_DIR)/yosys.log $(UNIT_OUT_DIR)/sta.log; exit 1; }
 	syn/unit/report.sh $(UNIT_OUT_DIR) > $(UNIT_OUT_DIR)/summary.txt; \
 		rc=$$?; cat $(UNIT_OUT_DIR)/summary.txt; exit $$rc

@@ -9,8 +9,13 @@ cd "$(dirname "$0")/../.."
 table=dv/mutants/mutants.tsv
 known=dv/mutants/known_survivors.txt
 out=build/mutants
+# One job per core, but no more than one per 4 GB of memory, because each
+# job compiles a whole simulator with two compilers at once.
 cores=$(nproc)
-jobs="${MUTANT_JOBS:-$(( cores > 1 ? cores / 2 : 1 ))}"
+memory_jobs=$(awk '/^MemTotal:/ {print int($2 / 4194304)}' /proc/meminfo)
+[ "$memory_jobs" -ge 1 ] || memory_jobs=1
+[ "$memory_jobs" -lt "$cores" ] && cores=$memory_jobs
+jobs="${MUTANT_JOBS:-$cores}"
 export MUTANT_OPT="${MUTANT_OPT:--O0}"
 mkdir -p "$out"
 
@@ -58,8 +63,9 @@ run_one() {
   fi
 
   # Mutant builds compile the generated C++ at a lower level than the
-  # product build, because most mutants die in their first test.
-  opt="OPT_FAST=$MUTANT_OPT OPT_GLOBAL=$MUTANT_OPT"
+  # product build and without coverage counters, because most mutants die
+  # in their first test.
+  opt="OPT_FAST=$MUTANT_OPT OPT_GLOBAL=$MUTANT_OPT SIM_COVERAGE=0 UNIT_COVERAGE=0"
   res=survived
   by=""
   IFS=';' read -ra groups <<< "$tests"
@@ -109,7 +115,7 @@ run_one() {
       ( cd "$dir" && timeout 3600 make "build/unit/${t#unit-}/tb" UNIT_BUILD_JOBS=2 $opt \
           > "build_$t.log" 2>&1 ) || { res=build-error; break; }
       # the unit target itself fails on a check, an assertion or its watchdog
-      ( cd "$dir" && timeout 900 make -s "$t" > "run_$t.log" 2>&1 )
+      ( cd "$dir" && timeout 900 make -s "$t" UNIT_COVERAGE=0 > "run_$t.log" 2>&1 )
       rc=$?
       if [ $rc -eq 124 ]; then
         res=timeout

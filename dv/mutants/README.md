@@ -21,6 +21,7 @@ renamed or moved follows it with the same operator.
 | M04 | follows its statement into `mhn_tracker_action.v` | the tracker entry state was split into wait and action modules |
 | M13, M17, M22 to M24 | follow renamed statements | the filter, snoop engine and memory interface renamed state |
 | M28 | removed | its statement, the error unit's round-robin pick among fault sources, is gone; faults from every source are now merged in one cycle, so there is no arbiter left to mutate |
+| M25 | follows its statement, which now also names `slot_skip_reg` | an atomic whose memory read failed skips its operation; the mutated operator is still the first `\|\|` of the poison decision |
 | M31 | drawn as M28's replacement (`draw.sh mhn regs:control`) | keeps ten units at three rows and control logic at fifteen |
 
 Two rows were drawn inside reset branches (M05, M17) by the first
@@ -42,9 +43,10 @@ watchdog. A build error, a wall-clock time-out, or a test that is listed in
 `dv/tests/known_fail.txt` is never taken as a kill, and the row counts as
 not run. The unit testbench is built once per copy, and the top-level
 simulator only when the row reaches a top-level test. Mutant builds compile
-the generated C++ with `-O0` (`MUTANT_OPT`), which halves the top-level
-build and costs little, because every test on a row runs for seconds.
-Rows run in parallel, `MUTANT_JOBS` at a time (half the cores by default).
+the generated C++ with `-O0` (`MUTANT_OPT`) and without coverage counters,
+which halves the top-level build and costs little, because every test on a
+row runs for seconds. A row stops at its first kill. Rows run in parallel,
+`MUTANT_JOBS` at a time (one per core by default).
 
 Before any kill counts, an unmutated control copy runs every test of the
 selected rows; if the product fails one of them, the run fails.
