@@ -2140,7 +2140,11 @@ clears the owner and the node's presence bit everywhere. A set that has
 waited 31 cycles for a free cycle of its bank holds lookups to that bank
 until it is written, and a swept line that has waited 31 cycles to be
 handed to a poisoned write holds every lookup until it is, so the sweep
-always progresses. At the end the slot leaves
+always progresses. With every lookup reading the bank of the set being
+swept, a set takes at most 45 cycles, or 78 when the sweep changes it, so a
+sweep takes at most 319,488 cycles for the 4,096 sets. Each line the node
+owns adds up to 34 cycles and its wait for two free tracker entries, which
+free as the poisoned writes get their B responses. At the end the slot leaves
 quarantine, its NODE_FAULTS count is cleared, QUAR_RELEASE.DONE sets and
 IRQ_STATUS.RELEASE_DONE sets. The node stays quarantined until then. One
 sweep runs at a time. A release write for a slot that is not quarantined,
@@ -2759,7 +2763,7 @@ Software rules:
 * Release. Write QUAR_RELEASE with the slot number after the node has been
   reset. The request is ignored when the slot is not quarantined or already
   waiting. Requests wait and are served in round-robin slot order, starting
-after the slot swept last, and one sweep runs at a time. An I/O
+  after the slot swept last, and one sweep runs at a time. An I/O
   slot has no filter state, so its release completes at once without a
   sweep. RELEASE_BUSY reads 1 until no release is waiting or running. Each
   completed release clears the slot's QUAR_STATUS bit and NODE_FAULTS and

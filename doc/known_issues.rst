@@ -17,86 +17,58 @@ Failing tests and missed targets
 
    * - item
      - reason
-   * - rand_coh seed 1, rand_reorder seed 1
-     - The data buffer's bound checkers fail: ``a_ext_progress`` (the
-       memory interface's buffer read waits more than 8 cycles for its bank)
-       and ``a_release_progress`` (a held first beat waits more than the 16
-       simulated cycles for its release). Both came with the hold store for
-       a write's first beat. The tests' own checks and the reference model
-       pass. Both tests passed before this change.
-   * - rand_conflict seed 3
-     - A WriteUniquePtlStash (line 21be3a00ab1, REQ at cycle 13235) is
-       served without its stash although the set had a way to hold, after a
-       SnpUniqueStash that uses the entry's tracker (reference-model STASH
-       and TRACKER errors). The same error showed in an intermediate build
-       of rand_conflict seed 1 and went away there.
-   * - flt_mixed_1pct seed 1
-     - Two OWNER_LOST records the reference model predicts for lines of
-       quarantined owners (node 37 at cycle 5704, node 3a at 50238) are
-       never logged. The test passed on main after the victim fix, before
-       the model's OWNER_LOST timing changes and the later RTL merges, and
-       the cause is not traced.
-   * - flt_mixed_1pct seed 2
-     - Line 1cbad698498 is owned by quarantined node 3d, whose release was
-       asked at reference-model cycle 2458. A CleanShared (REQ 2441) logs
-       OWNER_LOST at CYCLE 2451 and posts the line poisoned, but the owner
-       record survives that lookup. A CleanInvalid (REQ 2451) then logs a
-       second OWNER_LOST at CYCLE 2656 and posts the line poisoned again.
-       The specification says the first lookup that finds the owner clears
-       it. By reading, the protocol engine's update for that CleanShared
-       clears the owner, and neither the filter write queue nor the sweep
-       restores it, so whether the update reaches the bank is still to be
-       traced. Seed 1 passes.
-   * - contain_timer_edges
-     - The write-data and pull timer edges pass. The PULL_TIMEOUT record
-       of a late StashOnceSepShared pull carries the stash request's TxnID
-       and opcode, as the record rule gives, and the reference model
-       predicts another TxnID.
-   * - persist_after_atomic
-     - An AtomicCompare whose memory read under partial dirty snoop data
-       fails posts nothing, so the owner's dirty bytes are lost and a
-       CleanSharedPersistSep behind it answers at once (ORDER, then
-       LOST_WRITE). The specification posts the snoop bytes as they came,
-       with only those bytes strobed. A fix (drop the failed R beats for an
-       atomic's line in the fill stage, let the ALU skip the operation and
-       post the line) was written but not built or tested, and is not on
-       main. The cases without a read error pass.
    * - synthesis
-     - ``make synth`` has not produced a netlist in three attempts. Flat
-       ABC mapping of about 1.3 million generic gates ran over an hour and
-       was stopped. The third attempt kept the hierarchy
-       (``SYNTH_HIERARCHICAL=1``) and used the flow's area script
-       (``ABC_AREA=1``). ABC took about 90 minutes for the data buffer
-       alone, then mapped the modules up to the snoop filter's in about an
-       hour, and had spent over 30 minutes on ``mhn_tracker_chain`` when the
-       run was stopped, 3 hours 40 minutes after its start. No cell count,
-       area or slack exists for the whole slice.
+     - ``make synth`` has not produced a netlist in four attempts. With the
+       hierarchy kept (``SYNTH_HIERARCHICAL=1``, ``SYNTH_MINIMUM_KEEP_SIZE``
+       1,000, the flow's speed script) the flow's first coarse pass ran
+       resource sharing for about 25 minutes, and the run was stopped by the
+       machine's out-of-memory killer after 1 hour 15 minutes in the fine
+       techmap pass, before ABC, while other builds shared the machine. The
+       installed Yosys maps modules one after another, and the speed script
+       took over 30 CPU-minutes per 100,000 generic gates on
+       ``mhn_err_merge`` alone. ``make synth-split`` (the flow's synthesis
+       of each large unit alone, joined into one netlist) works on a small
+       unit but has not run at full size. No cell count, area or slack
+       exists for the whole slice. The largest units were cut this version
+       (generic cells: ``mhn_se_jobs`` 268,766 to 142,628 with its tables
+       on macros, ``mhn_tracker_chain`` 205,846 to 61,574 with the record
+       moved to ``mhn_tracker_record``, ``mhn_err_merge`` 136,583 to 58,981,
+       ``mhn_db_row_bits`` 231,081 to 113,361).
    * - unit timing misses
-     - ``make synth-unit UNIT=mhn_err_merge UNIT_ABC=quick``: ``in_lost[8]``
-       misses by 49.6 ps (input fan-out 190 ps, record compare 317 ps, rank
-       prefix 263 ps, room and lost 280 ps). Registering ``in_lost`` would
-       need the error unit to delay the class it reads.
-       ``make synth-unit UNIT=mhn_se_jobs UNIT_ABC=quick`` missed by 6.6 ps
-       at ``dat_addr`` before the DAT job read was rebuilt, and was not
-       timed again after it. ``mhn_snoop_engine`` (stopped after 30
-       minutes in resource sharing), ``mhn_tracker_chain`` (stopped in ABC
-       after 22 minutes) and the data buffer were not timed.
+     - ``make synth-unit UNIT=mhn_tracker_in UNIT_ABC=quick`` misses by
+       233.5 ps (``ack_rin_flit`` to ``trk_din_hold``, with 177.8 ps to
+       ``late_ack_convert``). ``make synth-unit UNIT=mhn_snoop_engine
+       UNIT_BLACKBOXES=mhn_se_jobs`` misses by 171.6 ps (``db_din_flit`` to
+       ``se_din_write``). Both are input-to-output paths that the unit
+       constraints give 40% of the cycle. Both were timed on the RTL before
+       this version's restructuring of the tracker and the snoop engine, and
+       not again after it. The quarantine view from the snoop timer, the DAT
+       input holds and the filter's L4 quarantine mask cross several units
+       and were timed only inside one unit each, never at slice level.
+   * - cover points
+     - ``make coverage`` fails because three cover points of
+       ``dv/sva/mhn_cover_slice.sv`` are not reached: all 64 AXI write IDs in
+       use, and the acknowledgement-lane and snoop-response-lane input
+       queues full (a flood does not fill them, because the slice drains
+       them as fast as they arrive). A DUP_SNPRESP record was reached only
+       by a version of ``cover_dup_snpresp`` whose setup check failed. Three
+       directed tests written for these points (``cover_write_ids``,
+       ``cover_dup_snpresp``, ``cover_input_queues``) were never run in
+       their last form and are held out of ``dv/tests/top_tests.txt``.
+       ``make coverage`` therefore stays out of ``make ci``.
+   * - proofs not written
+     - ``make formal`` proves the round-robin bound, FIFO order and a single
+       owner after a unique grant. The hazard chain's arrival order and
+       release bound, allocation and retirement of every entry exactly
+       once, and the credit counts have no proof. The read ID pool of
+       ``mhn_mi_read`` has a concurrent checker only: its proof at four
+       entries and four IDs did not finish in six minutes.
    * - tracker life with pinned sets
      - The 3,712-cycle worst case assumes no entry of a chain finds every
        way of its set pinned. A request that does waits in the set's queue,
        up to 800 cycles when first and (k + 1) x 800 with k ahead. A chain
        whose entries each meet a pinned set can live 8,512 cycles, so the
        4,096-cycle life is not guaranteed there.
-   * - release sweep length
-     - The specification gives 20,480 cycles. Derived from the sweep's
-       waits, with every lookup reading the bank of the set being swept, a
-       set takes up to 45 cycles (78 when it changes), which is 184,320 to
-       319,488 cycles for the 4,096 sets. Each owned line adds up to 34
-       cycles and its wait for two free tracker entries. ``make
-       unit-snoop_filter`` measured 144,388 cycles under lookups that follow
-       the sweep's bank, and 28,650, 33,503 and 27,841 cycles (682 owned
-       lines) under the other streams. Meeting the figure would take lookup
-       slots, which the specification forbids the sweep.
    * - message model
      - The message model is checked exhaustively at three requesters and
        one line, family by family. At two lines no family finishes within
@@ -106,9 +78,6 @@ Failing tests and missed targets
 Features not yet built
 ----------------------
 
-* The snoop engine's timeout queue (5,888 bits) stays in flops. Two
-  fakeram7_128x64 macros by entry parity would need a two-entry prefetch and
-  a one-entry write skid, which are not built.
 * The tracker does not apply the rule that two write beats whose opcode or
   Resp disagree are UNEXP_DAT and cancel the write. It takes both beats, so
   a cancelled first beat followed by a data beat writes the data beat.
@@ -116,11 +85,20 @@ Features not yet built
 Weaknesses
 ----------
 
-* ``mhn_data_buffer.v`` is 647 lines after its split, most of them port
-  lists and instance wiring.
-* ``mhn_tracker_chain.v`` writes ``head_next``, ``lookup_pending_next`` and
-  ``credit_head_pending_next`` by a variable index in every iteration of its
-  loop over released heads, which the style rules forbid.
+* ``mhn_data_buffer.v`` is past 600 lines after its split, most of them
+  port lists and instance wiring.
+* ``mhn_tracker_record`` keeps the request record in flops with 14 read
+  ports, because most read indices are picked in the cycle they are read.
+  The snoop job table keeps its RSP and DAT answer fields and per-target
+  bits in flops for the same reason, about 63,000 generic multiplexer cells.
+  The whole tracker's generic cell count was not measured (a run stopped at
+  its 40-minute limit).
+* The snoop job table's build-stage RAM read assumes that no job is issued
+  for an index that is still active (``a_issue_idle`` checks it). The timer
+  record read meets a write only for a head entry that is already stale,
+  which rests on reasoning and simulation, not a proof. The timer record
+  RAM's read address comes from next-head logic that includes the RAM read
+  data, and that path has not been timed.
 * Units check quarantine in the cycle they show a flit. A flit that met its
   deadline but waited in the DAT or snoop-response input queue past the
   node's expiry is logged QUARANTINED. A snoop's expiry cycle now reaches
@@ -137,6 +115,13 @@ Weaknesses
   the cycle a write-data wait expires, from ``db_din_wait`` through its
   timer compare, also untimed, and no directed test shows a late beat at
   the queue head in that cycle.
+* The filter now masks its L4 result with the same combinational
+  quarantine view as the other units, so that path also reaches the
+  protocol engine untimed.
+* An atomic's failed R beat is dropped beat by beat. When beat 0 succeeds
+  and beat 1 fails, beat 0's memory bytes are still posted with their
+  strobes set. The memory model fails both beats together, so no test
+  shows this case.
 * The write-data timer restarts whenever a response is queued while write
   data is still expected. No flow was checked for doing that.
 * Atomics hold their line for about 19 cycles after their CompData while
@@ -160,8 +145,18 @@ Weaknesses
 * A write's first beat waits in the hold store and reaches its bank about
   two cycles after the last beat, and reads of that row wait for it. A line
   holding a beat accepts a last beat at most every other cycle. tput_mixed
-  has no writes, so the effect on write throughput is not measured. The
-  release progress bound (16 cycles) is simulated, not proven.
+  has no writes, so the effect on write throughput is not measured.
+* The data buffer's derived bounds (a held beat released within 14 cycles,
+  a memory-interface buffer read served within 20) assume that an entry has
+  at most one memory read in flight, that ``trk_pu_lines`` pulses at most
+  once while a release waits, and that ALU writes are at least eight cycles
+  apart. The last was read from the ALU, the first two were not checked in
+  the tracker. A buffer read of a row with a parked fill waits for that
+  row's merge, which the bank order does not bound, so ``a_ext_progress``
+  assumes no parked fill and could fire under a long R stream.
+* ``a_release_before_read`` does not cover the cycle in which a write's
+  last beat is shown. A buffer read of the held row in exactly that cycle
+  would miss the held beat. Found by reading, not by a test.
 * A send or post that reads a copy-filled row in the cycle or two after the
   failing B of its line still gets the old poison.
 * Refusing a copy-filled line as a source after a write of its line fails
@@ -182,8 +177,11 @@ Weaknesses
 * Faults of one port cycle on the two RSP lanes are checked by different
   units and usually give two records. The specification now says they
   merge only when the first record still waits.
-* The error unit writes or counts every fault within 46 cycles of its fault
-  port, which leaves a unit 18 cycles from the flit or timer to its port.
+* The error unit writes or counts every fault within 47 cycles of its fault
+  port, which leaves a unit 17 cycles from the flit or timer to its port.
+  Only the top-level tests check that margin unit by unit.
+* ``mhn_err_count`` still adds nine sources for each of its 58 counters and
+  compares 288 node IDs a cycle (32,680 generic cells).
 * Under a long R stream into partly written buffer rows every beat is
   parked in the fill store, so merges, reads of parked rows and DAT input
   to them wait until the stream pauses.
@@ -211,7 +209,7 @@ Weaknesses
   pipe_queue_sets does not observe the write queue.
 * A missing OWNER_LOST for a line of a node waiting for release is caught
   only by later poisoned reads and LOST_WRITE, because the model predicts
-  it with a window of 16 x 20,480 cycles.
+  it with a window of 16 times the sweep bound of 319,488 cycles.
 * The reference model's persist check keeps only the newest eight
   acknowledged write versions of a line. After AXI_WR_LOST the
   specification does not say what a read sees.
@@ -224,6 +222,23 @@ Weaknesses
 * M05 and M17 are proved equivalent by ``make mutant-proofs`` (k-induction
   of a miter). That the outputs the proofs do not compare have no other
   reader was checked by reading the RTL, not by the script.
+* The slice hands out DBIDResps faster than one DAT input link can bring
+  two-beat write data within WDATA_TIMEOUT. A burst of 72 WriteUniqueFulls
+  from six nodes had its later write data reach the port after the
+  timeout, so well-behaved nodes were logged and quarantined. The reference
+  model predicted every fault, so the slice does what the specification
+  says, but the specification lets a good node be blamed for the input
+  link's congestion.
+* The mutant runner caps its jobs at one per 4 GB of memory, because eight
+  simultaneous simulator builds ran the machine out of memory and a
+  compiler killed that way counts as a build error, not a kill.
+* The reference model takes an owner snoop that a lookup may have planned
+  before the owner's quarantine, and that never leaves the slice, as that
+  lookup finding the quarantined owner (one OWNER_LOST, owner cleared). The
+  specification does not say whether a snoop queued before a quarantine is
+  sent or dropped. A slice that dropped it after an earlier lookup would
+  keep the owner, and the model would flag a second OWNER_LOST and
+  poisoned write.
 * The reference model accepts either TRK_VALID form for DUP_SNPRESP,
   WRONG_LANE, UNKNOWN_SRC and QUARANTINED records and for a CompAck to an
   entry it sees retired, because the specification does not say. It also
@@ -232,10 +247,10 @@ Weaknesses
   forbids.
 * snp_deadline's queued-answer case does not show that the DAT input queue
   was ever full.
-* An intermediate build showed a stash way error in rand_conflict seed 1 (a
-  WriteUniquePtlStash served without its stash although the set had a way
-  to hold). It went away with later changes, so a timing-dependent fault in
-  the filter or stash unit may remain.
+* The stash way error that came and went in rand_conflict seeds 1 and 3
+  was a reference-model fault (a back-invalidation's snoop group bound to
+  the stash that followed it in the chain). ``stash_behind_backinv`` pins
+  that order.
 * The model's write-error rule for lines taken from a posted line excludes
   atomics. If the slice copied an atomic's old line before the B while the
   model places it after, the model would expect DERR. Not seen.

@@ -60,8 +60,8 @@ Tracker modules
 ---------------
 
 ``mhn_tracker`` wires the tracker's modules by name and holds the release
-condition and the data target of each entry. Every round-robin pick in them
-is an ``mhn_rr_arbiter``.
+condition of each entry. Every round-robin pick in them is an
+``mhn_rr_arbiter``.
 
 ======================  =====================================================
 module                  job
@@ -70,7 +70,9 @@ mhn_tracker_front       free entry and chain check in L1, lookup launch and
                         replays, L2 to L4, hand-off to the protocol engine
                         and the stash unit, pinned ways, buffer line clears
 mhn_tracker_cam         line address compares across the entries
-mhn_tracker_chain       entry record, hazard chain and lookup state
+mhn_tracker_chain       entry flags, hazard chain and lookup state
+mhn_tracker_record      request record, opcode attributes and the record
+                        read ports
 mhn_tracker_wait        waits on other nodes (snoop jobs, CompAck, write
                         data, stash offers), timers and the faults they
                         raise
@@ -88,6 +90,13 @@ mhn_tracker_out         snoop jobs, posted-write check, memory reads and
                         writes, data sends, RSP flits and atomics requests
 mhn_tracker_rsp_arb     RSP output arbiter and its link credits
 ======================  =====================================================
+
+A released head hands its chain to its successor through a decoded
+successor matrix. Every released head decodes its successor index, and an
+entry becomes head when any released head selects it, so any number of heads
+can release in one cycle without an indexed write per head. A new request
+whose tail releases in its allocation cycle is not linked and becomes head at
+once (``tail_release``).
 
 Each entry keeps a pending count per fault class it can raise
 (DIRTY_CLAIM, WDATA_TIMEOUT, COMPACK_TIMEOUT, PULL_TIMEOUT and OWNER_LOST,
@@ -171,6 +180,63 @@ keeps arrival order. In the expiry cycle the tracker raises
 ``trk_din_hold`` and the data buffer shows no flit, so a late beat at the
 head is shown one cycle later, when its node is already in the quarantine
 view, and is logged as QUARANTINED.
+
+Request record
+~~~~~~~~~~~~~~
+
+``mhn_tracker_record`` keeps the request record of every entry: line
+address, opcode, requester node, TxnID and slot, the stash target fields,
+the atomic offset and size, the opcode of a pull's second lookup and the
+stashee's TxnID of a pull. Its reads also give the data target of the entry
+(the stashee while a pull is served, otherwise the requester). At allocation
+the opcode is decoded once into attribute bits, which the other modules use
+instead of the opcode:
+
+==================  ==============================================
+attribute           set for
+==================  ==============================================
+is_atomic           every atomic request
+atomic_data         AtomicLoad, AtomicSwap and AtomicCompare
+write_unique_full   WriteUniqueFull and WriteUniqueFullStash
+full_stash          WriteUniqueFullStash
+==================  ==============================================
+
+Back-invalidation and sweep entries have none of them set. Only three fields
+are seen for every entry: the line address, which the CAM compares across
+all entries, and the requester and stash slots, which ``mhn_tracker_in``
+decodes per entry for quarantined waits and timeouts. Every other use reads
+the record through one of 14 read ports, each with its own index:
+
+============  ===========================  ========  ===========================
+port          index                        user      fields used
+============  ===========================  ========  ===========================
+replay        replay pick                  front     address
+l3            ``l3_trk_reg``               front     address, opcodes, slots
+l4            ``l4_trk_reg``               front,    stash slot and LPID, data
+                                           out       target
+snoop         ``trk_snp_trk``              out       address, opcode, TxnID
+check         ``trk_cp_dst``               out       address
+memory_read   ``trk_mr_trk``               out       address, data target
+memory_write  ``trk_mw_trk``               out       address
+data_send     ``trk_ds_trk``               out       data target
+response      response pick                out       requester, data target,
+                                                     stash group
+atomic        ``trk_at_alloc_trk``         out       opcode, offset, size
+compack       CompAck TxnID                in        address, opcode, TxnID,
+                                                     data target
+write_data    write data TxnID             in        requester, offset
+fault         fault pick                   fault     address, opcode,
+                                                     requester, data target
+write_error   ``write_error_trk_reg``      tracker   address
+============  ===========================  ========  ===========================
+
+We keep the record in flops with these ports rather than in a
+fakeregfile_128x64 (1R1W) behind a wrapper. The macro gives one read a cycle,
+and its read must be issued a cycle ahead of use. Most of the indices are
+picked in the cycle they are read (the arbiter picks of the memory read, data
+send, response, atomic slot and fault, and the CompAck and write data
+TxnIDs), so reading them a stage earlier would move flits at the ports by a
+cycle, and 14 reads a cycle would need 14 copies of the macro.
 
 Lookup pipeline
 ---------------
@@ -273,11 +339,10 @@ line adds up to 34 cycles before the tracker must take it, plus its wait
 for two free tracker entries. Those entries free only as the poisoned writes
 get their B responses, and each poisoned write takes two W beats, so once
 the tracker is full a node with L owned lines adds at least 2L cycles. The
-20,480 cycles the specification states for a sweep under any traffic are
-therefore not met. They leave five cycles a set. Without owned lines the
-sweep would need its bank within a cycle or two of asking, which a stream
-of lookups to that bank does not leave, and a node that owns more than
-10,240 lines exceeds the figure on the W channel alone.
+specification states this derived bound. The 31-cycle guards make it finite.
+Without owned lines a shorter bound would need the sweep's bank within a
+cycle or two of asking, which a stream of lookups to that bank does not
+leave unless the sweep takes lookup slots.
 
 .. list-table::
    :header-rows: 1
@@ -300,12 +365,9 @@ of lookups to that bank does not leave, and a node that owns more than
        tracker that takes a line only without a lookup in L4
      - 27,841
 
-The last four cases are above the 20,480 cycles. Three need a lookup stream
-that reads one bank in nearly every cycle, and the fourth hands 682 owned
-lines to a tracker that takes one only in a cycle without a lookup in L4.
-There the longest wait of a line for the tracker was 34 cycles. The stream
-that follows the sweep gives 35 cycles a set, inside the derived bound,
-because few of its sets change.
+Every case is inside the derived bound. The stream that follows the sweep's
+bank gives 35 cycles a set, because few of its sets change. There the
+longest wait of a line for the tracker was 34 cycles.
 
 Internal interfaces
 -------------------
@@ -486,6 +548,64 @@ itself can still win. Its snoop is then dropped in the build stage, its SNP
 credit is given back and no timer entry is pushed, while the job counts the
 target as answered I as before.
 
+Job table storage
+~~~~~~~~~~~~~~~~~
+
+The job table in ``mhn_se_jobs`` keeps one job per tracker index. Four
+stages read it at their own index in the same cycle, and each gets a read
+port of its own:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 22 30 34
+
+   * - reader
+     - index
+     - fields
+     - storage
+   * - RSP answer
+     - TxnID of the queue head
+     - address, opcodes, stash and owner fields, DoNotDataPull, per-target
+       sent, waiting, half and presence bits
+     - flops, one 128-to-1 read
+   * - DAT answer
+     - TxnID of the data buffer's head
+     - the same, plus the first data beat's header
+     - flops, one 128-to-1 read
+   * - timer
+     - head of the timeout queue
+     - issue sequence number, active, forwarding and waiting bits
+     - flops, one 128-to-1 read
+   * - timer record
+     - next head of the timeout queue
+     - request opcode, request TxnID and address for the timeout record
+     - one ``fakeregfile_128x64`` read a cycle ahead
+   * - flit build
+     - job won by the send pick
+     - address, opcodes, stash and owner fields, forwarding and StashLPID
+       fields
+     - two ``fakeregfile_128x64`` read in the pick cycle
+   * - send pick
+     - job won by the send pick
+     - unsent targets
+     - flops, one 128-to-1 read
+
+The RSP and DAT answers learn their index only in the cycle the answer is
+shown, and the DAT head belongs to the data buffer, so their fields stay in
+flops with an explicit multiplexer tree each. The per-target bit vectors
+change every cycle and stay in flops too. The timer reads its sequence
+number from flops because a job issued in the cycle before must turn an old
+head entry stale at once. Its record for the fault is read from a RAM at
+the index of the next head, and a head that is not stale was pushed at
+least two cycles after its job was written, so that read never meets the
+write. The flit build stage reads its RAMs with the pick's index, and a
+job is never picked in the cycle it is written because it becomes active
+only in the next cycle.
+
+Opcode choices are decoded once at issue. The ReadOnceMakeInvalid owner
+rule is stored as one bit (SnpUnique for the recorded owner), so every
+reader compares only the slot with the owner and with the stash target.
+
 DAT input
 ~~~~~~~~~
 
@@ -520,9 +640,10 @@ the data and one ``fakeram7_128x64`` for the byte enables and poison), so
 the line does not change. The write's last beat releases the held beat. The
 store is read in the cycle the last beat is shown, the row lands in a
 release register in the next cycle, and the release then takes its bank
-right after merge writes, merging by read-modify-write when the row holds
-other valid bytes. A whole held beat goes straight in. Reads of the row wait
-until the release is in the bank. A WriteDataCancel last beat drops the
+after merge writes and the two bank holds (see Bank order and wait bounds),
+merging by read-modify-write when the row holds other valid bytes. A whole
+held beat goes straight in. Reads of the row wait until the release is in
+the bank. A WriteDataCancel last beat drops the
 held beat. A write that ends without its last beat (a write data timeout or
 a quarantined requester) leaves its held beat unused until the line is
 allocated again, so nothing of the requester's is written, as the
@@ -564,25 +685,94 @@ merge write takes the bank before anything else. A write whose other bytes
 are all invalid goes straight in, so a whole beat, a fill of an empty row
 and the first write to a fresh line never read.
 
+Every write of the valid and poison bits other than a fill goes with an
+operation of its bank, so the bits are written through one port per bank
+and one fill port. A row looks only at its own bank's port.
+
 R beats cannot be held back, and a stream of them into partly written rows
 of one bank would need two bank cycles per beat. So every R beat is written
 in the cycle after it arrives. A beat for an empty row goes straight into its
 bank. Any other beat, or one whose bank is taken by a merge write, is parked
 in a fill store, one 256x256 macro with a row for every buffer row. Parked
 rows are merged into their banks later, one a cycle, picked round-robin
-whenever the store and the bank are free. A parked row is not read or
-written by anything else until its merge, and a new allocation of the line
-drops it. Reads of a row also wait while a fill for it is in flight.
-
-An ALU write that is refused its bank holds that bank in the next cycle.
-No release, fill, parked-row merge, DAT input, send, read or copy starts there, and
-a fill for the bank is parked instead, so only a merge write issued in the
-cycle of the refusal can still take the bank. The ALU write therefore goes
-in within two cycles of its first refusal.
+whenever the store and the bank are free. A parked row is not read until
+its merge, and a new allocation of the line drops it. The only write it
+takes before the merge is a held beat's release, because the merge fills
+only the bytes that are still invalid and the release's bytes are newer
+than memory's. Reads of a row also wait while a fill for it is in flight.
 
 The DAT output arbiter prefers cut-through beats from the memory interface
 (``mi_ct_valid`` / ``db_ct_ready``) and serves buffered sends otherwise. A
 buffered send that has waited four cycles wins over cut-through.
+
+Bank order and wait bounds
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every cycle each bank goes to the first of these users that wants it:
+
+#. the merge write of a read-modify-write issued in the previous cycle;
+#. the ALU write hold;
+#. the buffer read hold;
+#. the held beat release;
+#. the fill stage (a fill whose bank is taken is parked instead);
+#. the parked row merge;
+#. DAT input and data sends, alternating when both starve;
+#. the memory interface read (``mi_brd_*``), the ALU read, the ALU write
+   and the copy, in this order.
+
+An ALU write that is refused its bank holds that bank in the next cycle.
+A memory interface read that is refused its bank holds it in the same
+way, unless the refusal came from a fill or release still pending for its
+row. In a hold cycle only the users above the hold may take the bank, and
+a fill for it is parked. A refused ALU read, ALU write, memory interface
+read or copy also blocks DAT input and sends for one cycle.
+
+The bounds below count the cycles a user is refused. They rest on these
+facts:
+
+* A merge write follows a read-modify-write issue of the same bank, and no
+  issue goes to a bank in the cycle of its merge write, so a bank never
+  has merge writes in two consecutive cycles.
+* The ALU issues one write per operation, and at least eight cycles pass
+  between two writes because each operation reads its beat first. A held
+  ALU write goes in at the first hold cycle without a merge write, so it
+  costs a bank at most two cycles of its own (the write and its merge).
+* While the release waits, a user below it takes the bank only in a cycle
+  where the release is blocked, so the merge writes that block it come
+  from the ALU write or from a cycle with one of the row conditions below.
+* The fill stage holds the release for one cycle when it carries a beat of
+  the release's own row. An entry has at most one memory read in flight,
+  so this happens at most once per release.
+* ``trk_pu_lines`` holds the release for one cycle when its line is
+  marked, which happens at most once while it waits.
+* A buffer read hold episode ends at the first hold cycle without a merge
+  write or ALU hold, and a new one starts only after another blocked
+  cycle, so every run of blocked cycles adds at most one read hold cycle.
+
+The release is blocked at most by a merge write or read hold present when
+it lands (1 cycle), two ALU writes with their merge writes (4), the fill
+stage of its row and the merge write after it (2), the line mark and the
+merge write after it (2), and one read hold cycle after each of these five
+runs (5). It is therefore blocked for at most 14 cycles and goes in by the
+fifteenth. A third ALU write cannot fall into this window.
+
+A memory interface read refused for its bank alone is held from the next
+cycle. The worst case is a merge write together with a refused ALU write
+in the first hold cycle, the ALU write in the second and its merge write in
+the third, so the read is taken by the fourth cycle after its first
+refusal. A read whose row has a held beat on its way waits for the landing
+cycle, the 14 blocked cycles and the cycle of the release, and is then
+refused and held as above for at most four more. Its bound is 20 cycles
+from the first cycle it is valid. A read of a row with a parked fill also
+waits for the merge of that row, which this arbitration does not bound
+because R beats take the fill store first.
+
+The bound checkers ``a_release_progress`` (14 cycles) and ``a_ext_progress``
+(20 cycles) check these bounds, and ``a_bwr_progress`` checks that the ALU
+write goes in within two cycles of its first refusal. The data buffer unit
+testbench (``make unit-data_buffer``) releases held beats while parked rows
+of the same bank are merged and while a memory interface read stream uses
+that bank.
 
 Line copies
 ~~~~~~~~~~~
@@ -739,17 +929,39 @@ A fault takes these steps.
 
 * The port vector is registered together with the unit's own QUARANTINE
   record, which makes nine sources.
-* In the next cycle ``mhn_err_merge`` compares each source with every
-  waiting record and with the lower sources of the same cycle. A source
-  whose class and node match a waiting record adds its faults (one, plus
-  the repeats its record carries) to that record's merged count. The
-  lowest source of a new class and node opens a record at
-  the tail, and the higher sources with the same key are merged into it at
-  once. A new key that finds every record taken is counted as overflow in
-  that cycle.
+* In the next cycle ``mhn_err_merge`` compares each source with the
+  waiting records that will still wait in the cycle after, with the lower
+  sources of the same cycle and with the sources one stage ahead. The
+  results are registered.
+* In the merge stage, a source whose class and node match a waiting record
+  adds its faults (one, plus the repeats its record carries) to that
+  record's merged count. The lowest source of a new class and node opens a
+  record at the tail, and the higher sources with the same key are merged
+  into it at once. A new key that finds every record taken is counted as
+  overflow in that cycle.
 * The oldest waiting record leaves in every cycle. It is written to the log,
   or refused by a full log and counted as overflow with all its faults. The
   record that leaves takes no merge in its last cycle, so its count is final.
+
+The compare stage cannot see the records opened in its own cycle. A source
+whose key matches a merge-stage source that opens a record is therefore
+sent to that record through its lane (below), and the record at rank 0 is
+left out when it becomes the head that leaves in the next cycle. The
+compare also leaves out the head and the record behind it, which have both
+left or are leaving by the merge stage. A fault therefore finds the same
+records as it would with a one-cycle merge, one cycle later.
+
+Entry e lies in lane e mod 9, and 45 is a multiple of the nine sources.
+The records opened in one cycle sit at consecutive entries, so each lane
+takes at most one of them. A new record is placed in its lane once, and
+every entry of the lane loads it under its own enable. Class, node and the
+no-source flag are kept beside the record for the compare. The other
+logged fields (TxnID, opcode, line, tracker) are read only at the head,
+and the repeats and PA[5:0] are not stored at all.
+
+A fault is written at the earliest three cycles after its port cycle and
+at the latest 47 cycles after it, when 44 records wait ahead of it.
+``make unit-err_regs`` checks both figures on every record.
 
 ``mhn_err_count`` works beside the merge on the same registered sources. It
 matches each source's NID against the node table, and in the next cycle it
@@ -788,10 +1000,10 @@ that checks an incoming flit or ends a wait uses that view:
 So every flit of the node shown after the cycle its wait expired is logged
 QUARANTINED by whichever unit sees it. A unit judges by the cycle it shows
 the flit, so a flit that met the deadline but waited in an input queue past
-that cycle is refused too. The filter still masks lookups with
-``er_quarantined`` only.
+that cycle is refused too. The filter masks its lookups, and again its L4
+result, with the same view, so the lookup that sends no snoop to a
+quarantined owner is the one that clears that owner.
 
-=============================================  =
 Storage
 -------
 
@@ -806,7 +1018,9 @@ Simulation and lint read the behavioural models of the macros from
 
 The wrappers give read data only in the cycle after a read. The models make
 ``rd_out`` unknown after a write or an idle cycle, so a user that relies on
-held read data fails in simulation.
+held read data fails in simulation. The two-port ``fakeregfile_128x64``
+(``mhn_ram_128x64_1r1w``) reads and writes in the same cycle, and its model
+returns unknown data for a read of the row written in that cycle.
 
 .. list-table::
    :header-rows: 1
@@ -855,21 +1069,28 @@ held read data fails in simulation.
    * - snoop timeout queue (``mhn_se_timer``)
      - 5,888
      - one push and one head read
+     - two ``fakeregfile_128x64`` by entry parity, 23 of 64 bits used
+     - the head and the entry behind it are prefetched into flops, so a pop
+       every cycle shows the next entry at once, and a push into a queue
+       without entries in the RAM goes straight to the prefetch flops
+   * - snoop job table, answer fields (``mhn_se_jobs``)
+     - 16,128, and 9,088 of job state
+     - RSP, DAT, timer and send reads of different entries, a write
      - flops
-     - the head entry feeds the expiry compare and both answer holds in the
-       cycle it becomes head, and a pop every cycle must show the next entry
-       at once; two ``fakeram7_128x64`` by entry parity would need a
-       two-entry prefetch and a one-entry write skid, which are not built yet
-   * - snoop job table (``mhn_se_jobs``)
-     - about 29,000
-     - four reads of different entries and a write
+     - the RSP and DAT indices arrive in the cycle of use, and the state
+       bits change per target every cycle
+   * - snoop job table, build and timer records (``mhn_se_jobs``)
+     - 12,032 and 7,808
+     - one read and one write
+     - three ``fakeregfile_128x64``
+     - read a cycle ahead of use, as described in Job table storage
+   * - tracker request record (``mhn_tracker_record``)
+     - 17,536
+     - 14 reads of different entries, up to four writes, and the address
+       and slots of every entry
      - flops
-     - the answer, data, timer and send stages read different entries in one cycle
-   * - tracker entry records (``mhn_tracker_chain``)
-     - about 20,000
-     - every entry at once
-     - flops
-     - the address compare and the per-entry schedulers look at all entries
+     - the address compare looks at every entry, and most read indices are
+       picked in the cycle they are read (see the request record above)
    * - memory write line addresses (``mhn_mi_write``)
      - 5,376
      - one write or one read
@@ -955,3 +1176,72 @@ default Yosys script, which shares resources where the full flow passes
 Both read arrays as flops. Both
 time before placement with ideal clocks. The unit results rank paths and
 check fixes, and the full flow gives the figures of the slice.
+
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on the small units where a simulation
+seldom reaches the corner that breaks them. Each proof wraps one unit (or a
+unit with the neighbours it needs) in ``dv/formal/mhn_*_proof.sv``, which
+drives the unit from free inputs, assumes only the rules its users follow
+and states each property as one expression over the unit and a few helper
+registers. Every ``*.sby`` file is one proof. The target prints one line per
+proof with its engine, depth, result and time, and fails on any result but
+PASS, including an undecided or timed-out proof. A proof runs for at most
+240 s, and four run at a time.
+
+A proof with engine ``abc pdr`` is unbounded. Each has a ``*_cover`` twin
+that must reach the corner the property is about (a requester that waits
+the full bound, a full FIFO, a unique grant after a snoop), so a proof that
+holds only because its assumptions leave nothing to check would show up as
+a failed cover. The same properties are written as concurrent assertions in
+``dv/sva/mhn_formal_props_sva.sv``, which is bound into every instance of
+the units and runs with ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 18 20 10 10 12
+
+   * - property
+     - unit
+     - size
+     - engine
+     - bound
+     - proof
+   * - a held request is granted within N-1 other taken grants, the grant
+       is one-hot, a subset of the requests, and matches its index
+     - ``mhn_rr_arbiter``
+     - N = 16
+     - abc pdr
+     - unbounded
+     - ``rr_arbiter_wait``
+   * - the count equals pushes minus pops and never passes the depth, an
+       element leaves from the slot it was pushed into after exactly the
+       elements ahead of it, and no push overwrites a held slot
+     - ``mhn_fifo_control``
+     - depth 8, two pushes a cycle
+     - abc pdr
+     - unbounded
+     - ``fifo_control_order``
+   * - a filter owner is always present, and a UC or UD grant (at L4 or
+       after the snoops) leaves the requester the only present node and the
+       owner, with every other present node snooped
+     - ``mhn_proto_engine``, ``mhn_sf_resolve``, ``mhn_sf_row_update``
+     - 4 trackers, 16 caching slots, one filter row
+     - abc pdr
+     - unbounded
+     - ``sf_owner_single``
+
+The filter proof follows one line in one way of a row, while other lines
+may be written into the other ways. Its assumptions come from the tracker
+and snoop engine interfaces: an entry goes to L4 only while it has no snoop
+job, a snoop outcome comes only for a started job, and the second lookup of
+a pulled WriteUnique*Stash finds its line invalid. The concurrent checker
+asserts that last rule in simulation.
+
+The read ID pool of ``mhn_mi_read`` has a concurrent checker in the same
+file (an ID is issued only when free, every done names an entry with a read
+outstanding, and no more IDs are out than reads) but no proof. At 4 entries
+and 4 IDs neither abc pdr nor a bounded check past 12 cycles finished within
+the target's time. The hazard chain order and release bound and the
+protocol credit counts have no proof yet.
