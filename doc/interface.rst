@@ -1079,9 +1079,13 @@ Write data rules
   to a snoop after sending the request. Its data is dropped and BE is
   ignored.
 * A beat that repeats a DataID, that arrives before the DBIDResp or
-  CompDBIDResp, or whose opcode or Resp differs from the other beat is
-  UNEXP_DAT. The beat is dropped, and a write whose two beats disagree is
-  treated as cancelled (a copy-back as Resp I).
+  CompDBIDResp, or whose opcode differs from the other beat is UNEXP_DAT.
+  So is a CopyBackWrData beat whose Resp differs from the other beat's
+  (Resp has no meaning in the other write data opcodes and is not
+  compared). The beat is dropped, and a write whose two beats disagree is
+  treated as cancelled (a copy-back as Resp I), whichever beat came first.
+  Its write data wait ends with the second beat, and nothing of either beat
+  is written.
 * The opcode must match the request: CopyBackWrData for the copy-backs,
   NonCopyBackWrData (or WriteDataCancel) for the rest. Otherwise UNEXP_DAT.
 
@@ -1438,6 +1442,9 @@ Writes
      - CompDBIDResp at L4
      - R removed, owner cleared if it is R
      - UC data written when R was the owner at L4
+
+A DBIDResp or CompDBIDResp can leave later than L4 when write data pacing
+holds it (see Write data pacing).
 
 Copy-back data with Resp I, or clean data (UC, SC) of WriteBack and
 WriteClean, is dropped without a fault. PD data from a writer that was not
@@ -2103,6 +2110,44 @@ Write data timeout:
   response carries NDERR (Comp, or CompData with the old line when it has
   not already been sent).
 
+Write data pacing
+~~~~~~~~~~~~~~~~~
+
+Write data from every requester shares the one DAT input link, which
+brings one beat a cycle. The slice therefore limits the write beats it is
+owed. A write owes two beats and an atomic one. A beat is owed from the
+cycle the write's DBIDResp or CompDBIDResp is valid at ``m_rsp`` until the
+beat is valid at ``s_dat``, or until the write data wait ends without it
+(a write data timeout, a quarantined requester, or beats that disagree).
+
+The slice sends a DBIDResp or CompDBIDResp only when the beats owed,
+together with those of the new write, number at most 8. A held DBIDResp
+waits in the response pick and goes out when the owed beats allow it.
+The slice counts a beat as owed until its own input has taken it, which
+can be a few cycles after the beat was valid at ``s_dat``, so a held
+DBIDResp may wait a few cycles longer than the count at the ports needs.
+Other responses are not held. A DBIDResp that ends no wait (its requester
+was quarantined after it was queued) owes nothing and is not held.
+
+The limit keeps a well-behaved requester from being blamed for the link's
+congestion when it and the interconnect meet these conditions:
+
+* the requester's write beats can be valid at ``s_dat`` from 4 cycles after
+  its DBIDResp or CompDBIDResp is valid at ``m_rsp``;
+* the interconnect sends DAT flits toward the slice in the order they became
+  ready, and never leaves the link idle while it holds such a flit and a
+  credit.
+
+While a write's two beats are owed, at most six other beats are owed, so
+when its beats become ready at most six write beats are ahead of them in
+the link's queue, and every beat that becomes ready later goes behind them.
+For a DBIDResp valid in cycle *s* the write's last beat is therefore valid at
+``s_dat`` by cycle *s* + 4 + 8 - 1 + X, where X counts the cycles in which
+the link carries snoop data or the partner holds no DAT credit. That meets
+the smallest WDATA_TIMEOUT (16) while X is at most 5. Snoop answers with
+data are not limited, so a burst of them can still delay write data past
+its deadline.
+
 Quarantine
 ~~~~~~~~~~
 
@@ -2308,6 +2353,8 @@ Assumptions
 * No AXI error responses. Each error on a line's write adds at most M to the
   life of every later entry of that line, because the poisoned rewrite goes
   first.
+* A DBIDResp or CompDBIDResp held by write data pacing is sent within the
+  activation overhead O.
 
 Building blocks
 ~~~~~~~~~~~~~~~
