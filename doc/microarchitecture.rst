@@ -89,6 +89,7 @@ mhn_tracker_in          CompAck and write data inputs, quarantined waits,
 mhn_tracker_out         snoop jobs, posted-write check, memory reads and
                         writes, data sends, RSP flits and atomics requests
 mhn_tracker_rsp_arb     RSP output arbiter and its link credits
+mhn_tracker_pace        write data pacing of DBIDResp and CompDBIDResp
 ======================  =====================================================
 
 A released head hands its chain to its successor through a decoded
@@ -180,6 +181,72 @@ keeps arrival order. In the expiry cycle the tracker raises
 ``trk_din_hold`` and the data buffer shows no flit, so a late beat at the
 head is shown one cycle later, when its node is already in the quarantine
 view, and is logged as QUARANTINED.
+
+The timer of a write data wait runs while the entry expects write data and
+has no queued response (``write_data_timed`` in ``mhn_tracker_in``), and it
+restarts from zero whenever a response is queued. A running wait is never
+restarted, because no flow queues a response for an entry between its
+DBIDResp or CompDBIDResp leaving and its write data wait ending:
+
+* At L4 a write queues only its own DBIDResp or CompDBIDResp, and an
+  atomic queues nothing. The timer is held at zero until that response is
+  taken, which is right, since the wait starts when it is valid at
+  ``m_rsp``. An atomic's DBIDResp is queued when it gets its operand slot,
+  and its timer is masked by ``atomic_slot_wanted`` until then.
+* A requester quarantined by L4 gets Comp NDERR at L4, and that L4 starts
+  no write data wait.
+* The completion table queues a response only for the dataless classes
+  (CL_MRU_DL, CL_CU, CL_MU, CL_CSPS, CL_MI, CL_EVICT). The write, stash
+  write and atomic classes queue none at snoop completion.
+* Follow-ups with ``MHN_FU_POSTED``, ``MHN_FU_B`` and the CompAck condition
+  wait for ``writes_settled``, which requires the write data wait to have
+  ended. ``MHN_FU_NOW`` follow-ups are StashDone for the StashOnceSep
+  requests, which expect no write data, and R's Comp of a pulled write after
+  the stashee's CompData, which follows the second lookup, and that lookup
+  waits until R's data is in.
+* The stashee's Comp NDERR of a pull whose second lookup finds it
+  quarantined comes after the same lookup, so R's data is in.
+
+``a_wait_not_restarted`` in the pacing checker asserts this for every
+entry in every cycle.
+
+Write data pacing
+~~~~~~~~~~~~~~~~~
+
+``mhn_tracker_pace`` holds a queued DBIDResp or CompDBIDResp out of the
+response pick while the write beats owed would exceed ``MHN_WD_BUDGET``
+(8). An entry owes two beats (one for an atomic), less those it has taken,
+from the cycle after its DBIDResp was taken by the RSP arbiter until its
+write data wait ends. An adder tree sums the owed beats of all 128 entries
+from registered state, and the sum is registered, so the pick in a cycle
+sees the sum of the cycle before plus the beats of the DBIDResp taken in
+that cycle (``taken_beats_reg``). The pick's mask therefore comes from
+registers only.
+
+The count is conservative. A beat stops being owed two cycles after the
+tracker takes it, and the tracker takes it at least one cycle after it was
+valid at ``s_dat``, while the specification counts it until the port cycle.
+A DBIDResp is counted one cycle before it is valid at ``m_rsp``. The slice's
+count is therefore never below the count at the ports, which the reference
+model checks. The budget costs about seven cycles of round trip per write
+in the testbench, so four writes in flight keep the DAT input link near one
+beat a cycle (see the figures of ``contain_write_burst``).
+
+A DBIDResp whose entry no longer expects write data (its requester was
+quarantined after the response was queued) owes nothing and is not held.
+``a_owed_within_budget`` asserts that the registered sum never exceeds the
+budget.
+
+Write beats that disagree
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``mhn_tracker_in`` keeps the opcode and Resp of each entry's first write
+beat. A second beat whose opcode differs, or a CopyBackWrData beat whose
+Resp differs, ends the write as a cancelled one: the entry sees a last beat
+that writes nothing (``write_data_write`` low, no dirty claim), and
+``trk_din_take`` stays low, so the data buffer logs the beat as UNEXP_DAT.
+The first beat stays in the hold store unused, as after a timeout, so
+nothing of either beat reaches the line.
 
 Request record
 ~~~~~~~~~~~~~~

@@ -364,6 +364,10 @@
 `define MHN_WD_ALWAYS      2'd2    // non-copyback write data
 `define MHN_WD_DISCARD     2'd3    // taken and dropped
 
+// WRITE DATA PACING
+`define MHN_WD_BUDGET      9'd8    // write beats owed at most, DBIDResp included
+`define MHN_WD_OWED_W      9       // sum of every entry's owed beats
+
 // FOLLOW-UP RESPONSE CONDITIONS
 `define MHN_FU_W           2
 `define MHN_FU_NOW         2'd0

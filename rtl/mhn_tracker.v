@@ -1229,6 +1229,23 @@ module mhn_tracker (
       .trk_flt                (trk_flt)
   );
 
+  // WRITE DATA PACING
+  wire [`MHN_TRK_N-1:0] response_paced;
+  mhn_tracker_pace u_pace (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .valid_reg              (valid_reg),
+      .is_atomic_reg          (is_atomic_reg),
+      .write_data_expected_reg(write_data_expected_reg),
+      .atomic_slot_wanted_reg (atomic_slot_wanted_reg),
+      .write_beats_flat       (write_beats_flat),
+      .response_queued_reg    (response_queued_reg),
+      .response_opcode_flat   (response_opcode_flat),
+      .response_take          (response_take),
+      .response_index         (response_index),
+      .response_paced         (response_paced)
+  );
+
   mhn_tracker_out u_out (
       .clk                         (clk),
       .rst_n                       (rst_n),
@@ -1374,6 +1391,7 @@ module mhn_tracker (
       .granted_state_flat          (granted_state_flat),
       .response_error_flat         (response_error_flat),
       .response_queued_reg         (response_queued_reg),
+      .response_paced              (response_paced),
       .response_stashee_reg        (response_stashee_reg),
       .response_opcode_flat        (response_opcode_flat),
       .response_state_flat         (response_state_flat),

@@ -181,6 +181,28 @@ module mhn_tracker_in (
       ~|(write_beats_of[write_data_index] & write_data_beat_bit) & (db_din_flit[`MHN_DAT_SRC] == write_data_record[`MHN_TR_NID]);
   assign write_data_last = write_data_take & (write_data_atomic | ((write_beats_of[write_data_index] | write_data_beat_bit) == 2'b11));
 
+  // FIRST BEAT OF EACH WRITE
+  // A second beat whose opcode, or CopyBackWrData Resp, differs from the
+  // first ends the write as cancelled. The tracker does not take it, so the
+  // data buffer logs it as UNEXP_DAT, and the held first beat is never
+  // released. The stored beat is read only while write_beats is nonzero, so
+  // it needs no reset.
+  reg [`MHN_DAT_OP_W-1:0] first_opcode_reg[0:N-1];
+  reg [`MHN_ST_W-1:0] first_resp_reg[0:N-1];
+  always @(posedge clk) begin : seq_first
+    integer f;
+    for (f = 0; f < N; f = f + 1) begin
+      if (write_data_take && !write_data_last && (write_data_index == f[TW-1:0])) begin
+        first_opcode_reg[f] <= write_data_opcode;
+        first_resp_reg[f]   <= write_data_resp;
+      end
+    end
+  end
+  wire write_data_second = |write_beats_of[write_data_index];
+  wire write_data_disagree = write_data_second &
+      ((write_data_opcode != first_opcode_reg[write_data_index]) |
+       ((write_data_opcode == `MHN_DAT_COPY_BACK_WR_DATA) & (write_data_resp != first_resp_reg[write_data_index])));
+
   // operand poison: any poisoned 64-bit chunk that holds an enabled byte
   wire [`MHN_BE_W-1:0] write_data_byte_enable = db_din_flit[`MHN_DAT_BE];
   wire [`MHN_POISON_W-1:0] write_data_poison = db_din_flit[`MHN_DAT_POISON];
@@ -198,24 +220,28 @@ module mhn_tracker_in (
       requester_owner_reg[write_data_index];
   always @(*) begin : comb_2
     write_data_claim = 1'b0;
-    case (write_mode_of[write_data_index])
-      `MHN_WD_COPYBACK: begin
-        write_data_write = write_data_pass_dirty & ~write_data_cancel & requester_owner_reg[write_data_index];
-        write_data_claim = write_data_pass_dirty & ~write_data_cancel & ~requester_owner_reg[write_data_index];
-      end
-      // UC data is written only from the owner at L4; any other data that
-      // is not Resp I is a contradicted claim and is dropped.
-      `MHN_WD_EVICT: begin
-        write_data_write = write_data_evict_owner;
-        write_data_claim = (write_data_resp != `MHN_ST_I) & ~write_data_cancel &
+    if (write_data_disagree) begin
+      write_data_write = 1'b0;
+    end else begin
+      case (write_mode_of[write_data_index])
+        `MHN_WD_COPYBACK: begin
+          write_data_write = write_data_pass_dirty & ~write_data_cancel & requester_owner_reg[write_data_index];
+          write_data_claim = write_data_pass_dirty & ~write_data_cancel & ~requester_owner_reg[write_data_index];
+        end
+        // UC data is written only from the owner at L4; any other data that
+        // is not Resp I is a contradicted claim and is dropped.
+        `MHN_WD_EVICT: begin
+          write_data_write = write_data_evict_owner;
+          write_data_claim = (write_data_resp != `MHN_ST_I) & ~write_data_cancel &
             ~write_data_evict_owner;
-      end
-      `MHN_WD_ALWAYS: write_data_write = ~write_data_cancel;
-      default: write_data_write = 1'b0;
-    endcase
+        end
+        `MHN_WD_ALWAYS: write_data_write = ~write_data_cancel;
+        default: write_data_write = 1'b0;
+      endcase
+    end
   end
-  assign trk_din_take   = write_data_take;
-  assign trk_din_to_alu = write_data_take & write_data_atomic;
+  assign trk_din_take = write_data_take & ~write_data_disagree;
+  assign trk_din_to_alu = trk_din_take & write_data_atomic;
   assign trk_din_first_beat = write_data_take & ~write_data_last;
 
   // QUARANTINED WAITS

@@ -162,6 +162,7 @@ module mhn_tracker_out (
     input  wire [    `MHN_TRK_N*`MHN_ST_W-1:0] granted_state_flat,
     input  wire [            `MHN_TRK_N*2-1:0] response_error_flat,
     input  wire [              `MHN_TRK_N-1:0] response_queued_reg,
+    input  wire [              `MHN_TRK_N-1:0] response_paced,
     input  wire [              `MHN_TRK_N-1:0] response_stashee_reg,
     input  wire [`MHN_TRK_N*`MHN_RSP_OP_W-1:0] response_opcode_flat,
     input  wire [    `MHN_TRK_N*`MHN_ST_W-1:0] response_state_flat,
@@ -471,7 +472,7 @@ module mhn_tracker_out (
   assign trk_ds_resp_err = response_error_of[data_send_index];
 
   // RSP OUTPUT
-  wire [N-1:0] response_request = valid_reg & response_queued_reg;
+  wire [N-1:0] response_request = valid_reg & response_queued_reg & ~response_paced;
   wire response_pick_valid;
   mhn_rr_arbiter #(
       .N(N),
