@@ -373,6 +373,31 @@
     if (t.r.op == `MHN_OP_EVICT && t.caching) get_line(t.line).cst[t.slot] = RM_I;
   endfunction
 
+  // WRITE DATA PACING
+  // Beats owed at the ports: two per write and one per atomic whose DBIDResp
+  // or CompDBIDResp is out and whose wait has not ended. A node counts as
+  // quarantined here from the cycle the model predicts it, which is no later
+  // than the slice's own view, so this count never exceeds the slice's.
+  function automatic int owed_write_beats();
+    int n = 0;
+    foreach (active[i]) begin
+      rm_txn t = active[i];
+      if (t.st != TS_ACCEPT || !t.exp_wd || !(t.dbid_sent || t.cdbid_sent) || t.wd_done || t.wd_cancel) continue;
+      if (t.slot >= 0 && quar[t.slot]) continue;
+      n += (rm_op_atomic(t.r.op) ? 1 : 2) - int'(t.wd_beats[0]) - int'(t.wd_beats[1]);
+    end
+    return n;
+  endfunction
+
+  function automatic void check_pacing(rm_txn t, string what);
+    int own = rm_op_atomic(t.r.op) ? 1 : 2;
+    int owed;
+    if (!t.exp_wd || (t.slot >= 0 && quar[t.slot])) return;
+    owed = owed_write_beats();
+    if (owed + own > WD_BUDGET)
+      fail("PACING", $sformatf("%s for %s while %0d write beats are owed", what, tname(t), owed));
+  endfunction
+
   function automatic void out_rsp(rm_rsp_s r);
     bit [22:0] k = {r.tgt, r.txn};
     rm_txn t;
@@ -445,6 +470,7 @@
           void'(bind_trk(t, r.dbid, "CompDBIDResp"));
           if (r.resp != `MHN_ST_I || r.resperr != 0)
             fail("FIELD", $sformatf("CompDBIDResp for %s with Resp %0d RespErr %0d", tname(t), r.resp, r.resperr));
+          check_pacing(t, "CompDBIDResp");
           t.cdbid_sent = 1;
           t.c_dbid = cyc;
         end
@@ -457,6 +483,7 @@
           void'(bind_trk(t, r.dbid, "DBIDResp"));
           if (r.resp != `MHN_ST_I || r.resperr != 0)
             fail("FIELD", $sformatf("DBIDResp for %s with Resp %0d RespErr %0d", tname(t), r.resp, r.resperr));
+          check_pacing(t, "DBIDResp");
           t.dbid_sent = 1;
           t.c_dbid = cyc;
         end
