@@ -78,9 +78,11 @@ Failing tests and missed targets
 Features not yet built
 ----------------------
 
-* The tracker does not apply the rule that two write beats whose opcode or
-  Resp disagree are UNEXP_DAT and cancel the write. It takes both beats, so
-  a cancelled first beat followed by a data beat writes the data beat.
+* The tracker does not check a write beat's opcode against its request. It
+  takes CopyBackWrData for a WriteUnique or WriteNoSnp, NonCopyBackWrData
+  for a copy-back, and WriteDataCancel for a Full write or a copy-back,
+  where the specification asks for UNEXP_DAT and a dropped beat. Found by
+  reading, not by a test.
 
 Weaknesses
 ----------
@@ -122,8 +124,6 @@ Weaknesses
   and beat 1 fails, beat 0's memory bytes are still posted with their
   strobes set. The memory model fails both beats together, so no test
   shows this case.
-* The write-data timer restarts whenever a response is queued while write
-  data is still expected. No flow was checked for doing that.
 * Atomics hold their line for about 19 cycles after their CompData while
   the ALU runs, so requests behind an atomic meet the chain cap more often.
   The specification now bounds that time by 32 cycles after the last
@@ -222,13 +222,19 @@ Weaknesses
 * M05 and M17 are proved equivalent by ``make mutant-proofs`` (k-induction
   of a miter). That the outputs the proofs do not compare have no other
   reader was checked by reading the RTL, not by the script.
-* The slice hands out DBIDResps faster than one DAT input link can bring
-  two-beat write data within WDATA_TIMEOUT. A burst of 72 WriteUniqueFulls
-  from six nodes had its later write data reach the port after the
-  timeout, so well-behaved nodes were logged and quarantined. The reference
-  model predicted every fault, so the slice does what the specification
-  says, but the specification lets a good node be blamed for the input
-  link's congestion.
+* Write data pacing bounds only write beats. Snoop answers with data share
+  the DAT input link and are not limited, so a burst of them can still push
+  write data, or other snoop answers, past their deadlines. The guarantee
+  for write data also assumes a requester response of 4 cycles and an
+  interconnect that serves the slice's DAT input in arrival order.
+* The tracker life bound assumes that a DBIDResp held by write data pacing
+  leaves within O. That is not derived. With every write ahead of it
+  answering just before its deadline, four writes pass per W + 1 cycles, so
+  a DBIDResp behind many such writes can wait hundreds of cycles.
+* The pacing budget is fixed at 8 beats, the figure for the smallest
+  WDATA_TIMEOUT. With a larger timeout it still holds DBIDResps back, and
+  with a slower interconnect (a longer round trip) it limits a write stream
+  below one beat a cycle.
 * The mutant runner caps its jobs at one per 4 GB of memory, because eight
   simultaneous simulator builds ran the machine out of memory and a
   compiler killed that way counts as a build error, not a kill.
@@ -246,7 +252,15 @@ Weaknesses
   lost owner's poisoned line, which the specification neither allows nor
   forbids.
 * snp_deadline's queued-answer case does not show that the DAT input queue
-  was ever full.
+  was ever full. ``contain_snp_queue_full`` is meant to fill the queue with
+  a stream of R beats and stray DAT flits toward one bank, but whether that
+  mix fills the queue has not been seen, and the test checks it.
+* The write data pacing, the cancel of disagreeing write beats and the
+  tests ``contain_write_burst``, ``contain_beats_disagree`` and
+  ``contain_snp_queue_full`` have not been run at top level. The
+  simulator build did not finish in the time available. No top-level test
+  has been run on this RTL, so the pacing's effect on the existing tests
+  and the write throughput it costs are not known.
 * The stash way error that came and went in rand_conflict seeds 1 and 3
   was a reference-model fault (a back-invalidation's snoop group bound to
   the stash that followed it in the chain). ``stash_behind_backinv`` pins

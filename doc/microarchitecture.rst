@@ -228,9 +228,12 @@ tracker takes it, and the tracker takes it at least one cycle after it was
 valid at ``s_dat``, while the specification counts it until the port cycle.
 A DBIDResp is counted one cycle before it is valid at ``m_rsp``. The slice's
 count is therefore never below the count at the ports, which the reference
-model checks. The budget costs about seven cycles of round trip per write
-in the testbench, so four writes in flight keep the DAT input link near one
-beat a cycle (see the figures of ``contain_write_burst``).
+model checks. A write holds its budget for a round trip from the
+DBIDResp pick through the requester to the tracker's take and the two
+cycles of the count, about seven cycles with the testbench's one-cycle
+links. Four writes in flight then allow about 8/7 beats a cycle, more than
+the link brings. That figure is worked out from the pipeline, not measured.
+``contain_write_burst`` prints the measured write beats a cycle.
 
 A DBIDResp whose entry no longer expects write data (its requester was
 quarantined after the response was queued) owes nothing and is not held.

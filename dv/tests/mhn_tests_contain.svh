@@ -11,6 +11,10 @@ function void configure_test(string name);
     cfg.n_cache = 8;
     cfg.untrusted = 32'h0000_0070;
   end
+  if (name == "contain_write_burst" || name == "contain_snp_queue_full") begin
+    cfg.n_cache = 6;
+  end
+  if (name == "contain_snp_queue_full") cfg.untrusted = 32'h0000_000E;
   if (name == "contain_sweep_backinv" || name == "contain_sweep_wait" || name == "contain_backinv_quar") begin
     cfg.n_cache = 8;
     cfg.untrusted = 32'h0000_000C;
@@ -781,9 +785,248 @@ task test_contain_timer_edges();
   drain();
 endtask
 
+// WRITE DATA OF A BURST ON THE ONE DAT INPUT LINK
+// Six well-behaved nodes send 72 WriteUniqueFulls at once, first with the
+// default WDATA_TIMEOUT and then with the smallest. Their 144 write beats
+// share the DAT input link, which brings one a cycle, so the slice must pace
+// its DBIDResps. No node may be timed out or quarantined, and every line
+// must reach memory. The round also reports the write beats a cycle on the
+// link from the first write beat to the last.
+task burst_round(int W, string what);
+  mhn_txn ts[$];
+  laddr_t ls[$];
+  line_t vs[$];
+  int first = -1;
+  int last = -1;
+  int start = mhn_log::cycle;
+  int beats = 0;
+  if (W != 0) apb_write(`MHN_REG_WDATA_TIMEOUT, W);
+  for (int k = 0; k < 12; k++)
+    for (int slot = 0; slot < 6; slot++) begin
+      mhn_req_opts o = opts();
+      laddr_t l = fresh_line();
+      o.has_data = 1;
+      o.data = env.rng.line();
+      ls.push_back(l);
+      vs.push_back(o.data);
+      ts.push_back(env.agents[slot].issue(`MHN_OP_WRITE_UNIQUE_FULL, pa_of(l), o));
+    end
+  foreach (ts[i]) wait_done(ts[i]);
+  foreach (ts[i])
+    check(ts[i].done && ts[i].comp_err == `MHN_ERR_OK,
+          $sformatf("%s: write %0d from slot %0d completes with Comp OK (done %0d, RespErr %0d)", what, i,
+                    ts[i].slot, ts[i].done, ts[i].comp_err));
+
+  for (int slot = 0; slot < 6; slot++) begin
+    int f = port_cycle_of(1, CH_DAT, cfg.slot_nid[slot], `MHN_DAT_NON_COPY_BACK_WR_DATA, -1, start);
+    int e = last_port_cycle_of(1, CH_DAT, cfg.slot_nid[slot], `MHN_DAT_NON_COPY_BACK_WR_DATA, -1, start);
+    beats += count_port(1, CH_DAT, cfg.slot_nid[slot], `MHN_DAT_NON_COPY_BACK_WR_DATA, -1, start);
+    if (f >= 0 && (first < 0 || f < first)) first = f;
+    if (e > last) last = e;
+  end
+  check(beats == 144, $sformatf("%s: 144 write beats at the DAT input (%0d)", what, beats));
+  if (first >= 0)
+    $display("%s: %0d write beats in %0d cycles, %0.3f beats a cycle", what, beats, last - first + 1,
+             real'(beats) / real'(last - first + 1));
+
+  mem_settle();
+  foreach (ls[i])
+    check(mem_line(ls[i]) == vs[i] && env.mem.read_poison(ls[i]) == 0,
+          $sformatf("%s: write %0d reaches memory unpoisoned", what, i));
+  step(100);
+  drain_log();
+  for (int slot = 0; slot < 6; slot++) begin
+    expect_no_record(`MHN_FC_WDATA_TIMEOUT, cfg.slot_nid[slot], what);
+    expect_no_record(`MHN_FC_QUARANTINED, cfg.slot_nid[slot], what);
+    expect_quarantined(slot, 0, what);
+  end
+endtask
+
+task test_contain_write_burst();
+  bring_up();
+  env.keep_port_log = 1;
+  burst_round(0, "write burst, default WDATA_TIMEOUT");
+  burst_round(16, "write burst, WDATA_TIMEOUT 16");
+  drain();
+  check_memory();
+endtask
+
+// WRITE BEATS THAT DISAGREE
+// The second beat of a WriteUniquePtl differs in opcode from the first: a
+// WriteDataCancel then data, and data then a WriteDataCancel. The second beat
+// is UNEXP_DAT, the write counts as cancelled, so memory keeps its old
+// line, and R gets a normal Comp.
+function void send_write_beat(int slot, mhn_txn t, int beat, bit cancel);
+  dat_t d = '{default: 0};
+  d.opcode = cancel ? `MHN_DAT_WRITE_DATA_CANCEL : `MHN_DAT_NON_COPY_BACK_WR_DATA;
+  d.tgt = t.home;
+  d.txn = t.dbid;
+  d.dataid = beat[0];
+  d.be = cancel ? '0 : t.wbe[beat*32+:32];
+  d.data = cancel ? '0 : t.wdata[beat*256+:256];
+  t.data_sent = 1;
+  env.agents[slot].send_dat(d, 1);
+endfunction
+
+task disagree_case(int slot, bit cancel_first, string what);
+  mhn_txn t;
+  mhn_req_opts o = opts();
+  laddr_t l = fresh_line();
+  line_t old = mem_line(l);
+  int second;
+  o.has_data = 1;
+  o.data = ~old;
+  o.be = '1;
+  env.agents[slot].hold_wdata = 1;
+  t = env.agents[slot].issue(`MHN_OP_WRITE_UNIQUE_PTL, pa_of(l), o);
+  wait_dbid(t);
+  take_held(slot, t);
+  env.agents[slot].hold_wdata = 0;
+  // nothing of R's may be written, as the golden model must know
+  t.cancel = 1;
+  send_write_beat(slot, t, 0, cancel_first);
+  step(3);
+  send_write_beat(slot, t, 1, !cancel_first);
+  wait_done(t);
+  check(t.done && t.comp_err == `MHN_ERR_OK, $sformatf("%s: Comp OK (done %0d, RespErr %0d)", what, t.done,
+                                                       t.comp_err));
+  mem_settle();
+  check(mem_line(l) == old && env.mem.read_poison(l) == 0, $sformatf("%s: memory keeps the old line", what));
+  second = last_port_cycle_of(1, CH_DAT, cfg.slot_nid[slot], -1, t.dbid, t.sent_cycle);
+  step(100);
+  drain_log();
+  expect_record(`MHN_FC_UNEXP_DAT, cfg.slot_nid[slot], second, what);
+  expect_entry_records(`MHN_FC_UNEXP_DAT, cfg.slot_nid[slot], 0,
+                       cancel_first ? `MHN_DAT_NON_COPY_BACK_WR_DATA : `MHN_DAT_WRITE_DATA_CANCEL, t.dbid, l,
+                       second, 0, what);
+  expect_no_record(`MHN_FC_WDATA_TIMEOUT, cfg.slot_nid[slot], what);
+  expect_quarantined(slot, 0, what);
+endtask
+
+task test_contain_beats_disagree();
+  bring_up();
+  env.keep_port_log = 1;
+  disagree_case(16, 1, "WriteDataCancel, then a data beat");
+  disagree_case(17, 0, "data beat, then WriteDataCancel");
+  drain();
+  check_memory();
+endtask
+
+// SNOOP DATA BEHIND A FULL DAT INPUT QUEUE
+// A stream of R beats takes the data buffer banks, and slot 5 sends stray
+// DAT flits toward bank 0 every cycle, so the DAT input drains more slowly
+// than the link brings flits and its queue fills. An untrusted dirty owner
+// then answers with data: at the deadline behind the full queue, one cycle
+// late, and at the deadline with the queue drained.
+bit flood_on;
+int full_cycles[$];
+
+task flood_dat();
+  int k = 0;
+  while (flood_on) begin
+    if (env.icn.home_q[CH_DAT].size() < 2) begin
+      dat_t d = '{default: 0};
+      d.opcode = `MHN_DAT_NON_COPY_BACK_WR_DATA;
+      d.txn = txn_t'(12'hE00 + ((k % 16) * 2));
+      d.be = '1;
+      env.agents[5].send_dat(d, 1);
+      k++;
+    end
+    if (env.icn.crd_in[CH_DAT] == 0) full_cycles.push_back(mhn_log::cycle);
+    step(1);
+  end
+endtask
+
+task owner_answer(int slot, int delay, string what, output int s, output int ans, output mhn_txn t);
+  laddr_t l = fresh_line();
+  line_t v;
+  own_dirty(slot, l, v);
+  force_ans(slot, l, ST_I, 1, 1);
+  env.agents[slot].my_snoop_delay = delay;
+  t = env.agents[0].issue(`MHN_OP_READ_UNIQUE, pa_of(l));
+  s = -1;
+  while (s < 0 && mhn_log::cycle < t.issue_cycle + 400) begin
+    step(1);
+    s = port_cycle_of(0, CH_SNP, cfg.slot_nid[slot], -1, -1, t.issue_cycle);
+  end
+  wait_done(t);
+  ans = last_port_cycle_of(1, CH_DAT, cfg.slot_nid[slot], `MHN_DAT_SNP_RESP_DATA, -1, s);
+  check(t.done && !t.rejected, $sformatf("%s: ReadUnique done", what));
+endtask
+
+task test_contain_snp_queue_full();
+  mhn_txn reads[$];
+  mhn_txn t;
+  int T = 32;
+  int s;
+  int ans;
+  int late;
+  int full_before;
+  bring_up();
+  env.keep_port_log = 1;
+  apb_write(`MHN_REG_SNP_TIMEOUT, T);
+  apb_write(`MHN_REG_QUAR_THRESHOLD, 0);
+  env.snp_timeout = T;
+  env.leave_checks(env.agents[5]);
+  env.agents[5].faults_total++;
+
+  // Answer behind the full queue. The interconnect holds its beats while
+  // the partner has no credit, so the owner answers eight cycles early to
+  // stay within the deadline at the port.
+  log_overflow_ok = 1;
+  start_log_popper(0);
+  for (int i = 0; i < 96; i++)
+    reads.push_back(env.agents[16+i%2].issue(`MHN_OP_READ_NO_SNP, pa_of(fresh_nosnp_line())));
+  flood_on = 1;
+  fork
+    flood_dat();
+  join_none
+  step(60);
+  full_before = full_cycles.size();
+  owner_answer(3, T - 12, "answer behind a full queue", s, ans, t);
+  check(s >= 0 && ans >= 0 && ans - s <= T, $sformatf("full queue: last data beat %0d cycles after the snoop", ans - s));
+  check(full_cycles.size() > full_before,
+        $sformatf("the DAT input queue was full while the answer waited (%0d full cycles)", full_cycles.size()));
+  begin
+    int in_queue = 0;
+    foreach (full_cycles[i]) if (full_cycles[i] >= ans - 8 && full_cycles[i] <= ans) in_queue++;
+    check(in_queue > 0, $sformatf("the queue was full within 8 cycles before the answer's last beat (%0d)", in_queue));
+  end
+  flood_on = 0;
+  foreach (reads[i]) wait_done(reads[i]);
+  step(200);
+  stop_log_popper();
+  drain_log();
+  expect_no_record(`MHN_FC_SNP_TIMEOUT, cfg.slot_nid[3], "answer behind a full queue");
+  expect_quarantined(3, 0, "answer behind a full queue");
+
+  // one cycle late, with the queue drained
+  env.leave_checks(env.agents[1]);
+  owner_answer(1, T - 3, "answer one cycle late", s, ans, t);
+  late = s + T + 1;
+  check(ans - s == T + 1, $sformatf("late answer's last beat %0d cycles after the snoop (stimulus %0d)", ans - s,
+                                    T + 1));
+  step(200);
+  drain_log();
+  expect_record(`MHN_FC_SNP_TIMEOUT, cfg.slot_nid[1], late, "answer one cycle late");
+  expect_quarantined(1, 1, "answer one cycle late");
+
+  // at the deadline, with the queue drained
+  owner_answer(2, T - 4, "answer at the deadline", s, ans, t);
+  check(ans - s == T, $sformatf("last data beat %0d cycles after the snoop (stimulus %0d)", ans - s, T));
+  step(200);
+  drain_log();
+  expect_no_record(`MHN_FC_SNP_TIMEOUT, cfg.slot_nid[2], "answer at the deadline");
+  expect_quarantined(2, 0, "answer at the deadline");
+  drain();
+endtask
+
 // DISPATCH
 task run_test(string name);
   case (name)
+    "contain_write_burst": test_contain_write_burst();
+    "contain_beats_disagree": test_contain_beats_disagree();
+    "contain_snp_queue_full": test_contain_snp_queue_full();
     "contain_entry_repeat": test_contain_entry_repeat();
     "contain_sweep_backinv": sweep_case(1, 0, name);
     "contain_sweep_wait": sweep_case(0, 0, name);

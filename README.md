@@ -69,8 +69,9 @@ missing and runs `make ci`.
   grants counting, and unused grants reclaimed and logged.
 * 128 trackers with an address CAM, a same-line hazard chain served in
   arrival order, a chain cap of four for new requests, release on CompAck
-  for every request that expects one, and per-wait timers judged at the
-  ports.
+  for every request that expects one, per-wait timers judged at the
+  ports, and DBIDResps paced so that no more than eight write beats are
+  owed on the shared DAT input link.
 * A 49,152-entry, 12-way filter in eight banks, each on six 256x256 RAM
   macros, a three-stage lookup pipeline with the same-set rule and write
   queue forwarding, replacement skipping pinned ways, back-invalidation, an
