@@ -51,8 +51,8 @@ module mhn_tracker_chain (
     input  wire [              `MHN_TRK_N-1:0] forward_source_busy,
     input  wire                                mi_mw_done_valid,
     input  wire [              `MHN_TRK_W-1:0] mi_mw_done_trk,
-    input  wire                                credit_head_fire,
-    input  wire [              `MHN_TRK_N-1:0] credit_head_grant,
+    input  wire                                credit_release_fire,
+    input  wire [              `MHN_TRK_N-1:0] credit_release_grant,
     // chain and lookup state
     output reg  [              `MHN_TRK_N-1:0] valid_reg,
     output reg  [              `MHN_TRK_N-1:0] active_reg,
@@ -70,7 +70,8 @@ module mhn_tracker_chain (
     output reg  [              `MHN_TRK_N-1:0] victim_owner_valid_reg,
     output wire [ `MHN_TRK_N*`MHN_CSLOT_W-1:0] victim_owner_flat,
     output reg  [              `MHN_TRK_N-1:0] pull_reg,
-    output reg  [              `MHN_TRK_N-1:0] credit_head_pending_reg,
+    output reg  [              `MHN_TRK_N-1:0] credited_reg,
+    output reg  [              `MHN_TRK_N-1:0] credit_release_pending_reg,
     // request flags
     output reg  [              `MHN_TRK_N-1:0] expect_compack_reg,
     output reg  [              `MHN_TRK_N-1:0] trusted_reg,
@@ -83,7 +84,6 @@ module mhn_tracker_chain (
 
   // REQUEST FLAGS
   reg [N-1:0] expect_compack_next;
-  reg [N-1:0] credited_reg;
   reg [N-1:0] credited_next;
   reg [N-1:0] trusted_next;
   reg [N-1:0] stash_ok_next;
@@ -111,7 +111,7 @@ module mhn_tracker_chain (
   reg [`MHN_CSLOT_W-1:0] victim_owner_reg[0:N-1];
   reg [`MHN_CSLOT_W-1:0] victim_owner_next[0:N-1];
   reg [N-1:0] pull_next;
-  reg [N-1:0] credit_head_pending_next;  // credited entry became head, not yet reported
+  reg [N-1:0] credit_release_pending_next;  // credited entry released, not yet reported
   reg [N-1:0] forward_source_last_reg;  // forward_source_busy of the last cycle
 
   // REQUEST FIELDS
@@ -167,7 +167,7 @@ module mhn_tracker_chain (
     home_entry_next          = home_entry_reg;
     victim_owner_valid_next  = victim_owner_valid_reg;
     pull_next                = pull_reg;
-    credit_head_pending_next = credit_head_pending_reg;
+    credit_release_pending_next = credit_release_pending_reg;
     expect_compack_next      = expect_compack_reg;
     credited_next            = credited_reg;
     trusted_next             = trusted_reg;
@@ -221,19 +221,16 @@ module mhn_tracker_chain (
           lookup_pending_next[i] = 1'b1;
           lookup_busy_next[i] = 1'b0;
           chain_position_next[i]    = tail_position + 3'd1;
-          credit_head_pending_next[i]  = 1'b0;
         end else if (victim_is_new) begin
           head_next[i]   = 1'b0;
           lookup_pending_next[i] = 1'b1;
           lookup_busy_next[i] = 1'b0;
           chain_position_next[i]    = 3'd1;
-          credit_head_pending_next[i]  = 1'b0;
         end else begin
           head_next[i]   = 1'b1;
           lookup_pending_next[i] = ~lookup_fire | replay_any | chained;
           lookup_busy_next[i] = lookup_fire & ~replay_any & ~chained;
           chain_position_next[i]    = 3'd0;
-          credit_head_pending_next[i]  = request_credited;
         end
       end
 
@@ -270,7 +267,6 @@ module mhn_tracker_chain (
         credited_next[i]            = 1'b0;
         stash_ok_next[i]            = 1'b0;
         pull_next[i]                = 1'b0;
-        credit_head_pending_next[i] = 1'b0;
         lookup_pending_next[i]      = 1'b0;
         lookup_busy_next[i]         = 1'b0;
         lookup_done_next[i]         = 1'b1;
@@ -293,7 +289,6 @@ module mhn_tracker_chain (
       end
       if (victim_alloc && victim_head[i]) begin
         head_next[i] = 1'b0;
-        credit_head_pending_next[i] = 1'b0;
       end
 
       // release sweep entry, outside every chain
@@ -306,7 +301,6 @@ module mhn_tracker_chain (
         credited_next[i]            = 1'b0;
         stash_ok_next[i]            = 1'b0;
         pull_next[i]                = 1'b0;
-        credit_head_pending_next[i] = 1'b0;
         successor_valid_next[i]     = 1'b0;
         chain_position_next[i]      = 3'd0;
         lookup_pending_next[i]      = 1'b0;
@@ -338,10 +332,12 @@ module mhn_tracker_chain (
         end
       end
 
-      // A credited entry reports its head once, even if a back-invalidation
-      // later goes ahead of it and it becomes head again.
-      if (credit_head_fire && credit_head_grant[i]) begin
-        credit_head_pending_next[i] = 1'b0;
+      // credit report, which outlives the entry
+      if (credit_release_fire && credit_release_grant[i]) begin
+        credit_release_pending_next[i] = 1'b0;
+      end
+      if (head_release[i] && credited_reg[i]) begin
+        credit_release_pending_next[i] = 1'b1;
         credited_next[i] = 1'b0;
       end
     end
@@ -349,7 +345,6 @@ module mhn_tracker_chain (
     // successors of released heads
     head_next                = head_next | handoff;
     lookup_pending_next      = lookup_pending_next | handoff;
-    credit_head_pending_next = credit_head_pending_next | (handoff & credited_reg);
   end
 
   // REGISTERS
@@ -367,7 +362,7 @@ module mhn_tracker_chain (
       home_entry_reg          <= {N{1'b0}};
       victim_owner_valid_reg  <= {N{1'b0}};
       pull_reg                <= {N{1'b0}};
-      credit_head_pending_reg <= {N{1'b0}};
+      credit_release_pending_reg <= {N{1'b0}};
       forward_source_last_reg <= {N{1'b0}};
       expect_compack_reg      <= {N{1'b0}};
       credited_reg            <= {N{1'b0}};
@@ -390,7 +385,7 @@ module mhn_tracker_chain (
       home_entry_reg          <= home_entry_next;
       victim_owner_valid_reg  <= victim_owner_valid_next;
       pull_reg                <= pull_next;
-      credit_head_pending_reg <= credit_head_pending_next;
+      credit_release_pending_reg <= credit_release_pending_next;
       forward_source_last_reg <= forward_source_busy;
       expect_compack_reg      <= expect_compack_next;
       credited_reg            <= credited_next;
