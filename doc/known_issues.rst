@@ -125,6 +125,11 @@ Weaknesses
   that long. The bound was chosen from the 17 to 20 cycles seen in the
   random tests, not derived. The ALU runs one operation at a time, so with
   many atomics waiting the slice may exceed it.
+* ``pinned_set_life``, test 15j of ``tb_tracker`` and the other top-level
+  and unit tests have not yet been run on the pinned-way limit and the
+  credit report at release. Lint and elaboration pass. Until they run, the
+  4,096-cycle life with pinned sets rests on the derivation in the
+  specification.
 * A request with AllowRetry 1 that hits its line is retried at the
   pinned-way limit like one that takes a new way, because it would pin its
   line's way. The limit counts the pins sent with the lookup in L2, so a pin
