@@ -46,6 +46,52 @@ module mhn_fifo_control_sva #(
   a_reset_empty :
   assert property (@(posedge clk) !rst_n |=> empty && write_ptr == read_ptr);
 
+  // ORDER OF THE HELD SLOTS
+  // Slots in push order, and the slots that hold an element
+  int unsigned order[$];
+  logic [DEPTH-1:0] held;
+  logic [PTR_W-1:0] oldest;
+  logic overwrite;
+
+  always_comb begin
+    oldest = order.size() != 0 ? PTR_W'(order[0]) : '0;
+    overwrite = 1'b0;
+    for (int lane = 0; lane < (1 << PUSH_W); lane++) begin
+      if (lane < push_count && held[PTR_W'(write_ptr + lane)] &&
+          !(pop && PTR_W'(write_ptr + lane) == oldest)) begin
+        overwrite = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      order.delete();
+      held <= '0;
+    end else begin
+      logic [DEPTH-1:0] held_after;
+      held_after = held;
+      if (pop && order.size() != 0) begin
+        held_after[oldest] = 1'b0;
+        void'(order.pop_front());
+      end
+      for (int lane = 0; lane < (1 << PUSH_W); lane++) begin
+        if (lane < push_count) begin
+          held_after[PTR_W'(write_ptr+lane)] = 1'b1;
+          order.push_back(int'(PTR_W'(write_ptr + lane)));
+        end
+      end
+      held <= held_after;
+    end
+  end
+
+  a_pop_oldest_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> read_ptr == oldest);
+  a_push_free_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) !overwrite);
+  a_count_is_held :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(count) == order.size());
+
 endmodule
 
 bind mhn_fifo_control mhn_fifo_control_sva #(
