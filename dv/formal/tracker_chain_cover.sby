@@ -1,0 +1,15 @@
+[options]
+mode cover
+depth 16
+
+[engines]
+smtbmc yices
+
+[script]
+read -formal -DMHN_TRK_N=32 -DMHN_TRK_W=5 mhn_tracker_chain.v mhn_tracker_chain_proof.sv
+prep -top mhn_tracker_chain_proof
+
+[files]
+rtl/mhn_defs.vh
+rtl/mhn_tracker_chain.v
+dv/formal/mhn_tracker_chain_proof.sv
