@@ -1,0 +1,174 @@
+`include "mhn_defs.vh"
+
+module mhn_mi_read_proof (
+    input wire                     clk,
+    input wire                     rst_n,
+    input wire                     trk_mr_valid,
+    input wire [   `MHN_TRK_W-1:0] trk_mr_trk,
+    input wire [  `MHN_LINE_W-1:0] trk_mr_addr,
+    input wire                     trk_mr_ct,
+    input wire                     db_ct_ready,
+    input wire                     m_axi_arready,
+    input wire                     m_axi_rvalid,
+    input wire [`MHN_AXI_ID_W-1:0] m_axi_rid,
+    input wire [              1:0] m_axi_rresp
+);
+
+  localparam integer N = `MHN_TRK_N;
+  localparam integer ID_N = `MHN_AXI_ID_N;
+  localparam integer COUNT_W = 5;
+
+  // RESET FIRST
+  reg started_reg = 1'b0;
+
+  always @(posedge clk) begin
+    started_reg <= 1'b1;
+  end
+
+  wire                     mi_mr_done_valid;
+  wire [   `MHN_TRK_W-1:0] mi_mr_done_trk;
+  wire                     m_axi_arvalid;
+  wire [`MHN_AXI_ID_W-1:0] m_axi_arid;
+  wire                     m_axi_rready;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  mhn_mi_read dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .home_nid        ({`MHN_NID_W{1'b0}}),
+      .trk_mr_valid    (trk_mr_valid),
+      .trk_mr_trk      (trk_mr_trk),
+      .trk_mr_addr     (trk_mr_addr),
+      .trk_mr_ct       (trk_mr_ct),
+      .trk_mr_tgt      ({`MHN_NID_W{1'b0}}),
+      .trk_mr_txn      ({`MHN_TXN_W{1'b0}}),
+      .trk_mr_resp     ({`MHN_ST_W{1'b0}}),
+      .mi_mr_done_valid(mi_mr_done_valid),
+      .mi_mr_done_trk  (mi_mr_done_trk),
+      .mi_mr_done_err  (),
+      .mi_mr_done_sent (),
+      .mi_ct_valid     (),
+      .mi_ct_flit      (),
+      .db_ct_ready     (db_ct_ready),
+      .mi_fill_valid   (),
+      .mi_fill_line    (),
+      .mi_fill_beat    (),
+      .mi_fill_data    (),
+      .mi_fill_poison  (),
+      .mi_fill_err     (),
+      .m_axi_arvalid   (m_axi_arvalid),
+      .m_axi_arready   (m_axi_arready),
+      .m_axi_arid      (m_axi_arid),
+      .m_axi_araddr    (),
+      .m_axi_rvalid    (m_axi_rvalid),
+      .m_axi_rready    (m_axi_rready),
+      .m_axi_rid       (m_axi_rid),
+      .m_axi_rdata     ({`MHN_DATA_W{1'b0}}),
+      .m_axi_rresp     (m_axi_rresp),
+      .m_axi_ruser     ({`MHN_POISON_W{1'b0}}),
+      .rd_flt_valid    (),
+      .rd_flt          ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // TRACKER AND MEMORY
+  // An entry asks for one read at a time. The memory returns two beats per
+  // accepted ID, in any order across IDs.
+  reg [N-1:0] requested_reg;
+  reg [ID_N-1:0] outstanding_reg;  // AR taken, last beat not yet sent
+  reg [ID_N-1:0] second_reg;  // first beat sent
+  wire ar_handshake = m_axi_arvalid && m_axi_arready;
+  wire r_handshake = m_axi_rvalid && m_axi_rready;
+  integer i;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      requested_reg   <= {N{1'b0}};
+      outstanding_reg <= {ID_N{1'b0}};
+      second_reg      <= {ID_N{1'b0}};
+    end else begin
+      if (mi_mr_done_valid) begin
+        requested_reg[mi_mr_done_trk] <= 1'b0;
+      end
+      if (trk_mr_valid) begin
+        requested_reg[trk_mr_trk] <= 1'b1;
+      end
+      if (r_handshake) begin
+        second_reg[m_axi_rid] <= !second_reg[m_axi_rid];
+        if (second_reg[m_axi_rid]) begin
+          outstanding_reg[m_axi_rid] <= 1'b0;
+        end
+      end
+      if (ar_handshake) begin
+        outstanding_reg[m_axi_arid] <= 1'b1;
+      end
+    end
+  end
+
+  always @(*) begin
+    if (!started_reg) begin
+      assume (!rst_n);
+    end
+    if (rst_n) begin
+      assume (!trk_mr_valid || !requested_reg[trk_mr_trk]);
+      assume (!m_axi_rvalid || (m_axi_rready && outstanding_reg[m_axi_rid]));
+    end
+  end
+
+  // WHERE EACH READ IS
+  // A read sits in the table queue, in a table read, in the head queue, or
+  // holds an ID, and after its last beat it is reported done.
+  reg [COUNT_W-1:0] busy_ids;
+  reg [COUNT_W-1:0] reads;
+  reg [N-1:0] id_holder;  // entries named by a busy ID
+  reg twice;  // one entry named by two busy IDs
+
+  always @(*) begin
+    busy_ids  = {COUNT_W{1'b0}};
+    reads     = {COUNT_W{1'b0}};
+    id_holder = {N{1'b0}};
+    twice     = 1'b0;
+    for (i = 0; i < ID_N; i = i + 1) begin
+      if (dut.id_busy_reg[i]) begin
+        busy_ids = busy_ids + 1'b1;
+        if (id_holder[dut.id_trk_reg[i]]) begin
+          twice = 1'b1;
+        end
+        id_holder[dut.id_trk_reg[i]] = 1'b1;
+      end
+    end
+    for (i = 0; i < N; i = i + 1) begin
+      if (requested_reg[i]) begin
+        reads = reads + 1'b1;
+      end
+    end
+  end
+
+  wire [COUNT_W-1:0] placed = {{(COUNT_W - `MHN_TRK_W - 1) {1'b0}}, dut.read_queue_count} +
+      {{(COUNT_W - 4) {1'b0}}, dut.head_count} + {{(COUNT_W - 1) {1'b0}}, dut.table_read_reg} +
+      busy_ids + {{(COUNT_W - 1) {1'b0}}, mi_mr_done_valid};
+
+  // PROPERTIES
+  always @(*) begin
+    if (started_reg && rst_n) begin
+      assert (placed == reads);
+      assert (!twice);
+      assert ((id_holder & ~requested_reg) == {N{1'b0}});
+      assert (!ar_handshake || !outstanding_reg[m_axi_arid]);
+      assert (!m_axi_arvalid || dut.id_busy_reg[m_axi_arid]);
+      assert (!dut.r_valid_reg || dut.id_busy_reg[dut.r_id_reg]);
+      assert (!mi_mr_done_valid || requested_reg[mi_mr_done_trk]);
+      assert ((outstanding_reg & ~dut.id_busy_reg) == {ID_N{1'b0}});
+    end
+  end
+
+  // REACHABILITY
+  always @(*) begin
+    if (started_reg && rst_n) begin
+      cover (dut.id_busy_reg == {ID_N{1'b1}} && dut.head_count != 4'd0 && dut.r_valid_reg);
+      cover (r_handshake && second_reg != {ID_N{1'b0}} && !second_reg[m_axi_rid]);
+      cover (ar_handshake && mi_mr_done_valid && reads == N);
+    end
+  end
+
+endmodule
