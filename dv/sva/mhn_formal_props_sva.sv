@@ -44,6 +44,316 @@ module mhn_rr_arbiter_props_sva #(
 
 endmodule
 
+// HAZARD CHAIN OF THE TRACKER
+module mhn_tracker_chain_props_sva (
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic                            trk_req_accept,
+    input logic [          `MHN_TRK_W-1:0] alloc_index,
+    input logic                            chained,
+    input logic [          `MHN_TRK_N-1:0] request_match,
+    input logic [          `MHN_TRK_N-1:0] victim_match,
+    input logic                            victim_is_new,
+    input logic                            victim_alloc,
+    input logic                            sweep_alloc,
+    input logic [          `MHN_TRK_W-1:0] spare_index,
+    input logic [          `MHN_TRK_N-1:0] victim_head,
+    input logic                            replay_any,
+    input logic [          `MHN_TRK_N-1:0] replay_grant,
+    input logic                            l4,
+    input logic [          `MHN_TRK_W-1:0] l4_trk_reg,
+    input logic [          `MHN_TRK_N-1:0] valid_reg,
+    input logic [          `MHN_TRK_N-1:0] active_reg,
+    input logic [          `MHN_TRK_N-1:0] head_reg,
+    input logic [          `MHN_TRK_N-1:0] successor_valid_reg,
+    input logic [`MHN_TRK_N*`MHN_TRK_W-1:0] successor_flat,
+    input logic [          `MHN_TRK_N-1:0] lookup_pending_reg,
+    input logic [          `MHN_TRK_N-1:0] lookup_busy_reg,
+    input logic [          `MHN_TRK_N-1:0] lookup_done_reg,
+    input logic [          `MHN_TRK_N-1:0] pull_reg,
+    input logic [          `MHN_TRK_N-1:0] head_release,
+    input logic [          `MHN_TRK_N-1:0] memory_write_outstanding_reg,
+    input logic [          `MHN_TRK_N-1:0] forward_source_busy_reg,
+    input logic                            mi_mw_done_valid,
+    input logic [          `MHN_TRK_W-1:0] mi_mw_done_trk,
+    input logic                            credit_head_fire,
+    input logic [          `MHN_TRK_N-1:0] credit_head_grant,
+    input logic [          `MHN_TRK_N-1:0] credit_head_pending_reg,
+    input logic [`MHN_TRK_N*`MHN_LINE_W-1:0] addr_flat
+);
+
+  localparam int N = `MHN_TRK_N;
+  localparam int TW = `MHN_TRK_W;
+
+  function automatic logic [TW-1:0] successor_of(int i);
+    return successor_flat[i*TW+:TW];
+  endfunction
+
+  function automatic logic [`MHN_LINE_W-1:0] line_of(int i);
+    return addr_flat[i*`MHN_LINE_W+:`MHN_LINE_W];
+  endfunction
+
+  // Entry life from the allocation and retirement events, entries ahead on a line
+  logic [N-1:0] alive;
+  logic [N-1:0] older[N];
+  logic [N-1:0] forward_last;
+  logic [N-1:0] retire;
+  logic [N-1:0] in_chain;
+  logic back_entry;
+
+  assign back_entry = victim_alloc || sweep_alloc;
+  assign in_chain   = valid_reg & active_reg;
+
+  always_comb begin
+    for (int i = 0; i < N; i++) begin
+      retire[i] = alive[i] && (
+          (head_release[i] && !memory_write_outstanding_reg[i] && !forward_source_busy_reg[i]) ||
+          (mi_mw_done_valid && mi_mw_done_trk == TW'(i) && (!active_reg[i] || head_release[i]) &&
+           !forward_source_busy_reg[i]) ||
+          (forward_last[i] && !forward_source_busy_reg[i] && !active_reg[i] &&
+           !memory_write_outstanding_reg[i]));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      alive <= '0;
+      forward_last <= '0;
+      for (int i = 0; i < N; i++) begin
+        older[i] <= '0;
+      end
+    end else begin
+      forward_last <= forward_source_busy_reg;
+      for (int i = 0; i < N; i++) begin
+        if (retire[i]) begin
+          alive[i] <= 1'b0;
+        end
+        if (!active_reg[i] || head_release[i]) begin
+          older[i] <= '0;
+        end
+      end
+      if (trk_req_accept) begin
+        alive[alloc_index] <= 1'b1;
+        older[alloc_index] <= '0;
+        for (int j = 0; j < N; j++) begin
+          if (request_match[j] && in_chain[j] && !head_release[j]) begin
+            older[j][alloc_index] <= 1'b1;
+          end else if (!(!active_reg[j] || head_release[j])) begin
+            older[j][alloc_index] <= 1'b0;
+          end
+        end
+      end
+      if (back_entry) begin
+        alive[spare_index] <= 1'b1;
+        for (int j = 0; j < N; j++) begin
+          older[spare_index][j] <= victim_alloc && ((victim_match[j] && in_chain[j]) ||
+                                                    (victim_is_new && alloc_index == TW'(j)));
+          if (!(!active_reg[j] || head_release[j])) begin
+            older[j][spare_index] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // Ordering, single head and links, per entry
+  logic [N-1:0] order_broken;
+  logic [N-1:0] second_head;
+  logic [N-1:0] link_broken;
+
+  always_comb begin
+    for (int j = 0; j < N; j++) begin
+      int predecessors;
+      predecessors = 0;
+      order_broken[j] = 1'b0;
+      second_head[j] = 1'b0;
+      for (int i = 0; i < N; i++) begin
+        if (older[i][j] && (head_reg[j] || !in_chain[i])) begin
+          order_broken[j] = 1'b1;
+        end
+        if (i != j && in_chain[i] && head_reg[i] && in_chain[j] && head_reg[j] && line_of(i) == line_of(j)) begin
+          second_head[j] = 1'b1;
+        end
+        if (in_chain[i] && successor_valid_reg[i] && successor_of(i) == TW'(j)) begin
+          predecessors++;
+        end
+      end
+      link_broken[j] = in_chain[j] && (head_reg[j] ? predecessors != 0 : predecessors != 1);
+    end
+  end
+
+  a_entry_life :
+  assert property (@(posedge clk) disable iff (!rst_n) valid_reg == alive);
+  a_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(trk_req_accept && alive[alloc_index]) && !(back_entry && alive[spare_index]));
+  a_arrival_order :
+  assert property (@(posedge clk) disable iff (!rst_n) order_broken == '0);
+  a_one_head_per_line :
+  assert property (@(posedge clk) disable iff (!rst_n) second_head == '0);
+  a_chain_linked :
+  assert property (@(posedge clk) disable iff (!rst_n) link_broken == '0);
+
+  // Successors handed the line in the last cycle
+  logic [N-1:0] handed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      handed <= '0;
+    end else begin
+      handed <= '0;
+      for (int i = 0; i < N; i++) begin
+        if (head_release[i] && successor_valid_reg[i]) begin
+          handed[successor_of(i)] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar i = 0; i < N; i++) begin : g_release
+    a_release_at_once :
+    assert property (@(posedge clk) disable iff (!rst_n) head_release[i] |=> !active_reg[i] && !head_reg[i]);
+  end
+  a_successor_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (handed & ~(in_chain & head_reg & (lookup_pending_reg | lookup_busy_reg))) == '0);
+
+  // Rules the proof assumes of the front end, the filter and the entry work
+  a_alloc_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(trk_req_accept && back_entry && alloc_index == spare_index));
+  a_accept_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) trk_req_accept |-> chained || !replay_any);
+  a_replay_asks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      replay_any |-> (replay_grant & valid_reg & head_reg & lookup_pending_reg & ~lookup_busy_reg) != '0);
+  a_l4_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) l4 |-> lookup_busy_reg[l4_trk_reg]);
+  a_victim_head_unlooked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      victim_alloc |-> (victim_head & (lookup_busy_reg | lookup_done_reg | pull_reg)) == '0);
+  a_work_of_live_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((memory_write_outstanding_reg | forward_source_busy_reg) & ~valid_reg) == '0);
+  a_b_for_posted_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mi_mw_done_valid |-> memory_write_outstanding_reg[mi_mw_done_trk]);
+  a_credit_head_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      credit_head_fire |-> $onehot(credit_head_grant) && (credit_head_grant & ~(valid_reg & credit_head_pending_reg)) == '0);
+
+endmodule
+
+// LINK AND PROTOCOL CREDITS OF THE REQUEST INGRESS
+module mhn_req_ingress_props_sva (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  s_req_flitv,
+    input logic                  s_req_lcrdv,
+    input logic [`MHN_CRD_W-1:0] crd_held_reg,
+    input logic                  l0_valid_reg,
+    input logic [           2:0] tail_count_reg,
+    input logic                  l0_take,
+    input logic                  sf_init_done,
+    input logic                  ing_req_valid,
+    input logic [ `MHN_RQ_W-1:0] ing_req,
+    input logic                  trk_req_accept,
+    input logic                  trk_pcrd_head
+);
+
+  localparam int SLOTS = `MHN_REQ_IN_CRD;
+
+  // Credits at the sender, cycles idle since a take, credited requests not yet head
+  int sender;
+  int settled;
+  int heads_due;
+  logic initialized;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sender <= 0;
+      settled <= 0;
+      heads_due <= 0;
+      initialized <= 1'b0;
+    end else begin
+      sender <= sender + int'(s_req_lcrdv) - int'(s_req_flitv);
+      heads_due <= heads_due + int'(ing_req_valid && trk_req_accept && ing_req[`MHN_RQ_CREDITED]) -
+          int'(trk_pcrd_head);
+      initialized <= sf_init_done;
+      if (l0_take) begin
+        settled <= 0;
+      end else if (initialized && settled != SLOTS) begin
+        settled <= settled + 1;
+      end
+    end
+  end
+
+  a_credits_conserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(crd_held_reg) == sender + int'(s_req_lcrdv) + int'(l0_valid_reg) + int'(tail_count_reg));
+  a_take_returns :
+  assert property (@(posedge clk) disable iff (!rst_n) l0_take |=> s_req_lcrdv);
+  a_idle_holds_all :
+  assert property (@(posedge clk) disable iff (!rst_n) settled == SLOTS |-> int'(crd_held_reg) == SLOTS);
+  a_head_of_credited :
+  assert property (@(posedge clk) disable iff (!rst_n) trk_pcrd_head |-> heads_due > 0);
+
+endmodule
+
+module mhn_req_credit_props_sva (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic [`MHN_SLOT_N-1:0] er_node_valid,
+    input logic [`MHN_SLOT_N-1:0] er_quarantined,
+    input logic                   grant_issue,
+    input logic                   free_idx,
+    input logic                   use_valid,
+    input logic                   use_idx,
+    input logic                   expired_take,
+    input logic                   expired_idx,
+    input logic [            2:0] state_reg       [`MHN_PCRD_MAX],
+    input logic [            7:0] owed_reg        [ `MHN_SLOT_N],
+    input logic [`MHN_SLOT_W-1:0] cand_slot_reg,
+    input logic [            1:0] busy_count
+);
+
+  localparam logic [2:0] GS_FREE = 3'd0;
+  localparam logic [2:0] GS_WAIT = 3'd3;
+
+  // Grant slots issued and neither spent nor reclaimed
+  logic [`MHN_PCRD_MAX-1:0] out;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out <= '0;
+    end else begin
+      for (int i = 0; i < `MHN_PCRD_MAX; i++) begin
+        if ((use_valid && use_idx == i[0] && state_reg[i] == GS_WAIT) || (expired_take && expired_idx == i[0])) begin
+          out[i] <= 1'b0;
+        end
+        if (grant_issue && free_idx == i[0]) begin
+          out[i] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar i = 0; i < `MHN_PCRD_MAX; i++) begin : g_slot
+    a_slot_accounted :
+    assert property (@(posedge clk) disable iff (!rst_n) out[i] == (state_reg[i] != GS_FREE));
+  end
+  a_busy_count :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(busy_count) == $countones(out));
+  a_use_of_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n) use_valid |-> state_reg[use_idx] == GS_WAIT);
+  a_issue_to_free :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_issue |-> !out[free_idx]);
+  a_issue_owed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant_issue |-> owed_reg[cand_slot_reg] != 0 && er_node_valid[cand_slot_reg] && !er_quarantined[cand_slot_reg]);
+
+endmodule
+
 // UNIQUE GRANTS OF THE PROTOCOL ENGINE
 module mhn_proto_engine_props_sva (
     input logic                     clk,
@@ -138,7 +448,14 @@ module mhn_mi_read_props_sva (
     input logic [`MHN_AXI_ID_W-1:0] m_axi_arid,
     input logic                     m_axi_rvalid,
     input logic                     m_axi_rready,
-    input logic [`MHN_AXI_ID_W-1:0] m_axi_rid
+    input logic [`MHN_AXI_ID_W-1:0] m_axi_rid,
+    input logic [     `MHN_TRK_W:0] read_queue_count,
+    input logic [              3:0] head_count,
+    input logic                     table_read_reg,
+    input logic [`MHN_AXI_ID_N-1:0] id_busy_reg,
+    input logic [   `MHN_TRK_W-1:0] id_trk_reg      [`MHN_AXI_ID_N],
+    input logic                     r_valid_reg,
+    input logic [`MHN_AXI_ID_W-1:0] r_id_reg
 );
 
   // Reads of each tracker entry, and issued IDs with their beats
@@ -187,6 +504,35 @@ module mhn_mi_read_props_sva (
   a_ids_within_reads :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(issued) <= $countones(requested));
 
+  // Every read is queued, in a table read, holding an ID or reported done, and only once
+  int placed;
+  logic [`MHN_TRK_N-1:0] id_holder;
+  logic twice;
+
+  always_comb begin
+    placed = int'(read_queue_count) + int'(head_count) + int'(table_read_reg) + int'(mi_mr_done_valid);
+    id_holder = '0;
+    twice = 1'b0;
+    for (int i = 0; i < `MHN_AXI_ID_N; i++) begin
+      if (id_busy_reg[i]) begin
+        placed++;
+        twice = twice || id_holder[id_trk_reg[i]];
+        id_holder[id_trk_reg[i]] = 1'b1;
+      end
+    end
+  end
+
+  a_reads_placed :
+  assert property (@(posedge clk) disable iff (!rst_n) placed == $countones(requested));
+  a_id_per_read :
+  assert property (@(posedge clk) disable iff (!rst_n) !twice && (id_holder & ~requested) == '0);
+  a_ar_holds_id :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_arvalid |-> id_busy_reg[m_axi_arid]);
+  a_beat_finds_id :
+  assert property (@(posedge clk) disable iff (!rst_n) r_valid_reg |-> id_busy_reg[r_id_reg]);
+  a_issued_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) (issued & ~id_busy_reg) == '0);
+
 endmodule
 
 bind mhn_rr_arbiter mhn_rr_arbiter_props_sva #(
@@ -194,5 +540,8 @@ bind mhn_rr_arbiter mhn_rr_arbiter_props_sva #(
     .W(W)
 ) u_formal_props (.*);
 
+bind mhn_tracker mhn_tracker_chain_props_sva u_chain_props (.*);
 bind mhn_proto_engine mhn_proto_engine_props_sva u_formal_props (.*);
 bind mhn_mi_read mhn_mi_read_props_sva u_formal_props (.*);
+bind mhn_req_ingress mhn_req_ingress_props_sva u_formal_props (.*);
+bind mhn_req_credit mhn_req_credit_props_sva u_formal_props (.*);
