@@ -56,13 +56,37 @@ Failing tests and missed targets
        ``cover_dup_snpresp``, ``cover_input_queues``) were never run in
        their last form and are held out of ``dv/tests/top_tests.txt``.
        ``make coverage`` therefore stays out of ``make ci``.
-   * - proofs not written
-     - ``make formal`` proves the round-robin bound, FIFO order and a single
-       owner after a unique grant. The hazard chain's arrival order and
-       release bound, allocation and retirement of every entry exactly
-       once, and the credit counts have no proof. The read ID pool of
-       ``mhn_mi_read`` has a concurrent checker only: its proof at four
-       entries and four IDs did not finish in six minutes.
+   * - proofs not complete
+     - The chain proof covers ``mhn_tracker_chain`` with the L1 chain check
+       of ``mhn_tracker_front`` restated in its wrapper, so the front end,
+       the lookup pipeline and the time a lookup takes are not proved, and
+       the release bound starts once a head's lookup is done. The read ID
+       proof of ``mhn_mi_read`` runs at 4 trackers and 2 IDs, where the
+       head queue takes every waiting read and the read table path is never
+       used. At 16 trackers, which reach the table, neither abc pdr nor a
+       bounded check finished within the 240 s limit, so that path has the
+       concurrent checker only. The credit proof has two node-table slots.
+   * - new checkers not simulated
+     - The concurrent forms of the chain, credit and read ID proofs in
+       ``dv/sva/mhn_formal_props_sva.sv`` (and the assumptions they check)
+       have passed a Verilator lint but have not run in a top-level or unit
+       test. Both top-level builds of this version were stopped by the
+       compiler running out of memory on a shared machine.
+   * - proof times under load
+     - In this version's last ``make formal``, on a machine with a load
+       average above 30, seven of twelve proofs and covers hit the 240 s
+       limit, the three older proofs among them. Run one at a time, each
+       new proof passed well inside the limit.
+   * - chain decode at small sizes
+     - The successor decode of ``mhn_tracker_chain`` works only when
+       ``MHN_TRK_N`` is a multiple of 16 and at least 32, but the guards of
+       ``rtl/mhn_defs.vh`` let it shrink below that. At 16 entries the high
+       index part is a reversed, out-of-range select, which Yosys reads as
+       bits 4 and 3 with bit 4 undefined, so entries 8 to 15 are never
+       handed to. At 4 entries the decode has no rows and no hand-off is
+       driven. Yosys gives only warnings for both. A bench or proof that
+       builds the chain at such a size checks a broken chain, which is why
+       the chain proof runs at 32 entries.
    * - tracker life with pinned sets
      - The 3,712-cycle worst case assumes no entry of a chain finds every
        way of its set pinned. A request that does waits in the set's queue,

@@ -1185,18 +1185,22 @@ seldom reaches the corner that breaks them. Each proof wraps one unit (or a
 unit with the neighbours it needs) in ``dv/formal/mhn_*_proof.sv``, which
 drives the unit from free inputs, assumes only the rules its users follow
 and states each property as one expression over the unit and a few helper
-registers. Every ``*.sby`` file is one proof. The target prints one line per
-proof with its engine, depth, result and time, and fails on any result but
-PASS, including an undecided or timed-out proof. A proof runs for at most
-240 s, and four run at a time.
+registers. Wrappers read with ``read_slang`` may also name the unit's own
+registers by hierarchical name. Every ``*.sby`` file is one proof. The
+target prints one line per proof with its engine, depth, result and time,
+and fails on any result but PASS, including an undecided or timed-out
+proof. A proof runs for at most 240 s, and four run at a time.
 
 A proof with engine ``abc pdr`` is unbounded. Each has a ``*_cover`` twin
 that must reach the corner the property is about (a requester that waits
 the full bound, a full FIFO, a unique grant after a snoop), so a proof that
 holds only because its assumptions leave nothing to check would show up as
 a failed cover. The same properties are written as concurrent assertions in
-``dv/sva/mhn_formal_props_sva.sv``, which is bound into every instance of
-the units and runs with ``make test``.
+``dv/sva/mhn_formal_props_sva.sv`` (the FIFO order in
+``dv/sva/mhn_fifo_control_sva.sv``), which are bound into every instance of
+the units and run with ``make test``. Every assumption a proof makes of a
+neighbouring unit is asserted there as well, so the tests check the rules
+the proofs rest on.
 
 .. list-table::
    :header-rows: 1
@@ -1231,6 +1235,36 @@ the units and runs with ``make test``.
      - abc pdr
      - unbounded
      - ``sf_owner_single``
+   * - no entry becomes head while an entry ahead of it on its line is in
+       the chain, a line has one head, every other chain member is the
+       successor of exactly one entry, a released head leaves the chain in
+       the next cycle and its successor is head with its replay asked for
+       in that cycle, and every entry is allocated only when free and
+       retired exactly once, at one of its retirement events
+     - ``mhn_tracker_chain``
+     - 4 of 32 entries, 2 lines
+     - abc pdr
+     - unbounded
+     - ``tracker_chain_order``
+   * - every REQ link credit is at the sender, on its way back or holding a
+       flit, a freed slot is granted again in the next cycle and an idle
+       link holds all four, at most two PCrdGrants count at once, each is
+       spent or reclaimed once, and a grant goes only to a live node that
+       is owed one
+     - ``mhn_req_ingress``, ``mhn_req_credit``, ``mhn_req_decode``
+     - 2 node-table slots, 4 REQ slots, 2 grant slots
+     - abc pdr
+     - unbounded
+     - ``req_credit_count``
+   * - every read is in the table queue, a table read, the head queue or an
+       ID, or is reported done, and in one place only; no busy ID names an
+       entry twice or an entry without a read, an AR never reuses an ID in
+       flight, and every beat and done finds its read
+     - ``mhn_mi_read``
+     - 4 trackers, 2 IDs
+     - abc pdr
+     - unbounded
+     - ``mi_read_ids``
 
 The filter proof follows one line in one way of a row, while other lines
 may be written into the other ways. Its assumptions come from the tracker
@@ -1239,9 +1273,47 @@ job, a snoop outcome comes only for a started job, and the second lookup of
 a pulled WriteUnique*Stash finds its line invalid. The concurrent checker
 asserts that last rule in simulation.
 
-The read ID pool of ``mhn_mi_read`` has a concurrent checker in the same
-file (an ID is issued only when free, every done names an entry with a read
-outstanding, and no more IDs are out than reads) but no proof. At 4 entries
-and 4 IDs neither abc pdr nor a bounded check past 12 cycles finished within
-the target's time. The hazard chain order and release bound and the
-protocol credit counts have no proof yet.
+The chain proof runs the chain at 32 entries, because its successor decode
+splits an index into a 4-bit low part and the bits above it and needs
+``MHN_TRK_N`` of at least 32 (see the known issues for smaller sizes). Only entries 0 to 3 are named by
+any allocation or event, so the other 28 stay invalid, which the proof
+asserts. The wrapper gives each entry one of two lines and makes the L1
+chain check from those lines with the expressions of ``mhn_tracker_front``
+(``chained``, ``tail_match``, ``tail_release``, ``victim_head`` and the
+victim placement). The front end itself, the lookup pipeline and the
+record are not in the proof. Its assumptions are these:
+
+* a request takes a free entry, a back-invalidation or sweep entry takes
+  another free one, and a new request that does not chain is accepted only
+  in a cycle without a replay;
+* a replay is launched only for a head that asks for one, and an L4
+  outcome comes only for a lookup in flight;
+* the head of a victim's line has no lookup in flight, done or pulled,
+  because the same-set rule and the pinned ways keep such a line from
+  being a victim;
+* posted writes and forwards belong to valid entries, a B comes only for a
+  posted write, and the credit head report names a valid entry that waits
+  for it.
+
+Entry work (``entry_busy``) is free, so the release bound is stated from
+the moment the head's lookup is done and its work is over: it is released
+in that cycle and leaves the chain in the next, and its successor is head
+one cycle after the release. The wait before a replay launches is the
+round-robin bound of ``rr_arbiter_wait``, and the time a lookup takes is
+not proved.
+
+The credit proof models the link partner (it sends only against a credit
+it holds), the tracker (it reports the head of a credited request once,
+after accepting it) and the RSP path (flits reach ``m_rsp`` in the order
+they were taken). The node table has two valid slots. Reads past the
+three-slot REQ queue and other out-of-range selects are left free.
+
+The read ID proof models a memory that returns two beats per accepted ID,
+in any order across IDs, and a tracker that asks for one read per entry at
+a time. The read table data is left free, since it holds only the
+parameters of a read. At 4 trackers the head queue (8 places) takes every
+read that waits, so the read table path is never used in this proof. At 4
+trackers and 4 IDs the same proof passed in 184 s on a loaded machine, too
+close to the limit to keep. At 16 trackers and 2 IDs, which reach the
+table, abc pdr was still undecided after 600 s, and a bounded check reached
+13 cycles in 600 s.
