@@ -73,10 +73,11 @@ Failing tests and missed targets
        test. Both top-level builds of this version were stopped by the
        compiler running out of memory on a shared machine.
    * - proof times under load
-     - In this version's last ``make formal``, on a machine with a load
-       average above 30, seven of twelve proofs and covers hit the 240 s
-       limit, the three older proofs among them. Run one at a time, each
-       new proof passed well inside the limit.
+     - On a machine with a load average above 30, one ``make formal`` run
+       hit the 240 s limit on seven of twelve proofs and covers, the three
+       older proofs among them, and the next run passed all twelve with
+       ``mi_read_ids`` at 170.4 s. The margin to the limit is small on a
+       loaded or two-core machine.
    * - chain decode at small sizes
      - The successor decode of ``mhn_tracker_chain`` works only when
        ``MHN_TRK_N`` is a multiple of 16 and at least 32, but the guards of
