@@ -172,14 +172,17 @@ below.
 
 The write data wait starts in the cycle the DBIDResp or CompDBIDResp is
 valid at ``m_rsp``, and is judged by the port cycle of the DAT input queue
-head, which ``db_din_head`` and ``db_din_wait`` give back. With no head
+head, which ``db_din_head`` and ``db_din_age`` give back. With no head
 every beat that was valid at the port up to the cycle before has been
 shown, so a wait of W cycles expires once W + 1 cycles have passed. With a
 head it expires once the head arrived after the deadline, since the queue
 keeps arrival order. In the expiry cycle the tracker raises
 ``trk_din_hold`` and the data buffer shows no flit, so a late beat at the
 head is shown one cycle later, when its node is already in the quarantine
-view, and is logged as QUARANTINED.
+view, and is logged as QUARANTINED. The hold ORs the write data expiries of
+all entries but the one the CompAck lane names, and gates that entry's
+expiry with the CompAck take last, because the take is the deepest input of
+the hold.
 
 Request record
 ~~~~~~~~~~~~~~
@@ -528,8 +531,8 @@ A snoop of that answer whose deadline passed before the answer arrived has
 then timed out, so its answer finds the node quarantined.
 
 Snoop data reaches the engine from the DAT input queue in the data buffer.
-``db_din_head`` says the queue holds a flit, and ``db_din_wait`` (the cycles
-the head has waited) gives back the head's port cycle. The engine raises
+``db_din_head`` says the queue holds a flit, and ``db_din_age`` (the cycles
+since the head was valid at the port) gives back the head's port cycle. The engine raises
 ``se_din_hold`` while the head arrived after the oldest entry's deadline and
 that entry has not been settled, and the data buffer then does not show the
 head. An expired snoop is settled once the queue is empty or its head
@@ -616,13 +619,14 @@ can write that line. In the same cycle the tracker may take it as write data
 not enter the line) or the snoop engine may take it as snoop data
 (``se_din_take``, with ``se_din_write`` low to drop a contradicted claim).
 A flit nobody takes is logged by the data buffer as unexpected.
-``db_din_wait`` gives the number of cycles the flit waited in the DAT input
-queue (saturating at all ones), so the snoop engine and the tracker judge a deadline
-by the cycle the beat was valid at the port. The data buffer shows no flit
-while the snoop engine raises ``se_din_hold`` (see Snoop timeouts) or the
-tracker raises ``trk_din_hold`` (see the write data wait). It is zero for a flit shown in
-the cycle after it was valid at the port, so that cycle is the show cycle
-minus ``db_din_wait`` minus one.
+``db_din_age`` gives the number of cycles since the head was valid at the
+port, one for a flit shown in the cycle after, saturating at 4,096. The
+queue counts it per slot and keeps the head's count in a register of its
+own, so both the snoop engine and the tracker read it from a flop and judge
+their deadlines by the cycle the beat was valid at the port (the show cycle
+minus ``db_din_age``). The data buffer shows no flit while the snoop engine
+raises ``se_din_hold`` (see Snoop timeouts) or the tracker raises
+``trk_din_hold`` (see the write data wait).
 
 Requester write data overwrites the bytes it enables. Memory data and copies
 fill only bytes that are still invalid. Snoop data also fills only invalid
@@ -633,8 +637,8 @@ is newer. A 64-bit chunk's poison bit is set when any source that wrote into
 it had it set, and is replaced when one write covers the whole chunk. A
 WriteDataCancel beat writes nothing.
 
-The tracker raises ``trk_din_hold`` with ``trk_din_take`` for every beat of
-a write that is not its last. The data buffer keeps such a beat apart in a
+The tracker raises ``trk_din_first_beat`` with ``trk_din_take`` for every
+beat of a write that is not its last. The data buffer keeps such a beat apart in a
 hold store with one row per line (two ``fakeram7_64x256`` by line parity for
 the data and one ``fakeram7_128x64`` for the byte enables and poison), so
 the line does not change. The write's last beat releases the held beat. The

@@ -23,7 +23,7 @@ module mhn_data_buffer (
     output wire                              db_din_head,
     output wire                              db_din_valid,
     output wire [            `MHN_DAT_W-1:0] db_din_flit,
-    output wire [             `MHN_TO_W-1:0] db_din_wait,
+    output wire [               `MHN_TO_W:0] db_din_age,
     input  wire                              trk_din_take,
     input  wire                              trk_din_to_alu,
     input  wire                              trk_din_first_beat,
@@ -132,7 +132,7 @@ module mhn_data_buffer (
       .s_dat_lcrdv (s_dat_lcrdv),
       .head_valid  (dinq_nonempty),
       .head_flit   (dh_flit),
-      .head_wait   (db_din_wait),
+      .head_age    (db_din_age),
       .pop         (din_show)
   );
 

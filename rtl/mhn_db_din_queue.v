@@ -1,4 +1,4 @@
-// DAT input queue of the data buffer, with its link credits and per-flit wait counters.
+// DAT input queue of the data buffer, with its link credits and per-flit age counters.
 
 `include "mhn_defs.vh"
 
@@ -13,17 +13,18 @@ module mhn_db_din_queue (
     // queue head
     output wire                  head_valid,
     output wire [`MHN_DAT_W-1:0] head_flit,
-    output wire [ `MHN_TO_W-1:0] head_wait,
+    output wire [   `MHN_TO_W:0] head_age,
     input  wire                  pop
 );
 
   localparam integer DINQ_N = `MHN_DAT_IN_CRD;
   localparam integer DINQ_W = $clog2(`MHN_DAT_IN_CRD);
-  localparam [`MHN_TO_W-1:0] WAIT_MAX = {`MHN_TO_W{1'b1}};
+  localparam integer AGE_W = `MHN_TO_W + 1;
+  localparam [AGE_W-1:0] AGE_FRESH = {{(AGE_W - 1) {1'b0}}, 1'b1};
+  localparam [AGE_W-1:0] AGE_MAX = {1'b1, {(AGE_W - 1) {1'b0}}};
 
   // QUEUE AND CREDITS
   reg [`MHN_DAT_W-1:0] dinq_reg[0:DINQ_N-1];
-  reg [`MHN_TO_W-1:0] wait_reg[0:DINQ_N-1];
   wire [DINQ_W-1:0] dinq_rd_ptr;
   wire [DINQ_W-1:0] dinq_wr_ptr;
   /* verilator lint_off UNUSEDSIGNAL */  // read only by the bound checker
@@ -73,23 +74,40 @@ module mhn_db_din_queue (
     end
   end
 
-  // WAIT COUNTERS
-  // A slot counts from zero in the cycle after its flit was valid at the port
-  // and saturates. Counters of empty slots run too; a push restarts them.
+  // AGE COUNTERS
+  // A slot holds the cycles since its flit was valid at the port, one in the
+  // cycle after, and saturates at 2**MHN_TO_W. Counters of empty slots run
+  // too; a push restarts them. head_age_reg repeats the count of the slot
+  // that will be the head, so the age leaves from a flop.
+  reg [AGE_W-1:0] age_reg[0:DINQ_N-1];
+  reg [AGE_W-1:0] age_next[0:DINQ_N-1];
+  reg [AGE_W-1:0] head_age_reg;
+  wire [DINQ_W-1:0] dinq_rd_ptr_after = dinq_rd_ptr + 1'b1;
+
   integer s;
-  always @(posedge clk) begin
+  always @(*) begin
     for (s = 0; s < DINQ_N; s = s + 1) begin
       if (dinq_push && (dinq_wr_ptr == s[DINQ_W-1:0])) begin
-        wait_reg[s] <= {`MHN_TO_W{1'b0}};
-      end else if (wait_reg[s] != WAIT_MAX) begin
-        wait_reg[s] <= wait_reg[s] + 1'b1;
+        age_next[s] = AGE_FRESH;
+      end else if (age_reg[s] != AGE_MAX) begin
+        age_next[s] = age_reg[s] + 1'b1;
+      end else begin
+        age_next[s] = age_reg[s];
       end
     end
+  end
+
+  integer t;
+  always @(posedge clk) begin
+    for (t = 0; t < DINQ_N; t = t + 1) begin
+      age_reg[t] <= age_next[t];
+    end
+    head_age_reg <= pop ? age_next[dinq_rd_ptr_after] : age_next[dinq_rd_ptr];
   end
 
   assign s_dat_lcrdv = lcrdv_reg;
   assign head_valid  = !dinq_empty;
   assign head_flit   = dinq_reg[dinq_rd_ptr];
-  assign head_wait   = wait_reg[dinq_rd_ptr];
+  assign head_age    = head_age_reg;
 
 endmodule

@@ -248,7 +248,7 @@ module mhn_slice (
   wire                              db_din_head;
   wire                              db_din_valid;
   wire [`MHN_DAT_W-1:0]             db_din_flit;
-  wire [`MHN_TO_W-1:0]              db_din_wait;
+  wire [`MHN_TO_W:0]                db_din_age;
   wire                              trk_din_take;
   wire                              trk_din_to_alu;
   wire                              trk_din_first_beat;
@@ -560,7 +560,7 @@ module mhn_slice (
       .ack_rin_wait             (ack_rin_wait),
       .trk_rin_take             (trk_rin_take),
       .db_din_head              (db_din_head),
-      .db_din_wait              (db_din_wait),
+      .db_din_age               (db_din_age),
       .trk_din_hold             (trk_din_hold),
       .db_din_valid             (db_din_valid),
       .db_din_flit              (db_din_flit),
@@ -931,7 +931,7 @@ module mhn_slice (
       .db_din_head        (db_din_head),
       .db_din_valid       (db_din_valid),
       .db_din_flit        (db_din_flit),
-      .db_din_wait        (db_din_wait),
+      .db_din_age         (db_din_age),
       .se_din_hold        (se_din_hold),
       .se_din_take        (se_din_take),
       .se_din_write       (se_din_write),
@@ -959,7 +959,7 @@ module mhn_slice (
       .db_din_head      (db_din_head),
       .db_din_valid     (db_din_valid),
       .db_din_flit      (db_din_flit),
-      .db_din_wait      (db_din_wait),
+      .db_din_age       (db_din_age),
       .trk_din_take     (trk_din_take),
       .trk_din_to_alu   (trk_din_to_alu),
       .trk_din_first_beat (trk_din_first_beat),

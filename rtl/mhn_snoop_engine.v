@@ -55,7 +55,9 @@ module mhn_snoop_engine (
     output wire                              se_done_owner_lost,
     input  wire                              db_din_head,
     input  wire                              db_din_valid,
-    input  wire [             `MHN_TO_W-1:0] db_din_wait,
+    /* verilator lint_off UNUSEDSIGNAL */  // port cycles are kept modulo 2**MHN_TO_W, as the timer keeps them
+    input  wire [               `MHN_TO_W:0] db_din_age,
+    /* verilator lint_on UNUSEDSIGNAL */
     /* verilator lint_off UNUSEDSIGNAL */  // only the header is read, the data buffer keeps the payload
     input  wire [            `MHN_DAT_W-1:0] db_din_flit,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -329,12 +331,12 @@ module mhn_snoop_engine (
   wire [`MHN_TO_W-1:0] rin_wait = rin_time - timer_time;
   wire rin_early = rin_head_valid && (rin_wait <= er_to_snp) && !rin_wait[`MHN_TO_W-1];
 
-  // The DAT input queue is in the data buffer, and db_din_wait gives back
+  // The DAT input queue is in the data buffer, and db_din_age gives back
   // the port cycle of its head. An expired snoop is settled once the queue
   // is empty or its head arrived after the deadline, since the queue keeps
   // arrival order. A beat that met the deadline completes the answer however
   // long it waits in the queue.
-  wire [`MHN_TO_W-1:0] din_time = now - db_din_wait - {{(`MHN_TO_W - 1) {1'b0}}, 1'b1};
+  wire [`MHN_TO_W-1:0] din_time = now - db_din_age[`MHN_TO_W-1:0];
   wire [`MHN_TO_W-1:0] din_age = din_time - timer_time;
   wire din_late = db_din_head && (din_age > er_to_snp) && !din_age[`MHN_TO_W-1];
 

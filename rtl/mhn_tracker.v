@@ -100,7 +100,7 @@ module mhn_tracker (
     output wire                              trk_rin_take,
     // data buffer
     input  wire                              db_din_head,
-    input  wire [             `MHN_TO_W-1:0] db_din_wait,
+    input  wire [               `MHN_TO_W:0] db_din_age,
     output wire                              trk_din_hold,
     input  wire                              db_din_valid,
     input  wire [            `MHN_DAT_W-1:0] db_din_flit,
@@ -1139,7 +1139,7 @@ module mhn_tracker (
       .ack_rin_flit                  (ack_rin_flit),
       .trk_rin_take                  (trk_rin_take),
       .db_din_head                   (db_din_head),
-      .db_din_wait                   (db_din_wait),
+      .db_din_age                    (db_din_age),
       .trk_din_hold                  (trk_din_hold),
       .db_din_valid                  (db_din_valid),
       .db_din_flit                   (db_din_flit),

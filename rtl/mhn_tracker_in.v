@@ -23,7 +23,7 @@ module mhn_tracker_in (
     output wire                                trk_rin_take,
     // DAT input
     input  wire                                db_din_head,
-    input  wire [               `MHN_TO_W-1:0] db_din_wait,
+    input  wire [                 `MHN_TO_W:0] db_din_age,
     output wire                                trk_din_hold,
     input  wire                                db_din_valid,
     /* verilator lint_off UNUSEDSIGNAL */  // data bytes go to the buffer or the ALU, not through here
@@ -252,24 +252,26 @@ module mhn_tracker_in (
   // a CompAck taken in that cycle stops the expiry).
   //
   // The write data timer runs from the cycle its DBIDResp is valid at the
-  // port, so it holds c - s in cycle c. The DAT queue head shown with wait w
-  // was valid at the port in cycle c - 1 - w, and the queue keeps arrival
-  // order. So a wait with no head expires once timer >= W + 1, and with a
-  // head once the head came after s + W, timer >= W + w + 2. In that cycle
+  // port, so it holds c - s in cycle c. The DAT queue head shown with age a
+  // was valid at the port in cycle c - a, and the queue keeps arrival order.
+  // So a wait with no head expires once timer >= W + 1, and with a head once
+  // the head came after s + W, timer >= W + a + 1. In that cycle
   // the queue is held, so a late beat is shown after its node is in
   // timed_out_reg and is logged as QUARANTINED.
   reg [1:0] timer_kind[0:N-1];
-  reg [`MHN_TO_W:0] timer_limit;
+  reg [`MHN_TO_W:0] ack_limit;
+  reg [N-1:0] write_data_expiry;  // before a CompAck take
+  reg [N-1:0] ack_expiry;  // before a CompAck take
   wire [N-1:0] compack_wait_running = compack_expected_reg & compack_timer_started_reg;
   wire [`MHN_TO_W:0] compack_deadline = {1'b0, er_to_compack} +
       {{(`MHN_TO_W + 1 - `MHN_ACK_WAIT_W) {1'b0}}, ack_rin_wait};
   wire [`MHN_TO_W:0] pull_deadline = {1'b0, er_to_pull} +
       {{(`MHN_TO_W + 1 - `MHN_ACK_WAIT_W) {1'b0}}, ack_rin_wait};
   wire [`MHN_TO_W:0] write_data_deadline = {1'b0, er_to_wdata} + {{`MHN_TO_W{1'b0}}, 1'b1} +
-      (db_din_head ? ({1'b0, db_din_wait} + {{`MHN_TO_W{1'b0}}, 1'b1}) : {(`MHN_TO_W + 1) {1'b0}});
+      (db_din_head ? db_din_age : {(`MHN_TO_W + 1) {1'b0}});
   wire [N-1:0] write_data_timed = write_data_expected_reg & ~response_queued_reg & ~atomic_slot_wanted_reg;
-  assign trk_din_hold = db_din_head & |(timer_expired & timer_write_data);
   wire [N-1:0] ack_timed = compack_wait_running & ~write_data_timed;
+  wire [N-1:0] compack_entry = {{(N - 1) {1'b0}}, 1'b1} << compack_index;
   assign compack_late = ack_timed[compack_index] & ({1'b0, timer_of[compack_index]} >
       (pull_reg[compack_index] ? pull_deadline : compack_deadline));
   always @(*) begin : comb_4
@@ -283,14 +285,13 @@ module mhn_tracker_in (
       end else begin
         timer_kind[i4] = TIMER_NONE;
       end
-      case (timer_kind[i4])
-        TIMER_WDATA: timer_limit = write_data_deadline;
-        TIMER_COMPACK: timer_limit = compack_deadline;
-        default: timer_limit = pull_deadline;
-      endcase
+      ack_limit = pull_reg[i4] ? pull_deadline : compack_deadline;
       timer_run[i4] = valid_reg[i4] & ~quarantine_wait_end[i4] & (timer_kind[i4] != TIMER_NONE);
-      timer_expired[i4] = timer_run[i4] & ({1'b0, timer_of[i4]} >= timer_limit) &
-          ~(compack_take & (compack_index == i4[TW-1:0]));
+      write_data_expiry[i4] = timer_run[i4] & write_data_timed[i4] &
+          ({1'b0, timer_of[i4]} >= write_data_deadline);
+      ack_expiry[i4] = timer_run[i4] & ~write_data_timed[i4] & ({1'b0, timer_of[i4]} >= ack_limit);
+      timer_expired[i4] = (write_data_expiry[i4] | ack_expiry[i4]) &
+          ~(compack_take & compack_entry[i4]);
       timer_write_data[i4] = (timer_kind[i4] == TIMER_WDATA);
       timer_pull[i4] = (timer_kind[i4] == TIMER_PULL);
       if (timer_expired[i4]) begin
@@ -299,6 +300,13 @@ module mhn_tracker_in (
       end
     end
   end
+
+  // DAT INPUT HOLD
+  // The CompAck's own entry is kept apart, so the CompAck take, the deepest
+  // input, comes last on the hold.
+  wire write_data_expiry_other = |(write_data_expiry & ~compack_entry);
+  assign trk_din_hold = db_din_head &
+      (write_data_expiry_other | (write_data_expiry[compack_index] & ~compack_take));
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -318,7 +326,7 @@ module mhn_tracker_in (
   // is refused is no CompAck wait, so that CompAck is logged as usual.
   assign late_ack_convert = compack_refused & compack_in_range & compack_source_ok &
       (compack_timeout_pending[compack_index] | pull_timeout_pending[compack_index] |
-       (timer_expired[compack_index] & ~timer_write_data[compack_index]));
+       ack_expiry[compack_index]);
 
   // CompAck record
   reg [`MHN_FLT_W-1:0] ack_record;

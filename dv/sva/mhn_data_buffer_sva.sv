@@ -232,13 +232,17 @@ module mhn_db_din_queue_sva (
     input logic                 s_dat_flitv,
     input logic                 s_dat_lcrdv,
     input logic                 head_valid,
-    input logic [`MHN_TO_W-1:0] head_wait,
+    input logic [  `MHN_TO_W:0] head_age,
     input logic                 pop,
     input logic [          3:0] dinq_count,
-    input logic [          3:0] din_crd_owed_reg
+    input logic [          3:0] din_crd_owed_reg,
+    input logic [          2:0] dinq_rd_ptr,
+    input logic [  `MHN_TO_W:0] age_reg         [`MHN_DAT_IN_CRD]
 );
 
   localparam int SLOTS = `MHN_DAT_IN_CRD;
+  localparam logic [`MHN_TO_W:0] AGE_FRESH = 1;
+  localparam logic [`MHN_TO_W:0] AGE_MAX = 1 << `MHN_TO_W;
 
   // DAT IN CREDITS AND QUEUE
   a_no_credit_in_reset :
@@ -256,20 +260,24 @@ module mhn_db_din_queue_sva (
   a_pop_shown :
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> head_valid);
 
-  // WAIT COUNT
-  // A flit shown in the cycle after it was valid at the port has waited zero cycles, and a
-  // head that stays counts up by one a cycle until all ones.
-  a_wait_fresh :
+  // AGE COUNT
+  // A flit shown in the cycle after it was valid at the port has age one, and a head that
+  // stays counts up by one a cycle until 2**MHN_TO_W. The registered head age always
+  // equals the count of the head's slot.
+  a_age_fresh :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_dat_flitv && !head_valid |=> head_valid && head_wait == '0);
+      s_dat_flitv && !head_valid |=> head_valid && head_age == AGE_FRESH);
 
-  a_wait_counts :
+  a_age_counts :
   assert property (@(posedge clk) disable iff (!rst_n)
-      head_valid && !pop && head_wait != '1 |=> head_wait == $past(head_wait) + 1'b1);
+      head_valid && !pop && head_age != AGE_MAX |=> head_age == $past(head_age) + 1'b1);
 
-  a_wait_saturates :
+  a_age_saturates :
   assert property (@(posedge clk) disable iff (!rst_n)
-      head_valid && !pop && head_wait == '1 |=> head_wait == '1);
+      head_valid && !pop && head_age == AGE_MAX |=> head_age == AGE_MAX);
+
+  a_age_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) head_valid |-> head_age == age_reg[dinq_rd_ptr]);
 
 endmodule
 

@@ -77,7 +77,7 @@ module tb_data_buffer;
       .db_din_head       (),
       .db_din_valid      (db_din_valid),
       .db_din_flit       (db_din_flit),
-      .db_din_wait       (),
+      .db_din_age        (),
       .trk_din_take      (trk_din_take),
       .trk_din_to_alu    (1'b0),
       .trk_din_first_beat(trk_din_first_beat),

@@ -73,7 +73,7 @@ module tb_snoop_engine;
   logic                              db_din_head = 1'b0;
   logic                              db_din_valid;
   logic [            `MHN_DAT_W-1:0] db_din_flit = '0;
-  logic [             `MHN_TO_W-1:0] db_din_wait = '0;
+  logic [               `MHN_TO_W:0] db_din_age = '0;
   logic                              se_din_hold;
   logic                              se_din_take;
   logic                              se_din_write;
@@ -216,7 +216,7 @@ module tb_snoop_engine;
       if (dat_q.size() > 0 && cyc > dat_q[0].port) begin
         dat_now = dat_q[0];
         db_din_flit <= dat_now.f;
-        db_din_wait <= `MHN_TO_W'(cyc - 1 - dat_now.port);
+        db_din_age  <= (`MHN_TO_W + 1)'(cyc - dat_now.port);
         db_din_head <= 1'b1;
         din_ready   <= (cyc >= dat_now.show);
       end

@@ -96,7 +96,7 @@ module tb_tracker;
   logic [`MHN_DAT_W-1:0] db_din_flit = '0;
   // The flit shown is the queue head, valid at the port in the cycle before.
   wire db_din_head = db_din_valid;
-  logic [`MHN_TO_W-1:0] db_din_wait = '0;
+  logic [`MHN_TO_W:0] db_din_age = (`MHN_TO_W + 1)'(1);  // shown the cycle after the port
   wire trk_din_hold;
   logic trk_din_take, trk_din_to_alu;
   wire trk_din_first_beat;
