@@ -126,7 +126,10 @@ CompAcks never holds back the entry faults. One exception keeps a timeout
 ahead of the late CompAck it explains: a CompAck refused as late while its
 entry's CompAck or pull timeout is not yet logged logs that timeout on the
 CompAck record in its cycle, and is itself left pending on the entry as
-QUARANTINED. The entry pick does not log that entry in that cycle.
+QUARANTINED. The entry pick does not log that entry in that cycle. That
+timeout record comes from the same builder in ``mhn_tracker_fault`` as the
+entry records (``late_ack_record``), read at the CompAck's entry, so both
+name the same node and TxnID.
 
 The way queue keeps, per entry, a waiting bit and the number of waiters
 ahead of it in its set. In L2 the entry of the lookup takes the other

@@ -356,6 +356,7 @@ module mhn_tracker (
   wire [              `MHN_TRK_N-1:0] compack_timeout_pending;
   wire [              `MHN_TRK_N-1:0] pull_timeout_pending;
   wire                                late_ack_convert;
+  wire [              `MHN_FLT_W-1:0] late_ack_record;
   wire [              `MHN_TRK_N-1:0] followup_ready;
   wire [              `MHN_TRK_N-1:0] followup_waiting_reg;
   wire [            `MHN_TRK_N*2-1:0] followup_condition_flat;
@@ -1148,6 +1149,7 @@ module mhn_tracker (
       .trk_din_first_beat            (trk_din_first_beat),
       .trk_ack_flt_valid             (trk_ack_flt_valid),
       .trk_ack_flt                   (trk_ack_flt),
+      .late_ack_record               (late_ack_record),
       .valid_reg                     (valid_reg),
       .home_entry_reg                (home_entry_reg),
       .pull_reg                      (pull_reg),
@@ -1222,6 +1224,8 @@ module mhn_tracker (
       .fault_index            (fault_index),
       .entry_record           (fault_record),
       .recorded_owner_flat    (recorded_owner_flat),
+      .compack_record         (compack_record),
+      .late_ack_record        (late_ack_record),
       .fault_pending          (fault_pending),
       .compack_timeout_pending(compack_timeout_pending),
       .pull_timeout_pending   (pull_timeout_pending),

@@ -29,6 +29,11 @@ module mhn_tracker_fault (
     input  wire [              `MHN_TR_W-1:0] entry_record,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [`MHN_TRK_N*`MHN_CSLOT_W-1:0] recorded_owner_flat,
+    // the record read at compack_index and the late CompAck's record
+    /* verilator lint_off UNUSEDSIGNAL */  // the port word is read only in the fields used here
+    input  wire [              `MHN_TR_W-1:0] compack_record,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire [             `MHN_FLT_W-1:0] late_ack_record,
     // pending faults and the fault port
     output wire [             `MHN_TRK_N-1:0] fault_pending,
     output wire [             `MHN_TRK_N-1:0] compack_timeout_pending,
@@ -206,42 +211,66 @@ module mhn_tracker_fault (
   end
 
   // RECORD
-  // Write data faults name the requester even after a pull made the stashee the entry's data
-  // target. OWNER_LOST names the owner recorded at L4, and a late CompAck is logged as it would
-  // have been on arrival.
-  wire take_requester = take_class[K_DIRTY_CLAIM] | take_class[K_WRITE_DATA];
+  // One builder serves the entry pick and the late CompAck. Write data faults name the requester
+  // even after a pull made the stashee the entry's data target, and a pull timeout names the
+  // stashee but the stash request's TxnID. OWNER_LOST names the owner recorded at L4, and a late
+  // CompAck is logged as it would have been on arrival.
+  function automatic [`MHN_FLT_W-1:0] entry_fault;
+    input [`MHN_FC_W-1:0] fault_class;
+    /* verilator lint_off UNUSEDSIGNAL */  // only the fields of a fault record are read
+    input [`MHN_TR_W-1:0] record;
+    /* verilator lint_on UNUSEDSIGNAL */
+    input [TW-1:0] index;
+    reg requester;
+    begin
+      requester = (fault_class == `MHN_FC_DIRTY_CLAIM) || (fault_class == `MHN_FC_WDATA_TIMEOUT);
+      entry_fault = {`MHN_FLT_W{1'b0}};
+      entry_fault[`MHN_FLT_CLASS] = fault_class;
+      entry_fault[`MHN_FLT_OPCODE] = record[`MHN_TR_OPCODE];
+      entry_fault[`MHN_FLT_ADDR] = {record[`MHN_TR_ADDR], 6'd0};
+      entry_fault[`MHN_FLT_TRK] = index;
+      entry_fault[`MHN_FLT_TRKV] = 1'b1;
+      entry_fault[`MHN_FLT_NID] = requester ? record[`MHN_TR_NID] : record[`MHN_TR_TARGET_NID];
+      entry_fault[`MHN_FLT_TXN] = (requester || (fault_class == `MHN_FC_PULL_TIMEOUT)) ?
+          record[`MHN_TR_TXN] : record[`MHN_TR_TARGET_TXN];
+    end
+  endfunction
+
+  reg [`MHN_FC_W-1:0] take_fault_class;
   reg [`MHN_FLT_W-1:0] fault_record;
 
   always @(*) begin : comb_record
-    fault_record = {`MHN_FLT_W{1'b0}};
-    fault_record[`MHN_FLT_REPEAT] = take_count - 1'b1;
-    fault_record[`MHN_FLT_OPCODE] = entry_record[`MHN_TR_OPCODE];
-    fault_record[`MHN_FLT_ADDR] = {entry_record[`MHN_TR_ADDR], 6'd0};
-    fault_record[`MHN_FLT_TRK] = fault_index;
-    fault_record[`MHN_FLT_TRKV] = 1'b1;
-    fault_record[`MHN_FLT_NID] = take_requester ? entry_record[`MHN_TR_NID] :
-        entry_record[`MHN_TR_TARGET_NID];
-    // A pull timeout names the stashee but the stash request's TxnID.
-    fault_record[`MHN_FLT_TXN] = (take_requester | take_class[K_PULL]) ? entry_record[`MHN_TR_TXN] :
-        entry_record[`MHN_TR_TARGET_TXN];
     if (take_class[K_DIRTY_CLAIM]) begin
-      fault_record[`MHN_FLT_CLASS] = `MHN_FC_DIRTY_CLAIM;
+      take_fault_class = `MHN_FC_DIRTY_CLAIM;
     end else if (take_class[K_WRITE_DATA]) begin
-      fault_record[`MHN_FLT_CLASS] = `MHN_FC_WDATA_TIMEOUT;
+      take_fault_class = `MHN_FC_WDATA_TIMEOUT;
     end else if (take_class[K_COMPACK]) begin
-      fault_record[`MHN_FLT_CLASS] = `MHN_FC_COMPACK_TIMEOUT;
+      take_fault_class = `MHN_FC_COMPACK_TIMEOUT;
     end else if (take_class[K_PULL]) begin
-      fault_record[`MHN_FLT_CLASS] = `MHN_FC_PULL_TIMEOUT;
+      take_fault_class = `MHN_FC_PULL_TIMEOUT;
     end else if (take_class[K_OWNER_LOST]) begin
-      fault_record[`MHN_FLT_CLASS] = `MHN_FC_OWNER_LOST;
+      take_fault_class = `MHN_FC_OWNER_LOST;
+    end else begin
+      take_fault_class = `MHN_FC_QUARANTINED;
+    end
+    fault_record = entry_fault(take_fault_class, entry_record, fault_index);
+    fault_record[`MHN_FLT_REPEAT] = take_count - 1'b1;
+    if (take_fault_class == `MHN_FC_OWNER_LOST) begin
       fault_record[`MHN_FLT_NID] =
           er_node_nid[{1'b0, recorded_owner_of[fault_index]}*`MHN_NID_W+:`MHN_NID_W];
-    end else begin
-      fault_record[`MHN_FLT_CLASS]  = `MHN_FC_QUARANTINED;
+    end
+    if (take_fault_class == `MHN_FC_QUARANTINED) begin
       fault_record[`MHN_FLT_TXN]    = {{(`MHN_TXN_W - TW) {1'b0}}, fault_index};
       fault_record[`MHN_FLT_OPCODE] = {2'b00, `MHN_RSP_COMP_ACK};
     end
   end
+
+  // The late CompAck's own record carries its entry's timeout.
+  assign late_ack_record = entry_fault(
+      pull_reg[compack_index] ? `MHN_FC_PULL_TIMEOUT : `MHN_FC_COMPACK_TIMEOUT,
+      compack_record,
+      compack_index
+  );
 
   reg                  fault_valid_reg;
   reg [`MHN_FLT_W-1:0] fault_record_reg;

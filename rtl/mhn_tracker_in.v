@@ -35,6 +35,7 @@ module mhn_tracker_in (
     // refused CompAck fault
     output wire                                trk_ack_flt_valid,
     output wire [              `MHN_FLT_W-1:0] trk_ack_flt,
+    input  wire [              `MHN_FLT_W-1:0] late_ack_record,
     // entry state
     input  wire [              `MHN_TRK_N-1:0] valid_reg,
     input  wire [              `MHN_TRK_N-1:0] home_entry_reg,
@@ -321,8 +322,8 @@ module mhn_tracker_in (
   // the acknowledgement lane sends on its fault port, so a stream of them
   // never holds back the entry faults. The late CompAck of an entry whose
   // CompAck or pull timeout is not logged yet logs that timeout in its cycle
-  // instead and is left pending on the entry as QUARANTINED, so the log
-  // shows the timeout first. A write data timer that expires as a CompAck
+  // instead, on the record the fault unit builds for the entry, and is left
+  // pending on the entry as QUARANTINED, so the log shows the timeout first. A write data timer that expires as a CompAck
   // is refused is no CompAck wait, so that CompAck is logged as usual.
   assign late_ack_convert = compack_refused & compack_in_range & compack_source_ok &
       (compack_timeout_pending[compack_index] | pull_timeout_pending[compack_index] |
@@ -333,14 +334,7 @@ module mhn_tracker_in (
   always @(*) begin : comb_ack
     ack_record = {`MHN_FLT_W{1'b0}};
     if (late_ack_convert) begin
-      ack_record[`MHN_FLT_CLASS]  = pull_reg[compack_index] ? `MHN_FC_PULL_TIMEOUT :
-          `MHN_FC_COMPACK_TIMEOUT;
-      ack_record[`MHN_FLT_NID]    = compack_record[`MHN_TR_TARGET_NID];
-      ack_record[`MHN_FLT_TXN]    = compack_record[`MHN_TR_TXN];
-      ack_record[`MHN_FLT_OPCODE] = compack_record[`MHN_TR_OPCODE];
-      ack_record[`MHN_FLT_ADDR]   = {compack_record[`MHN_TR_ADDR], 6'd0};
-      ack_record[`MHN_FLT_TRK]    = compack_index;
-      ack_record[`MHN_FLT_TRKV]   = 1'b1;
+      ack_record = late_ack_record;
     end else begin
       if (!compack_source_known) begin
         ack_record[`MHN_FLT_CLASS] = `MHN_FC_UNKNOWN_SRC;

@@ -48,6 +48,8 @@ module tb_tracker_fault;
   logic [N*`MHN_CSLOT_W-1:0] recorded_owner_flat;
   logic [TW-1:0] fault_index;
   logic [`MHN_TR_W-1:0] entry_record;
+  logic [`MHN_TR_W-1:0] compack_record;
+  logic [`MHN_FLT_W-1:0] late_ack_record;
   logic [N-1:0] fault_pending;
   logic [N-1:0] compack_timeout_pending;
   logic [N-1:0] pull_timeout_pending;
@@ -65,6 +67,16 @@ module tb_tracker_fault;
     entry_record[`MHN_TR_TXN] = txn_flat[fault_index*`MHN_TXN_W+:`MHN_TXN_W];
     entry_record[`MHN_TR_TARGET_NID] = data_target_nid_flat[fault_index*`MHN_NID_W+:`MHN_NID_W];
     entry_record[`MHN_TR_TARGET_TXN] = data_target_txn_flat[fault_index*`MHN_TXN_W+:`MHN_TXN_W];
+  end
+
+  always_comb begin
+    compack_record = '0;
+    compack_record[`MHN_TR_ADDR] = addr_flat[compack_index*`MHN_LINE_W+:`MHN_LINE_W];
+    compack_record[`MHN_TR_OPCODE] = opcode_flat[compack_index*`MHN_REQ_OP_W+:`MHN_REQ_OP_W];
+    compack_record[`MHN_TR_NID] = nid_flat[compack_index*`MHN_NID_W+:`MHN_NID_W];
+    compack_record[`MHN_TR_TXN] = txn_flat[compack_index*`MHN_TXN_W+:`MHN_TXN_W];
+    compack_record[`MHN_TR_TARGET_NID] = data_target_nid_flat[compack_index*`MHN_NID_W+:`MHN_NID_W];
+    compack_record[`MHN_TR_TARGET_TXN] = data_target_txn_flat[compack_index*`MHN_TXN_W+:`MHN_TXN_W];
   end
 
   // ENTRY RECORDS
@@ -158,10 +170,31 @@ module tb_tracker_fault;
     records++;
   endfunction
 
+  // The late CompAck's record follows the same rules for its entry's timeout, with REPEAT 0.
+  int late_records = 0;
+
+  function automatic void check_late_record(logic [`MHN_FLT_W-1:0] r);
+    int e;
+    bit pull;
+    e = int'(compack_index);
+    pull = pull_reg[e];
+    check(r[`MHN_FLT_CLASS] == (pull ? `MHN_FC_PULL_TIMEOUT : `MHN_FC_COMPACK_TIMEOUT),
+          $sformatf("late CompAck of entry %0d: class %0d", e, r[`MHN_FLT_CLASS]));
+    check(r[`MHN_FLT_TRK] == TW'(e) && r[`MHN_FLT_TRKV] == 1'b1, "late CompAck: entry");
+    check(r[`MHN_FLT_ADDR] == {addr_flat[e*`MHN_LINE_W+:`MHN_LINE_W], 6'd0}, "late CompAck: address");
+    check(r[`MHN_FLT_OPCODE] == opcode_flat[e*`MHN_REQ_OP_W+:`MHN_REQ_OP_W], "late CompAck: opcode");
+    check(r[`MHN_FLT_NID] == data_target_nid_flat[e*`MHN_NID_W+:`MHN_NID_W], "late CompAck: NID");
+    check(r[`MHN_FLT_TXN] == (pull ? txn_flat[e*`MHN_TXN_W+:`MHN_TXN_W] :
+                              data_target_txn_flat[e*`MHN_TXN_W+:`MHN_TXN_W]), "late CompAck: TXN");
+    check(r[`MHN_FLT_REPEAT] == '0, "late CompAck: REPEAT");
+    late_records++;
+  endfunction
+
   always @(posedge clk) begin
     if (rst_n) begin
       cyc <= cyc + 1;
       if (trk_flt_valid) check_record(trk_flt);
+      if (late_ack_convert) check_late_record(late_ack_record);
     end
   end
 
@@ -337,6 +370,7 @@ module tb_tracker_fault;
     drain();
     check_totals("test 6");
     $display("%0d records, largest REPEAT %0d", records, max_repeat);
+    check(late_records > 0, "no late CompAck record was checked");
 
     $display("%0d passed, %0d failed", pass_n, fail_n);
     $finish;
