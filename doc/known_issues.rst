@@ -36,13 +36,19 @@ Failing tests and missed targets
        ``mhn_db_row_bits`` 231,081 to 113,361).
    * - unit timing misses
      - ``make synth-unit UNIT=mhn_tracker_in UNIT_ABC=quick`` misses by
-       233.5 ps (``ack_rin_flit`` to ``trk_din_hold``, with 177.8 ps to
-       ``late_ack_convert``). ``make synth-unit UNIT=mhn_snoop_engine
-       UNIT_BLACKBOXES=mhn_se_jobs`` misses by 171.6 ps (``db_din_flit`` to
-       ``se_din_write``). Both are input-to-output paths that the unit
-       constraints give 40% of the cycle. Both were timed on the RTL before
-       this version's restructuring of the tracker and the snoop engine, and
-       not again after it. The quarantine view from the snoop timer, the DAT
+       151.8 ps (``er_to_wdata`` to ``trk_din_hold``, through the write
+       data deadline adder, the timer compares and the OR of 128 entries).
+       The same run gives -10.3 ps from ``ack_rin_wait`` to
+       ``late_ack_convert``. Before the DAT input age was registered and the
+       CompAck take moved last, the same target gave -178.5 ps
+       (``ack_rin_flit`` to ``trk_din_hold``), and -233.5 ps on the RTL
+       before this version's tracker restructuring. ``er_to_wdata`` and
+       ``db_din_age`` leave flops in the slice, but the unit constraints
+       give every input 30% of the cycle. ``make synth-unit
+       UNIT=mhn_snoop_engine UNIT_BLACKBOXES=mhn_se_jobs`` met with +102.6 ps
+       (``db_din_flit`` to ``se_din_write``) on the RTL before the DAT input
+       age, after -171.6 ps on the RTL before this version's snoop engine
+       restructuring. The quarantine view from the snoop timer, the DAT
        input holds and the filter's L4 quarantine mask cross several units
        and were timed only inside one unit each, never at slice level.
    * - cover points
@@ -112,9 +118,10 @@ Weaknesses
   subtracts and a compare in front of the data buffer's show decision,
   which has not been timed. The hold also delays write data, and how long
   it gets is not measured. The tracker holds the DAT input the same way in
-  the cycle a write-data wait expires, from ``db_din_wait`` through its
-  timer compare, also untimed, and no directed test shows a late beat at
-  the queue head in that cycle.
+  the cycle a write-data wait expires, from the registered ``db_din_age``
+  through its deadline adder and timer compares. Both holds were timed only
+  inside their own unit, and no directed test shows a late beat at the
+  queue head in that cycle.
 * The filter now masks its L4 result with the same combinational
   quarantine view as the other units, so that path also reaches the
   protocol engine untimed.
