@@ -45,9 +45,9 @@ Failing tests and missed targets
        before this version's tracker restructuring. ``er_to_wdata`` and
        ``db_din_age`` leave flops in the slice, but the unit constraints
        give every input 30% of the cycle. ``make synth-unit
-       UNIT=mhn_snoop_engine UNIT_BLACKBOXES=mhn_se_jobs`` met with +102.6 ps
-       (``db_din_flit`` to ``se_din_write``) on the RTL before the DAT input
-       age, after -171.6 ps on the RTL before this version's snoop engine
+       UNIT=mhn_snoop_engine UNIT_BLACKBOXES=mhn_se_jobs`` misses by 1.5 ps
+       (``db_din_flit`` to ``se_din_write``, a path the DAT input age does
+       not touch), after +102.6 ps on the RTL before the age and -171.6 ps on the RTL before this version's snoop engine
        restructuring. The quarantine view from the snoop timer, the DAT
        input holds and the filter's L4 quarantine mask cross several units
        and were timed only inside one unit each, never at slice level.
