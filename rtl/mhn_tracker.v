@@ -102,7 +102,7 @@ module mhn_tracker (
     output wire                              trk_rin_take,
     // data buffer
     input  wire                              db_din_head,
-    input  wire [             `MHN_TO_W-1:0] db_din_wait,
+    input  wire [               `MHN_TO_W:0] db_din_age,
     output wire                              trk_din_hold,
     input  wire                              db_din_valid,
     input  wire [            `MHN_DAT_W-1:0] db_din_flit,
@@ -360,6 +360,7 @@ module mhn_tracker (
   wire [              `MHN_TRK_N-1:0] compack_timeout_pending;
   wire [              `MHN_TRK_N-1:0] pull_timeout_pending;
   wire                                late_ack_convert;
+  wire [              `MHN_FLT_W-1:0] late_ack_record;
   wire [              `MHN_TRK_N-1:0] followup_ready;
   wire [              `MHN_TRK_N-1:0] followup_waiting_reg;
   wire [            `MHN_TRK_N*2-1:0] followup_condition_flat;
@@ -1171,7 +1172,7 @@ module mhn_tracker (
       .ack_rin_flit                  (ack_rin_flit),
       .trk_rin_take                  (trk_rin_take),
       .db_din_head                   (db_din_head),
-      .db_din_wait                   (db_din_wait),
+      .db_din_age                    (db_din_age),
       .trk_din_hold                  (trk_din_hold),
       .db_din_valid                  (db_din_valid),
       .db_din_flit                   (db_din_flit),
@@ -1180,6 +1181,7 @@ module mhn_tracker (
       .trk_din_first_beat            (trk_din_first_beat),
       .trk_ack_flt_valid             (trk_ack_flt_valid),
       .trk_ack_flt                   (trk_ack_flt),
+      .late_ack_record               (late_ack_record),
       .valid_reg                     (valid_reg),
       .home_entry_reg                (home_entry_reg),
       .pull_reg                      (pull_reg),
@@ -1254,6 +1256,8 @@ module mhn_tracker (
       .fault_index            (fault_index),
       .entry_record           (fault_record),
       .recorded_owner_flat    (recorded_owner_flat),
+      .compack_record         (compack_record),
+      .late_ack_record        (late_ack_record),
       .fault_pending          (fault_pending),
       .compack_timeout_pending(compack_timeout_pending),
       .pull_timeout_pending   (pull_timeout_pending),
