@@ -525,13 +525,30 @@ module mhn_se_jobs #(
   // unsent_reg already leaves out the targets quarantined in the cycle
   // before, so the pick does not wait for this cycle's quarantine. A target
   // quarantined in the pick cycle is dropped in mhn_se_send's build stage.
-  reg  [TRK_N-1:0] send_request;
-  wire [TRK_N-1:0] send_grant;
-  wire [ CS_N-1:0] send_unsent;
+  // Each job's first unsent target is found from the registers beside the
+  // arbiter, and the one-hot grant selects it, so the pick drives send_slot
+  // through an AND-OR and no index decode.
+  reg  [     TRK_N-1:0] send_request;
+  wire [     TRK_N-1:0] send_grant;
+  reg  [TRK_N*CS_N-1:0] first_unsent_flat;
+  reg  [TRK_N*CS_W-1:0] first_slot_flat;
+  reg  [CS_W*TRK_N-1:0] send_slot_terms;
 
-  always @* begin
+  always @* begin : comb_first_unsent
+    integer slot;
+    reg [CS_N-1:0] unsent_row;
+    reg [CS_N-1:0] first_unsent;
     for (idx2 = 0; idx2 < TRK_N; idx2 = idx2 + 1) begin
-      send_request[idx2] = active_reg[idx2] && |unsent_reg[idx2*CS_N+:CS_N];
+      unsent_row = unsent_reg[idx2*CS_N+:CS_N];
+      send_request[idx2] = active_reg[idx2] && |unsent_row;
+      first_unsent = unsent_row & (~unsent_row + one);
+      first_unsent_flat[idx2*CS_N+:CS_N] = first_unsent;
+      first_slot_flat[idx2*CS_W+:CS_W] = {CS_W{1'b0}};
+      for (slot = 0; slot < CS_N; slot = slot + 1) begin
+        if (first_unsent[slot]) begin
+          first_slot_flat[idx2*CS_W+:CS_W] = slot[CS_W-1:0];
+        end
+      end
     end
   end
 
@@ -548,21 +565,16 @@ module mhn_se_jobs #(
       .grant_index(send_trk)
   );
 
-  mhn_se_table_read #(
-      .WIDTH  (CS_N),
-      .INDEX_W(TRK_W)
-  ) u_send_unsent (
-      .table_flat(unsent_reg),
-      .index     (send_trk),
-      .word      (send_unsent)
-  );
-
-  always @* begin
-    send_slot = {CS_W{1'b0}};
-    for (idx2 = CS_N - 1; idx2 >= 0; idx2 = idx2 - 1) begin
-      if (send_unsent[idx2]) begin
-        send_slot = idx2[CS_W-1:0];
+  always @* begin : comb_send_slot
+    integer bit_index;
+    for (idx2 = 0; idx2 < TRK_N; idx2 = idx2 + 1) begin
+      for (bit_index = 0; bit_index < CS_W; bit_index = bit_index + 1) begin
+        send_slot_terms[bit_index*TRK_N+idx2] = send_grant[idx2] &&
+            first_slot_flat[idx2*CS_W+bit_index];
       end
+    end
+    for (bit_index = 0; bit_index < CS_W; bit_index = bit_index + 1) begin
+      send_slot[bit_index] = |send_slot_terms[bit_index*TRK_N+:TRK_N];
     end
   end
 
@@ -667,7 +679,6 @@ module mhn_se_jobs #(
   assign se_done_owner_lost = done_owner_lost_reg;
 
   // STATE UPDATE
-  wire [ CS_N-1:0] send_onehot = one << send_slot;
   wire [ CS_N-1:0] rsp_onehot = one << rsp_slot;
   wire [ CS_N-1:0] dat_onehot = one << dat_slot;
   wire [ CS_N-1:0] timer_onehot = one << timer_slot;
@@ -734,7 +745,8 @@ module mhn_se_jobs #(
         end
 
         if (send_select[idx3]) begin
-          unsent_next[idx3*CS_N+:CS_N] = unsent_next[idx3*CS_N+:CS_N] & ~send_onehot;
+          unsent_next[idx3*CS_N+:CS_N] = unsent_next[idx3*CS_N+:CS_N] &
+              ~first_unsent_flat[idx3*CS_N+:CS_N];
         end
 
         // the owner's answer fell outside its set
