@@ -7,7 +7,7 @@ BUILD    := build
 export TMPDIR ?= /tmp
 
 .PHONY: ci lint lint-verilator lint-slang elab test test-unit coverage formal model mutants mutant-proofs \
-	synth synth-split synth-unit clean
+	synth synth-single synth-split synth-split-unit synth-unit clean
 
 # CONTINUOUS INTEGRATION
 # Lint, elaboration, the unit benches and the top-level build run side by
@@ -94,7 +94,7 @@ SYN_FLOW  = $(MAKE) -C $(SYN_DIR) -f $(FLOW_HOME)/Makefile \
 SYN_LIBS = $(MAKE) -s -C $(1) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	PROJECT_HOME=$(CURDIR) WORK_HOME=$(CURDIR)/$(1) print-WC_LIB_FILES | sed 's/^WC_LIB_FILES: //'
 
-# Static timing and summary of a netlist in $(1), shared by synth and synth-split.
+# Static timing and summary of a netlist in $(1), shared by both synthesis routes.
 define SYN_TIMING
 	mkdir -p $(1)/sta
 	SYN_LIBS="$$($(call SYN_LIBS,$(1)))" \
@@ -106,7 +106,12 @@ define SYN_TIMING
 		rc=$$?; cat $(1)/summary.txt; exit $$rc
 endef
 
-synth:
+# make synth is the split flow below, the only route that has given a
+# netlist of the whole slice on this machine. make synth-single is the flow
+# in one run with the hierarchy kept, which did not finish in four attempts.
+synth: synth-split
+
+synth-single:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set" >&2; exit 1; }
 	mkdir -p $(SYN_DIR)
 	$(SYN_FLOW) synth
@@ -117,7 +122,7 @@ synth:
 # one flow run takes hours in ABC. make synth-split runs the flow's own
 # synthesis on each listed unit alone and on the slice with those units as
 # black boxes, several runs at a time, then joins the netlists and times
-# them as make synth does. A listed unit must be instantiated exactly once
+# them as make synth-single does. A listed unit must be instantiated exactly once
 # and with its default parameters, because it is synthesized as a top.
 SYN_SPLIT_DIR   := $(BUILD)/syn_split
 SYN_SPLIT_UNITS ?= mhn_se_jobs mhn_db_row_bits mhn_tracker_chain mhn_err_merge \
@@ -154,6 +159,26 @@ $(SPLIT_RUNS): synth-split-%:
 		$(if $(filter $(TOP),$*),$(SPLIT_TOP_ARGS),DESIGN_NAME=$* DESIGN_NICKNAME=$* SYNTH_INSBUF=0) \
 		$(CURDIR)/$(call SPLIT_NETLIST,$*) > $(SYN_SPLIT_DIR)/$*.log 2>&1 \
 		|| { tail -20 $(SYN_SPLIT_DIR)/$*.log; exit 1; }
+
+# make synth-split-unit UNIT=mhn_se_jobs times the netlist that synth-split
+# mapped for one unit, alone and with the constraints of make synth-unit.
+SPLIT_UNIT_DIR = $(SYN_SPLIT_DIR)/$(UNIT)/unit_sta
+SPLIT_UNIT_STAT = $(SYN_SPLIT_DIR)/$(UNIT)/reports/asap7/$(UNIT)/base/synth_stat.txt
+
+synth-split-unit:
+	@test -n "$(UNIT)" || { echo "UNIT is not set" >&2; exit 1; }
+	@test -s $(call SPLIT_NETLIST,$(UNIT)) || { echo "no split netlist for $(UNIT)" >&2; exit 1; }
+	mkdir -p $(SPLIT_UNIT_DIR)
+	cp $(call SPLIT_NETLIST,$(UNIT)) $(SPLIT_UNIT_DIR)/netlist.v
+	if grep -q '^=== design hierarchy ===' $(SPLIT_UNIT_STAT); then \
+		sed -n '/^=== design hierarchy ===/,$$p' $(SPLIT_UNIT_STAT); \
+	else cat $(SPLIT_UNIT_STAT); fi > $(SPLIT_UNIT_DIR)/stat.txt
+	UNIT=$(UNIT) UNIT_OUT=$(CURDIR)/$(SPLIT_UNIT_DIR) UNIT_PERIOD=2500 \
+	UNIT_LIBS="$$($(call UNIT_PRINT,WC_LIB_FILES))" \
+		sta -no_init -exit syn/unit/sta.tcl > $(SPLIT_UNIT_DIR)/sta.log 2>&1 \
+		|| { tail -n 20 $(SPLIT_UNIT_DIR)/sta.log; exit 1; }
+	syn/unit/report.sh $(SPLIT_UNIT_DIR) > $(SPLIT_UNIT_DIR)/summary.txt; \
+		rc=$$?; cat $(SPLIT_UNIT_DIR)/summary.txt; exit $$rc
 
 clean:
 	rm -rf $(BUILD)
