@@ -1192,11 +1192,13 @@ PASS, including an undecided or timed-out proof. A proof runs for at most
 
 A proof with engine ``abc pdr`` is unbounded. Each has a ``*_cover`` twin
 that must reach the corner the property is about (a requester that waits
-the full bound, a full FIFO, a unique grant after a snoop), so a proof that
-holds only because its assumptions leave nothing to check would show up as
-a failed cover. The same properties are written as concurrent assertions in
-``dv/sva/mhn_formal_props_sva.sv``, which is bound into every instance of
-the units and runs with ``make test``.
+the full bound, a full FIFO, a unique grant after a snoop, a flit that
+leaves one credit), so a proof that holds only because its assumptions
+leave nothing to check would show up as a failed cover. The same properties
+are written as concurrent assertions in ``dv/sva/mhn_formal_props_sva.sv``,
+which is bound into every instance of the units and runs with ``make
+test``. The acknowledgement lane's credit floor is asserted in its own
+checker, ``dv/sva/mhn_ack_lane_sva.sv`` (``a_partner_keeps_credit``).
 
 .. list-table::
    :header-rows: 1
@@ -1231,6 +1233,19 @@ the units and runs with ``make test``.
      - abc pdr
      - unbounded
      - ``sf_owner_single``
+   * - a partner that sends only with a credit keeps at least one credit
+       after every flit, and never holds more than the lane has slots
+     - ``mhn_ack_lane``
+     - 8 slots
+     - abc pdr
+     - unbounded
+     - ``ack_lane_credit_floor``
+
+The credit floor is why the acknowledgement lane's input queue never
+fills. The lane drains its head every cycle and grants a credit whenever a
+slot is neither filled nor granted, so the partner always keeps at least
+one credit and the queue never holds more than one flit. The proof assumes
+that ``sf_init_done`` stays set until reset, as the filter keeps it.
 
 The filter proof follows one line in one way of a row, while other lines
 may be written into the other ways. Its assumptions come from the tracker

@@ -86,7 +86,13 @@ def main():
         with open(name, encoding="utf-8") as source:
             sources[name] = source.read().split("\n")
     rules = read_exclusions(args.exclusions)
-    rule_lines = [(rule, excluded_lines(rule, sources)) for rule in rules]
+    cover_rules = {rule["text"]: rule for rule in rules if rule["kinds"] == {"cover"}}
+    for rule in rules:
+        if "cover" in rule["kinds"] and (rule["kinds"] != {"cover"} or
+                                         not rule["file"].startswith(args.cover_prefix)):
+            sys.exit(f"coverage: {rule['where']} excludes a cover point of a file other than "
+                     f"{args.cover_prefix}*.sv or mixes it with other kinds")
+    rule_lines = [(rule, excluded_lines(rule, sources)) for rule in rules if rule["kinds"] != {"cover"}]
 
     # one point per place in the source, hit when any instance hit it
     merged = {}
@@ -148,7 +154,7 @@ def main():
     print(f"{excluded} points excluded by {len(rules)} rules in {args.exclusions}")
 
     for rule in rules:
-        if rule["used"] == 0:
+        if rule["used"] == 0 and rule["kinds"] != {"cover"}:
             print(f"coverage: exclusion {rule['where']} matches no point")
             failed = True
     if total[1] == 0 or total[3] == 0:
@@ -162,12 +168,30 @@ def main():
     if not user:
         print(f"coverage: no cover points from {args.cover_prefix}*.sv in {args.data}")
         failed = True
-    missed = sorted(label for label, count in user.items() if count == 0)
+    # An excluded point is unreachable by its reason, so a hit proves the reason wrong.
+    for label, rule in cover_rules.items():
+        if label in user:
+            rule["used"] += 1
+    missed = sorted(label for label, count in user.items() if count == 0 and label not in cover_rules)
     for label in sorted(user):
-        print(f"cover {'hit ' if user[label] else 'MISS'} {user[label]:>9} {label}")
-    print(f"cover points: {len(user) - len(missed)} hit, {len(missed)} missed")
-    if missed:
+        if label in cover_rules:
+            state = "EXCL" if user[label] == 0 else "HIT!"
+        else:
+            state = "hit " if user[label] else "MISS"
+        print(f"cover {state} {user[label]:>9} {label}")
+    wrong = sorted(label for label in cover_rules if user.get(label, 0) != 0)
+    excluded_points = sum(1 for label in cover_rules if label in user)
+    print(f"cover points: {len(user) - len(missed) - excluded_points} hit, {len(missed)} missed, "
+          f"{excluded_points} excluded")
+    for label in wrong:
+        print(f"coverage: excluded cover point {label} was hit, so its exclusion "
+              f"({cover_rules[label]['where']}) does not hold")
+    if missed or wrong:
         failed = True
+    for rule in cover_rules.values():
+        if rule["used"] == 0:
+            print(f"coverage: exclusion {rule['where']} matches no cover point")
+            failed = True
     return 1 if failed else 0
 
 

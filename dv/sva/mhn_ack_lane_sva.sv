@@ -48,6 +48,11 @@ module mhn_ack_lane_sva (
       int'(granted_reg) == held + (s_rsp_ack_lcrdv ? 1 : 0));
   a_partner_credit_max :
   assert property (@(posedge clk) disable iff (!rst_n) held <= DEPTH);
+  // The queue drains every cycle, so a flit never takes the last credit
+  // (proved by dv/formal/ack_lane_credit_floor.sby).
+  a_partner_keeps_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_rsp_ack_flitv |-> held + (s_rsp_ack_lcrdv ? 1 : 0) >= 2);
 
   // QUEUE
   a_queue_bound :
