@@ -4,15 +4,6 @@ class mhn_tests_cover extends mhn_tests_persist;
     super.new(c);
   endfunction
 
-// KNOBS PER TEST
-function void configure_test(string name);
-  super.configure_test(name);
-  if (name == "cover_input_queues") begin
-    cfg.n_cache = 16;
-    cfg.n_io = 2;
-  end
-endfunction
-
 // DISPATCH
 task run_test(string name);
   case (name)
@@ -323,44 +314,108 @@ task test_cover_release_traffic();
   check_memory();
 endtask
 
-// RSP AND SNOOP RESPONSE LANES WITH THE OUTPUTS STOPPED
-// The interconnect stops granting RSP and DAT credits, so the slice fills
-// its output queues with read data, while six ReadUniques each snoop
-// fifteen sharers. When the credits come back every response leaves and
-// the CompAcks of all nodes arrive together. Every request must complete
-// with its data and no fault may be logged.
+// SNOOP-RESPONSE LANE FILLED BEHIND FAULT RECORDS
+// A stranger sends snoop data every cycle, and every beat becomes a fault
+// record of the snoop engine. Its snoop answers, let go three cycles after
+// the data, soon find too little room for their own records and wait in the
+// input queue until the data stops, so the lane fills and the interconnect
+// spends its last credit. Behind them waits the answer of a sharer to a
+// ReadUnique. Every stranger flit must be logged within 64 cycles, and the
+// ReadUnique must complete unique with the line's data.
+function int stranger_fault(nid_t stranger, txn_t txn);
+  mhn_fault_rec f = new;
+  f.id = env.faults.size();
+  f.fclass = `MHN_FC_UNKNOWN_SRC;
+  f.src = stranger;
+  f.txn = txn;
+  f.made_cycle = mhn_log::cycle;
+  env.faults.push_back(f);
+  return f.id;
+endfunction
+
 task test_cover_input_queues();
-  mhn_txn reads[$];
-  mhn_txn uniques[$];
-  laddr_t shared[$];
+  localparam int DataBeats = 24;
+  localparam int Answers = 14;
+  localparam int SnpLane = CH_SNP;  // the interconnect's index of the snoop-response lane
+  nid_t stranger = 11'h5A5;
   mhn_txn t;
-  int records;
+  laddr_t l;
+  line_t v;
+  rsp_t r;
+  dat_t d;
+  int id;
+  int since;
+  int fewest = `MHN_SNPRSP_IN_CRD;
+  int n = 0;
+  bit [31:0] w;
+  log_rec_t found[$];
   bring_up();
-  for (int i = 0; i < 6; i++) begin
-    shared.push_back(fresh_line());
-    for (int s = 1; s < 16; s++) req(s, `MHN_OP_READ_SHARED, shared[i], t);
-  end
+  env.keep_port_log = 1;
+  l = fresh_line();
+  make_state(1, l, ST_SC);
+  v = env.golden.last_value(l);
 
-  env.icn.stall[CH_RSP] = 1000000;
-  env.icn.stall[CH_DAT] = 1000000;
-  for (int i = 0; i < 24; i++) reads.push_back(env.agents[16 + i % 2].issue(`MHN_OP_READ_ONCE, pa_of(fresh_line())));
-  for (int s = 1; s < 16; s++) reads.push_back(env.agents[s].issue(`MHN_OP_READ_SHARED, pa_of(fresh_line())));
-  step(200);
-  foreach (shared[i]) uniques.push_back(env.agents[0].issue(`MHN_OP_READ_UNIQUE, pa_of(shared[i])));
-  step(600);
-  foreach (uniques[i]) check(!uniques[i].done, "no ReadUnique completes while the outputs are stopped");
-
-  env.icn.stall[CH_RSP] = 0;
-  env.icn.stall[CH_DAT] = 0;
-  foreach (reads[i]) wait_done(reads[i]);
-  foreach (uniques[i]) wait_done(uniques[i]);
-  foreach (reads[i]) check(reads[i].done && !reads[i].rejected, $sformatf("read %0d completes", i));
-  foreach (uniques[i]) begin
-    check(uniques[i].done && st_unique(env.agents[0].state(shared[i])), $sformatf("ReadUnique %0d completes unique", i));
-    for (int s = 1; s < 16; s++) expect_state(s, shared[i], ST_I, "sharer after the ReadUnique");
+  // stranger flits and the sharer's answer wait at the interconnect
+  env.icn.hold_home[CH_DAT] = 1;
+  env.icn.hold_home[SnpLane] = 1;
+  for (int i = 0; i < DataBeats; i++) begin
+    d = '{default: 0};
+    d.tgt = cfg.home_nid;
+    d.src = stranger;
+    d.opcode = `MHN_DAT_SNP_RESP_DATA;
+    d.txn = txn_t'(12'h200 + i);
+    d.dataid = i[0];
+    d.be = '1;
+    id = stranger_fault(stranger, d.txn);
+    env.icn.send(CH_DAT, pack_dat(d), stranger, cfg.home_nid, 1, id, null);
   end
-  pop_log(records);
-  check(records == 0, $sformatf("no fault logged (%0d records)", records));
+  for (int i = 0; i < Answers; i++) begin
+    r = '{default: 0};
+    r.tgt = cfg.home_nid;
+    r.src = stranger;
+    r.opcode = `MHN_RSP_SNP_RESP;
+    r.txn = txn_t'(12'h300 + i);
+    id = stranger_fault(stranger, r.txn);
+    env.icn.send(CH_RSP, dat_flit_t'(pack_rsp(r)), stranger, cfg.home_nid, 1, id, null);
+  end
+  force_ans(1, l, ST_I, 0, 0);
+  since = mhn_log::cycle;
+  t = env.agents[0].issue(`MHN_OP_READ_UNIQUE, pa_of(l));
+  while (env.icn.home_q[SnpLane].size() < Answers + 1 && n < 400) begin
+    step(1);
+    n++;
+  end
+  check(snoops_seen(1, -1, l, since) == 1, "the sharer is snooped");
+  check(env.icn.home_q[SnpLane].size() == Answers + 1 &&
+        env.icn.home_q[SnpLane][Answers].src == cfg.slot_nid[1],
+        "the sharer's answer waits behind the stranger's");
+  check(!t.done, "the ReadUnique waits for its answer");
+
+  env.icn.hold_home[CH_DAT] = 0;
+  step(3);
+  env.icn.hold_home[SnpLane] = 0;
+  n = 0;
+  while (env.icn.home_q[SnpLane].size() != 0 && n < 200) begin
+    step(1);
+    n++;
+    if (env.icn.crd_in[SnpLane] < fewest) fewest = env.icn.crd_in[SnpLane];
+  end
+  check(env.icn.home_q[SnpLane].size() == 0, "every answer reached the slice");
+  check(fewest == 0, $sformatf("the snoop-response lane used its last credit (fewest held %0d)", fewest));
+
+  wait_done(t);
+  check(t.done && !t.rejected && st_unique(env.agents[0].state(l)), "the ReadUnique completes unique");
+  expect_data(t, v, "ReadUnique behind the held answers");
+  expect_state(1, l, ST_I, "sharer after the ReadUnique");
+
+  step(100);
+  drain_log();
+  match_faults("cover_input_queues");
+  check(records_of(`MHN_FC_UNKNOWN_SRC, stranger, found) == log_recs.size(),
+        $sformatf("every record is the stranger's UNKNOWN_SRC (%0d of %0d)", found.size(), log_recs.size()));
+  apb_read(`MHN_REG_CLASS_COUNT + 12'(4 * `MHN_FC_UNKNOWN_SRC), w);
+  check(w == DataBeats + Answers, $sformatf("CLASS_COUNT UNKNOWN_SRC %0d (%0d)", DataBeats + Answers, w));
+  expect_quarantined(1, 0, "sharer");
   drain();
   check_memory();
 endtask
