@@ -14,8 +14,9 @@ export TMPDIR ?= /tmp
 # side. The top-level tests run on the coverage build, so one build serves
 # both. The proofs run after the tests, alone, because each has a time limit.
 # Each step prints its wall time, and build/ci/times.txt keeps them.
-# make coverage stays out of ci until it passes, because three of its cover
-# points are not reached yet (doc/known_issues.rst).
+# make coverage stays out of ci until it passes. The snoop-response-lane
+# queue-full point waits on cover_input_queues, which has not run yet
+# (doc/known_issues.rst).
 CI_DIR := $(BUILD)/ci
 
 ci:

@@ -46,21 +46,28 @@ Failing tests and missed targets
        input holds and the filter's L4 quarantine mask cross several units
        and were timed only inside one unit each, never at slice level.
    * - cover points
-     - ``make coverage`` fails because three cover points of
-       ``dv/sva/mhn_cover_slice.sv`` are not reached: all 64 AXI write IDs in
-       use, and the acknowledgement-lane and snoop-response-lane input
-       queues full (a flood does not fill them, because the slice drains
-       them as fast as they arrive). A DUP_SNPRESP record was reached only
-       by a version of ``cover_dup_snpresp`` whose setup check failed. Three
-       directed tests written for these points (``cover_write_ids``,
-       ``cover_dup_snpresp``, ``cover_input_queues``) were never run in
-       their last form and are held out of ``dv/tests/top_tests.txt``.
-       ``make coverage`` therefore stays out of ``make ci``.
+     - ``make coverage`` leaves out one cover point of
+       ``dv/sva/mhn_cover_slice.sv``, the acknowledgement-lane input queue
+       full, because no stimulus at the ports can reach it. The lane drains
+       its head every cycle, so a partner that keeps the credit rules always
+       keeps at least one credit (``ack_lane_credit_floor`` in ``make
+       formal``, and ``a_partner_keeps_credit`` in every test). The
+       derivation is the exclusion's reason in
+       ``dv/coverage/exclusions.txt``, and the report fails if any run hits
+       the point. ``cover_write_ids`` (all 64 AXI write IDs in use) and
+       ``cover_dup_snpresp`` (a DUP_SNPRESP record) pass and are in
+       ``dv/tests/top_tests.txt``. The snoop-response-lane queue fills only
+       while the snoop engine's fault records leave no room, which takes a
+       node sending faulty snoop data every cycle. ``cover_input_queues``
+       does that but has not run yet, so it is held out of the list, the
+       point is still missed, and ``make coverage`` stays out of ``make
+       ci``. ``make coverage`` was not run in full on this version.
    * - proofs not written
-     - ``make formal`` proves the round-robin bound, FIFO order and a single
-       owner after a unique grant. The hazard chain's arrival order and
-       release bound, allocation and retirement of every entry exactly
-       once, and the credit counts have no proof. The read ID pool of
+     - ``make formal`` proves the round-robin bound, FIFO order, a single
+       owner after a unique grant and the acknowledgement lane's credit
+       floor. The hazard chain's arrival order and release bound,
+       allocation and retirement of every entry exactly once, and the
+       credit counts have no proof. The read ID pool of
        ``mhn_mi_read`` has a concurrent checker only: its proof at four
        entries and four IDs did not finish in six minutes.
    * - tracker life with pinned sets

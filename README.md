@@ -51,7 +51,7 @@ missing and runs `make ci`.
 | `make formal` | the SymbiYosys proofs of dv/formal at small sizes, one line each; an undecided or timed-out proof fails |
 | `make mutants` | the mutation table of dv/mutants, each deliberate test bug on its own copy |
 | `make mutant-proofs` | the sequential equivalence proofs (SymbiYosys) of the mutants recorded as equivalent by proof; `make mutants` runs them too |
-| `make ci` | lint, elab, test, formal, coverage and mutants, with each step's wall time; this is the test command |
+| `make ci` | lint, elab, test, formal and mutants, with each step's wall time; this is the test command |
 | `make model` | the Murphi models (outside CI) |
 | `make synth` | the OpenROAD flow on asap7 to synthesis, then static timing at the slow corner (outside CI; needs FLOW_HOME) |
 | `make synth-split` | the flow's synthesis of each large unit alone, joined into one netlist and timed as in `make synth` (outside CI; needs FLOW_HOME) |
@@ -122,8 +122,8 @@ previous version's run, not repeated separately).
 | release sweep under a lookup stream that follows its bank | 319,488 cycles or less (the specification's bound with no owned lines) | 9,270 cycles, 0.92 requests a cycle | make test (sweep_follow) |
 | top-level tests | all pass | 114 passed, 0 failed | make test-top |
 | unit testbenches | all pass | 7 passed, 0 failed | make test-unit |
-| line and branch coverage of the shipped RTL | 90% or more each | 99.8% of lines (4,366 of 4,375) and 99.0% of branches (1,328 of 1,342) over the unit benches and 112 top-level tests; 76 of 80 cover points hit before the last cover tests, which reach two more | make coverage (outside make ci while points are missed) |
-| proofs | every proof decided | three unbounded proofs pass (round-robin wait bound, FIFO order, a single owner after a unique grant), each with a cover check | make formal |
+| line and branch coverage of the shipped RTL | 90% or more each | 99.8% of lines (4,366 of 4,375) and 99.0% of branches (1,328 of 1,342) over the unit benches and 112 top-level tests; 76 of 80 cover points hit before the last cover tests (not rerun for this version). cover_write_ids and cover_dup_snpresp now reach the write-ID and DUP_SNPRESP points in single runs, the acknowledgement-lane queue-full point is excluded as unreachable (dv/coverage/exclusions.txt), and the snoop-response-lane point waits on cover_input_queues, which has not run | make coverage (outside make ci while a point is missed) |
+| proofs | every proof decided | four unbounded proofs pass (round-robin wait bound, FIFO order, a single owner after a unique grant, the acknowledgement lane's credit floor), each with a cover check (8 passed, 0 failed) | make formal |
 | mutants | every mutant killed, at most two waived | not complete for this version: its run of `bash .ci/run` was still in the mutant step when this was written. M04 was killed there (unit-tracker), and M05 and M17 were proved equivalent again by make mutant-proofs (137 s and 636 s). The previous version's run gave 24 killed, 4 equivalent and 2 survived (M02 and M27, both waived) in 1,665 s with 4 jobs | make mutants |
 | CI wall time | half an hour | 583 s from the start of make ci to the end of make formal (lint, elab, the unit benches and the top-level build side by side, then the top-level tests and the proofs); the mutant step had not finished when this was written | bash .ci/run |
 | synthesis and timing at 400 MHz | no negative slack | not measured for the whole slice: four attempts did not finish, the last stopped by the out-of-memory killer before ABC (see doc/known_issues.rst) | make synth |
