@@ -1355,7 +1355,8 @@ a failed cover. The same properties are written as concurrent assertions in
 ``dv/sva/mhn_fifo_control_sva.sv``), which are bound into every instance of
 the units and run with ``make test``. Every assumption a proof makes of a
 neighbouring unit is asserted there as well, so the tests check the rules
-the proofs rest on.
+the proofs rest on. The acknowledgement lane's credit floor is asserted in its own
+checker, ``dv/sva/mhn_ack_lane_sva.sv`` (``a_partner_keeps_credit``).
 
 .. list-table::
    :header-rows: 1
@@ -1420,6 +1421,19 @@ the proofs rest on.
      - abc pdr
      - unbounded
      - ``mi_read_ids``
+   * - a partner that sends only with a credit keeps at least one credit
+       after every flit, and never holds more than the lane has slots
+     - ``mhn_ack_lane``
+     - 8 slots
+     - abc pdr
+     - unbounded
+     - ``ack_lane_credit_floor``
+
+The credit floor is why the acknowledgement lane's input queue never
+fills. The lane drains its head every cycle and grants a credit whenever a
+slot is neither filled nor granted, so the partner always keeps at least
+one credit and the queue never holds more than one flit. The proof assumes
+that ``sf_init_done`` stays set until reset, as the filter keeps it.
 
 The filter proof follows one line in one way of a row, while other lines
 may be written into the other ways. Its assumptions come from the tracker
