@@ -100,6 +100,12 @@ Failing tests and missed targets
        driven. Yosys gives only warnings for both. A bench or proof that
        builds the chain at such a size checks a broken chain, which is why
        the chain proof runs at 32 entries.
+   * - tracker life with pinned sets
+     - The 3,712-cycle worst case assumes no entry of a chain finds every
+       way of its set pinned. A request that does waits in the set's queue,
+       up to 800 cycles when first and (k + 1) x 800 with k ahead. A chain
+       whose entries each meet a pinned set can live 8,512 cycles, so the
+       4,096-cycle life is not guaranteed there.
    * - message model
      - The message model is checked exhaustively at three requesters and
        one line, family by family. At two lines no family finishes within
@@ -169,34 +175,10 @@ Weaknesses
   new ALU checkers (``a_exec_bound``, ``a_brd_wait``, ``a_bwr_spacing``,
   ``a_start_fair``) and the model's 121-cycle count have not yet been
   simulated, and neither has the new test on the previous ALU order.
-* ``pinned_set_life``, test 15j of ``tb_tracker`` and the other top-level
-  and unit tests have not yet been run on the pinned-way limit and the
-  credit report at release. Lint and elaboration pass. Until they run, the
-  4,096-cycle life with pinned sets rests on the derivation in the
-  specification.
-* A request with AllowRetry 1 that hits its line is retried at the
-  pinned-way limit like one that takes a new way, because it would pin its
-  line's way. The limit counts the pins sent with the lookup in L2, so a pin
-  that frees before L4 still counts and can cause a retry one cycle late.
-* A grant now counts until its credited request releases its line, so at
-  most two credited requests are in the tracker and PCrdGrant flits come
-  more slowly under overload. tput_overload was not rerun after the change.
-* The reference model checks a RetryAck given for the pinned-way limit
-  against an upper bound of the pins (every other line of the set with an
-  outstanding transaction or a release in the last 16 cycles). It accepts
-  such a RetryAck for a request that would have pinned no way, and it does
-  not check that a request at the limit was retried.
-* That a credited lookup always finds a way, and that requests with
-  AllowRetry 1 pin at most ten ways of a set, rest on the derivation and on
-  the assertions ``a_credited_finds_way`` and ``a_plain_pins_within_limit``
-  in simulation. Neither has a proof. The assertion checks the set of every
-  lookup in L2, not every set in every cycle.
-* The pipeline model (``dv/murphi/mhn_pipe.m``) still counts a grant until
-  its request is head and makes a lookup that finds every way pinned again.
-  It was not updated for the pinned-way limit.
-* ``tb_tracker`` test 15e drives a filter model that refuses every way while
-  no way is pinned in the tracker, which the slice cannot show. It checks
-  that such a lookup is made again.
+* The set queue of a pinned set also holds back requests that need no way,
+  for example a WriteNoSnp to an absent line of that set.
+* A request that found its set pinned is served in arrival order, but its
+  wait is derived only as (k + 1) x 800 cycles with k requests ahead.
 * The copy unit that fills a line from a posted line takes a bank after
   every other user. Its checker bounds (32 cycles) are simulated, not
   proven. A chunk poisoned for a discarded owner is written whole with

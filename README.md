@@ -128,7 +128,7 @@ previous version's run, not repeated separately).
 | mutants | every mutant killed, at most two waived | not complete for this version: its run of `bash .ci/run` was still in the mutant step when this was written. M04 was killed there (unit-tracker), and M05 and M17 were proved equivalent again by make mutant-proofs (137 s and 636 s). The previous version's run gave 24 killed, 4 equivalent and 2 survived (M02 and M27, both waived) in 1,665 s with 4 jobs | make mutants |
 | CI wall time | half an hour | 583 s from the start of make ci to the end of make formal (lint, elab, the unit benches and the top-level build side by side, then the top-level tests and the proofs); the mutant step had not finished when this was written | bash .ci/run |
 | synthesis and timing at 400 MHz | no negative slack | not measured for the whole slice: four attempts did not finish, the last stopped by the out-of-memory killer before ABC (see doc/known_issues.rst) | make synth |
-| unit timing at 400 MHz, slow corner | no negative slack | met in mhn_err_merge (+774.6 ps, quick), mhn_se_jobs (+77.7 ps, quick), mhn_se_timer (+611.6 ps), mhn_se_check (+703.1 ps), mhn_tracker_chain (+1127.1 ps, quick), mhn_db_row_bits (+354.1 ps, quick), mhn_db_banks (+1265.1 ps), mhn_db_fill (+404.1 ps), mhn_db_hold (+505.7 ps), mhn_db_dat_out (+1334.7 ps), and from the previous version mhn_rr_arbiter (128), mhn_tracker_cam, mhn_snoop_filter, mhn_sf_wq, mhn_sf_resolve, mhn_tracker_front (+103.2 ps, before the pinned-way limit) and mhn_tracker_fault (+216.7 ps); missed in mhn_tracker_in (-151.8 ps, quick) and mhn_snoop_engine with mhn_se_jobs as a black box (-1.5 ps), both on the committed RTL. Except mhn_err_merge and these two, the runs were made on the RTL before this version's tracker, snoop engine and data buffer restructuring | make synth-unit |
+| unit timing at 400 MHz, slow corner | no negative slack | met in mhn_err_merge (+774.6 ps, quick), mhn_se_jobs (+77.7 ps, quick), mhn_se_timer (+611.6 ps), mhn_se_check (+703.1 ps), mhn_tracker_chain (+1127.1 ps, quick), mhn_db_row_bits (+354.1 ps, quick), mhn_db_banks (+1265.1 ps), mhn_db_fill (+404.1 ps), mhn_db_hold (+505.7 ps), mhn_db_dat_out (+1334.7 ps), and from the previous version mhn_rr_arbiter (128), mhn_tracker_cam, mhn_snoop_filter, mhn_sf_wq, mhn_sf_resolve, mhn_tracker_front (+103.2 ps), mhn_tracker_way_wait (+433.2 ps) and mhn_tracker_fault (+216.7 ps); missed in mhn_tracker_in (-151.8 ps, quick) and mhn_snoop_engine with mhn_se_jobs as a black box (-1.5 ps), both on the committed RTL. Except mhn_err_merge and these two, the runs were made on the RTL before this version's tracker, snoop engine and data buffer restructuring | make synth-unit |
 
 The Murphi message model and the pipeline model are run by `make model`,
 outside CI; doc/models.rst gives their sizes, run times and results.
