@@ -18,24 +18,31 @@ Failing tests and missed targets
    * - item
      - reason
    * - synthesis
-     - ``make synth`` has not produced a netlist in four attempts. With the
-       hierarchy kept (``SYNTH_HIERARCHICAL=1``, ``SYNTH_MINIMUM_KEEP_SIZE``
-       1,000, the flow's speed script) the flow's first coarse pass ran
-       resource sharing for about 25 minutes, and the run was stopped by the
-       machine's out-of-memory killer after 1 hour 15 minutes in the fine
-       techmap pass, before ABC, while other builds shared the machine. The
-       installed Yosys maps modules one after another, and the speed script
-       took over 30 CPU-minutes per 100,000 generic gates on
-       ``mhn_err_merge`` alone. ``make synth-split`` (the flow's synthesis
-       of each large unit alone, joined into one netlist) works on a small
-       unit but has not run at full size. No cell count, area or slack
-       exists for the whole slice. The largest units were cut this version
-       (generic cells: ``mhn_se_jobs`` 268,766 to 142,628 with its tables
-       on macros, ``mhn_tracker_chain`` 205,846 to 61,574 with the record
-       moved to ``mhn_tracker_record``, ``mhn_err_merge`` 136,583 to 58,981,
-       ``mhn_db_row_bits`` 231,081 to 113,361).
+     - No cell count, area or slack exists for the whole slice.
+       ``make synth-single`` (the flow in one run, hierarchy kept) did not
+       finish in four attempts, the last stopped by the out-of-memory
+       killer after 1 hour 15 minutes, before ABC. ``make synth`` now runs
+       the split flow (``make synth-split``). Its first full-size run, with
+       ``SYN_SPLIT_JOBS=2`` on a machine shared with other builds (load
+       average above 30), had not finished after 2 hours 15 minutes. The
+       ABC map of ``mhn_db_row_bits`` (113,361 generic cells, one module)
+       had run for over 2 hours by then and bounds the run. The slice run
+       with the units as black boxes was still in ABC after 1 hour 19
+       minutes. The cross-unit
+       paths (the quarantine view from ``mhn_se_timer`` into the ingress,
+       the tracker and the data buffer, the DAT input holds of the snoop
+       engine and the tracker, and the filter's L4 quarantine mask) are
+       therefore still untimed at slice level.
    * - unit timing misses
-     - ``make synth-unit UNIT=mhn_tracker_in UNIT_ABC=quick`` misses by
+     - ``make synth-split-unit UNIT=mhn_se_jobs`` misses by 156.1 ps
+       (``active_reg`` through the send arbiter, the unsent-row read and
+       its priority encoder to ``send_slot``, an output that the unit
+       constraints give 30% of the cycle). The send slot is now taken from
+       each job's first unsent target through the one-hot grant, which
+       removes the index decode, the row multiplexer and the encoder from
+       that path. The unit was mapped again after the change (50 minutes)
+       but its netlist was not timed before this version closed.
+       ``make synth-unit UNIT=mhn_tracker_in UNIT_ABC=quick`` misses by
        151.8 ps (``er_to_wdata`` to ``trk_din_hold``, through the write
        data deadline adder, the timer compares and the OR of 128 entries).
        The same run gives -10.3 ps from ``ack_rin_wait`` to
@@ -47,8 +54,8 @@ Failing tests and missed targets
        give every input 30% of the cycle. ``make synth-unit
        UNIT=mhn_snoop_engine UNIT_BLACKBOXES=mhn_se_jobs`` misses by 1.5 ps
        (``db_din_flit`` to ``se_din_write``, a path the DAT input age does
-       not touch), after +102.6 ps on the RTL before the age and -171.6 ps on the RTL before this version's snoop engine
-       restructuring. The quarantine view from the snoop timer, the DAT
+       not touch), after +102.6 ps on the RTL before the age and -171.6 ps on the RTL
+       before this version's snoop engine restructuring. The quarantine view from the snoop timer, the DAT
        input holds and the filter's L4 quarantine mask cross several units
        and were timed only inside one unit each, never at slice level.
    * - cover points

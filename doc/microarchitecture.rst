@@ -1257,11 +1257,67 @@ Synthesis
 ---------
 
 ``make synth`` runs the synthesis step of the OpenROAD flow in
-``$FLOW_HOME`` on asap7 with the settings of ``syn/config.mk``. OpenSTA
-then times the netlist at the slow corner (``syn/sta.tcl``), and
-``syn/report.sh`` writes ``build/syn/summary.txt``. The report script fails
-when a report or one of its sections is missing, so a run that stops early
-never reads as a result.
+``$FLOW_HOME`` on asap7 with the settings of ``syn/config.mk``, split over
+several flow runs (``make synth-split``). Each large unit of
+``SYN_SPLIT_UNITS`` is synthesized alone as its own top, and the slice is
+synthesized once more with those units as black boxes. Every run maps with
+the flow's own script and keeps the hierarchy. ``syn/split_join.tcl`` joins
+the netlists into one and counts its cells. OpenSTA then times the joined
+netlist at the slow corner (``syn/sta.tcl``), and ``syn/report.sh`` writes
+``build/syn_split/summary.txt``. The report script fails when a report or
+one of its sections is missing, so a run that stops early never reads as a
+result.
+
+The split exists because the installed Yosys maps the kept modules of one
+run one after another. The slice in a single flow run (``make
+synth-single``, written to ``build/syn``) spent about 25 minutes in the
+share pass and did not reach the end of ABC in four attempts. The split
+runs differ from the single run in two ways. A split unit is mapped
+without the slice around it, so constants at its ports are not propagated
+into it, and the slice run inserts input buffers while the unit runs do
+not. A listed unit must be instantiated exactly once and with its default
+parameters.
+
+``make synth-split-unit UNIT=<unit>`` times the netlist that the split flow
+mapped for one unit, alone and with the port constraints of ``make
+synth-unit`` (below), so a unit's figure comes from the same mapping as the
+slice's.
+
+The split units mapped so far give these sizes (asap7 cells including
+submodules and macros, from the flow's ``synth_stat.txt``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - unit
+     - cells
+     - area (um^2)
+     - flow wall time
+   * - ``mhn_se_jobs`` (before the send pick change)
+     - 207,887
+     - 26,169
+     - 46 min
+   * - ``mhn_err_merge``
+     - 51,199
+     - 7,050
+     - 29 min
+   * - ``mhn_mi_write``
+     - 57,534
+     - 7,870
+     - 26 min
+   * - ``mhn_tracker_fault``
+     - 30,415
+     - 3,470
+     - 25 min
+   * - ``mhn_tracker_chain``
+     - 48,776
+     - 6,536
+     - 8 min
+   * - ``mhn_tracker_wait``
+     - 31,891
+     - 4,394
+     - 9 min
 
 .. list-table::
    :header-rows: 1

@@ -53,8 +53,10 @@ missing and runs `make ci`.
 | `make mutant-proofs` | the sequential equivalence proofs (SymbiYosys) of the mutants recorded as equivalent by proof; `make mutants` runs them too |
 | `make ci` | lint, elab, test, formal and mutants, with each step's wall time; this is the test command |
 | `make model` | the Murphi models (outside CI) |
-| `make synth` | the OpenROAD flow on asap7 to synthesis, then static timing at the slow corner (outside CI; needs FLOW_HOME) |
-| `make synth-split` | the flow's synthesis of each large unit alone, joined into one netlist and timed as in `make synth` (outside CI; needs FLOW_HOME) |
+| `make synth` | the OpenROAD flow on asap7 to synthesis through `make synth-split`, then static timing at the slow corner and `syn/report.sh` (outside CI; needs FLOW_HOME) |
+| `make synth-split [SYN_SPLIT_JOBS=n]` | the flow's synthesis of each large unit alone and of the slice with those units as black boxes, joined into one netlist and timed; results in build/syn_split (outside CI; needs FLOW_HOME) |
+| `make synth-single` | the flow's synthesis of the whole slice in one run, timed the same way (outside CI; did not finish on this machine) |
+| `make synth-split-unit UNIT=<unit>` | one unit's netlist from `make synth-split`, timed alone with the constraints of `make synth-unit` |
 | `make synth-unit UNIT=<module> [UNIT_ABC=quick] [UNIT_BLACKBOXES=<modules>]` | one unit through Yosys and OpenSTA at the slow corner, inputs and outputs at 30% of the period (outside CI; needs FLOW_HOME) |
 
 ## Features
@@ -127,8 +129,9 @@ previous version's run, not repeated separately).
 | proofs | every proof decided | seven unbounded proofs pass (round-robin wait bound, FIFO order, a single owner after a unique grant, hazard chain order and entry life, REQ and protocol credit counts, read ID pool, the acknowledgement lane's credit floor), each with a cover check; the longest was mi_read_ids at 170.4 s under a load average above 30, where an earlier run of the same set timed out on seven of twelve | make formal |
 | mutants | every mutant killed, at most two waived | not complete for this version: its run of `bash .ci/run` was still in the mutant step when this was written. M04 was killed there (unit-tracker), and M05 and M17 were proved equivalent again by make mutant-proofs (137 s and 636 s). The previous version's run gave 24 killed, 4 equivalent and 2 survived (M02 and M27, both waived) in 1,665 s with 4 jobs | make mutants |
 | CI wall time | half an hour | 583 s from the start of make ci to the end of make formal (lint, elab, the unit benches and the top-level build side by side, then the top-level tests and the proofs); the mutant step had not finished when this was written | bash .ci/run |
-| synthesis and timing at 400 MHz | no negative slack | not measured for the whole slice: four attempts did not finish, the last stopped by the out-of-memory killer before ABC (see doc/known_issues.rst) | make synth |
-| unit timing at 400 MHz, slow corner | no negative slack | met in mhn_err_merge (+774.6 ps, quick), mhn_se_jobs (+77.7 ps, quick), mhn_se_timer (+611.6 ps), mhn_se_check (+703.1 ps), mhn_tracker_chain (+1127.1 ps, quick), mhn_db_row_bits (+354.1 ps, quick), mhn_db_banks (+1265.1 ps), mhn_db_fill (+404.1 ps), mhn_db_hold (+505.7 ps), mhn_db_dat_out (+1334.7 ps), and from the previous version mhn_rr_arbiter (128), mhn_tracker_cam, mhn_snoop_filter, mhn_sf_wq, mhn_sf_resolve, mhn_tracker_front (+103.2 ps), mhn_tracker_way_wait (+433.2 ps) and mhn_tracker_fault (+216.7 ps); missed in mhn_tracker_in (-151.8 ps, quick) and mhn_snoop_engine with mhn_se_jobs as a black box (-1.5 ps), both on the committed RTL. Except mhn_err_merge and these two, the runs were made on the RTL before this version's tracker, snoop engine and data buffer restructuring | make synth-unit |
+| synthesis and timing at 400 MHz | no negative slack | not measured for the whole slice. `make synth` now runs the split flow. Its full-size run was started with SYN_SPLIT_JOBS=2 and had not finished after 2 hours 15 minutes on a shared machine (load average above 30), bound by the ABC map of mhn_db_row_bits, which had run for over 2 hours. Unit runs finished so far, in wall time: mhn_se_jobs 46 min (50 min again after its send pick change), mhn_err_merge 29 min, mhn_mi_write 26 min, mhn_tracker_fault 25 min, mhn_tracker_wait 9 to 11 min, mhn_tracker_chain 8 min (see doc/known_issues.rst) | make synth |
+| unit timing at 400 MHz, slow corner | no negative slack | on this version, with the flow's own mapping of the split run: met in mhn_tracker_chain (+1270.0 ps, 48,776 cells, 6,536 um^2), mhn_err_merge (+809.4 ps, 51,199 cells, 7,050 um^2) and mhn_tracker_wait (+568.1 ps, 31,891 cells, 4,394 um^2); missed in mhn_se_jobs (-156.1 ps, 207,887 cells, 26,169 um^2, active_reg to send_slot), timed before its send pick was changed and not again after it | make synth-split-unit |
+| unit timing at 400 MHz, slow corner, per-unit map | no negative slack | missed in mhn_tracker_in (-151.8 ps quick, er_to_wdata to trk_din_hold) and mhn_snoop_engine with mhn_se_jobs as a black box (-1.5 ps, db_din_flit to se_din_write), both after the DAT input age was registered; before it they gave -178.5 ps and +102.6 ps. Earlier figures, on the RTL before this version's restructuring: mhn_se_timer (+611.6 ps), mhn_se_check (+703.1 ps), mhn_db_row_bits (+354.1 ps, quick), mhn_db_banks (+1265.1 ps), mhn_db_fill (+404.1 ps), mhn_db_hold (+505.7 ps), mhn_db_dat_out (+1334.7 ps), mhn_rr_arbiter (128), mhn_tracker_cam, mhn_snoop_filter, mhn_sf_wq, mhn_sf_resolve, mhn_tracker_front (+103.2 ps), mhn_tracker_way_wait (+433.2 ps) and mhn_tracker_fault (+216.7 ps) | make synth-unit |
 
 The Murphi message model and the pipeline model are run by `make model`,
 outside CI; doc/models.rst gives their sizes, run times and results.
