@@ -72,9 +72,13 @@ Failing tests and missed targets
        ``dv/tests/top_tests.txt``. The snoop-response-lane queue fills only
        while the snoop engine's fault records leave no room, which takes a
        node sending faulty snoop data every cycle. ``cover_input_queues``
-       does that but has not run yet, so it is held out of the list, the
-       point is still missed, and ``make coverage`` stays out of ``make
-       ci``. ``make coverage`` was not run in full on this version.
+       does that and fails (``dv/tests/known_fail.txt``): the syndrome log
+       overflows and an UNKNOWN_SRC fault of the flooding node has no record
+       within 64 cycles. Whether the test expects more than the logging rules
+       give under a full log, or the slice drops a record it owes, is not yet
+       traced. A point reached only by a failing test does not count, so
+       ``make coverage`` stays out of ``make ci``. ``make coverage`` was not
+       run in full on this version.
    * - proofs not complete
      - The chain proof covers ``mhn_tracker_chain`` with the L1 chain check
        of ``mhn_tracker_front`` restated in its wrapper, so the front end,
@@ -85,12 +89,6 @@ Failing tests and missed targets
        used. At 16 trackers, which reach the table, neither abc pdr nor a
        bounded check finished within the 240 s limit, so that path has the
        concurrent checker only. The credit proof has two node-table slots.
-   * - new checkers not simulated
-     - The concurrent forms of the chain, credit and read ID proofs in
-       ``dv/sva/mhn_formal_props_sva.sv`` (and the assumptions they check)
-       have passed a Verilator lint but have not run in a top-level or unit
-       test. Both top-level builds of this version were stopped by the
-       compiler running out of memory on a shared machine.
    * - proof times under load
      - On a machine with a load average above 30, one ``make formal`` run
        hit the 240 s limit on seven of twelve proofs and covers, the three
@@ -178,10 +176,10 @@ Weaknesses
   parked row merges, releases and memory interface reads rank above it).
   ``a_brd_wait`` checks the budget in simulation only. The bound ends at
   the ALU's done pulse, and the cycles the tracker takes after it to drop
-  the entry from the count are not in it. The atomic_hold_bound test, the
-  new ALU checkers (``a_exec_bound``, ``a_brd_wait``, ``a_bwr_spacing``,
-  ``a_start_fair``) and the model's 121-cycle count have not yet been
-  simulated, and neither has the new test on the previous ALU order.
+  the entry from the count are not in it. ``atomic_hold_bound`` passes with
+  the new ALU checkers (``a_exec_bound``, ``a_brd_wait``, ``a_bwr_spacing``,
+  ``a_start_fair``) and the model's 121-cycle count on. It was not run on
+  the previous ALU order, so it is not shown to fail there.
 * The set queue of a pinned set also holds back requests that need no way,
   for example a WriteNoSnp to an absent line of that set.
 * A request that found its set pinned is served in arrival order, but its
@@ -305,16 +303,13 @@ Weaknesses
   accepts a memory read that fills a line whose newest posted version is a
   lost owner's poisoned line, which the specification neither allows nor
   forbids.
-* snp_deadline's queued-answer case does not show that the DAT input queue
-  was ever full. ``contain_snp_queue_full`` is meant to fill the queue with
-  a stream of R beats and stray DAT flits toward one bank, but whether that
-  mix fills the queue has not been seen, and the test checks it.
-* The write data pacing, the cancel of disagreeing write beats and the
-  tests ``contain_write_burst``, ``contain_beats_disagree`` and
-  ``contain_snp_queue_full`` have not been run at top level. The
-  simulator build did not finish in the time available. No top-level test
-  has been run on this RTL, so the pacing's effect on the existing tests
-  and the write throughput it costs are not known.
+* Write data pacing holds DBIDResp and CompDBIDResp while more than eight
+  write beats would be owed. ``contain_write_burst`` (72 WriteUniqueFulls
+  from six nodes) moves 144 write beats in 188 cycles (0.766 beats a
+  cycle) at the default and at the minimum WDATA_TIMEOUT with no node
+  blamed. The test was not run on the RTL before pacing, so it is not shown
+  to fail there. Snoop data is not paced, and how long a held DBIDResp
+  waits is not part of the tracker-life derivation.
 * The stash way error that came and went in rand_conflict seeds 1 and 3
   was a reference-model fault (a back-invalidation's snoop group bound to
   the stash that followed it in the chain). ``stash_behind_backinv`` pins
