@@ -24,11 +24,14 @@ Failing tests and missed targets
        killer after 1 hour 15 minutes, before ABC. ``make synth`` now runs
        the split flow (``make synth-split``). Its first full-size run, with
        ``SYN_SPLIT_JOBS=2`` on a machine shared with other builds (load
-       average above 30), had not finished after 2 hours 15 minutes. The
-       ABC map of ``mhn_db_row_bits`` (113,361 generic cells, one module)
-       had run for over 2 hours by then and bounds the run. The slice run
-       with the units as black boxes was still in ABC after 1 hour 19
-       minutes. The cross-unit
+       average above 30 for most of it), was stopped after 3 hours 38
+       minutes to free the machine. By then 12 of the 13 units and the
+       slice with the units as black boxes had netlists, the last unit
+       (``mhn_tracker_in``) was still in its coarse passes, and nothing had
+       been joined or timed. The ABC map of ``mhn_db_row_bits`` (113,361
+       generic cells, one module) took about 2 hours 20 minutes and bounds
+       the run. The netlists were of the RTL before this version's write
+       data pacing and DAT input age. The cross-unit
        paths (the quarantine view from ``mhn_se_timer`` into the ingress,
        the tracker and the data buffer, the DAT input holds of the snoop
        engine and the tracker, and the filter's L4 quarantine mask) are
@@ -110,7 +113,11 @@ Failing tests and missed targets
        way of its set pinned. A request that does waits in the set's queue,
        up to 800 cycles when first and (k + 1) x 800 with k ahead. A chain
        whose entries each meet a pinned set can live 8,512 cycles, so the
-       4,096-cycle life is not guaranteed there.
+       4,096-cycle life is not guaranteed there. A design that retries a
+       request whose lookup would pin an eleventh way of its set, and counts
+       a protocol credit grant until its request releases, was tried and
+       held back: in its first run ``retry_credit`` and the new worst-case
+       test left a ReadShared open past 4,096 cycles.
    * - message model
      - The message model is checked exhaustively at three requesters and
        one line, family by family. At two lines no family finishes within
@@ -148,6 +155,10 @@ Weaknesses
   node's expiry is logged QUARANTINED. A snoop's expiry cycle now reaches
   the other units' quarantine view combinationally from the snoop timer,
   which has not been timed.
+* A stashee can send its CompAck early during a pulled WriteUnique*Stash,
+  while the requester's write data is still timed. A CompAck taken in the
+  exact cycle the write-data wait expires delays that expiry, and the DAT
+  input hold with it, by one cycle. Found by reading, not by a test.
 * A persist does not count a failing first B that arrives between its REQ
   and its tracker allocation (two cycles, longer while the ingress holds the
   REQ). The specification allows either.

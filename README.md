@@ -119,17 +119,18 @@ previous version's run, not repeated separately).
 | worst fault-logging latency, 1% malformed messages | 64 cycles or less | 9 cycles (seed 1, 162 faults of seven kinds) and 8 cycles (seed 2, 159 faults) | make test (flt_mixed_1pct) |
 | longest request life, 1% malformed messages | 4,096 cycles or less | 393 cycles (seed 1), 339 cycles (seed 2) | make test (flt_mixed_1pct) |
 | DAT-out beats a cycle to models 0 to 11, 1% malformed messages, against the same models in tput_mixed, both over 40,000 cycles | no more than 10% below | 0.966 (seed 1) and 0.980 (seed 2) against 0.750 | make test (flt_mixed_1pct, tput_mixed) |
-| worst fault-logging latency, two nodes flooding every input | 64 cycles or less | 64 cycles over 14,005 faults in 363 records | make test (flt_flood) |
+| worst fault-logging latency, two nodes flooding every input | 64 cycles or less | 64 cycles over 14,004 faults in 362 records | make test (flt_flood) |
 | overload run, eight outstanding per model | no deadlock, every request within 4,096 cycles | 1.000 beats, 0.081 retries a cycle, longest request life 597 cycles | make test (tput_overload) |
 | entries ahead of a joining entry, chain grown by credited requests | 5 or fewer | 5 | make test (chain_credit) |
 | release sweep under a lookup stream that follows its bank | 319,488 cycles or less (the specification's bound with no owned lines) | 9,270 cycles, 0.92 requests a cycle | make test (sweep_follow) |
-| top-level tests | all pass | 114 passed, 0 failed | make test-top |
+| write beats a cycle, 72 WriteUniqueFulls from six nodes, paced by the write beats owed | no well-behaved node timed out | 0.766 (144 beats in 188 cycles) at the default and at the minimum WDATA_TIMEOUT, no node timed out or quarantined | make test (contain_write_burst) |
+| top-level tests | all pass | 121 passed, 1 failed (cover_input_queues, listed in dv/tests/known_fail.txt and doc/known_issues.rst) | make test-top |
 | unit testbenches | all pass | 7 passed, 0 failed | make test-unit |
-| line and branch coverage of the shipped RTL | 90% or more each | 99.8% of lines (4,366 of 4,375) and 99.0% of branches (1,328 of 1,342) over the unit benches and 112 top-level tests; 76 of 80 cover points hit before the last cover tests (not rerun for this version). cover_write_ids and cover_dup_snpresp now reach the write-ID and DUP_SNPRESP points in single runs, the acknowledgement-lane queue-full point is excluded as unreachable (dv/coverage/exclusions.txt), and the snoop-response-lane point waits on cover_input_queues, which has not run | make coverage (outside make ci while a point is missed) |
-| proofs | every proof decided | seven unbounded proofs pass (round-robin wait bound, FIFO order, a single owner after a unique grant, hazard chain order and entry life, REQ and protocol credit counts, read ID pool, the acknowledgement lane's credit floor), each with a cover check; the longest was mi_read_ids at 170.4 s under a load average above 30, where an earlier run of the same set timed out on seven of twelve | make formal |
+| line and branch coverage of the shipped RTL | 90% or more each | 99.8% of lines (4,366 of 4,375) and 99.0% of branches (1,328 of 1,342) over the unit benches and 112 top-level tests; 76 of 80 cover points hit before the last cover tests (not rerun for this version). cover_write_ids and cover_dup_snpresp now reach the write-ID and DUP_SNPRESP points in single runs, the acknowledgement-lane queue-full point is excluded as unreachable (dv/coverage/exclusions.txt), and the snoop-response-lane point is reached only by cover_input_queues, which fails (a known issue) | make coverage (outside make ci while a point is missed) |
+| proofs | every proof decided | 14 passed, 0 failed: seven unbounded proofs (round-robin wait bound, FIFO order, a single owner after a unique grant, hazard chain order and entry life, REQ and protocol credit counts, read ID pool, the acknowledgement lane's credit floor), each with a cover check; the longest was mi_read_ids at 96.9 s, 98 s for the whole step in the run of `bash .ci/run` | make formal |
 | mutants | every mutant killed, at most two waived | not complete for this version: its run of `bash .ci/run` was still in the mutant step when this was written. M04 was killed there (unit-tracker), and M05 and M17 were proved equivalent again by make mutant-proofs (137 s and 636 s). The previous version's run gave 24 killed, 4 equivalent and 2 survived (M02 and M27, both waived) in 1,665 s with 4 jobs | make mutants |
 | CI wall time | half an hour | 583 s from the start of make ci to the end of make formal (lint, elab, the unit benches and the top-level build side by side, then the top-level tests and the proofs); the mutant step had not finished when this was written | bash .ci/run |
-| synthesis and timing at 400 MHz | no negative slack | not measured for the whole slice. `make synth` now runs the split flow. Its full-size run was started with SYN_SPLIT_JOBS=2 and had not finished after 2 hours 15 minutes on a shared machine (load average above 30), bound by the ABC map of mhn_db_row_bits, which had run for over 2 hours. Unit runs finished so far, in wall time: mhn_se_jobs 46 min (50 min again after its send pick change), mhn_err_merge 29 min, mhn_mi_write 26 min, mhn_tracker_fault 25 min, mhn_tracker_wait 9 to 11 min, mhn_tracker_chain 8 min (see doc/known_issues.rst) | make synth |
+| synthesis and timing at 400 MHz | no negative slack | not measured for the whole slice. `make synth` now runs the split flow. Its full-size run (SYN_SPLIT_JOBS=2, on a machine shared with other builds) was stopped after 3 hours 38 minutes with 12 of 13 units and the slice with black boxes mapped, nothing joined or timed; the ABC map of mhn_db_row_bits alone took about 2 hours 20 minutes. Unit runs in wall time: mhn_se_jobs 46 min (50 min again after its send pick change), mhn_err_merge 29 min, mhn_mi_write 26 min, mhn_tracker_fault 25 min, mhn_tracker_wait 9 to 11 min, mhn_tracker_chain 8 min (see doc/known_issues.rst) | make synth |
 | unit timing at 400 MHz, slow corner | no negative slack | on this version, with the flow's own mapping of the split run: met in mhn_tracker_chain (+1270.0 ps, 48,776 cells, 6,536 um^2), mhn_err_merge (+809.4 ps, 51,199 cells, 7,050 um^2) and mhn_tracker_wait (+568.1 ps, 31,891 cells, 4,394 um^2); missed in mhn_se_jobs (-156.1 ps, 207,887 cells, 26,169 um^2, active_reg to send_slot), timed before its send pick was changed and not again after it | make synth-split-unit |
 | unit timing at 400 MHz, slow corner, per-unit map | no negative slack | missed in mhn_tracker_in (-151.8 ps quick, er_to_wdata to trk_din_hold) and mhn_snoop_engine with mhn_se_jobs as a black box (-1.5 ps, db_din_flit to se_din_write), both after the DAT input age was registered; before it they gave -178.5 ps and +102.6 ps. Earlier figures, on the RTL before this version's restructuring: mhn_se_timer (+611.6 ps), mhn_se_check (+703.1 ps), mhn_db_row_bits (+354.1 ps, quick), mhn_db_banks (+1265.1 ps), mhn_db_fill (+404.1 ps), mhn_db_hold (+505.7 ps), mhn_db_dat_out (+1334.7 ps), mhn_rr_arbiter (128), mhn_tracker_cam, mhn_snoop_filter, mhn_sf_wq, mhn_sf_resolve, mhn_tracker_front (+103.2 ps), mhn_tracker_way_wait (+433.2 ps) and mhn_tracker_fault (+216.7 ps) | make synth-unit |
 
