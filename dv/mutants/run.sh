@@ -17,6 +17,12 @@ memory_jobs=$(awk '/^MemTotal:/ {print int($2 / 4194304)}' /proc/meminfo)
 [ "$memory_jobs" -lt "$cores" ] && cores=$memory_jobs
 jobs="${MUTANT_JOBS:-$cores}"
 export MUTANT_OPT="${MUTANT_OPT:--O0}"
+# The copies differ in one line, so nearly all of their generated C++ is the
+# same. They share one compiler cache when ccache is installed.
+if command -v ccache > /dev/null; then
+  export OBJCACHE=ccache CCACHE_DIR="$PWD/$out/ccache" CCACHE_NOHASHDIR=1 CCACHE_MAXSIZE=20G \
+    CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
+fi
 mkdir -p "$out"
 
 # ROWS TO RUN
