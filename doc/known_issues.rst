@@ -118,6 +118,16 @@ Failing tests and missed targets
        a protocol credit grant until its request releases, was tried and
        held back: in its first run ``retry_credit`` and the new worst-case
        test left a ReadShared open past 4,096 cycles.
+   * - CI wall time
+     - The requirement aims at half an hour. This version's run of ``bash
+       .ci/run`` reached the end of the proofs in 1,437 s, then spent about
+       12 minutes a mutant row with five jobs, about 75 minutes for the
+       table. The mutant copies now share a compiler cache (ccache) and run
+       one job per 5 GB of memory. The step's time with the cache was not
+       measured. In that run one mutant build (M05) failed because its
+       compiler was killed for lack of memory while other builds of ours
+       shared the machine. The top-level tests also wait for the unit
+       benches (807 s) although they need only the top-level build (501 s).
    * - message model
      - The message model is checked exhaustively at three requesters and
        one line, family by family. At two lines no family finishes within
