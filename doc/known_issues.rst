@@ -146,6 +146,11 @@ Features not yet built
 Weaknesses
 ----------
 
+* Mutant M25 survives its tests. Since an atomic whose memory read failed
+  skips its operation, the drawn operator sits between the operand-valid
+  and skip terms of the ALU's poison decision. It is listed as not yet
+  killed in ``dv/mutants/known_survivors.txt`` until a test or a proof
+  settles it.
 * ``mhn_data_buffer.v`` is past 600 lines after its split, most of them
   port lists and instance wiring.
 * ``mhn_tracker_record`` keeps the request record in flops with 14 read
