@@ -9,10 +9,10 @@ cd "$(dirname "$0")/../.."
 table=dv/mutants/mutants.tsv
 known=dv/mutants/known_survivors.txt
 out=build/mutants
-# One job per core, but no more than one per 5 GB of memory, because each
+# One job per core, but no more than one per 4 GB of memory, because each
 # job compiles a whole simulator with two compilers at once.
 cores=$(nproc)
-memory_jobs=$(awk '/^MemTotal:/ {print int($2 / 5242880)}' /proc/meminfo)
+memory_jobs=$(awk '/^MemTotal:/ {print int($2 / 4194304)}' /proc/meminfo)
 [ "$memory_jobs" -ge 1 ] || memory_jobs=1
 [ "$memory_jobs" -lt "$cores" ] && cores=$memory_jobs
 jobs="${MUTANT_JOBS:-$cores}"

@@ -46,7 +46,7 @@ simulator only when the row reaches a top-level test. Mutant builds compile
 the generated C++ with `-O0` (`MUTANT_OPT`) and without coverage counters,
 which halves the top-level build and costs little, because every test on a
 row runs for seconds. A row stops at its first kill. Rows run in parallel,
-`MUTANT_JOBS` at a time (one per core, and one per 5 GB of memory, by
+`MUTANT_JOBS` at a time (one per core, and one per 4 GB of memory, by
 default). Where ccache is installed the copies share one compiler cache
 under `build/mutants/ccache`, because a one-line change alters only a few
 of the generated C++ files (three of 141 for M04).
