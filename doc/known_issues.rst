@@ -122,9 +122,10 @@ Failing tests and missed targets
      - The requirement aims at half an hour. This version's run of ``bash
        .ci/run`` reached the end of the proofs in 1,437 s, then spent about
        12 minutes a mutant row with five jobs, about 75 minutes for the
-       table. The mutant copies now share a compiler cache (ccache) and run
-       one job per 5 GB of memory. The step's time with the cache was not
-       measured. In that run one mutant build (M05) failed because its
+       table. The mutant copies now share a compiler cache (ccache), which the
+       unit benches of a short trial run used, while its top-level builds
+       appeared to compile without it. The step's time with the cache was
+       not measured. In that run one mutant build (M05) failed because its
        compiler was killed for lack of memory while other builds of ours
        shared the machine. The top-level tests also wait for the unit
        benches (807 s) although they need only the top-level build (501 s).
