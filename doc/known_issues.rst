@@ -120,9 +120,8 @@ Failing tests and missed targets
        test left a ReadShared open past 4,096 cycles.
    * - CI wall time
      - The requirement aims at half an hour. This version's run of ``bash
-       .ci/run`` reached the end of the proofs in 1,437 s, then spent about
-       12 minutes a mutant row with five jobs, about 75 minutes for the
-       table. The mutant copies now share a compiler cache (ccache), which the
+       .ci/run`` reached the end of the proofs in 1,437 s, then spent 2,968 s
+       on the mutant table with five jobs (4,405 s in all). The mutant copies now share a compiler cache (ccache), which the
        unit benches of a short trial run used, while its top-level builds
        appeared to compile without it. The step's time with the cache was
        not measured. In that run one mutant build (M05) failed because its
