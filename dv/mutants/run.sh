@@ -17,13 +17,26 @@ memory_jobs=$(awk '/^MemTotal:/ {print int($2 / 4194304)}' /proc/meminfo)
 [ "$memory_jobs" -lt "$cores" ] && cores=$memory_jobs
 jobs="${MUTANT_JOBS:-$cores}"
 export MUTANT_OPT="${MUTANT_OPT:--O0}"
+# Verilator's -j also sets how many files its C++ is grouped into, so every
+# copy builds with the same count, or no group of one copy matches the
+# compiler cache entries of another.
+export MUTANT_BUILD_JOBS=8
+# A top-level build can still take 5 GB when its changed line falls in the
+# largest group, so only one such build per 6 GB of memory runs at a time.
+top_slots=$(awk '/^MemTotal:/ {print int($2 / 6291456)}' /proc/meminfo)
+[ "$top_slots" -ge 1 ] || top_slots=1
+export TOP_BUILD_SLOTS="$top_slots"
 # The copies differ in one line, so nearly all of their generated C++ is the
 # same. They share one compiler cache when ccache is installed.
 if command -v ccache > /dev/null; then
-  export OBJCACHE=ccache CCACHE_DIR="$PWD/$out/ccache" CCACHE_NOHASHDIR=1 CCACHE_MAXSIZE=20G \
-    CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
+  # CCACHE_BASEDIR makes the copies' absolute paths relative, without which
+  # no top-level compile of one copy hits another copy's cache entry.
+  export OBJCACHE=ccache CCACHE_DIR="$PWD/$out/ccache" CCACHE_BASEDIR="$PWD/$out" CCACHE_NOHASHDIR=1 \
+    CCACHE_MAXSIZE=20G CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
 fi
 mkdir -p "$out"
+export MUTANT_OUT="$PWD/$out"
+export MUTANT_MAKE_OPT="OPT_FAST=$MUTANT_OPT OPT_GLOBAL=$MUTANT_OPT SIM_COVERAGE=0 UNIT_COVERAGE=0"
 
 # ROWS TO RUN
 selected=" ${*:-} "
@@ -32,6 +45,10 @@ tail -n +2 "$table" | while IFS=$'\t' read -r id unit _; do
     echo "$id"
   fi
 done > "$out/ids.txt"
+# rows that end in a proof take longest, so they start first
+awk -F'\t' 'NR == FNR { want[$1] = 1; next } FNR > 1 && want[$1] { print ($8 ~ /proof/ ? 0 : 1), $1 }' \
+  "$out/ids.txt" "$table" | sort -s -k1,1n | cut -d' ' -f2 > "$out/ids_sorted.txt"
+mv "$out/ids_sorted.txt" "$out/ids.txt"
 
 # The control copy is not mutated and runs every test of the selected rows,
 # because a failure counts as a kill only where the product passes the test.
@@ -39,7 +56,70 @@ awk -F'\t' 'NR == FNR { want[$1] = 1; next } FNR > 1 && want[$1] { print $8 }' "
   | tr ';' '\n' | grep -v -e '^eqy' -e '^proof$' | sed 's/^top://' | tr ',' '\n' | awk '!seen[$0]++' \
   | awk '/^unit-/ { u = u (u == "" ? "" : ";") $0; next } { t = t (t == "" ? "top:" : ",") $0 }
          END { print u (u != "" && t != "" ? ";" : "") t }' > "$out/control_tests.txt"
-sed -i '1i control' "$out/ids.txt"
+
+# The control copy runs first and alone: its builds fill the compiler cache
+# on every core, and its tests run side by side. The mutant copies then
+# compile only the files that their one changed line touches.
+run_control() {
+  local out="$1" dir="$out/control" start opt t rc res=passed by=""
+  start=$(date +%s)
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  cp -r rtl dv Makefile "$dir/"
+  opt="$MUTANT_MAKE_OPT"
+  tr ';' '\n' < "$out/control_tests.txt" > "$dir/groups.txt"
+  if grep -q '^top:' "$dir/groups.txt"; then
+    ( cd "$dir" && timeout 3600 make sim-build SIM_BUILD_JOBS=$MUTANT_BUILD_JOBS $opt > build_top.log 2>&1 ) \
+      || res=build-error
+  fi
+  for t in $(grep '^unit-' "$dir/groups.txt"); do
+    [ "$res" = passed ] || break
+    ( cd "$dir" && timeout 3600 make "build/unit/${t#unit-}/tb" UNIT_BUILD_JOBS=$MUTANT_BUILD_JOBS $opt \
+        > "build_$t.log" 2>&1 ) || res=build-error
+  done
+  if [ "$res" = passed ]; then
+    { grep '^unit-' "$dir/groups.txt"; grep '^top:' "$dir/groups.txt" | sed 's/^top://' | tr ',' '\n'; } \
+      > "$dir/tests.txt"
+    # a test that fails on the product cannot tell a mutant apart, and
+    # known_fail.txt names it
+    xargs -r -P "$(nproc)" -I{} bash -c '
+      cd "$1" || exit 1
+      case "$2" in
+        unit-*) timeout 900 make -s "$2" UNIT_COVERAGE=0 > "run_$2.log" 2>&1 \
+                  && grep -qx "unit ${2#unit-}: PASS" "run_$2.log" ;;
+        *) timeout 900 build/sim/obj/mhn_tb_top +TEST="$2" +SEED=1 +verilator+rand+reset+2 \
+             +verilator+seed+1 > "run_$2.log" 2>&1 && grep -q "^PASS " "run_$2.log" \
+             && ! grep -q "%Error" "run_$2.log" ;;
+      esac || { grep -qE "^($2|$2\.1)( |$)" dv/tests/known_fail.txt || echo "$2" > "failed_$2"; }' \
+      _ "$dir" {} < "$dir/tests.txt"
+    if ls "$dir"/failed_* > /dev/null 2>&1; then
+      res=failed
+      by=$(cat "$dir"/failed_* | tr '\n' ',' | sed 's/,$//')
+    fi
+  fi
+  printf 'control\tnone\t%s\t%s\t%s\n' "$res" "$by" $(( $(date +%s) - start )) > "$dir/result"
+  [ "$res" = passed ] && rm -rf "$dir/rtl" "$dir/dv" "$dir/build"
+}
+
+# builds the top level of the copy in $1, in one of the TOP_BUILD_SLOTS
+top_build() {
+  local dir="$1" slot fd rc
+  while :; do
+    for slot in $(seq 1 "$TOP_BUILD_SLOTS"); do
+      exec {fd}> "$MUTANT_OUT/top_build_$slot.lock"
+      if flock -n "$fd"; then
+        ( cd "$dir" && timeout 3600 make sim-build SIM_BUILD_JOBS=$MUTANT_BUILD_JOBS $MUTANT_MAKE_OPT \
+            > build_top.log 2>&1 )
+        rc=$?
+        exec {fd}>&-
+        return $rc
+      fi
+      exec {fd}>&-
+    done
+    sleep 5
+  done
+}
+export -f top_build
 
 run_one() {
   local id="$1" table="$2" out="$3"
@@ -49,29 +129,24 @@ run_one() {
   rm -rf "$dir"
   mkdir -p "$dir"
   cp -r rtl dv Makefile "$dir/"
-  if [ "$id" = control ]; then
-    unit=none
-    tests=$(cat "$out/control_tests.txt")
-  else
-    row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
-    IFS=$'\t' read -r _ unit kind file line old new tests <<< "$row"
-    mkdir "$dir/gold"
-    cp -r rtl "$dir/gold/"
+  row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
+  IFS=$'\t' read -r _ unit kind file line old new tests <<< "$row"
+  mkdir "$dir/gold"
+  cp -r rtl "$dir/gold/"
 
-    # the drawn statement, found by its text nearest its recorded line
-    n=$(grep -nF -- "$old" "$dir/$file" 2>/dev/null | cut -d: -f1 | \
-        awk -v l="$line" '{d = $1 - l; if (d < 0) d = -d; print d, $1}' | sort -n | head -1 | cut -d' ' -f2)
-    if [ -z "$n" ] || ! OLD="$old" NEW="$new" N="$n" perl -i -pe \
-        'if ($. == $ENV{N}) { my $o = quotemeta($ENV{OLD}); s/$o/$ENV{NEW}/ or die "no match\n"; }' "$dir/$file"; then
-      printf '%s\t%s\tgone\t\t0\n' "$id" "$unit" > "$dir/result"
-      return
-    fi
+  # the drawn statement, found by its text nearest its recorded line
+  n=$(grep -nF -- "$old" "$dir/$file" 2>/dev/null | cut -d: -f1 | \
+      awk -v l="$line" '{d = $1 - l; if (d < 0) d = -d; print d, $1}' | sort -n | head -1 | cut -d' ' -f2)
+  if [ -z "$n" ] || ! OLD="$old" NEW="$new" N="$n" perl -i -pe \
+      'if ($. == $ENV{N}) { my $o = quotemeta($ENV{OLD}); s/$o/$ENV{NEW}/ or die "no match\n"; }' "$dir/$file"; then
+    printf '%s\t%s\tgone\t\t0\n' "$id" "$unit" > "$dir/result"
+    return
   fi
 
   # Mutant builds compile the generated C++ at a lower level than the
   # product build and without coverage counters, because most mutants die
   # in their first test.
-  opt="OPT_FAST=$MUTANT_OPT OPT_GLOBAL=$MUTANT_OPT SIM_COVERAGE=0 UNIT_COVERAGE=0"
+  opt="$MUTANT_MAKE_OPT"
   res=survived
   by=""
   IFS=';' read -ra groups <<< "$tests"
@@ -85,8 +160,7 @@ run_one() {
           break
         fi
         if [ ! -x "$dir/build/sim/obj/mhn_tb_top" ]; then
-          ( cd "$dir" && timeout 3600 make sim-build SIM_BUILD_JOBS=2 $opt > build_top.log 2>&1 ) \
-            || { res=build-error; break; }
+          top_build "$dir" || { res=build-error; break; }
         fi
         ( cd "$dir" && timeout 900 build/sim/obj/mhn_tb_top +TEST="$name" +SEED=1 \
             +verilator+rand+reset+2 +verilator+seed+1 > "run_$name.log" 2>&1 )
@@ -118,7 +192,7 @@ run_one() {
       fi
       break
     else
-      ( cd "$dir" && timeout 3600 make "build/unit/${t#unit-}/tb" UNIT_BUILD_JOBS=2 $opt \
+      ( cd "$dir" && timeout 3600 make "build/unit/${t#unit-}/tb" UNIT_BUILD_JOBS=$MUTANT_BUILD_JOBS $opt \
           > "build_$t.log" 2>&1 ) || { res=build-error; break; }
       # the unit target itself fails on a check, an assertion or its watchdog
       ( cd "$dir" && timeout 900 make -s "$t" UNIT_COVERAGE=0 > "run_$t.log" 2>&1 )
@@ -132,23 +206,22 @@ run_one() {
     fi
     [ "$res" = survived ] || break
   done
-  if [ "$id" = control ]; then
-    case "$res" in
-      survived) res=passed ;;
-      killed) res=failed ;;
-    esac
-  fi
   printf '%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$res" "$by" $(( $(date +%s) - start )) > "$dir/result"
   # keep the copy only where it explains a result other than a kill
-  if [ "$res" = killed ] || [ "$res" = equivalent ] || [ "$res" = passed ]; then
+  if [ "$res" = killed ] || [ "$res" = equivalent ]; then
     rm -rf "$dir/rtl" "$dir/dv" "$dir/build" "$dir/gold"
   fi
 }
 export -f run_one
 
 start=$(date +%s)
-xargs -r -P "$jobs" -I{} bash -c 'run_one "$1" "$2" "$3"; cut -f1-5 "$3/$1/result"' _ {} "$table" "$out" \
-  < "$out/ids.txt"
+run_control "$out"
+cut -f1-5 "$out/control/result"
+if [ "$(cut -f3 "$out/control/result")" = passed ]; then
+  xargs -r -P "$jobs" -I{} bash -c 'run_one "$1" "$2" "$3"; cut -f1-5 "$3/$1/result"' _ {} "$table" "$out" \
+    < "$out/ids.txt"
+fi
+sed -i '1i control' "$out/ids.txt"
 
 # SUMMARY
 killed=0
