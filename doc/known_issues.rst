@@ -119,15 +119,20 @@ Failing tests and missed targets
        held back: in its first run ``retry_credit`` and the new worst-case
        test left a ReadShared open past 4,096 cycles.
    * - CI wall time
-     - The requirement aims at half an hour. This version's run of ``bash
-       .ci/run`` reached the end of the proofs in 1,437 s, then spent 2,968 s
-       on the mutant table with five jobs (4,405 s in all). The mutant copies now share a compiler cache (ccache), which the
-       unit benches of a short trial run used, while its top-level builds
-       appeared to compile without it. The step's time with the cache was
-       not measured. In that run one mutant build (M05) failed because its
-       compiler was killed for lack of memory while other builds of ours
-       shared the machine. The top-level tests also wait for the unit
-       benches (807 s) although they need only the top-level build (501 s).
+     - The requirement aims at half an hour. The last full run of ``bash
+       .ci/run`` on this machine before this version reached the end of
+       the proofs in 1,437 s and then spent 2,968 s on the mutant table
+       (4,405 s in all). Its copies compiled without a shared cache. A
+       trial of that version's cache showed why its top-level builds never
+       hit: Verilator's ``-j`` also sets how many files the generated C++ is
+       grouped into, and the control and the mutants were built with
+       different counts. Every copy now builds with the same count, and two
+       copies that differ in one line of the atomics ALU shared 23 of their
+       25 compiles (237 s for the first build, 106 s for the second, on an
+       idle machine). The control now runs first and alone, its tests side
+       by side, and no more than one top-level build per 6 GB of memory
+       runs at once. The time of the whole step with these changes is
+       given in the README once ``bash .ci/run`` has measured it.
    * - message model
      - The message model is checked exhaustively at three requesters and
        one line, family by family. At two lines no family finishes within
@@ -309,9 +314,10 @@ Weaknesses
   WDATA_TIMEOUT. With a larger timeout it still holds DBIDResps back, and
   with a slower interconnect (a longer round trip) it limits a write stream
   below one beat a cycle.
-* The mutant runner caps its jobs at one per 4 GB of memory, because eight
-  simultaneous simulator builds ran the machine out of memory and a
-  compiler killed that way counts as a build error, not a kill.
+* The mutant runner caps its jobs at one per 4 GB of memory and its
+  simultaneous top-level builds at one per 6 GB, because eight simultaneous
+  simulator builds ran the machine out of memory and a compiler killed that
+  way counts as a build error, not a kill.
 * The reference model takes an owner snoop that a lookup may have planned
   before the owner's quarantine, and that never leaves the slice, as that
   lookup finding the quarantined owner (one OWNER_LOST, owner cleared). The
