@@ -348,6 +348,7 @@ module mhn_tb_top;
       lib.perf_read_queue += u_dut.u_mem_if.u_read.read_queue_count;
       lib.perf_sweep_bank = int'(u_dut.u_snoop_filter.u_release.sweep_set[2:0] ^ u_dut.u_snoop_filter.u_release.sweep_set[5:3] ^
                                  u_dut.u_snoop_filter.u_release.sweep_set[8:6] ^ u_dut.u_snoop_filter.u_release.sweep_set[11:9]);
+      lib.perf_sweep_set = int'(u_dut.u_snoop_filter.u_release.sweep_set);
     end
   end
 
