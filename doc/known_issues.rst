@@ -140,8 +140,13 @@ Features not yet built
 * The tracker does not check a write beat's opcode against its request. It
   takes CopyBackWrData for a WriteUnique or WriteNoSnp, NonCopyBackWrData
   for a copy-back, and WriteDataCancel for a Full write or a copy-back,
-  where the specification asks for UNEXP_DAT and a dropped beat. Found by
-  reading, not by a test.
+  where the specification asks for UNEXP_DAT and a dropped beat.
+  ``contain_beat_opcode`` sends each of these pairings, both beats wrong,
+  and checks the two UNEXP_DAT faults, that memory never takes the dropped
+  beats, the write's normal end once the right beats follow, a write data
+  timeout when they never do, and that two other nodes' requests in the
+  meantime complete untouched. It is listed in ``dv/tests/known_fail.txt``
+  and has not yet been run on this RTL.
 
 Weaknesses
 ----------
@@ -150,7 +155,24 @@ Weaknesses
   skips its operation, the drawn operator sits between the operand-valid
   and skip terms of the ALU's poison decision. It is listed as not yet
   killed in ``dv/mutants/known_survivors.txt`` until a test or a proof
-  settles it.
+  settles it. ``atomic_error_cases`` checks the outcome at the ports of 15
+  atomics whose operand is poisoned, never arrives or arrives only in a beat
+  with the wrong DataID, or whose memory read fails, alone and combined, on
+  lines with no owner, a UD owner or a UDP owner. It has not yet been run,
+  neither on the product nor against the mutant. Its timeout cases use
+  AtomicStore SET, whose result equals the old line when the ALU holds a
+  cleared operand, so there only the count of AXI writes would show an
+  operation performed in error. AtomicStore UMIN would also change the data.
+* The specification gives no rule for RespErr on a write data beat, so an
+  operand beat that carries DERR or NDERR is not tested. Nor does it say
+  which RespErr an atomic gets when its operand is poisoned and its memory
+  read gets DECERR, or when its operand times out and its read gets SLVERR.
+  ``atomic_error_cases`` expects NDERR in both, as the reference model does.
+* ``sweep_follow_owned`` times each set of the release sweep from the
+  sweep's set register, which the testbench top reads inside the filter.
+  The check of 45 cycles a set (78 when the set changes) therefore depends
+  on that register moving when the sweep moves on. The test has not yet
+  been run.
 * ``mhn_data_buffer.v`` is past 600 lines after its split, most of them
   port lists and instance wiring.
 * ``mhn_tracker_record`` keeps the request record in flops with 14 read
