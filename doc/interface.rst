@@ -1078,16 +1078,22 @@ Write data rules
   WriteEvictFull and WriteEvictOrEvict UC or I. Resp I means R lost the line
   to a snoop after sending the request. Its data is dropped and BE is
   ignored.
+* The opcode must match the request. The copy-backs (WriteBack*,
+  WriteCleanFull, WriteEvictFull, WriteEvictOrEvict) send CopyBackWrData.
+  WriteNoSnp*, WriteUnique*, WriteUnique*Stash and the atomics send
+  NonCopyBackWrData, and the three Ptl writes above may send WriteDataCancel
+  instead. A beat with any other opcode is UNEXP_DAT and is dropped before
+  the checks below. It is not a beat of the write: its DataID stays free,
+  the write data wait goes on, and the write ends with the beats that
+  follow or with its write data timeout (see Timeouts).
 * A beat that repeats a DataID, that arrives before the DBIDResp or
-  CompDBIDResp, or whose opcode differs from the other beat is UNEXP_DAT.
-  So is a CopyBackWrData beat whose Resp differs from the other beat's
+  CompDBIDResp, or whose opcode differs from the first beat's is UNEXP_DAT.
+  So is a CopyBackWrData beat whose Resp differs from the first beat's
   (Resp has no meaning in the other write data opcodes and is not
   compared). The beat is dropped, and a write whose two beats disagree is
   treated as cancelled (a copy-back as Resp I), whichever beat came first.
   Its write data wait ends with the second beat, and nothing of either beat
   is written.
-* The opcode must match the request: CopyBackWrData for the copy-backs,
-  NonCopyBackWrData (or WriteDataCancel) for the rest. Otherwise UNEXP_DAT.
 
 Request table
 -------------
@@ -1108,8 +1114,9 @@ A filter entry holds a presence bit for each caching slot and an optional
 owner slot. The owner is the only node that may hold the line in UC, UCE,
 UD, UDP or SD. Every other present node holds SC or I. With no owner, the
 newest whole posted line, or else memory, holds the current data. The entry
-is a superset. A present node may already have dropped a clean copy, and a
-recorded owner may by now hold SC or I.
+is a superset of the holders that are not quarantined. A present node may
+already have dropped a clean copy, and a recorded owner may by now hold SC
+or I. The copies of a quarantined node are not tracked (see Quarantine).
 
 At L4 the slice works with:
 
@@ -1493,8 +1500,8 @@ presence and owner move into a back-invalidation entry at L4. It sends
 SnpCleanInvalid to every node in the victim's P (owner included), posts any
 PD data, and ends when every answer is in and the write is posted. A
 quarantined owner gives a poisoned write instead (OWNER_LOST). The filter
-together with the back-invalidation entries is a superset of the holders at
-every cycle.
+together with the back-invalidation entries is a superset of the holders
+that are not quarantined at every cycle.
 
 A back-invalidation takes any free entry, the entries reserved for grants
 included (see Credits). When no entry is free, the lookup writes nothing and
@@ -2173,10 +2180,15 @@ of the fault that caused it. While a node is quarantined:
   NDERR and no other effect, and so does a pull whose second lookup finds it
   quarantined (see Stash requests);
 * the first lookup that finds it as a line's owner posts that line with
-  every poison bit set and clears the owner (OWNER_LOST).
+  every poison bit set and clears the owner (OWNER_LOST);
+* its copies are no longer tracked. Every filter write at L4 keeps no
+  presence bit of any quarantined slot, whichever node's request made it,
+  so a lookup of a line that a quarantined node still holds may drop that
+  node's bit. The filter then stays a superset of the holders that are not
+  quarantined, which is all that the lookups use.
 
-Release. Software resets the node, then writes QUAR_RELEASE with the slot
-and GO set. The slice sweeps the whole filter, one set at a time, in filter
+Release. Software resets the node, so that it holds no line, then writes
+QUAR_RELEASE with the slot and GO set. The slice sweeps the whole filter, one set at a time, in filter
 bank cycles that lookups and queued updates leave free, so the sweep takes
 no lookup slot. A lookup to the set being swept, or of a line waiting to be
 written poisoned, waits for it. For every line the node still owns the
@@ -2204,7 +2216,9 @@ still the line's quarantined owner, so a lookup of that line in the
 meantime posts it poisoned (OWNER_LOST) as above and the sweep finds
 nothing more to do there. A sweep changes only the lines of its own node.
 The owner records of other quarantined nodes stay until their own sweeps
-or a lookup.
+or a lookup. Their presence bits stay only until a lookup writes the line,
+as above. A bit that a lookup dropped leaves the sweep nothing to clear,
+and after the reset the node holds nothing that such a bit would cover.
 
 Poison
 ~~~~~~
