@@ -366,6 +366,8 @@ module mhn_tracker (
   wire [              `MHN_TRK_N-1:0] atomic_data_reg;
   wire [              `MHN_TRK_N-1:0] write_unique_full_reg;
   wire [              `MHN_TRK_N-1:0] full_stash_reg;
+  wire [              `MHN_TRK_N-1:0] copy_back_reg;
+  wire [              `MHN_TRK_N-1:0] cancel_allowed_reg;
   wire                                l4;
   wire                                l4_go;
   wire                                l4_memory_read;
@@ -781,6 +783,8 @@ module mhn_tracker (
       .atomic_data_reg    (atomic_data_reg),
       .write_unique_full_reg(write_unique_full_reg),
       .full_stash_reg     (full_stash_reg),
+      .copy_back_reg      (copy_back_reg),
+      .cancel_allowed_reg (cancel_allowed_reg),
       .replay_index       (replay_index),
       .replay_record      (replay_record),
       .l3_index           (l3_trk_reg),
@@ -1157,6 +1161,8 @@ module mhn_tracker (
       .lookup_busy_reg               (lookup_busy_reg),
       .lookup_done_reg               (lookup_done_reg),
       .is_atomic_reg                 (is_atomic_reg),
+      .copy_back_reg                 (copy_back_reg),
+      .cancel_allowed_reg            (cancel_allowed_reg),
       .slot_flat                     (slot_flat),
       .stash_slot_flat               (stash_slot_flat),
       .compack_record                (compack_record),

@@ -44,6 +44,8 @@ module mhn_tracker_in (
     input  wire [              `MHN_TRK_N-1:0] lookup_busy_reg,
     input  wire [              `MHN_TRK_N-1:0] lookup_done_reg,
     input  wire [              `MHN_TRK_N-1:0] is_atomic_reg,
+    input  wire [              `MHN_TRK_N-1:0] copy_back_reg,
+    input  wire [              `MHN_TRK_N-1:0] cancel_allowed_reg,
     input  wire [  `MHN_TRK_N*`MHN_SLOT_W-1:0] slot_flat,
     input  wire [ `MHN_TRK_N*`MHN_CSLOT_W-1:0] stash_slot_flat,
     // record reads at compack_index and write_data_index
@@ -172,10 +174,13 @@ module mhn_tracker_in (
   assign write_data_beat_bit = write_data_beat ? 2'b10 : 2'b01;
   wire [`MHN_ST_W-1:0] write_data_resp = db_din_flit[`MHN_DAT_RESP];
   wire write_data_cancel = (write_data_opcode == `MHN_DAT_WRITE_DATA_CANCEL);
-  wire write_data_opcode_ok = (write_data_opcode == `MHN_DAT_COPY_BACK_WR_DATA) ||
-      (write_data_opcode == `MHN_DAT_NON_COPY_BACK_WR_DATA) || write_data_cancel;
+  // A beat whose opcode its request does not allow is not a beat of the
+  // write, so the data buffer logs it as UNEXP_DAT and the wait goes on.
+  wire write_data_opcode_ok = copy_back_reg[write_data_index] ?
+      (write_data_opcode == `MHN_DAT_COPY_BACK_WR_DATA) :
+      ((write_data_opcode == `MHN_DAT_NON_COPY_BACK_WR_DATA) | (write_data_cancel & cancel_allowed_reg[write_data_index]));
   wire write_data_atomic = is_atomic_reg[write_data_index];
-  wire write_data_atomic_ok = (write_data_opcode == `MHN_DAT_NON_COPY_BACK_WR_DATA) & (write_data_beat == write_data_record[`MHN_TR_ATOMIC_BEAT]);
+  wire write_data_atomic_ok = (write_data_beat == write_data_record[`MHN_TR_ATOMIC_BEAT]);
   assign write_data_take = db_din_valid & write_data_opcode_ok &
       (write_data_txn[`MHN_TXN_W-1:TW] == {(`MHN_TXN_W - TW) {1'b0}}) & valid_reg[write_data_index] &
       write_data_expected_reg[write_data_index] & ~response_queued_reg[write_data_index] & ~atomic_slot_wanted_reg[write_data_index] & (~write_data_atomic | write_data_atomic_ok) &

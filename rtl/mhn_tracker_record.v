@@ -37,6 +37,8 @@ module mhn_tracker_record (
     output wire [             `MHN_TRK_N-1:0] atomic_data_reg,
     output wire [             `MHN_TRK_N-1:0] write_unique_full_reg,
     output wire [             `MHN_TRK_N-1:0] full_stash_reg,
+    output wire [             `MHN_TRK_N-1:0] copy_back_reg,
+    output wire [             `MHN_TRK_N-1:0] cancel_allowed_reg,
     // read ports
     input  wire [             `MHN_TRK_W-1:0] replay_index,
     output wire [              `MHN_TR_W-1:0] replay_record,
@@ -73,11 +75,13 @@ module mhn_tracker_record (
   localparam integer LW = `MHN_LINE_W;
 
   // ENTRY ATTRIBUTES
-  localparam integer ATTRIBUTE_W = 4;
+  localparam integer ATTRIBUTE_W = 6;
   localparam integer ATTRIBUTE_ATOMIC = 0;
   localparam integer ATTRIBUTE_ATOMIC_DATA = 1;  // every atomic but AtomicStore
   localparam integer ATTRIBUTE_WRITE_UNIQUE_FULL = 2;  // WriteUniqueFull or WriteUniqueFullStash
   localparam integer ATTRIBUTE_FULL_STASH = 3;  // WriteUniqueFullStash
+  localparam integer ATTRIBUTE_COPY_BACK = 4;  // write beats are CopyBackWrData
+  localparam integer ATTRIBUTE_CANCEL_ALLOWED = 5;  // WriteDataCancel may replace NonCopyBackWrData
 
   // STORAGE
   reg [LW-1:0] addr_reg[0:N-1];
@@ -107,6 +111,10 @@ module mhn_tracker_record (
     request_attribute[ATTRIBUTE_WRITE_UNIQUE_FULL] = (request_opcode == `MHN_OP_WRITE_UNIQUE_FULL) ||
         (request_opcode == `MHN_OP_WRITE_UNIQUE_FULL_STASH);
     request_attribute[ATTRIBUTE_FULL_STASH] = (request_opcode == `MHN_OP_WRITE_UNIQUE_FULL_STASH);
+    request_attribute[ATTRIBUTE_COPY_BACK] = (request_opcode >= `MHN_OP_WRITE_BACK_PTL) &&
+        (request_opcode <= `MHN_OP_WRITE_EVICT_OR_EVICT);
+    request_attribute[ATTRIBUTE_CANCEL_ALLOWED] = (request_opcode == `MHN_OP_WRITE_NO_SNP_PTL) ||
+        (request_opcode == `MHN_OP_WRITE_UNIQUE_PTL) || (request_opcode == `MHN_OP_WRITE_UNIQUE_PTL_STASH);
   end
 
   // WRITES
@@ -199,6 +207,8 @@ module mhn_tracker_record (
       assign atomic_data_reg[g] = attribute_reg[g][ATTRIBUTE_ATOMIC_DATA];
       assign write_unique_full_reg[g] = attribute_reg[g][ATTRIBUTE_WRITE_UNIQUE_FULL];
       assign full_stash_reg[g] = attribute_reg[g][ATTRIBUTE_FULL_STASH];
+      assign copy_back_reg[g] = attribute_reg[g][ATTRIBUTE_COPY_BACK];
+      assign cancel_allowed_reg[g] = attribute_reg[g][ATTRIBUTE_CANCEL_ALLOWED];
     end
   endgenerate
 
