@@ -260,6 +260,9 @@ function automatic void plan_commit(rm_txn t, rm_line L);
   t.pre_own_v = L.own_v;
   t.pre_own   = L.own;
   if (t.q_reject) return;
+  // The filter write keeps no presence bit of a quarantined slot. A slot
+  // whose quarantine may have landed after this lookup keeps its bit.
+  for (int s = 0; s < 16; s++) if (quar_sure(s) && !q_unseen[s]) L.pres[s] = 0;
   if (t.bi) begin
     L.pres  = '0;
     L.own_v = 0;
