@@ -34,6 +34,7 @@ class mhn_env;
   int snp_count[int];
   int in_reset_cycles;
   bit was_in_reset;
+  int filter_cover_checks;  // lookups the testbench top checked against the node models
 
   // port record of every flit, for directed timing checks
   bit keep_port_log;

@@ -1,6 +1,7 @@
 `timescale 1ns / 1ps
 
 `include "mhn_defs.vh"
+`include "mhn_sf_row.vh"
 
 module mhn_tb_top;
   import mhn_tb_pkg::*;
@@ -348,6 +349,33 @@ module mhn_tb_top;
       lib.perf_read_queue += u_dut.u_mem_if.u_read.read_queue_count;
       lib.perf_sweep_bank = int'(u_dut.u_snoop_filter.u_release.sweep_set[2:0] ^ u_dut.u_snoop_filter.u_release.sweep_set[5:3] ^
                                  u_dut.u_snoop_filter.u_release.sweep_set[8:6] ^ u_dut.u_snoop_filter.u_release.sweep_set[11:9]);
+    end
+  end
+
+  // FILTER COVERS THE HOLDERS
+  // Every line that a node model holds has its presence bit in the entry a
+  // lookup reads, unless the node is quarantined in the lookup's L3 or L4
+  // cycle. A node that left the coherence checks, or that sent a malformed
+  // message, is skipped as well: the slice may drop its answers or refuse
+  // its claims, and its model then no longer follows the slice.
+  logic [`MHN_CSLOT_N-1:0] quarantined_l4;
+  always @(posedge clk) quarantined_l4 <= u_dut.u_snoop_filter.er_quarantined;
+
+  always @(posedge clk) begin
+    if (env_ready && rst_n && u_dut.sf_res_valid) begin
+      logic [`MHN_SF_E_W-1:0] entry;
+      logic [`MHN_CSLOT_N-1:0] present;
+      laddr_t line;
+      entry = u_dut.u_snoop_filter.l4_row_reg[u_dut.sf_res_way*`MHN_SF_E_W+:`MHN_SF_E_W];
+      present = u_dut.sf_res_hit ? entry[`MHN_SF_E_PRES] : '0;
+      line = laddr_t'(u_dut.sf_res_addr);
+      env.filter_cover_checks++;
+      for (int s = 0; s < `MHN_CSLOT_N; s++) begin
+        if (!present[s] && !quarantined_l4[s] && !u_dut.u_snoop_filter.er_quarantined[s] &&
+            !env.agents[s].dead && env.agents[s].faults_total == 0 && env.agents[s].state(line) != ST_I)
+          mhn_log::error($sformatf("filter cover: slot %0d holds line %011h in %s, lookup of entry %0d finds no presence bit",
+                                   s, line, st_name(env.agents[s].state(line)), u_dut.sf_res_trk));
+      end
     end
   end
 
