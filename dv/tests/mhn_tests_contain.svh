@@ -1021,6 +1021,216 @@ task test_contain_snp_queue_full();
   drain();
 endtask
 
+
+// WRITE BEATS WHOSE OPCODE THE REQUEST DOES NOT ALLOW
+// Both beats of a write carry an opcode its request does not allow. Each
+// is UNEXP_DAT, names no entry and shows the flit's opcode and TxnID, and
+// neither is a beat of the write. With no further beat the write ends at its
+// write data timeout. In the first case the right beats follow, and the
+// write completes with them. Other nodes read and write beside it.
+function void send_op_beat(int slot, mhn_txn t, int beat, bit [3:0] opcode, bit [2:0] resp, line_t v);
+  dat_t d = '{default: 0};
+  d.opcode = opcode;
+  d.tgt = t.home;
+  d.txn = t.dbid;
+  d.dataid = beat[0];
+  d.resp = resp;
+  d.be = (opcode == `MHN_DAT_WRITE_DATA_CANCEL) ? '0 : '1;
+  d.data = (opcode == `MHN_DAT_WRITE_DATA_CANCEL) ? '0 : v[beat*256+:256];
+  env.agents[slot].send_dat(d, 1);
+endfunction
+
+task bystanders(string what);
+  mhn_txn tr;
+  mhn_txn tw;
+  mhn_req_opts o = opts();
+  laddr_t lr = fresh_line();
+  laddr_t lw = fresh_line();
+  o.has_data = 1;
+  o.data = env.rng.line();
+  o.be = '1;
+  tr = env.agents[2].issue(`MHN_OP_READ_SHARED, pa_of(lr));
+  tw = env.agents[17].issue(`MHN_OP_WRITE_UNIQUE_FULL, pa_of(lw), o);
+  wait_done(tr);
+  wait_done(tw);
+  check(tr.done && tr.rresperr == `MHN_ERR_OK, $sformatf("%s: another node's ReadShared completes", what));
+  check(tw.done && tw.comp_err == `MHN_ERR_OK, $sformatf("%s: another node's WriteUniqueFull completes", what));
+endtask
+
+task beat_opcode_case(int slot, bit [6:0] op, bit [3:0] wrong, bit resend, string what);
+  mhn_txn t;
+  mhn_req_opts o = opts();
+  laddr_t l = (op == `MHN_OP_WRITE_NO_SNP_FULL) ? fresh_nosnp_line() : fresh_line();
+  line_t old;
+  line_t v;
+  bit copy_back = (op >= `MHN_OP_WRITE_BACK_PTL);
+  int W = 64;
+  int s;
+  int first;
+  apb_write(`MHN_REG_WDATA_TIMEOUT, W);
+  if (copy_back) own_dirty(slot, l, v);
+  else v = ~mem_line(l);
+  old = mem_line(l);
+  o.has_data = 1;
+  o.data = v;
+  o.be = '1;
+  env.agents[slot].hold_wdata = 1;
+  t = env.agents[slot].issue(op, pa_of(l), o);
+  wait_dbid(t);
+  take_held(slot, t);
+  env.agents[slot].hold_wdata = 0;
+  s = port_cycle_of(0, CH_RSP, cfg.slot_nid[slot], -1, t.txnid, t.sent_cycle);
+  if (!resend) begin
+    env.leave_checks(env.agents[slot]);
+    env.agents[slot].faults_total++;
+    t.cancel = 1;
+  end
+  send_op_beat(slot, t, 0, wrong, copy_back ? 3'(`MHN_ST_UC_PD) : 3'd0, v);
+  send_op_beat(slot, t, 1, wrong, copy_back ? 3'(`MHN_ST_UC_PD) : 3'd0, v);
+  t.data_sent = 1;
+  if (copy_back) begin
+    env.agents[slot].finish(t);
+    env.agents[slot].set_state(l, ST_I);
+  end
+  step(4);
+  first = port_cycle_of(1, CH_DAT, cfg.slot_nid[slot], wrong, t.dbid, t.sent_cycle);
+  if (resend) begin
+    send_beat_now(slot, t, 0);
+    send_beat_now(slot, t, 1);
+  end
+  bystanders(what);
+  wait_done(t);
+  if (copy_back) begin
+    check(t.done, $sformatf("%s: the copy-back got its CompDBIDResp", what));
+  end else if (resend) begin
+    check(t.done && t.comp_err == `MHN_ERR_OK, $sformatf("%s: Comp OK after the right beats (RespErr %0d)", what,
+                                                         t.comp_err));
+  end else begin
+    check(t.done && t.comp_err == `MHN_ERR_NDERR, $sformatf("%s: Comp NDERR after the write data timeout (RespErr %0d)",
+                                                            what, t.comp_err));
+  end
+  step(copy_back ? W + 40 : 10);
+  mem_settle();
+  if (resend) begin
+    check(mem_line(l) == v && env.mem.read_poison(l) == 0, $sformatf("%s: memory holds the right beats", what));
+  end else if (copy_back) begin
+    env.golden.make_unknown(l, 1);
+    check(env.mem.read_poison(l) == 8'hFF, $sformatf("%s: the owner's line is posted poisoned (%02h)", what,
+                                                     env.mem.read_poison(l)));
+  end else begin
+    check(mem_line(l) == old && env.mem.read_poison(l) == 0, $sformatf("%s: memory keeps the old line", what));
+  end
+  step(100);
+  drain_log();
+  check(first >= 0, $sformatf("%s: the wrong beats reached the slice", what));
+  check(fault_total(`MHN_FC_UNEXP_DAT, cfg.slot_nid[slot]) == 2, $sformatf("%s: two UNEXP_DAT faults (%0d)", what,
+        fault_total(`MHN_FC_UNEXP_DAT, cfg.slot_nid[slot])));
+  expect_entry_records(`MHN_FC_UNEXP_DAT, cfg.slot_nid[slot], 0, wrong, t.dbid, l, first, 0, what);
+  if (resend) begin
+    expect_no_record(`MHN_FC_WDATA_TIMEOUT, cfg.slot_nid[slot], what);
+    expect_quarantined(slot, 0, what);
+  end else begin
+    expect_record(`MHN_FC_WDATA_TIMEOUT, cfg.slot_nid[slot], s + W + 1, what);
+    expect_quarantined(slot, 1, what);
+    if (copy_back) expect_record(`MHN_FC_OWNER_LOST, cfg.slot_nid[slot], s + W + 1, what);
+  end
+  expect_quarantined(2, 0, what);
+  expect_quarantined(17, 0, what);
+  drain();
+  check_memory();
+endtask
+
+task test_beat_opcode(string name);
+  bring_up();
+  env.keep_port_log = 1;
+  case (name)
+    "beat_op_cb_for_wu":
+    beat_opcode_case(16, `MHN_OP_WRITE_UNIQUE_PTL, `MHN_DAT_COPY_BACK_WR_DATA, 1,
+                     "CopyBackWrData for a WriteUniquePtl, then the right beats");
+    "beat_op_cb_for_wns":
+    beat_opcode_case(16, `MHN_OP_WRITE_NO_SNP_FULL, `MHN_DAT_COPY_BACK_WR_DATA, 0,
+                     "CopyBackWrData for a WriteNoSnpFull");
+    "beat_op_ncb_for_wb":
+    beat_opcode_case(1, `MHN_OP_WRITE_BACK_FULL, `MHN_DAT_NON_COPY_BACK_WR_DATA, 0,
+                     "NonCopyBackWrData for a WriteBackFull");
+    "beat_op_cancel_for_full":
+    beat_opcode_case(16, `MHN_OP_WRITE_UNIQUE_FULL, `MHN_DAT_WRITE_DATA_CANCEL, 0,
+                     "WriteDataCancel for a WriteUniqueFull");
+    default:
+    beat_opcode_case(1, `MHN_OP_WRITE_BACK_FULL, `MHN_DAT_WRITE_DATA_CANCEL, 0,
+                     "WriteDataCancel for a WriteBackFull");
+  endcase
+endtask
+
+// QUARANTINED NODE'S PRESENCE BITS
+// Slot 1 shares line A with slot 2 and line B with slot 3, then is
+// quarantined. Lookups of A by slot 3 drop slot 1's bit and never snoop it.
+// Once slot 1 is reset and released, a lookup of B snoops nobody, and slot
+// 1 reading A again is tracked and snooped as before. The filter-cover
+// check of the testbench top runs on every lookup.
+task test_quar_presence();
+  mhn_txn t;
+  laddr_t la;
+  laddr_t lb;
+  rsp_t r;
+  bit [31:0] w;
+  int since;
+  int n = 0;
+  int checks0;
+  bring_up();
+  checks0 = env.filter_cover_checks;
+  apb_write(`MHN_REG_QUAR_THRESHOLD, 1);
+  la = fresh_line();
+  lb = fresh_line();
+  req(2, `MHN_OP_READ_SHARED, la, t);
+  req(1, `MHN_OP_READ_SHARED, la, t);
+  expect_state(1, la, ST_SC, "slot 1 shares line A");
+  req(3, `MHN_OP_READ_SHARED, lb, t);
+  req(1, `MHN_OP_READ_SHARED, lb, t);
+  expect_state(1, lb, ST_SC, "slot 1 shares line B");
+  env.leave_checks(env.agents[1]);
+  env.agents[1].faults_total++;
+  r = '{default: 0};
+  r.opcode = `MHN_RSP_COMP_ACK;
+  r.txn = 12'hF20;
+  env.agents[1].send_rsp_home(r);
+  step(100);
+  expect_quarantined(1, 1, "one fault at threshold 1");
+
+  since = mhn_log::cycle;
+  req(3, `MHN_OP_READ_SHARED, la, t);
+  check(t.done && !t.rejected, "slot 3 reads line A while slot 1 is quarantined");
+  req(3, `MHN_OP_READ_UNIQUE, la, t);
+  check(t.done && t.rresp == `MHN_ST_UC, "slot 3 takes line A unique");
+  check(snoops_seen(1, -1, la, since) == 0, "the quarantined slot is never snooped for line A");
+  check(snoops_seen(2, -1, la, since) > 0, "the other sharer of line A is snooped");
+
+  env.agents[1].reset();
+  apb_write(`MHN_REG_QUAR_RELEASE, 1);
+  do begin
+    step(200);
+    apb_read(`MHN_REG_QUAR_STATUS, w);
+    n += 200;
+  end while (w[1] && n < 25000);
+  check(!w[1], $sformatf("release done (%0d cycles)", n));
+
+  since = mhn_log::cycle;
+  req(2, `MHN_OP_READ_UNIQUE, lb, t);
+  check(t.done && t.rresp == `MHN_ST_UC, "slot 2 takes line B unique after the release");
+  check(snoops_seen(1, -1, lb, since) == 0, "the sweep cleared slot 1's bit of line B");
+  check(snoops_seen(3, -1, lb, since) > 0, "the other sharer of line B is snooped");
+  req(1, `MHN_OP_READ_SHARED, la, t);
+  check(t.done && env.agents[1].state(la) != ST_I, "slot 1 reads line A again after its release");
+  since = mhn_log::cycle;
+  req(2, `MHN_OP_READ_UNIQUE, la, t);
+  check(t.done && snoops_seen(1, -1, la, since) > 0, "slot 1 is tracked and snooped again");
+  drain_log();
+  expect_no_record(`MHN_FC_OWNER_LOST, cfg.slot_nid[1], "slot 1 owned no line");
+  check(env.filter_cover_checks > checks0, $sformatf("the filter-cover check ran (%0d lookups)",
+                                                 env.filter_cover_checks - checks0));
+  drain();
+endtask
+
 // DISPATCH
 task run_test(string name);
   case (name)
@@ -1034,6 +1244,10 @@ task run_test(string name);
     "contain_atomic_wr_err": test_contain_atomic_wr_err();
     "contain_stash_wr_err": test_contain_stash_wr_err();
     "contain_timer_edges": test_contain_timer_edges();
+    "beat_op_cb_for_wu", "beat_op_cb_for_wns", "beat_op_ncb_for_wb", "beat_op_cancel_for_full",
+        "beat_op_cancel_for_wb":
+    test_beat_opcode(name);
+    "quar_presence": test_quar_presence();
     default: super.run_test(name);
   endcase
 endtask
