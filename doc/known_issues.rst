@@ -137,11 +137,7 @@ Failing tests and missed targets
 Features not yet built
 ----------------------
 
-* The tracker does not check a write beat's opcode against its request. It
-  takes CopyBackWrData for a WriteUnique or WriteNoSnp, NonCopyBackWrData
-  for a copy-back, and WriteDataCancel for a Full write or a copy-back,
-  where the specification asks for UNEXP_DAT and a dropped beat. Found by
-  reading, not by a test.
+None known.
 
 Weaknesses
 ----------
@@ -339,9 +335,15 @@ Weaknesses
 * The model's write-error rule for lines taken from a posted line excludes
   atomics. If the slice copied an atomic's old line before the B while the
   model places it after, the model would expect DERR. Not seen.
-* Any lookup that writes a filter row drops the presence bits of every
-  quarantined slot of that row, not only the owner's. Between a node's
-  quarantine and its reset the filter may then no longer cover every line
-  that node holds. Found by reading, not by a test.
+* The write beat opcode check in ``mhn_tracker_in`` passed lint, but the
+  five ``beat_op_*`` tests, ``quar_presence`` and the filter-cover check
+  have passed the Verilator front end only. They have not been run, and
+  neither have the unit benches or the other top-level tests on this
+  version, because its simulator build had not finished.
+* The filter-cover check in the testbench top runs only at lookups, on the
+  line looked up, and skips a node model that left the coherence checks
+  (a node expected to be quarantined), because the slice may drop that
+  node's answers before its quarantine. A line that no lookup reads is not
+  checked between lookups.
 * ``dv/sim.mk`` defaults ``SIM_BUILD_JOBS`` to 0, so a plain ``make
   sim-build`` compiles on every core.

@@ -246,6 +246,20 @@ quarantined after the response was queued) owes nothing and is not held.
 ``a_owed_within_budget`` asserts that the registered sum never exceeds the
 budget.
 
+Write beat opcodes
+~~~~~~~~~~~~~~~~~~
+
+``mhn_tracker_in`` takes a write beat only when its opcode is one the
+entry's request allows, from the ``copy_back`` and ``cancel_allowed``
+attributes of its record: CopyBackWrData when ``copy_back`` is set, else
+NonCopyBackWrData, or WriteDataCancel with ``cancel_allowed``. Any other
+beat is not taken, so ``trk_din_take`` stays low and the data buffer logs it
+as UNEXP_DAT, as it does a beat no entry expects. The entry's beat bits and
+its write data timer are left as they were. The check sits in front of the
+DataID and disagreement checks below, so a beat with a wrong opcode is
+never compared with the other beat. An atomic is checked the same way, and
+also takes only the beat that holds its operand.
+
 Write beats that disagree
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -275,6 +289,10 @@ is_atomic           every atomic request
 atomic_data         AtomicLoad, AtomicSwap and AtomicCompare
 write_unique_full   WriteUniqueFull and WriteUniqueFullStash
 full_stash          WriteUniqueFullStash
+copy_back           WriteBack*, WriteCleanFull, WriteEvictFull and
+                    WriteEvictOrEvict (CopyBackWrData)
+cancel_allowed      WriteNoSnpPtl, WriteUniquePtl and
+                    WriteUniquePtlStash (WriteDataCancel allowed)
 ==================  ==============================================
 
 Back-invalidation and sweep entries have none of them set. Only three fields
@@ -485,7 +503,11 @@ the same-set rule and queue room, it is low for a set the release sweep
 holds and for a line waiting in the hand-off buffer. The result
 ``sf_res_*`` is valid in L4, three cycles after the handshake, for the
 tracker entry ``sf_res_trk``. ``sf_res_presence`` has quarantined slots
-masked out. When the owner is quarantined, ``sf_res_owner_valid`` is low,
+masked out. Every update the tracker builds starts from that masked
+presence, so a filter write at L4 keeps no bit of a quarantined slot. That
+is the rule of the specification, under which the filter covers only the
+holders that are not quarantined. The testbench top checks it at every
+lookup against the node models. When the owner is quarantined, ``sf_res_owner_valid`` is low,
 ``sf_res_owner_quar`` is high and ``sf_res_owner`` names the slot.
 
 For a miss, ``sf_res_way`` is the way a new line would take,
