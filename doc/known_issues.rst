@@ -340,6 +340,10 @@ Weaknesses
   have passed the Verilator front end only. They have not been run, and
   neither have the unit benches or the other top-level tests on this
   version, because its simulator build had not finished.
+* The opcode check adds two 128-to-1 selects by the beat's TxnID to the
+  tracker's take of a DAT input beat, beside the ones it already had. That
+  path, which already missed timing in ``mhn_tracker_in`` alone, has not been
+  timed again.
 * The filter-cover check in the testbench top runs only at lookups, on the
   line looked up, and skips a node model that left the coherence checks
   (a node expected to be quarantined), because the slice may drop that
