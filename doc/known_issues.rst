@@ -142,16 +142,7 @@ Failing tests and missed targets
 Features not yet built
 ----------------------
 
-* The tracker does not check a write beat's opcode against its request. It
-  takes CopyBackWrData for a WriteUnique or WriteNoSnp, NonCopyBackWrData
-  for a copy-back, and WriteDataCancel for a Full write or a copy-back,
-  where the specification asks for UNEXP_DAT and a dropped beat.
-  ``contain_beat_opcode`` sends each of these pairings, both beats wrong,
-  and checks the two UNEXP_DAT faults, that memory never takes the dropped
-  beats, the write's normal end once the right beats follow, a write data
-  timeout when they never do, and that two other nodes' requests in the
-  meantime complete untouched. It is listed in ``dv/tests/known_fail.txt``
-  and has not yet been run on this RTL.
+None known.
 
 Weaknesses
 ----------
@@ -367,9 +358,19 @@ Weaknesses
 * The model's write-error rule for lines taken from a posted line excludes
   atomics. If the slice copied an atomic's old line before the B while the
   model places it after, the model would expect DERR. Not seen.
-* Any lookup that writes a filter row drops the presence bits of every
-  quarantined slot of that row, not only the owner's. Between a node's
-  quarantine and its reset the filter may then no longer cover every line
-  that node holds. Found by reading, not by a test.
+* The write beat opcode check in ``mhn_tracker_in`` passed lint, but the
+  five ``beat_op_*`` tests, ``quar_presence`` and the filter-cover check
+  have passed the Verilator front end only. They have not been run, and
+  neither have the unit benches or the other top-level tests on this
+  version, because its simulator build had not finished.
+* The opcode check adds two 128-to-1 selects by the beat's TxnID to the
+  tracker's take of a DAT input beat, beside the ones it already had. That
+  path, which already missed timing in ``mhn_tracker_in`` alone, has not been
+  timed again.
+* The filter-cover check in the testbench top runs only at lookups, on the
+  line looked up, and skips a node model that left the coherence checks
+  (a node expected to be quarantined), because the slice may drop that
+  node's answers before its quarantine. A line that no lookup reads is not
+  checked between lookups.
 * ``dv/sim.mk`` defaults ``SIM_BUILD_JOBS`` to 0, so a plain ``make
   sim-build`` compiles on every core.
