@@ -63,7 +63,6 @@ module mhn_atomic_alu (
   localparam [2:0] ST_DONE = 3'd7;
   integer                            i1;
   integer                            i2;
-  integer                            i3;
   integer                            i4;
   integer                            i5;
   integer                            i6;
@@ -124,33 +123,33 @@ module mhn_atomic_alu (
   // EXECUTION STATE
   // A poison check reads the target beat of the old line, as an execution
   // does, and answers whether a chunk the operation touches is poisoned.
-  // Checks go before executions: the tracker holds the CompData of the old
-  // line for the answer, and the execution follows that CompData.
+  // Slots with a check or an execution waiting are served in round-robin
+  // order, so an operation waits for at most one operation of every other
+  // slot. Priority for checks would let new checks starve an execution.
   reg [       2:0] state_reg;
   reg [       2:0] state_next;
   reg [SLOT_W-1:0] current_slot_reg;
   reg              checking_reg;
-  reg [SLOT_W-1:0] exec_pick;
-  reg              exec_any;
-  reg [SLOT_W-1:0] check_pick;
-  reg              check_any;
 
-  always @* begin
-    exec_pick  = {SLOT_W{1'b0}};
-    exec_any   = |slot_exec_reg;
-    check_pick = {SLOT_W{1'b0}};
-    check_any  = |slot_check_reg;
-    for (i3 = SLOT_N - 1; i3 >= 0; i3 = i3 - 1) begin
-      if (slot_exec_reg[i3]) begin
-        exec_pick = i3[SLOT_W-1:0];
-      end
-      if (slot_check_reg[i3]) begin
-        check_pick = i3[SLOT_W-1:0];
-      end
-    end
-  end
-  wire start_any = check_any || exec_any;
-  wire [SLOT_W-1:0] start_pick = check_any ? check_pick : exec_pick;
+  wire [SLOT_N-1:0] start_request = slot_check_reg | slot_exec_reg;
+  wire              start_any;
+  wire [SLOT_N-1:0] start_grant;
+  wire [SLOT_W-1:0] start_pick;
+  wire              start_take = (state_reg == ST_IDLE);
+  wire              start_check = |(start_grant & slot_check_reg);
+
+  mhn_rr_arbiter #(
+      .N(SLOT_N),
+      .W(SLOT_W)
+  ) u_pick_start (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .request    (start_request),
+      .take       (start_take),
+      .grant_valid(start_any),
+      .grant      (start_grant),
+      .grant_index(start_pick)
+  );
 
   wire [TRK_W-1:0] current_trk = slot_trk_reg[current_slot_reg*TRK_W+:TRK_W];
   wire [`MHN_REQ_OP_W-1:0] current_opcode = slot_opcode_reg[current_slot_reg*`MHN_REQ_OP_W+:`MHN_REQ_OP_W];
@@ -166,10 +165,9 @@ module mhn_atomic_alu (
     slot_operand_valid_next = slot_operand_valid_reg | operand_hit;
     slot_exec_next          = slot_exec_reg | exec_hit;
     slot_check_next         = slot_check_reg | check_hit;
-    if (state_reg == ST_IDLE && check_any) begin
-      slot_check_next[check_pick] = 1'b0;
-    end else if (state_reg == ST_IDLE && exec_any) begin
-      slot_exec_next[exec_pick] = 1'b0;
+    if (start_take && start_any) begin
+      slot_check_next = slot_check_next & ~start_grant;
+      slot_exec_next  = slot_exec_next & ~start_grant;
     end
     if (state_reg == ST_DONE) begin
       slot_used_next[current_slot_reg]          = 1'b0;
@@ -244,9 +242,9 @@ module mhn_atomic_alu (
       checking_reg <= 1'b0;
     end else begin
       state_reg <= state_next;
-      if (state_reg == ST_IDLE && start_any) begin
+      if (start_take && start_any) begin
         current_slot_reg <= start_pick;
-        checking_reg     <= check_any;
+        checking_reg     <= start_check;
       end
     end
   end

@@ -27,10 +27,31 @@ module mhn_atomic_alu_sva (
     input wire                   trk_at_check_valid,
     input wire [            7:0] check_hit,
     input wire                   at_check_valid,
-    input wire [            2:0] state_reg
+    input wire [            2:0] state_reg,
+    input wire [            7:0] slot_check_reg,
+    input wire [            7:0] slot_exec_reg,
+    input wire                   start_take,
+    input wire                   start_any,
+    input wire [            7:0] start_grant,
+    input wire [            2:0] current_slot_reg
 );
 
+  localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_WAIT = 3'd2;
+  localparam [2:0] ST_DONE = 3'd7;
+
+  // BOUNDS
+  // An operation takes eight cycles from its start to its done pulse, plus
+  // the cycles its buffer read and write are refused. The write is refused
+  // at most two cycles by the bank order. The read has no such guarantee,
+  // so its budget is a checked assumption. Eight slots served in turn give
+  // the bound from an execution request to its done pulse.
+  localparam integer SLOTS = 8;
+  localparam integer READ_WAIT_MAX = 4;
+  localparam integer WRITE_WAIT_MAX = 2;
+  localparam integer OP_MAX = 8 + READ_WAIT_MAX + WRITE_WAIT_MAX;
+  localparam integer EXEC_BOUND = SLOTS * OP_MAX + 1;
+  localparam integer WRITE_SPACING = 8;
 
   // SLOTS
   a_alloc_with_slot :
@@ -56,6 +77,100 @@ module mhn_atomic_alu_sva (
   end
   a_alloc_unique_trk :
   assert property (@(posedge clk) disable iff (!rst_n) trk_at_alloc_valid |-> !alloc_dup);
+
+  // A slot waits for one operation at a time, so round-robin order bounds
+  // the operations ahead of it.
+  a_one_op_per_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) (slot_check_reg & slot_exec_reg) == 8'd0);
+  a_hit_idle_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((exec_hit | check_hit) & (slot_check_reg | slot_exec_reg)) == 8'd0);
+  a_hit_one_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) (exec_hit & check_hit) == 8'd0);
+
+  // START ORDER
+  a_start_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_take && start_any |-> $onehot(start_grant) && (start_grant & (slot_check_reg | slot_exec_reg)) != 0);
+  a_start_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_reg == ST_IDLE && (slot_check_reg | slot_exec_reg) != 0 |-> start_any);
+
+  // Starts of other slots while a slot waits: at most one for every other slot.
+  reg [3:0] starts_ahead_reg[0:SLOTS-1];
+  integer s;
+  always @(posedge clk) begin
+    for (s = 0; s < SLOTS; s = s + 1) begin
+      if (!rst_n || !(slot_check_reg[s] || slot_exec_reg[s])) begin
+        starts_ahead_reg[s] <= 4'd0;
+      end else if (start_take && start_any && !start_grant[s]) begin
+        starts_ahead_reg[s] <= starts_ahead_reg[s] + 4'd1;
+      end
+    end
+  end
+  genvar g;
+  generate
+    for (g = 0; g < SLOTS; g = g + 1) begin : g_slot
+      a_start_fair :
+      assert property (@(posedge clk) disable iff (!rst_n) starts_ahead_reg[g] <= SLOTS - 1);
+    end
+  endgenerate
+
+  // EXECUTION BOUND
+  // Cycles from each slot's execution request to its done pulse.
+  reg [7:0] exec_age_reg[0:SLOTS-1];
+  reg [SLOTS-1:0] exec_open_reg;
+  reg [2:0] done_slot_reg;
+  always @(posedge clk) begin
+    if (state_reg == ST_DONE) done_slot_reg <= current_slot_reg;
+    for (s = 0; s < SLOTS; s = s + 1) begin
+      if (!rst_n) begin
+        exec_open_reg[s] <= 1'b0;
+        exec_age_reg[s]  <= 8'd0;
+      end else if (exec_hit[s]) begin
+        exec_open_reg[s] <= 1'b1;
+        exec_age_reg[s]  <= 8'd1;
+      end else if (at_done_valid && done_slot_reg == s) begin
+        exec_open_reg[s] <= 1'b0;
+      end else if (exec_open_reg[s] && exec_age_reg[s] != 8'hFF) begin
+        exec_age_reg[s] <= exec_age_reg[s] + 8'd1;
+      end
+    end
+  end
+  generate
+    for (g = 0; g < SLOTS; g = g + 1) begin : g_bound
+      a_exec_bound :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          exec_open_reg[g] |-> exec_age_reg[g] <= EXEC_BOUND);
+    end
+  endgenerate
+  a_done_after_exec :
+  assert property (@(posedge clk) disable iff (!rst_n) at_done_valid |-> exec_open_reg[done_slot_reg]);
+
+  // BUFFER WAITS
+  // The data buffer's bank bounds rest on ALU writes being at least eight
+  // cycles apart.
+  reg [3:0] read_wait_reg;
+  reg [3:0] write_gap_reg;
+  always @(posedge clk) begin
+    if (!rst_n || !at_brd_valid || db_at_brd_ready) begin
+      read_wait_reg <= 4'd0;
+    end else if (read_wait_reg != 4'hF) begin
+      read_wait_reg <= read_wait_reg + 4'd1;
+    end
+    if (!rst_n) begin
+      write_gap_reg <= 4'hF;
+    end else if (at_bwr_valid && db_at_bwr_ready) begin
+      write_gap_reg <= 4'd1;
+    end else if (write_gap_reg != 4'hF) begin
+      write_gap_reg <= write_gap_reg + 4'd1;
+    end
+  end
+  a_brd_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) read_wait_reg <= READ_WAIT_MAX);
+  a_bwr_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      at_bwr_valid && db_at_bwr_ready |-> write_gap_reg >= WRITE_SPACING);
 
   // BUFFER READ HANDSHAKE
   a_brd_hold :
