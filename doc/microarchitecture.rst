@@ -990,6 +990,70 @@ posts nothing, because the read's beats filled the other bytes of the
 buffer line and the ALU still runs. The dirty bytes are then lost, which
 the specification does not allow.
 
+The ALU runs one check or operation at a time. A slot waits for one of
+them at a time, because the execution of an atomic follows its CompData and
+the CompData follows its check. Slots with a check or an execution waiting
+are picked in round-robin order (``u_pick_start``), so a waiting slot sees
+at most one start of every other slot before its own. The earlier order,
+checks first and then the lowest slot, let a stream of new checks hold an
+execution back without limit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 14 66
+
+   * - state
+     - cycles
+     - work
+   * - ``ST_IDLE``
+     - 1
+     - pick the next slot
+   * - ``ST_READ``
+     - 1 + refusals
+     - read the target beat (``at_brd_*``)
+   * - ``ST_WAIT``
+     - 1
+     - take the beat and its poison
+   * - ``ST_EXTRACT``
+     - 1
+     - align the old value, operand and swap value, and judge poison (a
+       check answers here and goes back to ``ST_IDLE``)
+   * - ``ST_COMPUTE``
+     - 1
+     - sum, signed and unsigned compare, equality
+   * - ``ST_MERGE``
+     - 1
+     - new value, write data and enables
+   * - ``ST_WRITE``
+     - 1 + refusals
+     - write the beat (``at_bwr_*``), skipped when poisoned or unmatched
+   * - ``ST_DONE``
+     - 1
+     - free the slot, ``at_done_valid`` in the next cycle
+
+An execution therefore takes 8 cycles from its pick to its done pulse, plus
+the refusals of its read and write, and a check takes 4 cycles plus the
+refusals of its read. The bank order lets the write in within two cycles of
+its first refusal. It gives the ALU read no such bound, because fills,
+parked row merges, releases and memory interface reads all rank above it.
+We budget four refused cycles for each read, and ``a_brd_wait`` checks the
+budget in every simulation. That gives 14 cycles for an operation. An
+execution requested in cycle x then pulses its done by x + 8 x 14 + 1,
+which ``a_exec_bound`` checks per slot, and the tracker requests it within
+8 cycles of the last CompData beat (one cycle to see the send end and at
+most seven other requests ahead in its round-robin pick). The 121 cycles of
+the specification are the sum.
+
+We kept one operation at a time instead of pipelining the ALU. The data
+buffer's release and read bounds rest on ALU writes being at least eight
+cycles apart (``a_bwr_spacing``), which the sequencer gives because each
+operation reads its beat before it writes. A pipelined ALU would have to
+keep that spacing on every bank it writes, so the last of eight executions
+on one bank would still write 56 cycles after the first, and most of the
+worst case would remain. Lifting the spacing would mean deriving the data buffer's
+bounds again. Atomic throughput has no target of its own, so the gain did
+not pay for that change.
+
 Faults and registers
 ~~~~~~~~~~~~~~~~~~~~
 
