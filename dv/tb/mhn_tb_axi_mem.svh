@@ -67,6 +67,7 @@ class mhn_axi_mem;
   mhn_axi_burst b_cur;
   mhn_axi_wr_rec wr_log[$];
   mhn_axi_rd_rec rd_log[$];
+  mhn_axi_rd_rec aw_log[$];  // AW handshakes, in the same record as reads
   mhn_axi_wr_rec wr_by_seq[int];
 
   // error injection: next access to a line gets this response
@@ -261,6 +262,15 @@ class mhn_axi_mem;
       b.accept_cycle = cyc;
       check_burst("write", p.awaddr, p.awlen, p.awsize, p.awburst, p.awlock);
       awq.push_back(b);
+      begin
+        mhn_axi_rd_rec a = new;
+        a.valid_cycle = cyc;
+        a.accept_cycle = cyc;
+        a.id = p.awid;
+        a.addr = p.awaddr;
+        aw_log.push_back(a);
+        if (aw_log.size() > 20000) aw_log.delete(0);
+      end
     end
     aw_wait = p.awvalid && !p.awready;
     aw_hold = {p.awid, p.awaddr, p.awlen, p.awsize, p.awburst, p.awlock, p.awcache, p.awprot};

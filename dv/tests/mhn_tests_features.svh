@@ -958,12 +958,154 @@ task test_stash_behind_backinv();
   check_memory();
 endtask
 
+// ATOMIC HOLD BOUND
+// Thirty-two atomics of every kind from six nodes to as many lines, issued
+// together, so that every operand slot is taken and each freed slot is
+// taken again at once. An AtomicLoad, AtomicSwap or AtomicCompare must end
+// its operation within ATOMIC_OP_BOUND cycles of its last CompData beat.
+// The AW of its new line shows the end at the ports. The AW comes after the
+// operation and the post, so this check is stricter than the bound. Every
+// compare matches, so that every one writes. An AtomicStore sends its Comp
+// only after its post and holds no line after its last response, so only
+// its data is checked.
+localparam int ATOMIC_OP_BOUND = 121;
+
+function int port_cycle_of(bit to_home, chan_e ch, int opcode, nid_t node, int txn, bit last);
+  int found = -1;
+  foreach (env.port_log[i]) begin
+    port_rec_t r = env.port_log[i];
+    if (r.to_home != to_home || r.ch != ch || r.opcode != opcode || r.txn != txn) continue;
+    if (to_home ? r.src != node : r.tgt != node) continue;
+    if (found < 0 || last) found = r.cycle;
+  end
+  return found;
+endfunction
+
+function int first_aw_after(laddr_t l, int since);
+  foreach (env.mem.aw_log[i])
+    if (env.mem.aw_log[i].addr[47:6] == l && env.mem.aw_log[i].accept_cycle >= since)
+      return env.mem.aw_log[i].accept_cycle;
+  return -1;
+endfunction
+
+task test_atomic_hold_bound();
+  int sources[6] = '{0, 1, 2, 3, 16, 17};
+  bit [6:0] kinds[8] = '{
+      `MHN_OP_ATOMIC_STORE + `MHN_AOP_ADD,
+      `MHN_OP_ATOMIC_LOAD + `MHN_AOP_SMAX,
+      `MHN_OP_ATOMIC_SWAP,
+      `MHN_OP_ATOMIC_COMPARE,
+      `MHN_OP_ATOMIC_STORE + `MHN_AOP_UMIN,
+      `MHN_OP_ATOMIC_LOAD + `MHN_AOP_EOR,
+      `MHN_OP_ATOMIC_LOAD + `MHN_AOP_ADD,
+      `MHN_OP_ATOMIC_COMPARE
+  };
+  int n_atomics = 32;
+  mhn_txn ts[$];
+  laddr_t ls[$];
+  line_t olds[$];
+  int offs[$];
+  int sizes[$];
+  bit [127:0] operands[$];
+  bit [127:0] swaps[$];
+  int most = 0;
+  int n = 0;
+  int worst = 0;
+  int measured = 0;
+  bit all_done;
+  bring_up();
+  env.keep_port_log = 1;
+
+  // ISSUE
+  for (int i = 0; i < n_atomics; i++) begin
+    bit [6:0] op = kinds[i%8];
+    laddr_t l = fresh_line();
+    line_t old = env.golden.last_value(l);
+    mhn_req_opts o = opts();
+    int bytes;
+    int off;
+    if (op == `MHN_OP_ATOMIC_COMPARE) bytes = 2 << (i % 5);
+    else bytes = 1 << (i % 4);
+    off = ((i * 24) % 64) & ~(bytes - 1);
+    o.atomic_bytes = bytes;
+    o.operand = {env.rng.next(), env.rng.next()};
+    o.swap = {env.rng.next(), env.rng.next()};
+    if (op == `MHN_OP_ATOMIC_COMPARE) o.operand = 128'(old >> (off * 8));
+    ls.push_back(l);
+    olds.push_back(old);
+    offs.push_back(off);
+    sizes.push_back(bytes);
+    operands.push_back(o.operand);
+    swaps.push_back(o.swap);
+    ts.push_back(env.agents[sources[i%6]].issue(op, pa_of(l) + 48'(off), o));
+  end
+
+  // Atomics with DBIDResp and not done hold a slot each.
+  do begin
+    int holding = 0;
+    step(1);
+    n++;
+    all_done = 1;
+    foreach (ts[i]) begin
+      if (ts[i].got_dbid && !ts[i].done) holding++;
+      if (!ts[i].done) all_done = 0;
+    end
+    if (holding > most) most = holding;
+  end while (!all_done && n < 20000);
+  check(all_done, "every atomic completes");
+  check(most == 8, $sformatf("all eight operand slots are taken at once (%0d)", most));
+  mem_settle();
+
+  // BOUND AND DATA
+  foreach (ts[i]) begin
+    mhn_txn t = ts[i];
+    nid_t node = env.agents[sources[i%6]].nid;
+    string what = $sformatf("atomic %0d (%s, %0d bytes at %0d)", i, req_op_name(t.op), sizes[i], offs[i]);
+    line_t pay;
+    bemask_t be;
+    line_t expect_line;
+    mhn_txn tr;
+    atomic_fill(t.op, offs[i], sizes[i], operands[i], swaps[i], pay, be);
+    expect_line = atomic_result(t.op, offs[i], sizes[i], olds[i], pay);
+    check(t.done && t.got_dbid && !t.rejected && t.retries == 0, {what, ": DBIDResp, completion, no retry"});
+    if (op_is_atomic_store(t.op)) begin
+      check(t.got_comp && t.comp_err == `MHN_ERR_OK, {what, ": Comp OK"});
+    end else begin
+      int last_beat = port_cycle_of(0, CH_DAT, `MHN_DAT_COMP_DATA, node, t.txnid, 1);
+      int operand = port_cycle_of(1, CH_DAT, `MHN_DAT_NON_COPY_BACK_WR_DATA, node, t.dbid, 1);
+      int aw = first_aw_after(ls[i], t.issue_cycle);
+      check(t.rresp == `MHN_ST_I && t.rresperr == `MHN_ERR_OK, {what, ": CompData I OK"});
+      expect_data(t, olds[i], {what, ": returns the old line"});
+      check(last_beat >= 0 && operand >= 0 && aw >= 0,
+            $sformatf("%s: last CompData beat (%0d), operand (%0d) and AW (%0d) seen", what,
+                      last_beat, operand, aw));
+      if (last_beat >= 0 && operand >= 0 && aw >= 0) begin
+        measured++;
+        if (aw - last_beat > worst) worst = aw - last_beat;
+        check(operand < last_beat,
+              $sformatf("%s: operand (%0d) in before the CompData (%0d)", what, operand, last_beat));
+        check(aw - last_beat <= ATOMIC_OP_BOUND,
+              $sformatf("%s: AW of the new line %0d cycles after the last CompData beat (bound %0d)",
+                        what, aw - last_beat, ATOMIC_OP_BOUND));
+      end
+    end
+    req(16, `MHN_OP_READ_ONCE, ls[i], tr);
+    expect_data(tr, expect_line, {what, ": line after the operation"});
+  end
+  mhn_log::info($sformatf("atomic hold: %0d atomics measured, worst %0d cycles from the last CompData beat to the AW",
+                          measured, worst));
+  check(measured == 24, $sformatf("every AtomicLoad, AtomicSwap and AtomicCompare measured (%0d)", measured));
+  drain();
+  check_memory();
+endtask
+
 // DISPATCH
 task run_test(string name);
   case (name)
     "stash_pull_posted": test_stash_pull_posted();
     "atomic_posted": test_atomic_posted();
     "atomic_compare_miss": test_atomic_compare_miss();
+    "atomic_hold_bound": test_atomic_hold_bound();
     "wu_ptl_timeout_beat": test_wu_ptl_timeout_beat();
     "wuf_discard_poison": test_wuf_discard_poison();
     "stash_pull_quarantined": test_stash_pull_quarantined();
