@@ -193,18 +193,19 @@ Weaknesses
   and beat 1 fails, beat 0's memory bytes are still posted with their
   strobes set. The memory model fails both beats together, so no test
   shows this case.
-* Atomics hold their line for about 19 cycles after their CompData while
-  the ALU runs, so requests behind an atomic meet the chain cap more often.
-  The specification now bounds that time by 32 cycles after the last
-  CompData beat, and the reference model counts an atomic toward the cap for
-  that long. The bound was chosen from the 17 to 20 cycles seen in the
-  random tests, not derived. The ALU runs one operation at a time, so with
-  many atomics waiting the slice may exceed it.
-  A derivation of 121 cycles from the ALU's eight slots served in turn
-  was tried and held back: it budgets four cycles for each ALU read of
-  the data buffer, and a checker of that budget failed in the random
-  tests, because fills, parked row merges, releases and memory interface
-  reads rank above the ALU's read in the bank order.
+* Atomics hold their line after their CompData while the ALU runs, so
+  requests behind an atomic meet the chain cap more often. The
+  specification bounds that time by 121 cycles after the last CompData
+  beat, derived from the eight slots served in turn and 14 cycles an
+  operation. The derivation budgets four refused cycles for each ALU read
+  of the data buffer, which the bank order does not guarantee (fills,
+  parked row merges, releases and memory interface reads rank above it).
+  ``a_brd_wait`` checks the budget in simulation only. The bound ends at
+  the ALU's done pulse, and the cycles the tracker takes after it to drop
+  the entry from the count are not in it. ``atomic_hold_bound`` passes with
+  the new ALU checkers (``a_exec_bound``, ``a_brd_wait``, ``a_bwr_spacing``,
+  ``a_start_fair``) and the model's 121-cycle count on. It was not run on
+  the previous ALU order, so it is not shown to fail there.
 * The set queue of a pinned set also holds back requests that need no way,
   for example a WriteNoSnp to an absent line of that set.
 * A request that found its set pinned is served in arrival order, but its
@@ -265,7 +266,10 @@ Weaknesses
   alone, memory's earlier poison bit for that chunk is cleared.
 * A grant of a posted write cannot share a cycle with a post, because the
   line addresses sit in a single-port macro.
-* The atomics ALU runs one operation at a time (about 7 cycles each).
+* The atomics ALU runs one check or operation at a time (8 cycles an
+  operation without refusals), so the atomic bound grows with the eight
+  slots. A pipeline would gain little while ALU writes must stay eight
+  cycles apart for the data buffer's bounds.
 * A new request waits in the ingress register while any replay is pending,
   unless it chains. A replay now takes one cycle more (the replay pick is
   registered), which the activation overhead O = 32 still covers. The
