@@ -126,10 +126,10 @@ module mhn_atomic_alu (
   // Slots with a check or an execution waiting are served in round-robin
   // order, so an operation waits for at most one operation of every other
   // slot. Priority for checks would let new checks starve an execution.
-  reg [       2:0] state_reg;
-  reg [       2:0] state_next;
-  reg [SLOT_W-1:0] current_slot_reg;
-  reg              checking_reg;
+  reg  [       2:0] state_reg;
+  reg  [       2:0] state_next;
+  reg  [SLOT_W-1:0] current_slot_reg;
+  reg               checking_reg;
 
   wire [SLOT_N-1:0] start_request = slot_check_reg | slot_exec_reg;
   wire              start_any;
@@ -434,20 +434,20 @@ module mhn_atomic_alu (
   end
 
   // BUFFER PORTS
-  assign at_brd_valid   = (state_reg == ST_READ);
-  assign at_brd_line    = current_trk;
-  assign at_brd_beat    = current_offset[5];
-  assign at_bwr_valid   = (state_reg == ST_WRITE);
-  assign at_bwr_line    = current_trk;
-  assign at_bwr_beat    = current_offset[5];
-  assign at_bwr_data    = write_data_reg;
-  assign at_bwr_be      = write_be_reg;
-  assign at_done_valid  = done_valid_reg;
-  assign at_done_trk    = done_trk_reg;
-  assign at_done_poison = done_poison_reg;
+  assign at_brd_valid      = (state_reg == ST_READ);
+  assign at_brd_line       = current_trk;
+  assign at_brd_beat       = current_offset[5];
+  assign at_bwr_valid      = (state_reg == ST_WRITE);
+  assign at_bwr_line       = current_trk;
+  assign at_bwr_beat       = current_offset[5];
+  assign at_bwr_data       = write_data_reg;
+  assign at_bwr_be         = write_be_reg;
+  assign at_done_valid     = done_valid_reg;
+  assign at_done_trk       = done_trk_reg;
+  assign at_done_poison    = done_poison_reg;
   assign at_done_unchanged = done_unchanged_reg;
-  assign at_check_valid  = check_valid_reg;
-  assign at_check_trk    = check_trk_reg;
-  assign at_check_poison = check_poison_reg;
+  assign at_check_valid    = check_valid_reg;
+  assign at_check_trk      = check_trk_reg;
+  assign at_check_poison   = check_poison_reg;
 
 endmodule

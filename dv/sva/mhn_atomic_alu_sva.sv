@@ -90,8 +90,9 @@ module mhn_atomic_alu_sva (
 
   // START ORDER
   a_start_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      start_take && start_any |-> $onehot(start_grant) && (start_grant & (slot_check_reg | slot_exec_reg)) != 0);
+  assert property (@(posedge clk) disable iff (!rst_n) start_take && start_any |-> $onehot(
+      start_grant
+  ) && (start_grant & (slot_check_reg | slot_exec_reg)) != 0);
   a_start_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
       state_reg == ST_IDLE && (slot_check_reg | slot_exec_reg) != 0 |-> start_any);
