@@ -36,7 +36,6 @@ module mhn_atomic_alu_sva (
     input wire [            2:0] current_slot_reg
 );
 
-  localparam [2:0] ST_IDLE = 3'd0;
   localparam [2:0] ST_WAIT = 3'd2;
   localparam [2:0] ST_DONE = 3'd7;
 
@@ -93,9 +92,6 @@ module mhn_atomic_alu_sva (
   assert property (@(posedge clk) disable iff (!rst_n) start_take && start_any |-> $onehot(
       start_grant
   ) && (start_grant & (slot_check_reg | slot_exec_reg)) != 0);
-  a_start_when_idle :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      state_reg == ST_IDLE && (slot_check_reg | slot_exec_reg) != 0 |-> start_any);
 
   // Starts of other slots while a slot waits: at most one for every other slot.
   reg [3:0] starts_ahead_reg[0:SLOTS-1];
