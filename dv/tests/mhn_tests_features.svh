@@ -970,13 +970,16 @@ endtask
 // its data is checked.
 localparam int ATOMIC_OP_BOUND = 121;
 
-function int port_cycle_of(bit to_home, chan_e ch, int opcode, nid_t node, int txn, bit last);
+// Last flit of a kind between two cycles, so that a reused TxnID is not taken
+function int flit_cycle_between(bit to_home, chan_e ch, int opcode, nid_t node, int txn,
+                               int first, int last);
   int found = -1;
   foreach (env.port_log[i]) begin
     port_rec_t r = env.port_log[i];
+    if (r.cycle < first || r.cycle > last) continue;
     if (r.to_home != to_home || r.ch != ch || r.opcode != opcode || r.txn != txn) continue;
     if (to_home ? r.src != node : r.tgt != node) continue;
-    if (found < 0 || last) found = r.cycle;
+    found = r.cycle;
   end
   return found;
 endfunction
@@ -1040,7 +1043,8 @@ task test_atomic_hold_bound();
     ts.push_back(env.agents[sources[i%6]].issue(op, pa_of(l) + 48'(off), o));
   end
 
-  // Atomics with DBIDResp and not done hold a slot each.
+  // An atomic with DBIDResp that is not done holds a slot, except an
+  // AtomicStore between its operation and its Comp.
   do begin
     int holding = 0;
     step(1);
@@ -1053,7 +1057,7 @@ task test_atomic_hold_bound();
     if (holding > most) most = holding;
   end while (!all_done && n < 20000);
   check(all_done, "every atomic completes");
-  check(most == 8, $sformatf("all eight operand slots are taken at once (%0d)", most));
+  check(most >= 8, $sformatf("eight or more atomics between DBIDResp and completion at once (%0d)", most));
   mem_settle();
 
   // BOUND AND DATA
@@ -1071,8 +1075,10 @@ task test_atomic_hold_bound();
     if (op_is_atomic_store(t.op)) begin
       check(t.got_comp && t.comp_err == `MHN_ERR_OK, {what, ": Comp OK"});
     end else begin
-      int last_beat = port_cycle_of(0, CH_DAT, `MHN_DAT_COMP_DATA, node, t.txnid, 1);
-      int operand = port_cycle_of(1, CH_DAT, `MHN_DAT_NON_COPY_BACK_WR_DATA, node, t.dbid, 1);
+      int last_beat = flit_cycle_between(0, CH_DAT, `MHN_DAT_COMP_DATA, node, t.txnid,
+                                         t.issue_cycle, t.done_cycle);
+      int operand = flit_cycle_between(1, CH_DAT, `MHN_DAT_NON_COPY_BACK_WR_DATA, node, t.dbid,
+                                       t.issue_cycle, t.done_cycle);
       int aw = first_aw_after(ls[i], t.issue_cycle);
       check(t.rresp == `MHN_ST_I && t.rresperr == `MHN_ERR_OK, {what, ": CompData I OK"});
       expect_data(t, olds[i], {what, ": returns the old line"});
