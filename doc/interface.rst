@@ -1807,7 +1807,7 @@ and its operand has come in, so such an atomic stays active for some cycles
 after its last response. This holds also when it writes nothing, as for an
 AtomicCompare that did not match, and a request to its line that arrives in
 that time may be retried. The slice sends that CompData only once the
-operand is in, and the operation of such an atomic ends within 121 cycles
+operand is in, and the operation of such an atomic ends within 137 cycles
 of its last CompData beat at ``m_dat``. A request that arrives after that
 is not retried on its account, except while the new line waits to be
 posted.
@@ -1815,11 +1815,14 @@ posted.
 The bound follows from the operand slots. The slice serves its eight slots
 in turn, one poison check or operation at a time, and a slot waits for at
 most one check or operation of every other slot. An operation takes at most
-14 cycles: 8 of its own, at most 4 waiting for its read of the data buffer
-and at most 2 waiting for its write. The operation is requested within 8
-cycles of the last CompData beat and waits from the cycle after, so it
-ends within 9 + 8 x 14 = 121 cycles. An AtomicStore sends its Comp only after its new line is posted, so
-it never stays active after its last response.
+16 cycles: 8 of its own, at most 6 waiting for its read of the data buffer
+and at most 2 waiting for its write. The 6 cycles are the bank order's
+bound for an ALU read of a line whose data has landed, and a poison check
+that finds its line still landing gives up its turn. The operation is
+requested within 8 cycles of the last CompData beat and waits from the
+cycle after, so it ends within 9 + 8 x 16 = 137 cycles. An AtomicStore
+sends its Comp only after its new line is posted, so it never stays active
+after its last response.
 
 A request with AllowRetry 0 that holds a credit is never retried: it takes
 the entry its grant reserved.
