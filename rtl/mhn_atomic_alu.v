@@ -27,6 +27,7 @@ module mhn_atomic_alu (
     output wire                     at_check_poison,
     output wire                     at_brd_valid,
     input  wire                     db_at_brd_ready,
+    input  wire                     db_at_brd_pending,
     output wire [   `MHN_TRK_W-1:0] at_brd_line,
     output wire                     at_brd_beat,
     input  wire                     db_at_brd_rvalid,
@@ -156,6 +157,12 @@ module mhn_atomic_alu (
   wire [5:0] current_offset = slot_offset_reg[current_slot_reg*6+:6];
   wire [2:0] current_size = slot_size_reg[current_slot_reg*3+:3];
   wire current_compare = (current_opcode == `MHN_OP_ATOMIC_COMPARE);
+
+  // A read whose row still waits for a fill or a release gives up its turn
+  // and goes back into the round-robin order. Holding the ALU until the row
+  // lands would stall every other slot behind a parked-row merge, which the
+  // bank order does not bound.
+  wire read_requeue = (state_reg == ST_READ) && !db_at_brd_ready && db_at_brd_pending;
   wire current_swap = (current_opcode == `MHN_OP_ATOMIC_SWAP);
   wire [2:0] current_atomic_op = current_opcode[2:0];
 
@@ -168,6 +175,10 @@ module mhn_atomic_alu (
     if (start_take && start_any) begin
       slot_check_next = slot_check_next & ~start_grant;
       slot_exec_next  = slot_exec_next & ~start_grant;
+    end
+    if (read_requeue) begin
+      slot_check_next[current_slot_reg] = slot_check_next[current_slot_reg] | checking_reg;
+      slot_exec_next[current_slot_reg]  = slot_exec_next[current_slot_reg] | !checking_reg;
     end
     if (state_reg == ST_DONE) begin
       slot_used_next[current_slot_reg]          = 1'b0;
@@ -225,7 +236,13 @@ module mhn_atomic_alu (
     state_next = state_reg;
     case (state_reg)
       ST_IDLE:    if (start_any) state_next = ST_READ;
-      ST_READ:    if (db_at_brd_ready) state_next = ST_WAIT;
+      ST_READ: begin
+        if (db_at_brd_ready) begin
+          state_next = ST_WAIT;
+        end else if (db_at_brd_pending) begin
+          state_next = ST_IDLE;
+        end
+      end
       ST_WAIT:    if (db_at_brd_rvalid) state_next = ST_EXTRACT;
       ST_EXTRACT: state_next = checking_reg ? ST_IDLE : ST_COMPUTE;
       ST_COMPUTE: state_next = ST_MERGE;

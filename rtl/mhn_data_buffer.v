@@ -71,6 +71,7 @@ module mhn_data_buffer (
     // atomics read port
     input  wire                              at_brd_valid,
     output wire                              db_at_brd_ready,
+    output wire                              db_at_brd_pending,
     input  wire [            `MHN_TRK_W-1:0] at_brd_line,
     input  wire                              at_brd_beat,
     output wire                              db_at_brd_rvalid,
@@ -175,6 +176,15 @@ module mhn_data_buffer (
   wire [3:0] brd_hold = brd_hold_reg ? onehot4(bank_of(mi_brd_line[0], mi_brd_beat)) : 4'b0000;
   wire [3:0] bank_hold = bwr_hold | brd_hold;
 
+  // ALU READ HOLD
+  // An ALU read refused its bank for any reason but a pending fill or
+  // release of its row holds that bank from the next cycle until it goes.
+  // It ranks below the release, so DAT input waits while it is held and no
+  // second release can land in front of it.
+  reg atr_hold_reg;
+  wire [3:0] atr_hold = atr_hold_reg ? onehot4(bank_of(at_brd_line[0], at_brd_beat)) : 4'b0000;
+  wire [3:0] low_hold = bank_hold | atr_hold;
+
   // starvation guards
   reg ext_starved_reg;
   reg ds_starved_reg;
@@ -266,8 +276,8 @@ module mhn_data_buffer (
       .mi_fill_poison (mi_fill_poison),
       .fs_old         (fs_old),
       .store_pick_old (store_pick_old),
-      .fill_bank_busy (mw_valid | bank_hold | release_taken),
-      .merge_bank_busy(mw_valid | brd_hold | release_taken),
+      .fill_bank_busy (mw_valid | low_hold | release_taken),
+      .merge_bank_busy(mw_valid | brd_hold | atr_hold | release_taken),
       .bwr_hold       (bwr_hold),
       .bwr_hold_row   (hold_row),
       .fs_valid       (fs_valid),
@@ -369,14 +379,14 @@ module mhn_data_buffer (
       (landing_valid && (landing_row == cpw_row)) || (release_valid && (release_row == cpw_row));
 
   // BANK SCHEDULE
-  // Order: merge writes, the ALU and buffer read holds, releases, fill, parked row merge, then
-  // DAT in and sends, then the external ports. A refused external port blocks DAT in and sends
-  // for a cycle so it cannot starve.
+  // Order: merge writes, the ALU write and buffer read holds, releases, the ALU read hold, fill,
+  // parked row merge, then DAT in and sends, then the external ports. A refused external port
+  // blocks DAT in and sends for a cycle so it cannot starve.
   wire [3:0] taken_a = taken_fill | (store_merge ? onehot4(store_pick_bank) : 4'b0000);
 
-  wire din_ok = dinq_nonempty && !se_din_hold && !taken_a[dh_bank] && !bank_hold[dh_bank] &&
-      !din_row_busy && !hold_head_blocked && !ext_starved_reg;
-  wire ds_ok = ds_rd_valid && !taken_a[ds_bank] && !bank_hold[ds_bank] && !ds_fill_hit &&
+  wire din_ok = dinq_nonempty && !se_din_hold && !taken_a[dh_bank] && !low_hold[dh_bank] &&
+      !din_row_busy && !hold_head_blocked && !ext_starved_reg && !atr_hold_reg;
+  wire ds_ok = ds_rd_valid && !taken_a[ds_bank] && !low_hold[ds_bank] && !ds_fill_hit &&
       !ext_starved_reg;
   assign din_show = ds_starved_reg ? (din_ok && !(ds_ok && (ds_bank == dh_bank))) : din_ok;
   wire ds_go = ds_starved_reg ? ds_ok : (ds_ok && !(din_ok && (ds_bank == dh_bank)));
@@ -386,11 +396,14 @@ module mhn_data_buffer (
       ds_bank
   ) : 4'b0000);
 
-  assign db_brd_ready = !taken_b[mi_bank] && !bwr_hold[mi_bank] && !mi_fill_hit;
+  // A memory interface read takes a bank the ALU read holds only with its own hold.
+  assign db_brd_ready = !taken_b[mi_bank] && !bwr_hold[mi_bank] && !(atr_hold[mi_bank] && !brd_hold_reg) &&
+      !mi_fill_hit;
   wire mi_go = mi_brd_valid && db_brd_ready;
   wire [3:0] taken_c = taken_b | (mi_go ? onehot4(mi_bank) : 4'b0000);
 
-  assign db_at_brd_ready = !taken_c[at_bank] && !bwr_hold[at_bank] && !at_fill_hit;
+  assign db_at_brd_ready   = !taken_c[at_bank] && !bwr_hold[at_bank] && !at_fill_hit;
+  assign db_at_brd_pending = at_fill_hit;
   wire at_go = at_brd_valid && db_at_brd_ready;
   wire [3:0] taken_d = taken_c | (at_go ? onehot4(at_bank) : 4'b0000);
 
@@ -536,6 +549,7 @@ module mhn_data_buffer (
       cpr_rvalid_reg  <= 1'b0;
       bwr_starved_reg <= 1'b0;
       brd_hold_reg    <= 1'b0;
+      atr_hold_reg    <= 1'b0;
       ext_starved_reg <= 1'b0;
       ds_starved_reg  <= 1'b0;
     end else begin
@@ -545,6 +559,7 @@ module mhn_data_buffer (
       cpr_rvalid_reg  <= cp_rd_go;
       bwr_starved_reg <= at_bwr_valid && !db_at_bwr_ready;
       brd_hold_reg    <= mi_brd_valid && !db_brd_ready && !mi_fill_hit;
+      atr_hold_reg    <= at_brd_valid && !db_at_brd_ready && !at_fill_hit;
       ext_starved_reg <= ext_refused && !ext_starved_reg;
       ds_starved_reg  <= ds_rd_valid && !ds_go;
     end

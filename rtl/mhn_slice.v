@@ -351,6 +351,7 @@ module mhn_slice (
   wire                              at_done_unchanged;
   wire                              at_brd_valid;
   wire                              db_at_brd_ready;
+  wire                              db_at_brd_pending;
   wire [`MHN_TRK_W-1:0]             at_brd_line;
   wire                              at_brd_beat;
   wire                              db_at_brd_rvalid;
@@ -999,6 +1000,7 @@ module mhn_slice (
       .db_brd_poison    (db_brd_poison),
       .at_brd_valid     (at_brd_valid),
       .db_at_brd_ready  (db_at_brd_ready),
+      .db_at_brd_pending(db_at_brd_pending),
       .at_brd_line      (at_brd_line),
       .at_brd_beat      (at_brd_beat),
       .db_at_brd_rvalid (db_at_brd_rvalid),
@@ -1137,6 +1139,7 @@ module mhn_slice (
       .at_check_poison   (at_check_poison),
       .at_brd_valid      (at_brd_valid),
       .db_at_brd_ready   (db_at_brd_ready),
+      .db_at_brd_pending (db_at_brd_pending),
       .at_brd_line       (at_brd_line),
       .at_brd_beat       (at_brd_beat),
       .db_at_brd_rvalid  (db_at_brd_rvalid),

@@ -119,6 +119,7 @@ module tb_data_buffer;
       .db_brd_poison     (db_brd_poison),
       .at_brd_valid      (1'b0),
       .db_at_brd_ready   (),
+      .db_at_brd_pending (),
       .at_brd_line       ('0),
       .at_brd_beat       (1'b0),
       .db_at_brd_rvalid  (),

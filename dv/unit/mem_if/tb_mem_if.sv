@@ -295,6 +295,7 @@ module tb_mem_if;
       .db_brd_poison(db_brd_poison),
       .at_brd_valid(at_brd_valid),
       .db_at_brd_ready(db_at_brd_ready),
+      .db_at_brd_pending(),
       .at_brd_line(at_brd_line),
       .at_brd_beat(at_brd_beat),
       .db_at_brd_rvalid(db_at_brd_rvalid),
