@@ -11,6 +11,7 @@ module mhn_atomic_alu_sva (
     input wire                   trk_at_exec_valid,
     input wire                   at_brd_valid,
     input wire                   db_at_brd_ready,
+    input wire                   db_at_brd_pending,
     input wire [ `MHN_TRK_W-1:0] at_brd_line,
     input wire                   at_brd_beat,
     input wire                   db_at_brd_rvalid,
@@ -33,7 +34,8 @@ module mhn_atomic_alu_sva (
     input wire                   start_take,
     input wire                   start_any,
     input wire [            7:0] start_grant,
-    input wire [            2:0] current_slot_reg
+    input wire [            2:0] current_slot_reg,
+    input wire                   checking_reg
 );
 
   localparam [2:0] ST_WAIT = 3'd2;
@@ -41,12 +43,12 @@ module mhn_atomic_alu_sva (
 
   // BOUNDS
   // An operation takes eight cycles from its start to its done pulse, plus
-  // the cycles its buffer read and write are refused. The write is refused
-  // at most two cycles by the bank order. The read has no such guarantee,
-  // so its budget is a checked assumption. Eight slots served in turn give
-  // the bound from an execution request to its done pulse.
+  // the cycles its buffer read and write are refused. The bank order
+  // refuses the write at most two cycles and a read of a settled row at
+  // most six. Eight slots served in turn give the bound from an execution
+  // request to its done pulse.
   localparam integer SLOTS = 8;
-  localparam integer READ_WAIT_MAX = 4;
+  localparam integer READ_WAIT_MAX = 6;
   localparam integer WRITE_WAIT_MAX = 2;
   localparam integer OP_MAX = 8 + READ_WAIT_MAX + WRITE_WAIT_MAX;
   localparam integer EXEC_BOUND = SLOTS * OP_MAX + 1;
@@ -150,7 +152,7 @@ module mhn_atomic_alu_sva (
   reg [3:0] read_wait_reg;
   reg [3:0] write_gap_reg;
   always @(posedge clk) begin
-    if (!rst_n || !at_brd_valid || db_at_brd_ready) begin
+    if (!rst_n || !at_brd_valid || db_at_brd_ready || db_at_brd_pending) begin
       read_wait_reg <= 4'd0;
     end else if (read_wait_reg != 4'hF) begin
       read_wait_reg <= read_wait_reg + 4'd1;
@@ -165,6 +167,17 @@ module mhn_atomic_alu_sva (
   end
   a_brd_wait :
   assert property (@(posedge clk) disable iff (!rst_n) read_wait_reg <= READ_WAIT_MAX);
+
+  // A read of a row still being filled gives up its turn. An execution
+  // follows its CompData, which left only after the row landed, so only a
+  // check can meet such a row.
+  a_brd_pending_requeue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      at_brd_valid && !db_at_brd_ready && db_at_brd_pending |=> !at_brd_valid &&
+      (slot_check_reg | slot_exec_reg) != 0);
+  a_exec_row_landed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      at_brd_valid && !checking_reg |-> !db_at_brd_pending);
   a_bwr_spacing :
   assert property (@(posedge clk) disable iff (!rst_n)
       at_bwr_valid && db_at_bwr_ready |-> write_gap_reg >= WRITE_SPACING);
@@ -172,7 +185,7 @@ module mhn_atomic_alu_sva (
   // BUFFER READ HANDSHAKE
   a_brd_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      at_brd_valid && !db_at_brd_ready |=> at_brd_valid && $stable(
+      at_brd_valid && !db_at_brd_ready && !db_at_brd_pending |=> at_brd_valid && $stable(
       at_brd_line
   ) && $stable(
       at_brd_beat
