@@ -4,7 +4,7 @@ localparam int LIFE_MAX = 4096;
 localparam int RETRY_SLACK = 24;  // entries the model cannot see: fresh back-invalidations, release lag
 localparam int RELEASE_LAG = 16;
 localparam int WD_BUDGET = 8;  // write beats owed at most, those of a new DBIDResp included
-localparam int ATOMIC_LAG = 121;  // cycles from an atomic's last CompData beat to the end of its operation
+localparam int ATOMIC_LAG = 137;  // cycles from an atomic's last CompData beat to the end of its operation
 localparam int RELEASE_KEEP = 16;
 localparam int Q_RACE = 16;  // cycles from an L4 decision to its first port message
 
