@@ -968,7 +968,7 @@ endtask
 // compare matches, so that every one writes. An AtomicStore sends its Comp
 // only after its post and holds no line after its last response, so only
 // its data is checked.
-localparam int ATOMIC_OP_BOUND = 121;
+localparam int ATOMIC_OP_BOUND = 137;
 
 // Last flit of a kind between two cycles, so that a reused TxnID is not taken
 function int flit_cycle_between(bit to_home, chan_e ch, int opcode, nid_t node, int txn,
