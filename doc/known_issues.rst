@@ -195,17 +195,17 @@ Weaknesses
   shows this case.
 * Atomics hold their line after their CompData while the ALU runs, so
   requests behind an atomic meet the chain cap more often. The
-  specification bounds that time by 121 cycles after the last CompData
-  beat, derived from the eight slots served in turn and 14 cycles an
-  operation. The derivation budgets four refused cycles for each ALU read
-  of the data buffer, which the bank order does not guarantee (fills,
-  parked row merges, releases and memory interface reads rank above it).
-  ``a_brd_wait`` checks the budget in simulation only. The bound ends at
-  the ALU's done pulse, and the cycles the tracker takes after it to drop
-  the entry from the count are not in it. ``atomic_hold_bound`` passes with
-  the new ALU checkers (``a_exec_bound``, ``a_brd_wait``, ``a_bwr_spacing``,
-  ``a_start_fair``) and the model's 121-cycle count on. It was not run on
-  the previous ALU order, so it is not shown to fail there.
+  specification bounds that time by 137 cycles after the last CompData
+  beat, from the eight slots served in turn and 16 cycles an operation. The
+  bound ends at the ALU's done pulse, and the cycles the tracker takes
+  after it to drop the entry from the count are not in it. The six-cycle
+  ALU read wait is derived from the bank order and checked in simulation
+  (``a_brd_wait``), not proven. That an execution never finds its row
+  still landing is also checked in simulation only (``a_exec_row_landed``).
+  If it did, the execution would give up its turn and wait a whole round
+  again.
+* While an ALU read holds its bank, DAT input shows no flit, for up to six
+  cycles for each check or operation.
 * The set queue of a pinned set also holds back requests that need no way,
   for example a WriteNoSnp to an absent line of that set.
 * A request that found its set pinned is served in arrival order, but its

@@ -791,6 +791,7 @@ Every cycle each bank goes to the first of these users that wants it:
 #. the ALU write hold;
 #. the buffer read hold;
 #. the held beat release;
+#. the ALU read hold;
 #. the fill stage (a fill whose bank is taken is parked instead);
 #. the parked row merge;
 #. DAT input and data sends, alternating when both starve;
@@ -798,11 +799,14 @@ Every cycle each bank goes to the first of these users that wants it:
    and the copy, in this order.
 
 An ALU write that is refused its bank holds that bank in the next cycle.
-A memory interface read that is refused its bank holds it in the same
-way, unless the refusal came from a fill or release still pending for its
-row. In a hold cycle only the users above the hold may take the bank, and
-a fill for it is parked. A refused ALU read, ALU write, memory interface
-read or copy also blocks DAT input and sends for one cycle.
+A memory interface read or an ALU read that is refused its bank holds it in
+the same way, unless the refusal came from a fill or release still pending
+for its row. In a hold cycle only the users above the hold may take the
+bank, and a fill for it is parked. A memory interface read takes a bank
+under the ALU read hold only with its own hold. While the ALU read hold is
+on, DAT input shows no flit at all, so no release lands behind the one
+already in the release register. A refused ALU read, ALU write, memory
+interface read or copy also blocks DAT input and sends for one cycle.
 
 The bounds below count the cycles a user is refused. They rest on these
 facts:
@@ -843,6 +847,21 @@ refused and held as above for at most four more. Its bound is 20 cycles
 from the first cycle it is valid. A read of a row with a parked fill also
 waits for the merge of that row, which this arbitration does not bound
 because R beats take the fill store first.
+
+The ALU read hold ranks below the release and the buffer read hold, so
+the two bounds above do not change. An ALU read refused in cycle s holds
+its bank from s + 1. In a hold cycle it loses the bank only to a merge
+write, to a memory interface read with its own hold, or to the one release
+that can still land (DAT input shows nothing from s + 1, so a release shown
+at s is the last). A merge write in a hold cycle comes from the refusal
+cycle or from that release. A memory interface read gets its own hold only
+after a refused cycle, and in a hold cycle that refusal needs a merge write
+or the release in front of it. The worst case is therefore a merge write
+at s + 1, the held memory interface read at s + 2, the release at s + 3,
+its merge write at s + 4 and the held memory interface read again at
+s + 5. The ALU read is refused at most six cycles and goes by s + 6. The
+ALU issues one read per check or operation, and only while it is idle
+otherwise, so the hold never meets the ALU write hold.
 
 The bound checkers ``a_release_progress`` (14 cycles) and ``a_ext_progress``
 (20 cycles) check these bounds, and ``a_bwr_progress`` checks that the ALU
@@ -1034,15 +1053,20 @@ execution back without limit.
 An execution therefore takes 8 cycles from its pick to its done pulse, plus
 the refusals of its read and write, and a check takes 4 cycles plus the
 refusals of its read. The bank order lets the write in within two cycles of
-its first refusal. It gives the ALU read no such bound, because fills,
-parked row merges, releases and memory interface reads all rank above it.
-We budget four refused cycles for each read, and ``a_brd_wait`` checks the
-budget in every simulation. That gives 14 cycles for an operation. An
-execution requested in cycle x then pulses its done by x + 8 x 14 + 1,
-which ``a_exec_bound`` checks per slot, and the tracker requests it within
-8 cycles of the last CompData beat (one cycle to see the send end and at
-most seven other requests ahead in its round-robin pick). The 121 cycles of
-the specification are the sum.
+its first refusal and the read within six (see Bank order and wait
+bounds), so an operation takes at most 16 cycles. The read bound holds for
+a row whose data has landed. A read whose row still has a fill or a
+release on its way (``db_at_brd_pending``) goes back to ``ST_IDLE`` and
+sets its slot's check or execution bit again, so the slot waits for its
+next turn instead of holding the ALU. Only a check can meet such a row,
+because an execution follows its CompData, and the data buffer sends that
+only after the row landed (``a_exec_row_landed``). An execution requested
+in cycle x then pulses its done by x + 8 x 16 + 1, which ``a_exec_bound``
+checks per slot, and the tracker requests it within 8 cycles of the last
+CompData beat (one cycle to see the send end and at most seven other
+requests ahead in its round-robin pick). The 137 cycles of the
+specification are the sum. ``a_brd_wait`` checks the six refused cycles of
+the read.
 
 We kept one operation at a time instead of pipelining the ALU. The data
 buffer's release and read bounds rest on ALU writes being at least eight
