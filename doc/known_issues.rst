@@ -200,8 +200,9 @@ Weaknesses
   bound ends at the ALU's done pulse, and the cycles the tracker takes
   after it to drop the entry from the count are not in it. The six-cycle
   ALU read wait is derived from the bank order and checked in simulation
-  (``a_brd_wait``), not proven. That an execution never finds its row
-  still landing is also checked in simulation only (``a_exec_row_landed``).
+  (``a_brd_wait``), not proven. That the execution of an AtomicLoad,
+  AtomicSwap or AtomicCompare never finds its row still landing is also
+  checked in simulation only (``a_exec_row_landed``).
   If it did, the execution would give up its turn and wait a whole round
   again.
 * While an ALU read holds its bank, DAT input shows no flit, for up to six

@@ -1058,9 +1058,10 @@ bounds), so an operation takes at most 16 cycles. The read bound holds for
 a row whose data has landed. A read whose row still has a fill or a
 release on its way (``db_at_brd_pending``) goes back to ``ST_IDLE`` and
 sets its slot's check or execution bit again, so the slot waits for its
-next turn instead of holding the ALU. Only a check can meet such a row,
-because an execution follows its CompData, and the data buffer sends that
-only after the row landed (``a_exec_row_landed``). An execution requested
+next turn instead of holding the ALU. Only a check or an AtomicStore can
+meet such a row. The execution of any other atomic follows its CompData,
+and the data buffer sends that only after the row landed
+(``a_exec_row_landed``). An execution requested
 in cycle x then pulses its done by x + 8 x 16 + 1, which ``a_exec_bound``
 checks per slot, and the tracker requests it within 8 cycles of the last
 CompData beat (one cycle to see the send end and at most seven other

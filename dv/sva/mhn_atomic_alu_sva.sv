@@ -35,7 +35,8 @@ module mhn_atomic_alu_sva (
     input wire                   start_any,
     input wire [            7:0] start_grant,
     input wire [            2:0] current_slot_reg,
-    input wire                   checking_reg
+    input wire                   checking_reg,
+    input wire [`MHN_REQ_OP_W-1:0] current_opcode
 );
 
   localparam [2:0] ST_WAIT = 3'd2;
@@ -168,16 +169,18 @@ module mhn_atomic_alu_sva (
   a_brd_wait :
   assert property (@(posedge clk) disable iff (!rst_n) read_wait_reg <= READ_WAIT_MAX);
 
-  // A read of a row still being filled gives up its turn. An execution
-  // follows its CompData, which left only after the row landed, so only a
-  // check can meet such a row.
+  // A read of a row still being filled gives up its turn. The execution of
+  // an AtomicLoad, AtomicSwap or AtomicCompare follows its CompData, which
+  // left only after the row landed, so only a check or an AtomicStore can
+  // meet such a row.
   a_brd_pending_requeue :
   assert property (@(posedge clk) disable iff (!rst_n)
       at_brd_valid && !db_at_brd_ready && db_at_brd_pending |=> !at_brd_valid &&
       (slot_check_reg | slot_exec_reg) != 0);
   a_exec_row_landed :
   assert property (@(posedge clk) disable iff (!rst_n)
-      at_brd_valid && !checking_reg |-> !db_at_brd_pending);
+      at_brd_valid && !checking_reg && current_opcode[6:3] != (`MHN_OP_ATOMIC_STORE >> 3) |->
+      !db_at_brd_pending);
   a_bwr_spacing :
   assert property (@(posedge clk) disable iff (!rst_n)
       at_bwr_valid && db_at_bwr_ready |-> write_gap_reg >= WRITE_SPACING);
