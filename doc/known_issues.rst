@@ -204,10 +204,10 @@ Weaknesses
   AtomicSwap or AtomicCompare never finds its row still landing is also
   checked in simulation only (``a_exec_row_landed``).
   If it did, the execution would give up its turn and wait a whole round
-  again. The ALU read hold, the requeue and these checkers have passed
-  lint, elab and the data buffer unit testbench, which does not drive the
-  ALU read port. No top-level test, ``atomic_hold_bound`` included, and
-  not ``make unit-mem_if`` has been run on them yet.
+  again. The ALU read hold and the requeue have passed lint, elab,
+  ``make unit-data_buffer`` (which does not drive the ALU read port) and
+  ``make unit-mem_if``. No top-level test has been run on them yet,
+  ``atomic_hold_bound`` included, so the ALU checkers have not run either.
 * While an ALU read holds its bank, DAT input shows no flit, for up to six
   cycles for each check or operation.
 * The set queue of a pinned set also holds back requests that need no way,
