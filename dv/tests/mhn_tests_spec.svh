@@ -412,11 +412,14 @@ endtask
 // from the sweep's set register, which the testbench reads.
 int perf_sweep_set;  // set the release sweep is on, written by the testbench top
 
+// sets of node 1's lines, 1 where it owns the line, kept as a class member
+// because a task that waits cannot write its own associative array here
+int owned_in_set[int];
+
 task test_sweep_follow_owned();
   laddr_t pool[8][$];
   laddr_t owned[$];
   laddr_t shared[$];
-  int owned_in_set[int];
   mhn_txn t;
   bit [31:0] w;
   int c0;
