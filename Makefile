@@ -11,12 +11,11 @@ export TMPDIR ?= /tmp
 
 # CONTINUOUS INTEGRATION
 # Lint, elaboration, the unit benches and the top-level build run side by
-# side. The top-level tests run on the coverage build, so one build serves
-# both. The proofs run after the tests, alone, because each has a time limit.
-# Each step prints its wall time, and build/ci/times.txt keeps them.
-# make coverage stays out of ci until it passes. The snoop-response-lane
-# queue-full point waits on cover_input_queues, which has not run yet
-# (doc/known_issues.rst).
+# side, and the top-level tests start as soon as their build is done. Both
+# test steps run on the coverage build, so make coverage then merges their
+# counters without running them again. The proofs run after the tests,
+# alone, because each has a time limit. Each step prints its wall time, and
+# build/ci/times.txt keeps them.
 CI_DIR := $(BUILD)/ci
 
 ci:
@@ -28,9 +27,11 @@ ci:
 	total=$$(date +%s); \
 	run lint & lint_pid=$$!; run elab & elab_pid=$$!; run sim-build & build_pid=$$!; \
 	run test-unit & unit_pid=$$!; \
-	status=0; \
+	status=0; top=0; \
+	if wait $$build_pid; then top=1; run test-top || status=1; else status=1; fi; \
 	wait $$lint_pid || status=1; wait $$elab_pid || status=1; wait $$unit_pid || status=1; \
-	if wait $$build_pid; then run test-top || status=1; else status=1; fi; \
+	if [ $$top -eq 1 ]; then run coverage COVERAGE_TESTS= || status=1; \
+	else status=1; echo "ci: coverage not run, because the top-level build failed" | tee -a $(CI_DIR)/times.txt; fi; \
 	run formal || status=1; \
 	checks=$$status; \
 	if [ $$checks -eq 0 ]; then run mutants || status=1; \
