@@ -65,8 +65,10 @@ formal:
 	dv/formal/run_proofs.py $(PROOFS)
 
 # COVERAGE
-# Merges the counters of the last unit and top-level runs. COVERAGE_TESTS=
-# reports on the runs already made without running the tests again.
+# Merges the counters of the last unit and top-level runs. A top-level run
+# that failed is left out (dv/tests/run_tests.sh moves its counters aside).
+# COVERAGE_TESTS= reports on the runs already made without running the
+# tests again.
 COV_DIR        := $(BUILD)/coverage
 COVERAGE_TESTS ?= test
 
@@ -80,7 +82,7 @@ coverage: $(COVERAGE_TESTS)
 	grep -q '^$(SIM_COV_DIR)/top/' $(COV_DIR)/inputs.txt || { echo "coverage: no data from test-top" >&2; exit 1; }
 	verilator_coverage --write $(COV_DIR)/merged.dat $$(cat $(COV_DIR)/inputs.txt) > $(COV_DIR)/merge.log 2>&1 \
 		|| { cat $(COV_DIR)/merge.log; exit 1; }
-	@echo "coverage: $$(wc -l < $(COV_DIR)/inputs.txt) runs merged"
+	@echo "coverage: $$(wc -l < $(COV_DIR)/inputs.txt) runs merged, $$(ls $(SIM_COV_DIR)/top/failed 2>/dev/null | wc -l) failed top-level runs left out"
 	dv/coverage/report.py $(COV_DIR)/merged.dat --exclusions dv/coverage/exclusions.txt \
 		--rtl-list $(RTL_F) --missed $(COV_DIR)/missed.txt > $(COV_DIR)/report.txt; rc=$$?; cat $(COV_DIR)/report.txt; exit $$rc
 
