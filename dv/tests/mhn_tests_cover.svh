@@ -320,8 +320,10 @@ endtask
 // the data, soon find too little room for their own records and wait in the
 // input queue until the data stops, so the lane fills and the interconnect
 // spends its last credit. Behind them waits the answer of a sharer to a
-// ReadUnique. Every stranger flit must be logged within 64 cycles, and the
-// ReadUnique must complete unique with the line's data.
+// ReadUnique, which must complete unique with the line's data. The stranger
+// sends more faults than the log holds and nothing is popped until the end,
+// so a fault that finds 32 records is counted in OVERFLOW_COUNT instead of
+// written. Every other stranger flit must have a record within 64 cycles.
 function int stranger_fault(nid_t stranger, txn_t txn);
   mhn_fault_rec f = new;
   f.id = env.faults.size();
@@ -409,10 +411,18 @@ task test_cover_input_queues();
   expect_state(1, l, ST_I, "sharer after the ReadUnique");
 
   step(100);
+  log_overflow_ok = 1;
   drain_log();
-  match_faults("cover_input_queues");
+  match_faults("cover_input_queues", 1);
   check(records_of(`MHN_FC_UNKNOWN_SRC, stranger, found) == log_recs.size(),
         $sformatf("every record is the stranger's UNKNOWN_SRC (%0d of %0d)", found.size(), log_recs.size()));
+  check(log_overflow_count == 0 || log_recs.size() == `MHN_LOG_N,
+        $sformatf("faults counted as overflow only with a full log (%0d records, %0d counted)",
+                  log_recs.size(), log_overflow_count));
+  apb_read(`MHN_REG_IRQ_STATUS, w);
+  check(w[`MHN_IRQ_LOG_OVERFLOW] == (log_overflow_count != 0),
+        $sformatf("IRQ_STATUS.LOG_OVERFLOW %0d with OVERFLOW_COUNT %0d", w[`MHN_IRQ_LOG_OVERFLOW],
+                  log_overflow_count));
   apb_read(`MHN_REG_CLASS_COUNT + 12'(4 * `MHN_FC_UNKNOWN_SRC), w);
   check(w == DataBeats + Answers, $sformatf("CLASS_COUNT UNKNOWN_SRC %0d (%0d)", DataBeats + Answers, w));
   expect_quarantined(1, 0, "sharer");
