@@ -61,27 +61,30 @@ Failing tests and missed targets
        before this version's snoop engine restructuring. The quarantine view from the snoop timer, the DAT
        input holds and the filter's L4 quarantine mask cross several units
        and were timed only inside one unit each, never at slice level.
-   * - cover points
-     - ``make coverage`` leaves out one cover point of
-       ``dv/sva/mhn_cover_slice.sv``, the acknowledgement-lane input queue
-       full, because no stimulus at the ports can reach it. The lane drains
-       its head every cycle, so a partner that keeps the credit rules always
-       keeps at least one credit (``ack_lane_credit_floor`` in ``make
-       formal``, and ``a_partner_keeps_credit`` in every test). The
-       derivation is the exclusion's reason in
-       ``dv/coverage/exclusions.txt``, and the report fails if any run hits
-       the point. ``cover_write_ids`` (all 64 AXI write IDs in use) and
-       ``cover_dup_snpresp`` (a DUP_SNPRESP record) pass and are in
-       ``dv/tests/top_tests.txt``. The snoop-response-lane queue fills only
-       while the snoop engine's fault records leave no room, which takes a
-       node sending faulty snoop data every cycle. ``cover_input_queues``
-       does that and fails (``dv/tests/known_fail.txt``): the syndrome log
-       overflows and an UNKNOWN_SRC fault of the flooding node has no record
-       within 64 cycles. Whether the test expects more than the logging rules
-       give under a full log, or the slice drops a record it owes, is not yet
-       traced. A point reached only by a failing test does not count, so
-       ``make coverage`` stays out of ``make ci``. ``make coverage`` was not
-       run in full on this version.
+   * - coverage not measured
+     - ``make coverage`` now runs in ``make ci`` on the counters of the
+       unit and top-level runs, but it has not been run in full on this
+       version, so the line, branch and cover-point figures in the README
+       are from an earlier run. The snoop-response-lane queue-full point is
+       reached only by ``cover_input_queues``. That test sends 38
+       UNKNOWN_SRC faults from one node and pops nothing until the end, and
+       its failing run counted 6 of them in OVERFLOW_COUNT. The logging
+       rules of the specification allow that once the log is full (every
+       fault is written "or, when the log holds 32 records, counted in
+       LOG_STATUS.OVERFLOW_COUNT"), but the test asked for a record of
+       every fault. It now accepts the faults without a record when
+       they add up to OVERFLOW_COUNT, the log held 32 records and
+       IRQ_STATUS.LOG_OVERFLOW is set. The corrected test has not run yet,
+       so it stays in ``dv/tests/known_fail.txt``. A top-level run that
+       fails is left out of ``make coverage``, so until it passes the point
+       is missed and ``make coverage`` fails in ``make ci``.
+       The acknowledgement-lane queue-full point is excluded because no
+       stimulus at the ports can reach it. The lane drains its head every
+       cycle, so a partner that keeps the credit rules always keeps at
+       least one credit (``ack_lane_credit_floor`` in ``make formal``, and
+       ``a_partner_keeps_credit`` in every test). The derivation is the
+       exclusion's reason in ``dv/coverage/exclusions.txt``, and the report
+       fails if any run hits the point.
    * - proofs not complete
      - The chain proof covers ``mhn_tracker_chain`` with the L1 chain check
        of ``mhn_tracker_front`` restated in its wrapper, so the front end,

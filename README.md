@@ -51,7 +51,7 @@ missing and runs `make ci`.
 | `make formal` | the SymbiYosys proofs of dv/formal at small sizes, one line each; an undecided or timed-out proof fails |
 | `make mutants` | the mutation table of dv/mutants, each deliberate test bug on its own copy |
 | `make mutant-proofs` | the sequential equivalence proofs (SymbiYosys) of the mutants recorded as equivalent by proof; `make mutants` runs them too |
-| `make ci` | lint, elab, test, formal and mutants, with each step's wall time; this is the test command |
+| `make ci` | lint, elab, test, coverage (on the counters of those test runs), formal and mutants, with each step's wall time; this is the test command |
 | `make model` | the Murphi models (outside CI) |
 | `make synth` | the OpenROAD flow on asap7 to synthesis through `make synth-split`, then static timing at the slow corner and `syn/report.sh` (outside CI; needs FLOW_HOME) |
 | `make synth-split [SYN_SPLIT_JOBS=n]` | the flow's synthesis of each large unit alone and of the slice with those units as black boxes, joined into one netlist and timed; results in build/syn_split (outside CI; needs FLOW_HOME) |
@@ -124,12 +124,12 @@ previous version's run, not repeated separately).
 | entries ahead of a joining entry, chain grown by credited requests | 5 or fewer | 5 | make test (chain_credit) |
 | release sweep under a lookup stream that follows its bank | 319,488 cycles or less (the specification's bound with no owned lines) | 9,270 cycles, 0.92 requests a cycle | make test (sweep_follow) |
 | write beats a cycle, 72 WriteUniqueFulls from six nodes, paced by the write beats owed | no well-behaved node timed out | 0.766 (144 beats in 188 cycles) at the default and at the minimum WDATA_TIMEOUT, no node timed out or quarantined | make test (contain_write_burst) |
-| top-level tests | all pass | 121 passed, 1 failed (cover_input_queues, listed in dv/tests/known_fail.txt and doc/known_issues.rst) | make test-top |
+| top-level tests | all pass | 121 passed, 1 failed (cover_input_queues, before its checks were set to the logging rules; still listed in dv/tests/known_fail.txt and doc/known_issues.rst until it runs) | make test-top |
 | unit testbenches | all pass | 7 passed, 0 failed | make test-unit |
-| line and branch coverage of the shipped RTL | 90% or more each | 99.8% of lines (4,366 of 4,375) and 99.0% of branches (1,328 of 1,342) over the unit benches and 112 top-level tests; 76 of 80 cover points hit before the last cover tests (not rerun for this version). cover_write_ids and cover_dup_snpresp now reach the write-ID and DUP_SNPRESP points in single runs, the acknowledgement-lane queue-full point is excluded as unreachable (dv/coverage/exclusions.txt), and the snoop-response-lane point is reached only by cover_input_queues, which fails (a known issue) | make coverage (outside make ci while a point is missed) |
+| line and branch coverage of the shipped RTL | 90% or more each | 99.8% of lines (4,366 of 4,375) and 99.0% of branches (1,328 of 1,342) over the unit benches and 112 top-level tests; 76 of 80 cover points hit, from a run before the cover tests; not run in full on this version (doc/known_issues.rst). cover_write_ids and cover_dup_snpresp reach the write-ID and DUP_SNPRESP points in single runs, cover_input_queues reaches the snoop-response-lane queue-full point (its corrected checks not yet run), and the acknowledgement-lane queue-full point is excluded as unreachable (dv/coverage/exclusions.txt) | make coverage (in make ci) |
 | proofs | every proof decided | 14 passed, 0 failed: seven unbounded proofs (round-robin wait bound, FIFO order, a single owner after a unique grant, hazard chain order and entry life, REQ and protocol credit counts, read ID pool, the acknowledgement lane's credit floor), each with a cover check; the longest was mi_read_ids at 96.9 s, 98 s for the whole step in the run of `bash .ci/run` | make formal |
 | mutants | every mutant killed, at most two waived | in this version's run of `bash .ci/run` (before the mutant copies shared a compiler cache): 23 killed, M15 and M18 proved equivalent by eqy and M17 by its proof (1,482 s), M02 and M27 survived (both waived), M25 survived (now listed as not yet killed), and M05 ended in a build error because its compiler was killed for lack of memory while other builds of ours shared the machine, so that run exited 1; make mutant-proofs proved M05 (145 s) on a merge that still held the later withdrawn pinned-way change. 2,968 s with 5 jobs | make mutants |
-| CI wall time | half an hour | 4,405 s: lint 86 s, elab 398 s, sim-build 501 s and test-unit 807 s side by side, then test-top 532 s, formal 98 s and mutants 2,968 s (before the mutant copies shared a compiler cache) | bash .ci/run |
+| CI wall time | half an hour | 4,405 s: lint 86 s, elab 398 s, sim-build 501 s and test-unit 807 s side by side, then test-top 532 s, formal 98 s and mutants 2,968 s (before the mutant copies shared a compiler cache, and before test-top started without waiting for test-unit and make coverage joined ci) | bash .ci/run |
 | synthesis and timing at 400 MHz | no negative slack | not measured for the whole slice. `make synth` now runs the split flow. Its full-size run (SYN_SPLIT_JOBS=2, on a machine shared with other builds) was stopped after 3 hours 38 minutes with 12 of 13 units and the slice with black boxes mapped, nothing joined or timed; the ABC map of mhn_db_row_bits alone took about 2 hours 20 minutes. Unit runs in wall time: mhn_se_jobs 46 min (50 min again after its send pick change), mhn_err_merge 29 min, mhn_mi_write 26 min, mhn_tracker_fault 25 min, mhn_tracker_wait 9 to 11 min, mhn_tracker_chain 8 min (see doc/known_issues.rst) | make synth |
 | unit timing at 400 MHz, slow corner | no negative slack | on this version, with the flow's own mapping of the split run: met in mhn_tracker_chain (+1270.0 ps, 48,776 cells, 6,536 um^2), mhn_err_merge (+809.4 ps, 51,199 cells, 7,050 um^2) and mhn_tracker_wait (+568.1 ps, 31,891 cells, 4,394 um^2); missed in mhn_se_jobs (-156.1 ps, 207,887 cells, 26,169 um^2, active_reg to send_slot), timed before its send pick was changed and not again after it | make synth-split-unit |
 | unit timing at 400 MHz, slow corner, per-unit map | no negative slack | missed in mhn_tracker_in (-151.8 ps quick, er_to_wdata to trk_din_hold) and mhn_snoop_engine with mhn_se_jobs as a black box (-1.5 ps, db_din_flit to se_din_write), both after the DAT input age was registered; before it they gave -178.5 ps and +102.6 ps. Earlier figures, on the RTL before this version's restructuring: mhn_se_timer (+611.6 ps), mhn_se_check (+703.1 ps), mhn_db_row_bits (+354.1 ps, quick), mhn_db_banks (+1265.1 ps), mhn_db_fill (+404.1 ps), mhn_db_hold (+505.7 ps), mhn_db_dat_out (+1334.7 ps), mhn_rr_arbiter (128), mhn_tracker_cam, mhn_snoop_filter, mhn_sf_wq, mhn_sf_resolve, mhn_tracker_front (+103.2 ps), mhn_tracker_way_wait (+433.2 ps) and mhn_tracker_fault (+216.7 ps) | make synth-unit |
