@@ -1491,6 +1491,9 @@ posts the new line.
 * When the memory read fails, the operation is not performed, the response
   carries DERR (SLVERR) or NDERR (DECERR), and dirty snoop data, if any, is
   posted as it came, with only the snoop bytes strobed.
+* When the operand does not arrive within the write data timeout, the
+  operation is not performed and the response carries NDERR, also when the
+  memory read fails as well.
 
 Back-invalidation
 ~~~~~~~~~~~~~~~~~

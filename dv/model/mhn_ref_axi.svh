@@ -252,7 +252,8 @@ function automatic void unapply_atomic(rm_txn t, rm_line L);
     L.vk  = t.old_k;
     L.vp  = t.old_p;
   end
-  t.exp_err = t.mem_err_code;
+  // an operand that timed out decides the RespErr before a failed read
+  t.exp_err = t.wd_timeout ? `MHN_ERR_NDERR : t.mem_err_code;
   if (t.got_sdata && t.spd) void'(post_line(t, L, t.old_d, t.old_k, t.old_p, t.sneed, 1));
 endfunction
 

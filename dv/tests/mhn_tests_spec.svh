@@ -322,8 +322,10 @@ task beat_opcode_case(int slot, bit [6:0] op, int wrong, bit then_right, string 
   send_wrong_beat(slot, t, 1, wrong, ~v);
   env.agents[slot].faults_total += 2;
   if (then_right) begin
-    bystanders(what);
+    // the right beats go before the bystanders, which wait for memory to
+    // settle and would take the write past its data timeout
     env.agents[slot].send_wdata(t);
+    bystanders(what);
   end else begin
     env.leave_checks(env.agents[slot]);
     env.agents[slot].faults_total++;
@@ -452,8 +454,10 @@ task test_sweep_follow_owned();
       check(t.done && t.rresp == `MHN_ST_UC, "node 1 owns a line UC");
       owned.push_back(l);
     end else begin
-      req(1, `MHN_OP_READ_SHARED, l, t);
+      // node 2 reads first and keeps the ownership, because a ReadShared
+      // that meets an owner adds the requester and keeps the owner
       req(2, `MHN_OP_READ_SHARED, l, t);
+      req(1, `MHN_OP_READ_SHARED, l, t);
       shared.push_back(l);
     end
   end
