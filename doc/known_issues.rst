@@ -166,13 +166,19 @@ Weaknesses
 * The specification gives no rule for RespErr on a write data beat, so an
   operand beat that carries DERR or NDERR is not tested. Nor does it say
   which RespErr an atomic gets when its operand is poisoned and its memory
-  read gets DECERR, or when its operand times out and its read gets SLVERR.
-  ``atomic_error_cases`` expects NDERR in both, as the reference model does.
+  read gets DECERR. ``atomic_error_cases`` expects NDERR, as the reference
+  model does. For an operand that times out while the read also fails, the
+  specification now gives NDERR, which the slice gave and the model did not
+  until its rule was fixed.
 * ``sweep_follow_owned`` times each set of the release sweep from the
   sweep's set register, which the testbench top reads inside the filter.
   The check of 45 cycles a set (78 when the set changes) therefore depends
-  on that register moving when the sweep moves on. The test has not yet
-  been run.
+  on that register moving when the sweep moves on. It fails
+  (``dv/tests/known_fail.txt``): one set that the sweep does not change took
+  47 cycles against the specification's 45. The whole sweep, the 24
+  OWNER_LOST records and the poisoned lines meet their checks. Whether the
+  two cycles come from the test's reading of the set register or from the
+  sweep is not yet traced.
 * ``mhn_data_buffer.v`` is past 600 lines after its split, most of them
   port lists and instance wiring.
 * ``mhn_tracker_record`` keeps the request record in flops with 14 read

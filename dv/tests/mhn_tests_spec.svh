@@ -355,7 +355,13 @@ task beat_opcode_case(int slot, bit [6:0] op, int wrong, bit then_right, string 
   check(records_since(first_rec, `MHN_FC_UNEXP_DAT, slot) == 2,
         $sformatf("%s: %0d UNEXP_DAT faults logged (expected 2)", what,
                   records_since(first_rec, `MHN_FC_UNEXP_DAT, slot)));
-  expect_entry_records(`MHN_FC_UNEXP_DAT, cfg.slot_nid[slot], 0, wrong, t.dbid, l, first_port, 0, what);
+  begin
+    // only this case's records: the node keeps its slot across cases
+    log_rec_t all_records[$] = log_recs;
+    log_recs = log_recs[first_rec:$];
+    expect_entry_records(`MHN_FC_UNEXP_DAT, cfg.slot_nid[slot], 0, wrong, t.dbid, l, first_port, 0, what);
+    log_recs = all_records;
+  end
   check(records_since(first_rec, `MHN_FC_WDATA_TIMEOUT, slot) == int'(!then_right),
         $sformatf("%s: %0d WDATA_TIMEOUT faults logged", what, records_since(first_rec, `MHN_FC_WDATA_TIMEOUT, slot)));
   if (!then_right) begin
