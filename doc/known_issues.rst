@@ -158,8 +158,9 @@ Weaknesses
   settles it. ``atomic_error_cases`` checks the outcome at the ports of 15
   atomics whose operand is poisoned, never arrives or arrives only in a beat
   with the wrong DataID, or whose memory read fails, alone and combined, on
-  lines with no owner, a UD owner or a UDP owner. It has not yet been run,
-  neither on the product nor against the mutant. Its timeout cases use
+  lines with no owner, a UD owner or a UDP owner. It passes on the product
+  and now runs last in M25's row; whether it kills the mutant is given in
+  the README's mutant row. Its timeout cases use
   AtomicStore SET, whose result equals the old line when the ALU holds a
   cleared operand, so there only the count of AXI writes would show an
   operation performed in error. AtomicStore UMIN would also change the data.
@@ -232,10 +233,8 @@ Weaknesses
   AtomicSwap or AtomicCompare never finds its row still landing is also
   checked in simulation only (``a_exec_row_landed``).
   If it did, the execution would give up its turn and wait a whole round
-  again. The ALU read hold and the requeue have passed lint, elab,
-  ``make unit-data_buffer`` (which does not drive the ALU read port) and
-  ``make unit-mem_if``. No top-level test has been run on them yet,
-  ``atomic_hold_bound`` included, so the ALU checkers have not run either.
+  again. ``atomic_hold_bound`` and the random tests pass with the ALU
+  checkers on. The test was not run on the RTL before the read hold.
 * While an ALU read holds its bank, DAT input shows no flit, for up to six
   cycles for each check or operation.
 * The set queue of a pinned set also holds back requests that need no way,
@@ -376,11 +375,10 @@ Weaknesses
 * The model's write-error rule for lines taken from a posted line excludes
   atomics. If the slice copied an atomic's old line before the B while the
   model places it after, the model would expect DERR. Not seen.
-* The write beat opcode check in ``mhn_tracker_in`` passed lint, but the
-  five ``beat_op_*`` tests, ``quar_presence`` and the filter-cover check
-  have passed the Verilator front end only. They have not been run, and
-  neither have the unit benches or the other top-level tests on this
-  version, because its simulator build had not finished.
+* The five ``beat_op_*`` tests, ``contain_beat_opcode``,
+  ``quar_presence`` and the filter-cover check pass with the rest of the
+  top-level list. No top-level test has two wrong beats and one right beat
+  interleaved.
 * The opcode check adds two 128-to-1 selects by the beat's TxnID to the
   tracker's take of a DAT input beat, beside the ones it already had. That
   path, which already missed timing in ``mhn_tracker_in`` alone, has not been
