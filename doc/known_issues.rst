@@ -151,19 +151,14 @@ None known.
 Weaknesses
 ----------
 
-* Mutant M25 survives its tests. Since an atomic whose memory read failed
-  skips its operation, the drawn operator sits between the operand-valid
-  and skip terms of the ALU's poison decision. It is listed as not yet
-  killed in ``dv/mutants/known_survivors.txt`` until a test or a proof
-  settles it. ``atomic_error_cases`` checks the outcome at the ports of 15
-  atomics whose operand is poisoned, never arrives or arrives only in a beat
-  with the wrong DataID, or whose memory read fails, alone and combined, on
-  lines with no owner, a UD owner or a UDP owner. It passes on the product
-  and now runs last in M25's row; whether it kills the mutant is given in
-  the README's mutant row. Its timeout cases use
-  AtomicStore SET, whose result equals the old line when the ALU holds a
-  cleared operand, so there only the count of AXI writes would show an
-  operation performed in error. AtomicStore UMIN would also change the data.
+* ``atomic_error_cases`` checks the outcome at the ports of 15 atomics whose
+  operand is poisoned, never arrives or arrives only in a beat with the
+  wrong DataID, or whose memory read fails, alone and combined, on lines
+  with no owner, a UD owner or a UDP owner. It kills mutant M25 (the ALU's
+  poison decision), which survived every earlier test. Its timeout cases
+  use AtomicStore SET, whose result equals the old line when the ALU holds
+  a cleared operand, so there only the count of AXI writes would show an
+  operation performed in error.
 * The specification gives no rule for RespErr on a write data beat, so an
   operand beat that carries DERR or NDERR is not tested. Nor does it say
   which RespErr an atomic gets when its operand is poisoned and its memory
