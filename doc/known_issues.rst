@@ -61,31 +61,16 @@ Failing tests and missed targets
        before this version's snoop engine restructuring. The quarantine view from the snoop timer, the DAT
        input holds and the filter's L4 quarantine mask cross several units
        and were timed only inside one unit each, never at slice level.
-   * - coverage not measured
-     - ``make coverage`` now runs in ``make ci`` on the counters of the
-       unit and top-level runs, but it has not been run in full on this
-       version, so the line, branch and cover-point figures in the README
-       are from an earlier run. The snoop-response-lane queue-full point is
-       reached only by ``cover_input_queues``. That test sends 38
-       UNKNOWN_SRC faults from one node and pops nothing until the end, and
-       its failing run counted 6 of them in OVERFLOW_COUNT. The logging
-       rules of the specification allow that once the log is full (every
-       fault is written "or, when the log holds 32 records, counted in
-       LOG_STATUS.OVERFLOW_COUNT"), but the test asked for a record of
-       every fault. It now accepts the faults without a record when
-       they add up to OVERFLOW_COUNT, the log held 32 records and
-       IRQ_STATUS.LOG_OVERFLOW is set. Run alone on the coverage build
-       (seed 1), it passes with 32 records for the 38 faults, a worst
-       logging latency of 27 cycles, and the snoop-response-lane queue-full
-       point hit. A top-level run that fails is left out of ``make
-       coverage``.
-       The acknowledgement-lane queue-full point is excluded because no
+   * - cover point excluded
+     - ``make coverage`` in ``make ci`` hits 79 of the 80 cover points. The
+       acknowledgement-lane queue-full point is excluded because no
        stimulus at the ports can reach it. The lane drains its head every
        cycle, so a partner that keeps the credit rules always keeps at
        least one credit (``ack_lane_credit_floor`` in ``make formal``, and
        ``a_partner_keeps_credit`` in every test). The derivation is the
        exclusion's reason in ``dv/coverage/exclusions.txt``, and the report
-       fails if any run hits the point.
+       fails if any run hits the point. A top-level run that fails is left
+       out of the coverage counts.
    * - proofs not complete
      - The chain proof covers ``mhn_tracker_chain`` with the L1 chain check
        of ``mhn_tracker_front`` restated in its wrapper, so the front end,

@@ -124,9 +124,9 @@ previous version's run, not repeated separately).
 | entries ahead of a joining entry, chain grown by credited requests | 5 or fewer | 5 | make test (chain_credit) |
 | release sweep under a lookup stream that follows its bank | 319,488 cycles or less (the specification's bound with no owned lines) | 9,270 cycles, 0.92 requests a cycle | make test (sweep_follow) |
 | write beats a cycle, 72 WriteUniqueFulls from six nodes, paced by the write beats owed | no well-behaved node timed out | 0.766 (144 beats in 188 cycles) at the default and at the minimum WDATA_TIMEOUT, no node timed out or quarantined | make test (contain_write_burst) |
-| top-level tests | all pass | 121 passed, 1 failed (cover_input_queues) in the last full run; cover_input_queues now passes alone with its checks set to the logging rules, and the full list was not run again on this version | make test-top |
+| top-level tests | all pass | 129 passed, 1 failed (sweep_follow_owned, listed in dv/tests/known_fail.txt: one unchanged set of the release sweep took 47 cycles against 45) | make test-top |
 | unit testbenches | all pass | 7 passed, 0 failed | make test-unit |
-| line and branch coverage of the shipped RTL | 90% or more each | 99.8% of lines (4,366 of 4,375) and 99.0% of branches (1,328 of 1,342) over the unit benches and 112 top-level tests; 76 of 80 cover points hit, from a run before the cover tests; not run in full on this version (doc/known_issues.rst). cover_write_ids and cover_dup_snpresp reach the write-ID and DUP_SNPRESP points in single runs, cover_input_queues reaches the snoop-response-lane queue-full point (in its own run on this version), and the acknowledgement-lane queue-full point is excluded as unreachable (dv/coverage/exclusions.txt) | make coverage (in make ci) |
+| line and branch coverage of the shipped RTL | 90% or more each | 99.9% of lines (4,419 of 4,425) and 99.1% of branches (1,348 of 1,360) over the unit benches and 129 passing top-level runs (the failing run's counters are left out); lowest modules mhn_err_count (80.0% of branches), mhn_err_merge (90.0%), mhn_db_copy (94.4%), mhn_req_credit (95.2%) and mhn_tracker_wait (97.6%); 79 of 80 cover points hit, and the acknowledgement-lane queue-full point excluded as unreachable (dv/coverage/exclusions.txt) | make coverage (in make ci) |
 | proofs | every proof decided | 14 passed, 0 failed: seven unbounded proofs (round-robin wait bound, FIFO order, a single owner after a unique grant, hazard chain order and entry life, REQ and protocol credit counts, read ID pool, the acknowledgement lane's credit floor), each with a cover check; the longest was mi_read_ids at 96.9 s, 98 s for the whole step in the run of `bash .ci/run` | make formal |
 | mutants | every mutant killed, at most two waived | in this version's run of `bash .ci/run` (before the mutant copies shared a compiler cache): 23 killed, M15 and M18 proved equivalent by eqy and M17 by its proof (1,482 s), M02 and M27 survived (both waived), M25 survived (now listed as not yet killed), and M05 ended in a build error because its compiler was killed for lack of memory while other builds of ours shared the machine, so that run exited 1; make mutant-proofs proved M05 (145 s) on a merge that still held the later withdrawn pinned-way change. 2,968 s with 5 jobs | make mutants |
 | CI wall time | half an hour | 4,405 s: lint 86 s, elab 398 s, sim-build 501 s and test-unit 807 s side by side, then test-top 532 s, formal 98 s and mutants 2,968 s (before the mutant copies shared a compiler cache, and before test-top started without waiting for test-unit and make coverage joined ci) | bash .ci/run |
