@@ -108,20 +108,19 @@ Failing tests and missed targets
        held back: in its first run ``retry_credit`` and the new worst-case
        test left a ReadShared open past 4,096 cycles.
    * - CI wall time
-     - The requirement aims at half an hour. The last full run of ``bash
-       .ci/run`` on this machine before this version reached the end of
-       the proofs in 1,437 s and then spent 2,968 s on the mutant table
-       (4,405 s in all). Its copies compiled without a shared cache. A
-       trial of that version's cache showed why its top-level builds never
-       hit: Verilator's ``-j`` also sets how many files the generated C++ is
-       grouped into, and the control and the mutants were built with
-       different counts. Every copy now builds with the same count, and two
-       copies that differ in one line of the atomics ALU shared 23 of their
-       25 compiles (237 s for the first build, 106 s for the second, on an
-       idle machine). The control now runs first and alone, its tests side
-       by side, and no more than one top-level build per 6 GB of memory
-       runs at once. The time of the whole step with these changes is
-       given in the README once ``bash .ci/run`` has measured it.
+     - The requirement aims at half an hour. This version's run of ``bash
+       .ci/run`` took 3,053 s (lint 64 s, elab 226 s, sim-build 353 s and
+       test-unit 676 s side by side, test-top 558 s, coverage 5 s, formal
+       90 s, mutants 2,047 s). The previous version's run took 4,405 s, and
+       the one before that failed after 6,714 s when every top-level mutant
+       build ran out of its hour. The mutant step now shares one compiler
+       cache among its copies, builds every copy with the same grouping of
+       the generated C++ (Verilator's ``-j`` also sets the grouping, so
+       copies built with different counts never shared a cached file), runs
+       the control first and alone with its tests side by side (772 s), and
+       runs no more than one top-level build per 6 GB of memory at a time.
+       The longest rows are the two mutant proofs (M17 1,272 s, M05 467 s),
+       which start first. The step is still the largest part of the run.
    * - message model
      - The message model is checked exhaustively at three requesters and
        one line, family by family. At two lines no family finishes within
