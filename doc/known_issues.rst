@@ -106,7 +106,14 @@ Failing tests and missed targets
        request whose lookup would pin an eleventh way of its set, and counts
        a protocol credit grant until its request releases, was tried and
        held back: in its first run ``retry_credit`` and the new worst-case
-       test left a ReadShared open past 4,096 cycles.
+       test left a ReadShared open past 4,096 cycles. A second version
+       measures a resent request's life from its own REQ flit, as the
+       specification measures an entry's life, and states that the wait
+       from a RetryAck to its PCrdGrant has no bound. Merged with this
+       version for one run of the top-level list, it passed
+       ``retry_credit``, ``pinned_set_life`` and ``tput_overload`` and
+       failed ``stash_way_absent_once`` (a fill not accepted before the
+       stashee answered). It is not part of this version.
    * - CI wall time
      - The requirement aims at half an hour. This version's run of ``bash
        .ci/run`` took 3,053 s (lint 64 s, elab 226 s, sim-build 353 s and
