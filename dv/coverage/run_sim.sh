@@ -12,4 +12,5 @@ for arg in "$@"; do
 done
 name="$name.${seed:-0}${case_name:+.$case_name}"
 mkdir -p "$SIM_COV_OUT"
+echo "coverage file $SIM_COV_OUT/$name.dat"
 exec "$SIM_BIN" "$@" +verilator+coverage+file+"$SIM_COV_OUT/$name.dat"

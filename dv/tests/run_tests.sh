@@ -54,14 +54,12 @@ while read -r log name seed args; do
   else
     fail=$((fail + 1))
     why=$(grep -m1 -E "ERROR|%Error|exit [1-9]" "$log.log" | cut -c1-160)
-    # coverage counts only passing runs, so a failed run's counters move aside
-    if [ -n "${SIM_COV_OUT:-}" ]; then
-      cov="$name.$seed"
-      case "$args" in
-        *+CASE=*) case_arg="${args##*+CASE=}"; cov="$cov.$(basename "${case_arg%% *}" .txt)" ;;
-      esac
-      mkdir -p "$SIM_COV_OUT/failed"
-      mv -f "$SIM_COV_OUT/$cov.dat" "$SIM_COV_OUT/failed/" 2>/dev/null
+    # coverage counts only passing runs, so a failed run's counters, named
+    # in its log by dv/coverage/run_sim.sh, move aside
+    cov=$(sed -n 's/^coverage file //p' "$log.log" | head -1)
+    if [ -n "$cov" ]; then
+      mkdir -p "$(dirname "$cov")/failed"
+      mv -f "$cov" "$(dirname "$cov")/failed/" 2>/dev/null
     fi
     if [ -n "$reason" ]; then
       known_fail=$((known_fail + 1))
