@@ -36,6 +36,9 @@ if command -v ccache > /dev/null; then
 fi
 mkdir -p "$out"
 export MUTANT_OUT="$PWD/$out"
+# Mutant builds compile the generated C++ at a lower level than the product
+# build and without coverage counters, because most mutants die in their
+# first test.
 export MUTANT_MAKE_OPT="OPT_FAST=$MUTANT_OPT OPT_GLOBAL=$MUTANT_OPT SIM_COVERAGE=0 UNIT_COVERAGE=0"
 
 # ROWS TO RUN
@@ -57,50 +60,6 @@ awk -F'\t' 'NR == FNR { want[$1] = 1; next } FNR > 1 && want[$1] { print $8 }' "
   | awk '/^unit-/ { u = u (u == "" ? "" : ";") $0; next } { t = t (t == "" ? "top:" : ",") $0 }
          END { print u (u != "" && t != "" ? ";" : "") t }' > "$out/control_tests.txt"
 
-# The control copy runs first and alone: its builds fill the compiler cache
-# on every core, and its tests run side by side. The mutant copies then
-# compile only the files that their one changed line touches.
-run_control() {
-  local out="$1" dir="$out/control" start opt t rc res=passed by=""
-  start=$(date +%s)
-  rm -rf "$dir"
-  mkdir -p "$dir"
-  cp -r rtl dv Makefile "$dir/"
-  opt="$MUTANT_MAKE_OPT"
-  tr ';' '\n' < "$out/control_tests.txt" > "$dir/groups.txt"
-  if grep -q '^top:' "$dir/groups.txt"; then
-    ( cd "$dir" && timeout 3600 make sim-build SIM_BUILD_JOBS=$MUTANT_BUILD_JOBS $opt > build_top.log 2>&1 ) \
-      || res=build-error
-  fi
-  for t in $(grep '^unit-' "$dir/groups.txt"); do
-    [ "$res" = passed ] || break
-    ( cd "$dir" && timeout 3600 make "build/unit/${t#unit-}/tb" UNIT_BUILD_JOBS=$MUTANT_BUILD_JOBS $opt \
-        > "build_$t.log" 2>&1 ) || res=build-error
-  done
-  if [ "$res" = passed ]; then
-    { grep '^unit-' "$dir/groups.txt"; grep '^top:' "$dir/groups.txt" | sed 's/^top://' | tr ',' '\n'; } \
-      > "$dir/tests.txt"
-    # a test that fails on the product cannot tell a mutant apart, and
-    # known_fail.txt names it
-    xargs -r -P "$(nproc)" -I{} bash -c '
-      cd "$1" || exit 1
-      case "$2" in
-        unit-*) timeout 900 make -s "$2" UNIT_COVERAGE=0 > "run_$2.log" 2>&1 \
-                  && grep -qx "unit ${2#unit-}: PASS" "run_$2.log" ;;
-        *) timeout 900 build/sim/obj/mhn_tb_top +TEST="$2" +SEED=1 +verilator+rand+reset+2 \
-             +verilator+seed+1 > "run_$2.log" 2>&1 && grep -q "^PASS " "run_$2.log" \
-             && ! grep -q "%Error" "run_$2.log" ;;
-      esac || { grep -qE "^($2|$2\.1)( |$)" dv/tests/known_fail.txt || echo "$2" > "failed_$2"; }' \
-      _ "$dir" {} < "$dir/tests.txt"
-    if ls "$dir"/failed_* > /dev/null 2>&1; then
-      res=failed
-      by=$(cat "$dir"/failed_* | tr '\n' ',' | sed 's/,$//')
-    fi
-  fi
-  printf 'control\tnone\t%s\t%s\t%s\n' "$res" "$by" $(( $(date +%s) - start )) > "$dir/result"
-  [ "$res" = passed ] && rm -rf "$dir/rtl" "$dir/dv" "$dir/build"
-}
-
 # builds the top level of the copy in $1, in one of the TOP_BUILD_SLOTS
 top_build() {
   local dir="$1" slot fd rc
@@ -121,9 +80,73 @@ top_build() {
 }
 export -f top_build
 
+# builds the unit bench $2 (unit-<name>) of the copy in $1
+unit_build() {
+  ( cd "$1" && timeout 3600 make "build/unit/${2#unit-}/tb" UNIT_BUILD_JOBS=$MUTANT_BUILD_JOBS $MUTANT_MAKE_OPT \
+      > "build_$2.log" 2>&1 )
+}
+export -f unit_build
+
+# runs the test $2 in the copy in $1: 0 when it passes, 124 on a wall-clock
+# time-out, and 1 on a failed check, assertion or cycle watchdog
+run_test() {
+  local dir="$1" name="$2" rc
+  case "$name" in
+    unit-*)
+      ( cd "$dir" && timeout 900 make -s "$name" UNIT_COVERAGE=0 > "run_$name.log" 2>&1 )
+      rc=$?
+      [ $rc -eq 124 ] && return 124
+      [ $rc -eq 0 ] && grep -qx "unit ${name#unit-}: PASS" "$dir/run_$name.log"
+      ;;
+    *)
+      ( cd "$dir" && timeout 900 build/sim/obj/mhn_tb_top +TEST="$name" +SEED=1 \
+          +verilator+rand+reset+2 +verilator+seed+1 > "run_$name.log" 2>&1 )
+      rc=$?
+      [ $rc -eq 124 ] && return 124
+      [ $rc -eq 0 ] && grep -q "^PASS " "$dir/run_$name.log" && ! grep -q "%Error" "$dir/run_$name.log"
+      ;;
+  esac
+}
+export -f run_test
+
+# The control copy runs first and alone: its builds fill the compiler cache
+# on every core, and its tests run side by side. The mutant copies then
+# compile only the files that their one changed line touches.
+run_control() {
+  local out="$1" dir="$out/control" start t res=passed by=""
+  start=$(date +%s)
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  cp -r rtl dv Makefile "$dir/"
+  tr ';' '\n' < "$out/control_tests.txt" > "$dir/groups.txt"
+  if grep -q '^top:' "$dir/groups.txt"; then
+    top_build "$dir" || res=build-error
+  fi
+  for t in $(grep '^unit-' "$dir/groups.txt"); do
+    [ "$res" = passed ] || break
+    unit_build "$dir" "$t" || res=build-error
+  done
+  if [ "$res" = passed ]; then
+    { grep '^unit-' "$dir/groups.txt"; grep '^top:' "$dir/groups.txt" | sed 's/^top://' | tr ',' '\n'; } \
+      > "$dir/tests.txt"
+    # a test that fails on the product cannot tell a mutant apart, and
+    # known_fail.txt names it
+    xargs -r -P "$(nproc)" -I{} bash -c 'run_test "$1" "$2" \
+      || grep -qE "^($2|$2\.1)( |$)" dv/tests/known_fail.txt || echo "$2" > "$1/failed_$2"' \
+      _ "$dir" {} < "$dir/tests.txt"
+    if ls "$dir"/failed_* > /dev/null 2>&1; then
+      res=failed
+      by=$(cat "$dir"/failed_* | tr '\n' ',' | sed 's/,$//')
+    fi
+  fi
+  printf 'control\tnone\t%s\t%s\t%s\n' "$res" "$by" $(( $(date +%s) - start )) > "$dir/result"
+  [ "$res" = passed ] && rm -rf "$dir/rtl" "$dir/dv" "$dir/build"
+}
+
+
 run_one() {
   local id="$1" table="$2" out="$3"
-  local row unit kind file line old new tests dir n res by t name rc start opt
+  local row unit kind file line old new tests dir n res by t name rc start
   start=$(date +%s)
   dir="$out/$id"
   rm -rf "$dir"
@@ -143,10 +166,6 @@ run_one() {
     return
   fi
 
-  # Mutant builds compile the generated C++ at a lower level than the
-  # product build and without coverage counters, because most mutants die
-  # in their first test.
-  opt="$MUTANT_MAKE_OPT"
   res=survived
   by=""
   IFS=';' read -ra groups <<< "$tests"
@@ -162,14 +181,12 @@ run_one() {
         if [ ! -x "$dir/build/sim/obj/mhn_tb_top" ]; then
           top_build "$dir" || { res=build-error; break; }
         fi
-        ( cd "$dir" && timeout 900 build/sim/obj/mhn_tb_top +TEST="$name" +SEED=1 \
-            +verilator+rand+reset+2 +verilator+seed+1 > "run_$name.log" 2>&1 )
+        run_test "$dir" "$name"
         rc=$?
         if [ $rc -eq 124 ]; then
           res=timeout
           break
-        elif ! { [ $rc -eq 0 ] && grep -q "^PASS " "$dir/run_$name.log" \
-            && ! grep -q "%Error" "$dir/run_$name.log"; }; then
+        elif [ $rc -ne 0 ]; then
           res=killed
           by="$name"
           break
@@ -192,14 +209,12 @@ run_one() {
       fi
       break
     else
-      ( cd "$dir" && timeout 3600 make "build/unit/${t#unit-}/tb" UNIT_BUILD_JOBS=$MUTANT_BUILD_JOBS $opt \
-          > "build_$t.log" 2>&1 ) || { res=build-error; break; }
-      # the unit target itself fails on a check, an assertion or its watchdog
-      ( cd "$dir" && timeout 900 make -s "$t" UNIT_COVERAGE=0 > "run_$t.log" 2>&1 )
+      unit_build "$dir" "$t" || { res=build-error; break; }
+      run_test "$dir" "$t"
       rc=$?
       if [ $rc -eq 124 ]; then
         res=timeout
-      elif ! { [ $rc -eq 0 ] && grep -qx "unit ${t#unit-}: PASS" "$dir/run_$t.log"; }; then
+      elif [ $rc -ne 0 ]; then
         res=killed
         by="$t"
       fi
