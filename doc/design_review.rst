@@ -236,3 +236,237 @@ marked "not yet" has no test, and is listed in the known issues.
        repeated faults of one entry reach the log with their REPEAT.
      - flt_flood; flt_axi_flood; contain_entry_repeat; unit-err_regs flood
        of all eight fault ports; unit-tracker_fault
+
+Tracker life with the pinned-way limit
+--------------------------------------
+
+The specification was changed so that a request with AllowRetry 1 whose
+lookup would pin an eleventh way of its set gets RetryAck, a protocol credit
+grant counts until its request releases its line, an entry's life is
+measured from its own REQ flit, and the wait from a RetryAck to its
+PCrdGrant has no bound. We worked the cases below through the text of the
+interface and microarchitecture specifications (Pinned ways, Credits,
+Timeouts and tracker life, and the rules they refer to). No RTL was read
+and nothing was simulated. Rows R26 to R34 are the cases in which the
+3,712-cycle bound, or the duty never to hang, does not follow from the
+stated rules. The fixes are suggestions and are not yet made. The figures
+use the register maxima and the symbols of the derivation (S = 96, W = 64,
+M = 64, O = 32, H\ :sub:`max` = 384, 384 cycles spare).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 7 31 20
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R26
+     - Ten ways of set s are pinned by requests with AllowRetry 1, and lines
+       Y and Z sit unpinned in the other two. A ReadShared to Y is retried
+       at its lookup, and a request to Z from a quarantined node gets Comp
+       NDERR at its own. Each is then a chain head that has finished its
+       lookup, so by the definition under Pinned ways both ways are pinned
+       until those entries release. A credited ReadShared to an absent line
+       of s that looks up in that window finds all twelve ways pinned, and
+       the text gives no outcome for it. The microarchitecture says a
+       retried entry holds no way, so the two documents disagree.
+     - low
+     - Define a pin as taken by a lookup that leaves its line in the
+       filter or holds a stash way, and say that an entry that ends at L4
+       with RetryAck or Comp NDERR holds none. Say "at most two credited
+       requests that have not released their line", because a released
+       credited entry can stay in the tracker as posted.
+     - not yet
+   * - R27
+     - Only credited entries are counted as waiting for an entry for a
+       back-invalidation, but no rule keeps a request with AllowRetry 1
+       from that wait. With only the four kept entries free, five chain
+       heads (WriteUniqueFull) post and stay in the tracker until their B.
+       Their successors, ReadShareds with AllowRetry 1, miss in full sets.
+       Four take the kept entries for their victims and the fifth waits.
+       The 256-cycle bound of a wait also assumes the waiter gets the next
+       entry that frees, and no order is given among redone lookups, a
+       credited request at the ingress and new back-invalidations. When each
+       of the six activations of E's chain waits once (the line is absent
+       after each back-invalidation ahead), the total is 3,712 - 512 + 6 x
+       256 = 4,736 cycles. A credited E has two waits of its own (ingress
+       and victim), and the other credited entry ahead has two more, which E
+       carries because the ingress holds its register while it waits:
+       3,712 - 512 + 4 x 256 = 4,224 cycles.
+     - high
+     - A grant also reserves an entry for its request's back-invalidation,
+       and no other back-invalidation takes an entry reserved for a grant.
+       A lookup with AllowRetry 1 that finds no free entry for its victim's
+       back-invalidation is retried at L4 by the pinned-way path. No
+       request then waits for an entry, and the row of credited waits
+       leaves the total (3,200 cycles).
+     - not yet
+   * - R28
+     - An atomic waits after L4 for one of eight operand slots, and that
+       wait is in no H. A slot is held from before the DBIDResp until the
+       operation ends, up to max(W, S, D) + M + O + 137 = 361 cycles. When
+       24 atomics to distinct lines arrive together, the last eight wait two
+       slot lives (722 cycles), and such an atomic as E ends at about 4,411
+       cycles (3,712 - 384 + 722 + 361). The order in which waiting atomics
+       get slots is not stated, so the wait has no bound at all. The atomic
+       row of the flow table (224 cycles) also leaves out the 137-cycle
+       tail, though 361 is still below H\ :sub:`max`.
+     - high
+     - Keep two operand slots for credited atomics. An atomic with
+       AllowRetry 1 that finds no other slot free at L4 is retried by the
+       pinned-way path, before any snoop is sent. Give the atomic row as
+       361 cycles.
+     - not yet
+   * - R29
+     - The worst case assumes that a DBIDResp held by write data pacing
+       leaves within O. Node N sends every write's data 60 cycles after its
+       DBIDResp, inside WDATA_TIMEOUT, and is never blamed. With 40 of N's
+       WriteNoSnpFulls to distinct lines in the tracker, the 8-beat budget
+       lets four writes owe beats at a time, so DBIDResps leave four per 61
+       cycles. A WriteUniqueFull G from another node that reaches L4 behind
+       them waits about 610 cycles for its DBIDResp even if held ones leave
+       oldest first, which the text does not say. G's H is then about 738
+       cycles. G as E ends at about 4,066 cycles, and one more such write
+       among the entries ahead of E takes the total to about 4,420.
+     - high
+     - Send held DBIDResps oldest first, and retry a write or atomic with
+       AllowRetry 1 at L4 when four DBIDResps are already held. A hold then
+       lasts at most two rounds of W + 2 (about 132 cycles), which goes into
+       the write, copy-back, atomic and stash rows. The atomic row becomes
+       about 429 cycles, and H\ :sub:`max` with it.
+     - not yet
+   * - R30
+     - A release sweep makes lookups wait: a lookup of the set being swept
+       for up to 78 cycles, and every lookup of the slice while a swept line
+       that has waited 31 cycles waits for two free tracker entries, which
+       free only as earlier poisoned writes get their B. Neither wait is in
+       O, and the text now says that the only wait at a lookup is for a
+       back-invalidation entry. With the tracker full and the released node
+       owning lines in the sets swept during E's life, each of the six
+       activations of E's chain can be held about 97 cycles (a B within 2M,
+       less the 31), and 6 x 97 = 582 is more than the 384 cycles spare.
+     - medium
+     - Keep two entries for the sweep's poisoned writes, so that a swept
+       line is handed over within 34 cycles. Add the sweep to the worst
+       case: 34 cycles for each of the six activations and 78 for each pass
+       of the sweep over the line's set, at most two in one life (360
+       cycles).
+     - not yet
+   * - R31
+     - Nothing clears a slot's owed count or unused credits when its node is
+       quarantined, and nothing keeps the grant pick from choosing a
+       quarantined slot. Node Q, owed 200 credits, is quarantined. Each
+       grant to Q holds one of the two grant counts and an entry for
+       CREDIT_TIMEOUT (up to 1,024 cycles) and logs CREDIT_UNUSED. After its
+       release the reset node gets grants for requests it no longer has and
+       lets them expire, and each CREDIT_UNUSED adds to NODE_FAULTS, so a
+       well-behaved node is quarantined again at QUAR_THRESHOLD. A slot given
+       a new NID inherits the old node's credits the same way.
+     - medium
+     - At quarantine, clear the slot's owed count and unused credits, free
+       their reservations and end their grant counts. The grant pick skips
+       quarantined slots.
+     - not yet
+   * - R32
+     - A node that never sends its credited request holds one of the two
+       grant counts for CREDIT_TIMEOUT with each grant. CREDIT_UNUSED leads
+       to quarantine only through QUAR_THRESHOLD, which the fault workload
+       sets to 0 (off), and the node's owed count stays, so it gets a grant
+       in every round-robin round. Two such nodes hold both counts for up to
+       1,024 cycles of every round, and every other retried request waits
+       behind them. No entry's life grows, but the wait for a grant does.
+     - medium
+     - Treat an expired grant like the other timeouts, so the slot is
+       quarantined at once and, with R31, its credits are cleared.
+     - not yet
+   * - R33
+     - A grant needs a free entry beyond the reserves, a new request with
+       AllowRetry 1 needs the same entry, and no rule gives the grant
+       priority. With 16 models keeping eight requests each outstanding,
+       every entry that frees is taken by the next REQ flit, which the
+       four-slot REQ queue always holds, so no PCrdGrant is ever sent. Every
+       retried request then waits forever while newer requests of the same
+       sources complete. The pinned-way limit adds retries while the tracker
+       still has free entries, so this is no longer confined to a full
+       tracker.
+     - high
+     - While any slot is owed a credit, admit a request with AllowRetry 1
+       only when an entry remains free for the next grant. Then state the
+       grant bound. With round robin over 32 slots and two counts, each held
+       for at most CREDIT_TIMEOUT and one entry life, a slot is granted
+       within 16 x (1,024 + 4,096) = 81,920 cycles at the register maxima.
+     - not yet
+   * - R34
+     - A slot's owed count saturates at 255, and a RetryAck beyond that owes
+       a credit that is never granted. TxnID has 12 bits, so a source can
+       have more than 255 requests retried at once, for example an
+       accelerator streaming into a set held at the pinned-way limit. The
+       request behind the lost credit never gets a PCrdGrant and never
+       completes, and the requester cannot tell which one it is.
+     - medium
+     - Make the owed count wide enough for every TxnID of a slot (13 bits),
+       or reject with Comp NDERR and log a fault when the count is full.
+     - not yet
+
+With the fixes of R27 to R30 the total would be, by our estimate, 5 x 429 +
+6 x 128 + 429 + 128 + 360 = 3,830 cycles, inside 4,096. It must be derived
+again once the rows are rewritten.
+
+These cases follow from the stated rules:
+
+* Every way pinned. Twelve pins need ten from requests with AllowRetry 1
+  and one from each credited request, so no third credited request is
+  left to look the set up. Any other lookup that would pin a way is retried
+  and releases within O. This holds once pins are defined as in R26.
+* Eleven pinned. A request with AllowRetry 1 is retried, and a credited one
+  takes the twelfth way. The argument that requests with AllowRetry 1 hold at
+  most ten pins is sound, because pins are added one at a time at L4 and
+  the count taken in L2 is never too low.
+* Pins released while requests wait. No request waits for a way now. A pin
+  that frees between L2 and L4 can cause a needless retry, which costs a
+  grant but adds nothing to any entry's life.
+* Chains at the cap. With grants counting until release, at most four
+  entries that passed the cap and one other credited request are ahead of
+  a credited entry, and at most three ahead of one with AllowRetry 1, with
+  back-invalidations on top as counted.
+* Back-invalidations ahead. At most one enters for each lookup ahead that
+  puts the line back in the filter, plus one, so six. A retried or redone
+  lookup puts nothing back. Their waits for an entry are R27.
+* Credited requests in pinned sets. A credited lookup always finds a way.
+  Its waits for entries are R27.
+* Quarantine of a node that holds pins. Every wait on the node ends at once
+  except a forwarding snoop, which ends within S, and a stash to it counts
+  as declined, so its pins free within the H already counted. Its credits
+  are R31, and the release sweep is R30.
+* Atomics after their CompData. The 137-cycle tail keeps an atomic below
+  H\ :sub:`max`, so the bound holds. The row and the slot wait are R28.
+* Stash way reservation. A stash holds one pin, and the second lookup of a
+  pull adds none and is never retried. Since the home may ignore a stash
+  hint (the reference's Cache Stashing chapter, section 10.1), a stash at
+  the limit could instead complete as if its target were unusable. That
+  would save the requester a retry and a wait for a grant. It is a
+  suggestion, not a fault.
+
+Wait for a protocol credit
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The requirements ask that every tracker retires within 4,096 cycles, and
+that whatever arrives the slice never hangs. Measuring each entry from its
+own REQ flit meets the first literally, because a retried request holds no
+entry while it waits for its grant. It does not meet the second. A wait
+with no bound includes a request that never completes, and R33 shows that
+the rules allow exactly that.
+
+A user of this block expects every RetryAck to be followed by its
+PCrdGrant, and expects the specification to give a worst case for that
+wait, so that a requester's own timeout can be set above it. Without a
+figure, a requester whose timer fires first will blame the home. The
+requirements leave QoS classes with a starvation bound to later work, so a
+tight figure per class is not owed yet, but forward progress and a stated
+worst case are. We therefore do not accept the sentence as written. With
+R31 to R34 fixed the specification can give a grant bound. The fault and
+overload tests should then report, beside each entry's life, the time from
+a request's first REQ flit to its completion, since that is the time a
+requester sees.
