@@ -376,3 +376,11 @@ Weaknesses
   checked between lookups.
 * ``dv/sim.mk`` defaults ``SIM_BUILD_JOBS`` to 0, so a plain ``make
   sim-build`` compiles on every core.
+* Reading the tracker-life rule with the pinned-way limit case by case
+  found nine cases in which the 3,712-cycle bound or the duty never to hang
+  does not follow from the specification (design review rows R26 to R34):
+  the definition of a pin, waits for a back-invalidation entry, waits for
+  an atomic operand slot, DBIDResps held by write data pacing, lookups held
+  by a release sweep, the credits of a quarantined node, grants that expire
+  unused, grants starved by new requests, and the saturating owed count.
+  None has a fix or a test yet, and none has been shown by a run.
