@@ -384,11 +384,11 @@ M = 64, O = 32, H\ :sub:`max` = 384, 384 cycles spare).
    * - R33
      - A grant needs a free entry beyond the reserves, a new request with
        AllowRetry 1 needs the same entry, and no rule gives the grant
-       priority. With 16 models keeping eight requests each outstanding,
-       every entry that frees is taken by the next REQ flit, which the
-       four-slot REQ queue always holds, so no PCrdGrant is ever sent. Every
-       retried request then waits forever while newer requests of the same
-       sources complete. The pinned-way limit adds retries while the tracker
+       priority. A few accelerators with many TxnIDs keep the four-slot REQ
+       queue full, so every entry that frees can be taken by the flit at its
+       head before the grant pick sees it, and no PCrdGrant is ever sent.
+       Every retried request then waits forever while newer requests of the
+       same sources complete. The pinned-way limit adds retries while the tracker
        still has free entries, so this is no longer confined to a full
        tracker.
      - high
