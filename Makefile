@@ -129,16 +129,23 @@ synth-single:
 # them as make synth-single does. A listed unit must be instantiated exactly once
 # and with its default parameters, because it is synthesized as a top.
 SYN_SPLIT_DIR   := $(BUILD)/syn_split
-SYN_SPLIT_UNITS ?= mhn_se_jobs mhn_db_row_bits mhn_tracker_chain mhn_err_merge \
-	mhn_tracker_out mhn_tracker_cam mhn_tracker_in mhn_tracker_front mhn_tracker_reply \
-	mhn_tracker_action mhn_tracker_fault mhn_mi_write mhn_tracker_wait
-SYN_SPLIT_JOBS  ?= 4
+# Longest runs first: the slice run and the first units take about half an
+# hour each on a loaded machine, mhn_db_row_bits over fifty minutes.
+SYN_SPLIT_UNITS ?= mhn_tracker_in mhn_db_row_bits mhn_se_jobs mhn_tracker_record \
+	mhn_snoop_filter mhn_atomic_alu mhn_tracker_chain mhn_err_merge mhn_tracker_out \
+	mhn_tracker_cam mhn_tracker_front mhn_tracker_reply mhn_tracker_action \
+	mhn_tracker_fault mhn_mi_write mhn_tracker_wait
+SYN_SPLIT_JOBS  ?= 5
 SPLIT_NETLIST    = $(SYN_SPLIT_DIR)/$(1)/results/asap7/$(1)/base/1_2_yosys.v
-SPLIT_RUNS       = $(addprefix synth-split-,$(SYN_SPLIT_UNITS) $(TOP))
+SPLIT_RUNS       = $(addprefix synth-split-,$(TOP) $(SYN_SPLIT_UNITS))
 SPLIT_JOINED     = $(SYN_SPLIT_DIR)/results/asap7/$(TOP)/base/1_2_yosys.v
 SPLIT_STAT       = $(SYN_SPLIT_DIR)/reports/asap7/$(TOP)/base/synth_stat.txt
 SPLIT_TOP_ARGS   = SYNTH_BLACKBOXES="$(SYN_SPLIT_UNITS)" \
 	SYNTH_CANONICALIZE_TCL=$(CURDIR)/syn/split_blackboxes.tcl
+# A unit run is flattened before its coarse passes. Kept hierarchy makes the
+# flow run its first coarse pass with resource sharing, which took over 20
+# minutes on the larger units, and ABC maps a unit as one netlist either way.
+SPLIT_UNIT_ARGS  = DESIGN_NAME=$* DESIGN_NICKNAME=$* SYNTH_INSBUF=0 SYNTH_HIERARCHICAL=0
 
 .PHONY: synth-split $(SPLIT_RUNS)
 
@@ -160,7 +167,7 @@ $(SPLIT_RUNS): synth-split-%:
 	$(MAKE) -C $(SYN_SPLIT_DIR)/$* -f $(FLOW_HOME)/Makefile \
 		DESIGN_CONFIG=$(CURDIR)/syn/config.mk PROJECT_HOME=$(CURDIR) \
 		WORK_HOME=$(CURDIR)/$(SYN_SPLIT_DIR)/$* \
-		$(if $(filter $(TOP),$*),$(SPLIT_TOP_ARGS),DESIGN_NAME=$* DESIGN_NICKNAME=$* SYNTH_INSBUF=0) \
+		$(if $(filter $(TOP),$*),$(SPLIT_TOP_ARGS),$(SPLIT_UNIT_ARGS)) \
 		$(CURDIR)/$(call SPLIT_NETLIST,$*) > $(SYN_SPLIT_DIR)/$*.log 2>&1 \
 		|| { tail -20 $(SYN_SPLIT_DIR)/$*.log; exit 1; }
 
