@@ -106,15 +106,14 @@ module mhn_slice (
 
   // QUARANTINE VIEW
   // A timeout quarantines its node at once, while QUAR_STATUS shows it a few
-  // cycles later. Every input checks this view, so all units refuse the
-  // node's flits from the cycle after its wait expired.
+  // cycles later. The view is built from flops only (QUAR_STATUS and the
+  // timed-out slots of the tracker and the snoop engine), so every unit
+  // refuses the node's flits from the cycle after the expiry and no expiry
+  // compare reaches another unit's input in its own cycle.
   wire [`MHN_SLOT_N-1:0]            trk_timed_out;
   wire [`MHN_CSLOT_N-1:0]           se_timed_out;
   wire [`MHN_SLOT_N-1:0]            quarantine_view = er_quarantined | trk_timed_out |
       {{(`MHN_SLOT_N - `MHN_CSLOT_N) {1'b0}}, se_timed_out};
-  wire [`MHN_CSLOT_N-1:0]           se_expiring;
-  wire [`MHN_SLOT_N-1:0]            quarantine_view_now = quarantine_view |
-      {{(`MHN_SLOT_N - `MHN_CSLOT_N) {1'b0}}, se_expiring};
 
   // FAULT PORTS
   wire                              ing_flt_valid;
@@ -450,7 +449,7 @@ module mhn_slice (
       .er_node_valid    (er_node_valid),
       .er_node_trusted  (er_node_trusted),
       .er_quarantined   (er_quarantined),
-      .quarantine_view  (quarantine_view_now),
+      .quarantine_view  (quarantine_view),
       .er_to_credit     (er_to_credit),
       .ing_req_valid    (ing_req_valid),
       .ing_req          (ing_req),
@@ -476,7 +475,7 @@ module mhn_slice (
       .er_node_valid            (er_node_valid),
       .er_node_trusted          (er_node_trusted),
       .er_quarantined           (er_quarantined),
-      .quarantine_view          (quarantine_view_now),
+      .quarantine_view          (quarantine_view),
       .trk_timed_out            (trk_timed_out),
       .er_to_wdata              (er_to_wdata),
       .er_to_compack            (er_to_compack),
@@ -890,7 +889,6 @@ module mhn_slice (
       .er_quarantined     (er_quarantined),
       .quarantine_view    (quarantine_view),
       .se_timed_out       (se_timed_out),
-      .se_expiring        (se_expiring),
       .er_to_snp          (er_to_snp),
       .s_rsp_snp_flitv    (s_rsp_snp_flitv),
       .s_rsp_snp_flit     (s_rsp_snp_flit),
@@ -950,7 +948,7 @@ module mhn_slice (
       .sf_init_done     (sf_init_done),
       .er_node_nid      (er_node_nid),
       .er_node_valid    (er_node_valid),
-      .quarantine_view  (quarantine_view_now),
+      .quarantine_view  (quarantine_view),
       .s_dat_flitv      (s_dat_flitv),
       .s_dat_flit       (s_dat_flit),
       .s_dat_lcrdv      (s_dat_lcrdv),

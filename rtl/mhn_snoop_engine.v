@@ -14,7 +14,6 @@ module mhn_snoop_engine (
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [           `MHN_SLOT_N-1:0] quarantine_view,
     output wire [          `MHN_CSLOT_N-1:0] se_timed_out,
-    output wire [          `MHN_CSLOT_N-1:0] se_expiring,
     input  wire [             `MHN_TO_W-1:0] er_to_snp,
     input  wire                              s_rsp_snp_flitv,
     input  wire [            `MHN_RSP_W-1:0] s_rsp_snp_flit,
@@ -96,7 +95,8 @@ module mhn_snoop_engine (
   // PENDING QUARANTINE
   // A snoop timeout quarantines its target, but the error unit shows that a
   // few cycles later. Until then the slot is kept in timed_out_reg, which
-  // the quarantine view gives to every input, so a late answer is logged
+  // the quarantine view gives to every input from the cycle after the
+  // expiry, this engine's own lanes included, so a late answer is logged
   // QUARANTINED and other waits on it end at once. The view also carries
   // the tracker's timeouts.
   reg     [      CS_N-1:0] timed_out_reg;
@@ -200,14 +200,14 @@ module mhn_snoop_engine (
   wire [TRK_W-1:0] timer_next_trk;
   wire rsp_job = rsp_active && (rsp_txn[TXN_W-1:TRK_W] == {(TXN_W - TRK_W) {1'b0}});
   wire rsp_target = rsp_job && rsp_caching && rsp_sent;
-  // A flit from the slot whose wait expires in this cycle is late. A
-  // forwarding snoop that was sent stays open when its target is
+  // A forwarding snoop that was sent stays open when its target is
   // quarantined, because the target may already have sent the requester its
-  // data, so its answer is still taken until the snoop times out.
-  wire rsp_timer_same = timer_fire && (timer_trk == rsp_trk) && (timer_slot == rsp_cslot);
-  wire rsp_kept_open = rsp_target && rsp_waiting && rsp_fwd_job && !rsp_timer_same;
+  // data, so its answer is still taken until the snoop times out. Neither
+  // lane shows a flit in the cycle a snoop expires (both are held then), so
+  // the registered view is enough here.
+  wire rsp_kept_open = rsp_target && rsp_waiting && rsp_fwd_job;
   wire rsp_quar = rsp_src_hit && !rsp_kept_open && (quarantine_view[rsp_src_slot] ||
-      (rsp_caching && (quarantined[rsp_cslot] || (timer_fire && (timer_slot == rsp_cslot)))));
+      (rsp_caching && quarantined[rsp_cslot]));
   // bits 46:45 of a SnpResp are reserved and ignored
   wire rsp_pull_field = !rsp_fwded_op && rsp_fwd_field[0];
   wire rsp_allowed;
@@ -244,10 +244,9 @@ module mhn_snoop_engine (
   wire dat_caching = dat_src_hit && !dat_src_slot[SLOT_W-1];
   wire dat_job = dat_active && (dat_txn[TXN_W-1:TRK_W] == {(TXN_W - TRK_W) {1'b0}});
   wire dat_target = dat_job && dat_caching && dat_sent;
-  wire dat_timer_same = timer_fire && (timer_trk == dat_trk) && (timer_slot == dat_cslot);
-  wire dat_kept_open = dat_target && dat_waiting && dat_fwd_job && !dat_timer_same;
+  wire dat_kept_open = dat_target && dat_waiting && dat_fwd_job;
   wire dat_quar = dat_src_hit && !dat_kept_open && (quarantine_view[dat_src_slot] ||
-      (dat_caching && (quarantined[dat_cslot] || (timer_fire && (timer_slot == dat_cslot)))));
+      (dat_caching && quarantined[dat_cslot]));
   wire dat_allowed;
   wire dat_pull_bad;
   /* verilator lint_off UNUSEDSIGNAL */  // a data answer never carries an allowed DataPull
@@ -375,20 +374,18 @@ module mhn_snoop_engine (
       .room         (timer_room)
   );
 
+  wire [CS_N-1:0] expiring = {CS_N{timer_fire}} & ({{(CS_N - 1) {1'b0}}, 1'b1} << timer_slot);
+
   always @(posedge clk) begin
     if (!rst_n) begin
       timed_out_reg <= {CS_N{1'b0}};
     end else begin
       timed_out_reg <= (timed_out_reg & ~er_quarantined[CS_N-1:0] & er_node_valid[CS_N-1:0]) |
-          se_expiring;
+          expiring;
     end
   end
 
   assign se_timed_out = timed_out_reg;
-
-  // The slot whose snoop expires this cycle, for the other units' inputs.
-  // The snoop engine's own lanes see timer_fire directly.
-  assign se_expiring  = {CS_N{timer_fire}} & ({{(CS_N - 1) {1'b0}}, 1'b1} << timer_slot);
 
   // JOB TABLE
   wire send_any;

@@ -193,6 +193,10 @@ module mhn_snoop_engine_sva (
   a_second_class :
   assert property (@(posedge clk) disable iff (!rst_n)
       se_flt2_valid |-> se_flt2[`MHN_FLT_CLASS] == `MHN_FC_BAD_DATAPULL);
+  // Both lanes are held in the cycle a snoop expires, so only the registered
+  // quarantine view decides whether their flits are from a quarantined node.
+  a_fire_shows_no_answer :
+  assert property (@(posedge clk) disable iff (!rst_n) timer_fire |-> !rin_show && !db_din_valid);
   a_rsp_waits_for_room :
   assert property (@(posedge clk) disable iff (!rst_n) (rsp_fault || timer_fire) |-> fault_room);
   a_fault_class :

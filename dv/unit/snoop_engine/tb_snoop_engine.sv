@@ -29,7 +29,6 @@ module tb_snoop_engine;
   logic [           `MHN_SLOT_N-1:0] er_quarantined = '0;
   // The slice gives every unit the engine's pending timeouts with QUAR_STATUS.
   logic [          `MHN_CSLOT_N-1:0] se_timed_out;
-  logic [          `MHN_CSLOT_N-1:0] se_expiring;
   wire  [           `MHN_SLOT_N-1:0] quarantine_view = er_quarantined |
       {{(`MHN_SLOT_N - `MHN_CSLOT_N) {1'b0}}, se_timed_out};
   logic [             `MHN_TO_W-1:0] er_to_snp = ToSnp;
