@@ -80,6 +80,38 @@ module mhn_mi_write (
     end
   endfunction
 
+  // POST STAGE
+  // A post is taken into the table one cycle after the tracker picks it.
+  // The pick, the record read and the address compare of the tracker then
+  // end here in flops instead of running on into the collapse below. The
+  // tracker counts the write as outstanding from its pick, so no read of
+  // the line passes it in the extra cycle. The compare stays valid, because
+  // a posted write keeps its tracker entry and its address until it is done.
+  reg                   post_valid_reg;
+  reg [      TRK_W-1:0] post_trk_reg;
+  reg [`MHN_LINE_W-1:0] post_addr_reg;
+  reg                   post_poison_all_reg;
+  reg                   post_owes_resp_reg;
+  reg [      TRK_N-1:0] post_match_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      post_valid_reg <= 1'b0;
+    end else begin
+      post_valid_reg <= trk_mw_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (trk_mw_valid) begin
+      post_trk_reg        <= trk_mw_trk;
+      post_addr_reg       <= trk_mw_addr;
+      post_poison_all_reg <= trk_mw_poison_all;
+      post_owes_resp_reg  <= trk_mw_owes_resp;
+      post_match_reg      <= trk_mw_match;
+    end
+  end
+
   // POSTED WRITE TABLE (one entry per tracker index)
   reg     [TRK_N-1:0] posted_reg;
   reg     [      1:0] write_state_reg                                                [0:TRK_N-1];
@@ -97,7 +129,7 @@ module mhn_mi_write (
   // The tracker compares the posted address with every entry, and a posted
   // write keeps its tracker entry until it is done, so only entries of this
   // table can match among the posted ones.
-  wire    [TRK_N-1:0] newest_match = posted_reg & newest_reg & trk_mw_match;
+  wire    [TRK_N-1:0] newest_match = posted_reg & newest_reg & post_match_reg;
   wire                newest_hit = |newest_match;
   reg     [TRK_W-1:0] newest_index;
   integer             i;
@@ -225,7 +257,7 @@ module mhn_mi_write (
   // A post takes the address RAM, and a cancel still waiting for the done
   // port holds the next write back so that cancels never queue.
   wire queue_room = (aw_queue_count_reg <= 2'd1) && (w_queue_count_reg <= 3'd2);
-  assign grant_go = grant_any && !read_busy_reg && id_avail && queue_room && !trk_mw_valid &&
+  assign grant_go = grant_any && !read_busy_reg && id_avail && queue_room && !post_valid_reg &&
       !cancel_pending_reg;
 
   // LINE ADDRESSES
@@ -244,10 +276,10 @@ module mhn_mi_write (
 
   mhn_ram_128x64 u_address_table (
       .clk  (clk),
-      .en   (trk_mw_valid || address_read),
-      .we   (trk_mw_valid),
-      .addr (trk_mw_valid ? trk_mw_trk : grant_index),
-      .wdata({{ADDRESS_PAD_W{1'b0}}, trk_mw_addr}),
+      .en   (post_valid_reg || address_read),
+      .we   (post_valid_reg),
+      .addr (post_valid_reg ? post_trk_reg : grant_index),
+      .wdata({{ADDRESS_PAD_W{1'b0}}, post_addr_reg}),
       .rdata(address_word)
   );
 
@@ -285,7 +317,7 @@ module mhn_mi_write (
   // for its grant, owes no response and is no rewrite. No grant happens in a
   // post cycle, so the write taken over cannot start in the same cycle, and
   // a waiting write is never removed in the cycle it is taken over.
-  wire post_merge = trk_mw_valid && newest_hit && (write_state_reg[newest_index] == ST_WAIT) &&
+  wire post_merge = post_valid_reg && newest_hit && (write_state_reg[newest_index] == ST_WAIT) &&
       !owes_resp_reg[newest_index] && !rewrite_reg[newest_index];
   wire link_valid = post_merge ? older_valid_reg[newest_index] : newest_hit;
   wire [TRK_W-1:0] link = post_merge ? older_reg[newest_index] : newest_index;
@@ -325,7 +357,7 @@ module mhn_mi_write (
           newest_reg[it]       <= 1'b0;
           merged_valid_reg[it] <= 1'b0;
         end
-        if (trk_mw_valid && newest_match[it]) begin
+        if (post_valid_reg && newest_match[it]) begin
           newest_reg[it] <= 1'b0;
           if (post_merge) begin
             write_state_reg[it] <= ST_MERGED;
@@ -345,11 +377,11 @@ module mhn_mi_write (
           rewrite_reg[it]     <= 1'b1;
           first_error_reg[it] <= b_resp_error;
         end
-        if (trk_mw_valid && (trk_mw_trk == it[TRK_W-1:0])) begin
+        if (post_valid_reg && (post_trk_reg == it[TRK_W-1:0])) begin
           posted_reg[it]       <= 1'b1;
           write_state_reg[it]  <= ST_WAIT;
-          poison_all_reg[it]   <= trk_mw_poison_all;
-          owes_resp_reg[it]    <= trk_mw_owes_resp;
+          poison_all_reg[it]   <= post_poison_all_reg;
+          owes_resp_reg[it]    <= post_owes_resp_reg;
           older_valid_reg[it]  <= post_older_valid;
           older_reg[it]        <= post_older;
           newest_reg[it]       <= 1'b1;

@@ -281,7 +281,7 @@ endmodule
 module mhn_mi_write_sva (
     input logic                     clk,
     input logic                     rst_n,
-    input logic                     trk_mw_valid,
+    input logic                     post_valid_reg,
     input logic                     m_axi_bvalid,
     input logic                     m_axi_bready,
     input logic [`MHN_AXI_ID_W-1:0] m_axi_bid,
@@ -347,10 +347,10 @@ module mhn_mi_write_sva (
 
   // COLLAPSE
   a_one_newest_per_line :
-  assert property (@(posedge clk) disable iff (!rst_n) trk_mw_valid |-> $onehot0(newest_match));
+  assert property (@(posedge clk) disable iff (!rst_n) post_valid_reg |-> $onehot0(newest_match));
 
   a_no_grant_on_post :
-  assert property (@(posedge clk) disable iff (!rst_n) trk_mw_valid |-> !grant_go);
+  assert property (@(posedge clk) disable iff (!rst_n) post_valid_reg |-> !grant_go);
 
   a_cancel_not_lost :
   assert property (@(posedge clk) disable iff (!rst_n)
