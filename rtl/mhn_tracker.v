@@ -322,6 +322,7 @@ module mhn_tracker (
   wire [              `MHN_TRK_N-1:0] set_match;
   wire [              `MHN_TRK_N-1:0] victim_match;
   wire                                chained;
+  wire [              `MHN_TRK_W-1:0] check_pick_index;
   wire [             `MHN_LINE_W-1:0] check_addr;
   wire                                check_clear;
   wire                                check_fire;
@@ -793,7 +794,7 @@ module mhn_tracker (
       .l4_record          (l4_record),
       .snoop_index        (trk_snp_trk),
       .snoop_record       (snoop_record),
-      .check_index        (trk_cp_dst),
+      .check_index        (check_pick_index),
       .check_record       (check_record),
       .memory_read_index  (trk_mr_trk),
       .memory_read_record (memory_read_record),
@@ -1347,6 +1348,7 @@ module mhn_tracker (
       .m_rsp_flitv                 (m_rsp_flitv),
       .m_rsp_flit                  (m_rsp_flit),
       .m_rsp_lcrdv                 (m_rsp_lcrdv),
+      .check_pick_index            (check_pick_index),
       .check_addr                  (check_addr),
       .check_match                 (check_match),
       .write_in_flight             (write_in_flight),

@@ -102,6 +102,7 @@ module mhn_tracker_out (
     output wire [              `MHN_RSP_W-1:0] m_rsp_flit,
     input  wire                                m_rsp_lcrdv,
     // posted-write check
+    output wire [              `MHN_TRK_W-1:0] check_pick_index,
     output wire [             `MHN_LINE_W-1:0] check_addr,
     input  wire [              `MHN_TRK_N-1:0] check_match,
     input  wire [              `MHN_TRK_N-1:0] write_in_flight,
@@ -131,7 +132,7 @@ module mhn_tracker_out (
     input  wire [              `MHN_TRK_N-1:0] is_atomic_reg,
     input  wire [              `MHN_TRK_N-1:0] write_unique_full_reg,
     input  wire [              `MHN_TRK_N-1:0] full_stash_reg,
-    // record reads at l4_trk_reg, trk_snp_trk, trk_cp_dst, trk_mr_trk, trk_mw_trk,
+    // record reads at l4_trk_reg, trk_snp_trk, check_pick_index, trk_mr_trk, trk_mw_trk,
     // trk_ds_trk, response_index and trk_at_alloc_trk
     /* verilator lint_off UNUSEDSIGNAL */  // each port word is read only in the fields used here
     input  wire [               `MHN_TR_W-1:0] l4_record,
@@ -317,27 +318,63 @@ module mhn_tracker_out (
   wire [N-1:0] read_check_wanted = valid_reg & ~line_clear_queued_reg & ~memory_read_outstanding_reg & ~memory_write_outstanding_reg & ~memory_write_queued_reg &
       (poison_write_queued_reg | memory_read_queued_reg);
   wire [N-1:0] b_check_wanted = valid_reg & followup_on_b & ~response_queued_reg & writes_settled & ~posted_writes_clear_reg;
+
+  // CHECK PICK STAGE
+  // The entry and its line address are picked one cycle ahead, so the
+  // arbiter and the record read end in flops and the address compare, the
+  // source pick and the action run in the next cycle. The check itself uses
+  // only that cycle's state, so an entry that stopped wanting its check in
+  // between is dropped, and one that lost its cycle to an L4 read is picked
+  // again later. The staged entry is kept out of the next pick.
   wire check_pick_valid;
-  // A poison rewrite waits only for issued writes, a read also for queued
-  // poison rewrites.
-  wire check_poison = poison_write_queued_reg[check_index];
-  wire check_sweep_line = sweep_alloc & (check_addr == sf_pz_addr);
-  assign check_clear = ~|(check_match & (check_poison ? write_in_flight : read_blocker)) & ~check_sweep_line;
-  assign check_is_read = read_check_wanted[check_index];
-  assign check_fire = check_pick_valid & (~check_is_read | ~l4_memory_read);
+  wire [N-1:0] check_pick_grant;
+  reg check_staged_reg;
+  reg [TW-1:0] check_index_reg;
+  reg [N-1:0] check_grant_reg;
+  reg [`MHN_LINE_W-1:0] check_addr_reg;
+  wire [N-1:0] check_staged = check_staged_reg ? check_grant_reg : {N{1'b0}};
+
   mhn_rr_arbiter #(
       .N(N),
       .W(TW)
   ) u_pick_check (
       .clk        (clk),
       .rst_n      (rst_n),
-      .request    (read_check_wanted | b_check_wanted),
-      .take       (check_fire),
+      .request    ((read_check_wanted | b_check_wanted) & ~check_staged),
+      .take       (check_pick_valid),
       .grant_valid(check_pick_valid),
-      .grant      (check_grant),
-      .grant_index(check_index)
+      .grant      (check_pick_grant),
+      .grant_index(check_pick_index)
   );
-  assign check_addr = check_record[`MHN_TR_ADDR];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      check_staged_reg <= 1'b0;
+    end else begin
+      check_staged_reg <= check_pick_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (check_pick_valid) begin
+      check_index_reg <= check_pick_index;
+      check_grant_reg <= check_pick_grant;
+      check_addr_reg  <= check_record[`MHN_TR_ADDR];
+    end
+  end
+
+  // POSTED-WRITE CHECK OF THE STAGED ENTRY
+  // A poison rewrite waits only for issued writes, a read also for queued
+  // poison rewrites.
+  assign check_index = check_index_reg;
+  assign check_grant = check_grant_reg;
+  assign check_addr  = check_addr_reg;
+  wire check_wanted = check_staged_reg & (read_check_wanted[check_index] | b_check_wanted[check_index]);
+  wire check_poison = poison_write_queued_reg[check_index];
+  wire check_sweep_line = sweep_alloc & (check_addr == sf_pz_addr);
+  assign check_clear = ~|(check_match & (check_poison ? write_in_flight : read_blocker)) & ~check_sweep_line;
+  assign check_is_read = read_check_wanted[check_index];
+  assign check_fire = check_wanted & (~check_is_read | ~l4_memory_read);
   wire check_memory_read = check_fire & check_is_read & check_clear;
 
   // FORWARDING FROM A POSTED LINE
