@@ -21,6 +21,7 @@ module mhn_se_timer #(
     output wire [  `MHN_TRK_W-1:0] next_head_trk,
     output wire [       SEQ_W-1:0] next_seq,
     output wire [   `MHN_TO_W-1:0] head_time,
+    output wire [   `MHN_TO_W-1:0] head_age,
     output wire [   `MHN_TO_W-1:0] now,
     output wire                    room
 );
@@ -32,6 +33,7 @@ module mhn_se_timer #(
   localparam integer ENTRY_W = `MHN_TRK_W + `MHN_CSLOT_W + `MHN_TO_W;
   localparam integer ROW_W = INDEX_W - 1;
   localparam integer RAM_W = 64;
+  localparam [`MHN_TO_W-1:0] AGE_LIMIT = {1'b1, {(`MHN_TO_W - 1) {1'b0}}};  // older is stale
 
   reg [SEQ_W-1:0] wr_seq_reg;  // entries pushed
   reg [SEQ_W-1:0] rd_seq_reg;  // entries popped
@@ -52,10 +54,11 @@ module mhn_se_timer #(
 
   wire [SEQ_W-1:0] count = wr_seq_reg - rd_seq_reg;
   wire empty = (buffer_count_reg == 2'd0);
-  wire [`MHN_TO_W-1:0] age = now_reg - head_time;
+  reg [`MHN_TO_W-1:0] age_reg;  // now_reg minus the head's send cycle
   wire do_pop = pop && head_expired;
+  wire [`MHN_TO_W-1:0] now_next = now_reg + {{(`MHN_TO_W - 1) {1'b0}}, 1'b1};
   wire ram_empty = (fetch_seq_reg == wr_seq_reg);
-  wire [ENTRY_W-1:0] push_entry = {push_trk, push_slot, now_reg + {{(`MHN_TO_W - 1) {1'b0}}, 1'b1}};
+  wire [ENTRY_W-1:0] push_entry = {push_trk, push_slot, now_next};
 
   // Entries kept in the buffer after this cycle's pop, the read data included.
   wire [1:0] kept = buffer_count_reg + {1'b0, read_valid_reg} - {1'b0, do_pop};
@@ -130,8 +133,16 @@ module mhn_se_timer #(
     end
   end
 
-  wire [ENTRY_W-1:0] buffer0_next = do_pop ? line1 : line0;
-  wire [ENTRY_W-1:0] buffer1_next = do_pop ? line2 : line1;
+  wire [  ENTRY_W-1:0] buffer0_next = do_pop ? line1 : line0;
+  wire [  ENTRY_W-1:0] buffer1_next = do_pop ? line2 : line1;
+
+  // HEAD AGE
+  // The age of both head candidates is computed before the pop is known, so
+  // the expiry compares and the DAT input hold start from a flop with no
+  // subtract of their own in front.
+  wire [`MHN_TO_W-1:0] age0_next = now_next - line0[`MHN_TO_W-1:0];
+  wire [`MHN_TO_W-1:0] age1_next = now_next - line1[`MHN_TO_W-1:0];
+  wire [`MHN_TO_W-1:0] age_next = do_pop ? age1_next : age0_next;
 
   // SEQUENCE COUNTERS
   always @(posedge clk) begin
@@ -147,7 +158,7 @@ module mhn_se_timer #(
       wr_seq_reg       <= wr_seq_reg + {{(SEQ_W - 1) {1'b0}}, push};
       rd_seq_reg       <= rd_seq_reg + {{(SEQ_W - 1) {1'b0}}, do_pop};
       fetch_seq_reg    <= fetch_seq_reg + {{(SEQ_W - 1) {1'b0}}, fetch || push_direct};
-      now_reg          <= now_reg + {{(`MHN_TO_W - 1) {1'b0}}, 1'b1};
+      now_reg          <= now_next;
       buffer_count_reg <= kept + {1'b0, push_direct};
       read_valid_reg   <= fetch;
       read_bank_reg    <= fetch_seq_reg[0];
@@ -157,19 +168,21 @@ module mhn_se_timer #(
   always @(posedge clk) begin
     buffer0_reg <= buffer0_next;
     buffer1_reg <= buffer1_next;
+    age_reg     <= age_next;
   end
 
   // One place is kept for the snoop picked in this cycle's flit build stage. A flit
   // valid at the port in the send cycle plus er_to_snp still meets the wait,
   // so the entry expires one cycle later.
-  assign room          = (count < ROOM_LIMIT[SEQ_W-1:0]);
-  assign head_time     = buffer0_reg[`MHN_TO_W-1:0];
-  assign now           = now_reg;
-  assign head_expired  = !empty && (age > er_to_snp) && (age < {1'b1, {(`MHN_TO_W - 1) {1'b0}}});
-  assign head_trk      = buffer0_reg[ENTRY_W-1-:`MHN_TRK_W];
-  assign head_slot     = buffer0_reg[`MHN_TO_W+:`MHN_CSLOT_W];
-  assign head_seq      = rd_seq_reg;
+  assign room = (count < ROOM_LIMIT[SEQ_W-1:0]);
+  assign head_time = buffer0_reg[`MHN_TO_W-1:0];
+  assign now = now_reg;
+  assign head_age = age_reg;
+  assign head_expired = !empty && (age_reg > er_to_snp) && (age_reg < AGE_LIMIT);
+  assign head_trk = buffer0_reg[ENTRY_W-1-:`MHN_TRK_W];
+  assign head_slot = buffer0_reg[`MHN_TO_W+:`MHN_CSLOT_W];
+  assign head_seq = rd_seq_reg;
   assign next_head_trk = buffer0_next[ENTRY_W-1-:`MHN_TRK_W];
-  assign next_seq      = wr_seq_reg + {{(SEQ_W - 1) {1'b0}}, push};
+  assign next_seq = wr_seq_reg + {{(SEQ_W - 1) {1'b0}}, push};
 
 endmodule

@@ -311,6 +311,7 @@ module mhn_snoop_engine (
   // TIMEOUTS
   wire timer_expired;
   wire [`MHN_TO_W-1:0] timer_time;
+  wire [`MHN_TO_W-1:0] timer_age;
   wire [SEQ_W-1:0] timer_seq;
   wire [SEQ_W-1:0] timer_next_seq;
   wire timer_room;
@@ -334,9 +335,9 @@ module mhn_snoop_engine (
   // the port cycle of its head. An expired snoop is settled once the queue
   // is empty or its head arrived after the deadline, since the queue keeps
   // arrival order. A beat that met the deadline completes the answer however
-  // long it waits in the queue.
-  wire [`MHN_TO_W-1:0] din_time = now - db_din_age[`MHN_TO_W-1:0];
-  wire [`MHN_TO_W-1:0] din_age = din_time - timer_time;
+  // long it waits in the queue. The beat's arrival measured from the timer
+  // head's send cycle is the head's age less the beat's age.
+  wire [`MHN_TO_W-1:0] din_age = timer_age - db_din_age[`MHN_TO_W-1:0];
   wire din_late = db_din_head && (din_age > er_to_snp) && !din_age[`MHN_TO_W-1];
 
   // A forwarding snoop to a quarantined target still times out.
@@ -370,6 +371,7 @@ module mhn_snoop_engine (
       .next_head_trk(timer_next_trk),
       .next_seq     (timer_next_seq),
       .head_time    (timer_time),
+      .head_age     (timer_age),
       .now          (now),
       .room         (timer_room)
   );
