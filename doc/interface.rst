@@ -2121,6 +2121,23 @@ A flit that arrives after its wait expired finds its node quarantined and is
 logged as QUARANTINED. A snoop answer with data is in when its last beat is
 valid at ``s_dat``, however long the beat then waits inside the slice.
 
+The slice acts on an expired wait in its expiry cycle, which is cycle
+*s* + T + 1 or later. An expiry waits while a flit valid at the port by
+*s* + T is still at the head of the input queue that could end the wait,
+and expired snoops are settled one a cycle, each when the snoop engine has
+room for its fault record. Every input refuses the node's flits from the
+cycle after the expiry cycle. An input judges a flit in the cycle it shows
+it, at the earliest the cycle after the flit was valid at the port, so:
+
+* a flit valid at the port in the expiry cycle or later is logged as
+  QUARANTINED, unless it answers a forwarding snoop that stays open (see
+  Quarantine);
+* a flit that an input shows in the expiry cycle or earlier is not refused
+  for this timeout;
+* a flit valid at the port before the expiry cycle is refused when it waits
+  in an input queue past that cycle, except an answer to the expired snoop
+  itself, which is judged by its port cycle as above.
+
 Write data timeout:
 
 * WriteNoSnp*, WriteUnique* and WriteUnique*Stash complete as if R had sent

@@ -18,24 +18,22 @@ Failing tests and missed targets
    * - item
      - reason
    * - synthesis
-     - No cell count, area or slack exists for the whole slice.
+     - ``make synth`` (the split flow) gave the first netlist of the whole
+       slice on the RTL before this version's timing cuts: 1,659,005 cells,
+       worst slack -1,591 ps and 90,025 of 157,218 endpoints failing. Almost
+       every path of the worst 20,000 endpoints began at the snoop timer and
+       ran through the quarantine view of the expiry cycle into the
+       tracker's DAT take, the data buffer's show decision and on into the
+       row bits, banks, hold store, ALU and fault counters. The next worst
+       were the tracker's write post into the memory interface's collapse
+       (-1,041.9 ps) and the posted-write check into the action unit and
+       the copy unit (-1,028.8 ps). This version registers the quarantine
+       view, the write post and the check pick (see the microarchitecture
+       notes), and the slice has not been synthesized since. The memory
+       interface's write unit alone meets with +53.7 ps after the change
+       (``make synth-unit UNIT=mhn_mi_write UNIT_ABC=quick``).
        ``make synth-single`` (the flow in one run, hierarchy kept) did not
-       finish in four attempts, the last stopped by the out-of-memory
-       killer after 1 hour 15 minutes, before ABC. ``make synth`` now runs
-       the split flow (``make synth-split``). Its first full-size run, with
-       ``SYN_SPLIT_JOBS=2`` on a machine shared with other builds (load
-       average above 30 for most of it), was stopped after 3 hours 38
-       minutes to free the machine. By then 12 of the 13 units and the
-       slice with the units as black boxes had netlists, the last unit
-       (``mhn_tracker_in``) was still in its coarse passes, and nothing had
-       been joined or timed. The ABC map of ``mhn_db_row_bits`` (113,361
-       generic cells, one module) took about 2 hours 20 minutes and bounds
-       the run. The netlists were of the RTL before this version's write
-       data pacing and DAT input age. The cross-unit
-       paths (the quarantine view from ``mhn_se_timer`` into the ingress,
-       the tracker and the data buffer, the DAT input holds of the snoop
-       engine and the tracker, and the filter's L4 quarantine mask) are
-       therefore still untimed at slice level.
+       finish in four attempts.
    * - unit timing misses
      - ``make synth-split-unit UNIT=mhn_se_jobs`` misses by 156.1 ps
        (``active_reg`` through the send arbiter, the unsent-row read and
@@ -58,9 +56,8 @@ Failing tests and missed targets
        UNIT=mhn_snoop_engine UNIT_BLACKBOXES=mhn_se_jobs`` misses by 1.5 ps
        (``db_din_flit`` to ``se_din_write``, a path the DAT input age does
        not touch), after +102.6 ps on the RTL before the age and -171.6 ps on the RTL
-       before this version's snoop engine restructuring. The quarantine view from the snoop timer, the DAT
-       input holds and the filter's L4 quarantine mask cross several units
-       and were timed only inside one unit each, never at slice level.
+       before this version's snoop engine restructuring. The paths across
+       units are timed in the whole-slice netlist (see synthesis).
    * - cover point excluded
      - ``make coverage`` in ``make ci`` hits 79 of the 80 cover points. The
        acknowledgement-lane queue-full point is excluded because no
@@ -182,9 +179,14 @@ Weaknesses
   data, and that path has not been timed.
 * Units check quarantine in the cycle they show a flit. A flit that met its
   deadline but waited in the DAT or snoop-response input queue past the
-  node's expiry is logged QUARANTINED. A snoop's expiry cycle now reaches
-  the other units' quarantine view combinationally from the snoop timer,
-  which has not been timed.
+  node's expiry cycle is logged QUARANTINED. A snoop can also expire a few
+  cycles after its deadline (while answers that met their deadlines are
+  taken, or older expired snoops are settled one a cycle), and a flit of
+  the node that reaches an input before that is taken, although the
+  reference model refuses every flit valid at the port after the deadline.
+  Whether any test reaches that window was not checked. The quarantine
+  view is now registered, so a flit shown in the expiry cycle itself is
+  taken too.
 * A stashee can send its CompAck early during a pulled WriteUnique*Stash,
   while the requester's write data is still timed. A CompAck taken in the
   exact cycle the write-data wait expires delays that expiry, and the DAT
@@ -192,18 +194,28 @@ Weaknesses
 * A persist does not count a failing first B that arrives between its REQ
   and its tracker allocation (two cycles, longer while the ingress holds the
   REQ). The specification allows either.
-* The snoop engine now holds the DAT input while its head arrived after the
-  oldest expired snoop's deadline. That puts the timer head read, two
-  subtracts and a compare in front of the data buffer's show decision,
-  which has not been timed. The hold also delays write data, and how long
-  it gets is not measured. The tracker holds the DAT input the same way in
-  the cycle a write-data wait expires, from the registered ``db_din_age``
-  through its deadline adder and timer compares. Both holds were timed only
-  inside their own unit, and no directed test shows a late beat at the
-  queue head in that cycle.
-* The filter now masks its L4 result with the same combinational
-  quarantine view as the other units, so that path also reaches the
-  protocol engine untimed.
+* The snoop engine holds the DAT input while its head arrived after the
+  oldest expired snoop's deadline. The hold starts from flops (the timer
+  head's age and the registered ``db_din_age``) and runs through one
+  subtract and a compare into the data buffer's show decision. In the
+  first whole-slice netlist, with two subtracts in front of the compare,
+  the worst path through the hold went on through the tracker's DAT take
+  into the data buffer's row bits and missed by 135.9 ps. The timer now
+  keeps the head's age in a flop, which removes one subtract from that
+  path, and the path has not been timed since. The hold also delays write
+  data, and how long it gets is not measured. The tracker holds the DAT input the same way in the cycle a write-data wait
+  expires, from the registered ``db_din_age`` and quarantine view through
+  its deadline adder and timer compares. No directed test shows a late beat
+  at the queue head in that cycle.
+* The filter masks its L4 result with the quarantine view, now built from
+  flops only, on its way to the protocol engine. That path is not among the
+  worst 20,000 endpoints of the first whole-slice netlist (all below
+  -786 ps, ``make synth``), and its own slack there was not read.
+* The snoop timer's own decision (the head compare, the job-table read of
+  the head's job and the settle conditions) still runs in one cycle into
+  the job table and the fault queues inside the snoop engine. The first
+  whole-slice netlist gives about -800 ps there (``make synth``). The
+  quarantine view no longer carries it to other units.
 * An atomic's failed R beat is dropped beat by beat. When beat 0 succeeds
   and beat 1 fails, beat 0's memory bytes are still posted with their
   strobes set. The memory model fails both beats together, so no test

@@ -309,7 +309,7 @@ l3            ``l3_trk_reg``               front     address, opcodes, slots
 l4            ``l4_trk_reg``               front,    stash slot and LPID, data
                                            out       target
 snoop         ``trk_snp_trk``              out       address, opcode, TxnID
-check         ``trk_cp_dst``               out       address
+check         ``check_pick_index``         out       address
 memory_read   ``trk_mr_trk``               out       address, data target
 memory_write  ``trk_mw_trk``               out       address
 data_send     ``trk_ds_trk``               out       data target
@@ -630,7 +630,9 @@ Snoop data reaches the engine from the DAT input queue in the data buffer.
 since the head was valid at the port) gives back the head's port cycle. The engine raises
 ``se_din_hold`` while the head arrived after the oldest entry's deadline and
 that entry has not been settled, and the data buffer then does not show the
-head. An expired snoop is settled once the queue is empty or its head
+head. The timer keeps the age of its head entry in a flop, computed for both
+head candidates before the pop is known, so the hold is one subtract (the
+head's age less the beat's) and a compare after the flops. An expired snoop is settled once the queue is empty or its head
 arrived after the deadline, since the queue keeps arrival order. A beat that
 met the deadline therefore completes the answer however long it waits in
 the queue, and a late beat is shown only after its own snoop has timed out.
@@ -930,6 +932,15 @@ write waits while a held beat of its row is being released. One copy
 runs at a time, three cycles a beat when its banks are free. A check that
 finds the copy unit busy leaves the entry waiting for its next check.
 
+The posted-write check runs in two cycles. The check arbiter picks an entry
+and reads its line address (``check_pick_index``), and both are registered.
+In the next cycle the address is compared with every entry and the read,
+forward, copy or persist decision is made from that cycle's state only. An
+entry that no longer wants its check is dropped, and one that loses the
+cycle to an L4 memory read is picked again. The staged entry is kept out of
+the pick, so a check decides one cycle after its pick and an entry that
+waits alone is checked every other cycle.
+
 Memory reads and writes
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -956,6 +967,12 @@ write of the line from that vector and needs no address compare of its own.
 It keeps the line addresses in a ``fakeram7_128x64`` written on post and
 read on grant, and a grant waits in a cycle with a post. This saves 128 compares of 42 bits and
 5,376 address flops against a table of its own.
+
+The memory interface registers the post with its match vector and enters it
+in its table one cycle later, so the tracker's write pick, record read and
+compare end in flops. The tracker counts the write as outstanding from the
+post, so no read of the line passes it in that cycle, and the vector stays
+right because a posted entry keeps its address until its done pulse.
 
 A line with no valid byte makes no AXI write. One AXI write per line is in
 flight, and the writes of a line are granted in posting order.
@@ -1185,7 +1202,15 @@ that checks an incoming flit or ends a wait uses that view:
   counts it as answered I;
 * the data buffer logs its other DAT flits as QUARANTINED.
 
-So every flit of the node shown after the cycle its wait expired is logged
+The view is built from flops only. No expiry compare reaches another
+unit's input in its own cycle, so every unit, the snoop engine included,
+sees a node's quarantine from the cycle after the expiry. A flit that a unit
+shows in the expiry cycle itself is taken as from a node that is not
+quarantined. The snoop engine's own lanes never show a flit in the cycle a
+snoop expires, because the RSP head and the DAT head are both held then
+(``a_fire_shows_no_answer``).
+
+So every flit of the node shown after the expiry cycle is logged
 QUARANTINED by whichever unit sees it. A unit judges by the cycle it shows
 the flit, so a flit that met the deadline but waited in an input queue past
 that cycle is refused too. The filter masks its lookups, and again its L4
