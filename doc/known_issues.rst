@@ -154,6 +154,16 @@ Weaknesses
   model does. For an operand that times out while the read also fails, the
   specification now gives NDERR, which the slice gave and the model did not
   until its rule was fixed.
+* ``flt_axi_flood`` seed 1 fails (``dv/tests/known_fail.txt``) since the
+  write post and check stages were added. A ReadPreferUnique whose owner
+  answered with SnpRespDataPtl fills the rest of its line from a memory read
+  that gets DECERR, and the slice sends both CompData beats with NDERR,
+  where the reference model expects OK for a read that holds snoop data.
+  The specification does not say which RespErr such a merged line carries.
+  The same test and seed pass on RTL without these stages, so the extra
+  cycle in the posted-write check or in the write post most likely changes
+  how that read gets its memory bytes (a memory read instead of a copy
+  from a posted line). The cause is not yet traced.
 * ``sweep_follow_owned`` times each set of the release sweep from the
   sweep's set register, which the testbench top reads inside the filter.
   The check of 45 cycles a set (78 when the set changes) therefore depends
