@@ -573,7 +573,7 @@ function automatic void settle_lost(rm_txn t, int s, bit timed_out);
     else owner_lost(t, s, timed_out ? "owner snoop timeout" : "owner quarantined");
   end
   if (timed_out && fwd_sent(t, s) && t.ack_got && t.cd_beats == 0) t.fwd_nomore = 1;
-  if (timed_out) quarantine(s, 0, "snoop timeout");
+  if (timed_out) snoop_quarantine(s, "snoop timeout");
 endfunction
 
 // An owner snoop planned for a lookup that may have missed the owner's

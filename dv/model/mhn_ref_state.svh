@@ -31,6 +31,7 @@ bit quar_fz[32];
 bit releasing[32];
 int unsigned c_quar[32];
 int c_quar_shown[32];  // QUAR_STATUS first showed the quarantine, -1 before
+int c_snp_quar[32];  // cycle of a quarantine by snoop timeout, -1 before
 int node_fault_n[32];
 int class_n[32];
 
@@ -151,9 +152,16 @@ endfunction
 // A node whose quarantine the slice may not have applied yet, or whose
 // release may have ended. A sweep visits every set once, one at a time, so
 // no release ends within MHN_SF_SETS cycles of its request.
+//
+// The slice's inputs see a snoop timeout from the cycle after the snoop
+// engine's expiry cycle, which can come after the deadline while answers
+// that met theirs are still taken. A flit of the node valid at the port in
+// the model's quarantine cycle can then be shown in the expiry cycle and
+// taken.
 function automatic bit quar_fuzzy(int s);
   return s >= 0 && quar[s] && ((quar_fz[s] && cyc <= c_quar[s] + LOG_WINDOW) ||
-                               (releasing[s] && cyc >= c_rel_ask[s] + `MHN_SF_SETS));
+                               (releasing[s] && cyc >= c_rel_ask[s] + `MHN_SF_SETS) ||
+                               (c_snp_quar[s] == int'(cyc) && c_quar[s] == cyc));
 endfunction
 
 // Quarantined for certain: the quarantine has landed; a release sweep may
@@ -332,6 +340,11 @@ function automatic void quarantine(int s, bit fuzzy, string why);
   if (!fuzzy) end_waits_on(s);
 endfunction
 
+function automatic void snoop_quarantine(int s, string why);
+  if (!quar[s]) c_snp_quar[s] = int'(cyc);
+  quarantine(s, 0, why);
+endfunction
+
 // RESET
 function automatic void model_reset();
   foreach (lines[l]) begin
@@ -369,6 +382,7 @@ function automatic void model_reset();
     quar[s] = 0;
     quar_fz[s] = 0;
     c_quar_shown[s] = -1;
+    c_snp_quar[s] = -1;
     releasing[s] = 0;
     node_fault_n[s] = 0;
     class_n[s] = 0;

@@ -8,7 +8,7 @@
     t.lost[s] = 1;
     if (timed_out) begin
       void'(entry_fault(`MHN_FC_SNP_TIMEOUT, nt_nid[s], 1, t, $sformatf("stash snoop to slot %0d not answered", s)));
-      quarantine(s, 0, "stash snoop timeout");
+      snoop_quarantine(s, "stash snoop timeout");
     end
     progress(t);
   endfunction
