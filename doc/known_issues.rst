@@ -192,11 +192,13 @@ Weaknesses
   node's expiry cycle is logged QUARANTINED. A snoop can also expire a few
   cycles after its deadline (while answers that met their deadlines are
   taken, or older expired snoops are settled one a cycle), and a flit of
-  the node that reaches an input before that is taken, although the
-  reference model refuses every flit valid at the port after the deadline.
-  Whether any test reaches that window was not checked. The quarantine
-  view is now registered, so a flit shown in the expiry cycle itself is
-  taken too.
+  the node that reaches an input before that is taken. The quarantine view
+  is now registered, so a flit shown in the expiry cycle itself is taken
+  too. The reference model accepts either outcome only for a flit valid at
+  the port in the cycle after the deadline, and refuses every later one.
+  ``flt_mixed_1pct`` seed 2 has a CompAck in that cycle, which the slice
+  took because its snoop expired a cycle later than the earliest, and the
+  test failed before the model took the either-way rule.
 * A stashee can send its CompAck early during a pulled WriteUnique*Stash,
   while the requester's write data is still timed. A CompAck taken in the
   exact cycle the write-data wait expires delays that expiry, and the DAT
