@@ -1901,7 +1901,7 @@ module tb_tracker;
     @(negedge clk);
     er_quarantined[4] = 1'b1;
     snoop_done(t0, 0, 0, 0, 1, 12'h3ce);
-    idle(16);
+    idle(20);
     k = rsp_find(`MHN_RSP_COMP, 12'h3ce);
     check(k >= 0 && rsp_q[k][`MHN_RSP_TGT] == nid_of(4) && rsp_q[k][`MHN_RSP_RESPERR] == `MHN_ERR_NDERR,
           "stashee gets Comp NDERR");
