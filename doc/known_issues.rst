@@ -18,24 +18,30 @@ Failing tests and missed targets
    * - item
      - reason
    * - synthesis
-     - No cell count, area or slack exists for the whole slice.
-       ``make synth-single`` (the flow in one run, hierarchy kept) did not
-       finish in four attempts, the last stopped by the out-of-memory
-       killer after 1 hour 15 minutes, before ABC. ``make synth`` now runs
-       the split flow (``make synth-split``). Its first full-size run, with
-       ``SYN_SPLIT_JOBS=2`` on a machine shared with other builds (load
-       average above 30 for most of it), was stopped after 3 hours 38
-       minutes to free the machine. By then 12 of the 13 units and the
-       slice with the units as black boxes had netlists, the last unit
-       (``mhn_tracker_in``) was still in its coarse passes, and nothing had
-       been joined or timed. The ABC map of ``mhn_db_row_bits`` (113,361
-       generic cells, one module) took about 2 hours 20 minutes and bounds
-       the run. The netlists were of the RTL before this version's write
-       data pacing and DAT input age. The cross-unit
-       paths (the quarantine view from ``mhn_se_timer`` into the ingress,
-       the tracker and the data buffer, the DAT input holds of the snoop
-       engine and the tracker, and the filter's L4 quarantine mask) are
-       therefore still untimed at slice level.
+     - ``make synth`` gives a netlist of the whole slice at full size:
+       1,659,005 cells, 341,060 um\ :sup:`2` and 65 macros. It took 3,991 s
+       with ``SYN_SPLIT_JOBS=5`` on a machine shared with other builds (load
+       average 9 to 20). The unit runs are flattened, the longest first. The
+       slice run took 29 minutes, ``mhn_tracker_record`` 40 and
+       ``mhn_db_row_bits`` 58, most of it in ABC's choice computation
+       (``&dch`` took about 7 minutes of one round in a trial). The join
+       reads the whole netlist to count it and peaks at 14.5 GB.
+       The largest units are ``mhn_tracker_record`` (520,319 cells, its
+       14 read ports in flops), ``mhn_se_jobs`` (198,642),
+       ``mhn_db_row_bits`` (180,682) and ``mhn_snoop_filter`` (73,018).
+   * - timing at 400 MHz
+     - Static timing of that netlist at the slow corner before placement
+       gives a worst setup slack of -1,591.0 ps and 90,025 of 157,218
+       endpoints failing. Nearly every one of the worst 20,000 paths starts
+       at the snoop timer's quarantine view and runs through the snoop
+       engine's compare, the tracker's take of a DAT beat and the data
+       buffer's show decision into the row bits (-1,591.0 ps), the banks
+       (-1,320.4 ps), the hold store, the ALU, the tracker's fault counts
+       and its reply. The next groups are the tracker chain to the memory
+       write unit (-1,041.9 ps) and the tracker's write data wait to its
+       action unit and to the buffer's copy unit (-1,028.8 ps). This is the
+       first timing of the whole slice, and no path has been fixed against
+       it yet.
    * - unit timing misses
      - ``make synth-split-unit UNIT=mhn_se_jobs`` misses by 156.1 ps
        (``active_reg`` through the send arbiter, the unsent-row read and

@@ -130,7 +130,7 @@ previous version's run, not repeated separately).
 | proofs | every proof decided | 14 passed, 0 failed: seven unbounded proofs (round-robin wait bound, FIFO order, a single owner after a unique grant, hazard chain order and entry life, REQ and protocol credit counts, read ID pool, the acknowledgement lane's credit floor), each with a cover check; the longest was mi_read_ids at 87.9 s, 90 s for the whole step in the run of `bash .ci/run` | make formal |
 | mutants | every mutant killed, at most two waived | 24 killed (M25 by atomic_error_cases), M15 and M18 proved equivalent by eqy, M05 (467 s) and M17 (1,272 s) by their proofs, M02 and M27 survived (both waived); the unmutated control passed every test of the table in 772 s; 2,047 s with 5 jobs in the run of `bash .ci/run` | make mutants |
 | CI wall time | half an hour | 3,053 s: lint 64 s, elab 226 s, sim-build 353 s and test-unit 676 s side by side, test-top 558 s once its build was done, coverage 5 s, formal 90 s and mutants 2,047 s, on an eight-core machine with 23 GB (listed as a miss in doc/known_issues.rst) | bash .ci/run |
-| synthesis and timing at 400 MHz | no negative slack | not measured for the whole slice. `make synth` now runs the split flow. Its full-size run (SYN_SPLIT_JOBS=2, on a machine shared with other builds) was stopped after 3 hours 38 minutes with 12 of 13 units and the slice with black boxes mapped, nothing joined or timed; the ABC map of mhn_db_row_bits alone took about 2 hours 20 minutes. Unit runs in wall time: mhn_se_jobs 46 min (50 min again after its send pick change), mhn_err_merge 29 min, mhn_mi_write 26 min, mhn_tracker_fault 25 min, mhn_tracker_wait 9 to 11 min, mhn_tracker_chain 8 min (see doc/known_issues.rst) | make synth |
+| synthesis and timing at 400 MHz | no negative slack | missed: worst setup slack -1,591.0 ps at the slow corner before placement, total negative slack -50,251,724 ps, 90,025 of 157,218 endpoints failing; 1,659,005 cells, 341,060 um^2, 65 macros (fakeram7_256x256 x49, fakeram7_64x256 x6, fakeram7_128x64 x5, fakeregfile_128x64 x5). Nearly every failing path starts at the snoop timer's quarantine view and crosses the snoop engine, the tracker's DAT take and the data buffer (see doc/known_issues.rst). The run took 3,991 s with SYN_SPLIT_JOBS=5 on a machine shared with other builds; the longest unit run was mhn_db_row_bits (58 min) | make synth |
 | unit timing at 400 MHz, slow corner | no negative slack | on this version, with the flow's own mapping of the split run: met in mhn_tracker_chain (+1270.0 ps, 48,776 cells, 6,536 um^2), mhn_err_merge (+809.4 ps, 51,199 cells, 7,050 um^2) and mhn_tracker_wait (+568.1 ps, 31,891 cells, 4,394 um^2); missed in mhn_se_jobs (-156.1 ps, 207,887 cells, 26,169 um^2, active_reg to send_slot), timed before its send pick was changed and not again after it | make synth-split-unit |
 | unit timing at 400 MHz, slow corner, per-unit map | no negative slack | missed in mhn_tracker_in (-151.8 ps quick, er_to_wdata to trk_din_hold) and mhn_snoop_engine with mhn_se_jobs as a black box (-1.5 ps, db_din_flit to se_din_write), both after the DAT input age was registered; before it they gave -178.5 ps and +102.6 ps. Earlier figures, on the RTL before this version's restructuring: mhn_se_timer (+611.6 ps), mhn_se_check (+703.1 ps), mhn_db_row_bits (+354.1 ps, quick), mhn_db_banks (+1265.1 ps), mhn_db_fill (+404.1 ps), mhn_db_hold (+505.7 ps), mhn_db_dat_out (+1334.7 ps), mhn_rr_arbiter (128), mhn_tracker_cam, mhn_snoop_filter, mhn_sf_wq, mhn_sf_resolve, mhn_tracker_front (+103.2 ps), mhn_tracker_way_wait (+433.2 ps) and mhn_tracker_fault (+216.7 ps) | make synth-unit |
 
