@@ -77,6 +77,7 @@ module mhn_mi_read_proof (
   reg [N-1:0] requested_reg;
   reg [ID_N-1:0] outstanding_reg;  // AR taken, last beat not yet sent
   reg [ID_N-1:0] second_reg;  // first beat sent
+  reg [COUNT_W-1:0] reads_reg;  // entries with a read
   wire ar_handshake = m_axi_arvalid && m_axi_arready;
   wire r_handshake = m_axi_rvalid && m_axi_rready;
   integer i;
@@ -86,7 +87,10 @@ module mhn_mi_read_proof (
       requested_reg   <= {N{1'b0}};
       outstanding_reg <= {ID_N{1'b0}};
       second_reg      <= {ID_N{1'b0}};
+      reads_reg       <= {COUNT_W{1'b0}};
     end else begin
+      reads_reg <= reads_reg + {{(COUNT_W - 1) {1'b0}}, trk_mr_valid} -
+          {{(COUNT_W - 1) {1'b0}}, mi_mr_done_valid && requested_reg[mi_mr_done_trk]};
       if (mi_mr_done_valid) begin
         requested_reg[mi_mr_done_trk] <= 1'b0;
       end
@@ -105,6 +109,22 @@ module mhn_mi_read_proof (
     end
   end
 
+`ifdef MHN_COVER_LOWEST_ENTRY
+  // The covers take each new read for the lowest idle entry. Entries are
+  // alike, so this loses no reachable state up to a renaming, and it spares
+  // the solver the orders that differ only in the entry names.
+  reg lowest_idle;
+
+  always @(*) begin
+    lowest_idle = 1'b1;
+    for (i = 0; i < N; i = i + 1) begin
+      if (i < trk_mr_trk && !requested_reg[i]) begin
+        lowest_idle = 1'b0;
+      end
+    end
+  end
+`endif
+
   always @(*) begin
     if (!started_reg) begin
       assume (!rst_n);
@@ -112,16 +132,28 @@ module mhn_mi_read_proof (
     if (rst_n) begin
       assume (!trk_mr_valid || !requested_reg[trk_mr_trk]);
       assume (!m_axi_rvalid || (m_axi_rready && outstanding_reg[m_axi_rid]));
+`ifdef MHN_COVER_LOWEST_ENTRY
+      assume (!trk_mr_valid || lowest_idle);
+`endif
     end
   end
 
   // WHERE EACH READ IS
   // A read sits in the table queue, in a table read, in the head queue, or
-  // holds an ID, and after its last beat it is reported done.
+  // holds an ID, and after its last beat it is reported done. Each place is
+  // marked against its entry, so a read found in two places, or an entry
+  // marked without a read, breaks the match with the requested entries.
+  localparam integer QUEUE_W = `MHN_TRK_W;
+  localparam integer HEAD_N = 8;
+
   reg [COUNT_W-1:0] busy_ids;
   reg [COUNT_W-1:0] reads;
   reg [N-1:0] id_holder;  // entries named by a busy ID
   reg twice;  // one entry named by two busy IDs
+  reg [QUEUE_W-1:0] queue_age;
+  reg [2:0] head_age;
+  reg [N-1:0] queue_slot_valid;
+  reg [HEAD_N-1:0] head_slot_valid;
 
   always @(*) begin
     busy_ids  = {COUNT_W{1'b0}};
@@ -141,6 +173,49 @@ module mhn_mi_read_proof (
       if (requested_reg[i]) begin
         reads = reads + 1'b1;
       end
+      queue_age = i[QUEUE_W-1:0] - dut.read_queue_read_ptr;
+      queue_slot_valid[i] = {1'b0, queue_age} < dut.read_queue_count;
+    end
+    for (i = 0; i < HEAD_N; i = i + 1) begin
+      head_age = i[2:0] - dut.head_read_ptr;
+      head_slot_valid[i] = {1'b0, head_age} < dut.head_count;
+    end
+  end
+
+  // Every place that can hold a read, with the entry it names
+  localparam integer PLACES = N + HEAD_N + ID_N + 2;
+  reg [PLACES-1:0] place_valid;
+  reg [QUEUE_W-1:0] place_trk[0:PLACES-1];
+  reg [PLACES-1:0] place_unrequested;
+  reg [PLACES-1:0] place_shared;
+  integer other;
+
+  always @(*) begin
+    for (i = 0; i < N; i = i + 1) begin
+      place_valid[i] = queue_slot_valid[i];
+      place_trk[i]   = dut.read_queue_trk_reg[i];
+    end
+    for (i = 0; i < HEAD_N; i = i + 1) begin
+      place_valid[N+i] = head_slot_valid[i];
+      place_trk[N+i]   = dut.head_trk_reg[i];
+    end
+    for (i = 0; i < ID_N; i = i + 1) begin
+      place_valid[N+HEAD_N+i] = dut.id_busy_reg[i];
+      place_trk[N+HEAD_N+i]   = dut.id_trk_reg[i];
+    end
+    place_valid[PLACES-2] = dut.table_read_reg;
+    place_trk[PLACES-2]   = dut.table_read_trk_reg;
+    place_valid[PLACES-1] = mi_mr_done_valid;
+    place_trk[PLACES-1]   = mi_mr_done_trk;
+
+    for (i = 0; i < PLACES; i = i + 1) begin
+      place_unrequested[i] = place_valid[i] && !requested_reg[place_trk[i]];
+      place_shared[i] = 1'b0;
+      for (other = i + 1; other < PLACES; other = other + 1) begin
+        if (place_valid[i] && place_valid[other] && place_trk[i] == place_trk[other]) begin
+          place_shared[i] = 1'b1;
+        end
+      end
     end
   end
 
@@ -148,10 +223,36 @@ module mhn_mi_read_proof (
       {{(COUNT_W - 4) {1'b0}}, dut.head_count} + {{(COUNT_W - 1) {1'b0}}, dut.table_read_reg} +
       busy_ids + {{(COUNT_W - 1) {1'b0}}, mi_mr_done_valid};
 
+  // BEATS OF EACH ID
+  // An ID is busy from its AR load to its last beat's R stage. In between,
+  // its AR waits, or the memory owes beats, or a beat sits in the R stage.
+  reg [ID_N-1:0] id_ar_waits;
+  reg [ID_N-1:0] id_in_r;
+  reg [ID_N-1:0] id_beats_agree;
+
+  always @(*) begin
+    for (i = 0; i < ID_N; i = i + 1) begin
+      id_ar_waits[i] = m_axi_arvalid && m_axi_arid == i[`MHN_AXI_ID_W-1:0];
+      id_in_r[i] = dut.r_valid_reg && dut.r_id_reg == i[`MHN_AXI_ID_W-1:0];
+      if (!dut.id_busy_reg[i]) begin
+        id_beats_agree[i] = !outstanding_reg[i] && !second_reg[i] && !id_in_r[i];
+      end else if (id_ar_waits[i]) begin
+        id_beats_agree[i] = !outstanding_reg[i] && !second_reg[i] && !id_in_r[i] &&
+            !dut.id_beat_reg[i];
+      end else if (!outstanding_reg[i]) begin
+        id_beats_agree[i] = !second_reg[i] && id_in_r[i] && dut.id_beat_reg[i];
+      end else if (!second_reg[i]) begin
+        id_beats_agree[i] = !id_in_r[i] && !dut.id_beat_reg[i];
+      end else begin
+        id_beats_agree[i] = id_in_r[i] != dut.id_beat_reg[i];
+      end
+    end
+  end
+
   // PROPERTIES
   always @(*) begin
     if (started_reg && rst_n) begin
-      assert (placed == reads);
+      assert (placed == reads_reg);
       assert (!twice);
       assert ((id_holder & ~requested_reg) == {N{1'b0}});
       assert (!ar_handshake || !outstanding_reg[m_axi_arid]);
@@ -162,12 +263,33 @@ module mhn_mi_read_proof (
     end
   end
 
+  // STRENGTHENING
+  // Each read in exactly one place, the queue bounds, and the beats of each
+  // ID make the properties above inductive.
+  always @(*) begin
+    if (started_reg && rst_n) begin
+      assert (place_unrequested == {PLACES{1'b0}});
+      assert (place_shared == {PLACES{1'b0}});
+      assert (reads_reg == reads);
+      assert (dut.read_queue_count <= N);
+      assert ({1'b0, dut.head_count} + {4'd0, dut.table_read_reg} <= HEAD_N);
+      assert (dut.read_queue_write_ptr - dut.read_queue_read_ptr ==
+              dut.read_queue_count[QUEUE_W-1:0]);
+      assert (dut.head_write_ptr - dut.head_read_ptr == dut.head_count[2:0]);
+      assert (id_beats_agree == {ID_N{1'b1}});
+    end
+  end
+
   // REACHABILITY
+  // The last two need the head queue full, which sends a read to the table,
+  // and the second needs that read back in the head queue as the AR takes one.
   always @(*) begin
     if (started_reg && rst_n) begin
       cover (dut.id_busy_reg == {ID_N{1'b1}} && dut.head_count != 4'd0 && dut.r_valid_reg);
       cover (r_handshake && second_reg != {ID_N{1'b0}} && !second_reg[m_axi_rid]);
       cover (ar_handshake && mi_mr_done_valid && reads == N);
+      cover (dut.queue_push);
+      cover (dut.table_read_reg && dut.head_go);
     end
   end
 

@@ -1,11 +1,12 @@
 [options]
 mode prove
+depth 2
 
 [engines]
-abc pdr
+smtbmc bitwuzla
 
 [script]
-read_slang -DMHN_TRK_N=4 -DMHN_TRK_W=2 -DMHN_AXI_ID_N=2 -DMHN_AXI_ID_W=1 mhn_fifo_control.v mhn_ram_128x64_free.v mhn_mi_read.v mhn_mi_read_proof.sv --top mhn_mi_read_proof
+read_slang -DMHN_TRK_N=16 -DMHN_TRK_W=4 -DMHN_AXI_ID_N=2 -DMHN_AXI_ID_W=1 mhn_fifo_control.v mhn_ram_128x64_free.v mhn_mi_read.v mhn_mi_read_proof.sv --top mhn_mi_read_proof
 prep -top mhn_mi_read_proof
 flatten
 memory_map
