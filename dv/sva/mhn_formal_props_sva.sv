@@ -455,7 +455,13 @@ module mhn_mi_read_props_sva (
     input logic [`MHN_AXI_ID_N-1:0] id_busy_reg,
     input logic [   `MHN_TRK_W-1:0] id_trk_reg      [`MHN_AXI_ID_N],
     input logic                     r_valid_reg,
-    input logic [`MHN_AXI_ID_W-1:0] r_id_reg
+    input logic [`MHN_AXI_ID_W-1:0] r_id_reg,
+    input logic [   `MHN_TRK_W-1:0] read_queue_trk_reg [`MHN_TRK_N],
+    input logic [   `MHN_TRK_W-1:0] read_queue_read_ptr,
+    input logic [   `MHN_TRK_W-1:0] head_trk_reg       [8],
+    input logic [              2:0] head_read_ptr,
+    input logic [   `MHN_TRK_W-1:0] table_read_trk_reg,
+    input logic [`MHN_AXI_ID_N-1:0] id_beat_reg
 );
 
   // Reads of each tracker entry, and issued IDs with their beats
@@ -533,6 +539,201 @@ module mhn_mi_read_props_sva (
   a_issued_busy :
   assert property (@(posedge clk) disable iff (!rst_n) (issued & ~id_busy_reg) == '0);
 
+  // Each read in one place, which names a requested entry
+  logic place_unrequested;
+  logic place_shared;
+
+  logic [`MHN_TRK_N-1:0] seen;
+
+  always_comb begin
+    seen = '0;
+    place_unrequested = 1'b0;
+    place_shared = 1'b0;
+    for (int i = 0; i < `MHN_TRK_N + 8 + `MHN_AXI_ID_N + 2; i++) begin
+      logic held;
+      logic [`MHN_TRK_W-1:0] entry;
+      if (i < `MHN_TRK_N) begin
+        held  = int'(`MHN_TRK_W'(i - int'(read_queue_read_ptr))) < int'(read_queue_count);
+        entry = read_queue_trk_reg[i];
+      end else if (i < `MHN_TRK_N + 8) begin
+        held  = int'(3'(i - `MHN_TRK_N - int'(head_read_ptr))) < int'(head_count);
+        entry = head_trk_reg[i-`MHN_TRK_N];
+      end else if (i < `MHN_TRK_N + 8 + `MHN_AXI_ID_N) begin
+        held  = id_busy_reg[i-`MHN_TRK_N-8];
+        entry = id_trk_reg[i-`MHN_TRK_N-8];
+      end else if (i == `MHN_TRK_N + 8 + `MHN_AXI_ID_N) begin
+        held  = table_read_reg;
+        entry = table_read_trk_reg;
+      end else begin
+        held  = mi_mr_done_valid;
+        entry = mi_mr_done_trk;
+      end
+      if (held) begin
+        place_unrequested |= !requested[entry];
+        place_shared |= seen[entry];
+        seen[entry] = 1'b1;
+      end
+    end
+  end
+
+  a_read_placed_once :
+  assert property (@(posedge clk) disable iff (!rst_n) !place_unrequested && !place_shared);
+  a_queue_bounds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(read_queue_count) <= `MHN_TRK_N && int'(head_count) + int'(table_read_reg) <= 8);
+
+  // Beats of each busy ID: its AR waits, or the memory owes beats, or a beat
+  // sits in the R stage
+  logic [`MHN_AXI_ID_N-1:0] beats_agree;
+
+  always_comb begin
+    for (int i = 0; i < `MHN_AXI_ID_N; i++) begin
+      logic ar_waits;
+      logic in_r;
+      ar_waits = m_axi_arvalid && int'(m_axi_arid) == i;
+      in_r = r_valid_reg && int'(r_id_reg) == i;
+      if (!id_busy_reg[i]) begin
+        beats_agree[i] = !issued[i] && !in_r;
+      end else if (ar_waits) begin
+        beats_agree[i] = !issued[i] && !in_r && !id_beat_reg[i];
+      end else if (!issued[i]) begin
+        beats_agree[i] = in_r && id_beat_reg[i];
+      end else if (!second_beat[i]) begin
+        beats_agree[i] = !in_r && !id_beat_reg[i];
+      end else begin
+        beats_agree[i] = in_r != id_beat_reg[i];
+      end
+    end
+  end
+
+  a_id_beats_agree :
+  assert property (@(posedge clk) disable iff (!rst_n) beats_agree == '1);
+
+endmodule
+
+// LINE OWNERS IN THE DATA BUFFER FILL PATH
+module mhn_db_fill_props_sva (
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic [  `MHN_TRK_N-1:0] line_clear,
+    input logic                    mi_fill_valid,
+    input logic [  `MHN_TRK_W-1:0] mi_fill_line,
+    input logic                    fs_valid_reg,
+    input logic                    fs_live_reg,
+    input logic [    `MHN_TRK_W:0] fs_row,
+    input logic                    fill_to_store,
+    input logic [2*`MHN_TRK_N-1:0] parked_reg,
+    input logic                    store_merge,
+    input logic [    `MHN_TRK_W:0] store_pick_row
+);
+
+  localparam int N = `MHN_TRK_N;
+
+  // Owner of each line, counted by its clears, and the owner each fill and
+  // parked row came for
+  logic [N-1:0] owner;
+  logic fs_owner;
+  logic [2*N-1:0] park_owner;
+  logic [2*N-1:0] parked_stale;
+  logic [`MHN_TRK_W-1:0] fs_line;
+
+  assign fs_line = fs_row[`MHN_TRK_W:1];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      owner <= '0;
+    end else begin
+      owner <= owner ^ line_clear;
+    end
+    if (mi_fill_valid) begin
+      fs_owner <= owner[mi_fill_line];
+    end
+    if (fill_to_store) begin
+      park_owner[fs_row] <= owner[fs_line];
+    end
+  end
+
+  always_comb begin
+    for (int r = 0; r < 2 * N; r++) begin
+      parked_stale[r] = parked_reg[r] && park_owner[r] != owner[r/2];
+    end
+  end
+
+  a_fill_current_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fs_valid_reg && fs_live_reg |-> fs_owner == owner[fs_line]);
+  a_parked_current_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) parked_stale == '0);
+  a_park_free_row :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_to_store |-> !parked_reg[fs_row]);
+  a_merge_parked_row :
+  assert property (@(posedge clk) disable iff (!rst_n) store_merge |-> parked_reg[store_pick_row]);
+
+endmodule
+
+// LINE OWNERS IN THE DATA BUFFER BEAT HOLD
+module mhn_db_hold_props_sva (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic [`MHN_TRK_N-1:0] line_clear,
+    input logic [`MHN_TRK_W-1:0] head_line,
+    input logic                  hold,
+    input logic                  release_start,
+    input logic [`MHN_TRK_N-1:0] held_reg,
+    input logic                  landing_valid_reg,
+    input logic [`MHN_TRK_W-1:0] landing_line_reg,
+    input logic                  release_valid_reg,
+    input logic [`MHN_TRK_W-1:0] release_line_reg,
+    input logic                  release_valid,
+    input logic                  release_go
+);
+
+  localparam int N = `MHN_TRK_N;
+
+  // Owner of each line, and the owner each held beat, landing row and
+  // release came for
+  logic [N-1:0] owner;
+  logic [N-1:0] held_owner;
+  logic landing_owner;
+  logic release_owner;
+  logic [N-1:0] held_stale;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      owner <= '0;
+    end else begin
+      owner <= owner ^ line_clear;
+    end
+    if (hold) begin
+      held_owner[head_line] <= owner[head_line];
+    end
+    if (release_start) begin
+      landing_owner <= held_owner[head_line];
+    end
+    if (landing_valid_reg) begin
+      release_owner <= landing_owner;
+    end
+  end
+
+  always_comb begin
+    for (int l = 0; l < N; l++) begin
+      held_stale[l] = held_reg[l] && held_owner[l] != owner[l];
+    end
+  end
+
+  a_held_current_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) held_stale == '0);
+  a_landing_current_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      landing_valid_reg |-> landing_owner == owner[landing_line_reg]);
+  a_release_current_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      release_valid_reg |-> release_owner == owner[release_line_reg]);
+  a_release_of_held :
+  assert property (@(posedge clk) disable iff (!rst_n) release_start |-> held_reg[head_line]);
+  a_go_with_release :
+  assert property (@(posedge clk) disable iff (!rst_n) release_go |-> release_valid);
+
 endmodule
 
 bind mhn_rr_arbiter mhn_rr_arbiter_props_sva #(
@@ -545,3 +746,5 @@ bind mhn_proto_engine mhn_proto_engine_props_sva u_formal_props (.*);
 bind mhn_mi_read mhn_mi_read_props_sva u_formal_props (.*);
 bind mhn_req_ingress mhn_req_ingress_props_sva u_formal_props (.*);
 bind mhn_req_credit mhn_req_credit_props_sva u_formal_props (.*);
+bind mhn_db_fill mhn_db_fill_props_sva u_formal_props (.*);
+bind mhn_db_hold mhn_db_hold_props_sva u_formal_props (.*);
