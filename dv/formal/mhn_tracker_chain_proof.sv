@@ -12,8 +12,6 @@ module mhn_tracker_chain_proof #(
     input wire [                1:0] alloc_pick,
     input wire                       lookup_ready,
     // lookups
-    input wire                       replay_any,
-    input wire [                1:0] replay_pick,
     input wire                       l4,
     input wire [                1:0] l4_pick,
     input wire                       l4_requester_quarantined,
@@ -63,7 +61,6 @@ module mhn_tracker_chain_proof #(
   wire [TW-1:0] l4_trk = {{(TW - 2) {1'b0}}, l4_pick};
   wire [TW-1:0] st_cmp_trk = {{(TW - 2) {1'b0}}, st_cmp_pick};
   wire [TW-1:0] mi_mw_done_trk = {{(TW - 2) {1'b0}}, mi_mw_done_pick};
-  wire [N-1:0] replay_grant = {{(N - 1) {1'b0}}, 1'b1} << replay_pick;
   wire [N-1:0] pull_lookup_grant = {{(N - 1) {1'b0}}, 1'b1} << pull_lookup_pick;
   wire [N-1:0] credit_head_grant = {{(N - 1) {1'b0}}, 1'b1} << credit_head_pick;
 
@@ -81,57 +78,113 @@ module mhn_tracker_chain_proof #(
   wire [N-1:0] credit_head_pending_reg;
   wire [N-1:0] home_entry_reg;
 
-  // LINES OF THE ENTRIES AND THE CHAIN CHECK OF L1
-  // The compares and the tail pick are those of mhn_tracker_front.
+  // LINES OF THE ENTRIES
+  // Every line is one of two addresses. The line each entry was allocated
+  // for is kept here in place of the entry record, and the tracker CAM
+  // compares it with the request and the victim.
+  localparam [`MHN_LINE_W-1:0] LINE_A = {`MHN_LINE_W{1'b0}};
+  localparam [`MHN_LINE_W-1:0] LINE_B = {{(`MHN_LINE_W - 1) {1'b0}}, 1'b1};
+
   reg [E-1:0] line_reg;
+  reg [`MHN_RQ_W-1:0] request_flit;
+  wire [`MHN_LINE_W-1:0] request_addr;
+  wire [N*`MHN_LINE_W-1:0] entry_addr;
   wire [N-1:0] request_match;
   wire [N-1:0] victim_match;
+
+  always @(*) begin
+    request_flit = ing_req;
+    request_flit[`MHN_RQ_ADDR] = {request_line ? LINE_B : LINE_A, 6'b000000};
+  end
+
   genvar g;
   generate
-    for (g = 0; g < N; g = g + 1) begin : g_match
+    for (g = 0; g < N; g = g + 1) begin : g_addr
       if (g < E) begin : g_used
-        assign request_match[g] = line_reg[g] == request_line;
-        assign victim_match[g]  = line_reg[g] == victim_line;
+        assign entry_addr[g*`MHN_LINE_W+:`MHN_LINE_W] = line_reg[g] ? LINE_B : LINE_A;
       end else begin : g_idle
-        assign request_match[g] = 1'b0;
-        assign victim_match[g]  = 1'b0;
+        assign entry_addr[g*`MHN_LINE_W+:`MHN_LINE_W] = LINE_A;
       end
     end
   endgenerate
 
+  /* verilator lint_off PINCONNECTEMPTY */
+  mhn_tracker_cam u_cam (
+      .entry_addr  (entry_addr),
+      .req_addr    (request_addr),
+      .victim_addr (victim_line ? LINE_B : LINE_A),
+      .lookup_addr ({`MHN_LINE_W{1'b0}}),
+      .check_addr  ({`MHN_LINE_W{1'b0}}),
+      .post_addr   ({`MHN_LINE_W{1'b0}}),
+      .error_addr  ({`MHN_LINE_W{1'b0}}),
+      .pin_set     ({`MHN_SF_SET_W{1'b0}}),
+      .req_match   (request_match),
+      .victim_match(victim_match),
+      .look_match  (),
+      .check_match (),
+      .post_match  (),
+      .error_match (),
+      .set_match   ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
   wire [N-1:0] request_chain = request_match & valid_reg & active_reg;
-  wire chained = |request_chain;
-  wire [N-1:0] tail_match = request_chain & ~successor_valid_reg;
   wire [N-1:0] head_release = valid_reg & active_reg & head_reg & lookup_done_reg &
       ~{{(N - E) {1'b0}}, entry_busy};
-  wire tail_release = |(tail_match & head_release);
-  wire [N-1:0] victim_head = victim_match & valid_reg & active_reg & head_reg;
-  wire victim_chained = |victim_head;
-  reg [2:0] tail_position;
-  reg [TW-1:0] victim_head_index;
-  reg [2:0] victim_head_position;
-  integer p;
+  wire chained;
+  wire tail_release;
+  wire [N-1:0] tail_match;
+  wire [2:0] tail_position;
+  wire [N-1:0] victim_head;
+  wire victim_chained;
+  wire req_accept;
+  wire replay_any;
+  wire [N-1:0] replay_grant;
+  wire [TW-1:0] victim_head_index;
+  wire [2:0] victim_head_position;
 
-  always @(*) begin
-    tail_position = 3'd0;
-    victim_head_index = {TW{1'b0}};
-    victim_head_position = 3'd0;
-    for (p = 0; p < N; p = p + 1) begin
-      if (tail_match[p]) begin
-        tail_position = tail_position | chain_position_flat[p*3+:3];
-      end
-      if (victim_head[p]) begin
-        victim_head_index = victim_head_index | p[TW-1:0];
-        victim_head_position = victim_head_position | chain_position_flat[p*3+:3];
-      end
-    end
-  end
+  // L1 AND THE REPLAY PICK OF THE FRONT END
+  // The front end decides acceptance, the chain link of a new request, the
+  // victim placement and the replay launch. Its lookup pipeline, allocation
+  // picks and L4 outputs are left unused, and its other inputs are free.
+  /* verilator lint_off PINCONNECTEMPTY */
+  mhn_tracker_front u_front (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .ing_req_valid          (request),
+      .ing_req                (request_flit),
+      .trk_req_accept         (req_accept),
+      .request_line           (request_addr),
+      .sf_lk_ready            (lookup_ready),
+      .replay_any             (replay_any),
+      .replay_grant           (replay_grant),
+      .request_match          (request_match),
+      .victim_match           (victim_match),
+      .valid_reg              (valid_reg),
+      .active_reg             (active_reg),
+      .head_reg               (head_reg),
+      .successor_valid_reg    (successor_valid_reg),
+      .chain_position_flat    (chain_position_flat),
+      .lookup_pending_reg     (lookup_pending_reg),
+      .lookup_busy_reg        (lookup_busy_reg),
+      .lookup_done_reg        (lookup_done_reg),
+      .pull_reg               (pull_reg),
+      .credit_head_pending_reg(credit_head_pending_reg),
+      .head_release           (head_release),
+      .chained                (chained),
+      .tail_release           (tail_release),
+      .tail_match             (tail_match),
+      .tail_position          (tail_position),
+      .victim_head            (victim_head),
+      .victim_chained         (victim_chained),
+      .victim_head_index      (victim_head_index),
+      .victim_head_position   (victim_head_position)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
-  wire req_accept = request;
   wire victim_is_new = victim_alloc & req_accept & ~chained & (request_line == victim_line);
   wire new_lookup = req_accept & ~chained & ~victim_is_new;
   wire lookup_fire = (replay_any | new_lookup) & lookup_ready;
-  wire [N-1:0] replay_request = valid_reg & head_reg & lookup_pending_reg & ~lookup_busy_reg;
 
   /* verilator lint_off PINCONNECTEMPTY */
   mhn_tracker_chain dut (
@@ -139,7 +192,7 @@ module mhn_tracker_chain_proof #(
       .rst_n                       (rst_n),
       .req_accept                  (req_accept),
       .alloc_index                 (alloc_index),
-      .ing_req                     (ing_req),
+      .ing_req                     (request_flit),
       .chained                     (chained),
       .tail_release                (tail_release),
       .tail_match                  (tail_match),
@@ -203,7 +256,10 @@ module mhn_tracker_chain_proof #(
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // RULES OF THE FRONT END, FILTER AND ENTRY WORK
+  // RULES OF THE ALLOCATION PICKS, L4, FILTER AND ENTRY WORK
+  // The front end allocates the lowest free entry and puts a back entry in
+  // the highest. Here either may take any free entry of the four, which
+  // covers those picks, since no chain rule depends on an entry's index.
   wire back_entry = victim_alloc | sweep_alloc;
 
   always @(*) begin
@@ -215,9 +271,6 @@ module mhn_tracker_chain_proof #(
       assume (!req_accept || !valid_reg[alloc_index]);
       assume (!back_entry || !valid_reg[spare_index]);
       assume (!(req_accept && back_entry && alloc_index == spare_index));
-      assume (!req_accept || chained || !replay_any);
-      // the replay pick names an entry that asks for a replay
-      assume (!replay_any || replay_request[replay_pick]);
       // an L4 outcome comes only for a lookup in flight
       assume (!l4 || lookup_busy_reg[l4_trk]);
       // The same-set rule and the pinned ways keep a victim's line from any
