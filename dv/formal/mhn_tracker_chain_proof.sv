@@ -258,8 +258,9 @@ module mhn_tracker_chain_proof #(
 
   // RULES OF THE ALLOCATION PICKS, L4, FILTER AND ENTRY WORK
   // The front end allocates the lowest free entry and puts a back entry in
-  // the highest. Here either may take any free entry of the four, which
-  // covers those picks, since no chain rule depends on an entry's index.
+  // the highest. Here either takes any free entry of the four, so a back
+  // entry in the upper entries, and the successor decode rows above the
+  // first, are not exercised.
   wire back_entry = victim_alloc | sweep_alloc;
 
   always @(*) begin
