@@ -1435,7 +1435,9 @@ target prints one line per proof with its engine, depth, result and time,
 and fails on any result but PASS, including an undecided or timed-out
 proof. A proof runs for at most 240 s, and four run at a time.
 
-A proof with engine ``abc pdr`` is unbounded. Each has a ``*_cover`` twin
+A proof with engine ``abc pdr`` is unbounded, and so is a proof with an
+``smtbmc`` engine in prove mode, which is a k-induction that holds for every
+depth once its induction step passes. Each has a ``*_cover`` twin
 that must reach the corner the property is about (a requester that waits
 the full bound, a full FIFO, a unique grant after a snoop), so a proof that
 holds only because its assumptions leave nothing to check would show up as
@@ -1486,7 +1488,7 @@ checker, ``dv/sva/mhn_ack_lane_sva.sv`` (``a_partner_keeps_credit``).
        the next cycle and its successor is head with its replay asked for
        in that cycle, and every entry is allocated only when free and
        retired exactly once, at one of its retirement events
-     - ``mhn_tracker_chain``
+     - ``mhn_tracker_chain``, ``mhn_tracker_front``, ``mhn_tracker_cam``
      - 4 of 32 entries, 2 lines
      - abc pdr
      - unbounded
@@ -1506,10 +1508,19 @@ checker, ``dv/sva/mhn_ack_lane_sva.sv`` (``a_partner_keeps_credit``).
        entry twice or an entry without a read, an AR never reuses an ID in
        flight, and every beat and done finds its read
      - ``mhn_mi_read``
-     - 4 trackers, 2 IDs
+     - 16 trackers, 2 IDs
+     - smtbmc bitwuzla
+     - unbounded (k-induction, step 2)
+     - ``mi_read_ids``
+   * - no fill, parked row, held beat or release of a line's earlier owner
+       reaches the line after it is allocated again, a fill is parked only
+       in a free row of the fill store and merged only from a parked one,
+       and a held beat's landing row finds the release stage empty
+     - ``mhn_db_fill``, ``mhn_db_hold``
+     - 16 lines (32 rows)
      - abc pdr
      - unbounded
-     - ``mi_read_ids``
+     - ``db_lines_once``
    * - a partner that sends only with a credit keeps at least one credit
        after every flit, and never holds more than the lane has slots
      - ``mhn_ack_lane``
@@ -1533,25 +1544,37 @@ asserts that last rule in simulation.
 
 The chain proof runs the chain at 32 entries, because its successor decode
 splits an index into a 4-bit low part and the bits above it and needs
-``MHN_TRK_N`` of at least 32 (see the known issues for smaller sizes). Only entries 0 to 3 are named by
-any allocation or event, so the other 28 stay invalid, which the proof
-asserts. The wrapper gives each entry one of two lines and makes the L1
-chain check from those lines with the expressions of ``mhn_tracker_front``
-(``chained``, ``tail_match``, ``tail_release``, ``victim_head`` and the
-victim placement). The front end itself, the lookup pipeline and the
-record are not in the proof. Its assumptions are these:
+``MHN_TRK_N`` of at least 32 (see the known issues for smaller sizes). Only
+entries 0 to 3 are named by any allocation or event, so the other 28 stay
+invalid, which the proof asserts. Every line is one of two addresses. The
+wrapper keeps the line each entry was allocated for, in place of the entry
+record, and the tracker CAM compares it with the request and the victim.
+The front end itself decides acceptance, the L1 chain check (``chained``,
+``tail_match``, ``tail_release``, ``tail_position``), the victim placement
+(``victim_head`` and its index and position) and the replay launch, so the
+arrival order is proved from the CAM compare onward. The front end's lookup
+pipeline, its allocation picks and its L4 outputs are not used, and its
+other inputs are free. The assumptions that remain are these:
 
-* a request takes a free entry, a back-invalidation or sweep entry takes
-  another free one, and a new request that does not chain is accepted only
-  in a cycle without a replay;
-* a replay is launched only for a head that asks for one, and an L4
-  outcome comes only for a lookup in flight;
+* a request takes a free entry among the four, and a back-invalidation or
+  sweep entry takes another free one (the front end takes the lowest and
+  the highest free entry, so a back entry in the upper entries and the
+  successor decode rows above the first are not exercised);
+* an L4 outcome comes only for a lookup in flight, and ``victim_is_new``
+  is formed in the wrapper from its own victim event, because the front
+  end forms it from its L4 stage, which is not in the proof;
 * the head of a victim's line has no lookup in flight, done or pulled,
   because the same-set rule and the pinned ways keep such a line from
   being a victim;
 * posted writes and forwards belong to valid entries, a B comes only for a
   posted write, and the credit head report names a valid entry that waits
   for it.
+
+The front end's lookup pipeline and L4 stage are left out because they
+would name the entry of every lookup by the front end's own allocation
+pick, which takes the lowest free entry of 32 for a request and the highest
+for a back entry. Following those picks would bring every entry's chain
+state into the proof instead of four. This was not tried.
 
 Entry work (``entry_busy``) is free, so the release bound is stated from
 the moment the head's lookup is done and its work is over: it is released
@@ -1569,9 +1592,42 @@ three-slot REQ queue and other out-of-range selects are left free.
 The read ID proof models a memory that returns two beats per accepted ID,
 in any order across IDs, and a tracker that asks for one read per entry at
 a time. The read table data is left free, since it holds only the
-parameters of a read. At 4 trackers the head queue (8 places) takes every
-read that waits, so the read table path is never used in this proof. At 4
-trackers and 4 IDs the same proof passed in 184 s on a loaded machine, too
-close to the limit to keep. At 16 trackers and 2 IDs, which reach the
-table, abc pdr was still undecided after 600 s, and a bounded check reached
-13 cycles in 600 s.
+parameters of a read. It runs at 16 trackers, the smallest power of two at
+which the head queue (8 places) fills: two reads hold the IDs, eight wait
+in the head queue, and the next goes to the read table. The cover
+``mi_read_cover`` reaches a read pushed into the table and a table read
+landing in the head queue while the AR takes its head. For the covers only,
+each new read takes the lowest idle entry, which spares the solver orders
+that differ only in entry names.
+
+abc pdr did not finish at this size, neither without strengthening (600 s)
+nor with an earlier form of it (10 minutes), so the proof is a k-induction
+made inductive by strengthening assertions, proven with the properties. Each
+place that can hold a read (a read queue slot between its pointers, a head
+queue slot, a busy ID, the table read and the done report) is compared
+with the others, so no two hold the same entry, and every one names a
+requested entry. A count of requested entries kept by the wrapper equals
+the number of places in use and the number of requested entries. The two
+queue counts stay within their depths and match their pointers, and the
+beats of each busy ID agree with the memory: its AR waits, or the memory
+owes both beats, or one beat is in the R stage or written, or the last
+beat is in the R stage. With yices the induction step had not finished
+after a minute, and with bitwuzla it takes about 20 s. A copy whose head
+queue takes a ninth read fails the induction step.
+
+Each tracker entry owns the two rows of its data buffer line, and a new
+allocation of the entry clears the line. The buffer keeps a line's data
+apart from its rows in two places, the fill path (the fill stage and the
+rows parked in the fill store) and the beat hold (held first beats, the
+landing row and the release stage), and drops what they hold for a line
+when it is cleared. The proof ``db_lines_once`` takes ``mhn_db_fill`` and
+``mhn_db_hold`` at 16 lines with the bank use, the row valid bits and the
+DAT input head left free. The wrapper counts each line's owners by its
+clears and tags every fill, parked row, held beat, landing row and release
+with the owner it came for, taken before a clear of the same cycle. It
+assumes the two rules of the buffer and tracker that the bound checker
+asserts: a head is taken only while it is not blocked, and no second first
+beat is held on a line (``a_head_waits`` and ``a_hold_once``). The store
+data, the banks, the row valid and poison bits, the copy unit and the DAT
+output are not in the proof. A copy whose parked rows survive a clear, and
+a copy whose landing row survives one, each fail it.

@@ -99,7 +99,7 @@ def main():
         results = list(pool.map(run, paths))
     failed = 0
     for name, engine, reach, status, seconds in results:
-        print(f"{name:32} {engine:14} {reach:16} {status:8} {seconds:6.1f} s")
+        print(f"{name:32} {engine:16} {reach:16} {status:8} {seconds:6.1f} s")
         if status != "PASS":
             failed += 1
     print(f"formal: {len(results) - failed} passed, {failed} failed (logs in {OUT})")
