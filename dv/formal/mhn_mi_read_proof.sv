@@ -110,9 +110,9 @@ module mhn_mi_read_proof (
   end
 
 `ifdef MHN_COVER_LOWEST_ENTRY
-  // The covers take each new read for the lowest idle entry. Entries are
-  // alike, so this loses no reachable state up to a renaming, and it spares
-  // the solver the orders that differ only in the entry names.
+  // The covers take each new read for the lowest idle entry, which spares
+  // the solver the orders that differ only in entry names. A trace found
+  // under the rule is a trace of the unit without it.
   reg lowest_idle;
 
   always @(*) begin
