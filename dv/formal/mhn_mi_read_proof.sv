@@ -140,9 +140,9 @@ module mhn_mi_read_proof (
 
   // WHERE EACH READ IS
   // A read sits in the table queue, in a table read, in the head queue, or
-  // holds an ID, and after its last beat it is reported done. Each place is
-  // marked against its entry, so a read found in two places, or an entry
-  // marked without a read, breaks the match with the requested entries.
+  // holds an ID, and after its last beat it is reported done. Every place in
+  // use is compared with every other, so no entry is found in two, and each
+  // must name an entry with a read.
   localparam integer QUEUE_W = `MHN_TRK_W;
   localparam integer HEAD_N = 8;
 
