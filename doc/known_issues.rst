@@ -73,24 +73,23 @@ Failing tests and missed targets
        out of the coverage counts.
    * - proofs not complete
      - The chain proof takes the tracker CAM and the front end's acceptance,
-       L1 chain check, victim placement and replay pick with the chain, but
-       the entry record is stood in for by two line addresses kept in the
-       wrapper, and the front end's lookup pipeline, L4 stage and
-       allocation picks are not in it. So an L4 outcome is assumed to come
-       only for a lookup in flight, ``victim_is_new`` is formed in the
-       wrapper, the time a lookup takes is not proved, and the release
-       bound starts once a head's lookup is done. Only 4 of 32 entries take
-       allocations, so a back entry in the upper entries (where the front
-       end puts it) and the successor decode rows above the first are not
-       exercised. The read ID proof of ``mhn_mi_read`` runs at 16 trackers
-       and 2 IDs, where reads reach the read table, and at the full 128
-       trackers and 64 IDs the concurrent checker alone applies. Its
-       induction step takes about 20 s with bitwuzla and had not finished
-       after a minute with yices. The data buffer proof covers the fill path and
-       the beat hold of ``mhn_db_fill`` and ``mhn_db_hold`` at 16 lines.
-       The banks, the row valid and poison bits, the copy unit, the DAT
-       input queue and the DAT output are not proved, and the stored data
-       is left free. The credit proof has two node-table slots.
+       allocation, L1 chain check, victim placement, replay pick and lookup
+       pipeline with the chain, but the entry record is stood in for by two
+       line addresses kept in the wrapper, and the filter's answer, the
+       entry work and the engines are free. So the time a lookup takes is
+       not proved, and the release bound starts once a head's lookup is
+       done. Only 4 of 32 entries take allocations, so a back entry in the
+       upper entries (where the front end puts it) and the successor decode
+       rows above the first are not exercised. The read ID proof of
+       ``mhn_mi_read`` runs at 16 trackers and 2 IDs, where reads reach the
+       read table, and at the full 128 trackers and 64 IDs the concurrent
+       checker alone applies. Its induction step takes about 20 s with
+       bitwuzla and had not finished after a minute with yices. The data
+       buffer proof covers the fill path and the beat hold of
+       ``mhn_db_fill`` and ``mhn_db_hold`` at 16 lines. The banks, the row
+       valid and poison bits, the copy unit, the DAT input queue and the DAT
+       output are not proved, and the stored data is left free. The credit
+       proof has two node-table slots.
    * - proof times under load
      - On a machine with a load average above 30, one ``make formal`` run
        hit the 240 s limit on seven of twelve proofs and covers, the three

@@ -1549,32 +1549,26 @@ entries 0 to 3 are named by any allocation or event, so the other 28 stay
 invalid, which the proof asserts. Every line is one of two addresses. The
 wrapper keeps the line each entry was allocated for, in place of the entry
 record, and the tracker CAM compares it with the request and the victim.
-The front end itself decides acceptance, the L1 chain check (``chained``,
-``tail_match``, ``tail_release``, ``tail_position``), the victim placement
-(``victim_head`` and its index and position) and the replay launch, so the
-arrival order is proved from the CAM compare onward. The front end's lookup
-pipeline, its allocation picks and its L4 outputs are not used, and its
-other inputs are free. The assumptions that remain are these:
+The front end itself decides acceptance, the allocated entry (the lowest
+free one), the L1 chain check (``chained``, ``tail_match``,
+``tail_release``, ``tail_position``), the victim placement
+(``victim_head``, its index and position, and ``victim_is_new``), the
+replay launch and the lookup pipeline from L1 to the L4 outcome, so the
+arrival order is proved from the CAM compare onward. Its inputs from the
+filter, the engines and the entry record are free. The assumptions that
+remain are these:
 
-* a request takes a free entry among the four, and a back-invalidation or
-  sweep entry takes another free one (the front end takes the lowest and
-  the highest free entry, so a back entry in the upper entries and the
-  successor decode rows above the first are not exercised);
-* an L4 outcome comes only for a lookup in flight, and ``victim_is_new``
-  is formed in the wrapper from its own victim event, because the front
-  end forms it from its L4 stage, which is not in the proof;
+* requests are taken only while one of entries 0 to 3 is free, and a
+  back-invalidation or sweep entry takes another free one of the four (the
+  front end puts it in the highest free entry, so a back entry in the upper
+  entries and the successor decode rows above the first are not
+  exercised);
 * the head of a victim's line has no lookup in flight, done or pulled,
   because the same-set rule and the pinned ways keep such a line from
   being a victim;
 * posted writes and forwards belong to valid entries, a B comes only for a
   posted write, and the credit head report names a valid entry that waits
   for it.
-
-The front end's lookup pipeline and L4 stage are left out because they
-would name the entry of every lookup by the front end's own allocation
-pick, which takes the lowest free entry of 32 for a request and the highest
-for a back entry. Following those picks would bring every entry's chain
-state into the proof instead of four. This was not tried.
 
 Entry work (``entry_busy``) is free, so the release bound is stated from
 the moment the head's lookup is done and its work is over: it is released

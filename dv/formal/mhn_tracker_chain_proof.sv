@@ -9,22 +9,14 @@ module mhn_tracker_chain_proof #(
     input wire                       request,
     input wire                       request_line,
     input wire [      `MHN_RQ_W-1:0] ing_req,
-    input wire [                1:0] alloc_pick,
     input wire                       lookup_ready,
     // lookups
-    input wire                       l4,
-    input wire [                1:0] l4_pick,
-    input wire                       l4_requester_quarantined,
-    input wire                       l4_redo,
     input wire [  `MHN_SF_WAY_W-1:0] sf_res_way,
     input wire                       sf_res_hit,
     input wire                       pe_upd_valid,
     input wire                       pe_upd_line_valid,
-    input wire                       l4_hold_way,
     // back-invalidation and sweep entries
-    input wire                       victim_alloc,
     input wire                       victim_line,
-    input wire                       sweep_alloc,
     input wire [                1:0] spare_pick,
     input wire [ `MHN_CSLOT_N-1:0] sf_res_victim_presence,
     input wire                       sf_res_victim_owner_valid,
@@ -56,9 +48,10 @@ module mhn_tracker_chain_proof #(
 
   // ENTRY INDICES
   // Only entries 0 to E-1 are ever named, so the others stay free and idle.
-  wire [TW-1:0] alloc_index = {{(TW - 2) {1'b0}}, alloc_pick};
+  wire [TW-1:0] alloc_index;
+  wire [1:0] alloc_pick = alloc_index[1:0];
   wire [TW-1:0] spare_index = {{(TW - 2) {1'b0}}, spare_pick};
-  wire [TW-1:0] l4_trk = {{(TW - 2) {1'b0}}, l4_pick};
+  wire [TW-1:0] l4_trk;
   wire [TW-1:0] st_cmp_trk = {{(TW - 2) {1'b0}}, st_cmp_pick};
   wire [TW-1:0] mi_mw_done_trk = {{(TW - 2) {1'b0}}, mi_mw_done_pick};
   wire [N-1:0] pull_lookup_grant = {{(N - 1) {1'b0}}, 1'b1} << pull_lookup_pick;
@@ -142,11 +135,21 @@ module mhn_tracker_chain_proof #(
   wire [N-1:0] replay_grant;
   wire [TW-1:0] victim_head_index;
   wire [2:0] victim_head_position;
+  wire victim_alloc;
+  wire victim_is_new;
+  wire sweep_alloc;
+  wire lookup_fire;
+  wire l4;
+  wire l4_redo;
+  wire l4_requester_quarantined;
+  wire l4_pull_quarantined;
+  wire l4_hold_way;
 
-  // L1 AND THE REPLAY PICK OF THE FRONT END
-  // The front end decides acceptance, the chain link of a new request, the
-  // victim placement and the replay launch. Its lookup pipeline, allocation
-  // picks and L4 outputs are left unused, and its other inputs are free.
+  // FRONT END
+  // The front end decides acceptance, the allocated entry, the chain link of
+  // a new request, the victim placement, the replay launch and the lookup
+  // pipeline to L4. Its inputs from the filter, the engines and the entry
+  // record are free.
   /* verilator lint_off PINCONNECTEMPTY */
   mhn_tracker_front u_front (
       .clk                    (clk),
@@ -156,6 +159,19 @@ module mhn_tracker_chain_proof #(
       .trk_req_accept         (req_accept),
       .request_line           (request_addr),
       .sf_lk_ready            (lookup_ready),
+      .sf_res_hit             (sf_res_hit),
+      .sf_res_victim_addr     (victim_line ? LINE_B : LINE_A),
+      .alloc_index            (alloc_index),
+      .victim_is_new          (victim_is_new),
+      .lookup_fire            (lookup_fire),
+      .l4_trk_reg             (l4_trk),
+      .l4                     (l4),
+      .l4_requester_quarantined(l4_requester_quarantined),
+      .l4_pull_quarantined    (l4_pull_quarantined),
+      .l4_redo                (l4_redo),
+      .stash_hold_way         (l4_hold_way),
+      .victim_alloc           (victim_alloc),
+      .sweep_alloc            (sweep_alloc),
       .replay_any             (replay_any),
       .replay_grant           (replay_grant),
       .request_match          (request_match),
@@ -182,9 +198,6 @@ module mhn_tracker_chain_proof #(
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  wire victim_is_new = victim_alloc & req_accept & ~chained & (request_line == victim_line);
-  wire new_lookup = req_accept & ~chained & ~victim_is_new;
-  wire lookup_fire = (replay_any | new_lookup) & lookup_ready;
 
   /* verilator lint_off PINCONNECTEMPTY */
   mhn_tracker_chain dut (
@@ -203,7 +216,7 @@ module mhn_tracker_chain_proof #(
       .replay_grant                (replay_grant),
       .l4                          (l4),
       .l4_trk                      (l4_trk),
-      .l4_requester_quarantined    (l4_requester_quarantined),
+      .l4_requester_quarantined    (l4_requester_quarantined | l4_pull_quarantined),
       .l4_redo                     (l4_redo),
       .sf_res_way                  (sf_res_way),
       .sf_res_hit                  (sf_res_hit),
@@ -256,11 +269,12 @@ module mhn_tracker_chain_proof #(
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // RULES OF THE ALLOCATION PICKS, L4, FILTER AND ENTRY WORK
-  // The front end allocates the lowest free entry and puts a back entry in
-  // the highest. Here either takes any free entry of the four, so a back
-  // entry in the upper entries, and the successor decode rows above the
-  // first, are not exercised.
+  // RULES OF THE REQUESTS, FILTER AND ENTRY WORK
+  // The front end allocates the lowest free entry, so requests are taken
+  // only while one of the four is free. It puts a back entry in the highest
+  // free entry, but here a back entry takes any free entry of the four, so
+  // the upper entries and the successor decode rows above the first are
+  // not exercised.
   wire back_entry = victim_alloc | sweep_alloc;
 
   always @(*) begin
@@ -268,12 +282,11 @@ module mhn_tracker_chain_proof #(
       assume (!rst_n);
     end
     if (rst_n) begin
-      // allocation takes a free entry, and the spare is another one
-      assume (!req_accept || !valid_reg[alloc_index]);
+      // requests come while one of the four is free, and a back entry
+      // takes another free one
+      assume (!req_accept || alloc_index < E);
       assume (!back_entry || !valid_reg[spare_index]);
       assume (!(req_accept && back_entry && alloc_index == spare_index));
-      // an L4 outcome comes only for a lookup in flight
-      assume (!l4 || lookup_busy_reg[l4_trk]);
       // The same-set rule and the pinned ways keep a victim's line from any
       // head whose lookup is in flight, done or pulled.
       assume (!victim_alloc || (victim_head & (lookup_busy_reg | lookup_done_reg | pull_reg)) == {N{1'b0}});
