@@ -95,9 +95,10 @@ Failing tests and missed targets
        hit the 240 s limit on seven of twelve proofs and covers, the three
        older proofs among them, and the next run passed all twelve with
        ``mi_read_ids`` at 170.4 s. With the proofs of this version, one
-       ``make formal`` run at a load average of 17.5 passed all sixteen in
-       102 s, the longest being ``tracker_chain_order`` at 73.9 s and
-       ``sf_owner_single`` at 57.8 s. The margin to the limit is small on a
+       ``make formal`` run at a load average of 18.4 passed all sixteen in
+       137 s, the longest being ``tracker_chain_order`` at 113.0 s (it
+       takes the front end with the chain) and ``sf_owner_single`` at
+       59.0 s. The margin to the limit is small on a
        loaded or two-core machine.
    * - chain decode at small sizes
      - The successor decode of ``mhn_tracker_chain`` works only when
