@@ -553,10 +553,10 @@ module mhn_mi_read_props_sva (
       logic held;
       logic [`MHN_TRK_W-1:0] entry;
       if (i < `MHN_TRK_N) begin
-        held  = int'(`MHN_TRK_W'(i - int'(read_queue_read_ptr))) < int'(read_queue_count);
+        held  = ((i - int'(read_queue_read_ptr)) & (`MHN_TRK_N - 1)) < int'(read_queue_count);
         entry = read_queue_trk_reg[i];
       end else if (i < `MHN_TRK_N + 8) begin
-        held  = int'(3'(i - `MHN_TRK_N - int'(head_read_ptr))) < int'(head_count);
+        held  = ((i - `MHN_TRK_N - int'(head_read_ptr)) & 7) < int'(head_count);
         entry = head_trk_reg[i-`MHN_TRK_N];
       end else if (i < `MHN_TRK_N + 8 + `MHN_AXI_ID_N) begin
         held  = id_busy_reg[i-`MHN_TRK_N-8];
