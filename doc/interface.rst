@@ -2216,7 +2216,9 @@ until it is written, and a swept line that has waited 31 cycles to be
 handed to a poisoned write holds every lookup until it is, so the sweep
 always progresses. With every lookup reading the bank of the set being
 swept, a set takes at most 45 cycles, or 78 when the sweep changes it, so a
-sweep takes at most 319,488 cycles for the 4,096 sets. Each line the node
+sweep takes at most 319,488 cycles for the 4,096 sets. A set that neither
+lookups, queued updates nor earlier swept lines hold up takes two cycles, or
+three when the sweep changes it. Each line the node
 owns adds up to 34 cycles and its wait for two free tracker entries, which
 free as the poisoned writes get their B responses. At the end the slot leaves
 quarantine, its NODE_FAULTS count is cleared, QUAR_RELEASE.DONE sets and

@@ -158,14 +158,13 @@ Weaknesses
   specification now gives NDERR, which the slice gave and the model did not
   until its rule was fixed.
 * ``sweep_follow_owned`` times each set of the release sweep from the
-  sweep's set register, which the testbench top reads inside the filter.
-  The check of 45 cycles a set (78 when the set changes) therefore depends
-  on that register moving when the sweep moves on. It fails
-  (``dv/tests/known_fail.txt``): one set that the sweep does not change took
-  47 cycles against the specification's 45. The whole sweep, the 24
-  OWNER_LOST records and the poisoned lines meet their checks. Whether the
-  two cycles come from the test's reading of the set register or from the
-  sweep is not yet traced.
+  sweep's set register and hold, which the testbench top reads inside the
+  filter. Under its stream the longest set the sweep does not change takes
+  about half of the 45 cycles, so the checks against 45 and 78 cycles would
+  not see a sweep one cycle slower a set. The test also checks that the
+  quickest sets take the two cycles (three when changed) of a set that
+  nothing holds up, which such a sweep would fail. No top-level test drives
+  a set to its 45-cycle bound.
 * ``mhn_data_buffer.v`` is past 600 lines after its split, most of them
   port lists and instance wiring.
 * ``mhn_tracker_record`` keeps the request record in flops with 14 read

@@ -463,6 +463,13 @@ Every case is inside the derived bound. The stream that follows the sweep's
 bank gives 35 cycles a set, because few of its sets change. There the
 longest wait of a line for the tracker was 34 cycles.
 
+The sweep moves its set register on as soon as it has written a set, but
+holds the next set only once the hand-off buffer is empty. The wait for the
+tracker to take a set's owned lines therefore passes while the register
+already names the next set, and that set is not held meanwhile, so lookups
+may reach it. A set is timed from the first cycle the sweep holds it, and the
+hand-off counts against the set whose lines it carries.
+
 Internal interfaces
 -------------------
 

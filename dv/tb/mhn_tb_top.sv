@@ -350,6 +350,7 @@ module mhn_tb_top;
       lib.perf_sweep_bank = int'(u_dut.u_snoop_filter.u_release.sweep_set[2:0] ^ u_dut.u_snoop_filter.u_release.sweep_set[5:3] ^
                                  u_dut.u_snoop_filter.u_release.sweep_set[8:6] ^ u_dut.u_snoop_filter.u_release.sweep_set[11:9]);
       lib.perf_sweep_set = int'(u_dut.u_snoop_filter.u_release.sweep_set);
+      lib.perf_sweep_held = u_dut.u_snoop_filter.u_release.sweep_hold;
     end
   end
 

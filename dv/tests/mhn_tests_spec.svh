@@ -416,9 +416,15 @@ endtask
 // the bank of the set being swept. A set takes at most 45 cycles, or 78 when
 // the sweep changes it, and each owned line adds up to 34 cycles and its
 // wait for two free tracker entries. The stream holds at most 84 of the 128
-// entries, so that wait is zero here. The time spent on each set is taken
-// from the sweep's set register, which the testbench reads.
+// entries, so that wait is zero here. Each set is timed from the first cycle
+// the sweep holds it to the first cycle it holds the next one, from the
+// sweep's set register and hold, which the testbench reads. The sweep holds
+// a set only once the hand-off buffer is empty, so the time the tracker takes
+// to accept a set's owned lines counts against that set and its 34 cycles a
+// line, not against the set after it. A set that nothing holds up takes two
+// cycles, three when changed, and the quickest sets are checked against that.
 int perf_sweep_set;  // set the release sweep is on, written by the testbench top
+bit perf_sweep_held;  // the sweep holds that set, written by the testbench top
 
 // sets of node 1's lines, 1 where it owns the line, kept as a class member
 // because a task that waits cannot write its own associative array here
@@ -436,6 +442,7 @@ task test_sweep_follow_owned();
   int bound;
   int set_worst[2];
   int set_worst_at[2];
+  int set_best[2];
   int set_count;
   int poisoned;
   bit watch_stop;
@@ -494,6 +501,7 @@ task test_sweep_follow_owned();
   foreach (sweep_reads[s]) sweep_reads[s] = null;
   set_worst = '{0, 0};
   set_worst_at = '{-1, -1};
+  set_best = '{1000000, 1000000};
   set_count = 0;
   watch_stop = 0;
   fork
@@ -511,16 +519,17 @@ task test_sweep_follow_owned();
       end
       step(1);
     end
-    // time on each set, from the cycle the sweep moves onto it
+    // time on each set, from the cycle the sweep starts to hold it
     begin
-      int cur = perf_sweep_set;
+      int cur = -1;
       int since = -1;
       while (!watch_stop) begin
         step(1);
-        if (perf_sweep_set != cur) begin
+        if (perf_sweep_held && perf_sweep_set != cur) begin
           if (since >= 0) begin
             int k = owned_in_set.exists(cur) ? 1 : 0;
             int d = mhn_log::cycle - since;
+            if (d < set_best[k]) set_best[k] = d;
             if (owned_in_set.exists(cur)) d -= 34 * owned_in_set[cur];
             if (d > set_worst[k]) begin
               set_worst[k] = d;
@@ -546,11 +555,15 @@ task test_sweep_follow_owned();
            n, real'(n) / 4096, bound, sweep_stream_sent, real'(sweep_stream_sent) / n);
   $display("sweep_follow_owned longest set %0d cycles unchanged (set %0d), %0d changed less 34 a line (set %0d), %0d sets timed",
            set_worst[0], set_worst_at[0], set_worst[1], set_worst_at[1], set_count);
+  $display("sweep_follow_owned quickest set %0d cycles unchanged, %0d changed", set_best[0], set_best[1]);
   check(!w[1], $sformatf("the sweep ended (%0d cycles)", n));
   check(n <= bound + 20, $sformatf("sweep of %0d cycles within the bound %0d and the 20-cycle poll", n, bound));
   check(set_count >= 4000, $sformatf("the sweep's sets were timed (%0d)", set_count));
   check(set_worst[0] <= 45, $sformatf("every unchanged set within 45 cycles (%0d)", set_worst[0]));
   check(set_worst[1] <= 78, $sformatf("every changed set within 78 cycles and 34 a line (%0d)", set_worst[1]));
+  // most sets run ahead of the stream and meet nothing in their way
+  check(set_best[0] == 2, $sformatf("the quickest unchanged set took 2 cycles (%0d)", set_best[0]));
+  check(set_best[1] == 3, $sformatf("the quickest changed set took 3 cycles (%0d)", set_best[1]));
   check(real'(sweep_stream_sent) / n > 0.5, "the stream offered a lookup in most cycles");
   foreach (sweep_stream[i]) wait_done(sweep_stream[i], 20000);
   foreach (sweep_stream[i]) check(sweep_stream[i].done, "every request of the stream completed");
