@@ -1490,7 +1490,11 @@ posts the new line.
   the old line is posted unchanged if it came from dirty snoop data.
 * When the memory read fails, the operation is not performed, the response
   carries DERR (SLVERR) or NDERR (DECERR), and dirty snoop data, if any, is
-  posted as it came, with only the snoop bytes strobed.
+  posted as it came, with only the snoop bytes strobed. The read fails when
+  either of its two beats fails, and NDERR is given when either beat got
+  DECERR. Memory gets no byte of the beat that succeeded, so a later read
+  returns memory as it was before the atomic, with the dirty snoop bytes
+  written over it.
 * When the operand does not arrive within the write data timeout, the
   operation is not performed and the response carries NDERR, also when the
   memory read fails as well.

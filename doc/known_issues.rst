@@ -203,10 +203,15 @@ Weaknesses
 * The filter now masks its L4 result with the same combinational
   quarantine view as the other units, so that path also reaches the
   protocol engine untimed.
-* An atomic's failed R beat is dropped beat by beat. When beat 0 succeeds
-  and beat 1 fails, beat 0's memory bytes are still posted with their
-  strobes set. The memory model fails both beats together, so no test
-  shows this case.
+* The first R beat of every atomic's read now waits in the fill store until
+  the last beat, and then for a parked-row merge, so the atomic's check and
+  an AtomicStore's operation wait for that merge. Under a long R stream into
+  partly written rows the merge waits until the stream pauses (see above).
+  The added latency was not measured. ``atomic_beat_error`` checks one
+  failed beat in each position. The reference model accepts a posted line
+  that strobes more bytes than it owes, so only the WSTRB checks of that
+  test and ``atomic_error_cases`` show memory bytes posted after a failed
+  read.
 * Atomics hold their line after their CompData while the ALU runs, so
   requests behind an atomic meet the chain cap more often. The
   specification bounds that time by 137 cycles after the last CompData

@@ -798,8 +798,8 @@ and one fill port. A row looks only at its own bank's port.
 R beats cannot be held back, and a stream of them into partly written rows
 of one bank would need two bank cycles per beat. So every R beat is written
 in the cycle after it arrives. A beat for an empty row goes straight into its
-bank. Any other beat, or one whose bank is taken by a merge write, is parked
-in a fill store, one 256x256 macro with a row for every buffer row. Parked
+bank. Any other beat, one whose bank is taken by a merge write, or the first
+beat of an atomic's read (see Atomics) is parked in a fill store, one 256x256 macro with a row for every buffer row. Parked
 rows are merged into their banks later, one a cycle, picked round-robin
 whenever the store and the bank are free. A parked row is not read until
 its merge, and a new allocation of the line drops it. The only write it
@@ -948,7 +948,10 @@ indexed by tracker with the order of its reads kept beside it, and the table
 refills the head queue in cycles with no table write. A new read may pass
 reads that wait, as reads of different lines have no order on AXI. Every R
 beat is written into the entry's line through ``mi_fill_*`` (always taken,
-fills invalid bytes only). With ``trk_mr_ct`` set, each beat is also offered
+fills invalid bytes only), except the beats of an atomic's failed read.
+``mi_fill_err`` is high on a first beat that failed and on a last beat when
+either beat failed, and the last beat carries the first beat's RUSER in
+``mi_fill_first_poison``. With ``trk_mr_ct`` set, each beat is also offered
 as CompData cut-through; a beat the arbiter does not take stays in the line.
 ``mi_mr_done_valid`` pulses when both beats are in, with the beats that went
 out (``mi_mr_done_sent``) and the mapped RespErr.
@@ -1033,10 +1036,26 @@ operation was not performed because a chunk it touches is poisoned, and
 with ``at_done_unchanged`` when an AtomicCompare did not match. In both
 cases the ALU writes nothing, and the tracker posts the old line only when
 it came as dirty snoop data, whole or partial (SnpRespDataPtl merged over
-memory). When the memory read under partial snoop data fails, the tracker
-posts nothing, because the read's beats filled the other bytes of the
-buffer line and the ALU still runs. The dirty bytes are then lost, which
-the specification does not allow.
+memory).
+
+A failed memory read also skips the operation, and the posted line must
+then hold the snoop bytes alone. R beats cannot be held back, so the data
+buffer handles an atomic's read (``mi_fill_atomic``, the tracker's atomic
+bit of the line) as follows:
+
+* a beat with ``mi_fill_err`` is dropped, so a second beat after a failed
+  first one is dropped as well;
+* the first beat is always parked, and its poison is not merged yet. The
+  parked row takes no part in the merge until the last beat arrives;
+* the last beat drops the parked first beat when either beat failed.
+  Otherwise it merges the first beat's poison into the row's bits in its
+  own fill stage cycle, and the row is merged into its bank like any
+  parked row.
+
+The tracker's check and the CompData wait for that merge as for any parked
+row. A parked row takes no DAT input, ALU or copy write, and an atomic's
+line takes no held beat, so the poison update never meets another write of
+its row (``a_first_poison_alone``).
 
 The ALU runs one check or operation at a time. A slot waits for one of
 them at a time, because the execution of an atomic follows its CompData and

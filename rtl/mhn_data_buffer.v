@@ -59,6 +59,9 @@ module mhn_data_buffer (
     input  wire                              mi_fill_beat,
     input  wire [           `MHN_DATA_W-1:0] mi_fill_data,
     input  wire [         `MHN_POISON_W-1:0] mi_fill_poison,
+    input  wire                              mi_fill_err,
+    input  wire                              mi_fill_atomic,
+    input  wire [         `MHN_POISON_W-1:0] mi_fill_first_poison,
     // memory interface read port
     input  wire                              mi_brd_valid,
     output wire                              db_brd_ready,
@@ -246,6 +249,10 @@ module mhn_data_buffer (
   wire fill_use;
   wire fill_to_bank;
   wire fill_to_store;
+  wire fill_first;
+  wire first_keep;
+  wire [ROW_W-1:0] first_row;
+  wire [`MHN_POISON_W-1:0] first_poison;
   wire [ROW_N-1:0] parked;
   wire store_merge;
   wire [ROW_W-1:0] store_pick_row;
@@ -266,35 +273,42 @@ module mhn_data_buffer (
   assign release_go = release_wr || (release_valid && (release_be == {`MHN_BE_W{1'b0}}));
 
   mhn_db_fill u_fill (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .line_clear     (line_clear),
-      .mi_fill_valid  (mi_fill_valid),
-      .mi_fill_line   (mi_fill_line),
-      .mi_fill_beat   (mi_fill_beat),
-      .mi_fill_data   (mi_fill_data),
-      .mi_fill_poison (mi_fill_poison),
-      .fs_old         (fs_old),
-      .store_pick_old (store_pick_old),
-      .fill_bank_busy (mw_valid | low_hold | release_taken),
-      .merge_bank_busy(mw_valid | brd_hold | atr_hold | release_taken),
-      .bwr_hold       (bwr_hold),
-      .bwr_hold_row   (hold_row),
-      .fs_valid       (fs_valid),
-      .fs_row         (fs_row),
-      .fs_bank        (fs_bank),
-      .fs_data        (fs_data),
-      .fs_poison      (fs_poison),
-      .fill_mask      (fill_mask),
-      .fill_use       (fill_use),
-      .fill_to_bank   (fill_to_bank),
-      .fill_to_store  (fill_to_store),
-      .parked         (parked),
-      .store_merge    (store_merge),
-      .store_pick_row (store_pick_row),
-      .store_pick_bank(store_pick_bank),
-      .store_pick_mask(store_pick_mask),
-      .store_rdata    (store_rdata)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .line_clear          (line_clear),
+      .mi_fill_valid       (mi_fill_valid),
+      .mi_fill_line        (mi_fill_line),
+      .mi_fill_beat        (mi_fill_beat),
+      .mi_fill_data        (mi_fill_data),
+      .mi_fill_poison      (mi_fill_poison),
+      .mi_fill_err         (mi_fill_err),
+      .mi_fill_atomic      (mi_fill_atomic),
+      .mi_fill_first_poison(mi_fill_first_poison),
+      .fs_old              (fs_old),
+      .store_pick_old      (store_pick_old),
+      .fill_bank_busy      (mw_valid | low_hold | release_taken),
+      .merge_bank_busy     (mw_valid | brd_hold | atr_hold | release_taken),
+      .bwr_hold            (bwr_hold),
+      .bwr_hold_row        (hold_row),
+      .fs_valid            (fs_valid),
+      .fs_row              (fs_row),
+      .fs_bank             (fs_bank),
+      .fs_data             (fs_data),
+      .fs_poison           (fs_poison),
+      .fill_mask           (fill_mask),
+      .fill_use            (fill_use),
+      .fill_to_bank        (fill_to_bank),
+      .fill_to_store       (fill_to_store),
+      .fill_first          (fill_first),
+      .first_keep          (first_keep),
+      .first_row           (first_row),
+      .first_poison        (first_poison),
+      .parked              (parked),
+      .store_merge         (store_merge),
+      .store_pick_row      (store_pick_row),
+      .store_pick_bank     (store_pick_bank),
+      .store_pick_mask     (store_pick_mask),
+      .store_rdata         (store_rdata)
   );
 
   wire [3:0] taken_fill = mw_valid | release_taken | (fill_to_bank ? onehot4(fs_bank) : 4'b0000);
@@ -505,6 +519,10 @@ module mhn_data_buffer (
       .fs_row            (fs_row),
       .fill_mask         (fill_mask),
       .fs_poison         (fs_poison),
+      .fill_first        (fill_first),
+      .first_keep        (first_keep),
+      .first_row         (first_row),
+      .first_poison      (first_poison),
       .store_merge       (store_merge),
       .store_pick_row    (store_pick_row),
       .release_wr        (release_wr),

@@ -12,6 +12,9 @@ module mhn_db_fill (
     input  wire                     mi_fill_beat,
     input  wire [  `MHN_DATA_W-1:0] mi_fill_data,
     input  wire [`MHN_POISON_W-1:0] mi_fill_poison,
+    input  wire                     mi_fill_err,
+    input  wire                     mi_fill_atomic,
+    input  wire [`MHN_POISON_W-1:0] mi_fill_first_poison,
     // row state and bank use
     input  wire [    `MHN_BE_W-1:0] fs_old,
     input  wire [    `MHN_BE_W-1:0] store_pick_old,
@@ -29,6 +32,10 @@ module mhn_db_fill (
     output wire                     fill_use,
     output wire                     fill_to_bank,
     output wire                     fill_to_store,
+    output wire                     fill_first,
+    output wire                     first_keep,
+    output wire [     `MHN_TRK_W:0] first_row,
+    output wire [`MHN_POISON_W-1:0] first_poison,
     // parked rows
     output wire [ 2*`MHN_TRK_N-1:0] parked,
     output wire                     store_merge,
@@ -52,18 +59,47 @@ module mhn_db_fill (
   reg fs_beat_reg;
   reg [`MHN_DATA_W-1:0] fs_data_reg;
   reg [`MHN_POISON_W-1:0] fs_poison_reg;
+  reg fs_err_reg;
+  reg fs_atomic_reg;
+  reg [`MHN_POISON_W-1:0] fs_first_poison_reg;
   reg [ROW_N-1:0] parked_reg;
 
   assign fs_row  = {fs_line_reg, fs_beat_reg};
   assign fs_bank = {fs_line_reg[0], fs_beat_reg};
 
+  // ATOMIC READS
+  // An atomic whose read fails must keep none of memory's bytes, so a failed
+  // beat of its line is dropped and its first beat is always parked, without
+  // its poison, until the last beat tells whether the read failed. The last
+  // beat then drops the parked first beat or lets it merge with its poison.
+  wire fs_drop = fs_atomic_reg && fs_err_reg;
+  wire fs_first = fs_atomic_reg && !fs_beat_reg;
+  reg [`MHN_TRK_N-1:0] first_wait_reg;
+  wire [ROW_N-1:0] first_waiting;
+
+  genvar w;
+  generate
+    for (w = 0; w < `MHN_TRK_N; w = w + 1) begin : g_first_waiting
+      assign first_waiting[2*w]   = first_wait_reg[w];
+      assign first_waiting[2*w+1] = 1'b0;
+    end
+  endgenerate
+
   wire fs_parked = parked_reg[fs_row];
   assign fill_mask = fs_parked ? {`MHN_BE_W{1'b0}} : ~fs_old;
   wire fs_killed = line_clear[fs_line_reg];
-  assign fill_use = fs_valid_reg && fs_live_reg && !fs_killed && (fill_mask != {`MHN_BE_W{1'b0}});
+  wire fs_live = fs_valid_reg && fs_live_reg && !fs_killed;
+  assign fill_use = fs_live && !fs_drop && (fill_mask != {`MHN_BE_W{1'b0}});
 
-  assign fill_to_bank = fill_use && (fs_old == {`MHN_BE_W{1'b0}}) && !fill_bank_busy[fs_bank];
+  assign fill_to_bank = fill_use && !fs_first && (fs_old == {`MHN_BE_W{1'b0}}) &&
+      !fill_bank_busy[fs_bank];
   assign fill_to_store = fill_use && !fill_to_bank;
+  assign fill_first = fs_first;
+
+  wire first_resolve = fs_live && fs_atomic_reg && fs_beat_reg;
+  assign first_keep   = first_resolve && !fs_err_reg && parked_reg[first_row];
+  assign first_row    = {fs_line_reg, 1'b0};
+  assign first_poison = fs_first_poison_reg;
 
   // PARKED ROW MERGE
   wire store_pick_valid;
@@ -81,7 +117,7 @@ module mhn_db_fill (
   ) u_store_pick (
       .clk        (clk),
       .rst_n      (rst_n),
-      .request    (parked_reg),
+      .request    (parked_reg & ~first_waiting),
       .take       (store_merge),
       .grant_valid(store_pick_valid),
       .grant      (store_pick_onehot),
@@ -107,6 +143,8 @@ module mhn_db_fill (
       for (p = 0; p < ROW_N; p = p + 1) begin
         if (line_clear[p[ROW_W-1:1]]) begin
           parked_reg[p] <= 1'b0;
+        end else if (first_resolve && fs_err_reg && (first_row == p[ROW_W-1:0])) begin
+          parked_reg[p] <= 1'b0;
         end else if (fill_to_store && (fs_row == p[ROW_W-1:0])) begin
           parked_reg[p] <= 1'b1;
         end else if (store_merge && store_pick_onehot[p]) begin
@@ -116,13 +154,32 @@ module mhn_db_fill (
     end
   end
 
+  // first beats waiting for their last beat
+  integer l;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      first_wait_reg <= {`MHN_TRK_N{1'b0}};
+    end else begin
+      for (l = 0; l < `MHN_TRK_N; l = l + 1) begin
+        if (line_clear[l] || (first_resolve && (fs_line_reg == l[`MHN_TRK_W-1:0]))) begin
+          first_wait_reg[l] <= 1'b0;
+        end else if (fill_to_store && fs_first && (fs_line_reg == l[`MHN_TRK_W-1:0])) begin
+          first_wait_reg[l] <= 1'b1;
+        end
+      end
+    end
+  end
+
   // FILL STAGE UPDATE
   always @(posedge clk) begin
     if (mi_fill_valid) begin
-      fs_line_reg   <= mi_fill_line;
-      fs_beat_reg   <= mi_fill_beat;
-      fs_data_reg   <= mi_fill_data;
-      fs_poison_reg <= mi_fill_poison;
+      fs_line_reg         <= mi_fill_line;
+      fs_beat_reg         <= mi_fill_beat;
+      fs_data_reg         <= mi_fill_data;
+      fs_poison_reg       <= mi_fill_poison;
+      fs_err_reg          <= mi_fill_err;
+      fs_atomic_reg       <= mi_fill_atomic;
+      fs_first_poison_reg <= mi_fill_first_poison;
     end
   end
 

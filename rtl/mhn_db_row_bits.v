@@ -14,6 +14,10 @@ module mhn_db_row_bits (
     input  wire [     `MHN_TRK_W:0] fs_row,
     input  wire [    `MHN_BE_W-1:0] fill_mask,
     input  wire [`MHN_POISON_W-1:0] fs_poison,
+    input  wire                     fill_first,
+    input  wire                     first_keep,
+    input  wire [     `MHN_TRK_W:0] first_row,
+    input  wire [`MHN_POISON_W-1:0] first_poison,
     input  wire                     store_merge,
     input  wire [     `MHN_TRK_W:0] store_pick_row,
     // held beat releases
@@ -117,9 +121,14 @@ module mhn_db_row_bits (
   // FILL PORT
   // The fill stage's row never takes another write in the same cycle. A
   // parked fill sets its poison at once but its valid bits only at its merge.
+  // An atomic's first beat sets its poison only when the last beat of its
+  // read arrives without error, in the fill stage of that beat.
   wire [`MHN_BE_W-1:0] fill_valid_next = fill_to_store ? fs_old : (fs_old | fill_mask);
-  wire [`MHN_POISON_W-1:0] fill_poison_next = poison_merge(
+  wire [`MHN_POISON_W-1:0] fill_poison_next = fill_first ? poison_reg[fs_row] : poison_merge(
       poison_reg[fs_row], fs_poison, fill_mask
+  );
+  wire [`MHN_POISON_W-1:0] first_poison_next = poison_merge(
+      poison_reg[first_row], first_poison, ~valid_reg[first_row]
   );
 
   // BANK PORTS
@@ -221,6 +230,7 @@ module mhn_db_row_bits (
       localparam [ROW_W-1:0] ROW = row;
       wire line_cleared = line_clear[row>>1];
       wire fill_here = fill_use && (fs_row == ROW);
+      wire first_here = first_keep && (first_row == ROW);
       wire port_here = port_valid[BANK] && (port_row[BANK][ROW_W-1:BANK_W] == ROW[ROW_W-1:BANK_W]);
       wire pu_here = trk_pu_lines[row>>1];
       wire stale_here = trk_cp_stale_lines[row>>1];
@@ -238,6 +248,8 @@ module mhn_db_row_bits (
         end else if (fill_here) begin
           valid_reg[row]  <= fill_valid_next;
           poison_reg[row] <= fill_poison_next;
+        end else if (first_here) begin
+          poison_reg[row] <= first_poison_next;
         end else if (port_here) begin
           valid_reg[row] <= port_valid_next[BANK];
           if (port_poison_we[BANK]) begin

@@ -28,6 +28,7 @@ module mhn_mi_read (
     output wire [  `MHN_DATA_W-1:0] mi_fill_data,
     output wire [`MHN_POISON_W-1:0] mi_fill_poison,
     output wire                     mi_fill_err,
+    output wire [`MHN_POISON_W-1:0] mi_fill_first_poison,
     // AXI AR and R
     output wire                     m_axi_arvalid,
     input  wire                     m_axi_arready,
@@ -252,15 +253,16 @@ module mhn_mi_read (
   assign m_axi_araddr  = {ar_line_reg, 6'b000000};
 
   // ID TABLE
-  reg [READ_QUEUE_W-1:0] id_trk_reg  [0:ID_N-1];
-  reg                    id_ct_reg   [0:ID_N-1];
-  reg [  `MHN_NID_W-1:0] id_tgt_reg  [0:ID_N-1];
-  reg [  `MHN_TXN_W-1:0] id_txn_reg  [0:ID_N-1];
-  reg [   `MHN_ST_W-1:0] id_resp_reg [0:ID_N-1];
-  reg [ `MHN_LINE_W-1:0] id_line_reg [0:ID_N-1];
-  reg [        ID_N-1:0] id_beat_reg;
-  reg [        ID_N-1:0] id_sent_reg;
-  reg [             1:0] id_err_reg  [0:ID_N-1];
+  reg [ READ_QUEUE_W-1:0] id_trk_reg   [0:ID_N-1];
+  reg                     id_ct_reg    [0:ID_N-1];
+  reg [   `MHN_NID_W-1:0] id_tgt_reg   [0:ID_N-1];
+  reg [   `MHN_TXN_W-1:0] id_txn_reg   [0:ID_N-1];
+  reg [    `MHN_ST_W-1:0] id_resp_reg  [0:ID_N-1];
+  reg [  `MHN_LINE_W-1:0] id_line_reg  [0:ID_N-1];
+  reg [         ID_N-1:0] id_beat_reg;
+  reg [         ID_N-1:0] id_sent_reg;
+  reg [              1:0] id_err_reg   [0:ID_N-1];
+  reg [`MHN_POISON_W-1:0] id_poison_reg[0:ID_N-1];  // RUSER of the first beat
 
   always @(posedge clk) begin
     if (ar_load) begin
@@ -330,14 +332,18 @@ module mhn_mi_read (
     ct_flit[`MHN_DAT_POISON]  = r_user_reg;
   end
 
-  assign mi_ct_valid    = r_ct;
-  assign mi_ct_flit     = ct_flit;
-  assign mi_fill_valid  = r_live;
-  assign mi_fill_line   = r_trk;
-  assign mi_fill_beat   = r_beat;
-  assign mi_fill_data   = r_data_reg;
-  assign mi_fill_poison = r_user_reg;
-  assign mi_fill_err    = r_error != `MHN_ERR_OK;
+  assign mi_ct_valid          = r_ct;
+  assign mi_ct_flit           = ct_flit;
+  assign mi_fill_valid        = r_live;
+  assign mi_fill_line         = r_trk;
+  assign mi_fill_beat         = r_beat;
+  assign mi_fill_data         = r_data_reg;
+  assign mi_fill_poison       = r_user_reg;
+  assign mi_fill_first_poison = id_poison_reg[r_id_reg];
+
+  // The last beat reports the error of either beat, so a fill that must not
+  // keep half a line can drop its first beat when the second one fails.
+  assign mi_fill_err          = r_beat ? (r_error_line != `MHN_ERR_OK) : (r_error != `MHN_ERR_OK);
 
   // The ID is free at its last beat; the fault leaves as a record of its own.
   wire r_fault = r_done && (r_error_line != `MHN_ERR_OK);
@@ -367,7 +373,8 @@ module mhn_mi_read (
 
   always @(posedge clk) begin
     if (r_live && !r_beat) begin
-      id_err_reg[r_id_reg] <= r_error;
+      id_err_reg[r_id_reg]    <= r_error;
+      id_poison_reg[r_id_reg] <= r_user_reg;
     end
   end
 

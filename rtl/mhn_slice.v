@@ -317,11 +317,10 @@ module mhn_slice (
   wire [`MHN_DATA_W-1:0]            mi_fill_data;
   wire [`MHN_POISON_W-1:0]          mi_fill_poison;
   wire                              mi_fill_err;
+  wire [`MHN_POISON_W-1:0]          mi_fill_first_poison;
   wire                              trk_at_exec_skip;
   wire [`MHN_TRK_N-1:0]             trk_atomic_lines;
-  // A failed R beat of an atomic's read is dropped, so the line keeps only
-  // its snoop bytes and is posted with those bytes strobed.
-  wire                              buffer_fill_valid = mi_fill_valid & ~(mi_fill_err & trk_atomic_lines[mi_fill_line]);
+  wire                              mi_fill_atomic = trk_atomic_lines[mi_fill_line];
   wire                              mi_brd_valid;
   wire                              db_brd_ready;
   wire [`MHN_TRK_W-1:0]             mi_brd_line;
@@ -985,11 +984,14 @@ module mhn_slice (
       .mi_ct_valid      (mi_ct_valid),
       .mi_ct_flit       (mi_ct_flit),
       .db_ct_ready      (db_ct_ready),
-      .mi_fill_valid    (buffer_fill_valid),
+      .mi_fill_valid    (mi_fill_valid),
       .mi_fill_line     (mi_fill_line),
       .mi_fill_beat     (mi_fill_beat),
       .mi_fill_data     (mi_fill_data),
       .mi_fill_poison   (mi_fill_poison),
+      .mi_fill_err      (mi_fill_err),
+      .mi_fill_atomic   (mi_fill_atomic),
+      .mi_fill_first_poison(mi_fill_first_poison),
       .mi_brd_valid     (mi_brd_valid),
       .db_brd_ready     (db_brd_ready),
       .mi_brd_line      (mi_brd_line),
@@ -1064,6 +1066,7 @@ module mhn_slice (
       .mi_fill_data        (mi_fill_data),
       .mi_fill_poison      (mi_fill_poison),
       .mi_fill_err         (mi_fill_err),
+      .mi_fill_first_poison(mi_fill_first_poison),
       .mi_brd_valid        (mi_brd_valid),
       .db_brd_ready        (db_brd_ready),
       .mi_brd_line         (mi_brd_line),

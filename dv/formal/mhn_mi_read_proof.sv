@@ -56,6 +56,7 @@ module mhn_mi_read_proof (
       .mi_fill_data    (),
       .mi_fill_poison  (),
       .mi_fill_err     (),
+      .mi_fill_first_poison(),
       .m_axi_arvalid   (m_axi_arvalid),
       .m_axi_arready   (m_axi_arready),
       .m_axi_arid      (m_axi_arid),

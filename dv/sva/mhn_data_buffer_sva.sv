@@ -72,7 +72,10 @@ module mhn_data_buffer_sva (
     input logic                  cp_wr_valid,
     input logic                  cp_wr_go,
     input logic [           7:0] cpr_row,
-    input logic [           7:0] cpw_row
+    input logic [           7:0] cpw_row,
+    input logic                  first_keep,
+    input logic [           7:0] first_row,
+    input logic [           7:0] store_pick_row
 );
 
   // DAT IN
@@ -103,6 +106,13 @@ module mhn_data_buffer_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       !(ds_go && parked[ds_row]) && !(mi_go && parked[mi_row]) &&
       !(at_go && parked[at_row]));
+
+  // An atomic's parked first beat sets its poison alone, because the row bits
+  // take one write a row a cycle.
+  a_first_poison_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      first_keep |-> !(release_wr && release_row == first_row) && !(din_wr && dh_row == first_row) &&
+      !(bwr_wr && bwr_row == first_row) && !(store_merge && store_pick_row == first_row));
 
   // HELD FIRST BEATS
   // A held beat and a WriteDataCancel beat write nothing into the line.
@@ -354,7 +364,16 @@ module mhn_db_fill_sva (
     input logic [ 31:0] fill_mask,
     input logic         fill_to_bank,
     input logic         fill_to_store,
-    input logic         store_merge
+    input logic         store_merge,
+    input logic [  7:0] store_pick_row,
+    input logic [255:0] parked_reg,
+    input logic         fs_drop,
+    input logic         fs_first,
+    input logic         fs_err_reg,
+    input logic         first_resolve,
+    input logic         first_keep,
+    input logic [  7:0] first_row,
+    input logic [255:0] first_waiting
 );
 
   // FILLS
@@ -362,7 +381,30 @@ module mhn_db_fill_sva (
   // into its bank or into the fill store.
   a_fill_never_lost :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fs_valid_reg && fs_live_reg && !fs_killed && fill_mask != '0 |-> fill_to_bank || fill_to_store);
+      fs_valid_reg && fs_live_reg && !fs_killed && !fs_drop && fill_mask != '0 |->
+      fill_to_bank || fill_to_store);
+
+  // ATOMIC READS
+  // An atomic's first beat is parked and stays out of the merge until its
+  // last beat, which drops it when either beat failed.
+  a_first_parked :
+  assert property (@(posedge clk) disable iff (!rst_n) !(fs_first && fill_to_bank));
+
+  a_first_drop_no_fill :
+  assert property (@(posedge clk) disable iff (!rst_n) fs_drop |-> !fill_to_bank && !fill_to_store);
+
+  a_first_not_merged :
+  assert property (@(posedge clk) disable iff (!rst_n) store_merge |-> !first_waiting[store_pick_row]);
+
+  a_first_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      first_resolve && fs_err_reg |=> !parked_reg[$past(first_row)]);
+
+  c_first_kept :
+  cover property (@(posedge clk) disable iff (!rst_n) first_keep);
+
+  c_first_dropped :
+  cover property (@(posedge clk) disable iff (!rst_n) first_resolve && fs_err_reg && parked_reg[first_row]);
 
   a_fill_one_place :
   assert property (@(posedge clk) disable iff (!rst_n) !(fill_to_bank && fill_to_store));

@@ -9,6 +9,7 @@ class mhn_axi_burst;
   int beat;
   int ready;
   bit [1:0] resp;
+  bit [1:0] resp_beats = 2'b11;  // beats in burst order that carry resp
   int accept_cycle;
   int first_valid_cycle;
   int done_cycle;
@@ -70,8 +71,10 @@ class mhn_axi_mem;
   mhn_axi_rd_rec aw_log[$];  // AW handshakes, in the same record as reads
   mhn_axi_wr_rec wr_by_seq[int];
 
-  // error injection: next access to a line gets this response
+  // error injection: next access to a line gets this response, on a read
+  // only in the beats of rd_err_beats_once when the line is listed there
   bit [1:0] rd_err_once[laddr_t];
+  bit [1:0] rd_err_beats_once[laddr_t];
   bit [1:0] wr_err_once[laddr_t];
   bit wr_err_keeps_data = 0;
   // writes to these lines do not issue B while set
@@ -228,6 +231,10 @@ class mhn_axi_mem;
       if (rd_err_once.exists(p.araddr[47:6])) begin
         b.resp = rd_err_once[p.araddr[47:6]];
         rd_err_once.delete(p.araddr[47:6]);
+        if (rd_err_beats_once.exists(p.araddr[47:6])) begin
+          b.resp_beats = rd_err_beats_once[p.araddr[47:6]];
+          rd_err_beats_once.delete(p.araddr[47:6]);
+        end
       end else if (env.cfg.rd_err_pm != 0 && rng.permille(env.cfg.rd_err_pm)) begin
         b.resp = rng.pct(50) ? 2'b10 : 2'b11;
       end
@@ -388,14 +395,14 @@ class mhn_axi_mem;
         bit [47:0] a = {r_cur.addr[47:6], 6'd0} + 48'(((int'(r_cur.addr[5]) + r_cur.beat) % 2) * 32);
         p.rvalid = 1;
         p.rid = r_cur.id;
-        p.rresp = r_cur.resp;
+        p.rresp = r_cur.resp_beats[r_cur.beat] ? r_cur.resp : 2'b00;
         p.rlast = r_cur.beat == r_cur.len;
         for (int k = 0; k < 4; k++) begin
           bit [44:0] w = a[47:3] + 45'(k);
           p.rdata[k*64+:64] = read_word({w, 3'd0});
           p.ruser[k] = pois.exists(w) ? pois[w] : 1'b0;
         end
-        if (r_cur.resp != 0) p.rdata = {4{64'hDEAD_BEEF_BAD0_0BAD}};
+        if (p.rresp != 0) p.rdata = {4{64'hDEAD_BEEF_BAD0_0BAD}};
       end else begin
         p.rvalid = 0;
         p.rlast = 0;

@@ -7,7 +7,7 @@ class mhn_tests_spec extends mhn_tests_cover;
 // KNOBS PER TEST
 function void configure_test(string name);
   super.configure_test(name);
-  if (name == "atomic_error_cases" || name == "contain_beat_opcode") cfg.n_io = 8;
+  if (name == "atomic_error_cases" || name == "atomic_beat_error" || name == "contain_beat_opcode") cfg.n_io = 8;
   if (name == "sweep_follow_owned") begin
     cfg.n_cache = 16;
     cfg.n_io = 0;
@@ -36,17 +36,20 @@ endfunction
 
 // ATOMICS WITH ERRORS
 // Each case runs on a fresh line. The owner is none, node 1 holding the
-// line UD, or node 1 holding bytes 40 to 59 UDP. The operand is sent, never
-// sent, or sent only in a beat with the wrong DataID (UNEXP_DAT, dropped).
-// An atomic that is not performed writes nothing of its own, and only dirty
-// snoop data reaches memory.
+// line UD, or node 1 holding bytes dirty_first to dirty_first + 19 UDP. The
+// operand is sent, never sent, or sent only in a beat with the wrong DataID
+// (UNEXP_DAT, dropped). The memory read fails in the beats of rd_err_beats
+// (in burst order). An atomic that is not performed writes nothing of its
+// own, and only dirty snoop data reaches memory, with only its bytes strobed.
 typedef enum int {OWN_NONE = 0, OWN_UD = 1, OWN_UDP = 2} owner_e;
 typedef enum int {OPND_SENT = 0, OPND_NEVER = 1, OPND_MISPLACED = 2} operand_e;
 
 int atomic_case_failures;
+int dirty_first = 40;
 
 task atomic_error_case(int slot, bit [6:0] op, int off, int bytes, owner_e owner, poison_t opnd_poison,
-                       bit [1:0] rd_err, operand_e opnd, bit [1:0] exp_err, bit performed, string what);
+                       bit [1:0] rd_err, operand_e opnd, bit [1:0] exp_err, bit performed, string what,
+                       bit [1:0] rd_err_beats = 2'b11);
   mhn_txn t;
   mhn_txn r;
   mhn_req_opts o = opts();
@@ -57,7 +60,9 @@ task atomic_error_case(int slot, bit [6:0] op, int off, int bytes, owner_e owner
   line_t expect_mem;
   line_t pay;
   bemask_t be;
-  bemask_t dirty = byte_range_mask(40, 20);
+  bemask_t dirty = byte_range_mask(dirty_first, 20);
+  bemask_t expect_strb;
+  int first_write;
   bit [127:0] operand = 128'h0123_4567_89AB_CDEF_FEDC_BA98_7654_3210;
   bit store = op_is_atomic_store(op);
   bit timed_out = opnd != OPND_SENT;
@@ -80,9 +85,11 @@ task atomic_error_case(int slot, bit [6:0] op, int off, int bytes, owner_e owner
   end
   mem_settle();
   writes = env.mem.writes_to(l);
+  first_write = env.mem.wr_log.size();
   drain_log();
   first_rec = log_recs.size();
   if (rd_err != 0) env.mem.rd_err_once[l] = rd_err;
+  if (rd_err != 0 && rd_err_beats != 2'b11) env.mem.rd_err_beats_once[l] = rd_err_beats;
 
   // the atomic
   o.atomic_bytes = bytes;
@@ -139,6 +146,19 @@ task atomic_error_case(int slot, bit [6:0] op, int off, int bytes, owner_e owner
   expect_writes = (performed || owner != OWN_NONE) ? 1 : 0;
   check(writes == expect_writes, $sformatf("%s: %0d AXI writes of the line (expected %0d)", what, writes,
                                            expect_writes));
+  // after a failed read only the dirty bytes may be strobed, otherwise the
+  // posted line may be the whole old line
+  expect_strb = (performed || owner == OWN_UD) ? '1 : dirty;
+  for (int i = first_write; i < env.mem.wr_log.size(); i++)
+    if (env.mem.wr_log[i].addr[47:6] == l) begin
+      if (rd_err != 0 && !performed)
+        check(env.mem.wr_log[i].strb == expect_strb,
+              $sformatf("%s: WSTRB %016h (expected %016h)", what, env.mem.wr_log[i].strb, expect_strb));
+      else
+        check((env.mem.wr_log[i].strb & expect_strb) == expect_strb,
+              $sformatf("%s: WSTRB %016h (expected at least %016h)", what, env.mem.wr_log[i].strb,
+                        expect_strb));
+    end
   if (owner != OWN_NONE) expect_state(1, l, ST_I, {what, ": the owner was snooped"});
 
   // records
@@ -148,6 +168,7 @@ task atomic_error_case(int slot, bit [6:0] op, int off, int bytes, owner_e owner
   if (rd_err != 0) begin
     rd_errs = env.mem.rd_err_once.exists(l) ? 0 : 1;
     env.mem.rd_err_once.delete(l);
+    env.mem.rd_err_beats_once.delete(l);
     check(rd_errs == 1 || timed_out, {what, ": the memory read was made"});
   end
   check(records_since(first_rec, `MHN_FC_AXI_RD_ERR, -1) == rd_errs,
@@ -178,7 +199,7 @@ task atomic_error_case(int slot, bit [6:0] op, int off, int bytes, owner_e owner
         $sformatf("%s: later ReadOnce OK and unpoisoned (RespErr %0d, poison %02h)", what, r.rresperr,
                   r.rpoison));
   expect_data(r, expect_mem, {what, ": later ReadOnce"});
-  $display("atomic_error_cases %s: %s", what, mhn_log::errors == errors_before ? "as specified" : "FAILED");
+  $display("%s %s: %s", test_name, what, mhn_log::errors == errors_before ? "as specified" : "FAILED");
   if (mhn_log::errors != errors_before) atomic_case_failures++;
 endtask
 
@@ -228,6 +249,50 @@ task test_atomic_error_cases();
                     "AtomicStore on a UDP line, operand never sent and memory read SLVERR");
 
   $display("atomic_error_cases: %0d of 15 cases failed", atomic_case_failures);
+  drain();
+  check_memory();
+endtask
+
+// ONE FAILED BEAT OF AN ATOMIC'S MEMORY READ
+// A read that fails in either beat has failed: the atomic is not performed,
+// its response carries the error of that beat, memory keeps none of the
+// other beat's bytes and gets only dirty snoop data, strobed on its own
+// bytes, and a later read sees memory as it was under those bytes. The
+// dirty bytes sit in beat 1, in beat 0, or across both.
+task test_atomic_beat_error();
+  bit [6:0] load_add = `MHN_OP_ATOMIC_LOAD + `MHN_AOP_ADD;
+  bit [6:0] store_set = `MHN_OP_ATOMIC_STORE + `MHN_AOP_SET;
+  bring_up();
+  env.keep_port_log = 1;
+  apb_write(`MHN_REG_QUAR_THRESHOLD, 0);
+  atomic_case_failures = 0;
+
+  atomic_error_case(16, load_add, 8, 8, OWN_NONE, 0, 2'b10, OPND_SENT, `MHN_ERR_DERR, 0,
+                    "AtomicLoad, SLVERR on beat 0 only", 2'b01);
+  atomic_error_case(16, load_add, 8, 8, OWN_NONE, 0, 2'b10, OPND_SENT, `MHN_ERR_DERR, 0,
+                    "AtomicLoad, SLVERR on beat 1 only", 2'b10);
+  atomic_error_case(17, store_set, 40, 8, OWN_NONE, 0, 2'b11, OPND_SENT, `MHN_ERR_NDERR, 0,
+                    "AtomicStore, DECERR on beat 0 only", 2'b01);
+  atomic_error_case(17, store_set, 40, 8, OWN_NONE, 0, 2'b11, OPND_SENT, `MHN_ERR_NDERR, 0,
+                    "AtomicStore, DECERR on beat 1 only", 2'b10);
+  dirty_first = 40;
+  atomic_error_case(16, load_add, 16, 8, OWN_UDP, 0, 2'b10, OPND_SENT, `MHN_ERR_DERR, 0,
+                    "AtomicLoad on a UDP line dirty in beat 1, SLVERR on beat 0 only", 2'b01);
+  atomic_error_case(16, load_add, 16, 8, OWN_UDP, 0, 2'b10, OPND_SENT, `MHN_ERR_DERR, 0,
+                    "AtomicLoad on a UDP line dirty in beat 1, SLVERR on beat 1 only", 2'b10);
+  dirty_first = 4;
+  atomic_error_case(16, load_add, 16, 8, OWN_UDP, 0, 2'b11, OPND_SENT, `MHN_ERR_NDERR, 0,
+                    "AtomicLoad on a UDP line dirty in beat 0, DECERR on beat 0 only", 2'b01);
+  atomic_error_case(17, store_set, 16, 8, OWN_UDP, 0, 2'b11, OPND_SENT, `MHN_ERR_NDERR, 0,
+                    "AtomicStore on a UDP line dirty in beat 0, DECERR on beat 1 only", 2'b10);
+  dirty_first = 24;
+  atomic_error_case(16, `MHN_OP_ATOMIC_SWAP, 32, 4, OWN_UDP, 0, 2'b10, OPND_SENT, `MHN_ERR_DERR, 0,
+                    "AtomicSwap on a UDP line dirty in both beats, SLVERR on beat 0 only", 2'b01);
+  atomic_error_case(16, `MHN_OP_ATOMIC_SWAP, 32, 4, OWN_UDP, 0, 2'b10, OPND_SENT, `MHN_ERR_DERR, 0,
+                    "AtomicSwap on a UDP line dirty in both beats, SLVERR on beat 1 only", 2'b10);
+  dirty_first = 40;
+
+  $display("atomic_beat_error: %0d of 10 cases failed", atomic_case_failures);
   drain();
   check_memory();
 endtask
@@ -587,6 +652,7 @@ endtask
 task run_test(string name);
   case (name)
     "atomic_error_cases": test_atomic_error_cases();
+    "atomic_beat_error": test_atomic_beat_error();
     "contain_beat_opcode": test_contain_beat_opcode();
     "sweep_follow_owned": test_sweep_follow_owned();
     default: super.run_test(name);

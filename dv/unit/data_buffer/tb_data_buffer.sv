@@ -46,6 +46,10 @@ module tb_data_buffer;
   logic [            `MHN_TRK_W-1:0] mi_fill_line = 0;
   logic                              mi_fill_beat = 0;
   logic [           `MHN_DATA_W-1:0] mi_fill_data = 0;
+  logic [         `MHN_POISON_W-1:0] mi_fill_poison = 0;
+  logic                              mi_fill_err = 0;
+  logic                              mi_fill_atomic = 0;
+  logic [         `MHN_POISON_W-1:0] mi_fill_first_poison = 0;
   logic                              mi_brd_valid = 0;
   logic                              db_brd_ready;
   logic [            `MHN_TRK_W-1:0] mi_brd_line = 0;
@@ -108,7 +112,10 @@ module tb_data_buffer;
       .mi_fill_line      (mi_fill_line),
       .mi_fill_beat      (mi_fill_beat),
       .mi_fill_data      (mi_fill_data),
-      .mi_fill_poison    ('0),
+      .mi_fill_poison    (mi_fill_poison),
+      .mi_fill_err       (mi_fill_err),
+      .mi_fill_atomic    (mi_fill_atomic),
+      .mi_fill_first_poison(mi_fill_first_poison),
       .mi_brd_valid      (mi_brd_valid),
       .db_brd_ready      (db_brd_ready),
       .mi_brd_line       (mi_brd_line),
@@ -205,6 +212,25 @@ module tb_data_buffer;
     end
     @(negedge clk);
     mi_fill_valid = 0;
+  endtask
+
+  // One R beat of an atomic's read, with the error flag the memory
+  // interface gives it (a last beat carries the error of either beat)
+  task automatic atomic_beat(input int line, input int beat, input logic [255:0] data,
+                             input logic [3:0] poison, input bit err, input logic [3:0] first_poison);
+    @(negedge clk);
+    mi_fill_valid        = 1;
+    mi_fill_line         = 7'(line);
+    mi_fill_beat         = 1'(beat);
+    mi_fill_data         = data;
+    mi_fill_poison       = poison;
+    mi_fill_err          = err;
+    mi_fill_atomic       = 1;
+    mi_fill_first_poison = first_poison;
+    @(negedge clk);
+    mi_fill_valid  = 0;
+    mi_fill_err    = 0;
+    mi_fill_atomic = 0;
   endtask
 
   // One buffer read held valid until ready. The wait counts the cycles refused.
@@ -341,6 +367,46 @@ module tb_data_buffer;
     end
   endtask
 
+  // AN ATOMIC'S MEMORY READ
+  // DAT input puts bytes 4 to 11 of one beat into the line, then the two R
+  // beats of an atomic's read arrive some cycles apart, failing in the beats
+  // of fail. A failure in either beat must leave only the DAT input bytes,
+  // with their own poison. Otherwise memory fills the rest of the line, and
+  // the first beat's poison merges into its row as a parked fill's would.
+  task automatic t_atomic_read(input int line, input int own_beat, input bit [1:0] fail);
+    localparam logic [31:0] OWN_BE = 32'h0000_0FF0;
+    logic [255:0] own, mem[2], d;
+    logic [31:0] be;
+    logic [3:0] pois;
+    int w;
+    string what = $sformatf("atomic read, DAT input in beat %0d, fail %02b", own_beat, fail);
+    own = rand256();
+    mem[0] = rand256();
+    mem[1] = rand256();
+    alloc(line);
+    dat_in(line, own_beat, own, OWN_BE);
+    tick(8);
+    atomic_beat(line, 0, mem[0], 4'b0010, fail[0], 4'b0000);
+    tick(6);
+    atomic_beat(line, 1, mem[1], 4'b0000, fail != 2'b00, 4'b0010);
+    tick(8);
+    for (int b = 0; b < 2; b++) begin
+      brd(line, b, d, be, w);
+      pois = db_brd_poison;
+      if (fail != 2'b00) begin
+        check(be == (b == own_beat ? OWN_BE : 32'h0), $sformatf("%s: beat %0d keeps only DAT input bytes (%08h)",
+                                                                  what, b, be));
+        if (b == own_beat) check(bytes_over(d, own, OWN_BE) == d, $sformatf("%s: DAT input bytes kept", what));
+        check(pois == 4'b0000, $sformatf("%s: beat %0d poison %04b", what, b, pois));
+      end else begin
+        check(be == '1, $sformatf("%s: beat %0d whole (%08h)", what, b, be));
+        check(d == (b == own_beat ? bytes_over(mem[b], own, OWN_BE) : mem[b]),
+              $sformatf("%s: beat %0d holds memory under the DAT input bytes", what, b));
+        check(pois == (b == 0 ? 4'b0010 : 4'b0000), $sformatf("%s: beat %0d poison %04b", what, b, pois));
+      end
+    end
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -352,6 +418,10 @@ module tb_data_buffer;
     tick(4);
     for (int offset = 0; offset < 4; offset++) t_release_among_merges(offset);
     for (int offset = 0; offset < 4; offset++) t_release_among_reads(offset);
+    for (int f = 0; f < 4; f++) begin
+      t_atomic_read(40 + 2 * f, 0, 2'(f));
+      t_atomic_read(41 + 2 * f, 1, 2'(f));
+    end
     tick(10);
     if (failed == 0) $display("PASS");
     else $display("FAIL");

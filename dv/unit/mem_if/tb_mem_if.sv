@@ -56,6 +56,8 @@ module tb_mem_if;
   logic                     mi_fill_beat;
   logic [  `MHN_DATA_W-1:0] mi_fill_data;
   logic [`MHN_POISON_W-1:0] mi_fill_poison;
+  logic                     mi_fill_err;
+  logic [`MHN_POISON_W-1:0] mi_fill_first_poison;
   logic                     mi_brd_valid;
   logic                     db_brd_ready;
   logic [   `MHN_TRK_W-1:0] mi_brd_line;
@@ -186,6 +188,8 @@ module tb_mem_if;
       .mi_fill_beat(mi_fill_beat),
       .mi_fill_data(mi_fill_data),
       .mi_fill_poison(mi_fill_poison),
+      .mi_fill_err(mi_fill_err),
+      .mi_fill_first_poison(mi_fill_first_poison),
       .mi_brd_valid(mi_brd_valid),
       .db_brd_ready(db_brd_ready),
       .mi_brd_line(mi_brd_line),
@@ -285,6 +289,9 @@ module tb_mem_if;
       .mi_fill_beat(mi_fill_beat),
       .mi_fill_data(mi_fill_data),
       .mi_fill_poison(mi_fill_poison),
+      .mi_fill_err(mi_fill_err),
+      .mi_fill_atomic(1'b0),
+      .mi_fill_first_poison(mi_fill_first_poison),
       .mi_brd_valid(mi_brd_valid),
       .db_brd_ready(db_brd_ready),
       .mi_brd_line(mi_brd_line),
