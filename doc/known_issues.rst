@@ -159,12 +159,15 @@ Weaknesses
   until its rule was fixed.
 * ``sweep_follow_owned`` times each set of the release sweep from the
   sweep's set register and hold, which the testbench top reads inside the
-  filter. Under its stream the longest set the sweep does not change takes
-  about half of the 45 cycles, so the checks against 45 and 78 cycles would
-  not see a sweep one cycle slower a set. The test also checks that the
-  quickest sets take the two cycles (three when changed) of a set that
-  nothing holds up, which such a sweep would fail. No top-level test drives
-  a set to its 45-cycle bound.
+  filter. Under its stream the longest set the sweep does not change took 21
+  cycles at seed 1, and no changed set took more than 3 cycles beyond its 34
+  cycles a line, so the checks against 45 and 78 cycles would not see a
+  sweep one cycle slower a set. The test also checks that the quickest sets
+  take the two cycles (three when changed) of a set that nothing holds up.
+  A copy of the RTL whose sweep spends one more cycle on every set before
+  it moves on fails only those two checks (3 and 4 cycles), with its longest
+  unchanged set at 27 cycles. No top-level test drives a set to its
+  45-cycle bound, so a sweep slower only in its worst case would pass.
 * ``mhn_data_buffer.v`` is past 600 lines after its split, most of them
   port lists and instance wiring.
 * ``mhn_tracker_record`` keeps the request record in flops with 14 read

@@ -1052,7 +1052,7 @@ bit of the line) as follows:
   own fill stage cycle, and the row is merged into its bank like any
   parked row.
 
-The tracker's check and the CompData wait for that merge as for any parked
+The ALU's read and the CompData wait for that merge as for any parked
 row. A parked row takes no DAT input, ALU or copy write, and an atomic's
 line takes no held beat, so the poison update never meets another write of
 its row (``a_first_poison_alone``).
