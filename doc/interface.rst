@@ -1490,7 +1490,11 @@ posts the new line.
   the old line is posted unchanged if it came from dirty snoop data.
 * When the memory read fails, the operation is not performed, the response
   carries DERR (SLVERR) or NDERR (DECERR), and dirty snoop data, if any, is
-  posted as it came, with only the snoop bytes strobed.
+  posted as it came, with only the snoop bytes strobed. The read fails when
+  either of its two beats fails, and NDERR is given when either beat got
+  DECERR. Memory gets no byte of the beat that succeeded, so a later read
+  returns memory as it was before the atomic, with the dirty snoop bytes
+  written over it.
 * When the operand does not arrive within the write data timeout, the
   operation is not performed and the response carries NDERR, also when the
   memory read fails as well.
@@ -2216,7 +2220,9 @@ until it is written, and a swept line that has waited 31 cycles to be
 handed to a poisoned write holds every lookup until it is, so the sweep
 always progresses. With every lookup reading the bank of the set being
 swept, a set takes at most 45 cycles, or 78 when the sweep changes it, so a
-sweep takes at most 319,488 cycles for the 4,096 sets. Each line the node
+sweep takes at most 319,488 cycles for the 4,096 sets. A set that neither
+lookups, queued updates nor earlier swept lines hold up takes two cycles, or
+three when the sweep changes it. Each line the node
 owns adds up to 34 cycles and its wait for two free tracker entries, which
 free as the poisoned writes get their B responses. At the end the slot leaves
 quarantine, its NODE_FAULTS count is cleared, QUAR_RELEASE.DONE sets and

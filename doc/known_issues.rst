@@ -177,14 +177,16 @@ Weaknesses
   specification now gives NDERR, which the slice gave and the model did not
   until its rule was fixed.
 * ``sweep_follow_owned`` times each set of the release sweep from the
-  sweep's set register, which the testbench top reads inside the filter.
-  The check of 45 cycles a set (78 when the set changes) therefore depends
-  on that register moving when the sweep moves on. It fails
-  (``dv/tests/known_fail.txt``): one set that the sweep does not change took
-  47 cycles against the specification's 45. The whole sweep, the 24
-  OWNER_LOST records and the poisoned lines meet their checks. Whether the
-  two cycles come from the test's reading of the set register or from the
-  sweep is not yet traced.
+  sweep's set register and hold, which the testbench top reads inside the
+  filter. Under its stream the longest set the sweep does not change took 21
+  cycles at seed 1, and no changed set took more than 3 cycles beyond its 34
+  cycles a line, so the checks against 45 and 78 cycles would not see a
+  sweep one cycle slower a set. The test also checks that the quickest sets
+  take the two cycles (three when changed) of a set that nothing holds up.
+  A copy of the RTL whose sweep spends one more cycle on every set before
+  it moves on fails only those two checks (3 and 4 cycles), with its longest
+  unchanged set at 27 cycles. No top-level test drives a set to its
+  45-cycle bound, so a sweep slower only in its worst case would pass.
 * ``mhn_data_buffer.v`` is past 600 lines after its split, most of them
   port lists and instance wiring.
 * ``mhn_tracker_record`` keeps the request record in flops with 14 read
@@ -223,10 +225,15 @@ Weaknesses
 * The filter now masks its L4 result with the same combinational
   quarantine view as the other units, so that path also reaches the
   protocol engine untimed.
-* An atomic's failed R beat is dropped beat by beat. When beat 0 succeeds
-  and beat 1 fails, beat 0's memory bytes are still posted with their
-  strobes set. The memory model fails both beats together, so no test
-  shows this case.
+* The first R beat of every atomic's read now waits in the fill store until
+  the last beat, and then for a parked-row merge, so the atomic's check and
+  an AtomicStore's operation wait for that merge. Under a long R stream into
+  partly written rows the merge waits until the stream pauses (see above).
+  The added latency was not measured. ``atomic_beat_error`` checks one
+  failed beat in each position. The reference model accepts a posted line
+  that strobes more bytes than it owes, so only the WSTRB checks of that
+  test and ``atomic_error_cases`` show memory bytes posted after a failed
+  read.
 * Atomics hold their line after their CompData while the ALU runs, so
   requests behind an atomic meet the chain cap more often. The
   specification bounds that time by 137 cycles after the last CompData
