@@ -114,6 +114,27 @@ Failing tests and missed targets
        ``retry_credit``, ``pinned_set_life`` and ``tput_overload`` and
        failed ``stash_way_absent_once`` (a fill not accepted before the
        stashee answered). It is not part of this version.
+       ``life_pinned_chain`` holds one set with pulled StashOnceSepUniques
+       and slow ReadUniques while a thirteenth line's chain stays at the
+       cap. On this version its longest life was 2,148 cycles, with twelve
+       or more pinning transactions open in 9,969 of 10,000 cycles. Merged
+       for one run with the design that retries at the pinned-way limit, as
+       it stands now, the longest was 708 cycles, with 88 RetryAcks and ten
+       or more pinning transactions open in 3,312 cycles (``make test``).
+   * - ``life_wdata_pacing``
+     - The specification's bound of 3,712 cycles assumes that a DBIDResp
+       held by write data pacing leaves within O (32 cycles). Six nodes keep
+       the tracker full of WriteUniqueFulls whose last beat comes one cycle
+       before WDATA_TIMEOUT. At the reset value (64), in a 16,000-cycle
+       round, a write waited up to 3,746 cycles from its REQ flit to its
+       DBIDResp, and 11 of 1,132 entries lived longer than 3,712 cycles, the
+       longest 3,859 (``make test``). No life passed 4,096 in that round. A
+       write that sends its data as early as the link allows waits as long
+       for its DBIDResp (3,687 cycles). At WDATA_TIMEOUT 16 the longest life
+       was 695 cycles. The test is listed in ``dv/tests/known_fail.txt``.
+       Merged for one run with the pinned-way limit below, which counts a
+       grant until its request releases and so retried 46 of the writes
+       instead of 481, the same round gave 2,346 and 2,459 cycles.
    * - CI wall time
      - The requirement aims at half an hour. This version's run of ``bash
        .ci/run`` took 3,053 s (lint 64 s, elab 226 s, sim-build 353 s and
@@ -323,9 +344,12 @@ Weaknesses
   for write data also assumes a requester response of 4 cycles and an
   interconnect that serves the slice's DAT input in arrival order.
 * The tracker life bound assumes that a DBIDResp held by write data pacing
-  leaves within O. That is not derived. With every write ahead of it
-  answering just before its deadline, four writes pass per W + 1 cycles, so
-  a DBIDResp behind many such writes can wait hundreds of cycles.
+  leaves within O. That is not derived and does not hold. With every write
+  ahead of it answering just before its deadline, about four writes pass
+  per W + 1 cycles, so a write behind a tracker full of such writes waits
+  thousands of cycles (``life_wdata_pacing`` in the failing tests above).
+  The specification states no order for held DBIDResps, and the test
+  reports how many writes got theirs after a write whose REQ came later.
 * The pacing budget is fixed at 8 beats, the figure for the smallest
   WDATA_TIMEOUT. With a larger timeout it still holds DBIDResps back, and
   with a slower interconnect (a longer round trip) it limits a write stream
@@ -354,6 +378,31 @@ Weaknesses
   blamed. The test was not run on the RTL before pacing, so it is not shown
   to fail there. Snoop data is not paced, and how long a held DBIDResp
   waits is not part of the tracker-life derivation.
+* A node that never spends its credits holds one of the two grants that
+  count against the limit for CREDIT_TIMEOUT after each PCrdGrant, and an
+  entry reserved with it. In ``life_credit_hog`` (CREDIT_TIMEOUT 1,024)
+  such a node was granted 7 credits for its 7 RetryAcks and had 7
+  CREDIT_UNUSED faults logged, each within 64 cycles of its expiry, while a
+  node retried 68 times got and spent 68 grants. Another node waited up to
+  2,466 cycles from a RetryAck to its PCrdGrant. The specification bounds
+  no such wait and counts it in no entry's life. The entries of every other
+  node retired within 838 cycles (``make test``).
+* The chains of ``life_owner_chain`` (eight nodes' ReadUniques and two
+  nodes' AtomicLoads on one line, owners answering five cycles before
+  SNP_TIMEOUT without data, CompAcks five cycles before COMPACK_TIMEOUT,
+  operands one cycle before WDATA_TIMEOUT) and of ``life_pinned_chain`` (a
+  set held by pulled StashOnceSepUniques and slow ReadUniques, with a
+  thirteenth line's chain at the cap and four more lines asking for ways)
+  retired within 915 and 2,148 cycles (``make test``). Neither reached the
+  worst case the specification derives, and the pinned-set test did not
+  find the set queue's (k + 1) x 800 cycles.
+* The ``life_*`` tests measure an entry's life at the ports from its REQ
+  flit to its last flit, a forwarding snoop's answer and a write's B
+  response. They take an atomic's B as the first B of its line whose data
+  reached memory after the atomic's last flit. On a line with several
+  atomics that can be the B of the write before it, so an atomic's life
+  can be read up to one memory access short. Flits between an owner and
+  the requester never reach the slice's ports and are not counted.
 * The stash way error that came and went in rand_conflict seeds 1 and 3
   was a reference-model fault (a back-invalidation's snoop group bound to
   the stash that followed it in the chain). ``stash_behind_backinv`` pins
