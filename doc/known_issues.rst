@@ -122,19 +122,25 @@ Failing tests and missed targets
        it stands now, the longest was 708 cycles, with 88 RetryAcks and ten
        or more pinning transactions open in 3,312 cycles (``make test``).
    * - ``life_wdata_pacing``
-     - The specification's bound of 3,712 cycles assumes that a DBIDResp
-       held by write data pacing leaves within O (32 cycles). Six nodes keep
-       the tracker full of WriteUniqueFulls whose last beat comes one cycle
-       before WDATA_TIMEOUT. At the reset value (64), in a 16,000-cycle
-       round, a write waited up to 3,746 cycles from its REQ flit to its
-       DBIDResp, and 11 of 1,132 entries lived longer than 3,712 cycles, the
-       longest 3,859 (``make test``). No life passed 4,096 in that round. A
-       write that sends its data as early as the link allows waits as long
-       for its DBIDResp (3,687 cycles). At WDATA_TIMEOUT 16 the longest life
-       was 695 cycles. The test is listed in ``dv/tests/known_fail.txt``.
-       Merged for one run with the pinned-way limit below, which counts a
-       grant until its request releases and so retried 46 of the writes
-       instead of 481, the same round gave 2,346 and 2,459 cycles.
+     - Every entry must retire within 4,096 cycles, and the specification
+       derives 3,712 assuming that a DBIDResp held by write data pacing
+       leaves within O (32 cycles). Six nodes keep the tracker full of
+       WriteUniqueFulls whose last beat comes one cycle before
+       WDATA_TIMEOUT. At the reset value (64), in the 40,000-cycle round of
+       the top-level list, a write waited up to 5,199 cycles from its REQ
+       flit to its DBIDResp, and 206 of 2,616 entries lived longer than
+       4,096 cycles, the longest 5,312 (``make test``). A seventh node that
+       sends its data as early as the link allows had a write live 4,967
+       cycles. Held DBIDResps do not leave in the order of their REQ
+       flits: 1,908 writes got theirs after a write whose REQ came later,
+       one of them after 205 such writes. A 16,000-cycle round gave 3,859
+       cycles at the longest, so the longest life grows with the length of
+       the stream. At WDATA_TIMEOUT 16 the longest life was 695 cycles. The
+       test is listed in ``dv/tests/known_fail.txt``. Merged for one run with
+       the pinned-way limit below, which counts a grant until its request
+       releases and so retried 46 of the writes of the 16,000-cycle round
+       instead of 481, that round gave 2,459 cycles. The 40,000-cycle round
+       was not run there.
    * - CI wall time
      - The requirement aims at half an hour. This version's run of ``bash
        .ci/run`` took 3,053 s (lint 64 s, elab 226 s, sim-build 353 s and
@@ -348,8 +354,9 @@ Weaknesses
   ahead of it answering just before its deadline, about four writes pass
   per W + 1 cycles, so a write behind a tracker full of such writes waits
   thousands of cycles (``life_wdata_pacing`` in the failing tests above).
-  The specification states no order for held DBIDResps, and the test
-  reports how many writes got theirs after a write whose REQ came later.
+  The specification states no order for held DBIDResps, and the slice
+  lets later writes pass a held one, so the wait of one write is not bound
+  by the number of writes ahead of it.
 * The pacing budget is fixed at 8 beats, the figure for the smallest
   WDATA_TIMEOUT. With a larger timeout it still holds DBIDResps back, and
   with a slower interconnect (a longer round trip) it limits a write stream
