@@ -7,7 +7,7 @@ BUILD    := build
 export TMPDIR ?= /tmp
 
 .PHONY: ci lint lint-verilator lint-slang elab test test-unit coverage formal model mutants mutant-proofs \
-	synth synth-single synth-split synth-split-unit synth-unit clean
+	synth synth-single synth-split synth-split-unit synth-unit synth-count clean
 
 # CONTINUOUS INTEGRATION
 # Lint, elaboration, the unit benches and the top-level build run side by
@@ -183,6 +183,39 @@ synth-split-unit:
 		|| { tail -n 20 $(SPLIT_UNIT_DIR)/sta.log; exit 1; }
 	syn/unit/report.sh $(SPLIT_UNIT_DIR) > $(SPLIT_UNIT_DIR)/summary.txt; \
 		rc=$$?; cat $(SPLIT_UNIT_DIR)/summary.txt; exit $$rc
+
+# GENERIC CELL COUNT (outside CI)
+# make synth-count UNIT=mhn_tracker_in counts the generic cells and flops of
+# one unit with its submodules after the coarse passes (synth -noabc
+# -noshare, flattened), before any mapping. Without UNIT it counts every
+# unit below, two at a time, and ranks them. Each RAM macro counts as one cell.
+SYN_COUNT_DIR   := $(BUILD)/syn_count
+SYN_COUNT_UNITS ?= mhn_req_ingress mhn_tracker mhn_proto_engine mhn_stash_unit \
+	mhn_snoop_filter mhn_ack_lane mhn_snoop_engine mhn_data_buffer mhn_mem_if \
+	mhn_atomic_alu mhn_err_regs \
+	mhn_tracker_cam mhn_rr_arbiter mhn_tracker_front mhn_tracker_chain \
+	mhn_tracker_record mhn_tracker_wait mhn_tracker_action mhn_tracker_reply \
+	mhn_tracker_in mhn_tracker_fault mhn_tracker_pace mhn_tracker_out \
+	mhn_se_rsp_queue mhn_se_check mhn_se_timer mhn_se_jobs mhn_se_send \
+	mhn_se_fault_queue \
+	mhn_db_din_queue mhn_db_hold mhn_db_fill mhn_db_banks mhn_db_row_bits \
+	mhn_db_copy mhn_db_unexpected mhn_db_dat_out
+SYN_COUNT_JOBS  ?= 2
+COUNT_RUNS       = $(addprefix synth-count-,$(sort $(SYN_COUNT_UNITS) $(UNIT)))
+
+.PHONY: $(COUNT_RUNS)
+
+synth-count:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set" >&2; exit 1; }
+	$(MAKE) -j$(if $(UNIT),1,$(SYN_COUNT_JOBS)) $(addprefix synth-count-,$(or $(UNIT),$(SYN_COUNT_UNITS)))
+	syn/unit/count.sh $(addprefix $(SYN_COUNT_DIR)/,$(or $(UNIT),$(SYN_COUNT_UNITS))) \
+		> $(SYN_COUNT_DIR)/$(or $(UNIT),all).txt; rc=$$?; cat $(SYN_COUNT_DIR)/$(or $(UNIT),all).txt; exit $$rc
+
+$(COUNT_RUNS): synth-count-%:
+	mkdir -p $(SYN_COUNT_DIR)/$* $(SYN_UNIT_DIR)
+	UNIT=$* UNIT_OUT=$(CURDIR)/$(SYN_COUNT_DIR)/$* UNIT_LIBS="$$($(call UNIT_PRINT,WC_LIB_FILES))" \
+		yosys -q -l $(SYN_COUNT_DIR)/$*/yosys.log -c syn/unit/count.tcl > /dev/null \
+		|| { tail -n 20 $(SYN_COUNT_DIR)/$*/yosys.log; exit 1; }
 
 clean:
 	rm -rf $(BUILD)

@@ -1402,6 +1402,186 @@ Before placement the reset net has no buffer tree, so ``syn/sta.tcl`` times
 data pins only and leaves ``rst_n`` out. Port delays take 30% of the cycle
 on each side (``syn/constraints.sdc``).
 
+Generic cell counts
+~~~~~~~~~~~~~~~~~~~
+
+The time ABC takes on a module grows with its generic netlist, so we rank
+the units by their size after the coarse passes, before any mapping. ``make
+synth-count UNIT=<module>`` reads a module and its submodules as
+``syn/unit/synth.tcl`` does (read_slang with ``--no-implicit-memories``),
+runs ``synth -flatten -noabc -noshare`` and counts the generic gates and
+flops of the flat result (``syn/unit/count.tcl``). A RAM macro counts as
+one cell. ``make synth-count`` without ``UNIT`` counts every unit of the
+slice and the submodules of the tracker, the snoop engine and the data
+buffer, two Yosys runs at a time, and writes the ranking to
+``build/syn_count/all.txt``. A submodule instantiated more than once
+(``mhn_se_check``, ``mhn_se_fault_queue``, ``mhn_rr_arbiter``) is counted
+once, with its default parameters.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 14 12 34
+
+   * - unit
+     - generic cells
+     - flops
+     - make target
+   * - ``mhn_tracker``
+     - 556,322
+     - 44,166
+     - ``make synth-count UNIT=mhn_tracker``
+   * - ``mhn_tracker_record`` (in ``mhn_tracker``)
+     - 274,476
+     - 17,792
+     - ``make synth-count UNIT=mhn_tracker_record``
+   * - ``mhn_snoop_engine``
+     - 167,468
+     - 27,080
+     - ``make synth-count UNIT=mhn_snoop_engine``
+   * - ``mhn_data_buffer``
+     - 158,876
+     - 18,766
+     - ``make synth-count UNIT=mhn_data_buffer``
+   * - ``mhn_se_jobs`` (in ``mhn_snoop_engine``)
+     - 155,723
+     - 24,859
+     - ``make synth-count UNIT=mhn_se_jobs``
+   * - ``mhn_db_row_bits`` (in ``mhn_data_buffer``)
+     - 113,361
+     - 10,624
+     - ``make synth-count UNIT=mhn_db_row_bits``
+   * - ``mhn_err_regs``
+     - 102,089
+     - 12,957
+     - ``make synth-count UNIT=mhn_err_regs``
+   * - ``mhn_tracker_cam`` (in ``mhn_tracker``)
+     - 67,584
+     - 0
+     - ``make synth-count UNIT=mhn_tracker_cam``
+   * - ``mhn_tracker_in`` (in ``mhn_tracker``)
+     - 67,142
+     - 1,023
+     - ``make synth-count UNIT=mhn_tracker_in``
+   * - ``mhn_tracker_chain`` (in ``mhn_tracker``)
+     - 61,574
+     - 6,656
+     - ``make synth-count UNIT=mhn_tracker_chain``
+   * - ``mhn_snoop_filter``
+     - 59,610
+     - 7,533
+     - ``make synth-count UNIT=mhn_snoop_filter``
+   * - ``mhn_mem_if``
+     - 52,076
+     - 15,958
+     - ``make synth-count UNIT=mhn_mem_if``
+   * - ``mhn_tracker_reply`` (in ``mhn_tracker``)
+     - 47,357
+     - 2,944
+     - ``make synth-count UNIT=mhn_tracker_reply``
+   * - ``mhn_tracker_out`` (in ``mhn_tracker``)
+     - 42,647
+     - 1,350
+     - ``make synth-count UNIT=mhn_tracker_out``
+   * - ``mhn_tracker_action`` (in ``mhn_tracker``)
+     - 42,530
+     - 4,480
+     - ``make synth-count UNIT=mhn_tracker_action``
+   * - ``mhn_tracker_front`` (in ``mhn_tracker``)
+     - 40,621
+     - 2,134
+     - ``make synth-count UNIT=mhn_tracker_front``
+   * - ``mhn_tracker_wait`` (in ``mhn_tracker``)
+     - 37,656
+     - 5,128
+     - ``make synth-count UNIT=mhn_tracker_wait``
+   * - ``mhn_tracker_fault`` (in ``mhn_tracker``)
+     - 32,592
+     - 2,520
+     - ``make synth-count UNIT=mhn_tracker_fault``
+   * - ``mhn_atomic_alu``
+     - 16,474
+     - 3,470
+     - ``make synth-count UNIT=mhn_atomic_alu``
+   * - ``mhn_db_banks`` (in ``mhn_data_buffer``)
+     - 16,320
+     - 1,184
+     - ``make synth-count UNIT=mhn_db_banks``
+   * - ``mhn_req_ingress``
+     - 8,807
+     - 1,264
+     - ``make synth-count UNIT=mhn_req_ingress``
+   * - ``mhn_db_fill`` (in ``mhn_data_buffer``)
+     - 8,333
+     - 781
+     - ``make synth-count UNIT=mhn_db_fill``
+   * - ``mhn_db_din_queue`` (in ``mhn_data_buffer``)
+     - 6,429
+     - 3,028
+     - ``make synth-count UNIT=mhn_db_din_queue``
+   * - ``mhn_tracker_pace`` (in ``mhn_tracker``)
+     - 6,316
+     - 11
+     - ``make synth-count UNIT=mhn_tracker_pace``
+   * - ``mhn_proto_engine``
+     - 6,061
+     - 1,152
+     - ``make synth-count UNIT=mhn_proto_engine``
+   * - ``mhn_db_dat_out`` (in ``mhn_data_buffer``)
+     - 5,089
+     - 2,337
+     - ``make synth-count UNIT=mhn_db_dat_out``
+   * - ``mhn_se_fault_queue`` (in ``mhn_snoop_engine``)
+     - 3,097
+     - 762
+     - ``make synth-count UNIT=mhn_se_fault_queue``
+   * - ``mhn_rr_arbiter`` (in ``mhn_tracker``)
+     - 2,540
+     - 127
+     - ``make synth-count UNIT=mhn_rr_arbiter``
+   * - ``mhn_db_hold`` (in ``mhn_data_buffer``)
+     - 2,073
+     - 438
+     - ``make synth-count UNIT=mhn_db_hold``
+   * - ``mhn_stash_unit``
+     - 1,966
+     - 384
+     - ``make synth-count UNIT=mhn_stash_unit``
+   * - ``mhn_ack_lane``
+     - 1,438
+     - 637
+     - ``make synth-count UNIT=mhn_ack_lane``
+   * - ``mhn_se_rsp_queue`` (in ``mhn_snoop_engine``)
+     - 1,374
+     - 679
+     - ``make synth-count UNIT=mhn_se_rsp_queue``
+   * - ``mhn_db_unexpected`` (in ``mhn_data_buffer``)
+     - 1,008
+     - 31
+     - ``make synth-count UNIT=mhn_db_unexpected``
+   * - ``mhn_se_timer`` (in ``mhn_snoop_engine``)
+     - 868
+     - 101
+     - ``make synth-count UNIT=mhn_se_timer``
+   * - ``mhn_se_send`` (in ``mhn_snoop_engine``)
+     - 356
+     - 126
+     - ``make synth-count UNIT=mhn_se_send``
+   * - ``mhn_db_copy`` (in ``mhn_data_buffer``)
+     - 324
+     - 280
+     - ``make synth-count UNIT=mhn_db_copy``
+   * - ``mhn_se_check`` (in ``mhn_snoop_engine``)
+     - 235
+     - 0
+     - ``make synth-count UNIT=mhn_se_check``
+
+The tracker is the largest unit by far, and ``mhn_tracker_record`` holds
+half of it. Its 14 read ports are 128-to-1 selects over the whole record,
+and the module is not in ``SYN_SPLIT_UNITS``, so the slice run of ``make
+synth-split`` maps it. ``mhn_err_regs`` and ``mhn_tracker_cam`` are the
+next largest modules mapped there. ``mhn_tracker_cam`` has no flops, since
+the addresses it compares are kept in the record.
+
 Unit timing
 -----------
 
@@ -1414,10 +1594,10 @@ the 2.5 ns period, so a path through the unit and its neighbours meets the
 period when each part meets its unit. This is pessimistic for an input that
 comes straight from a register in the next unit.
 
-The per-unit map differs from ``make synth`` in a few ways. It runs the
-default Yosys script, which shares resources where the full flow passes
-``-noshare``, and the quick script maps in two abc rounds instead of five.
-Both read arrays as flops. Both
+The per-unit map differs from ``make synth`` in a few ways. It flattens
+the unit and skips the flow's own canonicalization, and the quick script
+maps in two abc rounds instead of five. Both read arrays as flops and leave
+out the share pass. Both
 time before placement with ideal clocks. The unit results rank paths and
 check fixes, and the full flow gives the figures of the slice.
 
