@@ -98,6 +98,7 @@ module mhn_tracker_in (
 
   localparam integer N = `MHN_TRK_N;
   localparam integer TW = `MHN_TRK_W;
+  localparam integer WDATA_MARGIN_W = `MHN_TO_W + 3;
 
   // TIMER KINDS
   localparam [1:0] TIMER_NONE = 2'd0;
@@ -292,6 +293,9 @@ module mhn_tracker_in (
   // timed_out_reg and is logged as QUARANTINED.
   reg [1:0] timer_kind[0:N-1];
   reg [`MHN_TO_W:0] ack_limit;
+  /* verilator lint_off UNUSEDSIGNAL */  // only the sign of the margin is used
+  reg [WDATA_MARGIN_W-1:0] write_data_margin;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg [N-1:0] write_data_expiry;  // before a CompAck take
   reg [N-1:0] ack_expiry;  // before a CompAck take
   wire [N-1:0] compack_wait_running = compack_expected_reg & compack_timer_started_reg;
@@ -299,8 +303,12 @@ module mhn_tracker_in (
       {{(`MHN_TO_W + 1 - `MHN_ACK_WAIT_W) {1'b0}}, ack_rin_wait};
   wire [`MHN_TO_W:0] pull_deadline = {1'b0, er_to_pull} +
       {{(`MHN_TO_W + 1 - `MHN_ACK_WAIT_W) {1'b0}}, ack_rin_wait};
-  wire [`MHN_TO_W:0] write_data_deadline = {1'b0, er_to_wdata} + {{`MHN_TO_W{1'b0}}, 1'b1} +
-      (db_din_head ? db_din_age : {(`MHN_TO_W + 1) {1'b0}});
+  // Each entry keeps only the sign of timer - W - 1 - a, one sum of three
+  // terms that is wide enough never to wrap. A shared deadline W + 1 + a put
+  // a carry chain in front of the 128 compares and the hold's OR.
+  wire [WDATA_MARGIN_W-1:0] write_data_limit = {3'b000, er_to_wdata};
+  wire [WDATA_MARGIN_W-1:0] write_data_head_age =
+      db_din_head ? {2'b00, db_din_age} : {WDATA_MARGIN_W{1'b0}};
   wire [N-1:0] write_data_timed = write_data_expected_reg & ~response_queued_reg & ~atomic_slot_wanted_reg;
   wire [N-1:0] ack_timed = compack_wait_running & ~write_data_timed;
   wire [N-1:0] compack_entry = {{(N - 1) {1'b0}}, 1'b1} << compack_index;
@@ -319,8 +327,10 @@ module mhn_tracker_in (
       end
       ack_limit = pull_reg[i4] ? pull_deadline : compack_deadline;
       timer_run[i4] = valid_reg[i4] & ~quarantine_wait_end[i4] & (timer_kind[i4] != TIMER_NONE);
+      write_data_margin = {3'b000, timer_of[i4]} - write_data_limit - write_data_head_age -
+          {{(WDATA_MARGIN_W - 1) {1'b0}}, 1'b1};
       write_data_expiry[i4] = timer_run[i4] & write_data_timed[i4] &
-          ({1'b0, timer_of[i4]} >= write_data_deadline);
+          ~write_data_margin[WDATA_MARGIN_W-1];
       ack_expiry[i4] = timer_run[i4] & ~write_data_timed[i4] & ({1'b0, timer_of[i4]} >= ack_limit);
       timer_expired[i4] = (write_data_expiry[i4] | ack_expiry[i4]) &
           ~(compack_take & compack_entry[i4]);
@@ -356,9 +366,13 @@ module mhn_tracker_in (
   // instead, on the record the fault unit builds for the entry, and is left
   // pending on the entry as QUARANTINED, so the log shows the timeout first. A write data timer that expires as a CompAck
   // is refused is no CompAck wait, so that CompAck is logged as usual.
+  // The CompAck's own entry is judged from its selected timer, so the
+  // deadline does not fan out to every entry and back through a select.
+  wire compack_ack_expiry = timer_run[compack_index] & ~write_data_timed[compack_index] &
+      ({1'b0, timer_of[compack_index]} >= (pull_reg[compack_index] ? pull_deadline : compack_deadline));
   assign late_ack_convert = compack_refused & compack_in_range & compack_source_ok &
       (compack_timeout_pending[compack_index] | pull_timeout_pending[compack_index] |
-       ack_expiry[compack_index]);
+       compack_ack_expiry);
 
   // CompAck record
   reg [`MHN_FLT_W-1:0] ack_record;
