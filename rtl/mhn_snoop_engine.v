@@ -154,6 +154,20 @@ module mhn_snoop_engine (
     end
   end
 
+  // The DAT source is also kept one-hot, so its quarantine checks are an
+  // AND-OR of the match and skip the encoder and the select by slot.
+  reg [SLOT_N-1:0] dat_src_first;
+  always @* begin : comb_dat_first
+    integer slot;
+    reg below;
+    below = 1'b0;
+    for (slot = 0; slot < SLOT_N; slot = slot + 1) begin
+      dat_src_first[slot] = !below && er_node_valid[slot] &&
+          (er_node_nid[slot*NID_W+:NID_W] == dat_src);
+      below = below || (er_node_valid[slot] && (er_node_nid[slot*NID_W+:NID_W] == dat_src));
+    end
+  end
+
   // JOB TABLE PORTS
   wire rsp_active;
   wire rsp_fwd_job;
@@ -246,8 +260,10 @@ module mhn_snoop_engine (
   wire dat_target = dat_job && dat_caching && dat_sent;
   wire dat_timer_same = timer_fire && (timer_trk == dat_trk) && (timer_slot == dat_cslot);
   wire dat_kept_open = dat_target && dat_waiting && dat_fwd_job && !dat_timer_same;
-  wire dat_quar = dat_src_hit && !dat_kept_open && (quarantine_view[dat_src_slot] ||
-      (dat_caching && (quarantined[dat_cslot] || (timer_fire && (timer_slot == dat_cslot)))));
+  // A caching source is one of the low CS_N slots, so the low bits of the
+  // one-hot source stand for dat_caching and dat_cslot.
+  wire dat_quar = dat_src_hit && !dat_kept_open && (|(dat_src_first & quarantine_view) ||
+      |(dat_src_first[CS_N-1:0] & (quarantined | se_expiring)));
   wire dat_allowed;
   wire dat_pull_bad;
   /* verilator lint_off UNUSEDSIGNAL */  // a data answer never carries an allowed DataPull
