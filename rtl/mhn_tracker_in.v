@@ -98,7 +98,6 @@ module mhn_tracker_in (
 
   localparam integer N = `MHN_TRK_N;
   localparam integer TW = `MHN_TRK_W;
-  localparam integer WDATA_MARGIN_W = `MHN_TO_W + 3;
 
   // TIMER KINDS
   localparam [1:0] TIMER_NONE = 2'd0;
@@ -205,10 +204,18 @@ module mhn_tracker_in (
       end
     end
   end
+  // Every entry compares its first beat with the shown beat, so only the
+  // one-bit result goes through the select by TxnID.
+  reg [N-1:0] first_beat_differs;
+  always @(*) begin : comb_first_differs
+    integer d;
+    for (d = 0; d < N; d = d + 1) begin
+      first_beat_differs[d] = (write_data_opcode != first_opcode_reg[d]) |
+          ((write_data_opcode == `MHN_DAT_COPY_BACK_WR_DATA) & (write_data_resp != first_resp_reg[d]));
+    end
+  end
   wire write_data_second = |write_beats_of[write_data_index];
-  wire write_data_disagree = write_data_second &
-      ((write_data_opcode != first_opcode_reg[write_data_index]) |
-       ((write_data_opcode == `MHN_DAT_COPY_BACK_WR_DATA) & (write_data_resp != first_resp_reg[write_data_index])));
+  wire write_data_disagree = write_data_second & first_beat_differs[write_data_index];
 
   // operand poison: any poisoned 64-bit chunk that holds an enabled byte
   wire [`MHN_BE_W-1:0] write_data_byte_enable = db_din_flit[`MHN_DAT_BE];
@@ -293,9 +300,6 @@ module mhn_tracker_in (
   // timed_out_reg and is logged as QUARANTINED.
   reg [1:0] timer_kind[0:N-1];
   reg [`MHN_TO_W:0] ack_limit;
-  /* verilator lint_off UNUSEDSIGNAL */  // only the sign of the margin is used
-  reg [WDATA_MARGIN_W-1:0] write_data_margin;
-  /* verilator lint_on UNUSEDSIGNAL */
   reg [N-1:0] write_data_expiry;  // before a CompAck take
   reg [N-1:0] ack_expiry;  // before a CompAck take
   wire [N-1:0] compack_wait_running = compack_expected_reg & compack_timer_started_reg;
@@ -303,12 +307,8 @@ module mhn_tracker_in (
       {{(`MHN_TO_W + 1 - `MHN_ACK_WAIT_W) {1'b0}}, ack_rin_wait};
   wire [`MHN_TO_W:0] pull_deadline = {1'b0, er_to_pull} +
       {{(`MHN_TO_W + 1 - `MHN_ACK_WAIT_W) {1'b0}}, ack_rin_wait};
-  // Each entry keeps only the sign of timer - W - 1 - a, one sum of three
-  // terms that is wide enough never to wrap. A shared deadline W + 1 + a put
-  // a carry chain in front of the 128 compares and the hold's OR.
-  wire [WDATA_MARGIN_W-1:0] write_data_limit = {3'b000, er_to_wdata};
-  wire [WDATA_MARGIN_W-1:0] write_data_head_age =
-      db_din_head ? {2'b00, db_din_age} : {WDATA_MARGIN_W{1'b0}};
+  wire [`MHN_TO_W:0] write_data_deadline = {1'b0, er_to_wdata} + {{`MHN_TO_W{1'b0}}, 1'b1} +
+      (db_din_head ? db_din_age : {(`MHN_TO_W + 1) {1'b0}});
   wire [N-1:0] write_data_timed = write_data_expected_reg & ~response_queued_reg & ~atomic_slot_wanted_reg;
   wire [N-1:0] ack_timed = compack_wait_running & ~write_data_timed;
   wire [N-1:0] compack_entry = {{(N - 1) {1'b0}}, 1'b1} << compack_index;
@@ -327,10 +327,8 @@ module mhn_tracker_in (
       end
       ack_limit = pull_reg[i4] ? pull_deadline : compack_deadline;
       timer_run[i4] = valid_reg[i4] & ~quarantine_wait_end[i4] & (timer_kind[i4] != TIMER_NONE);
-      write_data_margin = {3'b000, timer_of[i4]} - write_data_limit - write_data_head_age -
-          {{(WDATA_MARGIN_W - 1) {1'b0}}, 1'b1};
       write_data_expiry[i4] = timer_run[i4] & write_data_timed[i4] &
-          ~write_data_margin[WDATA_MARGIN_W-1];
+          ({1'b0, timer_of[i4]} >= write_data_deadline);
       ack_expiry[i4] = timer_run[i4] & ~write_data_timed[i4] & ({1'b0, timer_of[i4]} >= ack_limit);
       timer_expired[i4] = (write_data_expiry[i4] | ack_expiry[i4]) &
           ~(compack_take & compack_entry[i4]);
