@@ -30,37 +30,65 @@ Failing tests and missed targets
        (``mhn_tracker_in``) was still in its coarse passes, and nothing had
        been joined or timed. The ABC map of ``mhn_db_row_bits`` (113,361
        generic cells, one module) took about 2 hours 20 minutes and bounds
-       the run. The netlists were of the RTL before this version's write
+       the run. ``make synth-count`` puts ``mhn_tracker_record`` (274,476
+       generic cells) above every split unit, the largest of which is
+       ``mhn_se_jobs`` (155,723). The record is not a split unit, so the
+       slice run maps it. The netlists were of the RTL before this version's write
        data pacing and DAT input age. The cross-unit
        paths (the quarantine view from ``mhn_se_timer`` into the ingress,
        the tracker and the data buffer, the DAT input holds of the snoop
        engine and the tracker, and the filter's L4 quarantine mask) are
        therefore still untimed at slice level.
    * - unit timing misses
-     - ``make synth-split-unit UNIT=mhn_se_jobs`` misses by 156.1 ps
-       (``active_reg`` through the send arbiter, the unsent-row read and
-       its priority encoder to ``send_slot``, an output that the unit
-       constraints give 30% of the cycle). The send slot is now taken from
-       each job's first unsent target through the one-hot grant, which
-       removes the index decode, the row multiplexer and the encoder from
-       that path. The unit was mapped again after the change (50 minutes)
-       but its netlist was not timed before this version closed.
-       ``make synth-unit UNIT=mhn_tracker_in UNIT_ABC=quick`` misses by
-       151.8 ps (``er_to_wdata`` to ``trk_din_hold``, through the write
-       data deadline adder, the timer compares and the OR of 128 entries).
-       The same run gives -10.3 ps from ``ack_rin_wait`` to
-       ``late_ack_convert``. Before the DAT input age was registered and the
-       CompAck take moved last, the same target gave -178.5 ps
-       (``ack_rin_flit`` to ``trk_din_hold``), and -233.5 ps on the RTL
-       before this version's tracker restructuring. ``er_to_wdata`` and
-       ``db_din_age`` leave flops in the slice, but the unit constraints
-       give every input 30% of the cycle. ``make synth-unit
-       UNIT=mhn_snoop_engine UNIT_BLACKBOXES=mhn_se_jobs`` misses by 1.5 ps
-       (``db_din_flit`` to ``se_din_write``, a path the DAT input age does
-       not touch), after +102.6 ps on the RTL before the age and -171.6 ps on the RTL
-       before this version's snoop engine restructuring. The quarantine view from the snoop timer, the DAT
-       input holds and the filter's L4 quarantine mask cross several units
-       and were timed only inside one unit each, never at slice level.
+     - ``make synth-unit UNIT=mhn_tracker_in`` misses by 172.4 ps
+       (``db_din_head`` to ``trk_din_hold``) and by 41.5 ps
+       (``ack_rin_flit`` to ``late_ack_convert``). ``make synth-unit
+       UNIT=mhn_tracker_in UNIT_ABC=quick`` misses by 136.3 ps
+       (``er_to_wdata`` to ``trk_din_hold``) and meets on
+       ``late_ack_convert`` with 3.2 ps. The hold path is the write data
+       deadline adder, its fanout to the 128 timer compares and the OR of
+       128 entries. This version leaves it unchanged, and on the RTL before
+       this version the two targets gave -155.5 ps and -150.6 ps, so the
+       spread between runs comes from the mapping. Of the 1,155 ps
+       from input to output in that run, the adder took about 340 ps, the
+       buffer tree of the deadline 190 ps, the compares 170 ps and the OR
+       about 460 ps, which ABC builds as a chain of OR4 and OR5 cells
+       because it sees the whole period on a path from input to output.
+       Forming each entry's expiry as the sign of one sum of timer,
+       timeout and age gave -166.9 ps with the full script and -102.3 ps
+       with ``UNIT_ABC=quick``, for about 10,000 more cells (59,096
+       against 49,378), so the shared adder is kept. The hold cannot meet
+       the unit budget while it is decided in its own cycle from the age,
+       the timeout and every entry's timer, all given 30% of the cycle. In
+       the slice all three leave flops. The late CompAck path gave -88.2 ps
+       (full script) and -104.8 ps (quick) before the CompAck's entry was
+       judged from its selected timer. Reading every CompAck field through
+       AND-OR selects of the decoded TxnID brought it to +29.8 ps but slowed
+       the CompAck take, so the hold went to -253.4 ps and 22 entry expiry
+       outputs failed, and that form was not kept.
+       ``make synth-unit UNIT=mhn_snoop_engine UNIT_ABC=quick``, which
+       includes the job table, misses by 258.9 ps (``db_din_flit`` to
+       ``se_din_write``, the only failing end point). The path runs through
+       the job table, whose mapped cells carry no names, so its stages were
+       not traced. Timed with the job table as a black box, the same path
+       went from -1.5 ps to +88.2 ps once the DAT source was kept one-hot.
+       ``make synth-unit UNIT=mhn_se_jobs UNIT_ABC=quick`` meets with
+       54.0 ps, and the send slot path that missed by 156.1 ps in ``make
+       synth-split-unit UNIT=mhn_se_jobs`` before the one-hot send pick is
+       no longer among its ten worst. The job table was not timed with the
+       full script.
+       ``make synth-unit UNIT=mhn_data_buffer
+       UNIT_BLACKBOXES=mhn_db_row_bits`` misses by 426.7 ps
+       (``trk_clear_trk`` to ``db_brd_ready``). The same start point misses
+       ``db_at_brd_ready`` by 379.0 ps, ``db_din_valid`` by 332.2 ps and
+       ``db_at_bwr_ready`` by 323.4 ps, the only four failing end points.
+       The mapped cells on these paths carry no names, so the stages were
+       not traced. Read from the RTL, the line clear reaches the held-beat
+       release and the fills, which rank ahead of the buffer reads, the
+       ALU and DAT input in the bank order of the same cycle. The
+       cross-unit paths (the quarantine view from the snoop timer, the DAT
+       input holds and the filter's L4 quarantine mask) were timed only
+       inside one unit each, never at slice level.
    * - cover point excluded
      - ``make coverage`` in ``make ci`` hits 79 of the 80 cover points. The
        acknowledgement-lane queue-full point is excluded because no
@@ -179,7 +207,9 @@ Weaknesses
   record read meets a write only for a head entry that is already stale,
   which rests on reasoning and simulation, not a proof. The timer record
   RAM's read address comes from next-head logic that includes the RAM read
-  data, and that path has not been timed.
+  data. That path was timed only inside the snoop engine (``make synth-unit
+  UNIT=mhn_snoop_engine UNIT_ABC=quick``), where every RAM pin has at least
+  312.7 ps of slack.
 * Units check quarantine in the cycle they show a flit. A flit that met its
   deadline but waited in the DAT or snoop-response input queue past the
   node's expiry is logged QUARANTINED. A snoop's expiry cycle now reaches
@@ -194,13 +224,16 @@ Weaknesses
   REQ). The specification allows either.
 * The snoop engine now holds the DAT input while its head arrived after the
   oldest expired snoop's deadline. That puts the timer head read, two
-  subtracts and a compare in front of the data buffer's show decision,
-  which has not been timed. The hold also delays write data, and how long
-  it gets is not measured. The tracker holds the DAT input the same way in
+  subtracts and a compare in front of the data buffer's show decision.
+  ``se_din_hold`` meets its unit budget with 454.6 ps to spare (``make
+  synth-unit UNIT=mhn_snoop_engine UNIT_BLACKBOXES=mhn_se_jobs``), but the
+  data buffer side of the path is not timed with it. The hold also delays
+  write data, and how long it gets is not measured. The tracker holds the DAT input the same way in
   the cycle a write-data wait expires, from the registered ``db_din_age``
   through its deadline adder and timer compares. Both holds were timed only
-  inside their own unit, and no directed test shows a late beat at the
-  queue head in that cycle.
+  inside their own unit, where the tracker's misses its budget (see unit
+  timing misses), and no directed test shows a late beat at the queue head
+  in that cycle.
 * The filter now masks its L4 result with the same combinational
   quarantine view as the other units, so that path also reaches the
   protocol engine untimed.

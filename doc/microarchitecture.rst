@@ -1427,7 +1427,7 @@ once, with its default parameters.
      - flops
      - make target
    * - ``mhn_tracker``
-     - 556,322
+     - 557,469
      - 44,166
      - ``make synth-count UNIT=mhn_tracker``
    * - ``mhn_tracker_record`` (in ``mhn_tracker``)
@@ -1435,7 +1435,7 @@ once, with its default parameters.
      - 17,792
      - ``make synth-count UNIT=mhn_tracker_record``
    * - ``mhn_snoop_engine``
-     - 167,468
+     - 167,652
      - 27,080
      - ``make synth-count UNIT=mhn_snoop_engine``
    * - ``mhn_data_buffer``
@@ -1454,14 +1454,14 @@ once, with its default parameters.
      - 102,089
      - 12,957
      - ``make synth-count UNIT=mhn_err_regs``
+   * - ``mhn_tracker_in`` (in ``mhn_tracker``)
+     - 68,289
+     - 1,023
+     - ``make synth-count UNIT=mhn_tracker_in``
    * - ``mhn_tracker_cam`` (in ``mhn_tracker``)
      - 67,584
      - 0
      - ``make synth-count UNIT=mhn_tracker_cam``
-   * - ``mhn_tracker_in`` (in ``mhn_tracker``)
-     - 67,142
-     - 1,023
-     - ``make synth-count UNIT=mhn_tracker_in``
    * - ``mhn_tracker_chain`` (in ``mhn_tracker``)
      - 61,574
      - 6,656
@@ -1575,12 +1575,13 @@ once, with its default parameters.
      - 0
      - ``make synth-count UNIT=mhn_se_check``
 
-The tracker is the largest unit by far, and ``mhn_tracker_record`` holds
-half of it. Its 14 read ports are 128-to-1 selects over the whole record,
-and the module is not in ``SYN_SPLIT_UNITS``, so the slice run of ``make
-synth-split`` maps it. ``mhn_err_regs`` and ``mhn_tracker_cam`` are the
-next largest modules mapped there. ``mhn_tracker_cam`` has no flops, since
-the addresses it compares are kept in the record.
+The tracker is the largest unit by far, and ``mhn_tracker_record`` alone
+is half of it, because its 14 read ports are 128-to-1 selects over the
+whole record. Unlike most tracker modules it is not in
+``SYN_SPLIT_UNITS``, so the slice run of ``make synth-split`` maps it, and
+it is larger than any split unit (``mhn_se_jobs`` is the largest of those).
+``mhn_tracker_cam`` has no flops, since the addresses it compares are kept
+in the record.
 
 Unit timing
 -----------
@@ -1600,6 +1601,59 @@ maps in two abc rounds instead of five. Both read arrays as flops and leave
 out the share pass. Both
 time before placement with ideal clocks. The unit results rank paths and
 check fixes, and the full flow gives the figures of the slice.
+
+The units timed on this version's RTL give these results. Cells are asap7
+cells of the unit's own map, and the slack is the worst of the unit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 12 12 36
+
+   * - make target
+     - cells
+     - worst slack (ps)
+     - worst path
+   * - ``make synth-unit UNIT=mhn_tracker_in``
+     - 47,238
+     - -172.4
+     - ``db_din_head`` to ``trk_din_hold``
+   * - ``make synth-unit UNIT=mhn_tracker_in UNIT_ABC=quick``
+     - 42,928
+     - -136.3
+     - ``er_to_wdata`` to ``trk_din_hold``
+   * - ``make synth-unit UNIT=mhn_tracker_chain``
+     - 49,316
+     - +1,264.0
+     - ``head_release`` to ``head_reg``
+   * - ``make synth-unit UNIT=mhn_se_jobs UNIT_ABC=quick``
+     - 198,542
+     - +54.0
+     - ``dat_trk`` to ``dat_addr``
+   * - ``make synth-unit UNIT=mhn_snoop_engine UNIT_BLACKBOXES=mhn_se_jobs``
+     - 16,340
+     - +88.2
+     - ``db_din_flit`` to ``se_din_write``
+   * - ``make synth-unit UNIT=mhn_snoop_engine UNIT_ABC=quick``
+     - 212,430
+     - -258.9
+     - ``db_din_flit`` to ``se_din_write``
+   * - ``make synth-unit UNIT=mhn_data_buffer UNIT_BLACKBOXES=mhn_db_row_bits``
+     - 67,372
+     - -426.7
+     - ``trk_clear_trk`` to ``db_brd_ready``
+   * - ``make synth-unit UNIT=mhn_db_row_bits UNIT_ABC=quick``
+     - 178,615
+     - +237.1
+     - ``dh_row`` to ``dh_owned``
+
+The DAT source of the snoop engine is matched twice, once as the lowest
+slot's index for the job table reads and once one-hot, so that its
+quarantine checks are an AND-OR of the match and not a select by slot.
+The tracker compares the second beat of a write with every entry's stored
+first beat, so only a one-bit result is selected by TxnID, and it judges a
+late CompAck from its own entry's selected timer against one deadline
+instead of selecting among the 128 entry expiries. The misses are listed
+in ``doc/known_issues.rst``.
 
 Formal proofs
 -------------
