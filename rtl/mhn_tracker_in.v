@@ -204,10 +204,18 @@ module mhn_tracker_in (
       end
     end
   end
+  // Every entry compares its first beat with the shown beat, so only the
+  // one-bit result goes through the select by TxnID.
+  reg [N-1:0] first_beat_differs;
+  always @(*) begin : comb_first_differs
+    integer d;
+    for (d = 0; d < N; d = d + 1) begin
+      first_beat_differs[d] = (write_data_opcode != first_opcode_reg[d]) |
+          ((write_data_opcode == `MHN_DAT_COPY_BACK_WR_DATA) & (write_data_resp != first_resp_reg[d]));
+    end
+  end
   wire write_data_second = |write_beats_of[write_data_index];
-  wire write_data_disagree = write_data_second &
-      ((write_data_opcode != first_opcode_reg[write_data_index]) |
-       ((write_data_opcode == `MHN_DAT_COPY_BACK_WR_DATA) & (write_data_resp != first_resp_reg[write_data_index])));
+  wire write_data_disagree = write_data_second & first_beat_differs[write_data_index];
 
   // operand poison: any poisoned 64-bit chunk that holds an enabled byte
   wire [`MHN_BE_W-1:0] write_data_byte_enable = db_din_flit[`MHN_DAT_BE];
@@ -356,9 +364,13 @@ module mhn_tracker_in (
   // instead, on the record the fault unit builds for the entry, and is left
   // pending on the entry as QUARANTINED, so the log shows the timeout first. A write data timer that expires as a CompAck
   // is refused is no CompAck wait, so that CompAck is logged as usual.
+  // The CompAck's own entry is judged from its selected timer, so the
+  // deadline does not fan out to every entry and back through a select.
+  wire compack_ack_expiry = timer_run[compack_index] & ~write_data_timed[compack_index] &
+      ({1'b0, timer_of[compack_index]} >= (pull_reg[compack_index] ? pull_deadline : compack_deadline));
   assign late_ack_convert = compack_refused & compack_in_range & compack_source_ok &
       (compack_timeout_pending[compack_index] | pull_timeout_pending[compack_index] |
-       ack_expiry[compack_index]);
+       compack_ack_expiry);
 
   // CompAck record
   reg [`MHN_FLT_W-1:0] ack_record;
