@@ -1334,7 +1334,10 @@ Synthesis
 several flow runs (``make synth-split``). Each large unit of
 ``SYN_SPLIT_UNITS`` is synthesized alone as its own top, and the slice is
 synthesized once more with those units as black boxes. Every run maps with
-the flow's own script and keeps the hierarchy. ``syn/split_join.tcl`` joins
+the flow's own script. The slice run keeps the hierarchy of every module
+above 1,000 gate equivalents, and a unit run is flattened before its coarse
+passes, because the kept hierarchy makes the flow run its first coarse pass
+with resource sharing, which took over 20 minutes on the larger units. ``syn/split_join.tcl`` joins
 the netlists into one and counts its cells. OpenSTA then times the joined
 netlist at the slow corner (``syn/sta.tcl``), and ``syn/report.sh`` writes
 ``build/syn_split/summary.txt``. The report script fails when a report or
@@ -1356,8 +1359,9 @@ mapped for one unit, alone and with the port constraints of ``make
 synth-unit`` (below), so a unit's figure comes from the same mapping as the
 slice's.
 
-The split units mapped so far give these sizes (asap7 cells including
-submodules and macros, from the flow's ``synth_stat.txt``).
+The full-size run of ``make synth`` on this machine, shared with other
+builds, gave these sizes (asap7 cells including submodules and macros, from
+the joined netlist's ``synth_stat.txt``) and flow wall times.
 
 .. list-table::
    :header-rows: 1
@@ -1367,30 +1371,50 @@ submodules and macros, from the flow's ``synth_stat.txt``).
      - cells
      - area (um^2)
      - flow wall time
-   * - ``mhn_se_jobs`` (before the send pick change)
-     - 207,887
-     - 26,169
-     - 46 min
+   * - ``mhn_tracker_record``
+     - 520,319
+     - 53,460
+     - 40 min
+   * - ``mhn_se_jobs``
+     - 198,642
+     - 25,496
+     - 29 min
+   * - ``mhn_db_row_bits``
+     - 180,682
+     - 19,749
+     - 58 min
+   * - ``mhn_snoop_filter``
+     - 73,018
+     - 141,031
+     - 7 min
+   * - ``mhn_mi_write``
+     - 57,259
+     - 7,859
+     - 5 min
+   * - ``mhn_tracker_cam``
+     - 53,914
+     - 7,391
+     - 8 min
    * - ``mhn_err_merge``
      - 51,199
      - 7,050
-     - 29 min
-   * - ``mhn_mi_write``
-     - 57,534
-     - 7,870
-     - 26 min
-   * - ``mhn_tracker_fault``
-     - 30,415
-     - 3,470
-     - 25 min
+     - 8 min
    * - ``mhn_tracker_chain``
      - 48,776
      - 6,536
-     - 8 min
-   * - ``mhn_tracker_wait``
-     - 31,891
-     - 4,394
-     - 9 min
+     - 6 min
+   * - ``mhn_tracker_in``
+     - 47,074
+     - 4,790
+     - 23 min
+   * - the rest of the slice (slice run)
+     - 220,608
+     - 42,488
+     - 29 min
+   * - whole slice
+     - 1,659,005
+     - 341,060
+     - 3,991 s
 
 .. list-table::
    :header-rows: 1
@@ -1603,9 +1627,7 @@ once, with its default parameters.
 
 The tracker is the largest unit by far, and ``mhn_tracker_record`` alone
 is half of it, because its 14 read ports are 128-to-1 selects over the
-whole record. Unlike most tracker modules it is not in
-``SYN_SPLIT_UNITS``, so the slice run of ``make synth-split`` maps it, and
-it is larger than any split unit (``mhn_se_jobs`` is the largest of those).
+whole record. It is a split unit of its own, mapped beside the slice run.
 ``mhn_tracker_cam`` has no flops, since the addresses it compares are kept
 in the record.
 
