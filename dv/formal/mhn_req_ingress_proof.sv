@@ -17,7 +17,9 @@ module mhn_req_ingress_proof (
     input wire                  trk_req_accept,
     input wire                  trk_req_retry,
     input wire [  `MHN_TRK_W:0] trk_free_count,
-    input wire                  trk_pcrd_head,
+    input wire                  trk_pcrd_release,
+    input wire                  trk_owe_valid,
+    input wire [`MHN_SLOT_W-1:0] trk_owe_slot,
     input wire                  trk_ing_rsp_ready,
     input wire                  trk_ing_rsp_sent
 );
@@ -68,7 +70,9 @@ module mhn_req_ingress_proof (
       .trk_req_accept   (trk_req_accept),
       .trk_req_retry    (trk_req_retry),
       .trk_free_count   (trk_free_count),
-      .trk_pcrd_head    (trk_pcrd_head),
+      .trk_pcrd_release (trk_pcrd_release),
+      .trk_owe_valid    (trk_owe_valid),
+      .trk_owe_slot     (trk_owe_slot),
       .ing_rsp_valid    (ing_rsp_valid),
       .ing_rsp_flit     (ing_rsp_flit),
       .trk_ing_rsp_ready(trk_ing_rsp_ready),
@@ -79,7 +83,7 @@ module mhn_req_ingress_proof (
 
   // LINK PARTNER, TRACKER AND RSP PATH
   // The sender holds the link credits it was given and not yet spent. The
-  // tracker reports the head of a credited request once, after accepting it,
+  // tracker reports a credited request once at its release, after accepting it,
   // and the RSP flits reach m_rsp in the order they were taken.
   reg [COUNT_W-1:0] sender_reg;
   reg [COUNT_W-1:0] heads_due_reg;
@@ -101,7 +105,7 @@ module mhn_req_ingress_proof (
     end else begin
       take_reg         <= dut.l0_take;
       sender_reg       <= sender_reg + s_req_lcrdv - s_req_flitv;
-      heads_due_reg    <= heads_due_reg + credited_accept - trk_pcrd_head;
+      heads_due_reg    <= heads_due_reg + credited_accept - trk_pcrd_release;
       rsp_inflight_reg <= rsp_inflight_reg + rsp_take - trk_ing_rsp_sent;
       init_reg         <= sf_init_done;
       if (dut.l0_take) begin
@@ -121,7 +125,8 @@ module mhn_req_ingress_proof (
       assume (!s_req_flitv || sender_reg != {COUNT_W{1'b0}});
       assume (!(trk_req_accept && trk_req_retry));
       assume (!(ing_req_valid && ing_req[`MHN_RQ_CREDITED] && trk_req_retry));
-      assume (!trk_pcrd_head || heads_due_reg != {COUNT_W{1'b0}});
+      assume (!trk_owe_valid || trk_owe_slot[`MHN_SLOT_W-1:1] == {(`MHN_SLOT_W - 1) {1'b0}});
+      assume (!trk_pcrd_release || heads_due_reg != {COUNT_W{1'b0}});
       assume (!trk_ing_rsp_sent || rsp_inflight_reg != {COUNT_W{1'b0}});
       assume (rsp_inflight_reg != {COUNT_W{1'b1}});
     end

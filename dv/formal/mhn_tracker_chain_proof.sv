@@ -42,8 +42,8 @@ module mhn_tracker_chain_proof #(
     input wire [              E-1:0] forward_busy,
     input wire                       mi_mw_done_valid,
     input wire [                1:0] mi_mw_done_pick,
-    input wire                       credit_head_fire,
-    input wire [                1:0] credit_head_pick
+    input wire                       credit_release_fire,
+    input wire [                1:0] credit_release_pick
 );
 
   localparam integer N = `MHN_TRK_N;
@@ -65,7 +65,7 @@ module mhn_tracker_chain_proof #(
   wire [TW-1:0] mi_mw_done_trk = {{(TW - 2) {1'b0}}, mi_mw_done_pick};
   wire [N-1:0] replay_grant = {{(N - 1) {1'b0}}, 1'b1} << replay_pick;
   wire [N-1:0] pull_lookup_grant = {{(N - 1) {1'b0}}, 1'b1} << pull_lookup_pick;
-  wire [N-1:0] credit_head_grant = {{(N - 1) {1'b0}}, 1'b1} << credit_head_pick;
+  wire [N-1:0] credit_release_grant = {{(N - 1) {1'b0}}, 1'b1} << credit_release_pick;
 
   // CHAIN STATE
   wire [N-1:0] valid_reg;
@@ -78,7 +78,7 @@ module mhn_tracker_chain_proof #(
   wire [N-1:0] lookup_busy_reg;
   wire [N-1:0] lookup_done_reg;
   wire [N-1:0] pull_reg;
-  wire [N-1:0] credit_head_pending_reg;
+  wire [N-1:0] credit_release_pending_reg;
   wire [N-1:0] home_entry_reg;
 
   // LINES OF THE ENTRIES AND THE CHAIN CHECK OF L1
@@ -177,8 +177,8 @@ module mhn_tracker_chain_proof #(
       .forward_source_busy         ({{(N - E) {1'b0}}, forward_busy}),
       .mi_mw_done_valid            (mi_mw_done_valid),
       .mi_mw_done_trk              (mi_mw_done_trk),
-      .credit_head_fire            (credit_head_fire),
-      .credit_head_grant           (credit_head_grant),
+      .credit_release_fire            (credit_release_fire),
+      .credit_release_grant           (credit_release_grant),
       .valid_reg                   (valid_reg),
       .active_reg                  (active_reg),
       .head_reg                    (head_reg),
@@ -195,7 +195,8 @@ module mhn_tracker_chain_proof #(
       .victim_owner_valid_reg      (),
       .victim_owner_flat           (),
       .pull_reg                    (pull_reg),
-      .credit_head_pending_reg     (credit_head_pending_reg),
+      .credited_reg                (),
+      .credit_release_pending_reg  (credit_release_pending_reg),
       .expect_compack_reg          (),
       .trusted_reg                 (),
       .stash_ok_reg                (),
@@ -226,7 +227,7 @@ module mhn_tracker_chain_proof #(
       // posted writes and forwards belong to live entries, and a B to a posted write
       assume (((write_outstanding | forward_busy) & ~valid_reg[E-1:0]) == {E{1'b0}});
       assume (!mi_mw_done_valid || write_outstanding[mi_mw_done_pick]);
-      assume (!credit_head_fire || (valid_reg[credit_head_pick] && credit_head_pending_reg[credit_head_pick]));
+      assume (!credit_release_fire || credit_release_pending_reg[credit_release_pick]);
     end
   end
 

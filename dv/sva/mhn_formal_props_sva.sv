@@ -76,9 +76,9 @@ module mhn_tracker_chain_props_sva (
     input logic [          `MHN_TRK_N-1:0] forward_source_busy_reg,
     input logic                            mi_mw_done_valid,
     input logic [          `MHN_TRK_W-1:0] mi_mw_done_trk,
-    input logic                            credit_head_fire,
-    input logic [          `MHN_TRK_N-1:0] credit_head_grant,
-    input logic [          `MHN_TRK_N-1:0] credit_head_pending_reg,
+    input logic                            credit_release_fire,
+    input logic [          `MHN_TRK_N-1:0] credit_release_grant,
+    input logic [          `MHN_TRK_N-1:0] credit_release_pending_reg,
     input logic [`MHN_TRK_N*`MHN_LINE_W-1:0] addr_flat
 );
 
@@ -238,9 +238,9 @@ module mhn_tracker_chain_props_sva (
   a_b_for_posted_write :
   assert property (@(posedge clk) disable iff (!rst_n)
       mi_mw_done_valid |-> memory_write_outstanding_reg[mi_mw_done_trk]);
-  a_credit_head_pending :
+  a_credit_release_pending :
   assert property (@(posedge clk) disable iff (!rst_n)
-      credit_head_fire |-> $onehot(credit_head_grant) && (credit_head_grant & ~(valid_reg & credit_head_pending_reg)) == '0);
+      credit_release_fire |-> $onehot(credit_release_grant) && (credit_release_grant & ~credit_release_pending_reg) == '0);
 
 endmodule
 
@@ -258,12 +258,12 @@ module mhn_req_ingress_props_sva (
     input logic                  ing_req_valid,
     input logic [ `MHN_RQ_W-1:0] ing_req,
     input logic                  trk_req_accept,
-    input logic                  trk_pcrd_head
+    input logic                  trk_pcrd_release
 );
 
   localparam int SLOTS = `MHN_REQ_IN_CRD;
 
-  // Credits at the sender, cycles idle since a take, credited requests not yet head
+  // Credits at the sender, cycles idle since a take, credited requests not yet released
   int sender;
   int settled;
   int heads_due;
@@ -278,7 +278,7 @@ module mhn_req_ingress_props_sva (
     end else begin
       sender <= sender + int'(s_req_lcrdv) - int'(s_req_flitv);
       heads_due <= heads_due + int'(ing_req_valid && trk_req_accept && ing_req[`MHN_RQ_CREDITED]) -
-          int'(trk_pcrd_head);
+          int'(trk_pcrd_release);
       initialized <= sf_init_done;
       if (l0_take) begin
         settled <= 0;
@@ -295,8 +295,8 @@ module mhn_req_ingress_props_sva (
   assert property (@(posedge clk) disable iff (!rst_n) l0_take |=> s_req_lcrdv);
   a_idle_holds_all :
   assert property (@(posedge clk) disable iff (!rst_n) settled == SLOTS |-> int'(crd_held_reg) == SLOTS);
-  a_head_of_credited :
-  assert property (@(posedge clk) disable iff (!rst_n) trk_pcrd_head |-> heads_due > 0);
+  a_release_of_credited :
+  assert property (@(posedge clk) disable iff (!rst_n) trk_pcrd_release |-> heads_due > 0);
 
 endmodule
 
