@@ -178,8 +178,8 @@ marked "not yet" has no test, and is listed in the known issues.
        about 5,400 cycles for the last.
      - high
      - A grant counts against the limit of two until its credited request
-       becomes the head of its chain, so at most five entries are ahead of
-       any entry that joins a chain.
+       releases its line, so at most five entries are ahead of any entry
+       that joins a chain.
      - retry_credit checks the grant limit; chain_credit grows a chain with credited requests while the head waits
    * - R21
      - DAT-out credits stop for eight cycles and eight R beats go to buffer

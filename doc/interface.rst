@@ -1368,10 +1368,11 @@ WriteUnique*Stash has taken the line out. When the line is absent, the first
 lookup takes the way a new line would take: an invalid way, else the
 replacement victim. A valid victim gets its back-invalidation and leaves the
 filter at that lookup, and nothing else is written. A first lookup that
-finds no way it may take, or no entry for the victim's back-invalidation,
-sends nothing and looks the line up again later, as a read does (see When a
-request is retried). The second lookup of a pull records the stashee in the
-held way and never takes another way or a victim.
+would pin too many ways of its set is retried (see Pinned ways), and one
+that finds no entry for the victim's back-invalidation sends nothing and
+looks the line up again later, as a read does. The second lookup of a pull
+records the stashee in the held way and never takes another way or a
+victim.
 
 StashOnce. The stash ends when S declines (DataPull 0), when S's answer is
 outside its set, when the stash snoop times out, or when a pull completes.
@@ -1498,7 +1499,7 @@ every cycle.
 
 A back-invalidation takes any free entry, the entries reserved for grants
 included (see Credits). When no entry is free, the lookup writes nothing and
-is redone (see When a request is retried).
+is redone (see Pinned ways).
 
 Completion after snoops
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1797,8 +1798,10 @@ chain until its write is posted, or until it retires when it has nothing to
 write. Its dirty data being in does not end the count. The write is posted
 only once that data is whole in the buffer line and handed to the memory
 interface, a few cycles later, so a request that arrives in between may be
-retried. Only the ingress retries. A lookup that finds no way it may take
-and an atomic that waits for an operand slot never lead to a RetryAck.
+retried. Apart from the ingress, only a lookup in a set with too many
+pinned ways retries a request (see Pinned ways). A lookup that waits for an
+entry for its victim's back-invalidation and an atomic that waits for an
+operand slot never lead to a RetryAck.
 
 An atomic is one of these entries until its operation has ended and its
 new line, if it writes one, is posted. The operation of an AtomicLoad,
@@ -1813,25 +1816,41 @@ request that arrives later than that is not retried on its account.
 A request with AllowRetry 0 that holds a credit is never retried: it takes
 the entry its grant reserved.
 
-At L4, a request that needs a new filter way (a ReadClean,
-ReadNotSharedDirty, ReadShared, ReadUnique, ReadPreferUnique,
-MakeReadUnique, CleanUnique or MakeUnique whose line is absent, or the
-first lookup of a stash with a usable target whose line is absent) finds no
-way it may take when every way of the set is pinned, or when no entry is
-free for the victim's back-invalidation. It then writes nothing and looks
-the line up again later, ahead of new requests. A way is pinned while its
-line has a chain head that has finished its lookup, or while a stash holds
-it, so a pinned way frees as soon as that transaction releases its line.
+Pinned ways
+~~~~~~~~~~~
 
-Requests that find every way of their set pinned wait in arrival order:
+A way is pinned while its line has a chain head that has finished its
+lookup, or while a stash holds it (see Way held). Replacement never takes a
+pinned way, and a pinned way frees as soon as that transaction releases its
+line. A lookup pins a way when it leaves its line in the filter (a hit that
+keeps the line, or a new line), and when a stash takes or keeps a way to
+hold. Lookups of one set run one at a time, so pins are added one by one.
 
-* A lookup that finds every way pinned puts its request in the set's queue.
-* While a set has a queue, only the first request in it may take or pin a
-  way of that set. Every other lookup of the set, except the second lookup
-  of a pull, writes nothing, sends nothing and puts its request at the end
-  of the queue, also when its line is in the filter.
-* A queued request looks its line up again only once it is first, and it
-  leaves the queue when a lookup of it completes.
+Two ways of every set are kept for credited requests:
+
+* A request with AllowRetry 1 whose lookup would pin a way is retried at
+  that lookup when ten or more ways of its set are pinned by other
+  transactions. It gets RetryAck (TxnID = its TxnID, PCrdType 0), its
+  source is owed one credit, and the lookup writes nothing and sends
+  nothing else. A request whose own node is quarantined gets Comp NDERR
+  instead (see Errors and containment), and the second lookup of a pull is
+  never retried.
+* A lookup that pins no way, for example a WriteNoSnp or a CleanShared to
+  a line absent from the filter, is never retried for pinned ways and never
+  waits for them.
+* A credited request is never retried, and it always finds a way it may
+  take. Requests with AllowRetry 1 pin at most ten ways of a set, because
+  the newest of their pins was taken with at most nine others in place.
+  At most two credited requests are in the tracker at a time (see Credits),
+  so the other one pins at most one more way.
+
+A request that needs a new filter way (a ReadClean, ReadNotSharedDirty,
+ReadShared, ReadUnique, ReadPreferUnique, MakeReadUnique, CleanUnique or
+MakeUnique whose line is absent, or the first lookup of a stash with a
+usable target whose line is absent) and finds a way it may take still
+waits when no entry is free for the victim's back-invalidation. Its lookup
+then writes nothing and is made again later, ahead of new requests. This is
+the only lookup that is made again for want of a resource.
 
 An atomic waits for a free operand slot after L4, and its DBIDResp is sent
 only once it holds one. Atomics are never retried for lack of a slot.
@@ -1856,8 +1875,9 @@ Credits
   frees (see Worst case). A request with AllowRetry 0 from a slot with
   no unused credit is rejected (NO_CREDIT).
 * A grant counts against the limit of two from the PCrdGrant until its
-  credited request becomes the head of its line's chain, or is rejected, or
-  the grant times out. Counting until the head, not until arrival, keeps
+  credited request releases its line (see Hazard chain), or is rejected, or
+  the grant times out. Counting until the release keeps at most two
+  credited requests in the tracker, which Pinned ways relies on, and keeps
   any chain short: when an entry joins a chain there are at most five
   requests ahead of it (the head, at most three that passed the cap check,
   and one other credited request). Back-invalidations come on top. One that
@@ -2373,18 +2393,12 @@ releases its line, and T the time from release to retirement.
 * A back-invalidation has H = S + O = 128.
 * A request may wait for an entry for its back-invalidation. That wait ends
   when a back-invalidation retires, within S + O + T = 256.
-* A request whose set has every way pinned waits in the set's queue. At
-  most twelve entries pin ways of one set, one per way. Each is a chain head
-  past its lookup, or a stash, and it waits only for its own snoops, write
-  data, CompAck, memory and pull. It never waits for a way, because a pull's
-  second lookup takes the way its stash holds, and never for an entry. So
-  every entry that pins a way of the set releases it within H\ :sub:`max`,
-  and while the set has a queue no other request pins a way there. The first
-  request in the queue gets its way within Q = (S + O) + H\ :sub:`max` + O +
-  (S + O + T) = 800: a back-invalidation of its own line that went ahead of
-  it, a release, its own replay, and an entry for its victim's
-  back-invalidation. A request with k requests ahead of it gets its way
-  within (k + 1) x Q.
+* No request waits for a way. A request with AllowRetry 1 that would pin
+  an eleventh way of its set is retried at its lookup (see Pinned ways),
+  and its entry then releases within O of becoming active (its replay and
+  the RetryAck), less than any H below. A credited request always finds a
+  way it may take. The only wait at a lookup is for an entry for the
+  victim's back-invalidation, which the worst case counts.
 * A lookup also waits while the filter write queue has no room for its row
   beside the rows of every lookup already in L2 to L4, of any set, so
   lookups of several sets in flight never overfill it. The queue drains a
@@ -2481,13 +2495,11 @@ activations, and two in each wait and the tail), so it holds up to M = 80.
 A memory slower than that, or AXI errors, can stretch a life past 4,096
 cycles, and the fault tests run with memory inside M.
 
-The bound assumes that no entry of E's chain finds every way of its set
-pinned. An activation that does adds its wait in the set's queue, Q = 800
-cycles when it is first and (k + 1) x Q with k requests ahead. With E and
-the five entries ahead of it each first in a queue, a life can reach
-3,712 + 6 x 800 = 8,512 cycles, so the 4,096-cycle bound does not hold for
-such a chain. A set is pinned only while twelve transactions past their
-lookup hold twelve of its lines at once.
+The bound holds whatever the pins of E's set. A request that meets a set
+with ten ways pinned by others is retried at its lookup and counts as one
+of the entries ahead, with a life shorter than H\ :sub:`max`. A credited
+request finds a way at its first lookup, so no activation of the chain
+adds a wait for a way.
 
 AXI4 mapping
 ------------

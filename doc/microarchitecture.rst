@@ -77,8 +77,6 @@ mhn_tracker_wait        waits on other nodes (snoop jobs, CompAck, write
                         data, stash offers), timers and the faults they
                         raise
 mhn_tracker_fault       pending entry faults by class and the fault port
-mhn_tracker_way_wait    queue of the requests waiting for a way of a
-                        pinned set
 mhn_tracker_action      memory reads and writes, data sends, atomics and
                         forwarding from posted lines
 mhn_tracker_reply       queued responses, follow-ups and the RespErr of
@@ -132,17 +130,28 @@ timeout record comes from the same builder in ``mhn_tracker_fault`` as the
 entry records (``late_ack_record``), read at the CompAck's entry, so both
 name the same node and TxnID.
 
-The way queue keeps, per entry, a waiting bit and the number of waiters
-ahead of it in its set. In L2 the entry of the lookup takes the other
-waiters of its set with ``set_match``, and in L3 a balanced adder tree
-counts them. Lookups of one set are serialized
-from L1 to L4, so that count and the set's waiters are still the same when
-the lookup reaches L4. There the lookup yields (``l4_way_yield``, taken as a
-redo) when an older waiter exists, and joins the queue behind the others. A
-lookup that finds no way joins as the first. When the first waiter's lookup
-completes it leaves, and every other waiter of the set counts one down. A
-waiter with others ahead is masked out of the replay pick, so it makes no
-lookup until it is first. A pull's second lookup never yields.
+The front end keeps the pinned-way limit. It registers the pinned ways it
+sends the filter with a lookup in L2 (``trk_pin_ways``), counts them in L3
+and registers the result, so L4 sees whether ten or more ways of the set
+are pinned by other entries (``l4_pin_full_reg``) together with the entry's
+credited bit. A StashOnce or stash offer at that limit is retried in the
+front end, because every offer holds a way. For any other request the
+protocol engine decides: it retries (``pe_retry``) when the lookup would
+leave the line in the filter, which is exactly the way the entry records at
+L4. A retry takes the path of a quarantined requester through the chain,
+waits and actions, so it writes nothing and holds no way, and the reply
+unit queues a RetryAck in place of the Comp NDERR. Its flit carries DBID 0
+and group 0, and when the RSP arbiter takes it the tracker pulses
+``trk_owe_valid`` with the requester's slot, so the ingress adds one to that
+slot's owed count. Both RetryAck sources may owe one slot a credit in the
+same cycle, and the counter adds both and saturates.
+
+Pins are added only at L4 of a lookup of their set, and lookups of one set
+are serialized from L1 to L4, so the count seen in L2 can only be too high
+by L4 (a pin that frees in between), never too low. The only lookup made
+again is one that takes a victim and finds no entry for its
+back-invalidation. No request waits for a way, so there is no queue per
+set and no mask on the replay pick.
 
 A pulled WriteUnique*Stash makes its line whole before its second lookup.
 Once R's data and every snoop answer are in, a line that is not whole gets
@@ -467,11 +476,16 @@ NDERR, its RetryAck and its PCrdGrant flits through ``ing_rsp_valid`` /
 
 ``ing_pcrd_reserve`` counts granted credits whose request has not arrived,
 so the tracker holds that many entries back. ``trk_free_count`` is the
-registered number of free entries. ``trk_pcrd_head`` pulses when the entry
-of a credited request becomes head of its chain, which ends that grant's
-count against the limit of two. The credit head pick and the pick of
-back-invalidation and sweep line clears are registered a cycle ahead of
-their grants, and a held pick is granted only while its entry still asks.
+registered number of free entries. ``trk_pcrd_release`` pulses when the
+entry of a credited request releases its line, which ends that grant's
+count against the limit of two, so at most two credited entries are in the
+tracker. The entry keeps its credited bit until the release, and the report
+is a bit of its own that outlives the entry, which may retire and be
+allocated again before the report is taken. The credit release pick and the
+pick of back-invalidation and sweep line clears are registered a cycle
+ahead of their grants, and a held pick is granted only while it is still
+asked for. ``trk_owe_valid`` and ``trk_owe_slot`` report a RetryAck the
+tracker sent.
 ``trk_ing_rsp_sent`` pulses in the cycle a
 flit taken from ``ing_rsp_flit`` is valid at ``m_rsp``, so the ingress
 starts a credit timeout when its PCrdGrant is on the port.
@@ -514,8 +528,8 @@ is in the filter it holds the line's way, also after a WriteUnique*Stash
 takes the line out. When the line is absent, the first lookup takes
 ``sf_res_way`` as a read would. A valid victim there gets its
 back-invalidation entry, and the tracker frees the way with an update whose
-``trk_upd_line_valid`` is low. With no way or no entry for the victim the
-lookup is made again, as ``pe_redo`` does for a read. ``trk_held_valid`` and
+``trk_upd_line_valid`` is low. With no entry for the victim the lookup is
+made again, as ``pe_redo`` does for a read. ``trk_held_valid`` and
 ``trk_held_way`` answer with ``trk_pin_ways`` for the pull's second lookup,
 and the filter gives that way to a miss instead of a replacement pick. The
 held way is invalid then, so the pull never takes a victim or a second way.

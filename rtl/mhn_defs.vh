@@ -38,6 +38,7 @@
 `endif
 `define MHN_SF_WAYS        12
 `define MHN_SF_WAY_W       4
+`define MHN_SF_PIN_LIMIT   4'd10  // other pins of a set at which a request with AllowRetry 1 is retried
 `define MHN_SF_TAG_W       27   // PA[47:21]
 `define MHN_SF_BANKS       8
 `define MHN_SF_BANK_W      3

@@ -25,8 +25,10 @@ module mhn_proto_engine (
     input  wire                     trk_pe_bi_free,
     input  wire                     trk_pe_bi_valid,
     input  wire [   `MHN_TRK_W-1:0] trk_pe_bi_trk,
+    input  wire                     trk_pe_retry_ok,
     // decision at L4
     output wire                     pe_redo,
+    output wire                     pe_retry,
     output wire                     pe_upd_valid,
     output wire                     pe_upd_line_valid,
     output wire [ `MHN_CSLOT_N-1:0] pe_upd_presence,
@@ -373,11 +375,16 @@ module mhn_proto_engine (
     end
   end
 
-  // ALLOCATION AND REDO
+  // ALLOCATION, RETRY AND REDO
+  // A lookup pins its way when it leaves its line in the filter, which is
+  // what the tracker records as the entry's way at L4.
   wire need_way = new_line & update_valid & (|update_presence);
   wire need_back_invalidation = need_way & sf_res_victim_valid;
-  assign pe_redo = trk_pe_valid & need_way & (~sf_res_alloc_ok | (need_back_invalidation & ~trk_pe_bi_free));
-  wire go = trk_pe_valid & ~pe_redo;
+  wire keep_line = update_valid ? (|update_presence) : sf_res_hit;
+  assign pe_retry = trk_pe_valid & trk_pe_retry_ok & keep_line;
+  assign pe_redo = trk_pe_valid & ~pe_retry & need_way &
+      (~sf_res_alloc_ok | (need_back_invalidation & ~trk_pe_bi_free));
+  wire go = trk_pe_valid & ~pe_redo & ~pe_retry;
 
   assign pe_bi_valid        = go & need_back_invalidation;
   assign pe_upd_valid       = go & update_valid & (sf_res_hit | (|update_presence));

@@ -10,7 +10,7 @@ module mhn_req_credit (
     input  wire [           `MHN_SLOT_N-1:0] er_quarantined,
     input  wire [             `MHN_TO_W-1:0] er_to_credit,
     input  wire [              `MHN_TRK_W:0] trk_free_count,
-    input  wire                              trk_pcrd_head,
+    input  wire                              trk_pcrd_release,
     // credited request at the REQ port, which stops its grant's timer
     input  wire                              arrive_valid,
     input  wire [            `MHN_NID_W-1:0] arrive_nid,
@@ -23,9 +23,11 @@ module mhn_req_credit (
     input  wire                              use_valid,
     input  wire                              use_idx,
     input  wire                              use_arrived,
-    // RetryAck sent, so the source is owed a credit
+    // RetryAck sent by the ingress or the tracker, so the source is owed a credit
     input  wire                              owe_valid,
     input  wire [           `MHN_SLOT_W-1:0] owe_slot,
+    input  wire                              trk_owe_valid,
+    input  wire [           `MHN_SLOT_W-1:0] trk_owe_slot,
     // PCrdGrant candidate and issue, RSP flits taken by the tracker and their arrival at m_rsp
     output wire                              grant_valid,
     output wire [            `MHN_NID_W-1:0] grant_nid,
@@ -172,15 +174,17 @@ module mhn_req_credit (
   assign grant_nid   = er_node_nid[cand_slot_reg*`MHN_NID_W+:`MHN_NID_W];
 
   // OWED COUNTERS
+  // Both RetryAck sources may owe one slot a credit in one cycle.
+  reg [OWED_W:0] owed_sum;
   always @(*) begin
     for (si = 0; si < `MHN_SLOT_N; si = si + 1) begin
       owed_next[si] = owed_reg[si];
+      owed_sum = {1'b0, owed_reg[si]} + {{OWED_W{1'b0}}, owe_valid && owe_slot == si[`MHN_SLOT_W-1:0]} +
+          {{OWED_W{1'b0}}, trk_owe_valid && trk_owe_slot == si[`MHN_SLOT_W-1:0]};
       if (!er_node_valid[si] || er_quarantined[si]) begin
         owed_next[si] = {OWED_W{1'b0}};
       end else begin
-        if (owe_valid && owe_slot == si[`MHN_SLOT_W-1:0] && owed_reg[si] != {OWED_W{1'b1}}) begin
-          owed_next[si] = owed_next[si] + 1'b1;
-        end
+        owed_next[si] = owed_sum[OWED_W] ? {OWED_W{1'b1}} : owed_sum[OWED_W-1:0];
         if (grant_issue && cand_slot_reg == si[`MHN_SLOT_W-1:0]) begin
           owed_next[si] = owed_next[si] - 1'b1;
         end
@@ -223,7 +227,7 @@ module mhn_req_credit (
     if (use_valid && use_arrived) begin
       arrived_next = arrived_next + 2'd1;
     end
-    if (trk_pcrd_head && arrived_next != 2'd0) begin
+    if (trk_pcrd_release && arrived_next != 2'd0) begin
       arrived_next = arrived_next - 2'd1;
     end
     for (ui = 0; ui < GRANT_N; ui = ui + 1) begin

@@ -162,7 +162,9 @@ module mhn_slice (
   wire                              trk_req_accept;
   wire                              trk_req_retry;
   wire [`MHN_TRK_W:0]               trk_free_count;
-  wire                              trk_pcrd_head;
+  wire                              trk_pcrd_release;
+  wire                              trk_owe_valid;
+  wire [`MHN_SLOT_W-1:0]            trk_owe_slot;
   wire                              ing_rsp_valid;
   wire [`MHN_RSP_W-1:0]             ing_rsp_flit;
   wire                              trk_ing_rsp_ready;
@@ -374,7 +376,9 @@ module mhn_slice (
   wire                              trk_pe_bi_free;
   wire                              trk_pe_bi_valid;
   wire [`MHN_TRK_W-1:0]             trk_pe_bi_trk;
+  wire                              trk_pe_retry_ok;
   wire                              pe_redo;
+  wire                              pe_retry;
   wire                              pe_upd_valid;
   wire                              pe_upd_line_valid;
   wire [`MHN_CSLOT_N-1:0]           pe_upd_presence;
@@ -457,7 +461,9 @@ module mhn_slice (
       .trk_req_accept   (trk_req_accept),
       .trk_req_retry    (trk_req_retry),
       .trk_free_count   (trk_free_count),
-      .trk_pcrd_head    (trk_pcrd_head),
+      .trk_pcrd_release (trk_pcrd_release),
+      .trk_owe_valid    (trk_owe_valid),
+      .trk_owe_slot     (trk_owe_slot),
       .ing_rsp_valid    (ing_rsp_valid),
       .ing_rsp_flit     (ing_rsp_flit),
       .trk_ing_rsp_ready(trk_ing_rsp_ready),
@@ -486,7 +492,9 @@ module mhn_slice (
       .trk_req_accept           (trk_req_accept),
       .trk_req_retry            (trk_req_retry),
       .trk_free_count           (trk_free_count),
-      .trk_pcrd_head            (trk_pcrd_head),
+      .trk_pcrd_release         (trk_pcrd_release),
+      .trk_owe_valid            (trk_owe_valid),
+      .trk_owe_slot             (trk_owe_slot),
       .ing_rsp_valid            (ing_rsp_valid),
       .ing_rsp_flit             (ing_rsp_flit),
       .trk_ing_rsp_ready        (trk_ing_rsp_ready),
@@ -645,7 +653,9 @@ module mhn_slice (
       .trk_pe_bi_free(trk_pe_bi_free),
       .trk_pe_bi_valid(trk_pe_bi_valid),
       .trk_pe_bi_trk(trk_pe_bi_trk),
+      .trk_pe_retry_ok(trk_pe_retry_ok),
       .pe_redo(pe_redo),
+      .pe_retry(pe_retry),
       .pe_upd_valid(pe_upd_valid),
       .pe_upd_line_valid(pe_upd_line_valid),
       .pe_upd_presence(pe_upd_presence),
@@ -734,7 +744,9 @@ module mhn_slice (
       .trk_pe_bi_free(trk_pe_bi_free),
       .trk_pe_bi_valid(trk_pe_bi_valid),
       .trk_pe_bi_trk(trk_pe_bi_trk),
+      .trk_pe_retry_ok(trk_pe_retry_ok),
       .pe_redo(pe_redo),
+      .pe_retry(pe_retry),
       .pe_upd_valid(pe_upd_valid),
       .pe_upd_line_valid(pe_upd_line_valid),
       .pe_upd_presence(pe_upd_presence),

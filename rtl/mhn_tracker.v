@@ -23,7 +23,9 @@ module mhn_tracker (
     output wire                              trk_req_accept,
     output wire                              trk_req_retry,
     output wire [              `MHN_TRK_W:0] trk_free_count,
-    output wire                              trk_pcrd_head,
+    output wire                              trk_pcrd_release,
+    output wire                              trk_owe_valid,
+    output wire [           `MHN_SLOT_W-1:0] trk_owe_slot,
     input  wire                              ing_rsp_valid,
     input  wire [            `MHN_RSP_W-1:0] ing_rsp_flit,
     output wire                              trk_ing_rsp_ready,
@@ -188,7 +190,9 @@ module mhn_tracker (
     output wire                              trk_pe_bi_free,
     output wire                              trk_pe_bi_valid,
     output wire [            `MHN_TRK_W-1:0] trk_pe_bi_trk,
+    output wire                              trk_pe_retry_ok,
     input  wire                              pe_redo,
+    input  wire                              pe_retry,
     input  wire                              pe_upd_valid,
     input  wire                              pe_upd_line_valid,
     input  wire [          `MHN_CSLOT_N-1:0] pe_upd_presence,
@@ -375,6 +379,9 @@ module mhn_tracker (
   wire                                l4_requester_quarantined;
   wire                                l4_pull_quarantined;
   wire                                l4_quarantined_end;
+  wire                                l4_retry;
+  wire                                l4_requester_end;
+  wire [              `MHN_TRK_N-1:0] credited_reg;
   wire [              `MHN_TRK_N-1:0] response_stashee_reg;
   wire                                l4_snoop;
   wire [              `MHN_TRK_N-1:0] atomic_line_loaded_reg;
@@ -396,9 +403,9 @@ module mhn_tracker (
   wire [   `MHN_TRK_N*`MHN_TRK_W-1:0] successor_flat;
   wire [              `MHN_TRK_N-1:0] successor_valid_reg;
   wire [ `MHN_TRK_N*`MHN_CSLOT_W-1:0] recorded_owner_flat;
-  wire [              `MHN_TRK_N-1:0] credit_head_grant;
-  wire                                credit_head_fire;
-  wire [              `MHN_TRK_N-1:0] credit_head_pending_reg;
+  wire [              `MHN_TRK_N-1:0] credit_release_grant;
+  wire                                credit_release_fire;
+  wire [              `MHN_TRK_N-1:0] credit_release_pending_reg;
   wire [              `MHN_TRK_N-1:0] pull_reg;
   wire                                sweep_alloc;
   wire [              `MHN_TRK_N-1:0] poison_write_queued_reg;
@@ -551,14 +558,33 @@ module mhn_tracker (
       ((memory_write_fire ? memory_write_grant : {`MHN_TRK_N{1'b0}}) |
        (pull_lookup_fire ? pull_lookup_grant : {`MHN_TRK_N{1'b0}}));
 
-  // Either kind of quarantined end writes nothing and holds no way.
-  assign l4_quarantined_end = l4_requester_quarantined | l4_pull_quarantined;
+  // A quarantined end or a retry writes nothing and holds no way.
+  assign l4_requester_end   = l4_requester_quarantined | l4_retry;
+  assign l4_quarantined_end = l4_requester_end | l4_pull_quarantined;
 
   // A quarantined owner found at L4 gets its line posted poisoned first.
   assign l4_owner_quarantined = l4_engine_go & sf_res_hit & sf_res_owner_quar;
 
   // So does the line of a victim whose owner is quarantined.
   assign victim_owner_lost = victim_alloc & sf_res_victim_owner_quar;
+
+  // PROTOCOL CREDIT OWED FOR A RETRY AT L4
+  // The ingress counts the credit once the RetryAck is taken for m_rsp, as
+  // it does for its own.
+  wire response_retry;
+  reg owe_valid_reg;
+  reg [`MHN_SLOT_W-1:0] owe_slot_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      owe_valid_reg <= 1'b0;
+      owe_slot_reg  <= {`MHN_SLOT_W{1'b0}};
+    end else begin
+      owe_valid_reg <= response_take & response_retry;
+      owe_slot_reg  <= response_record[`MHN_TR_SLOT];
+    end
+  end
+  assign trk_owe_valid = owe_valid_reg;
+  assign trk_owe_slot  = owe_slot_reg;
 
   // FILTER UPDATE
   // A stash that takes a victim's way frees it; the engine writes nothing then.
@@ -581,7 +607,7 @@ module mhn_tracker (
       .trk_req_accept          (trk_req_accept),
       .trk_req_retry           (trk_req_retry),
       .trk_free_count          (trk_free_count),
-      .trk_pcrd_head           (trk_pcrd_head),
+      .trk_pcrd_release        (trk_pcrd_release),
       .request_line            (request_line),
       .trk_lk_valid            (trk_lk_valid),
       .sf_lk_ready             (sf_lk_ready),
@@ -609,7 +635,9 @@ module mhn_tracker (
       .trk_pe_bi_free          (trk_pe_bi_free),
       .trk_pe_bi_valid         (trk_pe_bi_valid),
       .trk_pe_bi_trk           (trk_pe_bi_trk),
+      .trk_pe_retry_ok         (trk_pe_retry_ok),
       .pe_redo                 (pe_redo),
+      .pe_retry                (pe_retry),
       .pe_bi_valid             (pe_bi_valid),
       .trk_st_valid            (trk_st_valid),
       .trk_st_trk              (trk_st_trk),
@@ -636,7 +664,8 @@ module mhn_tracker (
       .way_valid_reg           (way_valid_reg),
       .way_flat                (way_flat),
       .pull_reg                (pull_reg),
-      .credit_head_pending_reg (credit_head_pending_reg),
+      .credited_reg            (credited_reg),
+      .credit_release_pending_reg(credit_release_pending_reg),
       .line_clear_queued_reg   (line_clear_queued_reg),
       .trusted_reg             (trusted_reg),
       .expect_compack_reg      (expect_compack_reg),
@@ -663,6 +692,7 @@ module mhn_tracker (
       .l4_requester_quarantined(l4_requester_quarantined),
       .l4_pull_quarantined     (l4_pull_quarantined),
       .l4_redo                 (l4_redo),
+      .l4_retry                (l4_retry),
       .l4_go                   (l4_go),
       .l4_engine_go            (l4_engine_go),
       .stash_path              (stash_path),
@@ -679,8 +709,8 @@ module mhn_tracker (
       .sweep_alloc             (sweep_alloc),
       .line_clear_fire         (line_clear_fire),
       .line_clear_grant        (line_clear_grant),
-      .credit_head_fire        (credit_head_fire),
-      .credit_head_grant       (credit_head_grant)
+      .credit_release_fire        (credit_release_fire),
+      .credit_release_grant       (credit_release_grant)
   );
 
   mhn_tracker_chain u_chain (
@@ -726,8 +756,8 @@ module mhn_tracker (
       .forward_source_busy         (forward_source_busy_reg),
       .mi_mw_done_valid            (mi_mw_done_valid),
       .mi_mw_done_trk              (mi_mw_done_trk),
-      .credit_head_fire            (credit_head_fire),
-      .credit_head_grant           (credit_head_grant),
+      .credit_release_fire            (credit_release_fire),
+      .credit_release_grant           (credit_release_grant),
       .valid_reg                   (valid_reg),
       .active_reg                  (active_reg),
       .head_reg                    (head_reg),
@@ -744,7 +774,8 @@ module mhn_tracker (
       .victim_owner_valid_reg      (victim_owner_valid_reg),
       .victim_owner_flat           (victim_owner_flat),
       .pull_reg                    (pull_reg),
-      .credit_head_pending_reg     (credit_head_pending_reg),
+      .credited_reg                (credited_reg),
+      .credit_release_pending_reg  (credit_release_pending_reg),
       .expect_compack_reg          (expect_compack_reg),
       .trusted_reg                 (trusted_reg),
       .stash_ok_reg                (stash_ok_reg),
@@ -922,7 +953,7 @@ module mhn_tracker (
       .l4                          (l4),
       .l4_go                       (l4_go),
       .l4_trk                      (l4_trk_reg),
-      .l4_requester_quarantined    (l4_requester_quarantined),
+      .l4_requester_quarantined    (l4_requester_end),
       .l4_pull_quarantined         (l4_pull_quarantined),
       .l4_redo                     (l4_redo),
       .l4_engine_go                (l4_engine_go),
@@ -1045,6 +1076,7 @@ module mhn_tracker (
       .l4_trk                    (l4_trk_reg),
       .l4_requester_quarantined  (l4_requester_quarantined),
       .l4_pull_quarantined       (l4_pull_quarantined),
+      .l4_retry                  (l4_retry),
       .l4_redo                   (l4_redo),
       .stash_path                (stash_path),
       .pe_rsp_valid              (pe_rsp_valid),
@@ -1375,6 +1407,7 @@ module mhn_tracker (
       .memory_write_record         (memory_write_record),
       .data_send_record            (data_send_record),
       .response_record             (response_record),
+      .response_retry              (response_retry),
       .atomic_record               (atomic_record),
       .victim_presence_flat        (victim_presence_flat),
       .victim_owner_flat           (victim_owner_flat),

@@ -51,8 +51,8 @@ module mhn_tracker_chain (
     input  wire [              `MHN_TRK_N-1:0] forward_source_busy,
     input  wire                                mi_mw_done_valid,
     input  wire [              `MHN_TRK_W-1:0] mi_mw_done_trk,
-    input  wire                                credit_head_fire,
-    input  wire [              `MHN_TRK_N-1:0] credit_head_grant,
+    input  wire                                credit_release_fire,
+    input  wire [              `MHN_TRK_N-1:0] credit_release_grant,
     // chain and lookup state
     output reg  [              `MHN_TRK_N-1:0] valid_reg,
     output reg  [              `MHN_TRK_N-1:0] active_reg,
@@ -70,7 +70,8 @@ module mhn_tracker_chain (
     output reg  [              `MHN_TRK_N-1:0] victim_owner_valid_reg,
     output wire [ `MHN_TRK_N*`MHN_CSLOT_W-1:0] victim_owner_flat,
     output reg  [              `MHN_TRK_N-1:0] pull_reg,
-    output reg  [              `MHN_TRK_N-1:0] credit_head_pending_reg,
+    output reg  [              `MHN_TRK_N-1:0] credited_reg,
+    output reg  [              `MHN_TRK_N-1:0] credit_release_pending_reg,
     // request flags
     output reg  [              `MHN_TRK_N-1:0] expect_compack_reg,
     output reg  [              `MHN_TRK_N-1:0] trusted_reg,
@@ -83,7 +84,6 @@ module mhn_tracker_chain (
 
   // REQUEST FLAGS
   reg [N-1:0] expect_compack_next;
-  reg [N-1:0] credited_reg;
   reg [N-1:0] credited_next;
   reg [N-1:0] trusted_next;
   reg [N-1:0] stash_ok_next;
@@ -111,7 +111,7 @@ module mhn_tracker_chain (
   reg [`MHN_CSLOT_W-1:0] victim_owner_reg[0:N-1];
   reg [`MHN_CSLOT_W-1:0] victim_owner_next[0:N-1];
   reg [N-1:0] pull_next;
-  reg [N-1:0] credit_head_pending_next;  // credited entry became head, not yet reported
+  reg [N-1:0] credit_release_pending_next;  // credited entry released, not yet reported
   reg [N-1:0] forward_source_last_reg;  // forward_source_busy of the last cycle
 
   // REQUEST FIELDS
@@ -156,23 +156,23 @@ module mhn_tracker_chain (
   // NEXT STATE
   always @(*) begin : comb_1
     integer i;
-    valid_next               = valid_reg;
-    active_next              = active_reg;
-    head_next                = head_reg;
-    successor_valid_next     = successor_valid_reg;
-    lookup_pending_next      = lookup_pending_reg;
-    lookup_busy_next         = lookup_busy_reg;
-    lookup_done_next         = lookup_done_reg;
-    way_valid_next           = way_valid_reg;
-    home_entry_next          = home_entry_reg;
-    victim_owner_valid_next  = victim_owner_valid_reg;
-    pull_next                = pull_reg;
-    credit_head_pending_next = credit_head_pending_reg;
-    expect_compack_next      = expect_compack_reg;
-    credited_next            = credited_reg;
-    trusted_next             = trusted_reg;
-    stash_ok_next            = stash_ok_reg;
-    stash_lpid_valid_next    = stash_lpid_valid_reg;
+    valid_next                  = valid_reg;
+    active_next                 = active_reg;
+    head_next                   = head_reg;
+    successor_valid_next        = successor_valid_reg;
+    lookup_pending_next         = lookup_pending_reg;
+    lookup_busy_next            = lookup_busy_reg;
+    lookup_done_next            = lookup_done_reg;
+    way_valid_next              = way_valid_reg;
+    home_entry_next             = home_entry_reg;
+    victim_owner_valid_next     = victim_owner_valid_reg;
+    pull_next                   = pull_reg;
+    credit_release_pending_next = credit_release_pending_reg;
+    expect_compack_next         = expect_compack_reg;
+    credited_next               = credited_reg;
+    trusted_next                = trusted_reg;
+    stash_ok_next               = stash_ok_reg;
+    stash_lpid_valid_next       = stash_lpid_valid_reg;
 
     for (i = 0; i < N; i = i + 1) begin
       successor_next[i]       = successor_reg[i];
@@ -221,19 +221,16 @@ module mhn_tracker_chain (
           lookup_pending_next[i] = 1'b1;
           lookup_busy_next[i] = 1'b0;
           chain_position_next[i]    = tail_position + 3'd1;
-          credit_head_pending_next[i]  = 1'b0;
         end else if (victim_is_new) begin
           head_next[i]   = 1'b0;
           lookup_pending_next[i] = 1'b1;
           lookup_busy_next[i] = 1'b0;
           chain_position_next[i]    = 3'd1;
-          credit_head_pending_next[i]  = 1'b0;
         end else begin
           head_next[i]   = 1'b1;
           lookup_pending_next[i] = ~lookup_fire | replay_any | chained;
           lookup_busy_next[i] = lookup_fire & ~replay_any & ~chained;
           chain_position_next[i]    = 3'd0;
-          credit_head_pending_next[i]  = request_credited;
         end
       end
 
@@ -262,22 +259,21 @@ module mhn_tracker_chain (
 
       // back-invalidation entry, ahead of the victim line's waiting head
       if (victim_alloc && (spare_index == i[TW-1:0])) begin
-        valid_next[i]               = 1'b1;
-        active_next[i]              = 1'b1;
-        head_next[i]                = 1'b1;
-        home_entry_next[i]          = 1'b1;
-        expect_compack_next[i]      = 1'b0;
-        credited_next[i]            = 1'b0;
-        stash_ok_next[i]            = 1'b0;
-        pull_next[i]                = 1'b0;
-        credit_head_pending_next[i] = 1'b0;
-        lookup_pending_next[i]      = 1'b0;
-        lookup_busy_next[i]         = 1'b0;
-        lookup_done_next[i]         = 1'b1;
-        way_valid_next[i]           = 1'b0;
-        victim_presence_next[i]     = sf_res_victim_presence;
-        victim_owner_valid_next[i]  = sf_res_victim_owner_valid;
-        victim_owner_next[i]        = sf_res_victim_owner;
+        valid_next[i]              = 1'b1;
+        active_next[i]             = 1'b1;
+        head_next[i]               = 1'b1;
+        home_entry_next[i]         = 1'b1;
+        expect_compack_next[i]     = 1'b0;
+        credited_next[i]           = 1'b0;
+        stash_ok_next[i]           = 1'b0;
+        pull_next[i]               = 1'b0;
+        lookup_pending_next[i]     = 1'b0;
+        lookup_busy_next[i]        = 1'b0;
+        lookup_done_next[i]        = 1'b1;
+        way_valid_next[i]          = 1'b0;
+        victim_presence_next[i]    = sf_res_victim_presence;
+        victim_owner_valid_next[i] = sf_res_victim_owner_valid;
+        victim_owner_next[i]       = sf_res_victim_owner;
         if (victim_chained) begin
           successor_valid_next[i] = 1'b1;
           successor_next[i] = victim_head_index;
@@ -293,27 +289,25 @@ module mhn_tracker_chain (
       end
       if (victim_alloc && victim_head[i]) begin
         head_next[i] = 1'b0;
-        credit_head_pending_next[i] = 1'b0;
       end
 
       // release sweep entry, outside every chain
       if (sweep_alloc && !victim_alloc && (spare_index == i[TW-1:0])) begin
-        valid_next[i]               = 1'b1;
-        active_next[i]              = 1'b0;
-        head_next[i]                = 1'b0;
-        home_entry_next[i]          = 1'b1;
-        expect_compack_next[i]      = 1'b0;
-        credited_next[i]            = 1'b0;
-        stash_ok_next[i]            = 1'b0;
-        pull_next[i]                = 1'b0;
-        credit_head_pending_next[i] = 1'b0;
-        successor_valid_next[i]     = 1'b0;
-        chain_position_next[i]      = 3'd0;
-        lookup_pending_next[i]      = 1'b0;
-        lookup_busy_next[i]         = 1'b0;
-        lookup_done_next[i]         = 1'b1;
-        way_valid_next[i]           = 1'b0;
-        victim_owner_valid_next[i]  = 1'b0;
+        valid_next[i]              = 1'b1;
+        active_next[i]             = 1'b0;
+        head_next[i]               = 1'b0;
+        home_entry_next[i]         = 1'b1;
+        expect_compack_next[i]     = 1'b0;
+        credited_next[i]           = 1'b0;
+        stash_ok_next[i]           = 1'b0;
+        pull_next[i]               = 1'b0;
+        successor_valid_next[i]    = 1'b0;
+        chain_position_next[i]     = 3'd0;
+        lookup_pending_next[i]     = 1'b0;
+        lookup_busy_next[i]        = 1'b0;
+        lookup_done_next[i]        = 1'b1;
+        way_valid_next[i]          = 1'b0;
+        victim_owner_valid_next[i] = 1'b0;
       end
 
       // stash pull: a second lookup with the stashee as requester. The way
@@ -338,65 +332,66 @@ module mhn_tracker_chain (
         end
       end
 
-      // A credited entry reports its head once, even if a back-invalidation
-      // later goes ahead of it and it becomes head again.
-      if (credit_head_fire && credit_head_grant[i]) begin
-        credit_head_pending_next[i] = 1'b0;
+      // credit report, which outlives the entry
+      if (credit_release_fire && credit_release_grant[i]) begin
+        credit_release_pending_next[i] = 1'b0;
+      end
+      if (head_release[i] && credited_reg[i]) begin
+        credit_release_pending_next[i] = 1'b1;
         credited_next[i] = 1'b0;
       end
     end
 
     // successors of released heads
-    head_next                = head_next | handoff;
-    lookup_pending_next      = lookup_pending_next | handoff;
-    credit_head_pending_next = credit_head_pending_next | (handoff & credited_reg);
+    head_next           = head_next | handoff;
+    lookup_pending_next = lookup_pending_next | handoff;
   end
 
   // REGISTERS
   always @(posedge clk) begin : seq_2
     integer i2;
     if (!rst_n) begin
-      valid_reg               <= {N{1'b0}};
-      active_reg              <= {N{1'b0}};
-      head_reg                <= {N{1'b0}};
-      successor_valid_reg     <= {N{1'b0}};
-      lookup_pending_reg      <= {N{1'b0}};
-      lookup_busy_reg         <= {N{1'b0}};
-      lookup_done_reg         <= {N{1'b0}};
-      way_valid_reg           <= {N{1'b0}};
-      home_entry_reg          <= {N{1'b0}};
-      victim_owner_valid_reg  <= {N{1'b0}};
-      pull_reg                <= {N{1'b0}};
-      credit_head_pending_reg <= {N{1'b0}};
-      forward_source_last_reg <= {N{1'b0}};
-      expect_compack_reg      <= {N{1'b0}};
-      credited_reg            <= {N{1'b0}};
-      trusted_reg             <= {N{1'b0}};
-      stash_ok_reg            <= {N{1'b0}};
-      stash_lpid_valid_reg    <= {N{1'b0}};
+      valid_reg                  <= {N{1'b0}};
+      active_reg                 <= {N{1'b0}};
+      head_reg                   <= {N{1'b0}};
+      successor_valid_reg        <= {N{1'b0}};
+      lookup_pending_reg         <= {N{1'b0}};
+      lookup_busy_reg            <= {N{1'b0}};
+      lookup_done_reg            <= {N{1'b0}};
+      way_valid_reg              <= {N{1'b0}};
+      home_entry_reg             <= {N{1'b0}};
+      victim_owner_valid_reg     <= {N{1'b0}};
+      pull_reg                   <= {N{1'b0}};
+      credit_release_pending_reg <= {N{1'b0}};
+      forward_source_last_reg    <= {N{1'b0}};
+      expect_compack_reg         <= {N{1'b0}};
+      credited_reg               <= {N{1'b0}};
+      trusted_reg                <= {N{1'b0}};
+      stash_ok_reg               <= {N{1'b0}};
+      stash_lpid_valid_reg       <= {N{1'b0}};
       for (i2 = 0; i2 < N; i2 = i2 + 1) begin
         successor_reg[i2] <= {TW{1'b0}};
         chain_position_reg[i2] <= 3'd0;
       end
     end else begin
-      valid_reg               <= valid_next;
-      active_reg              <= active_next;
-      head_reg                <= head_next;
-      successor_valid_reg     <= successor_valid_next;
-      lookup_pending_reg      <= lookup_pending_next;
-      lookup_busy_reg         <= lookup_busy_next;
-      lookup_done_reg         <= lookup_done_next;
-      way_valid_reg           <= way_valid_next;
-      home_entry_reg          <= home_entry_next;
-      victim_owner_valid_reg  <= victim_owner_valid_next;
-      pull_reg                <= pull_next;
-      credit_head_pending_reg <= credit_head_pending_next;
-      forward_source_last_reg <= forward_source_busy;
-      expect_compack_reg      <= expect_compack_next;
-      credited_reg            <= credited_next;
-      trusted_reg             <= trusted_next;
-      stash_ok_reg            <= stash_ok_next;
-      stash_lpid_valid_reg    <= stash_lpid_valid_next;
+      valid_reg                  <= valid_next;
+      active_reg                 <= active_next;
+      head_reg                   <= head_next;
+      successor_valid_reg        <= successor_valid_next;
+      lookup_pending_reg         <= lookup_pending_next;
+      lookup_busy_reg            <= lookup_busy_next;
+      lookup_done_reg            <= lookup_done_next;
+      way_valid_reg              <= way_valid_next;
+      home_entry_reg             <= home_entry_next;
+      victim_owner_valid_reg     <= victim_owner_valid_next;
+      pull_reg                   <= pull_next;
+      credit_release_pending_reg <= credit_release_pending_next;
+      forward_source_last_reg    <= forward_source_busy;
+      expect_compack_reg         <= expect_compack_next;
+      credited_reg               <= credited_next;
+      trusted_reg                <= trusted_next;
+      stash_ok_reg               <= stash_ok_next;
+      stash_lpid_valid_reg       <= stash_lpid_valid_next;
       for (i2 = 0; i2 < N; i2 = i2 + 1) begin
         successor_reg[i2] <= successor_next[i2];
         chain_position_reg[i2] <= chain_position_next[i2];

@@ -17,7 +17,7 @@ module mhn_tracker_front (
     output wire                                trk_req_accept,
     output wire                                trk_req_retry,
     output wire [                `MHN_TRK_W:0] trk_free_count,
-    output wire                                trk_pcrd_head,
+    output wire                                trk_pcrd_release,
     output wire [             `MHN_LINE_W-1:0] request_line,
     // lookup pipeline
     output wire                                trk_lk_valid,
@@ -47,7 +47,9 @@ module mhn_tracker_front (
     output wire                                trk_pe_bi_free,
     output wire                                trk_pe_bi_valid,
     output wire [              `MHN_TRK_W-1:0] trk_pe_bi_trk,
+    output wire                                trk_pe_retry_ok,
     input  wire                                pe_redo,
+    input  wire                                pe_retry,
     input  wire                                pe_bi_valid,
     output wire                                trk_st_valid,
     output wire [              `MHN_TRK_W-1:0] trk_st_trk,
@@ -77,7 +79,8 @@ module mhn_tracker_front (
     input  wire [              `MHN_TRK_N-1:0] way_valid_reg,
     input  wire [`MHN_TRK_N*`MHN_SF_WAY_W-1:0] way_flat,
     input  wire [              `MHN_TRK_N-1:0] pull_reg,
-    input  wire [              `MHN_TRK_N-1:0] credit_head_pending_reg,
+    input  wire [              `MHN_TRK_N-1:0] credited_reg,
+    input  wire [              `MHN_TRK_N-1:0] credit_release_pending_reg,
     input  wire [              `MHN_TRK_N-1:0] line_clear_queued_reg,
     input  wire [              `MHN_TRK_N-1:0] trusted_reg,
     input  wire [              `MHN_TRK_N-1:0] expect_compack_reg,
@@ -108,6 +111,7 @@ module mhn_tracker_front (
     output wire                                l4_requester_quarantined,
     output wire                                l4_pull_quarantined,
     output wire                                l4_redo,
+    output wire                                l4_retry,
     output wire                                l4_go,
     output wire                                l4_engine_go,
     output wire                                stash_path,
@@ -124,14 +128,14 @@ module mhn_tracker_front (
     output wire                                sweep_alloc,
     output wire                                line_clear_fire,
     output wire [              `MHN_TRK_N-1:0] line_clear_grant,
-    output wire                                credit_head_fire,
-    output wire [              `MHN_TRK_N-1:0] credit_head_grant
+    output wire                                credit_release_fire,
+    output wire [              `MHN_TRK_N-1:0] credit_release_grant
 );
 
   localparam integer N = `MHN_TRK_N;
   localparam integer TW = `MHN_TRK_W;
   wire [TW-1:0] line_clear_index;
-  wire [TW-1:0] credit_head_index;
+  wire [TW-1:0] credit_release_index;
 
   // ENTRY FIELDS
   wire [2:0] chain_position_of[0:N-1];
@@ -216,8 +220,7 @@ module mhn_tracker_front (
   wire [ TW:0] reserve_plain = `MHN_TRK_BI_RESERVE + {{(TW - 1) {1'b0}}, ing_pcrd_reserve};
   wire         room_plain = (free_count_reg > reserve_plain);
   wire         room_credit = (free_count_reg > `MHN_TRK_BI_RESERVE);
-  wire [N-1:0] way_queued;
-  wire [N-1:0] replay_request = valid_reg & head_reg & lookup_pending_reg & ~lookup_busy_reg & ~way_queued;
+  wire [N-1:0] replay_request = valid_reg & head_reg & lookup_pending_reg & ~lookup_busy_reg;
   wire         l1_slot = chained | ~replay_any;
 
   assign trk_req_retry = ing_req_valid & ~request_credited & (~room_plain | cap_hit);
@@ -310,6 +313,7 @@ module mhn_tracker_front (
   reg [`MHN_SLOT_W-1:0] l4_slot_reg;
   reg l4_trusted_reg;
   reg l4_pull_reg;
+  reg l4_credited_reg;
   wire l3_read_blocked = |(lookup_match & read_blocker) | (sweep_alloc & (lookup_addr == sf_pz_addr));
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -318,9 +322,11 @@ module mhn_tracker_front (
       l4_trusted_reg        <= 1'b0;
       l4_expect_compack_reg <= 1'b0;
       l4_pull_reg           <= 1'b0;
+      l4_credited_reg       <= 1'b0;
       l4_read_blocked_reg   <= 1'b0;
     end else begin
       l4_pull_reg <= pull_reg[l3_trk_reg];
+      l4_credited_reg <= credited_reg[l3_trk_reg];
       l4_opcode_reg <= pull_reg[l3_trk_reg] ? l3_record[`MHN_TR_PULL_OPCODE] : l3_record[`MHN_TR_OPCODE];
       l4_slot_reg <= pull_reg[l3_trk_reg] ? {1'b0, l3_record[`MHN_TR_STASH_SLOT]} : l3_record[`MHN_TR_SLOT];
       l4_trusted_reg <= pull_reg[l3_trk_reg] ? er_node_trusted[{1'b0, l3_record[`MHN_TR_STASH_SLOT]}] :
@@ -342,7 +348,32 @@ module mhn_tracker_front (
     spare_index = free_highest;
   end
 
-  wire l4_way_yield;
+  // PINNED-WAY LIMIT
+  // A lookup with AllowRetry 1 may not pin an eleventh way of its set, which
+  // keeps two ways for the at most two credited requests in the tracker. The
+  // pins are the ones sent to the filter with the lookup in L2, so a pin that
+  // frees before L4 still counts.
+  reg [`MHN_SF_WAYS-1:0] l3_pin_ways_reg;
+  reg l4_pin_full_reg;
+  reg [3:0] l3_pin_count;
+  always @(*) begin : comb_pin_count
+    integer w;
+    l3_pin_count = 4'd0;
+    for (w = 0; w < `MHN_SF_WAYS; w = w + 1) begin
+      l3_pin_count = l3_pin_count + {3'd0, l3_pin_ways_reg[w]};
+    end
+  end
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      l3_pin_ways_reg <= {`MHN_SF_WAYS{1'b0}};
+      l4_pin_full_reg <= 1'b0;
+    end else begin
+      l3_pin_ways_reg <= trk_pin_ways;
+      l4_pin_full_reg <= (l3_pin_count >= `MHN_SF_PIN_LIMIT);
+    end
+  end
+  wire l4_retry_ok = l4_pin_full_reg & ~l4_credited_reg & ~l4_pull_reg;
+  assign trk_pe_retry_ok = l4_retry_ok;
 
   // STASH OFFERS
   // A usable target that the lookup does not find in P gets an offer.
@@ -361,22 +392,27 @@ module mhn_tracker_front (
   // the line is absent the lookup takes the way a new line would take, and a
   // valid victim there gets its back-invalidation and its way freed now.
   // Without such a way the lookup is made again, as for a read.
-  wire stash_offer = l4 & ~l4_requester_quarantined & ~l4_way_yield & (stash_path | trk_pe_stash) &
-      l4_stash_offer;
+  wire stash_offer_any = l4 & ~l4_requester_quarantined & (stash_path | trk_pe_stash) & l4_stash_offer;
+
+  // Every offer holds a way, and a StashOnce that hits keeps its line's way,
+  // so both are retried at the limit. The engine decides the other requests.
+  wire l4_stash_retry = l4_retry_ok & ~l4_requester_quarantined &
+      (stash_offer_any | (l4 & stash_path & sf_res_hit));
+  wire stash_offer = stash_offer_any & ~l4_stash_retry;
   wire stash_reserve = stash_offer & ~sf_res_hit;
   wire stash_reserve_redo = stash_reserve & (~sf_res_alloc_ok | (sf_res_victim_valid & ~trk_pe_bi_free));
   assign stash_victim_clear = stash_reserve & ~stash_reserve_redo & sf_res_victim_valid;
   assign stash_hold_way = stash_offer & ~stash_reserve_redo;
 
   // A request whose own node is quarantined ends at L4 with Comp NDERR.
-  assign l4_requester_quarantined = l4 & ~l4_pull_reg & er_quarantined[l4_slot_reg] & ~l4_way_yield;
+  assign l4_requester_quarantined = l4 & ~l4_pull_reg & er_quarantined[l4_slot_reg];
 
   // A pull whose stashee is quarantined ends at its second lookup with the
   // stashee's Comp NDERR.
   assign l4_pull_quarantined = l4 & l4_pull_reg & er_quarantined[l4_slot_reg];
 
   assign trk_pe_valid             = l4 & ~stash_path & ~l4_requester_quarantined & ~l4_pull_quarantined &
-      ~stash_reserve_redo & ~l4_way_yield;
+      ~stash_reserve_redo & ~l4_stash_retry;
   assign trk_pe_trk               = l4_trk_reg;
   assign trk_pe_opcode            = l4_opcode_reg;
   assign trk_pe_slot              = l4_slot_reg;
@@ -386,34 +422,16 @@ module mhn_tracker_front (
   assign trk_pe_bi_trk            = spare_index;
 
   assign trk_st_valid             = l4 & stash_path & ~l4_requester_quarantined & ~stash_reserve_redo &
-      ~l4_way_yield;
+      ~l4_stash_retry;
   assign trk_st_trk               = l4_trk_reg;
   assign trk_st_opcode            = l4_opcode_reg;
   assign trk_st_ok                = stash_ok_reg[l4_trk_reg] & ~l4_stashee_quarantined;
   assign trk_st_slot              = l4_stash_slot;
 
-  assign l4_redo = (trk_pe_valid & pe_redo) | stash_reserve_redo | l4_way_yield;
-
-  // WAY QUEUE OF PINNED SETS
-  wire l4_no_way = ((trk_pe_valid & pe_redo) | stash_reserve_redo) & ~sf_res_alloc_ok;
-  mhn_tracker_way_wait u_way_wait (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .req_accept  (trk_req_accept),
-      .alloc_index (alloc_index),
-      .l2_valid    (l2_valid_reg),
-      .l2_trk      (l2_trk_reg),
-      .set_match   (set_match),
-      .l4          (l4),
-      .l4_trk      (l4_trk_reg),
-      .l4_exempt   (l4_pull_reg),
-      .l4_no_way   (l4_no_way),
-      .l4_redo     (l4_redo),
-      .l4_way_yield(l4_way_yield),
-      .way_queued  (way_queued)
-  );
+  assign l4_redo = (trk_pe_valid & pe_redo) | stash_reserve_redo;
+  assign l4_retry = l4_stash_retry | pe_retry;
   assign l4_go = l4 & ~l4_redo;
-  assign l4_engine_go = trk_pe_valid & ~pe_redo;
+  assign l4_engine_go = trk_pe_valid & ~pe_redo & ~pe_retry;
 
   // victim chain: the back-invalidation goes ahead of the line's head
   assign victim_head = victim_match & valid_reg & active_reg & head_reg;
@@ -490,38 +508,39 @@ module mhn_tracker_front (
   assign trk_clear_valid = line_clear_valid_reg;
   assign trk_clear_trk   = line_clear_trk_reg;
 
-  // PROTOCOL CREDIT HEAD REPORT
-  reg [N-1:0] credit_head_pick_reg;
-  wire [N-1:0] credit_head_request = valid_reg & credit_head_pending_reg;
+  // PROTOCOL CREDIT RELEASE REPORT
+  // The report outlives the entry, which may retire in its release cycle.
+  reg [N-1:0] credit_release_pick_reg;
+  wire [N-1:0] credit_release_request = credit_release_pending_reg;
   /* verilator lint_off UNUSEDSIGNAL */  // the held pick is qualified by the request instead
-  wire credit_head_pick_valid;
+  wire credit_release_pick_valid;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [N-1:0] credit_head_pick;
-  assign credit_head_grant = credit_head_pick_reg & credit_head_request;
-  assign credit_head_fire  = |credit_head_grant;
+  wire [N-1:0] credit_release_pick;
+  assign credit_release_grant = credit_release_pick_reg & credit_release_request;
+  assign credit_release_fire  = |credit_release_grant;
   mhn_rr_arbiter #(
       .N(N),
       .W(TW)
-  ) u_pick_credit_head (
+  ) u_pick_credit_release (
       .clk        (clk),
       .rst_n      (rst_n),
-      .request    (credit_head_request & ~credit_head_pick_reg),
+      .request    (credit_release_request & ~credit_release_pick_reg),
       .take       (1'b1),
-      .grant_valid(credit_head_pick_valid),
-      .grant      (credit_head_pick),
-      .grant_index(credit_head_index)
+      .grant_valid(credit_release_pick_valid),
+      .grant      (credit_release_pick),
+      .grant_index(credit_release_index)
   );
-  reg credit_head_reg;
+  reg credit_release_reg;
   always @(posedge clk) begin
     if (!rst_n) begin
-      credit_head_reg      <= 1'b0;
-      credit_head_pick_reg <= {N{1'b0}};
+      credit_release_reg      <= 1'b0;
+      credit_release_pick_reg <= {N{1'b0}};
     end else begin
-      credit_head_reg      <= credit_head_fire;
-      credit_head_pick_reg <= credit_head_pick;
+      credit_release_reg      <= credit_release_fire;
+      credit_release_pick_reg <= credit_release_pick;
     end
   end
-  assign trk_pcrd_head = credit_head_reg;
+  assign trk_pcrd_release = credit_release_reg;
 
   // PINNED WAYS
   // A head pins its way once its lookup is done, and a stash keeps its way
@@ -574,8 +593,8 @@ module mhn_tracker_front (
   /* verilator lint_off UNUSEDSIGNAL */  // lookups use line addresses
   wire unused_offset = &{1'b0, request_addr[5:0]};
   /* verilator lint_on UNUSEDSIGNAL */
-  /* verilator lint_off UNUSEDSIGNAL */  // entries take the credit-head pick by its one-hot grant
-  wire unused_credit_head = &{1'b0, credit_head_index};
+  /* verilator lint_off UNUSEDSIGNAL */  // entries take the credit release pick by its one-hot grant
+  wire unused_credit_release = &{1'b0, credit_release_index};
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

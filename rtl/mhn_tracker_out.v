@@ -195,6 +195,7 @@ module mhn_tracker_out (
     output wire                                response_take,
     output wire [              `MHN_TRK_N-1:0] response_grant,
     output wire [              `MHN_TRK_W-1:0] response_index,
+    output wire                                response_retry,
     output wire                                atomic_slot_fire,
     output wire [              `MHN_TRK_N-1:0] atomic_slot_grant,
     output wire [              `MHN_TRK_N-1:0] atomic_compdata_go,
@@ -486,9 +487,11 @@ module mhn_tracker_out (
       .grant      (response_grant),
       .grant_index(response_index)
   );
-  // A quarantined stashee's Comp goes to the data target of the pull.
+  // A quarantined stashee's Comp goes to the data target of the pull. A
+  // RetryAck carries no DBID and no group.
   reg [`MHN_RSP_W-1:0] response_flit;
   wire response_stashee = response_stashee_reg[response_index];
+  assign response_retry = (response_opcode_of[response_index] == `MHN_RSP_RETRY_ACK);
   always @(*) begin : comb_2
     response_flit                   = {`MHN_RSP_W{1'b0}};
     response_flit[`MHN_RSP_TGT]     = response_stashee ? response_record[`MHN_TR_TARGET_NID] :
@@ -499,8 +502,9 @@ module mhn_tracker_out (
     response_flit[`MHN_RSP_OPCODE]  = response_opcode_of[response_index];
     response_flit[`MHN_RSP_RESPERR] = response_stashee ? `MHN_ERR_NDERR : response_error_of[response_index];
     response_flit[`MHN_RSP_RESP]    = response_state_of[response_index];
-    response_flit[`MHN_RSP_DBID]    = {{(`MHN_TXN_W - TW) {1'b0}}, response_index};
-    response_flit[`MHN_RSP_GRP]     = response_record[`MHN_TR_STASH_GROUP];
+    response_flit[`MHN_RSP_DBID]    = response_retry ? {`MHN_TXN_W{1'b0}} :
+        {{(`MHN_TXN_W - TW) {1'b0}}, response_index};
+    response_flit[`MHN_RSP_GRP]     = response_retry ? {`MHN_GRP_W{1'b0}} : response_record[`MHN_TR_STASH_GROUP];
   end
 
   mhn_tracker_rsp_arb u_rsp_arb (

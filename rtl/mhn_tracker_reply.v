@@ -17,6 +17,7 @@ module mhn_tracker_reply (
     input  wire [              `MHN_TRK_W-1:0] l4_trk,
     input  wire                                l4_requester_quarantined,
     input  wire                                l4_pull_quarantined,
+    input  wire                                l4_retry,
     input  wire                                l4_redo,
     input  wire                                stash_path,
     input  wire                                pe_rsp_valid,
@@ -200,6 +201,11 @@ module mhn_tracker_reply (
           response_opcode_next[i] = `MHN_RSP_COMP;
           response_state_next[i]  = `MHN_ST_I;
           response_error_next[i]  = `MHN_ERR_NDERR;
+        end else if (l4_retry) begin
+          response_queued_next[i] = 1'b1;
+          response_opcode_next[i] = `MHN_RSP_RETRY_ACK;
+          response_state_next[i]  = `MHN_ST_I;
+          response_error_next[i]  = `MHN_ERR_OK;
         end else if (l4_pull_quarantined) begin
           // The stashee gets Comp NDERR. A pulled write then completes as a
           // declined offer: its line is posted and R gets Comp after it.

@@ -666,6 +666,8 @@ function automatic void release_line(rm_txn t);
   t.released = 1;
   t.c_rel = cyc;
   L.rel_c.push_back(count_end);
+  pin_rel_line.push_back(t.line);
+  pin_rel_until.push_back(count_end);
   while (L.rel_c.size() > RELEASE_KEEP) void'(L.rel_c.pop_front());
   foreach (L.q[i])
   if (L.q[i] == t) begin

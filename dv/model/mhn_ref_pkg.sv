@@ -725,6 +725,7 @@ package mhn_ref_pkg;
     rm_txn              child;
     bit                 skipped;  // a younger request to the line started first
     bit                 released;
+    bit                 pin_full;  // its set may have had ten ways pinned by others since the REQ
     bit                 unloaded;  // nothing else outstanding at the REQ
     // plan at L4
     bit                 planned;

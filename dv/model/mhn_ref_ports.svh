@@ -212,13 +212,15 @@
     if (r.pcrdtype != 0 || r.dbid != 0 || r.resperr != 0)
       fail("FIELD", $sformatf("RetryAck for %s has PCrdType %0d DBID %0d RespErr %0d", tname(t), r.pcrdtype,
                               r.dbid, r.resperr));
-    // Only the ingress retries: a request whose set has every way pinned
-    // looks its line up again, and an atomic waits for an operand slot.
+    // The ingress retries for entries and the chain cap, and a lookup for
+    // the pinned-way limit. An atomic that waits for an operand slot is
+    // never retried.
     total = occupancy_bound();
     ahead = chain_ahead(t, why);
-    if (ahead < `MHN_CHAIN_CAP && total + RETRY_SLACK < `MHN_TRK_N - `MHN_TRK_BI_RESERVE - `MHN_PCRD_MAX)
-      fail("RETRY", $sformatf("RetryAck for %s with %0d older requests to the line and at most %0d trackers in use:%s",
-                              tname(t), ahead, total, why));
+    if (ahead < `MHN_CHAIN_CAP && total + RETRY_SLACK < `MHN_TRK_N - `MHN_TRK_BI_RESERVE - `MHN_PCRD_MAX &&
+        !t.pin_full)
+      fail("RETRY", $sformatf("RetryAck for %s with %0d older requests to the line, at most %0d trackers in use and fewer than %0d other lines of its set held:%s",
+                              tname(t), ahead, total, PIN_LIMIT, why));
     t.st = TS_RETRIED;
     n_retry++;
     drop_from_chain(t);
@@ -240,6 +242,16 @@
     foreach (grant_c[n]) total += grant_c[n].size();
     if (total > `MHN_PCRD_MAX)
       fail("CREDIT", $sformatf("%0d protocol credits granted and unused, limit %0d", total, `MHN_PCRD_MAX));
+    // A grant counts until its credited request releases its line. The
+    // slice releases no earlier than the ports show, so this count is a
+    // lower bound of its own.
+    foreach (active[i])
+      if (active[i].credited && active[i].st == TS_ACCEPT && !active[i].released && !active[i].maybe_rej &&
+          !active[i].bi && !active[i].pull)
+        total++;
+    if (total > `MHN_PCRD_MAX)
+      fail("CREDIT", $sformatf("PCrdGrant to %0h with %0d grants counting (unused, or credited requests not released), limit %0d",
+                               r.tgt, total, `MHN_PCRD_MAX));
   endfunction
 
   // A rejection Comp

@@ -6,6 +6,7 @@ localparam int RELEASE_LAG = 16;
 localparam int WD_BUDGET = 8;  // write beats owed at most, those of a new DBIDResp included
 localparam int ATOMIC_LAG = 32;  // cycles from an atomic's last CompData beat to the end of its operation
 localparam int RELEASE_KEEP = 16;
+localparam int PIN_LIMIT = `MHN_SF_WAYS - `MHN_PCRD_MAX;  // pins of other lines at which a lookup may retry
 localparam int Q_RACE = 16;  // cycles from an L4 decision to its first port message
 
 // INPUT LINKS
@@ -49,6 +50,10 @@ bit in_reset;
 // protocol credits
 int owed[rm_nid_t];
 int unsigned grant_c[rm_nid_t][$];
+
+// recent releases, whose pins the slice may still hold
+rm_line_t pin_rel_line[$];
+int unsigned pin_rel_until[$];
 
 // faults the slice must log
 rm_fault faults[$];
@@ -360,6 +365,8 @@ function automatic void model_reset();
   foreach (trk[i]) trk[i] = null;
   owed.delete();
   grant_c.delete();
+  pin_rel_line.delete();
+  pin_rel_until.delete();
   // the log and its counters are slice state
   faults.delete();
   for (int s = 0; s < 32; s++) begin

@@ -62,8 +62,51 @@
     progress(t);
   endfunction
 
+  // PINNED-WAY LIMIT
+  // The ports do not show pins, so an upper bound stands in for them: every
+  // other line of the set with an outstanding transaction, and every line
+  // released recently. A request with AllowRetry 1 that has seen ten of
+  // them since its REQ may be retried at its lookup.
+  function automatic void pin_watch();
+    int per_set[bit [11:0]];
+    rm_line_t lines_of[bit [11:0]][$];
+    while (pin_rel_until.size() != 0 && pin_rel_until[0] < cyc) begin
+      void'(pin_rel_line.pop_front());
+      void'(pin_rel_until.pop_front());
+    end
+    if (active.num() + pin_rel_line.size() <= PIN_LIMIT) return;
+    foreach (active[i]) begin
+      bit [11:0] s = rm_set_of(active[i].line);
+      per_set[s] = per_set.exists(s) ? per_set[s] + 1 : 1;
+    end
+    foreach (pin_rel_line[i]) begin
+      bit [11:0] s = rm_set_of(pin_rel_line[i]);
+      per_set[s] = per_set.exists(s) ? per_set[s] + 1 : 1;
+    end
+    foreach (per_set[s])
+      if (per_set[s] > PIN_LIMIT) lines_of[s] = {};
+    if (lines_of.num() == 0) return;
+    foreach (active[i]) begin
+      bit [11:0] s = rm_set_of(active[i].line);
+      if (lines_of.exists(s) && !(active[i].line inside {lines_of[s]})) lines_of[s].push_back(active[i].line);
+    end
+    foreach (pin_rel_line[i]) begin
+      bit [11:0] s = rm_set_of(pin_rel_line[i]);
+      if (lines_of.exists(s) && !(pin_rel_line[i] inside {lines_of[s]})) lines_of[s].push_back(pin_rel_line[i]);
+    end
+    foreach (active[i]) begin
+      rm_txn t = active[i];
+      bit [11:0] s = rm_set_of(t.line);
+      int n;
+      if (t.st != TS_PEND || t.planned || t.pin_full || !lines_of.exists(s)) continue;
+      n = lines_of[s].size() - ((t.line inside {lines_of[s]}) ? 1 : 0);
+      if (n >= PIN_LIMIT) t.pin_full = 1;
+    end
+  endfunction
+
   function automatic void timers();
     rm_txn list[$];
+    pin_watch();
     foreach (active[i]) list.push_back(active[i]);
     foreach (list[i]) begin
       rm_txn t = list[i];

@@ -132,13 +132,13 @@ module mhn_req_credit_sva (
     input logic       grant_valid,
     input logic       use_valid,
     input logic       use_arrived,
-    input logic       trk_pcrd_head,
+    input logic       trk_pcrd_release,
     input logic       rsp_taken,
     input logic       rsp_at_port,
     input logic [3:0] inflight_reg
 );
 
-  // At most two grants count at once, from issue until the credited request heads its chain.
+  // At most two grants count at once, from issue until the credited request releases its line.
   a_grant_limit :
   assert property (@(posedge clk) disable iff (!rst_n)
       {1'b0, busy_count} + {1'b0, arrived_reg} <= `MHN_PCRD_MAX);
@@ -159,9 +159,9 @@ module mhn_req_credit_sva (
   a_inflight_bound :
   assert property (@(posedge clk) disable iff (!rst_n) rsp_taken |-> inflight_reg != 4'hF);
 
-  a_head_has_arrival :
+  a_release_has_arrival :
   assert property (@(posedge clk) disable iff (!rst_n)
-      trk_pcrd_head |-> arrived_reg != 2'd0 || (use_valid && use_arrived));
+      trk_pcrd_release |-> arrived_reg != 2'd0 || (use_valid && use_arrived));
 
 endmodule
 

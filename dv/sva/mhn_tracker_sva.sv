@@ -6,6 +6,9 @@ module mhn_tracker_sva (
     input logic                              clk,
     input logic                              rst_n,
     input logic                              ing_req_valid,
+    input logic                              response_take,
+    input logic                              response_retry,
+    input logic                              trk_owe_valid,
     input logic                              trk_req_accept,
     input logic                              trk_req_retry,
     input logic [              `MHN_TRK_W:0] trk_free_count,
@@ -270,6 +273,13 @@ module mhn_tracker_sva (
   a_tracker_life :
   assert property (!too_old);
 
+  // RETRY AT L4
+  // Every RetryAck the tracker sends owes its source one credit.
+  a_owe_follows_retry :
+  assert property (@(posedge clk) disable iff (!rst_n) response_take && response_retry |=> trk_owe_valid);
+  a_owe_only_for_retry :
+  assert property (@(posedge clk) disable iff (!rst_n) trk_owe_valid |-> $past(response_take && response_retry));
+
 endmodule
 
 module mhn_tracker_rsp_arb_sva (
@@ -312,73 +322,91 @@ module mhn_tracker_rsp_arb_sva (
 
 endmodule
 
-// Way queue of pinned sets: only the first waiter of a set completes a
-// lookup, and the waiters behind it count down without passing zero.
-module mhn_tracker_way_wait_sva (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic                  l4,
-    input logic [`MHN_TRK_W-1:0] l4_trk,
-    input logic                  l4_exempt,
-    input logic                  l4_way_yield,
-    input logic                  leave,
-    input logic                  join_behind,
-    input logic                  l4_any_reg,
-    input logic [`MHN_TRK_W-1:0] l4_count_reg,
-    input logic [`MHN_TRK_N-1:0] l4_others_reg,
-    input logic [`MHN_TRK_N-1:0] waiting_reg,
-    input logic [`MHN_TRK_N-1:0] way_queued
-);
-
-  default clocking cb @(posedge clk);
-  endclocking
-  default disable iff (!rst_n);
-
-  a_yield_in_l4 :
-  assert property (l4_way_yield |-> l4 && !l4_exempt);
-  a_leave_first :
-  assert property (leave |-> waiting_reg[l4_trk] && !way_queued[l4_trk]);
-  a_join_counted :
-  assert property (join_behind |-> l4_any_reg && l4_count_reg != '0);
-  a_others_waiting :
-  assert property ((l4_others_reg & ~waiting_reg) == '0);
-  a_others_behind :
-  assert property (leave |-> (l4_others_reg & ~way_queued) == '0);
-  a_count_of_others :
-  assert property (l4_count_reg == $countones(l4_others_reg));
-
-endmodule
-
-// Line clear and credit head picks, registered a cycle ahead: a grant goes
-// to at most one entry, and only to one that still asks.
+// Front end: the line clear and credit release picks, registered a cycle
+// ahead, grant at most one entry and only one that still asks. Requests with
+// AllowRetry 1 keep to the pinned-way limit, so a credited request always
+// finds a way, and at most two credited requests are in the tracker.
 module mhn_tracker_front_sva (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic [`MHN_TRK_N-1:0] valid_reg,
-    input logic [`MHN_TRK_N-1:0] credit_head_pending_reg,
-    input logic [`MHN_TRK_N-1:0] line_clear_queued_reg,
-    input logic                  line_clear_fire,
-    input logic [`MHN_TRK_N-1:0] line_clear_grant,
-    input logic                  credit_head_fire,
-    input logic [`MHN_TRK_N-1:0] credit_head_grant
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic [              `MHN_TRK_N-1:0] valid_reg,
+    input logic [              `MHN_TRK_N-1:0] active_reg,
+    input logic [              `MHN_TRK_N-1:0] head_reg,
+    input logic [              `MHN_TRK_N-1:0] lookup_done_reg,
+    input logic [              `MHN_TRK_N-1:0] pull_reg,
+    input logic [              `MHN_TRK_N-1:0] way_valid_reg,
+    input logic [`MHN_TRK_N*`MHN_SF_WAY_W-1:0] way_flat,
+    input logic [              `MHN_TRK_N-1:0] set_match,
+    input logic [              `MHN_TRK_N-1:0] credited_reg,
+    input logic [              `MHN_TRK_N-1:0] credit_release_pending_reg,
+    input logic [              `MHN_TRK_N-1:0] head_release,
+    input logic [              `MHN_TRK_N-1:0] line_clear_queued_reg,
+    input logic                                line_clear_fire,
+    input logic [              `MHN_TRK_N-1:0] line_clear_grant,
+    input logic                                credit_release_fire,
+    input logic [              `MHN_TRK_N-1:0] credit_release_grant,
+    input logic                                l2_valid_reg,
+    input logic                                l4,
+    input logic                                l4_credited_reg,
+    input logic                                l4_pull_reg,
+    input logic                                l4_pin_full_reg,
+    input logic                                l4_requester_quarantined,
+    input logic                                l4_retry,
+    input logic                                l4_redo,
+    input logic                                sf_res_alloc_ok,
+    input logic                                trk_pe_valid,
+    input logic                                trk_st_valid
 );
+
+  localparam int N = `MHN_TRK_N;
 
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (!rst_n);
 
+  // PICKS
   a_line_clear_onehot :
   assert property ($onehot0(line_clear_grant));
   a_line_clear_asked :
   assert property ((line_clear_grant & ~(valid_reg & line_clear_queued_reg)) == '0);
   a_line_clear_fire :
   assert property (line_clear_fire == |line_clear_grant);
-  a_credit_head_onehot :
-  assert property ($onehot0(credit_head_grant));
-  a_credit_head_asked :
-  assert property ((credit_head_grant & ~(valid_reg & credit_head_pending_reg)) == '0);
-  a_credit_head_fire :
-  assert property (credit_head_fire == |credit_head_grant);
+  a_credit_release_onehot :
+  assert property ($onehot0(credit_release_grant));
+  a_credit_release_asked :
+  assert property ((credit_release_grant & ~credit_release_pending_reg) == '0);
+  a_credit_release_fire :
+  assert property (credit_release_fire == |credit_release_grant);
+
+  // CREDITED REQUESTS
+  // A second release of an entry before its report would lose a report.
+  a_credit_release_once :
+  assert property ((credit_release_pending_reg & head_release & credited_reg) == '0);
+  a_credited_on_active :
+  assert property ((credited_reg & ~(valid_reg & active_reg)) == '0);
+  a_credited_at_most_two :
+  assert property ($countones(credited_reg) <= `MHN_PCRD_MAX);
+
+  // PINNED-WAY LIMIT
+  // ways of the set in L2 pinned by heads with AllowRetry 1
+  logic [`MHN_SF_WAYS-1:0] plain_pins;
+  always_comb begin
+    plain_pins = '0;
+    for (int i = 0; i < N; i++)
+      if (set_match[i] && valid_reg[i] && active_reg[i] && head_reg[i] && (lookup_done_reg[i] || pull_reg[i]) &&
+          way_valid_reg[i] && !credited_reg[i])
+        plain_pins[way_flat[i*`MHN_SF_WAY_W+:`MHN_SF_WAY_W]] = 1'b1;
+  end
+  a_plain_pins_within_limit :
+  assert property (l2_valid_reg |-> $countones(plain_pins) <= 32'(`MHN_SF_PIN_LIMIT));
+
+  a_retry_conditions :
+  assert property (l4_retry |-> l4 && l4_pin_full_reg && !l4_credited_reg && !l4_pull_reg &&
+      !l4_requester_quarantined);
+  a_retry_ends_lookup :
+  assert property (l4_retry |-> !l4_redo && !trk_st_valid);
+  a_credited_finds_way :
+  assert property (l4 && l4_credited_reg && !l4_pull_reg |-> sf_res_alloc_ok);
 
 endmodule
 
@@ -464,6 +492,5 @@ endmodule
 
 bind mhn_tracker mhn_tracker_sva u_sva (.*);
 bind mhn_tracker_fault mhn_tracker_fault_sva u_fault_sva (.*);
-bind mhn_tracker_way_wait mhn_tracker_way_wait_sva u_sva (.*);
 bind mhn_tracker_front mhn_tracker_front_sva u_sva (.*);
 bind mhn_tracker_rsp_arb mhn_tracker_rsp_arb_sva u_sva (.*);

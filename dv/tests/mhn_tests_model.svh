@@ -11,7 +11,8 @@ function void configure_test(string name);
     cfg.n_cache = 8;
     cfg.n_io = 4;
   end
-  if (name == "pipe_chain_worst" || name == "pipe_queue_sets" || name == "pipe_all_pinned" || name == "sweep_follow") begin
+  if (name == "pipe_chain_worst" || name == "pipe_queue_sets" || name == "pipe_all_pinned" || name == "sweep_follow" ||
+      name == "pinned_set_life") begin
     cfg.n_cache = 16;
     cfg.n_io = 0;
   end
@@ -449,6 +450,107 @@ task test_sweep_follow();
   drain();
 endtask
 
+// A SET PINNED BY SLOW TRANSACTIONS
+// Twelve lines of one set are kept busy by chains of slow ReadUniques at the
+// longest timeouts the registers allow, so every way is pinned nearly all
+// the time. A chain of ReadUniques to a thirteenth line, misses to eleven
+// more lines of the set and a CleanShared to an absent line of the set
+// arrive in the middle of it. Requests that would pin an eleventh way come
+// back credited. Every entry's life, from its REQ flit to its completion,
+// is measured against 4,096 cycles.
+mhn_txn pinned_cur[12][3];
+
+task test_pinned_set_life();
+  laddr_t lines[$];
+  mhn_txn all[$];
+  mhn_txn chain[$];
+  mhn_txn cs;
+  bit [31:0] w;
+  int stop_at;
+  int worst = 0;
+  int worst_chain = 0;
+  int credited = 0;
+  int retries = 0;
+  int open_count = 0;
+  bring_up();
+  apb_write(`MHN_REG_SNP_TIMEOUT, 4095);
+  apb_write(`MHN_REG_COMPACK_TIMEOUT, 4095);
+  apb_read(`MHN_REG_SNP_TIMEOUT, w);
+  check(w == 96, $sformatf("SNP_TIMEOUT clamped to 96 (%0d)", w));
+  apb_read(`MHN_REG_COMPACK_TIMEOUT, w);
+  check(w == 64, $sformatf("COMPACK_TIMEOUT clamped to 64 (%0d)", w));
+  set_lines_of(12'h35C, 25, lines);
+
+  // slow answers and acknowledgements, under their timeouts
+  cfg.compack_delay = 55;
+  for (int s = 0; s < 16; s++) env.agents[s].my_snoop_delay = 85;
+
+  // twelve lines pinned by chains of three slow ReadUniques each
+  foreach (pinned_cur[i, j]) pinned_cur[i][j] = null;
+  stop_at = mhn_log::cycle + 6000;
+  fork
+    while (mhn_log::cycle < stop_at) begin
+      for (int i = 0; i < 12; i++)
+        for (int j = 0; j < 3; j++) begin
+          mhn_agent a = env.agents[4+(i+j)%12];
+          if (pinned_cur[i][j] != null && pinned_cur[i][j].done) pinned_cur[i][j] = null;
+          if (pinned_cur[i][j] == null && a.state(lines[i]) == ST_I && a.line(lines[i]).busy == null) begin
+            pinned_cur[i][j] = a.issue(`MHN_OP_READ_UNIQUE, pa_of(lines[i]));
+            all.push_back(pinned_cur[i][j]);
+          end
+        end
+      step(1);
+    end
+  join_none
+  step(400);
+
+  // the thirteenth line's chain, misses to the set and a request that pins nothing
+  for (int round = 0; round < 4; round++) begin
+    for (int s = 0; s < 4; s++) begin
+      if (env.agents[s].line(lines[12]).busy == null && env.agents[s].state(lines[12]) == ST_I)
+        chain.push_back(env.agents[s].issue(`MHN_OP_READ_UNIQUE, pa_of(lines[12])));
+      step(2);
+    end
+    for (int i = 13; i < 24; i++) begin
+      mhn_agent a = env.agents[i%4];
+      if (a.line(lines[i]).busy == null && a.state(lines[i]) == ST_I)
+        all.push_back(a.issue(`MHN_OP_READ_SHARED, pa_of(lines[i])));
+      step(3);
+    end
+    if (round == 1) cs = env.agents[0].issue(`MHN_OP_CLEAN_SHARED, pa_of(lines[24]));
+    step(600);
+  end
+  while (mhn_log::cycle < stop_at) step(10);
+  step(1);
+  foreach (chain[i]) wait_done(chain[i], 20000);
+  foreach (all[i]) wait_done(all[i], 20000);
+  wait_done(cs, 20000);
+
+  foreach (all[i]) begin
+    if (!all[i].done) open_count++;
+    else if (life_of(all[i]) > worst) worst = life_of(all[i]);
+    if (all[i].retries != 0) credited++;
+  end
+  foreach (chain[i]) begin
+    if (!chain[i].done) open_count++;
+    else if (life_of(chain[i]) > worst_chain) worst_chain = life_of(chain[i]);
+    if (chain[i].retries != 0) credited++;
+  end
+  foreach (env.agents[i]) retries += env.agents[i].n_retry;
+  $display("pinned_set_life requests %0d, RetryAcks %0d, credited %0d, longest life %0d, longest life on the thirteenth line %0d, CleanShared to an absent line %0d cycles (bound 4096)",
+           all.size() + chain.size() + 1, retries, credited, worst, worst_chain, cs.done ? life_of(cs) : -1);
+  check(open_count == 0 && cs.done, $sformatf("every request completed (%0d open)", open_count));
+  check(retries > 0 && credited > 0, "requests were retried and came back credited");
+  check(worst <= 4096 && worst_chain <= 4096, $sformatf("every entry retired within 4,096 cycles of its REQ (%0d, %0d)",
+                                                       worst, worst_chain));
+  check(cs.done && life_of(cs) <= 4096, "the CleanShared retired within 4,096 cycles");
+  check(env.max_grants_out <= 2, $sformatf("at most two grants outstanding (%0d)", env.max_grants_out));
+  cfg.compack_delay = 0;
+  for (int s = 0; s < 16; s++) env.agents[s].my_snoop_delay = -1;
+  drain();
+  check_memory();
+endtask
+
 // DISPATCH
 task run_test(string name);
   case (name)
@@ -456,6 +558,7 @@ task run_test(string name);
     "pipe_bi_grant": test_pipe_bi_grant();
     "pipe_queue_sets": test_pipe_queue_sets();
     "pipe_all_pinned": test_pipe_all_pinned();
+    "pinned_set_life": test_pinned_set_life();
     "release_wait_owner": test_release_wait_owner();
     "sweep_follow": test_sweep_follow();
     default: super.run_test(name);

@@ -31,7 +31,8 @@ module tb_tracker;
   logic ing_req_valid = 1'b0;
   logic [`MHN_RQ_W-1:0] ing_req = '0;
   logic [1:0] ing_pcrd_reserve = '0;
-  logic trk_req_accept, trk_req_retry, trk_pcrd_head;
+  logic trk_req_accept, trk_req_retry, trk_pcrd_release, trk_owe_valid;
+  logic [`MHN_SLOT_W-1:0] trk_owe_slot;
   logic [`MHN_TRK_W:0] trk_free_count;
   logic ing_rsp_valid = 1'b0;
   logic [`MHN_RSP_W-1:0] ing_rsp_flit = '0;
@@ -176,6 +177,7 @@ module tb_tracker;
   logic [`MHN_TRK_W-1:0] trk_pe_trk, trk_pe_bi_trk;
   logic [`MHN_REQ_OP_W-1:0] trk_pe_opcode;
   logic [  `MHN_SLOT_W-1:0] trk_pe_slot;
+  logic trk_pe_retry_ok, pe_retry;
   logic pe_redo, pe_upd_valid, pe_upd_line_valid, pe_upd_owner_valid, pe_bi_valid;
   logic [`MHN_CSLOT_N-1:0] pe_upd_presence, pe_snp_targets;
   logic [`MHN_CSLOT_W-1:0] pe_upd_owner;
@@ -256,7 +258,8 @@ module tb_tracker;
   } sf_line_t;
   sf_line_t sf_tab[logic [`MHN_LINE_W-1:0]];
   logic sf_stall = 1'b0;
-  logic sf_no_alloc = 1'b0;  // every way of the set pinned
+  logic sf_no_alloc = 1'b0;  // the filter refuses every way
+  logic [`MHN_SF_WAY_W-1:0] sf_way_of[logic [`MHN_LINE_W-1:0]];  // way of a line, else way 3
   logic vic_arm = 1'b0;
   logic [`MHN_LINE_W-1:0] vic_addr = '0;
   logic [15:0] vic_pres = '0;
@@ -312,7 +315,7 @@ module tb_tracker;
     sf_res_trk = p4_t;
     sf_res_addr = p4_a;
     sf_res_hit = p4_v && sf_tab.exists(p4_a);
-    sf_res_way = 4'd3;
+    sf_res_way = sf_way_of.exists(p4_a) ? sf_way_of[p4_a] : 4'd3;
     sf_res_presence = sf_res_hit ? sf_tab[p4_a].pres & ~er_quarantined[15:0] : '0;
     sf_res_owner = sf_res_hit ? sf_tab[p4_a].own : '0;
     sf_res_owner_quar = sf_res_hit && sf_tab[p4_a].ov && er_quarantined[sf_tab[p4_a].own];
@@ -416,7 +419,8 @@ module tb_tracker;
   ds_t ds_q[$];
   logic [`MHN_RSP_W-1:0] rsp_q[$];
   logic [`MHN_FLT_W-1:0] flt_q[$];
-  int pcrd_heads = 0;
+  int pcrd_releases = 0;
+  int owe_slots[$];
     logic rsp_credit_return = 1'b0;
   logic rsp_hold = 1'b0;  // keep returned RSP credits until released
   int rsp_owed = 0;
@@ -460,7 +464,8 @@ module tb_tracker;
     // a refused CompAck's record leaves on the acknowledgement lane's port
     if (trk_ack_flt_valid) flt_q.push_back(trk_ack_flt);
     if (trk_flt_valid) flt_q.push_back(trk_flt);
-    if (trk_pcrd_head) pcrd_heads++;
+    if (trk_pcrd_release) pcrd_releases++;
+    if (trk_owe_valid) owe_slots.push_back(int'(trk_owe_slot));
     if (trk_at_alloc_valid)
       ata_q.push_back('{cyc, trk_at_alloc_trk, trk_at_opcode, trk_at_offset, trk_at_size});
     if (trk_at_exec_valid) atx_q.push_back('{cyc, trk_at_exec_trk});
@@ -1256,10 +1261,11 @@ module tb_tracker;
     data_out(t3);
     compack(t3, 4);
     data_out(t4);
-    check(pcrd_heads == 1, "credited entry reported at the head once");
+    check(pcrd_releases == 0, "credited entry not reported before its release");
     compack(t4, 5);
     idle(4);
     check(entry_free(t4), "credited entry retired");
+    check(pcrd_releases == 1, "credited entry reported at its release once");
 
     // 9. CompAck faults: duplicate and unexpected
     $display("test 9: CompAck faults");
@@ -1779,8 +1785,10 @@ module tb_tracker;
     #1 check(trk_pin_ways == 12'h000, "pin dropped at the end of the stash");
     sf_pin_set_test = '0;
 
-    // 15e. With every way of its set pinned a stash of an absent line sends
-    // nothing and looks the line up again, like a read.
+    // 15e. A stash of an absent line whose lookup finds no way sends nothing
+    // and looks the line up again, like a read. The filter model refuses the
+    // way with no pin in the tracker, which the pinned-way limit keeps from
+    // happening in the slice.
     $display("test 15e: stash waits for a way");
     clear_qs();
     lk_count.delete();
@@ -1962,52 +1970,82 @@ module tb_tracker;
     check(rsp_find(`MHN_RSP_COMP, 12'h0fe) >= 0 && mw_q.size() == 0, "R's Comp, nothing written");
     check(entry_free(t0), "pulled write retired");
 
-    // 15j. Requests that find every way of their set pinned wait in a queue.
-    // Only the oldest may take or pin a way of the set, the others make no
-    // lookup until they are first, and they are served in arrival order; a
-    // hit waits its turn as well.
-    $display("test 15j: way queue of a pinned set");
+    // 15j. Pinned-way limit. Ten heads with AllowRetry 1 pin ten ways of one
+    // set. A request with AllowRetry 1 that would pin another way is retried
+    // at its lookup and its source is owed a credit. A request that pins no
+    // way and two credited requests are served, and the credited ones take
+    // the last two ways.
+    $display("test 15j: pinned-way limit");
     begin
-      logic [`MHN_LINE_W-1:0] la, lb, lc;
-      la = line(93);
-      lb = line(93) + (`MHN_LINE_W'(1) << 15);
-      lc = line(93) + (`MHN_LINE_W'(2) << 15);
+      logic [`MHN_LINE_W-1:0] lp[10];
+      logic [`MHN_LINE_W-1:0] lx, ly, lz;
+      int tp[10];
+      int tx, ty, tz, tr;
+      int releases_before = pcrd_releases;
       clear_qs();
-      lk_count.delete();
+      owe_slots.delete();
       pin_follow = 1'b1;
-      sf_tab[lc] = '{16'h0100, 1'b0, 4'd0};
-      sf_no_alloc = 1'b1;
-      req(`MHN_OP_READ_SHARED, la, 2, 12'h0fa, 1);
-      t0 = last_trk;
-      idle(12);
-      check(lk_count.exists(t0) && lk_count[t0] > 1, "first request looks up again while the set is pinned");
-      req(`MHN_OP_READ_SHARED, lb, 3, 12'h0fb, 1);
-      t1 = last_trk;
-      idle(12);
-      check(lk_count.exists(t1) && lk_count[t1] == 1, "second request queued after one lookup");
-      req(`MHN_OP_READ_SHARED, lc, 5, 12'h0fc, 1);
-      t2 = last_trk;
-      idle(12);
-      check(lk_count.exists(t2) && lk_count[t2] == 1, "a hit behind the queue is queued too");
-      check(mr_q.size() == 0 && rsp_q.size() == 0 && ds_q.size() == 0, "nothing served while pinned");
-      sf_no_alloc = 1'b0;
-      idle(30);
-      check(mr_q.size() == 3, "all three served once a way frees");
-      if (mr_q.size() == 3)
-        check(mr_q[0].trk == t0 && mr_q[1].trk == t1 && mr_q[2].trk == t2, "served in arrival order");
-      check(lk_count[t1] == 2 && lk_count[t2] == 2, "queued requests look up once more, when first");
-      check(sf_tab.exists(la) && sf_tab[la].pres[2] && sf_tab.exists(lb) && sf_tab[lb].pres[3] &&
-            sf_tab[lc].pres[5], "each recorded in the filter");
-      compack(t0, 2);
-      compack(t1, 3);
-      compack(t2, 5);
-      idle(6);
-      check(entry_free(t0) && entry_free(t1) && entry_free(t2), "all retired");
-      check(u_tracker.u_front.u_way_wait.waiting_reg == '0, "queue empty");
+      for (int k = 0; k < 10; k++) begin
+        lp[k] = line(93) + (`MHN_LINE_W'(k + 1) << 15);
+        sf_way_of[lp[k]] = `MHN_SF_WAY_W'(k);
+        req(`MHN_OP_READ_SHARED, lp[k], 2, 12'h200 + 12'(k), 1);
+        tp[k] = last_trk;
+        idle(6);
+      end
+      check(mr_q.size() == 10, "ten misses served and pinned");
+      lx = line(93) + (`MHN_LINE_W'(11) << 15);
+      ly = line(93) + (`MHN_LINE_W'(12) << 15);
+      lz = line(93) + (`MHN_LINE_W'(13) << 15);
+      sf_way_of[lx] = 4'd10;
+      sf_way_of[ly] = 4'd11;
+      @(negedge clk);
+      sf_pin_set_test = lx[14:3];
       pin_follow = 1'b0;
-      sf_tab.delete(la);
-      sf_tab.delete(lb);
-      sf_tab.delete(lc);
+      #1 check($countones(trk_pin_ways) == 10, "ten ways pinned");
+      pin_follow = 1'b1;
+      req(`MHN_OP_READ_SHARED, lx, 3, 12'h20a, 1);
+      tr = last_trk;
+      idle(10);
+      tx = rsp_find(`MHN_RSP_RETRY_ACK, 12'h20a);
+      check(tx >= 0, "eleventh pin retried with RetryAck");
+      if (tx >= 0) check(rsp_q[tx][`MHN_RSP_DBID] == '0 && rsp_q[tx][`MHN_RSP_PCRDTYPE] == '0 &&
+                         rsp_q[tx][`MHN_RSP_RESPERR] == `MHN_ERR_OK, "RetryAck fields");
+      check(owe_slots.size() == 1 && owe_slots[0] == 3, "source owed one credit");
+      check(entry_free(tr), "retried entry retired");
+      check(mr_q.size() == 10 && !sf_tab.exists(lx), "retried lookup wrote nothing and read nothing");
+      req(`MHN_OP_CLEAN_SHARED, lz, 4, 12'h20b, 0);
+      tz = last_trk;
+      idle(10);
+      check(rsp_find(`MHN_RSP_COMP, 12'h20b) >= 0 && rsp_find(`MHN_RSP_RETRY_ACK, 12'h20b) < 0,
+            "CleanShared to an absent line pins nothing and is served");
+      check(entry_free(tz), "CleanShared retired");
+      req(`MHN_OP_READ_SHARED, lx, 3, 12'h20c, 1, 1);
+      tx = last_trk;
+      idle(8);
+      req(`MHN_OP_READ_SHARED, ly, 5, 12'h20d, 1, 1);
+      ty = last_trk;
+      idle(8);
+      check(rsp_find(`MHN_RSP_RETRY_ACK, 12'h20c) < 0 && rsp_find(`MHN_RSP_RETRY_ACK, 12'h20d) < 0,
+            "credited requests are not retried");
+      check(mr_q.size() == 12, "both credited requests served");
+      @(negedge clk);
+      sf_pin_set_test = lx[14:3];
+      pin_follow = 1'b0;
+      #1 check(trk_pin_ways == 12'hFFF, "the credited requests took the last two ways");
+      pin_follow = 1'b1;
+      for (int k = 0; k < 10; k++) compack(tp[k], 2);
+      compack(tx, 3);
+      compack(ty, 5);
+      idle(6);
+      for (int k = 0; k < 10; k++) check(entry_free(tp[k]), "pinning entry retired");
+      check(entry_free(tx) && entry_free(ty), "credited entries retired");
+      check(pcrd_releases == releases_before + 2, "both credited entries reported at release");
+      pin_follow = 1'b0;
+      sf_pin_set_test = '0;
+      for (int k = 0; k < 10; k++) sf_tab.delete(lp[k]);
+      sf_tab.delete(lx);
+      sf_tab.delete(ly);
+      sf_way_of.delete();
     end
 
     // 16. StashOnceUnique declined
