@@ -1884,6 +1884,10 @@ Credits
   enters at L4 in the cycle of a cap check is not yet seen by it, so an
   entry may join with six entries ahead, one of them a back-invalidation.
   The worst case counts every back-invalidation apart from the five.
+* The time from a RetryAck to its PCrdGrant is not bounded. It depends on
+  the owed counts of the other slots and on how long the two credited
+  requests that count take to release their lines, so under overload a
+  retried source can wait many entry lives for its grant.
 * An unused credit expires CREDIT_TIMEOUT cycles after its PCrdGrant flit
   is valid at ``m_rsp`` (see Timeouts). The reservation is freed, the fault
   CREDIT_UNUSED is logged against the slot, and the owed count is not
@@ -2495,11 +2499,33 @@ activations, and two in each wait and the tail), so it holds up to M = 80.
 A memory slower than that, or AXI errors, can stretch a life past 4,096
 cycles, and the fault tests run with memory inside M.
 
-The bound holds whatever the pins of E's set. A request that meets a set
-with ten ways pinned by others is retried at its lookup and counts as one
-of the entries ahead, with a life shorter than H\ :sub:`max`. A credited
-request finds a way at its first lookup, so no activation of the chain
-adds a wait for a way.
+Pinned sets
+~~~~~~~~~~~
+
+The bound holds whatever the pins of the sets of E and of the entries ahead
+of it, also when every entry of the chain meets a set with ten ways pinned
+by others:
+
+* An entry with AllowRetry 1 that meets the pinned-way limit ends at its
+  lookup with RetryAck, and it releases its line within O of becoming
+  active. As one of the entries ahead of E it counts less than
+  H\ :sub:`max`, and when it is E itself its life is shorter than the
+  total above.
+* A credited entry (AllowRetry 0) is never retried, so it has a bound of its
+  own. Requests with AllowRetry 1 hold at most ten pins of a set and the
+  other credited request at most one (see Pinned ways), so at least one way
+  of the set is not pinned at a credited lookup, and the lookup hits its
+  line or takes a way at once. Its only waits are for a free entry at the
+  ingress and for an entry for its victim's back-invalidation, which the
+  row of credited waits counts. A credited entry therefore retires within
+  the same 3,712 cycles.
+* No lookup waits for a way, so no term of the total grows with the number
+  of requests that meet a pinned set.
+
+A retried request comes back as a new entry with its own REQ flit. The time
+from its RetryAck to its PCrdGrant, and from the PCrdGrant to the credited
+REQ flit, is part of no entry's life, and this bound says nothing about it
+(see Credits).
 
 AXI4 mapping
 ------------
