@@ -345,6 +345,7 @@ function mhn_txn mhn_agent::issue(bit [6:0] op, bit [47:0] addr, mhn_req_opts o 
   t.tag = o.tag;
   t.txnid = alloc_txnid();
   t.issue_cycle = mhn_log::cycle;
+  t.life_start = mhn_log::cycle;
   t.expect_reject = o.expect_reject;
   t.fault_class = o.fault_class;
   t.start_state = state(l);
@@ -460,6 +461,7 @@ function void mhn_agent::tick();
       t.req.allowretry = 0;
       t.req.pcrdtype = t.credit_type;
       t.retries++;
+      t.life_start = mhn_log::cycle;
       send_req(t);
     end
   end
@@ -501,7 +503,8 @@ endfunction
 function void mhn_agent::check_life();
   if (dead) return;
   foreach (out[k]) begin
-    int life = mhn_log::cycle - out[k].issue_cycle;
+    // A resend is a new tracker entry, so its life starts again.
+    int life = mhn_log::cycle - out[k].life_start;
     if (out[k].waiting_credit) continue;
     if (life > max_life_seen) max_life_seen = life;
     if (life == env.cfg.max_life + 1) bad($sformatf("%s still open after %0d cycles",

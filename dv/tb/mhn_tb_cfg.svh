@@ -118,6 +118,7 @@ class mhn_txn;
 
   // progress
   int issue_cycle;
+  int life_start;  // issue, or the resend with a credit
   int sent_cycle = -1;
   int first_sent_cycle = -1;
   int done_cycle = -1;
