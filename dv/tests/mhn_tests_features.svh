@@ -569,7 +569,8 @@ task test_stash_way_absent_once();
   l = env.coh_lines[env.coh_lines.size()-13];
   for (int i = 0; i < 12; i++) fill.push_back(env.coh_lines[env.coh_lines.size()-12+i]);
   env.agents[1].pull_policy = 1;
-  env.agents[1].my_snoop_delay = 70;
+  env.agents[1].my_snoop_delay = 85;
+  cfg.rd_lat = 8;
   o = opts();
   o.stash_slot = 1;
   ts = env.agents[16].issue(`MHN_OP_STASH_ONCE_SHARED, pa_of(l), o);
@@ -580,10 +581,15 @@ task test_stash_way_absent_once();
   end
   check(snp >= 0, "SnpStashShared sent");
 
-  // twelve more lines of the set while the stashee waits
-  for (int i = 0; i < 12; i++) fills.push_back(env.agents[holder[i%3]].issue(`MHN_OP_READ_SHARED, pa_of(fill[i])));
+  // twelve more lines of the set while the stashee waits, nine and then
+  // three, so that no fill meets the pinned-way limit beside the held way
+  for (int i = 0; i < 9; i++) fills.push_back(env.agents[holder[i%3]].issue(`MHN_OP_READ_SHARED, pa_of(fill[i])));
+  foreach (fills[i]) wait_done(fills[i]);
+  step(8);
+  for (int i = 9; i < 12; i++) fills.push_back(env.agents[holder[i%3]].issue(`MHN_OP_READ_SHARED, pa_of(fill[i])));
   foreach (fills[i]) wait_done(fills[i]);
   wait_done(ts);
+  cfg.rd_lat = 40;
   n = 0;
   while (env.agents[1].state(l) == ST_I && n < 1000) begin
     step(1);
@@ -591,8 +597,10 @@ task test_stash_way_absent_once();
   end
   step(100);
   ans = port_cycle_of(1, CH_RSP, cfg.slot_nid[1], `MHN_RSP_SNP_RESP, -1, snp);
-  foreach (fills[i])
+  foreach (fills[i]) begin
     check(fills[i].done && fills[i].sent_cycle + 30 < ans, "every fill was accepted well before the stashee answered");
+    check(fills[i].retries == 0, "no fill was retried");
+  end
   foreach (fill[i])
     foreach (holder[k]) begin
       during += snoops_seen(holder[k], `MHN_SNP_CLEAN_INVALID, fill[i], snp);

@@ -254,8 +254,8 @@ endtask
 // A SET WITH EVERY WAY PINNED
 // Twelve lines of one set are kept busy by chains of slow ReadUniques, so
 // every way is pinned nearly all the time. A thirteenth line of the set is
-// read in the middle of it. Its lookup is redone until a way frees, and its
-// life is measured against 4,096 cycles.
+// read in the middle of it. It may be retried at the pinned-way limit, and
+// the life of its last entry is measured against 4,096 cycles.
 task test_pipe_all_pinned();
   laddr_t lines[$];
   int pin_slots[$] = '{0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11};
