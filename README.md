@@ -132,7 +132,7 @@ previous version's run, not repeated separately).
 | CI wall time | half an hour | 4,405 s: lint 86 s, elab 398 s, sim-build 501 s and test-unit 807 s side by side, then test-top 532 s, formal 98 s and mutants 2,968 s (before the mutant copies shared a compiler cache) | bash .ci/run |
 | synthesis and timing at 400 MHz | no negative slack | not measured for the whole slice. `make synth` now runs the split flow. Its full-size run (SYN_SPLIT_JOBS=2, on a machine shared with other builds) was stopped after 3 hours 38 minutes with 12 of 13 units and the slice with black boxes mapped, nothing joined or timed; the ABC map of mhn_db_row_bits alone took about 2 hours 20 minutes. Unit runs in wall time: mhn_se_jobs 46 min (50 min again after its send pick change), mhn_err_merge 29 min, mhn_mi_write 26 min, mhn_tracker_fault 25 min, mhn_tracker_wait 9 to 11 min, mhn_tracker_chain 8 min (see doc/known_issues.rst) | make synth |
 | unit timing at 400 MHz, slow corner | no negative slack | on this version, with the flow's own mapping of the split run: met in mhn_tracker_chain (+1270.0 ps, 48,776 cells, 6,536 um^2), mhn_err_merge (+809.4 ps, 51,199 cells, 7,050 um^2) and mhn_tracker_wait (+568.1 ps, 31,891 cells, 4,394 um^2); missed in mhn_se_jobs (-156.1 ps, 207,887 cells, 26,169 um^2, active_reg to send_slot), timed before its send pick was changed and not again after it | make synth-split-unit |
-| unit timing at 400 MHz, slow corner, per-unit map | no negative slack | missed in mhn_tracker_in (-151.8 ps quick, er_to_wdata to trk_din_hold) and mhn_snoop_engine with mhn_se_jobs as a black box (-1.5 ps, db_din_flit to se_din_write), both after the DAT input age was registered; before it they gave -178.5 ps and +102.6 ps. Earlier figures, on the RTL before this version's restructuring: mhn_se_timer (+611.6 ps), mhn_se_check (+703.1 ps), mhn_db_row_bits (+354.1 ps, quick), mhn_db_banks (+1265.1 ps), mhn_db_fill (+404.1 ps), mhn_db_hold (+505.7 ps), mhn_db_dat_out (+1334.7 ps), mhn_rr_arbiter (128), mhn_tracker_cam, mhn_snoop_filter, mhn_sf_wq, mhn_sf_resolve, mhn_tracker_front (+103.2 ps), mhn_tracker_way_wait (+433.2 ps) and mhn_tracker_fault (+216.7 ps) | make synth-unit |
+| unit timing at 400 MHz, slow corner, per-unit map | no negative slack | missed in mhn_tracker_in (-151.8 ps quick, er_to_wdata to trk_din_hold) and mhn_snoop_engine with mhn_se_jobs as a black box (-1.5 ps, db_din_flit to se_din_write), both after the DAT input age was registered; before it they gave -178.5 ps and +102.6 ps. Earlier figures, on the RTL before this version's restructuring: mhn_se_timer (+611.6 ps), mhn_se_check (+703.1 ps), mhn_db_row_bits (+354.1 ps, quick), mhn_db_banks (+1265.1 ps), mhn_db_fill (+404.1 ps), mhn_db_hold (+505.7 ps), mhn_db_dat_out (+1334.7 ps), mhn_rr_arbiter (128), mhn_tracker_cam, mhn_snoop_filter, mhn_sf_wq, mhn_sf_resolve, mhn_tracker_front (+103.2 ps, before the pinned-way limit) and mhn_tracker_fault (+216.7 ps) | make synth-unit |
 
 The Murphi message model and the pipeline model are run by `make model`,
 outside CI; doc/models.rst gives their sizes, run times and results.
