@@ -109,15 +109,17 @@ Failing tests and missed targets
        builds the chain at such a size checks a broken chain, which is why
        the chain proof runs at 32 entries.
    * - tracker life with pinned sets
-     - The 3,712-cycle worst case assumes no entry of a chain finds every
-       way of its set pinned. A request that does waits in the set's queue,
-       up to 800 cycles when first and (k + 1) x 800 with k ahead. A chain
-       whose entries each meet a pinned set can live 8,512 cycles, so the
-       4,096-cycle life is not guaranteed there. A design that retries a
-       request whose lookup would pin an eleventh way of its set, and counts
-       a protocol credit grant until its request releases, was tried and
-       held back: in its first run ``retry_credit`` and the new worst-case
-       test left a ReadShared open past 4,096 cycles.
+     - A request with AllowRetry 1 whose lookup would pin an eleventh way of
+       its set is now retried, and a protocol credit grant counts until its
+       request releases its line, so the specification derives 3,712 cycles
+       for every entry, credited ones included, with no set queue. On this
+       version make lint passes and the proofs ``tracker_chain_order`` and
+       ``req_credit_count`` pass. Elaboration, ``tb_tracker`` and every
+       top-level test, ``pinned_set_life``, ``retry_credit`` and
+       ``stash_way_absent_once`` among them, have no result yet, because
+       their builds did not finish on a heavily shared machine. Nor was
+       ``pinned_set_life`` run on the RTL before the change, so it is not
+       yet shown to fail there.
    * - CI wall time
      - The requirement aims at half an hour. This version's run of ``bash
        .ci/run`` reached the end of the proofs in 1,437 s, then spent 2,968 s
@@ -205,10 +207,42 @@ Weaknesses
   the data buffer, and a checker of that budget failed in the random
   tests, because fills, parked row merges, releases and memory interface
   reads rank above the ALU's read in the bank order.
-* The set queue of a pinned set also holds back requests that need no way,
-  for example a WriteNoSnp to an absent line of that set.
-* A request that found its set pinned is served in arrival order, but its
-  wait is derived only as (k + 1) x 800 cycles with k requests ahead.
+* A request with AllowRetry 1 that hits its line is retried at the
+  pinned-way limit like one that takes a new way, because it would pin its
+  line's way. The limit counts the pins sent with the lookup in L2, so a pin
+  that frees before L4 still counts and can cause a retry one cycle late.
+* A grant counts until its credited request releases its line, so at most
+  two credited requests are in the tracker and PCrdGrant flits come more
+  slowly under overload. The time from a RetryAck to its PCrdGrant has no
+  bound, and a source whose requests keep meeting a pinned set can wait
+  many entry lives for its credits. The testbench agents now measure a
+  resent request's life from its resend, as the specification measures an
+  entry's life from its REQ flit. Before, they measured it from the first
+  issue, which counted the wait for the credit. With grants counting until
+  the release, that measure is the likely cause of the ReadShared reported
+  open past 4,096 cycles in ``retry_credit`` and ``pinned_set_life``. This
+  was found by reading the agent and the credit unit and has not been
+  confirmed by a run. tput_overload was not rerun.
+* ``stash_way_absent_once`` now fills the set nine lines and then three,
+  with an 8-cycle memory and an 85-cycle stashee answer, so that no fill
+  meets the pinned-way limit beside the held way. Twelve fills at once
+  would have three of them retried, which the test does not cover.
+* The reference model checks a RetryAck given for the pinned-way limit
+  against an upper bound of the pins (every other line of the set with an
+  outstanding transaction or a release in the last 16 cycles). It accepts
+  such a RetryAck for a request that would have pinned no way, and it does
+  not check that a request at the limit was retried.
+* That a credited lookup always finds a way, and that requests with
+  AllowRetry 1 pin at most ten ways of a set, rest on the derivation and on
+  the assertions ``a_credited_finds_way`` and ``a_plain_pins_within_limit``
+  in simulation. Neither has a proof. The assertion checks the set of every
+  lookup in L2, not every set in every cycle.
+* The pipeline model (``dv/murphi/mhn_pipe.m``) still counts a grant until
+  its request is head and makes a lookup that finds every way pinned again.
+  It was not updated for the pinned-way limit.
+* ``tb_tracker`` test 15e drives a filter model that refuses every way while
+  no way is pinned in the tracker, which the slice cannot show. It checks
+  that such a lookup is made again.
 * The copy unit that fills a line from a posted line takes a bank after
   every other user. Its checker bounds (32 cycles) are simulated, not
   proven. A chunk poisoned for a discarded owner is written whole with
