@@ -113,9 +113,9 @@ Failing tests and missed targets
        its set is now retried, and a protocol credit grant counts until its
        request releases its line, so the specification derives 3,712 cycles
        for every entry, credited ones included, with no set queue. On this
-       version make lint passes and the proofs ``tracker_chain_order`` and
-       ``req_credit_count`` pass. Elaboration, ``tb_tracker`` and every
-       top-level test, ``pinned_set_life``, ``retry_credit`` and
+       version make lint, make elab and the proofs ``tracker_chain_order``
+       and ``req_credit_count`` pass. ``tb_tracker`` and every top-level
+       test, ``pinned_set_life``, ``retry_credit`` and
        ``stash_way_absent_once`` among them, have no result yet, because
        their builds did not finish on a heavily shared machine. Nor was
        ``pinned_set_life`` run on the RTL before the change, so it is not
