@@ -61,27 +61,16 @@ Failing tests and missed targets
        before this version's snoop engine restructuring. The quarantine view from the snoop timer, the DAT
        input holds and the filter's L4 quarantine mask cross several units
        and were timed only inside one unit each, never at slice level.
-   * - cover points
-     - ``make coverage`` leaves out one cover point of
-       ``dv/sva/mhn_cover_slice.sv``, the acknowledgement-lane input queue
-       full, because no stimulus at the ports can reach it. The lane drains
-       its head every cycle, so a partner that keeps the credit rules always
-       keeps at least one credit (``ack_lane_credit_floor`` in ``make
-       formal``, and ``a_partner_keeps_credit`` in every test). The
-       derivation is the exclusion's reason in
-       ``dv/coverage/exclusions.txt``, and the report fails if any run hits
-       the point. ``cover_write_ids`` (all 64 AXI write IDs in use) and
-       ``cover_dup_snpresp`` (a DUP_SNPRESP record) pass and are in
-       ``dv/tests/top_tests.txt``. The snoop-response-lane queue fills only
-       while the snoop engine's fault records leave no room, which takes a
-       node sending faulty snoop data every cycle. ``cover_input_queues``
-       does that and fails (``dv/tests/known_fail.txt``): the syndrome log
-       overflows and an UNKNOWN_SRC fault of the flooding node has no record
-       within 64 cycles. Whether the test expects more than the logging rules
-       give under a full log, or the slice drops a record it owes, is not yet
-       traced. A point reached only by a failing test does not count, so
-       ``make coverage`` stays out of ``make ci``. ``make coverage`` was not
-       run in full on this version.
+   * - cover point excluded
+     - ``make coverage`` in ``make ci`` hits 79 of the 80 cover points. The
+       acknowledgement-lane queue-full point is excluded because no
+       stimulus at the ports can reach it. The lane drains its head every
+       cycle, so a partner that keeps the credit rules always keeps at
+       least one credit (``ack_lane_credit_floor`` in ``make formal``, and
+       ``a_partner_keeps_credit`` in every test). The derivation is the
+       exclusion's reason in ``dv/coverage/exclusions.txt``, and the report
+       fails if any run hits the point. A top-level run that fails is left
+       out of the coverage counts.
    * - proofs not complete
      - The chain proof covers ``mhn_tracker_chain`` with the L1 chain check
        of ``mhn_tracker_front`` restated in its wrapper, so the front end,
@@ -122,14 +111,18 @@ Failing tests and missed targets
        yet shown to fail there.
    * - CI wall time
      - The requirement aims at half an hour. This version's run of ``bash
-       .ci/run`` reached the end of the proofs in 1,437 s, then spent 2,968 s
-       on the mutant table with five jobs (4,405 s in all). The mutant copies now share a compiler cache (ccache), which the
-       unit benches of a short trial run used, while its top-level builds
-       appeared to compile without it. The step's time with the cache was
-       not measured. In that run one mutant build (M05) failed because its
-       compiler was killed for lack of memory while other builds of ours
-       shared the machine. The top-level tests also wait for the unit
-       benches (807 s) although they need only the top-level build (501 s).
+       .ci/run`` took 3,053 s (lint 64 s, elab 226 s, sim-build 353 s and
+       test-unit 676 s side by side, test-top 558 s, coverage 5 s, formal
+       90 s, mutants 2,047 s). The previous version's run took 4,405 s, and
+       the one before that failed after 6,714 s when every top-level mutant
+       build ran out of its hour. The mutant step now shares one compiler
+       cache among its copies, builds every copy with the same grouping of
+       the generated C++ (Verilator's ``-j`` also sets the grouping, so
+       copies built with different counts never shared a cached file), runs
+       the control first and alone with its tests side by side (772 s), and
+       runs no more than one top-level build per 6 GB of memory at a time.
+       The longest rows are the two mutant proofs (M17 1,272 s, M05 467 s),
+       which start first. The step is still the largest part of the run.
    * - message model
      - The message model is checked exhaustively at three requesters and
        one line, family by family. At two lines no family finishes within
@@ -139,20 +132,35 @@ Failing tests and missed targets
 Features not yet built
 ----------------------
 
-* The tracker does not check a write beat's opcode against its request. It
-  takes CopyBackWrData for a WriteUnique or WriteNoSnp, NonCopyBackWrData
-  for a copy-back, and WriteDataCancel for a Full write or a copy-back,
-  where the specification asks for UNEXP_DAT and a dropped beat. Found by
-  reading, not by a test.
+None known.
 
 Weaknesses
 ----------
 
-* Mutant M25 survives its tests. Since an atomic whose memory read failed
-  skips its operation, the drawn operator sits between the operand-valid
-  and skip terms of the ALU's poison decision. It is listed as not yet
-  killed in ``dv/mutants/known_survivors.txt`` until a test or a proof
-  settles it.
+* ``atomic_error_cases`` checks the outcome at the ports of 15 atomics whose
+  operand is poisoned, never arrives or arrives only in a beat with the
+  wrong DataID, or whose memory read fails, alone and combined, on lines
+  with no owner, a UD owner or a UDP owner. It kills mutant M25 (the ALU's
+  poison decision), which survived every earlier test. Its timeout cases
+  use AtomicStore SET, whose result equals the old line when the ALU holds
+  a cleared operand, so there only the count of AXI writes would show an
+  operation performed in error.
+* The specification gives no rule for RespErr on a write data beat, so an
+  operand beat that carries DERR or NDERR is not tested. Nor does it say
+  which RespErr an atomic gets when its operand is poisoned and its memory
+  read gets DECERR. ``atomic_error_cases`` expects NDERR, as the reference
+  model does. For an operand that times out while the read also fails, the
+  specification now gives NDERR, which the slice gave and the model did not
+  until its rule was fixed.
+* ``sweep_follow_owned`` times each set of the release sweep from the
+  sweep's set register, which the testbench top reads inside the filter.
+  The check of 45 cycles a set (78 when the set changes) therefore depends
+  on that register moving when the sweep moves on. It fails
+  (``dv/tests/known_fail.txt``): one set that the sweep does not change took
+  47 cycles against the specification's 45. The whole sweep, the 24
+  OWNER_LOST records and the poisoned lines meet their checks. Whether the
+  two cycles come from the test's reading of the set register or from the
+  sweep is not yet traced.
 * ``mhn_data_buffer.v`` is past 600 lines after its split, most of them
   port lists and instance wiring.
 * ``mhn_tracker_record`` keeps the request record in flops with 14 read
@@ -195,18 +203,21 @@ Weaknesses
   and beat 1 fails, beat 0's memory bytes are still posted with their
   strobes set. The memory model fails both beats together, so no test
   shows this case.
-* Atomics hold their line for about 19 cycles after their CompData while
-  the ALU runs, so requests behind an atomic meet the chain cap more often.
-  The specification now bounds that time by 32 cycles after the last
-  CompData beat, and the reference model counts an atomic toward the cap for
-  that long. The bound was chosen from the 17 to 20 cycles seen in the
-  random tests, not derived. The ALU runs one operation at a time, so with
-  many atomics waiting the slice may exceed it.
-  A derivation of 121 cycles from the ALU's eight slots served in turn
-  was tried and held back: it budgets four cycles for each ALU read of
-  the data buffer, and a checker of that budget failed in the random
-  tests, because fills, parked row merges, releases and memory interface
-  reads rank above the ALU's read in the bank order.
+* Atomics hold their line after their CompData while the ALU runs, so
+  requests behind an atomic meet the chain cap more often. The
+  specification bounds that time by 137 cycles after the last CompData
+  beat, from the eight slots served in turn and 16 cycles an operation. The
+  bound ends at the ALU's done pulse, and the cycles the tracker takes
+  after it to drop the entry from the count are not in it. The six-cycle
+  ALU read wait is derived from the bank order and checked in simulation
+  (``a_brd_wait``), not proven. That the execution of an AtomicLoad,
+  AtomicSwap or AtomicCompare never finds its row still landing is also
+  checked in simulation only (``a_exec_row_landed``).
+  If it did, the execution would give up its turn and wait a whole round
+  again. ``atomic_hold_bound`` and the random tests pass with the ALU
+  checkers on. The test was not run on the RTL before the read hold.
+* While an ALU read holds its bank, DAT input shows no flit, for up to six
+  cycles for each check or operation.
 * A request with AllowRetry 1 that hits its line is retried at the
   pinned-way limit like one that takes a new way, because it would pin its
   line's way. The limit counts the pins sent with the lookup in L2, so a pin
@@ -299,7 +310,10 @@ Weaknesses
   alone, memory's earlier poison bit for that chunk is cleared.
 * A grant of a posted write cannot share a cycle with a post, because the
   line addresses sit in a single-port macro.
-* The atomics ALU runs one operation at a time (about 7 cycles each).
+* The atomics ALU runs one check or operation at a time (8 cycles an
+  operation without refusals), so the atomic bound grows with the eight
+  slots. A pipeline would gain little while ALU writes must stay eight
+  cycles apart for the data buffer's bounds.
 * A new request waits in the ingress register while any replay is pending,
   unless it chains. A replay now takes one cycle more (the replay pick is
   registered), which the activation overhead O = 32 still covers. The
@@ -343,9 +357,10 @@ Weaknesses
   WDATA_TIMEOUT. With a larger timeout it still holds DBIDResps back, and
   with a slower interconnect (a longer round trip) it limits a write stream
   below one beat a cycle.
-* The mutant runner caps its jobs at one per 4 GB of memory, because eight
-  simultaneous simulator builds ran the machine out of memory and a
-  compiler killed that way counts as a build error, not a kill.
+* The mutant runner caps its jobs at one per 4 GB of memory and its
+  simultaneous top-level builds at one per 6 GB, because eight simultaneous
+  simulator builds ran the machine out of memory and a compiler killed that
+  way counts as a build error, not a kill.
 * The reference model takes an owner snoop that a lookup may have planned
   before the owner's quarantine, and that never leaves the slice, as that
   lookup finding the quarantined owner (one OWNER_LOST, owner cleared). The
@@ -373,9 +388,18 @@ Weaknesses
 * The model's write-error rule for lines taken from a posted line excludes
   atomics. If the slice copied an atomic's old line before the B while the
   model places it after, the model would expect DERR. Not seen.
-* Any lookup that writes a filter row drops the presence bits of every
-  quarantined slot of that row, not only the owner's. Between a node's
-  quarantine and its reset the filter may then no longer cover every line
-  that node holds. Found by reading, not by a test.
+* The five ``beat_op_*`` tests, ``contain_beat_opcode``,
+  ``quar_presence`` and the filter-cover check pass with the rest of the
+  top-level list. No top-level test has two wrong beats and one right beat
+  interleaved.
+* The opcode check adds two 128-to-1 selects by the beat's TxnID to the
+  tracker's take of a DAT input beat, beside the ones it already had. That
+  path, which already missed timing in ``mhn_tracker_in`` alone, has not been
+  timed again.
+* The filter-cover check in the testbench top runs only at lookups, on the
+  line looked up, and skips a node model that left the coherence checks
+  (a node expected to be quarantined), because the slice may drop that
+  node's answers before its quarantine. A line that no lookup reads is not
+  checked between lookups.
 * ``dv/sim.mk`` defaults ``SIM_BUILD_JOBS`` to 0, so a plain ``make
   sim-build`` compiles on every core.
