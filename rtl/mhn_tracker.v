@@ -711,8 +711,8 @@ module mhn_tracker (
       .sweep_alloc             (sweep_alloc),
       .line_clear_fire         (line_clear_fire),
       .line_clear_grant        (line_clear_grant),
-      .credit_release_fire        (credit_release_fire),
-      .credit_release_grant       (credit_release_grant)
+      .credit_release_fire     (credit_release_fire),
+      .credit_release_grant    (credit_release_grant)
   );
 
   mhn_tracker_chain u_chain (
@@ -758,8 +758,8 @@ module mhn_tracker (
       .forward_source_busy         (forward_source_busy_reg),
       .mi_mw_done_valid            (mi_mw_done_valid),
       .mi_mw_done_trk              (mi_mw_done_trk),
-      .credit_release_fire            (credit_release_fire),
-      .credit_release_grant           (credit_release_grant),
+      .credit_release_fire         (credit_release_fire),
+      .credit_release_grant        (credit_release_grant),
       .valid_reg                   (valid_reg),
       .active_reg                  (active_reg),
       .head_reg                    (head_reg),
