@@ -581,10 +581,13 @@ task test_stash_way_absent_once();
   end
   check(snp >= 0, "SnpStashShared sent");
 
-  // twelve more lines of the set while the stashee waits, nine and then
-  // three, so that no fill meets the pinned-way limit beside the held way
+  // twelve more lines of the set while the stashee waits
+  // The last three go out only once the first three are done and their
+  // CompAcks are in, so at most nine fills pin ways beside the held way and
+  // none meets the pinned-way limit. Waiting for all nine would leave too
+  // little of the stashee's answer time.
   for (int i = 0; i < 9; i++) fills.push_back(env.agents[holder[i%3]].issue(`MHN_OP_READ_SHARED, pa_of(fill[i])));
-  foreach (fills[i]) wait_done(fills[i]);
+  for (int i = 0; i < 3; i++) wait_done(fills[i]);
   step(8);
   for (int i = 9; i < 12; i++) fills.push_back(env.agents[holder[i%3]].issue(`MHN_OP_READ_SHARED, pa_of(fill[i])));
   foreach (fills[i]) wait_done(fills[i]);
