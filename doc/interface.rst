@@ -1854,7 +1854,9 @@ Two ways of every set are kept for credited requests:
 
 * A request with AllowRetry 1 whose lookup would pin a way is retried at
   that lookup when ten or more ways of its set are pinned by other
-  transactions. It gets RetryAck (TxnID = its TxnID, PCrdType 0), its
+  transactions. The pins are counted two cycles before L4. No pin of the
+  set can be added in those cycles, but one that frees in them still
+  counts. The request gets RetryAck (TxnID = its TxnID, PCrdType 0), its
   source is owed one credit, and the lookup writes nothing and sends
   nothing else. A request whose own node is quarantined gets Comp NDERR
   instead (see Errors and containment), and the second lookup of a pull is
