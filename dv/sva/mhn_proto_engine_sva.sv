@@ -14,7 +14,11 @@ module mhn_proto_engine_sva (
     input logic [ `MHN_CSLOT_N-1:0] sf_res_presence,
     input logic                     sf_res_owner_valid,
     input logic [ `MHN_CSLOT_W-1:0] sf_res_owner,
+    input logic                     trk_pe_retry_ok,
     input logic                     pe_redo,
+    input logic                     pe_retry,
+    input logic                     pe_wd_valid,
+    input logic                     pe_rsp_valid,
     input logic                     pe_upd_valid,
     input logic                     pe_upd_owner_valid,
     input logic [ `MHN_CSLOT_N-1:0] pe_upd_presence,
@@ -44,6 +48,12 @@ module mhn_proto_engine_sva (
                                            pe_l4_valid || pe_redo) |-> trk_pe_valid);
   a_redo_quiet :
   assert property (pe_redo |-> !pe_upd_valid && !pe_snp_valid && !pe_bi_valid && !pe_l4_valid);
+  // A retried lookup ends with its RetryAck alone.
+  a_retry_at_limit :
+  assert property (pe_retry |-> trk_pe_valid && trk_pe_retry_ok && !pe_redo);
+  a_retry_quiet :
+  assert property (pe_retry |-> !pe_upd_valid && !pe_snp_valid && !pe_bi_valid && !pe_l4_valid && !pe_wd_valid &&
+                   !pe_rsp_valid);
   // A WriteUnique*Stash offer may have no target here; the tracker adds the stashee.
   a_snp_targets_nonzero :
   assert property (pe_snp_valid && !trk_pe_stash |-> pe_snp_targets != '0);
