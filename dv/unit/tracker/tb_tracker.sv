@@ -1265,6 +1265,7 @@ module tb_tracker;
     compack(t4, 5);
     idle(4);
     check(entry_free(t4), "credited entry retired");
+    idle(4);
     check(pcrd_releases == 1, "credited entry reported at its release once");
 
     // 9. CompAck faults: duplicate and unexpected
@@ -1985,6 +1986,9 @@ module tb_tracker;
       clear_qs();
       owe_slots.delete();
       pin_follow = 1'b1;
+      // The pins are held for about 150 cycles, so the CompAck wait is set
+      // past them. The tracker takes any value its timeout port carries.
+      er_to_compack = 12'd400;
       for (int k = 0; k < 10; k++) begin
         lp[k] = line(93) + (`MHN_LINE_W'(k + 1) << 15);
         sf_way_of[lp[k]] = `MHN_SF_WAY_W'(k);
@@ -2042,6 +2046,7 @@ module tb_tracker;
       check(pcrd_releases == releases_before + 2, "both credited entries reported at release");
       pin_follow = 1'b0;
       sf_pin_set_test = '0;
+      er_to_compack = 12'd40;
       for (int k = 0; k < 10; k++) sf_tab.delete(lp[k]);
       sf_tab.delete(lx);
       sf_tab.delete(ly);
