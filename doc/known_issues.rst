@@ -98,17 +98,23 @@ Failing tests and missed targets
        builds the chain at such a size checks a broken chain, which is why
        the chain proof runs at 32 entries.
    * - tracker life with pinned sets
-     - A request with AllowRetry 1 whose lookup would pin an eleventh way of
-       its set is now retried, and a protocol credit grant counts until its
-       request releases its line, so the specification derives 3,712 cycles
-       for every entry, credited ones included, with no set queue. On this
-       version make lint, make elab and the proofs ``tracker_chain_order``
-       and ``req_credit_count`` pass. ``tb_tracker`` and every top-level
-       test, ``pinned_set_life``, ``retry_credit`` and
-       ``stash_way_absent_once`` among them, have no result yet, because
-       their builds did not finish on a heavily shared machine. Nor was
-       ``pinned_set_life`` run on the RTL before the change, so it is not
-       yet shown to fail there.
+     - The pinned-way limit and the grant count up to the release are in
+       this version. make lint, make elab, the proofs
+       ``tracker_chain_order`` and ``req_credit_count`` and the whole
+       top-level list pass (130 of 131, with ``sweep_follow_owned`` failing
+       as listed in ``dv/tests/known_fail.txt``), ``pinned_set_life``,
+       ``retry_credit``, ``tput_overload``, ``pipe_all_pinned`` and
+       ``stash_way_absent_once`` among them. ``tb_tracker`` fails its test
+       15j (pinned-way limit, 463 passed and 9 failed, all in 15j). Its
+       first pinning ReadShareds timed out on the bench's 40-cycle CompAck
+       wait while the later ones were still being sent, so their node was
+       quarantined and every pin was gone before the eleventh request. The bench now raises
+       the CompAck timeout for that test, and that version has not been run
+       yet. The protocol engine's checks of a retried lookup
+       (``a_retry_at_limit``, ``a_retry_quiet``) came after the top-level
+       run. They ran only in that ``tb_tracker`` run, where no lookup
+       reached the limit. ``pinned_set_life`` was not run on the RTL before
+       the limit, so it is not shown to fail there.
    * - CI wall time
      - The requirement aims at half an hour. This version's run of ``bash
        .ci/run`` took 3,053 s (lint 64 s, elab 226 s, sim-build 353 s and
@@ -220,23 +226,25 @@ Weaknesses
   cycles for each check or operation.
 * A request with AllowRetry 1 that hits its line is retried at the
   pinned-way limit like one that takes a new way, because it would pin its
-  line's way. The limit counts the pins sent with the lookup in L2, so a pin
-  that frees before L4 still counts and can cause a retry one cycle late.
+  line's way. The limit counts the pins sent with the lookup in L2, two
+  cycles before L4, so a request can be retried for a pin that frees in
+  those two cycles. The specification states this count.
 * A grant counts until its credited request releases its line, so at most
   two credited requests are in the tracker and PCrdGrant flits come more
   slowly under overload. The time from a RetryAck to its PCrdGrant has no
   bound, and a source whose requests keep meeting a pinned set can wait
-  many entry lives for its credits. The testbench agents now measure a
-  resent request's life from its resend, as the specification measures an
-  entry's life from its REQ flit. Before, they measured it from the first
-  issue, which counted the wait for the credit. With grants counting until
-  the release, that measure is the likely cause of the ReadShared reported
-  open past 4,096 cycles in ``retry_credit`` and ``pinned_set_life``. This
-  was found by reading the agent and the credit unit and has not been
-  confirmed by a run. tput_overload was not rerun.
-* ``stash_way_absent_once`` now fills the set nine lines and then three,
-  with an 8-cycle memory and an 85-cycle stashee answer, so that no fill
-  meets the pinned-way limit beside the held way. Twelve fills at once
+  many entry lives for its credits. The testbench agents measure a resent
+  request's life from its resend, as the specification measures an entry's
+  life from its REQ flit. An earlier version measured it from the first
+  issue, which counted the wait for the credit, and reported a ReadShared
+  open past 4,096 cycles in ``retry_credit`` and ``pinned_set_life``. With
+  the life taken from the resend, both pass, and ``tput_overload`` gives
+  0.015 retries a cycle and a longest life of 537 cycles (one run of each,
+  seed 1). No test bounds the wait for a grant.
+* ``stash_way_absent_once`` fills the set nine lines at once and sends the
+  last three once the first three are done, with an 8-cycle memory and an
+  85-cycle stashee answer, so that no more than nine fills pin ways beside
+  the held way and none meets the pinned-way limit. Twelve fills at once
   would have three of them retried, which the test does not cover.
 * The reference model checks a RetryAck given for the pinned-way limit
   against an upper bound of the pins (every other line of the set with an
