@@ -111,10 +111,13 @@ Failing tests and missed targets
        quarantined and every pin was gone before the eleventh request. The bench now raises
        the CompAck timeout for that test, and that version has not been run
        yet. The protocol engine's checks of a retried lookup
-       (``a_retry_at_limit``, ``a_retry_quiet``) came after the top-level
-       run. They ran only in that ``tb_tracker`` run, where no lookup
-       reached the limit. ``pinned_set_life`` was not run on the RTL before
-       the limit, so it is not shown to fail there.
+       (``a_retry_at_limit``, ``a_retry_quiet``) came after the run of the
+       whole list. Eight top-level tests were run again with them and pass
+       (``retry_credit``, ``pinned_set_life``, ``pipe_all_pinned``,
+       ``stash_way_absent``, ``stash_way_absent_once``, ``tput_overload``,
+       ``chain_credit``, ``rand_conflict`` seed 1). ``pinned_set_life`` was
+       not run on the RTL before the limit, so it is not shown to fail
+       there.
    * - CI wall time
      - The requirement aims at half an hour. This version's run of ``bash
        .ci/run`` took 3,053 s (lint 64 s, elab 226 s, sim-build 353 s and
