@@ -104,13 +104,13 @@ Failing tests and missed targets
        top-level list pass (130 of 131, with ``sweep_follow_owned`` failing
        as listed in ``dv/tests/known_fail.txt``), ``pinned_set_life``,
        ``retry_credit``, ``tput_overload``, ``pipe_all_pinned`` and
-       ``stash_way_absent_once`` among them. ``tb_tracker`` fails its test
-       15j (pinned-way limit, 463 passed and 9 failed, all in 15j). Its
-       first pinning ReadShareds timed out on the bench's 40-cycle CompAck
-       wait while the later ones were still being sent, so their node was
-       quarantined and every pin was gone before the eleventh request. The bench now raises
-       the CompAck timeout for that test, and that version has not been run
-       yet. The protocol engine's checks of a retried lookup
+       ``stash_way_absent_once`` among them. ``tb_tracker`` fails one check
+       of its test 15j (pinned-way limit, 472 passed, 1 failed), the count
+       of both credited entries' release reports. The check comes six
+       cycles after the last CompAck, and a report leaves about three
+       cycles after its release, so the likely cause is the same early
+       check that the chain cap test had. The bench now waits four more
+       cycles there, and that version has not been run yet. The protocol engine's checks of a retried lookup
        (``a_retry_at_limit``, ``a_retry_quiet``) came after the run of the
        whole list. Eight top-level tests were run again with them and pass
        (``retry_credit``, ``pinned_set_life``, ``pipe_all_pinned``,

@@ -2043,6 +2043,7 @@ module tb_tracker;
       idle(6);
       for (int k = 0; k < 10; k++) check(entry_free(tp[k]), "pinning entry retired");
       check(entry_free(tx) && entry_free(ty), "credited entries retired");
+      idle(4);
       check(pcrd_releases == releases_before + 2, "both credited entries reported at release");
       pin_follow = 1'b0;
       sf_pin_set_test = '0;
