@@ -144,28 +144,31 @@ Failing tests and missed targets
        builds the chain at such a size checks a broken chain, which is why
        the chain proof runs at 32 entries.
    * - tracker life with pinned sets
-     - The 3,712-cycle worst case assumes no entry of a chain finds every
-       way of its set pinned. A request that does waits in the set's queue,
-       up to 800 cycles when first and (k + 1) x 800 with k ahead. A chain
-       whose entries each meet a pinned set can live 8,512 cycles, so the
-       4,096-cycle life is not guaranteed there. A design that retries a
-       request whose lookup would pin an eleventh way of its set, and counts
-       a protocol credit grant until its request releases, was tried and
-       held back: in its first run ``retry_credit`` and the new worst-case
-       test left a ReadShared open past 4,096 cycles. A second version
-       measures a resent request's life from its own REQ flit, as the
-       specification measures an entry's life, and states that the wait
-       from a RetryAck to its PCrdGrant has no bound. Merged with this
-       version for one run of the top-level list, it passed
-       ``retry_credit``, ``pinned_set_life`` and ``tput_overload`` and
-       failed ``stash_way_absent_once`` (a fill not accepted before the
-       stashee answered). It is not part of this version.
+     - The pinned-way limit and the grant count up to the release are in
+       this version. make lint, make elab, the proofs
+       ``tracker_chain_order`` and ``req_credit_count`` and the whole
+       top-level list pass (130 of 131, with ``sweep_follow_owned`` failing
+       as listed in ``dv/tests/known_fail.txt``), ``pinned_set_life``,
+       ``retry_credit``, ``tput_overload``, ``pipe_all_pinned`` and
+       ``stash_way_absent_once`` among them. ``tb_tracker`` fails one check
+       of its test 15j (pinned-way limit, 472 passed, 1 failed), the count
+       of both credited entries' release reports. The check comes six
+       cycles after the last CompAck, and a report leaves about three
+       cycles after its release, so the likely cause is the same early
+       check that the chain cap test had. The bench now waits four more
+       cycles there, and that version has not been run yet. The protocol engine's checks of a retried lookup
+       (``a_retry_at_limit``, ``a_retry_quiet``) came after the run of the
+       whole list. Eight top-level tests were run again with them and pass
+       (``retry_credit``, ``pinned_set_life``, ``pipe_all_pinned``,
+       ``stash_way_absent``, ``stash_way_absent_once``, ``tput_overload``,
+       ``chain_credit``, ``rand_conflict`` seed 1). ``pinned_set_life`` was
+       not run on the RTL before the limit, so it is not shown to fail
+       there.
        ``life_pinned_chain`` holds one set with pulled StashOnceSepUniques
        and slow ReadUniques while a thirteenth line's chain stays at the
-       cap. On this version its longest life was 2,148 cycles, with twelve
-       or more pinning transactions open in 9,969 of 10,000 cycles. Merged
-       for one run with the design that retries at the pinned-way limit, as
-       it stands now, the longest was 708 cycles, with 88 RetryAcks and ten
+       cap. On the RTL before the pinned-way limit its longest life was 2,148 cycles, with twelve
+       or more pinning transactions open in 9,969 of 10,000 cycles. With an
+       earlier form of the limit, in one run, the longest was 708 cycles, with 88 RetryAcks and ten
        or more pinning transactions open in 3,312 cycles (``make test``).
    * - ``life_wdata_pacing``
      - Every entry must retire within 4,096 cycles, and the specification
@@ -308,10 +311,44 @@ Weaknesses
   checkers on. The test was not run on the RTL before the read hold.
 * While an ALU read holds its bank, DAT input shows no flit, for up to six
   cycles for each check or operation.
-* The set queue of a pinned set also holds back requests that need no way,
-  for example a WriteNoSnp to an absent line of that set.
-* A request that found its set pinned is served in arrival order, but its
-  wait is derived only as (k + 1) x 800 cycles with k requests ahead.
+* A request with AllowRetry 1 that hits its line is retried at the
+  pinned-way limit like one that takes a new way, because it would pin its
+  line's way. The limit counts the pins sent with the lookup in L2, two
+  cycles before L4, so a request can be retried for a pin that frees in
+  those two cycles. The specification states this count.
+* A grant counts until its credited request releases its line, so at most
+  two credited requests are in the tracker and PCrdGrant flits come more
+  slowly under overload. The time from a RetryAck to its PCrdGrant has no
+  bound, and a source whose requests keep meeting a pinned set can wait
+  many entry lives for its credits. The testbench agents measure a resent
+  request's life from its resend, as the specification measures an entry's
+  life from its REQ flit. An earlier version measured it from the first
+  issue, which counted the wait for the credit, and reported a ReadShared
+  open past 4,096 cycles in ``retry_credit`` and ``pinned_set_life``. With
+  the life taken from the resend, both pass, and ``tput_overload`` gives
+  0.015 retries a cycle and a longest life of 537 cycles (one run of each,
+  seed 1). No test bounds the wait for a grant.
+* ``stash_way_absent_once`` fills the set nine lines at once and sends the
+  last three once the first three are done, with an 8-cycle memory and an
+  85-cycle stashee answer, so that no more than nine fills pin ways beside
+  the held way and none meets the pinned-way limit. Twelve fills at once
+  would have three of them retried, which the test does not cover.
+* The reference model checks a RetryAck given for the pinned-way limit
+  against an upper bound of the pins (every other line of the set with an
+  outstanding transaction or a release in the last 16 cycles). It accepts
+  such a RetryAck for a request that would have pinned no way, and it does
+  not check that a request at the limit was retried.
+* That a credited lookup always finds a way, and that requests with
+  AllowRetry 1 pin at most ten ways of a set, rest on the derivation and on
+  the assertions ``a_credited_finds_way`` and ``a_plain_pins_within_limit``
+  in simulation. Neither has a proof. The assertion checks the set of every
+  lookup in L2, not every set in every cycle.
+* The pipeline model (``dv/murphi/mhn_pipe.m``) still counts a grant until
+  its request is head and makes a lookup that finds every way pinned again.
+  It was not updated for the pinned-way limit.
+* ``tb_tracker`` test 15e drives a filter model that refuses every way while
+  no way is pinned in the tracker, which the slice cannot show. It checks
+  that such a lookup is made again.
 * The copy unit that fills a line from a posted line takes a bank after
   every other user. Its checker bounds (32 cycles) are simulated, not
   proven. A chunk poisoned for a discarded owner is written whole with
