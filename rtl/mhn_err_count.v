@@ -81,7 +81,8 @@ module mhn_err_count #(
       counts = (class_code >= `MHN_FC_BAD_OPCODE && class_code <= `MHN_FC_PULL_TIMEOUT &&
           class_code != `MHN_FC_UNKNOWN_SRC) || class_code == `MHN_FC_WRONG_LANE ||
           class_code == `MHN_FC_BAD_TGT;
-      timeout[s] = class_code >= `MHN_FC_SNP_TIMEOUT && class_code <= `MHN_FC_PULL_TIMEOUT;
+      timeout[s] = (class_code >= `MHN_FC_SNP_TIMEOUT && class_code <= `MHN_FC_PULL_TIMEOUT) ||
+          class_code == `MHN_FC_CREDIT_UNUSED;
       for (n = 0; n < `MHN_SLOT_N; n = n + 1) begin
         slot_match[n] = node_valid[n] && node_nid[n*`MHN_NID_W+:`MHN_NID_W] == record[`MHN_FLT_NID];
       end

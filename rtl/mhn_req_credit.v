@@ -8,6 +8,7 @@ module mhn_req_credit (
     input  wire [`MHN_SLOT_N*`MHN_NID_W-1:0] er_node_nid,
     input  wire [           `MHN_SLOT_N-1:0] er_node_valid,
     input  wire [           `MHN_SLOT_N-1:0] er_quarantined,
+    input  wire [           `MHN_SLOT_N-1:0] quarantine_view,
     input  wire [             `MHN_TO_W-1:0] er_to_credit,
     input  wire [              `MHN_TRK_W:0] trk_free_count,
     input  wire                              trk_pcrd_release,
@@ -39,11 +40,12 @@ module mhn_req_credit (
     output wire                              expired_valid,
     output wire [            `MHN_NID_W-1:0] expired_nid,
     input  wire                              expired_take,
+    output wire [           `MHN_SLOT_N-1:0] timed_out,
     output wire [                       1:0] pcrd_reserve
 );
 
   localparam integer GRANT_N = `MHN_PCRD_MAX;
-  localparam integer OWED_W = 8;  // saturates at 255
+  localparam integer OWED_W = 13;  // twice the TxnIDs of a source, saturating
   localparam integer STATE_W = 3;
   localparam integer AHEAD_W = 4;  // ingress RSP flits the tracker holds, checked by an assertion
   localparam [STATE_W-1:0] GS_FREE = 3'd0;  // grant slot states
@@ -51,7 +53,7 @@ module mhn_req_credit (
   localparam [STATE_W-1:0] GS_SENT = 3'd2;  // taken, not yet valid at m_rsp
   localparam [STATE_W-1:0] GS_WAIT = 3'd3;  // valid at m_rsp, request not yet arrived
   localparam [STATE_W-1:0] GS_EXPIRED = 3'd4;  // timed out, fault not yet logged
-  localparam [`MHN_TRK_W:0] FREE_MARGIN = `MHN_TRK_BI_RESERVE + 1;
+  localparam [`MHN_TRK_W:0] BI_KEPT = `MHN_TRK_BI_RESERVE;
   localparam [2:0] GRANT_LIMIT = `MHN_PCRD_MAX;
 
   integer gi;
@@ -61,6 +63,10 @@ module mhn_req_credit (
   integer pi;
   integer ui;
   integer ri;
+
+  // SLOTS THAT HOLD NO CREDIT
+  // An invalid or quarantined slot is owed nothing and its unused credits end.
+  wire [`MHN_SLOT_N-1:0] slot_off = ~er_node_valid | quarantine_view;
 
   // OWED CREDITS PER SOURCE SLOT
   reg [OWED_W-1:0] owed_reg[0:`MHN_SLOT_N-1];
@@ -129,9 +135,21 @@ module mhn_req_credit (
     end
   end
 
-  assign pcrd_reserve  = reserve_count;
   assign expired_valid = expired_found;
   assign expired_nid   = nid_reg[expired_idx];
+
+  // UNUSED CREDITS OF SLOTS TAKEN OFF
+  wire [GRANT_N-1:0] src_off;
+  assign src_off[0] = slot_off[src_reg[0]];
+  assign src_off[1] = slot_off[src_reg[1]];
+
+  // EXPIRED GRANT
+  // The source is quarantined at once, as for the other timeouts. The bit stays until QUAR_STATUS
+  // shows the slot.
+  reg [`MHN_SLOT_N-1:0] timed_out_reg;
+  wire [`MHN_SLOT_N-1:0] timed_out_set = {{(`MHN_SLOT_N - 1) {1'b0}}, expired_valid} << src_reg[expired_idx];
+
+  assign timed_out = timed_out_reg;
 
   // CREDIT LOOKUP
   // A request spends the credit its arrival stopped, else the oldest unused credit of its slot.
@@ -164,14 +182,17 @@ module mhn_req_credit (
   end
 
   // GRANT DECISION
-  // The margin of one covers a request the tracker accepts in this cycle, which the registered free
-  // count does not show yet.
+  // While any slot is owed a credit the reserve holds one entry more, for the next grant, so the
+  // tracker accepts a request with AllowRetry 1 only while that entry stays free. A grant therefore
+  // never loses its entry to such a request, even in the cycle of the accept, and needs no margin.
   wire cand_ok = cand_valid_reg && eligible[cand_slot_reg];
   wire room = ({1'b0, busy_count} + {1'b0, arrived_reg}) < GRANT_LIMIT;
-  wire entries_ok = trk_free_count > FREE_MARGIN + {{(`MHN_TRK_W - 1) {1'b0}}, reserve_count};
+  wire entries_ok = trk_free_count > BI_KEPT + {{(`MHN_TRK_W - 1) {1'b0}}, reserve_count};
+
+  assign pcrd_reserve = reserve_count + {1'b0, cand_valid_reg};
 
   assign grant_valid = cand_ok && room && entries_ok && free_found && !issued_last_reg;
-  assign grant_nid   = er_node_nid[cand_slot_reg*`MHN_NID_W+:`MHN_NID_W];
+  assign grant_nid = er_node_nid[cand_slot_reg*`MHN_NID_W+:`MHN_NID_W];
 
   // OWED COUNTERS
   // Both RetryAck sources may owe one slot a credit in one cycle.
@@ -181,7 +202,7 @@ module mhn_req_credit (
       owed_next[si] = owed_reg[si];
       owed_sum = {1'b0, owed_reg[si]} + {{OWED_W{1'b0}}, owe_valid && owe_slot == si[`MHN_SLOT_W-1:0]} +
           {{OWED_W{1'b0}}, trk_owe_valid && trk_owe_slot == si[`MHN_SLOT_W-1:0]};
-      if (!er_node_valid[si] || er_quarantined[si]) begin
+      if (slot_off[si]) begin
         owed_next[si] = {OWED_W{1'b0}};
       end else begin
         owed_next[si] = owed_sum[OWED_W] ? {OWED_W{1'b1}} : owed_sum[OWED_W-1:0];
@@ -189,7 +210,7 @@ module mhn_req_credit (
           owed_next[si] = owed_next[si] - 1'b1;
         end
       end
-      eligible[si] = owed_reg[si] != {OWED_W{1'b0}} && er_node_valid[si] && !er_quarantined[si];
+      eligible[si] = owed_reg[si] != {OWED_W{1'b0}} && !slot_off[si];
     end
   end
 
@@ -265,8 +286,11 @@ module mhn_req_credit (
             ahead_next[ui] = ahead_reg[ui] - 1'b1;
           end
         end
+        // A credit whose request L1 holds stays until that request leaves.
         GS_WAIT: begin
           if (use_valid && use_idx == ui[0]) begin
+            state_next[ui] = GS_FREE;
+          end else if (src_off[ui] && !(hold_valid && hold_idx == ui[0])) begin
             state_next[ui] = GS_FREE;
           end else if (!seen_reg[ui] && !arrive_now[ui] && !(hold_valid && hold_idx == ui[0])) begin
             if (timer_reg[ui] >= er_to_credit) begin
@@ -299,6 +323,7 @@ module mhn_req_credit (
         timer_reg[ri] <= {`MHN_TO_W{1'b0}};
       end
       seen_reg        <= {GRANT_N{1'b0}};
+      timed_out_reg   <= {`MHN_SLOT_N{1'b0}};
       arrived_reg     <= 2'd0;
       inflight_reg    <= {AHEAD_W{1'b0}};
       rr_ptr_reg      <= {`MHN_SLOT_W{1'b0}};
@@ -317,6 +342,7 @@ module mhn_req_credit (
         timer_reg[ri] <= timer_next[ri];
         seen_reg[ri]  <= seen_next[ri];
       end
+      timed_out_reg   <= (timed_out_reg & ~er_quarantined & er_node_valid) | timed_out_set;
       arrived_reg     <= arrived_next;
       inflight_reg    <= inflight_after + {{(AHEAD_W - 1) {1'b0}}, rsp_taken};
       rr_ptr_reg      <= rr_ptr_next;

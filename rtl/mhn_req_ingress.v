@@ -34,9 +34,10 @@ module mhn_req_ingress (
     output wire [            `MHN_RSP_W-1:0] ing_rsp_flit,
     input  wire                              trk_ing_rsp_ready,
     input  wire                              trk_ing_rsp_sent,
-    // faults
+    // faults, and slots whose grant expired
     output wire                              ing_flt_valid,
-    output wire [            `MHN_FLT_W-1:0] ing_flt
+    output wire [            `MHN_FLT_W-1:0] ing_flt,
+    output wire [           `MHN_SLOT_N-1:0] ing_timed_out
 );
 
   localparam integer TAIL_N = `MHN_REQ_IN_CRD - 1;  // the L0 register is the queue head
@@ -181,6 +182,7 @@ module mhn_req_ingress (
       .er_node_nid     (er_node_nid),
       .er_node_valid   (er_node_valid),
       .er_quarantined  (er_quarantined),
+      .quarantine_view (quarantine_view),
       .er_to_credit    (er_to_credit),
       .trk_free_count  (trk_free_count),
       .trk_pcrd_release(trk_pcrd_release),
@@ -207,6 +209,7 @@ module mhn_req_ingress (
       .expired_valid   (expired_valid),
       .expired_nid     (expired_nid),
       .expired_take    (expired_valid),
+      .timed_out       (ing_timed_out),
       .pcrd_reserve    (ing_pcrd_reserve)
   );
 

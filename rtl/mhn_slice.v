@@ -110,7 +110,8 @@ module mhn_slice (
   // node's flits from the cycle after its wait expired.
   wire [`MHN_SLOT_N-1:0]            trk_timed_out;
   wire [`MHN_CSLOT_N-1:0]           se_timed_out;
-  wire [`MHN_SLOT_N-1:0]            quarantine_view = er_quarantined | trk_timed_out |
+  wire [`MHN_SLOT_N-1:0]            ing_timed_out;
+  wire [`MHN_SLOT_N-1:0]            quarantine_view = er_quarantined | trk_timed_out | ing_timed_out |
       {{(`MHN_SLOT_N - `MHN_CSLOT_N) {1'b0}}, se_timed_out};
   wire [`MHN_CSLOT_N-1:0]           se_expiring;
   wire [`MHN_SLOT_N-1:0]            quarantine_view_now = quarantine_view |
@@ -470,7 +471,8 @@ module mhn_slice (
       .trk_ing_rsp_ready(trk_ing_rsp_ready),
       .trk_ing_rsp_sent (trk_ing_rsp_sent),
       .ing_flt_valid    (ing_flt_valid),
-      .ing_flt          (ing_flt)
+      .ing_flt          (ing_flt),
+      .ing_timed_out    (ing_timed_out)
   );
 
   // TRACKER (with the protocol engine and the stash unit)

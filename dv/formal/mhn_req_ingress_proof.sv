@@ -48,6 +48,7 @@ module mhn_req_ingress_proof (
   wire [`MHN_RSP_W-1:0] ing_rsp_flit;
   wire ing_flt_valid;
   wire [`MHN_FLT_W-1:0] ing_flt;
+  wire [`MHN_SLOT_N-1:0] ing_timed_out;
 
   mhn_req_ingress dut (
       .clk              (clk),
@@ -78,7 +79,8 @@ module mhn_req_ingress_proof (
       .trk_ing_rsp_ready(trk_ing_rsp_ready),
       .trk_ing_rsp_sent (trk_ing_rsp_sent),
       .ing_flt_valid    (ing_flt_valid),
-      .ing_flt          (ing_flt)
+      .ing_flt          (ing_flt),
+      .ing_timed_out    (ing_timed_out)
   );
 
   // LINK PARTNER, TRACKER AND RSP PATH
@@ -145,13 +147,40 @@ module mhn_req_ingress_proof (
   reg  [GRANT_N-1:0] out_reg;  // issued, neither used nor reclaimed
   integer s;
 
+  // CREDITS OF SLOTS TAKEN OFF AND EXPIRED GRANTS
+  // A credit in its wait whose source is invalid or quarantined, and whose
+  // request L1 does not hold, must be gone in the next cycle. An expired
+  // grant must mark its source until QUAR_STATUS shows it.
+  wire [`MHN_SLOT_N-1:0] slot_off = ~er_node_valid | quarantine_view;
+  reg  [GRANT_N-1:0] off_due_reg;
+  reg                expired_reg;
+  reg  [`MHN_SLOT_W-1:0] expired_src_reg;
+  wire [GRANT_N-1:0] off_due;
+
+  assign off_due[0] = dut.u_credit.state_reg[0] == 3'd3 && slot_off[dut.u_credit.src_reg[0]] &&
+      !(dut.u_credit.hold_valid && !dut.u_credit.hold_idx);
+  assign off_due[1] = dut.u_credit.state_reg[1] == 3'd3 && slot_off[dut.u_credit.src_reg[1]] &&
+      !(dut.u_credit.hold_valid && dut.u_credit.hold_idx);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      off_due_reg     <= {GRANT_N{1'b0}};
+      expired_reg     <= 1'b0;
+      expired_src_reg <= {`MHN_SLOT_W{1'b0}};
+    end else begin
+      off_due_reg     <= off_due;
+      expired_reg     <= expired_take;
+      expired_src_reg <= dut.u_credit.src_reg[expired_idx];
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       out_reg <= {GRANT_N{1'b0}};
     end else begin
       for (s = 0; s < GRANT_N; s = s + 1) begin
         if ((use_valid && use_idx == s[0] && dut.u_credit.state_reg[s] == 3'd3) ||
-            (expired_take && expired_idx == s[0])) begin
+            (expired_take && expired_idx == s[0]) || off_due[s]) begin
           out_reg[s] <= 1'b0;
         end
         if (grant_issue && free_idx == s[0]) begin
@@ -186,9 +215,21 @@ module mhn_req_ingress_proof (
       assert (!use_valid || dut.u_credit.state_reg[use_idx] == 3'd3);
       assert (!grant_issue || !out_reg[free_idx]);
       assert (dut.u_credit.arrived_reg == heads_due_reg);
-      // a grant goes only to a live node that is owed one
-      assert (!grant_issue || (dut.u_credit.owed_reg[grant_slot] != 8'd0 && er_node_valid[grant_slot] &&
-                               !er_quarantined[grant_slot]));
+      // a grant goes only to a live node that is owed one, outside the quarantine view
+      assert (!grant_issue || (dut.u_credit.owed_reg[grant_slot] != 13'd0 && er_node_valid[grant_slot] &&
+                               !quarantine_view[grant_slot]));
+      // while a slot is owed a credit, one entry more than the grants hold is kept
+      assert (ing_pcrd_reserve == dut.u_credit.reserve_count + {1'b0, dut.u_credit.cand_valid_reg});
+      assert (!dut.u_credit.cand_valid_reg || ing_pcrd_reserve > dut.u_credit.reserve_count);
+      // an invalid or quarantined slot is owed nothing and keeps no unused credit
+      for (s = 0; s < 2; s = s + 1) begin
+        assert (!slot_off[s] || !dut.u_credit.eligible[s]);
+      end
+      for (s = 0; s < GRANT_N; s = s + 1) begin
+        assert (!off_due_reg[s] || dut.u_credit.state_reg[s] == 3'd0);
+      end
+      // an expired grant keeps its source out of service
+      assert (!expired_reg || ing_timed_out[expired_src_reg]);
     end
   end
 
@@ -197,6 +238,7 @@ module mhn_req_ingress_proof (
     if (started_reg && rst_n) begin
       cover (held_count == GRANT_N && use_valid);
       cover (expired_take && out_reg == 2'b11);
+      cover (off_due_reg != 2'b00 && held_count != 3'd0);
       cover (settled_reg == SLOTS && s_req_flitv && sender_reg == 1 && occupancy == SLOTS - 1);
     end
   end

@@ -13,6 +13,7 @@ module mhn_req_ingress_sva (
     input logic [           1:0] ing_pcrd_reserve,
     input logic                  trk_req_accept,
     input logic                  trk_req_retry,
+    input logic [  `MHN_TRK_W:0] trk_free_count,
     input logic                  ing_rsp_valid,
     input logic [`MHN_RSP_W-1:0] ing_rsp_flit,
     input logic                  trk_ing_rsp_ready,
@@ -78,7 +79,14 @@ module mhn_req_ingress_sva (
       ing_req_valid && ing_req[`MHN_RQ_CREDITED] |-> !trk_req_retry);
 
   a_reserve_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) ing_pcrd_reserve <= `MHN_PCRD_MAX);
+  assert property (@(posedge clk) disable iff (!rst_n) ing_pcrd_reserve <= `MHN_PCRD_MAX + 1);
+
+  // The tracker admits a request with AllowRetry 1 only beyond every reserve, the entry kept for the
+  // next grant included, so such requests never take the entry a grant waits for.
+  a_plain_beyond_reserve :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ing_req_valid && trk_req_accept && !ing_req[`MHN_RQ_CREDITED] |->
+      trk_free_count > `MHN_TRK_BI_RESERVE + ing_pcrd_reserve);
 
   // RSP OUTPUT
   a_rsp_hold :
@@ -123,19 +131,32 @@ module mhn_req_ingress_sva (
 endmodule
 
 module mhn_req_credit_sva (
-    input logic       clk,
-    input logic       rst_n,
-    input logic [1:0] busy_count,
-    input logic [1:0] arrived_reg,
-    input logic [1:0] reserve_count,
-    input logic       grant_issue,
-    input logic       grant_valid,
-    input logic       use_valid,
-    input logic       use_arrived,
-    input logic       trk_pcrd_release,
-    input logic       rsp_taken,
-    input logic       rsp_at_port,
-    input logic [3:0] inflight_reg
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic [              2:0] state_reg       [0:`MHN_PCRD_MAX-1],
+    input logic [  `MHN_SLOT_W-1:0] src_reg         [0:`MHN_PCRD_MAX-1],
+    input logic [  `MHN_SLOT_N-1:0] slot_off,
+    input logic [`MHN_PCRD_MAX-1:0] src_off,
+    input logic                     hold_valid,
+    input logic                     hold_idx,
+    input logic                     cand_valid_reg,
+    input logic [  `MHN_SLOT_W-1:0] cand_slot_reg,
+    input logic [              1:0] pcrd_reserve,
+    input logic                     expired_valid,
+    input logic                     expired_idx,
+    input logic [  `MHN_SLOT_N-1:0] timed_out_set,
+    input logic [  `MHN_SLOT_N-1:0] timed_out_reg,
+    input logic [              1:0] busy_count,
+    input logic [              1:0] arrived_reg,
+    input logic [              1:0] reserve_count,
+    input logic                     grant_issue,
+    input logic                     grant_valid,
+    input logic                     use_valid,
+    input logic                     use_arrived,
+    input logic                     trk_pcrd_release,
+    input logic                     rsp_taken,
+    input logic                     rsp_at_port,
+    input logic [              3:0] inflight_reg
 );
 
   // At most two grants count at once, from issue until the credited request releases its line.
@@ -162,6 +183,38 @@ module mhn_req_credit_sva (
   a_release_has_arrival :
   assert property (@(posedge clk) disable iff (!rst_n)
       trk_pcrd_release |-> arrived_reg != 2'd0 || (use_valid && use_arrived));
+
+  // While any slot is owed a credit one entry more than the grants hold is kept.
+  a_owed_keeps_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pcrd_reserve == reserve_count + {1'b0, cand_valid_reg});
+
+  // No grant goes to an invalid or quarantined slot.
+  a_grant_slot_live :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_issue |-> !slot_off[cand_slot_reg]);
+
+  // An unused credit of such a slot ends in the next cycle, unless L1 holds its request.
+  for (genvar g = 0; g < `MHN_PCRD_MAX; g++) begin : g_slot
+    a_off_credit_ends :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        state_reg[g] == 3'd3 && src_off[g] && !(hold_valid && hold_idx == g) |=>
+        state_reg[g] == 3'd0);
+
+    a_src_off_decode :
+    assert property (@(posedge clk) disable iff (!rst_n) src_off[g] == slot_off[src_reg[g]]);
+  end
+
+  // An expired grant takes its source out of service from the next cycle.
+  a_expiry_quarantines :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      expired_valid |-> timed_out_set == ({{(`MHN_SLOT_N - 1) {1'b0}}, 1'b1} << src_reg[expired_idx]));
+
+  a_expiry_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) expired_valid |=> (timed_out_reg & $past(
+      timed_out_set
+  )) == $past(
+      timed_out_set
+  ));
 
 endmodule
 

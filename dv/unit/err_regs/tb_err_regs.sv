@@ -109,8 +109,9 @@ module tb_err_regs;
         || cls == `MHN_FC_WRONG_LANE || cls == `MHN_FC_BAD_TGT;
   endfunction
 
+  // An expired protocol credit quarantines at once like the other timeouts
   function automatic bit is_timeout(logic [4:0] cls);
-    return cls >= `MHN_FC_SNP_TIMEOUT && cls <= `MHN_FC_PULL_TIMEOUT;
+    return (cls >= `MHN_FC_SNP_TIMEOUT && cls <= `MHN_FC_PULL_TIMEOUT) || cls == `MHN_FC_CREDIT_UNUSED;
   endfunction
 
   function automatic int key_of(logic [4:0] cls, logic [10:0] nid);
