@@ -231,8 +231,17 @@
 
   function automatic void out_grant(rm_rsp_s r);
     int total = 0;
+    int s;
     if (r.txn != 0 || r.pcrdtype != 0)
       fail("FIELD", $sformatf("PCrdGrant to %0h has TxnID %0h PCrdType %0d", r.tgt, r.txn, r.pcrdtype));
+    // A grant picked before its node's quarantine landed may still reach
+    // the port. The slice ends it there, so it is not counted.
+    s = slot_of(r.tgt);
+    if (s >= 0 && quar[s] && cyc <= c_quar[s] + LOG_WINDOW && !quar_fz[s]) return;
+    if (s >= 0 && quar_sure(s)) begin
+      fail("CREDIT", $sformatf("PCrdGrant to %0h, which is quarantined", r.tgt));
+      return;
+    end
     if (!owed.exists(r.tgt) || owed[r.tgt] == 0) begin
       fail("CREDIT", $sformatf("PCrdGrant to %0h, which is owed no credit", r.tgt));
       return;

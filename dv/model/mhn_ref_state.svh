@@ -334,7 +334,17 @@ function automatic void quarantine(int s, bit fuzzy, string why);
   releasing[s] = 0;
   f = predict(`MHN_FC_QUARANTINE, 0, nt_nid[s], 1, why);
   f.chan = 0;
-  if (!fuzzy) end_waits_on(s);
+  if (!fuzzy) begin
+    end_waits_on(s);
+    drop_credits(s);
+  end
+endfunction
+
+// A quarantined node is owed nothing, and its unused credits end with no fault
+function automatic void drop_credits(int s);
+  rm_nid_t n = nt_nid[s];
+  if (owed.exists(n)) owed[n] = 0;
+  if (grant_c.exists(n)) grant_c[n].delete();
 endfunction
 
 // RESET

@@ -131,13 +131,23 @@
         fail("PROGRESS", $sformatf("%s is still outstanding %0d cycles after its REQ", tname(t), cyc - t.c_req));
       end
     end
-    for (int s = 0; s < 32; s++) if (quar[s] && quar_fz[s] && cyc == c_quar[s] + LOG_WINDOW + 1) end_waits_on(s);
+    for (int s = 0; s < 32; s++)
+      if (quar[s] && quar_fz[s] && cyc == c_quar[s] + LOG_WINDOW + 1) begin
+        end_waits_on(s);
+        drop_credits(s);
+      end
+    // An expired grant quarantines its node at once, which ends the node's
+    // other credits. A credit of a node whose threshold quarantine may
+    // already have landed may end without a fault.
     foreach (grant_c[n])
       while (grant_c[n].size() != 0 && cyc > grant_c[n][0] + to_credit) begin
         rm_fault f;
+        int s = slot_of(n);
         void'(grant_c[n].pop_front());
         f = predict(`MHN_FC_CREDIT_UNUSED, 0, n, 1, "granted credit not used");
         fault_entry(f, null, 0);
+        if (s >= 0 && quar[s]) f.optional = 1;
+        else if (s >= 0) quarantine(s, 0, "credit timeout");
       end
   endfunction
 
