@@ -90,6 +90,7 @@ class mhn_agent;
   mhn_txn out[txn_t];
   int next_txnid;
   int pcrd[16];
+  int grant_at[$];  // arrival of each PCrdGrant not yet spent
   mhn_txn credit_wait[$];
   mhn_pull pulls[txn_t];
 
@@ -123,6 +124,7 @@ class mhn_agent;
 
   // faults
   int snp_port_cycle;  // cycle the snoop being handled was valid at m_snp
+  int rx_port_cycle;  // cycle the flit being received was valid at its slice output
   bit drop_next_grant;
   bit silent;  // never answers a snoop and sends nothing more
   bit dead;  // left the coherence checks (quarantine expected)
@@ -175,6 +177,7 @@ class mhn_agent;
   extern function void send_wdata(mhn_txn t);
   extern function void finish(mhn_txn t);
   extern function void check_life();
+  extern function void spend_grant(mhn_txn t);
   extern function void note(rx_rec_t r);
   extern function void bad(string msg);
   extern function void send_rsp_home(rsp_t r, int fault_id = -1);
@@ -220,6 +223,7 @@ function void mhn_agent::reset();
   end
   out.delete();
   credit_wait.delete();
+  grant_at.delete();
   pulls.delete();
   forced.delete();
   held_acks.delete();
@@ -462,6 +466,7 @@ function void mhn_agent::tick();
       t.req.pcrdtype = t.credit_type;
       t.retries++;
       t.life_start = mhn_log::cycle;
+      spend_grant(t);
       send_req(t);
     end
   end
@@ -500,12 +505,37 @@ function void mhn_agent::tick();
   end
 endfunction
 
+// The oldest unspent grant goes with the request resent now
+function void mhn_agent::spend_grant(mhn_txn t);
+  longint bound;
+  if (grant_at.size() == 0 || t.retry_cycle < 0) return;
+  t.grant_wait = grant_at.pop_front() - t.retry_cycle;
+  if (t.grant_wait < 0) t.grant_wait = 0;
+  bound = env.grant_bound(t.retry_rank);
+  env.grants_checked++;
+  if (t.grant_wait > env.max_grant_wait) env.max_grant_wait = t.grant_wait;
+  if (t.grant_wait > bound) begin
+    env.grant_late++;
+    bad($sformatf("%s granted %0d cycles after its RetryAck, bound %0d with %0d waiting", t.describe(),
+                  t.grant_wait, bound, t.retry_rank));
+  end
+endfunction
+
 function void mhn_agent::check_life();
   if (dead) return;
   foreach (out[k]) begin
     // A resend is a new tracker entry, so its life starts again.
     int life = mhn_log::cycle - out[k].life_start;
-    if (out[k].waiting_credit) continue;
+    if (out[k].waiting_credit) begin
+      // no PCrdGrant yet, and the bound has just run out
+      if (pcrd[out[k].credit_type] == 0 && out[k].retry_cycle >= 0 &&
+          mhn_log::cycle - out[k].retry_cycle == env.grant_bound(out[k].retry_rank) + 1) begin
+        env.grant_late++;
+        bad($sformatf("%s has no PCrdGrant %0d cycles after its RetryAck", out[k].describe(),
+                      mhn_log::cycle - out[k].retry_cycle));
+      end
+      continue;
+    end
     if (life > max_life_seen) max_life_seen = life;
     if (life == env.cfg.max_life + 1) bad($sformatf("%s still open after %0d cycles",
                                                      out[k].describe(), env.cfg.max_life));
@@ -519,6 +549,7 @@ function void mhn_agent::recv(mhn_flit f);
     return;
   end
   if (silent) return;
+  rx_port_cycle = f.born;
   case (f.ch)
     CH_RSP: recv_rsp(unpack_rsp(rsp_flit_t'(f.bits)));
     CH_SNP: recv_snp(unpack_snp(snp_flit_t'(f.bits)));
@@ -543,22 +574,26 @@ function void mhn_agent::recv_rsp(rsp_t r);
   if (r.opcode == `MHN_RSP_PCRD_GRANT) begin
     note(rec);
     if (drop_next_grant) begin
-      // fault: the grant is never used and its request is given up
+      // fault: the grant is never used. Its expiry quarantines the node at
+      // once and clears the credits it is owed, so every request waiting for
+      // one is given up and the node leaves the checks.
+      int id;
       drop_next_grant = 0;
-      void'(record_fault(`MHN_FC_CREDIT_UNUSED, 0, 0));
-      foreach (credit_wait[i]) begin
-        if (credit_wait[i].credit_type == r.pcrdtype) begin
-          mhn_txn t = credit_wait[i];
-          credit_wait.delete(i);
-          out.delete(t.txnid);
-          if (caching && lines.exists(t.line) && lines[t.line].busy == t) lines[t.line].busy = null;
-          if (t.golden_writer) env.golden.writer_done(t.line, t.id, 0, t.wdata);
-          break;
-        end
+      id = record_fault(`MHN_FC_CREDIT_UNUSED, 0, 0);
+      env.faults[id].port_cycle = rx_port_cycle + env.credit_timeout + 1;
+      env.faults[id].timer = 1;
+      while (credit_wait.size() != 0) begin
+        mhn_txn t = credit_wait.pop_front();
+        out.delete(t.txnid);
+        if (caching && lines.exists(t.line) && lines[t.line].busy == t) lines[t.line].busy = null;
+        if (t.golden_writer) env.golden.writer_done(t.line, t.id, 0, t.wdata);
       end
+      awaiting_release = 1;
+      env.leave_checks(this);
       return;
     end
     pcrd[r.pcrdtype]++;
+    grant_at.push_back(mhn_log::cycle);
     return;
   end
   if (r.opcode == `MHN_RSP_SNP_RESP || r.opcode == `MHN_RSP_COMP_ACK ||
@@ -590,6 +625,8 @@ function void mhn_agent::recv_rsp(rsp_t r);
       t.credit_type = r.pcrdtype;
       n_retry++;
       credit_wait.push_back(t);
+      t.retry_cycle = mhn_log::cycle;
+      t.retry_rank = credit_wait.size();
       return;
     end
 

@@ -126,6 +126,9 @@ class mhn_txn;
   bit waiting_credit;
   bit [3:0] credit_type;
   int retries;
+  int retry_cycle = -1;  // RetryAck at the agent
+  int retry_rank;  // requests of the agent waiting for a credit, this one included
+  int grant_wait = -1;  // RetryAck to the PCrdGrant it was resent with
   bit got_comp;
   bit got_dbid;
   bit got_persist;

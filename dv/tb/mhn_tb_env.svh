@@ -17,6 +17,7 @@ class mhn_env;
 
   bit traffic_on;
   int snp_timeout = 96;  // as programmed, for timeout fault records
+  int credit_timeout = 1024;  // as programmed, for the grant bound
   bit [26:0] tput_tags[96];
   bit changed[laddr_t];
   mhn_fault_rec faults[$];
@@ -29,6 +30,9 @@ class mhn_env;
   longint backinv_count;
   int grants_out;
   int max_grants_out;
+  int grants_checked;  // PCrdGrants measured against the grant bound
+  int max_grant_wait;
+  int grant_late;  // PCrdGrants later than the bound
   longint req_in;
   int last_req_port_cycle;
   int snp_count[int];
@@ -179,6 +183,21 @@ class mhn_env;
 
   function int silent_count();
     return n_silent;
+  endfunction
+
+  // GRANT BOUND
+  // A slot owed a credit is granted within 32 grant turns, each at most the
+  // longer of a grant's count (the PCrdGrant's way out, CREDIT_TIMEOUT and one
+  // entry life) and the wait for a free entry (one entry life and a
+  // back-invalidation behind it). A request with k of its source's requests
+  // waiting, itself included, is granted within k such bounds.
+  function longint grant_bound(int rank);
+    int o = 32;
+    int life = 4096;
+    int turn_count = o + credit_timeout;
+    int turn_entry = snp_timeout + o + 128;
+    int turn = ((turn_count > turn_entry) ? turn_count : turn_entry) + life + 2;
+    return longint'(rank < 1 ? 1 : rank) * 32 * turn;
   endfunction
 
   // A node whose answers the slice may drop leaves the coherence checks

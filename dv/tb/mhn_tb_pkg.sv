@@ -20,6 +20,7 @@ package mhn_tb_pkg;
   `include "mhn_tests_persist.svh"
   `include "mhn_tests_cover.svh"
   `include "mhn_tests_spec.svh"
-  typedef mhn_tests_spec mhn_test_library;
+  `include "mhn_tests_credit.svh"
+  typedef mhn_tests_credit mhn_test_library;
 
 endpackage

@@ -46,6 +46,7 @@ endtask
 task apb_write(bit [11:0] addr, bit [31:0] data);
   bit [31:0] r;
   bit e;
+  if (addr == `MHN_REG_CREDIT_TIMEOUT) env.credit_timeout = (data < 16) ? 16 : (data > 1024) ? 1024 : int'(data);
   apb_access(1, addr, data, r, e);
   if (e) mhn_log::error($sformatf("APB write to %03h got PSLVERR", addr));
 endtask
@@ -172,6 +173,16 @@ function void check_lives();
   foreach (env.agents[i]) if (env.agents[i].max_life_seen > worst) worst = env.agents[i].max_life_seen;
   mhn_log::info($sformatf("longest request life %0d cycles", worst));
   check(worst <= cfg.max_life, $sformatf("every request completed within %0d cycles", cfg.max_life));
+endfunction
+
+// Every retried request of a node still in the checks was granted within the bound
+function void check_grants();
+  int waiting = 0;
+  foreach (env.agents[i]) if (!env.agents[i].dead) waiting += env.agents[i].credit_wait.size();
+  mhn_log::info($sformatf("%0d PCrdGrants measured, longest wait from RetryAck %0d cycles, bound %0d for the first waiting",
+                          env.grants_checked, env.max_grant_wait, env.grant_bound(1)));
+  check(env.grant_late == 0, $sformatf("every retried request granted within the bound (%0d late)", env.grant_late));
+  check(waiting == 0, $sformatf("no retried request left without its PCrdGrant (%0d waiting)", waiting));
 endfunction
 
 // DIRECTED HELPERS

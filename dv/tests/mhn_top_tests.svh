@@ -2481,6 +2481,7 @@ task test_credit_timer();
       mhn_agent a = env.agents[slot];
       a.pcrd[0]--;
       a.credit_wait.delete(0);
+      a.spend_grant(t[k]);
       t[k].waiting_credit = 0;
       t[k].req.allowretry = 0;
       t[k].req.pcrdtype = 0;
@@ -2501,8 +2502,13 @@ task test_credit_timer();
   step(100);
   drain_log();
   expect_no_record(`MHN_FC_CREDIT_UNUSED, cfg.slot_nid[4], "credit spent at the deadline");
+  expect_quarantined(4, 0, "credit spent at the deadline");
+  // an expired grant quarantines its node at once, so the late request finds it quarantined
   expect_record(`MHN_FC_CREDIT_UNUSED, cfg.slot_nid[5], grant[1] + C + 1, "credit one cycle late");
-  expect_record(`MHN_FC_NO_CREDIT, cfg.slot_nid[5], t[1].sent_cycle, "credit one cycle late");
+  expect_record(`MHN_FC_QUARANTINED, cfg.slot_nid[5], t[1].sent_cycle, "credit one cycle late");
+  expect_no_record(`MHN_FC_NO_CREDIT, cfg.slot_nid[5], "credit one cycle late");
+  expect_quarantined(5, 1, "credit one cycle late");
+  env.leave_checks(env.agents[5]);
   drain();
 endtask
 
