@@ -45,7 +45,7 @@ module mhn_req_credit (
 );
 
   localparam integer GRANT_N = `MHN_PCRD_MAX;
-  localparam integer OWED_W = 13;  // twice the TxnIDs of a source, saturating
+  localparam integer OWED_W = 13;  // more than the TxnIDs of a source, saturating
   localparam integer STATE_W = 3;
   localparam integer AHEAD_W = 4;  // ingress RSP flits the tracker holds, checked by an assertion
   localparam [STATE_W-1:0] GS_FREE = 3'd0;  // grant slot states

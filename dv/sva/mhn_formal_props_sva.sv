@@ -311,8 +311,12 @@ module mhn_req_credit_props_sva (
     input logic                   use_idx,
     input logic                   expired_take,
     input logic                   expired_idx,
+    input logic [`MHN_SLOT_N-1:0] slot_off,
+    input logic [`MHN_PCRD_MAX-1:0] src_off,
+    input logic                   hold_valid,
+    input logic                   hold_idx,
     input logic [            2:0] state_reg       [`MHN_PCRD_MAX],
-    input logic [            7:0] owed_reg        [ `MHN_SLOT_N],
+    input logic [           12:0] owed_reg        [ `MHN_SLOT_N],
     input logic [`MHN_SLOT_W-1:0] cand_slot_reg,
     input logic [            1:0] busy_count
 );
@@ -320,7 +324,7 @@ module mhn_req_credit_props_sva (
   localparam logic [2:0] GS_FREE = 3'd0;
   localparam logic [2:0] GS_WAIT = 3'd3;
 
-  // Grant slots issued and neither spent nor reclaimed
+  // Grant slots issued and neither spent, reclaimed nor ended with their slot
   logic [`MHN_PCRD_MAX-1:0] out;
 
   always_ff @(posedge clk) begin
@@ -328,7 +332,8 @@ module mhn_req_credit_props_sva (
       out <= '0;
     end else begin
       for (int i = 0; i < `MHN_PCRD_MAX; i++) begin
-        if ((use_valid && use_idx == i[0] && state_reg[i] == GS_WAIT) || (expired_take && expired_idx == i[0])) begin
+        if ((use_valid && use_idx == i[0] && state_reg[i] == GS_WAIT) || (expired_take && expired_idx == i[0]) ||
+            (state_reg[i] == GS_WAIT && src_off[i] && !(hold_valid && hold_idx == i[0]))) begin
           out[i] <= 1'b0;
         end
         if (grant_issue && free_idx == i[0]) begin
@@ -350,7 +355,8 @@ module mhn_req_credit_props_sva (
   assert property (@(posedge clk) disable iff (!rst_n) grant_issue |-> !out[free_idx]);
   a_issue_owed :
   assert property (@(posedge clk) disable iff (!rst_n)
-      grant_issue |-> owed_reg[cand_slot_reg] != 0 && er_node_valid[cand_slot_reg] && !er_quarantined[cand_slot_reg]);
+      grant_issue |-> owed_reg[cand_slot_reg] != 0 && er_node_valid[cand_slot_reg] && !er_quarantined[cand_slot_reg] &&
+      !slot_off[cand_slot_reg]);
 
 endmodule
 
