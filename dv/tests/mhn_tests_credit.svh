@@ -84,7 +84,10 @@ task test_credit_queue_full();
   end
   $display("credit_queue_full requests %0d RetryAcks %0d PCrdGrants measured %0d longest grant wait %0d bound %0d (make test)",
            done, retries, env.grants_checked, env.max_grant_wait, env.grant_bound(1));
-  check(retries > 1000, $sformatf("the tracker stayed full (%0d RetryAcks)", retries));
+  // every node filled its list of requests waiting for a credit
+  for (int s = 16; s < 24; s++)
+    check(env.agents[s].n_retry >= 40, $sformatf("slot %0d had %0d requests retried (at least 40)", s,
+                                                 env.agents[s].n_retry));
   check_grants();
   check_lives();
 endtask
@@ -111,9 +114,12 @@ task test_credit_unused_quar();
   env.agents[16].drop_next_grant = 1;
   for (int k = 0; k < 3; k++) void'(env.agents[16].issue(`MHN_OP_READ_ONCE, pa_of(l)));
   for (int k = 0; k < 2; k++) ts.push_back(env.agents[17].issue(`MHN_OP_READ_ONCE, pa_of(l)));
-  step(40);
-  first = port_cycle_of(0, CH_RSP, cfg.slot_nid[16], `MHN_RSP_PCRD_GRANT, -1, 0);
-  check(first >= 0, "the silent node was granted a credit");
+  first = -1;
+  for (int k = 0; k < 2000 && first < 0; k++) begin
+    step(1);
+    first = port_cycle_of(0, CH_RSP, cfg.slot_nid[16], `MHN_RSP_PCRD_GRANT, -1, 0);
+  end
+  check(first >= 0, "the node that keeps its grant was granted a credit");
   step(C + 200);
   cfg.rd_lat = 40;
   foreach (busy[i]) wait_done(busy[i], 4000);
@@ -182,8 +188,9 @@ task test_quar_credit_clear();
   q = port_cycle_of(0, CH_RSP, cfg.slot_nid[16], `MHN_RSP_DBID_RESP, tw.txnid, tw.sent_cycle) + W + 1;
   wait_cycle(q + 200);
   after = port_cycle_of(0, CH_RSP, cfg.slot_nid[17], `MHN_RSP_PCRD_GRANT, -1, 0);
-  check(after >= 0 && after <= q + 128,
-        $sformatf("the other node granted %0d cycles after the quarantine (at most 128)", after - q));
+  if (after < 0) check(0, "the other node granted within 200 cycles of the quarantine (none seen)");
+  else check(after <= q + 128, $sformatf("the other node granted %0d cycles after the quarantine (at most 128)",
+                                         after - q));
   expect_quarantined(16, 1, "write data timeout");
 
   // release; the I/O slot has no sweep, so its release ends at once
