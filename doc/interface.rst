@@ -1799,8 +1799,9 @@ When a request is retried
 A request with AllowRetry 1 that passes the checks gets RetryAck (TxnID =
 its TxnID, PCrdType 0) and takes no resource when, at the ingress:
 
-* the free entries, less the four kept for back-invalidations and less one
-  for every grant whose credited request has not arrived, are none;
+* the free entries, less the four kept for back-invalidations, less one
+  for every grant whose credited request has not arrived, and less one more
+  while any slot is owed a credit, are none;
 * its line already has four or more non-posted entries (active or waiting).
 
 A back-invalidation is one of these entries from the cycle it enters the
@@ -1843,12 +1844,14 @@ the entry its grant reserved.
 Pinned ways
 ~~~~~~~~~~~
 
-A way is pinned while its line has a chain head that has finished its
-lookup, or while a stash holds it (see Way held). Replacement never takes a
-pinned way, and a pinned way frees as soon as that transaction releases its
-line. A lookup pins a way when it leaves its line in the filter (a hit that
-keeps the line, or a new line), and when a stash takes or keeps a way to
-hold. Lookups of one set run one at a time, so pins are added one by one.
+A pin is made by a lookup that leaves its line in the filter (a hit that
+keeps the line, or a new line), or by a stash that takes or keeps a way to
+hold (see Way held). The way stays pinned until that transaction releases
+its line. A lookup that takes its line out of the filter pins nothing, and
+neither does one whose request ends at L4 with RetryAck or Comp NDERR,
+because such an entry writes nothing and holds no way. Replacement never
+takes a pinned way. Lookups of one set run one at a time, so pins are added
+one by one.
 
 Two ways of every set are kept for credited requests:
 
@@ -1865,8 +1868,10 @@ Two ways of every set are kept for credited requests:
 * A credited request is never retried, and it always finds a way it may
   take. Requests with AllowRetry 1 pin at most ten ways of a set, because
   the newest of their pins was taken with at most nine others in place.
-  At most two credited requests are in the tracker at a time (see Credits),
-  so the other one pins at most one more way.
+  At most two credited requests have not released their line at a time
+  (see Credits), so the other one pins at most one more way. A credited
+  entry that has released its line may stay in the tracker while its write
+  is posted, but it pins nothing then.
 
 A request that needs a new filter way (a ReadClean, ReadNotSharedDirty,
 ReadShared, ReadUnique, ReadPreferUnique, MakeReadUnique, CleanUnique or
@@ -1882,8 +1887,8 @@ only once it holds one. Atomics are never retried for lack of a slot.
 Credits
 ~~~~~~~
 
-* Every RetryAck adds one to the source slot's owed count (saturating at
-  255).
+* Every RetryAck adds one to the source slot's owed count. The count has
+  13 bits and saturates at 8,191, more than the 4,096 TxnIDs of a source.
 * The slice sends PCrdGrant (TgtID = the slot's NID, TxnID 0, PCrdType 0)
   to slots with a nonzero owed count in round-robin order of slot number,
   starting after the last slot granted. A grant is sent only when fewer than
@@ -1891,6 +1896,9 @@ Credits
   back-invalidation reserve and the entries already reserved for grants.
   Each grant reserves one entry and moves one credit from the owed count to
   the slot's unused count.
+* While any slot is owed a credit, one more entry is kept from requests with
+  AllowRetry 1 (see When a request is retried). A stream of new requests
+  therefore never takes the entry that the next grant waits for.
 * A request with AllowRetry 0 spends the oldest unused credit of its slot
   and takes the reserved entry.
 * A back-invalidation takes any free entry, including the four kept for
@@ -1908,14 +1916,60 @@ Credits
   enters at L4 in the cycle of a cap check is not yet seen by it, so an
   entry may join with six entries ahead, one of them a back-invalidation.
   The worst case counts every back-invalidation apart from the five.
-* The time from a RetryAck to its PCrdGrant is not bounded. It depends on
-  the owed counts of the other slots and on how long the two credited
-  requests that count take to release their lines, so under overload a
-  retried source can wait many entry lives for its grant.
+* An invalid or quarantined slot is owed nothing. Its owed count is
+  cleared, the grant pick skips it, and its unused credits end at once with
+  no fault, which frees their reservations and their counts. The one
+  exception is a credit whose request has already passed the ingress
+  checks, which that request spends. A slot therefore starts with no credit
+  after its release, and after its NID is changed.
 * An unused credit expires CREDIT_TIMEOUT cycles after its PCrdGrant flit
   is valid at ``m_rsp`` (see Timeouts). The reservation is freed, the fault
-  CREDIT_UNUSED is logged against the slot, and the owed count is not
-  restored. Credits are not returned any other way.
+  CREDIT_UNUSED is logged against the slot, and the node is quarantined at
+  once, as for the other timeouts, which clears the credits it is still
+  owed. Credits are not returned any other way.
+
+Wait for a grant
+~~~~~~~~~~~~~~~~
+
+Every RetryAck is followed by a PCrdGrant to its source, unless the source
+is quarantined first. A slot that is owed a credit is granted within
+
+  G = 32 x (max(O + CREDIT_TIMEOUT, S + O + T) + 4,096 + 2)
+
+cycles, from any cycle in which it is owed. With the register maxima and
+the symbols of the worst case below (O = 32, S = 96, T = 128) this is
+32 x (1,056 + 4,096 + 2) = 164,928 cycles. A slot stays owed until it has
+been granted every credit it is owed, so a RetryAck that leaves its slot
+owed k credits is followed by the slot's k-th grant within k x G. A
+requester that resends its retried requests oldest first sees the grant
+for a request within k x G of its RetryAck, where k counts its requests
+waiting for a credit, that one included. The figure is checked by every
+top-level test (``make test``).
+
+The bound follows from these rules:
+
+* Turn. The pick is round robin over the 32 slots and starts after the
+  slot granted last. A slot stays eligible while it is owed, so at most 31
+  grants to other slots come before its own, and its grant is the 32nd
+  turn at the latest.
+* A grant count is held from the grant until the PCrdGrant reaches
+  ``m_rsp`` (within O), then until the credited request arrives (within
+  CREDIT_TIMEOUT, or the grant expires), then until that request's entry
+  releases its line (within 4,096 cycles of its REQ flit). Only two counts
+  exist, so from any cycle one is free within O + CREDIT_TIMEOUT + 4,096.
+* A free entry. While the slot is owed, requests with AllowRetry 1 leave
+  one entry free for the grant, and credited requests take only entries
+  reserved for them. Only a back-invalidation can take that entry. Every
+  entry in the tracker retires within 4,096 cycles of its REQ flit, and a
+  back-invalidation that its lookup starts ends within S + O + T, so from
+  any cycle an entry is free for the grant within 4,096 + S + O + T.
+* The pick is registered and a grant is followed by one cycle without a
+  grant, which adds 2 cycles a turn.
+
+The bound assumes the rules of the worst case below (M, O and the entry
+life) and no release sweep in progress. A sweep takes tracker entries for
+its poisoned writes while two are free, so it can hold the entry a grant
+needs for as long as the node's owned lines last (see the known issues).
 
 Errors and containment
 ----------------------
@@ -1980,7 +2034,7 @@ counter, which drives quarantine. Every fault adds to CLASS_COUNT.
    * - 7
      - CREDIT_UNUSED
      - a grant expires unused
-     - reservations freed
+     - reservations freed; slot quarantined
      - yes
      - none
    * - 8
@@ -2200,11 +2254,14 @@ Quarantine
 ~~~~~~~~~~
 
 A node is quarantined when its NODE_FAULTS count reaches QUAR_THRESHOLD (a
-threshold of 0 turns this off), or at once when a timeout blames it. The
+threshold of 0 turns this off), or at once when a timeout blames it, an
+expired protocol credit included. The
 QUARANTINE fault is logged and QUAR_STATUS shows the slot within 64 cycles
 of the fault that caused it. While a node is quarantined:
 
 * its requests are rejected and its RSP and DAT flits dropped (QUARANTINED);
+* it is owed no protocol credit and its unused credits end with no fault
+  (see Credits);
 * its presence bits are masked out of every lookup, so it is never snooped,
   never forwarded to and never a stash target;
 * every wait on it ends at once with no further fault record: a pending
@@ -2387,7 +2444,7 @@ Settings
    * - CREDIT_TIMEOUT
      - 16
      - 1,024
-     - not part of any entry's life
+     - part of the grant bound only (see Wait for a grant)
 
 A register write is clamped to [minimum, maximum], and a read returns the
 clamped value, so no setting can break the bound below. The reset values
@@ -2555,8 +2612,9 @@ by others:
 
 A retried request comes back as a new entry with its own REQ flit. The time
 from its RetryAck to its PCrdGrant, and from the PCrdGrant to the credited
-REQ flit, is part of no entry's life, and this bound says nothing about it
-(see Credits).
+REQ flit, is part of no entry's life. The first has a bound of its own (see
+Wait for a grant), and the second is up to the requester within
+CREDIT_TIMEOUT.
 
 AXI4 mapping
 ------------

@@ -493,7 +493,8 @@ NDERR, its RetryAck and its PCrdGrant flits through ``ing_rsp_valid`` /
 ``trk_ing_rsp_ready`` into the RSP output arbiter.
 
 ``ing_pcrd_reserve`` counts granted credits whose request has not arrived,
-so the tracker holds that many entries back. ``trk_free_count`` is the
+plus one while any slot is owed a credit, so the tracker holds that many
+entries back from requests with AllowRetry 1. ``trk_free_count`` is the
 registered number of free entries. ``trk_pcrd_release`` pulses when the
 entry of a credited request releases its line, which ends that grant's
 count against the limit of two, so at most two credited entries are in the
@@ -1181,23 +1182,69 @@ thousands of cycles. A node in the node table can show 21 classes (1 to 3,
 5 to 18 and 22 to 25, since UNKNOWN_SRC never names a slot), and the three
 AXI classes merge by class alone.
 
+Protocol credits
+~~~~~~~~~~~~~~~~
+
+``mhn_req_credit`` keeps a 13-bit owed count per node slot and two grant
+slots, one per grant that may count. A grant slot goes from free to
+pending when the ingress picks its PCrdGrant, to sent when the RSP arbiter
+takes the flit, and to waiting when the flit is on ``m_rsp``. There its
+timer runs until the credited request arrives at the REQ port. A request
+in L1 spends the credit its arrival stopped, else the oldest waiting one.
+``arrived_reg`` counts the credited requests accepted whose line is not yet
+released, and ``busy_count`` plus ``arrived_reg`` is the count held
+against the limit of two.
+
+The candidate slot is picked one cycle ahead, round robin from the slot
+after the one granted last, and a grant is never issued in the cycle after
+another, so the pick always sees the pointer it moved. A grant needs a
+free count, the candidate still eligible, and more free entries than the
+back-invalidation reserve plus the grants reserved. While the candidate is
+valid, ``ing_pcrd_reserve`` carries one entry more than the grants
+reserved. The tracker admits a request with AllowRetry 1 only while its
+free count is above the back-invalidation reserve plus
+``ing_pcrd_reserve``, so in the cycle an entry frees for a grant no such
+request can take it, and a grant and an accept in one cycle still leave
+every reservation covered. The grant therefore needs no margin of its own.
+``a_plain_beyond_reserve`` asserts the tracker's side of this.
+
+A slot that is invalid or in ``quarantine_view`` (``slot_off``) has its
+owed count cleared and is never eligible. A waiting grant slot whose
+source is such a slot frees in the next cycle with no fault, unless L1
+holds a request that matched it. That request was checked before the
+quarantine and spends the credit as it leaves. A pending or sent grant
+slot reaches the waiting state first, a few cycles later. An expired
+grant logs CREDIT_UNUSED and sets the source's bit in ``ing_timed_out``,
+which joins the quarantine view in the next cycle. The error unit treats
+CREDIT_UNUSED as a timeout class, so QUAR_STATUS follows.
+
+The owed count has 13 bits, so a source with up to 8,191 requests retried
+at once is owed every credit. ``make formal PROOFS=req_credit_count``
+proves that grants go only to live, owed slots outside the quarantine
+view, that a waiting credit of such a slot ends in the next cycle, that an
+expired grant marks its source, and that the extra entry is reserved while
+any slot is owed.
+
 Quarantine view
 ~~~~~~~~~~~~~~~
 
 A timeout quarantines its node at once, but QUAR_STATUS (``er_quarantined``)
 shows it only three cycles after the fault port, and later still when the
-fault waits for the port. So the tracker and the snoop engine each keep the
-slots their own timers blamed (``trk_timed_out``, ``se_timed_out``) from the
-cycle after the expiry until ``er_quarantined`` shows them. ``mhn_slice``
-ORs both with ``er_quarantined`` into ``quarantine_view``, and every unit
-that checks an incoming flit or ends a wait uses that view:
+fault waits for the port. So the tracker, the snoop engine and the credit
+unit each keep the slots their own timers blamed (``trk_timed_out``,
+``se_timed_out``, ``ing_timed_out``) from the cycle after the expiry until
+``er_quarantined`` shows them. ``mhn_slice`` ORs them with
+``er_quarantined`` into ``quarantine_view``, and every unit that checks an
+incoming flit or ends a wait uses that view:
 
 * the request ingress rejects a REQ from the slot as QUARANTINED;
 * the tracker refuses its CompAcks as QUARANTINED, ends its waits on the
   slot and completes its requests that reach L4 with Comp NDERR;
 * the snoop engine logs its snoop answers and snoop data as QUARANTINED and
   counts it as answered I;
-* the data buffer logs its other DAT flits as QUARANTINED.
+* the data buffer logs its other DAT flits as QUARANTINED;
+* the credit unit clears the slot's owed count, skips it in the grant
+  pick and ends its unused credits.
 
 So every flit of the node shown after the cycle its wait expired is logged
 QUARANTINED by whichever unit sees it. A unit judges by the cycle it shows
@@ -1508,8 +1555,11 @@ checker, ``dv/sva/mhn_ack_lane_sva.sv`` (``a_partner_keeps_credit``).
    * - every REQ link credit is at the sender, on its way back or holding a
        flit, a freed slot is granted again in the next cycle and an idle
        link holds all four, at most two PCrdGrants count at once, each is
-       spent or reclaimed once, and a grant goes only to a live node that
-       is owed one
+       spent, reclaimed or ended once, a grant goes only to a live node
+       outside the quarantine view that is owed one, an unused credit of an
+       invalid or quarantined slot ends in the next cycle, an expired grant
+       marks its source timed out, and one more entry is reserved while any
+       slot is owed
      - ``mhn_req_ingress``, ``mhn_req_credit``, ``mhn_req_decode``
      - 2 node-table slots, 4 REQ slots, 2 grant slots
      - abc pdr
