@@ -278,7 +278,14 @@ M = 64, O = 32, H\ :sub:`max` = 384, 384 cycles spare).
        with RetryAck or Comp NDERR holds none. Say "at most two credited
        requests that have not released their line", because a released
        credited entry can stay in the tracker as posted.
-     - not yet
+
+       Done in the text only. The RTL already followed the rule: an entry
+       that ends at L4 with RetryAck or Comp NDERR clears its recorded way
+       (``mhn_tracker_chain``), and only a head with a recorded way pins it
+       (``mhn_tracker_front``). Pinned ways now defines a pin by the lookup
+       that makes it and counts credited requests that have not released
+       their line.
+     - the RTL was read; no new test, because nothing changed in it
    * - R27
      - Only credited entries are counted as waiting for an entry for a
        back-invalidation, but no rule keeps a request with AllowRetry 1
@@ -368,7 +375,16 @@ M = 64, O = 32, H\ :sub:`max` = 384, 384 cycles spare).
      - At quarantine, clear the slot's owed count and unused credits, free
        their reservations and end their grant counts. The grant pick skips
        quarantined slots.
-     - not yet
+
+       Done. The RTL already cleared the owed count of a quarantined or
+       invalid slot and kept it out of the pick, so only the unused credits
+       were open. ``mhn_req_credit`` now ends a waiting credit of such a
+       slot in the next cycle with no fault, which frees its reservation and
+       its count, and it reads the quarantine view, so a timeout acts at
+       once. A grant still on its way ends when its flit reaches the port.
+       A slot is given a new NID only while invalid or quarantined, so it
+       starts with no credit.
+     - quar_credit_clear; ``req_credit_count``
    * - R32
      - A node that never sends its credited request holds one of the two
        grant counts for CREDIT_TIMEOUT with each grant. CREDIT_UNUSED leads
@@ -380,7 +396,11 @@ M = 64, O = 32, H\ :sub:`max` = 384, 384 cycles spare).
      - medium
      - Treat an expired grant like the other timeouts, so the slot is
        quarantined at once and, with R31, its credits are cleared.
-     - not yet
+
+       Done. An expired grant sets its slot in ``ing_timed_out``, which
+       joins the quarantine view in the next cycle, and the error unit
+       counts CREDIT_UNUSED as a timeout, so QUAR_STATUS follows.
+     - credit_unused_quar; credit_timer; unit-err_regs
    * - R33
      - A grant needs a free entry beyond the reserves, a new request with
        AllowRetry 1 needs the same entry, and no rule gives the grant
@@ -397,7 +417,16 @@ M = 64, O = 32, H\ :sub:`max` = 384, 384 cycles spare).
        grant bound. With round robin over 32 slots and two counts, each held
        for at most CREDIT_TIMEOUT and one entry life, a slot is granted
        within 16 x (1,024 + 4,096) = 81,920 cycles at the register maxima.
-     - not yet
+
+       Done. While any slot is owed a credit the ingress reserves one entry
+       more, so the tracker admits a request with AllowRetry 1 only while an
+       entry stays free for the next grant. The bound in the interface
+       specification (Wait for a grant) also counts the wait for that
+       entry, which a back-invalidation can take, and the pick latency:
+       32 x (max(O + CREDIT_TIMEOUT, S + O + T) + 4,096 + 2), 164,928 cycles
+       at the register maxima, and k times that for a slot owed k credits.
+     - credit_queue_full; every top-level test checks each PCrdGrant
+       against the bound; ``req_credit_count``
    * - R34
      - A slot's owed count saturates at 255, and a RetryAck beyond that owes
        a credit that is never granted. TxnID has 12 bits, so a source can
@@ -408,7 +437,11 @@ M = 64, O = 32, H\ :sub:`max` = 384, 384 cycles spare).
      - medium
      - Make the owed count wide enough for every TxnID of a slot (13 bits),
        or reject with Comp NDERR and log a fault when the count is full.
-     - not yet
+
+       Done with the wider count: 13 bits, saturating at 8,191. A source
+       with more requests retried at once still loses the credits beyond
+       that with no record (see the known issues).
+     - credit_owed_wide
 
 With the fixes of R27 to R30 the total would be, by our estimate, 5 x 429 +
 6 x 128 + 429 + 128 + 360 = 3,830 cycles, inside 4,096. It must be derived
@@ -470,3 +503,11 @@ R31 to R34 fixed the specification can give a grant bound. The fault and
 overload tests should then report, beside each entry's life, the time from
 a request's first REQ flit to its completion, since that is the time a
 requester sees.
+
+Rows R26 and R31 to R34 have since been fixed as each row says. The
+interface specification now gives the grant bound and its derivation
+(Wait for a grant) in place of the sentence above, and the testbench agents
+check every PCrdGrant of every top-level test against it. The bound assumes
+that no release sweep runs, which is R30. The tests report the longest wait
+from a RetryAck to its PCrdGrant, but not yet the time from a request's
+first REQ flit to its completion.

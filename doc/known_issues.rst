@@ -224,16 +224,21 @@ Weaknesses
   that frees before L4 still counts and can cause a retry one cycle late.
 * A grant counts until its credited request releases its line, so at most
   two credited requests are in the tracker and PCrdGrant flits come more
-  slowly under overload. The time from a RetryAck to its PCrdGrant has no
-  bound, and a source whose requests keep meeting a pinned set can wait
-  many entry lives for its credits. The testbench agents now measure a
+  slowly under overload. The grant bound (interface specification, Wait for
+  a grant) is 164,928 cycles for a slot's next credit at the register
+  maxima, and k times that for the k-th credit a slot is owed, so a source
+  whose requests keep meeting a pinned set can still wait many entry lives
+  for its credits. The testbench agents now measure a
   resent request's life from its resend, as the specification measures an
   entry's life from its REQ flit. Before, they measured it from the first
   issue, which counted the wait for the credit. With grants counting until
   the release, that measure is the likely cause of the ReadShared reported
   open past 4,096 cycles in ``retry_credit`` and ``pinned_set_life``. This
-  was found by reading the agent and the credit unit and has not been
-  confirmed by a run. tput_overload was not rerun.
+  was found by reading the agent and the credit unit. With the credit fixes
+  of R31 to R34, ``retry_credit``, ``pinned_set_life`` and ``tput_overload``
+  pass (``tput_overload`` gives 1.000 DAT-out beats and 0.015 retries a
+  cycle and a longest life of 521 cycles), but no run isolated the agent's
+  measure as the cause.
 * ``stash_way_absent_once`` now fills the set nine lines and then three,
   with an 8-cycle memory and an 85-cycle stashee answer, so that no fill
   meets the pinned-way limit beside the held way. Twelve fills at once
@@ -405,9 +410,36 @@ Weaknesses
   sim-build`` compiles on every core.
 * Reading the tracker-life rule with the pinned-way limit case by case
   found nine cases in which the 3,712-cycle bound or the duty never to hang
-  does not follow from the specification (design review rows R26 to R34):
-  the definition of a pin, waits for a back-invalidation entry, waits for
-  an atomic operand slot, DBIDResps held by write data pacing, lookups held
-  by a release sweep, the credits of a quarantined node, grants that expire
-  unused, grants starved by new requests, and the saturating owed count.
-  None has a fix or a test yet, and none has been shown by a run.
+  does not follow from the specification (design review rows R26 to R34).
+  R26 (the definition of a pin) and R31 to R34 (the credits of a quarantined
+  node, grants that expire unused, grants starved by new requests, and the
+  saturating owed count) are fixed, each with a test. R27 to R30 (waits for
+  a back-invalidation entry, waits for an atomic operand slot, DBIDResps
+  held by write data pacing, and lookups held by a release sweep) have no
+  fix or test yet and have not been shown by a run.
+* The grant bound assumes that no release sweep runs. The sweep takes a
+  tracker entry for each poisoned write while two entries are free, below
+  the back-invalidation reserve and the entries kept for grants, so while a
+  node that owns many lines is swept a grant can wait for the whole sweep
+  (design review row R30). No test covers a grant during a sweep.
+* A source with more than 8,191 requests retried at once loses the credits
+  beyond that count, and no fault is logged for it. A source that keeps one
+  TxnID per retried request has at most 4,096. ``credit_owed_wide`` retries
+  300 requests of one source, not 8,192.
+* An expired grant now quarantines its node at once, and a credited
+  request counts as arrived only when it is valid at the REQ port. A
+  well-behaved requester whose resend waits in a congested interconnect for
+  longer than CREDIT_TIMEOUT is therefore quarantined. A run of
+  ``credit_queue_full`` with CREDIT_TIMEOUT at 16 showed it: eight nodes
+  kept the REQ link full, a resend waited behind the other nodes' requests,
+  the grants of slots 16 and 17 expired in cycles 756 and 759, and both
+  nodes were quarantined and their requests rejected. The test now keeps the
+  reset value (1,024). Nothing in the slice holds grants back while the REQ
+  link is loaded, as write data pacing does for write data.
+* While any slot is owed a credit, the tracker keeps one more entry from
+  requests with AllowRetry 1, so an overloaded slice retries a little more
+  often than before.
+* The credit pick and the owed counters now read the quarantine view,
+  which comes from the snoop timers through ``quarantine_view_now``, where
+  they read QUAR_STATUS before. The path from the snoop timers into the
+  registered pick has not been synthesized or timed.
