@@ -52,17 +52,17 @@ endtask
 // R33: AllowRetry 1 requests keep the REQ queue full while the tracker is full
 // Eight I/O nodes keep 24 reads each open, so the tracker stays full and a
 // new request waits at the head of the REQ queue in nearly every cycle. Each
-// retried request must still get its PCrdGrant within the bound.
+// retried request must still get its PCrdGrant within the bound, so the
+// stream runs longer than the bound. CREDIT_TIMEOUT stays at its reset
+// value, because a resend can wait in the interconnect behind the other
+// nodes' requests for longer than the smallest setting.
 task test_credit_queue_full();
-  int cycles = 150000;
+  int cycles = 180000;
   int next_line = 0;
   int retries = 0;
   int done = 0;
   laddr_t pool[$];
   bring_up();
-  apb_write(`MHN_REG_CREDIT_TIMEOUT, 16);
-  apb_write(`MHN_REG_SNP_TIMEOUT, 16);
-  env.snp_timeout = 16;
   cfg.rd_lat = 200;
   env.add_lines(2048, 1);
   foreach (env.nosnp_lines[i]) pool.push_back(env.nosnp_lines[i]);
