@@ -236,9 +236,9 @@ Weaknesses
   open past 4,096 cycles in ``retry_credit`` and ``pinned_set_life``. This
   was found by reading the agent and the credit unit. With the credit fixes
   of R31 to R34, ``retry_credit``, ``pinned_set_life`` and ``tput_overload``
-  pass (``tput_overload`` gives 1.000 DAT-out beats and 0.015 retries a
-  cycle and a longest life of 521 cycles), but no run isolated the agent's
-  measure as the cause.
+  pass (``tput_overload`` in ``make test`` gives 1.000 DAT-out beats and
+  0.015 retries a cycle and a longest life of 521 cycles), but no run
+  isolated the agent's measure as the cause.
 * ``stash_way_absent_once`` now fills the set nine lines and then three,
   with an 8-cycle memory and an 85-cycle stashee answer, so that no fill
   meets the pinned-way limit beside the held way. Twelve fills at once
@@ -434,7 +434,7 @@ Weaknesses
   kept the REQ link full, a resend waited behind the other nodes' requests,
   the grants of slots 16 and 17 expired in cycles 756 and 759, and both
   nodes were quarantined and their requests rejected. The test now keeps the
-  reset value (1,024). Nothing in the slice holds grants back while the REQ
+  reset value (512). Nothing in the slice holds grants back while the REQ
   link is loaded, as write data pacing does for write data.
 * While any slot is owed a credit, the tracker keeps one more entry from
   requests with AllowRetry 1, so an overloaded slice retries a little more

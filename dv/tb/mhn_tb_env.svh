@@ -17,7 +17,7 @@ class mhn_env;
 
   bit traffic_on;
   int snp_timeout = 96;  // as programmed, for timeout fault records
-  int credit_timeout = 1024;  // as programmed, for the grant bound
+  int credit_timeout = `MHN_TO_CREDIT_DEFAULT;  // as programmed, for the grant bound
   bit [26:0] tput_tags[96];
   bit changed[laddr_t];
   mhn_fault_rec faults[$];

@@ -62,6 +62,7 @@ task do_reset(int n = 8);
   reset_request = n;
   while (reset_request != 0) step(1);
   step(1);
+  env.credit_timeout = `MHN_TO_CREDIT_DEFAULT;
 endtask
 
 function bit [31:0] node_word(int slot);

@@ -54,8 +54,8 @@ endtask
 // new request waits at the head of the REQ queue in nearly every cycle. Each
 // retried request must still get its PCrdGrant within the bound, so the
 // stream runs longer than the bound. CREDIT_TIMEOUT stays at its reset
-// value, because a resend can wait in the interconnect behind the other
-// nodes' requests for longer than the smallest setting.
+// value (512), because a resend can wait in the interconnect behind the
+// other nodes' requests for longer than the smallest setting.
 task test_credit_queue_full();
   int cycles = 180000;
   int next_line = 0;
