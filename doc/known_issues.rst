@@ -123,6 +123,20 @@ Failing tests and missed targets
        runs no more than one top-level build per 6 GB of memory at a time.
        The longest rows are the two mutant proofs (M17 1,272 s, M05 467 s),
        which start first. The step is still the largest part of the run.
+   * - credit_queue_full
+     - With the credit fixes the run (200-cycle memory, eight I/O nodes
+       keeping the tracker full, CREDIT_TIMEOUT 512) stops at its error
+       limit at cycle 82,047: ReadNoSnp entries stay open past 4,096 cycles
+       about every 6,500 cycles, the first at cycle 10,060, and the reference
+       model reports the same entries. Its grant check therefore has no
+       result. The memory is far outside the 64-cycle bound that the life
+       derivation assumes, and the period matches the reuse of the test's
+       2,048 lines, but neither cause has been traced. Before the fixes an
+       earlier form of the test (CREDIT_TIMEOUT 16, 150,000 cycles) saw no
+       PCrdGrant for 160,718 cycles, 16 grants later than the bound and 8
+       requests past it with none. After the fixes that form quarantined two
+       well-behaved nodes whose resends waited in the interconnect past 16
+       cycles (see Weaknesses).
    * - message model
      - The message model is checked exhaustively at three requesters and
        one line, family by family. At two lines no family finishes within
