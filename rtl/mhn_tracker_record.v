@@ -84,19 +84,7 @@ module mhn_tracker_record (
   localparam integer ATTRIBUTE_CANCEL_ALLOWED = 5;  // WriteDataCancel may replace NonCopyBackWrData
 
   // STORAGE
-  reg [LW-1:0] addr_reg[0:N-1];
-  reg [`MHN_REQ_OP_W-1:0] opcode_reg[0:N-1];
-  reg [`MHN_NID_W-1:0] nid_reg[0:N-1];
-  reg [`MHN_TXN_W-1:0] txn_reg[0:N-1];
-  reg [`MHN_SLOT_W-1:0] slot_reg[0:N-1];
-  reg [`MHN_CSLOT_W-1:0] stash_slot_reg[0:N-1];
-  reg [`MHN_NID_W-1:0] stash_nid_reg[0:N-1];
-  reg [`MHN_LPID_W-1:0] stash_lpid_reg[0:N-1];
-  reg [`MHN_GRP_W-1:0] stash_group_reg[0:N-1];
-  reg [`MHN_REQ_OP_W-1:0] pull_opcode_reg[0:N-1];
-  reg [5:0] atomic_offset_reg[0:N-1];
-  reg [2:0] atomic_size_reg[0:N-1];
-  reg [`MHN_TXN_W-1:0] pull_txn_reg[0:N-1];  // DBID of the stashee's DataPull answer
+  reg [`MHN_TR_W-1:0] record_reg[0:N-1];
   reg [ATTRIBUTE_W-1:0] attribute_reg[0:N-1];
 
   // OPCODE DECODE
@@ -117,51 +105,101 @@ module mhn_tracker_record (
         (request_opcode == `MHN_OP_WRITE_UNIQUE_PTL) || (request_opcode == `MHN_OP_WRITE_UNIQUE_PTL_STASH);
   end
 
+  // WRITE WORDS
+  wire [`MHN_TR_W-1:0] request_word = {
+    {`MHN_TXN_W{1'b0}},
+    ing_req[`MHN_RQ_STASHNID],
+    ing_req[`MHN_RQ_SIZE],
+    request_addr[5:0],
+    {`MHN_REQ_OP_W{1'b0}},
+    ing_req[`MHN_RQ_STASHGRP],
+    ing_req[`MHN_RQ_STASHLPID],
+    ing_req[`MHN_RQ_STASHSLOT],
+    ing_req[`MHN_RQ_SRCSLOT],
+    ing_req[`MHN_RQ_TXN],
+    ing_req[`MHN_RQ_SRCNID],
+    request_opcode,
+    request_addr[`MHN_PA_W-1:6]
+  };
+  wire [LW-1:0] spare_addr = victim_alloc ? sf_res_victim_addr : sf_pz_addr;
+
+  // ENTRY UPDATE
+  // A back-invalidation or sweep entry takes the home node as requester and
+  // zero opcode, TxnID and slot. A pull keeps the opcode of the first lookup.
+  function automatic [`MHN_TR_W-1:0] next_record;
+    input [`MHN_TR_W-1:0] stored;
+    input request_write;
+    input spare_write;
+    input pull_lookup_write;
+    input pull_opcode_write;
+    input pull_txn_write;
+    begin
+      next_record = stored;
+      if (request_write) begin
+        next_record                      = request_word;
+        next_record[`MHN_TR_PULL_OPCODE] = stored[`MHN_TR_PULL_OPCODE];
+        next_record[`MHN_TR_PULL_TXN]    = stored[`MHN_TR_PULL_TXN];
+      end
+      if (spare_write) begin
+        next_record[`MHN_TR_ADDR]   = spare_addr;
+        next_record[`MHN_TR_OPCODE] = {`MHN_REQ_OP_W{1'b0}};
+        next_record[`MHN_TR_NID]    = home_nid;
+        next_record[`MHN_TR_TXN]    = {`MHN_TXN_W{1'b0}};
+        next_record[`MHN_TR_SLOT]   = {`MHN_SLOT_W{1'b0}};
+      end
+      if (pull_lookup_write) begin
+        next_record[`MHN_TR_PULL_OPCODE] = stored[`MHN_TR_OPCODE];
+      end else if (pull_opcode_write) begin
+        next_record[`MHN_TR_PULL_OPCODE] = st_cmp_pull_opcode;
+      end
+      if (pull_txn_write) begin
+        next_record[`MHN_TR_PULL_TXN] = se_done_pull_txn;
+      end
+    end
+  endfunction
+
+  // Read port word, with the data target of a pull
+  function automatic [`MHN_TR_W-1:0] port_word;
+    input [`MHN_TR_W-1:0] stored;
+    input pull;
+    begin
+      port_word = stored;
+      if (!pull) begin
+        port_word[`MHN_TR_TARGET_NID] = stored[`MHN_TR_NID];
+        port_word[`MHN_TR_TARGET_TXN] = stored[`MHN_TR_TXN];
+      end
+    end
+  endfunction
+
   // WRITES
+  wire [N-1:0] request_write;
+  wire [N-1:0] spare_write;
+  wire [N-1:0] pull_opcode_write;
+  wire [N-1:0] pull_txn_write;
+  genvar g;
+  generate
+    for (g = 0; g < N; g = g + 1) begin : g_write
+      localparam [TW-1:0] INDEX = g;
+      assign request_write[g]     = req_accept && (alloc_index == INDEX);
+      assign spare_write[g]       = (victim_alloc || sweep_alloc) && (spare_index == INDEX);
+      assign pull_opcode_write[g] = st_cmp_valid && st_cmp_pull && (st_cmp_trk == INDEX);
+      assign pull_txn_write[g]    = se_done_valid && se_done_pull && (se_done_trk == INDEX);
+    end
+  endgenerate
+  wire [N-1:0] pull_lookup_write = pull_lookup_fire ? pull_lookup_grant : {N{1'b0}};
+
   // Fields are qualified by the chain state and need no reset.
   always @(posedge clk) begin : seq_fields
     integer i;
     for (i = 0; i < N; i = i + 1) begin
-      if (req_accept && (alloc_index == i[TW-1:0])) begin
-        addr_reg[i]          <= request_addr[`MHN_PA_W-1:6];
-        opcode_reg[i]        <= request_opcode;
-        nid_reg[i]           <= ing_req[`MHN_RQ_SRCNID];
-        txn_reg[i]           <= ing_req[`MHN_RQ_TXN];
-        slot_reg[i]          <= ing_req[`MHN_RQ_SRCSLOT];
-        stash_slot_reg[i]    <= ing_req[`MHN_RQ_STASHSLOT];
-        stash_nid_reg[i]     <= ing_req[`MHN_RQ_STASHNID];
-        stash_lpid_reg[i]    <= ing_req[`MHN_RQ_STASHLPID];
-        stash_group_reg[i]   <= ing_req[`MHN_RQ_STASHGRP];
-        atomic_offset_reg[i] <= request_addr[5:0];
-        atomic_size_reg[i]   <= ing_req[`MHN_RQ_SIZE];
-      end
-
-      // back-invalidation and sweep entries
-      if (victim_alloc && (spare_index == i[TW-1:0])) begin
-        addr_reg[i]   <= sf_res_victim_addr;
-        opcode_reg[i] <= {`MHN_REQ_OP_W{1'b0}};
-        nid_reg[i]    <= home_nid;
-        txn_reg[i]    <= {`MHN_TXN_W{1'b0}};
-        slot_reg[i]   <= {`MHN_SLOT_W{1'b0}};
-      end
-      if (sweep_alloc && !victim_alloc && (spare_index == i[TW-1:0])) begin
-        addr_reg[i]   <= sf_pz_addr;
-        opcode_reg[i] <= {`MHN_REQ_OP_W{1'b0}};
-        nid_reg[i]    <= home_nid;
-        txn_reg[i]    <= {`MHN_TXN_W{1'b0}};
-        slot_reg[i]   <= {`MHN_SLOT_W{1'b0}};
-      end
-
-      // stash pull and pulled WriteUnique*Stash
-      if (pull_lookup_fire && pull_lookup_grant[i]) begin
-        pull_opcode_reg[i] <= opcode_reg[i];
-      end else if (st_cmp_valid && st_cmp_pull && (st_cmp_trk == i[TW-1:0])) begin
-        pull_opcode_reg[i] <= st_cmp_pull_opcode;
-      end
-
-      if (se_done_valid && se_done_pull && (se_done_trk == i[TW-1:0])) begin
-        pull_txn_reg[i] <= se_done_pull_txn;
-      end
+      record_reg[i] <= next_record(
+          record_reg[i],
+          request_write[i],
+          spare_write[i],
+          pull_lookup_write[i],
+          pull_opcode_write[i],
+          pull_txn_write[i]
+      );
     end
   end
 
@@ -180,29 +218,12 @@ module mhn_tracker_record (
 
   // ENTRY WORDS
   wire [`MHN_TR_W-1:0] entry_word[0:N-1];
-  genvar g;
   generate
     for (g = 0; g < N; g = g + 1) begin : g_entry
-      wire [`MHN_NID_W-1:0] target_nid = pull_reg[g] ? stash_nid_reg[g] : nid_reg[g];
-      wire [`MHN_TXN_W-1:0] target_txn = pull_reg[g] ? pull_txn_reg[g] : txn_reg[g];
-      assign entry_word[g] = {
-        target_txn,
-        target_nid,
-        atomic_size_reg[g],
-        atomic_offset_reg[g],
-        pull_opcode_reg[g],
-        stash_group_reg[g],
-        stash_lpid_reg[g],
-        stash_slot_reg[g],
-        slot_reg[g],
-        txn_reg[g],
-        nid_reg[g],
-        opcode_reg[g],
-        addr_reg[g]
-      };
-      assign addr_flat[g*LW+:LW] = addr_reg[g];
-      assign slot_flat[g*`MHN_SLOT_W+:`MHN_SLOT_W] = slot_reg[g];
-      assign stash_slot_flat[g*`MHN_CSLOT_W+:`MHN_CSLOT_W] = stash_slot_reg[g];
+      assign entry_word[g] = port_word(record_reg[g], pull_reg[g]);
+      assign addr_flat[g*LW+:LW] = record_reg[g][`MHN_TR_ADDR];
+      assign slot_flat[g*`MHN_SLOT_W+:`MHN_SLOT_W] = record_reg[g][`MHN_TR_SLOT];
+      assign stash_slot_flat[g*`MHN_CSLOT_W+:`MHN_CSLOT_W] = record_reg[g][`MHN_TR_STASH_SLOT];
       assign is_atomic_reg[g] = attribute_reg[g][ATTRIBUTE_ATOMIC];
       assign atomic_data_reg[g] = attribute_reg[g][ATTRIBUTE_ATOMIC_DATA];
       assign write_unique_full_reg[g] = attribute_reg[g][ATTRIBUTE_WRITE_UNIQUE_FULL];
@@ -212,10 +233,26 @@ module mhn_tracker_record (
     end
   endgenerate
 
+  // L3 AND L4 READ
+  // The lookup index moves from L3 to L4 every cycle, so the L4 word is the
+  // L3 read taken into a register with the writes of that cycle applied.
+  wire [`MHN_TR_W-1:0] l3_stored = record_reg[l3_index];
+  reg  [`MHN_TR_W-1:0] l4_stored_reg;
+  always @(posedge clk) begin
+    l4_stored_reg <= next_record(
+        l3_stored,
+        request_write[l3_index],
+        spare_write[l3_index],
+        pull_lookup_write[l3_index],
+        pull_opcode_write[l3_index],
+        pull_txn_write[l3_index]
+    );
+  end
+  assign l3_record           = port_word(l3_stored, pull_reg[l3_index]);
+  assign l4_record           = port_word(l4_stored_reg, pull_reg[l4_index]);
+
   // READ PORTS
   assign replay_record       = entry_word[replay_index];
-  assign l3_record           = entry_word[l3_index];
-  assign l4_record           = entry_word[l4_index];
   assign snoop_record        = entry_word[snoop_index];
   assign check_record        = entry_word[check_index];
   assign memory_read_record  = entry_word[memory_read_index];

@@ -18,4 +18,9 @@
 `define MHN_TR_TARGET_NID   120:110  // stashee while a pull is served, else requester
 `define MHN_TR_TARGET_TXN   132:121
 
+// The stored word keeps the stashee node and the TxnID of a pull's answer
+// where the read port word has the data target.
+`define MHN_TR_STASH_NID    120:110
+`define MHN_TR_PULL_TXN     132:121
+
 `endif

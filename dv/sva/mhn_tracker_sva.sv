@@ -13,6 +13,7 @@ module mhn_tracker_sva (
     input logic                              sf_lk_ready,
     input logic                              sf_res_valid,
     input logic [            `MHN_TRK_W-1:0] sf_res_trk,
+    input logic [            `MHN_TRK_W-1:0] l3_trk_reg,
     input logic                              l4_valid_reg,
     input logic [            `MHN_TRK_W-1:0] l4_trk_reg,
     input logic                              trk_upd_valid,
@@ -128,6 +129,9 @@ module mhn_tracker_sva (
   assert property (sf_res_valid |-> l4_valid_reg && (sf_res_trk == l4_trk_reg));
   a_l4_has_res :
   assert property (l4_valid_reg |-> sf_res_valid);
+  // the record's L4 port is its L3 read taken a cycle earlier
+  a_l4_follows_l3 :
+  assert property (##1 l4_trk_reg == $past(l3_trk_reg));
   a_upd_in_l4 :
   assert property (trk_upd_valid |-> sf_res_valid);
   a_pz_handshake :
