@@ -271,7 +271,6 @@ module mhn_tracker (
   wire [               `MHN_TR_W-1:0] l4_record;
   wire [               `MHN_TR_W-1:0] snoop_record;
   wire [               `MHN_TR_W-1:0] check_record;
-  wire [               `MHN_TR_W-1:0] memory_read_record;
   wire [               `MHN_TR_W-1:0] memory_write_record;
   wire [               `MHN_TR_W-1:0] data_send_record;
   wire [               `MHN_TR_W-1:0] response_record;
@@ -795,8 +794,6 @@ module mhn_tracker (
       .snoop_record       (snoop_record),
       .check_index        (trk_cp_dst),
       .check_record       (check_record),
-      .memory_read_index  (trk_mr_trk),
-      .memory_read_record (memory_read_record),
       .memory_write_index (trk_mw_trk),
       .memory_write_record(memory_write_record),
       .data_send_index    (trk_ds_trk),
@@ -1377,7 +1374,6 @@ module mhn_tracker (
       .l4_record                   (l4_record),
       .snoop_record                (snoop_record),
       .check_record                (check_record),
-      .memory_read_record          (memory_read_record),
       .memory_write_record         (memory_write_record),
       .data_send_record            (data_send_record),
       .response_record             (response_record),

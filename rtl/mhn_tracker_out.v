@@ -131,13 +131,12 @@ module mhn_tracker_out (
     input  wire [              `MHN_TRK_N-1:0] is_atomic_reg,
     input  wire [              `MHN_TRK_N-1:0] write_unique_full_reg,
     input  wire [              `MHN_TRK_N-1:0] full_stash_reg,
-    // record reads at l4_trk_reg, trk_snp_trk, trk_cp_dst, trk_mr_trk, trk_mw_trk,
-    // trk_ds_trk, response_index and trk_at_alloc_trk
+    // record reads at l4_trk_reg, trk_snp_trk, trk_cp_dst, trk_mw_trk, trk_ds_trk,
+    // response_index and trk_at_alloc_trk
     /* verilator lint_off UNUSEDSIGNAL */  // each port word is read only in the fields used here
     input  wire [               `MHN_TR_W-1:0] l4_record,
     input  wire [               `MHN_TR_W-1:0] snoop_record,
     input  wire [               `MHN_TR_W-1:0] check_record,
-    input  wire [               `MHN_TR_W-1:0] memory_read_record,
     input  wire [               `MHN_TR_W-1:0] memory_write_record,
     input  wire [               `MHN_TR_W-1:0] data_send_record,
     input  wire [               `MHN_TR_W-1:0] response_record,
@@ -419,12 +418,13 @@ module mhn_tracker_out (
   wire memory_read_poison = ~l4_memory_read & poison_write_queued_reg[check_index];
   assign trk_mr_valid = l4_memory_read | check_memory_read;
   assign trk_mr_trk = memory_read_index;
-  assign trk_mr_addr = memory_read_record[`MHN_TR_ADDR];
+  // The read index is the L4 or the check index, so their record reads serve it.
+  assign trk_mr_addr = l4_memory_read ? l4_record[`MHN_TR_ADDR] : check_record[`MHN_TR_ADDR];
   // Memory only fills a pulled write's line, or a line holding partial snoop
   // data, so nothing cuts through. The merged line is sent from the buffer.
   assign trk_mr_ct    = ~memory_read_poison & ~is_atomic_reg[memory_read_index] & ~pulled_write_reg[memory_read_index] & ~forward_blocked_reg[memory_read_index];
-  assign trk_mr_tgt = memory_read_record[`MHN_TR_TARGET_NID];
-  assign trk_mr_txn = memory_read_record[`MHN_TR_TARGET_TXN];
+  assign trk_mr_tgt = l4_memory_read ? l4_record[`MHN_TR_TARGET_NID] : check_record[`MHN_TR_TARGET_NID];
+  assign trk_mr_txn = l4_memory_read ? l4_record[`MHN_TR_TARGET_TXN] : check_record[`MHN_TR_TARGET_TXN];
   assign trk_mr_resp = l4_memory_read ? pe_l4_grant : granted_state_of[memory_read_index];
 
   // MEMORY WRITE OUTPUT

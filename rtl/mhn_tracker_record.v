@@ -50,8 +50,6 @@ module mhn_tracker_record (
     output wire [              `MHN_TR_W-1:0] snoop_record,
     input  wire [             `MHN_TRK_W-1:0] check_index,
     output wire [              `MHN_TR_W-1:0] check_record,
-    input  wire [             `MHN_TRK_W-1:0] memory_read_index,
-    output wire [              `MHN_TR_W-1:0] memory_read_record,
     input  wire [             `MHN_TRK_W-1:0] memory_write_index,
     output wire [              `MHN_TR_W-1:0] memory_write_record,
     input  wire [             `MHN_TRK_W-1:0] data_send_index,
@@ -255,7 +253,6 @@ module mhn_tracker_record (
   assign replay_record       = entry_word[replay_index];
   assign snoop_record        = entry_word[snoop_index];
   assign check_record        = entry_word[check_index];
-  assign memory_read_record  = entry_word[memory_read_index];
   assign memory_write_record = entry_word[memory_write_index];
   assign data_send_record    = entry_word[data_send_index];
   assign response_record     = entry_word[response_index];
