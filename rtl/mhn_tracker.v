@@ -278,7 +278,6 @@ module mhn_tracker (
   wire [               `MHN_TR_W-1:0] compack_record;
   wire [               `MHN_TR_W-1:0] write_data_record;
   wire [               `MHN_TR_W-1:0] fault_record;
-  wire [               `MHN_TR_W-1:0] write_error_record;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [              `MHN_TRK_N-1:0] compack_expected_reg;
   wire [              `MHN_TRK_N-1:0] compack_received_reg;
@@ -492,7 +491,7 @@ module mhn_tracker (
     end
   end
 
-  assign write_error_addr = write_error_record[`MHN_TR_ADDR];
+  wire [              `MHN_TRK_W-1:0] write_error_read_index = mi_mw_error_valid ? mi_mw_error_trk : write_error_trk_reg;
 
   // ADDRESS COMPARES
   mhn_tracker_cam u_cam (
@@ -808,8 +807,8 @@ module mhn_tracker (
       .write_data_record  (write_data_record),
       .fault_index        (fault_index),
       .fault_record       (fault_record),
-      .write_error_index  (write_error_trk_reg),
-      .write_error_record (write_error_record)
+      .write_error_read_index(write_error_read_index),
+      .write_error_addr   (write_error_addr)
   );
 
   mhn_tracker_wait u_wait (

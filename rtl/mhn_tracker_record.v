@@ -64,8 +64,8 @@ module mhn_tracker_record (
     output wire [              `MHN_TR_W-1:0] write_data_record,
     input  wire [             `MHN_TRK_W-1:0] fault_index,
     output wire [              `MHN_TR_W-1:0] fault_record,
-    input  wire [             `MHN_TRK_W-1:0] write_error_index,
-    output wire [              `MHN_TR_W-1:0] write_error_record
+    input  wire [             `MHN_TRK_W-1:0] write_error_read_index,  // a cycle ahead
+    output wire [            `MHN_LINE_W-1:0] write_error_addr
 );
 
   localparam integer N = `MHN_TRK_N;
@@ -246,8 +246,26 @@ module mhn_tracker_record (
         pull_txn_write[l3_index]
     );
   end
-  assign l3_record           = port_word(l3_stored, pull_reg[l3_index]);
-  assign l4_record           = port_word(l4_stored_reg, pull_reg[l4_index]);
+  assign l3_record = port_word(l3_stored, pull_reg[l3_index]);
+  assign l4_record = port_word(l4_stored_reg, pull_reg[l4_index]);
+
+  // WRITE ERROR READ
+  // Only the address is taken, after the writes of the read cycle.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`MHN_TR_W-1:0] write_error_stored = next_record(
+      record_reg[write_error_read_index],
+      request_write[write_error_read_index],
+      spare_write[write_error_read_index],
+      pull_lookup_write[write_error_read_index],
+      pull_opcode_write[write_error_read_index],
+      pull_txn_write[write_error_read_index]
+  );
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [LW-1:0] write_error_addr_reg;
+  always @(posedge clk) begin
+    write_error_addr_reg <= write_error_stored[`MHN_TR_ADDR];
+  end
+  assign write_error_addr    = write_error_addr_reg;
 
   // READ PORTS
   assign replay_record       = entry_word[replay_index];
@@ -260,6 +278,5 @@ module mhn_tracker_record (
   assign compack_record      = entry_word[compack_index];
   assign write_data_record   = entry_word[write_data_index];
   assign fault_record        = entry_word[fault_index];
-  assign write_error_record  = entry_word[write_error_index];
 
 endmodule
