@@ -269,12 +269,23 @@ module mhn_tracker (
   wire [               `MHN_TR_W-1:0] replay_record;
   wire [               `MHN_TR_W-1:0] l3_record;
   wire [               `MHN_TR_W-1:0] l4_record;
-  wire [               `MHN_TR_W-1:0] snoop_record;
-  wire [               `MHN_TR_W-1:0] check_record;
-  wire [               `MHN_TR_W-1:0] memory_write_record;
-  wire [               `MHN_TR_W-1:0] data_send_record;
-  wire [               `MHN_TR_W-1:0] response_record;
-  wire [               `MHN_TR_W-1:0] atomic_record;
+  wire [             `MHN_LINE_W-1:0] snoop_record_addr;
+  wire [           `MHN_REQ_OP_W-1:0] snoop_record_opcode;
+  wire [              `MHN_TXN_W-1:0] snoop_record_txn;
+  wire [             `MHN_LINE_W-1:0] check_record_addr;
+  wire [              `MHN_NID_W-1:0] check_record_target_nid;
+  wire [              `MHN_TXN_W-1:0] check_record_target_txn;
+  wire [             `MHN_LINE_W-1:0] memory_write_record_addr;
+  wire [              `MHN_NID_W-1:0] data_send_record_target_nid;
+  wire [              `MHN_TXN_W-1:0] data_send_record_target_txn;
+  wire [              `MHN_NID_W-1:0] response_record_nid;
+  wire [              `MHN_TXN_W-1:0] response_record_txn;
+  wire [              `MHN_NID_W-1:0] response_record_target_nid;
+  wire [              `MHN_TXN_W-1:0] response_record_target_txn;
+  wire [              `MHN_GRP_W-1:0] response_record_stash_group;
+  wire [           `MHN_REQ_OP_W-1:0] atomic_record_opcode;
+  wire [                         5:0] atomic_record_offset;
+  wire [                         2:0] atomic_record_size;
   wire [               `MHN_TR_W-1:0] compack_record;
   wire [               `MHN_TR_W-1:0] write_data_record;
   wire [               `MHN_TR_W-1:0] fault_record;
@@ -752,63 +763,74 @@ module mhn_tracker (
   );
 
   mhn_tracker_record u_record (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .home_nid           (home_nid),
-      .req_accept         (trk_req_accept),
-      .alloc_index        (alloc_index),
-      .ing_req            (ing_req),
-      .victim_alloc       (victim_alloc),
-      .sweep_alloc        (sweep_alloc),
-      .spare_index        (spare_index),
-      .sf_res_victim_addr (sf_res_victim_addr),
-      .sf_pz_addr         (sf_pz_addr),
-      .st_cmp_valid       (st_cmp_valid),
-      .st_cmp_trk         (st_cmp_trk),
-      .st_cmp_pull        (st_cmp_pull),
-      .st_cmp_pull_opcode (st_cmp_pull_opcode),
-      .pull_lookup_fire   (pull_lookup_fire),
-      .pull_lookup_grant  (pull_lookup_grant),
-      .se_done_valid      (se_done_valid),
-      .se_done_pull       (se_done_pull),
-      .se_done_trk        (se_done_trk),
-      .se_done_pull_txn   (se_done_pull_txn),
-      .pull_reg           (pull_reg),
-      .addr_flat          (addr_flat),
-      .slot_flat          (slot_flat),
-      .stash_slot_flat    (stash_slot_flat),
-      .is_atomic_reg      (is_atomic_reg),
-      .atomic_data_reg    (atomic_data_reg),
-      .write_unique_full_reg(write_unique_full_reg),
-      .full_stash_reg     (full_stash_reg),
-      .copy_back_reg      (copy_back_reg),
-      .cancel_allowed_reg (cancel_allowed_reg),
-      .replay_index       (replay_index),
-      .replay_record      (replay_record),
-      .l3_index           (l3_trk_reg),
-      .l3_record          (l3_record),
-      .l4_index           (l4_trk_reg),
-      .l4_record          (l4_record),
-      .snoop_index        (trk_snp_trk),
-      .snoop_record       (snoop_record),
-      .check_index        (trk_cp_dst),
-      .check_record       (check_record),
-      .memory_write_index (trk_mw_trk),
-      .memory_write_record(memory_write_record),
-      .data_send_index    (trk_ds_trk),
-      .data_send_record   (data_send_record),
-      .response_index     (response_index),
-      .response_record    (response_record),
-      .atomic_index       (trk_at_alloc_trk),
-      .atomic_record      (atomic_record),
-      .compack_index      (compack_index),
-      .compack_record     (compack_record),
-      .write_data_index   (write_data_index),
-      .write_data_record  (write_data_record),
-      .fault_index        (fault_index),
-      .fault_record       (fault_record),
-      .write_error_read_index(write_error_read_index),
-      .write_error_addr   (write_error_addr)
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .home_nid                   (home_nid),
+      .req_accept                 (trk_req_accept),
+      .alloc_index                (alloc_index),
+      .ing_req                    (ing_req),
+      .victim_alloc               (victim_alloc),
+      .sweep_alloc                (sweep_alloc),
+      .spare_index                (spare_index),
+      .sf_res_victim_addr         (sf_res_victim_addr),
+      .sf_pz_addr                 (sf_pz_addr),
+      .st_cmp_valid               (st_cmp_valid),
+      .st_cmp_trk                 (st_cmp_trk),
+      .st_cmp_pull                (st_cmp_pull),
+      .st_cmp_pull_opcode         (st_cmp_pull_opcode),
+      .pull_lookup_fire           (pull_lookup_fire),
+      .pull_lookup_grant          (pull_lookup_grant),
+      .se_done_valid              (se_done_valid),
+      .se_done_pull               (se_done_pull),
+      .se_done_trk                (se_done_trk),
+      .se_done_pull_txn           (se_done_pull_txn),
+      .pull_reg                   (pull_reg),
+      .addr_flat                  (addr_flat),
+      .slot_flat                  (slot_flat),
+      .stash_slot_flat            (stash_slot_flat),
+      .is_atomic_reg              (is_atomic_reg),
+      .atomic_data_reg            (atomic_data_reg),
+      .write_unique_full_reg      (write_unique_full_reg),
+      .full_stash_reg             (full_stash_reg),
+      .copy_back_reg              (copy_back_reg),
+      .cancel_allowed_reg         (cancel_allowed_reg),
+      .replay_index               (replay_index),
+      .replay_record              (replay_record),
+      .l3_index                   (l3_trk_reg),
+      .l3_record                  (l3_record),
+      .l4_index                   (l4_trk_reg),
+      .l4_record                  (l4_record),
+      .snoop_index                (trk_snp_trk),
+      .snoop_record_addr          (snoop_record_addr),
+      .snoop_record_opcode        (snoop_record_opcode),
+      .snoop_record_txn           (snoop_record_txn),
+      .check_index                (trk_cp_dst),
+      .check_record_addr          (check_record_addr),
+      .check_record_target_nid    (check_record_target_nid),
+      .check_record_target_txn    (check_record_target_txn),
+      .memory_write_index         (trk_mw_trk),
+      .memory_write_record_addr   (memory_write_record_addr),
+      .data_send_index            (trk_ds_trk),
+      .data_send_record_target_nid(data_send_record_target_nid),
+      .data_send_record_target_txn(data_send_record_target_txn),
+      .response_index             (response_index),
+      .response_record_nid        (response_record_nid),
+      .response_record_txn        (response_record_txn),
+      .response_record_target_nid (response_record_target_nid),
+      .response_record_target_txn (response_record_target_txn),
+      .response_record_stash_group(response_record_stash_group),
+      .atomic_index               (trk_at_alloc_trk),
+      .atomic_record_opcode       (atomic_record_opcode),
+      .atomic_record_offset       (atomic_record_offset),
+      .atomic_record_size         (atomic_record_size),
+      .compack_index              (compack_index),
+      .compack_record             (compack_record),
+      .write_data_index           (write_data_index),
+      .write_data_record          (write_data_record),
+      .fault_index                (fault_index),
+      .fault_record               (fault_record),
+      .write_error_read_index     (write_error_read_index),
+      .write_error_addr           (write_error_addr)
   );
 
   mhn_tracker_wait u_wait (
@@ -1371,12 +1393,23 @@ module mhn_tracker (
       .write_unique_full_reg       (write_unique_full_reg),
       .full_stash_reg              (full_stash_reg),
       .l4_record                   (l4_record),
-      .snoop_record                (snoop_record),
-      .check_record                (check_record),
-      .memory_write_record         (memory_write_record),
-      .data_send_record            (data_send_record),
-      .response_record             (response_record),
-      .atomic_record               (atomic_record),
+      .snoop_record_addr           (snoop_record_addr),
+      .snoop_record_opcode         (snoop_record_opcode),
+      .snoop_record_txn            (snoop_record_txn),
+      .check_record_addr           (check_record_addr),
+      .check_record_target_nid     (check_record_target_nid),
+      .check_record_target_txn     (check_record_target_txn),
+      .memory_write_record_addr    (memory_write_record_addr),
+      .data_send_record_target_nid (data_send_record_target_nid),
+      .data_send_record_target_txn (data_send_record_target_txn),
+      .response_record_nid         (response_record_nid),
+      .response_record_txn         (response_record_txn),
+      .response_record_target_nid  (response_record_target_nid),
+      .response_record_target_txn  (response_record_target_txn),
+      .response_record_stash_group (response_record_stash_group),
+      .atomic_record_opcode        (atomic_record_opcode),
+      .atomic_record_offset        (atomic_record_offset),
+      .atomic_record_size          (atomic_record_size),
       .victim_presence_flat        (victim_presence_flat),
       .victim_owner_flat           (victim_owner_flat),
       .snoop_outstanding_reg       (snoop_outstanding_reg),

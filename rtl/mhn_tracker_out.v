@@ -135,13 +135,24 @@ module mhn_tracker_out (
     // response_index and trk_at_alloc_trk
     /* verilator lint_off UNUSEDSIGNAL */  // each port word is read only in the fields used here
     input  wire [               `MHN_TR_W-1:0] l4_record,
-    input  wire [               `MHN_TR_W-1:0] snoop_record,
-    input  wire [               `MHN_TR_W-1:0] check_record,
-    input  wire [               `MHN_TR_W-1:0] memory_write_record,
-    input  wire [               `MHN_TR_W-1:0] data_send_record,
-    input  wire [               `MHN_TR_W-1:0] response_record,
-    input  wire [               `MHN_TR_W-1:0] atomic_record,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [             `MHN_LINE_W-1:0] snoop_record_addr,
+    input  wire [           `MHN_REQ_OP_W-1:0] snoop_record_opcode,
+    input  wire [              `MHN_TXN_W-1:0] snoop_record_txn,
+    input  wire [             `MHN_LINE_W-1:0] check_record_addr,
+    input  wire [              `MHN_NID_W-1:0] check_record_target_nid,
+    input  wire [              `MHN_TXN_W-1:0] check_record_target_txn,
+    input  wire [             `MHN_LINE_W-1:0] memory_write_record_addr,
+    input  wire [              `MHN_NID_W-1:0] data_send_record_target_nid,
+    input  wire [              `MHN_TXN_W-1:0] data_send_record_target_txn,
+    input  wire [              `MHN_NID_W-1:0] response_record_nid,
+    input  wire [              `MHN_TXN_W-1:0] response_record_txn,
+    input  wire [              `MHN_NID_W-1:0] response_record_target_nid,
+    input  wire [              `MHN_TXN_W-1:0] response_record_target_txn,
+    input  wire [              `MHN_GRP_W-1:0] response_record_stash_group,
+    input  wire [           `MHN_REQ_OP_W-1:0] atomic_record_opcode,
+    input  wire [                         5:0] atomic_record_offset,
+    input  wire [                         2:0] atomic_record_size,
     input  wire [ `MHN_TRK_N*`MHN_CSLOT_N-1:0] victim_presence_flat,
     input  wire [ `MHN_TRK_N*`MHN_CSLOT_W-1:0] victim_owner_flat,
     input  wire [              `MHN_TRK_N-1:0] snoop_outstanding_reg,
@@ -269,9 +280,9 @@ module mhn_tracker_out (
   assign trk_snp_stash_slot = pe_stash_slot;
   assign trk_snp_stash_opcode = full_stash_reg[l4_trk_reg] ?
       `MHN_SNP_MAKE_INVALID_STASH : `MHN_SNP_UNIQUE_STASH;
-  assign trk_snp_req_opcode = snoop_record[`MHN_TR_OPCODE];
-  assign trk_snp_req_txn = snoop_record[`MHN_TR_TXN];
-  assign trk_snp_addr = snoop_record[`MHN_TR_ADDR];
+  assign trk_snp_req_opcode = snoop_record_opcode;
+  assign trk_snp_req_txn = snoop_record_txn;
+  assign trk_snp_addr = snoop_record_addr;
   assign trk_snp_fwd = l4_snoop & ~stash_path & pe_snp_fwd;
   assign trk_snp_fwd_nid = l4_record[`MHN_TR_TARGET_NID];
   assign trk_snp_fwd_txn = l4_record[`MHN_TR_TARGET_TXN];
@@ -336,7 +347,7 @@ module mhn_tracker_out (
       .grant      (check_grant),
       .grant_index(check_index)
   );
-  assign check_addr = check_record[`MHN_TR_ADDR];
+  assign check_addr = check_record_addr;
   wire check_memory_read = check_fire & check_is_read & check_clear;
 
   // FORWARDING FROM A POSTED LINE
@@ -419,12 +430,12 @@ module mhn_tracker_out (
   assign trk_mr_valid = l4_memory_read | check_memory_read;
   assign trk_mr_trk = memory_read_index;
   // The read index is the L4 or the check index, so their record reads serve it.
-  assign trk_mr_addr = l4_memory_read ? l4_record[`MHN_TR_ADDR] : check_record[`MHN_TR_ADDR];
+  assign trk_mr_addr = l4_memory_read ? l4_record[`MHN_TR_ADDR] : check_record_addr;
   // Memory only fills a pulled write's line, or a line holding partial snoop
   // data, so nothing cuts through. The merged line is sent from the buffer.
   assign trk_mr_ct    = ~memory_read_poison & ~is_atomic_reg[memory_read_index] & ~pulled_write_reg[memory_read_index] & ~forward_blocked_reg[memory_read_index];
-  assign trk_mr_tgt = l4_memory_read ? l4_record[`MHN_TR_TARGET_NID] : check_record[`MHN_TR_TARGET_NID];
-  assign trk_mr_txn = l4_memory_read ? l4_record[`MHN_TR_TARGET_TXN] : check_record[`MHN_TR_TARGET_TXN];
+  assign trk_mr_tgt = l4_memory_read ? l4_record[`MHN_TR_TARGET_NID] : check_record_target_nid;
+  assign trk_mr_txn = l4_memory_read ? l4_record[`MHN_TR_TARGET_TXN] : check_record_target_txn;
   assign trk_mr_resp = l4_memory_read ? pe_l4_grant : granted_state_of[memory_read_index];
 
   // MEMORY WRITE OUTPUT
@@ -443,7 +454,7 @@ module mhn_tracker_out (
   );
   assign trk_mw_valid = memory_write_fire;
   assign trk_mw_trk = memory_write_index;
-  assign trk_mw_addr = memory_write_record[`MHN_TR_ADDR];
+  assign trk_mw_addr = memory_write_record_addr;
   assign trk_mw_poison_all = memory_write_poisoned_reg[memory_write_index];
   assign trk_mw_owes_resp  = followup_waiting_reg[memory_write_index] & (followup_condition_of[memory_write_index] == `MHN_FU_B);
 
@@ -465,8 +476,8 @@ module mhn_tracker_out (
   assign trk_ds_trk = data_send_index;
   assign trk_ds_line     = send_other_line_reg[data_send_index] ? send_line_index_of[data_send_index] : data_send_index;
   assign trk_ds_beats = data_send_beats_of[data_send_index];
-  assign trk_ds_tgt = data_send_record[`MHN_TR_TARGET_NID];
-  assign trk_ds_txn = data_send_record[`MHN_TR_TARGET_TXN];
+  assign trk_ds_tgt = data_send_record_target_nid;
+  assign trk_ds_txn = data_send_record_target_txn;
   assign trk_ds_opcode = `MHN_DAT_COMP_DATA;
   assign trk_ds_resp = granted_state_of[data_send_index];
   assign trk_ds_resp_err = response_error_of[data_send_index];
@@ -491,16 +502,16 @@ module mhn_tracker_out (
   wire response_stashee = response_stashee_reg[response_index];
   always @(*) begin : comb_2
     response_flit                   = {`MHN_RSP_W{1'b0}};
-    response_flit[`MHN_RSP_TGT]     = response_stashee ? response_record[`MHN_TR_TARGET_NID] :
-        response_record[`MHN_TR_NID];
+    response_flit[`MHN_RSP_TGT]     = response_stashee ? response_record_target_nid :
+        response_record_nid;
     response_flit[`MHN_RSP_SRC]     = home_nid;
-    response_flit[`MHN_RSP_TXN]     = response_stashee ? response_record[`MHN_TR_TARGET_TXN] :
-        response_record[`MHN_TR_TXN];
+    response_flit[`MHN_RSP_TXN]     = response_stashee ? response_record_target_txn :
+        response_record_txn;
     response_flit[`MHN_RSP_OPCODE]  = response_opcode_of[response_index];
     response_flit[`MHN_RSP_RESPERR] = response_stashee ? `MHN_ERR_NDERR : response_error_of[response_index];
     response_flit[`MHN_RSP_RESP]    = response_state_of[response_index];
     response_flit[`MHN_RSP_DBID]    = {{(`MHN_TXN_W - TW) {1'b0}}, response_index};
-    response_flit[`MHN_RSP_GRP]     = response_record[`MHN_TR_STASH_GROUP];
+    response_flit[`MHN_RSP_GRP]     = response_record_stash_group;
   end
 
   mhn_tracker_rsp_arb u_rsp_arb (
@@ -545,9 +556,9 @@ module mhn_tracker_out (
   );
   assign trk_at_alloc_valid = atomic_slot_fire;
   assign trk_at_alloc_trk   = atomic_slot_index;
-  assign trk_at_opcode      = atomic_record[`MHN_TR_OPCODE];
-  assign trk_at_offset      = atomic_record[`MHN_TR_ATOMIC_OFFSET];
-  assign trk_at_size        = atomic_record[`MHN_TR_ATOMIC_SIZE];
+  assign trk_at_opcode      = atomic_record_opcode;
+  assign trk_at_offset      = atomic_record_offset;
+  assign trk_at_size        = atomic_record_size;
 
   mhn_rr_arbiter #(
       .N(N),

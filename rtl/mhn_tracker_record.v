@@ -47,24 +47,35 @@ module mhn_tracker_record (
     input  wire [             `MHN_TRK_W-1:0] l4_index,
     output wire [              `MHN_TR_W-1:0] l4_record,
     input  wire [             `MHN_TRK_W-1:0] snoop_index,
-    output wire [              `MHN_TR_W-1:0] snoop_record,
+    output wire [            `MHN_LINE_W-1:0] snoop_record_addr,
+    output wire [          `MHN_REQ_OP_W-1:0] snoop_record_opcode,
+    output wire [             `MHN_TXN_W-1:0] snoop_record_txn,
     input  wire [             `MHN_TRK_W-1:0] check_index,
-    output wire [              `MHN_TR_W-1:0] check_record,
+    output wire [            `MHN_LINE_W-1:0] check_record_addr,
+    output wire [             `MHN_NID_W-1:0] check_record_target_nid,
+    output wire [             `MHN_TXN_W-1:0] check_record_target_txn,
     input  wire [             `MHN_TRK_W-1:0] memory_write_index,
-    output wire [              `MHN_TR_W-1:0] memory_write_record,
+    output wire [            `MHN_LINE_W-1:0] memory_write_record_addr,
     input  wire [             `MHN_TRK_W-1:0] data_send_index,
-    output wire [              `MHN_TR_W-1:0] data_send_record,
+    output wire [             `MHN_NID_W-1:0] data_send_record_target_nid,
+    output wire [             `MHN_TXN_W-1:0] data_send_record_target_txn,
     input  wire [             `MHN_TRK_W-1:0] response_index,
-    output wire [              `MHN_TR_W-1:0] response_record,
+    output wire [             `MHN_NID_W-1:0] response_record_nid,
+    output wire [             `MHN_TXN_W-1:0] response_record_txn,
+    output wire [             `MHN_NID_W-1:0] response_record_target_nid,
+    output wire [             `MHN_TXN_W-1:0] response_record_target_txn,
+    output wire [             `MHN_GRP_W-1:0] response_record_stash_group,
     input  wire [             `MHN_TRK_W-1:0] atomic_index,
-    output wire [              `MHN_TR_W-1:0] atomic_record,
+    output wire [          `MHN_REQ_OP_W-1:0] atomic_record_opcode,
+    output wire [                        5:0] atomic_record_offset,
+    output wire [                        2:0] atomic_record_size,
     input  wire [             `MHN_TRK_W-1:0] compack_index,
     output wire [              `MHN_TR_W-1:0] compack_record,
     input  wire [             `MHN_TRK_W-1:0] write_data_index,
     output wire [              `MHN_TR_W-1:0] write_data_record,
     input  wire [             `MHN_TRK_W-1:0] fault_index,
     output wire [              `MHN_TR_W-1:0] fault_record,
-    input  wire [             `MHN_TRK_W-1:0] write_error_read_index,  // a cycle ahead
+    input  wire [             `MHN_TRK_W-1:0] write_error_read_index,       // a cycle ahead
     output wire [            `MHN_LINE_W-1:0] write_error_addr
 );
 
@@ -265,18 +276,41 @@ module mhn_tracker_record (
   always @(posedge clk) begin
     write_error_addr_reg <= write_error_stored[`MHN_TR_ADDR];
   end
-  assign write_error_addr    = write_error_addr_reg;
+  assign write_error_addr  = write_error_addr_reg;
 
   // READ PORTS
-  assign replay_record       = entry_word[replay_index];
-  assign snoop_record        = entry_word[snoop_index];
-  assign check_record        = entry_word[check_index];
-  assign memory_write_record = entry_word[memory_write_index];
-  assign data_send_record    = entry_word[data_send_index];
-  assign response_record     = entry_word[response_index];
-  assign atomic_record       = entry_word[atomic_index];
-  assign compack_record      = entry_word[compack_index];
-  assign write_data_record   = entry_word[write_data_index];
-  assign fault_record        = entry_word[fault_index];
+  assign replay_record     = entry_word[replay_index];
+  assign compack_record    = entry_word[compack_index];
+  assign write_data_record = entry_word[write_data_index];
+  assign fault_record      = entry_word[fault_index];
+
+  // FIELD READS
+  // These reads give only the fields their users take, so the unit mapped
+  // alone carries no multiplexers for the rest of the word.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [`MHN_TR_W-1:0] snoop_word = entry_word[snoop_index];
+  wire [`MHN_TR_W-1:0] check_word = entry_word[check_index];
+  wire [`MHN_TR_W-1:0] memory_write_word = entry_word[memory_write_index];
+  wire [`MHN_TR_W-1:0] data_send_word = entry_word[data_send_index];
+  wire [`MHN_TR_W-1:0] response_word = entry_word[response_index];
+  wire [`MHN_TR_W-1:0] atomic_word = entry_word[atomic_index];
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign snoop_record_addr = snoop_word[`MHN_TR_ADDR];
+  assign snoop_record_opcode = snoop_word[`MHN_TR_OPCODE];
+  assign snoop_record_txn = snoop_word[`MHN_TR_TXN];
+  assign check_record_addr = check_word[`MHN_TR_ADDR];
+  assign check_record_target_nid = check_word[`MHN_TR_TARGET_NID];
+  assign check_record_target_txn = check_word[`MHN_TR_TARGET_TXN];
+  assign memory_write_record_addr = memory_write_word[`MHN_TR_ADDR];
+  assign data_send_record_target_nid = data_send_word[`MHN_TR_TARGET_NID];
+  assign data_send_record_target_txn = data_send_word[`MHN_TR_TARGET_TXN];
+  assign response_record_nid = response_word[`MHN_TR_NID];
+  assign response_record_txn = response_word[`MHN_TR_TXN];
+  assign response_record_target_nid = response_word[`MHN_TR_TARGET_NID];
+  assign response_record_target_txn = response_word[`MHN_TR_TARGET_TXN];
+  assign response_record_stash_group = response_word[`MHN_TR_STASH_GROUP];
+  assign atomic_record_opcode = atomic_word[`MHN_TR_OPCODE];
+  assign atomic_record_offset = atomic_word[`MHN_TR_ATOMIC_OFFSET];
+  assign atomic_record_size = atomic_word[`MHN_TR_ATOMIC_SIZE];
 
 endmodule
