@@ -7,7 +7,7 @@ BUILD    := build
 export TMPDIR ?= /tmp
 
 .PHONY: ci lint lint-verilator lint-slang elab test test-unit coverage formal model mutants mutant-proofs \
-	synth synth-single synth-split synth-split-unit synth-unit clean
+	synth synth-single synth-split synth-split-unit synth-unit synth-generic clean
 
 # CONTINUOUS INTEGRATION
 # Lint, elaboration, the unit benches and the top-level build run side by
@@ -190,6 +190,19 @@ synth-split-unit:
 		|| { tail -n 20 $(SPLIT_UNIT_DIR)/sta.log; exit 1; }
 	syn/unit/report.sh $(SPLIT_UNIT_DIR) > $(SPLIT_UNIT_DIR)/summary.txt; \
 		rc=$$?; cat $(SPLIT_UNIT_DIR)/summary.txt; exit $$rc
+
+# make synth-generic UNIT=mhn_tracker_record counts one unit's generic cells
+# before technology mapping.
+GENERIC_OUT_DIR = $(SYN_UNIT_DIR)/$(UNIT)-generic
+
+synth-generic:
+	@test -n "$(UNIT)" || { echo "UNIT is not set" >&2; exit 1; }
+	mkdir -p $(GENERIC_OUT_DIR)
+	UNIT=$(UNIT) UNIT_OUT=$(CURDIR)/$(GENERIC_OUT_DIR) \
+		yosys -q -l $(GENERIC_OUT_DIR)/yosys.log -c syn/unit/generic.tcl > /dev/null \
+		|| { tail -n 20 $(GENERIC_OUT_DIR)/yosys.log; exit 1; }
+	grep -m1 -E '^ +[0-9]+ +cells$$' $(GENERIC_OUT_DIR)/generic_stat.txt \
+		|| { echo "no cell count in $(GENERIC_OUT_DIR)/generic_stat.txt" >&2; exit 1; }
 
 clean:
 	rm -rf $(BUILD)

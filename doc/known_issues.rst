@@ -26,8 +26,8 @@ Failing tests and missed targets
        ``mhn_db_row_bits`` 58, most of it in ABC's choice computation
        (``&dch`` took about 7 minutes of one round in a trial). The join
        reads the whole netlist to count it and peaks at 14.5 GB.
-       The largest units are ``mhn_tracker_record`` (520,319 cells, its
-       14 read ports in flops), ``mhn_se_jobs`` (198,642),
+       The largest units are ``mhn_tracker_record`` (520,319 cells, when
+       it still had 14 read ports), ``mhn_se_jobs`` (198,642),
        ``mhn_db_row_bits`` (180,682) and ``mhn_snoop_filter`` (73,018).
    * - timing at 400 MHz
      - Static timing of that netlist at the slow corner before placement
@@ -187,8 +187,13 @@ Weaknesses
   sweep is not yet traced.
 * ``mhn_data_buffer.v`` is past 600 lines after its split, most of them
   port lists and instance wiring.
-* ``mhn_tracker_record`` keeps the request record in flops with 14 read
-  ports, because most read indices are picked in the cycle they are read.
+* ``mhn_tracker_record`` keeps the request record in flops with 11
+  combinational read ports, because most read indices are picked in the
+  cycle they are read or are the TxnIDs of flits at the inputs. The replay
+  and L3 reads have indices known a cycle ahead but stay combinational
+  until ``mhn_tracker_front`` exports their next values. The CompAck, write
+  data, replay, L3 and fault reads still give the whole 133-bit word,
+  although their users take fewer fields.
   The snoop job table keeps its RSP and DAT answer fields and per-target
   bits in flops for the same reason, about 63,000 generic multiplexer cells.
   The whole tracker's generic cell count was not measured (a run stopped at

@@ -295,42 +295,127 @@ cancel_allowed      WriteNoSnpPtl, WriteUniquePtl and
                     WriteUniquePtlStash (WriteDataCancel allowed)
 ==================  ==============================================
 
-Back-invalidation and sweep entries have none of them set. Only three fields
-are seen for every entry: the line address, which the CAM compares across
-all entries, and the requester and stash slots, which ``mhn_tracker_in``
-decodes per entry for quarantined waits and timeouts. Every other use reads
-the record through one of 14 read ports, each with its own index:
+Back-invalidation and sweep entries have none of them set.
 
-============  ===========================  ========  ===========================
-port          index                        user      fields used
-============  ===========================  ========  ===========================
-replay        replay pick                  front     address
-l3            ``l3_trk_reg``               front     address, opcodes, slots
-l4            ``l4_trk_reg``               front,    stash slot and LPID, data
-                                           out       target
-snoop         ``trk_snp_trk``              out       address, opcode, TxnID
-check         ``trk_cp_dst``               out       address
-memory_read   ``trk_mr_trk``               out       address, data target
-memory_write  ``trk_mw_trk``               out       address
-data_send     ``trk_ds_trk``               out       data target
-response      response pick                out       requester, data target,
-                                                     stash group
-atomic        ``trk_at_alloc_trk``         out       opcode, offset, size
-compack       CompAck TxnID                in        address, opcode, TxnID,
-                                                     data target
-write_data    write data TxnID             in        requester, offset
-fault         fault pick                   fault     address, opcode,
-                                                     requester, data target
-write_error   ``write_error_trk_reg``      tracker   address
-============  ===========================  ========  ===========================
+The record is stored as one word per entry in the layout of the read port
+word (``mhn_tracker_record.vh``), except that the stored word keeps the
+stashee node and the TxnID of a pull's answer where the port word has the
+data target. A read forms the data target from the entry's pull flag. All
+writes of an entry go through one update function, which a registered read
+also applies to the entry it reads, so a read taken a cycle ahead sees the
+writes of that cycle.
 
-We keep the record in flops with these ports rather than in a
-fakeregfile_128x64 (1R1W) behind a wrapper. The macro gives one read a cycle,
-and its read must be issued a cycle ahead of use. Most of the indices are
-picked in the cycle they are read (the arbiter picks of the memory read, data
-send, response, atomic slot and fault, and the CompAck and write data
-TxnIDs), so reading them a stage earlier would move flits at the ports by a
-cycle, and 14 reads a cycle would need 14 copies of the macro.
+Three fields and the attribute bits leave the record for every entry at
+once:
+
+===================  ========  ===================================================
+output               user      use
+===================  ========  ===================================================
+``addr_flat``        cam       per-entry compare with the request, victim,
+                               lookup, check, post and write error addresses and
+                               the pinned set, all 128 entries at once
+``slot_flat``        in        per-entry slot decode for quarantined waits and
+                               timer expiry, all entries at once
+``stash_slot_flat``  in        as ``slot_flat``, for pulls
+attribute bits       action,   per-entry state updates, and single bits that
+                     reply,    ``in`` and ``out`` pick at the write data, L4,
+                     wait,     check and memory read indices
+                     pace,
+                     in, out
+===================  ========  ===================================================
+
+None of them feeds only index-picked selects, so all stay flat. The attribute
+bits are 768 flops in all, and their picks are one bit wide.
+
+Every other use reads the record through a read port. The record first had
+14 of them, each a 128-to-1 select of the whole 133-bit word. The table
+gives each port's index, whether that index is known a cycle before the
+read, and what its user does with the word.
+
+============  ===========================  =====  ========  =================================
+port          index                        ahead  user      fields used
+============  ===========================  =====  ========  =================================
+replay        ``replay_index_reg``         yes    front     address of a replayed lookup
+l3            ``l3_trk_reg``               yes    front     address for the L3 compare,
+                                                            opcodes and slots into L4
+l4            ``l4_trk_reg``               yes    front,    stash slot and LPID, data target
+                                                  out       of a forwarding snoop
+snoop         L4 index or back-            no     out       address, opcode, TxnID
+              invalidation grant
+check         check grant                  no     out       address
+memory read   L4 index or check grant      no     out       address, data target
+memory write  memory write grant           no     out       address
+data send     data send grant              no     out       data target
+response      response grant               no     out       requester, data target,
+                                                            stash group
+atomic        atomic slot grant            no     out       opcode, offset, size
+compack       TxnID of the CompAck         no     in,       address, opcode, TxnID,
+                                                  fault     data target
+write data    TxnID of the DAT flit        no     in        requester, atomic beat
+fault         fault grant                  no     fault     address, opcode, requester,
+                                                            data target
+write error   ``write_error_trk_reg``      yes    tracker   address for the CAM
+============  ===========================  =====  ========  =================================
+
+Every user picks one entry by its index. We have restructured the ports as
+follows:
+
+* The L4 port is the L3 read taken into a register (133 flops) with the
+  writes of that cycle applied, because ``l4_trk_reg`` is always the
+  ``l3_trk_reg`` of the cycle before (``a_l4_follows_l3``).
+* The memory read index is either the L4 index or the check grant, so the
+  memory read takes its fields from the L4 and check reads and has no port
+  of its own.
+* The write error address is read a cycle ahead, at the memory interface's
+  error index while its error is valid, into a 42-bit register.
+* The snoop, check, memory write, data send, response and atomic reads give
+  only the fields that ``mhn_tracker_out`` takes (16 to 65 bits instead of
+  133). The split flow maps the record alone, where an unused output bit
+  still costs its 128-to-1 multiplexer.
+
+This leaves 11 combinational ports, five of them 133 bits wide (replay, L3,
+CompAck, write data and fault), and two registered reads. The remaining
+ports stay combinational for these reasons:
+
+* The replay and L3 indices are registers in ``mhn_tracker_front``, which
+  does not yet export their next values. The L3 read a stage ahead would
+  also have to see the entry written at L2 for a new request, which the
+  update function already covers.
+* The arbiter grants (snoop, check, memory write, data send, response,
+  atomic slot and fault) are picked in the cycle they are read. Reading a
+  stage ahead means picking a cycle earlier, which adds a cycle from the
+  entry's state change to its flit on every one of these paths, and the
+  grant would clear its request a cycle late.
+* The CompAck and write data indices are the TxnIDs of flits at the
+  inputs, so a read a stage ahead would hold every CompAck and write data
+  beat a cycle longer.
+
+With 11 reads a cycle the record cannot sit in a fakeregfile_128x64 (1R1W),
+which gives one read a cycle, so it stays in flops.
+
+The record's cell counts before and after these changes are below. The
+generic count is from ``make synth-generic UNIT=mhn_tracker_record``
+(Yosys ``synth -flatten -noabc -noshare`` as in ``make synth-unit``). The
+mapped count, area and worst setup slack at 2.5 ns are from
+``make synth-unit UNIT=mhn_tracker_record UNIT_ABC=quick``, which times the
+unit alone. The middle versions were not mapped.
+
+==========================================  ========  ========  ==========  =====
+version                                     generic   mapped    area um2    slack
+                                                                            (ps)
+==========================================  ========  ========  ==========  =====
+14 combinational ports                      274,476   528,875   54,379.5    510.3
+L4 read taken from the L3 read              258,389
+memory read from the L4 and check reads     241,498
+write error address read a cycle ahead      230,321
+field reads for ``mhn_tracker_out``         162,122   318,088   34,811.1    417.4
+==========================================  ========  ========  ==========  =====
+
+The worst path of the unit now runs from ``l3_index`` to the data target in
+``l3_record``, because the L3 read selects the entry before its pull flag.
+The path runs from a unit input to a unit output, so its slack is what is
+left after the input and output budgets of ``make synth-unit`` (30% of the
+cycle each).
 
 Lookup pipeline
 ---------------
@@ -1273,9 +1358,9 @@ returns unknown data for a read of the row written in that cycle.
      - three ``fakeregfile_128x64``
      - read a cycle ahead of use, as described in Job table storage
    * - tracker request record (``mhn_tracker_record``)
-     - 17,536
-     - 14 reads of different entries, up to four writes, and the address
-       and slots of every entry
+     - 17,792
+     - 11 reads of different entries and two registered reads, up to four
+       writes, and the address and slots of every entry
      - flops
      - the address compare looks at every entry, and most read indices are
        picked in the cycle they are read (see the request record above)
