@@ -398,24 +398,27 @@ generic count is from ``make synth-generic UNIT=mhn_tracker_record``
 (Yosys ``synth -flatten -noabc -noshare`` as in ``make synth-unit``). The
 mapped count, area and worst setup slack at 2.5 ns are from
 ``make synth-unit UNIT=mhn_tracker_record UNIT_ABC=quick``, which times the
-unit alone. The middle versions were not mapped.
+unit alone.
 
 ==========================================  ========  ========  ==========  =====
 version                                     generic   mapped    area um2    slack
                                                                             (ps)
 ==========================================  ========  ========  ==========  =====
 14 combinational ports                      274,476   528,875   54,379.5    510.3
-L4 read taken from the L3 read              258,389
-memory read from the L4 and check reads     241,498
-write error address read a cycle ahead      230,321
+L4 read taken from the L3 read              258,389   504,386   52,255.6    376.0
+memory read from the L4 and check reads     241,498   468,296   48,973.7    426.6
+write error address read a cycle ahead      230,321   447,711   46,389.5    366.4
 field reads for ``mhn_tracker_out``         162,122   318,088   34,811.1    417.4
 ==========================================  ========  ========  ==========  =====
 
-The worst path of the unit now runs from ``l3_index`` to the data target in
-``l3_record``, because the L3 read selects the entry before its pull flag.
-The path runs from a unit input to a unit output, so its slack is what is
-left after the input and output budgets of ``make synth-unit`` (30% of the
-cycle each).
+After the changes, the worst path of the unit runs from ``l3_index`` to the
+data target in ``l3_record`` (from ``check_index`` in the second version),
+because a read selects the entry before its pull flag. These paths run from
+a unit input to a unit output, so their slack is what is left after the
+input and output budgets of ``make synth-unit`` (30% of the cycle each).
+The L3 path is the same logic in every version after the first change, yet
+its slack was 376.0, 366.4 and 417.4 ps in the three runs where it was the
+worst.
 
 Lookup pipeline
 ---------------
