@@ -7,7 +7,7 @@ BUILD    := build
 export TMPDIR ?= /tmp
 
 .PHONY: ci lint lint-verilator lint-slang elab test test-unit coverage formal model mutants mutant-proofs \
-	synth synth-single synth-split synth-split-unit synth-unit synth-count clean
+	synth synth-single synth-split synth-split-unit synth-unit synth-count synth-generic clean
 
 # CONTINUOUS INTEGRATION
 # Lint, elaboration, the unit benches and the top-level build run side by
@@ -223,6 +223,19 @@ $(COUNT_RUNS): synth-count-%:
 	UNIT=$* UNIT_OUT=$(CURDIR)/$(SYN_COUNT_DIR)/$* UNIT_LIBS="$$($(call UNIT_PRINT,WC_LIB_FILES))" \
 		yosys -q -l $(SYN_COUNT_DIR)/$*/yosys.log -c syn/unit/count.tcl > /dev/null \
 		|| { tail -n 20 $(SYN_COUNT_DIR)/$*/yosys.log; exit 1; }
+
+# make synth-generic UNIT=mhn_tracker_record counts one unit's generic cells
+# before technology mapping.
+GENERIC_OUT_DIR = $(SYN_UNIT_DIR)/$(UNIT)-generic
+
+synth-generic:
+	@test -n "$(UNIT)" || { echo "UNIT is not set" >&2; exit 1; }
+	mkdir -p $(GENERIC_OUT_DIR)
+	UNIT=$(UNIT) UNIT_OUT=$(CURDIR)/$(GENERIC_OUT_DIR) \
+		yosys -q -l $(GENERIC_OUT_DIR)/yosys.log -c syn/unit/generic.tcl > /dev/null \
+		|| { tail -n 20 $(GENERIC_OUT_DIR)/yosys.log; exit 1; }
+	grep -m1 -E '^ +[0-9]+ +cells$$' $(GENERIC_OUT_DIR)/generic_stat.txt \
+		|| { echo "no cell count in $(GENERIC_OUT_DIR)/generic_stat.txt" >&2; exit 1; }
 
 clean:
 	rm -rf $(BUILD)
