@@ -286,6 +286,7 @@ module mhn_tracker (
   wire [              `MHN_TXN_W-1:0] response_record_txn;
   wire [              `MHN_NID_W-1:0] response_record_target_nid;
   wire [              `MHN_TXN_W-1:0] response_record_target_txn;
+  wire [             `MHN_SLOT_W-1:0] response_record_slot;
   wire [              `MHN_GRP_W-1:0] response_record_stash_group;
   wire [           `MHN_REQ_OP_W-1:0] atomic_record_opcode;
   wire [                         5:0] atomic_record_offset;
@@ -591,7 +592,7 @@ module mhn_tracker (
       owe_slot_reg  <= {`MHN_SLOT_W{1'b0}};
     end else begin
       owe_valid_reg <= response_take & response_retry;
-      owe_slot_reg  <= response_record[`MHN_TR_SLOT];
+      owe_slot_reg  <= response_record_slot;
     end
   end
   assign trk_owe_valid = owe_valid_reg;
@@ -850,6 +851,7 @@ module mhn_tracker (
       .response_record_target_nid (response_record_target_nid),
       .response_record_target_txn (response_record_target_txn),
       .response_record_stash_group(response_record_stash_group),
+      .response_record_slot       (response_record_slot),
       .atomic_index               (trk_at_alloc_trk),
       .atomic_record_opcode       (atomic_record_opcode),
       .atomic_record_offset       (atomic_record_offset),

@@ -65,6 +65,7 @@ module mhn_tracker_record (
     output wire [             `MHN_NID_W-1:0] response_record_target_nid,
     output wire [             `MHN_TXN_W-1:0] response_record_target_txn,
     output wire [             `MHN_GRP_W-1:0] response_record_stash_group,
+    output wire [            `MHN_SLOT_W-1:0] response_record_slot,
     input  wire [             `MHN_TRK_W-1:0] atomic_index,
     output wire [          `MHN_REQ_OP_W-1:0] atomic_record_opcode,
     output wire [                        5:0] atomic_record_offset,
@@ -309,6 +310,7 @@ module mhn_tracker_record (
   assign response_record_target_nid = response_word[`MHN_TR_TARGET_NID];
   assign response_record_target_txn = response_word[`MHN_TR_TARGET_TXN];
   assign response_record_stash_group = response_word[`MHN_TR_STASH_GROUP];
+  assign response_record_slot = response_word[`MHN_TR_SLOT];
   assign atomic_record_opcode = atomic_word[`MHN_TR_OPCODE];
   assign atomic_record_offset = atomic_word[`MHN_TR_ATOMIC_OFFSET];
   assign atomic_record_size = atomic_word[`MHN_TR_ATOMIC_SIZE];
