@@ -1982,7 +1982,10 @@ module tb_tracker;
       logic [`MHN_LINE_W-1:0] lx, ly, lz;
       int tp[10];
       int tx, ty, tz, tr;
-      int releases_before = pcrd_releases;
+      int releases_before;
+      // A declaration's initializer in this block runs once at time zero,
+      // so the count is taken here.
+      releases_before = pcrd_releases;
       clear_qs();
       owe_slots.delete();
       pin_follow = 1'b1;
