@@ -141,6 +141,8 @@ module mhn_tracker_chain_proof #(
   wire lookup_fire;
   wire l4;
   wire l4_redo;
+  wire l4_retry;
+  wire [N-1:0] credited_reg;
   wire l4_requester_quarantined;
   wire l4_pull_quarantined;
   wire l4_hold_way;
@@ -169,6 +171,7 @@ module mhn_tracker_chain_proof #(
       .l4_requester_quarantined(l4_requester_quarantined),
       .l4_pull_quarantined    (l4_pull_quarantined),
       .l4_redo                (l4_redo),
+      .l4_retry               (l4_retry),
       .stash_hold_way         (l4_hold_way),
       .victim_alloc           (victim_alloc),
       .sweep_alloc            (sweep_alloc),
@@ -185,7 +188,8 @@ module mhn_tracker_chain_proof #(
       .lookup_busy_reg        (lookup_busy_reg),
       .lookup_done_reg        (lookup_done_reg),
       .pull_reg               (pull_reg),
-      .credit_head_pending_reg(credit_head_pending_reg),
+      .credited_reg           (credited_reg),
+      .credit_release_pending_reg(credit_release_pending_reg),
       .head_release           (head_release),
       .chained                (chained),
       .tail_release           (tail_release),
@@ -216,7 +220,7 @@ module mhn_tracker_chain_proof #(
       .replay_grant                (replay_grant),
       .l4                          (l4),
       .l4_trk                      (l4_trk),
-      .l4_requester_quarantined    (l4_requester_quarantined | l4_pull_quarantined),
+      .l4_requester_quarantined    (l4_requester_quarantined | l4_pull_quarantined | l4_retry),
       .l4_redo                     (l4_redo),
       .sf_res_way                  (sf_res_way),
       .sf_res_hit                  (sf_res_hit),
@@ -261,7 +265,7 @@ module mhn_tracker_chain_proof #(
       .victim_owner_valid_reg      (),
       .victim_owner_flat           (),
       .pull_reg                    (pull_reg),
-      .credited_reg                (),
+      .credited_reg                (credited_reg),
       .credit_release_pending_reg  (credit_release_pending_reg),
       .expect_compack_reg          (),
       .trusted_reg                 (),
