@@ -144,26 +144,21 @@ Failing tests and missed targets
        builds the chain at such a size checks a broken chain, which is why
        the chain proof runs at 32 entries.
    * - tracker life with pinned sets
-     - The pinned-way limit and the grant count up to the release are in
-       this version. make lint, make elab, the proofs
-       ``tracker_chain_order`` and ``req_credit_count`` and the whole
-       top-level list pass (130 of 131, with ``sweep_follow_owned`` failing
-       as listed in ``dv/tests/known_fail.txt``), ``pinned_set_life``,
-       ``retry_credit``, ``tput_overload``, ``pipe_all_pinned`` and
-       ``stash_way_absent_once`` among them. ``tb_tracker`` fails one check
-       of its test 15j (pinned-way limit, 472 passed, 1 failed), the count
-       of both credited entries' release reports. The check comes six
-       cycles after the last CompAck, and a report leaves about three
-       cycles after its release, so the likely cause is the same early
-       check that the chain cap test had. The bench now waits four more
-       cycles there, and that version has not been run yet. The protocol engine's checks of a retried lookup
-       (``a_retry_at_limit``, ``a_retry_quiet``) came after the run of the
-       whole list. Eight top-level tests were run again with them and pass
-       (``retry_credit``, ``pinned_set_life``, ``pipe_all_pinned``,
-       ``stash_way_absent``, ``stash_way_absent_once``, ``tput_overload``,
-       ``chain_credit``, ``rand_conflict`` seed 1). ``pinned_set_life`` was
-       not run on the RTL before the limit, so it is not shown to fail
-       there.
+     - The pinned-way limit, the grant count up to the release and the
+       credit rules of design review rows R31 to R34 are in this version,
+       so the specification derives 3,712 cycles for every entry and a bound
+       for every PCrdGrant. Rows R27 to R30 (waits for a back-invalidation
+       entry, an operand slot, a held DBIDResp and a release sweep) are not
+       fixed in this version. A design that retries requests short of those
+       resources was made, but beside the credit rules two of its assertions
+       failed in most random tests, so it was held back. In the last run of
+       this version (``make test`` on the merged RTL) lint, elab, every unit
+       bench, ``make formal`` and the top-level list passed, except
+       ``credit_queue_full`` and ``life_credit_hog`` (listed in
+       ``dv/tests/known_fail.txt``). ``tb_tracker`` passes after its test
+       15j took its release count at the start of the test instead of at
+       time zero. ``pinned_set_life`` was not run on the RTL before the
+       limit, so it is not shown to fail there.
        ``life_pinned_chain`` holds one set with pulled StashOnceSepUniques
        and slow ReadUniques while a thirteenth line's chain stays at the
        cap. On the RTL before the pinned-way limit its longest life was 2,148 cycles, with twelve
@@ -175,7 +170,7 @@ Failing tests and missed targets
        derives 3,712 assuming that a DBIDResp held by write data pacing
        leaves within O (32 cycles). Six nodes keep the tracker full of
        WriteUniqueFulls whose last beat comes one cycle before
-       WDATA_TIMEOUT. At the reset value (64), in the 40,000-cycle round of
+       WDATA_TIMEOUT. At the reset value (64), on the RTL before the pinned-way limit, in the 40,000-cycle round of
        the top-level list, a write waited up to 5,199 cycles from its REQ
        flit to its DBIDResp, and 206 of 2,616 entries lived longer than
        4,096 cycles, the longest 5,312 (``make test``). A seventh node that
@@ -184,12 +179,13 @@ Failing tests and missed targets
        flits: 1,908 writes got theirs after a write whose REQ came later,
        one of them after 205 such writes. A 16,000-cycle round gave 3,859
        cycles at the longest, so the longest life grows with the length of
-       the stream. At WDATA_TIMEOUT 16 the longest life was 695 cycles. The
-       test is listed in ``dv/tests/known_fail.txt``. Merged for one run with
-       the pinned-way limit below, which counts a grant until its request
-       releases and so retried 46 of the writes of the 16,000-cycle round
-       instead of 481, that round gave 2,459 cycles. The 40,000-cycle round
-       was not run there.
+       the stream. At WDATA_TIMEOUT 16 the longest life was 695 cycles. With the
+       pinned-way limit and the credit rules of this version, which retry
+       some of the writes, the 40,000-cycle round passes (longest life 3,130
+       cycles, ``make test``), but a write still waited 3,017 cycles for its
+       DBIDResp, and 1,458 writes got theirs after a later write. The wait
+       is not derived, so the life bound is not guaranteed under this
+       stream.
    * - CI wall time
      - The requirement aims at half an hour. This version's run of ``bash
        .ci/run`` took 3,053 s (lint 64 s, elab 226 s, sim-build 353 s and
