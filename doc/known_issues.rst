@@ -19,7 +19,10 @@ Failing tests and missed targets
      - reason
    * - synthesis
      - ``make synth`` gives a netlist of the whole slice at full size:
-       1,659,005 cells, 341,060 um\ :sup:`2` and 65 macros. It took 3,991 s
+       1,659,005 cells, 341,060 um\ :sup:`2` and 65 macros. That run was of
+       the RTL before this version's tracker record reads, pinned-way limit,
+       credit rules and atomic read fix, and the whole slice has not been
+       synthesized again since. It took 3,991 s
        with ``SYN_SPLIT_JOBS=5`` on a machine shared with other builds (load
        average 9 to 20). The unit runs are flattened, the longest first. The
        slice run took 29 minutes, ``mhn_tracker_record`` 40 and
@@ -188,17 +191,17 @@ Failing tests and missed targets
        stream.
    * - CI wall time
      - The requirement aims at half an hour. This version's run of ``bash
-       .ci/run`` took 3,053 s (lint 64 s, elab 226 s, sim-build 353 s and
-       test-unit 676 s side by side, test-top 558 s, coverage 5 s, formal
-       90 s, mutants 2,047 s). The previous version's run took 4,405 s, and
-       the one before that failed after 6,714 s when every top-level mutant
-       build ran out of its hour. The mutant step now shares one compiler
+       .ci/run`` took 2,901 s (lint 59 s, elab 192 s, sim-build 294 s and
+       test-unit 611 s side by side, test-top 636 s, coverage 5 s, formal
+       130 s, mutants 1,836 s). Earlier runs took 3,053 s and 4,405 s, and
+       one failed after 6,714 s when every top-level mutant build ran out of
+       its hour. The mutant step now shares one compiler
        cache among its copies, builds every copy with the same grouping of
        the generated C++ (Verilator's ``-j`` also sets the grouping, so
        copies built with different counts never shared a cached file), runs
        the control first and alone with its tests side by side (772 s), and
        runs no more than one top-level build per 6 GB of memory at a time.
-       The longest rows are the two mutant proofs (M17 1,272 s, M05 467 s),
+       The longest rows are the two mutant proofs (M17 1,072 s, M05 392 s),
        which start first. The step is still the largest part of the run.
    * - credit_queue_full
      - With the credit fixes the run (200-cycle memory, eight I/O nodes

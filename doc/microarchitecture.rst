@@ -1510,7 +1510,10 @@ slice's.
 
 The full-size run of ``make synth`` on this machine, shared with other
 builds, gave these sizes (asap7 cells including submodules and macros, from
-the joined netlist's ``synth_stat.txt``) and flow wall times.
+the joined netlist's ``synth_stat.txt``) and flow wall times. It ran on the
+RTL before the tracker record took its reads a stage ahead, so the record's
+figure is that of its 14-port form (see the record's table above for the
+new one).
 
 .. list-table::
    :header-rows: 1

@@ -120,17 +120,17 @@ previous version's run, not repeated separately).
 | longest request life, 1% malformed messages | 4,096 cycles or less | 393 cycles (seed 1), 339 cycles (seed 2) | make test (flt_mixed_1pct) |
 | DAT-out beats a cycle to models 0 to 11, 1% malformed messages, against the same models in tput_mixed, both over 40,000 cycles | no more than 10% below | 0.966 (seed 1) and 0.980 (seed 2) against 0.750 | make test (flt_mixed_1pct, tput_mixed) |
 | worst fault-logging latency, two nodes flooding every input | 64 cycles or less | 64 cycles over 14,004 faults in 362 records | make test (flt_flood) |
-| overload run, eight outstanding per model | no deadlock, every request within 4,096 cycles | 1.000 beats, 0.081 retries a cycle, longest request life 597 cycles | make test (tput_overload) |
+| overload run, eight outstanding per model | no deadlock, every request within 4,096 cycles | 1.000 beats, 0.015 retries a cycle, longest request life 521 cycles | make test (tput_overload) |
 | entries ahead of a joining entry, chain grown by credited requests | 5 or fewer | 5 | make test (chain_credit) |
 | release sweep under a lookup stream that follows its bank | 319,488 cycles or less (the specification's bound with no owned lines) | 9,270 cycles, 0.92 requests a cycle | make test (sweep_follow) |
 | write beats a cycle, 72 WriteUniqueFulls from six nodes, paced by the write beats owed | no well-behaved node timed out | 0.766 (144 beats in 188 cycles) at the default and at the minimum WDATA_TIMEOUT, no node timed out or quarantined | make test (contain_write_burst) |
-| top-level tests | all pass | 129 passed, 1 failed (sweep_follow_owned, listed in dv/tests/known_fail.txt: one unchanged set of the release sweep took 47 cycles against 45) | make test-top |
+| top-level tests | all pass | 138 passed, 2 failed (credit_queue_full and life_credit_hog, listed in dv/tests/known_fail.txt with their reasons) | make test-top |
 | unit testbenches | all pass | 7 passed, 0 failed | make test-unit |
-| line and branch coverage of the shipped RTL | 90% or more each | 99.9% of lines (4,419 of 4,425) and 99.1% of branches (1,348 of 1,360) over the unit benches and 129 passing top-level runs (the failing run's counters are left out); lowest modules mhn_err_count (80.0% of branches), mhn_err_merge (90.0%), mhn_db_copy (94.4%), mhn_req_credit (95.2%) and mhn_tracker_wait (97.6%); 79 of 80 cover points hit, and the acknowledgement-lane queue-full point excluded as unreachable (dv/coverage/exclusions.txt) | make coverage (in make ci) |
+| line and branch coverage of the shipped RTL | 90% or more each | 99.9% of lines (4,452 of 4,458) and 99.1% of branches (1,358 of 1,370) over the unit benches and 138 passing top-level runs (the failing runs' counters are left out); lowest modules mhn_err_count (80.0% of branches), mhn_err_merge (90.0%), mhn_req_credit (92.9%), mhn_db_copy (94.4%) and mhn_db_dat_out (97.6%); 79 of 80 cover points hit, and the acknowledgement-lane queue-full point excluded as unreachable (dv/coverage/exclusions.txt) | make coverage (in make ci) |
 | proofs | every proof decided | 14 passed, 0 failed: seven unbounded proofs (round-robin wait bound, FIFO order, a single owner after a unique grant, hazard chain order and entry life, REQ and protocol credit counts, read ID pool, the acknowledgement lane's credit floor), each with a cover check; the longest was mi_read_ids at 87.9 s, 90 s for the whole step in the run of `bash .ci/run` | make formal |
-| mutants | every mutant killed, at most two waived | 24 killed (M25 by atomic_error_cases), M15 and M18 proved equivalent by eqy, M05 (467 s) and M17 (1,272 s) by their proofs, M02 and M27 survived (both waived); the unmutated control passed every test of the table in 772 s; 2,047 s with 5 jobs in the run of `bash .ci/run` | make mutants |
-| CI wall time | half an hour | 3,053 s: lint 64 s, elab 226 s, sim-build 353 s and test-unit 676 s side by side, test-top 558 s once its build was done, coverage 5 s, formal 90 s and mutants 2,047 s, on an eight-core machine with 23 GB (listed as a miss in doc/known_issues.rst) | bash .ci/run |
-| synthesis and timing at 400 MHz | no negative slack | missed: worst setup slack -1,591.0 ps at the slow corner before placement, total negative slack -50,251,724 ps, 90,025 of 157,218 endpoints failing; 1,659,005 cells, 341,060 um^2, 65 macros (fakeram7_256x256 x49, fakeram7_64x256 x6, fakeram7_128x64 x5, fakeregfile_128x64 x5). Nearly every failing path starts at the snoop timer's quarantine view and crosses the snoop engine, the tracker's DAT take and the data buffer (see doc/known_issues.rst). The run took 3,991 s with SYN_SPLIT_JOBS=5 on a machine shared with other builds; the longest unit run was mhn_db_row_bits (58 min) | make synth |
+| mutants | every mutant killed, at most two waived | 24 killed, M15 and M18 proved equivalent by eqy, M05 (392 s) and M17 (1,072 s) by their proofs, M02 and M27 survived (both waived); the unmutated control passed every test of the table in 761 s; 1,836 s with 5 jobs in the run of `bash .ci/run` | make mutants |
+| CI wall time | half an hour | 2,901 s: lint 59 s, elab 192 s, sim-build 294 s and test-unit 611 s side by side, test-top 636 s once its build was done, coverage 5 s, formal 130 s and mutants 1,836 s, on an eight-core machine with 23 GB (listed as a miss in doc/known_issues.rst) | bash .ci/run |
+| synthesis and timing at 400 MHz | no negative slack | missed: worst setup slack -1,591.0 ps at the slow corner before placement, total negative slack -50,251,724 ps, 90,025 of 157,218 endpoints failing; 1,659,005 cells, 341,060 um^2, 65 macros (fakeram7_256x256 x49, fakeram7_64x256 x6, fakeram7_128x64 x5, fakeregfile_128x64 x5). Nearly every failing path starts at the snoop timer's quarantine view and crosses the snoop engine, the tracker's DAT take and the data buffer (see doc/known_issues.rst). The netlist is of the RTL before this version's tracker record reads, pinned-way limit, credit rules and atomic read fix. The run took 3,991 s with SYN_SPLIT_JOBS=5 on a machine shared with other builds; the longest unit run was mhn_db_row_bits (58 min) | make synth |
 | unit timing at 400 MHz, slow corner | no negative slack | on this version, with the flow's own mapping of the split run: met in mhn_tracker_chain (+1270.0 ps, 48,776 cells, 6,536 um^2), mhn_err_merge (+809.4 ps, 51,199 cells, 7,050 um^2) and mhn_tracker_wait (+568.1 ps, 31,891 cells, 4,394 um^2); missed in mhn_se_jobs (-156.1 ps, 207,887 cells, 26,169 um^2, active_reg to send_slot), timed before its send pick was changed and not again after it | make synth-split-unit |
 | unit timing at 400 MHz, slow corner, per-unit map | no negative slack | missed in mhn_tracker_in (-151.8 ps quick, er_to_wdata to trk_din_hold) and mhn_snoop_engine with mhn_se_jobs as a black box (-1.5 ps, db_din_flit to se_din_write), both after the DAT input age was registered; before it they gave -178.5 ps and +102.6 ps. Earlier figures, on the RTL before this version's restructuring: mhn_se_timer (+611.6 ps), mhn_se_check (+703.1 ps), mhn_db_row_bits (+354.1 ps, quick), mhn_db_banks (+1265.1 ps), mhn_db_fill (+404.1 ps), mhn_db_hold (+505.7 ps), mhn_db_dat_out (+1334.7 ps), mhn_rr_arbiter (128), mhn_tracker_cam, mhn_snoop_filter, mhn_sf_wq, mhn_sf_resolve, mhn_tracker_front (+103.2 ps, before the pinned-way limit) and mhn_tracker_fault (+216.7 ps) | make synth-unit |
 
