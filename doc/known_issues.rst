@@ -199,7 +199,7 @@ Failing tests and missed targets
        cache among its copies, builds every copy with the same grouping of
        the generated C++ (Verilator's ``-j`` also sets the grouping, so
        copies built with different counts never shared a cached file), runs
-       the control first and alone with its tests side by side (772 s), and
+       the control first and alone with its tests side by side (761 s), and
        runs no more than one top-level build per 6 GB of memory at a time.
        The longest rows are the two mutant proofs (M17 1,072 s, M05 392 s),
        which start first. The step is still the largest part of the run.
