@@ -1375,10 +1375,11 @@ WriteUnique*Stash has taken the line out. When the line is absent, the first
 lookup takes the way a new line would take: an invalid way, else the
 replacement victim. A valid victim gets its back-invalidation and leaves the
 filter at that lookup, and nothing else is written. A first lookup that
-finds no way it may take, or no entry for the victim's back-invalidation,
-sends nothing and looks the line up again later, as a read does (see When a
-request is retried). The second lookup of a pull records the stashee in the
-held way and never takes another way or a victim.
+would pin too many ways of its set is retried (see Pinned ways), and one
+that finds no entry for the victim's back-invalidation sends nothing and
+looks the line up again later, as a read does. The second lookup of a pull
+records the stashee in the held way and never takes another way or a
+victim.
 
 StashOnce. The stash ends when S declines (DataPull 0), when S's answer is
 outside its set, when the stash snoop times out, or when a pull completes.
@@ -1490,7 +1491,11 @@ posts the new line.
   the old line is posted unchanged if it came from dirty snoop data.
 * When the memory read fails, the operation is not performed, the response
   carries DERR (SLVERR) or NDERR (DECERR), and dirty snoop data, if any, is
-  posted as it came, with only the snoop bytes strobed.
+  posted as it came, with only the snoop bytes strobed. The read fails when
+  either of its two beats fails, and NDERR is given when either beat got
+  DECERR. Memory gets no byte of the beat that succeeded, so a later read
+  returns memory as it was before the atomic, with the dirty snoop bytes
+  written over it.
 * When the operand does not arrive within the write data timeout, the
   operation is not performed and the response carries NDERR, also when the
   memory read fails as well.
@@ -1508,7 +1513,7 @@ that are not quarantined at every cycle.
 
 A back-invalidation takes any free entry, the entries reserved for grants
 included (see Credits). When no entry is free, the lookup writes nothing and
-is redone (see When a request is retried).
+is redone (see Pinned ways).
 
 Completion after snoops
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1798,8 +1803,9 @@ When a request is retried
 A request with AllowRetry 1 that passes the checks gets RetryAck (TxnID =
 its TxnID, PCrdType 0) and takes no resource when, at the ingress:
 
-* the free entries, less the four kept for back-invalidations and less one
-  for every grant whose credited request has not arrived, are none;
+* the free entries, less the four kept for back-invalidations, less one
+  for every grant whose credited request has not arrived, and less one more
+  while any slot is owed a credit, are none;
 * its line already has four or more non-posted entries (active or waiting).
 
 A back-invalidation is one of these entries from the cycle it enters the
@@ -1807,8 +1813,10 @@ chain until its write is posted, or until it retires when it has nothing to
 write. Its dirty data being in does not end the count. The write is posted
 only once that data is whole in the buffer line and handed to the memory
 interface, a few cycles later, so a request that arrives in between may be
-retried. Only the ingress retries. A lookup that finds no way it may take
-and an atomic that waits for an operand slot never lead to a RetryAck.
+retried. Apart from the ingress, only a lookup in a set with too many
+pinned ways retries a request (see Pinned ways). A lookup that waits for an
+entry for its victim's back-invalidation and an atomic that waits for an
+operand slot never lead to a RetryAck.
 
 An atomic is one of these entries until its operation has ended and its
 new line, if it writes one, is posted. The operation of an AtomicLoad,
@@ -1837,25 +1845,47 @@ after its last response.
 A request with AllowRetry 0 that holds a credit is never retried: it takes
 the entry its grant reserved.
 
-At L4, a request that needs a new filter way (a ReadClean,
-ReadNotSharedDirty, ReadShared, ReadUnique, ReadPreferUnique,
-MakeReadUnique, CleanUnique or MakeUnique whose line is absent, or the
-first lookup of a stash with a usable target whose line is absent) finds no
-way it may take when every way of the set is pinned, or when no entry is
-free for the victim's back-invalidation. It then writes nothing and looks
-the line up again later, ahead of new requests. A way is pinned while its
-line has a chain head that has finished its lookup, or while a stash holds
-it, so a pinned way frees as soon as that transaction releases its line.
+Pinned ways
+~~~~~~~~~~~
 
-Requests that find every way of their set pinned wait in arrival order:
+A pin is made by a lookup that leaves its line in the filter (a hit that
+keeps the line, or a new line), or by a stash that takes or keeps a way to
+hold (see Way held). The way stays pinned until that transaction releases
+its line. A lookup that takes its line out of the filter pins nothing, and
+neither does one whose request ends at L4 with RetryAck or Comp NDERR,
+because such an entry writes nothing and holds no way. Replacement never
+takes a pinned way. Lookups of one set run one at a time, so pins are added
+one by one.
 
-* A lookup that finds every way pinned puts its request in the set's queue.
-* While a set has a queue, only the first request in it may take or pin a
-  way of that set. Every other lookup of the set, except the second lookup
-  of a pull, writes nothing, sends nothing and puts its request at the end
-  of the queue, also when its line is in the filter.
-* A queued request looks its line up again only once it is first, and it
-  leaves the queue when a lookup of it completes.
+Two ways of every set are kept for credited requests:
+
+* A request with AllowRetry 1 whose lookup would pin a way is retried at
+  that lookup when ten or more ways of its set are pinned by other
+  transactions. The pins are counted two cycles before L4. No pin of the
+  set can be added in those cycles, but one that frees in them still
+  counts. The request gets RetryAck (TxnID = its TxnID, PCrdType 0), its
+  source is owed one credit, and the lookup writes nothing and sends
+  nothing else. A request whose own node is quarantined gets Comp NDERR
+  instead (see Errors and containment), and the second lookup of a pull is
+  never retried.
+* A lookup that pins no way, for example a WriteNoSnp or a CleanShared to
+  a line absent from the filter, is never retried for pinned ways and never
+  waits for them.
+* A credited request is never retried, and it always finds a way it may
+  take. Requests with AllowRetry 1 pin at most ten ways of a set, because
+  the newest of their pins was taken with at most nine others in place.
+  At most two credited requests have not released their line at a time
+  (see Credits), so the other one pins at most one more way. A credited
+  entry that has released its line may stay in the tracker while its write
+  is posted, but it pins nothing then.
+
+A request that needs a new filter way (a ReadClean, ReadNotSharedDirty,
+ReadShared, ReadUnique, ReadPreferUnique, MakeReadUnique, CleanUnique or
+MakeUnique whose line is absent, or the first lookup of a stash with a
+usable target whose line is absent) and finds a way it may take still
+waits when no entry is free for the victim's back-invalidation. Its lookup
+then writes nothing and is made again later, ahead of new requests. This is
+the only lookup that is made again for want of a resource.
 
 An atomic waits for a free operand slot after L4, and its DBIDResp is sent
 only once it holds one. Atomics are never retried for lack of a slot.
@@ -1863,8 +1893,8 @@ only once it holds one. Atomics are never retried for lack of a slot.
 Credits
 ~~~~~~~
 
-* Every RetryAck adds one to the source slot's owed count (saturating at
-  255).
+* Every RetryAck adds one to the source slot's owed count. The count has
+  13 bits and saturates at 8,191, more than the 4,096 TxnIDs of a source.
 * The slice sends PCrdGrant (TgtID = the slot's NID, TxnID 0, PCrdType 0)
   to slots with a nonzero owed count in round-robin order of slot number,
   starting after the last slot granted. A grant is sent only when fewer than
@@ -1872,6 +1902,9 @@ Credits
   back-invalidation reserve and the entries already reserved for grants.
   Each grant reserves one entry and moves one credit from the owed count to
   the slot's unused count.
+* While any slot is owed a credit, one more entry is kept from requests with
+  AllowRetry 1 (see When a request is retried). A stream of new requests
+  therefore never takes the entry that the next grant waits for.
 * A request with AllowRetry 0 spends the oldest unused credit of its slot
   and takes the reserved entry.
 * A back-invalidation takes any free entry, including the four kept for
@@ -1880,18 +1913,69 @@ Credits
   frees (see Worst case). A request with AllowRetry 0 from a slot with
   no unused credit is rejected (NO_CREDIT).
 * A grant counts against the limit of two from the PCrdGrant until its
-  credited request becomes the head of its line's chain, or is rejected, or
-  the grant times out. Counting until the head, not until arrival, keeps
+  credited request releases its line (see Hazard chain), or is rejected, or
+  the grant times out. Counting until the release keeps at most two
+  credited requests in the tracker, which Pinned ways relies on, and keeps
   any chain short: when an entry joins a chain there are at most five
   requests ahead of it (the head, at most three that passed the cap check,
   and one other credited request). Back-invalidations come on top. One that
   enters at L4 in the cycle of a cap check is not yet seen by it, so an
   entry may join with six entries ahead, one of them a back-invalidation.
   The worst case counts every back-invalidation apart from the five.
+* An invalid or quarantined slot is owed nothing. Its owed count is
+  cleared, the grant pick skips it, and its unused credits end at once with
+  no fault, which frees their reservations and their counts. The one
+  exception is a credit whose request has already passed the ingress
+  checks, which that request spends. A slot therefore starts with no credit
+  after its release, and after its NID is changed.
 * An unused credit expires CREDIT_TIMEOUT cycles after its PCrdGrant flit
   is valid at ``m_rsp`` (see Timeouts). The reservation is freed, the fault
-  CREDIT_UNUSED is logged against the slot, and the owed count is not
-  restored. Credits are not returned any other way.
+  CREDIT_UNUSED is logged against the slot, and the node is quarantined at
+  once, as for the other timeouts, which clears the credits it is still
+  owed. Credits are not returned any other way.
+
+Wait for a grant
+~~~~~~~~~~~~~~~~
+
+Every RetryAck is followed by a PCrdGrant to its source, unless the source
+is quarantined first. A slot that is owed a credit is granted within
+
+  G = 32 x (max(O + CREDIT_TIMEOUT, S + O + T) + 4,096 + 2)
+
+cycles, from any cycle in which it is owed. With the register maxima and
+the symbols of the worst case below (O = 32, S = 96, T = 128) this is
+32 x (1,056 + 4,096 + 2) = 164,928 cycles. A slot stays owed until it has
+been granted every credit it is owed, so a RetryAck that leaves its slot
+owed k credits is followed by the slot's k-th grant within k x G. A
+requester that resends its retried requests oldest first sees the grant
+for a request within k x G of its RetryAck, where k counts its requests
+waiting for a credit, that one included. The figure is checked by every
+top-level test (``make test``).
+
+The bound follows from these rules:
+
+* Turn. The pick is round robin over the 32 slots and starts after the
+  slot granted last. A slot stays eligible while it is owed, so at most 31
+  grants to other slots come before its own, and its grant is the 32nd
+  turn at the latest.
+* A grant count is held from the grant until the PCrdGrant reaches
+  ``m_rsp`` (within O), then until the credited request arrives (within
+  CREDIT_TIMEOUT, or the grant expires), then until that request's entry
+  releases its line (within 4,096 cycles of its REQ flit). Only two counts
+  exist, so from any cycle one is free within O + CREDIT_TIMEOUT + 4,096.
+* A free entry. While the slot is owed, requests with AllowRetry 1 leave
+  one entry free for the grant, and credited requests take only entries
+  reserved for them. Only a back-invalidation can take that entry. Every
+  entry in the tracker retires within 4,096 cycles of its REQ flit, and a
+  back-invalidation that its lookup starts ends within S + O + T, so from
+  any cycle an entry is free for the grant within 4,096 + S + O + T.
+* The pick is registered and a grant is followed by one cycle without a
+  grant, which adds 2 cycles a turn.
+
+The bound assumes the rules of the worst case below (M, O and the entry
+life) and no release sweep in progress. A sweep takes tracker entries for
+its poisoned writes while two are free, so it can hold the entry a grant
+needs for as long as the node's owned lines last (see the known issues).
 
 Errors and containment
 ----------------------
@@ -1956,7 +2040,7 @@ counter, which drives quarantine. Every fault adds to CLASS_COUNT.
    * - 7
      - CREDIT_UNUSED
      - a grant expires unused
-     - reservations freed
+     - reservations freed; slot quarantined
      - yes
      - none
    * - 8
@@ -2193,11 +2277,14 @@ Quarantine
 ~~~~~~~~~~
 
 A node is quarantined when its NODE_FAULTS count reaches QUAR_THRESHOLD (a
-threshold of 0 turns this off), or at once when a timeout blames it. The
+threshold of 0 turns this off), or at once when a timeout blames it, an
+expired protocol credit included. The
 QUARANTINE fault is logged and QUAR_STATUS shows the slot within 64 cycles
 of the fault that caused it. While a node is quarantined:
 
 * its requests are rejected and its RSP and DAT flits dropped (QUARANTINED);
+* it is owed no protocol credit and its unused credits end with no fault
+  (see Credits);
 * its presence bits are masked out of every lookup, so it is never snooped,
   never forwarded to and never a stash target;
 * every wait on it ends at once with no further fault record: a pending
@@ -2233,7 +2320,9 @@ until it is written, and a swept line that has waited 31 cycles to be
 handed to a poisoned write holds every lookup until it is, so the sweep
 always progresses. With every lookup reading the bank of the set being
 swept, a set takes at most 45 cycles, or 78 when the sweep changes it, so a
-sweep takes at most 319,488 cycles for the 4,096 sets. Each line the node
+sweep takes at most 319,488 cycles for the 4,096 sets. A set that neither
+lookups, queued updates nor earlier swept lines hold up takes two cycles, or
+three when the sweep changes it. Each line the node
 owns adds up to 34 cycles and its wait for two free tracker entries, which
 free as the poisoned writes get their B responses. At the end the slot leaves
 quarantine, its NODE_FAULTS count is cleared, QUAR_RELEASE.DONE sets and
@@ -2380,7 +2469,7 @@ Settings
    * - CREDIT_TIMEOUT
      - 16
      - 1,024
-     - not part of any entry's life
+     - part of the grant bound only (see Wait for a grant)
 
 A register write is clamped to [minimum, maximum], and a read returns the
 clamped value, so no setting can break the bound below. The reset values
@@ -2421,18 +2510,12 @@ releases its line, and T the time from release to retirement.
 * A back-invalidation has H = S + O = 128.
 * A request may wait for an entry for its back-invalidation. That wait ends
   when a back-invalidation retires, within S + O + T = 256.
-* A request whose set has every way pinned waits in the set's queue. At
-  most twelve entries pin ways of one set, one per way. Each is a chain head
-  past its lookup, or a stash, and it waits only for its own snoops, write
-  data, CompAck, memory and pull. It never waits for a way, because a pull's
-  second lookup takes the way its stash holds, and never for an entry. So
-  every entry that pins a way of the set releases it within H\ :sub:`max`,
-  and while the set has a queue no other request pins a way there. The first
-  request in the queue gets its way within Q = (S + O) + H\ :sub:`max` + O +
-  (S + O + T) = 800: a back-invalidation of its own line that went ahead of
-  it, a release, its own replay, and an entry for its victim's
-  back-invalidation. A request with k requests ahead of it gets its way
-  within (k + 1) x Q.
+* No request waits for a way. A request with AllowRetry 1 that would pin
+  an eleventh way of its set is retried at its lookup (see Pinned ways),
+  and its entry then releases within O of becoming active (its replay and
+  the RetryAck), less than any H below. A credited request always finds a
+  way it may take. The only wait at a lookup is for an entry for the
+  victim's back-invalidation, which the worst case counts.
 * A lookup also waits while the filter write queue has no room for its row
   beside the rows of every lookup already in L2 to L4, of any set, so
   lookups of several sets in flight never overfill it. The queue drains a
@@ -2529,13 +2612,34 @@ activations, and two in each wait and the tail), so it holds up to M = 80.
 A memory slower than that, or AXI errors, can stretch a life past 4,096
 cycles, and the fault tests run with memory inside M.
 
-The bound assumes that no entry of E's chain finds every way of its set
-pinned. An activation that does adds its wait in the set's queue, Q = 800
-cycles when it is first and (k + 1) x Q with k requests ahead. With E and
-the five entries ahead of it each first in a queue, a life can reach
-3,712 + 6 x 800 = 8,512 cycles, so the 4,096-cycle bound does not hold for
-such a chain. A set is pinned only while twelve transactions past their
-lookup hold twelve of its lines at once.
+Pinned sets
+~~~~~~~~~~~
+
+The bound holds whatever the pins of the sets of E and of the entries ahead
+of it, also when every entry of the chain meets a set with ten ways pinned
+by others:
+
+* An entry with AllowRetry 1 that meets the pinned-way limit ends at its
+  lookup with RetryAck, and it releases its line within O of becoming
+  active. As one of the entries ahead of E it counts less than
+  H\ :sub:`max`, and when it is E itself its life is shorter than the
+  total above.
+* A credited entry (AllowRetry 0) is never retried, so it has a bound of its
+  own. Requests with AllowRetry 1 hold at most ten pins of a set and the
+  other credited request at most one (see Pinned ways), so at least one way
+  of the set is not pinned at a credited lookup, and the lookup hits its
+  line or takes a way at once. Its only waits are for a free entry at the
+  ingress and for an entry for its victim's back-invalidation, which the
+  row of credited waits counts. A credited entry therefore retires within
+  the same 3,712 cycles.
+* No lookup waits for a way, so no term of the total grows with the number
+  of requests that meet a pinned set.
+
+A retried request comes back as a new entry with its own REQ flit. The time
+from its RetryAck to its PCrdGrant, and from the PCrdGrant to the credited
+REQ flit, is part of no entry's life. The first has a bound of its own (see
+Wait for a grant), and the second is up to the requester within
+CREDIT_TIMEOUT.
 
 AXI4 mapping
 ------------

@@ -18,46 +18,85 @@ Failing tests and missed targets
    * - item
      - reason
    * - synthesis
-     - ``make synth`` (the split flow) gave the first netlist of the whole
-       slice on the RTL before this version's timing cuts: 1,659,005 cells,
-       worst slack -1,591 ps and 90,025 of 157,218 endpoints failing. Almost
-       every path of the worst 20,000 endpoints began at the snoop timer and
-       ran through the quarantine view of the expiry cycle into the
-       tracker's DAT take, the data buffer's show decision and on into the
-       row bits, banks, hold store, ALU and fault counters. The next worst
-       were the tracker's write post into the memory interface's collapse
-       (-1,041.9 ps) and the posted-write check into the action unit and
-       the copy unit (-1,028.8 ps). This version registers the quarantine
-       view, the write post and the check pick (see the microarchitecture
-       notes), and the slice has not been synthesized since. The memory
-       interface's write unit alone meets with +53.7 ps after the change
-       (``make synth-unit UNIT=mhn_mi_write UNIT_ABC=quick``).
-       ``make synth-single`` (the flow in one run, hierarchy kept) did not
-       finish in four attempts.
+     - ``make synth`` gives a netlist of the whole slice at full size:
+       1,659,005 cells, 341,060 um\ :sup:`2` and 65 macros. That run was of
+       the RTL before this version's tracker record reads, pinned-way limit,
+       credit rules and atomic read fix, and the whole slice has not been
+       synthesized again since. It took 3,991 s
+       with ``SYN_SPLIT_JOBS=5`` on a machine shared with other builds (load
+       average 9 to 20). The unit runs are flattened, the longest first. The
+       slice run took 29 minutes, ``mhn_tracker_record`` 40 and
+       ``mhn_db_row_bits`` 58, most of it in ABC's choice computation
+       (``&dch`` took about 7 minutes of one round in a trial). The join
+       reads the whole netlist to count it and peaks at 14.5 GB.
+       The largest units are ``mhn_tracker_record`` (520,319 cells, when
+       it still had 14 read ports), ``mhn_se_jobs`` (198,642),
+       ``mhn_db_row_bits`` (180,682) and ``mhn_snoop_filter`` (73,018).
+       Before mapping, ``make synth-count`` gives the record 274,476
+       generic cells, above ``mhn_se_jobs`` (155,723).
+   * - timing at 400 MHz
+     - Static timing of that netlist at the slow corner before placement
+       gives a worst setup slack of -1,591.0 ps and 90,025 of 157,218
+       endpoints failing. Nearly every one of the worst 20,000 paths starts
+       at the snoop timer's quarantine view and runs through the snoop
+       engine's compare, the tracker's take of a DAT beat and the data
+       buffer's show decision into the row bits (-1,591.0 ps), the banks
+       (-1,320.4 ps), the hold store, the ALU, the tracker's fault counts
+       and its reply. The next groups are the tracker chain to the memory
+       write unit (-1,041.9 ps) and the tracker's write data wait to its
+       action unit and to the buffer's copy unit (-1,028.8 ps). This is the
+       first timing of the whole slice, and no path has been fixed against
+       it yet.
    * - unit timing misses
-     - ``make synth-split-unit UNIT=mhn_se_jobs`` misses by 156.1 ps
-       (``active_reg`` through the send arbiter, the unsent-row read and
-       its priority encoder to ``send_slot``, an output that the unit
-       constraints give 30% of the cycle). The send slot is now taken from
-       each job's first unsent target through the one-hot grant, which
-       removes the index decode, the row multiplexer and the encoder from
-       that path. The unit was mapped again after the change (50 minutes)
-       but its netlist was not timed before this version closed.
-       ``make synth-unit UNIT=mhn_tracker_in UNIT_ABC=quick`` misses by
-       151.8 ps (``er_to_wdata`` to ``trk_din_hold``, through the write
-       data deadline adder, the timer compares and the OR of 128 entries).
-       The same run gives -10.3 ps from ``ack_rin_wait`` to
-       ``late_ack_convert``. Before the DAT input age was registered and the
-       CompAck take moved last, the same target gave -178.5 ps
-       (``ack_rin_flit`` to ``trk_din_hold``), and -233.5 ps on the RTL
-       before this version's tracker restructuring. ``er_to_wdata`` and
-       ``db_din_age`` leave flops in the slice, but the unit constraints
-       give every input 30% of the cycle. ``make synth-unit
-       UNIT=mhn_snoop_engine UNIT_BLACKBOXES=mhn_se_jobs`` misses by 1.5 ps
-       (``db_din_flit`` to ``se_din_write``, a path the DAT input age does
-       not touch), after +102.6 ps on the RTL before the age and -171.6 ps on the RTL
-       before this version's snoop engine restructuring. The paths across
-       units are timed in the whole-slice netlist (see synthesis).
+     - ``make synth-unit UNIT=mhn_tracker_in`` misses by 172.4 ps
+       (``db_din_head`` to ``trk_din_hold``) and by 41.5 ps
+       (``ack_rin_flit`` to ``late_ack_convert``). ``make synth-unit
+       UNIT=mhn_tracker_in UNIT_ABC=quick`` misses by 136.3 ps
+       (``er_to_wdata`` to ``trk_din_hold``) and meets on
+       ``late_ack_convert`` with 3.2 ps. The hold path is the write data
+       deadline adder, its fanout to the 128 timer compares and the OR of
+       128 entries. This version leaves it unchanged, and on the RTL before
+       this version the two targets gave -155.5 ps and -150.6 ps, so the
+       spread between runs comes from the mapping. Of the 1,155 ps
+       from input to output in that run, the adder took about 340 ps, the
+       buffer tree of the deadline 190 ps, the compares 170 ps and the OR
+       about 460 ps, which ABC builds as a chain of OR4 and OR5 cells
+       because it sees the whole period on a path from input to output.
+       Forming each entry's expiry as the sign of one sum of timer,
+       timeout and age gave -166.9 ps with the full script and -102.3 ps
+       with ``UNIT_ABC=quick``, for about 10,000 more cells (59,096
+       against 49,378), so the shared adder is kept. The hold cannot meet
+       the unit budget while it is decided in its own cycle from the age,
+       the timeout and every entry's timer, all given 30% of the cycle. In
+       the slice all three leave flops. The late CompAck path gave -88.2 ps
+       (full script) and -104.8 ps (quick) before the CompAck's entry was
+       judged from its selected timer. Reading every CompAck field through
+       AND-OR selects of the decoded TxnID brought it to +29.8 ps but slowed
+       the CompAck take, so the hold went to -253.4 ps and 22 entry expiry
+       outputs failed, and that form was not kept.
+       ``make synth-unit UNIT=mhn_snoop_engine UNIT_ABC=quick``, which
+       includes the job table, misses by 258.9 ps (``db_din_flit`` to
+       ``se_din_write``, the only failing end point). The path runs through
+       the job table, whose mapped cells carry no names, so its stages were
+       not traced. Timed with the job table as a black box, the same path
+       went from -1.5 ps to +88.2 ps once the DAT source was kept one-hot.
+       ``make synth-unit UNIT=mhn_se_jobs UNIT_ABC=quick`` meets with
+       54.0 ps, and the send slot path that missed by 156.1 ps in ``make
+       synth-split-unit UNIT=mhn_se_jobs`` before the one-hot send pick is
+       no longer among its ten worst. The job table was not timed with the
+       full script.
+       ``make synth-unit UNIT=mhn_data_buffer
+       UNIT_BLACKBOXES=mhn_db_row_bits`` misses by 426.7 ps
+       (``trk_clear_trk`` to ``db_brd_ready``). The same start point misses
+       ``db_at_brd_ready`` by 379.0 ps, ``db_din_valid`` by 332.2 ps and
+       ``db_at_bwr_ready`` by 323.4 ps, the only four failing end points.
+       The mapped cells on these paths carry no names, so the stages were
+       not traced. Read from the RTL, the line clear reaches the held-beat
+       release and the fills, which rank ahead of the buffer reads, the
+       ALU and DAT input in the bank order of the same cycle. The
+       cross-unit paths (the quarantine view from the snoop timer, the DAT
+       input holds and the filter's L4 quarantine mask) were timed only
+       inside one unit each, never at slice level.
    * - cover point excluded
      - ``make coverage`` in ``make ci`` hits 79 of the 80 cover points. The
        acknowledgement-lane queue-full point is excluded because no
@@ -69,20 +108,33 @@ Failing tests and missed targets
        fails if any run hits the point. A top-level run that fails is left
        out of the coverage counts.
    * - proofs not complete
-     - The chain proof covers ``mhn_tracker_chain`` with the L1 chain check
-       of ``mhn_tracker_front`` restated in its wrapper, so the front end,
-       the lookup pipeline and the time a lookup takes are not proved, and
-       the release bound starts once a head's lookup is done. The read ID
-       proof of ``mhn_mi_read`` runs at 4 trackers and 2 IDs, where the
-       head queue takes every waiting read and the read table path is never
-       used. At 16 trackers, which reach the table, neither abc pdr nor a
-       bounded check finished within the 240 s limit, so that path has the
-       concurrent checker only. The credit proof has two node-table slots.
+     - The chain proof takes the tracker CAM and the front end's acceptance,
+       allocation, L1 chain check, victim placement, replay pick and lookup
+       pipeline with the chain, but the entry record is stood in for by two
+       line addresses kept in the wrapper, and the filter's answer, the
+       entry work and the engines are free. So the time a lookup takes is
+       not proved, and the release bound starts once a head's lookup is
+       done. Only 4 of 32 entries take allocations, so a back entry in the
+       upper entries (where the front end puts it) and the successor decode
+       rows above the first are not exercised. The read ID proof of
+       ``mhn_mi_read`` runs at 16 trackers and 2 IDs, where reads reach the
+       read table, and at the full 128 trackers and 64 IDs the concurrent
+       checker alone applies. Its induction step takes about 20 s with
+       bitwuzla and had not finished after a minute with yices. The data
+       buffer proof covers the fill path and the beat hold of
+       ``mhn_db_fill`` and ``mhn_db_hold`` at 16 lines. The banks, the row
+       valid and poison bits, the copy unit, the DAT input queue and the DAT
+       output are not proved, and the stored data is left free. The credit
+       proof has two node-table slots.
    * - proof times under load
      - On a machine with a load average above 30, one ``make formal`` run
        hit the 240 s limit on seven of twelve proofs and covers, the three
        older proofs among them, and the next run passed all twelve with
-       ``mi_read_ids`` at 170.4 s. The margin to the limit is small on a
+       ``mi_read_ids`` at 170.4 s. With the proofs of this version, one
+       ``make formal`` run at a load average of 18.4 passed all sixteen in
+       137 s, the longest being ``tracker_chain_order`` at 113.0 s (it
+       takes the front end with the chain) and ``sf_owner_single`` at
+       59.0 s. The margin to the limit is small on a
        loaded or two-core machine.
    * - chain decode at small sizes
      - The successor decode of ``mhn_tracker_chain`` works only when
@@ -95,36 +147,76 @@ Failing tests and missed targets
        builds the chain at such a size checks a broken chain, which is why
        the chain proof runs at 32 entries.
    * - tracker life with pinned sets
-     - The 3,712-cycle worst case assumes no entry of a chain finds every
-       way of its set pinned. A request that does waits in the set's queue,
-       up to 800 cycles when first and (k + 1) x 800 with k ahead. A chain
-       whose entries each meet a pinned set can live 8,512 cycles, so the
-       4,096-cycle life is not guaranteed there. A design that retries a
-       request whose lookup would pin an eleventh way of its set, and counts
-       a protocol credit grant until its request releases, was tried and
-       held back: in its first run ``retry_credit`` and the new worst-case
-       test left a ReadShared open past 4,096 cycles. A second version
-       measures a resent request's life from its own REQ flit, as the
-       specification measures an entry's life, and states that the wait
-       from a RetryAck to its PCrdGrant has no bound. Merged with this
-       version for one run of the top-level list, it passed
-       ``retry_credit``, ``pinned_set_life`` and ``tput_overload`` and
-       failed ``stash_way_absent_once`` (a fill not accepted before the
-       stashee answered). It is not part of this version.
+     - The pinned-way limit, the grant count up to the release and the
+       credit rules of design review rows R31 to R34 are in this version,
+       so the specification derives 3,712 cycles for every entry and a bound
+       for every PCrdGrant. Rows R27 to R30 (waits for a back-invalidation
+       entry, an operand slot, a held DBIDResp and a release sweep) are not
+       fixed in this version. A design that retries requests short of those
+       resources was made, but beside the credit rules two of its assertions
+       failed in most random tests, so it was held back. In the last run of
+       this version (``make test`` on the merged RTL) lint, elab, every unit
+       bench, ``make formal`` and the top-level list passed, except
+       ``credit_queue_full`` and ``life_credit_hog`` (listed in
+       ``dv/tests/known_fail.txt``). ``tb_tracker`` passes after its test
+       15j took its release count at the start of the test instead of at
+       time zero. ``pinned_set_life`` was not run on the RTL before the
+       limit, so it is not shown to fail there.
+       ``life_pinned_chain`` holds one set with pulled StashOnceSepUniques
+       and slow ReadUniques while a thirteenth line's chain stays at the
+       cap. On the RTL before the pinned-way limit its longest life was 2,148 cycles, with twelve
+       or more pinning transactions open in 9,969 of 10,000 cycles. With an
+       earlier form of the limit, in one run, the longest was 708 cycles, with 88 RetryAcks and ten
+       or more pinning transactions open in 3,312 cycles (``make test``).
+   * - ``life_wdata_pacing``
+     - Every entry must retire within 4,096 cycles, and the specification
+       derives 3,712 assuming that a DBIDResp held by write data pacing
+       leaves within O (32 cycles). Six nodes keep the tracker full of
+       WriteUniqueFulls whose last beat comes one cycle before
+       WDATA_TIMEOUT. At the reset value (64), on the RTL before the pinned-way limit, in the 40,000-cycle round of
+       the top-level list, a write waited up to 5,199 cycles from its REQ
+       flit to its DBIDResp, and 206 of 2,616 entries lived longer than
+       4,096 cycles, the longest 5,312 (``make test``). A seventh node that
+       sends its data as early as the link allows had a write live 4,967
+       cycles. Held DBIDResps do not leave in the order of their REQ
+       flits: 1,908 writes got theirs after a write whose REQ came later,
+       one of them after 205 such writes. A 16,000-cycle round gave 3,859
+       cycles at the longest, so the longest life grows with the length of
+       the stream. At WDATA_TIMEOUT 16 the longest life was 695 cycles. With the
+       pinned-way limit and the credit rules of this version, which retry
+       some of the writes, the 40,000-cycle round passes (longest life 3,130
+       cycles, ``make test``), but a write still waited 3,017 cycles for its
+       DBIDResp, and 1,458 writes got theirs after a later write. The wait
+       is not derived, so the life bound is not guaranteed under this
+       stream.
    * - CI wall time
      - The requirement aims at half an hour. This version's run of ``bash
-       .ci/run`` took 3,053 s (lint 64 s, elab 226 s, sim-build 353 s and
-       test-unit 676 s side by side, test-top 558 s, coverage 5 s, formal
-       90 s, mutants 2,047 s). The previous version's run took 4,405 s, and
-       the one before that failed after 6,714 s when every top-level mutant
-       build ran out of its hour. The mutant step now shares one compiler
+       .ci/run`` took 2,901 s (lint 59 s, elab 192 s, sim-build 294 s and
+       test-unit 611 s side by side, test-top 636 s, coverage 5 s, formal
+       130 s, mutants 1,836 s). Earlier runs took 3,053 s and 4,405 s, and
+       one failed after 6,714 s when every top-level mutant build ran out of
+       its hour. The mutant step now shares one compiler
        cache among its copies, builds every copy with the same grouping of
        the generated C++ (Verilator's ``-j`` also sets the grouping, so
        copies built with different counts never shared a cached file), runs
-       the control first and alone with its tests side by side (772 s), and
+       the control first and alone with its tests side by side (761 s), and
        runs no more than one top-level build per 6 GB of memory at a time.
-       The longest rows are the two mutant proofs (M17 1,272 s, M05 467 s),
+       The longest rows are the two mutant proofs (M17 1,072 s, M05 392 s),
        which start first. The step is still the largest part of the run.
+   * - credit_queue_full
+     - With the credit fixes the run (200-cycle memory, eight I/O nodes
+       keeping the tracker full, CREDIT_TIMEOUT 512) stops at its error
+       limit at cycle 82,047: ReadNoSnp entries stay open past 4,096 cycles
+       about every 6,500 cycles, the first at cycle 10,060, and the reference
+       model reports the same entries. Its grant check therefore has no
+       result. The memory is far outside the 64-cycle bound that the life
+       derivation assumes, and the period matches the reuse of the test's
+       2,048 lines, but neither cause has been traced. Before the fixes an
+       earlier form of the test (CREDIT_TIMEOUT 16, 150,000 cycles) saw no
+       PCrdGrant for 160,718 cycles, 16 grants later than the bound and 8
+       requests past it with none. After the fixes that form quarantined two
+       well-behaved nodes whose resends waited in the interconnect past 16
+       cycles (see Weaknesses).
    * - message model
      - The message model is checked exhaustively at three requesters and
        one line, family by family. At two lines no family finishes within
@@ -165,18 +257,25 @@ Weaknesses
   how that read gets its memory bytes (a memory read instead of a copy
   from a posted line). The cause is not yet traced.
 * ``sweep_follow_owned`` times each set of the release sweep from the
-  sweep's set register, which the testbench top reads inside the filter.
-  The check of 45 cycles a set (78 when the set changes) therefore depends
-  on that register moving when the sweep moves on. It fails
-  (``dv/tests/known_fail.txt``): one set that the sweep does not change took
-  47 cycles against the specification's 45. The whole sweep, the 24
-  OWNER_LOST records and the poisoned lines meet their checks. Whether the
-  two cycles come from the test's reading of the set register or from the
-  sweep is not yet traced.
+  sweep's set register and hold, which the testbench top reads inside the
+  filter. Under its stream the longest set the sweep does not change took 21
+  cycles at seed 1, and no changed set took more than 3 cycles beyond its 34
+  cycles a line, so the checks against 45 and 78 cycles would not see a
+  sweep one cycle slower a set. The test also checks that the quickest sets
+  take the two cycles (three when changed) of a set that nothing holds up.
+  A copy of the RTL whose sweep spends one more cycle on every set before
+  it moves on fails only those two checks (3 and 4 cycles), with its longest
+  unchanged set at 27 cycles. No top-level test drives a set to its
+  45-cycle bound, so a sweep slower only in its worst case would pass.
 * ``mhn_data_buffer.v`` is past 600 lines after its split, most of them
   port lists and instance wiring.
-* ``mhn_tracker_record`` keeps the request record in flops with 14 read
-  ports, because most read indices are picked in the cycle they are read.
+* ``mhn_tracker_record`` keeps the request record in flops with 11
+  combinational read ports, because most read indices are picked in the
+  cycle they are read or are the TxnIDs of flits at the inputs. The replay
+  and L3 reads have indices known a cycle ahead but stay combinational
+  until ``mhn_tracker_front`` exports their next values. The CompAck, write
+  data, replay, L3 and fault reads still give the whole 133-bit word,
+  although their users take fewer fields.
   The snoop job table keeps its RSP and DAT answer fields and per-target
   bits in flops for the same reason, about 63,000 generic multiplexer cells.
   The whole tracker's generic cell count was not measured (a run stopped at
@@ -186,7 +285,9 @@ Weaknesses
   record read meets a write only for a head entry that is already stale,
   which rests on reasoning and simulation, not a proof. The timer record
   RAM's read address comes from next-head logic that includes the RAM read
-  data, and that path has not been timed.
+  data. That path was timed only inside the snoop engine (``make synth-unit
+  UNIT=mhn_snoop_engine UNIT_ABC=quick``), where every RAM pin has at least
+  312.7 ps of slack.
 * Units check quarantine in the cycle they show a flit. A flit that met its
   deadline but waited in the DAT or snoop-response input queue past the
   node's expiry cycle is logged QUARANTINED. A snoop can also expire a few
@@ -206,32 +307,30 @@ Weaknesses
 * A persist does not count a failing first B that arrives between its REQ
   and its tracker allocation (two cycles, longer while the ingress holds the
   REQ). The specification allows either.
-* The snoop engine holds the DAT input while its head arrived after the
-  oldest expired snoop's deadline. The hold starts from flops (the timer
-  head's age and the registered ``db_din_age``) and runs through one
-  subtract and a compare into the data buffer's show decision. In the
-  first whole-slice netlist, with two subtracts in front of the compare,
-  the worst path through the hold went on through the tracker's DAT take
-  into the data buffer's row bits and missed by 135.9 ps. The timer now
-  keeps the head's age in a flop, which removes one subtract from that
-  path, and the path has not been timed since. The hold also delays write
-  data, and how long it gets is not measured. The tracker holds the DAT input the same way in the cycle a write-data wait
-  expires, from the registered ``db_din_age`` and quarantine view through
-  its deadline adder and timer compares. No directed test shows a late beat
-  at the queue head in that cycle.
-* The filter masks its L4 result with the quarantine view, now built from
-  flops only, on its way to the protocol engine. That path is not among the
-  worst 20,000 endpoints of the first whole-slice netlist (all below
-  -786 ps, ``make synth``), and its own slack there was not read.
-* The snoop timer's own decision (the head compare, the job-table read of
-  the head's job and the settle conditions) still runs in one cycle into
-  the job table and the fault queues inside the snoop engine. The first
-  whole-slice netlist gives about -800 ps there (``make synth``). The
-  quarantine view no longer carries it to other units.
-* An atomic's failed R beat is dropped beat by beat. When beat 0 succeeds
-  and beat 1 fails, beat 0's memory bytes are still posted with their
-  strobes set. The memory model fails both beats together, so no test
-  shows this case.
+* The snoop engine now holds the DAT input while its head arrived after the
+  oldest expired snoop's deadline. That puts the timer head read, two
+  subtracts and a compare in front of the data buffer's show decision.
+  ``se_din_hold`` meets its unit budget with 454.6 ps to spare (``make
+  synth-unit UNIT=mhn_snoop_engine UNIT_BLACKBOXES=mhn_se_jobs``), but the
+  data buffer side of the path is not timed with it. The hold also delays
+  write data, and how long it gets is not measured. The tracker holds the DAT input the same way in
+  the cycle a write-data wait expires, from the registered ``db_din_age``
+  through its deadline adder and timer compares. Both holds were timed only
+  inside their own unit, where the tracker's misses its budget (see unit
+  timing misses), and no directed test shows a late beat at the queue head
+  in that cycle.
+* The filter now masks its L4 result with the same combinational
+  quarantine view as the other units, so that path also reaches the
+  protocol engine untimed.
+* The first R beat of every atomic's read now waits in the fill store until
+  the last beat, and then for a parked-row merge, so the atomic's check and
+  an AtomicStore's operation wait for that merge. Under a long R stream into
+  partly written rows the merge waits until the stream pauses (see above).
+  The added latency was not measured. ``atomic_beat_error`` checks one
+  failed beat in each position. The reference model accepts a posted line
+  that strobes more bytes than it owes, so only the WSTRB checks of that
+  test and ``atomic_error_cases`` show memory bytes posted after a failed
+  read.
 * Atomics hold their line after their CompData while the ALU runs, so
   requests behind an atomic meet the chain cap more often. The
   specification bounds that time by 137 cycles after the last CompData
@@ -247,10 +346,48 @@ Weaknesses
   checkers on. The test was not run on the RTL before the read hold.
 * While an ALU read holds its bank, DAT input shows no flit, for up to six
   cycles for each check or operation.
-* The set queue of a pinned set also holds back requests that need no way,
-  for example a WriteNoSnp to an absent line of that set.
-* A request that found its set pinned is served in arrival order, but its
-  wait is derived only as (k + 1) x 800 cycles with k requests ahead.
+* A request with AllowRetry 1 that hits its line is retried at the
+  pinned-way limit like one that takes a new way, because it would pin its
+  line's way. The limit counts the pins sent with the lookup in L2, two
+  cycles before L4, so a request can be retried for a pin that frees in
+  those two cycles. The specification states this count.
+* A grant counts until its credited request releases its line, so at most
+  two credited requests are in the tracker and PCrdGrant flits come more
+  slowly under overload. The grant bound (interface specification, Wait for
+  a grant) is 164,928 cycles for a slot's next credit at the register
+  maxima, and k times that for the k-th credit a slot is owed, so a source
+  whose requests keep meeting a pinned set can still wait many entry lives
+  for its credits. The testbench agents now measure a
+  resent request's life from its resend, as the specification measures an
+  entry's life from its REQ flit. Before, they measured it from the first
+  issue, which counted the wait for the credit. With grants counting until
+  the release, that measure is the likely cause of the ReadShared reported
+  open past 4,096 cycles in ``retry_credit`` and ``pinned_set_life``. This
+  was found by reading the agent and the credit unit. With the credit fixes
+  of R31 to R34, ``retry_credit``, ``pinned_set_life`` and ``tput_overload``
+  pass (``tput_overload`` in ``make test`` gives 1.000 DAT-out beats and
+  0.015 retries a cycle and a longest life of 521 cycles), but no run
+  isolated the agent's measure as the cause.
+* ``stash_way_absent_once`` now fills the set nine lines and then three,
+  with an 8-cycle memory and an 85-cycle stashee answer, so that no fill
+  meets the pinned-way limit beside the held way. Twelve fills at once
+  would have three of them retried, which the test does not cover.
+* The reference model checks a RetryAck given for the pinned-way limit
+  against an upper bound of the pins (every other line of the set with an
+  outstanding transaction or a release in the last 16 cycles). It accepts
+  such a RetryAck for a request that would have pinned no way, and it does
+  not check that a request at the limit was retried.
+* That a credited lookup always finds a way, and that requests with
+  AllowRetry 1 pin at most ten ways of a set, rest on the derivation and on
+  the assertions ``a_credited_finds_way`` and ``a_plain_pins_within_limit``
+  in simulation. Neither has a proof. The assertion checks the set of every
+  lookup in L2, not every set in every cycle.
+* The pipeline model (``dv/murphi/mhn_pipe.m``) still counts a grant until
+  its request is head and makes a lookup that finds every way pinned again.
+  It was not updated for the pinned-way limit.
+* ``tb_tracker`` test 15e drives a filter model that refuses every way while
+  no way is pinned in the tracker, which the slice cannot show. It checks
+  that such a lookup is made again.
 * The copy unit that fills a line from a posted line takes a bank after
   every other user. Its checker bounds (32 cycles) are simulated, not
   proven. A chunk poisoned for a discarded owner is written whole with
@@ -347,9 +484,13 @@ Weaknesses
   for write data also assumes a requester response of 4 cycles and an
   interconnect that serves the slice's DAT input in arrival order.
 * The tracker life bound assumes that a DBIDResp held by write data pacing
-  leaves within O. That is not derived. With every write ahead of it
-  answering just before its deadline, four writes pass per W + 1 cycles, so
-  a DBIDResp behind many such writes can wait hundreds of cycles.
+  leaves within O. That is not derived and does not hold. With every write
+  ahead of it answering just before its deadline, about four writes pass
+  per W + 1 cycles, so a write behind a tracker full of such writes waits
+  thousands of cycles (``life_wdata_pacing`` in the failing tests above).
+  The specification states no order for held DBIDResps, and the slice
+  lets later writes pass a held one, so the wait of one write is not bound
+  by the number of writes ahead of it.
 * The pacing budget is fixed at 8 beats, the figure for the smallest
   WDATA_TIMEOUT. With a larger timeout it still holds DBIDResps back, and
   with a slower interconnect (a longer round trip) it limits a write stream
@@ -378,6 +519,31 @@ Weaknesses
   blamed. The test was not run on the RTL before pacing, so it is not shown
   to fail there. Snoop data is not paced, and how long a held DBIDResp
   waits is not part of the tracker-life derivation.
+* A node that never spends its credits holds one of the two grants that
+  count against the limit for CREDIT_TIMEOUT after each PCrdGrant, and an
+  entry reserved with it. In ``life_credit_hog`` (CREDIT_TIMEOUT 1,024)
+  such a node was granted 7 credits for its 7 RetryAcks and had 7
+  CREDIT_UNUSED faults logged, each within 64 cycles of its expiry, while a
+  node retried 68 times got and spent 68 grants. Another node waited up to
+  2,466 cycles from a RetryAck to its PCrdGrant. The specification bounds
+  no such wait and counts it in no entry's life. The entries of every other
+  node retired within 838 cycles (``make test``).
+* The chains of ``life_owner_chain`` (eight nodes' ReadUniques and two
+  nodes' AtomicLoads on one line, owners answering five cycles before
+  SNP_TIMEOUT without data, CompAcks five cycles before COMPACK_TIMEOUT,
+  operands one cycle before WDATA_TIMEOUT) and of ``life_pinned_chain`` (a
+  set held by pulled StashOnceSepUniques and slow ReadUniques, with a
+  thirteenth line's chain at the cap and four more lines asking for ways)
+  retired within 915 and 2,148 cycles (``make test``). Neither reached the
+  worst case the specification derives, and the pinned-set test did not
+  find the set queue's (k + 1) x 800 cycles.
+* The ``life_*`` tests measure an entry's life at the ports from its REQ
+  flit to its last flit, a forwarding snoop's answer and a write's B
+  response. They take an atomic's B as the first B of its line whose data
+  reached memory after the atomic's last flit. On a line with several
+  atomics that can be the B of the write before it, so an atomic's life
+  can be read up to one memory access short. Flits between an owner and
+  the requester never reach the slice's ports and are not counted.
 * The stash way error that came and went in rand_conflict seeds 1 and 3
   was a reference-model fault (a back-invalidation's snoop group bound to
   the stash that followed it in the chain). ``stash_behind_backinv`` pins
@@ -402,9 +568,36 @@ Weaknesses
   sim-build`` compiles on every core.
 * Reading the tracker-life rule with the pinned-way limit case by case
   found nine cases in which the 3,712-cycle bound or the duty never to hang
-  does not follow from the specification (design review rows R26 to R34):
-  the definition of a pin, waits for a back-invalidation entry, waits for
-  an atomic operand slot, DBIDResps held by write data pacing, lookups held
-  by a release sweep, the credits of a quarantined node, grants that expire
-  unused, grants starved by new requests, and the saturating owed count.
-  None has a fix or a test yet, and none has been shown by a run.
+  does not follow from the specification (design review rows R26 to R34).
+  R26 (the definition of a pin) and R31 to R34 (the credits of a quarantined
+  node, grants that expire unused, grants starved by new requests, and the
+  saturating owed count) are fixed, each with a test. R27 to R30 (waits for
+  a back-invalidation entry, waits for an atomic operand slot, DBIDResps
+  held by write data pacing, and lookups held by a release sweep) have no
+  fix or test yet and have not been shown by a run.
+* The grant bound assumes that no release sweep runs. The sweep takes a
+  tracker entry for each poisoned write while two entries are free, below
+  the back-invalidation reserve and the entries kept for grants, so while a
+  node that owns many lines is swept a grant can wait for the whole sweep
+  (design review row R30). No test covers a grant during a sweep.
+* A source with more than 8,191 requests retried at once loses the credits
+  beyond that count, and no fault is logged for it. A source that keeps one
+  TxnID per retried request has at most 4,096. ``credit_owed_wide`` retries
+  300 requests of one source, not 8,192.
+* An expired grant now quarantines its node at once, and a credited
+  request counts as arrived only when it is valid at the REQ port. A
+  well-behaved requester whose resend waits in a congested interconnect for
+  longer than CREDIT_TIMEOUT is therefore quarantined. A run of
+  ``credit_queue_full`` with CREDIT_TIMEOUT at 16 showed it: eight nodes
+  kept the REQ link full, a resend waited behind the other nodes' requests,
+  the grants of slots 16 and 17 expired in cycles 756 and 759, and both
+  nodes were quarantined and their requests rejected. The test now keeps the
+  reset value (512). Nothing in the slice holds grants back while the REQ
+  link is loaded, as write data pacing does for write data.
+* While any slot is owed a credit, the tracker keeps one more entry from
+  requests with AllowRetry 1, so an overloaded slice retries a little more
+  often than before.
+* The credit pick and the owed counters now read the quarantine view,
+  which comes from the snoop timers through ``quarantine_view_now``, where
+  they read QUAR_STATUS before. The path from the snoop timers into the
+  registered pick has not been synthesized or timed.

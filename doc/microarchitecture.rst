@@ -77,8 +77,6 @@ mhn_tracker_wait        waits on other nodes (snoop jobs, CompAck, write
                         data, stash offers), timers and the faults they
                         raise
 mhn_tracker_fault       pending entry faults by class and the fault port
-mhn_tracker_way_wait    queue of the requests waiting for a way of a
-                        pinned set
 mhn_tracker_action      memory reads and writes, data sends, atomics and
                         forwarding from posted lines
 mhn_tracker_reply       queued responses, follow-ups and the RespErr of
@@ -132,17 +130,28 @@ timeout record comes from the same builder in ``mhn_tracker_fault`` as the
 entry records (``late_ack_record``), read at the CompAck's entry, so both
 name the same node and TxnID.
 
-The way queue keeps, per entry, a waiting bit and the number of waiters
-ahead of it in its set. In L2 the entry of the lookup takes the other
-waiters of its set with ``set_match``, and in L3 a balanced adder tree
-counts them. Lookups of one set are serialized
-from L1 to L4, so that count and the set's waiters are still the same when
-the lookup reaches L4. There the lookup yields (``l4_way_yield``, taken as a
-redo) when an older waiter exists, and joins the queue behind the others. A
-lookup that finds no way joins as the first. When the first waiter's lookup
-completes it leaves, and every other waiter of the set counts one down. A
-waiter with others ahead is masked out of the replay pick, so it makes no
-lookup until it is first. A pull's second lookup never yields.
+The front end keeps the pinned-way limit. It registers the pinned ways it
+sends the filter with a lookup in L2 (``trk_pin_ways``), counts them in L3
+and registers the result, so L4 sees whether ten or more ways of the set
+are pinned by other entries (``l4_pin_full_reg``) together with the entry's
+credited bit. A StashOnce or stash offer at that limit is retried in the
+front end, because every offer holds a way. For any other request the
+protocol engine decides: it retries (``pe_retry``) when the lookup would
+leave the line in the filter, which is exactly the way the entry records at
+L4. A retry takes the path of a quarantined requester through the chain,
+waits and actions, so it writes nothing and holds no way, and the reply
+unit queues a RetryAck in place of the Comp NDERR. Its flit carries DBID 0
+and group 0, and when the RSP arbiter takes it the tracker pulses
+``trk_owe_valid`` with the requester's slot, so the ingress adds one to that
+slot's owed count. Both RetryAck sources may owe one slot a credit in the
+same cycle, and the counter adds both and saturates.
+
+Pins are added only at L4 of a lookup of their set, and lookups of one set
+are serialized from L1 to L4, so the count seen in L2 can only be too high
+by L4 (a pin that frees in between), never too low. The only lookup made
+again is one that takes a victim and finds no entry for its
+back-invalidation. No request waits for a way, so there is no queue per
+set and no mask on the replay pick.
 
 A pulled WriteUnique*Stash makes its line whole before its second lookup.
 Once R's data and every snoop answer are in, a line that is not whole gets
@@ -295,13 +304,8 @@ cancel_allowed      WriteNoSnpPtl, WriteUniquePtl and
                     WriteUniquePtlStash (WriteDataCancel allowed)
 ==================  ==============================================
 
-Back-invalidation and sweep entries have none of them set. Only three fields
-are seen for every entry: the line address, which the CAM compares across
-all entries, and the requester and stash slots, which ``mhn_tracker_in``
-decodes per entry for quarantined waits and timeouts. Every other use reads
-the record through one of 14 read ports, each with its own index:
+Back-invalidation and sweep entries have none of them set.
 
-============  ===========================  ========  ===========================
 port          index                        user      fields used
 ============  ===========================  ========  ===========================
 replay        replay pick                  front     address
@@ -323,14 +327,129 @@ fault         fault pick                   fault     address, opcode,
                                                      requester, data target
 write_error   ``write_error_trk_reg``      tracker   address
 ============  ===========================  ========  ===========================
+=======
+The record is stored as one word per entry in the layout of the read port
+word (``mhn_tracker_record.vh``), except that the stored word keeps the
+stashee node and the TxnID of a pull's answer where the port word has the
+data target. A read forms the data target from the entry's pull flag. All
+writes of an entry go through one update function, which a registered read
+also applies to the entry it reads, so a read taken a cycle ahead sees the
+writes of that cycle.
 
-We keep the record in flops with these ports rather than in a
-fakeregfile_128x64 (1R1W) behind a wrapper. The macro gives one read a cycle,
-and its read must be issued a cycle ahead of use. Most of the indices are
-picked in the cycle they are read (the arbiter picks of the memory read, data
-send, response, atomic slot and fault, and the CompAck and write data
-TxnIDs), so reading them a stage earlier would move flits at the ports by a
-cycle, and 14 reads a cycle would need 14 copies of the macro.
+Three fields and the attribute bits leave the record for every entry at
+once:
+
+===================  ========  ===================================================
+output               user      use
+===================  ========  ===================================================
+``addr_flat``        cam       per-entry compare with the request, victim,
+                               lookup, check, post and write error addresses and
+                               the pinned set, all 128 entries at once
+``slot_flat``        in        per-entry slot decode for quarantined waits and
+                               timer expiry, all entries at once
+``stash_slot_flat``  in        as ``slot_flat``, for pulls
+attribute bits       action,   per-entry state updates, and single bits that
+                     reply,    ``in`` and ``out`` pick at the write data, L4,
+                     wait,     check and memory read indices
+                     pace,
+                     in, out
+===================  ========  ===================================================
+
+None of them feeds only index-picked selects, so all stay flat. The attribute
+bits are 768 flops in all, and their picks are one bit wide.
+
+Every other use reads the record through a read port. The record first had
+14 of them, each a 128-to-1 select of the whole 133-bit word. The table
+gives each port's index, whether that index is known a cycle before the
+read, and what its user does with the word.
+
+============  ===========================  =====  ========  =================================
+port          index                        ahead  user      fields used
+============  ===========================  =====  ========  =================================
+replay        ``replay_index_reg``         yes    front     address of a replayed lookup
+l3            ``l3_trk_reg``               yes    front     address for the L3 compare,
+                                                            opcodes and slots into L4
+l4            ``l4_trk_reg``               yes    front,    stash slot and LPID, data target
+                                                  out       of a forwarding snoop
+snoop         L4 index or back-            no     out       address, opcode, TxnID
+              invalidation grant
+check         check grant                  no     out       address
+memory read   L4 index or check grant      no     out       address, data target
+memory write  memory write grant           no     out       address
+data send     data send grant              no     out       data target
+response      response grant               no     out       requester, data target,
+                                                            stash group
+atomic        atomic slot grant            no     out       opcode, offset, size
+compack       TxnID of the CompAck         no     in,       address, opcode, TxnID,
+                                                  fault     data target
+write data    TxnID of the DAT flit        no     in        requester, atomic beat
+fault         fault grant                  no     fault     address, opcode, requester,
+                                                            data target
+write error   ``write_error_trk_reg``      yes    tracker   address for the CAM
+============  ===========================  =====  ========  =================================
+
+Every user picks one entry by its index. We have restructured the ports as
+follows:
+
+* The L4 port is the L3 read taken into a register (133 flops) with the
+  writes of that cycle applied, because ``l4_trk_reg`` is always the
+  ``l3_trk_reg`` of the cycle before (``a_l4_follows_l3``).
+* The memory read index is either the L4 index or the check grant, so the
+  memory read takes its fields from the L4 and check reads and has no port
+  of its own.
+* The write error address is read a cycle ahead, at the memory interface's
+  error index while its error is valid, into a 42-bit register.
+* The snoop, check, memory write, data send, response and atomic reads give
+  only the fields that ``mhn_tracker_out`` takes (16 to 65 bits instead of
+  133). The split flow maps the record alone, where an unused output bit
+  still costs its 128-to-1 multiplexer.
+
+This leaves 11 combinational ports, five of them 133 bits wide (replay, L3,
+CompAck, write data and fault), and two registered reads. The remaining
+ports stay combinational for these reasons:
+
+* The replay and L3 indices are registers in ``mhn_tracker_front``, which
+  does not yet export their next values. The L3 read a stage ahead would
+  also have to see the entry written at L2 for a new request, which the
+  update function already covers.
+* The arbiter grants (snoop, check, memory write, data send, response,
+  atomic slot and fault) are picked in the cycle they are read. Reading a
+  stage ahead means picking a cycle earlier, which adds a cycle from the
+  entry's state change to its flit on every one of these paths, and the
+  grant would clear its request a cycle late.
+* The CompAck and write data indices are the TxnIDs of flits at the
+  inputs, so a read a stage ahead would hold every CompAck and write data
+  beat a cycle longer.
+
+With 11 reads a cycle the record cannot sit in a fakeregfile_128x64 (1R1W),
+which gives one read a cycle, so it stays in flops.
+
+The record's cell counts before and after these changes are below. The
+generic count is from ``make synth-generic UNIT=mhn_tracker_record``
+(Yosys ``synth -flatten -noabc -noshare`` as in ``make synth-unit``). The
+mapped count, area and worst setup slack at 2.5 ns are from
+``make synth-unit UNIT=mhn_tracker_record UNIT_ABC=quick``, which times the
+unit alone.
+
+==========================================  ========  ========  ==========  =====
+version                                     generic   mapped    area um2    slack
+                                                                            (ps)
+==========================================  ========  ========  ==========  =====
+14 combinational ports                      274,476   528,875   54,379.5    510.3
+L4 read taken from the L3 read              258,389   504,386   52,255.6    376.0
+memory read from the L4 and check reads     241,498   468,296   48,973.7    426.6
+write error address read a cycle ahead      230,321   447,711   46,389.5    366.4
+field reads for ``mhn_tracker_out``         162,122   318,088   34,811.1    417.4
+==========================================  ========  ========  ==========  =====
+
+After the changes, the worst path of the unit runs from ``l3_index`` to the
+data target in ``l3_record`` (from ``check_index`` in the second version),
+because a read selects the entry before its pull flag. These paths run from
+a unit input to a unit output, so their slack is what is left after the
+input and output budgets of ``make synth-unit`` (30% of the cycle each).
+The L3 path is the same logic in every version after the first change, yet
+its slack was 376.0, 366.4 and 417.4 ps in the three runs where it was the
+worst.
 
 Lookup pipeline
 ---------------
@@ -463,6 +582,13 @@ Every case is inside the derived bound. The stream that follows the sweep's
 bank gives 35 cycles a set, because few of its sets change. There the
 longest wait of a line for the tracker was 34 cycles.
 
+The sweep moves its set register on as soon as it has written a set, but
+holds the next set only once the hand-off buffer is empty. The wait for the
+tracker to take a set's owned lines therefore passes while the register
+already names the next set, and that set is not held meanwhile, so lookups
+may reach it. A set is timed from the first cycle the sweep holds it, and the
+hand-off counts against the set whose lines it carries.
+
 Internal interfaces
 -------------------
 
@@ -484,12 +610,18 @@ NDERR, its RetryAck and its PCrdGrant flits through ``ing_rsp_valid`` /
 ``trk_ing_rsp_ready`` into the RSP output arbiter.
 
 ``ing_pcrd_reserve`` counts granted credits whose request has not arrived,
-so the tracker holds that many entries back. ``trk_free_count`` is the
-registered number of free entries. ``trk_pcrd_head`` pulses when the entry
-of a credited request becomes head of its chain, which ends that grant's
-count against the limit of two. The credit head pick and the pick of
-back-invalidation and sweep line clears are registered a cycle ahead of
-their grants, and a held pick is granted only while its entry still asks.
+plus one while any slot is owed a credit, so the tracker holds that many
+entries back from requests with AllowRetry 1. ``trk_free_count`` is the
+registered number of free entries. ``trk_pcrd_release`` pulses when the
+entry of a credited request releases its line, which ends that grant's
+count against the limit of two, so at most two credited entries are in the
+tracker. The entry keeps its credited bit until the release, and the report
+is a bit of its own that outlives the entry, which may retire and be
+allocated again before the report is taken. The credit release pick and the
+pick of back-invalidation and sweep line clears are registered a cycle
+ahead of their grants, and a held pick is granted only while it is still
+asked for. ``trk_owe_valid`` and ``trk_owe_slot`` report a RetryAck the
+tracker sent.
 ``trk_ing_rsp_sent`` pulses in the cycle a
 flit taken from ``ing_rsp_flit`` is valid at ``m_rsp``, so the ingress
 starts a credit timeout when its PCrdGrant is on the port.
@@ -536,8 +668,8 @@ is in the filter it holds the line's way, also after a WriteUnique*Stash
 takes the line out. When the line is absent, the first lookup takes
 ``sf_res_way`` as a read would. A valid victim there gets its
 back-invalidation entry, and the tracker frees the way with an update whose
-``trk_upd_line_valid`` is low. With no way or no entry for the victim the
-lookup is made again, as ``pe_redo`` does for a read. ``trk_held_valid`` and
+``trk_upd_line_valid`` is low. With no entry for the victim the lookup is
+made again, as ``pe_redo`` does for a read. ``trk_held_valid`` and
 ``trk_held_way`` answer with ``trk_pin_ways`` for the pull's second lookup,
 and the filter gives that way to a miss instead of a replacement pick. The
 held way is invalid then, so the pull never takes a victim or a second way.
@@ -793,8 +925,8 @@ and one fill port. A row looks only at its own bank's port.
 R beats cannot be held back, and a stream of them into partly written rows
 of one bank would need two bank cycles per beat. So every R beat is written
 in the cycle after it arrives. A beat for an empty row goes straight into its
-bank. Any other beat, or one whose bank is taken by a merge write, is parked
-in a fill store, one 256x256 macro with a row for every buffer row. Parked
+bank. Any other beat, one whose bank is taken by a merge write, or the first
+beat of an atomic's read (see Atomics) is parked in a fill store, one 256x256 macro with a row for every buffer row. Parked
 rows are merged into their banks later, one a cycle, picked round-robin
 whenever the store and the bank are free. A parked row is not read until
 its merge, and a new allocation of the line drops it. The only write it
@@ -952,7 +1084,10 @@ indexed by tracker with the order of its reads kept beside it, and the table
 refills the head queue in cycles with no table write. A new read may pass
 reads that wait, as reads of different lines have no order on AXI. Every R
 beat is written into the entry's line through ``mi_fill_*`` (always taken,
-fills invalid bytes only). With ``trk_mr_ct`` set, each beat is also offered
+fills invalid bytes only), except the beats of an atomic's failed read.
+``mi_fill_err`` is high on a first beat that failed and on a last beat when
+either beat failed, and the last beat carries the first beat's RUSER in
+``mi_fill_first_poison``. With ``trk_mr_ct`` set, each beat is also offered
 as CompData cut-through; a beat the arbiter does not take stays in the line.
 ``mi_mr_done_valid`` pulses when both beats are in, with the beats that went
 out (``mi_mr_done_sent``) and the mapped RespErr.
@@ -1043,10 +1178,26 @@ operation was not performed because a chunk it touches is poisoned, and
 with ``at_done_unchanged`` when an AtomicCompare did not match. In both
 cases the ALU writes nothing, and the tracker posts the old line only when
 it came as dirty snoop data, whole or partial (SnpRespDataPtl merged over
-memory). When the memory read under partial snoop data fails, the tracker
-posts nothing, because the read's beats filled the other bytes of the
-buffer line and the ALU still runs. The dirty bytes are then lost, which
-the specification does not allow.
+memory).
+
+A failed memory read also skips the operation, and the posted line must
+then hold the snoop bytes alone. R beats cannot be held back, so the data
+buffer handles an atomic's read (``mi_fill_atomic``, the tracker's atomic
+bit of the line) as follows:
+
+* a beat with ``mi_fill_err`` is dropped, so a second beat after a failed
+  first one is dropped as well;
+* the first beat is always parked, and its poison is not merged yet. The
+  parked row takes no part in the merge until the last beat arrives;
+* the last beat drops the parked first beat when either beat failed.
+  Otherwise it merges the first beat's poison into the row's bits in its
+  own fill stage cycle, and the row is merged into its bank like any
+  parked row.
+
+The ALU's read and the CompData wait for that merge as for any parked
+row. A parked row takes no DAT input, ALU or copy write, and an atomic's
+line takes no held beat, so the poison update never meets another write of
+its row (``a_first_poison_alone``).
 
 The ALU runs one check or operation at a time. A slot waits for one of
 them at a time, because the execution of an atomic follows its CompData and
@@ -1184,23 +1335,69 @@ thousands of cycles. A node in the node table can show 21 classes (1 to 3,
 5 to 18 and 22 to 25, since UNKNOWN_SRC never names a slot), and the three
 AXI classes merge by class alone.
 
+Protocol credits
+~~~~~~~~~~~~~~~~
+
+``mhn_req_credit`` keeps a 13-bit owed count per node slot and two grant
+slots, one per grant that may count. A grant slot goes from free to
+pending when the ingress picks its PCrdGrant, to sent when the RSP arbiter
+takes the flit, and to waiting when the flit is on ``m_rsp``. There its
+timer runs until the credited request arrives at the REQ port. A request
+in L1 spends the credit its arrival stopped, else the oldest waiting one.
+``arrived_reg`` counts the credited requests accepted whose line is not yet
+released, and ``busy_count`` plus ``arrived_reg`` is the count held
+against the limit of two.
+
+The candidate slot is picked one cycle ahead, round robin from the slot
+after the one granted last, and a grant is never issued in the cycle after
+another, so the pick always sees the pointer it moved. A grant needs a
+free count, the candidate still eligible, and more free entries than the
+back-invalidation reserve plus the grants reserved. While the candidate is
+valid, ``ing_pcrd_reserve`` carries one entry more than the grants
+reserved. The tracker admits a request with AllowRetry 1 only while its
+free count is above the back-invalidation reserve plus
+``ing_pcrd_reserve``, so in the cycle an entry frees for a grant no such
+request can take it, and a grant and an accept in one cycle still leave
+every reservation covered. The grant therefore needs no margin of its own.
+``a_plain_beyond_reserve`` asserts the tracker's side of this.
+
+A slot that is invalid or in ``quarantine_view`` (``slot_off``) has its
+owed count cleared and is never eligible. A waiting grant slot whose
+source is such a slot frees in the next cycle with no fault, unless L1
+holds a request that matched it. That request was checked before the
+quarantine and spends the credit as it leaves. A pending or sent grant
+slot reaches the waiting state first, a few cycles later. An expired
+grant logs CREDIT_UNUSED and sets the source's bit in ``ing_timed_out``,
+which joins the quarantine view in the next cycle. The error unit treats
+CREDIT_UNUSED as a timeout class, so QUAR_STATUS follows.
+
+The owed count has 13 bits, so a source with up to 8,191 requests retried
+at once is owed every credit. ``make formal PROOFS=req_credit_count``
+proves that grants go only to live, owed slots outside the quarantine
+view, that a waiting credit of such a slot ends in the next cycle, that an
+expired grant marks its source, and that the extra entry is reserved while
+any slot is owed.
+
 Quarantine view
 ~~~~~~~~~~~~~~~
 
 A timeout quarantines its node at once, but QUAR_STATUS (``er_quarantined``)
 shows it only three cycles after the fault port, and later still when the
-fault waits for the port. So the tracker and the snoop engine each keep the
-slots their own timers blamed (``trk_timed_out``, ``se_timed_out``) from the
-cycle after the expiry until ``er_quarantined`` shows them. ``mhn_slice``
-ORs both with ``er_quarantined`` into ``quarantine_view``, and every unit
-that checks an incoming flit or ends a wait uses that view:
+fault waits for the port. So the tracker, the snoop engine and the credit
+unit each keep the slots their own timers blamed (``trk_timed_out``,
+``se_timed_out``, ``ing_timed_out``) from the cycle after the expiry until
+``er_quarantined`` shows them. ``mhn_slice`` ORs them with
+``er_quarantined`` into ``quarantine_view``, and every unit that checks an
+incoming flit or ends a wait uses that view:
 
 * the request ingress rejects a REQ from the slot as QUARANTINED;
 * the tracker refuses its CompAcks as QUARANTINED, ends its waits on the
   slot and completes its requests that reach L4 with Comp NDERR;
 * the snoop engine logs its snoop answers and snoop data as QUARANTINED and
   counts it as answered I;
-* the data buffer logs its other DAT flits as QUARANTINED.
+* the data buffer logs its other DAT flits as QUARANTINED;
+* the credit unit clears the slot's owed count, skips it in the grant
+  pick and ends its unused credits.
 
 The view is built from flops only. No expiry compare reaches another
 unit's input in its own cycle, so every unit, the snoop engine included,
@@ -1298,9 +1495,9 @@ returns unknown data for a read of the row written in that cycle.
      - three ``fakeregfile_128x64``
      - read a cycle ahead of use, as described in Job table storage
    * - tracker request record (``mhn_tracker_record``)
-     - 17,536
-     - 14 reads of different entries, up to four writes, and the address
-       and slots of every entry
+     - 17,792
+     - 11 reads of different entries and two registered reads, up to four
+       writes, and the address and slots of every entry
      - flops
      - the address compare looks at every entry, and most read indices are
        picked in the cycle they are read (see the request record above)
@@ -1333,7 +1530,10 @@ Synthesis
 several flow runs (``make synth-split``). Each large unit of
 ``SYN_SPLIT_UNITS`` is synthesized alone as its own top, and the slice is
 synthesized once more with those units as black boxes. Every run maps with
-the flow's own script and keeps the hierarchy. ``syn/split_join.tcl`` joins
+the flow's own script. The slice run keeps the hierarchy of every module
+above 1,000 gate equivalents, and a unit run is flattened before its coarse
+passes, because the kept hierarchy makes the flow run its first coarse pass
+with resource sharing, which took over 20 minutes on the larger units. ``syn/split_join.tcl`` joins
 the netlists into one and counts its cells. OpenSTA then times the joined
 netlist at the slow corner (``syn/sta.tcl``), and ``syn/report.sh`` writes
 ``build/syn_split/summary.txt``. The report script fails when a report or
@@ -1355,8 +1555,12 @@ mapped for one unit, alone and with the port constraints of ``make
 synth-unit`` (below), so a unit's figure comes from the same mapping as the
 slice's.
 
-The split units mapped so far give these sizes (asap7 cells including
-submodules and macros, from the flow's ``synth_stat.txt``).
+The full-size run of ``make synth`` on this machine, shared with other
+builds, gave these sizes (asap7 cells including submodules and macros, from
+the joined netlist's ``synth_stat.txt``) and flow wall times. It ran on the
+RTL before the tracker record took its reads a stage ahead, so the record's
+figure is that of its 14-port form (see the record's table above for the
+new one).
 
 .. list-table::
    :header-rows: 1
@@ -1366,30 +1570,50 @@ submodules and macros, from the flow's ``synth_stat.txt``).
      - cells
      - area (um^2)
      - flow wall time
-   * - ``mhn_se_jobs`` (before the send pick change)
-     - 207,887
-     - 26,169
-     - 46 min
+   * - ``mhn_tracker_record``
+     - 520,319
+     - 53,460
+     - 40 min
+   * - ``mhn_se_jobs``
+     - 198,642
+     - 25,496
+     - 29 min
+   * - ``mhn_db_row_bits``
+     - 180,682
+     - 19,749
+     - 58 min
+   * - ``mhn_snoop_filter``
+     - 73,018
+     - 141,031
+     - 7 min
+   * - ``mhn_mi_write``
+     - 57,259
+     - 7,859
+     - 5 min
+   * - ``mhn_tracker_cam``
+     - 53,914
+     - 7,391
+     - 8 min
    * - ``mhn_err_merge``
      - 51,199
      - 7,050
-     - 29 min
-   * - ``mhn_mi_write``
-     - 57,534
-     - 7,870
-     - 26 min
-   * - ``mhn_tracker_fault``
-     - 30,415
-     - 3,470
-     - 25 min
+     - 8 min
    * - ``mhn_tracker_chain``
      - 48,776
      - 6,536
-     - 8 min
-   * - ``mhn_tracker_wait``
-     - 31,891
-     - 4,394
-     - 9 min
+     - 6 min
+   * - ``mhn_tracker_in``
+     - 47,074
+     - 4,790
+     - 23 min
+   * - the rest of the slice (slice run)
+     - 220,608
+     - 42,488
+     - 29 min
+   * - whole slice
+     - 1,659,005
+     - 341,060
+     - 3,991 s
 
 .. list-table::
    :header-rows: 1
@@ -1427,6 +1651,185 @@ Before placement the reset net has no buffer tree, so ``syn/sta.tcl`` times
 data pins only and leaves ``rst_n`` out. Port delays take 30% of the cycle
 on each side (``syn/constraints.sdc``).
 
+Generic cell counts
+~~~~~~~~~~~~~~~~~~~
+
+The time ABC takes on a module grows with its generic netlist, so we rank
+the units by their size after the coarse passes, before any mapping. ``make
+synth-count UNIT=<module>`` reads a module and its submodules as
+``syn/unit/synth.tcl`` does (read_slang with ``--no-implicit-memories``),
+runs ``synth -flatten -noabc -noshare`` and counts the generic gates and
+flops of the flat result (``syn/unit/count.tcl``). A RAM macro counts as
+one cell. ``make synth-count`` without ``UNIT`` counts every unit of the
+slice and the submodules of the tracker, the snoop engine and the data
+buffer, two Yosys runs at a time, and writes the ranking to
+``build/syn_count/all.txt``. A submodule instantiated more than once
+(``mhn_se_check``, ``mhn_se_fault_queue``, ``mhn_rr_arbiter``) is counted
+once, with its default parameters.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 14 12 34
+
+   * - unit
+     - generic cells
+     - flops
+     - make target
+   * - ``mhn_tracker``
+     - 557,469
+     - 44,166
+     - ``make synth-count UNIT=mhn_tracker``
+   * - ``mhn_tracker_record`` (in ``mhn_tracker``)
+     - 274,476
+     - 17,792
+     - ``make synth-count UNIT=mhn_tracker_record``
+   * - ``mhn_snoop_engine``
+     - 167,652
+     - 27,080
+     - ``make synth-count UNIT=mhn_snoop_engine``
+   * - ``mhn_data_buffer``
+     - 158,876
+     - 18,766
+     - ``make synth-count UNIT=mhn_data_buffer``
+   * - ``mhn_se_jobs`` (in ``mhn_snoop_engine``)
+     - 155,723
+     - 24,859
+     - ``make synth-count UNIT=mhn_se_jobs``
+   * - ``mhn_db_row_bits`` (in ``mhn_data_buffer``)
+     - 113,361
+     - 10,624
+     - ``make synth-count UNIT=mhn_db_row_bits``
+   * - ``mhn_err_regs``
+     - 102,089
+     - 12,957
+     - ``make synth-count UNIT=mhn_err_regs``
+   * - ``mhn_tracker_in`` (in ``mhn_tracker``)
+     - 68,289
+     - 1,023
+     - ``make synth-count UNIT=mhn_tracker_in``
+   * - ``mhn_tracker_cam`` (in ``mhn_tracker``)
+     - 67,584
+     - 0
+     - ``make synth-count UNIT=mhn_tracker_cam``
+   * - ``mhn_tracker_chain`` (in ``mhn_tracker``)
+     - 61,574
+     - 6,656
+     - ``make synth-count UNIT=mhn_tracker_chain``
+   * - ``mhn_snoop_filter``
+     - 59,610
+     - 7,533
+     - ``make synth-count UNIT=mhn_snoop_filter``
+   * - ``mhn_mem_if``
+     - 52,076
+     - 15,958
+     - ``make synth-count UNIT=mhn_mem_if``
+   * - ``mhn_tracker_reply`` (in ``mhn_tracker``)
+     - 47,357
+     - 2,944
+     - ``make synth-count UNIT=mhn_tracker_reply``
+   * - ``mhn_tracker_out`` (in ``mhn_tracker``)
+     - 42,647
+     - 1,350
+     - ``make synth-count UNIT=mhn_tracker_out``
+   * - ``mhn_tracker_action`` (in ``mhn_tracker``)
+     - 42,530
+     - 4,480
+     - ``make synth-count UNIT=mhn_tracker_action``
+   * - ``mhn_tracker_front`` (in ``mhn_tracker``)
+     - 40,621
+     - 2,134
+     - ``make synth-count UNIT=mhn_tracker_front``
+   * - ``mhn_tracker_wait`` (in ``mhn_tracker``)
+     - 37,656
+     - 5,128
+     - ``make synth-count UNIT=mhn_tracker_wait``
+   * - ``mhn_tracker_fault`` (in ``mhn_tracker``)
+     - 32,592
+     - 2,520
+     - ``make synth-count UNIT=mhn_tracker_fault``
+   * - ``mhn_atomic_alu``
+     - 16,474
+     - 3,470
+     - ``make synth-count UNIT=mhn_atomic_alu``
+   * - ``mhn_db_banks`` (in ``mhn_data_buffer``)
+     - 16,320
+     - 1,184
+     - ``make synth-count UNIT=mhn_db_banks``
+   * - ``mhn_req_ingress``
+     - 8,807
+     - 1,264
+     - ``make synth-count UNIT=mhn_req_ingress``
+   * - ``mhn_db_fill`` (in ``mhn_data_buffer``)
+     - 8,333
+     - 781
+     - ``make synth-count UNIT=mhn_db_fill``
+   * - ``mhn_db_din_queue`` (in ``mhn_data_buffer``)
+     - 6,429
+     - 3,028
+     - ``make synth-count UNIT=mhn_db_din_queue``
+   * - ``mhn_tracker_pace`` (in ``mhn_tracker``)
+     - 6,316
+     - 11
+     - ``make synth-count UNIT=mhn_tracker_pace``
+   * - ``mhn_proto_engine``
+     - 6,061
+     - 1,152
+     - ``make synth-count UNIT=mhn_proto_engine``
+   * - ``mhn_db_dat_out`` (in ``mhn_data_buffer``)
+     - 5,089
+     - 2,337
+     - ``make synth-count UNIT=mhn_db_dat_out``
+   * - ``mhn_se_fault_queue`` (in ``mhn_snoop_engine``)
+     - 3,097
+     - 762
+     - ``make synth-count UNIT=mhn_se_fault_queue``
+   * - ``mhn_rr_arbiter`` (in ``mhn_tracker``)
+     - 2,540
+     - 127
+     - ``make synth-count UNIT=mhn_rr_arbiter``
+   * - ``mhn_db_hold`` (in ``mhn_data_buffer``)
+     - 2,073
+     - 438
+     - ``make synth-count UNIT=mhn_db_hold``
+   * - ``mhn_stash_unit``
+     - 1,966
+     - 384
+     - ``make synth-count UNIT=mhn_stash_unit``
+   * - ``mhn_ack_lane``
+     - 1,438
+     - 637
+     - ``make synth-count UNIT=mhn_ack_lane``
+   * - ``mhn_se_rsp_queue`` (in ``mhn_snoop_engine``)
+     - 1,374
+     - 679
+     - ``make synth-count UNIT=mhn_se_rsp_queue``
+   * - ``mhn_db_unexpected`` (in ``mhn_data_buffer``)
+     - 1,008
+     - 31
+     - ``make synth-count UNIT=mhn_db_unexpected``
+   * - ``mhn_se_timer`` (in ``mhn_snoop_engine``)
+     - 868
+     - 101
+     - ``make synth-count UNIT=mhn_se_timer``
+   * - ``mhn_se_send`` (in ``mhn_snoop_engine``)
+     - 356
+     - 126
+     - ``make synth-count UNIT=mhn_se_send``
+   * - ``mhn_db_copy`` (in ``mhn_data_buffer``)
+     - 324
+     - 280
+     - ``make synth-count UNIT=mhn_db_copy``
+   * - ``mhn_se_check`` (in ``mhn_snoop_engine``)
+     - 235
+     - 0
+     - ``make synth-count UNIT=mhn_se_check``
+
+The tracker is the largest unit by far, and ``mhn_tracker_record`` alone
+is half of it, because its 14 read ports are 128-to-1 selects over the
+whole record. It is a split unit of its own, mapped beside the slice run.
+``mhn_tracker_cam`` has no flops, since the addresses it compares are kept
+in the record.
+
 Unit timing
 -----------
 
@@ -1439,12 +1842,65 @@ the 2.5 ns period, so a path through the unit and its neighbours meets the
 period when each part meets its unit. This is pessimistic for an input that
 comes straight from a register in the next unit.
 
-The per-unit map differs from ``make synth`` in a few ways. It runs the
-default Yosys script, which shares resources where the full flow passes
-``-noshare``, and the quick script maps in two abc rounds instead of five.
-Both read arrays as flops. Both
+The per-unit map differs from ``make synth`` in a few ways. It flattens
+the unit and skips the flow's own canonicalization, and the quick script
+maps in two abc rounds instead of five. Both read arrays as flops and leave
+out the share pass. Both
 time before placement with ideal clocks. The unit results rank paths and
 check fixes, and the full flow gives the figures of the slice.
+
+The units timed on this version's RTL give these results. Cells are asap7
+cells of the unit's own map, and the slack is the worst of the unit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 12 12 36
+
+   * - make target
+     - cells
+     - worst slack (ps)
+     - worst path
+   * - ``make synth-unit UNIT=mhn_tracker_in``
+     - 47,238
+     - -172.4
+     - ``db_din_head`` to ``trk_din_hold``
+   * - ``make synth-unit UNIT=mhn_tracker_in UNIT_ABC=quick``
+     - 42,928
+     - -136.3
+     - ``er_to_wdata`` to ``trk_din_hold``
+   * - ``make synth-unit UNIT=mhn_tracker_chain``
+     - 49,316
+     - +1,264.0
+     - ``head_release`` to ``head_reg``
+   * - ``make synth-unit UNIT=mhn_se_jobs UNIT_ABC=quick``
+     - 198,542
+     - +54.0
+     - ``dat_trk`` to ``dat_addr``
+   * - ``make synth-unit UNIT=mhn_snoop_engine UNIT_BLACKBOXES=mhn_se_jobs``
+     - 16,340
+     - +88.2
+     - ``db_din_flit`` to ``se_din_write``
+   * - ``make synth-unit UNIT=mhn_snoop_engine UNIT_ABC=quick``
+     - 212,430
+     - -258.9
+     - ``db_din_flit`` to ``se_din_write``
+   * - ``make synth-unit UNIT=mhn_data_buffer UNIT_BLACKBOXES=mhn_db_row_bits``
+     - 67,372
+     - -426.7
+     - ``trk_clear_trk`` to ``db_brd_ready``
+   * - ``make synth-unit UNIT=mhn_db_row_bits UNIT_ABC=quick``
+     - 178,615
+     - +237.1
+     - ``dh_row`` to ``dh_owned``
+
+The DAT source of the snoop engine is matched twice, once as the lowest
+slot's index for the job table reads and once one-hot, so that its
+quarantine checks are an AND-OR of the match and not a select by slot.
+The tracker compares the second beat of a write with every entry's stored
+first beat, so only a one-bit result is selected by TxnID, and it judges a
+late CompAck from its own entry's selected timer against one deadline
+instead of selecting among the 128 entry expiries. The misses are listed
+in ``doc/known_issues.rst``.
 
 Formal proofs
 -------------
@@ -1460,7 +1916,9 @@ target prints one line per proof with its engine, depth, result and time,
 and fails on any result but PASS, including an undecided or timed-out
 proof. A proof runs for at most 240 s, and four run at a time.
 
-A proof with engine ``abc pdr`` is unbounded. Each has a ``*_cover`` twin
+A proof with engine ``abc pdr`` is unbounded, and so is a proof with an
+``smtbmc`` engine in prove mode, which is a k-induction that holds for every
+depth once its induction step passes. Each has a ``*_cover`` twin
 that must reach the corner the property is about (a requester that waits
 the full bound, a full FIFO, a unique grant after a snoop), so a proof that
 holds only because its assumptions leave nothing to check would show up as
@@ -1511,7 +1969,7 @@ checker, ``dv/sva/mhn_ack_lane_sva.sv`` (``a_partner_keeps_credit``).
        the next cycle and its successor is head with its replay asked for
        in that cycle, and every entry is allocated only when free and
        retired exactly once, at one of its retirement events
-     - ``mhn_tracker_chain``
+     - ``mhn_tracker_chain``, ``mhn_tracker_front``, ``mhn_tracker_cam``
      - 4 of 32 entries, 2 lines
      - abc pdr
      - unbounded
@@ -1519,8 +1977,11 @@ checker, ``dv/sva/mhn_ack_lane_sva.sv`` (``a_partner_keeps_credit``).
    * - every REQ link credit is at the sender, on its way back or holding a
        flit, a freed slot is granted again in the next cycle and an idle
        link holds all four, at most two PCrdGrants count at once, each is
-       spent or reclaimed once, and a grant goes only to a live node that
-       is owed one
+       spent, reclaimed or ended once, a grant goes only to a live node
+       outside the quarantine view that is owed one, an unused credit of an
+       invalid or quarantined slot ends in the next cycle, an expired grant
+       marks its source timed out, and one more entry is reserved while any
+       slot is owed
      - ``mhn_req_ingress``, ``mhn_req_credit``, ``mhn_req_decode``
      - 2 node-table slots, 4 REQ slots, 2 grant slots
      - abc pdr
@@ -1531,10 +1992,19 @@ checker, ``dv/sva/mhn_ack_lane_sva.sv`` (``a_partner_keeps_credit``).
        entry twice or an entry without a read, an AR never reuses an ID in
        flight, and every beat and done finds its read
      - ``mhn_mi_read``
-     - 4 trackers, 2 IDs
+     - 16 trackers, 2 IDs
+     - smtbmc bitwuzla
+     - unbounded (k-induction, step 2)
+     - ``mi_read_ids``
+   * - no fill, parked row, held beat or release of a line's earlier owner
+       reaches the line after it is allocated again, a fill is parked only
+       in a free row of the fill store and merged only from a parked one,
+       and a held beat's landing row finds the release stage empty
+     - ``mhn_db_fill``, ``mhn_db_hold``
+     - 16 lines (32 rows)
      - abc pdr
      - unbounded
-     - ``mi_read_ids``
+     - ``db_lines_once``
    * - a partner that sends only with a credit keeps at least one credit
        after every flit, and never holds more than the lane has slots
      - ``mhn_ack_lane``
@@ -1558,19 +2028,25 @@ asserts that last rule in simulation.
 
 The chain proof runs the chain at 32 entries, because its successor decode
 splits an index into a 4-bit low part and the bits above it and needs
-``MHN_TRK_N`` of at least 32 (see the known issues for smaller sizes). Only entries 0 to 3 are named by
-any allocation or event, so the other 28 stay invalid, which the proof
-asserts. The wrapper gives each entry one of two lines and makes the L1
-chain check from those lines with the expressions of ``mhn_tracker_front``
-(``chained``, ``tail_match``, ``tail_release``, ``victim_head`` and the
-victim placement). The front end itself, the lookup pipeline and the
-record are not in the proof. Its assumptions are these:
+``MHN_TRK_N`` of at least 32 (see the known issues for smaller sizes). Only
+entries 0 to 3 are named by any allocation or event, so the other 28 stay
+invalid, which the proof asserts. Every line is one of two addresses. The
+wrapper keeps the line each entry was allocated for, in place of the entry
+record, and the tracker CAM compares it with the request and the victim.
+The front end itself decides acceptance, the allocated entry (the lowest
+free one), the L1 chain check (``chained``, ``tail_match``,
+``tail_release``, ``tail_position``), the victim placement
+(``victim_head``, its index and position, and ``victim_is_new``), the
+replay launch and the lookup pipeline from L1 to the L4 outcome, so the
+arrival order is proved from the CAM compare onward. Its inputs from the
+filter, the engines and the entry record are free. The assumptions that
+remain are these:
 
-* a request takes a free entry, a back-invalidation or sweep entry takes
-  another free one, and a new request that does not chain is accepted only
-  in a cycle without a replay;
-* a replay is launched only for a head that asks for one, and an L4
-  outcome comes only for a lookup in flight;
+* requests are taken only while one of entries 0 to 3 is free, and a
+  back-invalidation or sweep entry takes another free one of the four (the
+  front end puts it in the highest free entry, so a back entry in the upper
+  entries and the successor decode rows above the first are not
+  exercised);
 * the head of a victim's line has no lookup in flight, done or pulled,
   because the same-set rule and the pinned ways keep such a line from
   being a victim;
@@ -1594,9 +2070,42 @@ three-slot REQ queue and other out-of-range selects are left free.
 The read ID proof models a memory that returns two beats per accepted ID,
 in any order across IDs, and a tracker that asks for one read per entry at
 a time. The read table data is left free, since it holds only the
-parameters of a read. At 4 trackers the head queue (8 places) takes every
-read that waits, so the read table path is never used in this proof. At 4
-trackers and 4 IDs the same proof passed in 184 s on a loaded machine, too
-close to the limit to keep. At 16 trackers and 2 IDs, which reach the
-table, abc pdr was still undecided after 600 s, and a bounded check reached
-13 cycles in 600 s.
+parameters of a read. It runs at 16 trackers, the smallest power of two at
+which the head queue (8 places) fills: two reads hold the IDs, eight wait
+in the head queue, and the next goes to the read table. The cover
+``mi_read_cover`` reaches a read pushed into the table and a table read
+landing in the head queue while the AR takes its head. For the covers only,
+each new read takes the lowest idle entry, which spares the solver orders
+that differ only in entry names.
+
+abc pdr did not finish at this size, neither without strengthening (600 s)
+nor with an earlier form of it (10 minutes), so the proof is a k-induction
+made inductive by strengthening assertions, proven with the properties. Each
+place that can hold a read (a read queue slot between its pointers, a head
+queue slot, a busy ID, the table read and the done report) is compared
+with the others, so no two hold the same entry, and every one names a
+requested entry. A count of requested entries kept by the wrapper equals
+the number of places in use and the number of requested entries. The two
+queue counts stay within their depths and match their pointers, and the
+beats of each busy ID agree with the memory: its AR waits, or the memory
+owes both beats, or one beat is in the R stage or written, or the last
+beat is in the R stage. With yices the induction step had not finished
+after a minute, and with bitwuzla it takes about 20 s. A copy whose head
+queue takes a ninth read fails the induction step.
+
+Each tracker entry owns the two rows of its data buffer line, and a new
+allocation of the entry clears the line. The buffer keeps a line's data
+apart from its rows in two places, the fill path (the fill stage and the
+rows parked in the fill store) and the beat hold (held first beats, the
+landing row and the release stage), and drops what they hold for a line
+when it is cleared. The proof ``db_lines_once`` takes ``mhn_db_fill`` and
+``mhn_db_hold`` at 16 lines with the bank use, the row valid bits and the
+DAT input head left free. The wrapper counts each line's owners by its
+clears and tags every fill, parked row, held beat, landing row and release
+with the owner it came for, taken before a clear of the same cycle. It
+assumes the two rules of the buffer and tracker that the bound checker
+asserts: a head is taken only while it is not blocked, and no second first
+beat is held on a line (``a_head_waits`` and ``a_hold_once``). The store
+data, the banks, the row valid and poison bits, the copy unit and the DAT
+output are not in the proof. A copy whose parked rows survive a clear, and
+a copy whose landing row survives one, each fail it.

@@ -26,15 +26,18 @@ module mhn_req_ingress (
     input  wire                              trk_req_accept,
     input  wire                              trk_req_retry,
     input  wire [              `MHN_TRK_W:0] trk_free_count,
-    input  wire                              trk_pcrd_head,
+    input  wire                              trk_pcrd_release,
+    input  wire                              trk_owe_valid,
+    input  wire [           `MHN_SLOT_W-1:0] trk_owe_slot,
     // Comp NDERR, RetryAck and PCrdGrant to the RSP output arbiter, and each one's send at m_rsp
     output wire                              ing_rsp_valid,
     output wire [            `MHN_RSP_W-1:0] ing_rsp_flit,
     input  wire                              trk_ing_rsp_ready,
     input  wire                              trk_ing_rsp_sent,
-    // faults
+    // faults, and slots whose grant expired
     output wire                              ing_flt_valid,
-    output wire [            `MHN_FLT_W-1:0] ing_flt
+    output wire [            `MHN_FLT_W-1:0] ing_flt,
+    output wire [           `MHN_SLOT_N-1:0] ing_timed_out
 );
 
   localparam integer TAIL_N = `MHN_REQ_IN_CRD - 1;  // the L0 register is the queue head
@@ -174,36 +177,40 @@ module mhn_req_ingress (
   reg  [`MHN_SLOT_W-1:0] out_slot_reg;
 
   mhn_req_credit u_credit (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .er_node_nid   (er_node_nid),
-      .er_node_valid (er_node_valid),
-      .er_quarantined(er_quarantined),
-      .er_to_credit  (er_to_credit),
-      .trk_free_count(trk_free_count),
-      .trk_pcrd_head (trk_pcrd_head),
-      .arrive_valid  (s_req_flitv && !s_req_flit[`MHN_REQ_ALLOWRETRY]),
-      .arrive_nid    (s_req_flit[`MHN_REQ_SRC]),
-      .qry_slot      (dec_src_slot),
-      .qry_hit       (qry_hit),
-      .qry_idx       (qry_idx),
-      .hold_valid    (l0_valid_reg && l1_has_credit),
-      .hold_idx      (l1_credit_idx),
-      .use_valid     (l0_take && l1_has_credit),
-      .use_idx       (l1_credit_idx),
-      .use_arrived   (accepted),
-      .owe_valid     (out_take && out_kind_reg == KIND_RETRY),
-      .owe_slot      (out_slot_reg),
-      .grant_valid   (grant_valid),
-      .grant_nid     (grant_nid),
-      .grant_issue   (grant_issue),
-      .grant_taken   (out_take && out_kind_reg == KIND_GRANT),
-      .rsp_taken     (out_take),
-      .rsp_at_port   (trk_ing_rsp_sent),
-      .expired_valid (expired_valid),
-      .expired_nid   (expired_nid),
-      .expired_take  (expired_valid),
-      .pcrd_reserve  (ing_pcrd_reserve)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .er_node_nid     (er_node_nid),
+      .er_node_valid   (er_node_valid),
+      .er_quarantined  (er_quarantined),
+      .quarantine_view (quarantine_view),
+      .er_to_credit    (er_to_credit),
+      .trk_free_count  (trk_free_count),
+      .trk_pcrd_release(trk_pcrd_release),
+      .arrive_valid    (s_req_flitv && !s_req_flit[`MHN_REQ_ALLOWRETRY]),
+      .arrive_nid      (s_req_flit[`MHN_REQ_SRC]),
+      .qry_slot        (dec_src_slot),
+      .qry_hit         (qry_hit),
+      .qry_idx         (qry_idx),
+      .hold_valid      (l0_valid_reg && l1_has_credit),
+      .hold_idx        (l1_credit_idx),
+      .use_valid       (l0_take && l1_has_credit),
+      .use_idx         (l1_credit_idx),
+      .use_arrived     (accepted),
+      .owe_valid       (out_take && out_kind_reg == KIND_RETRY),
+      .owe_slot        (out_slot_reg),
+      .trk_owe_valid   (trk_owe_valid),
+      .trk_owe_slot    (trk_owe_slot),
+      .grant_valid     (grant_valid),
+      .grant_nid       (grant_nid),
+      .grant_issue     (grant_issue),
+      .grant_taken     (out_take && out_kind_reg == KIND_GRANT),
+      .rsp_taken       (out_take),
+      .rsp_at_port     (trk_ing_rsp_sent),
+      .expired_valid   (expired_valid),
+      .expired_nid     (expired_nid),
+      .expired_take    (expired_valid),
+      .timed_out       (ing_timed_out),
+      .pcrd_reserve    (ing_pcrd_reserve)
   );
 
   // RESPONSE QUEUE

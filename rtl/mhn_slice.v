@@ -112,7 +112,8 @@ module mhn_slice (
   // compare reaches another unit's input in its own cycle.
   wire [`MHN_SLOT_N-1:0]            trk_timed_out;
   wire [`MHN_CSLOT_N-1:0]           se_timed_out;
-  wire [`MHN_SLOT_N-1:0]            quarantine_view = er_quarantined | trk_timed_out |
+  wire [`MHN_SLOT_N-1:0]            ing_timed_out;
+  wire [`MHN_SLOT_N-1:0]            quarantine_view = er_quarantined | trk_timed_out | ing_timed_out |
       {{(`MHN_SLOT_N - `MHN_CSLOT_N) {1'b0}}, se_timed_out};
 
   // FAULT PORTS
@@ -161,7 +162,9 @@ module mhn_slice (
   wire                              trk_req_accept;
   wire                              trk_req_retry;
   wire [`MHN_TRK_W:0]               trk_free_count;
-  wire                              trk_pcrd_head;
+  wire                              trk_pcrd_release;
+  wire                              trk_owe_valid;
+  wire [`MHN_SLOT_W-1:0]            trk_owe_slot;
   wire                              ing_rsp_valid;
   wire [`MHN_RSP_W-1:0]             ing_rsp_flit;
   wire                              trk_ing_rsp_ready;
@@ -316,11 +319,10 @@ module mhn_slice (
   wire [`MHN_DATA_W-1:0]            mi_fill_data;
   wire [`MHN_POISON_W-1:0]          mi_fill_poison;
   wire                              mi_fill_err;
+  wire [`MHN_POISON_W-1:0]          mi_fill_first_poison;
   wire                              trk_at_exec_skip;
   wire [`MHN_TRK_N-1:0]             trk_atomic_lines;
-  // A failed R beat of an atomic's read is dropped, so the line keeps only
-  // its snoop bytes and is posted with those bytes strobed.
-  wire                              buffer_fill_valid = mi_fill_valid & ~(mi_fill_err & trk_atomic_lines[mi_fill_line]);
+  wire                              mi_fill_atomic = trk_atomic_lines[mi_fill_line];
   wire                              mi_brd_valid;
   wire                              db_brd_ready;
   wire [`MHN_TRK_W-1:0]             mi_brd_line;
@@ -374,7 +376,9 @@ module mhn_slice (
   wire                              trk_pe_bi_free;
   wire                              trk_pe_bi_valid;
   wire [`MHN_TRK_W-1:0]             trk_pe_bi_trk;
+  wire                              trk_pe_retry_ok;
   wire                              pe_redo;
+  wire                              pe_retry;
   wire                              pe_upd_valid;
   wire                              pe_upd_line_valid;
   wire [`MHN_CSLOT_N-1:0]           pe_upd_presence;
@@ -457,13 +461,16 @@ module mhn_slice (
       .trk_req_accept   (trk_req_accept),
       .trk_req_retry    (trk_req_retry),
       .trk_free_count   (trk_free_count),
-      .trk_pcrd_head    (trk_pcrd_head),
+      .trk_pcrd_release (trk_pcrd_release),
+      .trk_owe_valid    (trk_owe_valid),
+      .trk_owe_slot     (trk_owe_slot),
       .ing_rsp_valid    (ing_rsp_valid),
       .ing_rsp_flit     (ing_rsp_flit),
       .trk_ing_rsp_ready(trk_ing_rsp_ready),
       .trk_ing_rsp_sent (trk_ing_rsp_sent),
       .ing_flt_valid    (ing_flt_valid),
-      .ing_flt          (ing_flt)
+      .ing_flt          (ing_flt),
+      .ing_timed_out    (ing_timed_out)
   );
 
   // TRACKER (with the protocol engine and the stash unit)
@@ -486,7 +493,9 @@ module mhn_slice (
       .trk_req_accept           (trk_req_accept),
       .trk_req_retry            (trk_req_retry),
       .trk_free_count           (trk_free_count),
-      .trk_pcrd_head            (trk_pcrd_head),
+      .trk_pcrd_release         (trk_pcrd_release),
+      .trk_owe_valid            (trk_owe_valid),
+      .trk_owe_slot             (trk_owe_slot),
       .ing_rsp_valid            (ing_rsp_valid),
       .ing_rsp_flit             (ing_rsp_flit),
       .trk_ing_rsp_ready        (trk_ing_rsp_ready),
@@ -645,7 +654,9 @@ module mhn_slice (
       .trk_pe_bi_free(trk_pe_bi_free),
       .trk_pe_bi_valid(trk_pe_bi_valid),
       .trk_pe_bi_trk(trk_pe_bi_trk),
+      .trk_pe_retry_ok(trk_pe_retry_ok),
       .pe_redo(pe_redo),
+      .pe_retry(pe_retry),
       .pe_upd_valid(pe_upd_valid),
       .pe_upd_line_valid(pe_upd_line_valid),
       .pe_upd_presence(pe_upd_presence),
@@ -734,7 +745,9 @@ module mhn_slice (
       .trk_pe_bi_free(trk_pe_bi_free),
       .trk_pe_bi_valid(trk_pe_bi_valid),
       .trk_pe_bi_trk(trk_pe_bi_trk),
+      .trk_pe_retry_ok(trk_pe_retry_ok),
       .pe_redo(pe_redo),
+      .pe_retry(pe_retry),
       .pe_upd_valid(pe_upd_valid),
       .pe_upd_line_valid(pe_upd_line_valid),
       .pe_upd_presence(pe_upd_presence),
@@ -983,11 +996,14 @@ module mhn_slice (
       .mi_ct_valid      (mi_ct_valid),
       .mi_ct_flit       (mi_ct_flit),
       .db_ct_ready      (db_ct_ready),
-      .mi_fill_valid    (buffer_fill_valid),
+      .mi_fill_valid    (mi_fill_valid),
       .mi_fill_line     (mi_fill_line),
       .mi_fill_beat     (mi_fill_beat),
       .mi_fill_data     (mi_fill_data),
       .mi_fill_poison   (mi_fill_poison),
+      .mi_fill_err      (mi_fill_err),
+      .mi_fill_atomic   (mi_fill_atomic),
+      .mi_fill_first_poison(mi_fill_first_poison),
       .mi_brd_valid     (mi_brd_valid),
       .db_brd_ready     (db_brd_ready),
       .mi_brd_line      (mi_brd_line),
@@ -1062,6 +1078,7 @@ module mhn_slice (
       .mi_fill_data        (mi_fill_data),
       .mi_fill_poison      (mi_fill_poison),
       .mi_fill_err         (mi_fill_err),
+      .mi_fill_first_poison(mi_fill_first_poison),
       .mi_brd_valid        (mi_brd_valid),
       .db_brd_ready        (db_brd_ready),
       .mi_brd_line         (mi_brd_line),

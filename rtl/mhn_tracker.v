@@ -23,7 +23,9 @@ module mhn_tracker (
     output wire                              trk_req_accept,
     output wire                              trk_req_retry,
     output wire [              `MHN_TRK_W:0] trk_free_count,
-    output wire                              trk_pcrd_head,
+    output wire                              trk_pcrd_release,
+    output wire                              trk_owe_valid,
+    output wire [           `MHN_SLOT_W-1:0] trk_owe_slot,
     input  wire                              ing_rsp_valid,
     input  wire [            `MHN_RSP_W-1:0] ing_rsp_flit,
     output wire                              trk_ing_rsp_ready,
@@ -188,7 +190,9 @@ module mhn_tracker (
     output wire                              trk_pe_bi_free,
     output wire                              trk_pe_bi_valid,
     output wire [            `MHN_TRK_W-1:0] trk_pe_bi_trk,
+    output wire                              trk_pe_retry_ok,
     input  wire                              pe_redo,
+    input  wire                              pe_retry,
     input  wire                              pe_upd_valid,
     input  wire                              pe_upd_line_valid,
     input  wire [          `MHN_CSLOT_N-1:0] pe_upd_presence,
@@ -269,17 +273,27 @@ module mhn_tracker (
   wire [               `MHN_TR_W-1:0] replay_record;
   wire [               `MHN_TR_W-1:0] l3_record;
   wire [               `MHN_TR_W-1:0] l4_record;
-  wire [               `MHN_TR_W-1:0] snoop_record;
-  wire [               `MHN_TR_W-1:0] check_record;
-  wire [               `MHN_TR_W-1:0] memory_read_record;
-  wire [               `MHN_TR_W-1:0] memory_write_record;
-  wire [               `MHN_TR_W-1:0] data_send_record;
-  wire [               `MHN_TR_W-1:0] response_record;
-  wire [               `MHN_TR_W-1:0] atomic_record;
+  wire [             `MHN_LINE_W-1:0] snoop_record_addr;
+  wire [           `MHN_REQ_OP_W-1:0] snoop_record_opcode;
+  wire [              `MHN_TXN_W-1:0] snoop_record_txn;
+  wire [             `MHN_LINE_W-1:0] check_record_addr;
+  wire [              `MHN_NID_W-1:0] check_record_target_nid;
+  wire [              `MHN_TXN_W-1:0] check_record_target_txn;
+  wire [             `MHN_LINE_W-1:0] memory_write_record_addr;
+  wire [              `MHN_NID_W-1:0] data_send_record_target_nid;
+  wire [              `MHN_TXN_W-1:0] data_send_record_target_txn;
+  wire [              `MHN_NID_W-1:0] response_record_nid;
+  wire [              `MHN_TXN_W-1:0] response_record_txn;
+  wire [              `MHN_NID_W-1:0] response_record_target_nid;
+  wire [              `MHN_TXN_W-1:0] response_record_target_txn;
+  wire [             `MHN_SLOT_W-1:0] response_record_slot;
+  wire [              `MHN_GRP_W-1:0] response_record_stash_group;
+  wire [           `MHN_REQ_OP_W-1:0] atomic_record_opcode;
+  wire [                         5:0] atomic_record_offset;
+  wire [                         2:0] atomic_record_size;
   wire [               `MHN_TR_W-1:0] compack_record;
   wire [               `MHN_TR_W-1:0] write_data_record;
   wire [               `MHN_TR_W-1:0] fault_record;
-  wire [               `MHN_TR_W-1:0] write_error_record;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [              `MHN_TRK_N-1:0] compack_expected_reg;
   wire [              `MHN_TRK_N-1:0] compack_received_reg;
@@ -378,6 +392,9 @@ module mhn_tracker (
   wire                                l4_requester_quarantined;
   wire                                l4_pull_quarantined;
   wire                                l4_quarantined_end;
+  wire                                l4_retry;
+  wire                                l4_requester_end;
+  wire [              `MHN_TRK_N-1:0] credited_reg;
   wire [              `MHN_TRK_N-1:0] response_stashee_reg;
   wire                                l4_snoop;
   wire [              `MHN_TRK_N-1:0] atomic_line_loaded_reg;
@@ -399,9 +416,9 @@ module mhn_tracker (
   wire [   `MHN_TRK_N*`MHN_TRK_W-1:0] successor_flat;
   wire [              `MHN_TRK_N-1:0] successor_valid_reg;
   wire [ `MHN_TRK_N*`MHN_CSLOT_W-1:0] recorded_owner_flat;
-  wire [              `MHN_TRK_N-1:0] credit_head_grant;
-  wire                                credit_head_fire;
-  wire [              `MHN_TRK_N-1:0] credit_head_pending_reg;
+  wire [              `MHN_TRK_N-1:0] credit_release_grant;
+  wire                                credit_release_fire;
+  wire [              `MHN_TRK_N-1:0] credit_release_pending_reg;
   wire [              `MHN_TRK_N-1:0] pull_reg;
   wire                                sweep_alloc;
   wire [              `MHN_TRK_N-1:0] poison_write_queued_reg;
@@ -494,7 +511,7 @@ module mhn_tracker (
     end
   end
 
-  assign write_error_addr = write_error_record[`MHN_TR_ADDR];
+  wire [              `MHN_TRK_W-1:0] write_error_read_index = mi_mw_error_valid ? mi_mw_error_trk : write_error_trk_reg;
 
   // ADDRESS COMPARES
   mhn_tracker_cam u_cam (
@@ -554,14 +571,33 @@ module mhn_tracker (
       ((memory_write_fire ? memory_write_grant : {`MHN_TRK_N{1'b0}}) |
        (pull_lookup_fire ? pull_lookup_grant : {`MHN_TRK_N{1'b0}}));
 
-  // Either kind of quarantined end writes nothing and holds no way.
-  assign l4_quarantined_end = l4_requester_quarantined | l4_pull_quarantined;
+  // A quarantined end or a retry writes nothing and holds no way.
+  assign l4_requester_end   = l4_requester_quarantined | l4_retry;
+  assign l4_quarantined_end = l4_requester_end | l4_pull_quarantined;
 
   // A quarantined owner found at L4 gets its line posted poisoned first.
   assign l4_owner_quarantined = l4_engine_go & sf_res_hit & sf_res_owner_quar;
 
   // So does the line of a victim whose owner is quarantined.
   assign victim_owner_lost = victim_alloc & sf_res_victim_owner_quar;
+
+  // PROTOCOL CREDIT OWED FOR A RETRY AT L4
+  // The ingress counts the credit once the RetryAck is taken for m_rsp, as
+  // it does for its own.
+  wire response_retry;
+  reg owe_valid_reg;
+  reg [`MHN_SLOT_W-1:0] owe_slot_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      owe_valid_reg <= 1'b0;
+      owe_slot_reg  <= {`MHN_SLOT_W{1'b0}};
+    end else begin
+      owe_valid_reg <= response_take & response_retry;
+      owe_slot_reg  <= response_record_slot;
+    end
+  end
+  assign trk_owe_valid = owe_valid_reg;
+  assign trk_owe_slot  = owe_slot_reg;
 
   // FILTER UPDATE
   // A stash that takes a victim's way frees it; the engine writes nothing then.
@@ -584,7 +620,7 @@ module mhn_tracker (
       .trk_req_accept          (trk_req_accept),
       .trk_req_retry           (trk_req_retry),
       .trk_free_count          (trk_free_count),
-      .trk_pcrd_head           (trk_pcrd_head),
+      .trk_pcrd_release        (trk_pcrd_release),
       .request_line            (request_line),
       .trk_lk_valid            (trk_lk_valid),
       .sf_lk_ready             (sf_lk_ready),
@@ -612,7 +648,9 @@ module mhn_tracker (
       .trk_pe_bi_free          (trk_pe_bi_free),
       .trk_pe_bi_valid         (trk_pe_bi_valid),
       .trk_pe_bi_trk           (trk_pe_bi_trk),
+      .trk_pe_retry_ok         (trk_pe_retry_ok),
       .pe_redo                 (pe_redo),
+      .pe_retry                (pe_retry),
       .pe_bi_valid             (pe_bi_valid),
       .trk_st_valid            (trk_st_valid),
       .trk_st_trk              (trk_st_trk),
@@ -639,7 +677,8 @@ module mhn_tracker (
       .way_valid_reg           (way_valid_reg),
       .way_flat                (way_flat),
       .pull_reg                (pull_reg),
-      .credit_head_pending_reg (credit_head_pending_reg),
+      .credited_reg            (credited_reg),
+      .credit_release_pending_reg(credit_release_pending_reg),
       .line_clear_queued_reg   (line_clear_queued_reg),
       .trusted_reg             (trusted_reg),
       .expect_compack_reg      (expect_compack_reg),
@@ -666,6 +705,7 @@ module mhn_tracker (
       .l4_requester_quarantined(l4_requester_quarantined),
       .l4_pull_quarantined     (l4_pull_quarantined),
       .l4_redo                 (l4_redo),
+      .l4_retry                (l4_retry),
       .l4_go                   (l4_go),
       .l4_engine_go            (l4_engine_go),
       .stash_path              (stash_path),
@@ -682,8 +722,8 @@ module mhn_tracker (
       .sweep_alloc             (sweep_alloc),
       .line_clear_fire         (line_clear_fire),
       .line_clear_grant        (line_clear_grant),
-      .credit_head_fire        (credit_head_fire),
-      .credit_head_grant       (credit_head_grant)
+      .credit_release_fire     (credit_release_fire),
+      .credit_release_grant    (credit_release_grant)
   );
 
   mhn_tracker_chain u_chain (
@@ -729,8 +769,8 @@ module mhn_tracker (
       .forward_source_busy         (forward_source_busy_reg),
       .mi_mw_done_valid            (mi_mw_done_valid),
       .mi_mw_done_trk              (mi_mw_done_trk),
-      .credit_head_fire            (credit_head_fire),
-      .credit_head_grant           (credit_head_grant),
+      .credit_release_fire         (credit_release_fire),
+      .credit_release_grant        (credit_release_grant),
       .valid_reg                   (valid_reg),
       .active_reg                  (active_reg),
       .head_reg                    (head_reg),
@@ -747,7 +787,8 @@ module mhn_tracker (
       .victim_owner_valid_reg      (victim_owner_valid_reg),
       .victim_owner_flat           (victim_owner_flat),
       .pull_reg                    (pull_reg),
-      .credit_head_pending_reg     (credit_head_pending_reg),
+      .credited_reg                (credited_reg),
+      .credit_release_pending_reg  (credit_release_pending_reg),
       .expect_compack_reg          (expect_compack_reg),
       .trusted_reg                 (trusted_reg),
       .stash_ok_reg                (stash_ok_reg),
@@ -755,65 +796,75 @@ module mhn_tracker (
   );
 
   mhn_tracker_record u_record (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .home_nid           (home_nid),
-      .req_accept         (trk_req_accept),
-      .alloc_index        (alloc_index),
-      .ing_req            (ing_req),
-      .victim_alloc       (victim_alloc),
-      .sweep_alloc        (sweep_alloc),
-      .spare_index        (spare_index),
-      .sf_res_victim_addr (sf_res_victim_addr),
-      .sf_pz_addr         (sf_pz_addr),
-      .st_cmp_valid       (st_cmp_valid),
-      .st_cmp_trk         (st_cmp_trk),
-      .st_cmp_pull        (st_cmp_pull),
-      .st_cmp_pull_opcode (st_cmp_pull_opcode),
-      .pull_lookup_fire   (pull_lookup_fire),
-      .pull_lookup_grant  (pull_lookup_grant),
-      .se_done_valid      (se_done_valid),
-      .se_done_pull       (se_done_pull),
-      .se_done_trk        (se_done_trk),
-      .se_done_pull_txn   (se_done_pull_txn),
-      .pull_reg           (pull_reg),
-      .addr_flat          (addr_flat),
-      .slot_flat          (slot_flat),
-      .stash_slot_flat    (stash_slot_flat),
-      .is_atomic_reg      (is_atomic_reg),
-      .atomic_data_reg    (atomic_data_reg),
-      .write_unique_full_reg(write_unique_full_reg),
-      .full_stash_reg     (full_stash_reg),
-      .copy_back_reg      (copy_back_reg),
-      .cancel_allowed_reg (cancel_allowed_reg),
-      .replay_index       (replay_index),
-      .replay_record      (replay_record),
-      .l3_index           (l3_trk_reg),
-      .l3_record          (l3_record),
-      .l4_index           (l4_trk_reg),
-      .l4_record          (l4_record),
-      .snoop_index        (trk_snp_trk),
-      .snoop_record       (snoop_record),
-      .check_index        (check_pick_index),
-      .check_record       (check_record),
-      .memory_read_index  (trk_mr_trk),
-      .memory_read_record (memory_read_record),
-      .memory_write_index (trk_mw_trk),
-      .memory_write_record(memory_write_record),
-      .data_send_index    (trk_ds_trk),
-      .data_send_record   (data_send_record),
-      .response_index     (response_index),
-      .response_record    (response_record),
-      .atomic_index       (trk_at_alloc_trk),
-      .atomic_record      (atomic_record),
-      .compack_index      (compack_index),
-      .compack_record     (compack_record),
-      .write_data_index   (write_data_index),
-      .write_data_record  (write_data_record),
-      .fault_index        (fault_index),
-      .fault_record       (fault_record),
-      .write_error_index  (write_error_trk_reg),
-      .write_error_record (write_error_record)
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .home_nid                   (home_nid),
+      .req_accept                 (trk_req_accept),
+      .alloc_index                (alloc_index),
+      .ing_req                    (ing_req),
+      .victim_alloc               (victim_alloc),
+      .sweep_alloc                (sweep_alloc),
+      .spare_index                (spare_index),
+      .sf_res_victim_addr         (sf_res_victim_addr),
+      .sf_pz_addr                 (sf_pz_addr),
+      .st_cmp_valid               (st_cmp_valid),
+      .st_cmp_trk                 (st_cmp_trk),
+      .st_cmp_pull                (st_cmp_pull),
+      .st_cmp_pull_opcode         (st_cmp_pull_opcode),
+      .pull_lookup_fire           (pull_lookup_fire),
+      .pull_lookup_grant          (pull_lookup_grant),
+      .se_done_valid              (se_done_valid),
+      .se_done_pull               (se_done_pull),
+      .se_done_trk                (se_done_trk),
+      .se_done_pull_txn           (se_done_pull_txn),
+      .pull_reg                   (pull_reg),
+      .addr_flat                  (addr_flat),
+      .slot_flat                  (slot_flat),
+      .stash_slot_flat            (stash_slot_flat),
+      .is_atomic_reg              (is_atomic_reg),
+      .atomic_data_reg            (atomic_data_reg),
+      .write_unique_full_reg      (write_unique_full_reg),
+      .full_stash_reg             (full_stash_reg),
+      .copy_back_reg              (copy_back_reg),
+      .cancel_allowed_reg         (cancel_allowed_reg),
+      .replay_index               (replay_index),
+      .replay_record              (replay_record),
+      .l3_index                   (l3_trk_reg),
+      .l3_record                  (l3_record),
+      .l4_index                   (l4_trk_reg),
+      .l4_record                  (l4_record),
+      .snoop_index                (trk_snp_trk),
+      .snoop_record_addr          (snoop_record_addr),
+      .snoop_record_opcode        (snoop_record_opcode),
+      .snoop_record_txn           (snoop_record_txn),
+      .check_index                (check_pick_index),
+      .check_record_addr          (check_record_addr),
+      .check_record_target_nid    (check_record_target_nid),
+      .check_record_target_txn    (check_record_target_txn),
+      .memory_write_index         (trk_mw_trk),
+      .memory_write_record_addr   (memory_write_record_addr),
+      .data_send_index            (trk_ds_trk),
+      .data_send_record_target_nid(data_send_record_target_nid),
+      .data_send_record_target_txn(data_send_record_target_txn),
+      .response_index             (response_index),
+      .response_record_nid        (response_record_nid),
+      .response_record_txn        (response_record_txn),
+      .response_record_target_nid (response_record_target_nid),
+      .response_record_target_txn (response_record_target_txn),
+      .response_record_stash_group(response_record_stash_group),
+      .response_record_slot       (response_record_slot),
+      .atomic_index               (trk_at_alloc_trk),
+      .atomic_record_opcode       (atomic_record_opcode),
+      .atomic_record_offset       (atomic_record_offset),
+      .atomic_record_size         (atomic_record_size),
+      .compack_index              (compack_index),
+      .compack_record             (compack_record),
+      .write_data_index           (write_data_index),
+      .write_data_record          (write_data_record),
+      .fault_index                (fault_index),
+      .fault_record               (fault_record),
+      .write_error_read_index     (write_error_read_index),
+      .write_error_addr           (write_error_addr)
   );
 
   mhn_tracker_wait u_wait (
@@ -927,7 +978,7 @@ module mhn_tracker (
       .l4                          (l4),
       .l4_go                       (l4_go),
       .l4_trk                      (l4_trk_reg),
-      .l4_requester_quarantined    (l4_requester_quarantined),
+      .l4_requester_quarantined    (l4_requester_end),
       .l4_pull_quarantined         (l4_pull_quarantined),
       .l4_redo                     (l4_redo),
       .l4_engine_go                (l4_engine_go),
@@ -1050,6 +1101,7 @@ module mhn_tracker (
       .l4_trk                    (l4_trk_reg),
       .l4_requester_quarantined  (l4_requester_quarantined),
       .l4_pull_quarantined       (l4_pull_quarantined),
+      .l4_retry                  (l4_retry),
       .l4_redo                   (l4_redo),
       .stash_path                (stash_path),
       .pe_rsp_valid              (pe_rsp_valid),
@@ -1377,13 +1429,24 @@ module mhn_tracker (
       .write_unique_full_reg       (write_unique_full_reg),
       .full_stash_reg              (full_stash_reg),
       .l4_record                   (l4_record),
-      .snoop_record                (snoop_record),
-      .check_record                (check_record),
-      .memory_read_record          (memory_read_record),
-      .memory_write_record         (memory_write_record),
-      .data_send_record            (data_send_record),
-      .response_record             (response_record),
-      .atomic_record               (atomic_record),
+      .snoop_record_addr           (snoop_record_addr),
+      .snoop_record_opcode         (snoop_record_opcode),
+      .snoop_record_txn            (snoop_record_txn),
+      .check_record_addr           (check_record_addr),
+      .check_record_target_nid     (check_record_target_nid),
+      .check_record_target_txn     (check_record_target_txn),
+      .memory_write_record_addr    (memory_write_record_addr),
+      .data_send_record_target_nid (data_send_record_target_nid),
+      .data_send_record_target_txn (data_send_record_target_txn),
+      .response_record_nid         (response_record_nid),
+      .response_record_txn         (response_record_txn),
+      .response_record_target_nid  (response_record_target_nid),
+      .response_record_target_txn  (response_record_target_txn),
+      .response_record_stash_group (response_record_stash_group),
+      .response_retry              (response_retry),
+      .atomic_record_opcode        (atomic_record_opcode),
+      .atomic_record_offset        (atomic_record_offset),
+      .atomic_record_size          (atomic_record_size),
       .victim_presence_flat        (victim_presence_flat),
       .victim_owner_flat           (victim_owner_flat),
       .snoop_outstanding_reg       (snoop_outstanding_reg),

@@ -6,6 +6,7 @@ localparam int RELEASE_LAG = 16;
 localparam int WD_BUDGET = 8;  // write beats owed at most, those of a new DBIDResp included
 localparam int ATOMIC_LAG = 137;  // cycles from an atomic's last CompData beat to the end of its operation
 localparam int RELEASE_KEEP = 16;
+localparam int PIN_LIMIT = `MHN_SF_WAYS - `MHN_PCRD_MAX;  // pins of other lines at which a lookup may retry
 localparam int Q_RACE = 16;  // cycles from an L4 decision to its first port message
 
 // INPUT LINKS
@@ -50,6 +51,10 @@ bit in_reset;
 // protocol credits
 int owed[rm_nid_t];
 int unsigned grant_c[rm_nid_t][$];
+
+// recent releases, whose pins the slice may still hold
+rm_line_t pin_rel_line[$];
+int unsigned pin_rel_until[$];
 
 // faults the slice must log
 rm_fault faults[$];
@@ -337,7 +342,17 @@ function automatic void quarantine(int s, bit fuzzy, string why);
   releasing[s] = 0;
   f = predict(`MHN_FC_QUARANTINE, 0, nt_nid[s], 1, why);
   f.chan = 0;
-  if (!fuzzy) end_waits_on(s);
+  if (!fuzzy) begin
+    end_waits_on(s);
+    drop_credits(s);
+  end
+endfunction
+
+// A quarantined node is owed nothing, and its unused credits end with no fault
+function automatic void drop_credits(int s);
+  rm_nid_t n = nt_nid[s];
+  if (owed.exists(n)) owed[n] = 0;
+  if (grant_c.exists(n)) grant_c[n].delete();
 endfunction
 
 function automatic void snoop_quarantine(int s, string why);
@@ -373,6 +388,8 @@ function automatic void model_reset();
   foreach (trk[i]) trk[i] = null;
   owed.delete();
   grant_c.delete();
+  pin_rel_line.delete();
+  pin_rel_until.delete();
   // the log and its counters are slice state
   faults.delete();
   for (int s = 0; s < 32; s++) begin

@@ -62,8 +62,51 @@
     progress(t);
   endfunction
 
+  // PINNED-WAY LIMIT
+  // The ports do not show pins, so an upper bound stands in for them: every
+  // other line of the set with an outstanding transaction, and every line
+  // released recently. A request with AllowRetry 1 that has seen ten of
+  // them since its REQ may be retried at its lookup.
+  function automatic void pin_watch();
+    int per_set[bit [11:0]];
+    rm_line_t lines_of[bit [11:0]][$];
+    while (pin_rel_until.size() != 0 && pin_rel_until[0] < cyc) begin
+      void'(pin_rel_line.pop_front());
+      void'(pin_rel_until.pop_front());
+    end
+    if (active.num() + pin_rel_line.size() <= PIN_LIMIT) return;
+    foreach (active[i]) begin
+      bit [11:0] s = rm_set_of(active[i].line);
+      per_set[s] = per_set.exists(s) ? per_set[s] + 1 : 1;
+    end
+    foreach (pin_rel_line[i]) begin
+      bit [11:0] s = rm_set_of(pin_rel_line[i]);
+      per_set[s] = per_set.exists(s) ? per_set[s] + 1 : 1;
+    end
+    foreach (per_set[s])
+      if (per_set[s] > PIN_LIMIT) lines_of[s] = {};
+    if (lines_of.num() == 0) return;
+    foreach (active[i]) begin
+      bit [11:0] s = rm_set_of(active[i].line);
+      if (lines_of.exists(s) && !(active[i].line inside {lines_of[s]})) lines_of[s].push_back(active[i].line);
+    end
+    foreach (pin_rel_line[i]) begin
+      bit [11:0] s = rm_set_of(pin_rel_line[i]);
+      if (lines_of.exists(s) && !(pin_rel_line[i] inside {lines_of[s]})) lines_of[s].push_back(pin_rel_line[i]);
+    end
+    foreach (active[i]) begin
+      rm_txn t = active[i];
+      bit [11:0] s = rm_set_of(t.line);
+      int n;
+      if (t.st != TS_PEND || t.planned || t.pin_full || !lines_of.exists(s)) continue;
+      n = lines_of[s].size() - ((t.line inside {lines_of[s]}) ? 1 : 0);
+      if (n >= PIN_LIMIT) t.pin_full = 1;
+    end
+  endfunction
+
   function automatic void timers();
     rm_txn list[$];
+    pin_watch();
     foreach (active[i]) list.push_back(active[i]);
     foreach (list[i]) begin
       rm_txn t = list[i];
@@ -88,13 +131,23 @@
         fail("PROGRESS", $sformatf("%s is still outstanding %0d cycles after its REQ", tname(t), cyc - t.c_req));
       end
     end
-    for (int s = 0; s < 32; s++) if (quar[s] && quar_fz[s] && cyc == c_quar[s] + LOG_WINDOW + 1) end_waits_on(s);
+    for (int s = 0; s < 32; s++)
+      if (quar[s] && quar_fz[s] && cyc == c_quar[s] + LOG_WINDOW + 1) begin
+        end_waits_on(s);
+        drop_credits(s);
+      end
+    // An expired grant quarantines its node at once, which ends the node's
+    // other credits. A credit of a node whose threshold quarantine may
+    // already have landed may end without a fault.
     foreach (grant_c[n])
       while (grant_c[n].size() != 0 && cyc > grant_c[n][0] + to_credit) begin
         rm_fault f;
+        int s = slot_of(n);
         void'(grant_c[n].pop_front());
         f = predict(`MHN_FC_CREDIT_UNUSED, 0, n, 1, "granted credit not used");
         fault_entry(f, null, 0);
+        if (s >= 0 && quar[s]) f.optional = 1;
+        else if (s >= 0) quarantine(s, 0, "credit timeout");
       end
   endfunction
 
