@@ -26,8 +26,19 @@ module mhn_tracker_sva (
     input logic [          `MHN_CSLOT_N-1:0] trk_snp_targets,
     input logic                              trk_mr_valid,
     input logic [            `MHN_TRK_W-1:0] trk_mr_trk,
+    input logic [           `MHN_LINE_W-1:0] trk_mr_addr,
+    input logic                              trk_mr_ct,
+    input logic                              l4_memory_read,
     input logic                              trk_mw_valid,
     input logic [            `MHN_TRK_W-1:0] trk_mw_trk,
+    input logic [           `MHN_LINE_W-1:0] trk_mw_addr,
+    input logic [            `MHN_TRK_N-1:0] pull_reg,
+    input logic                              check_fire,
+    input logic [            `MHN_TRK_N-1:0] check_grant,
+    input logic [           `MHN_LINE_W-1:0] check_addr,
+    input logic                              se_done_valid,
+    input logic                              se_done_pull,
+    input logic [            `MHN_TRK_W-1:0] se_done_trk,
     input logic                              trk_ds_valid,
     input logic [            `MHN_TRK_W-1:0] trk_ds_trk,
     input logic [            `MHN_TRK_W-1:0] trk_ds_line,
@@ -153,6 +164,38 @@ module mhn_tracker_sva (
   assert property (trk_mw_valid |-> !memory_write_outstanding_reg[trk_mw_trk] && valid_reg[trk_mw_trk]);
   a_ds_one :
   assert property (trk_ds_valid |-> !data_send_outstanding_reg[trk_ds_trk] && valid_reg[trk_ds_trk]);
+
+  // STAGED CHECK AND WRITE POST
+  // A read that cuts through from the posted-write check uses the data
+  // target read a cycle earlier at the pick, so no pull may change that
+  // target in the pick cycle. A write picked in the previous cycle is still
+  // in the memory interface's post register, and no read of its line may go
+  // out then.
+  logic [N-1:0] pull_past_reg;
+  logic [N-1:0] pull_txn_write_past_reg;
+  logic post_past_reg;
+  logic [`MHN_LINE_W-1:0] post_addr_past_reg;
+  always_ff @(posedge clk) begin
+    pull_past_reg <= pull_reg;
+    pull_txn_write_past_reg <= (se_done_valid && se_done_pull) ? (N'(1) << se_done_trk) : '0;
+    post_past_reg <= rst_n && trk_mw_valid;
+    post_addr_past_reg <= trk_mw_addr;
+  end
+  a_check_target_held :
+  assert property (trk_mr_valid && !l4_memory_read && trk_mr_ct |->
+                   (pull_reg[trk_mr_trk] == pull_past_reg[trk_mr_trk]) && !pull_txn_write_past_reg[trk_mr_trk]);
+  // The staged line address is still the checked entry's own.
+  logic check_addr_moved;
+  always_comb begin
+    check_addr_moved = 1'b0;
+    for (int i = 0; i < N; i++) begin
+      if (check_grant[i] && (!valid_reg[i] || (addr_reg[i] != check_addr))) check_addr_moved = 1'b1;
+    end
+  end
+  a_check_addr_held :
+  assert property (check_fire |-> $onehot(check_grant) && !check_addr_moved);
+  a_no_read_past_post :
+  assert property (trk_mr_valid |-> !(post_past_reg && (post_addr_past_reg == trk_mr_addr)));
 
   // FORWARDING FROM POSTED LINES
   // A send from another entry's line reads a whole, newest posted line of the
