@@ -306,28 +306,6 @@ cancel_allowed      WriteNoSnpPtl, WriteUniquePtl and
 
 Back-invalidation and sweep entries have none of them set.
 
-port          index                        user      fields used
-============  ===========================  ========  ===========================
-replay        replay pick                  front     address
-l3            ``l3_trk_reg``               front     address, opcodes, slots
-l4            ``l4_trk_reg``               front,    stash slot and LPID, data
-                                           out       target
-snoop         ``trk_snp_trk``              out       address, opcode, TxnID
-check         ``check_pick_index``         out       address
-memory_read   ``trk_mr_trk``               out       address, data target
-memory_write  ``trk_mw_trk``               out       address
-data_send     ``trk_ds_trk``               out       data target
-response      response pick                out       requester, data target,
-                                                     stash group
-atomic        ``trk_at_alloc_trk``         out       opcode, offset, size
-compack       CompAck TxnID                in        address, opcode, TxnID,
-                                                     data target
-write_data    write data TxnID             in        requester, offset
-fault         fault pick                   fault     address, opcode,
-                                                     requester, data target
-write_error   ``write_error_trk_reg``      tracker   address
-============  ===========================  ========  ===========================
-=======
 The record is stored as one word per entry in the layout of the read port
 word (``mhn_tracker_record.vh``), except that the stored word keeps the
 stashee node and the TxnID of a pull's answer where the port word has the
@@ -373,8 +351,9 @@ l4            ``l4_trk_reg``               yes    front,    stash slot and LPID,
                                                   out       of a forwarding snoop
 snoop         L4 index or back-            no     out       address, opcode, TxnID
               invalidation grant
-check         check grant                  no     out       address
-memory read   L4 index or check grant      no     out       address, data target
+check         ``check_pick_index``         no     out       address and data target, kept in
+                                                            flops for the check a cycle later
+memory read   L4 index or staged check     no     out       address, data target
 memory write  memory write grant           no     out       address
 data send     data send grant              no     out       data target
 response      response grant               no     out       requester, data target,
@@ -394,9 +373,17 @@ follows:
 * The L4 port is the L3 read taken into a register (133 flops) with the
   writes of that cycle applied, because ``l4_trk_reg`` is always the
   ``l3_trk_reg`` of the cycle before (``a_l4_follows_l3``).
-* The memory read index is either the L4 index or the check grant, so the
-  memory read takes its fields from the L4 and check reads and has no port
-  of its own.
+* The memory read index is either the L4 index or the staged check entry,
+  so the memory read takes its fields from the L4 read or from the check
+  fields registered at the pick, and has no port of its own.
+* The check port reads at the check pick, a cycle before the check, into
+  ``check_addr_reg``, ``check_target_nid_reg`` and
+  ``check_target_txn_reg``. The address of a valid entry never changes.
+  The data target changes only with the pull flag or a pull's TxnID, and no
+  entry that can send a cut-through read from its check sees either change
+  in its pick cycle (a StashOnce reads nothing before its pull, and a
+  pulled write never cuts through). The checker asserts both
+  (``a_check_addr_held``, ``a_check_target_held``).
 * The write error address is read a cycle ahead, at the memory interface's
   error index while its error is valid, into a 42-bit register.
 * The snoop, check, memory write, data send, response and atomic reads give
@@ -412,7 +399,7 @@ ports stay combinational for these reasons:
   does not yet export their next values. The L3 read a stage ahead would
   also have to see the entry written at L2 for a new request, which the
   update function already covers.
-* The arbiter grants (snoop, check, memory write, data send, response,
+* The other arbiter grants (snoop, memory write, data send, response,
   atomic slot and fault) are picked in the cycle they are read. Reading a
   stage ahead means picking a cycle earlier, which adds a cycle from the
   entry's state change to its flit on every one of these paths, and the
@@ -1065,7 +1052,8 @@ runs at a time, three cycles a beat when its banks are free. A check that
 finds the copy unit busy leaves the entry waiting for its next check.
 
 The posted-write check runs in two cycles. The check arbiter picks an entry
-and reads its line address (``check_pick_index``), and both are registered.
+and reads its line address and data target (``check_pick_index``), and all
+three are registered.
 In the next cycle the address is compared with every entry and the read,
 forward, copy or persist decision is made from that cycle's state only. An
 entry that no longer wants its check is dropped, and one that loses the
@@ -1105,9 +1093,23 @@ read on grant, and a grant waits in a cycle with a post. This saves 128 compares
 
 The memory interface registers the post with its match vector and enters it
 in its table one cycle later, so the tracker's write pick, record read and
-compare end in flops. The tracker counts the write as outstanding from the
-post, so no read of the line passes it in that cycle, and the vector stays
-right because a posted entry keeps its address until its done pulse.
+compare end in flops. In that cycle the write is in neither the tracker's
+queued writes nor the memory interface's table. The tracker marks it
+outstanding and newest of its line at the pick, so:
+
+* a posted-write check of the line finds it among the writes in flight, and
+  a read or persist waits for its B;
+* a read at L4 was already blocked at L3, where the write was still queued
+  (``a_no_read_past_post`` checks every read against the write picked in
+  the cycle before);
+* a forward or copy may take it as the newest whole posted line, because
+  its data is in its own buffer line from the pick on. Its index can still
+  show the rewrite flag of its previous write for that cycle, which only
+  refuses the forward once.
+
+The match vector stays right because a posted entry keeps its address until
+its done pulse, and a write posted in the pick cycle is in the table by the
+post cycle.
 
 A line with no valid byte makes no AXI write. One AXI write per line is in
 flight, and the writes of a line are granted in posting order.
@@ -1896,6 +1898,8 @@ cells of the unit's own map, and the slack is the worst of the unit.
 The DAT source of the snoop engine is matched twice, once as the lowest
 slot's index for the job table reads and once one-hot, so that its
 quarantine checks are an AND-OR of the match and not a select by slot.
+The AND-OR takes the registered quarantine view and the engine's own
+timed-out slots, so no expiry compare of the same cycle is in it.
 The tracker compares the second beat of a write with every entry's stored
 first beat, so only a one-bit result is selected by TxnID, and it judges a
 late CompAck from its own entry's selected timer against one deadline
