@@ -44,9 +44,15 @@ Failing tests and missed targets
        (-1,320.4 ps), the hold store, the ALU, the tracker's fault counts
        and its reply. The next groups are the tracker chain to the memory
        write unit (-1,041.9 ps) and the tracker's write data wait to its
-       action unit and to the buffer's copy unit (-1,028.8 ps). This is the
-       first timing of the whole slice, and no path has been fixed against
-       it yet.
+       action unit and to the buffer's copy unit (-1,028.8 ps). This
+       version cuts those three groups: the quarantine view is built from
+       flops only, so a snoop expiry reaches the other units a cycle later,
+       the memory interface registers the tracker's write post before its
+       collapse, and the posted-write check picks its entry and reads its
+       record a cycle ahead. The snoop timer also keeps its head's age in a
+       flop. The netlist above predates all four cuts. The memory
+       interface's write unit alone meets with +53.7 ps after the post
+       stage (``make synth-unit UNIT=mhn_mi_write UNIT_ABC=quick``).
    * - unit timing misses
      - ``make synth-unit UNIT=mhn_tracker_in`` misses by 172.4 ps
        (``db_din_head`` to ``trk_din_hold``) and by 41.5 ps
@@ -93,10 +99,10 @@ Failing tests and missed targets
        The mapped cells on these paths carry no names, so the stages were
        not traced. Read from the RTL, the line clear reaches the held-beat
        release and the fills, which rank ahead of the buffer reads, the
-       ALU and DAT input in the bank order of the same cycle. The
-       cross-unit paths (the quarantine view from the snoop timer, the DAT
-       input holds and the filter's L4 quarantine mask) were timed only
-       inside one unit each, never at slice level.
+       ALU and DAT input in the bank order of the same cycle. The paths
+       across units (the DAT input holds into the data buffer and the
+       filter's L4 quarantine mask) are timed only in the whole-slice
+       netlist (see timing at 400 MHz).
    * - cover point excluded
      - ``make coverage`` in ``make ci`` hits 79 of the 80 cover points. The
        acknowledgement-lane queue-full point is excluded because no
@@ -307,21 +313,37 @@ Weaknesses
 * A persist does not count a failing first B that arrives between its REQ
   and its tracker allocation (two cycles, longer while the ingress holds the
   REQ). The specification allows either.
-* The snoop engine now holds the DAT input while its head arrived after the
-  oldest expired snoop's deadline. That puts the timer head read, two
-  subtracts and a compare in front of the data buffer's show decision.
-  ``se_din_hold`` meets its unit budget with 454.6 ps to spare (``make
-  synth-unit UNIT=mhn_snoop_engine UNIT_BLACKBOXES=mhn_se_jobs``), but the
-  data buffer side of the path is not timed with it. The hold also delays
-  write data, and how long it gets is not measured. The tracker holds the DAT input the same way in
-  the cycle a write-data wait expires, from the registered ``db_din_age``
-  through its deadline adder and timer compares. Both holds were timed only
-  inside their own unit, where the tracker's misses its budget (see unit
-  timing misses), and no directed test shows a late beat at the queue head
-  in that cycle.
-* The filter now masks its L4 result with the same combinational
-  quarantine view as the other units, so that path also reaches the
-  protocol engine untimed.
+* The snoop engine holds the DAT input while its head arrived after the
+  oldest expired snoop's deadline. The hold starts from flops (the timer
+  head's age and the registered ``db_din_age``) and runs through one
+  subtract and a compare into the data buffer's show decision. In the
+  first whole-slice netlist, with the head read and two subtracts in front
+  of the compare, the worst path through the hold went on through the
+  tracker's DAT take into the data buffer's row bits and missed by
+  135.9 ps. The timer now keeps the head's age in a flop, which removes
+  one subtract, and the path has not been timed at slice level since.
+  ``se_din_hold`` met its unit budget with 454.6 ps to spare before that
+  change (``make synth-unit UNIT=mhn_snoop_engine
+  UNIT_BLACKBOXES=mhn_se_jobs``). The hold also delays write data, and how
+  long it gets is not measured. The tracker holds the DAT input the same
+  way in the cycle a write-data wait expires, from the registered
+  ``db_din_age`` and quarantine view through its deadline adder and timer
+  compares, and misses its unit budget (see unit timing misses). No
+  directed test shows a late beat at the queue head in that cycle.
+* The filter masks its L4 result with the quarantine view, now built from
+  flops only, on its way to the protocol engine. That path is not among the
+  worst 20,000 endpoints of the first whole-slice netlist (all below
+  -786 ps, ``make synth``), and its own slack there was not read.
+* The posted-write check arbiter moves on at every pick. A read check that
+  loses its check cycle to an L4 memory read therefore goes to the back of
+  the round-robin order, where it kept its grant before the check had a
+  pick stage. How long a check can wait under a stream of L4 reads is not
+  bounded or measured.
+* The snoop timer's own decision (the head compare, the job-table read of
+  the head's job and the settle conditions) still runs in one cycle into
+  the job table and the fault queues inside the snoop engine. The first
+  whole-slice netlist gives about -800 ps there (``make synth``). The
+  quarantine view no longer carries it to other units.
 * The first R beat of every atomic's read now waits in the fill store until
   the last beat, and then for a parked-row merge, so the atomic's check and
   an AtomicStore's operation wait for that merge. Under a long R stream into
