@@ -2684,6 +2684,14 @@ memory, which the persist rule relies on.
   burst, and memory is not changed. A read error on a line that is not sent
   straight to a requester (atomic, stash make-whole, partial merge) is
   handled as the tables say.
+* Partial merge. A read whose line merges partial snoop data
+  (SnpRespDataPtl) under memory data gets RespErr DERR on both CompData
+  beats when the memory read fails, or NDERR when either beat got DECERR.
+  The snoop bytes are sent as received and the other bytes as memory
+  returned them, with only RUSER's poison. No poison is added for the
+  failed read, so RespErr is the only sign R gets that those bytes are not
+  the line's data, and it is the RespErr R would get for the whole line
+  read from memory.
 * Write errors. BRESP SLVERR or DECERR logs AXI_WR_ERR and triggers the
   poisoned rewrite (see Poison). A persist CMO waiting for that B reports
   DERR (SLVERR) or NDERR (DECERR).

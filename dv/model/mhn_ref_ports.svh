@@ -743,7 +743,9 @@
       t.exp_k = L.msk;
       t.exp_p = L.msp;
     end
-    if (t.mem_err && !t.got_sdata) t.exp_err = t.mem_err_code;
+    // A line merged over partial snoop data holds memory bytes too, so a
+    // failed fill read gives its RespErr as a read of memory alone would.
+    if (t.mem_err && (!t.got_sdata || t.ptl_fill)) t.exp_err = t.mem_err_code;
   endfunction
 
   // A read that arrived before a write error's B may have been forwarded
