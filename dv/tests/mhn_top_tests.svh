@@ -1402,6 +1402,41 @@ task test_race_compack_sweep();
   check_memory();
 endtask
 
+// PARTIAL MERGE READ ERRORS: a read merged over SnpRespDataPtl takes the
+// RespErr of its failed memory read on both beats and keeps the snoop bytes
+task test_ptl_merge_read_err();
+  mhn_txn t;
+  laddr_t l;
+  line_t v;
+  bemask_t be = byte_range_mask(8, 20);
+  bit [1:0] rresp[2] = '{2'b10, 2'b11};
+  bit [1:0] resperr[2] = '{`MHN_ERR_DERR, `MHN_ERR_NDERR};
+  int reads;
+  bring_up();
+
+  foreach (rresp[i]) begin
+    l = fresh_line();
+    req(0, `MHN_OP_CLEAN_UNIQUE, l, t);
+    expect_state(0, l, ST_UCE, "CleanUnique from I");
+    v = env.rng.line();
+    env.agents[0].store(l, v, be);
+    expect_state(0, l, ST_UDP, "partial store");
+    env.mem.rd_err_once[l] = rresp[i];
+    reads = env.mem.reads_to(l);
+    req(1, `MHN_OP_READ_PREFER_UNIQUE, l, t);
+    check(env.mem.reads_to(l) == reads + 1, $sformatf("RRESP %b: one memory read under the snoop bytes", rresp[i]));
+    check(t.rresp == `MHN_ST_UC_PD, $sformatf("RRESP %b: the partial dirty line passed as UC_PD", rresp[i]));
+    check(t.rresperr == resperr[i], $sformatf("RRESP %b: RespErr %0d on the merged line, expected %0d", rresp[i],
+                                              t.rresperr, resperr[i]));
+    check(merge_bytes(t.rdata, v, be) == t.rdata, $sformatf("RRESP %b: snoop bytes sent as received", rresp[i]));
+    expect_state(0, l, ST_I, "owner snooped out");
+    expect_state(1, l, ST_UD, "merged line kept dirty");
+    // the bytes memory failed to give are now dirty in node 1
+    env.golden.make_unknown(l, 1);
+  end
+  drain();
+endtask
+
 // POSTED WRITES: a partial posted line is never forwarded; a whole one is
 task test_posted_partial_read();
   mhn_txn tw;
@@ -3099,6 +3134,7 @@ task run_test(string name);
     "posted_partial_read": test_posted_partial_read();
     "persist_collapse": test_persist_collapse();
     "axi_errors": test_axi_errors();
+    "ptl_merge_read_err": test_ptl_merge_read_err();
     "quarantine_owner": test_quarantine_owner();
     "retry_credit": test_retry_credit();
     "rand_coh": test_rand_coh();
