@@ -252,16 +252,23 @@ Weaknesses
   model does. For an operand that times out while the read also fails, the
   specification now gives NDERR, which the slice gave and the model did not
   until its rule was fixed.
-* ``flt_axi_flood`` seed 1 fails (``dv/tests/known_fail.txt``) since the
-  write post and check stages were added. A ReadPreferUnique whose owner
-  answered with SnpRespDataPtl fills the rest of its line from a memory read
-  that gets DECERR, and the slice sends both CompData beats with NDERR,
-  where the reference model expects OK for a read that holds snoop data.
-  The specification does not say which RespErr such a merged line carries.
-  The same test and seed pass on RTL without these stages, so the extra
-  cycle in the posted-write check or in the write post most likely changes
-  how that read gets its memory bytes (a memory read instead of a copy
-  from a posted line). The cause is not yet traced.
+* ``flt_axi_flood`` seed 1 failed once the write post and check stages
+  were added. A ReadPreferUnique whose owner answered with SnpRespDataPtl
+  filled the rest of its line from a memory read that got DECERR, and the
+  slice sent both CompData beats with NDERR, where the reference model
+  expected OK for a read that holds snoop data. The specification did not
+  say which RespErr such a merged line carries. It now gives the failed
+  read's RespErr on both beats (DERR, or NDERR after DECERR), which is what
+  the slice sends, and the model follows it. Neither side's rule for this
+  case changed with the stages: the slice sets the entry's RespErr from the
+  read's done pulse in ``mhn_tracker_reply``, which the stages do not
+  touch, and the model's rule was the one it had before. The stages shift
+  the cycles of the random run, so that some read meets a failed memory
+  read under partial snoop data. With the model's rule fixed the test
+  passes with every other model check on (memory order and data among
+  them), so no ordering was lost in that run. How the stages moved that
+  read onto a failed memory read was not traced. ``ptl_merge_read_err`` tests the case directly with SLVERR and
+  DECERR.
 * ``sweep_follow_owned`` times each set of the release sweep from the
   sweep's set register and hold, which the testbench top reads inside the
   filter. Under its stream the longest set the sweep does not change took 21
