@@ -252,6 +252,17 @@ Weaknesses
   model does. For an operand that times out while the read also fails, the
   specification now gives NDERR, which the slice gave and the model did not
   until its rule was fixed.
+* ``rand_faults`` seed 1 fails (``dv/tests/known_fail.txt``) on this
+  version and passed on the RTL before the timing cuts. At cycle 2942 an
+  AtomicSwap of line ``10a69ae201c``, whose lookup no longer found the
+  line's owner (slot 3) in the filter, gets its old line with no poison and
+  RespErr OK, where the reference model expects every chunk poisoned (the
+  owner's data taken as lost) and DERR for the poisoned target. Later reads of the line disagree on poison
+  the same way, and the slice's AXI write of the line matches no value the
+  model owes. The model's RespErr rule for merged lines, changed in this
+  version, touches neither poison nor the atomic rules, so the timing cuts
+  are the suspects (the quarantine view seen a cycle later most of all).
+  The cause is not traced.
 * ``flt_axi_flood`` seed 1 failed once the write post and check stages
   were added. A ReadPreferUnique whose owner answered with SnpRespDataPtl
   filled the rest of its line from a memory read that got DECERR, and the
