@@ -32,6 +32,12 @@ else
 SIM_RUNNER := $(SIM_BIN)
 endif
 
+# A trace build (SIM_TRACE=1, best in its own SIM_DIR) takes +VCD= windows
+SIM_TRACE ?= 0
+ifeq ($(SIM_TRACE),1)
+SIM_VFLAGS += --trace +define+MHN_TRACE
+endif
+
 ifeq ($(SIM_REF),1)
 SIM_VFLAGS += +define+MHN_REF_CHECKER -Idv/model
 SIM_EXTRA  := $(SIM_REF_SRCS)
