@@ -59,6 +59,13 @@ missing and runs `make ci`.
 | `make synth-split-unit UNIT=<unit>` | one unit's netlist from `make synth-split`, timed alone with the constraints of `make synth-unit` |
 | `make synth-unit UNIT=<module> [UNIT_ABC=quick] [UNIT_BLACKBOXES=<modules>]` | one unit through Yosys and OpenSTA at the slow corner, inputs and outputs at 30% of the period (outside CI; needs FLOW_HOME) |
 
+One top-level test runs as `build/sim/obj/mhn_tb_top +TEST=<name> +SEED=<n>`
+(dv/tests/run_tests.sh gives the other plusargs and the pass rule). A trace
+build, `make sim-build SIM_TRACE=1 SIM_DIR=build/sim_trace`, also takes
+`+VCD=<file>` with `+VCD_FROM=` and `+VCD_TO=` cycles and dumps the slice in
+that window. The reference model prints every message at the ports with
+`+MHN_REF_TRACE`.
+
 ## Features
 
 * REQ, DAT and two RSP inputs (an acknowledgement lane for CompAck and a
@@ -91,7 +98,8 @@ missing and runs `make ci`.
   atomics (store, load, swap, compare) at the home.
 * A 128-line data buffer on four 64x256 RAM macros, with read-modify-write
   merges of partial writes and poison per 64 bits, and an AXI4 master with
-  64 read and 64 write IDs, one read AR a cycle, read cut-through, posted
+  64 read and 64 write IDs, one read AR a cycle in the order the reads
+  were decided, read cut-through, posted
   writes, forwarding from a whole posted line, writeback collapse of whole
   and partial lines, and a poisoned rewrite after a write error.
 * APB4 registers with the node table, timeouts, a 32-entry syndrome log
