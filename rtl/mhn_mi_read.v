@@ -128,11 +128,14 @@ module mhn_mi_read (
   wire ar_free = !ar_valid_reg || m_axi_arready;
   wire ar_open = ar_free && id_avail;
 
-  // Reads of different lines have no order on AXI. A new read goes to the AR stage when the
-  // head queue is empty, else to the head queue while it has a place, else to the table.
-  wire bypass = trk_mr_valid && head_empty && ar_open;
+  // Reads leave in the order they came. A new read that passed reads waiting in the table
+  // could starve them while new reads kept the head queue full. A new read goes to the AR
+  // stage when nothing waits, else to the head queue while it has a place and the table is
+  // empty, else to the table. A table read in flight lands ahead of a direct push.
+  wire older_waiting = !read_queue_empty || table_read_reg;
+  wire bypass = trk_mr_valid && head_empty && !older_waiting && ar_open;
   wire head_go = !head_empty && ar_open;
-  wire direct_push = trk_mr_valid && !bypass && (head_claimed < HEAD_FULL);
+  wire direct_push = trk_mr_valid && !bypass && read_queue_empty && (head_claimed < HEAD_FULL);
   wire queue_push = trk_mr_valid && !bypass && !direct_push;
   wire [HEAD_W:0] head_claimed_new = head_claimed + {{HEAD_W{1'b0}}, direct_push};
   wire queue_pop = !read_queue_empty && !queue_push && (head_claimed_new < HEAD_FULL);

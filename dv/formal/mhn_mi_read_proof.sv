@@ -250,9 +250,67 @@ module mhn_mi_read_proof (
     end
   end
 
+  // READ ORDER
+  // Each read takes a number as it arrives, and the AR stage must load the
+  // number after the last one loaded. The waiting reads hold consecutive
+  // numbers from the oldest in the head queue through the table read to the
+  // newest in the table, which makes the order inductive.
+  localparam integer STAMP_W = 6;
+  reg [STAMP_W-1:0] stamp_reg[0:N-1];
+  reg [STAMP_W-1:0] arrived_reg;
+  reg [STAMP_W-1:0] loaded_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      arrived_reg <= {STAMP_W{1'b0}};
+      loaded_reg  <= {STAMP_W{1'b0}};
+    end else begin
+      if (trk_mr_valid) begin
+        arrived_reg <= arrived_reg + 1'b1;
+      end
+      if (dut.ar_load) begin
+        loaded_reg <= loaded_reg + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (trk_mr_valid) begin
+      stamp_reg[trk_mr_trk] <= arrived_reg;
+    end
+  end
+
+  wire [STAMP_W-1:0] load_stamp = dut.bypass ? arrived_reg : stamp_reg[dut.load_trk];
+  wire [STAMP_W-1:0] waiting = {{(STAMP_W - 4) {1'b0}}, dut.head_count} +
+      {{(STAMP_W - 1) {1'b0}}, dut.table_read_reg} +
+      {{(STAMP_W - `MHN_TRK_W - 1) {1'b0}}, dut.read_queue_count};
+  reg [HEAD_N-1:0] head_in_order;
+  reg [N-1:0] queue_in_order;
+  reg [STAMP_W-1:0] want_stamp;
+
+  always @(*) begin
+    for (i = 0; i < HEAD_N; i = i + 1) begin
+      head_age = i[2:0] - dut.head_read_ptr;
+      want_stamp = loaded_reg + {{(STAMP_W - 3) {1'b0}}, head_age};
+      head_in_order[i] = !head_slot_valid[i] || stamp_reg[dut.head_trk_reg[i]] == want_stamp;
+    end
+    for (i = 0; i < N; i = i + 1) begin
+      queue_age = i[QUEUE_W-1:0] - dut.read_queue_read_ptr;
+      want_stamp = loaded_reg + {{(STAMP_W - 4) {1'b0}}, dut.head_count} +
+          {{(STAMP_W - 1) {1'b0}}, dut.table_read_reg} + {{(STAMP_W - QUEUE_W) {1'b0}}, queue_age};
+      queue_in_order[i] = !queue_slot_valid[i] || stamp_reg[dut.read_queue_trk_reg[i]] == want_stamp;
+    end
+  end
+
+  wire table_read_in_order = !dut.table_read_reg ||
+      stamp_reg[dut.table_read_trk_reg] == loaded_reg + {{(STAMP_W - 4) {1'b0}}, dut.head_count};
+
   // PROPERTIES
   always @(*) begin
     if (started_reg && rst_n) begin
+`ifdef MHN_PROVE_ORDER
+      assert (!dut.ar_load || load_stamp == loaded_reg);
+`endif
       assert (placed == reads_reg);
       assert (!twice);
       assert ((id_holder & ~requested_reg) == {N{1'b0}});
@@ -278,6 +336,12 @@ module mhn_mi_read_proof (
               dut.read_queue_count[QUEUE_W-1:0]);
       assert (dut.head_write_ptr - dut.head_read_ptr == dut.head_count[2:0]);
       assert (id_beats_agree == {ID_N{1'b1}});
+`ifdef MHN_PROVE_ORDER
+      assert (arrived_reg - loaded_reg == waiting);
+      assert (head_in_order == {HEAD_N{1'b1}});
+      assert (queue_in_order == {N{1'b1}});
+      assert (table_read_in_order);
+`endif
     end
   end
 

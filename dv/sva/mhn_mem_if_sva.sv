@@ -202,6 +202,7 @@ module mhn_mi_read_sva (
     input logic                     clk,
     input logic                     rst_n,
     input logic                     trk_mr_valid,
+    input logic [   `MHN_TRK_W-1:0] trk_mr_trk,
     input logic [  `MHN_LINE_W-1:0] trk_mr_addr,
     input logic                     m_axi_arvalid,
     input logic                     m_axi_arready,
@@ -222,7 +223,8 @@ module mhn_mi_read_sva (
     input logic [              3:0] head_count,
     input logic                     head_go,
     input logic                     direct_push,
-    input logic                     bypass
+    input logic                     bypass,
+    input logic [   `MHN_TRK_W-1:0] load_trk
 );
 
   a_id_from_pool :
@@ -246,7 +248,8 @@ module mhn_mi_read_sva (
   // Unloaded, the AR follows the read pulse by one cycle.
   a_ar_next_cycle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      trk_mr_valid && head_count == 0 && !m_axi_arvalid && id_avail |=> m_axi_arvalid && m_axi_araddr == {$past(
+      trk_mr_valid && head_count == 0 && read_queue_count == 0 && !table_read_reg && !m_axi_arvalid && id_avail
+      |=> m_axi_arvalid && m_axi_araddr == {$past(
       trk_mr_addr
   ), 6'd0});
 
@@ -267,9 +270,31 @@ module mhn_mi_read_sva (
   a_bypass_head_empty :
   assert property (@(posedge clk) disable iff (!rst_n) bypass |-> head_count == 0);
 
-  a_table_only_when_head_full :
+  a_table_when_head_full_or_table_waits :
   assert property (@(posedge clk) disable iff (!rst_n)
-      queue_push |-> head_count + 4'(table_read_reg) == 4'd8);
+      queue_push |-> head_count + 4'(table_read_reg) == 4'd8 || read_queue_count != 0);
+
+  // READ ORDER
+  // The k-th AR load carries the k-th read, so a read waits only for the
+  // reads that came before it and is never passed over.
+  logic [31:0] arrived_count;
+  logic [31:0] loaded_count;
+  logic [31:0] arrival_of[`MHN_TRK_N];
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      arrived_count <= 0;
+      loaded_count  <= 0;
+    end else begin
+      if (trk_mr_valid) begin
+        arrival_of[trk_mr_trk] <= arrived_count;
+        arrived_count <= arrived_count + 1;
+      end
+      if (ar_load) loaded_count <= loaded_count + 1;
+    end
+  end
+  a_read_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ar_load |-> (bypass ? arrived_count : arrival_of[load_trk]) == loaded_count);
 
   // Back to back: a waiting read leaves in every cycle the AR stage and an ID are free.
   c_ar_back_to_back :
