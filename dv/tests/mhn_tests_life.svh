@@ -27,6 +27,10 @@ function void configure_test(string name);
     cfg.n_cache = 8;
     cfg.n_io = 2;
   end
+  if (name == "read_stream_order") begin
+    cfg.n_cache = 2;
+    cfg.n_io = 8;
+  end
 endfunction
 
 // PORT INDEX
@@ -1013,9 +1017,89 @@ task test_life_credit_hog();
   drain();
 endtask
 
+// READS BEHIND A FULL READ QUEUE
+// Eight I/O nodes keep the tracker full of ReadNoSnps to lines never used
+// twice, with a 200-cycle memory, so every read ID is busy, reads wait in
+// the head queue and the read table, and each retirement brings a new read
+// in the rhythm of the R beats. Reads must take the AR in their order, so a
+// read's wait from its REQ flit to its AR is bounded:
+//   hold  = lat + 2 x 64 + 4   an ID's hold: latency, the R beats of every
+//                              other ID ahead on R, the AR and R stages
+//   bound = 8 + hold + 64      L0 to L5, then each of the 64 busy IDs frees
+//                              once for the 63 or fewer reads ahead and this
+//                              one, with one AR a cycle
+// No read's wait depends on the length of the stream.
+task test_read_stream_order();
+  int cycles = 9000;
+  int lat = 200;
+  int hold = lat + 2 * `MHN_AXI_ID_N + 4;
+  int bound = 8 + hold + `MHN_AXI_ID_N;
+  int worst = 0;
+  int measured = 0;
+  int late = 0;
+  int ar_of[laddr_t];
+  mhn_txn ts[$];
+  mhn_txn worst_t;
+  bring_up();
+  cfg.rd_lat = lat;
+  for (int c = 0; c < cycles; c++) begin
+    for (int s = 16; s < 24; s++) begin
+      mhn_agent a = env.agents[s];
+      if (a.out.num() - a.credit_wait.size() < 16 && a.out.num() < 32)
+        ts.push_back(a.issue(`MHN_OP_READ_NO_SNP, pa_of(fresh_nosnp_line())));
+    end
+    step(1);
+  end
+  cfg.rd_lat = 40;
+  for (int k = 0; k < 40000; k++) begin
+    bit open = 0;
+    foreach (ts[i]) if (!ts[i].done) open = 1;
+    if (!open) break;
+    step(1);
+  end
+  foreach (ts[i]) check(ts[i].done, $sformatf("slot %0d %s completed", ts[i].slot, ts[i].describe()));
+
+  // AR of each line; every line is read once
+  foreach (env.mem.rd_log[i]) begin
+    laddr_t l = env.mem.rd_log[i].addr[47:6];
+    check(!ar_of.exists(l), $sformatf("line %011h read once", l));
+    ar_of[l] = env.mem.rd_log[i].accept_cycle;
+  end
+  foreach (ts[i]) begin
+    int wait_ar;
+    if (!ts[i].done || ts[i].rejected) continue;
+    if (!ar_of.exists(ts[i].line)) begin
+      mhn_log::error($sformatf("slot %0d %s completed with no AR of its line", ts[i].slot, ts[i].describe()));
+      continue;
+    end
+    wait_ar = ar_of[ts[i].line] - ts[i].sent_cycle;
+    measured++;
+    if (wait_ar > bound) late++;
+    if (wait_ar > worst) begin
+      worst = wait_ar;
+      worst_t = ts[i];
+    end
+  end
+  $display("read_stream_order reads %0d, longest REQ-to-AR wait %0d cycles%s, %0d past the bound %0d, reads queued per cycle %0.1f (make test)",
+           measured, worst, worst_t == null ? "" : $sformatf(" (slot %0d, REQ at %0d)", worst_t.slot, worst_t.sent_cycle),
+           late, bound, real'(perf_read_queue) / real'(cycles));
+  check(rd_log_complete(), "the memory log holds every read of the test");
+  check(measured > 4 * `MHN_TRK_N, $sformatf("reads were measured (%0d)", measured));
+  check(perf_read_queue > 0, "reads waited in the read table");
+  check(late == 0, $sformatf("every read took its AR within %0d cycles of its REQ flit (longest %0d, %0d late)",
+                             bound, worst, late));
+  check_lives();
+  drain();
+endtask
+
+function bit rd_log_complete();
+  return env.mem.n_reads <= 20000;
+endfunction
+
 // DISPATCH
 task run_test(string name);
   case (name)
+    "read_stream_order": test_read_stream_order();
     "life_wdata_pacing": test_life_wdata_pacing();
     "life_owner_chain": test_life_owner_chain();
     "life_pinned_chain": test_life_pinned_chain();

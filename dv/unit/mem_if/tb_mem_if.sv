@@ -387,6 +387,7 @@ module tb_mem_if;
   bit wr_id_out[64];
   int wr_line_out[longint];
   int ar_total = 0;
+  longint ar_lines[$];  // line of every AR, in order
   int rd_out_max = 0;
 
   function automatic int rd_outstanding();
@@ -424,6 +425,7 @@ module tb_mem_if;
         check(!rd_id_out[arid], "AR ID not outstanding");
         rd_id_out[arid] = 1;
         ar_total++;
+        ar_lines.push_back(longint'(araddr >> 6));
         if (rd_outstanding() > rd_out_max) rd_out_max = rd_outstanding();
       end
       if (awvalid && awready) begin
@@ -1626,6 +1628,77 @@ module tb_mem_if;
     ds_done_q.delete();
   endtask
 
+  // Reads wait in the read table while a new read comes in the cycle after
+  // each one finishes, as they do from a full tracker. The AR order must be
+  // the order of the reads, so no waiting read is passed by newer ones.
+  task automatic t_read_order();
+    localparam int FIRST = 100;
+    localparam int MORE = 400;
+    longint want[$];
+    int pending[$];
+    int n0, issued, k, first_bad;
+    n0 = ar_lines.size();
+    mr_done_q.delete();
+    for (int t = 0; t < FIRST; t++) alloc(t);
+    r_block = 1;
+    for (int t = 0; t < FIRST; t++) begin
+      mr(t, 42'hC000 + t, 0, 12'h600 + t);
+      want.push_back(42'hC000 + t);
+    end
+    r_block = 0;
+    issued = 0;
+    k = 0;
+    while (issued < MORE && k < 20000) begin
+      @(negedge clk);
+      trk_alloc_valid = 0;
+      trk_mr_valid = 0;
+      if (pending.size() != 0) begin
+        int t = pending.pop_front();
+        longint line = 42'hD000 + issued;
+        trk_mr_valid = 1;
+        trk_mr_trk = 7'(t);
+        trk_mr_addr = 42'(line);
+        trk_mr_ct = 0;
+        trk_mr_tgt = 11'h021;
+        trk_mr_txn = 12'(12'h700 + t);
+        trk_mr_resp = `MHN_ST_SC;
+        want.push_back(line);
+        issued++;
+      end
+      if (mr_done_q.size() != 0) begin
+        mrd_t d = mr_done_q.pop_front();
+        int t = d.trk;
+        trk_alloc_valid = 1;
+        trk_alloc_trk = 7'(t);
+        pending.push_back(t);
+      end
+      k++;
+    end
+    @(negedge clk);
+    trk_alloc_valid = 0;
+    trk_mr_valid = 0;
+    check(issued == MORE, $sformatf("%0d new reads issued (%0d)", MORE, issued));
+    k = 0;
+    while (ar_lines.size() - n0 < want.size() && k < 3000) begin
+      @(negedge clk);
+      k++;
+    end
+    k = 0;
+    while (rd_outstanding() != 0 && k < 3000) begin
+      @(negedge clk);
+      k++;
+    end
+    check(rd_outstanding() == 0, "every read ID free at the end");
+    first_bad = -1;
+    for (int i = 0; i < want.size() && first_bad < 0; i++)
+      if (n0 + i >= ar_lines.size() || ar_lines[n0+i] != want[i]) first_bad = i;
+    check(ar_lines.size() - n0 == want.size(), $sformatf("one AR per read (%0d of %0d)", ar_lines.size() - n0,
+                                                          want.size()));
+    check(first_bad < 0, $sformatf("AR order is the read order (first differs at read %0d)", first_bad));
+    tick(3 * LAT);
+    mr_done_q.delete();
+  endtask
+
   // ALU ports and the operand path
   task automatic t_atomic_ports();
     logic [`MHN_DAT_W-1:0] fl[$];
@@ -2295,6 +2368,7 @@ module tb_mem_if;
     t_stream();
     t_fill_one_bank(2);
     t_id_exhaust();
+    t_read_order();
     t_atomic_ports();
     t_atomic_read_wait();
     t_poisoned_strobes();
