@@ -2483,6 +2483,11 @@ Assumptions
   may start (no other access to that line outstanding) to its last R beat or
   its B response, including the wait for an AXI ID. The 40-cycle testbench
   memory meets it while fewer than 12 line reads queue for the R channel.
+  Reads take the AR in order and each entry has at most one read, so a
+  read that finds the 64 read IDs busy has at most 63 reads ahead of it.
+  If the memory holds an ID at most h cycles (latency and the wait for the
+  R channel), the read has an ID within h + 64 cycles (one AR a cycle), so
+  a read's M is at most 2h + 64 plus the few cycles from L4 to the AR.
 * Activation overhead O = 32 cycles per active entry: replay through the
   lookup pipeline (6), same-set stall (3), waits behind other replays, and
   output arbitration and link credits for up to two beats. The link partners
@@ -2665,7 +2670,8 @@ memory, which the persist rule relies on.
 * IDs. A read takes a free ID from 0 to 63 and holds it until its RLAST
   beat, a write takes a free write ID until its B. No ID is reused while
   outstanding, so the slice never relies on same-ID ordering. R beats of
-  different IDs may interleave. ``m_axi_rready`` and ``m_axi_bready`` stay
+  different IDs may interleave. Reads are sent on AR in the order the
+  slice decides them, so a read waits for an ID only behind earlier reads. ``m_axi_rready`` and ``m_axi_bready`` stay
   high outside reset.
 * One line, one access. At most one AXI transaction (read or write) per
   line is outstanding at any time. Between lines the order is free.

@@ -1081,8 +1081,11 @@ is registered in the next cycle when no read waits. Waiting reads leave from
 an eight-place head queue in flops, one AR a cycle while an ID is free. A
 new read that finds the head queue full goes to the read table, a RAM
 indexed by tracker with the order of its reads kept beside it, and the table
-refills the head queue in cycles with no table write. A new read may pass
-reads that wait, as reads of different lines have no order on AXI. Every R
+refills the head queue in cycles with no table write. Reads take the AR
+in the order they arrive. A new read enters the head queue only while the
+table is empty, and goes to the AR stage only while nothing waits, because a
+new read that passed the table could starve it for as long as new reads
+kept the head queue full (``a_read_order`` checks the order). Every R
 beat is written into the entry's line through ``mi_fill_*`` (always taken,
 fills invalid bytes only), except the beats of an atomic's failed read.
 ``mi_fill_err`` is high on a first beat that failed and on a last beat when
@@ -1996,6 +1999,13 @@ checker, ``dv/sva/mhn_ack_lane_sva.sv`` (``a_partner_keeps_credit``).
      - smtbmc bitwuzla
      - unbounded (k-induction, step 2)
      - ``mi_read_ids``
+   * - reads take the AR in the order they arrive, so a new read never
+       passes one waiting in the head queue or the read table
+     - ``mhn_mi_read``
+     - 16 trackers, 2 IDs
+     - smtbmc bitwuzla
+     - unbounded (k-induction, step 2)
+     - ``mi_read_order``
    * - no fill, parked row, held beat or release of a line's earlier owner
        reaches the line after it is allocated again, a fill is parked only
        in a free row of the fill store and merged only from a parked one,
@@ -2067,16 +2077,19 @@ after accepting it) and the RSP path (flits reach ``m_rsp`` in the order
 they were taken). The node table has two valid slots. Reads past the
 three-slot REQ queue and other out-of-range selects are left free.
 
-The read ID proof models a memory that returns two beats per accepted ID,
-in any order across IDs, and a tracker that asks for one read per entry at
-a time. The read table data is left free, since it holds only the
-parameters of a read. It runs at 16 trackers, the smallest power of two at
-which the head queue (8 places) fills: two reads hold the IDs, eight wait
-in the head queue, and the next goes to the read table. The cover
-``mi_read_cover`` reaches a read pushed into the table and a table read
-landing in the head queue while the AR takes its head. For the covers only,
-each new read takes the lowest idle entry, which spares the solver orders
-that differ only in entry names.
+The read ID proof models a memory that returns two beats per accepted ID, in
+any order across IDs, and a tracker that asks for one read per entry at a
+time. The read table data is left free, since it holds only the parameters
+of a read. It runs at 16 trackers, the smallest power of two at which the
+head queue (8 places) fills: two reads hold the IDs, eight wait in the head
+queue, and the next goes to the read table. The cover ``mi_read_cover``
+reaches a read pushed into the table and a table read landing in the head
+queue while the AR takes its head. The order proof numbers each read as it
+arrives and holds the waiting reads to consecutive numbers from the head
+queue through the table read to the table, with the read ID proof's
+strengthening. In one run of ``make formal`` it took 117 s against 24 s for
+``mi_read_ids``. For the covers only, each new read takes the lowest idle
+entry, which spares the solver orders that differ only in entry names.
 
 abc pdr did not finish at this size, neither without strengthening (600 s)
 nor with an earlier form of it (10 minutes), so the proof is a k-induction
