@@ -32,7 +32,7 @@ else
 SIM_RUNNER := $(SIM_BIN)
 endif
 
-# A trace build (SIM_TRACE=1, best in its own SIM_DIR) takes +VCD= windows
+# A trace build (SIM_TRACE=1, best in its own SIM_DIR) takes +VCD=file
 SIM_TRACE ?= 0
 ifeq ($(SIM_TRACE),1)
 SIM_VFLAGS += --trace +define+MHN_TRACE

@@ -439,26 +439,15 @@ module mhn_tb_top;
   end
 
 `ifdef MHN_TRACE
-  // VCD WINDOW
-  // +VCD=file dumps the slice from cycle +VCD_FROM to +VCD_TO. Only a build
-  // with SIM_TRACE=1 has the hook.
+  // VCD DUMP
+  // +VCD=file dumps the slice for the whole run. Only a build with
+  // SIM_TRACE=1 has the hook. Verilator ignores $dumpoff, so the run is
+  // cut short with +MAXERR or a short test instead of a window.
   initial begin
     string vcd_file;
-    int vcd_from = 0;
-    int vcd_to = 0;
     if ($value$plusargs("VCD=%s", vcd_file)) begin
-      void'($value$plusargs("VCD_FROM=%d", vcd_from));
-      void'($value$plusargs("VCD_TO=%d", vcd_to));
       $dumpfile(vcd_file);
       $dumpvars(0, u_dut);
-      $dumpoff;
-      wait (cycle >= vcd_from);
-      $dumpon;
-      if (vcd_to > vcd_from) begin
-        wait (cycle >= vcd_to);
-        $dumpoff;
-        $dumpflush;
-      end
     end
   end
 `endif

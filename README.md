@@ -62,8 +62,9 @@ missing and runs `make ci`.
 One top-level test runs as `build/sim/obj/mhn_tb_top +TEST=<name> +SEED=<n>`
 (dv/tests/run_tests.sh gives the other plusargs and the pass rule). A trace
 build, `make sim-build SIM_TRACE=1 SIM_DIR=build/sim_trace`, also takes
-`+VCD=<file>` with `+VCD_FROM=` and `+VCD_TO=` cycles and dumps the slice in
-that window. The reference model prints every message at the ports with
+`+VCD=<file>` and dumps the whole slice for the whole run (about 15 MB per
+thousand cycles of a loaded slice), so a run is best cut short with
+`+MAXERR=`. The reference model prints every message at the ports with
 `+MHN_REF_TRACE`.
 
 ## Features
