@@ -157,7 +157,8 @@ Failing tests and missed targets
        failed in most random tests, so it was held back. In the last run of
        this version (``make test`` on the merged RTL) lint, elab, every unit
        bench, ``make formal`` and the top-level list passed, except
-       ``credit_queue_full`` and ``life_credit_hog`` (listed in
+       ``credit_queue_full`` (which passes since memory reads take the AR
+       in order, see Weaknesses) and ``life_credit_hog`` (listed in
        ``dv/tests/known_fail.txt``). ``tb_tracker`` passes after its test
        15j took its release count at the start of the test instead of at
        time zero. ``pinned_set_life`` was not run on the RTL before the
@@ -203,20 +204,6 @@ Failing tests and missed targets
        runs no more than one top-level build per 6 GB of memory at a time.
        The longest rows are the two mutant proofs (M17 1,072 s, M05 392 s),
        which start first. The step is still the largest part of the run.
-   * - credit_queue_full
-     - With the credit fixes the run (200-cycle memory, eight I/O nodes
-       keeping the tracker full, CREDIT_TIMEOUT 512) stops at its error
-       limit at cycle 82,047: ReadNoSnp entries stay open past 4,096 cycles
-       about every 6,500 cycles, the first at cycle 10,060, and the reference
-       model reports the same entries. Its grant check therefore has no
-       result. The memory is far outside the 64-cycle bound that the life
-       derivation assumes, and the period matches the reuse of the test's
-       2,048 lines, but neither cause has been traced. Before the fixes an
-       earlier form of the test (CREDIT_TIMEOUT 16, 150,000 cycles) saw no
-       PCrdGrant for 160,718 cycles, 16 grants later than the bound and 8
-       requests past it with none. After the fixes that form quarantined two
-       well-behaved nodes whose resends waited in the interconnect past 16
-       cycles (see Weaknesses).
    * - message model
      - The message model is checked exhaustively at three requesters and
        one line, family by family. At two lines no family finishes within
@@ -231,6 +218,27 @@ None known.
 Weaknesses
 ----------
 
+* Memory reads now take the AR in the order the tracker issues them. Before,
+  a new read took a free place in the head queue ahead of the reads waiting
+  in the read table. With the tracker full and a 200-cycle memory, new reads
+  came in the rhythm of the freeing read IDs, so a table read could wait
+  more than 3,000 cycles. ``read_stream_order`` (eight I/O nodes, lines never
+  used twice, 200-cycle memory) measured a longest wait of 3,358 cycles from
+  REQ flit to AR on the RTL before the change, with 179 reads past its bound
+  of 404, and 204 cycles after it (``make test``). The order bounds the wait
+  for a read ID by h + 64 cycles, where h is the longest time the memory
+  holds an ID, and a read's M by about 2h + 64 (see Timeouts and tracker
+  life). The life derivation still assumes M = 64, which a memory as slow
+  as 200 cycles does not meet under a full read queue.
+  ``credit_queue_full`` (200-cycle memory, eight I/O nodes keeping the
+  tracker full, CREDIT_TIMEOUT 512) stopped at its error limit at cycle
+  82,047 before the change. Its first entry past 4,096 cycles was a
+  ReadNoSnp that waited behind an earlier ReadNoSnp of its line, whose read
+  sat in the read table for 3,208 cycles, and then had its own read sit
+  there for 3,240 cycles. The period of about 6,500 cycles was the reuse
+  of the test's 2,048 lines. After the change it passes, with a longest
+  life of 785 cycles and 1,263 PCrdGrants, the longest 90,432 cycles after
+  its RetryAck against a bound of 148,544 (``make test``).
 * ``atomic_error_cases`` checks the outcome at the ports of 15 atomics whose
   operand is poisoned, never arrives or arrives only in a beat with the
   wrong DataID, or whose memory read fails, alone and combined, on lines
