@@ -204,6 +204,16 @@ Failing tests and missed targets
        runs no more than one top-level build per 6 GB of memory at a time.
        The longest rows are the two mutant proofs (M17 1,072 s, M05 392 s),
        which start first. The step is still the largest part of the run.
+   * - ``tb_mem_if`` back-to-back reads
+     - With memory reads in arrival order, a new read goes to the read
+       table while the table holds reads, and the table's one-port RAM
+       cannot refill the head queue in a cycle with a write. The unit test
+       that queues 24 reads behind a held ARREADY and then adds 8 reads
+       every other cycle now sees the head queue run dry twice, so its check
+       that waiting reads leave back to back fails (2 gaps in 32 ARs, 15,129
+       checks passed and this one failed, ``make unit-mem_if``). A
+       two-port table (the 128x64 1R1W register file) would let a write and
+       a refill share a cycle, and has not been tried.
    * - message model
      - The message model is checked exhaustively at three requesters and
        one line, family by family. At two lines no family finishes within
