@@ -1085,7 +1085,10 @@ refills the head queue in cycles with no table write. Reads take the AR
 in the order they arrive. A new read enters the head queue only while the
 table is empty, and goes to the AR stage only while nothing waits, because a
 new read that passed the table could starve it for as long as new reads
-kept the head queue full (``a_read_order`` checks the order). Every R
+kept the head queue full (``a_read_order`` checks the order). The table
+is one-port, so a new read written to it blocks the refill in that cycle,
+and under a run of new reads the head queue can run dry while the table
+still holds reads (see the known issues). Every R
 beat is written into the entry's line through ``mi_fill_*`` (always taken,
 fills invalid bytes only), except the beats of an atomic's failed read.
 ``mi_fill_err`` is high on a first beat that failed and on a last beat when
