@@ -797,18 +797,22 @@ endtask
 
 // 4. A NODE THAT NEVER SPENDS ITS CREDITS AND ONE RETRIED OVER AND OVER
 // Four nodes keep one line at the cap with slow ReadUniques. Node 4 sends
-// ten ReadOnces to the line, each retried, and never spends a credit, so
-// every grant it gets holds an entry and one of the two grants until
-// CREDIT_TIMEOUT (1,024) and then expires. Node 5 sends a ReadOnce to the
-// line again with AllowRetry 1 as soon as each is retried, so newer requests
-// of the other nodes pass it, and spends every credit it is granted on a
-// credited ReadOnce. Two caching and two I/O nodes send reads to other lines
-// and to the line. QUAR_THRESHOLD is 0, so no node is quarantined.
+// ten ReadOnces to the line, 600 cycles apart, and never spends a credit.
+// Node 5 sends a ReadOnce to the line again with AllowRetry 1 as soon as
+// each is retried, so newer requests of the other nodes pass it, and spends
+// every credit it is granted on a credited ReadOnce. Two caching and two I/O
+// nodes send reads to other lines and to the line. QUAR_THRESHOLD is 0, so
+// only a timeout quarantines a node.
 //
-// Expected at the ports: node 4 gets exactly one grant per RetryAck and one
-// CREDIT_UNUSED per grant, logged within 64 cycles of the expiry, and
-// NODE_FAULTS counts them. Node 5 and the others have no fault. Every entry
-// of every node but node 4 retires within the bound.
+// Expected at the ports, with X the cycle after node 4's first PCrdGrant
+// plus CREDIT_TIMEOUT (its expiry): one CREDIT_UNUSED and one QUARANTINE
+// record for node 4, each logged within 64 cycles of X, QUAR_STATUS clear
+// before X and showing node 4 from X + 64, and no grant to node 4 after X.
+// Every REQ of node 4 valid at the port from X on gets one Comp NDERR and is
+// logged QUARANTINED. NODE_FAULTS of node 4 counts the CREDIT_UNUSED and
+// the QUARANTINED faults. Every RetryAck of the other nodes is followed by
+// the grant it is owed within the grant bound, every entry of theirs
+// retires within the bound, and none of them has a fault.
 bit spender_on;
 bit spender_running;
 
@@ -822,6 +826,32 @@ function void give_up(int slot, mhn_txn t);
     end
   a.out.delete(t.txnid);
   if (a.caching && a.lines.exists(t.line) && a.lines[t.line].busy == t) a.lines[t.line].busy = null;
+endfunction
+
+// RetryAcks of a slot without the grant owed to them within the bound
+// A RetryAck that leaves its slot owed k credits is followed by the slot's
+// k-th grant within k x G. Grants answer RetryAcks in order, so the j-th
+// RetryAck from a cycle on is paired with the j-th grant.
+function int late_grants(int slot, int since, output int worst, output int unpaired);
+  int acks[$];
+  int grants[$];
+  int late = 0;
+  worst = 0;
+  foreach (env.port_log[i]) begin
+    port_rec_t r = env.port_log[i];
+    if (r.cycle < since || r.to_home || r.ch != CH_RSP || r.tgt != cfg.slot_nid[slot]) continue;
+    if (r.opcode == `MHN_RSP_RETRY_ACK) acks.push_back(r.cycle);
+    if (r.opcode == `MHN_RSP_PCRD_GRANT) grants.push_back(r.cycle);
+  end
+  unpaired = acks.size() - grants.size();
+  foreach (acks[j]) begin
+    int owed = j + 1;
+    foreach (grants[g]) if (grants[g] < acks[j]) owed--;
+    if (j >= grants.size()) break;
+    if (grants[j] - acks[j] > worst) worst = grants[j] - acks[j];
+    if (longint'(grants[j] - acks[j]) > env.grant_bound(owed)) late++;
+  end
+  return late;
 endfunction
 
 int impatient_spent;
@@ -838,6 +868,7 @@ task test_life_credit_hog();
   mhn_txn hog_ts[$];
   mhn_txn imp_ts[$];
   laddr_t h;
+  nid_t hn;
   int start;
   int stop_at;
   int first_rec;
@@ -845,12 +876,21 @@ task test_life_credit_hog();
   int impatient_retried = 0;
   int grants[32];
   int acks[32];
-  int expiry[$];
+  int first_grant = -1;
+  int expiry = -1;
+  bit [31:0] quar_before = '1;
+  bit [31:0] quar_after = 0;
   int unused_hog;
+  int refused = 0;
+  int nearby = 0;
+  int quarantined_hog;
   int unused_other = 0;
   int no_credit = 0;
-  int late_recs = 0;
+  int quarantined_other = 0;
+  int grants_late = 0;
+  int unpaired = 0;
   int wait_worst = 0;
+  log_rec_t found[$];
   bit [31:0] w;
   mhn_txn imp;
   bring_up();
@@ -860,6 +900,7 @@ task test_life_credit_hog();
   apb_write(`MHN_REG_QUAR_THRESHOLD, 0);
   apb_write(`MHN_REG_CREDIT_TIMEOUT, C);
   h = fresh_line();
+  hn = cfg.slot_nid[hog];
   foreach (readers[i]) env.agents[readers[i]].my_snoop_delay = S - 5;
   cfg.compack_delay = A - 5;
   env.agents[hog].hold_credit = 1;
@@ -901,6 +942,26 @@ task test_life_credit_hog();
       hog_ts.push_back(env.agents[hog].issue(`MHN_OP_READ_ONCE, pa_of(h)));
       hog_sent++;
     end
+
+    // node 4's first grant sets its expiry; the node then leaves the
+    // agent's own checks, and the test checks its answers below
+    if (first_grant < 0 && env.agents[hog].pcrd[0] > 0) begin
+      first_grant = port_cycle_of(0, CH_RSP, hn, `MHN_RSP_PCRD_GRANT, -1, start);
+      expiry = first_grant + C + 1;
+      fork
+        begin
+          wait_cycle(expiry - 40);
+          apb_read(`MHN_REG_QUAR_STATUS, quar_before);
+          wait_cycle(expiry + 64);
+          apb_read(`MHN_REG_QUAR_STATUS, quar_after);
+        end
+      join_none
+    end
+    if (expiry >= 0 && mhn_log::cycle == expiry) begin
+      env.leave_checks(env.agents[hog]);
+      env.agents[hog].faults_total++;
+    end
+
     // node 5 gives up a retried request and sends it again at once
     if (imp != null && imp.waiting_credit) begin
       give_up(impatient, imp);
@@ -925,16 +986,11 @@ task test_life_credit_hog();
     impatient_retried++;
   end
 
-  // every grant owed arrives and every unused one expires
+  // node 5's owed grants arrive
   for (int n = 0; n < 20000; n += 100) begin
-    foreach (grants[s]) begin
-      if (s != hog && s != impatient) continue;
-      grants[s] = count_port(0, CH_RSP, cfg.slot_nid[s], `MHN_RSP_PCRD_GRANT, -1, start);
-      acks[s] = count_port(0, CH_RSP, cfg.slot_nid[s], `MHN_RSP_RETRY_ACK, -1, start);
-    end
-    if (grants[hog] == acks[hog] && grants[impatient] == acks[impatient] &&
-        mhn_log::cycle > last_port_cycle_of(0, CH_RSP, cfg.slot_nid[hog], `MHN_RSP_PCRD_GRANT, -1, start) + C + 200)
-      break;
+    grants[impatient] = count_port(0, CH_RSP, cfg.slot_nid[impatient], `MHN_RSP_PCRD_GRANT, -1, start);
+    acks[impatient] = count_port(0, CH_RSP, cfg.slot_nid[impatient], `MHN_RSP_RETRY_ACK, -1, start);
+    if (grants[impatient] == acks[impatient] && expiry >= 0 && mhn_log::cycle > expiry + 200) break;
     step(100);
   end
   for (int n = 0; n < 200 && env.agents[impatient].pcrd[0] > 0; n++) step(1);
@@ -945,59 +1001,92 @@ task test_life_credit_hog();
   step(200);
   stop_log_popper();
   drain_log();
+  index_ports();
 
-  // the grants of node 4 and their expiry
-  foreach (env.port_log[i]) begin
-    port_rec_t r = env.port_log[i];
-    if (r.cycle >= start && !r.to_home && r.ch == CH_RSP && r.tgt == cfg.slot_nid[hog] &&
-        r.opcode == `MHN_RSP_PCRD_GRANT)
-      expiry.push_back(r.cycle + C + 1);
+  // NODE 4: EXPIRY AND QUARANTINE
+  check(first_grant >= 0, "node 4 was retried and granted a credit");
+  grants[hog] = count_port(0, CH_RSP, hn, `MHN_RSP_PCRD_GRANT, -1, start);
+  acks[hog] = count_port(0, CH_RSP, hn, `MHN_RSP_RETRY_ACK, -1, start);
+  unused_hog = faults_logged(`MHN_FC_CREDIT_UNUSED, hn);
+  check(unused_hog == 1, $sformatf("node 4: one CREDIT_UNUSED, for its first grant (%0d)", unused_hog));
+  if (records_of(`MHN_FC_CREDIT_UNUSED, hn, found) != 0)
+    check(found[0].cyc >= spec_cycle(expiry) && found[0].cyc <= spec_cycle(expiry) + 64,
+          $sformatf("node 4: CREDIT_UNUSED logged %0d cycles after the expiry", found[0].cyc - spec_cycle(expiry)));
+  check(records_of(`MHN_FC_QUARANTINE, hn, found) == 1 && found[0].repeats == 0,
+        $sformatf("node 4: one QUARANTINE record (%0d)", found.size()));
+  if (found.size() != 0)
+    check(found[0].cyc >= spec_cycle(expiry) && found[0].cyc <= spec_cycle(expiry) + 64,
+          $sformatf("node 4: QUARANTINE logged %0d cycles after the expiry", found[0].cyc - spec_cycle(expiry)));
+  check(quar_before == 0, $sformatf("QUAR_STATUS clear 40 cycles before the expiry (%08h)", quar_before));
+  check(quar_after == (32'd1 << hog), $sformatf("QUAR_STATUS shows node 4 alone 64 cycles after the expiry (%08h)",
+                                                quar_after));
+  check(count_port(0, CH_RSP, hn, `MHN_RSP_PCRD_GRANT, -1, expiry + 1) == 0,
+        $sformatf("node 4: no grant after its expiry (%0d)", count_port(0, CH_RSP, hn, `MHN_RSP_PCRD_GRANT, -1,
+                                                                       expiry + 1)));
+  check(grants[hog] <= acks[hog], $sformatf("node 4: no more grants than RetryAcks (%0d, %0d)", grants[hog], acks[hog]));
+
+  // NODE 4: ITS REQUESTS
+  // A REQ valid from the expiry on is refused. One valid shortly before may
+  // wait in the REQ queue past the expiry and be refused too, and one taken
+  // before it may reach L4 after it, where it ends with Comp NDERR and no
+  // record. Earlier ones are retried or served.
+  foreach (hog_ts[i]) begin
+    mhn_txn t = hog_ts[i];
+    int comps = count_port(0, CH_RSP, hn, `MHN_RSP_COMP, t.txnid, t.sent_cycle);
+    int datas = count_port(0, CH_DAT, hn, -1, t.txnid, t.sent_cycle);
+    if (t.sent_cycle >= expiry) begin
+      refused++;
+      check(t.done && t.rejected && t.comp_err == `MHN_ERR_NDERR && comps == 1 && datas == 0,
+            $sformatf("node 4: ReadOnce valid %0d cycles after its expiry gets one Comp NDERR alone", t.sent_cycle - expiry));
+    end else begin
+      if (t.sent_cycle >= expiry - 16) nearby++;
+      check(t.waiting_credit || t.done && !t.rejected && t.rresperr == `MHN_ERR_OK ||
+            t.done && t.rejected && t.done_cycle > expiry,
+            $sformatf("node 4: ReadOnce valid %0d cycles before its expiry retried, served, or refused after it",
+                      expiry - t.sent_cycle));
+    end
   end
-  unused_hog = faults_logged(`MHN_FC_CREDIT_UNUSED, cfg.slot_nid[hog]);
+  quarantined_hog = faults_logged(`MHN_FC_QUARANTINED, hn);
+  check(refused > 0, "node 4 sent requests after its expiry");
+  check(quarantined_hog >= refused && quarantined_hog <= refused + nearby,
+        $sformatf("node 4: one QUARANTINED per REQ from its expiry on (%0d for %0d, %0d near it)", quarantined_hog,
+                  refused, nearby));
+  foreach (log_recs[i])
+    if (i >= first_rec && log_recs[i].src_valid && log_recs[i].src == hn)
+      check(log_recs[i].cls == `MHN_FC_CREDIT_UNUSED || log_recs[i].cls == `MHN_FC_QUARANTINE ||
+            log_recs[i].cls == `MHN_FC_QUARANTINED,
+            $sformatf("node 4: record of class %s", fault_name(log_recs[i].cls)));
+  apb_read(`MHN_REG_NODE_FAULTS + 12'(4 * hog), w);
+  check(w == unused_hog + quarantined_hog, $sformatf("NODE_FAULTS of node 4 counts its CREDIT_UNUSED and QUARANTINED (%0d)", w));
+
+  // THE OTHER NODES
   for (int s = 0; s < 32; s++) begin
+    int late;
+    int worst;
+    int open;
     if (s == hog || !env.agents[s].active) continue;
     unused_other += faults_logged(`MHN_FC_CREDIT_UNUSED, cfg.slot_nid[s]);
     no_credit += faults_logged(`MHN_FC_NO_CREDIT, cfg.slot_nid[s]);
+    quarantined_other += faults_logged(`MHN_FC_QUARANTINED, cfg.slot_nid[s]);
+    late = late_grants(s, start, worst, open);
+    grants_late += late;
+    unpaired += open;
+    if (worst > wait_worst) wait_worst = worst;
   end
-  for (int i = first_rec; i < log_recs.size(); i++) begin
-    bit near = 0;
-    if (log_recs[i].cls != `MHN_FC_CREDIT_UNUSED || log_recs[i].src != cfg.slot_nid[hog]) continue;
-    foreach (expiry[k]) if (log_recs[i].cyc - spec_cycle(expiry[k]) >= 0 && log_recs[i].cyc - spec_cycle(expiry[k]) <= 64) near = 1;
-    if (!near) late_recs++;
-  end
-  apb_read(`MHN_REG_NODE_FAULTS + 12'(4 * hog), w);
-
-  // wait from a RetryAck to the next PCrdGrant of a slot, for the others
-  foreach (env.agents[s]) begin
-    int last_ack = -1;
-    if (s == hog || !env.agents[s].active) continue;
-    foreach (env.port_log[i]) begin
-      port_rec_t r = env.port_log[i];
-      if (r.cycle < start || r.to_home || r.ch != CH_RSP || r.tgt != cfg.slot_nid[s]) continue;
-      if (r.opcode == `MHN_RSP_RETRY_ACK && last_ack < 0) last_ack = r.cycle;
-      if (r.opcode == `MHN_RSP_PCRD_GRANT && last_ack >= 0) begin
-        if (r.cycle - last_ack > wait_worst) wait_worst = r.cycle - last_ack;
-        last_ack = -1;
-      end
-    end
-  end
-
-  index_ports();
-  $display("life_credit_hog node 4: %0d requests, %0d RetryAcks, %0d grants, %0d CREDIT_UNUSED logged, NODE_FAULTS %0d, %0d records not within 64 cycles of an expiry",
-           hog_sent, acks[hog], grants[hog], unused_hog, w, late_recs);
-  $display("life_credit_hog node 5: retried and sent again %0d times, %0d grants, %0d credited requests sent; other nodes CREDIT_UNUSED %0d, NO_CREDIT %0d; longest wait from a RetryAck to a PCrdGrant of another node %0d cycles",
-           impatient_retried, grants[impatient], impatient_spent, unused_other, no_credit, wait_worst);
-  check(acks[hog] > 0, "node 4 was retried");
-  check(grants[hog] == acks[hog], $sformatf("node 4 got one grant per RetryAck (%0d, %0d)", grants[hog], acks[hog]));
-  check(unused_hog == grants[hog], $sformatf("one CREDIT_UNUSED per unused grant of node 4 (%0d of %0d)", unused_hog,
-                                             grants[hog]));
-  check(late_recs == 0, "every CREDIT_UNUSED record within 64 cycles of its expiry");
-  check(w == unused_hog, $sformatf("NODE_FAULTS of node 4 counts its unused credits (%0d)", w));
+  apb_read(`MHN_REG_QUAR_STATUS, w);
+  $display("life_credit_hog node 4: %0d requests, %0d RetryAcks, %0d grants, first at %0d, expiry %0d, %0d requests refused, %0d QUARANTINED logged, NODE_FAULTS %0d",
+           hog_sent, acks[hog], grants[hog], first_grant, expiry, refused, quarantined_hog, unused_hog + quarantined_hog);
+  $display("life_credit_hog node 5: retried and sent again %0d times, %0d grants, %0d credited requests sent; other nodes CREDIT_UNUSED %0d, NO_CREDIT %0d, QUARANTINED %0d; longest wait from a RetryAck to its PCrdGrant %0d cycles, bound %0d (make test)",
+           impatient_retried, grants[impatient], impatient_spent, unused_other, no_credit, quarantined_other,
+           wait_worst, env.grant_bound(1));
   check(impatient_retried >= 20, $sformatf("node 5 was retried again and again (%0d)", impatient_retried));
   check(grants[impatient] == acks[impatient] && impatient_spent == grants[impatient],
         $sformatf("node 5 got and spent one grant per RetryAck (%0d, %0d, %0d)", acks[impatient], grants[impatient],
                   impatient_spent));
-  check(unused_other == 0 && no_credit == 0, "no credit fault for any other node");
+  check(unused_other == 0 && no_credit == 0 && quarantined_other == 0, "no credit or quarantine fault for any other node");
+  check(w == (32'd1 << hog), $sformatf("QUAR_STATUS shows node 4 alone at the end (%08h)", w));
+  check(unpaired == 0, $sformatf("every RetryAck of the other nodes followed by its grant (%0d without)", unpaired));
+  check(grants_late == 0, $sformatf("every grant of the other nodes within k x G of its RetryAck (%0d late)", grants_late));
   measure_lives("life_credit_hog, every node but node 4", ts);
 
   // node 4's requests that still wait for a credit are given up
@@ -1006,8 +1095,10 @@ task test_life_credit_hog();
     a.hold_credit = 0;
     foreach (hog_ts[i]) if (hog_ts[i].waiting_credit) give_up(hog, hog_ts[i]);
     a.pcrd[0] = 0;
+    a.grant_at.delete();
     env.agents[impatient].hold_credit = 0;
   end
+  check_grants();
   cfg.compack_delay = 0;
   foreach (readers[i]) env.agents[readers[i]].my_snoop_delay = -1;
   drain();
