@@ -49,6 +49,45 @@ task wait_all_done(ref mhn_txn ts[$], input int limit);
   end
 endtask
 
+// Entries of the I/O nodes that reach the life requirement, with what each
+// waits for: the AXI reads of its line, the memory's view of them, and the
+// other requests open to the line
+int stuck_shown;
+
+function void show_stuck(int life);
+  for (int s = 16; s < 24; s++)
+    foreach (env.agents[s].out[k]) begin
+      mhn_txn t = env.agents[s].out[k];
+      string rd = "";
+      string mq = "";
+      string peers = "";
+      int due = 0;
+      if (t.waiting_credit || !t.sent || mhn_log::cycle - t.sent_cycle != life + 1) continue;
+      stuck_shown++;
+      if (stuck_shown > 12) return;
+      foreach (env.mem.rd_log[i])
+        if (env.mem.rd_log[i].addr[47:6] == t.line && env.mem.rd_log[i].accept_cycle >= t.sent_cycle - 8000)
+          rd = {rd, $sformatf(" [AR id %0d valid %0d accepted %0d]", env.mem.rd_log[i].id,
+                              env.mem.rd_log[i].valid_cycle, env.mem.rd_log[i].accept_cycle)};
+      foreach (env.mem.rq[i]) begin
+        if (env.mem.rq[i].ready <= mhn_log::cycle) due++;
+        if (env.mem.rq[i].addr[47:6] == t.line)
+          mq = {mq, $sformatf(" [id %0d accepted %0d due %0d beat %0d]", env.mem.rq[i].id, env.mem.rq[i].accept_cycle,
+                              env.mem.rq[i].ready, env.mem.rq[i].beat)};
+      end
+      foreach (env.agents[p])
+        foreach (env.agents[p].out[j]) begin
+          mhn_txn u = env.agents[p].out[j];
+          if (u == t || u.line != t.line) continue;
+          peers = {peers, $sformatf(" [slot %0d txn %03h sent %0d first %0d retries %0d waiting %0d beats %0d]", p,
+                                    u.txnid, u.sent_cycle, u.first_sent_cycle, u.retries, u.waiting_credit, u.beats)};
+        end
+      $display("stuck %0d: slot %0d %s REQ at %0d (first %0d, retries %0d, beats %0d) line %011h; reads of the line:%s; at memory:%s; memory holds %0d reads, %0d due; other requests to the line:%s",
+               mhn_log::cycle, s, t.describe(), t.sent_cycle, t.first_sent_cycle, t.retries, t.beats, t.line,
+               rd == "" ? " none" : rd, mq == "" ? " none" : mq, env.mem.rq.size(), due, peers == "" ? " none" : peers);
+    end
+endfunction
+
 // R33: AllowRetry 1 requests keep the REQ queue full while the tracker is full
 // Eight I/O nodes keep 24 reads each open, so the tracker stays full and a
 // new request waits at the head of the REQ queue in nearly every cycle. Each
@@ -56,15 +95,35 @@ endtask
 // stream runs longer than the bound. CREDIT_TIMEOUT stays at its reset
 // value (512), because a resend can wait in the interconnect behind the
 // other nodes' requests for longer than the smallest setting.
+//
+// The stream runs on the bench memory (40 cycles unless +MEMLAT is given).
+// The 4,096-cycle life is derived for a memory service bound M of 64 cycles
+// (3,712 cycles), and every cycle of M above that adds at most 24 (three M
+// in each of the six activations, two in each of the two credited waits and
+// two in the tail), so the bound holds to M = 80 and no bound is given
+// beyond. M counts from the cycle a read may start, so it takes in the wait
+// for one of the 64 read IDs and for the R channel, and the text gives no
+// order for either wait. A 200-cycle memory is past M = 80 on latency alone,
+// so no life bound applies to it, and the grant bound, which is built on
+// the 4,096-cycle life, does not either. The 40-cycle memory meets M while
+// fewer than 12 reads wait for the R channel, so the test reports the
+// deepest such queue it saw.
 task test_credit_queue_full();
   int cycles = 180000;
   int next_line = 0;
   int retries = 0;
   int done = 0;
+  int r_queue_max = 0;
+  int r_queue_long = 0;
+  int mem_reads_max = 0;
   laddr_t pool[$];
   bring_up();
-  cfg.rd_lat = 200;
-  env.add_lines(2048, 1);
+  stuck_shown = 0;
+  begin
+    int lines = 2048;
+    void'($value$plusargs("POOL_LINES=%d", lines));
+    env.add_lines(lines, 1);
+  end
   foreach (env.nosnp_lines[i]) pool.push_back(env.nosnp_lines[i]);
   for (int c = 0; c < cycles; c++) begin
     for (int s = 16; s < 24; s++) begin
@@ -74,9 +133,18 @@ task test_credit_queue_full();
         next_line = (next_line + 1) % pool.size();
       end
     end
+    show_stuck(4096);
+    begin
+      int due = 0;
+      foreach (env.mem.rq[i]) if (env.mem.rq[i].ready <= mhn_log::cycle) due++;
+      if (due > r_queue_max) r_queue_max = due;
+      if (due >= 12) r_queue_long++;
+      if (env.mem.rq.size() > mem_reads_max) mem_reads_max = env.mem.rq.size();
+    end
     step(1);
   end
-  cfg.rd_lat = 40;
+  $display("credit_queue_full memory latency %0d, most reads at memory %0d, most reads due and waiting for R %0d, cycles with 12 or more waiting %0d",
+           cfg.rd_lat, mem_reads_max, r_queue_max, r_queue_long);
   drain(40000);
   foreach (env.agents[i]) begin
     retries += env.agents[i].n_retry;
