@@ -204,19 +204,33 @@ Failing tests and missed targets
        The longest rows are the two mutant proofs (M17 1,072 s, M05 392 s),
        which start first. The step is still the largest part of the run.
    * - credit_queue_full
-     - With the credit fixes the run (200-cycle memory, eight I/O nodes
-       keeping the tracker full, CREDIT_TIMEOUT 512) stops at its error
-       limit at cycle 82,047: ReadNoSnp entries stay open past 4,096 cycles
-       about every 6,500 cycles, the first at cycle 10,060, and the reference
-       model reports the same entries. Its grant check therefore has no
-       result. The memory is far outside the 64-cycle bound that the life
-       derivation assumes, and the period matches the reuse of the test's
-       2,048 lines, but neither cause has been traced. Before the fixes an
-       earlier form of the test (CREDIT_TIMEOUT 16, 150,000 cycles) saw no
-       PCrdGrant for 160,718 cycles, 16 grants later than the bound and 8
-       requests past it with none. After the fixes that form quarantined two
-       well-behaved nodes whose resends waited in the interconnect past 16
-       cycles (see Weaknesses).
+     - The life derivation gives its 3,712 cycles for a memory service
+       bound M of 64 cycles and adds at most 24 cycles for every cycle of M
+       above that, so the 4,096-cycle life holds up to M = 80 and no bound
+       is given beyond. M takes in the waits for one of the 64 read IDs and
+       for the R channel. The test therefore runs its stream on the 40-cycle
+       bench memory, and ``+MEMLAT=200`` gives the earlier form. This form
+       has not been run yet.
+       In the last run of the earlier form (``make test`` on the version
+       before this one, seed 1) ReadNoSnp entries passed 4,096 cycles from
+       cycle 10,060 until the run stopped at its error limit at cycle
+       82,047, and the reference model reported the same entries. Their REQ
+       flits came about 6,540 cycles apart (5,956, 12,584, 19,104 and so
+       on) and about 2,056 requests apart in the model's count (requests
+       2,182, 4,246, 6,294, 8,358), and from the fifth period on two
+       requests sent two cycles apart were caught each time. The first of a
+       pair lived 4,271 to 5,247 cycles and the second about 600 cycles
+       longer, and both grew by about 200 cycles a period. The stream moved
+       0.314 reads a cycle, which is 64 read IDs every 204 cycles, so the
+       2,048 lines were read once a period, and the period alone cannot
+       tell reuse of the lines from a count of about 2,048 requests. The
+       model counted 442 retried requests among 26,095. Whether such an
+       entry waits for a read ID, for its read to be issued, for R beats
+       past their latency or behind another entry of its line is not known.
+       The test now prints, for every entry that reaches 4,097 cycles, the
+       AXI reads of its line, the memory's view of them and the other
+       requests open to the line, and ``+POOL_LINES`` changes the number of
+       lines, which tells the two readings of the period apart.
    * - message model
      - The message model is checked exhaustively at three requesters and
        one line, family by family. At two lines no family finishes within
@@ -520,14 +534,41 @@ Weaknesses
   to fail there. Snoop data is not paced, and how long a held DBIDResp
   waits is not part of the tracker-life derivation.
 * A node that never spends its credits holds one of the two grants that
-  count against the limit for CREDIT_TIMEOUT after each PCrdGrant, and an
-  entry reserved with it. In ``life_credit_hog`` (CREDIT_TIMEOUT 1,024)
-  such a node was granted 7 credits for its 7 RetryAcks and had 7
-  CREDIT_UNUSED faults logged, each within 64 cycles of its expiry, while a
-  node retried 68 times got and spent 68 grants. Another node waited up to
-  2,466 cycles from a RetryAck to its PCrdGrant. The specification bounds
-  no such wait and counts it in no entry's life. The entries of every other
-  node retired within 838 cycles (``make test``).
+  count against the limit until its first grant expires, and the expiry
+  quarantines it, which ends its other credits and what it is still owed.
+  ``life_credit_hog`` (CREDIT_TIMEOUT 1,024) now expects that: one
+  CREDIT_UNUSED and one QUARANTINE record within 64 cycles of the expiry,
+  QUAR_STATUS showing the node 64 cycles after it, no grant to the node
+  after it, and one Comp NDERR with one QUARANTINED fault for every REQ of
+  the node from the expiry on. For the other nodes it checks that every
+  RetryAck is followed by the grant owed to it within k x G and that their
+  entries retire within 3,712 cycles. This form has not been run yet. In
+  the last run of the earlier form, which expected every grant of the node
+  to expire without a quarantine (``make test`` on the version before this
+  one, seed 1), the
+  node had 10 requests, 4 RetryAcks and 1 grant, its last five ReadOnces
+  got Comp NDERR, and NODE_FAULTS was 6. Those were the test's only errors,
+  the reference model had none, another node waited up to 2,625 cycles
+  from a RetryAck to its PCrdGrant, and the other nodes' entries retired
+  within 833 cycles.
+* The life derivation takes M = 64 cycles for every memory access, counted
+  from the cycle the access may start, so M takes in the waits for a read
+  ID and for the R channel, and those grow with the read load of the other
+  nodes. The R channel brings one line every two cycles, so with the 64
+  read IDs in use a read can wait 126 cycles for the beats ahead of it on a
+  memory of no latency. The 4,096-cycle life, promised whatever the other
+  nodes do, therefore rests on an assumption that the other nodes' reads
+  can break. ``credit_queue_full`` reports the deepest queue of reads
+  waiting for the R channel.
+* The specification gives the expiry cycle of a wait as *s* + T + 1 or
+  later and names what delays it (a flit at the head of the input queue
+  that could end the wait, expired snoops settled one a cycle, room in the
+  snoop engine for the fault record). It does not say that the expiry
+  happens at *s* + T + 1 when none of these holds. ``quar_expiry_view``
+  takes that reading: in a quiet slice a sharer's snoop expires at
+  *s* + T + 1, so the node's flits valid at that cycle and the next are
+  logged QUARANTINED on every input and those valid one cycle earlier are
+  taken. The test has not been run yet.
 * The chains of ``life_owner_chain`` (eight nodes' ReadUniques and two
   nodes' AtomicLoads on one line, owners answering five cycles before
   SNP_TIMEOUT without data, CompAcks five cycles before COMPACK_TIMEOUT,
