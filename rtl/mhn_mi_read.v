@@ -138,7 +138,7 @@ module mhn_mi_read (
   wire direct_push = trk_mr_valid && !bypass && read_queue_empty && (head_claimed < HEAD_FULL);
   wire queue_push = trk_mr_valid && !bypass && !direct_push;
   wire [HEAD_W:0] head_claimed_new = head_claimed + {{HEAD_W{1'b0}}, direct_push};
-  wire queue_pop = !read_queue_empty && !queue_push && (head_claimed_new < HEAD_FULL);
+  wire queue_pop = !read_queue_empty && (head_claimed_new < HEAD_FULL);
   wire [1:0] head_push_count = {1'b0, table_read_reg} + {1'b0, direct_push};
   wire ar_load = bypass || head_go;
   wire [HEAD_W-1:0] direct_ptr = table_read_reg ? head_second_ptr : head_write_ptr;
@@ -185,25 +185,27 @@ module mhn_mi_read (
   // READ TABLE
   wire [TABLE_W-1:0] table_wdata = {{(TABLE_W - PARAMS_W) {1'b0}}, read_params};
   wire [TABLE_W-1:0] table_rdata_full;
-  wire table_en = queue_push || queue_pop;
-  wire [READ_QUEUE_W-1:0] table_addr = queue_push ? trk_mr_trk : read_queue_head;
-
-  mhn_ram_128x64 u_read_table_low (
-      .clk  (clk),
-      .en   (table_en),
-      .we   (queue_push),
-      .addr (table_addr),
-      .wdata(table_wdata[TABLE_HALF_W-1:0]),
-      .rdata(table_rdata_full[TABLE_HALF_W-1:0])
+  // The table takes a new read and gives an older one in the same cycle, so
+  // a stream of new reads never stops the head queue's refill. The two rows
+  // always differ, because an entry has one memory read at a time.
+  mhn_ram_128x64_1r1w u_read_table_low (
+      .clk    (clk),
+      .rd_en  (queue_pop),
+      .rd_addr(read_queue_head),
+      .rd_data(table_rdata_full[TABLE_HALF_W-1:0]),
+      .wr_en  (queue_push),
+      .wr_addr(trk_mr_trk),
+      .wr_data(table_wdata[TABLE_HALF_W-1:0])
   );
 
-  mhn_ram_128x64 u_read_table_high (
-      .clk  (clk),
-      .en   (table_en),
-      .we   (queue_push),
-      .addr (table_addr),
-      .wdata(table_wdata[TABLE_W-1:TABLE_HALF_W]),
-      .rdata(table_rdata_full[TABLE_W-1:TABLE_HALF_W])
+  mhn_ram_128x64_1r1w u_read_table_high (
+      .clk    (clk),
+      .rd_en  (queue_pop),
+      .rd_addr(read_queue_head),
+      .rd_data(table_rdata_full[TABLE_W-1:TABLE_HALF_W]),
+      .wr_en  (queue_push),
+      .wr_addr(trk_mr_trk),
+      .wr_data(table_wdata[TABLE_W-1:TABLE_HALF_W])
   );
 
   assign table_rdata = table_rdata_full[PARAMS_W-1:0];

@@ -22,12 +22,13 @@ dv/formal/mhn_mi_read_proof.sv
 
 # The read table holds only the parameters of a read, so its data is left free.
 [file mhn_ram_128x64_free.v]
-module mhn_ram_128x64 (
+module mhn_ram_128x64_1r1w (
     input  wire        clk,
-    input  wire        en,
-    input  wire        we,
-    input  wire [ 6:0] addr,
-    input  wire [63:0] wdata,
-    output wire [63:0] rdata
+    input  wire        rd_en,
+    input  wire [ 6:0] rd_addr,
+    output wire [63:0] rd_data,
+    input  wire        wr_en,
+    input  wire [ 6:0] wr_addr,
+    input  wire [63:0] wr_data
 );
 endmodule

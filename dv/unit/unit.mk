@@ -22,8 +22,9 @@ unit_rtl_snoop_engine := $(wildcard rtl/mhn_se_*.v) rtl/mhn_fifo_control.v rtl/m
 	rtl/mhn_snoop_engine.v rtl/mhn_ram_128x64_1r1w.v dv/ram/fakeregfile_128x64.v
 unit_rtl_mem_if       := $(wildcard rtl/mhn_mi_*.v) rtl/mhn_mem_if.v \
 	rtl/mhn_data_buffer.v $(wildcard rtl/mhn_db_*.v) rtl/mhn_fifo_control.v rtl/mhn_rr_arbiter.v \
-	rtl/mhn_ram_64x256.v rtl/mhn_ram_256x256.v rtl/mhn_ram_128x64.v dv/ram/fakeram7_core.v \
-	dv/ram/fakeram7_64x256.v dv/ram/fakeram7_256x256.v dv/ram/fakeram7_128x64.v
+	rtl/mhn_ram_64x256.v rtl/mhn_ram_256x256.v rtl/mhn_ram_128x64.v rtl/mhn_ram_128x64_1r1w.v \
+	dv/ram/fakeram7_core.v dv/ram/fakeram7_64x256.v dv/ram/fakeram7_256x256.v \
+	dv/ram/fakeram7_128x64.v dv/ram/fakeregfile_128x64.v
 unit_rtl_data_buffer  := rtl/mhn_data_buffer.v $(wildcard rtl/mhn_db_*.v) rtl/mhn_fifo_control.v \
 	rtl/mhn_rr_arbiter.v rtl/mhn_ram_64x256.v rtl/mhn_ram_256x256.v rtl/mhn_ram_128x64.v \
 	dv/ram/fakeram7_core.v dv/ram/fakeram7_64x256.v dv/ram/fakeram7_256x256.v dv/ram/fakeram7_128x64.v
