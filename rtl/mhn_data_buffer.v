@@ -24,6 +24,7 @@ module mhn_data_buffer (
     output wire                              db_din_valid,
     output wire [            `MHN_DAT_W-1:0] db_din_flit,
     output wire [               `MHN_TO_W:0] db_din_age,
+    output wire [               `MHN_TO_W:0] db_din_behind_age,
     input  wire                              trk_din_take,
     input  wire                              trk_din_to_alu,
     input  wire                              trk_din_first_beat,
@@ -137,6 +138,7 @@ module mhn_data_buffer (
       .head_valid  (dinq_nonempty),
       .head_flit   (dh_flit),
       .head_age    (db_din_age),
+      .behind_age  (db_din_behind_age),
       .pop         (din_show)
   );
 

@@ -14,6 +14,7 @@ module mhn_db_din_queue (
     output wire                  head_valid,
     output wire [`MHN_DAT_W-1:0] head_flit,
     output wire [   `MHN_TO_W:0] head_age,
+    output wire [   `MHN_TO_W:0] behind_age,    // flit behind the head, zero if none
     input  wire                  pop
 );
 
@@ -27,9 +28,7 @@ module mhn_db_din_queue (
   reg [`MHN_DAT_W-1:0] dinq_reg[0:DINQ_N-1];
   wire [DINQ_W-1:0] dinq_rd_ptr;
   wire [DINQ_W-1:0] dinq_wr_ptr;
-  /* verilator lint_off UNUSEDSIGNAL */  // read only by the bound checker
   wire [DINQ_W:0] dinq_count;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire dinq_empty;
   wire dinq_full;
   reg [DINQ_W:0] din_crd_owed_reg;  // free slots not yet granted
@@ -78,11 +77,18 @@ module mhn_db_din_queue (
   // A slot holds the cycles since its flit was valid at the port, one in the
   // cycle after, and saturates at 2**MHN_TO_W. Counters of empty slots run
   // too; a push restarts them. head_age_reg repeats the count of the slot
-  // that will be the head, so the age leaves from a flop.
+  // that will be the head, so the age leaves from a flop. behind_age_reg does
+  // the same for the flit behind it and is zero while there is none, which
+  // is one less than the age of a flit pushed into an empty place behind the
+  // head. The tracker uses it to judge its write data waits a cycle ahead.
   reg [AGE_W-1:0] age_reg[0:DINQ_N-1];
   reg [AGE_W-1:0] age_next[0:DINQ_N-1];
   reg [AGE_W-1:0] head_age_reg;
+  reg [AGE_W-1:0] behind_age_reg;
   wire [DINQ_W-1:0] dinq_rd_ptr_after = dinq_rd_ptr + 1'b1;
+  wire [DINQ_W-1:0] dinq_rd_ptr_second = dinq_rd_ptr + 2'd2;
+  wire [DINQ_W:0] dinq_count_next = dinq_count + {{DINQ_W{1'b0}}, dinq_push} - {{DINQ_W{1'b0}}, pop};
+  wire behind_next = (dinq_count_next > {{(DINQ_W - 1) {1'b0}}, 2'd1});
 
   integer s;
   always @(*) begin
@@ -103,11 +109,17 @@ module mhn_db_din_queue (
       age_reg[t] <= age_next[t];
     end
     head_age_reg <= pop ? age_next[dinq_rd_ptr_after] : age_next[dinq_rd_ptr];
+    if (!rst_n || !behind_next) begin
+      behind_age_reg <= {AGE_W{1'b0}};
+    end else begin
+      behind_age_reg <= pop ? age_next[dinq_rd_ptr_second] : age_next[dinq_rd_ptr_after];
+    end
   end
 
   assign s_dat_lcrdv = lcrdv_reg;
   assign head_valid  = !dinq_empty;
   assign head_flit   = dinq_reg[dinq_rd_ptr];
   assign head_age    = head_age_reg;
+  assign behind_age  = behind_age_reg;
 
 endmodule

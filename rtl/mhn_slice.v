@@ -251,6 +251,7 @@ module mhn_slice (
   wire                              db_din_valid;
   wire [`MHN_DAT_W-1:0]             db_din_flit;
   wire [`MHN_TO_W:0]                db_din_age;
+  wire [`MHN_TO_W:0]                db_din_behind_age;
   wire                              trk_din_take;
   wire                              trk_din_to_alu;
   wire                              trk_din_first_beat;
@@ -570,6 +571,7 @@ module mhn_slice (
       .trk_rin_take             (trk_rin_take),
       .db_din_head              (db_din_head),
       .db_din_age               (db_din_age),
+      .db_din_behind_age        (db_din_behind_age),
       .trk_din_hold             (trk_din_hold),
       .db_din_valid             (db_din_valid),
       .db_din_flit              (db_din_flit),
@@ -972,6 +974,7 @@ module mhn_slice (
       .db_din_valid     (db_din_valid),
       .db_din_flit      (db_din_flit),
       .db_din_age       (db_din_age),
+      .db_din_behind_age (db_din_behind_age),
       .trk_din_take     (trk_din_take),
       .trk_din_to_alu   (trk_din_to_alu),
       .trk_din_first_beat (trk_din_first_beat),

@@ -103,6 +103,7 @@ module mhn_tracker (
     // data buffer
     input  wire                              db_din_head,
     input  wire [               `MHN_TO_W:0] db_din_age,
+    input  wire [               `MHN_TO_W:0] db_din_behind_age,
     output wire                              trk_din_hold,
     input  wire                              db_din_valid,
     input  wire [            `MHN_DAT_W-1:0] db_din_flit,
@@ -265,14 +266,20 @@ module mhn_tracker (
   localparam integer N = `MHN_TRK_N;
 
   // INTERNAL NETS
-  wire [              `MHN_TRK_W-1:0] replay_index;
+  wire [              `MHN_TRK_W-1:0] replay_index_next;
+  wire [              `MHN_TRK_W-1:0] l3_index_next;
   wire [              `MHN_TRK_W-1:0] l3_trk_reg;
   wire [              `MHN_TRK_W-1:0] response_index;
   wire [              `MHN_TRK_W-1:0] fault_index;
-  /* verilator lint_off UNUSEDSIGNAL */  // each record port word is read only in the fields its user needs
-  wire [               `MHN_TR_W-1:0] replay_record;
-  wire [               `MHN_TR_W-1:0] l3_record;
+  wire [             `MHN_LINE_W-1:0] replay_record_addr;
+  wire [             `MHN_LINE_W-1:0] l3_record_addr;
+  wire [           `MHN_REQ_OP_W-1:0] l3_record_opcode;
+  wire [           `MHN_REQ_OP_W-1:0] l3_record_pull_opcode;
+  wire [             `MHN_SLOT_W-1:0] l3_record_slot;
+  wire [            `MHN_CSLOT_W-1:0] l3_record_stash_slot;
+  /* verilator lint_off UNUSEDSIGNAL */  // the L4 word is read only in the fields its users need
   wire [               `MHN_TR_W-1:0] l4_record;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [             `MHN_LINE_W-1:0] snoop_record_addr;
   wire [           `MHN_REQ_OP_W-1:0] snoop_record_opcode;
   wire [              `MHN_TXN_W-1:0] snoop_record_txn;
@@ -291,10 +298,19 @@ module mhn_tracker (
   wire [           `MHN_REQ_OP_W-1:0] atomic_record_opcode;
   wire [                         5:0] atomic_record_offset;
   wire [                         2:0] atomic_record_size;
-  wire [               `MHN_TR_W-1:0] compack_record;
-  wire [               `MHN_TR_W-1:0] write_data_record;
-  wire [               `MHN_TR_W-1:0] fault_record;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [             `MHN_LINE_W-1:0] compack_record_addr;
+  wire [           `MHN_REQ_OP_W-1:0] compack_record_opcode;
+  wire [              `MHN_TXN_W-1:0] compack_record_txn;
+  wire [              `MHN_NID_W-1:0] compack_record_target_nid;
+  wire [              `MHN_TXN_W-1:0] compack_record_target_txn;
+  wire [              `MHN_NID_W-1:0] write_data_record_nid;
+  wire                                write_data_record_atomic_beat;
+  wire [             `MHN_LINE_W-1:0] fault_record_addr;
+  wire [           `MHN_REQ_OP_W-1:0] fault_record_opcode;
+  wire [              `MHN_NID_W-1:0] fault_record_nid;
+  wire [              `MHN_TXN_W-1:0] fault_record_txn;
+  wire [              `MHN_NID_W-1:0] fault_record_target_nid;
+  wire [              `MHN_TXN_W-1:0] fault_record_target_txn;
   wire [              `MHN_TRK_N-1:0] compack_expected_reg;
   wire [              `MHN_TRK_N-1:0] compack_received_reg;
   wire [              `MHN_TRK_N-1:0] compack_timer_started_reg;
@@ -683,10 +699,15 @@ module mhn_tracker (
       .trusted_reg             (trusted_reg),
       .expect_compack_reg      (expect_compack_reg),
       .stash_ok_reg            (stash_ok_reg),
-      .replay_index            (replay_index),
+      .replay_index_next       (replay_index_next),
+      .l3_index_next           (l3_index_next),
       .l3_trk_reg              (l3_trk_reg),
-      .replay_record           (replay_record),
-      .l3_record               (l3_record),
+      .replay_record_addr      (replay_record_addr),
+      .l3_record_addr          (l3_record_addr),
+      .l3_record_opcode        (l3_record_opcode),
+      .l3_record_pull_opcode   (l3_record_pull_opcode),
+      .l3_record_slot          (l3_record_slot),
+      .l3_record_stash_slot    (l3_record_stash_slot),
       .l4_record               (l4_record),
       .read_blocker            (read_blocker),
       .head_release            (head_release),
@@ -827,10 +848,15 @@ module mhn_tracker (
       .full_stash_reg             (full_stash_reg),
       .copy_back_reg              (copy_back_reg),
       .cancel_allowed_reg         (cancel_allowed_reg),
-      .replay_index               (replay_index),
-      .replay_record              (replay_record),
+      .replay_index_next          (replay_index_next),
+      .replay_record_addr         (replay_record_addr),
+      .l3_index_next              (l3_index_next),
       .l3_index                   (l3_trk_reg),
-      .l3_record                  (l3_record),
+      .l3_record_addr             (l3_record_addr),
+      .l3_record_opcode           (l3_record_opcode),
+      .l3_record_pull_opcode      (l3_record_pull_opcode),
+      .l3_record_slot             (l3_record_slot),
+      .l3_record_stash_slot       (l3_record_stash_slot),
       .l4_index                   (l4_trk_reg),
       .l4_record                  (l4_record),
       .snoop_index                (trk_snp_trk),
@@ -858,11 +884,21 @@ module mhn_tracker (
       .atomic_record_offset       (atomic_record_offset),
       .atomic_record_size         (atomic_record_size),
       .compack_index              (compack_index),
-      .compack_record             (compack_record),
+      .compack_record_addr        (compack_record_addr),
+      .compack_record_opcode      (compack_record_opcode),
+      .compack_record_txn         (compack_record_txn),
+      .compack_record_target_nid  (compack_record_target_nid),
+      .compack_record_target_txn  (compack_record_target_txn),
       .write_data_index           (write_data_index),
-      .write_data_record          (write_data_record),
+      .write_data_record_nid      (write_data_record_nid),
+      .write_data_record_atomic_beat(write_data_record_atomic_beat),
       .fault_index                (fault_index),
-      .fault_record               (fault_record),
+      .fault_record_addr          (fault_record_addr),
+      .fault_record_opcode        (fault_record_opcode),
+      .fault_record_nid           (fault_record_nid),
+      .fault_record_txn           (fault_record_txn),
+      .fault_record_target_nid    (fault_record_target_nid),
+      .fault_record_target_txn    (fault_record_target_txn),
       .write_error_read_index     (write_error_read_index),
       .write_error_addr           (write_error_addr)
   );
@@ -1198,6 +1234,7 @@ module mhn_tracker (
       .trk_rin_take                  (trk_rin_take),
       .db_din_head                   (db_din_head),
       .db_din_age                    (db_din_age),
+      .db_din_behind_age             (db_din_behind_age),
       .trk_din_hold                  (trk_din_hold),
       .db_din_valid                  (db_din_valid),
       .db_din_flit                   (db_din_flit),
@@ -1218,8 +1255,10 @@ module mhn_tracker (
       .cancel_allowed_reg            (cancel_allowed_reg),
       .slot_flat                     (slot_flat),
       .stash_slot_flat               (stash_slot_flat),
-      .compack_record                (compack_record),
-      .write_data_record             (write_data_record),
+      .compack_record_addr           (compack_record_addr),
+      .compack_record_target_nid     (compack_record_target_nid),
+      .write_data_record_nid         (write_data_record_nid),
+      .write_data_record_atomic_beat (write_data_record_atomic_beat),
       .compack_expected_reg          (compack_expected_reg),
       .compack_received_reg          (compack_received_reg),
       .compack_timer_started_reg     (compack_timer_started_reg),
@@ -1281,9 +1320,18 @@ module mhn_tracker (
       .valid_reg              (valid_reg),
       .pull_reg               (pull_reg),
       .fault_index            (fault_index),
-      .entry_record           (fault_record),
+      .entry_record_addr      (fault_record_addr),
+      .entry_record_opcode    (fault_record_opcode),
+      .entry_record_nid       (fault_record_nid),
+      .entry_record_txn       (fault_record_txn),
+      .entry_record_target_nid(fault_record_target_nid),
+      .entry_record_target_txn(fault_record_target_txn),
       .recorded_owner_flat    (recorded_owner_flat),
-      .compack_record         (compack_record),
+      .compack_record_addr    (compack_record_addr),
+      .compack_record_opcode  (compack_record_opcode),
+      .compack_record_txn     (compack_record_txn),
+      .compack_record_target_nid(compack_record_target_nid),
+      .compack_record_target_txn(compack_record_target_txn),
       .late_ack_record        (late_ack_record),
       .fault_pending          (fault_pending),
       .compack_timeout_pending(compack_timeout_pending),

@@ -1,7 +1,6 @@
 // Tracker entry faults: a pending count per entry and class, and one record a cycle.
 
 `include "mhn_defs.vh"
-`include "mhn_tracker_record.vh"
 
 module mhn_tracker_fault (
     input  wire                               clk,
@@ -25,14 +24,19 @@ module mhn_tracker_fault (
     input  wire [             `MHN_TRK_N-1:0] valid_reg,
     input  wire [             `MHN_TRK_N-1:0] pull_reg,
     output wire [             `MHN_TRK_W-1:0] fault_index,
-    /* verilator lint_off UNUSEDSIGNAL */  // the port word is read only in the fields used here
-    input  wire [              `MHN_TR_W-1:0] entry_record,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [            `MHN_LINE_W-1:0] entry_record_addr,
+    input  wire [          `MHN_REQ_OP_W-1:0] entry_record_opcode,
+    input  wire [             `MHN_NID_W-1:0] entry_record_nid,
+    input  wire [             `MHN_TXN_W-1:0] entry_record_txn,
+    input  wire [             `MHN_NID_W-1:0] entry_record_target_nid,
+    input  wire [             `MHN_TXN_W-1:0] entry_record_target_txn,
     input  wire [`MHN_TRK_N*`MHN_CSLOT_W-1:0] recorded_owner_flat,
     // the record read at compack_index and the late CompAck's record
-    /* verilator lint_off UNUSEDSIGNAL */  // the port word is read only in the fields used here
-    input  wire [              `MHN_TR_W-1:0] compack_record,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [            `MHN_LINE_W-1:0] compack_record_addr,
+    input  wire [          `MHN_REQ_OP_W-1:0] compack_record_opcode,
+    input  wire [             `MHN_TXN_W-1:0] compack_record_txn,
+    input  wire [             `MHN_NID_W-1:0] compack_record_target_nid,
+    input  wire [             `MHN_TXN_W-1:0] compack_record_target_txn,
     output wire [             `MHN_FLT_W-1:0] late_ack_record,
     // pending faults and the fault port
     output wire [             `MHN_TRK_N-1:0] fault_pending,
@@ -217,26 +221,28 @@ module mhn_tracker_fault (
   // CompAck is logged as it would have been on arrival.
   function automatic [`MHN_FLT_W-1:0] entry_fault;
     input [`MHN_FC_W-1:0] fault_class;
-    /* verilator lint_off UNUSEDSIGNAL */  // only the fields of a fault record are read
-    input [`MHN_TR_W-1:0] record;
-    /* verilator lint_on UNUSEDSIGNAL */
+    input [`MHN_LINE_W-1:0] addr;
+    input [`MHN_REQ_OP_W-1:0] opcode;
+    input [`MHN_NID_W-1:0] nid;
+    input [`MHN_TXN_W-1:0] txn;
+    input [`MHN_NID_W-1:0] target_nid;
+    input [`MHN_TXN_W-1:0] target_txn;
     input [TW-1:0] index;
     reg requester;
     begin
       requester = (fault_class == `MHN_FC_DIRTY_CLAIM) || (fault_class == `MHN_FC_WDATA_TIMEOUT);
       entry_fault = {`MHN_FLT_W{1'b0}};
       entry_fault[`MHN_FLT_CLASS] = fault_class;
-      entry_fault[`MHN_FLT_OPCODE] = record[`MHN_TR_OPCODE];
-      entry_fault[`MHN_FLT_ADDR] = {record[`MHN_TR_ADDR], 6'd0};
+      entry_fault[`MHN_FLT_OPCODE] = opcode;
+      entry_fault[`MHN_FLT_ADDR] = {addr, 6'd0};
       entry_fault[`MHN_FLT_TRK] = index;
       entry_fault[`MHN_FLT_TRKV] = 1'b1;
-      entry_fault[`MHN_FLT_NID] = requester ? record[`MHN_TR_NID] : record[`MHN_TR_TARGET_NID];
-      entry_fault[`MHN_FLT_TXN] = (requester || (fault_class == `MHN_FC_PULL_TIMEOUT)) ?
-          record[`MHN_TR_TXN] : record[`MHN_TR_TARGET_TXN];
+      entry_fault[`MHN_FLT_NID] = requester ? nid : target_nid;
+      entry_fault[`MHN_FLT_TXN] = (requester || (fault_class == `MHN_FC_PULL_TIMEOUT)) ? txn : target_txn;
     end
   endfunction
 
-  reg [`MHN_FC_W-1:0] take_fault_class;
+  reg [ `MHN_FC_W-1:0] take_fault_class;
   reg [`MHN_FLT_W-1:0] fault_record;
 
   always @(*) begin : comb_record
@@ -253,7 +259,16 @@ module mhn_tracker_fault (
     end else begin
       take_fault_class = `MHN_FC_QUARANTINED;
     end
-    fault_record = entry_fault(take_fault_class, entry_record, fault_index);
+    fault_record = entry_fault(
+      take_fault_class,
+      entry_record_addr,
+      entry_record_opcode,
+      entry_record_nid,
+      entry_record_txn,
+      entry_record_target_nid,
+      entry_record_target_txn,
+      fault_index
+    );
     fault_record[`MHN_FLT_REPEAT] = take_count - 1'b1;
     if (take_fault_class == `MHN_FC_OWNER_LOST) begin
       fault_record[`MHN_FLT_NID] =
@@ -265,10 +280,16 @@ module mhn_tracker_fault (
     end
   end
 
-  // The late CompAck's own record carries its entry's timeout.
+  // The late CompAck's own record carries its entry's timeout. Neither
+  // class names the requester, so no requester node is read.
   assign late_ack_record = entry_fault(
       pull_reg[compack_index] ? `MHN_FC_PULL_TIMEOUT : `MHN_FC_COMPACK_TIMEOUT,
-      compack_record,
+      compack_record_addr,
+      compack_record_opcode,
+      {`MHN_NID_W{1'b0}},
+      compack_record_txn,
+      compack_record_target_nid,
+      compack_record_target_txn,
       compack_index
   );
 

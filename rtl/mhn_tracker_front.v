@@ -86,11 +86,16 @@ module mhn_tracker_front (
     input  wire [              `MHN_TRK_N-1:0] expect_compack_reg,
     input  wire [              `MHN_TRK_N-1:0] stash_ok_reg,
     // record reads
-    output wire [              `MHN_TRK_W-1:0] replay_index,
+    output wire [              `MHN_TRK_W-1:0] replay_index_next,
+    output wire [              `MHN_TRK_W-1:0] l3_index_next,
     output reg  [              `MHN_TRK_W-1:0] l3_trk_reg,
-    /* verilator lint_off UNUSEDSIGNAL */  // each port word is read only in the fields used here
-    input  wire [               `MHN_TR_W-1:0] replay_record,
-    input  wire [               `MHN_TR_W-1:0] l3_record,
+    input  wire [             `MHN_LINE_W-1:0] replay_record_addr,
+    input  wire [             `MHN_LINE_W-1:0] l3_record_addr,
+    input  wire [           `MHN_REQ_OP_W-1:0] l3_record_opcode,
+    input  wire [           `MHN_REQ_OP_W-1:0] l3_record_pull_opcode,
+    input  wire [             `MHN_SLOT_W-1:0] l3_record_slot,
+    input  wire [            `MHN_CSLOT_W-1:0] l3_record_stash_slot,
+    /* verilator lint_off UNUSEDSIGNAL */  // the port word is read only in the fields used here
     input  wire [               `MHN_TR_W-1:0] l4_record,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [              `MHN_TRK_N-1:0] read_blocker,
@@ -249,12 +254,12 @@ module mhn_tracker_front (
 
   assign replay_any   = replay_valid_reg & |(replay_grant_reg & replay_request);
   assign replay_grant = replay_grant_reg;
-  assign replay_index = replay_index_reg;
+  wire [TW-1:0] replay_index = replay_index_reg;
 
   wire new_lookup = trk_req_accept & ~chained & ~victim_is_new;
   assign trk_lk_valid = replay_any | new_lookup;
   assign trk_lk_trk   = replay_any ? replay_index : alloc_index;
-  assign trk_lk_addr  = replay_any ? replay_record[`MHN_TR_ADDR] : request_line;
+  assign trk_lk_addr  = replay_any ? replay_record_addr : request_line;
   assign lookup_fire  = trk_lk_valid & sf_lk_ready;
 
   wire replay_load = ~replay_any | lookup_fire;
@@ -284,6 +289,7 @@ module mhn_tracker_front (
       replay_index_reg <= replay_pick_index;
     end
   end
+  assign replay_index_next = !rst_n ? {TW{1'b0}} : (replay_load ? replay_pick_index : replay_index_reg);
 
   // L2 AND L3
   reg l2_valid_reg;
@@ -306,7 +312,8 @@ module mhn_tracker_front (
       l4_trk_reg   <= l3_trk_reg;
     end
   end
-  assign lookup_addr = l3_record[`MHN_TR_ADDR];
+  assign l3_index_next = !rst_n ? {TW{1'b0}} : l2_trk_reg;
+  assign lookup_addr   = l3_record_addr;
 
   // L3 record read for L4
   reg [`MHN_REQ_OP_W-1:0] l4_opcode_reg;
@@ -327,9 +334,9 @@ module mhn_tracker_front (
     end else begin
       l4_pull_reg <= pull_reg[l3_trk_reg];
       l4_credited_reg <= credited_reg[l3_trk_reg];
-      l4_opcode_reg <= pull_reg[l3_trk_reg] ? l3_record[`MHN_TR_PULL_OPCODE] : l3_record[`MHN_TR_OPCODE];
-      l4_slot_reg <= pull_reg[l3_trk_reg] ? {1'b0, l3_record[`MHN_TR_STASH_SLOT]} : l3_record[`MHN_TR_SLOT];
-      l4_trusted_reg <= pull_reg[l3_trk_reg] ? er_node_trusted[{1'b0, l3_record[`MHN_TR_STASH_SLOT]}] :
+      l4_opcode_reg <= pull_reg[l3_trk_reg] ? l3_record_pull_opcode : l3_record_opcode;
+      l4_slot_reg <= pull_reg[l3_trk_reg] ? {1'b0, l3_record_stash_slot} : l3_record_slot;
+      l4_trusted_reg <= pull_reg[l3_trk_reg] ? er_node_trusted[{1'b0, l3_record_stash_slot}] :
           trusted_reg[l3_trk_reg];
       l4_expect_compack_reg <= pull_reg[l3_trk_reg] | expect_compack_reg[l3_trk_reg];
       l4_read_blocked_reg <= l3_read_blocked;

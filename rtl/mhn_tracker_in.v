@@ -1,7 +1,6 @@
 // Tracker inputs: CompAck and write data, quarantined waits, timers and follow-up conditions.
 
 `include "mhn_defs.vh"
-`include "mhn_tracker_record.vh"
 
 module mhn_tracker_in (
     input  wire                                clk,
@@ -24,6 +23,7 @@ module mhn_tracker_in (
     // DAT input
     input  wire                                db_din_head,
     input  wire [                 `MHN_TO_W:0] db_din_age,
+    input  wire [                 `MHN_TO_W:0] db_din_behind_age,
     output wire                                trk_din_hold,
     input  wire                                db_din_valid,
     /* verilator lint_off UNUSEDSIGNAL */  // data bytes go to the buffer or the ALU, not through here
@@ -49,10 +49,10 @@ module mhn_tracker_in (
     input  wire [  `MHN_TRK_N*`MHN_SLOT_W-1:0] slot_flat,
     input  wire [ `MHN_TRK_N*`MHN_CSLOT_W-1:0] stash_slot_flat,
     // record reads at compack_index and write_data_index
-    /* verilator lint_off UNUSEDSIGNAL */  // each port word is read only in the fields used here
-    input  wire [               `MHN_TR_W-1:0] compack_record,
-    input  wire [               `MHN_TR_W-1:0] write_data_record,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [             `MHN_LINE_W-1:0] compack_record_addr,
+    input  wire [              `MHN_NID_W-1:0] compack_record_target_nid,
+    input  wire [              `MHN_NID_W-1:0] write_data_record_nid,
+    input  wire                                write_data_record_atomic_beat,
     input  wire [              `MHN_TRK_N-1:0] compack_expected_reg,
     input  wire [              `MHN_TRK_N-1:0] compack_received_reg,
     input  wire [              `MHN_TRK_N-1:0] compack_timer_started_reg,
@@ -141,7 +141,7 @@ module mhn_tracker_in (
   assign compack_index = compack_txn[TW-1:0];
   wire compack_in_range = (compack_txn[`MHN_TXN_W-1:TW] == {(`MHN_TXN_W - TW) {1'b0}});
   wire compack_valid = ack_rin_valid & (ack_rin_flit[`MHN_RSP_OPCODE] == `MHN_RSP_COMP_ACK);
-  wire compack_source_ok = valid_reg[compack_index] & (ack_rin_flit[`MHN_RSP_SRC] == compack_record[`MHN_TR_TARGET_NID]);
+  wire compack_source_ok = valid_reg[compack_index] & (ack_rin_flit[`MHN_RSP_SRC] == compack_record_target_nid);
   // A CompAck from a node of no valid slot, or of a quarantined slot, is
   // dropped and logged as such.
   reg [`MHN_SLOT_N-1:0] compack_source_slot;
@@ -180,11 +180,11 @@ module mhn_tracker_in (
       (write_data_opcode == `MHN_DAT_COPY_BACK_WR_DATA) :
       ((write_data_opcode == `MHN_DAT_NON_COPY_BACK_WR_DATA) | (write_data_cancel & cancel_allowed_reg[write_data_index]));
   wire write_data_atomic = is_atomic_reg[write_data_index];
-  wire write_data_atomic_ok = (write_data_beat == write_data_record[`MHN_TR_ATOMIC_BEAT]);
+  wire write_data_atomic_ok = (write_data_beat == write_data_record_atomic_beat);
   assign write_data_take = db_din_valid & write_data_opcode_ok &
       (write_data_txn[`MHN_TXN_W-1:TW] == {(`MHN_TXN_W - TW) {1'b0}}) & valid_reg[write_data_index] &
       write_data_expected_reg[write_data_index] & ~response_queued_reg[write_data_index] & ~atomic_slot_wanted_reg[write_data_index] & (~write_data_atomic | write_data_atomic_ok) &
-      ~|(write_beats_of[write_data_index] & write_data_beat_bit) & (db_din_flit[`MHN_DAT_SRC] == write_data_record[`MHN_TR_NID]);
+      ~|(write_beats_of[write_data_index] & write_data_beat_bit) & (db_din_flit[`MHN_DAT_SRC] == write_data_record_nid);
   assign write_data_last = write_data_take & (write_data_atomic | ((write_beats_of[write_data_index] | write_data_beat_bit) == 2'b11));
 
   // FIRST BEAT OF EACH WRITE
@@ -297,23 +297,30 @@ module mhn_tracker_in (
   // So a wait with no head expires once timer >= W + 1, and with a head once
   // the head came after s + W, timer >= W + a + 1. In that cycle
   // the queue is held, so a late beat is shown after its node is in
-  // timed_out_reg and is logged as QUARANTINED.
+  // timed_out_reg and is logged as QUARANTINED. That compare is made a cycle
+  // ahead (see WRITE DATA DUE FLAGS).
   reg [1:0] timer_kind[0:N-1];
   reg [`MHN_TO_W:0] ack_limit;
   reg [N-1:0] write_data_expiry;  // before a CompAck take
   reg [N-1:0] ack_expiry;  // before a CompAck take
+  reg [N-1:0] ack_late;  // a CompAck now would be late
   wire [N-1:0] compack_wait_running = compack_expected_reg & compack_timer_started_reg;
   wire [`MHN_TO_W:0] compack_deadline = {1'b0, er_to_compack} +
       {{(`MHN_TO_W + 1 - `MHN_ACK_WAIT_W) {1'b0}}, ack_rin_wait};
   wire [`MHN_TO_W:0] pull_deadline = {1'b0, er_to_pull} +
       {{(`MHN_TO_W + 1 - `MHN_ACK_WAIT_W) {1'b0}}, ack_rin_wait};
-  wire [`MHN_TO_W:0] write_data_deadline = {1'b0, er_to_wdata} + {{`MHN_TO_W{1'b0}}, 1'b1} +
-      (db_din_head ? db_din_age : {(`MHN_TO_W + 1) {1'b0}});
   wire [N-1:0] write_data_timed = write_data_expected_reg & ~response_queued_reg & ~atomic_slot_wanted_reg;
+  wire [N-1:0] write_data_due;
+  wire write_data_timeout_changed;
   wire [N-1:0] ack_timed = compack_wait_running & ~write_data_timed;
   wire [N-1:0] compack_entry = {{(N - 1) {1'b0}}, 1'b1} << compack_index;
-  assign compack_late = ack_timed[compack_index] & ({1'b0, timer_of[compack_index]} >
-      (pull_reg[compack_index] ? pull_deadline : compack_deadline));
+  always @(*) begin : comb_late
+    integer il;
+    for (il = 0; il < N; il = il + 1) begin
+      ack_late[il] = ack_timed[il] & ({1'b0, timer_of[il]} > (pull_reg[il] ? pull_deadline : compack_deadline));
+    end
+  end
+  assign compack_late = ack_late[compack_index];
   always @(*) begin : comb_4
     integer i4;
     timed_out_set = {`MHN_SLOT_N{1'b0}};
@@ -327,8 +334,8 @@ module mhn_tracker_in (
       end
       ack_limit = pull_reg[i4] ? pull_deadline : compack_deadline;
       timer_run[i4] = valid_reg[i4] & ~quarantine_wait_end[i4] & (timer_kind[i4] != TIMER_NONE);
-      write_data_expiry[i4] = timer_run[i4] & write_data_timed[i4] &
-          ({1'b0, timer_of[i4]} >= write_data_deadline);
+      write_data_expiry[i4] = timer_run[i4] & write_data_timed[i4] & write_data_due[i4] &
+          ~write_data_timeout_changed;
       ack_expiry[i4] = timer_run[i4] & ~write_data_timed[i4] & ({1'b0, timer_of[i4]} >= ack_limit);
       timer_expired[i4] = (write_data_expiry[i4] | ack_expiry[i4]) &
           ~(compack_take & compack_entry[i4]);
@@ -341,12 +348,90 @@ module mhn_tracker_in (
     end
   end
 
+  // WRITE DATA DUE FLAGS
+  // Each entry compares its timer with the deadline of the next cycle for
+  // each head the DAT queue can show then: the same head a cycle older, the
+  // flit behind it or a new flit after a pop (behind age plus one), or no
+  // head. With timer' = run ? min(timer + 1, 4095) : 0 the flag is
+  // timer' >= W + 1 + a', which is run & (timer >= W + a') once W + a' is
+  // raised to 4096 from 4095 and above. The age saturates at 4096 and the
+  // timer at 4095, so no flag is lost at either end.
+  //
+  // The next cycle picks its flag from the queue's registered head, so its
+  // expiries equal the compare of that cycle's timer with that cycle's
+  // deadline. That holds while WDATA_TIMEOUT is unchanged. In the cycle after
+  // a register write changes it the flags are stale, so no write data wait
+  // expires and the DAT queue is held. The waits are judged with the new
+  // value in the next cycle, which the held queue leaves unchanged, and an
+  // expiry cycle of s + T + 2 or later is within the specification.
+  localparam integer LIMIT_W = `MHN_TO_W + 1;
+  localparam [LIMIT_W-1:0] AGE_MAX = {1'b1, {(LIMIT_W - 1) {1'b0}}};
+  localparam [LIMIT_W-1:0] LIMIT_NEVER = AGE_MAX;  // above every timer value
+  localparam [LIMIT_W-1:0] TIMER_CEILING = {1'b0, {(LIMIT_W - 1) {1'b1}}};
+
+  function automatic [LIMIT_W-1:0] due_limit;
+    input [`MHN_TO_W-1:0] timeout;
+    input [LIMIT_W-1:0] age;
+    reg [LIMIT_W-1:0] sum;
+    begin
+      sum = {1'b0, timeout} + age;
+      due_limit = (sum >= TIMER_CEILING) ? LIMIT_NEVER : sum;
+    end
+  endfunction
+
+  wire [LIMIT_W-1:0] head_age_next = (db_din_age == AGE_MAX) ? AGE_MAX : db_din_age + 1'b1;
+  wire [LIMIT_W-1:0] behind_age_next = (db_din_behind_age == AGE_MAX) ? AGE_MAX : db_din_behind_age + 1'b1;
+  wire [LIMIT_W-1:0] limit_kept = due_limit(er_to_wdata, head_age_next);
+  wire [LIMIT_W-1:0] limit_moved = due_limit(er_to_wdata, behind_age_next);
+  wire [LIMIT_W-1:0] limit_empty = due_limit(er_to_wdata, {LIMIT_W{1'b0}});
+
+  reg [N-1:0] due_if_kept_reg;
+  reg [N-1:0] due_if_moved_reg;
+  reg [N-1:0] due_if_empty_reg;
+  reg [N-1:0] due_if_kept_next;
+  reg [N-1:0] due_if_moved_next;
+  reg [N-1:0] due_if_empty_next;
+  reg din_head_reg;
+  reg din_pop_reg;
+  reg [`MHN_TO_W-1:0] wdata_timeout_reg;
+
+  always @(*) begin : comb_due
+    integer id;
+    for (id = 0; id < N; id = id + 1) begin
+      due_if_kept_next[id]  = timer_run[id] & ({1'b0, timer_of[id]} >= limit_kept);
+      due_if_moved_next[id] = timer_run[id] & ({1'b0, timer_of[id]} >= limit_moved);
+      due_if_empty_next[id] = timer_run[id] & ({1'b0, timer_of[id]} >= limit_empty);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      due_if_kept_reg   <= {N{1'b0}};
+      due_if_moved_reg  <= {N{1'b0}};
+      due_if_empty_reg  <= {N{1'b0}};
+      din_head_reg      <= 1'b0;
+      din_pop_reg       <= 1'b0;
+      wdata_timeout_reg <= `MHN_TO_WDATA_DEFAULT;
+    end else begin
+      due_if_kept_reg   <= due_if_kept_next;
+      due_if_moved_reg  <= due_if_moved_next;
+      due_if_empty_reg  <= due_if_empty_next;
+      din_head_reg      <= db_din_head;
+      din_pop_reg       <= db_din_valid;
+      wdata_timeout_reg <= er_to_wdata;
+    end
+  end
+
+  wire din_head_kept = din_head_reg & ~din_pop_reg;
+  assign write_data_due = ~db_din_head ? due_if_empty_reg : (din_head_kept ? due_if_kept_reg : due_if_moved_reg);
+  assign write_data_timeout_changed = (er_to_wdata != wdata_timeout_reg);
+
   // DAT INPUT HOLD
   // The CompAck's own entry is kept apart, so the CompAck take, the deepest
   // input, comes last on the hold.
   wire write_data_expiry_other = |(write_data_expiry & ~compack_entry);
-  assign trk_din_hold = db_din_head &
-      (write_data_expiry_other | (write_data_expiry[compack_index] & ~compack_take));
+  assign trk_din_hold = db_din_head & (write_data_timeout_changed | write_data_expiry_other |
+      (write_data_expiry[compack_index] & ~compack_take));
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -364,13 +449,18 @@ module mhn_tracker_in (
   // instead, on the record the fault unit builds for the entry, and is left
   // pending on the entry as QUARANTINED, so the log shows the timeout first. A write data timer that expires as a CompAck
   // is refused is no CompAck wait, so that CompAck is logged as usual.
-  // The CompAck's own entry is judged from its selected timer, so the
-  // deadline does not fan out to every entry and back through a select.
-  wire compack_ack_expiry = timer_run[compack_index] & ~write_data_timed[compack_index] &
-      ({1'b0, timer_of[compack_index]} >= (pull_reg[compack_index] ? pull_deadline : compack_deadline));
-  assign late_ack_convert = compack_refused & compack_in_range & compack_source_ok &
-      (compack_timeout_pending[compack_index] | pull_timeout_pending[compack_index] |
-       compack_ack_expiry);
+  //
+  // Every entry judges a CompAck against its own timer, and only the one-bit
+  // results go through the select by TxnID. A refused CompAck with its source
+  // and entry right is converted when its entry has a timeout pending or
+  // expiring. It is refused either by the entry (no CompAck expected, or
+  // late) or by its source (unknown or quarantined), so both parts are formed
+  // per entry ahead of the select.
+  wire [N-1:0] ack_timeout_due = compack_timeout_pending | pull_timeout_pending | ack_expiry;
+  wire [N-1:0] ack_refused_by_entry = ack_timeout_due & (~compack_expected_reg | ack_late);
+  wire compack_source_refused = ~compack_source_known | compack_source_quarantined;
+  assign late_ack_convert = compack_valid & compack_in_range & compack_source_ok &
+      (ack_refused_by_entry[compack_index] | (ack_timeout_due[compack_index] & compack_source_refused));
 
   // CompAck record
   reg [`MHN_FLT_W-1:0] ack_record;
@@ -391,7 +481,7 @@ module mhn_tracker_in (
       ack_record[`MHN_FLT_NID]    = ack_rin_flit[`MHN_RSP_SRC];
       ack_record[`MHN_FLT_TXN]    = compack_txn;
       ack_record[`MHN_FLT_OPCODE] = {2'b00, `MHN_RSP_COMP_ACK};
-      ack_record[`MHN_FLT_ADDR]   = (compack_in_range & valid_reg[compack_index]) ? {compack_record[`MHN_TR_ADDR], 6'd0} :
+      ack_record[`MHN_FLT_ADDR]   = (compack_in_range & valid_reg[compack_index]) ? {compack_record_addr, 6'd0} :
           {`MHN_PA_W{1'b0}};
       ack_record[`MHN_FLT_TRK]    = compack_index;
       ack_record[`MHN_FLT_TRKV]   = compack_in_range & valid_reg[compack_index];

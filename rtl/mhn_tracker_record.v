@@ -40,10 +40,15 @@ module mhn_tracker_record (
     output wire [             `MHN_TRK_N-1:0] copy_back_reg,
     output wire [             `MHN_TRK_N-1:0] cancel_allowed_reg,
     // read ports
-    input  wire [             `MHN_TRK_W-1:0] replay_index,
-    output wire [              `MHN_TR_W-1:0] replay_record,
+    input  wire [             `MHN_TRK_W-1:0] replay_index_next,              // a cycle ahead
+    output wire [            `MHN_LINE_W-1:0] replay_record_addr,
+    input  wire [             `MHN_TRK_W-1:0] l3_index_next,                  // a cycle ahead
     input  wire [             `MHN_TRK_W-1:0] l3_index,
-    output wire [              `MHN_TR_W-1:0] l3_record,
+    output wire [            `MHN_LINE_W-1:0] l3_record_addr,
+    output wire [          `MHN_REQ_OP_W-1:0] l3_record_opcode,
+    output wire [          `MHN_REQ_OP_W-1:0] l3_record_pull_opcode,
+    output wire [            `MHN_SLOT_W-1:0] l3_record_slot,
+    output wire [           `MHN_CSLOT_W-1:0] l3_record_stash_slot,
     input  wire [             `MHN_TRK_W-1:0] l4_index,
     output wire [              `MHN_TR_W-1:0] l4_record,
     input  wire [             `MHN_TRK_W-1:0] snoop_index,
@@ -71,12 +76,22 @@ module mhn_tracker_record (
     output wire [                        5:0] atomic_record_offset,
     output wire [                        2:0] atomic_record_size,
     input  wire [             `MHN_TRK_W-1:0] compack_index,
-    output wire [              `MHN_TR_W-1:0] compack_record,
+    output wire [            `MHN_LINE_W-1:0] compack_record_addr,
+    output wire [          `MHN_REQ_OP_W-1:0] compack_record_opcode,
+    output wire [             `MHN_TXN_W-1:0] compack_record_txn,
+    output wire [             `MHN_NID_W-1:0] compack_record_target_nid,
+    output wire [             `MHN_TXN_W-1:0] compack_record_target_txn,
     input  wire [             `MHN_TRK_W-1:0] write_data_index,
-    output wire [              `MHN_TR_W-1:0] write_data_record,
+    output wire [             `MHN_NID_W-1:0] write_data_record_nid,
+    output wire                               write_data_record_atomic_beat,
     input  wire [             `MHN_TRK_W-1:0] fault_index,
-    output wire [              `MHN_TR_W-1:0] fault_record,
-    input  wire [             `MHN_TRK_W-1:0] write_error_read_index,       // a cycle ahead
+    output wire [            `MHN_LINE_W-1:0] fault_record_addr,
+    output wire [          `MHN_REQ_OP_W-1:0] fault_record_opcode,
+    output wire [             `MHN_NID_W-1:0] fault_record_nid,
+    output wire [             `MHN_TXN_W-1:0] fault_record_txn,
+    output wire [             `MHN_NID_W-1:0] fault_record_target_nid,
+    output wire [             `MHN_TXN_W-1:0] fault_record_target_txn,
+    input  wire [             `MHN_TRK_W-1:0] write_error_read_index,         // a cycle ahead
     output wire [            `MHN_LINE_W-1:0] write_error_addr
 );
 
@@ -243,14 +258,36 @@ module mhn_tracker_record (
     end
   endgenerate
 
-  // L3 AND L4 READ
-  // The lookup index moves from L3 to L4 every cycle, so the L4 word is the
-  // L3 read taken into a register with the writes of that cycle applied.
-  wire [`MHN_TR_W-1:0] l3_stored = record_reg[l3_index];
-  reg  [`MHN_TR_W-1:0] l4_stored_reg;
+  // REPLAY, L3 AND L4 READ
+  // The replay and L3 words are read a cycle ahead at the index the front end
+  // will hold, with the writes of that cycle applied, so each register equals
+  // the stored word at its index. The lookup index moves from L3 to L4 every
+  // cycle, so the L4 word is the L3 word with the writes of the L3 cycle.
+  /* verilator lint_off UNUSEDSIGNAL */  // only the address is taken
+  wire [`MHN_TR_W-1:0] replay_stored_next = next_record(
+      record_reg[replay_index_next],
+      request_write[replay_index_next],
+      spare_write[replay_index_next],
+      pull_lookup_write[replay_index_next],
+      pull_opcode_write[replay_index_next],
+      pull_txn_write[replay_index_next]
+  );
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [LW-1:0] replay_addr_reg;
+  reg [`MHN_TR_W-1:0] l3_stored_reg;
+  reg [`MHN_TR_W-1:0] l4_stored_reg;
   always @(posedge clk) begin
+    replay_addr_reg <= replay_stored_next[`MHN_TR_ADDR];
+    l3_stored_reg <= next_record(
+        record_reg[l3_index_next],
+        request_write[l3_index_next],
+        spare_write[l3_index_next],
+        pull_lookup_write[l3_index_next],
+        pull_opcode_write[l3_index_next],
+        pull_txn_write[l3_index_next]
+    );
     l4_stored_reg <= next_record(
-        l3_stored,
+        l3_stored_reg,
         request_write[l3_index],
         spare_write[l3_index],
         pull_lookup_write[l3_index],
@@ -258,7 +295,12 @@ module mhn_tracker_record (
         pull_txn_write[l3_index]
     );
   end
-  assign l3_record = port_word(l3_stored, pull_reg[l3_index]);
+  assign replay_record_addr = replay_addr_reg;
+  assign l3_record_addr = l3_stored_reg[`MHN_TR_ADDR];
+  assign l3_record_opcode = l3_stored_reg[`MHN_TR_OPCODE];
+  assign l3_record_pull_opcode = l3_stored_reg[`MHN_TR_PULL_OPCODE];
+  assign l3_record_slot = l3_stored_reg[`MHN_TR_SLOT];
+  assign l3_record_stash_slot = l3_stored_reg[`MHN_TR_STASH_SLOT];
   assign l4_record = port_word(l4_stored_reg, pull_reg[l4_index]);
 
   // WRITE ERROR READ
@@ -277,13 +319,7 @@ module mhn_tracker_record (
   always @(posedge clk) begin
     write_error_addr_reg <= write_error_stored[`MHN_TR_ADDR];
   end
-  assign write_error_addr  = write_error_addr_reg;
-
-  // READ PORTS
-  assign replay_record     = entry_word[replay_index];
-  assign compack_record    = entry_word[compack_index];
-  assign write_data_record = entry_word[write_data_index];
-  assign fault_record      = entry_word[fault_index];
+  assign write_error_addr = write_error_addr_reg;
 
   // FIELD READS
   // These reads give only the fields their users take, so the unit mapped
@@ -295,6 +331,9 @@ module mhn_tracker_record (
   wire [`MHN_TR_W-1:0] data_send_word = entry_word[data_send_index];
   wire [`MHN_TR_W-1:0] response_word = entry_word[response_index];
   wire [`MHN_TR_W-1:0] atomic_word = entry_word[atomic_index];
+  wire [`MHN_TR_W-1:0] compack_word = entry_word[compack_index];
+  wire [`MHN_TR_W-1:0] write_data_word = entry_word[write_data_index];
+  wire [`MHN_TR_W-1:0] fault_word = entry_word[fault_index];
   /* verilator lint_on UNUSEDSIGNAL */
   assign snoop_record_addr = snoop_word[`MHN_TR_ADDR];
   assign snoop_record_opcode = snoop_word[`MHN_TR_OPCODE];
@@ -314,5 +353,18 @@ module mhn_tracker_record (
   assign atomic_record_opcode = atomic_word[`MHN_TR_OPCODE];
   assign atomic_record_offset = atomic_word[`MHN_TR_ATOMIC_OFFSET];
   assign atomic_record_size = atomic_word[`MHN_TR_ATOMIC_SIZE];
+  assign compack_record_addr = compack_word[`MHN_TR_ADDR];
+  assign compack_record_opcode = compack_word[`MHN_TR_OPCODE];
+  assign compack_record_txn = compack_word[`MHN_TR_TXN];
+  assign compack_record_target_nid = compack_word[`MHN_TR_TARGET_NID];
+  assign compack_record_target_txn = compack_word[`MHN_TR_TARGET_TXN];
+  assign write_data_record_nid = write_data_word[`MHN_TR_NID];
+  assign write_data_record_atomic_beat = write_data_word[`MHN_TR_ATOMIC_BEAT];
+  assign fault_record_addr = fault_word[`MHN_TR_ADDR];
+  assign fault_record_opcode = fault_word[`MHN_TR_OPCODE];
+  assign fault_record_nid = fault_word[`MHN_TR_NID];
+  assign fault_record_txn = fault_word[`MHN_TR_TXN];
+  assign fault_record_target_nid = fault_word[`MHN_TR_TARGET_NID];
+  assign fault_record_target_txn = fault_word[`MHN_TR_TARGET_TXN];
 
 endmodule

@@ -1,6 +1,7 @@
 // Bound checker of the tracker: handshakes, chain shape, per-entry outstanding work and tracker life.
 
 `include "mhn_defs.vh"
+`include "mhn_tracker_record.vh"
 
 module mhn_tracker_sva (
     input logic                              clk,
@@ -494,7 +495,138 @@ module mhn_tracker_fault_sva #(
 
 endmodule
 
+// Write data expiry: the flags judged a cycle ahead give exactly the
+// expiries of the compare made in the cycle itself, except in the cycle
+// after WDATA_TIMEOUT changes, when no write data wait expires and the DAT
+// queue is held. The CompAck's lateness and its conversion, formed per entry
+// ahead of the select, equal the compare of the selected timer.
+module mhn_tracker_in_sva (
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic [           `MHN_TO_W-1:0] er_to_wdata,
+    input logic                            db_din_head,
+    input logic [             `MHN_TO_W:0] db_din_age,
+    input logic [`MHN_TRK_N*`MHN_TO_W-1:0] timer_flat,
+    input logic [          `MHN_TRK_N-1:0] timer_run,
+    input logic [          `MHN_TRK_N-1:0] write_data_expected_reg,
+    input logic [          `MHN_TRK_N-1:0] response_queued_reg,
+    input logic [          `MHN_TRK_N-1:0] atomic_slot_wanted_reg,
+    input logic [          `MHN_TRK_N-1:0] write_data_expiry,
+    input logic                            write_data_timeout_changed,
+    input logic                            trk_din_hold,
+    input logic [           `MHN_TO_W-1:0] er_to_compack,
+    input logic [           `MHN_TO_W-1:0] er_to_pull,
+    input logic [     `MHN_ACK_WAIT_W-1:0] ack_rin_wait,
+    input logic [          `MHN_TRK_W-1:0] compack_index,
+    input logic [          `MHN_TRK_N-1:0] pull_reg,
+    input logic [          `MHN_TRK_N-1:0] ack_timed,
+    input logic [          `MHN_TRK_N-1:0] compack_timeout_pending,
+    input logic [          `MHN_TRK_N-1:0] pull_timeout_pending,
+    input logic                            compack_refused,
+    input logic                            compack_in_range,
+    input logic                            compack_source_ok,
+    input logic                            compack_late,
+    input logic                            late_ack_convert
+);
+
+  localparam int N = `MHN_TRK_N;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // COMPARE IN THE CYCLE
+  logic [N-1:0] expiry_in_cycle;
+  always_comb begin
+    int deadline;
+    deadline = int'(er_to_wdata) + 1 + (db_din_head ? int'(db_din_age) : 0);
+    for (int i = 0; i < N; i++) begin
+      expiry_in_cycle[i] = timer_run[i] & write_data_expected_reg[i] & ~response_queued_reg[i] &
+          ~atomic_slot_wanted_reg[i] & (int'(timer_flat[i*`MHN_TO_W+:`MHN_TO_W]) >= deadline);
+    end
+  end
+
+  logic [`MHN_TO_W-1:0] timeout_last;
+  logic                 past_reset;
+  always_ff @(posedge clk) begin
+    timeout_last <= er_to_wdata;
+    past_reset   <= rst_n;
+  end
+
+  a_expiry_matches_compare :
+  assert property (past_reset && !write_data_timeout_changed |-> write_data_expiry == expiry_in_cycle);
+
+  // The exception is taken only in the cycle after a change.
+  a_timeout_change_only :
+  assert property (past_reset |-> write_data_timeout_changed == (er_to_wdata != timeout_last));
+
+  a_no_expiry_on_timeout_change :
+  assert property (write_data_timeout_changed |-> write_data_expiry == '0);
+
+  a_hold_on_timeout_change :
+  assert property (write_data_timeout_changed && db_din_head |-> trk_din_hold);
+
+  // COMPACK OF THE SELECTED ENTRY
+  int ack_deadline;
+  int ack_timer;
+  logic ack_expiring;
+  always_comb begin
+    ack_deadline = int'(pull_reg[compack_index] ? er_to_pull : er_to_compack) + int'(ack_rin_wait);
+    ack_timer = int'(timer_flat[compack_index*`MHN_TO_W+:`MHN_TO_W]);
+    ack_expiring = timer_run[compack_index] & ~(write_data_expected_reg[compack_index] &
+        ~response_queued_reg[compack_index] & ~atomic_slot_wanted_reg[compack_index]) &
+        (ack_timer >= ack_deadline);
+  end
+
+  a_compack_late_matches :
+  assert property (compack_late == (ack_timed[compack_index] && ack_timer > ack_deadline));
+
+  a_late_ack_convert_matches :
+  assert property (late_ack_convert == (compack_refused && compack_in_range && compack_source_ok &&
+      (compack_timeout_pending[compack_index] || pull_timeout_pending[compack_index] || ack_expiring)));
+
+endmodule
+
+// Record reads made a cycle ahead: the replay address and the L3 word equal
+// the stored word at the index of their own cycle.
+module mhn_tracker_record_sva (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic [ `MHN_TR_W-1:0]  record_reg        [0:`MHN_TRK_N-1],
+    input logic [`MHN_TRK_W-1:0]  replay_index_next,
+    input logic [`MHN_TRK_W-1:0]  l3_index_next,
+    input logic [`MHN_TRK_W-1:0]  l3_index,
+    input logic [`MHN_LINE_W-1:0] replay_record_addr,
+    input logic [ `MHN_TR_W-1:0]  l3_stored_reg
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  logic [`MHN_TRK_W-1:0] replay_index_now;
+  logic [`MHN_TRK_W-1:0] l3_index_now;
+  logic                  past_first;
+  always_ff @(posedge clk) begin
+    replay_index_now <= replay_index_next;
+    l3_index_now     <= l3_index_next;
+    past_first       <= rst_n;
+  end
+
+  a_replay_read_ahead :
+  assert property (past_first |-> replay_record_addr == record_reg[replay_index_now][`MHN_TR_ADDR]);
+
+  a_l3_read_ahead :
+  assert property (past_first |-> l3_stored_reg == record_reg[l3_index_now]);
+
+  a_l3_index_ahead :
+  assert property (past_first |-> l3_index == l3_index_now);
+
+endmodule
+
 bind mhn_tracker mhn_tracker_sva u_sva (.*);
+bind mhn_tracker_record mhn_tracker_record_sva u_record_sva (.*);
+bind mhn_tracker_in mhn_tracker_in_sva u_in_sva (.*);
 bind mhn_tracker_fault mhn_tracker_fault_sva u_fault_sva (.*);
 bind mhn_tracker_front mhn_tracker_front_sva u_sva (.*);
 bind mhn_tracker_rsp_arb mhn_tracker_rsp_arb_sva u_sva (.*);

@@ -82,6 +82,7 @@ module tb_data_buffer;
       .db_din_valid      (db_din_valid),
       .db_din_flit       (db_din_flit),
       .db_din_age        (),
+      .db_din_behind_age (),
       .trk_din_take      (trk_din_take),
       .trk_din_to_alu    (1'b0),
       .trk_din_first_beat(trk_din_first_beat),

@@ -98,6 +98,7 @@ module tb_tracker;
   // The flit shown is the queue head, valid at the port in the cycle before.
   wire db_din_head = db_din_valid;
   logic [`MHN_TO_W:0] db_din_age = (`MHN_TO_W + 1)'(1);  // shown the cycle after the port
+  logic [`MHN_TO_W:0] db_din_behind_age = '0;  // every beat is shown alone
   wire trk_din_hold;
   logic trk_din_take, trk_din_to_alu;
   wire trk_din_first_beat;

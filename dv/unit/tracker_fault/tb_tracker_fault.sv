@@ -47,8 +47,17 @@ module tb_tracker_fault;
   logic [N*`MHN_TXN_W-1:0] data_target_txn_flat;
   logic [N*`MHN_CSLOT_W-1:0] recorded_owner_flat;
   logic [TW-1:0] fault_index;
-  logic [`MHN_TR_W-1:0] entry_record;
-  logic [`MHN_TR_W-1:0] compack_record;
+  logic [`MHN_LINE_W-1:0] entry_record_addr;
+  logic [`MHN_REQ_OP_W-1:0] entry_record_opcode;
+  logic [`MHN_NID_W-1:0] entry_record_nid;
+  logic [`MHN_TXN_W-1:0] entry_record_txn;
+  logic [`MHN_NID_W-1:0] entry_record_target_nid;
+  logic [`MHN_TXN_W-1:0] entry_record_target_txn;
+  logic [`MHN_LINE_W-1:0] compack_record_addr;
+  logic [`MHN_REQ_OP_W-1:0] compack_record_opcode;
+  logic [`MHN_TXN_W-1:0] compack_record_txn;
+  logic [`MHN_NID_W-1:0] compack_record_target_nid;
+  logic [`MHN_TXN_W-1:0] compack_record_target_txn;
   logic [`MHN_FLT_W-1:0] late_ack_record;
   logic [N-1:0] fault_pending;
   logic [N-1:0] compack_timeout_pending;
@@ -58,26 +67,19 @@ module tb_tracker_fault;
 
   mhn_tracker_fault dut (.*);
 
-  // RECORD READ PORT
-  always_comb begin
-    entry_record = '0;
-    entry_record[`MHN_TR_ADDR] = addr_flat[fault_index*`MHN_LINE_W+:`MHN_LINE_W];
-    entry_record[`MHN_TR_OPCODE] = opcode_flat[fault_index*`MHN_REQ_OP_W+:`MHN_REQ_OP_W];
-    entry_record[`MHN_TR_NID] = nid_flat[fault_index*`MHN_NID_W+:`MHN_NID_W];
-    entry_record[`MHN_TR_TXN] = txn_flat[fault_index*`MHN_TXN_W+:`MHN_TXN_W];
-    entry_record[`MHN_TR_TARGET_NID] = data_target_nid_flat[fault_index*`MHN_NID_W+:`MHN_NID_W];
-    entry_record[`MHN_TR_TARGET_TXN] = data_target_txn_flat[fault_index*`MHN_TXN_W+:`MHN_TXN_W];
-  end
+  // RECORD READ PORTS
+  assign entry_record_addr = addr_flat[fault_index*`MHN_LINE_W+:`MHN_LINE_W];
+  assign entry_record_opcode = opcode_flat[fault_index*`MHN_REQ_OP_W+:`MHN_REQ_OP_W];
+  assign entry_record_nid = nid_flat[fault_index*`MHN_NID_W+:`MHN_NID_W];
+  assign entry_record_txn = txn_flat[fault_index*`MHN_TXN_W+:`MHN_TXN_W];
+  assign entry_record_target_nid = data_target_nid_flat[fault_index*`MHN_NID_W+:`MHN_NID_W];
+  assign entry_record_target_txn = data_target_txn_flat[fault_index*`MHN_TXN_W+:`MHN_TXN_W];
 
-  always_comb begin
-    compack_record = '0;
-    compack_record[`MHN_TR_ADDR] = addr_flat[compack_index*`MHN_LINE_W+:`MHN_LINE_W];
-    compack_record[`MHN_TR_OPCODE] = opcode_flat[compack_index*`MHN_REQ_OP_W+:`MHN_REQ_OP_W];
-    compack_record[`MHN_TR_NID] = nid_flat[compack_index*`MHN_NID_W+:`MHN_NID_W];
-    compack_record[`MHN_TR_TXN] = txn_flat[compack_index*`MHN_TXN_W+:`MHN_TXN_W];
-    compack_record[`MHN_TR_TARGET_NID] = data_target_nid_flat[compack_index*`MHN_NID_W+:`MHN_NID_W];
-    compack_record[`MHN_TR_TARGET_TXN] = data_target_txn_flat[compack_index*`MHN_TXN_W+:`MHN_TXN_W];
-  end
+  assign compack_record_addr = addr_flat[compack_index*`MHN_LINE_W+:`MHN_LINE_W];
+  assign compack_record_opcode = opcode_flat[compack_index*`MHN_REQ_OP_W+:`MHN_REQ_OP_W];
+  assign compack_record_txn = txn_flat[compack_index*`MHN_TXN_W+:`MHN_TXN_W];
+  assign compack_record_target_nid = data_target_nid_flat[compack_index*`MHN_NID_W+:`MHN_NID_W];
+  assign compack_record_target_txn = data_target_txn_flat[compack_index*`MHN_TXN_W+:`MHN_TXN_W];
 
   // ENTRY RECORDS
   initial begin
