@@ -300,24 +300,37 @@ module mhn_tracker_in (
   // timed_out_reg and is logged as QUARANTINED. That compare is made a cycle
   // ahead (see WRITE DATA DUE FLAGS).
   reg [1:0] timer_kind[0:N-1];
-  reg [`MHN_TO_W:0] ack_limit;
   reg [N-1:0] write_data_expiry;  // before a CompAck take
   reg [N-1:0] ack_expiry;  // before a CompAck take
   reg [N-1:0] ack_late;  // a CompAck now would be late
   wire [N-1:0] compack_wait_running = compack_expected_reg & compack_timer_started_reg;
-  wire [`MHN_TO_W:0] compack_deadline = {1'b0, er_to_compack} +
-      {{(`MHN_TO_W + 1 - `MHN_ACK_WAIT_W) {1'b0}}, ack_rin_wait};
-  wire [`MHN_TO_W:0] pull_deadline = {1'b0, er_to_pull} +
-      {{(`MHN_TO_W + 1 - `MHN_ACK_WAIT_W) {1'b0}}, ack_rin_wait};
   wire [N-1:0] write_data_timed = write_data_expected_reg & ~response_queued_reg & ~atomic_slot_wanted_reg;
   wire [N-1:0] write_data_due;
   wire write_data_timeout_changed;
   wire [N-1:0] ack_timed = compack_wait_running & ~write_data_timed;
   wire [N-1:0] compack_entry = {{(N - 1) {1'b0}}, 1'b1} << compack_index;
+  // CompAck and pull deadlines
+  // Each entry forms timer - T before the lane wait w is known, and
+  // timer >= T + w follows from its sign, its upper bits and a compare of
+  // its low bits with w, so the lane wait meets only that last compare.
+  localparam integer WAIT_W = `MHN_ACK_WAIT_W;
+  reg [N-1:0] ack_reached;  // timer >= T + w
+  reg [N-1:0] ack_passed;  // timer > T + w
+  always @(*) begin : comb_excess
+    integer ie;
+    reg [`MHN_TO_W:0] excess;
+    reg excess_large;
+    for (ie = 0; ie < N; ie = ie + 1) begin
+      excess = {1'b0, timer_of[ie]} - {1'b0, (pull_reg[ie] ? er_to_pull : er_to_compack)};
+      excess_large = ~excess[`MHN_TO_W] & (|excess[`MHN_TO_W-1:WAIT_W]);
+      ack_reached[ie] = ~excess[`MHN_TO_W] & (excess_large | (excess[WAIT_W-1:0] >= ack_rin_wait));
+      ack_passed[ie] = ~excess[`MHN_TO_W] & (excess_large | (excess[WAIT_W-1:0] > ack_rin_wait));
+    end
+  end
   always @(*) begin : comb_late
     integer il;
     for (il = 0; il < N; il = il + 1) begin
-      ack_late[il] = ack_timed[il] & ({1'b0, timer_of[il]} > (pull_reg[il] ? pull_deadline : compack_deadline));
+      ack_late[il] = ack_timed[il] & ack_passed[il];
     end
   end
   assign compack_late = ack_late[compack_index];
@@ -332,11 +345,10 @@ module mhn_tracker_in (
       end else begin
         timer_kind[i4] = TIMER_NONE;
       end
-      ack_limit = pull_reg[i4] ? pull_deadline : compack_deadline;
       timer_run[i4] = valid_reg[i4] & ~quarantine_wait_end[i4] & (timer_kind[i4] != TIMER_NONE);
       write_data_expiry[i4] = timer_run[i4] & write_data_timed[i4] & write_data_due[i4] &
           ~write_data_timeout_changed;
-      ack_expiry[i4] = timer_run[i4] & ~write_data_timed[i4] & ({1'b0, timer_of[i4]} >= ack_limit);
+      ack_expiry[i4] = timer_run[i4] & ~write_data_timed[i4] & ack_reached[i4];
       timer_expired[i4] = (write_data_expiry[i4] | ack_expiry[i4]) &
           ~(compack_take & compack_entry[i4]);
       timer_write_data[i4] = (timer_kind[i4] == TIMER_WDATA);
