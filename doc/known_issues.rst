@@ -48,32 +48,30 @@ Failing tests and missed targets
        first timing of the whole slice, and no path has been fixed against
        it yet.
    * - unit timing misses
-     - ``make synth-unit UNIT=mhn_tracker_in`` misses by 172.4 ps
-       (``db_din_head`` to ``trk_din_hold``) and by 41.5 ps
-       (``ack_rin_flit`` to ``late_ack_convert``). ``make synth-unit
-       UNIT=mhn_tracker_in UNIT_ABC=quick`` misses by 136.3 ps
-       (``er_to_wdata`` to ``trk_din_hold``) and meets on
-       ``late_ack_convert`` with 3.2 ps. The hold path is the write data
-       deadline adder, its fanout to the 128 timer compares and the OR of
-       128 entries. This version leaves it unchanged, and on the RTL before
-       this version the two targets gave -155.5 ps and -150.6 ps, so the
-       spread between runs comes from the mapping. Of the 1,155 ps
-       from input to output in that run, the adder took about 340 ps, the
-       buffer tree of the deadline 190 ps, the compares 170 ps and the OR
-       about 460 ps, which ABC builds as a chain of OR4 and OR5 cells
-       because it sees the whole period on a path from input to output.
-       Forming each entry's expiry as the sign of one sum of timer,
-       timeout and age gave -166.9 ps with the full script and -102.3 ps
-       with ``UNIT_ABC=quick``, for about 10,000 more cells (59,096
-       against 49,378), so the shared adder is kept. The hold cannot meet
-       the unit budget while it is decided in its own cycle from the age,
-       the timeout and every entry's timer, all given 30% of the cycle. In
-       the slice all three leave flops. The late CompAck path gave -88.2 ps
-       (full script) and -104.8 ps (quick) before the CompAck's entry was
-       judged from its selected timer. Reading every CompAck field through
-       AND-OR selects of the decoded TxnID brought it to +29.8 ps but slowed
-       the CompAck take, so the hold went to -253.4 ps and 22 entry expiry
-       outputs failed, and that form was not kept.
+     - Before this version's tracker input changes, ``make synth-unit
+       UNIT=mhn_tracker_in`` missed by 172.4 ps (``db_din_head`` to
+       ``trk_din_hold``) and by 41.5 ps (``ack_rin_flit`` to
+       ``late_ack_convert``), and ``make synth-unit UNIT=mhn_tracker_in
+       UNIT_ABC=quick`` missed by 136.3 ps on the hold and met
+       ``late_ack_convert`` with 3.2 ps. The hold was the write data
+       deadline adder, its fanout to 128 timer compares and the OR of 128
+       entries. The write data expiry is now compared a cycle ahead, so the
+       hold is a select and an OR of flops, and the late CompAck and its
+       conversion are selected as per-entry bits. With the CompAck deadline
+       still formed as timeout plus lane wait for every entry, ``make
+       synth-unit UNIT=mhn_tracker_in UNIT_ABC=quick`` missed by 239.2 ps
+       (``ack_rin_wait`` to ``late_ack_convert``), by 121.2 ps on
+       ``trk_din_hold`` and by up to 174.4 ps on the 128 ``timer_expired``
+       outputs, all through the lane wait's adder and its fanout to 128
+       compares (132 failing end points, 50,885 cells). Each entry now
+       forms its timer less its timeout before the lane wait is known.
+       QUICK2_RESULT
+       Earlier trials, before the hold came from flops, are kept for
+       reference. Forming each entry's expiry as the sign of one sum of
+       timer, timeout and age gave -166.9 ps (full script) and -102.3 ps
+       (quick) for about 10,000 more cells. Reading every CompAck field
+       through AND-OR selects of the decoded TxnID brought the late CompAck
+       path to +29.8 ps but took the hold to -253.4 ps.
        ``make synth-unit UNIT=mhn_snoop_engine UNIT_ABC=quick``, which
        includes the job table, misses by 258.9 ps (``db_din_flit`` to
        ``se_din_write``, the only failing end point). The path runs through
@@ -269,13 +267,21 @@ Weaknesses
   45-cycle bound, so a sweep slower only in its worst case would pass.
 * ``mhn_data_buffer.v`` is past 600 lines after its split, most of them
   port lists and instance wiring.
-* ``mhn_tracker_record`` keeps the request record in flops with 11
-  combinational read ports, because most read indices are picked in the
-  cycle they are read or are the TxnIDs of flits at the inputs. The replay
-  and L3 reads have indices known a cycle ahead but stay combinational
-  until ``mhn_tracker_front`` exports their next values. The CompAck, write
-  data, replay, L3 and fault reads still give the whole 133-bit word,
-  although their users take fewer fields.
+* The tracker compares every write data timer with the deadlines of the
+  next cycle a cycle ahead, using the WDATA_TIMEOUT of the cycle before. In
+  the cycle after a register write changes it, no write data wait expires
+  and the DAT input is held, so such an expiry comes one cycle later than
+  the new value gives, which the specification allows (s + T + 1 or
+  later). The tests write WDATA_TIMEOUT only while no write waits, so that
+  cycle has not been seen with a running wait. The three flags cost 384
+  flops and 384 compares of 13 bits.
+* ``mhn_tracker_record`` keeps the request record in flops with 9
+  combinational read ports, because their indices are picked in the cycle
+  they are read or are the TxnIDs of flits at the inputs. Each gives only
+  the fields its user takes. The replay and L3 words are read a cycle ahead
+  into registers. ``make synth-generic UNIT=mhn_tracker_record`` gives
+  162,757 generic cells before these two changes and 125,975 after
+  them. The unit was not mapped or timed after them.
   The snoop job table keeps its RSP and DAT answer fields and per-target
   bits in flops for the same reason, about 63,000 generic multiplexer cells.
   The whole tracker's generic cell count was not measured (a run stopped at

@@ -181,7 +181,12 @@ timer is at most T plus the lane wait of the CompAck, and expires in the
 first cycle in which the timer reaches T plus the lane wait of the head
 shown (zero with no head), because the lane keeps arrival order. A timeout
 quarantines its node at once, as described under the quarantine view
-below.
+below. Every entry compares its timer with its own deadline (the CompAck or
+pull timeout plus the lane wait), and only the one-bit results are selected
+by the CompAck's TxnID: whether the CompAck is late, and whether a refused
+CompAck is converted into its entry's timeout record. The checker
+``mhn_tracker_in_sva`` compares both with the compare of the selected timer
+in every cycle.
 
 The write data wait starts in the cycle the DBIDResp or CompDBIDResp is
 valid at ``m_rsp``, and is judged by the port cycle of the DAT input queue
@@ -196,6 +201,36 @@ view, and is logged as QUARANTINED. The hold ORs the write data expiries of
 all entries but the one the CompAck lane names, and gates that entry's
 expiry with the CompAck take last, because the take is the deepest input of
 the hold.
+
+The expiry compare is made a cycle ahead, so the hold is a select and an
+OR of 128 flops. Each entry keeps three flags, each the compare of its next
+timer value with the next cycle's deadline for one head the queue can show
+then:
+
+=========  ==========================================  ===================
+flag       head in the next cycle                      head age then
+=========  ==========================================  ===================
+kept       the same head (no pop)                      age + 1
+moved      the flit behind it, or a new flit, after a  behind age + 1
+           pop or into an empty queue
+empty      none                                        (deadline W + 1)
+=========  ==========================================  ===================
+
+The data buffer gives the age of the flit behind the head from a flop
+(``db_din_behind_age``, zero when there is none, so a new flit comes out
+with age 1). In the next cycle the tracker picks the flag from
+``db_din_head`` and from the head and pop (``db_din_valid``) it registered,
+which gives exactly the expiries of the compare made in that cycle. Both
+ages saturate at 4,096 and the timer at 4,095, and the compare limit is
+raised to 4,096 from 4,095 up, so the saturated cases agree as well. The
+flags are formed with the WDATA_TIMEOUT of their own cycle. In the cycle
+after a register write changes it, no write data wait expires and the queue
+is held. The held queue keeps its head, so the next cycle judges every wait
+with the new value and expires the ones the old form expired a cycle
+earlier. The specification allows an expiry in cycle s + W + 1 or later,
+and no beat is shown in between. The checker ``mhn_tracker_in_sva``
+compares the expiries with the compare in the cycle in every other cycle
+(``a_expiry_matches_compare``).
 
 The timer of a write data wait runs while the entry expects write data and
 has no queued response (``write_data_timed`` in ``mhn_tracker_in``), and it
@@ -306,28 +341,6 @@ cancel_allowed      WriteNoSnpPtl, WriteUniquePtl and
 
 Back-invalidation and sweep entries have none of them set.
 
-port          index                        user      fields used
-============  ===========================  ========  ===========================
-replay        replay pick                  front     address
-l3            ``l3_trk_reg``               front     address, opcodes, slots
-l4            ``l4_trk_reg``               front,    stash slot and LPID, data
-                                           out       target
-snoop         ``trk_snp_trk``              out       address, opcode, TxnID
-check         ``check_pick_index``         out       address
-memory_read   ``trk_mr_trk``               out       address, data target
-memory_write  ``trk_mw_trk``               out       address
-data_send     ``trk_ds_trk``               out       data target
-response      response pick                out       requester, data target,
-                                                     stash group
-atomic        ``trk_at_alloc_trk``         out       opcode, offset, size
-compack       CompAck TxnID                in        address, opcode, TxnID,
-                                                     data target
-write_data    write data TxnID             in        requester, offset
-fault         fault pick                   fault     address, opcode,
-                                                     requester, data target
-write_error   ``write_error_trk_reg``      tracker   address
-============  ===========================  ========  ===========================
-=======
 The record is stored as one word per entry in the layout of the read port
 word (``mhn_tracker_record.vh``), except that the stored word keeps the
 stashee node and the TxnID of a pull's answer where the port word has the
@@ -368,7 +381,8 @@ port          index                        ahead  user      fields used
 ============  ===========================  =====  ========  =================================
 replay        ``replay_index_reg``         yes    front     address of a replayed lookup
 l3            ``l3_trk_reg``               yes    front     address for the L3 compare,
-                                                            opcodes and slots into L4
+                                                            opcodes and slots into L4,
+                                                            and the L4 word
 l4            ``l4_trk_reg``               yes    front,    stash slot and LPID, data target
                                                   out       of a forwarding snoop
 snoop         L4 index or back-            no     out       address, opcode, TxnID
@@ -381,17 +395,25 @@ response      response grant               no     out       requester, data targ
                                                             stash group
 atomic        atomic slot grant            no     out       opcode, offset, size
 compack       TxnID of the CompAck         no     in,       address, opcode, TxnID,
-                                                  fault     data target
+                                                  fault     data target node and TxnID
 write data    TxnID of the DAT flit        no     in        requester, atomic beat
-fault         fault grant                  no     fault     address, opcode, requester,
-                                                            data target
+fault         fault grant                  no     fault     address, opcode, requester
+                                                            node and TxnID, data target
+                                                            node and TxnID
 write error   ``write_error_trk_reg``      yes    tracker   address for the CAM
 ============  ===========================  =====  ========  =================================
 
 Every user picks one entry by its index. We have restructured the ports as
 follows:
 
-* The L4 port is the L3 read taken into a register (133 flops) with the
+* The replay and L3 words are read a cycle ahead into registers, at the
+  next values of ``replay_index_reg`` and ``l3_trk_reg`` that
+  ``mhn_tracker_front`` exports (``replay_index_next`` and
+  ``l3_index_next``), with the writes of that cycle applied. The replay read
+  keeps only the address (42 flops) and the L3 read the whole word (133
+  flops). The checker ``mhn_tracker_record_sva`` compares both registers
+  with the stored word at the index of their cycle.
+* The L4 port is the L3 register taken into a register (133 flops) with the
   writes of that cycle applied, because ``l4_trk_reg`` is always the
   ``l3_trk_reg`` of the cycle before (``a_l4_follows_l3``).
 * The memory read index is either the L4 index or the check grant, so the
@@ -399,19 +421,18 @@ follows:
   of its own.
 * The write error address is read a cycle ahead, at the memory interface's
   error index while its error is valid, into a 42-bit register.
-* The snoop, check, memory write, data send, response and atomic reads give
-  only the fields that ``mhn_tracker_out`` takes (16 to 65 bits instead of
-  133). The split flow maps the record alone, where an unused output bit
+* Every combinational read gives only the fields its user takes. The
+  snoop, check, memory write, data send, response and atomic reads serve
+  ``mhn_tracker_out`` (16 to 65 bits instead of 133), the CompAck read 84
+  bits to ``mhn_tracker_in`` and ``mhn_tracker_fault``, the write data read
+  12 bits (requester and the atomic operand beat) and the fault read 95
+  bits. The split flow maps the record alone, where an unused output bit
   still costs its 128-to-1 multiplexer.
 
-This leaves 11 combinational ports, five of them 133 bits wide (replay, L3,
-CompAck, write data and fault), and two registered reads. The remaining
-ports stay combinational for these reasons:
+This leaves 9 combinational ports, none of them the whole word, and four
+registered reads (replay, L3, L4 and write error). The remaining ports stay
+combinational for these reasons:
 
-* The replay and L3 indices are registers in ``mhn_tracker_front``, which
-  does not yet export their next values. The L3 read a stage ahead would
-  also have to see the entry written at L2 for a new request, which the
-  update function already covers.
 * The arbiter grants (snoop, check, memory write, data send, response,
   atomic slot and fault) are picked in the cycle they are read. Reading a
   stage ahead means picking a cycle earlier, which adds a cycle from the
@@ -421,8 +442,9 @@ ports stay combinational for these reasons:
   inputs, so a read a stage ahead would hold every CompAck and write data
   beat a cycle longer.
 
-With 11 reads a cycle the record cannot sit in a fakeregfile_128x64 (1R1W),
-which gives one read a cycle, so it stays in flops.
+With 12 reads of the stored words a cycle the record cannot sit in a
+fakeregfile_128x64 (1R1W), which gives one read a cycle, so it stays in
+flops.
 
 The record's cell counts before and after these changes are below. The
 generic count is from ``make synth-generic UNIT=mhn_tracker_record``
@@ -440,6 +462,8 @@ L4 read taken from the L3 read              258,389   504,386   52,255.6    376.
 memory read from the L4 and check reads     241,498   468,296   48,973.7    426.6
 write error address read a cycle ahead      230,321   447,711   46,389.5    366.4
 field reads for ``mhn_tracker_out``         162,122   318,088   34,811.1    417.4
+the same, with later changes to the record  162,757   not run   not run     not run
+replay, L3, CompAck, write data and fault   125,975   not run   not run     not run
 ==========================================  ========  ========  ==========  =====
 
 After the changes, the worst path of the unit runs from ``l3_index`` to the
@@ -449,7 +473,8 @@ a unit input to a unit output, so their slack is what is left after the
 input and output budgets of ``make synth-unit`` (30% of the cycle each).
 The L3 path is the same logic in every version after the first change, yet
 its slack was 376.0, 366.4 and 417.4 ps in the three runs where it was the
-worst.
+worst. The L3 fields now leave registers, and the last two rows were counted
+only (``make synth-generic``), not mapped or timed.
 
 Lookup pipeline
 ---------------
