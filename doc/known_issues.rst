@@ -64,8 +64,9 @@ Failing tests and missed targets
        ``trk_din_hold`` and by up to 174.4 ps on the 128 ``timer_expired``
        outputs, all through the lane wait's adder and its fanout to 128
        compares (132 failing end points, 50,885 cells). Each entry now
-       forms its timer less its timeout before the lane wait is known.
-       QUICK2_RESULT
+       forms its timer less its timeout before the lane wait is known, and
+       the unit has not been timed in that form, so neither path is shown
+       to meet the unit budget.
        Earlier trials, before the hold came from flops, are kept for
        reference. Forming each entry's expiry as the sign of one sum of
        timer, timeout and age gave -166.9 ps (full script) and -102.3 ps

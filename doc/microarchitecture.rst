@@ -181,10 +181,12 @@ timer is at most T plus the lane wait of the CompAck, and expires in the
 first cycle in which the timer reaches T plus the lane wait of the head
 shown (zero with no head), because the lane keeps arrival order. A timeout
 quarantines its node at once, as described under the quarantine view
-below. Every entry compares its timer with its own deadline (the CompAck or
-pull timeout plus the lane wait), and only the one-bit results are selected
-by the CompAck's TxnID: whether the CompAck is late, and whether a refused
-CompAck is converted into its entry's timeout record. The checker
+below. Every entry forms its timer less its CompAck or pull timeout and
+compares that with the lane wait (its sign, its bits above the wait's
+width and a 3-bit compare), so the lane wait meets no adder. Only the
+one-bit results are selected by the CompAck's TxnID: whether the CompAck is
+late, and whether a refused CompAck is converted into its entry's timeout
+record. The checker
 ``mhn_tracker_in_sva`` compares both with the compare of the selected timer
 in every cycle.
 
