@@ -64,9 +64,16 @@ Failing tests and missed targets
        ``trk_din_hold`` and by up to 174.4 ps on the 128 ``timer_expired``
        outputs, all through the lane wait's adder and its fanout to 128
        compares (132 failing end points, 50,885 cells). Each entry now
-       forms its timer less its timeout before the lane wait is known, and
-       the unit has not been timed in that form, so neither path is shown
-       to meet the unit budget.
+       forms its timer less its timeout before the lane wait is known.
+       ``make synth-unit UNIT=mhn_tracker_in UNIT_ABC=quick`` then misses
+       by 178.5 ps (``er_to_compack`` to ``late_ack_convert``), by 16.9 ps
+       on ``trk_din_hold`` and by up to 41.8 ps on 11 ``timer_expired``
+       outputs, all from the timeout registers through the per-entry
+       subtract (13 failing end points, 55,843 cells). The CompAck take
+       meets with 41.5 ps. The timeouts change only by a register write,
+       so the per-entry difference can be formed a cycle ahead as the
+       write data flags are. That is not done yet, and the full script was
+       not run on either form.
        Earlier trials, before the hold came from flops, are kept for
        reference. Forming each entry's expiry as the sign of one sum of
        timer, timeout and age gave -166.9 ps (full script) and -102.3 ps
