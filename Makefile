@@ -281,3 +281,89 @@ synth-unit:
 		|| { tail -n 20 $(UNIT_OUT_DIR)/yosys.log $(UNIT_OUT_DIR)/sta.log; exit 1; }
 	syn/unit/report.sh $(UNIT_OUT_DIR) > $(UNIT_OUT_DIR)/summary.txt; \
 		rc=$$?; cat $(UNIT_OUT_DIR)/summary.txt; exit $$rc
+
+# LAYOUT (outside CI)
+# make pnr takes each unit of PNR_UNITS through the whole OpenROAD flow
+# alone, from syn/config.mk and syn/constraints.sdc, then times every
+# routed unit at both corners and runs the gate-level checks below. The slice is far too large to lay out on this machine, so only
+# units without RAM macros are laid out (see the README).
+PNR_DIR   := $(BUILD)/pnr
+PNR_UNITS ?= mhn_ack_lane mhn_stash_unit mhn_proto_engine mhn_req_ingress
+PNR_FLOW   = $(MAKE) -C $(PNR_DIR)/$(1) -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(CURDIR)/syn/config.mk PROJECT_HOME=$(CURDIR) \
+	WORK_HOME=$(CURDIR)/$(PNR_DIR)/$(1) DESIGN_NAME=$(1) DESIGN_NICKNAME=$(1) \
+	SYNTH_HIERARCHICAL=0
+PNR_RUNS   = $(addprefix pnr-unit-,$(PNR_UNITS))
+
+.PHONY: pnr pnr-report pnr-gate $(PNR_RUNS)
+
+pnr: $(PNR_RUNS)
+	$(MAKE) --no-print-directory pnr-report
+	$(MAKE) --no-print-directory pnr-gate
+	$(MAKE) --no-print-directory pnr-gate-top SIM_COVERAGE=0
+
+# One unit at a time, since a layout takes several GB.
+$(PNR_RUNS): pnr-unit-%:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set" >&2; exit 1; }
+	rm -rf $(PNR_DIR)/$*
+	mkdir -p $(PNR_DIR)/$*
+	$(call PNR_FLOW,$*) finish > $(PNR_DIR)/$*/flow.log 2>&1 \
+		|| { tail -n 30 $(PNR_DIR)/$*/flow.log; exit 1; }
+	$(call PNR_FLOW,$*) run RUN_SCRIPT=$(CURDIR)/syn/pnr_sta.tcl RUN_LOG_NAME_STEM=7_corners \
+		> $(PNR_DIR)/$*/corners.log 2>&1 || { tail -n 30 $(PNR_DIR)/$*/corners.log; exit 1; }
+
+pnr-report:
+	syn/pnr_report.sh $(addprefix $(PNR_DIR)/,$(PNR_UNITS)) > $(PNR_DIR)/summary.txt; \
+		rc=$$?; cat $(PNR_DIR)/summary.txt; exit $$rc
+
+# GATE-LEVEL CHECKS
+# The routed netlist of the request ingress leaves reset in Icarus with every
+# control output known (dv/gate/run_gate.sh), and stands in for its RTL in
+# the top-level testbench under Verilator for the tests of
+# dv/gate/top_tests.txt. The unit's own checkers look at its inner signals,
+# so their binds are left out of that build.
+PNR_GL_UNIT    := mhn_req_ingress
+PNR_GL_RTL     := rtl/mhn_req_ingress.v rtl/mhn_req_decode.v rtl/mhn_req_credit.v
+PNR_GL_NETLIST  = $(PNR_DIR)/$(PNR_GL_UNIT)/results/asap7/$(PNR_GL_UNIT)/base/6_final.v
+PNR_GATE_TOP   := $(PNR_DIR)/gate_top
+ASAP7_MODELS    = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+
+.PHONY: pnr-gate-top
+
+pnr-gate:
+	dv/gate/run_gate.sh $(PNR_GL_NETLIST) $(PNR_DIR)/gate
+
+pnr-gate-top:
+	@test "$(SIM_COVERAGE)" = 0 || { echo "pnr-gate-top needs SIM_COVERAGE=0" >&2; exit 1; }
+	@test -s $(PNR_GL_NETLIST) || { echo "no routed netlist $(PNR_GL_NETLIST)" >&2; exit 1; }
+	mkdir -p $(PNR_GATE_TOP)/sva
+	for file in $(SIM_SVA_SRCS); do \
+		sed '/^bind mhn_req_\(ingress\|credit\) /d' $$file > $(PNR_GATE_TOP)/sva/$$(basename $$file); \
+	done
+	grep -v -x -F $(addprefix -e ,$(PNR_GL_RTL)) $(SIM_RTL_F) > $(PNR_GATE_TOP)/rtl.f
+	verilator $(SIM_VFLAGS) -Wno-SPECIFYIGN -j $(SIM_BUILD_JOBS) --top-module mhn_tb_top \
+		-Mdir $(PNR_GATE_TOP)/obj -o mhn_tb_top -f $(PNR_GATE_TOP)/rtl.f -f $(SIM_RAM_F) \
+		$(PNR_GL_NETLIST) $(ASAP7_MODELS) $(SIM_EXTRA) $(addprefix $(PNR_GATE_TOP)/sva/,$(notdir $(SIM_SVA_SRCS))) \
+		dv/tb/mhn_tb_pkg.sv dv/tb/mhn_tb_top.sv > $(PNR_GATE_TOP)/build.log 2>&1 \
+		|| { tail -40 $(PNR_GATE_TOP)/build.log; exit 1; }
+	dv/tests/run_tests.sh $(PNR_GATE_TOP)/obj/mhn_tb_top dv/gate/top_tests.txt /dev/null \
+		$(PNR_GATE_TOP)/logs 2
+
+# make pnr-gate-slice tries to compile the whole slice's netlist from make
+# synth in Icarus under a memory limit (PNR_SLICE_GB), and reports its time
+# and peak memory. It fails when the netlist does not load.
+PNR_SLICE_NETLIST ?= $(SPLIT_JOINED)
+PNR_SLICE_GB      ?= 8
+PNR_SLICE_DIR     := $(PNR_DIR)/gate_slice
+
+.PHONY: pnr-gate-slice
+
+pnr-gate-slice:
+	@test -s $(PNR_SLICE_NETLIST) || { echo "no slice netlist $(PNR_SLICE_NETLIST)" >&2; exit 1; }
+	mkdir -p $(PNR_SLICE_DIR)
+	ulimit -v $$(( $(PNR_SLICE_GB) * 1024 * 1024 )); \
+	/usr/bin/time -f 'wall %e s, peak %M KB, exit %x' -o $(PNR_SLICE_DIR)/time.txt \
+		timeout 3600 iverilog -g2012 -o $(PNR_SLICE_DIR)/slice.vvp -s mhn_slice $(PNR_SLICE_NETLIST) \
+		$(ASAP7_MODELS) $(shell cat $(SIM_RAM_F)) > $(PNR_SLICE_DIR)/build.log 2>&1; \
+	rc=$$?; cat $(PNR_SLICE_DIR)/time.txt; grep -v 'sorry: ifnone\|Timing checks' $(PNR_SLICE_DIR)/build.log | tail -3; exit $$rc
