@@ -7,6 +7,7 @@ fail() {
   exit 2
 }
 
+[ "$#" -gt 0 ] || fail "no unit directory given"
 miss=0
 printf '%-18s %7s %7s %5s %9s %9s %9s %9s %7s %10s %7s %7s\n' unit nets routed drc \
   "setup WC" "hold WC" "setup BC" "hold BC" cells "area um^2" "flow s" "peak MB"

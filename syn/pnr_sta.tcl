@@ -2,6 +2,10 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
 
+# The layout is judged against the project's SDC as committed, which
+# replaces the flow's copy of it clock by clock and port by port.
+read_sdc $::env(SDC_FILE)
+
 set spef $::env(RESULTS_DIR)/6_final.spef
 if {![file exists $spef]} {
   error "no extracted parasitics in $spef"
@@ -40,7 +44,7 @@ set cells 0
 set area 0.0
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
-  if {$master in $physical_only} {
+  if {[$master getName] in $physical_only} {
     continue
   }
   incr cells
