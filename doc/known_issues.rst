@@ -222,6 +222,32 @@ Failing tests and missed targets
        one line, family by family. At two lines no family finishes within
        five minutes. Family 8 (WriteUniqueFull) fits only with one written
        value. Livelock is not checked.
+   * - layout of the slice
+     - The slice is not laid out whole. Its netlist from ``make synth`` has
+       about 1.66 million cells and 65 RAM macros, far past what a layout
+       on this machine can take, so ``make pnr`` lays out units without
+       RAM macros one at a time. Only ``mhn_req_ingress`` has been laid out
+       (``make pnr-unit-mhn_req_ingress``: every net routed, no router DRC
+       violation, setup +160.5 ps at WC, hold +15.6 ps at BC). It was placed
+       and routed while the SDC gave unit ports half the cycle, and it is
+       timed with the committed SDC. ``mhn_ack_lane``, ``mhn_stash_unit``
+       and ``mhn_proto_engine`` are in ``PNR_UNITS`` but have not been run,
+       nor has the ingress with the committed budget. ``mhn_atomic_alu`` is
+       left out for machine time, and the units with RAM macros, the
+       tracker and ``mhn_err_regs`` are too large.
+   * - port budget of a unit
+     - A laid-out unit meets 30% of the cycle at its inputs and outputs,
+       which leaves 40% for a path straight through it. Two neighbouring
+       units that each meet that budget can still miss together, because
+       a path that leaves one and enters the other may take 70% in each.
+       Only ``make synth`` times such a path whole, and it misses (see
+       timing at 400 MHz).
+   * - BC arcs of some cells
+     - At BC, OpenSTA warns 28 times (STA-1111) when it times the ingress
+       layout that an arc of an XOR, XNOR or half-adder cell in the fast
+       asap7 Liberty has no match in the slow one. The BC slack of paths
+       through those cells rests on how OpenSTA pairs the two libraries,
+       which we have not checked further.
 
 Features not yet built
 ----------------------

@@ -1902,6 +1902,151 @@ late CompAck from its own entry's selected timer against one deadline
 instead of selecting among the 128 entry expiries. The misses are listed
 in ``doc/known_issues.rst``.
 
+Layout
+------
+
+``make pnr`` takes units of the slice through the whole OpenROAD flow on
+asap7, outside CI, from the flow's own synthesis to detailed routing and
+extraction, with ``syn/config.mk`` and ``syn/constraints.sdc``. Each unit of
+``PNR_UNITS`` is the top of its own flattened run in ``build/pnr/<unit>``.
+After the flow, ``syn/pnr_sta.tcl`` loads the final database with its
+extracted parasitics and writes the routed-net count, the cell count and
+area, and the worst setup and hold slack at each corner of ``CORNERS`` (WC
+and BC) with propagated clocks. ``syn/pnr_report.sh`` prints one row per
+unit. It fails on a missing report, a missing or unknown line, an unrouted
+net, a router DRC violation or a negative slack.
+
+We lay out units because the slice does not fit. The netlist of ``make
+synth`` has about 1.66 million cells and 65 RAM macros, while a
+60,000-cell layout on asap7 takes about 18 GB and the machine has 23 GB
+shared with other builds. The units laid out are the units of the slice
+with no RAM macro (so no macro placement is needed) and a generic cell
+count under 10,000 in ``make synth-count``. They are run smallest first.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 16 58
+
+   * - unit
+     - generic cells
+     - laid out
+   * - ``mhn_ack_lane``
+     - 1,438
+     - in ``PNR_UNITS``, not yet run
+   * - ``mhn_stash_unit``
+     - 1,966
+     - in ``PNR_UNITS``, not yet run
+   * - ``mhn_proto_engine``
+     - 6,061
+     - in ``PNR_UNITS``, not yet run
+   * - ``mhn_req_ingress``
+     - 8,807
+     - yes, and its routed netlist is the one of the gate-level checks
+   * - ``mhn_atomic_alu``
+     - 16,474
+     - no, left for a later run because of machine time
+   * - ``mhn_err_regs``
+     - 102,089
+     - no, past what a layout here can take
+   * - ``mhn_mem_if``, ``mhn_snoop_filter``, ``mhn_data_buffer``,
+       ``mhn_snoop_engine``
+     - 52,076 to 167,652
+     - no, they hold RAM macros and are past what a layout here can take
+   * - ``mhn_tracker``
+     - 557,469
+     - no, past what a layout here can take
+
+The request ingress was laid out first. ``make pnr-unit-mhn_req_ingress``
+gave these figures, with the slack at each corner from the extracted
+parasitics of the routed design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - figure
+     - ``mhn_req_ingress``
+   * - signal nets, routed
+     - 15,308 of 15,308
+   * - router DRC violations
+     - 0
+   * - worst setup slack, WC and BC
+     - +160.5 ps and +616.4 ps
+   * - worst hold slack, WC and BC
+     - +56.6 ps and +15.6 ps
+   * - cells (without taps and fillers)
+     - 14,718 (11,524 after synthesis)
+   * - cell area
+     - 1,787.5 um\ :sup:`2`
+   * - flow wall time, largest step memory
+     - 3,307 s, 4.9 GB (with a load average between 17 and 27)
+
+That layout was placed and routed while the SDC still gave unit ports half
+the cycle on each side, and ``syn/pnr_sta.tcl`` timed it with the committed
+SDC (30%, minimum 0). A new ``make pnr`` lays it out again with the
+committed budget. At BC, OpenSTA warns 28 times (STA-1111) that an arc of
+an XOR, XNOR or half-adder cell in the fast Liberty has no match in the
+slow one, so the BC slack of paths through those cells rests on how
+OpenSTA pairs the two libraries. We have not checked it further.
+
+The full-size synthesis and timing of ``make synth`` stay the figures of
+the shipped design. A unit layout shows that the unit closes on its own
+with the port budget below.
+
+Port budget
+~~~~~~~~~~~
+
+The ports of a unit are inner nets of the slice, and the SDC gives them
+their own budget when ``DESIGN_NAME`` is not ``mhn_slice``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 18 42
+
+   * - ports
+     - maximum delay
+     - minimum delay
+     - reason
+   * - slice ports
+     - 30% (750 ps)
+     - 5% (125 ps)
+     - flit, AXI and APB partners launch and capture on ``clk``
+   * - unit ports
+     - 30% (750 ps)
+     - 0
+     - the same maximum as ``make synth-unit``, which leaves 40% of the
+       cycle for a path straight through the unit; a neighbour's register
+       can drive the net directly, so the receiving side holds the whole
+       hold margin
+
+Half the cycle on each side would make two neighbouring units add up to
+exactly one cycle, but it leaves a combinational path from an input to an
+output of the unit no time at all, and the request ingress has such paths
+(``er_node_nid`` to ``ing_req_valid``). A path across two units is timed
+whole only by ``make synth``.
+
+Gate-level checks
+~~~~~~~~~~~~~~~~~
+
+``make pnr-gate`` runs ``dv/gate/run_gate.sh`` on the routed netlist of
+``mhn_req_ingress`` (``6_final.v``) in Icarus with the asap7 cell models.
+Every flop starts at X. The testbench ``dv/gate/mhn_gate_ingress_tb.sv``
+holds reset for 16 cycles with known inputs, then drives 2,000 cycles of
+random traffic: REQ flits within the credits granted, three in four of them
+well formed, and random tracker answers. In every cycle after reset the
+credit, the three valids, the protocol credit reserve and the timed-out
+slots must be known. The same testbench runs on the RTL with the same seed,
+and the two runs must count the same handshakes. A third run without reset
+must see unknown outputs, which shows that the check can fail.
+
+``make pnr-gate-top SIM_COVERAGE=0`` builds the top-level testbench with the
+same routed netlist in place of the ingress RTL (the ingress checkers, which
+look at its inner signals, are left out) and runs the tests of
+``dv/gate/top_tests.txt``.
+
+``make pnr-gate-slice`` compiles the netlist of the whole slice from ``make
+synth`` in Icarus under a memory limit and reports time and peak memory.
+
 Formal proofs
 -------------
 
