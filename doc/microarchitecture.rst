@@ -2039,13 +2039,27 @@ slots must be known. The same testbench runs on the RTL with the same seed,
 and the two runs must count the same handshakes. A third run without reset
 must see unknown outputs, which shows that the check can fail.
 
+On the routed ingress netlist the check passes. The control outputs are
+known in all 2,000 cycles, the netlist and the RTL both count 981 flits,
+390 requests, 995 responses and 704 faults, and without reset the outputs
+are unknown from the first cycle (``make pnr-gate``, 17 s).
+
 ``make pnr-gate-top SIM_COVERAGE=0`` builds the top-level testbench with the
 same routed netlist in place of the ingress RTL (the ingress checkers, which
 look at its inner signals, are left out) and runs the tests of
-``dv/gate/top_tests.txt``.
+``dv/gate/top_tests.txt`` under Verilator, whose flops start random rather
+than unknown. So far it has run on the ingress netlist after synthesis
+(``PNR_GL_NETLIST`` set to its ``1_2_yosys.v``), where ``smoke``,
+``read_miss`` and ``writebacks`` pass with every checker and the reference
+model on. The build took 427 s. The routed netlist has not been built into
+the testbench yet.
 
 ``make pnr-gate-slice`` compiles the netlist of the whole slice from ``make
-synth`` in Icarus under a memory limit and reports time and peak memory.
+synth`` in Icarus under a memory limit and reports time and peak memory. On
+a slice netlist of 1,477,751 cells with an 8 GB limit, Icarus's compiler
+ran out of memory after 77 s, so the reset check runs on the ingress
+netlist instead. We did not raise the limit further on a machine shared
+with other builds.
 
 Formal proofs
 -------------
