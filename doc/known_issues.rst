@@ -224,7 +224,7 @@ Failing tests and missed targets
        value. Livelock is not checked.
    * - layout of the slice
      - The slice is not laid out whole. Its netlist from ``make synth`` has
-       about 1.66 million cells and 65 RAM macros, far past what a layout
+       over 1.4 million cells and 65 RAM macros, far past what a layout
        on this machine can take, so ``make pnr`` lays out units without
        RAM macros one at a time. Only ``mhn_req_ingress`` has been laid out
        (``make pnr-unit-mhn_req_ingress``: every net routed, no router DRC

@@ -1910,18 +1910,19 @@ asap7, outside CI, from the flow's own synthesis to detailed routing and
 extraction, with ``syn/config.mk`` and ``syn/constraints.sdc``. Each unit of
 ``PNR_UNITS`` is the top of its own flattened run in ``build/pnr/<unit>``.
 After the flow, ``syn/pnr_sta.tcl`` loads the final database with its
-extracted parasitics and writes the routed-net count, the cell count and
-area, and the worst setup and hold slack at each corner of ``CORNERS`` (WC
-and BC) with propagated clocks. ``syn/pnr_report.sh`` prints one row per
+extracted parasitics and the committed SDC, and writes the routed-net
+count, the cell count and area, and the worst setup and hold slack at each
+corner of ``CORNERS`` (WC and BC) with propagated clocks. ``syn/pnr_report.sh`` prints one row per
 unit. It fails on a missing report, a missing or unknown line, an unrouted
 net, a router DRC violation or a negative slack.
 
 We lay out units because the slice does not fit. The netlist of ``make
-synth`` has about 1.66 million cells and 65 RAM macros, while a
-60,000-cell layout on asap7 takes about 18 GB and the machine has 23 GB
-shared with other builds. The units laid out are the units of the slice
-with no RAM macro (so no macro placement is needed) and a generic cell
-count under 10,000 in ``make synth-count``. They are run smallest first.
+synth`` has over 1.4 million cells and 65 RAM macros, while the ingress
+layout of 14,718 cells below already peaked at 4.9 GB in one step and
+took 55 minutes, on a machine with 23 GB shared with other builds. The
+units chosen for layout are the units of the slice with no RAM macro (so
+no macro placement is needed) and a generic cell count under 10,000 in
+``make synth-count``. They are run smallest first.
 
 .. list-table::
    :header-rows: 1

@@ -58,7 +58,7 @@ missing and runs `make ci`.
 | `make synth-single` | the flow's synthesis of the whole slice in one run, timed the same way (outside CI; did not finish on this machine) |
 | `make synth-split-unit UNIT=<unit>` | one unit's netlist from `make synth-split`, timed alone with the constraints of `make synth-unit` |
 | `make synth-unit UNIT=<module> [UNIT_ABC=quick] [UNIT_BLACKBOXES=<modules>]` | one unit through Yosys and OpenSTA at the slow corner, inputs and outputs at 30% of the period (outside CI; needs FLOW_HOME) |
-| `make pnr [PNR_UNITS="<units>"]` | the whole OpenROAD flow on asap7, synthesis to routing and extraction, for each unit of PNR_UNITS alone from syn/config.mk and syn/constraints.sdc, then `syn/pnr_sta.tcl` (routed nets, cells, area, setup and hold slack at WC and BC), the summary of `syn/pnr_report.sh`, `make pnr-gate` and `make pnr-gate-top`; the slice of about 1.66 million cells is far past what a layout on this machine can take, so it goes unit by unit (outside CI; needs FLOW_HOME) |
+| `make pnr [PNR_UNITS="<units>"]` | the whole OpenROAD flow on asap7, synthesis to routing and extraction, for each unit of PNR_UNITS alone from syn/config.mk and syn/constraints.sdc, then `syn/pnr_sta.tcl` (routed nets, cells, area, setup and hold slack at WC and BC), the summary of `syn/pnr_report.sh`, `make pnr-gate` and `make pnr-gate-top`; the slice of over 1.4 million cells is far past what a layout on this machine can take, so it goes unit by unit (outside CI; needs FLOW_HOME) |
 | `make pnr-gate` | the routed request ingress netlist in Icarus from X with the asap7 cell models: every control output known in every cycle after reset, the same handshake counts as its RTL, and unknown outputs without reset |
 | `make pnr-gate-top SIM_COVERAGE=0` | the top-level testbench with the routed request ingress netlist in place of its RTL, on the tests of dv/gate/top_tests.txt |
 | `make pnr-gate-slice [PNR_SLICE_NETLIST=<file>] [PNR_SLICE_GB=n]` | Icarus compile of the whole slice netlist of `make synth` under a memory limit, with its time and peak memory |
@@ -137,7 +137,7 @@ previous version's run, not repeated separately).
 | synthesis and timing at 400 MHz | no negative slack | missed: worst setup slack -1,591.0 ps at the slow corner before placement, total negative slack -50,251,724 ps, 90,025 of 157,218 endpoints failing; 1,659,005 cells, 341,060 um^2, 65 macros (fakeram7_256x256 x49, fakeram7_64x256 x6, fakeram7_128x64 x5, fakeregfile_128x64 x5). Nearly every failing path starts at the snoop timer's quarantine view and crosses the snoop engine, the tracker's DAT take and the data buffer (see doc/known_issues.rst). The netlist is of the RTL before this version's tracker record reads, pinned-way limit, credit rules and atomic read fix. The run took 3,991 s with SYN_SPLIT_JOBS=5 on a machine shared with other builds; the longest unit run was mhn_db_row_bits (58 min) | make synth |
 | unit timing at 400 MHz, slow corner | no negative slack | on this version, with the flow's own mapping of the split run: met in mhn_tracker_chain (+1270.0 ps, 48,776 cells, 6,536 um^2), mhn_err_merge (+809.4 ps, 51,199 cells, 7,050 um^2) and mhn_tracker_wait (+568.1 ps, 31,891 cells, 4,394 um^2); missed in mhn_se_jobs (-156.1 ps, 207,887 cells, 26,169 um^2, active_reg to send_slot), timed before its send pick was changed and not again after it | make synth-split-unit |
 | unit timing at 400 MHz, slow corner, per-unit map | no negative slack | missed in mhn_tracker_in (-151.8 ps quick, er_to_wdata to trk_din_hold) and mhn_snoop_engine with mhn_se_jobs as a black box (-1.5 ps, db_din_flit to se_din_write), both after the DAT input age was registered; before it they gave -178.5 ps and +102.6 ps. Earlier figures, on the RTL before this version's restructuring: mhn_se_timer (+611.6 ps), mhn_se_check (+703.1 ps), mhn_db_row_bits (+354.1 ps, quick), mhn_db_banks (+1265.1 ps), mhn_db_fill (+404.1 ps), mhn_db_hold (+505.7 ps), mhn_db_dat_out (+1334.7 ps), mhn_rr_arbiter (128), mhn_tracker_cam, mhn_snoop_filter, mhn_sf_wq, mhn_sf_resolve, mhn_tracker_front (+103.2 ps, before the pinned-way limit) and mhn_tracker_fault (+216.7 ps) | make synth-unit |
-| layout at 400 MHz, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | mhn_req_ingress: 15,308 of 15,308 nets routed, 0 violations, setup +160.5 ps (WC) and +616.4 ps (BC), hold +56.6 ps (WC) and +15.6 ps (BC), 14,718 cells, 1,787.5 um^2, 3,307 s in the flow; placed and routed with half the cycle on each unit port and timed with the committed SDC. The slice goes unit by unit because its 1.66 million cells are far past what a layout here can take; mhn_ack_lane, mhn_stash_unit and mhn_proto_engine are listed but not run yet (doc/known_issues.rst) | make pnr (make pnr-unit-mhn_req_ingress) |
+| layout at 400 MHz, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | mhn_req_ingress: 15,308 of 15,308 nets routed, 0 violations, setup +160.5 ps (WC) and +616.4 ps (BC), hold +56.6 ps (WC) and +15.6 ps (BC), 14,718 cells, 1,787.5 um^2, 3,307 s in the flow; placed and routed with half the cycle on each unit port and timed with the committed SDC. The slice goes unit by unit because its more than 1.4 million cells are far past what a layout here can take; mhn_ack_lane, mhn_stash_unit and mhn_proto_engine are listed but not run yet (doc/known_issues.rst) | make pnr (make pnr-unit-mhn_req_ingress) |
 | gate-level netlist from X, control outputs after reset | known in every cycle | routed mhn_req_ingress netlist in Icarus: known in all 2,000 cycles after a 16-cycle reset, with the same counts as its RTL (981 flits, 390 requests, 995 responses and 704 faults shown); unknown from the first cycle without reset | make pnr-gate |
 | whole slice netlist in Icarus | loads, or its size measured | a make synth netlist of 1,477,751 cells ran out of an 8 GB limit after 77 s in Icarus's compiler | make pnr-gate-slice PNR_SLICE_GB=8 |
 | top-level tests on a gate-level netlist | pass | smoke, read_miss and writebacks pass with the mhn_req_ingress netlist after synthesis in place of its RTL (3 passed, 0 failed); the routed netlist not built into the testbench yet | make pnr-gate-top SIM_COVERAGE=0 PNR_GL_NETLIST=build/pnr/mhn_req_ingress/results/asap7/mhn_req_ingress/base/1_2_yosys.v |
