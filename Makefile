@@ -285,8 +285,9 @@ synth-unit:
 # LAYOUT (outside CI)
 # make pnr takes each unit of PNR_UNITS through the whole OpenROAD flow
 # alone, from syn/config.mk and syn/constraints.sdc, then times every
-# routed unit at both corners and runs the gate-level checks below. The slice is far too large to lay out on this machine, so only
-# units without RAM macros are laid out (see the README).
+# routed unit at both corners and runs the gate-level checks below. The
+# slice is far too large to lay out on this machine, so only units without
+# RAM macros are laid out (see doc/microarchitecture.rst).
 PNR_DIR   := $(BUILD)/pnr
 PNR_UNITS ?= mhn_ack_lane mhn_stash_unit mhn_proto_engine mhn_req_ingress
 PNR_FLOW   = $(MAKE) -C $(PNR_DIR)/$(1) -f $(FLOW_HOME)/Makefile \
@@ -336,7 +337,7 @@ pnr-gate:
 
 pnr-gate-top:
 	@test "$(SIM_COVERAGE)" = 0 || { echo "pnr-gate-top needs SIM_COVERAGE=0" >&2; exit 1; }
-	@test -s $(PNR_GL_NETLIST) || { echo "no routed netlist $(PNR_GL_NETLIST)" >&2; exit 1; }
+	@test -s $(PNR_GL_NETLIST) || { echo "no netlist $(PNR_GL_NETLIST)" >&2; exit 1; }
 	mkdir -p $(PNR_GATE_TOP)/sva
 	for file in $(SIM_SVA_SRCS); do \
 		sed '/^bind mhn_req_\(ingress\|credit\) /d' $$file > $(PNR_GATE_TOP)/sva/$$(basename $$file); \
