@@ -239,9 +239,7 @@ Failing tests and missed targets
      - The reset check from X runs on the routed ingress netlist, not on
        the slice. ``make pnr-gate-slice PNR_SLICE_GB=8`` ran out of memory
        after 77 s in Icarus's compiler on a slice netlist of 1,477,751
-       cells, and a larger limit was not tried on the shared machine. The
-       top-level tests of ``make pnr-gate-top`` have run on the ingress
-       netlist after synthesis only, not yet on the routed one.
+       cells, and a larger limit was not tried on the shared machine.
    * - port budget of a unit
      - A laid-out unit meets 30% of the cycle at its inputs and outputs,
        which leaves 40% for a path straight through it. Two neighbouring

@@ -2049,11 +2049,10 @@ are unknown from the first cycle (``make pnr-gate``, 17 s).
 same routed netlist in place of the ingress RTL (the ingress checkers, which
 look at its inner signals, are left out) and runs the tests of
 ``dv/gate/top_tests.txt`` under Verilator, whose flops start random rather
-than unknown. So far it has run on the ingress netlist after synthesis
-(``PNR_GL_NETLIST`` set to its ``1_2_yosys.v``), where ``smoke``,
-``read_miss`` and ``writebacks`` pass with every checker and the reference
-model on. The build took 427 s. The routed netlist has not been built into
-the testbench yet.
+than unknown. On the routed ingress netlist ``smoke``, ``read_miss`` and
+``writebacks`` pass with every other checker and the reference model on
+(3 passed, 0 failed, the build 722 s). They pass as well on the ingress
+netlist after synthesis (``PNR_GL_NETLIST`` set to its ``1_2_yosys.v``).
 
 ``make pnr-gate-slice`` compiles the netlist of the whole slice from ``make
 synth`` in Icarus under a memory limit and reports time and peak memory. On

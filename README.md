@@ -140,7 +140,7 @@ previous version's run, not repeated separately).
 | layout at 400 MHz, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | mhn_req_ingress: 15,308 of 15,308 nets routed, 0 violations, setup +160.5 ps (WC) and +616.4 ps (BC), hold +56.6 ps (WC) and +15.6 ps (BC), 14,718 cells, 1,787.5 um^2, 3,307 s in the flow; placed and routed with half the cycle on each unit port and timed with the committed SDC. The slice goes unit by unit because its more than 1.4 million cells are far past what a layout here can take; mhn_ack_lane, mhn_stash_unit and mhn_proto_engine are listed but not run yet (doc/known_issues.rst) | make pnr (make pnr-unit-mhn_req_ingress) |
 | gate-level netlist from X, control outputs after reset | known in every cycle | routed mhn_req_ingress netlist in Icarus: known in all 2,000 cycles after a 16-cycle reset, with the same counts as its RTL (981 flits, 390 requests, 995 responses and 704 faults shown); unknown from the first cycle without reset | make pnr-gate |
 | whole slice netlist in Icarus | loads, or its size measured | a make synth netlist of 1,477,751 cells ran out of an 8 GB limit after 77 s in Icarus's compiler | make pnr-gate-slice PNR_SLICE_GB=8 |
-| top-level tests on a gate-level netlist | pass | smoke, read_miss and writebacks pass with the mhn_req_ingress netlist after synthesis in place of its RTL (3 passed, 0 failed); the routed netlist not built into the testbench yet | make pnr-gate-top SIM_COVERAGE=0 PNR_GL_NETLIST=build/pnr/mhn_req_ingress/results/asap7/mhn_req_ingress/base/1_2_yosys.v |
+| top-level tests on a gate-level netlist | pass | smoke, read_miss and writebacks pass with the routed mhn_req_ingress netlist in place of its RTL (3 passed, 0 failed), and also with its netlist after synthesis | make pnr-gate-top SIM_COVERAGE=0 |
 
 The Murphi message model and the pipeline model are run by `make model`,
 outside CI; doc/models.rst gives their sizes, run times and results.
