@@ -399,12 +399,11 @@ Weaknesses
   two cycles after the last beat, and reads of that row wait for it. A line
   holding a beat accepts a last beat at most every other cycle. tput_mixed
   has no writes, so the effect on write throughput is not measured.
-* The data buffer's derived bounds (a held beat released within 14 cycles,
-  a memory-interface buffer read served within 20) assume that an entry has
-  at most one memory read in flight, that ``trk_pu_lines`` pulses at most
-  once while a release waits, and that ALU writes are at least eight cycles
-  apart. The last was read from the ALU, the first two were not checked in
-  the tracker. A buffer read of a row with a parked fill waits for that
+* The data buffer's derived bounds (a held beat released within 11 cycles,
+  a memory-interface buffer read served within 17) assume that an entry has
+  at most one memory read in flight and that ALU writes are at least eight
+  cycles apart. The second was read from the ALU, the first was not checked
+  in the tracker. A buffer read of a row with a parked fill waits for that
   row's merge, which the bank order does not bound, so ``a_ext_progress``
   assumes no parked fill and could fire under a long R stream.
 * ``a_release_before_read`` does not cover the cycle in which a write's

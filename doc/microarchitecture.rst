@@ -893,6 +893,18 @@ own choosing, so both kinds of entry can clear a line in one cycle. The two
 lines always differ. A back-invalidation sends its snoop only after its
 line is cleared.
 
+A clear takes effect at the clock edge, and the bank order does not look at
+it. A fill or a held beat's release of the line may still go in the cycle of
+the clear. It then writes its bank or the fill store, and the clear resets
+the row's valid, poison, ownership and copy bits and its parked bit in the
+same edge, because the clear ranks above every write of those bits
+(``a_clear_wins`` checks the row bits). A fill or release
+that does not go in that cycle is dropped at the edge. The merge write of a
+release that went takes the bank in the next cycle before anything else, so
+it lands before any write of the new owner and under clear valid bits. This
+keeps the 128-line decode of ``trk_clear_trk`` and ``trk_alloc_trk`` off the
+path into the bank order and the read port readies.
+
 ``trk_pu_lines`` marks lines of WriteUniqueFull entries whose SnpMakeInvalid
 reached an owner, in the cycle the line is posted or its pull lookup starts.
 Every 64-bit chunk of such a line that is not fully valid becomes valid and
@@ -959,7 +971,10 @@ A memory interface read or an ALU read that is refused its bank holds it in
 the same way, unless the refusal came from a fill or release still pending
 for its row. In a hold cycle only the users above the hold may take the
 bank, and a fill for it is parked. A memory interface read takes a bank
-under the ALU read hold only with its own hold. While the ALU read hold is
+under the ALU read hold only with its own hold. Each hold takes its bank
+from a flop written in the refusal cycle, which is exact because a refused
+request stays unchanged (``a_brd_stable`` and the ALU's port checkers), so
+the request ports reach only the end of the bank order. While the ALU read hold is
 on, DAT input shows no flit at all, so no release lands behind the one
 already in the release register. A refused ALU read, ALU write, memory
 interface read or copy also blocks DAT input and sends for one cycle.
@@ -980,26 +995,28 @@ facts:
 * The fill stage holds the release for one cycle when it carries a beat of
   the release's own row. An entry has at most one memory read in flight,
   so this happens at most once per release.
-* ``trk_pu_lines`` holds the release for one cycle when its line is
-  marked, which happens at most once while it waits.
+* ``trk_pu_lines`` does not hold the release. When the release and the
+  line mark fall in one cycle, the row bits apply the mark first and the
+  release's bytes and poison on top, as if the mark had come a cycle
+  earlier.
 * A buffer read hold episode ends at the first hold cycle without a merge
   write or ALU hold, and a new one starts only after another blocked
   cycle, so every run of blocked cycles adds at most one read hold cycle.
 
 The release is blocked at most by a merge write or read hold present when
 it lands (1 cycle), two ALU writes with their merge writes (4), the fill
-stage of its row and the merge write after it (2), the line mark and the
-merge write after it (2), and one read hold cycle after each of these five
-runs (5). It is therefore blocked for at most 14 cycles and goes in by the
-fifteenth. A third ALU write cannot fall into this window.
+stage of its row and the merge write after it (2), and one read hold cycle
+after each of these four runs (4). It is therefore blocked for at most 11
+cycles and goes in by the twelfth. A third ALU write cannot fall into this
+window.
 
 A memory interface read refused for its bank alone is held from the next
 cycle. The worst case is a merge write together with a refused ALU write
 in the first hold cycle, the ALU write in the second and its merge write in
 the third, so the read is taken by the fourth cycle after its first
 refusal. A read whose row has a held beat on its way waits for the landing
-cycle, the 14 blocked cycles and the cycle of the release, and is then
-refused and held as above for at most four more. Its bound is 20 cycles
+cycle, the 11 blocked cycles and the cycle of the release, and is then
+refused and held as above for at most four more. Its bound is 17 cycles
 from the first cycle it is valid. A read of a row with a parked fill also
 waits for the merge of that row, which this arbitration does not bound
 because R beats take the fill store first.
@@ -1019,8 +1036,8 @@ s + 5. The ALU read is refused at most six cycles and goes by s + 6. The
 ALU issues one read per check or operation, and only while it is idle
 otherwise, so the hold never meets the ALU write hold.
 
-The bound checkers ``a_release_progress`` (14 cycles) and ``a_ext_progress``
-(20 cycles) check these bounds, and ``a_bwr_progress`` checks that the ALU
+The bound checkers ``a_release_progress`` (11 cycles) and ``a_ext_progress``
+(17 cycles) check these bounds, and ``a_bwr_progress`` checks that the ALU
 write goes in within two cycles of its first refusal. The data buffer unit
 testbench (``make unit-data_buffer``) releases held beats while parked rows
 of the same bank are merged and while a memory interface read stream uses
@@ -2102,8 +2119,10 @@ when it is cleared. The proof ``db_lines_once`` takes ``mhn_db_fill`` and
 ``mhn_db_hold`` at 16 lines with the bank use, the row valid bits and the
 DAT input head left free. The wrapper counts each line's owners by its
 clears and tags every fill, parked row, held beat, landing row and release
-with the owner it came for, taken before a clear of the same cycle. It
-assumes the two rules of the buffer and tracker that the bound checker
+with the owner it came for, taken before a clear of the same cycle. A fill
+or release that goes in the cycle of its line's clear counts as the old
+owner's, and its row bits are reset by that clear, which the proof does not
+see because the row bits are outside it. It assumes the two rules of the buffer and tracker that the bound checker
 asserts: a head is taken only while it is not blocked, and no second first
 beat is held on a line (``a_head_waits`` and ``a_hold_once``). The store
 data, the banks, the row valid and poison bits, the copy unit and the DAT

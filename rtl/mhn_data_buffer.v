@@ -167,16 +167,20 @@ module mhn_data_buffer (
   // only a merge write issued in the cycle of the refusal can still take the
   // bank, and the write goes in within two cycles of its first refusal. A
   // fill for the held bank is parked instead.
+  // Every hold takes its row from a flop, because a refused request stays
+  // unchanged (a_brd_stable and the ALU's own checkers), and this keeps the
+  // port inputs off the front of the bank order.
   reg bwr_starved_reg;
-  wire [ROW_W-1:0] hold_row = {at_bwr_line, at_bwr_beat};
-  wire [3:0] bwr_hold = bwr_starved_reg ? onehot4(bank_of(at_bwr_line[0], at_bwr_beat)) : 4'b0000;
+  reg [ROW_W-1:0] bwr_hold_row_reg;
+  wire [3:0] bwr_hold = bwr_starved_reg ? onehot4(bwr_hold_row_reg[BANK_W-1:0]) : 4'b0000;
 
   // BUFFER READ HOLD
   // A memory interface read refused its bank for any reason but a pending
   // fill or release of its row holds that bank in the next cycle. Only a
   // merge write and the ALU hold come before it.
   reg brd_hold_reg;
-  wire [3:0] brd_hold = brd_hold_reg ? onehot4(bank_of(mi_brd_line[0], mi_brd_beat)) : 4'b0000;
+  reg [BANK_W-1:0] brd_hold_bank_reg;
+  wire [3:0] brd_hold = brd_hold_reg ? onehot4(brd_hold_bank_reg) : 4'b0000;
   wire [3:0] bank_hold = bwr_hold | brd_hold;
 
   // ALU READ HOLD
@@ -185,7 +189,8 @@ module mhn_data_buffer (
   // It ranks below the release, so DAT input waits while it is held and no
   // second release can land in front of it.
   reg atr_hold_reg;
-  wire [3:0] atr_hold = atr_hold_reg ? onehot4(bank_of(at_brd_line[0], at_brd_beat)) : 4'b0000;
+  reg [BANK_W-1:0] atr_hold_bank_reg;
+  wire [3:0] atr_hold = atr_hold_reg ? onehot4(atr_hold_bank_reg) : 4'b0000;
   wire [3:0] low_hold = bank_hold | atr_hold;
 
   // starvation guards
@@ -263,9 +268,10 @@ module mhn_data_buffer (
 
   // The release takes its bank after merge writes and the two holds. It may
   // write a parked row, because the merge fills only the bytes still invalid.
-  // The fill stage of its own row and a line poisoned in this cycle hold it,
-  // since both update the same valid bits.
-  wire release_row_busy = (fill_use && (fs_row == release_row)) || trk_pu_lines[release_line];
+  // The fill stage of its own row holds it, since both update the same valid
+  // bits. A line poisoned in the same cycle does not, because the row bits
+  // apply the mark ahead of the release.
+  wire release_row_busy = fill_use && (fs_row == release_row);
   wire release_wr = release_valid && (release_be != {`MHN_BE_W{1'b0}}) &&
       !mw_valid[release_bank] && !bank_hold[release_bank] && !release_row_busy;
   wire release_rmw = release_wr && ((release_old & ~release_be) != {`MHN_BE_W{1'b0}});
@@ -289,7 +295,7 @@ module mhn_data_buffer (
       .fill_bank_busy      (mw_valid | low_hold | release_taken),
       .merge_bank_busy     (mw_valid | brd_hold | atr_hold | release_taken),
       .bwr_hold            (bwr_hold),
-      .bwr_hold_row        (hold_row),
+      .bwr_hold_row        (bwr_hold_row_reg),
       .fs_valid            (fs_valid),
       .fs_row              (fs_row),
       .fs_bank             (fs_bank),
@@ -581,6 +587,13 @@ module mhn_data_buffer (
       ext_starved_reg <= ext_refused && !ext_starved_reg;
       ds_starved_reg  <= ds_rd_valid && !ds_go;
     end
+  end
+
+  // rows of the holds
+  always @(posedge clk) begin
+    bwr_hold_row_reg  <= bwr_row;
+    brd_hold_bank_reg <= mi_bank;
+    atr_hold_bank_reg <= at_bank;
   end
 
   always @(posedge clk) begin

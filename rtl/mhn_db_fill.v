@@ -85,10 +85,13 @@ module mhn_db_fill (
     end
   endgenerate
 
+  // A clear of the staged line in this cycle does not stop the beat, so the
+  // bank order never waits for the clear decode. The beat then writes its
+  // bank or the store, and the clear resets its valid bits, poison and
+  // parked bit in the same edge.
   wire fs_parked = parked_reg[fs_row];
   assign fill_mask = fs_parked ? {`MHN_BE_W{1'b0}} : ~fs_old;
-  wire fs_killed = line_clear[fs_line_reg];
-  wire fs_live = fs_valid_reg && fs_live_reg && !fs_killed;
+  wire fs_live = fs_valid_reg && fs_live_reg;
   assign fill_use = fs_live && !fs_drop && (fill_mask != {`MHN_BE_W{1'b0}});
 
   assign fill_to_bank = fill_use && !fs_first && (fs_old == {`MHN_BE_W{1'b0}}) &&

@@ -119,9 +119,11 @@ module mhn_db_hold (
     end
   end
 
-  wire                     landing_live = landing_valid_reg && !line_clear[landing_line_reg];
-
   // RELEASE STAGE
+  // A line clear drops the landing row and the release only at the clock
+  // edge, so the bank order never waits for the clear decode. A release that
+  // goes in the cycle of its line's clear writes a row whose valid bits the
+  // clear resets in the same edge.
   reg                      release_valid_reg;
   reg  [   `MHN_TRK_W-1:0] release_line_reg;
   reg                      release_beat_reg;
@@ -129,14 +131,15 @@ module mhn_db_hold (
   reg  [    `MHN_BE_W-1:0] release_be_reg;
   reg  [`MHN_POISON_W-1:0] release_poison_reg;
 
-  wire                     release_live = release_valid_reg && !line_clear[release_line_reg];
+  wire                     landing_cleared = line_clear[landing_line_reg];
+  wire                     release_cleared = line_clear[release_line_reg];
 
   always @(posedge clk) begin
     if (!rst_n) begin
       release_valid_reg <= 1'b0;
     end else if (landing_valid_reg) begin
-      release_valid_reg <= landing_live;
-    end else if (release_go || !release_live) begin
+      release_valid_reg <= !landing_cleared;
+    end else if (release_go || release_cleared) begin
       release_valid_reg <= 1'b0;
     end
   end
@@ -153,13 +156,13 @@ module mhn_db_hold (
 
   // A head of a line with a held beat waits until the stage can take the
   // landing row, since it may be the last beat of that line.
-  wire stage_free_next = !landing_valid_reg && (!release_live || release_go);
+  wire stage_free_next = !landing_valid_reg && (!release_valid_reg || release_go);
 
   assign head_blocked   = head_held && !stage_free_next;
   assign landing_valid  = landing_valid_reg;
   assign landing_line   = landing_line_reg;
   assign landing_beat   = landing_beat_reg;
-  assign release_valid  = release_live;
+  assign release_valid  = release_valid_reg;
   assign release_line   = release_line_reg;
   assign release_beat   = release_beat_reg;
   assign release_data   = release_data_reg;

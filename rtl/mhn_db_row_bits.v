@@ -161,6 +161,7 @@ module mhn_db_row_bits (
       if (store_merge && (store_pick_row[BANK_W-1:0] == b[BANK_W-1:0])) begin
         port_valid[b] = 1'b1;
         port_row[b]   = store_pick_row;
+        port_old[b]   = store_pick_old;
         port_mask[b]  = {`MHN_BE_W{1'b1}};
       end else if (release_wr && (release_row[BANK_W-1:0] == b[BANK_W-1:0])) begin
         port_valid[b]     = 1'b1;
@@ -203,6 +204,9 @@ module mhn_db_row_bits (
   ) : {`MHN_POISON_W{1'b0}};
   wire [`MHN_POISON_W-1:0] copy_own_chunks = ~unwritten_of(cpw_old);
 
+  // A line marked in the cycle of a port write is marked first, so the
+  // write need not wait for the mark. A parked row merge keeps the poison.
+  wire [BANK_N-1:0] port_marked;
   wire [`MHN_BE_W-1:0] port_valid_next[0:BANK_N-1];
   wire [`MHN_POISON_W-1:0] port_poison_next[0:BANK_N-1];
   wire [`MHN_POISON_W-1:0] bank_poison[0:BANK_N-1][0:ROW_N/BANK_N-1];
@@ -214,10 +218,14 @@ module mhn_db_row_bits (
         assign bank_poison[g][row] = poison_reg[row*BANK_N+g];
       end
       wire [`MHN_POISON_W-1:0] old_poison = bank_poison[g][port_row[g][ROW_W-1:BANK_W]];
-      assign port_valid_next[g] = port_old[g] | port_mask[g];
-      assign port_poison_next[g] = poison_merge(
-          old_poison, port_poison_in[g], port_mask[g]
-      ) | (port_copy[g] ? copy_stale_poison : {`MHN_POISON_W{1'b0}});
+      assign port_marked[g] = trk_pu_lines[port_row[g][ROW_W-1:1]];
+      wire [`MHN_POISON_W-1:0] marked_poison = old_poison | (port_marked[g] ? unwritten_of(
+          port_old[g]
+      ) : {`MHN_POISON_W{1'b0}});
+      assign port_valid_next[g] = port_marked[g] ? {`MHN_BE_W{1'b1}} : (port_old[g] | port_mask[g]);
+      assign port_poison_next[g] = port_poison_we[g] ? (poison_merge(
+          marked_poison, port_poison_in[g], port_mask[g]
+      ) | (port_copy[g] ? copy_stale_poison : {`MHN_POISON_W{1'b0}})) : marked_poison;
     end
   endgenerate
 
@@ -252,7 +260,7 @@ module mhn_db_row_bits (
           poison_reg[row] <= first_poison_next;
         end else if (port_here) begin
           valid_reg[row] <= port_valid_next[BANK];
-          if (port_poison_we[BANK]) begin
+          if (port_poison_we[BANK] || port_marked[BANK]) begin
             poison_reg[row] <= port_poison_next[BANK];
           end
         end else if (pu_here || stale_here) begin

@@ -202,7 +202,8 @@ module mhn_db_lines_proof (
 
   // STRENGTHENING
   // A staged fill, a landing row and a release belong to their line's
-  // current owner until a clear of that line drops them.
+  // current owner until a clear of that line drops them. In the cycle of
+  // the clear they may still go, as the old owner's.
   always @(*) begin
     if (started_reg && rst_n) begin
       assert (!(fs_valid && u_fill.fs_live_reg) || fs_owner_reg == owner_reg[fs_line]);
@@ -220,6 +221,8 @@ module mhn_db_lines_proof (
       cover (u_hold.release_valid_reg && line_clear[release_line]);
       cover (parked[0] && line_clear[0]);
       cover (u_fill.fs_valid_reg && u_fill.fs_live_reg && line_clear[fs_line]);
+      cover (release_go && line_clear[release_line]);
+      cover (fill_to_store && line_clear[fs_line]);
     end
   end
 

@@ -205,11 +205,11 @@ module mhn_data_buffer_sva (
 
   // Bound derived in the microarchitecture notes (bank order and wait
   // bounds): a read behind its row's release waits for the landing cycle,
-  // the release's 14 blocked cycles and its own cycle, then one read hold
+  // the release's 11 blocked cycles and its own cycle, then one read hold
   // episode of 4. It assumes the row has no parked fill, whose merge the
   // bank arbitration does not bound.
   a_ext_progress :
-  assert property (@(posedge clk) disable iff (!rst_n) mi_brd_valid |-> ##[0:20] db_brd_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) mi_brd_valid |-> ##[0:17] db_brd_ready);
 
   // A refused ALU write holds its bank in the next cycle, so it goes in
   // within two cycles.
@@ -359,7 +359,6 @@ module mhn_db_fill_sva (
     input logic         mi_fill_valid,
     input logic         fs_valid_reg,
     input logic         fs_live_reg,
-    input logic         fs_killed,
     input logic [ 31:0] fs_old,
     input logic [ 31:0] fill_mask,
     input logic         fill_to_bank,
@@ -378,10 +377,10 @@ module mhn_db_fill_sva (
 
   // FILLS
   // R beats cannot be held back: every beat with bytes to fill is written in its stage cycle,
-  // into its bank or into the fill store.
+  // into its bank or into the fill store, even in the cycle its line is cleared.
   a_fill_never_lost :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fs_valid_reg && fs_live_reg && !fs_killed && !fs_drop && fill_mask != '0 |->
+      fs_valid_reg && fs_live_reg && !fs_drop && fill_mask != '0 |->
       fill_to_bank || fill_to_store);
 
   // ATOMIC READS
@@ -469,6 +468,7 @@ module mhn_db_hold_sva (
     input logic                  release_start,
     input logic                  landing_valid_reg,
     input logic                  release_valid_reg,
+    input logic                  release_cleared,
     input logic                  release_valid,
     input logic                  release_go
 );
@@ -500,9 +500,11 @@ module mhn_db_hold_sva (
   assert property (@(posedge clk) disable iff (!rst_n) release_start |=> landing_valid_reg);
 
   // Bound derived in the microarchitecture notes (bank order and wait
-  // bounds).
+  // bounds). A release whose line is cleared in this cycle may still go,
+  // and is dropped otherwise.
   a_release_progress :
-  assert property (@(posedge clk) disable iff (!rst_n) release_valid |-> ##[0:14] release_go);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      release_valid && !release_cleared |-> ##[0:11] release_go);
 
   c_hold :
   cover property (@(posedge clk) disable iff (!rst_n) hold);
@@ -518,7 +520,43 @@ module mhn_db_hold_sva (
 
 endmodule
 
+module mhn_db_row_bits_sva (
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic [   `MHN_TRK_N-1:0] line_clear,
+    input logic [    `MHN_BE_W-1:0] valid_reg     [0:2*`MHN_TRK_N-1],
+    input logic [`MHN_POISON_W-1:0] poison_reg    [0:2*`MHN_TRK_N-1],
+    input logic [`MHN_POISON_W-1:0] own_chunks_reg[0:2*`MHN_TRK_N-1],
+    input logic [ 2*`MHN_TRK_N-1:0] owned_reg
+);
+
+  // LINE CLEARS
+  // A clear wins over every write of its rows in the same cycle, a fill or
+  // release that still goes included, so a cleared line starts empty.
+  logic [`MHN_TRK_N-1:0] cleared_reg;
+  logic                  cleared_left;
+
+  always_ff @(posedge clk) begin
+    cleared_reg <= rst_n ? line_clear : '0;
+  end
+
+  always_comb begin
+    cleared_left = 1'b0;
+    for (int r = 0; r < 2 * `MHN_TRK_N; r++) begin
+      if (cleared_reg[r/2] && (valid_reg[r] != '0 || poison_reg[r] != '0 || owned_reg[r] ||
+                               own_chunks_reg[r] != '1)) begin
+        cleared_left = 1'b1;
+      end
+    end
+  end
+
+  a_clear_wins :
+  assert property (@(posedge clk) disable iff (!rst_n) !cleared_left);
+
+endmodule
+
 bind mhn_data_buffer mhn_data_buffer_sva u_sva (.*);
+bind mhn_db_row_bits mhn_db_row_bits_sva u_sva (.*);
 bind mhn_db_din_queue mhn_db_din_queue_sva u_sva (.*);
 bind mhn_db_dat_out mhn_db_dat_out_sva u_sva (.*);
 bind mhn_db_fill mhn_db_fill_sva u_sva (.*);

@@ -1,4 +1,4 @@
-// Unit testbench of the data buffer: held beat releases against memory interface reads of one bank.
+// Unit testbench of the data buffer: held beat releases, fills and line clears against buffer reads.
 
 `timescale 1ns / 1ps
 `include "mhn_defs.vh"
@@ -8,7 +8,7 @@ module tb_data_buffer;
   localparam logic [10:0] HOME = 11'h0A5;
   localparam logic [10:0] WRITER = 11'h044;
   // buffer read bound of the microarchitecture notes (bank order and wait bounds)
-  localparam int READ_BOUND = 20;
+  localparam int READ_BOUND = 17;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -407,6 +407,90 @@ module tb_data_buffer;
     end
   endtask
 
+  // LINE CLEARS AGAINST A RELEASE AND A FILL
+  // A line is allocated again in a cycle around its held beat's release or
+  // its fill stage, where the beat may still go to its bank. Both rows must
+  // read back empty, and the next owner's fill must read back whole.
+  task automatic t_clear_meets_release(input int line, input int delay);
+    localparam logic [31:0] PART_BE = 32'h0000_FF00;
+    logic [255:0] mem, held0, held1, next, d;
+    logic [31:0] be;
+    int w;
+    string what = $sformatf("clear %0d cycles after the last beat shows", delay);
+    mem = rand256();
+    held0 = rand256();
+    held1 = rand256();
+    next = rand256();
+    alloc(line);
+    // a whole row under the held beat, so that its release reads first
+    fill_burst('{line}, 0, '{mem});
+    tick(4);
+    take_mode[line] = TAKE_HOLD;
+    dat_in(line, 0, held0, PART_BE);
+    tick(4);
+    take_mode[line] = TAKE_TRK;
+    fork
+      dat_in(line, 1, held1, '1);
+      begin
+        @(negedge clk);
+        while (!(db_din_valid && int'(din_txn) == line)) @(negedge clk);
+        repeat (delay) @(negedge clk);
+        trk_alloc_valid = 1;
+        trk_alloc_trk   = 7'(line);
+        @(negedge clk);
+        trk_alloc_valid = 0;
+      end
+    join
+    tick(6);
+    for (int b = 0; b < 2; b++) begin
+      brd(line, b, d, be, w);
+      check(be == '0, $sformatf("%s: beat %0d empty (%08h)", what, b, be));
+    end
+    fill_burst('{line}, 0, '{next});
+    tick(4);
+    brd(line, 0, d, be, w);
+    check(d == next && be == '1, $sformatf("%s: next owner's fill read back", what));
+  endtask
+
+  // With written bytes in its row the fill is parked rather than written.
+  task automatic t_clear_meets_fill(input int line, input int delay, input bit parked);
+    localparam logic [31:0] PART_BE = 32'h00FF_0000;
+    logic [255:0] mem, own, next, d;
+    logic [31:0] be;
+    int w;
+    string what = $sformatf("clear %0d cycles after the R beat, %s", delay,
+                            parked ? "parked" : "to the bank");
+    mem = rand256();
+    own = rand256();
+    next = rand256();
+    alloc(line);
+    if (parked) dat_in(line, 0, own, PART_BE);
+    tick(4);
+    fork
+      fill_burst('{line}, 0, '{mem});
+      begin
+        @(negedge clk);
+        #0.1;
+        while (!(mi_fill_valid && int'(mi_fill_line) == line)) begin
+          @(negedge clk);
+          #0.1;
+        end
+        repeat (delay) @(negedge clk);
+        trk_alloc_valid = 1;
+        trk_alloc_trk   = 7'(line);
+        @(negedge clk);
+        trk_alloc_valid = 0;
+      end
+    join
+    tick(6);
+    brd(line, 0, d, be, w);
+    check(be == '0, $sformatf("%s: row empty (%08h)", what, be));
+    fill_burst('{line}, 0, '{next});
+    tick(4);
+    brd(line, 0, d, be, w);
+    check(d == next && be == '1, $sformatf("%s: next owner's fill read back", what));
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -421,6 +505,11 @@ module tb_data_buffer;
     for (int f = 0; f < 4; f++) begin
       t_atomic_read(40 + 2 * f, 0, 2'(f));
       t_atomic_read(41 + 2 * f, 1, 2'(f));
+    end
+    for (int delay = 0; delay < 5; delay++) t_clear_meets_release(110 + 2 * delay, delay);
+    for (int delay = 0; delay < 3; delay++) begin
+      t_clear_meets_fill(120 + 2 * delay, delay, 1'b0);
+      t_clear_meets_fill(121 + 2 * delay, delay, 1'b1);
     end
     tick(10);
     if (failed == 0) $display("PASS");
