@@ -406,6 +406,21 @@ Weaknesses
   in the tracker. A buffer read of a row with a parked fill waits for that
   row's merge, which the bank order does not bound, so ``a_ext_progress``
   assumes no parked fill and could fire under a long R stream.
+* The bank order of the data buffer still starts from the valid bits of
+  the fill stage's row (``fs_old``, through ``fill_use`` and
+  ``fill_to_bank``), a read of 256 rows in ``mhn_db_row_bits``. The unit
+  timing run with the row bits as a black box does not time that read, so
+  in the slice it lies in front of the whole bank order untimed.
+* A fill or release that goes in the cycle of its line's clear still takes
+  its bank, and such a release also its merge write in the next cycle. The
+  new owner's users then wait for that cycle. The bounds count such a fill
+  or release as a live one.
+* ``mhn_db_row_bits`` is mapped as one flattened netlist by ``make synth``.
+  Its rows could be split into eight modules of 32 rows, but the unit run
+  flattens them, so ABC would map the same logic. The split was not timed,
+  and the rows stay in one module. A shorter mapping needs the split flow
+  to map one row group as a unit of its own and use it eight times, which
+  the flow does not allow (a listed unit is instantiated exactly once).
 * ``a_release_before_read`` does not cover the cycle in which a write's
   last beat is shown. A buffer read of the held row in exactly that cycle
   would miss the held beat. Found by reading, not by a test.
