@@ -85,15 +85,17 @@ Failing tests and missed targets
        synth-split-unit UNIT=mhn_se_jobs`` before the one-hot send pick is
        no longer among its ten worst. The job table was not timed with the
        full script.
-       ``make synth-unit UNIT=mhn_data_buffer
-       UNIT_BLACKBOXES=mhn_db_row_bits`` misses by 426.7 ps
-       (``trk_clear_trk`` to ``db_brd_ready``). The same start point misses
-       ``db_at_brd_ready`` by 379.0 ps, ``db_din_valid`` by 332.2 ps and
-       ``db_at_bwr_ready`` by 323.4 ps, the only four failing end points.
-       The mapped cells on these paths carry no names, so the stages were
-       not traced. Read from the RTL, the line clear reaches the held-beat
-       release and the fills, which rank ahead of the buffer reads, the
-       ALU and DAT input in the bank order of the same cycle. The
+       In the previous version ``make synth-unit UNIT=mhn_data_buffer
+       UNIT_BLACKBOXES=mhn_db_row_bits`` missed by 426.7 ps
+       (``trk_clear_trk`` to ``db_brd_ready``), through the line clear's
+       kill of the release and the fill stage in front of the bank order.
+       With the line clear, the line mark and the held requests' rows taken
+       off the front of the bank order, ``make synth-unit
+       UNIT=mhn_data_buffer UNIT_BLACKBOXES=mhn_db_row_bits UNIT_ABC=quick``
+       meets 2.5 ns with 78.5 ps to spare (65,624 cells). Its worst paths
+       run from the fill store's parked bits to ``db_at_bwr_ready``,
+       ``db_at_brd_ready`` (90.2 ps) and ``db_brd_ready`` (99.9 ps). The
+       run with the flow's full script was not made for this version. The
        cross-unit paths (the quarantine view from the snoop timer, the DAT
        input holds and the filter's L4 quarantine mask) were timed only
        inside one unit each, never at slice level.
