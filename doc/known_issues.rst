@@ -413,6 +413,11 @@ Weaknesses
   ``fill_to_bank``), a read of 256 rows in ``mhn_db_row_bits``. The unit
   timing run with the row bits as a black box does not time that read, so
   in the slice it lies in front of the whole bank order untimed.
+* The DAT input's show decision (``db_din_valid``) ends the bank order and
+  goes to the tracker, whose take (``trk_din_take`` and
+  ``trk_din_first_beat``) comes back in the same cycle to form the DAT
+  write of the row bits. No unit run times this round trip, which in the
+  slice follows the whole bank order.
 * A fill or release that goes in the cycle of its line's clear still takes
   its bank, and such a release also its merge write in the next cycle. The
   new owner's users then wait for that cycle. The bounds count such a fill
