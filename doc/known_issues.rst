@@ -91,12 +91,12 @@ Failing tests and missed targets
        kill of the release and the fill stage in front of the bank order.
        With the line clear, the line mark and the held requests' rows taken
        off the front of the bank order, ``make synth-unit
-       UNIT=mhn_data_buffer UNIT_BLACKBOXES=mhn_db_row_bits UNIT_ABC=quick``
-       meets 2.5 ns with 78.5 ps to spare (65,624 cells). Its worst paths
-       run from the fill store's parked bits to ``db_at_bwr_ready``,
-       ``db_at_brd_ready`` (90.2 ps) and ``db_brd_ready`` (99.9 ps). The
-       run with the flow's full script was not made for this version. The
-       cross-unit paths (the quarantine view from the snoop timer, the DAT
+       UNIT=mhn_data_buffer UNIT_BLACKBOXES=mhn_db_row_bits`` meets 2.5 ns
+       with 99.2 ps to spare (67,066 cells, no failing end point). Its
+       worst paths run from the fill path's parked and waiting bits to
+       ``db_at_bwr_ready``, ``db_at_brd_ready`` (100.5 ps) and
+       ``db_brd_ready`` (137.4 ps). With ``UNIT_ABC=quick`` the same RTL
+       meets with 78.5 ps (65,624 cells). The cross-unit paths (the quarantine view from the snoop timer, the DAT
        input holds and the filter's L4 quarantine mask) were timed only
        inside one unit each, never at slice level.
    * - cover point excluded
