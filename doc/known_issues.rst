@@ -413,6 +413,11 @@ Weaknesses
   ``fill_to_bank``), a read of 256 rows in ``mhn_db_row_bits``. The unit
   timing run with the row bits as a black box does not time that read, so
   in the slice it lies in front of the whole bank order untimed.
+* The bank order change (line clears and line marks taken at the edge or
+  in the row bits, hold rows from flops, bounds of 11 and 17 cycles) passed
+  lint, elaboration and ``make formal``, but neither ``make
+  unit-data_buffer`` with its new clear tests nor any top-level test was
+  run on it yet.
 * The DAT input's show decision (``db_din_valid``) ends the bank order and
   goes to the tracker, whose take (``trk_din_take`` and
   ``trk_din_first_beat``) comes back in the same cycle to form the DAT
