@@ -97,18 +97,20 @@ Failing tests and missed targets
        synth-split-unit UNIT=mhn_se_jobs`` before the one-hot send pick is
        no longer among its ten worst. The job table was not timed with the
        full script.
-       ``make synth-unit UNIT=mhn_data_buffer
-       UNIT_BLACKBOXES=mhn_db_row_bits`` misses by 426.7 ps
-       (``trk_clear_trk`` to ``db_brd_ready``). The same start point misses
-       ``db_at_brd_ready`` by 379.0 ps, ``db_din_valid`` by 332.2 ps and
-       ``db_at_bwr_ready`` by 323.4 ps, the only four failing end points.
-       The mapped cells on these paths carry no names, so the stages were
-       not traced. Read from the RTL, the line clear reaches the held-beat
-       release and the fills, which rank ahead of the buffer reads, the
-       ALU and DAT input in the bank order of the same cycle. The paths
-       across units (the DAT input holds into the data buffer and the
-       filter's L4 quarantine mask) are timed only in the whole-slice
-       netlist (see timing at 400 MHz).
+       In the previous version ``make synth-unit UNIT=mhn_data_buffer
+       UNIT_BLACKBOXES=mhn_db_row_bits`` missed by 426.7 ps
+       (``trk_clear_trk`` to ``db_brd_ready``), through the line clear's
+       kill of the release and the fill stage in front of the bank order.
+       With the line clear, the line mark and the held requests' rows taken
+       off the front of the bank order, ``make synth-unit
+       UNIT=mhn_data_buffer UNIT_BLACKBOXES=mhn_db_row_bits`` meets 2.5 ns
+       with 99.2 ps to spare (67,066 cells, no failing end point). Its
+       worst paths run from the fill path's parked and waiting bits to
+       ``db_at_bwr_ready``, ``db_at_brd_ready`` (100.5 ps) and
+       ``db_brd_ready`` (137.4 ps). With ``UNIT_ABC=quick`` the same RTL
+       meets with 78.5 ps (65,624 cells). The paths
+       across units are timed only in the whole-slice netlist (see timing
+       at 400 MHz).
    * - cover point excluded
      - ``make coverage`` in ``make ci`` hits 79 of the 80 cover points. The
        acknowledgement-lane queue-full point is excluded because no
@@ -530,14 +532,38 @@ Weaknesses
   two cycles after the last beat, and reads of that row wait for it. A line
   holding a beat accepts a last beat at most every other cycle. tput_mixed
   has no writes, so the effect on write throughput is not measured.
-* The data buffer's derived bounds (a held beat released within 14 cycles,
-  a memory-interface buffer read served within 20) assume that an entry has
-  at most one memory read in flight, that ``trk_pu_lines`` pulses at most
-  once while a release waits, and that ALU writes are at least eight cycles
-  apart. The last was read from the ALU, the first two were not checked in
-  the tracker. A buffer read of a row with a parked fill waits for that
+* The data buffer's derived bounds (a held beat released within 11 cycles,
+  a memory-interface buffer read served within 17) assume that an entry has
+  at most one memory read in flight and that ALU writes are at least eight
+  cycles apart. The second was read from the ALU, the first was not checked
+  in the tracker. A buffer read of a row with a parked fill waits for that
   row's merge, which the bank order does not bound, so ``a_ext_progress``
   assumes no parked fill and could fire under a long R stream.
+* The bank order of the data buffer still starts from the valid bits of
+  the fill stage's row (``fs_old``, through ``fill_use`` and
+  ``fill_to_bank``), a read of 256 rows in ``mhn_db_row_bits``. The unit
+  timing run with the row bits as a black box does not time that read, so
+  in the slice it lies in front of the whole bank order untimed.
+* The bank order change (line clears and line marks taken at the edge or
+  in the row bits, hold rows from flops, bounds of 11 and 17 cycles) passed
+  lint, elaboration and ``make formal``, but neither ``make
+  unit-data_buffer`` with its new clear tests nor any top-level test was
+  run on it yet.
+* The DAT input's show decision (``db_din_valid``) ends the bank order and
+  goes to the tracker, whose take (``trk_din_take`` and
+  ``trk_din_first_beat``) comes back in the same cycle to form the DAT
+  write of the row bits. No unit run times this round trip, which in the
+  slice follows the whole bank order.
+* A fill or release that goes in the cycle of its line's clear still takes
+  its bank, and such a release also its merge write in the next cycle. The
+  new owner's users then wait for that cycle. The bounds count such a fill
+  or release as a live one.
+* ``mhn_db_row_bits`` is mapped as one flattened netlist by ``make synth``.
+  Its rows could be split into eight modules of 32 rows, but the unit run
+  flattens them, so ABC would map the same logic. The split was not timed,
+  and the rows stay in one module. A shorter mapping needs the split flow
+  to map one row group as a unit of its own and use it eight times, which
+  the flow does not allow (a listed unit is instantiated exactly once).
 * ``a_release_before_read`` does not cover the cycle in which a write's
   last beat is shown. A buffer read of the held row in exactly that cycle
   would miss the held beat. Found by reading, not by a test.
