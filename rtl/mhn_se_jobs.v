@@ -1,6 +1,7 @@
 // Snoop job table: one job per tracker index, answer merge and done pick.
 
 `include "mhn_defs.vh"
+`include "mhn_se_job.vh"
 
 module mhn_se_jobs #(
     parameter integer SEQ_W = 13
@@ -54,7 +55,7 @@ module mhn_se_jobs #(
     output wire                     rsp_is_owner,
     output wire                     rsp_in_presence,
     output wire                     rsp_dndp,
-    output wire [`MHN_SNP_OP_W-1:0] rsp_snp_opcode,
+    output wire [    `MHN_SC_W-1:0] rsp_snp_class,
     output wire [  `MHN_LINE_W-1:0] rsp_addr,
     // DAT answer
     input  wire [   `MHN_TRK_W-1:0] dat_trk,
@@ -78,17 +79,19 @@ module mhn_se_jobs #(
     output wire                     dat_dndp,
     output wire                     dat_accepted,
     output wire                     dat_same_header,
-    output wire [`MHN_SNP_OP_W-1:0] dat_snp_opcode,
+    output wire [    `MHN_SC_W-1:0] dat_snp_class,
     output wire [  `MHN_LINE_W-1:0] dat_addr,
     // timeout
     input  wire [   `MHN_TRK_W-1:0] timer_trk,
     input  wire [ `MHN_CSLOT_W-1:0] timer_slot,
     input  wire [   `MHN_TRK_W-1:0] timer_next_trk,
+    input  wire [ `MHN_CSLOT_W-1:0] timer_next_slot,
+    input  wire [        SEQ_W-1:0] timer_next_seq,
     input  wire                     timer_fire,
     output wire                     timer_active,
     output wire                     timer_fwd_job,
     output wire                     timer_waiting,
-    output wire [        SEQ_W-1:0] timer_issue_seq,
+    output wire                     timer_current,
     output wire [`MHN_REQ_OP_W-1:0] timer_req_opcode,
     output wire [   `MHN_TXN_W-1:0] timer_req_txn,
     output wire [  `MHN_LINE_W-1:0] timer_addr,
@@ -120,26 +123,10 @@ module mhn_se_jobs #(
   localparam integer TRK_W = `MHN_TRK_W;
   localparam integer CS_N = `MHN_CSLOT_N;
   localparam integer CS_W = `MHN_CSLOT_W;
-  localparam integer NID_W = `MHN_NID_W;
   localparam integer TXN_W = `MHN_TXN_W;
-  localparam integer LPID_W = `MHN_LPID_W;
-  localparam integer OP_W = `MHN_SNP_OP_W;
   localparam integer DOP_W = `MHN_DAT_OP_W;
-  localparam integer LINE_W = `MHN_LINE_W;
   localparam integer ST_W = `MHN_ST_W;
-  localparam integer HEAD_W = DOP_W + 2 * ST_W;
-  localparam integer RQOP_W = `MHN_REQ_OP_W;
-  localparam integer RAM_W = 64;
-
-  // answer record, read by the RSP and DAT ports
-  localparam integer ANSWER_W = LINE_W + 2 * OP_W + 2 * CS_W + 4;
-  // per-target bits, read by the RSP and DAT ports
-  localparam integer TARGET_W = 4;
-  // timer record, read a cycle ahead from a RAM
-  localparam integer TIMER_W = RQOP_W + TXN_W + LINE_W;
-  // snoop flit fields, read from two RAMs in the pick cycle
-  localparam integer FLIT_W = LINE_W + NID_W + LPID_W + 4;
-  localparam integer FLIT_OP_W = TXN_W + 2 * OP_W + 2 * CS_W + 2;
+  localparam integer ROW_W = CS_N * `MHN_SE_TARGET_W;
 
   integer idx1;
   integer idx2;
@@ -179,19 +166,12 @@ module mhn_se_jobs #(
 
   // JOB RECORD IN FLOPS
   // Written only with a new job and qualified by active_reg, so no reset.
-  // These fields are read in the cycle their index arrives: the RSP and DAT
-  // ports take it from their queue heads and the job state needs them per
-  // entry, so a RAM read a cycle ahead does not fit.
+  // The state update needs these per entry.
   reg [TRK_N*CS_N-1:0] targets_reg;
   reg [TRK_N*CS_N-1:0] presence_reg;
   reg [TRK_N-1:0] fwd_reg;  // forwarding snoop, kept open through quarantine
   reg [TRK_N-1:0] owner_valid_reg;
   reg [TRK_N*CS_W-1:0] owner_reg;
-  reg [TRK_N*ANSWER_W-1:0] answer_reg;
-  reg [TRK_N*SEQ_W-1:0] seq_reg;  // timer sequence number at issue
-
-  // First beat of the owner's data answer, qualified by accepted_reg.
-  reg [TRK_N*(HEAD_W+1)-1:0] head_reg;
 
   wire [CS_N-1:0] one = {{(CS_N - 1) {1'b0}}, 1'b1};
 
@@ -232,43 +212,10 @@ module mhn_se_jobs #(
   // the other holders, so the owner's dirty data comes back for R.
   wire issue_unique_owner = (trk_snp_req_opcode == `MHN_OP_READ_ONCE_MAKE_INV) &&
       trk_snp_owner_valid;
-  wire [NID_W-1:0] issue_fwd_nid = trk_snp_fwd ? trk_snp_fwd_nid : {NID_W{1'b0}};
-  wire [TXN_W-1:0] issue_fwd_txn = trk_snp_fwd ? trk_snp_fwd_txn : {TXN_W{1'b0}};
-  wire [ANSWER_W-1:0] issue_answer = {
-    trk_snp_addr,
-    trk_snp_opcode,
-    trk_snp_stash_opcode,
-    trk_snp_stash_slot,
-    trk_snp_owner,
-    trk_snp_stash,
-    trk_snp_owner_valid,
-    issue_unique_owner,
-    trk_snp_dndp
-  };
-  wire [TIMER_W-1:0] issue_timer = {trk_snp_req_opcode, trk_snp_req_txn, trk_snp_addr};
-  wire [FLIT_W-1:0] issue_flit = {
-    trk_snp_addr,
-    issue_fwd_nid,
-    trk_snp_lpid,
-    trk_snp_lpid_valid,
-    trk_snp_ret_to_src,
-    trk_snp_dngtsd,
-    trk_snp_dndp
-  };
-  wire [FLIT_OP_W-1:0] issue_flit_op = {
-    issue_fwd_txn,
-    trk_snp_opcode,
-    trk_snp_stash_opcode,
-    trk_snp_stash_slot,
-    trk_snp_owner,
-    trk_snp_stash,
-    issue_unique_owner
-  };
 
   // PER-TARGET TABLE
   // A target counts as sent once it leaves unsent_reg, also when a
   // quarantine removed it. A port reads the job's row and then its slot.
-  localparam integer ROW_W = CS_N * TARGET_W;
   wire [TRK_N*ROW_W-1:0] target_table;
 
   genvar entry;
@@ -283,243 +230,134 @@ module mhn_se_jobs #(
     end
   endgenerate
 
-  // RSP PORT
-  wire [ANSWER_W-1:0] rsp_record;
-  wire [ROW_W-1:0] rsp_row;
+  // RSP AND DAT PORTS
+  wire [DOP_W-1:0] dat_first_opcode;
+  wire             dat_first_dirty;
+  wire [ ST_W-1:0] dat_first_fwd;
 
-  mhn_se_table_read #(
-      .WIDTH  (ANSWER_W),
-      .INDEX_W(TRK_W)
-  ) u_rsp_record (
-      .table_flat(answer_reg),
-      .index     (rsp_trk),
-      .word      (rsp_record)
-  );
-
-  mhn_se_table_read #(
-      .WIDTH  (ROW_W),
-      .INDEX_W(TRK_W)
-  ) u_rsp_row (
-      .table_flat(target_table),
-      .index     (rsp_trk),
-      .word      (rsp_row)
-  );
-
-  wire [TARGET_W-1:0] rsp_target_bits = {
-    rsp_row[{2'd3, rsp_slot}],
-    rsp_row[{2'd2, rsp_slot}],
-    rsp_row[{2'd1, rsp_slot}],
-    rsp_row[{2'd0, rsp_slot}]
-  };
-
-  // DAT PORT
-  wire [ANSWER_W-1:0] dat_record;
-  wire [ROW_W-1:0] dat_row;
-  wire [HEAD_W:0] dat_head_read;
-
-  mhn_se_table_read #(
-      .WIDTH  (ANSWER_W),
-      .INDEX_W(TRK_W)
-  ) u_dat_record (
-      .table_flat(answer_reg),
-      .index     (dat_trk),
-      .word      (dat_record)
-  );
-
-  mhn_se_table_read #(
-      .WIDTH  (ROW_W),
-      .INDEX_W(TRK_W)
-  ) u_dat_row (
-      .table_flat(target_table),
-      .index     (dat_trk),
-      .word      (dat_row)
-  );
-
-  wire [TARGET_W-1:0] dat_target_bits = {
-    dat_row[{2'd3, dat_slot}],
-    dat_row[{2'd2, dat_slot}],
-    dat_row[{2'd1, dat_slot}],
-    dat_row[{2'd0, dat_slot}]
-  };
-
-  mhn_se_table_read #(
-      .WIDTH  (HEAD_W + 1),
-      .INDEX_W(TRK_W)
-  ) u_dat_head (
-      .table_flat(head_reg),
-      .index     (dat_trk),
-      .word      (dat_head_read)
+  mhn_se_job_read u_read (
+      .clk                 (clk),
+      .trk_snp_valid       (trk_snp_valid),
+      .trk_snp_trk         (trk_snp_trk),
+      .trk_snp_opcode      (trk_snp_opcode),
+      .trk_snp_addr        (trk_snp_addr),
+      .trk_snp_dndp        (trk_snp_dndp),
+      .trk_snp_owner_valid (trk_snp_owner_valid),
+      .trk_snp_owner       (trk_snp_owner),
+      .trk_snp_stash       (trk_snp_stash),
+      .trk_snp_stash_slot  (trk_snp_stash_slot),
+      .trk_snp_stash_opcode(trk_snp_stash_opcode),
+      .issue_unique_owner  (issue_unique_owner),
+      .active_flat         (active_reg),
+      .fwd_flat            (fwd_reg),
+      .accepted_flat       (accepted_reg),
+      .target_table        (target_table),
+      .rsp_trk             (rsp_trk),
+      .rsp_slot            (rsp_slot),
+      .rsp_active          (rsp_active),
+      .rsp_fwd_job         (rsp_fwd_job),
+      .rsp_sent            (rsp_sent),
+      .rsp_waiting         (rsp_waiting),
+      .rsp_half            (rsp_half),
+      .rsp_is_owner        (rsp_is_owner),
+      .rsp_in_presence     (rsp_in_presence),
+      .rsp_dndp            (rsp_dndp),
+      .rsp_snp_class       (rsp_snp_class),
+      .rsp_addr            (rsp_addr),
+      .dat_trk             (dat_trk),
+      .dat_slot            (dat_slot),
+      .dat_first_ok        (dat_first_ok),
+      .dat_opcode          (dat_opcode),
+      .dat_resp            (dat_resp),
+      .dat_fwd_state       (dat_fwd_state),
+      .dat_beat            (dat_beat),
+      .dat_active          (dat_active),
+      .dat_fwd_job         (dat_fwd_job),
+      .dat_sent            (dat_sent),
+      .dat_waiting         (dat_waiting),
+      .dat_half            (dat_half),
+      .dat_is_owner        (dat_is_owner),
+      .dat_in_presence     (dat_in_presence),
+      .dat_dndp            (dat_dndp),
+      .dat_accepted        (dat_accepted),
+      .dat_same_header     (dat_same_header),
+      .dat_snp_class       (dat_snp_class),
+      .dat_addr            (dat_addr),
+      .dat_first_opcode    (dat_first_opcode),
+      .dat_first_dirty     (dat_first_dirty),
+      .dat_first_fwd       (dat_first_fwd)
   );
 
   // TIMER PORT
-  // The sequence number and the job state are read from flops, since a new
-  // job in the cycle before must turn the head stale at once. The record for
-  // the fault is read from a RAM at the next head's index. A head that is
-  // not stale was pushed at least two cycles after its job was written, so
-  // the RAM read never meets that write.
-  wire [SEQ_W-1:0] timer_seq_read;
-  wire             timer_waiting_read;
-  /* verilator lint_off UNUSEDSIGNAL */  // the RAM word is wider than the record
-  wire [RAM_W-1:0] timer_word;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  mhn_se_table_read #(
-      .WIDTH  (SEQ_W),
-      .INDEX_W(TRK_W)
-  ) u_timer_seq (
-      .table_flat(seq_reg),
-      .index     (timer_trk),
-      .word      (timer_seq_read)
-  );
-
-  wire [CS_N-1:0] timer_waiting_row;
-
-  mhn_se_table_read #(
-      .WIDTH  (CS_N),
-      .INDEX_W(TRK_W)
-  ) u_timer_waiting (
-      .table_flat(waiting_reg),
-      .index     (timer_trk),
-      .word      (timer_waiting_row)
-  );
-
-  assign timer_waiting_read = timer_waiting_row[timer_slot];
-
-  mhn_ram_128x64_1r1w u_timer_record (
-      .clk    (clk),
-      .rd_en  (1'b1),
-      .rd_addr(timer_next_trk),
-      .rd_data(timer_word),
-      .wr_en  (trk_snp_valid),
-      .wr_addr(trk_snp_trk),
-      .wr_data({{(RAM_W - TIMER_W) {1'b0}}, issue_timer})
+  mhn_se_expiry #(
+      .SEQ_W(SEQ_W)
+  ) u_expiry (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .quarantined       (quarantined),
+      .trk_snp_valid     (trk_snp_valid),
+      .trk_snp_trk       (trk_snp_trk),
+      .trk_snp_req_opcode(trk_snp_req_opcode),
+      .trk_snp_req_txn   (trk_snp_req_txn),
+      .trk_snp_addr      (trk_snp_addr),
+      .issue_seq         (issue_seq),
+      .active_flat       (active_reg),
+      .fwd_flat          (fwd_reg),
+      .waiting_flat      (waiting_reg),
+      .rsp_answer        (rsp_answer),
+      .rsp_trk           (rsp_trk),
+      .rsp_slot          (rsp_slot),
+      .dat_finish        (dat_finish),
+      .dat_trk           (dat_trk),
+      .dat_slot          (dat_slot),
+      .timer_fire        (timer_fire),
+      .timer_trk         (timer_trk),
+      .timer_slot        (timer_slot),
+      .timer_next_trk    (timer_next_trk),
+      .timer_next_slot   (timer_next_slot),
+      .timer_next_seq    (timer_next_seq),
+      .timer_active      (timer_active),
+      .timer_fwd_job     (timer_fwd_job),
+      .timer_waiting     (timer_waiting),
+      .timer_current     (timer_current),
+      .timer_req_opcode  (timer_req_opcode),
+      .timer_req_txn     (timer_req_txn),
+      .timer_addr        (timer_addr)
   );
 
   // BUILD PORT
-  // The flit fields are read in the pick cycle from two RAMs and used in the
-  // build stage. A job is never picked in the cycle it is written, because
-  // it is not active yet.
-  /* verilator lint_off UNUSEDSIGNAL */  // the RAM words are wider than their records
-  wire [RAM_W-1:0] flit_word;
-  wire [RAM_W-1:0] flit_op_word;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  mhn_ram_128x64_1r1w u_build_flit (
-      .clk    (clk),
-      .rd_en  (send_go),
-      .rd_addr(send_trk),
-      .rd_data(flit_word),
-      .wr_en  (trk_snp_valid),
-      .wr_addr(trk_snp_trk),
-      .wr_data({{(RAM_W - FLIT_W) {1'b0}}, issue_flit})
+  mhn_se_build_fields u_build (
+      .clk                 (clk),
+      .trk_snp_valid       (trk_snp_valid),
+      .trk_snp_trk         (trk_snp_trk),
+      .trk_snp_opcode      (trk_snp_opcode),
+      .trk_snp_addr        (trk_snp_addr),
+      .trk_snp_fwd         (trk_snp_fwd),
+      .trk_snp_fwd_nid     (trk_snp_fwd_nid),
+      .trk_snp_fwd_txn     (trk_snp_fwd_txn),
+      .trk_snp_ret_to_src  (trk_snp_ret_to_src),
+      .trk_snp_dngtsd      (trk_snp_dngtsd),
+      .trk_snp_dndp        (trk_snp_dndp),
+      .trk_snp_lpid        (trk_snp_lpid),
+      .trk_snp_lpid_valid  (trk_snp_lpid_valid),
+      .trk_snp_owner       (trk_snp_owner),
+      .trk_snp_stash       (trk_snp_stash),
+      .trk_snp_stash_slot  (trk_snp_stash_slot),
+      .trk_snp_stash_opcode(trk_snp_stash_opcode),
+      .issue_unique_owner  (issue_unique_owner),
+      .send_go             (send_go),
+      .send_trk            (send_trk),
+      .build_slot          (build_slot),
+      .build_opcode        (build_opcode),
+      .build_addr          (build_addr),
+      .build_fwd_nid       (build_fwd_nid),
+      .build_fwd_txn       (build_fwd_txn),
+      .build_ret_to_src    (build_ret_to_src),
+      .build_dngtsd        (build_dngtsd),
+      .build_dndp          (build_dndp),
+      .build_lpid          (build_lpid),
+      .build_lpid_valid    (build_lpid_valid)
   );
-
-  mhn_ram_128x64_1r1w u_build_op (
-      .clk    (clk),
-      .rd_en  (send_go),
-      .rd_addr(send_trk),
-      .rd_data(flit_op_word),
-      .wr_en  (trk_snp_valid),
-      .wr_addr(trk_snp_trk),
-      .wr_data({{(RAM_W - FLIT_OP_W) {1'b0}}, issue_flit_op})
-  );
-
-  // READ FIELDS
-  wire [LINE_W-1:0] rsp_read_addr = rsp_record[ANSWER_W-1-:LINE_W];
-  wire [OP_W-1:0] rsp_read_opcode = rsp_record[ANSWER_W-LINE_W-1-:OP_W];
-  wire [OP_W-1:0] rsp_read_stash_op = rsp_record[2*CS_W+4+:OP_W];
-  wire [CS_W-1:0] rsp_read_stash_slot = rsp_record[CS_W+4+:CS_W];
-  wire [CS_W-1:0] rsp_read_owner = rsp_record[4+:CS_W];
-  wire rsp_read_stash = rsp_record[3];
-  wire rsp_read_owner_valid = rsp_record[2];
-  wire rsp_read_unique_owner = rsp_record[1];
-  wire rsp_read_dndp = rsp_record[0];
-
-  wire [LINE_W-1:0] dat_read_addr = dat_record[ANSWER_W-1-:LINE_W];
-  wire [OP_W-1:0] dat_read_opcode = dat_record[ANSWER_W-LINE_W-1-:OP_W];
-  wire [OP_W-1:0] dat_read_stash_op = dat_record[2*CS_W+4+:OP_W];
-  wire [CS_W-1:0] dat_read_stash_slot = dat_record[CS_W+4+:CS_W];
-  wire [CS_W-1:0] dat_read_owner = dat_record[4+:CS_W];
-  wire dat_read_stash = dat_record[3];
-  wire dat_read_owner_valid = dat_record[2];
-  wire dat_read_unique_owner = dat_record[1];
-  wire dat_read_dndp = dat_record[0];
-
-  wire [TIMER_W-1:0] timer_read = timer_word[TIMER_W-1:0];
-  wire [FLIT_W-1:0] flit_read = flit_word[FLIT_W-1:0];
-  wire [FLIT_OP_W-1:0] flit_op_read = flit_op_word[FLIT_OP_W-1:0];
-
-  wire [OP_W-1:0] build_read_opcode = flit_op_read[FLIT_OP_W-TXN_W-1-:OP_W];
-  wire [OP_W-1:0] build_read_stash_op = flit_op_read[2*CS_W+2+:OP_W];
-  wire [CS_W-1:0] build_read_stash_slot = flit_op_read[CS_W+2+:CS_W];
-  wire [CS_W-1:0] build_read_owner = flit_op_read[2+:CS_W];
-  wire build_read_stash = flit_op_read[1];
-  wire build_read_unique_owner = flit_op_read[0];
-  wire build_read_dndp = flit_read[0];
-  wire [LPID_W-1:0] build_read_lpid = flit_read[4+:LPID_W];
-  wire build_read_lpid_valid = flit_read[3];
-
-  // PER-TARGET OPCODE
-  // A job may carry one stash target beside its other targets. That target
-  // gets the stash opcode, DoNotDataPull 0 and the StashLPID fields.
-  wire rsp_stash = rsp_read_stash && (rsp_read_stash_slot == rsp_slot);
-  wire dat_stash = dat_read_stash && (dat_read_stash_slot == dat_slot);
-  wire build_stash = build_read_stash && (build_read_stash_slot == build_slot);
-
-  wire rsp_unique = rsp_read_unique_owner && (rsp_read_owner == rsp_slot);
-  wire dat_unique = dat_read_unique_owner && (dat_read_owner == dat_slot);
-  wire build_unique = build_read_unique_owner && (build_read_owner == build_slot);
-  wire [OP_W-1:0] rsp_plain_op = rsp_unique ? `MHN_SNP_UNIQUE : rsp_read_opcode;
-  wire [OP_W-1:0] dat_plain_op = dat_unique ? `MHN_SNP_UNIQUE : dat_read_opcode;
-  wire [OP_W-1:0] build_plain_op = build_unique ? `MHN_SNP_UNIQUE : build_read_opcode;
-
-  // READ PORTS
-  assign rsp_active = |(active_reg & rsp_select);
-  assign rsp_fwd_job = |(fwd_reg & rsp_select);
-  assign rsp_sent = rsp_target_bits[3];
-  assign rsp_waiting = rsp_target_bits[2];
-  assign rsp_half = rsp_target_bits[1];
-  assign rsp_is_owner = rsp_read_owner_valid && (rsp_read_owner == rsp_slot);
-  assign rsp_in_presence = rsp_target_bits[0];
-  assign rsp_dndp = rsp_read_dndp && !rsp_stash;
-  assign rsp_snp_opcode = rsp_stash ? rsp_read_stash_op : rsp_plain_op;
-  assign rsp_addr = rsp_read_addr;
-
-  assign dat_active = |(active_reg & dat_select);
-  assign dat_fwd_job = |(fwd_reg & dat_select);
-  assign dat_sent = dat_target_bits[3];
-  assign dat_waiting = dat_target_bits[2];
-  assign dat_half = dat_target_bits[1];
-  assign dat_is_owner = dat_read_owner_valid && (dat_read_owner == dat_slot);
-  assign dat_in_presence = dat_target_bits[0];
-  assign dat_dndp = dat_read_dndp && !dat_stash;
-  assign dat_accepted = |(accepted_reg & dat_select);
-  assign dat_snp_opcode = dat_stash ? dat_read_stash_op : dat_plain_op;
-  assign dat_addr = dat_read_addr;
-
-  // The second beat must repeat the first beat's Opcode, Resp and FwdState
-  // and carry the other DataID.
-  wire [HEAD_W-1:0] dat_head = {dat_opcode, dat_resp, dat_fwd_state};
-  wire [HEAD_W-1:0] dat_first_head = dat_head_read[HEAD_W:1];
-  assign dat_same_header = (dat_head == dat_first_head) && (dat_beat != dat_head_read[0]);
-
-  assign timer_active = |(active_reg & timer_select);
-  assign timer_fwd_job = |(fwd_reg & timer_select);
-  assign timer_waiting = timer_waiting_read;
-  assign timer_issue_seq = timer_seq_read;
-  assign timer_req_opcode = timer_read[TIMER_W-1-:RQOP_W];
-  assign timer_req_txn = timer_read[LINE_W+:TXN_W];
-  assign timer_addr = timer_read[0+:LINE_W];
-
-  assign build_opcode = build_stash ? build_read_stash_op : build_plain_op;
-  assign build_addr = flit_read[FLIT_W-1-:LINE_W];
-  assign build_fwd_nid = flit_read[LPID_W+4+:NID_W];
-  assign build_fwd_txn = flit_op_read[FLIT_OP_W-1-:TXN_W];
-  assign build_ret_to_src = flit_read[2];
-  assign build_dngtsd = flit_read[1];
-  assign build_dndp = build_read_dndp && !build_stash;
-  assign build_lpid = build_dndp ? {LPID_W{1'b0}} : build_read_lpid;
-  assign build_lpid_valid = !build_dndp && build_read_lpid_valid;
 
   // SEND PICK
   // unsent_reg already leaves out the targets quarantined in the cycle
@@ -686,9 +524,6 @@ module mhn_se_jobs #(
   wire [ CS_N-1:0] issue_owner = one << trk_snp_owner;
   wire [TRK_N-1:0] send_select = send_grant & {TRK_N{send_go}};
   wire [TRK_N-1:0] done_select = done_grant & {TRK_N{done_any}};
-  wire [DOP_W-1:0] dat_first_opcode = dat_first_head[HEAD_W-1-:DOP_W];
-  wire             dat_first_dirty = dat_first_head[2*ST_W-1];  // Resp bit 2, PassDirty
-  wire [ ST_W-1:0] dat_first_fwd = dat_first_head[0+:ST_W];
   wire             dat_second_data = (dat_first_opcode != `MHN_DAT_SNP_RESP_DATA_PTL);
   wire             dat_second_fwded = (dat_first_opcode == `MHN_DAT_SNP_RESP_DATA_FWDED);
   reg  [ CS_N-1:0] clear;
@@ -838,20 +673,16 @@ module mhn_se_jobs #(
     end
   end
 
+
   // RECORD WRITE
   always @(posedge clk) begin
     for (idx6 = 0; idx6 < TRK_N; idx6 = idx6 + 1) begin
       if (issue_select[idx6]) begin
-        targets_reg[idx6*CS_N+:CS_N]        <= trk_snp_targets;
-        presence_reg[idx6*CS_N+:CS_N]       <= trk_snp_presence;
-        fwd_reg[idx6]                       <= trk_snp_fwd;
-        owner_valid_reg[idx6]               <= trk_snp_owner_valid;
-        owner_reg[idx6*CS_W+:CS_W]          <= trk_snp_owner;
-        answer_reg[idx6*ANSWER_W+:ANSWER_W] <= issue_answer;
-        seq_reg[idx6*SEQ_W+:SEQ_W]          <= issue_seq;
-      end
-      if (dat_first_ok && dat_select[idx6]) begin
-        head_reg[idx6*(HEAD_W+1)+:(HEAD_W+1)] <= {dat_head, dat_beat};
+        targets_reg[idx6*CS_N+:CS_N]  <= trk_snp_targets;
+        presence_reg[idx6*CS_N+:CS_N] <= trk_snp_presence;
+        fwd_reg[idx6]                 <= trk_snp_fwd;
+        owner_valid_reg[idx6]         <= trk_snp_owner_valid;
+        owner_reg[idx6*CS_W+:CS_W]    <= trk_snp_owner;
       end
     end
   end

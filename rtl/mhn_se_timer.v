@@ -17,8 +17,9 @@ module mhn_se_timer #(
     output wire                    head_expired,
     output wire [  `MHN_TRK_W-1:0] head_trk,
     output wire [`MHN_CSLOT_W-1:0] head_slot,
-    output wire [       SEQ_W-1:0] head_seq,
     output wire [  `MHN_TRK_W-1:0] next_head_trk,
+    output wire [`MHN_CSLOT_W-1:0] next_head_slot,
+    output wire [       SEQ_W-1:0] next_head_seq,
     output wire [       SEQ_W-1:0] next_seq,
     output wire [   `MHN_TO_W-1:0] head_time,
     output wire [   `MHN_TO_W-1:0] head_age,
@@ -181,8 +182,9 @@ module mhn_se_timer #(
   assign head_expired = !empty && (age_reg > er_to_snp) && (age_reg < AGE_LIMIT);
   assign head_trk = buffer0_reg[ENTRY_W-1-:`MHN_TRK_W];
   assign head_slot = buffer0_reg[`MHN_TO_W+:`MHN_CSLOT_W];
-  assign head_seq = rd_seq_reg;
   assign next_head_trk = buffer0_next[ENTRY_W-1-:`MHN_TRK_W];
+  assign next_head_slot = buffer0_next[`MHN_TO_W+:`MHN_CSLOT_W];
+  assign next_head_seq = rd_seq_reg + {{(SEQ_W - 1) {1'b0}}, do_pop};
   assign next_seq = wr_seq_reg + {{(SEQ_W - 1) {1'b0}}, push};
 
 endmodule

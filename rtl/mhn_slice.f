@@ -26,6 +26,12 @@ rtl/mhn_req_credit.v
 rtl/mhn_req_decode.v
 rtl/mhn_req_ingress.v
 rtl/mhn_se_check.v
+rtl/mhn_se_class.v
+rtl/mhn_se_job_read.v
+rtl/mhn_se_expiry.v
+rtl/mhn_se_build_fields.v
+rtl/mhn_se_faults.v
+rtl/mhn_se_source.v
 rtl/mhn_se_fault_queue.v
 rtl/mhn_se_table_read.v
 rtl/mhn_se_jobs.v

@@ -1,6 +1,7 @@
 // Snoop engine: SNP output, RSP input, answer checks, merge and snoop timeouts.
 
 `include "mhn_defs.vh"
+`include "mhn_se_job.vh"
 
 module mhn_snoop_engine (
     input  wire                              clk,
@@ -90,8 +91,6 @@ module mhn_snoop_engine (
   localparam [2:0] KIND_DATA_PTL = 3'd3;
   localparam [2:0] KIND_DATA_FWDED = 3'd4;
 
-  integer                  idx1;
-
   // PENDING QUARANTINE
   // A snoop timeout quarantines its target, but the error unit shows that a
   // few cycles later. Until then the slot is kept in timed_out_reg, which
@@ -99,19 +98,19 @@ module mhn_snoop_engine (
   // expiry, this engine's own lanes included, so a late answer is logged
   // QUARANTINED and other waits on it end at once. The view also carries
   // the tracker's timeouts.
-  reg     [      CS_N-1:0] timed_out_reg;
-  wire    [      CS_N-1:0] quarantined = quarantine_view[CS_N-1:0] | timed_out_reg;
+  reg  [      CS_N-1:0] timed_out_reg;
+  wire [      CS_N-1:0] quarantined = quarantine_view[CS_N-1:0] | timed_out_reg;
 
   // RSP INPUT
-  wire                     rin_head_valid;
+  wire                  rin_head_valid;
   /* verilator lint_off UNUSEDSIGNAL */  // TgtID, RespErr, PCrdType and GRP mean nothing in a snoop answer
-  wire    [`MHN_RSP_W-1:0] rin_flit;
+  wire [`MHN_RSP_W-1:0] rin_flit;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire    [ `MHN_TO_W-1:0] rin_time;
-  wire    [ `MHN_TO_W-1:0] now;
-  wire                     fault_room;
-  wire                     rin_hold;
-  wire                     rin_show = rin_head_valid && fault_room && !rin_hold;
+  wire [ `MHN_TO_W-1:0] rin_time;
+  wire [ `MHN_TO_W-1:0] now;
+  wire                  fault_room;
+  wire                  rin_hold;
+  wire                  rin_show = rin_head_valid && fault_room && !rin_hold;
 
   mhn_se_rsp_queue u_rsp_queue (
       .clk            (clk),
@@ -128,45 +127,35 @@ module mhn_snoop_engine (
   );
 
   // SOURCE LOOKUP
-  // The lowest valid slot whose NID matches names the source.
-  reg               rsp_src_hit;
-  reg  [SLOT_W-1:0] rsp_src_slot;
-  reg               dat_src_hit;
-  reg  [SLOT_W-1:0] dat_src_slot;
+  // The source is also used one-hot, so its quarantine checks are an AND-OR
+  // of the match and skip the encoder and the select by slot.
+  wire              rsp_src_hit;
+  wire [SLOT_W-1:0] rsp_src_slot;
+  wire [SLOT_N-1:0] rsp_src_first;
+  wire              dat_src_hit;
+  wire [SLOT_W-1:0] dat_src_slot;
+  wire [SLOT_N-1:0] dat_src_first;
 
   wire [ NID_W-1:0] rsp_src = rin_flit[`MHN_RSP_SRC];
   wire [ NID_W-1:0] dat_src = db_din_flit[`MHN_DAT_SRC];
 
-  always @* begin
-    rsp_src_hit  = 1'b0;
-    rsp_src_slot = {SLOT_W{1'b0}};
-    dat_src_hit  = 1'b0;
-    dat_src_slot = {SLOT_W{1'b0}};
-    for (idx1 = SLOT_N - 1; idx1 >= 0; idx1 = idx1 - 1) begin
-      if (er_node_valid[idx1] && (er_node_nid[idx1*NID_W+:NID_W] == rsp_src)) begin
-        rsp_src_hit  = 1'b1;
-        rsp_src_slot = idx1[SLOT_W-1:0];
-      end
-      if (er_node_valid[idx1] && (er_node_nid[idx1*NID_W+:NID_W] == dat_src)) begin
-        dat_src_hit  = 1'b1;
-        dat_src_slot = idx1[SLOT_W-1:0];
-      end
-    end
-  end
+  mhn_se_source u_rsp_source (
+      .er_node_nid  (er_node_nid),
+      .er_node_valid(er_node_valid),
+      .src          (rsp_src),
+      .hit          (rsp_src_hit),
+      .first        (rsp_src_first),
+      .slot         (rsp_src_slot)
+  );
 
-  // The DAT source is also kept one-hot, so its quarantine checks are an
-  // AND-OR of the match and skip the encoder and the select by slot.
-  reg [SLOT_N-1:0] dat_src_first;
-  always @* begin : comb_dat_first
-    integer slot;
-    reg below;
-    below = 1'b0;
-    for (slot = 0; slot < SLOT_N; slot = slot + 1) begin
-      dat_src_first[slot] = !below && er_node_valid[slot] &&
-          (er_node_nid[slot*NID_W+:NID_W] == dat_src);
-      below = below || (er_node_valid[slot] && (er_node_nid[slot*NID_W+:NID_W] == dat_src));
-    end
-  end
+  mhn_se_source u_dat_source (
+      .er_node_nid  (er_node_nid),
+      .er_node_valid(er_node_valid),
+      .src          (dat_src),
+      .hit          (dat_src_hit),
+      .first        (dat_src_first),
+      .slot         (dat_src_slot)
+  );
 
   // JOB TABLE PORTS
   wire rsp_active;
@@ -177,7 +166,7 @@ module mhn_snoop_engine (
   wire rsp_is_owner;
   wire rsp_in_presence;
   wire rsp_dndp;
-  wire [OP_W-1:0] rsp_snp_opcode;
+  wire [`MHN_SC_W-1:0] rsp_snp_class;
   wire [LINE_W-1:0] rsp_addr;
   wire dat_active;
   wire dat_fwd_job;
@@ -189,12 +178,12 @@ module mhn_snoop_engine (
   wire dat_dndp;
   wire dat_accepted;
   wire dat_same_header;
-  wire [OP_W-1:0] dat_snp_opcode;
+  wire [`MHN_SC_W-1:0] dat_snp_class;
   wire [LINE_W-1:0] dat_addr;
   wire timer_active;
   wire timer_fwd_job;
   wire timer_waiting;
-  wire [SEQ_W-1:0] timer_issue_seq;
+  wire timer_current;
   wire [`MHN_REQ_OP_W-1:0] timer_req_opcode;
   wire [TXN_W-1:0] timer_req_txn;
   wire [LINE_W-1:0] timer_addr;
@@ -220,8 +209,8 @@ module mhn_snoop_engine (
   // lane shows a flit in the cycle a snoop expires (both are held then), so
   // the registered view is enough here.
   wire rsp_kept_open = rsp_target && rsp_waiting && rsp_fwd_job;
-  wire rsp_quar = rsp_src_hit && !rsp_kept_open && (quarantine_view[rsp_src_slot] ||
-      (rsp_caching && quarantined[rsp_cslot]));
+  wire rsp_quar = rsp_src_hit && !rsp_kept_open && (|(rsp_src_first & quarantine_view) ||
+      |(rsp_src_first[CS_N-1:0] & quarantined));
   // bits 46:45 of a SnpResp are reserved and ignored
   wire rsp_pull_field = !rsp_fwded_op && rsp_fwd_field[0];
   wire rsp_allowed;
@@ -229,7 +218,7 @@ module mhn_snoop_engine (
   wire rsp_pull_bad;
 
   mhn_se_check u_rsp_check (
-      .snp_opcode (rsp_snp_opcode),
+      .snp_class  (rsp_snp_class),
       .kind       (rsp_fwded_op ? KIND_RESP_FWDED : KIND_RESP),
       .resp       (rin_flit[`MHN_RSP_RESP]),
       .fwd_state  (rsp_fwd_field),
@@ -270,7 +259,7 @@ module mhn_snoop_engine (
   /* verilator lint_on UNUSEDSIGNAL */
 
   mhn_se_check u_dat_check (
-      .snp_opcode (dat_snp_opcode),
+      .snp_class  (dat_snp_class),
       .kind       (dat_kind),
       .resp       (dat_resp),
       .fwd_state  (dat_fwd_field),
@@ -328,16 +317,14 @@ module mhn_snoop_engine (
   wire timer_expired;
   wire [`MHN_TO_W-1:0] timer_time;
   wire [`MHN_TO_W-1:0] timer_age;
-  wire [SEQ_W-1:0] timer_seq;
   wire [SEQ_W-1:0] timer_next_seq;
+  wire [CS_W-1:0] timer_next_slot;
+  wire [SEQ_W-1:0] timer_next_head_seq;
   wire timer_room;
   wire build_valid;
   wire [TRK_W-1:0] build_trk;
   wire [CS_W-1:0] build_slot;
 
-  // An entry from before the job was issued has a negative age and is stale.
-  wire [SEQ_W-1:0] timer_seq_age = timer_seq - timer_issue_seq;
-  wire timer_current = !timer_seq_age[SEQ_W-1];
   // Answers are judged by their port cycle against their own snoop's
   // deadline. Entries expire in send order, so an answer is shown only when
   // it met the oldest entry's deadline, or no entry is left that expired
@@ -373,23 +360,24 @@ module mhn_snoop_engine (
       .INDEX_W(TIMER_INDEX_W),
       .SEQ_W  (SEQ_W)
   ) u_timer (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .er_to_snp    (er_to_snp),
-      .push         (build_valid),
-      .push_trk     (build_trk),
-      .push_slot    (build_slot),
-      .pop          (timer_pop),
-      .head_expired (timer_expired),
-      .head_trk     (timer_trk),
-      .head_slot    (timer_slot),
-      .head_seq     (timer_seq),
-      .next_head_trk(timer_next_trk),
-      .next_seq     (timer_next_seq),
-      .head_time    (timer_time),
-      .head_age     (timer_age),
-      .now          (now),
-      .room         (timer_room)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .er_to_snp     (er_to_snp),
+      .push          (build_valid),
+      .push_trk      (build_trk),
+      .push_slot     (build_slot),
+      .pop           (timer_pop),
+      .head_expired  (timer_expired),
+      .head_trk      (timer_trk),
+      .head_slot     (timer_slot),
+      .next_head_trk (timer_next_trk),
+      .next_head_slot(timer_next_slot),
+      .next_head_seq (timer_next_head_seq),
+      .next_seq      (timer_next_seq),
+      .head_time     (timer_time),
+      .head_age      (timer_age),
+      .now           (now),
+      .room          (timer_room)
   );
 
   wire [CS_N-1:0] expiring = {CS_N{timer_fire}} & ({{(CS_N - 1) {1'b0}}, 1'b1} << timer_slot);
@@ -469,7 +457,7 @@ module mhn_snoop_engine (
       .rsp_is_owner        (rsp_is_owner),
       .rsp_in_presence     (rsp_in_presence),
       .rsp_dndp            (rsp_dndp),
-      .rsp_snp_opcode      (rsp_snp_opcode),
+      .rsp_snp_class       (rsp_snp_class),
       .rsp_addr            (rsp_addr),
       .dat_trk             (dat_trk),
       .dat_slot            (dat_cslot),
@@ -492,16 +480,18 @@ module mhn_snoop_engine (
       .dat_dndp            (dat_dndp),
       .dat_accepted        (dat_accepted),
       .dat_same_header     (dat_same_header),
-      .dat_snp_opcode      (dat_snp_opcode),
+      .dat_snp_class       (dat_snp_class),
       .dat_addr            (dat_addr),
       .timer_trk           (timer_trk),
       .timer_slot          (timer_slot),
       .timer_next_trk      (timer_next_trk),
+      .timer_next_slot     (timer_next_slot),
+      .timer_next_seq      (timer_next_head_seq),
       .timer_fire          (timer_fire),
       .timer_active        (timer_active),
       .timer_fwd_job       (timer_fwd_job),
       .timer_waiting       (timer_waiting),
-      .timer_issue_seq     (timer_issue_seq),
+      .timer_current       (timer_current),
       .timer_req_opcode    (timer_req_opcode),
       .timer_req_txn       (timer_req_txn),
       .timer_addr          (timer_addr),
@@ -556,163 +546,59 @@ module mhn_snoop_engine (
       .build_lpid_valid(build_lpid_valid)
   );
 
-  // FAULT CLASSES
+  // FAULTS
   // One record per flit. A DataPull that is ignored is logged only when the
-  // rest of the answer is in its set.
-  reg [`MHN_FC_W-1:0] dat_class;
-  reg [`MHN_FC_W-1:0] rsp_class;
+  // rest of the answer is in its set, and an answer outside its set that
+  // also carries a DataPull it may not carry leaves a second record.
+  wire dat_claim_pull = dat_claim && dat_pull_bad;
+  wire rsp_claim_pull = rsp_claim && rsp_pull_bad;
+  wire dat_fault = dat_unknown || dat_quar_flit || dat_dup || dat_claim || dat_mismatch ||
+      dat_bad_pull;
+  wire rsp_fault = rsp_wrong_lane || rsp_unknown || rsp_quar_flit || rsp_stray || rsp_dup ||
+      rsp_claim || rsp_bad_pull;
 
-  always @* begin
-    dat_class = `MHN_FC_BAD_DATAPULL;
-    if (dat_unknown) begin
-      dat_class = `MHN_FC_UNKNOWN_SRC;
-    end else if (dat_quar_flit) begin
-      dat_class = `MHN_FC_QUARANTINED;
-    end else if (dat_dup) begin
-      dat_class = `MHN_FC_DUP_SNPRESP;
-    end else if (dat_claim || dat_mismatch) begin
-      dat_class = `MHN_FC_DIRTY_CLAIM;
-    end
-    rsp_class = `MHN_FC_UNEXP_RSP;
-    if (rsp_wrong_lane) begin
-      rsp_class = `MHN_FC_WRONG_LANE;
-    end else if (rsp_unknown) begin
-      rsp_class = `MHN_FC_UNKNOWN_SRC;
-    end else if (rsp_quar_flit) begin
-      rsp_class = `MHN_FC_QUARANTINED;
-    end else if (rsp_stray && rsp_pull_field) begin
-      rsp_class = `MHN_FC_BAD_DATAPULL;
-    end else if (rsp_dup) begin
-      rsp_class = `MHN_FC_DUP_SNPRESP;
-    end else if (rsp_claim) begin
-      rsp_class = `MHN_FC_DIRTY_CLAIM;
-    end else if (rsp_bad_pull) begin
-      rsp_class = `MHN_FC_BAD_DATAPULL;
-    end
-  end
-
-  // FAULT RECORDS
-  // A record names the tracker entry when the flit came from one of its
-  // snoop targets. An answer outside its set that also carries a DataPull it
-  // may not carry leaves a second record, BAD_DATAPULL, on the second port.
-  reg  [`MHN_FLT_W-1:0] dat_record;
-  reg  [`MHN_FLT_W-1:0] rsp_record;
-  reg  [`MHN_FLT_W-1:0] timer_record;
-  reg  [`MHN_FLT_W-1:0] dat_pull_record;
-  reg  [`MHN_FLT_W-1:0] rsp_pull_record;
-  wire                  dat_claim_pull = dat_claim && dat_pull_bad;
-  wire                  rsp_claim_pull = rsp_claim && rsp_pull_bad;
-  wire                  dat_in_job = dat_live;
-  wire                  rsp_in_job = rsp_live && rsp_target;
-
-  always @* begin
-    dat_record                  = {`MHN_FLT_W{1'b0}};
-    dat_record[`MHN_FLT_CLASS]  = dat_class;
-    dat_record[`MHN_FLT_NID]    = dat_src;
-    dat_record[`MHN_FLT_TXN]    = dat_txn;
-    dat_record[`MHN_FLT_OPCODE] = {{(`MHN_REQ_OP_W - `MHN_DAT_OP_W) {1'b0}}, dat_opcode};
-    dat_record[`MHN_FLT_TRKV]   = dat_in_job;
-    if (dat_in_job) begin
-      dat_record[`MHN_FLT_ADDR] = {dat_addr, 6'b0};
-      dat_record[`MHN_FLT_TRK]  = dat_trk;
-    end
-
-    rsp_record                  = {`MHN_FLT_W{1'b0}};
-    rsp_record[`MHN_FLT_CLASS]  = rsp_class;
-    rsp_record[`MHN_FLT_NID]    = rsp_src;
-    rsp_record[`MHN_FLT_TXN]    = rsp_txn;
-    rsp_record[`MHN_FLT_OPCODE] = {{(`MHN_REQ_OP_W - `MHN_RSP_OP_W) {1'b0}}, rsp_opcode};
-    rsp_record[`MHN_FLT_TRKV]   = rsp_in_job;
-    if (rsp_in_job) begin
-      rsp_record[`MHN_FLT_ADDR] = {rsp_addr, 6'b0};
-      rsp_record[`MHN_FLT_TRK]  = rsp_trk;
-    end
-
-    timer_record                    = {`MHN_FLT_W{1'b0}};
-    timer_record[`MHN_FLT_CLASS]    = `MHN_FC_SNP_TIMEOUT;
-    timer_record[`MHN_FLT_NID]      = er_node_nid[timer_slot*NID_W+:NID_W];
-    timer_record[`MHN_FLT_TXN]      = timer_req_txn;
-    timer_record[`MHN_FLT_OPCODE]   = timer_req_opcode;
-    timer_record[`MHN_FLT_ADDR]     = {timer_addr, 6'b0};
-    timer_record[`MHN_FLT_TRK]      = timer_trk;
-    timer_record[`MHN_FLT_TRKV]     = 1'b1;
-
-    dat_pull_record                 = dat_record;
-    dat_pull_record[`MHN_FLT_CLASS] = `MHN_FC_BAD_DATAPULL;
-    rsp_pull_record                 = rsp_record;
-    rsp_pull_record[`MHN_FLT_CLASS] = `MHN_FC_BAD_DATAPULL;
-  end
-
-  // FAULT QUEUES
-  // Each fault port takes one record a cycle. DAT cannot wait, so it always
-  // writes, while RSP and the timer run only while three places are free.
-  // A record then waits at most eight cycles in the queue. Without snoop data
-  // faults the RSP head is held at most two cycles per pop, so an RSP flit
-  // (at most seven ahead of it) reaches se_flt within about 35 cycles of its
-  // port cycle. Each faulty snoop data flit in that time adds a cycle, so a
-  // node sending bad snoop data every cycle holds RSP back for as long as it
-  // does. The bound checker flags a head held for 32 cycles. The second queue
-  // is written only together with the first, so it never holds more.
-  wire                  dat_fault = dat_unknown || dat_quar_flit || dat_dup || dat_claim ||
-      dat_mismatch || dat_bad_pull;
-  wire                  rsp_fault = rsp_wrong_lane || rsp_unknown || rsp_quar_flit || rsp_stray ||
-      rsp_dup || rsp_claim || rsp_bad_pull;
-  wire fault_head_valid;
-  wire [`MHN_FLT_W-1:0] fault_head;
-  wire fault_room_first;
-  wire fault_room_second;
-  wire second_head_valid;
-  wire [`MHN_FLT_W-1:0] second_head;
-  reg flt_valid_reg;
-  reg [`MHN_FLT_W-1:0] flt_reg;
-  reg flt2_valid_reg;
-  reg [`MHN_FLT_W-1:0] flt2_reg;
-
-  assign fault_room = fault_room_first && fault_room_second;
-
-  mhn_se_fault_queue u_fault_queue (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .wr_valid  ({timer_fire, rsp_fault, dat_fault}),
-      .wr_rec    ({timer_record, rsp_record, dat_record}),
-      .pop       (fault_head_valid),
-      .head_valid(fault_head_valid),
-      .head_rec  (fault_head),
-      .room      (fault_room_first)
+  mhn_se_faults u_faults (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .er_node_nid     (er_node_nid[CS_N*NID_W-1:0]),
+      .dat_fault       (dat_fault),
+      .dat_claim_pull  (dat_claim_pull),
+      .dat_unknown     (dat_unknown),
+      .dat_quar_flit   (dat_quar_flit),
+      .dat_dup         (dat_dup),
+      .dat_dirty_claim (dat_claim || dat_mismatch),
+      .dat_in_job      (dat_live),
+      .dat_src         (dat_src),
+      .dat_txn         (dat_txn),
+      .dat_opcode      (dat_opcode),
+      .dat_addr        (dat_addr),
+      .dat_trk         (dat_trk),
+      .rsp_fault       (rsp_fault),
+      .rsp_claim_pull  (rsp_claim_pull),
+      .rsp_wrong_lane  (rsp_wrong_lane),
+      .rsp_unknown     (rsp_unknown),
+      .rsp_quar_flit   (rsp_quar_flit),
+      .rsp_stray_pull  (rsp_stray && rsp_pull_field),
+      .rsp_dup         (rsp_dup),
+      .rsp_claim       (rsp_claim),
+      .rsp_bad_pull    (rsp_bad_pull),
+      .rsp_in_job      (rsp_live && rsp_target),
+      .rsp_src         (rsp_src),
+      .rsp_txn         (rsp_txn),
+      .rsp_opcode      (rsp_opcode),
+      .rsp_addr        (rsp_addr),
+      .rsp_trk         (rsp_trk),
+      .timer_fire      (timer_fire),
+      .timer_slot      (timer_slot),
+      .timer_req_txn   (timer_req_txn),
+      .timer_req_opcode(timer_req_opcode),
+      .timer_addr      (timer_addr),
+      .timer_trk       (timer_trk),
+      .fault_room      (fault_room),
+      .se_flt_valid    (se_flt_valid),
+      .se_flt          (se_flt),
+      .se_flt2_valid   (se_flt2_valid),
+      .se_flt2         (se_flt2)
   );
-
-  mhn_se_fault_queue u_second_queue (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .wr_valid  ({1'b0, rsp_claim_pull, dat_claim_pull}),
-      .wr_rec    ({rsp_pull_record, rsp_pull_record, dat_pull_record}),
-      .pop       (second_head_valid),
-      .head_valid(second_head_valid),
-      .head_rec  (second_head),
-      .room      (fault_room_second)
-  );
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      flt_valid_reg  <= 1'b0;
-      flt_reg        <= {`MHN_FLT_W{1'b0}};
-      flt2_valid_reg <= 1'b0;
-      flt2_reg       <= {`MHN_FLT_W{1'b0}};
-    end else begin
-      flt_valid_reg  <= fault_head_valid;
-      flt2_valid_reg <= second_head_valid;
-      if (fault_head_valid) begin
-        flt_reg <= fault_head;
-      end
-      if (second_head_valid) begin
-        flt2_reg <= second_head;
-      end
-    end
-  end
-
-  assign se_flt_valid  = flt_valid_reg;
-  assign se_flt        = flt_reg;
-  assign se_flt2_valid = flt2_valid_reg;
-  assign se_flt2       = flt2_reg;
 
 endmodule

@@ -178,15 +178,15 @@ module mhn_snoop_engine_sva (
   wire [3:0] fault_writes = {3'd0, dat_fault} + {3'd0, rsp_fault} + {3'd0, timer_fire};
   a_fault_queue_no_loss :
   assert property (@(posedge clk) disable iff (!rst_n)
-      int'(u_fault_queue.count_reg) + int'(fault_writes) <=
-      FAULT_DEPTH + (u_fault_queue.head_valid ? 1 : 0));
+      int'(u_faults.u_fault_queue.count_reg) + int'(fault_writes) <=
+      FAULT_DEPTH + (u_faults.u_fault_queue.head_valid ? 1 : 0));
   a_fault_queue_drains :
-  assert property (@(posedge clk) disable iff (!rst_n) u_fault_queue.head_valid |=> se_flt_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) u_faults.u_fault_queue.head_valid |=> se_flt_valid);
   // The second port only repeats a record of the first port with its
   // DataPull, so its queue never holds more than the first one.
   a_second_queue_bounded :
   assert property (@(posedge clk) disable iff (!rst_n)
-      u_second_queue.count_reg <= u_fault_queue.count_reg);
+      u_faults.u_second_queue.count_reg <= u_faults.u_fault_queue.count_reg);
   a_second_with_first :
   assert property (@(posedge clk) disable iff (!rst_n)
       (dat_claim_pull |-> dat_fault) and (rsp_claim_pull |-> rsp_fault));
@@ -241,6 +241,29 @@ module mhn_snoop_engine_sva (
   a_timer_buffer_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
       int'(u_timer.buffer_count_reg) + int'(u_timer.read_valid_reg) <= 2);
+
+  // The head's job state is read a cycle ahead at the next head's index and
+  // corrected for that cycle's changes. It must equal a read of this
+  // cycle's registers at the head.
+  localparam integer SEQ_W = 13;
+  wire [  `MHN_TRK_W-1:0] head_trk = u_jobs.timer_trk;
+  wire [`MHN_CSLOT_W-1:0] head_slot = u_jobs.timer_slot;
+  wire [       SEQ_W-1:0] head_issue_seq = u_jobs.u_expiry.seq_reg[head_trk*SEQ_W+:SEQ_W];
+  wire [       SEQ_W-1:0] head_seq_age = u_timer.rd_seq_reg - head_issue_seq;
+  wire                    head_nonempty = u_timer.buffer_count_reg != 2'd0;
+
+  a_head_current_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_nonempty |-> u_jobs.timer_current == !head_seq_age[SEQ_W-1]);
+  a_head_waiting_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_nonempty |-> u_jobs.timer_waiting == waiting_reg[head_trk*CS_N+head_slot]);
+  a_head_active_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_nonempty |-> u_jobs.timer_active == active_reg[head_trk]);
+  a_head_fwd_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_nonempty |-> u_jobs.timer_fwd_job == u_jobs.fwd_reg[head_trk]);
 
 endmodule
 
