@@ -204,7 +204,8 @@ SYN_COUNT_UNITS ?= mhn_req_ingress mhn_tracker mhn_proto_engine mhn_stash_unit \
 	mhn_tracker_record mhn_tracker_wait mhn_tracker_action mhn_tracker_reply \
 	mhn_tracker_in mhn_tracker_fault mhn_tracker_pace mhn_tracker_out \
 	mhn_se_rsp_queue mhn_se_check mhn_se_timer mhn_se_jobs mhn_se_send \
-	mhn_se_fault_queue \
+	mhn_se_fault_queue mhn_se_class mhn_se_source mhn_se_job_read mhn_se_expiry \
+	mhn_se_build_fields mhn_se_faults \
 	mhn_db_din_queue mhn_db_hold mhn_db_fill mhn_db_banks mhn_db_row_bits \
 	mhn_db_copy mhn_db_unexpected mhn_db_dat_out
 SYN_COUNT_JOBS  ?= 2

@@ -589,6 +589,34 @@ already names the next set, and that set is not held meanwhile, so lookups
 may reach it. A set is timed from the first cycle the sweep holds it, and the
 hand-off counts against the set whose lines it carries.
 
+Snoop engine modules
+--------------------
+
+``mhn_snoop_engine`` joins the answer decode of both lanes, the timer
+settling and the modules below by name.
+
+======================  =====================================================
+module                  job
+======================  =====================================================
+mhn_se_rsp_queue        snoop-response queue, its credits and arrival cycles
+mhn_se_source           source lookup of an answer, one-hot and as a slot
+mhn_se_check            allowed-answer sets against the answer class
+mhn_se_jobs             job state, per-target bits, send and done picks,
+                        the merged outcome
+mhn_se_job_read         answer record (classes, owner and stash fields) and
+                        the RSP and DAT read ports
+mhn_se_class            snoop opcode to answer class, used at issue
+mhn_se_expiry           the timer head's job state and fault record, read
+                        a cycle ahead
+mhn_se_build_fields     flit fields of the job in the send build stage
+mhn_se_send             SNP output, its credits and the build stage
+mhn_se_timer            timeout queue in send order, head prefetch
+mhn_se_faults           fault classes and records, both fault queues and
+                        ports
+mhn_se_fault_queue      one fault queue with up to three writes a cycle
+mhn_se_table_read       multiplexer tree of a table held in flops
+======================  =====================================================
+
 Internal interfaces
 -------------------
 
@@ -797,17 +825,17 @@ port of its own:
      - storage
    * - RSP answer
      - TxnID of the queue head
-     - address, opcodes, stash and owner fields, DoNotDataPull, per-target
-       sent, waiting, half and presence bits
+     - address, answer classes, stash and owner fields, DoNotDataPull,
+       per-target sent, waiting, half and presence bits
      - flops, one 128-to-1 read
    * - DAT answer
      - TxnID of the data buffer's head
      - the same, plus the first data beat's header
      - flops, one 128-to-1 read
    * - timer
-     - head of the timeout queue
+     - next head of the timeout queue
      - issue sequence number, active, forwarding and waiting bits
-     - flops, one 128-to-1 read
+     - flops, one 128-to-1 read a cycle ahead
    * - timer record
      - next head of the timeout queue
      - request opcode, request TxnID and address for the timeout record
@@ -825,18 +853,40 @@ port of its own:
 The RSP and DAT answers learn their index only in the cycle the answer is
 shown, and the DAT head belongs to the data buffer, so their fields stay in
 flops with an explicit multiplexer tree each. The per-target bit vectors
-change every cycle and stay in flops too. The timer reads its sequence
-number from flops because a job issued in the cycle before must turn an old
-head entry stale at once. Its record for the fault is read from a RAM at
-the index of the next head, and a head that is not stale was pushed at
-least two cycles after its job was written, so that read never meets the
-write. The flit build stage reads its RAMs with the pick's index, and a
+change every cycle and stay in flops too.
+
+The timer port (``mhn_se_expiry``) reads the job of the next cycle's head
+from the registers of this cycle and keeps the result in flops, so the
+expiry decision starts from flops and does not wait for a 128-to-1 read and
+the sequence subtract. What this cycle changes in that job is registered
+beside it and applied to the head in the next cycle:
+
+* a new job for the head's index turns the head stale;
+* an RSP answer, the last DAT beat or a timeout of the head's target ends
+  its wait;
+* a quarantine of the head's target ends its wait, unless the job is a
+  forwarding snoop.
+
+These are all the changes a job's waiting bit, sequence number or active
+bit can take, so the corrected values equal a read of the head's job in its
+own cycle. The expiry therefore falls in the same cycle as with a direct
+read. The bound checker compares the two in every cycle the queue holds an
+entry (``a_head_current_read``, ``a_head_waiting_read``,
+``a_head_active_read`` and ``a_head_fwd_read``). The record for the fault
+is read from a RAM at the index of the next head, and a head that is not
+stale was pushed at least two cycles after its job was written, so that
+read never meets the write. The flit build stage reads its RAMs with the pick's index, and a
 job is never picked in the cycle it is written because it becomes active
 only in the next cycle.
 
-Opcode choices are decoded once at issue. The ReadOnceMakeInvalid owner
-rule is stored as one bit (SnpUnique for the recorded owner), so every
-reader compares only the slot with the owner and with the stash target.
+Opcode choices are decoded once at issue. The job keeps the answer class
+of its snoop opcode and of its stash opcode, one-hot, in place of the
+opcodes. The ReadOnceMakeInvalid owner rule is stored as one bit (the
+SnpUnique class for the recorded owner), so every reader compares only the
+slot with the owner and with the stash target. ``mhn_se_check`` judges the
+answer's kind, Resp and FwdState against every class at once, because those
+fields arrive with the flit, and the class read from the job only picks the
+result. The flit build stage still reads the opcodes from its RAM.
 
 DAT input
 ~~~~~~~~~
@@ -1484,7 +1534,7 @@ returns unknown data for a read of the row written in that cycle.
        every cycle shows the next entry at once, and a push into a queue
        without entries in the RAM goes straight to the prefetch flops
    * - snoop job table, answer fields (``mhn_se_jobs``)
-     - 16,128, and 9,088 of job state
+     - 16,896, and 9,088 of job state
      - RSP, DAT, timer and send reads of different entries, a write
      - flops
      - the RSP and DAT indices arrive in the cycle of use, and the state
@@ -1664,7 +1714,8 @@ one cell. ``make synth-count`` without ``UNIT`` counts every unit of the
 slice and the submodules of the tracker, the snoop engine and the data
 buffer, two Yosys runs at a time, and writes the ranking to
 ``build/syn_count/all.txt``. A submodule instantiated more than once
-(``mhn_se_check``, ``mhn_se_fault_queue``, ``mhn_rr_arbiter``) is counted
+(``mhn_se_check``, ``mhn_se_class``, ``mhn_se_source``, ``mhn_se_fault_queue``,
+``mhn_rr_arbiter``) is counted
 once, with its default parameters.
 
 .. list-table::
@@ -1893,9 +1944,11 @@ cells of the unit's own map, and the slack is the worst of the unit.
      - +237.1
      - ``dh_row`` to ``dh_owned``
 
-The DAT source of the snoop engine is matched twice, once as the lowest
-slot's index for the job table reads and once one-hot, so that its
-quarantine checks are an AND-OR of the match and not a select by slot.
+The source of each snoop engine lane is found one-hot by
+``mhn_se_source``, each slot checking the slots below it on its own, and the
+slot index for the job table reads is an OR of the one-hot bits. The
+quarantine checks of both lanes are an AND-OR of the one-hot source and not
+a select by slot.
 The tracker compares the second beat of a write with every entry's stored
 first beat, so only a one-bit result is selected by TxnID, and it judges a
 late CompAck from its own entry's selected timer against one deadline

@@ -1,10 +1,13 @@
-// Allowed-answer rules for one snoop response against its snoop class.
+// Allowed-answer rules for one snoop response against its target's answer class.
 
 `include "mhn_defs.vh"
 `include "mhn_se_job.vh"
 
 module mhn_se_check (
-    input  wire [`MHN_SC_W-1:0] snp_class,
+    input  wire [`MHN_SC_W-1:0] plain_class,
+    input  wire [`MHN_SC_W-1:0] stash_class,
+    input  wire                 stash_here,
+    input  wire                 unique_here,
     input  wire [          2:0] kind,
     input  wire [`MHN_ST_W-1:0] resp,
     input  wire [`MHN_ST_W-1:0] fwd_state,
@@ -52,26 +55,48 @@ module mhn_se_check (
       (kind_data && |(resp_bit & 8'b0111_0111)) || (kind_ptl && resp_bit[4]);
   wire invalid_ok = kind_resp && resp_bit[0];
 
-  // A forwarded answer fits only a forwarding snoop.
-  wire fwd_fits = !(kind_fwded || kind_data_fwded) || snp_class[`MHN_SC_FWD];
-  wire owner_ok = fwd_fits && ((snp_class[`MHN_SC_ONCE] && once_ok) ||
-      (snp_class[`MHN_SC_SHARED] && shared_ok) || (snp_class[`MHN_SC_UNIQUE] && unique_ok) ||
-      (snp_class[`MHN_SC_CLEAN_SHARED] && clean_shared_ok) ||
-      ((snp_class[`MHN_SC_MAKE_INV] || snp_class[`MHN_SC_STASH] ||
-      snp_class[`MHN_SC_STASH_INV]) && invalid_ok));
+  wire [`MHN_SC_W-1:0] owner_fits;
+
+  assign owner_fits[`MHN_SC_ONCE]         = once_ok;
+  assign owner_fits[`MHN_SC_SHARED]       = shared_ok;
+  assign owner_fits[`MHN_SC_UNIQUE]       = unique_ok;
+  assign owner_fits[`MHN_SC_MAKE_INV]     = invalid_ok;
+  assign owner_fits[`MHN_SC_CLEAN_SHARED] = clean_shared_ok;
+  assign owner_fits[`MHN_SC_STASH]        = invalid_ok;
+  assign owner_fits[`MHN_SC_STASH_INV]    = invalid_ok;
+  assign owner_fits[`MHN_SC_FWD]          = 1'b0;
+  wire fwded_kind = kind_fwded || kind_data_fwded;
+
+  // CANDIDATE CLASSES
+  // The target's class is the stash class for the stash target, SnpUnique's
+  // for the owner under ReadOnceMakeInvalid and the job's class otherwise.
+  // Each candidate is judged before the slot compares pick one. A forwarded
+  // answer fits only a forwarding snoop.
+  wire plain_owner_ok = (!fwded_kind || plain_class[`MHN_SC_FWD]) && |(plain_class & owner_fits);
+  wire stash_owner_ok = (!fwded_kind || stash_class[`MHN_SC_FWD]) && |(stash_class & owner_fits);
+  wire unique_owner_ok = !fwded_kind && unique_ok;
 
   // NON-OWNER ANSWERS
   // A present node other than the owner holds the line clean or not at all.
-  wire known_class = |snp_class[`MHN_SC_STASH_INV:`MHN_SC_ONCE];
-  wire other_ok = known_class && kind_resp && (resp_bit[`MHN_ST_I] ||
-      (resp_bit[`MHN_ST_SC] && in_presence && snp_class[`MHN_SC_CLEAN_SHARED]));
+  wire other_invalid = kind_resp && resp_bit[`MHN_ST_I];
+  wire other_clean = kind_resp && resp_bit[`MHN_ST_SC] && in_presence;
+  wire plain_other_ok = |plain_class[`MHN_SC_STASH_INV:`MHN_SC_ONCE] &&
+      (other_invalid || (other_clean && plain_class[`MHN_SC_CLEAN_SHARED]));
+  wire stash_other_ok = |stash_class[`MHN_SC_STASH_INV:`MHN_SC_ONCE] &&
+      (other_invalid || (other_clean && stash_class[`MHN_SC_CLEAN_SHARED]));
 
-  assign allowed = is_owner ? owner_ok : other_ok;
+  wire plain_ok = is_owner ? plain_owner_ok : plain_other_ok;
+  wire stash_ok = is_owner ? stash_owner_ok : stash_other_ok;
+  wire unique_target_ok = is_owner ? unique_owner_ok : other_invalid;
+
+  assign allowed = stash_here ? stash_ok : (unique_here ? unique_target_ok : plain_ok);
 
   // DATAPULL
-  wire stash_class = snp_class[`MHN_SC_STASH] || snp_class[`MHN_SC_STASH_INV];
-  wire pull_field = pull_bit && !(kind_fwded || kind_data_fwded);
-  assign pull_ok  = pull_field && stash_class && !dndp && !in_presence && kind_resp;
+  wire plain_stash = plain_class[`MHN_SC_STASH] || plain_class[`MHN_SC_STASH_INV];
+  wire stash_stash = stash_class[`MHN_SC_STASH] || stash_class[`MHN_SC_STASH_INV];
+  wire stash_kind = stash_here ? stash_stash : (!unique_here && plain_stash);
+  wire pull_field = pull_bit && !fwded_kind;
+  assign pull_ok  = pull_field && stash_kind && !dndp && !in_presence && kind_resp;
   assign pull_bad = pull_field && !pull_ok;
 
 endmodule

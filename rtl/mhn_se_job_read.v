@@ -33,7 +33,10 @@ module mhn_se_job_read (
     output wire                                                rsp_is_owner,
     output wire                                                rsp_in_presence,
     output wire                                                rsp_dndp,
-    output wire [                               `MHN_SC_W-1:0] rsp_snp_class,
+    output wire [                               `MHN_SC_W-1:0] rsp_plain_class,
+    output wire [                               `MHN_SC_W-1:0] rsp_stash_class,
+    output wire                                                rsp_stash_here,
+    output wire                                                rsp_unique_here,
     output wire [                             `MHN_LINE_W-1:0] rsp_addr,
     // DAT port
     input  wire [                              `MHN_TRK_W-1:0] dat_trk,
@@ -53,7 +56,10 @@ module mhn_se_job_read (
     output wire                                                dat_dndp,
     output wire                                                dat_accepted,
     output wire                                                dat_same_header,
-    output wire [                               `MHN_SC_W-1:0] dat_snp_class,
+    output wire [                               `MHN_SC_W-1:0] dat_plain_class,
+    output wire [                               `MHN_SC_W-1:0] dat_stash_class,
+    output wire                                                dat_stash_here,
+    output wire                                                dat_unique_here,
     output wire [                             `MHN_LINE_W-1:0] dat_addr,
     output wire [                           `MHN_DAT_OP_W-1:0] dat_first_opcode,
     output wire                                                dat_first_dirty,
@@ -93,7 +99,6 @@ module mhn_se_job_read (
   // CLASS DECODE
   wire [SC_W-1:0] issue_class;
   wire [SC_W-1:0] issue_stash_class;
-  wire [SC_W-1:0] unique_class = {{(SC_W - 1) {1'b0}}, 1'b1} << `MHN_SC_UNIQUE;
 
   mhn_se_class u_issue_class (
       .snp_opcode(trk_snp_opcode),
@@ -208,7 +213,7 @@ module mhn_se_job_read (
   // PER-TARGET CLASS
   // A job may carry one stash target beside its other targets. That target
   // gets the stash class and DoNotDataPull 0. Under ReadOnceMakeInvalid the
-  // owner was sent SnpUnique.
+  // owner was sent SnpUnique. The check picks the class from these compares.
   wire [CS_N-1:0] rsp_sent_row = rsp_row[TARGET_SENT*CS_N+:CS_N];
   wire [CS_N-1:0] rsp_waiting_row = rsp_row[TARGET_WAITING*CS_N+:CS_N];
   wire [CS_N-1:0] rsp_half_row = rsp_row[TARGET_HALF*CS_N+:CS_N];
@@ -218,7 +223,6 @@ module mhn_se_job_read (
   wire rsp_stash = rsp_record[ANSWER_STASH] && (rsp_record[ANSWER_STASH_SLOT+:CS_W] == rsp_slot);
   wire rsp_owner_here = (rsp_owner == rsp_slot);
   wire rsp_unique = rsp_record[ANSWER_UNIQUE] && rsp_owner_here;
-  wire [SC_W-1:0] rsp_plain_class = rsp_unique ? unique_class : rsp_record[ANSWER_PLAIN-1-:SC_W];
 
   wire [CS_N-1:0] dat_sent_row = dat_row[TARGET_SENT*CS_N+:CS_N];
   wire [CS_N-1:0] dat_waiting_row = dat_row[TARGET_WAITING*CS_N+:CS_N];
@@ -229,7 +233,6 @@ module mhn_se_job_read (
   wire dat_stash = dat_record[ANSWER_STASH] && (dat_record[ANSWER_STASH_SLOT+:CS_W] == dat_slot);
   wire dat_owner_here = (dat_owner == dat_slot);
   wire dat_unique = dat_record[ANSWER_UNIQUE] && dat_owner_here;
-  wire [SC_W-1:0] dat_plain_class = dat_unique ? unique_class : dat_record[ANSWER_PLAIN-1-:SC_W];
 
   // READ PORTS
   assign rsp_active = |(active_flat & rsp_select);
@@ -240,7 +243,10 @@ module mhn_se_job_read (
   assign rsp_in_presence = rsp_in_presence_row[rsp_slot];
   assign rsp_is_owner = rsp_record[ANSWER_OWNER_VALID] && rsp_owner_here;
   assign rsp_dndp = rsp_record[ANSWER_DNDP] && !rsp_stash;
-  assign rsp_snp_class = rsp_stash ? rsp_record[ANSWER_STASH_CLASS+:SC_W] : rsp_plain_class;
+  assign rsp_plain_class = rsp_record[ANSWER_PLAIN-1-:SC_W];
+  assign rsp_stash_class = rsp_record[ANSWER_STASH_CLASS+:SC_W];
+  assign rsp_stash_here = rsp_stash;
+  assign rsp_unique_here = rsp_unique;
   assign rsp_addr = rsp_record[ANSWER_W-1-:LINE_W];
 
   assign dat_active = |(active_flat & dat_select);
@@ -252,7 +258,10 @@ module mhn_se_job_read (
   assign dat_is_owner = dat_record[ANSWER_OWNER_VALID] && dat_owner_here;
   assign dat_dndp = dat_record[ANSWER_DNDP] && !dat_stash;
   assign dat_accepted = |(accepted_flat & dat_select);
-  assign dat_snp_class = dat_stash ? dat_record[ANSWER_STASH_CLASS+:SC_W] : dat_plain_class;
+  assign dat_plain_class = dat_record[ANSWER_PLAIN-1-:SC_W];
+  assign dat_stash_class = dat_record[ANSWER_STASH_CLASS+:SC_W];
+  assign dat_stash_here = dat_stash;
+  assign dat_unique_here = dat_unique;
   assign dat_addr = dat_record[ANSWER_W-1-:LINE_W];
 
   // The second beat must repeat the first beat's Opcode, Resp and FwdState

@@ -166,7 +166,10 @@ module mhn_snoop_engine (
   wire rsp_is_owner;
   wire rsp_in_presence;
   wire rsp_dndp;
-  wire [`MHN_SC_W-1:0] rsp_snp_class;
+  wire [`MHN_SC_W-1:0] rsp_plain_class;
+  wire [`MHN_SC_W-1:0] rsp_stash_class;
+  wire rsp_stash_here;
+  wire rsp_unique_here;
   wire [LINE_W-1:0] rsp_addr;
   wire dat_active;
   wire dat_fwd_job;
@@ -178,7 +181,10 @@ module mhn_snoop_engine (
   wire dat_dndp;
   wire dat_accepted;
   wire dat_same_header;
-  wire [`MHN_SC_W-1:0] dat_snp_class;
+  wire [`MHN_SC_W-1:0] dat_plain_class;
+  wire [`MHN_SC_W-1:0] dat_stash_class;
+  wire dat_stash_here;
+  wire dat_unique_here;
   wire [LINE_W-1:0] dat_addr;
   wire timer_active;
   wire timer_fwd_job;
@@ -218,7 +224,10 @@ module mhn_snoop_engine (
   wire rsp_pull_bad;
 
   mhn_se_check u_rsp_check (
-      .snp_class  (rsp_snp_class),
+      .plain_class(rsp_plain_class),
+      .stash_class(rsp_stash_class),
+      .stash_here (rsp_stash_here),
+      .unique_here(rsp_unique_here),
       .kind       (rsp_fwded_op ? KIND_RESP_FWDED : KIND_RESP),
       .resp       (rin_flit[`MHN_RSP_RESP]),
       .fwd_state  (rsp_fwd_field),
@@ -259,7 +268,10 @@ module mhn_snoop_engine (
   /* verilator lint_on UNUSEDSIGNAL */
 
   mhn_se_check u_dat_check (
-      .snp_class  (dat_snp_class),
+      .plain_class(dat_plain_class),
+      .stash_class(dat_stash_class),
+      .stash_here (dat_stash_here),
+      .unique_here(dat_unique_here),
       .kind       (dat_kind),
       .resp       (dat_resp),
       .fwd_state  (dat_fwd_field),
@@ -457,7 +469,10 @@ module mhn_snoop_engine (
       .rsp_is_owner        (rsp_is_owner),
       .rsp_in_presence     (rsp_in_presence),
       .rsp_dndp            (rsp_dndp),
-      .rsp_snp_class       (rsp_snp_class),
+      .rsp_plain_class     (rsp_plain_class),
+      .rsp_stash_class     (rsp_stash_class),
+      .rsp_stash_here      (rsp_stash_here),
+      .rsp_unique_here     (rsp_unique_here),
       .rsp_addr            (rsp_addr),
       .dat_trk             (dat_trk),
       .dat_slot            (dat_cslot),
@@ -480,7 +495,10 @@ module mhn_snoop_engine (
       .dat_dndp            (dat_dndp),
       .dat_accepted        (dat_accepted),
       .dat_same_header     (dat_same_header),
-      .dat_snp_class       (dat_snp_class),
+      .dat_plain_class     (dat_plain_class),
+      .dat_stash_class     (dat_stash_class),
+      .dat_stash_here      (dat_stash_here),
+      .dat_unique_here     (dat_unique_here),
       .dat_addr            (dat_addr),
       .timer_trk           (timer_trk),
       .timer_slot          (timer_slot),
