@@ -244,26 +244,29 @@ module mhn_snoop_engine_sva (
 
   // The head's job state is read a cycle ahead at the next head's index and
   // corrected for that cycle's changes. It must equal a read of this
-  // cycle's registers at the head.
+  // cycle's registers at the head. The expiry uses the job's other bits only
+  // while the head is current, so they are compared only then.
   localparam integer SEQ_W = 13;
   wire [  `MHN_TRK_W-1:0] head_trk = u_jobs.timer_trk;
   wire [`MHN_CSLOT_W-1:0] head_slot = u_jobs.timer_slot;
   wire [       SEQ_W-1:0] head_issue_seq = u_jobs.u_expiry.seq_reg[head_trk*SEQ_W+:SEQ_W];
   wire [       SEQ_W-1:0] head_seq_age = u_timer.rd_seq_reg - head_issue_seq;
   wire                    head_nonempty = u_timer.buffer_count_reg != 2'd0;
+  wire                    head_current = !head_seq_age[SEQ_W-1];
 
   a_head_current_read :
   assert property (@(posedge clk) disable iff (!rst_n)
-      head_nonempty |-> u_jobs.timer_current == !head_seq_age[SEQ_W-1]);
+      head_nonempty |-> u_jobs.timer_current == head_current);
   a_head_waiting_read :
   assert property (@(posedge clk) disable iff (!rst_n)
-      head_nonempty |-> u_jobs.timer_waiting == waiting_reg[head_trk*CS_N+head_slot]);
+      head_nonempty && head_current |->
+      u_jobs.timer_waiting == waiting_reg[head_trk*CS_N+head_slot]);
   a_head_active_read :
   assert property (@(posedge clk) disable iff (!rst_n)
-      head_nonempty |-> u_jobs.timer_active == active_reg[head_trk]);
+      head_nonempty && head_current |-> u_jobs.timer_active == active_reg[head_trk]);
   a_head_fwd_read :
   assert property (@(posedge clk) disable iff (!rst_n)
-      head_nonempty |-> u_jobs.timer_fwd_job == u_jobs.fwd_reg[head_trk]);
+      head_nonempty && head_current |-> u_jobs.timer_fwd_job == u_jobs.fwd_reg[head_trk]);
 
 endmodule
 
