@@ -288,6 +288,13 @@ Weaknesses
   data. That path was timed only inside the snoop engine (``make synth-unit
   UNIT=mhn_snoop_engine UNIT_ABC=quick``), where every RAM pin has at least
   312.7 ps of slack.
+* The snoop timer reads the job of its next head a cycle ahead
+  (``mhn_se_expiry``) and corrects it with the changes of that cycle: a new
+  job for the index, an RSP answer, the last DAT beat, a timeout and a
+  quarantine. That this list is complete rests on reading the job state
+  update and on the bound checker, which compares the result with a direct
+  read of the head's job in every cycle of every simulation
+  (``a_head_current_read`` and three others), not on a proof.
 * Units check quarantine in the cycle they show a flit. A flit that met its
   deadline but waited in the DAT or snoop-response input queue past the
   node's expiry cycle is logged QUARANTINED. A snoop can also expire a few
