@@ -75,16 +75,31 @@ Failing tests and missed targets
        the CompAck take, so the hold went to -253.4 ps and 22 entry expiry
        outputs failed, and that form was not kept.
        ``make synth-unit UNIT=mhn_snoop_engine UNIT_ABC=quick``, which
-       includes the job table, misses by 258.9 ps (``db_din_flit`` to
-       ``se_din_write``, the only failing end point). The path runs through
-       the job table, whose mapped cells carry no names, so its stages were
-       not traced. Timed with the job table as a black box, the same path
-       went from -1.5 ps to +88.2 ps once the DAT source was kept one-hot.
-       ``make synth-unit UNIT=mhn_se_jobs UNIT_ABC=quick`` meets with
-       54.0 ps, and the send slot path that missed by 156.1 ps in ``make
-       synth-split-unit UNIT=mhn_se_jobs`` before the one-hot send pick is
-       no longer among its ten worst. The job table was not timed with the
-       full script.
+       includes the job table, missed by 258.9 ps (``db_din_flit`` to
+       ``se_din_write``, the only failing end point) on the RTL before the
+       answer classes. Read from the RTL, the path ran from the flit's
+       TxnID through the job table's 128-to-1 reads of the answer record
+       and the target row, the stash and owner compares with the source
+       slot, the opcode select, the class decode and the answer sets of
+       ``mhn_se_check`` into ``se_din_write``. The job now keeps one-hot
+       answer classes decoded at issue, and ``mhn_se_check`` judges the
+       flit's kind, Resp and FwdState against the candidate classes while
+       the record is read, so only the slot compares, a class pick and the
+       take conditions follow the read. The snoop timer's expiry decision
+       (head compare, job read at the head's index, sequence subtract)
+       reached the job table at -798.2 ps and the fault queues at -796.0 ps
+       and -819.7 ps in the first whole-slice netlist. It now starts from
+       flops, because the head's job is read a cycle ahead. The engine and
+       job table of this version (``make synth-unit UNIT=mhn_snoop_engine
+       UNIT_ABC=quick`` and ``make synth-unit UNIT=mhn_se_jobs
+       UNIT_ABC=quick``) have not been timed, so whether these paths now
+       meet is not known. The new read at the next head's index hangs on
+       the timer's pop decision, as the timer record RAM's address does.
+       Before these changes ``make synth-unit UNIT=mhn_se_jobs
+       UNIT_ABC=quick`` met with 54.0 ps, and the send slot path that missed
+       by 156.1 ps in ``make synth-split-unit UNIT=mhn_se_jobs`` before the
+       one-hot send pick was no longer among its ten worst. The job table
+       was not timed with the full script.
        ``make synth-unit UNIT=mhn_data_buffer
        UNIT_BLACKBOXES=mhn_db_row_bits`` misses by 426.7 ps
        (``trk_clear_trk`` to ``db_brd_ready``). The same start point misses

@@ -1946,6 +1946,10 @@ cells of the unit's own map, and the slack is the worst of the unit.
      - +237.1
      - ``dh_row`` to ``dh_owned``
 
+The ``mhn_se_jobs`` and ``mhn_snoop_engine`` rows were measured before
+the answer classes, the candidate check and the expiry read a cycle ahead,
+and this version of the two units has not been timed.
+
 The source of each snoop engine lane is found one-hot by
 ``mhn_se_source``, each slot checking the slots below it on its own, and the
 slot index for the job table reads is an OR of the one-hot bits. The
