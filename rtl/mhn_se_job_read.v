@@ -95,6 +95,7 @@ module mhn_se_job_read (
   localparam integer TARGET_PRESENCE = 0;
 
   integer idx1;
+  integer idx2;
 
   // CLASS DECODE
   wire [SC_W-1:0] issue_class;
@@ -146,12 +147,12 @@ module mhn_se_job_read (
   wire [HEAD_W-1:0] dat_head = {dat_opcode, dat_resp, dat_fwd_state};
 
   always @(posedge clk) begin
-    for (idx1 = 0; idx1 < TRK_N; idx1 = idx1 + 1) begin
-      if (issue_select[idx1]) begin
-        answer_reg[idx1*ANSWER_W+:ANSWER_W] <= issue_answer;
+    for (idx2 = 0; idx2 < TRK_N; idx2 = idx2 + 1) begin
+      if (issue_select[idx2]) begin
+        answer_reg[idx2*ANSWER_W+:ANSWER_W] <= issue_answer;
       end
-      if (dat_first_ok && dat_select[idx1]) begin
-        head_reg[idx1*(HEAD_W+1)+:(HEAD_W+1)] <= {dat_head, dat_beat};
+      if (dat_first_ok && dat_select[idx2]) begin
+        head_reg[idx2*(HEAD_W+1)+:(HEAD_W+1)] <= {dat_head, dat_beat};
       end
     end
   end
