@@ -89,7 +89,15 @@ Failing tests and missed targets
        (head compare, job read at the head's index, sequence subtract)
        reached the job table at -798.2 ps and the fault queues at -796.0 ps
        and -819.7 ps in the first whole-slice netlist. It now starts from
-       flops, because the head's job is read a cycle ahead. The engine and
+       flops, because the head's job is read a cycle ahead. In the
+       whole-slice netlist of the RTL before these two changes (with the
+       quarantine view from flops and the timer head's age in a flop), the
+       worst snoop engine endpoints start at the tracker's chain and enter
+       the engine with the data buffer's DAT show decision: -494.9 ps into
+       the fault queue, -477.8 ps into the job table and -475.2 ps into the
+       second fault queue. That report gives each endpoint only its worst
+       path, so how much of the timer's own expiry paths still failed there
+       is not known. The engine and
        job table of this version (``make synth-unit UNIT=mhn_snoop_engine
        UNIT_ABC=quick`` and ``make synth-unit UNIT=mhn_se_jobs
        UNIT_ABC=quick``) have not been timed, so whether these paths now
