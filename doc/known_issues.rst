@@ -91,8 +91,8 @@ Failing tests and missed targets
        and -819.7 ps in the first whole-slice netlist. It now starts from
        flops, because the head's job is read a cycle ahead. In the
        whole-slice netlist (``make synth``) of the RTL before these two
-       changes (with the
-       quarantine view from flops and the timer head's age in a flop), the
+       changes (with the quarantine view from flops and the timer head's
+       age in a flop), the
        worst snoop engine endpoints start at the tracker's chain and enter
        the engine with the data buffer's DAT show decision: -494.9 ps into
        the fault queue, -477.8 ps into the job table and -475.2 ps into the
