@@ -98,12 +98,24 @@ Failing tests and missed targets
        the fault queue, -477.8 ps into the job table and -475.2 ps into the
        second fault queue. That report gives each endpoint only its worst
        path, so how much of the timer's own expiry paths still failed there
-       is not known. The engine and
-       job table of this version (``make synth-unit UNIT=mhn_snoop_engine
-       UNIT_ABC=quick`` and ``make synth-unit UNIT=mhn_se_jobs
-       UNIT_ABC=quick``) have not been timed, so whether these paths now
-       meet is not known. The new read at the next head's index hangs on
-       the timer's pop decision, as the timer record RAM's address does.
+       is not known. On this version ``make synth-unit
+       UNIT=mhn_snoop_engine UNIT_ABC=quick`` misses by 223.3 ps
+       (``db_din_flit[19]``, a SrcID bit, to ``se_din_write``, the only
+       failing end point, 211,637 cells). The worst path is now the DAT
+       source lookup: the NID compares and the first-match pick give the
+       encoded slot at about 1,450 ps, and the compares of that slot with
+       the job's owner and stash slot and the per-target bit selects follow.
+       The job table's record read is no longer on it. ``se_din_take`` meets
+       with 21.6 ps. Using the one-hot source for those compares and
+       selects, as the quarantine checks already do, would take the encoder
+       off the path, and has not been done. In the same netlist every path
+       from the snoop timer meets with at least 900.8 ps (into the head's
+       prefetched job bits) and every path from those bits with at least
+       1,212.1 ps, timed with OpenSTA on the unit's netlist under the
+       constraints of ``syn/unit/sta.tcl``. The new read at the next head's
+       index hangs on the timer's pop decision, as the timer record RAM's
+       address does. ``make synth-unit UNIT=mhn_se_jobs UNIT_ABC=quick``
+       was not run on this version.
        Before these changes ``make synth-unit UNIT=mhn_se_jobs
        UNIT_ABC=quick`` met with 54.0 ps, and the send slot path that missed
        by 156.1 ps in ``make synth-split-unit UNIT=mhn_se_jobs`` before the

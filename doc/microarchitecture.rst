@@ -1934,8 +1934,8 @@ cells of the unit's own map, and the slack is the worst of the unit.
      - +88.2
      - ``db_din_flit`` to ``se_din_write``
    * - ``make synth-unit UNIT=mhn_snoop_engine UNIT_ABC=quick``
-     - 212,430
-     - -258.9
+     - 211,637
+     - -223.3
      - ``db_din_flit`` to ``se_din_write``
    * - ``make synth-unit UNIT=mhn_data_buffer UNIT_BLACKBOXES=mhn_db_row_bits``
      - 67,372
@@ -1946,9 +1946,11 @@ cells of the unit's own map, and the slack is the worst of the unit.
      - +237.1
      - ``dh_row`` to ``dh_owned``
 
-The ``mhn_se_jobs`` and ``mhn_snoop_engine`` rows were measured before
-the answer classes, the candidate check and the expiry read a cycle ahead,
-and this version of the two units has not been timed.
+The ``mhn_se_jobs`` row and the black-box ``mhn_snoop_engine`` row were
+measured before the answer classes, the candidate check and the expiry
+read a cycle ahead, and have not been measured again. The full
+``mhn_snoop_engine`` row is of this version, and on the RTL before it the
+same target gave -258.9 ps with 212,430 cells.
 
 The source of each snoop engine lane is found one-hot by
 ``mhn_se_source``, each slot checking the slots below it on its own, and the
