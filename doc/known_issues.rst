@@ -324,6 +324,13 @@ Weaknesses
   data. That path was timed only inside the snoop engine (``make synth-unit
   UNIT=mhn_snoop_engine UNIT_ABC=quick``), where every RAM pin has at least
   312.7 ps of slack.
+* The answer classes, the candidate check, the expiry read a cycle ahead
+  and the split of the job table and the snoop engine have not been
+  simulated: neither the snoop engine unit bench nor any top-level test has
+  run on them. Only ``make lint``, ``make elab``, the M17 proof of ``make
+  mutant-proofs`` and a one-off Yosys SAT comparison of the new class
+  decode and check with the opcode-based check they replace (equal over
+  all inputs) were run.
 * The snoop timer reads the job of its next head a cycle ahead
   (``mhn_se_expiry``) and corrects it with the changes of that cycle: a new
   job for the index, an RSP answer, the last DAT beat, a timeout and a
