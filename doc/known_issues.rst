@@ -325,12 +325,19 @@ Weaknesses
   UNIT=mhn_snoop_engine UNIT_ABC=quick``), where every RAM pin has at least
   312.7 ps of slack.
 * The answer classes, the candidate check, the expiry read a cycle ahead
-  and the split of the job table and the snoop engine have not been
-  simulated: neither the snoop engine unit bench nor any top-level test has
-  run on them. Only ``make lint``, ``make elab``, the M17 proof of ``make
+  and the split of the job table and the snoop engine were simulated only
+  with a first form of ``a_head_active_read``, which compared the head's
+  prefetched active bit alone. Of 38 top-level runs (smoke, lat_unloaded,
+  tput_mixed, the snp, quar, stash, flt_ and contain_ tests, rand_coh 1
+  and 2, rand_reorder 1, rand_conflict 1 to 3), 11 passed and 27 failed,
+  every failure on that assertion alone: a job done in the cycle before
+  keeps its prefetched active bit while its waiting bits are clear. The
+  assertion now compares the active and waiting bits together, and the
+  runs, flt_mixed_1pct 1 and 2 and the snoop engine unit bench have not
+  been run since. ``make lint``, ``make elab``, the M17 proof of ``make
   mutant-proofs`` and a one-off Yosys SAT comparison of the new class
   decode and check with the opcode-based check they replace (equal over
-  all inputs) were run.
+  all inputs) passed.
 * The snoop timer reads the job of its next head a cycle ahead
   (``mhn_se_expiry``) and corrects it with the changes of that cycle: a new
   job for the index, an RSP answer, the last DAT beat, a timeout and a

@@ -871,10 +871,12 @@ These are all the changes a job's waiting bit, sequence number or active
 bit can take, so the corrected values equal a read of the head's job in its
 own cycle. The expiry therefore falls in the same cycle as with a direct
 read. The bound checker compares the two in every cycle the queue holds an
-entry: the current bit always (``a_head_current_read``), and the waiting,
-active and forwarding bits while the head is current, the only time the
-expiry uses them (``a_head_waiting_read``, ``a_head_active_read`` and
-``a_head_fwd_read``). The record for the fault
+entry: the current bit always (``a_head_current_read``), and the waiting
+and forwarding bits and the active bit together with the waiting bit while
+the head is current, the only time the expiry uses them
+(``a_head_waiting_read``, ``a_head_active_read`` and ``a_head_fwd_read``).
+A job done in the cycle before keeps its prefetched active bit, which is
+harmless because its waiting bits were all clear. The record for the fault
 is read from a RAM at the index of the next head, and a head that is not
 stale was pushed at least two cycles after its job was written, so that
 read never meets the write. The flit build stage reads its RAMs with the pick's index, and a

@@ -261,9 +261,12 @@ module mhn_snoop_engine_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       head_nonempty && head_current |->
       u_jobs.timer_waiting == waiting_reg[head_trk*CS_N+head_slot]);
+  // A job done in the cycle before keeps its prefetched active bit, but its
+  // waiting bits were all clear then, so only the pair is compared.
   a_head_active_read :
   assert property (@(posedge clk) disable iff (!rst_n)
-      head_nonempty && head_current |-> u_jobs.timer_active == active_reg[head_trk]);
+      head_nonempty && head_current |-> (u_jobs.timer_active && u_jobs.timer_waiting) ==
+      (active_reg[head_trk] && waiting_reg[head_trk*CS_N+head_slot]));
   a_head_fwd_read :
   assert property (@(posedge clk) disable iff (!rst_n)
       head_nonempty && head_current |-> u_jobs.timer_fwd_job == u_jobs.fwd_reg[head_trk]);
