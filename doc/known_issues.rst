@@ -329,7 +329,7 @@ Weaknesses
   with a first form of ``a_head_active_read``, which compared the head's
   prefetched active bit alone. Of 38 top-level runs (smoke, lat_unloaded,
   tput_mixed, the snp, quar, stash, flt_ and contain_ tests, rand_coh 1
-  and 2, rand_reorder 1, rand_conflict 1 to 3), 11 passed and 27 failed,
+  and 2, rand_reorder 1, rand_conflict 1 to 3), 15 passed and 23 failed,
   every failure on that assertion alone: a job done in the cycle before
   keeps its prefetched active bit while its waiting bits are clear. The
   assertion now compares the active and waiting bits together, and the
