@@ -332,9 +332,10 @@ Weaknesses
   and 2, rand_reorder 1, rand_conflict 1 to 3), 15 passed and 23 failed,
   every failure on that assertion alone: a job done in the cycle before
   keeps its prefetched active bit while its waiting bits are clear. The
-  assertion now compares the active and waiting bits together, and the
-  runs, flt_mixed_1pct 1 and 2 and the snoop engine unit bench have not
-  been run since. ``make lint``, ``make elab``, the M17 proof of ``make
+  snoop engine unit bench (``make unit-snoop_engine``) stopped on the same
+  assertion at 87 ns. The assertion now compares the active and waiting
+  bits together, and the runs, flt_mixed_1pct 1 and 2 and the unit bench
+  have not been run since. ``make lint``, ``make elab``, the M17 proof of ``make
   mutant-proofs`` and a one-off Yosys SAT comparison of the new class
   decode and check with the opcode-based check they replace (equal over
   all inputs) passed.
