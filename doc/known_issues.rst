@@ -87,16 +87,52 @@ Failing tests and missed targets
        through AND-OR selects of the decoded TxnID brought the late CompAck
        path to +29.8 ps but took the hold to -253.4 ps.
        ``make synth-unit UNIT=mhn_snoop_engine UNIT_ABC=quick``, which
-       includes the job table, misses by 258.9 ps (``db_din_flit`` to
-       ``se_din_write``, the only failing end point). The path runs through
-       the job table, whose mapped cells carry no names, so its stages were
-       not traced. Timed with the job table as a black box, the same path
-       went from -1.5 ps to +88.2 ps once the DAT source was kept one-hot.
-       ``make synth-unit UNIT=mhn_se_jobs UNIT_ABC=quick`` meets with
-       54.0 ps, and the send slot path that missed by 156.1 ps in ``make
-       synth-split-unit UNIT=mhn_se_jobs`` before the one-hot send pick is
-       no longer among its ten worst. The job table was not timed with the
-       full script.
+       includes the job table, missed by 258.9 ps (``db_din_flit`` to
+       ``se_din_write``, the only failing end point) on the RTL before the
+       answer classes. Read from the RTL, the path ran from the flit's
+       TxnID through the job table's 128-to-1 reads of the answer record
+       and the target row, the stash and owner compares with the source
+       slot, the opcode select, the class decode and the answer sets of
+       ``mhn_se_check`` into ``se_din_write``. The job now keeps one-hot
+       answer classes decoded at issue, and ``mhn_se_check`` judges the
+       flit's kind, Resp and FwdState against the candidate classes while
+       the record is read, so only the slot compares, a class pick and the
+       take conditions follow the read. The snoop timer's expiry decision
+       (head compare, job read at the head's index, sequence subtract)
+       reached the job table at -798.2 ps and the fault queues at -796.0 ps
+       and -819.7 ps in the first whole-slice netlist. It now starts from
+       flops, because the head's job is read a cycle ahead. In the
+       whole-slice netlist (``make synth``) of the RTL before these two
+       changes (with the quarantine view from flops and the timer head's
+       age in a flop), the
+       worst snoop engine endpoints start at the tracker's chain and enter
+       the engine with the data buffer's DAT show decision: -494.9 ps into
+       the fault queue, -477.8 ps into the job table and -475.2 ps into the
+       second fault queue. That report gives each endpoint only its worst
+       path, so how much of the timer's own expiry paths still failed there
+       is not known. On this version ``make synth-unit
+       UNIT=mhn_snoop_engine UNIT_ABC=quick`` misses by 223.3 ps
+       (``db_din_flit[19]``, a SrcID bit, to ``se_din_write``, the only
+       failing end point, 211,637 cells). The worst path is now the DAT
+       source lookup: the NID compares and the first-match pick give the
+       encoded slot at about 1,450 ps, and the compares of that slot with
+       the job's owner and stash slot and the per-target bit selects follow.
+       The job table's record read is no longer on it. ``se_din_take`` meets
+       with 21.6 ps. Using the one-hot source for those compares and
+       selects, as the quarantine checks already do, would take the encoder
+       off the path, and has not been done. In the same netlist every path
+       from the snoop timer meets with at least 900.8 ps (into the head's
+       prefetched job bits) and every path from those bits with at least
+       1,212.1 ps, timed with OpenSTA on the unit's netlist under the
+       constraints of ``syn/unit/sta.tcl``. The new read at the next head's
+       index hangs on the timer's pop decision, as the timer record RAM's
+       address does. ``make synth-unit UNIT=mhn_se_jobs UNIT_ABC=quick``
+       was not run on this version.
+       Before these changes ``make synth-unit UNIT=mhn_se_jobs
+       UNIT_ABC=quick`` met with 54.0 ps, and the send slot path that missed
+       by 156.1 ps in ``make synth-split-unit UNIT=mhn_se_jobs`` before the
+       one-hot send pick was no longer among its ten worst. The job table
+       was not timed with the full script.
        In the previous version ``make synth-unit UNIT=mhn_data_buffer
        UNIT_BLACKBOXES=mhn_db_row_bits`` missed by 426.7 ps
        (``trk_clear_trk`` to ``db_brd_ready``), through the line clear's
@@ -405,6 +441,28 @@ Weaknesses
   data. That path was timed only inside the snoop engine (``make synth-unit
   UNIT=mhn_snoop_engine UNIT_ABC=quick``), where every RAM pin has at least
   312.7 ps of slack.
+* The answer classes, the candidate check, the expiry read a cycle ahead
+  and the split of the job table and the snoop engine were simulated only
+  with a first form of ``a_head_active_read``, which compared the head's
+  prefetched active bit alone. Of 38 top-level runs (smoke, lat_unloaded,
+  tput_mixed, the snp, quar, stash, flt_ and contain_ tests, rand_coh 1
+  and 2, rand_reorder 1, rand_conflict 1 to 3), 15 passed and 23 failed,
+  every failure on that assertion alone: a job done in the cycle before
+  keeps its prefetched active bit while its waiting bits are clear. The
+  snoop engine unit bench (``make unit-snoop_engine``) stopped on the same
+  assertion at 87 ns. The assertion now compares the active and waiting
+  bits together, and the runs, flt_mixed_1pct 1 and 2 and the unit bench
+  have not been run since. ``make lint``, ``make elab``, the M17 proof of ``make
+  mutant-proofs`` and a one-off Yosys SAT comparison of the new class
+  decode and check with the opcode-based check they replace (equal over
+  all inputs) passed.
+* The snoop timer reads the job of its next head a cycle ahead
+  (``mhn_se_expiry``) and corrects it with the changes of that cycle: a new
+  job for the index, an RSP answer, the last DAT beat, a timeout and a
+  quarantine. That this list is complete rests on reading the job state
+  update and on the bound checker, which compares the result with a direct
+  read of the head's job in every cycle of every simulation
+  (``a_head_current_read`` and three others), not on a proof.
 * Units check quarantine in the cycle they show a flit. A flit that met its
   deadline but waited in the DAT or snoop-response input queue past the
   node's expiry cycle is logged QUARANTINED. A snoop can also expire a few
