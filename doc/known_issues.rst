@@ -19,40 +19,56 @@ Failing tests and missed targets
      - reason
    * - synthesis
      - ``make synth`` gives a netlist of the whole slice at full size:
-       1,659,005 cells, 341,060 um\ :sup:`2` and 65 macros. That run was of
-       the RTL before this version's tracker record reads, pinned-way limit,
-       credit rules and atomic read fix, and the whole slice has not been
-       synthesized again since. It took 3,991 s
-       with ``SYN_SPLIT_JOBS=5`` on a machine shared with other builds (load
-       average 9 to 20). The unit runs are flattened, the longest first. The
-       slice run took 29 minutes, ``mhn_tracker_record`` 40 and
-       ``mhn_db_row_bits`` 58, most of it in ABC's choice computation
-       (``&dch`` took about 7 minutes of one round in a trial). The join
-       reads the whole netlist to count it and peaks at 14.5 GB.
-       The largest units are ``mhn_tracker_record`` (520,319 cells, when
-       it still had 14 read ports), ``mhn_se_jobs`` (198,642),
-       ``mhn_db_row_bits`` (180,682) and ``mhn_snoop_filter`` (73,018).
-       Before mapping, ``make synth-count`` gives the record 274,476
-       generic cells, above ``mhn_se_jobs`` (155,723).
+       1,477,751 cells, 323,812 um\ :sup:`2` and 65 macros (49
+       ``fakeram7_256x256``, 6 ``fakeram7_64x256``, 5 ``fakeram7_128x64``
+       and 5 ``fakeregfile_128x64``). The run took 4,668 s with
+       ``SYN_SPLIT_JOBS=5`` on a machine shared with other builds (load
+       average up to 22), and the join peaked at 13.0 GB. The longest unit
+       run was ``mhn_db_row_bits`` (70 minutes, 40 of them in ABC), then
+       ``mhn_se_jobs`` and the slice run (33 minutes each) and
+       ``mhn_tracker_in`` and ``mhn_tracker_record`` (25 minutes each).
+       The netlist is of the RTL with the four timing cuts below, before
+       the later changes of this version: the tracker's write data hold
+       from flops and its narrowed record reads, the data buffer's bank
+       order from registered clears and held requests, the snoop engine's
+       answer classes and expiry read a cycle ahead, and the memory read
+       table on two-port register files (which moves two
+       ``fakeram7_128x64`` to ``fakeregfile_128x64``). The whole slice has
+       not been synthesized with those changes. The largest units are
+       ``mhn_tracker_record`` (321,146 cells, from 520,319 in the first
+       run), ``mhn_db_row_bits`` (200,021), ``mhn_se_jobs`` (198,642) and
+       ``mhn_snoop_filter`` (73,018). The first netlist of the whole slice,
+       on the RTL before the record's reads a stage ahead, had 1,659,005
+       cells and 341,060 um\ :sup:`2` (3,991 s).
    * - timing at 400 MHz
      - Static timing of that netlist at the slow corner before placement
-       gives a worst setup slack of -1,591.0 ps and 90,025 of 157,218
-       endpoints failing. Nearly every one of the worst 20,000 paths starts
-       at the snoop timer's quarantine view and runs through the snoop
-       engine's compare, the tracker's take of a DAT beat and the data
-       buffer's show decision into the row bits (-1,591.0 ps), the banks
-       (-1,320.4 ps), the hold store, the ALU, the tracker's fault counts
-       and its reply. The next groups are the tracker chain to the memory
-       write unit (-1,041.9 ps) and the tracker's write data wait to its
-       action unit and to the buffer's copy unit (-1,028.8 ps). This
-       version cuts those three groups: the quarantine view is built from
-       flops only, so a snoop expiry reaches the other units a cycle later,
+       (``make synth``) gives a worst setup slack of -1,305.7 ps, a total
+       negative slack of -20,224,166 ps and 28,630 of 161,232 endpoints
+       failing. The first netlist gave -1,591.0 ps with 90,025 of 157,218
+       failing, nearly every bad path starting at the snoop timer's
+       combinational quarantine view. The cuts of this version removed
+       those groups and the next two: the quarantine view is built from
+       flops only (a snoop expiry reaches the other units a cycle later),
        the memory interface registers the tracker's write post before its
-       collapse, and the posted-write check picks its entry and reads its
-       record a cycle ahead. The snoop timer also keeps its head's age in a
-       flop. The netlist above predates all four cuts. The memory
-       interface's write unit alone meets with +53.7 ps after the post
-       stage (``make synth-unit UNIT=mhn_mi_write UNIT_ABC=quick``).
+       collapse, the posted-write check picks its entry and reads its
+       record a cycle ahead, and the snoop timer keeps its head's age in a
+       flop. Every one of the worst 20,000 endpoints now starts at the
+       tracker's entry valid bits and runs through the memory write
+       arbiter of ``mhn_tracker_out``, the buffer line mark
+       (``trk_pu_lines``) into the data buffer's fill merge and bank order,
+       the DAT input's show decision (``db_din_valid``) and the tracker's
+       write data take, back into the row bits (-1,305.7 ps), the banks
+       (-847.4 ps), the tracker's reply (-623.3 ps), the hold store
+       (-608.0 ps), the fault counts (-603.6 ps), the ALU (-560.4 ps), the
+       write waits (-526.5 ps) and the snoop engine's fault queues and job
+       table (-494.9 ps to -475.2 ps). The data buffer change of this
+       version takes the line mark and the line clear off the front of the
+       bank order, which cuts the first part of that path (see unit timing
+       misses). The show decision into the tracker's take and back into
+       the row bits stays in one cycle. It was not timed on its own and
+       is expected to miss by a few hundred picoseconds. These are the
+       results of two whole-slice runs with fixes between them, and the
+       remaining misses are listed here rather than fixed.
    * - unit timing misses
      - Before this version's tracker input changes, ``make synth-unit
        UNIT=mhn_tracker_in`` missed by 172.4 ps (``db_din_head`` to

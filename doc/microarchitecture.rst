@@ -1686,9 +1686,8 @@ slice's.
 The full-size run of ``make synth`` on this machine, shared with other
 builds, gave these sizes (asap7 cells including submodules and macros, from
 the joined netlist's ``synth_stat.txt``) and flow wall times. It ran on the
-RTL before the tracker record took its reads a stage ahead, so the record's
-figure is that of its 14-port form (see the record's table above for the
-new one).
+RTL with the quarantine view, write post, check pick and timer age cuts,
+before the later changes listed under synthesis in the known issues.
 
 .. list-table::
    :header-rows: 1
@@ -1699,49 +1698,49 @@ new one).
      - area (um^2)
      - flow wall time
    * - ``mhn_tracker_record``
-     - 520,319
-     - 53,460
-     - 40 min
+     - 321,146
+     - 34,479
+     - 25 min
+   * - ``mhn_db_row_bits``
+     - 200,021
+     - 21,622
+     - 70 min
    * - ``mhn_se_jobs``
      - 198,642
      - 25,496
-     - 29 min
-   * - ``mhn_db_row_bits``
-     - 180,682
-     - 19,749
-     - 58 min
+     - 33 min
    * - ``mhn_snoop_filter``
      - 73,018
      - 141,031
-     - 7 min
+     - 11 min
    * - ``mhn_mi_write``
-     - 57,259
-     - 7,859
-     - 5 min
+     - 57,854
+     - 7,978
+     - 6 min
    * - ``mhn_tracker_cam``
      - 53,914
      - 7,391
-     - 8 min
+     - 12 min
    * - ``mhn_err_merge``
      - 51,199
      - 7,050
-     - 8 min
+     - 12 min
    * - ``mhn_tracker_chain``
-     - 48,776
-     - 6,536
-     - 6 min
+     - 47,972
+     - 6,484
+     - 9 min
    * - ``mhn_tracker_in``
-     - 47,074
-     - 4,790
-     - 23 min
+     - 46,107
+     - 4,749
+     - 25 min
    * - the rest of the slice (slice run)
-     - 220,608
-     - 42,488
-     - 29 min
+     - 228,670
+     - 43,378
+     - 33 min
    * - whole slice
-     - 1,659,005
-     - 341,060
-     - 3,991 s
+     - 1,477,751
+     - 323,812
+     - 4,668 s
 
 .. list-table::
    :header-rows: 1

@@ -143,9 +143,9 @@ previous version's run, not repeated separately).
 | proofs | every proof decided | 14 passed, 0 failed: seven unbounded proofs (round-robin wait bound, FIFO order, a single owner after a unique grant, hazard chain order and entry life, REQ and protocol credit counts, read ID pool, the acknowledgement lane's credit floor), each with a cover check; the longest was mi_read_ids at 87.9 s, 90 s for the whole step in the run of `bash .ci/run` | make formal |
 | mutants | every mutant killed, at most two waived | 24 killed, M15 and M18 proved equivalent by eqy, M05 (392 s) and M17 (1,072 s) by their proofs, M02 and M27 survived (both waived); the unmutated control passed every test of the table in 761 s; 1,836 s with 5 jobs in the run of `bash .ci/run` | make mutants |
 | CI wall time | half an hour | 2,901 s: lint 59 s, elab 192 s, sim-build 294 s and test-unit 611 s side by side, test-top 636 s once its build was done, coverage 5 s, formal 130 s and mutants 1,836 s, on an eight-core machine with 23 GB (listed as a miss in doc/known_issues.rst) | bash .ci/run |
-| synthesis and timing at 400 MHz | no negative slack | missed: worst setup slack -1,591.0 ps at the slow corner before placement, total negative slack -50,251,724 ps, 90,025 of 157,218 endpoints failing; 1,659,005 cells, 341,060 um^2, 65 macros (fakeram7_256x256 x49, fakeram7_64x256 x6, fakeram7_128x64 x5, fakeregfile_128x64 x5). Nearly every failing path starts at the snoop timer's quarantine view and crosses the snoop engine, the tracker's DAT take and the data buffer (see doc/known_issues.rst). The netlist is of the RTL before this version's tracker record reads, pinned-way limit, credit rules and atomic read fix. The run took 3,991 s with SYN_SPLIT_JOBS=5 on a machine shared with other builds; the longest unit run was mhn_db_row_bits (58 min) | make synth |
-| unit timing at 400 MHz, slow corner | no negative slack | on this version, with the flow's own mapping of the split run: met in mhn_tracker_chain (+1270.0 ps, 48,776 cells, 6,536 um^2), mhn_err_merge (+809.4 ps, 51,199 cells, 7,050 um^2) and mhn_tracker_wait (+568.1 ps, 31,891 cells, 4,394 um^2); missed in mhn_se_jobs (-156.1 ps, 207,887 cells, 26,169 um^2, active_reg to send_slot), timed before its send pick was changed and not again after it | make synth-split-unit |
-| unit timing at 400 MHz, slow corner, per-unit map | no negative slack | missed in mhn_tracker_in (-151.8 ps quick, er_to_wdata to trk_din_hold) and mhn_snoop_engine with mhn_se_jobs as a black box (-1.5 ps, db_din_flit to se_din_write), both after the DAT input age was registered; before it they gave -178.5 ps and +102.6 ps. Earlier figures, on the RTL before this version's restructuring: mhn_se_timer (+611.6 ps), mhn_se_check (+703.1 ps), mhn_db_row_bits (+354.1 ps, quick), mhn_db_banks (+1265.1 ps), mhn_db_fill (+404.1 ps), mhn_db_hold (+505.7 ps), mhn_db_dat_out (+1334.7 ps), mhn_rr_arbiter (128), mhn_tracker_cam, mhn_snoop_filter, mhn_sf_wq, mhn_sf_resolve, mhn_tracker_front (+103.2 ps, before the pinned-way limit) and mhn_tracker_fault (+216.7 ps) | make synth-unit |
+| synthesis and timing at 400 MHz | no negative slack | missed: worst setup slack -1,305.7 ps at the slow corner before placement, total negative slack -20,224,166 ps, 28,630 of 161,232 endpoints failing; 1,477,751 cells, 323,812 um^2, 65 macros (fakeram7_256x256 x49, fakeram7_64x256 x6, fakeram7_128x64 x5, fakeregfile_128x64 x5). Every one of the worst 20,000 endpoints starts at the tracker's entry valid bits and runs through the memory write pick, the data buffer's bank order and DAT input show decision and the tracker's write data take into the buffer (see doc/known_issues.rst). The netlist is of the RTL with this version's quarantine view, write post, check pick and timer age cuts, before its later timing changes. The run took 4,668 s with SYN_SPLIT_JOBS=5 on a machine shared with other builds, with a 13.0 GB peak; the longest unit run was mhn_db_row_bits (70 min). The first whole-slice netlist gave -1,591.0 ps with 90,025 endpoints failing | make synth |
+| unit timing at 400 MHz, slow corner | no negative slack | on the previous version, with the flow's own mapping of the split run: met in mhn_tracker_chain (+1270.0 ps, 48,776 cells, 6,536 um^2), mhn_err_merge (+809.4 ps, 51,199 cells, 7,050 um^2) and mhn_tracker_wait (+568.1 ps, 31,891 cells, 4,394 um^2); missed in mhn_se_jobs (-156.1 ps, 207,887 cells, 26,169 um^2, active_reg to send_slot), timed before its send pick was changed and not again after it | make synth-split-unit |
+| unit timing at 400 MHz, slow corner, per-unit map | no negative slack | on this version: met in mhn_data_buffer with mhn_db_row_bits as a black box (+99.2 ps, 67,066 cells; it missed by 426.7 ps before the registered clears) and mhn_mi_write (+53.7 ps quick, after the write post stage); missed in mhn_tracker_in (-178.5 ps quick, er_to_compack to late_ack_convert; the write data hold now misses by 16.9 ps, from -136.3 ps) and mhn_snoop_engine with its job table (-223.3 ps quick, db_din_flit to se_din_write, from -258.9 ps); the full script was not run on the last two. Earlier figures, on the RTL before the previous version's restructuring: mhn_se_timer (+611.6 ps), mhn_se_check (+703.1 ps), mhn_db_row_bits (+354.1 ps, quick), mhn_db_banks (+1265.1 ps), mhn_db_fill (+404.1 ps), mhn_db_hold (+505.7 ps), mhn_db_dat_out (+1334.7 ps), mhn_rr_arbiter (128), mhn_tracker_cam, mhn_snoop_filter, mhn_sf_wq, mhn_sf_resolve, mhn_tracker_front (+103.2 ps, before the pinned-way limit) and mhn_tracker_fault (+216.7 ps) | make synth-unit |
 | layout at 400 MHz, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | mhn_req_ingress: 15,308 of 15,308 nets routed, 0 violations, setup +160.5 ps (WC) and +616.4 ps (BC), hold +56.6 ps (WC) and +15.6 ps (BC), 14,718 cells, 1,787.5 um^2, 3,307 s in the flow; placed and routed with half the cycle on each unit port and timed with the committed SDC. The slice goes unit by unit because its more than 1.4 million cells are far past what a layout here can take; mhn_ack_lane, mhn_stash_unit and mhn_proto_engine are listed but not run yet (doc/known_issues.rst) | make pnr (make pnr-unit-mhn_req_ingress) |
 | gate-level netlist from X, control outputs after reset | known in every cycle | routed mhn_req_ingress netlist in Icarus: known in all 2,000 cycles after a 16-cycle reset, with the same counts as its RTL (981 flits, 390 requests, 995 responses and 704 faults shown); unknown from the first cycle without reset | make pnr-gate |
 | whole slice netlist in Icarus | loads, or its size measured | a make synth netlist of 1,477,751 cells ran out of an 8 GB limit after 77 s in Icarus's compiler | make pnr-gate-slice PNR_SLICE_GB=8 |
