@@ -438,6 +438,20 @@ module mhn_tb_top;
     end
   end
 
+`ifdef MHN_TRACE
+  // VCD DUMP
+  // +VCD=file dumps the slice for the whole run. Only a build with
+  // SIM_TRACE=1 has the hook. Verilator ignores $dumpoff, so the run is
+  // cut short with +MAXERR or a short test instead of a window.
+  initial begin
+    string vcd_file;
+    if ($value$plusargs("VCD=%s", vcd_file)) begin
+      $dumpfile(vcd_file);
+      $dumpvars(0, u_dut);
+    end
+  end
+`endif
+
   // TEST RUNNER
   mhn_test_library lib;
   string test_name;
