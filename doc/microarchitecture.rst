@@ -1086,6 +1086,16 @@ as CompData cut-through; a beat the arbiter does not take stays in the line.
 ``mi_mr_done_valid`` pulses when both beats are in, with the beats that went
 out (``mi_mr_done_sent``) and the mapped RespErr.
 
+A read made for a poisoned write (an owner lost at L4 or in its snoop, or a
+copy-back whose data never came) fills the entry's line with every poison
+bit set. The slice ORs the entry's bit of ``trk_poison_read_lines`` into
+``mi_fill_poison`` and ``mi_fill_first_poison``, so the line holds exactly
+the line the write posts. This matters because the entry's own read comes
+after that write's B and finds every byte valid, so it fills nothing. An
+atomic's old line, a copy-filled line and a beat sent from the line
+therefore carry the poison and never memory's stale bytes as good data
+(``a_lost_owner_line_poisoned`` checks the atomic case).
+
 ``trk_mw_valid`` pulses a posted write of the entry's line. The memory
 interface reads the line through ``mi_brd_*`` and uses the byte valid bits
 as WSTRB and the poison bits as WUSER (all set with ``trk_mw_poison_all``).

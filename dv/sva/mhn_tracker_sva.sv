@@ -106,7 +106,13 @@ module mhn_tracker_sva (
     input logic                              write_error_valid_reg,
     input logic [            `MHN_TRK_W-1:0] write_error_trk_reg,
     input logic [            `MHN_TRK_W-1:0] alloc_index,
-    input logic [            `MHN_TRK_W-1:0] spare_index
+    input logic [            `MHN_TRK_W-1:0] spare_index,
+    input logic                              mi_mr_done_valid,
+    input logic [            `MHN_TRK_W-1:0] mi_mr_done_trk,
+    input logic [            `MHN_TRK_N-1:0] memory_read_for_poison_reg,
+    input logic                              se_done_data,
+    input logic                              se_done_owner_lost,
+    input logic                              at_check_poison
 );
 
   localparam int N = `MHN_TRK_N;
@@ -326,6 +332,25 @@ module mhn_tracker_sva (
   assert property (@(posedge clk) disable iff (!rst_n) response_take && response_retry |=> trk_owe_valid);
   a_owe_only_for_retry :
   assert property (@(posedge clk) disable iff (!rst_n) trk_owe_valid |-> $past(response_take && response_retry));
+
+  // OLD LINE OF A LOST OWNER
+  // An atomic whose line was read for an OWNER_LOST write, and that got no
+  // snoop data since, must find its old line poisoned in every chunk.
+  logic [N-1:0] lost_line_reg;
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < N; i++) begin
+      if (!rst_n || (trk_req_accept && alloc_index == i)) begin
+        lost_line_reg[i] <= 1'b0;
+      end else if (se_done_valid && se_done_trk == i && se_done_data && !se_done_owner_lost) begin
+        lost_line_reg[i] <= 1'b0;
+      end else if (mi_mr_done_valid && mi_mr_done_trk == i && memory_read_for_poison_reg[i] &&
+                   is_atomic_reg[i] && !atomic_line_loaded_reg[i]) begin
+        lost_line_reg[i] <= 1'b1;
+      end
+    end
+  end
+  a_lost_owner_line_poisoned :
+  assert property (at_check_valid && lost_line_reg[at_check_trk] |-> at_check_poison);
 
 endmodule
 
