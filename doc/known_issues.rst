@@ -270,17 +270,20 @@ Weaknesses
   model does. For an operand that times out while the read also fails, the
   specification now gives NDERR, which the slice gave and the model did not
   until its rule was fixed.
-* ``rand_faults`` seed 1 fails (``dv/tests/known_fail.txt``) on this
-  version and passed on the RTL before the timing cuts. At cycle 2942 an
-  AtomicSwap of line ``10a69ae201c``, whose lookup no longer found the
-  line's owner (slot 3) in the filter, gets its old line with no poison and
-  RespErr OK, where the reference model expects every chunk poisoned (the
-  owner's data taken as lost) and DERR for the poisoned target. Later reads of the line disagree on poison
-  the same way, and the slice's AXI write of the line matches no value the
-  model owes. The model's RespErr rule for merged lines, changed in this
-  version, touches neither poison nor the atomic rules, so the timing cuts
-  are the suspects (the quarantine view seen a cycle later most of all).
-  The cause is not traced.
+* ``rand_faults`` seed 1 failed once the timing cuts shifted its cycles. An
+  AtomicSwap whose lookup found the line's owner quarantined (by a credit
+  timeout some 160 cycles earlier) read the line for the OWNER_LOST write
+  into its own buffer line, and then read it again after that write's B.
+  The second read found every byte valid and filled nothing, so memory's
+  poison was dropped and the atomic got its old line unpoisoned with OK.
+  The quarantine view and the owner-lost decision were right. The fill of a
+  read made for a poisoned write now sets every poison bit, and the test
+  passes. The cuts did not change the fill path, so they only moved this
+  seed onto it. ``a_lost_owner_line_poisoned`` checks the atomic case, and
+  it fails on this seed without the fix. We found no
+  directed test of an atomic, a copy-filled read or a beat sent from the
+  line behind a lost owner, so those cases are exercised only by the random
+  runs.
 * ``flt_axi_flood`` seed 1 failed once the write post and check stages
   were added. A ReadPreferUnique whose owner answered with SnpRespDataPtl
   filled the rest of its line from a memory read that got DECERR, and the
