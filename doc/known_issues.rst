@@ -270,16 +270,6 @@ Failing tests and missed targets
        runs no more than one top-level build per 6 GB of memory at a time.
        The longest rows are the two mutant proofs (M17 1,072 s, M05 392 s),
        which start first. The step is still the largest part of the run.
-   * - ``tb_mem_if`` back-to-back reads
-     - With memory reads in arrival order, a new read goes to the read
-       table while the table holds reads, and the table's one-port RAM
-       cannot refill the head queue in a cycle with a write. The unit test
-       that queues 24 reads behind a held ARREADY and then adds 8 reads
-       every other cycle now sees the head queue run dry twice, so its check
-       that waiting reads leave back to back fails (2 gaps in 32 ARs, 15,129
-       checks passed and this one failed, ``make unit-mem_if``). A
-       two-port table (the 128x64 1R1W register file) would let a write and
-       a refill share a cycle, and has not been tried.
    * - credit_queue_full
      - The life derivation gives its 3,712 cycles for a memory service
        bound M of 64 cycles and adds at most 24 cycles for every cycle of M
@@ -762,8 +752,13 @@ Weaknesses
   after it, and one Comp NDERR with one QUARANTINED fault for every REQ of
   the node from the expiry on. For the other nodes it checks that every
   RetryAck is followed by the grant owed to it within k x G and that their
-  entries retire within 3,712 cycles. This form has not been run yet. In
-  the last run of the earlier form, which expected every grant of the node
+  entries retire within 3,712 cycles. This form passes (``make test``,
+  seed 1): the node had 10 requests, 4 RetryAcks and one grant, which
+  expired at cycle 3,549, and its 5 later requests were refused with 5
+  QUARANTINED records; another node waited at most 17,754 cycles from a
+  RetryAck to its PCrdGrant against a bound of 164,928, and the other
+  nodes' 579 entries retired within 834 cycles. In the last run of the
+  earlier form, which expected every grant of the node
   to expire without a quarantine (``make test`` on the version before this
   one, seed 1), the
   node had 10 requests, 4 RetryAcks and 1 grant, its last five ReadOnces
@@ -788,7 +783,14 @@ Weaknesses
   takes that reading: in a quiet slice a sharer's snoop expires at
   *s* + T + 1, so the node's flits valid at that cycle and the next are
   logged QUARANTINED on every input and those valid one cycle earlier are
-  taken. The test has not been run yet.
+  taken. The slice meets every check of the test (``make test``, seed 1),
+  but the reference model disagrees at the expiry cycle, so the test is
+  listed as failing. The specification decides for the slice (a flit valid
+  at the port in the expiry cycle is logged QUARANTINED). The model takes
+  the node's CompAck and write data of that cycle as UNEXP_RSP and
+  UNEXP_DAT, predicts no fault for its REQ, and cannot match the one
+  QUARANTINED record that the slice merges from the four flits. The model
+  has not been fixed.
 * The chains of ``life_owner_chain`` (eight nodes' ReadUniques and two
   nodes' AtomicLoads on one line, owners answering five cycles before
   SNP_TIMEOUT without data, CompAcks five cycles before COMPACK_TIMEOUT,

@@ -1189,14 +1189,14 @@ is registered in the next cycle when no read waits. Waiting reads leave from
 an eight-place head queue in flops, one AR a cycle while an ID is free. A
 new read that finds the head queue full goes to the read table, a RAM
 indexed by tracker with the order of its reads kept beside it, and the table
-refills the head queue in cycles with no table write. Reads take the AR
+refills the head queue in the cycle it is written too. Reads take the AR
 in the order they arrive. A new read enters the head queue only while the
 table is empty, and goes to the AR stage only while nothing waits, because a
 new read that passed the table could starve it for as long as new reads
 kept the head queue full (``a_read_order`` checks the order). The table
-is one-port, so a new read written to it blocks the refill in that cycle,
-and under a run of new reads the head queue can run dry while the table
-still holds reads (see the known issues). Every R
+sits on two-port register files, so a new read and the refill share a
+cycle. Their rows always differ, because an entry has one memory read at a
+time. Every R
 beat is written into the entry's line through ``mi_fill_*`` (always taken,
 fills invalid bytes only), except the beats of an atomic's failed read.
 ``mi_fill_err`` is high on a first beat that failed and on a last beat when
@@ -1611,9 +1611,9 @@ returns unknown data for a read of the row written in that cycle.
      - read at several rows every cycle
    * - memory read table (``mhn_mi_read``)
      - 8,832
-     - one write or one read
-     - two ``fakeram7_128x64`` side by side
-     - a write and a read never share a cycle; the head queue in flops feeds the AR
+     - one write and one read
+     - two ``fakeregfile_128x64`` side by side
+     - a new read and a refill of the head queue share a cycle; the head queue in flops feeds the AR
    * - snoop timeout queue (``mhn_se_timer``)
      - 5,888
      - one push and one head read

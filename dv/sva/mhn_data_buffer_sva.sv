@@ -456,6 +456,7 @@ endmodule
 module mhn_db_hold_sva (
     input logic                  clk,
     input logic                  rst_n,
+    input logic [`MHN_TRK_N-1:0] line_clear,
     input logic [`MHN_TRK_W-1:0] head_line,
     input logic                  head_beat,
     input logic                  head_cancel,
@@ -496,8 +497,10 @@ module mhn_db_hold_sva (
   a_landing_free_stage :
   assert property (@(posedge clk) disable iff (!rst_n) landing_valid_reg |-> !release_valid_reg);
 
+  // A release started in its line's clear cycle is dropped with the line.
   a_landing_follows :
-  assert property (@(posedge clk) disable iff (!rst_n) release_start |=> landing_valid_reg);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      release_start && !line_clear[head_line] |=> landing_valid_reg);
 
   // Bound derived in the microarchitecture notes (bank order and wait
   // bounds). A release whose line is cleared in this cycle may still go,
