@@ -26,6 +26,9 @@ module mhn_proto_engine (
     input  wire                     trk_pe_bi_valid,
     input  wire [   `MHN_TRK_W-1:0] trk_pe_bi_trk,
     input  wire                     trk_pe_retry_ok,
+    input  wire                     trk_pe_plain,
+    input  wire                     trk_pe_slot_short,
+    input  wire                     trk_pe_pace_short,
     // decision at L4
     output wire                     pe_redo,
     output wire                     pe_retry,
@@ -381,7 +384,14 @@ module mhn_proto_engine (
   wire need_way = new_line & update_valid & (|update_presence);
   wire need_back_invalidation = need_way & sf_res_victim_valid;
   wire keep_line = update_valid ? (|update_presence) : sf_res_hit;
-  assign pe_retry = trk_pe_valid & trk_pe_retry_ok & keep_line;
+  // A request with AllowRetry 1 is also retried when its victim finds no
+  // entry outside the credited reserve, when it is an atomic and six operand
+  // slots are claimed, or when it would queue a DBIDResp or CompDBIDResp
+  // behind four held ones.
+  wire short_of_entry = need_back_invalidation & ~trk_pe_bi_free;
+  wire short_of_pace = write_data_valid & trk_pe_pace_short;
+  assign pe_retry = trk_pe_valid & ((trk_pe_retry_ok & keep_line) |
+      (trk_pe_plain & (short_of_entry | trk_pe_slot_short | short_of_pace)));
   assign pe_redo = trk_pe_valid & ~pe_retry & need_way &
       (~sf_res_alloc_ok | (need_back_invalidation & ~trk_pe_bi_free));
   wire go = trk_pe_valid & ~pe_redo & ~pe_retry;

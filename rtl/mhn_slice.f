@@ -57,4 +57,5 @@ rtl/mhn_tracker_reply.v
 rtl/mhn_tracker_wait.v
 rtl/mhn_tracker_fault.v
 rtl/mhn_tracker_pace.v
+rtl/mhn_tracker_reserve.v
 rtl/mhn_slice.v

@@ -378,6 +378,9 @@ module mhn_slice (
   wire                              trk_pe_bi_valid;
   wire [`MHN_TRK_W-1:0]             trk_pe_bi_trk;
   wire                              trk_pe_retry_ok;
+  wire                              trk_pe_plain;
+  wire                              trk_pe_slot_short;
+  wire                              trk_pe_pace_short;
   wire                              pe_redo;
   wire                              pe_retry;
   wire                              pe_upd_valid;
@@ -655,6 +658,9 @@ module mhn_slice (
       .trk_pe_bi_valid(trk_pe_bi_valid),
       .trk_pe_bi_trk(trk_pe_bi_trk),
       .trk_pe_retry_ok(trk_pe_retry_ok),
+      .trk_pe_plain(trk_pe_plain),
+      .trk_pe_slot_short(trk_pe_slot_short),
+      .trk_pe_pace_short(trk_pe_pace_short),
       .pe_redo(pe_redo),
       .pe_retry(pe_retry),
       .pe_upd_valid(pe_upd_valid),
@@ -746,6 +752,9 @@ module mhn_slice (
       .trk_pe_bi_valid(trk_pe_bi_valid),
       .trk_pe_bi_trk(trk_pe_bi_trk),
       .trk_pe_retry_ok(trk_pe_retry_ok),
+      .trk_pe_plain(trk_pe_plain),
+      .trk_pe_slot_short(trk_pe_slot_short),
+      .trk_pe_pace_short(trk_pe_pace_short),
       .pe_redo(pe_redo),
       .pe_retry(pe_retry),
       .pe_upd_valid(pe_upd_valid),

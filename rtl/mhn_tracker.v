@@ -191,6 +191,9 @@ module mhn_tracker (
     output wire                              trk_pe_bi_valid,
     output wire [            `MHN_TRK_W-1:0] trk_pe_bi_trk,
     output wire                              trk_pe_retry_ok,
+    output wire                              trk_pe_plain,
+    output wire                              trk_pe_slot_short,
+    output wire                              trk_pe_pace_short,
     input  wire                              pe_redo,
     input  wire                              pe_retry,
     input  wire                              pe_upd_valid,
@@ -389,6 +392,13 @@ module mhn_tracker (
   wire [              `MHN_TRK_N-1:0] atomic_line_loaded_reg;
   wire [              `MHN_TRK_W-1:0] l4_trk_reg;
   wire                                l4_valid_reg;
+  wire                                bi_room;
+  wire [                         4:0] data_held;
+  wire                                sweep_room;
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
+  wire [                         3:0] slot_claims_reg;
+  wire [                         3:0] credit_reserve;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire                                lookup_fire;
   wire [              `MHN_TRK_N-1:0] lookup_busy_reg;
   wire [              `MHN_TRK_N-1:0] lookup_done_reg;
@@ -627,6 +637,8 @@ module mhn_tracker (
       .sf_pz_valid             (sf_pz_valid),
       .sf_pz_addr              (sf_pz_addr),
       .trk_pz_ready            (trk_pz_ready),
+      .bi_room                 (bi_room),
+      .sweep_room              (sweep_room),
       .trk_pe_valid            (trk_pe_valid),
       .trk_pe_trk              (trk_pe_trk),
       .trk_pe_opcode           (trk_pe_opcode),
@@ -638,6 +650,7 @@ module mhn_tracker (
       .trk_pe_bi_valid         (trk_pe_bi_valid),
       .trk_pe_bi_trk           (trk_pe_bi_trk),
       .trk_pe_retry_ok         (trk_pe_retry_ok),
+      .trk_pe_plain            (trk_pe_plain),
       .pe_redo                 (pe_redo),
       .pe_retry                (pe_retry),
       .pe_bi_valid             (pe_bi_valid),
@@ -713,6 +726,32 @@ module mhn_tracker (
       .line_clear_grant        (line_clear_grant),
       .credit_release_fire        (credit_release_fire),
       .credit_release_grant       (credit_release_grant)
+  );
+
+  // CREDITED RESERVE AND OPERAND SLOT CLAIMS
+  mhn_tracker_reserve u_reserve (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .valid_reg       (valid_reg),
+      .credited_reg    (credited_reg),
+      .lookup_done_reg (lookup_done_reg),
+      .pull_reg        (pull_reg),
+      .is_atomic_reg   (is_atomic_reg),
+      .ing_req_valid   (ing_req_valid),
+      .ing_req_credited(ing_req[`MHN_RQ_CREDITED]),
+      .ing_pcrd_reserve(ing_pcrd_reserve),
+      .free_count      (trk_free_count),
+      .l3_trk_reg      (l3_trk_reg),
+      .l4_engine_go    (l4_engine_go),
+      .at_done_valid   (at_done_valid),
+      .atomic_slot_fire(atomic_slot_fire),
+      .data_held       (data_held),
+      .bi_room         (bi_room),
+      .sweep_room      (sweep_room),
+      .slot_short      (trk_pe_slot_short),
+      .pace_short      (trk_pe_pace_short),
+      .slot_claims_reg (slot_claims_reg),
+      .credit_reserve  (credit_reserve)
   );
 
   mhn_tracker_chain u_chain (
@@ -1285,7 +1324,8 @@ module mhn_tracker (
       .response_opcode_flat   (response_opcode_flat),
       .response_take          (response_take),
       .response_index         (response_index),
-      .response_paced         (response_paced)
+      .response_paced         (response_paced),
+      .data_held              (data_held)
   );
 
   mhn_tracker_out u_out (

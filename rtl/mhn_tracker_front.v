@@ -36,6 +36,8 @@ module mhn_tracker_front (
     input  wire                                sf_pz_valid,
     input  wire [             `MHN_LINE_W-1:0] sf_pz_addr,
     output wire                                trk_pz_ready,
+    input  wire                                bi_room,
+    input  wire                                sweep_room,
     // protocol engine and stash unit
     output wire                                trk_pe_valid,
     output wire [              `MHN_TRK_W-1:0] trk_pe_trk,
@@ -48,6 +50,7 @@ module mhn_tracker_front (
     output wire                                trk_pe_bi_valid,
     output wire [              `MHN_TRK_W-1:0] trk_pe_bi_trk,
     output wire                                trk_pe_retry_ok,
+    output wire                                trk_pe_plain,
     input  wire                                pe_redo,
     input  wire                                pe_retry,
     input  wire                                pe_bi_valid,
@@ -219,7 +222,9 @@ module mhn_tracker_front (
   wire         cap_hit = chained & (chain_len >= `MHN_CHAIN_CAP);
   wire [ TW:0] reserve_plain = `MHN_TRK_BI_RESERVE + {{(TW - 1) {1'b0}}, ing_pcrd_reserve};
   wire         room_plain = (free_count_reg > reserve_plain);
-  wire         room_credit = (free_count_reg > `MHN_TRK_BI_RESERVE);
+  // A credited request finds its reserved entry, because back-invalidations
+  // of other requests and the sweep leave the reserved entries free.
+  wire         room_credit = (free_count_reg > {{(TW - 1) {1'b0}}, 2'd1});
   wire [N-1:0] replay_request = valid_reg & head_reg & lookup_pending_reg & ~lookup_busy_reg;
   wire         l1_slot = chained | ~replay_any;
 
@@ -341,8 +346,8 @@ module mhn_tracker_front (
       (l4_opcode_reg == `MHN_OP_STASH_ONCE_UNIQUE) || (l4_opcode_reg == `MHN_OP_STASH_ONCE_SEP_SHARED) ||
       (l4_opcode_reg == `MHN_OP_STASH_ONCE_SEP_UNIQUE);
   // The spare entry is the highest free one. A request is accepted only with
-  // more than MHN_TRK_BI_RESERVE entries free, so the spare never meets the
-  // lowest free entry it takes, and the spare needs no wait on the accept.
+  // two or more entries free, so the spare never meets the lowest free entry
+  // it takes, and the spare needs no wait on the accept.
   assign stash_path = is_stash & ~l4_pull_reg;
   always @(*) begin
     spare_index = free_highest;
@@ -372,8 +377,10 @@ module mhn_tracker_front (
       l4_pin_full_reg <= (l3_pin_count >= `MHN_SF_PIN_LIMIT);
     end
   end
-  wire l4_retry_ok = l4_pin_full_reg & ~l4_credited_reg & ~l4_pull_reg;
+  wire l4_plain = ~l4_credited_reg & ~l4_pull_reg;
+  wire l4_retry_ok = l4_pin_full_reg & l4_plain;
   assign trk_pe_retry_ok = l4_retry_ok;
+  assign trk_pe_plain = l4_plain;
 
   // STASH OFFERS
   // A usable target that the lookup does not find in P gets an offer.
@@ -395,9 +402,13 @@ module mhn_tracker_front (
   wire stash_offer_any = l4 & ~l4_requester_quarantined & (stash_path | trk_pe_stash) & l4_stash_offer;
 
   // Every offer holds a way, and a StashOnce that hits keeps its line's way,
-  // so both are retried at the limit. The engine decides the other requests.
-  wire l4_stash_retry = l4_retry_ok & ~l4_requester_quarantined &
-      (stash_offer_any | (l4 & stash_path & sf_res_hit));
+  // so both are retried at the limit. An offer with AllowRetry 1 whose victim
+  // finds no entry outside the credited reserve is retried as well. The
+  // engine decides the other requests.
+  wire stash_entry_short = ~sf_res_hit & sf_res_alloc_ok & sf_res_victim_valid & ~trk_pe_bi_free;
+  wire l4_stash_retry = ~l4_requester_quarantined &
+      ((l4_retry_ok & (stash_offer_any | (l4 & stash_path & sf_res_hit))) |
+       (l4_plain & stash_offer_any & stash_entry_short));
   wire stash_offer = stash_offer_any & ~l4_stash_retry;
   wire stash_reserve = stash_offer & ~sf_res_hit;
   wire stash_reserve_redo = stash_reserve & (~sf_res_alloc_ok | (sf_res_victim_valid & ~trk_pe_bi_free));
@@ -417,7 +428,7 @@ module mhn_tracker_front (
   assign trk_pe_opcode            = l4_opcode_reg;
   assign trk_pe_slot              = l4_slot_reg;
   assign trk_pe_trusted           = l4_trusted_reg;
-  assign trk_pe_bi_free           = |free_entry;
+  assign trk_pe_bi_free           = l4_credited_reg ? |free_entry : bi_room;
   assign trk_pe_bi_valid          = victim_alloc;
   assign trk_pe_bi_trk            = spare_index;
 
@@ -449,9 +460,10 @@ module mhn_tracker_front (
   end
 
   // RELEASE SWEEP POISON ENTRIES
-  // A sweep line takes an entry outside every chain. Reads of the line wait
-  // for its poisoned write like for any posted write.
-  assign trk_pz_ready = ~l4_valid_reg & (free_count_reg > 1);
+  // A sweep line takes an entry outside every chain and outside the credited
+  // reserve. Reads of the line wait for its poisoned write like for any
+  // posted write.
+  assign trk_pz_ready = ~l4_valid_reg & sweep_room;
   assign sweep_alloc  = sf_pz_valid & trk_pz_ready;
 
   // BUFFER LINE CLEAR

@@ -13,7 +13,14 @@ module mhn_tracker_pace_sva (
     input wire                     response_take,
     input wire [   `MHN_TRK_W-1:0] response_index,
     input wire [`MHN_WD_OWED_W-1:0] owed_sum_reg,
-    input wire [`MHN_WD_OWED_W-1:0] owed_total
+    input wire [`MHN_WD_OWED_W-1:0] owed_total,
+    input wire [                4:0] count_reg,
+    input wire [                1:0] push_count,
+    input wire [   `MHN_TRK_N-1:0] data_rising,
+    input wire [   `MHN_TRK_N-1:0] rising_lowest,
+    input wire [   `MHN_TRK_N-1:0] rising_highest,
+    input wire [   `MHN_TRK_N-1:0] data_waiting,
+    input wire [   `MHN_TRK_N-1:0] head_bit
 );
 
   // BUDGET
@@ -24,6 +31,18 @@ module mhn_tracker_pace_sva (
   a_paced_not_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
       response_take |-> !response_paced[response_index]);
+
+  // ORDER QUEUE
+  // At most two responses are queued in a cycle, so none misses the queue.
+  // Four held responses retry the requests with AllowRetry 1, so with the
+  // two credited requests at most six wait, far from the queue's depth.
+  a_two_pushes :
+  assert property (@(posedge clk) disable iff (!rst_n) (data_rising & ~rising_lowest & ~rising_highest) == '0);
+  a_order_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) count_reg + push_count <= 5'd6);
+  a_only_head_sent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      response_take && data_waiting[response_index] |-> head_bit[response_index]);
 
   // WAIT NEVER RESTARTED
   // Once a write data wait runs, no response is queued for its entry until

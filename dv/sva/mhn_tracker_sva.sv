@@ -94,7 +94,18 @@ module mhn_tracker_sva (
     input logic                              write_error_valid_reg,
     input logic [            `MHN_TRK_W-1:0] write_error_trk_reg,
     input logic [            `MHN_TRK_W-1:0] alloc_index,
-    input logic [            `MHN_TRK_W-1:0] spare_index
+    input logic [            `MHN_TRK_W-1:0] spare_index,
+    input logic [                       3:0] credit_reserve,
+    input logic [                       3:0] slot_claims_reg,
+    input logic                              trk_pe_valid,
+    input logic                              trk_pe_plain,
+    input logic                              trk_pe_pull,
+    input logic                              l4,
+    input logic                              l4_redo,
+    input logic                              l4_requester_quarantined,
+    input logic                              l4_engine_go,
+    input logic                              victim_alloc,
+    input logic                              sweep_alloc
 );
 
   localparam int N = `MHN_TRK_N;
@@ -279,6 +290,33 @@ module mhn_tracker_sva (
   assert property (@(posedge clk) disable iff (!rst_n) response_take && response_retry |=> trk_owe_valid);
   a_owe_only_for_retry :
   assert property (@(posedge clk) disable iff (!rst_n) trk_owe_valid |-> $past(response_take && response_retry));
+
+  // CREDITED RESERVE
+  // Back-invalidations of requests with AllowRetry 1 and sweep lines leave
+  // free the entries reserved for credited requests and their
+  // back-invalidations, so a credited lookup never waits for an entry.
+  wire l4_credited = trk_pe_valid && !trk_pe_plain && !trk_pe_pull;
+  a_reserve_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) {1'b0, credit_reserve} <= trk_free_count);
+  a_plain_victim_outside_reserve :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   victim_alloc && !l4_credited |-> trk_free_count > {4'd0, credit_reserve});
+  a_sweep_outside_reserve :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   sweep_alloc |-> trk_free_count > {4'd0, credit_reserve} + 1);
+  a_credited_no_redo :
+  assert property (@(posedge clk) disable iff (!rst_n) l4 && l4_credited |-> !l4_redo);
+
+  // OPERAND SLOT CLAIMS
+  // Claims never pass the eight slots, so an atomic that waits for a slot
+  // always finds one free.
+  a_claims_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_claims_reg <= 4'd8);
+  a_claim_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   l4_engine_go && is_atomic_reg[l4_trk_reg] |-> slot_claims_reg < 4'd8);
+  a_slot_free_for_waiter :
+  assert property (@(posedge clk) disable iff (!rst_n) |(atomic_slot_wanted_reg & valid_reg) |-> at_slot_avail);
 
 endmodule
 

@@ -177,7 +177,7 @@ module tb_tracker;
   logic [`MHN_TRK_W-1:0] trk_pe_trk, trk_pe_bi_trk;
   logic [`MHN_REQ_OP_W-1:0] trk_pe_opcode;
   logic [  `MHN_SLOT_W-1:0] trk_pe_slot;
-  logic trk_pe_retry_ok, pe_retry;
+  logic trk_pe_retry_ok, trk_pe_plain, trk_pe_slot_short, trk_pe_pace_short, pe_retry;
   logic pe_redo, pe_upd_valid, pe_upd_line_valid, pe_upd_owner_valid, pe_bi_valid;
   logic [`MHN_CSLOT_N-1:0] pe_upd_presence, pe_snp_targets;
   logic [`MHN_CSLOT_W-1:0] pe_upd_owner;

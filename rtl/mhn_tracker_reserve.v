@@ -1,0 +1,101 @@
+// Tracker reservations for credited requests: back-invalidation entries and atomic operand slots.
+
+`include "mhn_defs.vh"
+
+module mhn_tracker_reserve (
+    input  wire                  clk,
+    input  wire                  rst_n,
+    // entry state
+    input  wire [`MHN_TRK_N-1:0] valid_reg,
+    input  wire [`MHN_TRK_N-1:0] credited_reg,
+    input  wire [`MHN_TRK_N-1:0] lookup_done_reg,
+    input  wire [`MHN_TRK_N-1:0] pull_reg,
+    input  wire [`MHN_TRK_N-1:0] is_atomic_reg,
+    // ingress
+    input  wire                  ing_req_valid,
+    input  wire                  ing_req_credited,
+    input  wire [           1:0] ing_pcrd_reserve,
+    input  wire [  `MHN_TRK_W:0] free_count,
+    // lookup pipeline
+    input  wire [`MHN_TRK_W-1:0] l3_trk_reg,
+    input  wire                  l4_engine_go,
+    input  wire                  at_done_valid,
+    input  wire                  atomic_slot_fire,
+    input  wire [           4:0] data_held,
+    // decisions
+    output wire                  bi_room,
+    output wire                  sweep_room,
+    output wire                  slot_short,
+    output wire                  pace_short,
+    output reg  [           3:0] slot_claims_reg,
+    output wire [           3:0] credit_reserve
+);
+
+  localparam integer N = `MHN_TRK_N;
+  localparam integer TW = `MHN_TRK_W;
+
+  // CREDITED ENTRIES BEFORE THEIR LOOKUP
+  // At most two credited requests are in the tracker, so the count needs
+  // only the first and the second set bit.
+  wire [N-1:0] credit_lookup = valid_reg & credited_reg & ~lookup_done_reg & ~pull_reg;
+  wire [N-1:0] below[0:TW];
+
+  assign below[0] = credit_lookup << 1;
+
+  genvar level;
+  generate
+    for (level = 0; level < TW; level = level + 1) begin : g_below
+      assign below[level+1] = below[level] | (below[level] << (1 << level));
+    end
+  endgenerate
+
+  wire credit_lookup_one = |credit_lookup;
+  wire credit_lookup_two = |(credit_lookup & below[TW]);
+  wire [1:0] credit_lookup_count = credit_lookup_two ? 2'd2 : {1'b0, credit_lookup_one};
+
+  // RESERVED ENTRIES
+  // A grant reserves an entry for its request and one for that request's
+  // back-invalidation. The request entry is given up when the request is
+  // accepted, and the back-invalidation entry when its lookup is done. The
+  // ingress counts a grant as used once its request has left the input
+  // register, so a credited request at the tracker's port is counted here.
+  wire [2:0] waiting_credit = {1'b0, ing_pcrd_reserve} + {2'd0, ing_req_valid & ing_req_credited};
+  assign credit_reserve = {1'b0, waiting_credit} + {1'b0, waiting_credit} + {2'd0, credit_lookup_count};
+
+  wire [TW:0] reserve_wide = {{(TW - 3) {1'b0}}, credit_reserve};
+  assign bi_room    = free_count > reserve_wide;
+  assign sweep_room = free_count > reserve_wide + 1'b1;
+
+  // OPERAND SLOT CLAIMS
+  // An atomic claims a slot when it passes L4 and gives it back with the
+  // ALU's done pulse. Claims by requests with AllowRetry 1 stop at six, so
+  // the two credited atomics always find a slot.
+  reg l4_atomic_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      l4_atomic_reg   <= 1'b0;
+      slot_claims_reg <= 4'd0;
+    end else begin
+      l4_atomic_reg   <= is_atomic_reg[l3_trk_reg];
+      slot_claims_reg <= slot_claims_reg + {3'd0, l4_engine_go & l4_atomic_reg} - {3'd0, at_done_valid};
+    end
+  end
+
+  assign slot_short = l4_atomic_reg & (slot_claims_reg >= `MHN_ALU_SLOT_PLAIN);
+
+  // HELD DATA RESPONSES
+  // An atomic between its claim and its slot will queue a DBIDResp, so it
+  // counts with the responses the pacing holds. A write, copy-back or atomic
+  // with AllowRetry 1 is retried at L4 while four are held, which keeps the
+  // order queue at six with the two credited requests.
+  reg [3:0] slot_waiting_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      slot_waiting_reg <= 4'd0;
+    end else begin
+      slot_waiting_reg <= slot_waiting_reg + {3'd0, l4_engine_go & l4_atomic_reg} - {3'd0, atomic_slot_fire};
+    end
+  end
+  assign pace_short = ({1'b0, data_held} + {2'd0, slot_waiting_reg}) >= `MHN_WD_HELD_PLAIN;
+
+endmodule
