@@ -176,6 +176,7 @@
 
   function automatic void forget(rm_txn t);
     bit [22:0] k = {t.r.src, t.r.txn};
+    if (rm_op_atomic(t.r.op) && t.planned && t.st != TS_RETRIED) slot_rel_until.push_back(cyc + SLOT_KEEP);
     if (by_key.exists(k) && by_key[k] == t) by_key.delete(k);
     if (active.exists(t.id)) active.delete(t.id);
   endfunction
@@ -191,6 +192,33 @@
     end
     if (held.size() >= `MHN_SF_WAYS) return 1;
     return occupancy_bound() + RETRY_SLACK >= `MHN_TRK_N - `MHN_TRK_BI_RESERVE - `MHN_PCRD_MAX;
+  endfunction
+
+  // Upper bound of the operand slots claimed by atomics other than t: every
+  // other atomic outstanding and every one that ended recently
+  function automatic int slot_claims_bound(rm_txn t);
+    int n = 0;
+    while (slot_rel_until.size() != 0 && slot_rel_until[0] < cyc) void'(slot_rel_until.pop_front());
+    foreach (active[i])
+      if (active[i] != t && rm_op_atomic(active[i].r.op) && active[i].st != TS_RETRIED) n++;
+    return n + slot_rel_until.size();
+  endfunction
+
+  // Upper bound of the DBIDResps and CompDBIDResps waiting to be sent when t
+  // looked up: every other write, copy-back or atomic outstanding whose
+  // response is not out, or went out recently
+  function automatic bit op_writes_data(bit [6:0] op);
+    return rm_op_atomic(op) || rm_op_write_unique(op) || rm_op_write_nosnp(op) || rm_op_copyback(op);
+  endfunction
+
+  function automatic int held_bound(rm_txn t);
+    int n = 0;
+    foreach (active[i]) begin
+      rm_txn a = active[i];
+      if (a == t || a.st == TS_RETRIED || !op_writes_data(a.r.op)) continue;
+      if (!(a.dbid_sent || a.cdbid_sent) || a.c_dbid + HELD_KEEP >= cyc) n++;
+    end
+    return n;
   endfunction
 
   function automatic void out_retry(rm_rsp_s r);
@@ -213,12 +241,14 @@
       fail("FIELD", $sformatf("RetryAck for %s has PCrdType %0d DBID %0d RespErr %0d", tname(t), r.pcrdtype,
                               r.dbid, r.resperr));
     // The ingress retries for entries and the chain cap, and a lookup for
-    // the pinned-way limit. An atomic that waits for an operand slot is
-    // never retried.
+    // the pinned-way limit, for an entry for its victim's back-invalidation,
+    // which only a nearly full tracker lacks, or for an atomic's operand
+    // slot while six are claimed.
     total = occupancy_bound();
     ahead = chain_ahead(t, why);
     if (ahead < `MHN_CHAIN_CAP && total + RETRY_SLACK < `MHN_TRK_N - `MHN_TRK_BI_RESERVE - `MHN_PCRD_MAX &&
-        !t.pin_full)
+        !t.pin_full && !(rm_op_atomic(t.r.op) && slot_claims_bound(t) >= SLOT_PLAIN) &&
+        !(op_writes_data(t.r.op) && held_bound(t) >= HELD_PLAIN))
       fail("RETRY", $sformatf("RetryAck for %s with %0d older requests to the line, at most %0d trackers in use and fewer than %0d other lines of its set held:%s",
                               tname(t), ahead, total, PIN_LIMIT, why));
     t.st = TS_RETRIED;

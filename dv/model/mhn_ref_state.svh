@@ -8,6 +8,10 @@ localparam int ATOMIC_LAG = 137;  // cycles from an atomic's last CompData beat 
 localparam int RELEASE_KEEP = 16;
 localparam int PIN_LIMIT = `MHN_SF_WAYS - `MHN_PCRD_MAX;  // pins of other lines at which a lookup may retry
 localparam int Q_RACE = 16;  // cycles from an L4 decision to its first port message
+localparam int HELD_PLAIN = 4;  // DBIDResps waiting at which a write with AllowRetry 1 may retry
+localparam int HELD_KEEP = 64;  // cycles a DBIDResp seen at the port may have counted at a lookup
+localparam int SLOT_PLAIN = 6;  // operand slot claims at which an atomic with AllowRetry 1 may retry
+localparam int SLOT_KEEP = ATOMIC_LAG + 128;  // cycles an ended atomic may still hold its claim, RetryAck lag included
 
 // INPUT LINKS
 // REQ, RSP as one link, DAT, and the two RSP lanes
@@ -54,6 +58,9 @@ int unsigned grant_c[rm_nid_t][$];
 // recent releases, whose pins the slice may still hold
 rm_line_t pin_rel_line[$];
 int unsigned pin_rel_until[$];
+
+// atomics that ended recently, whose operand slot claims the slice may still hold
+int unsigned slot_rel_until[$];
 
 // faults the slice must log
 rm_fault faults[$];
@@ -367,6 +374,7 @@ function automatic void model_reset();
   grant_c.delete();
   pin_rel_line.delete();
   pin_rel_until.delete();
+  slot_rel_until.delete();
   // the log and its counters are slice state
   faults.delete();
   for (int s = 0; s < 32; s++) begin
