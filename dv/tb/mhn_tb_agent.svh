@@ -114,6 +114,9 @@ class mhn_agent;
   mhn_txn held_acks[$];
   bit hold_wdata;
   mhn_txn held_wdata[$];
+  int wdata_delay;  // cycles from a DBIDResp to its write data
+  mhn_txn late_wdata[$];
+  int late_wdata_due[$];
   bit hold_credit;  // a granted credit waits for the test to spend it
   rsp_t before_answer[$];  // sent ahead of the next snoop answer
   int answer_rsp_delay;  // cycles the RSP part of a snoop answer waits; -1: never sent
@@ -226,6 +229,9 @@ function void mhn_agent::reset();
   held_pull_acks.delete();
   hold_pull_ack = 0;
   held_wdata.delete();
+  late_wdata.delete();
+  late_wdata_due.delete();
+  wdata_delay = 0;
   before_answer.delete();
   late_rsp.delete();
   late_due.delete();
@@ -476,6 +482,10 @@ function void mhn_agent::tick();
       mhn_txn t = held_wdata.pop_front();
       send_wdata(t);
     end
+  while (late_wdata_due.size() != 0 && late_wdata_due[0] <= mhn_log::cycle) begin
+    void'(late_wdata_due.pop_front());
+    send_wdata(late_wdata.pop_front());
+  end
 
   // snoops and CompAcks whose delay has run out
   while (snp_due.size() != 0 && snp_due[0] <= mhn_log::cycle) begin
@@ -678,6 +688,7 @@ function void mhn_agent::recv_rsp(rsp_t r);
       if (with_comp && t.got_comp) bad($sformatf("second Comp for %s", t.describe()));
       t.any_response = 1;
       t.got_dbid = 1;
+      t.dbid_cycle = mhn_log::cycle;
       t.dbid = r.dbid;
       t.dbid_err = r.resperr;
       t.home = r.src;
@@ -686,7 +697,10 @@ function void mhn_agent::recv_rsp(rsp_t r);
         t.comp_err = r.resperr;
       end
       if (hold_wdata) held_wdata.push_back(t);
-      else send_wdata(t);
+      else if (wdata_delay > 0) begin
+        late_wdata.push_back(t);
+        late_wdata_due.push_back(mhn_log::cycle + wdata_delay);
+      end else send_wdata(t);
     end
 
     `MHN_RSP_READ_RECEIPT: bad($sformatf("ReadReceipt for %s, the slice never sends it",

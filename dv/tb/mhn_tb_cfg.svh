@@ -155,6 +155,7 @@ class mhn_txn;
   bit [1:0] persist_err;
   int persist_cycle = -1;
   bit [1:0] dbid_err;
+  int dbid_cycle = -1;
 
   // write and atomic payload
   bit cancel;  // WriteDataCancel instead of data

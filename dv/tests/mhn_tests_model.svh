@@ -12,7 +12,7 @@ function void configure_test(string name);
     cfg.n_io = 4;
   end
   if (name == "pipe_chain_worst" || name == "pipe_queue_sets" || name == "pipe_all_pinned" || name == "sweep_follow" ||
-      name == "pinned_set_life") begin
+      name == "pinned_set_life" || name == "bi_entry_retry") begin
     cfg.n_cache = 16;
     cfg.n_io = 0;
   end
@@ -551,6 +551,182 @@ task test_pinned_set_life();
   check_memory();
 endtask
 
+// NO ENTRY FOR A VICTIM'S BACK-INVALIDATION
+// Slow memory keeps 114 ReadOnces in the tracker, a means of holding entries
+// that lies outside the memory bound M. Five WriteUniqueFulls to absent lines
+// of a full set then hold their lines until their data comes, with a
+// ReadShared chained behind each, which leaves four entries free. The
+// writes post and stay until their slow B, so the five ReadShareds look up
+// together and each takes a victim. Four back-invalidations take the free
+// entries, and the fifth ReadShared must get RetryAck at its lookup rather
+// than wait, then come back credited and complete. Every life, from its
+// REQ flit, is held to 4,096 cycles.
+task test_bi_entry_retry();
+  laddr_t lines[$];
+  mhn_txn fill[$];
+  mhn_txn heads[$];
+  mhn_txn misses[$];
+  int worst = 0;
+  int retried = 0;
+  int open_count = 0;
+  bring_up();
+  set_lines_of(12'h2A7, 17, lines);
+  for (int i = 0; i < 12; i++) begin
+    mhn_txn t;
+    req(8, `MHN_OP_READ_SHARED, lines[i], t);
+    check(t.done, "node 8 reads a line of the set");
+  end
+  env.agents[8].my_snoop_delay = 85;
+
+  // entries held by slow reads
+  cfg.rd_lat = 900;
+  cfg.wr_lat = 900;
+  for (int k = 0; k < 114; k++) begin
+    fill.push_back(env.agents[10 + k % 6].issue(`MHN_OP_READ_ONCE, pa_of(fresh_line())));
+    if (k % 2 == 1) step(1);
+  end
+  step(40);
+
+  // chain heads that wait for their data, and a miss behind each
+  for (int i = 0; i < 5; i++) begin
+    env.agents[i].hold_wdata = 1;
+    heads.push_back(env.agents[i].issue(`MHN_OP_WRITE_UNIQUE_FULL, pa_of(lines[12+i])));
+    step(2);
+  end
+  for (int i = 0; i < 5; i++) begin
+    misses.push_back(env.agents[5+i].issue(`MHN_OP_READ_SHARED, pa_of(lines[12+i])));
+    step(2);
+  end
+  step(30);
+  for (int i = 0; i < 5; i++) env.agents[i].hold_wdata = 0;
+  cfg.rd_lat = 40;
+
+  foreach (heads[i]) wait_done(heads[i], 20000);
+  foreach (misses[i]) wait_done(misses[i], 20000);
+  foreach (fill[i]) wait_done(fill[i], 20000);
+  cfg.wr_lat = 40;
+  env.agents[8].my_snoop_delay = -1;
+
+  foreach (misses[i]) if (misses[i].retries != 0) retried++;
+  begin
+    mhn_txn all[$] = {fill, heads, misses};
+    foreach (all[i]) begin
+      if (!all[i].done) open_count++;
+      else if (life_of(all[i]) > worst) worst = life_of(all[i]);
+    end
+  end
+  $display("bi_entry_retry %0d fill reads, misses retried at their lookup %0d, longest life %0d cycles (bound 4096)",
+           fill.size(), retried, worst);
+  check(open_count == 0, $sformatf("every request completed (%0d open)", open_count));
+  check(retried >= 1, "a ReadShared whose victim found no free entry was retried and came back credited");
+  check(worst <= 4096, $sformatf("every entry retired within 4,096 cycles of its REQ (%0d)", worst));
+  drain();
+  check_memory();
+endtask
+
+// ATOMICS BEYOND THE OPERAND SLOTS
+// Twenty-four atomics to distinct lines arrive together. Atomics with
+// AllowRetry 1 beyond six claimed operand slots are retried at their lookup
+// and come back credited, so no atomic waits for a slot: each that is not
+// retried gets its DBIDResp within 64 cycles of its REQ flit (O with the
+// lookup pipeline and the slot pick), and every life is held to 4,096
+// cycles.
+task test_atomic_slot_retry();
+  int sources[6] = '{0, 1, 2, 3, 16, 17};
+  mhn_txn ts[$];
+  laddr_t ls[$];
+  int worst = 0;
+  int worst_dbid = 0;
+  int retried = 0;
+  int late = 0;
+  int open_count = 0;
+  bring_up();
+  for (int i = 0; i < 24; i++) begin
+    bit [6:0] op = (i % 3 == 0) ? `MHN_OP_ATOMIC_STORE + `MHN_AOP_ADD :
+        ((i % 3 == 1) ? `MHN_OP_ATOMIC_LOAD + `MHN_AOP_UMAX : `MHN_OP_ATOMIC_SWAP);
+    mhn_req_opts o = opts();
+    laddr_t l = fresh_line();
+    o.atomic_bytes = 8;
+    o.operand = {env.rng.next(), env.rng.next()};
+    ls.push_back(l);
+    ts.push_back(env.agents[sources[i%6]].issue(op, pa_of(l) + 48'(8 * (i % 8)), o));
+  end
+  foreach (ts[i]) wait_done(ts[i], 20000);
+  foreach (ts[i]) begin
+    mhn_txn t = ts[i];
+    if (!t.done) begin
+      open_count++;
+      continue;
+    end
+    if (life_of(t) > worst) worst = life_of(t);
+    if (t.retries != 0) retried++;
+    if (t.got_dbid) begin
+      int dbid_wait = t.dbid_cycle - t.sent_cycle;
+      if (dbid_wait > worst_dbid) worst_dbid = dbid_wait;
+      if (dbid_wait > 64) late++;
+    end
+  end
+  $display("atomic_slot_retry 24 atomics, retried %0d, longest REQ to DBIDResp %0d cycles, longest life %0d cycles (bound 4096)",
+           retried, worst_dbid, worst);
+  check(open_count == 0, $sformatf("every atomic completed (%0d open)", open_count));
+  check(retried > 0, "atomics beyond six claimed slots were retried and came back credited");
+  check(late == 0, $sformatf("every DBIDResp came within 64 cycles of its REQ flit (%0d late, longest %0d)", late,
+                             worst_dbid));
+  check(worst <= 4096, $sformatf("every entry retired within 4,096 cycles of its REQ (%0d)", worst));
+  drain();
+  check_memory();
+endtask
+
+// WRITE DATA THAT COMES LATE BUT IN TIME
+// Node 16 sends the data of each of 40 WriteNoSnpFulls to distinct lines 56
+// cycles after its DBIDResp, inside WDATA_TIMEOUT, and node 2 sends a
+// WriteUniqueFull behind them. Held DBIDResps leave oldest first, and a
+// write with AllowRetry 1 is retried at its lookup while four are held, so
+// every DBIDResp comes within 180 cycles of its REQ flit (the hold bound
+// 2 x (W + 2) = 132, with O and the pipeline ahead of L4). Every life is
+// held to 4,096 cycles.
+task test_pace_hold_order();
+  mhn_txn ts[$];
+  int worst = 0;
+  int worst_dbid = 0;
+  int late = 0;
+  int retried = 0;
+  int open_count = 0;
+  bring_up();
+  env.agents[16].wdata_delay = 56;
+  for (int i = 0; i < 40; i++) begin
+    ts.push_back(env.agents[16].issue(`MHN_OP_WRITE_NO_SNP_FULL, pa_of(fresh_line())));
+    step(1);
+  end
+  step(20);
+  ts.push_back(env.agents[2].issue(`MHN_OP_WRITE_UNIQUE_FULL, pa_of(fresh_line())));
+  foreach (ts[i]) wait_done(ts[i], 20000);
+  env.agents[16].wdata_delay = 0;
+  foreach (ts[i]) begin
+    mhn_txn t = ts[i];
+    if (!t.done) begin
+      open_count++;
+      continue;
+    end
+    if (life_of(t) > worst) worst = life_of(t);
+    if (t.retries != 0) retried++;
+    if (t.got_dbid) begin
+      int dbid_wait = t.dbid_cycle - t.sent_cycle;
+      if (dbid_wait > worst_dbid) worst_dbid = dbid_wait;
+      if (dbid_wait > 180) late++;
+    end
+  end
+  $display("pace_hold_order 41 writes, retried %0d, longest REQ to DBIDResp %0d cycles (WriteUniqueFull %0d), longest life %0d cycles (bound 4096)",
+           retried, worst_dbid, ts[40].got_dbid ? ts[40].dbid_cycle - ts[40].sent_cycle : -1, worst);
+  check(open_count == 0, $sformatf("every write completed (%0d open)", open_count));
+  check(retried > 0, "writes beyond four held DBIDResps were retried and came back credited");
+  check(late == 0, $sformatf("every DBIDResp came within 180 cycles of its REQ flit (%0d late, longest %0d)", late,
+                             worst_dbid));
+  check(worst <= 4096, $sformatf("every entry retired within 4,096 cycles of its REQ (%0d)", worst));
+  drain();
+  check_memory();
+endtask
+
 // DISPATCH
 task run_test(string name);
   case (name)
@@ -559,6 +735,9 @@ task run_test(string name);
     "pipe_queue_sets": test_pipe_queue_sets();
     "pipe_all_pinned": test_pipe_all_pinned();
     "pinned_set_life": test_pinned_set_life();
+    "bi_entry_retry": test_bi_entry_retry();
+    "atomic_slot_retry": test_atomic_slot_retry();
+    "pace_hold_order": test_pace_hold_order();
     "release_wait_owner": test_release_wait_owner();
     "sweep_follow": test_sweep_follow();
     default: super.run_test(name);
