@@ -302,7 +302,17 @@ M = 64, O = 32, H\ :sub:`max` = 384, 384 cycles spare).
        back-invalidation is retried at L4 by the pinned-way path. No
        request then waits for an entry, and the row of credited waits
        leaves the total (3,200 cycles).
-     - not yet
+
+       Made. The RTL had the waits as stated: a lookup without a free entry
+       was redone (``pe_redo``), and a credited request waited at the
+       ingress while four or fewer entries were free. A grant now reserves
+       the entry of its request's back-invalidation until that lookup is
+       done, no other back-invalidation or sweep line takes a reserved
+       entry, a credited request is accepted whenever two entries are free,
+       and a lookup with AllowRetry 1 that finds no entry for its victim is
+       retried (``mhn_tracker_reserve``). The row of credited waits has left
+       the derivation.
+     - bi_entry_retry
    * - R28
      - An atomic waits after L4 for one of eight operand slots, and that
        wait is in no H. A slot is held from before the DBIDResp until the
@@ -318,7 +328,14 @@ M = 64, O = 32, H\ :sub:`max` = 384, 384 cycles spare).
        AllowRetry 1 that finds no other slot free at L4 is retried by the
        pinned-way path, before any snoop is sent. Give the atomic row as
        361 cycles.
-     - not yet
+
+       Made. In the RTL the slot pick was round robin over the waiting
+       entries, so the order was fixed, but the wait was as stated. An
+       atomic now claims a slot at L4, one with AllowRetry 1 is retried at
+       six claims, and credited ones take the other two, so a waiting
+       atomic always finds a slot (Q = 8 cycles in the derivation). The
+       atomic row carries the 137-cycle tail.
+     - atomic_slot_retry
    * - R29
      - The worst case assumes that a DBIDResp held by write data pacing
        leaves within O. Node N sends every write's data 60 cycles after its
@@ -336,7 +353,16 @@ M = 64, O = 32, H\ :sub:`max` = 384, 384 cycles spare).
        lasts at most two rounds of W + 2 (about 132 cycles), which goes into
        the write, copy-back, atomic and stash rows. The atomic row becomes
        about 429 cycles, and H\ :sub:`max` with it.
-     - not yet
+
+       Made. The RTL held DBIDResps in the round-robin response pick, so a
+       newer one with room could pass an older one. Responses that open a
+       write data wait now leave through an order queue in the pacing
+       unit, and a write, copy-back or atomic with AllowRetry 1 is retried
+       at L4 while four wait (an atomic between its slot claim and its slot
+       counts as one). The hold R = 2 x (W + 2) = 132 is a term of the
+       write, copy-back, atomic and stash rows, and the atomic row is 437
+       cycles with the slot wait.
+     - pace_hold_order
    * - R30
      - A release sweep makes lookups wait: a lookup of the set being swept
        for up to 78 cycles, and every lookup of the slice while a swept line
@@ -353,6 +379,13 @@ M = 64, O = 32, H\ :sub:`max` = 384, 384 cycles spare).
        case: 34 cycles for each of the six activations and 78 for each pass
        of the sweep over the line's set, at most two in one life (360
        cycles).
+
+       Not made. The RTL has both holds: ``mhn_sf_release`` holds lookups
+       of the set being swept and, after 31 cycles of waiting, every lookup
+       of its bank, and ``mhn_sf_handoff`` holds every lookup once a swept
+       line has waited 31 cycles for ``trk_pz_ready``. The sweep's lines
+       now stay out of the credited reserve, but nothing keeps entries for
+       them. The derivation assumes that no sweep runs during the life.
      - not yet
    * - R31
      - Nothing clears a slot's owed count or unused credits when its node is
@@ -413,6 +446,12 @@ M = 64, O = 32, H\ :sub:`max` = 384, 384 cycles spare).
 With the fixes of R27 to R30 the total would be, by our estimate, 5 x 429 +
 6 x 128 + 429 + 128 + 360 = 3,830 cycles, inside 4,096. It must be derived
 again once the rows are rewritten.
+
+With R27 to R29 made, the interface specification derives the bound again
+with every wait as a term (Timeouts and tracker life): 5 x 437 + 6 x 128 +
+437 + 128 = 3,518 cycles, with no release sweep during the life. The sweep
+(R30) would add up to the review's 360 cycles, 3,878 in all, once its waits
+are bounded.
 
 These cases follow from the stated rules:
 

@@ -1507,9 +1507,9 @@ quarantined owner gives a poisoned write instead (OWNER_LOST). The filter
 together with the back-invalidation entries is a superset of the holders
 that are not quarantined at every cycle.
 
-A back-invalidation takes any free entry, the entries reserved for grants
-included (see Credits). When no entry is free, the lookup writes nothing and
-is redone (see Pinned ways).
+The back-invalidation of a credited request takes its reserved entry, and
+that of a request with AllowRetry 1 takes a free entry outside the credited
+reserve or has its request retried (see Credits).
 
 Completion after snoops
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1808,10 +1808,7 @@ chain until its write is posted, or until it retires when it has nothing to
 write. Its dirty data being in does not end the count. The write is posted
 only once that data is whole in the buffer line and handed to the memory
 interface, a few cycles later, so a request that arrives in between may be
-retried. Apart from the ingress, only a lookup in a set with too many
-pinned ways retries a request (see Pinned ways). A lookup that waits for an
-entry for its victim's back-invalidation and an atomic that waits for an
-operand slot never lead to a RetryAck.
+retried.
 
 An atomic is one of these entries until its operation has ended and its
 new line, if it writes one, is posted. The operation of an AtomicLoad,
@@ -1825,8 +1822,15 @@ of its last CompData beat at ``m_dat``. A request that arrives after that
 is not retried on its account, except while the new line waits to be
 posted.
 
-The bound follows from the operand slots. The slice serves its eight slots
-in turn, one poison check or operation at a time, and a slot waits for at
+An atomic claims one of the eight operand slots when it passes its lookup,
+and gives the claim back when its operation ends. Atomics with AllowRetry 1
+claim at most six, and the at most two credited requests in the tracker
+claim the other two, so every claim finds a slot. An atomic holds its slot
+within 8 cycles of its lookup, and its DBIDResp is queued then, so no atomic
+waits for a slot longer than that.
+
+The 137-cycle bound follows from the operand slots. The slice serves its
+eight slots in turn, one poison check or operation at a time, and a slot waits for at
 most one check or operation of every other slot. An operation takes at most
 16 cycles: 8 of its own, at most 6 waiting for its read of the data buffer
 and at most 2 waiting for its write. The 6 cycles are the bank order's
@@ -1836,6 +1840,19 @@ requested within 8 cycles of the last CompData beat and waits from the
 cycle after, so it ends within 9 + 8 x 16 = 137 cycles. An AtomicStore
 sends its Comp only after its new line is posted, so it never stays active
 after its last response.
+
+After the ingress, a request with AllowRetry 1 is retried at its lookup,
+with the same RetryAck, when:
+
+* it would pin an eleventh way of its set (see Pinned ways);
+* it takes a victim, and no entry is free for the victim's
+  back-invalidation beyond those reserved for credited requests (see
+  Credits);
+* it is an atomic and six operand slots are already claimed;
+* it is a write, copy-back or atomic and four DBIDResps or CompDBIDResps
+  are waiting to be sent (see Write data pacing).
+
+Such a lookup writes nothing, sends nothing else and takes no resource.
 
 A request with AllowRetry 0 that holds a credit is never retried: it takes
 the entry its grant reserved.
@@ -1871,13 +1888,11 @@ Two ways of every set are kept for credited requests:
 A request that needs a new filter way (a ReadClean, ReadNotSharedDirty,
 ReadShared, ReadUnique, ReadPreferUnique, MakeReadUnique, CleanUnique or
 MakeUnique whose line is absent, or the first lookup of a stash with a
-usable target whose line is absent) and finds a way it may take still
-waits when no entry is free for the victim's back-invalidation. Its lookup
-then writes nothing and is made again later, ahead of new requests. This is
-the only lookup that is made again for want of a resource.
-
-An atomic waits for a free operand slot after L4, and its DBIDResp is sent
-only once it holds one. Atomics are never retried for lack of a slot.
+usable target whose line is absent) and finds a valid victim in the way it
+may take needs a free entry for the victim's back-invalidation. A request
+with AllowRetry 1 that finds none outside the credited reserve is retried
+(see When a request is retried). A credited request always finds its
+reserved entry. No lookup waits for an entry.
 
 Credits
 ~~~~~~~
@@ -1893,11 +1908,15 @@ Credits
   the slot's unused count.
 * A request with AllowRetry 0 spends the oldest unused credit of its slot
   and takes the reserved entry.
-* A back-invalidation takes any free entry, including the four kept for
-  back-invalidations and those reserved for grants. A credited request that
-  then finds no free entry beyond those four waits at the ingress until one
-  frees (see Worst case). A request with AllowRetry 0 from a slot with
-  no unused credit is rejected (NO_CREDIT).
+* Each grant also reserves an entry for the back-invalidation of its
+  request's victim, from the grant until that request's lookup is done.
+  The back-invalidation of a request with AllowRetry 1, and a line of the
+  release sweep, never takes a reserved entry, and a request with
+  AllowRetry 1 is admitted only beyond the four kept entries and the
+  reserved request entries. A credited request therefore never waits at the
+  ingress for an entry, and its lookup always finds one for its victim.
+  A request with AllowRetry 0 from a slot with no unused credit is rejected
+  (NO_CREDIT).
 * A grant counts against the limit of two from the PCrdGrant until its
   credited request releases its line (see Hazard chain), or is rejected, or
   the grant times out. Counting until the release keeps at most two
@@ -2169,9 +2188,16 @@ beat is valid at ``s_dat``, or until the write data wait ends without it
 (a write data timeout, a quarantined requester, or beats that disagree).
 
 The slice sends a DBIDResp or CompDBIDResp only when the beats owed,
-together with those of the new write, number at most 8. A held DBIDResp
-waits in the response pick and goes out when the owed beats allow it.
-The slice counts a beat as owed until its own input has taken it, which
+together with those of the new write, number at most 8. DBIDResps and
+CompDBIDResps that open a write data wait leave in the order they were
+queued, so a held one is never passed by a newer one, and it goes out when
+the owed beats allow it. A write, copy-back or atomic with AllowRetry 1
+whose lookup finds four such responses waiting (an atomic that holds a
+slot claim but no slot yet counts as one) is retried at its lookup (see
+When a request is retried). With the at most two credited requests, at most
+six wait. Every beat owed ends within W of its DBIDResp, and up to four
+waiting writes can then go, so a held response is sent within 2 x (W + 2)
+= 132 cycles of being queued. The slice counts a beat as owed until its own input has taken it, which
 can be a few cycles after the beat was valid at ``s_dat``, so a held
 DBIDResp may wait a few cycles longer than the count at the ports needs.
 Other responses are not held. A DBIDResp that ends no wait (its requester
@@ -2241,8 +2267,9 @@ handed to a poisoned write holds every lookup until it is, so the sweep
 always progresses. With every lookup reading the bank of the set being
 swept, a set takes at most 45 cycles, or 78 when the sweep changes it, so a
 sweep takes at most 319,488 cycles for the 4,096 sets. Each line the node
-owns adds up to 34 cycles and its wait for two free tracker entries, which
-free as the poisoned writes get their B responses. At the end the slot leaves
+owns adds up to 34 cycles and its wait for two free tracker entries
+outside those reserved for credited requests, which free as the poisoned
+writes get their B responses. At the end the slot leaves
 quarantine, its NODE_FAULTS count is cleared, QUAR_RELEASE.DONE sets and
 IRQ_STATUS.RELEASE_DONE sets. The node stays quarantined until then. One
 sweep runs at a time. A release write for a slot that is not quarantined,
@@ -2408,37 +2435,81 @@ Assumptions
 * No AXI error responses. Each error on a line's write adds at most M to the
   life of every later entry of that line, because the poisoned rewrite goes
   first.
-* A DBIDResp or CompDBIDResp held by write data pacing is sent within the
-  activation overhead O.
+* No release sweep runs during the life. The sweep's hold on lookups is not
+  part of O (see the known issues).
+
+Waits
+~~~~~
+
+An entry's life is made of the waits below and nothing else. A request
+never waits for a resource of the slice: where one is short, a request with
+AllowRetry 1 is retried and a credited request has one reserved.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 56
+
+   * - wait
+     - bound
+     - source of the bound
+   * - snoop answer
+     - S = 96
+     - SNP_TIMEOUT
+   * - write data
+     - W = 64
+     - WDATA_TIMEOUT
+   * - CompAck
+     - A = 64
+     - COMPACK_TIMEOUT
+   * - stashee's CompAck after a pull
+     - P = 64
+     - PULL_TIMEOUT
+   * - memory access
+     - M = 64
+     - assumption
+   * - posted writes of the line ahead
+     - D = 2M = 128
+     - at most two outstanding, one in flight and one queued that owes
+       nothing (collapse merges any others)
+   * - own posted write after release
+     - T = 2M = 128
+     - waits for the one in flight, then takes M
+   * - replay, arbitration, link credits
+     - O = 32
+     - assumption
+   * - operand slot
+     - Q = 8
+     - at most eight claims for eight slots (Retry and protocol credits)
+   * - atomic operation after its last CompData
+     - 137
+     - ALU order (Retry and protocol credits)
+   * - entry for a request or for its victim's back-invalidation
+     - 0
+     - retried, or reserved with the grant (Credits)
+   * - filter way
+     - 0
+     - retried, or one of the two kept ways (Pinned ways)
+   * - room in the filter write queue
+     - part of O
+     - the queue drains a row in every cycle in which L1 does not read its
+       bank
+   * - DBIDResp held by write data pacing
+     - R = 2 x (W + 2) = 132
+     - oldest first, at most six waiting (Write data pacing)
+
+The RTL collapses only onto a whole newer line, so a run of partial writes
+to one line can queue more than two posted writes (see the known issues).
+Writes that owe a response exist only while a persist CMO is active, and
+it releases after their B.
 
 Building blocks
 ~~~~~~~~~~~~~~~
 
 Let H be the time from the cycle an entry becomes active to the cycle it
-releases its line, and T the time from release to retirement.
-
-* Posted drain D = 2M. When a request becomes active, at most two posted
-  writes of its line are outstanding: one in flight, and one queued that
-  owes nothing (collapse merges any others). The RTL collapses only onto a
-  whole newer line, so a run of partial writes to one line can queue more
-  than two (see the known issues). Writes that owe a response
-  exist only while a persist CMO is active, and it releases after their B.
-* Tail T = 2M. An entry's own posted write waits for the one in flight and
-  then takes M.
-* A back-invalidation has H = S + O = 128.
-* A request may wait for an entry for its back-invalidation. That wait ends
-  when a back-invalidation retires, within S + O + T = 256.
-* No request waits for a way. A request with AllowRetry 1 that would pin
-  an eleventh way of its set is retried at its lookup (see Pinned ways),
-  and its entry then releases within O of becoming active (its replay and
-  the RetryAck), less than any H below. A credited request always finds a
-  way it may take. The only wait at a lookup is for an entry for the
-  victim's back-invalidation, which the worst case counts.
-* A lookup also waits while the filter write queue has no room for its row
-  beside the rows of every lookup already in L2 to L4, of any set, so
-  lookups of several sets in flight never overfill it. The queue drains a
-  row in every cycle in which L1 does not read that row's bank, so the wait
-  is short and is part of O.
+releases its line, and T the time from release to retirement. A
+back-invalidation has H = S + O = 128. A request with AllowRetry 1 that is
+retried at its lookup releases within O of becoming active (its replay and
+the RetryAck), less than any H below.
 
 Per flow, with the defaults:
 
@@ -2465,17 +2536,17 @@ Per flow, with the defaults:
      - max(S, D) + M + O
      - 224
    * - WriteUnique, WriteNoSnp
-     - max(W, S) + O
-     - 128
+     - max(R + W, S) + O
+     - 228
    * - copy-back
-     - W + O
-     - 96
+     - R + W + O
+     - 228
    * - atomic
-     - max(W, S, D) + M + O
-     - 224
+     - max(Q + R + W, S, D) + M + O + 137
+     - 437
    * - WriteUnique*Stash, pulled
-     - max(W, S, D) + M + O + P + O
-     - 320
+     - max(R + W, S, D) + M + O + P + O
+     - 388
    * - StashOnce*, pulled (stash answer, second lookup, implicit read)
      - S + O + max(S, D - S - O) + M + P + O
      - 384
@@ -2483,9 +2554,12 @@ Per flow, with the defaults:
      - S + O
      - 128
 
-So H\ :sub:`max` = 384 (the pulled StashOnceUnique). In the stash flows the
-answer to the stash snoop and the invalidating snoops of the implicit read
-are two sequential timed waits, the only flow with two.
+So H\ :sub:`max` = 437 (the atomic). A write's data wait starts only when
+its DBIDResp or CompDBIDResp is sent, so the pacing hold R comes before W.
+In the stash flows the answer to the stash snoop and the invalidating
+snoops of the implicit read are two sequential timed waits. An atomic that
+returns the old line stays active until its operation ends, up to 137
+cycles after its last CompData beat, so that tail is part of its H.
 
 Worst case
 ~~~~~~~~~~
@@ -2494,9 +2568,8 @@ An entry E joins its line's chain with at most five requests ahead of it
 (Retry and protocol credits). A back-invalidation can enter ahead of E only
 while the line is in the filter, and the line leaves the filter with each
 one, so at most one enters per lookup made by an entry ahead of E, plus one
-for the line as E found it: at most six. At most two entries of the chain
-hold credits whose grants still count, and only they can wait for a
-back-invalidation entry. Therefore:
+for the line as E found it: at most six. No entry of the chain waits for a
+tracker entry, a way or an operand slot beyond Q. Therefore:
 
 .. list-table::
    :header-rows: 1
@@ -2507,51 +2580,50 @@ back-invalidation entry. Therefore:
      - cycles
    * - entries ahead at join
      - 5 x H\ :sub:`max`
-     - 1,920
+     - 2,185
    * - back-invalidations entering ahead
      - 6 x (S + O)
      - 768
-   * - credited waits for a back-invalidation entry
-     - 2 x (S + O + T)
-     - 512
    * - E's own activation
      - H\ :sub:`max`
-     - 384
+     - 437
    * - E's tail
      - T
      - 128
    * - total
      -
-     - 3,712
+     - 3,518
 
-The bound is 3,712 cycles, within 4,096 with 384 cycles to spare. Every
-added cycle of M adds at most 24 cycles to it (three M in each of six
-activations, and two in each wait and the tail), so it holds up to M = 80.
-A memory slower than that, or AXI errors, can stretch a life past 4,096
-cycles, and the fault tests run with memory inside M.
+The bound is 3,518 cycles, within 4,096 with 578 cycles to spare. Every
+added cycle of M adds at most 20 cycles to it (three M in each of six
+activations, and two in the tail), so it holds up to M = 92. A memory
+slower than that, or AXI errors, can stretch a life past 4,096 cycles, and
+the fault tests run with memory inside M.
 
-Pinned sets
-~~~~~~~~~~~
+Pinned sets and credited requests
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The bound holds whatever the pins of the sets of E and of the entries ahead
 of it, also when every entry of the chain meets a set with ten ways pinned
 by others:
 
-* An entry with AllowRetry 1 that meets the pinned-way limit ends at its
-  lookup with RetryAck, and it releases its line within O of becoming
-  active. As one of the entries ahead of E it counts less than
-  H\ :sub:`max`, and when it is E itself its life is shorter than the
-  total above.
+* An entry with AllowRetry 1 that meets the pinned-way limit, finds no
+  entry for its victim's back-invalidation, is an atomic with six operand
+  slots claimed, or would queue a DBIDResp behind four held ones, ends at
+  its lookup with RetryAck, and it releases
+  its line within O of becoming active. As one of the entries ahead of E it
+  counts less than H\ :sub:`max`, and when it is E itself its life is
+  shorter than the total above.
 * A credited entry (AllowRetry 0) is never retried, so it has a bound of its
   own. Requests with AllowRetry 1 hold at most ten pins of a set and the
   other credited request at most one (see Pinned ways), so at least one way
   of the set is not pinned at a credited lookup, and the lookup hits its
-  line or takes a way at once. Its only waits are for a free entry at the
-  ingress and for an entry for its victim's back-invalidation, which the
-  row of credited waits counts. A credited entry therefore retires within
-  the same 3,712 cycles.
-* No lookup waits for a way, so no term of the total grows with the number
-  of requests that meet a pinned set.
+  line or takes a way at once. Its entry, its victim's back-invalidation
+  entry and its operand slot are reserved, so it waits for none of them,
+  and its DBIDResp waits at most R,
+  and it retires within the same 3,518 cycles.
+* No lookup waits for a way or an entry, so no term of the total grows with
+  the number of requests that meet a short resource.
 
 A retried request comes back as a new entry with its own REQ flit. The time
 from its RetryAck to its PCrdGrant, and from the PCrdGrant to the credited

@@ -410,4 +410,18 @@ Weaknesses
   an atomic operand slot, DBIDResps held by write data pacing, lookups held
   by a release sweep, the credits of a quarantined node, grants that expire
   unused, grants starved by new requests, and the saturating owed count.
-  None has a fix or a test yet, and none has been shown by a run.
+  The waits for a back-invalidation entry, an operand slot and a held
+  DBIDResp (R27 to R29) are now bounded, and the derivation gives 3,518
+  cycles. The others have no fix yet.
+* A release sweep holds lookups (R30): those of the set being swept for up
+  to 78 cycles, and every lookup of the slice while a swept line that has
+  waited 31 cycles waits for two free entries, which free only as earlier
+  poisoned writes get their B. No entries are kept for the sweep, so the
+  tracker-life bound is derived only for lives during which no sweep runs.
+* Three rules now retry requests with AllowRetry 1 that were not retried
+  before: an atomic at six claimed operand slots, a write, copy-back or
+  atomic behind four held DBIDResps, and a lookup whose victim finds no
+  entry outside the credited reserve. Under bursts of atomics or of slow
+  writers this moves waiting from the tracker to the wait for a grant,
+  which has no bound (R33), and it caps the atomics in flight with AllowRetry
+  1 at six. The throughput of such bursts was not measured.

@@ -88,6 +88,8 @@ mhn_tracker_out         snoop jobs, posted-write check, memory reads and
                         writes, data sends, RSP flits and atomics requests
 mhn_tracker_rsp_arb     RSP output arbiter and its link credits
 mhn_tracker_pace        write data pacing of DBIDResp and CompDBIDResp
+mhn_tracker_reserve     entries reserved for credited requests and their
+                        back-invalidations, operand slot claims
 ======================  =====================================================
 
 A released head hands its chain to its successor through a decoded
@@ -148,10 +150,36 @@ same cycle, and the counter adds both and saturates.
 
 Pins are added only at L4 of a lookup of their set, and lookups of one set
 are serialized from L1 to L4, so the count seen in L2 can only be too high
-by L4 (a pin that frees in between), never too low. The only lookup made
-again is one that takes a victim and finds no entry for its
-back-invalidation. No request waits for a way, so there is no queue per
-set and no mask on the replay pick.
+by L4 (a pin that frees in between), never too low. No request waits for a
+way, so there is no queue per set and no mask on the replay pick.
+
+Two more shortages retry a request with AllowRetry 1 at L4 by the same
+path. ``mhn_tracker_reserve`` keeps the credited reserve: two entries for
+every grant whose request has not been accepted (the request and its
+victim's back-invalidation, with a credited request in the ingress register
+counted as not accepted) and one for every credited entry whose lookup is
+not done. At most two credited requests count, so the entry count needs
+only the first and second set bit of the credited-before-lookup vector,
+found with a prefix OR. ``bi_room`` is high while the registered free count
+exceeds the reserve. The engine retries a request with AllowRetry 1 whose
+lookup needs a back-invalidation without ``bi_room`` (``trk_pe_bi_free`` is
+``bi_room`` for such a request, and any free entry for a credited one), and
+the front end does the same for a stash offer whose victim finds no room.
+The release sweep's hand-off (``trk_pz_ready``) needs one entry more than
+the reserve. The invariant that the free count never drops below the
+reserve follows from the admission rules: a request with AllowRetry 1 needs
+more than four entries beyond the ungranted credits, and a grant more than
+five, and the reserve is at most four.
+
+The same module counts operand slot claims (``slot_claims_reg``). An atomic
+claims at L4 and gives the claim back with the ALU's ``at_done_valid``,
+one cycle after its slot frees, so the count is never below the slots in
+use plus the atomics waiting for one. An atomic with AllowRetry 1 is
+retried at L4 when six or more are claimed (``MHN_ALU_SLOT_PLAIN``), which
+keeps two claims for the credited requests. Since claims never pass eight,
+a slot is free whenever an atomic waits for one, and the slot pick takes a
+waiting atomic in every cycle. The opcode is read from ``is_atomic_reg``,
+decoded at allocation and registered from L3 to L4.
 
 A pulled WriteUnique*Stash makes its line whole before its second lookup.
 Once R's data and every snoop answer are in, a line that is not whole gets
@@ -254,6 +282,27 @@ A DBIDResp whose entry no longer expects write data (its requester was
 quarantined after the response was queued) owes nothing and is not held.
 ``a_owed_within_budget`` asserts that the registered sum never exceeds the
 budget.
+
+Held responses leave oldest first through an order queue of 16 tracker
+indices. A response that opens a write data wait is pushed in the cycle
+after it is queued, found as a rising bit of the queued vector. At most two
+rise in one cycle (one at L4 and one at an atomic's slot), and the lowest
+and highest rising bits are found with prefix ORs as in the front end's
+free-entry pick, the lower one pushed first. Only the head may enter the
+response pick, and only with room for its beats. The head is popped when
+the RSP arbiter takes it, or when its entry no longer has such a response
+queued. ``data_held`` is the queue count plus the pushes of the cycle, so a
+lookup at L4 sees every response queued before it. ``mhn_tracker_reserve``
+adds the atomics that hold a claim but no slot yet (``slot_waiting_reg``)
+and raises ``trk_pe_pace_short`` at four, and the engine then retries a
+write, copy-back or atomic with AllowRetry 1. With two credited requests
+at most six responses wait (``a_order_bound``).
+
+Serving only the head costs nothing while no response is held, because the
+head is popped in the cycle it is taken and the next one may go in the
+following cycle. It does cost a held response's followers their place,
+which is the point: a newer write with room can no longer pass an older one
+that needs two beats.
 
 Write beat opcodes
 ~~~~~~~~~~~~~~~~~~
@@ -493,7 +542,9 @@ NDERR, its RetryAck and its PCrdGrant flits through ``ing_rsp_valid`` /
 ``trk_ing_rsp_ready`` into the RSP output arbiter.
 
 ``ing_pcrd_reserve`` counts granted credits whose request has not arrived,
-so the tracker holds that many entries back. ``trk_free_count`` is the
+so the tracker holds that many entries back, and as many again for their
+back-invalidations. A credited request is accepted whenever two entries are
+free, which the reserve guarantees. ``trk_free_count`` is the
 registered number of free entries. ``trk_pcrd_release`` pulses when the
 entry of a credited request releases its line, which ends that grant's
 count against the limit of two, so at most two credited entries are in the
@@ -550,8 +601,8 @@ is in the filter it holds the line's way, also after a WriteUnique*Stash
 takes the line out. When the line is absent, the first lookup takes
 ``sf_res_way`` as a read would. A valid victim there gets its
 back-invalidation entry, and the tracker frees the way with an update whose
-``trk_upd_line_valid`` is low. With no entry for the victim the lookup is
-made again, as ``pe_redo`` does for a read. ``trk_held_valid`` and
+``trk_upd_line_valid`` is low. With no entry for the victim an offer with
+AllowRetry 1 is retried, as ``pe_retry`` does for a read. ``trk_held_valid`` and
 ``trk_held_way`` answer with ``trk_pin_ways`` for the pull's second lookup,
 and the filter gives that way to a miss instead of a replacement pick. The
 held way is invalid then, so the pull never takes a victim or a second way.
@@ -1025,7 +1076,9 @@ Atomics
 ~~~~~~~
 
 ``at_slot_avail`` says an operand slot is free. ``trk_at_alloc_valid``
-takes one for an entry, and only then is DBIDResp sent. Operand beats reach
+takes one for an entry, and only then is DBIDResp sent. The claim count
+at L4 (see Tracker modules) keeps ``at_slot_avail`` high whenever an atomic
+waits, so the wait is the round-robin pick alone. Operand beats reach
 the slot from the DAT input bus. An atomic that returns the old line
 (AtomicLoad, AtomicSwap, AtomicCompare) first asks the ALU to check it:
 ``trk_at_check_valid`` / ``trk_at_check_trk`` pulses once the whole old line
