@@ -105,7 +105,12 @@ module mhn_tracker_sva (
     input logic                              l4_requester_quarantined,
     input logic                              l4_engine_go,
     input logic                              victim_alloc,
-    input logic                              sweep_alloc
+    input logic                              sweep_alloc,
+    input logic                              pe_retry,
+    input logic                              trk_pe_retry_ok,
+    input logic                              trk_pe_bi_free,
+    input logic                              trk_pe_slot_short,
+    input logic                              trk_pe_pace_short
 );
 
   localparam int N = `MHN_TRK_N;
@@ -304,6 +309,9 @@ module mhn_tracker_sva (
   a_sweep_outside_reserve :
   assert property (@(posedge clk) disable iff (!rst_n)
                    sweep_alloc |-> trk_free_count > {4'd0, credit_reserve} + 1);
+  a_engine_retry_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) pe_retry |-> trk_pe_retry_ok ||
+                   (trk_pe_plain && (!trk_pe_bi_free || trk_pe_slot_short || trk_pe_pace_short)));
   a_credited_no_redo :
   assert property (@(posedge clk) disable iff (!rst_n) l4 && l4_credited |-> !l4_redo);
 
@@ -393,6 +401,8 @@ module mhn_tracker_front_sva (
     input logic                                l4_redo,
     input logic                                sf_res_alloc_ok,
     input logic                                trk_pe_valid,
+    input logic                                trk_pe_bi_free,
+    input logic                                pe_retry,
     input logic                                trk_st_valid
 );
 
@@ -438,9 +448,13 @@ module mhn_tracker_front_sva (
   a_plain_pins_within_limit :
   assert property (l2_valid_reg |-> $countones(plain_pins) <= 32'(`MHN_SF_PIN_LIMIT));
 
+  // A retry at L4 is for a request with AllowRetry 1. The front end retries
+  // a stash at the pinned-way limit or when its victim finds no entry, and
+  // the engine decides the other shortages.
   a_retry_conditions :
-  assert property (l4_retry |-> l4 && l4_pin_full_reg && !l4_credited_reg && !l4_pull_reg &&
-      !l4_requester_quarantined);
+  assert property (l4_retry |-> l4 && !l4_credited_reg && !l4_pull_reg && !l4_requester_quarantined);
+  a_stash_retry_conditions :
+  assert property (l4_retry && !pe_retry |-> l4_pin_full_reg || !trk_pe_bi_free);
   a_retry_ends_lookup :
   assert property (l4_retry |-> !l4_redo && !trk_st_valid);
   a_credited_finds_way :

@@ -1052,7 +1052,10 @@ task test_atomic_hold_bound();
   end
 
   // An atomic with DBIDResp that is not done holds a slot, except an
-  // AtomicStore between its operation and its Comp.
+  // AtomicStore between its operation and its Comp. Atomics with AllowRetry
+  // 1 claim at most six slots, and the others are retried and come back
+  // credited, so eight slots are in use only when two credited atomics come
+  // back while six others hold theirs.
   do begin
     int holding = 0;
     step(1);
@@ -1065,7 +1068,7 @@ task test_atomic_hold_bound();
     if (holding > most) most = holding;
   end while (!all_done && n < 20000);
   check(all_done, "every atomic completes");
-  check(most >= 8, $sformatf("eight or more atomics between DBIDResp and completion at once (%0d)", most));
+  check(most >= 6, $sformatf("six or more atomics between DBIDResp and completion at once (%0d)", most));
   mem_settle();
 
   // BOUND AND DATA
@@ -1079,7 +1082,7 @@ task test_atomic_hold_bound();
     mhn_txn tr;
     atomic_fill(t.op, offs[i], sizes[i], operands[i], swaps[i], pay, be);
     expect_line = atomic_result(t.op, offs[i], sizes[i], olds[i], pay);
-    check(t.done && t.got_dbid && !t.rejected && t.retries == 0, {what, ": DBIDResp, completion, no retry"});
+    check(t.done && t.got_dbid && !t.rejected, {what, ": DBIDResp and completion"});
     if (op_is_atomic_store(t.op)) begin
       check(t.got_comp && t.comp_err == `MHN_ERR_OK, {what, ": Comp OK"});
     end else begin

@@ -585,7 +585,9 @@ task test_bi_entry_retry();
     fill.push_back(env.agents[10 + k % 6].issue(`MHN_OP_READ_ONCE, pa_of(fresh_line())));
     if (k % 2 == 1) step(1);
   end
-  step(40);
+  // every fill in the tracker before the heads come
+  foreach (fill[i]) while (fill[i].sent_cycle < 0) step(1);
+  step(20);
 
   // chain heads that wait for their data, and a miss behind each
   for (int i = 0; i < 5; i++) begin
