@@ -109,6 +109,27 @@ Failing tests and missed targets
        their builds did not finish on a heavily shared machine. Nor was
        ``pinned_set_life`` run on the RTL before the change, so it is not
        yet shown to fail there.
+   * - resource waits in the tracker life
+     - Requests with AllowRetry 1 are now retried instead of waiting for a
+       victim's entry, an operand slot or a held DBIDResp, and credited
+       requests have them reserved, so the specification derives 3,518
+       cycles with no release sweep during the life. ``atomic_slot_retry``
+       and ``pace_hold_order`` fail on the RTL before the change (DBIDResps
+       211 and 587 cycles after their REQ flits, no retries) and meet their
+       checks after it. Their last full runs on the new RTL still failed on
+       an assertion of the front end (``a_retry_conditions``) that allowed
+       only pinned-way retries, as did ``atomic_hold_bound``,
+       ``contain_write_burst``, ``tput_overload``, ``rand_conflict`` 1 and
+       ``rand_coh`` 1 and 2, each with every check and the reference model
+       passing otherwise. ``bi_entry_retry`` did not build its case: all
+       five victims found entries, because some fill reads were still on
+       the link when the heads came. The assertion now admits every retry
+       cause, and the test waits for every fill's REQ flit, but neither
+       change has been built or run, so the three new tests stay in
+       ``dv/tests/known_fail.txt``. ``tb_tracker`` was not built on this
+       version. Nor were the proofs run; ``mhn_sf_owner_proof`` leaves the
+       engine's new retry inputs unconnected, as it does
+       ``trk_pe_retry_ok``.
    * - CI wall time
      - The requirement aims at half an hour. This version's run of ``bash
        .ci/run`` took 3,053 s (lint 64 s, elab 226 s, sim-build 353 s and
