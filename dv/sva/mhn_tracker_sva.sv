@@ -95,7 +95,23 @@ module mhn_tracker_sva (
     input logic                              write_error_valid_reg,
     input logic [            `MHN_TRK_W-1:0] write_error_trk_reg,
     input logic [            `MHN_TRK_W-1:0] alloc_index,
-    input logic [            `MHN_TRK_W-1:0] spare_index
+    input logic [            `MHN_TRK_W-1:0] spare_index,
+    input logic [                       3:0] credit_reserve,
+    input logic [                       3:0] slot_claims_reg,
+    input logic                              trk_pe_valid,
+    input logic                              trk_pe_plain,
+    input logic                              trk_pe_pull,
+    input logic                              l4,
+    input logic                              l4_redo,
+    input logic                              l4_requester_quarantined,
+    input logic                              l4_engine_go,
+    input logic                              victim_alloc,
+    input logic                              sweep_alloc,
+    input logic                              pe_retry,
+    input logic                              trk_pe_retry_ok,
+    input logic                              trk_pe_bi_free,
+    input logic                              trk_pe_slot_short,
+    input logic                              trk_pe_pace_short
 );
 
   localparam int N = `MHN_TRK_N;
@@ -284,6 +300,36 @@ module mhn_tracker_sva (
   a_owe_only_for_retry :
   assert property (@(posedge clk) disable iff (!rst_n) trk_owe_valid |-> $past(response_take && response_retry));
 
+  // CREDITED RESERVE
+  // Back-invalidations of requests with AllowRetry 1 and sweep lines leave
+  // free the entries reserved for credited requests and their
+  // back-invalidations, so a credited lookup never waits for an entry.
+  wire l4_credited = trk_pe_valid && !trk_pe_plain && !trk_pe_pull;
+  a_reserve_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) {1'b0, credit_reserve} <= trk_free_count);
+  a_plain_victim_outside_reserve :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   victim_alloc && !l4_credited |-> trk_free_count > {4'd0, credit_reserve});
+  a_sweep_outside_reserve :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   sweep_alloc |-> trk_free_count > {4'd0, credit_reserve} + 1);
+  a_engine_retry_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) pe_retry |-> trk_pe_retry_ok ||
+                   (trk_pe_plain && (!trk_pe_bi_free || trk_pe_slot_short || trk_pe_pace_short)));
+  a_credited_no_redo :
+  assert property (@(posedge clk) disable iff (!rst_n) l4 && l4_credited |-> !l4_redo);
+
+  // OPERAND SLOT CLAIMS
+  // Claims never pass the eight slots, so an atomic that waits for a slot
+  // always finds one free.
+  a_claims_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_claims_reg <= 4'd8);
+  a_claim_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   l4_engine_go && is_atomic_reg[l4_trk_reg] |-> slot_claims_reg < 4'd8);
+  a_slot_free_for_waiter :
+  assert property (@(posedge clk) disable iff (!rst_n) |(atomic_slot_wanted_reg & valid_reg) |-> at_slot_avail);
+
 endmodule
 
 module mhn_tracker_rsp_arb_sva (
@@ -359,6 +405,8 @@ module mhn_tracker_front_sva (
     input logic                                l4_redo,
     input logic                                sf_res_alloc_ok,
     input logic                                trk_pe_valid,
+    input logic                                trk_pe_bi_free,
+    input logic                                pe_retry,
     input logic                                trk_st_valid
 );
 
@@ -404,9 +452,13 @@ module mhn_tracker_front_sva (
   a_plain_pins_within_limit :
   assert property (l2_valid_reg |-> $countones(plain_pins) <= 32'(`MHN_SF_PIN_LIMIT));
 
+  // A retry at L4 is for a request with AllowRetry 1. The front end retries
+  // a stash at the pinned-way limit or when its victim finds no entry, and
+  // the engine decides the other shortages.
   a_retry_conditions :
-  assert property (l4_retry |-> l4 && l4_pin_full_reg && !l4_credited_reg && !l4_pull_reg &&
-      !l4_requester_quarantined);
+  assert property (l4_retry |-> l4 && !l4_credited_reg && !l4_pull_reg && !l4_requester_quarantined);
+  a_stash_retry_conditions :
+  assert property (l4_retry && !pe_retry |-> l4_pin_full_reg || !trk_pe_bi_free);
   a_retry_ends_lookup :
   assert property (l4_retry |-> !l4_redo && !trk_st_valid);
   a_credited_finds_way :
