@@ -22,6 +22,8 @@
 `define MHN_TRK_BI_RESERVE 4    // entries kept for back-invalidations
 `define MHN_CHAIN_CAP      4    // new requests beyond this chain length are retried
 `define MHN_PCRD_MAX       2    // outstanding protocol credit grants
+`define MHN_PE_CLASS_W     5    // completion class of a protocol engine entry
+`define MHN_PE_ACTIONS_W   24   // actions of the completion table
 `define MHN_ALU_SLOT_PLAIN 4'd6  // operand slots that atomics with AllowRetry 1 may claim
 `define MHN_WD_HELD_PLAIN  6'd4  // held DBIDResps at which a write with AllowRetry 1 is retried
 `define MHN_SLOT_N         32   // node table slots, 0-15 caching, 16-31 I/O

@@ -86,25 +86,7 @@ module mhn_proto_engine (
 );
 
   // COMPLETION CLASSES
-  localparam CL_W = 5;
-  localparam [CL_W-1:0] CL_NONE = 5'd0;
-  localparam [CL_W-1:0] CL_READ_SH = 5'd1;
-  localparam [CL_W-1:0] CL_READ_UQ = 5'd2;
-  localparam [CL_W-1:0] CL_READ_ONCE = 5'd3;
-  localparam [CL_W-1:0] CL_READ_OMI = 5'd4;
-  localparam [CL_W-1:0] CL_MRU_DL = 5'd5;
-  localparam [CL_W-1:0] CL_CU = 5'd6;
-  localparam [CL_W-1:0] CL_MU = 5'd7;
-  localparam [CL_W-1:0] CL_CS = 5'd8;
-  localparam [CL_W-1:0] CL_CSP = 5'd9;
-  localparam [CL_W-1:0] CL_CSPS = 5'd10;
-  localparam [CL_W-1:0] CL_MI = 5'd11;
-  localparam [CL_W-1:0] CL_WU = 5'd12;
-  localparam [CL_W-1:0] CL_EVICT = 5'd13;
-  localparam [CL_W-1:0] CL_ATOMIC = 5'd14;
-  localparam [CL_W-1:0] CL_BI = 5'd15;
-  localparam [CL_W-1:0] CL_WU_STASH = 5'd16;  // WriteUnique*Stash with an offer out
-  localparam [CL_W-1:0] CL_WU_PULL = 5'd17;  // second lookup of a pulled offer
+  `include "mhn_proto_classes.vh"
 
   // REQUESTER AND FILTER TERMS
   wire requester_caching = (trk_pe_slot < `MHN_CSLOT_N);
@@ -462,151 +444,32 @@ module mhn_proto_engine (
 
   // COMPLETION TABLE
   // Applied at L4 for a request that needs no snoop, and on se_done otherwise.
-  localparam ACTIONS_W = 24;
+  localparam integer ACTIONS_W = `MHN_PE_ACTIONS_W;
+  wire [ACTIONS_W-1:0] l4_actions;
+  wire [ACTIONS_W-1:0] completion_actions;
 
-  function [ACTIONS_W-1:0] actions;
-    input [CL_W-1:0] f_class;
-    input [`MHN_ST_W-1:0] f_grant;
-    input f_data;
-    input f_dirty;
-    input f_forwarded;
-    input f_lost;
-    input f_partial;
-    input f_pull;
-    reg f_send_data;
-    reg f_read;
-    reg f_memory_write;
-    reg f_poison;
-    reg [`MHN_ST_W-1:0] f_granted;
-    reg f_response_valid;
-    reg [`MHN_RSP_OP_W-1:0] f_response_opcode;
-    reg [`MHN_ST_W-1:0] f_response_state;
-    reg f_followup_valid;
-    reg [`MHN_RSP_OP_W-1:0] f_followup_opcode;
-    reg [1:0] f_followup_condition;
-    begin
-      f_send_data          = 1'b0;
-      f_read               = 1'b0;
-      f_memory_write       = 1'b0;
-      f_poison             = f_lost;
-      f_granted            = f_grant;
-      f_response_valid     = 1'b0;
-      f_response_opcode    = `MHN_RSP_COMP;
-      f_response_state     = `MHN_ST_I;
-      f_followup_valid     = 1'b0;
-      f_followup_opcode    = `MHN_RSP_COMP;
-      f_followup_condition = `MHN_FU_NOW;
-      case (f_class)
-        CL_READ_SH, CL_READ_ONCE, CL_READ_OMI, CL_READ_UQ: begin
-          if (f_forwarded) begin
-            // the owner sent clean data to the requester and its dirty copy home
-            f_memory_write = f_dirty & (f_class != CL_READ_UQ) & (f_class != CL_READ_OMI);
-          end else if (f_data & ~f_lost) begin
-            f_send_data = 1'b1;
-            if (f_class == CL_READ_UQ) begin
-              f_granted = f_dirty ? `MHN_ST_UC_PD : `MHN_ST_UC;
-            end else begin
-              f_memory_write = f_dirty & (f_class != CL_READ_OMI);
-            end
-          end else begin
-            // partial dirty data is merged under memory data in the line and
-            // posted now with its own byte strobes, so memory gets it first
-            f_read = 1'b1;
-            if (f_class == CL_READ_UQ) begin
-              f_granted = f_partial ? `MHN_ST_UC_PD : f_grant;
-            end else begin
-              f_memory_write = f_partial & (f_class != CL_READ_OMI);
-            end
-          end
-        end
-        CL_MRU_DL: begin
-          f_response_valid = 1'b1;
-          f_response_state = f_dirty ? `MHN_ST_UC_PD : `MHN_ST_UC;
-        end
-        CL_CU: begin
-          f_memory_write   = f_dirty | f_partial;
-          f_response_valid = 1'b1;
-          f_response_state = `MHN_ST_UC;
-        end
-        CL_MU: begin
-          f_poison         = 1'b0;
-          f_response_valid = 1'b1;
-          f_response_state = `MHN_ST_UC;
-        end
-        CL_CS: begin
-          f_memory_write       = f_dirty | f_partial;
-          f_followup_valid     = 1'b1;
-          f_followup_condition = `MHN_FU_POSTED;
-        end
-        CL_CSP: begin
-          f_memory_write       = f_dirty | f_partial;
-          f_followup_valid     = 1'b1;
-          f_followup_condition = `MHN_FU_B;
-        end
-        CL_CSPS: begin
-          f_memory_write       = f_dirty | f_partial;
-          f_response_valid     = 1'b1;
-          f_followup_valid     = 1'b1;
-          f_followup_opcode    = `MHN_RSP_PERSIST;
-          f_followup_condition = `MHN_FU_B;
-        end
-        CL_MI: begin
-          f_poison    = 1'b0;
-          f_response_valid = 1'b1;
-        end
-        CL_EVICT: begin
-          f_response_valid = 1'b1;
-        end
-        CL_WU: begin
-          f_followup_valid    = 1'b1;
-          f_followup_condition = `MHN_FU_POSTED;
-        end
-        CL_WU_STASH: begin
-          // a pulled offer sends Comp with the stashee's data instead
-          f_followup_valid    = ~f_pull;
-          f_followup_condition = `MHN_FU_POSTED;
-        end
-        CL_WU_PULL: begin
-          // the tracker sends the line itself when it is already whole
-          f_read = 1'b1;
-        end
-        CL_ATOMIC: begin
-          f_read = ~f_data | f_lost;
-        end
-        CL_BI: begin
-          f_memory_write = f_dirty | f_partial;
-        end
-        default: begin
-        end
-      endcase
-      actions = {
-        f_send_data,
-        f_read,
-        f_memory_write,
-        f_poison,
-        f_granted,
-        f_response_valid,
-        f_response_opcode,
-        f_response_state,
-        f_followup_valid,
-        f_followup_opcode,
-        f_followup_condition
-      };
-    end
-  endfunction
-
-  wire [ACTIONS_W-1:0] l4_actions = actions(
-      completion_class, grant, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0, 1'b0
+  mhn_proto_actions u_l4_actions (
+      .completion_class(completion_class),
+      .grant           (grant),
+      .data            (1'b0),
+      .dirty           (1'b0),
+      .forwarded       (1'b0),
+      .lost            (1'b0),
+      .partial         (1'b0),
+      .pull            (1'b0),
+      .actions         (l4_actions)
   );
-  wire [ACTIONS_W-1:0] completion_actions = actions(
-      completion_class_reg[se_done_trk],
-      grant_reg[se_done_trk],
-      se_done_data,
-      se_done_data & se_done_dirty,
-      se_done_fwded,
-      se_done_owner_lost,
-      se_done_dirty & ~se_done_data & ~se_done_owner_lost,
-      se_done_pull
+
+  mhn_proto_actions u_completion_actions (
+      .completion_class(completion_class_reg[se_done_trk]),
+      .grant           (grant_reg[se_done_trk]),
+      .data            (se_done_data),
+      .dirty           (se_done_data & se_done_dirty),
+      .forwarded       (se_done_fwded),
+      .lost            (se_done_owner_lost),
+      .partial         (se_done_dirty & ~se_done_data & ~se_done_owner_lost),
+      .pull            (se_done_pull),
+      .actions         (completion_actions)
   );
 
   assign pe_l4_valid = go & ~snoop_valid;

@@ -41,7 +41,8 @@ module mhn_req_credit (
     output wire [            `MHN_NID_W-1:0] expired_nid,
     input  wire                              expired_take,
     output wire [           `MHN_SLOT_N-1:0] timed_out,
-    output wire [                       1:0] pcrd_reserve
+    output wire [                       1:0] pcrd_reserve,
+    output wire                              pcrd_next
 );
 
   localparam integer GRANT_N = `MHN_PCRD_MAX;
@@ -190,6 +191,7 @@ module mhn_req_credit (
   wire entries_ok = trk_free_count > BI_KEPT + {{(`MHN_TRK_W - 1) {1'b0}}, reserve_count};
 
   assign pcrd_reserve = reserve_count + {1'b0, cand_valid_reg};
+  assign pcrd_next    = cand_valid_reg;
 
   assign grant_valid = cand_ok && room && entries_ok && free_found && !issued_last_reg;
   assign grant_nid = er_node_nid[cand_slot_reg*`MHN_NID_W+:`MHN_NID_W];

@@ -23,6 +23,7 @@ module mhn_req_ingress (
     output wire                              ing_req_valid,
     output wire [             `MHN_RQ_W-1:0] ing_req,
     output wire [                       1:0] ing_pcrd_reserve,
+    output wire                              ing_pcrd_next,
     input  wire                              trk_req_accept,
     input  wire                              trk_req_retry,
     input  wire [              `MHN_TRK_W:0] trk_free_count,
@@ -210,7 +211,8 @@ module mhn_req_ingress (
       .expired_nid     (expired_nid),
       .expired_take    (expired_valid),
       .timed_out       (ing_timed_out),
-      .pcrd_reserve    (ing_pcrd_reserve)
+      .pcrd_reserve    (ing_pcrd_reserve),
+      .pcrd_next       (ing_pcrd_next)
   );
 
   // RESPONSE QUEUE

@@ -24,6 +24,7 @@ module mhn_sf_handoff (
     output wire [           `MHN_LINE_W-1:0] sf_pz_addr,
     output wire [          `MHN_CSLOT_W-1:0] sf_pz_slot,
     input  wire                              trk_pz_ready,
+    input  wire                              trk_pz_room,
     // fault port
     output wire                              sf_flt_valid,
     output wire [            `MHN_FLT_W-1:0] sf_flt
@@ -100,11 +101,13 @@ module mhn_sf_handoff (
     end
   end
 
-  // A line the tracker has refused for 31 cycles holds every lookup, since
-  // the tracker takes it only in a cycle without a lookup in L4.
+  // A line the tracker has refused for 31 cycles with entries free for it
+  // holds every lookup, since the tracker takes it only in a cycle without a
+  // lookup in L4. Cycles without those entries are not counted and hold
+  // nothing, so lookups go on and the entries they hold can retire.
   reg [4:0] wait_reg;
   wire urgent = &wait_reg;
-  assign lk_hold = ((|tag_match) && set_reg == lk_set) || urgent;
+  assign lk_hold = ((|tag_match) && set_reg == lk_set) || (urgent && trk_pz_room);
 
   // OWNER_LOST RECORD
   reg                  flt_valid_reg;
@@ -139,7 +142,7 @@ module mhn_sf_handoff (
       flt_valid_reg <= take;
       if (empty || take) begin
         wait_reg <= 5'd0;
-      end else if (!urgent) begin
+      end else if (!urgent && trk_pz_room) begin
         wait_reg <= wait_reg + 5'd1;
       end
       if (take) begin

@@ -17,6 +17,7 @@ rtl/mhn_err_regs.v
 rtl/mhn_mem_if.v
 rtl/mhn_mi_read.v
 rtl/mhn_mi_write.v
+rtl/mhn_proto_actions.v
 rtl/mhn_proto_engine.v
 rtl/mhn_ram_128x64.v
 rtl/mhn_ram_256x256.v
@@ -48,6 +49,7 @@ rtl/mhn_tracker.v
 rtl/mhn_tracker_cam.v
 rtl/mhn_tracker_chain.v
 rtl/mhn_tracker_record.v
+rtl/mhn_tracker_clear_pick.v
 rtl/mhn_tracker_front.v
 rtl/mhn_tracker_in.v
 rtl/mhn_tracker_out.v

@@ -159,6 +159,7 @@ module mhn_slice (
   wire                              ing_req_valid;
   wire [`MHN_RQ_W-1:0]              ing_req;
   wire [1:0]                        ing_pcrd_reserve;
+  wire                              ing_pcrd_next;
   wire                              trk_req_accept;
   wire                              trk_req_retry;
   wire [`MHN_TRK_W:0]               trk_free_count;
@@ -204,6 +205,7 @@ module mhn_slice (
   wire                              sf_pz_valid;
   wire [`MHN_LINE_W-1:0]            sf_pz_addr;
   wire                              trk_pz_ready;
+  wire                              trk_pz_room;
   wire                              sf_rel_busy;
   wire                              sf_rel_done;
 
@@ -461,6 +463,7 @@ module mhn_slice (
       .ing_req_valid    (ing_req_valid),
       .ing_req          (ing_req),
       .ing_pcrd_reserve (ing_pcrd_reserve),
+      .ing_pcrd_next    (ing_pcrd_next),
       .trk_req_accept   (trk_req_accept),
       .trk_req_retry    (trk_req_retry),
       .trk_free_count   (trk_free_count),
@@ -493,6 +496,7 @@ module mhn_slice (
       .ing_req_valid            (ing_req_valid),
       .ing_req                  (ing_req),
       .ing_pcrd_reserve         (ing_pcrd_reserve),
+      .ing_pcrd_next            (ing_pcrd_next),
       .trk_req_accept           (trk_req_accept),
       .trk_req_retry            (trk_req_retry),
       .trk_free_count           (trk_free_count),
@@ -536,6 +540,7 @@ module mhn_slice (
       .sf_pz_valid              (sf_pz_valid),
       .sf_pz_addr               (sf_pz_addr),
       .trk_pz_ready             (trk_pz_ready),
+      .trk_pz_room              (trk_pz_room),
       .trk_snp_valid            (trk_snp_valid),
       .trk_snp_trk              (trk_snp_trk),
       .trk_snp_opcode           (trk_snp_opcode),
@@ -878,6 +883,7 @@ module mhn_slice (
       .sf_pz_valid              (sf_pz_valid),
       .sf_pz_addr               (sf_pz_addr),
       .trk_pz_ready             (trk_pz_ready),
+      .trk_pz_room              (trk_pz_room),
       .sf_flt_valid             (sf_flt_valid),
       .sf_flt                   (sf_flt)
   );

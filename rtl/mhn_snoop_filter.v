@@ -51,6 +51,7 @@ module mhn_snoop_filter (
     output wire                              sf_pz_valid,
     output wire [           `MHN_LINE_W-1:0] sf_pz_addr,
     input  wire                              trk_pz_ready,
+    input  wire                              trk_pz_room,
     // fault port
     output wire                              sf_flt_valid,
     output wire [            `MHN_FLT_W-1:0] sf_flt
@@ -420,6 +421,7 @@ module mhn_snoop_filter (
       .sf_pz_addr  (sf_pz_addr),
       .sf_pz_slot  (sf_pz_slot),
       .trk_pz_ready(trk_pz_ready),
+      .trk_pz_room (trk_pz_room),
       .sf_flt_valid(sf_flt_valid),
       .sf_flt      (sf_flt)
   );

@@ -20,6 +20,7 @@ module mhn_tracker (
     input  wire                              ing_req_valid,
     input  wire [             `MHN_RQ_W-1:0] ing_req,
     input  wire [                       1:0] ing_pcrd_reserve,
+    input  wire                              ing_pcrd_next,
     output wire                              trk_req_accept,
     output wire                              trk_req_retry,
     output wire [              `MHN_TRK_W:0] trk_free_count,
@@ -64,6 +65,7 @@ module mhn_tracker (
     input  wire                              sf_pz_valid,
     input  wire [           `MHN_LINE_W-1:0] sf_pz_addr,
     output wire                              trk_pz_ready,
+    output wire                              trk_pz_room,
     // snoop jobs
     output wire                              trk_snp_valid,
     output wire [            `MHN_TRK_W-1:0] trk_snp_trk,
@@ -403,11 +405,13 @@ module mhn_tracker (
   wire [              `MHN_TRK_N-1:0] atomic_line_loaded_reg;
   wire [              `MHN_TRK_W-1:0] l4_trk_reg;
   wire                                l4_valid_reg;
+  wire                                plain_room;
   wire                                bi_room;
   wire [                         4:0] data_held;
   wire                                sweep_room;
   /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
   wire [                         3:0] slot_claims_reg;
+  wire [                         3:0] credit_owed;
   wire [                         3:0] credit_reserve;
   /* verilator lint_on UNUSEDSIGNAL */
   wire                                lookup_fire;
@@ -626,7 +630,7 @@ module mhn_tracker (
       .er_quarantined          (quarantine_view),
       .ing_req_valid           (ing_req_valid),
       .ing_req                 (ing_req),
-      .ing_pcrd_reserve        (ing_pcrd_reserve),
+      .plain_room              (plain_room),
       .trk_req_accept          (trk_req_accept),
       .trk_req_retry           (trk_req_retry),
       .trk_free_count          (trk_free_count),
@@ -739,6 +743,8 @@ module mhn_tracker (
       .credit_release_grant    (credit_release_grant)
   );
 
+  assign trk_pz_room = sweep_room;
+
   // CREDITED RESERVE AND OPERAND SLOT CLAIMS
   mhn_tracker_reserve u_reserve (
       .clk             (clk),
@@ -751,17 +757,21 @@ module mhn_tracker (
       .ing_req_valid   (ing_req_valid),
       .ing_req_credited(ing_req[`MHN_RQ_CREDITED]),
       .ing_pcrd_reserve(ing_pcrd_reserve),
+      .ing_pcrd_next   (ing_pcrd_next),
+      .sweep_waiting   (sf_pz_valid),
       .free_count      (trk_free_count),
       .l3_trk_reg      (l3_trk_reg),
       .l4_engine_go    (l4_engine_go),
       .at_done_valid   (at_done_valid),
       .atomic_slot_fire(atomic_slot_fire),
       .data_held       (data_held),
+      .plain_room      (plain_room),
       .bi_room         (bi_room),
       .sweep_room      (sweep_room),
       .slot_short      (trk_pe_slot_short),
       .pace_short      (trk_pe_pace_short),
       .slot_claims_reg (slot_claims_reg),
+      .credit_owed     (credit_owed),
       .credit_reserve  (credit_reserve)
   );
 

@@ -15,7 +15,9 @@ module mhn_tracker_reserve (
     input  wire                  ing_req_valid,
     input  wire                  ing_req_credited,
     input  wire [           1:0] ing_pcrd_reserve,
+    input  wire                  ing_pcrd_next,
     input  wire [  `MHN_TRK_W:0] free_count,
+    input  wire                  sweep_waiting,
     // lookup pipeline
     input  wire [`MHN_TRK_W-1:0] l3_trk_reg,
     input  wire                  l4_engine_go,
@@ -23,11 +25,13 @@ module mhn_tracker_reserve (
     input  wire                  atomic_slot_fire,
     input  wire [           4:0] data_held,
     // decisions
+    output wire                  plain_room,
     output wire                  bi_room,
     output wire                  sweep_room,
     output wire                  slot_short,
     output wire                  pace_short,
     output reg  [           3:0] slot_claims_reg,
+    output wire [           3:0] credit_owed,
     output wire [           3:0] credit_reserve
 );
 
@@ -54,16 +58,25 @@ module mhn_tracker_reserve (
   wire [1:0] credit_lookup_count = credit_lookup_two ? 2'd2 : {1'b0, credit_lookup_one};
 
   // RESERVED ENTRIES
-  // A grant reserves an entry for its request and one for that request's
-  // back-invalidation. The request entry is given up when the request is
-  // accepted, and the back-invalidation entry when its lookup is done. The
-  // ingress counts a grant as used once its request has left the input
-  // register, so a credited request at the tracker's port is counted here.
-  wire [2:0] waiting_credit = {1'b0, ing_pcrd_reserve} + {2'd0, ing_req_valid & ing_req_credited};
-  assign credit_reserve = {1'b0, waiting_credit} + {1'b0, waiting_credit} + {2'd0, credit_lookup_count};
+  // A grant is owed two entries, one for its request and one for that
+  // request's back-invalidation, from the grant until the request is
+  // accepted, and then one until its lookup is done. The ingress stops
+  // counting a grant when its request leaves the input register, so a
+  // credited request at the tracker's port is counted here. The reserve adds
+  // two entries for the next grant while a slot is owed a credit. Requests
+  // with AllowRetry 1, their back-invalidations and sweep lines leave the
+  // whole reserve free, so the next grant finds its entries once the slice
+  // frees them and no new request can take them first.
+  wire [1:0] granted = ing_pcrd_reserve - {1'b0, ing_pcrd_next};
+  wire [2:0] waiting_credit = {1'b0, granted} + {2'd0, ing_req_valid & ing_req_credited};
+  assign credit_owed = {waiting_credit, 1'b0} + {2'd0, credit_lookup_count};
+  assign credit_reserve = credit_owed + {1'b0, ing_pcrd_next, 1'b0};
 
   wire [TW:0] reserve_wide = {{(TW - 3) {1'b0}}, credit_reserve};
-  assign bi_room    = free_count > reserve_wide;
+  assign plain_room = free_count > reserve_wide + `MHN_TRK_BI_RESERVE;
+  // While a sweep line waits, back-invalidations of requests with
+  // AllowRetry 1 also leave its two entries free.
+  assign bi_room    = free_count > reserve_wide + {{(TW - 1) {1'b0}}, sweep_waiting, 1'b0};
   assign sweep_room = free_count > reserve_wide + 1'b1;
 
   // OPERAND SLOT CLAIMS
@@ -76,7 +89,7 @@ module mhn_tracker_reserve (
       l4_atomic_reg   <= 1'b0;
       slot_claims_reg <= 4'd0;
     end else begin
-      l4_atomic_reg   <= is_atomic_reg[l3_trk_reg];
+      l4_atomic_reg <= is_atomic_reg[l3_trk_reg];
       slot_claims_reg <= slot_claims_reg + {3'd0, l4_engine_go & l4_atomic_reg} - {3'd0, at_done_valid};
     end
   end

@@ -44,6 +44,7 @@ module mhn_req_ingress_proof (
   wire ing_req_valid;
   wire [`MHN_RQ_W-1:0] ing_req;
   wire [1:0] ing_pcrd_reserve;
+  wire ing_pcrd_next;
   wire ing_rsp_valid;
   wire [`MHN_RSP_W-1:0] ing_rsp_flit;
   wire ing_flt_valid;
@@ -68,6 +69,7 @@ module mhn_req_ingress_proof (
       .ing_req_valid    (ing_req_valid),
       .ing_req          (ing_req),
       .ing_pcrd_reserve (ing_pcrd_reserve),
+      .ing_pcrd_next    (ing_pcrd_next),
       .trk_req_accept   (trk_req_accept),
       .trk_req_retry    (trk_req_retry),
       .trk_free_count   (trk_free_count),

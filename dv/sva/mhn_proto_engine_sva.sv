@@ -14,7 +14,12 @@ module mhn_proto_engine_sva (
     input logic [ `MHN_CSLOT_N-1:0] sf_res_presence,
     input logic                     sf_res_owner_valid,
     input logic [ `MHN_CSLOT_W-1:0] sf_res_owner,
+    input logic                     sf_res_victim_valid,
     input logic                     trk_pe_retry_ok,
+    input logic                     trk_pe_plain,
+    input logic                     trk_pe_bi_free,
+    input logic                     trk_pe_slot_short,
+    input logic                     trk_pe_pace_short,
     input logic                     pe_redo,
     input logic                     pe_retry,
     input logic                     pe_wd_valid,
@@ -48,9 +53,26 @@ module mhn_proto_engine_sva (
                                            pe_l4_valid || pe_redo) |-> trk_pe_valid);
   a_redo_quiet :
   assert property (pe_redo |-> !pe_upd_valid && !pe_snp_valid && !pe_bi_valid && !pe_l4_valid);
-  // A retried lookup ends with its RetryAck alone.
+  // RETRY CAUSES
+  // A lookup is retried at the pinned-way limit, or, with AllowRetry 1, when
+  // its victim finds no entry, when it is an atomic short of an operand slot,
+  // or when it would queue a write data response behind the held ones.
+  wire is_atomic_op = trk_pe_opcode >= `MHN_OP_ATOMIC_STORE;
+  wire writes_data_op = is_atomic_op ||
+      ((trk_pe_opcode >= `MHN_OP_WRITE_NO_SNP_PTL) && (trk_pe_opcode <= `MHN_OP_WRITE_EVICT_OR_EVICT));
+  wire entry_cause = !trk_pe_bi_free && !sf_res_hit && sf_res_victim_valid;
+  wire slot_cause = trk_pe_slot_short;
+  wire pace_cause = trk_pe_pace_short && writes_data_op;
   a_retry_at_limit :
-  assert property (pe_retry |-> trk_pe_valid && trk_pe_retry_ok && !pe_redo);
+  assert property (pe_retry |-> trk_pe_valid && !pe_redo &&
+                   (trk_pe_retry_ok || (trk_pe_plain && (entry_cause || slot_cause || pace_cause))));
+  a_retry_slot_or_pace :
+  assert property (trk_pe_valid && trk_pe_plain && (slot_cause || pace_cause) |-> pe_retry);
+  a_slot_short_atomic :
+  assert property (trk_pe_valid && trk_pe_slot_short |-> is_atomic_op);
+  a_retry_ok_plain :
+  assert property (trk_pe_valid && trk_pe_retry_ok |-> trk_pe_plain);
+  // A retried lookup ends with its RetryAck alone.
   a_retry_quiet :
   assert property (pe_retry |-> !pe_upd_valid && !pe_snp_valid && !pe_bi_valid && !pe_l4_valid && !pe_wd_valid &&
                    !pe_rsp_valid);

@@ -6,6 +6,7 @@ module mhn_tracker_sva (
     input logic                              clk,
     input logic                              rst_n,
     input logic                              ing_req_valid,
+    input logic [               `MHN_RQ_W-1:0] ing_req,
     input logic                              response_take,
     input logic                              response_retry,
     input logic                              trk_owe_valid,
@@ -41,6 +42,7 @@ module mhn_tracker_sva (
     input logic                              trk_flt_valid,
     input logic [            `MHN_FLT_W-1:0] trk_flt,
     input logic                              trk_pz_ready,
+    input logic                              trk_pz_room,
     input logic                              sf_pz_valid,
     input logic [            `MHN_TRK_N-1:0] valid_reg,
     input logic [            `MHN_TRK_N-1:0] active_reg,
@@ -96,6 +98,7 @@ module mhn_tracker_sva (
     input logic [            `MHN_TRK_W-1:0] write_error_trk_reg,
     input logic [            `MHN_TRK_W-1:0] alloc_index,
     input logic [            `MHN_TRK_W-1:0] spare_index,
+    input logic [                       3:0] credit_owed,
     input logic [                       3:0] credit_reserve,
     input logic [                       3:0] slot_claims_reg,
     input logic                              trk_pe_valid,
@@ -301,18 +304,34 @@ module mhn_tracker_sva (
   assert property (@(posedge clk) disable iff (!rst_n) trk_owe_valid |-> $past(response_take && response_retry));
 
   // CREDITED RESERVE
-  // Back-invalidations of requests with AllowRetry 1 and sweep lines leave
-  // free the entries reserved for credited requests and their
-  // back-invalidations, so a credited lookup never waits for an entry.
+  // The entries owed to granted requests and their back-invalidations are
+  // free in every cycle, so a credited lookup never waits for an entry.
+  // Requests with AllowRetry 1, their back-invalidations and sweep lines
+  // also leave free the two entries of the next grant.
   wire l4_credited = trk_pe_valid && !trk_pe_plain && !trk_pe_pull;
   a_reserve_kept :
-  assert property (@(posedge clk) disable iff (!rst_n) {1'b0, credit_reserve} <= trk_free_count);
+  assert property (@(posedge clk) disable iff (!rst_n) {1'b0, credit_owed} <= trk_free_count);
+  a_plain_accept_outside_reserve :
+  assert property (@(posedge clk) disable iff (!rst_n) trk_req_accept && !ing_req[`MHN_RQ_CREDITED] |->
+                   trk_free_count > {4'd0, credit_reserve} + `MHN_TRK_BI_RESERVE);
   a_plain_victim_outside_reserve :
   assert property (@(posedge clk) disable iff (!rst_n)
                    victim_alloc && !l4_credited |-> trk_free_count > {4'd0, credit_reserve});
   a_sweep_outside_reserve :
   assert property (@(posedge clk) disable iff (!rst_n)
                    sweep_alloc |-> trk_free_count > {4'd0, credit_reserve} + 1);
+  // SWEEP HAND-OFF
+  // A swept line with its entries free is refused only while L4 holds a
+  // lookup. After 31 such cycles the filter holds every lookup, and L4 is
+  // empty once the lookups in L2 and L3 have passed it.
+  localparam int HANDOFF_MAX = 31 + 4;
+  int handoff_refused;
+  always_ff @(posedge clk) begin
+    if (!rst_n || !(sf_pz_valid && trk_pz_room && !trk_pz_ready)) handoff_refused <= 0;
+    else handoff_refused <= handoff_refused + 1;
+  end
+  a_sweep_room_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) handoff_refused <= HANDOFF_MAX);
   a_engine_retry_cause :
   assert property (@(posedge clk) disable iff (!rst_n) pe_retry |-> trk_pe_retry_ok ||
                    (trk_pe_plain && (!trk_pe_bi_free || trk_pe_slot_short || trk_pe_pace_short)));

@@ -13,7 +13,7 @@ ifeq ($(UNIT_COVERAGE),1)
 UNIT_FLAGS += --coverage-line --coverage-user dv/coverage/coverage.vlt
 endif
 
-unit_rtl_tracker      := $(wildcard rtl/mhn_tracker*.v) rtl/mhn_rr_arbiter.v rtl/mhn_proto_engine.v \
+unit_rtl_tracker      := $(wildcard rtl/mhn_tracker*.v) rtl/mhn_rr_arbiter.v rtl/mhn_proto_actions.v rtl/mhn_proto_engine.v \
 	rtl/mhn_stash_unit.v
 unit_rtl_tracker_fault := rtl/mhn_tracker_fault.v rtl/mhn_rr_arbiter.v
 unit_rtl_snoop_filter := rtl/mhn_ram_256x256.v $(wildcard rtl/mhn_sf_*.v) rtl/mhn_snoop_filter.v \
