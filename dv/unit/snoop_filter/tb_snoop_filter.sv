@@ -58,6 +58,7 @@ module tb_snoop_filter;
   logic [                 LineW-1:0] sf_pz_addr;
   wire  [          `MHN_CSLOT_W-1:0] sf_pz_slot = dut.sf_pz_slot;
   logic                              trk_pz_ready = 1'b0;
+  logic                              trk_pz_room = 1'b1;
   logic                              sf_flt_valid;
   logic [            `MHN_FLT_W-1:0] sf_flt;
 
@@ -106,6 +107,7 @@ module tb_snoop_filter;
       .sf_pz_valid              (sf_pz_valid),
       .sf_pz_addr               (sf_pz_addr),
       .trk_pz_ready             (trk_pz_ready),
+      .trk_pz_room              (trk_pz_room),
       .sf_flt_valid             (sf_flt_valid),
       .sf_flt                   (sf_flt)
   );

@@ -31,6 +31,7 @@ module tb_tracker;
   logic ing_req_valid = 1'b0;
   logic [`MHN_RQ_W-1:0] ing_req = '0;
   logic [1:0] ing_pcrd_reserve = '0;
+  logic ing_pcrd_next = 1'b0;
   logic trk_req_accept, trk_req_retry, trk_pcrd_release, trk_owe_valid;
   logic [`MHN_SLOT_W-1:0] trk_owe_slot;
   logic [`MHN_TRK_W:0] trk_free_count;
@@ -68,6 +69,7 @@ module tb_tracker;
   logic sf_pz_valid = 1'b0;
   logic [`MHN_LINE_W-1:0] sf_pz_addr = '0;
   logic trk_pz_ready;
+  logic trk_pz_room;
   logic trk_snp_valid, trk_snp_fwd, trk_snp_ret_to_src, trk_snp_dngtsd, trk_snp_dndp;
   logic [`MHN_TRK_W-1:0] trk_snp_trk;
   logic [`MHN_SNP_OP_W-1:0] trk_snp_opcode;
@@ -2493,22 +2495,21 @@ module tb_tracker;
     // 26. AtomicLoad over a dirty owner: SnpUnique to every holder, requester included
     $display("test 26: AtomicLoad with dirty snoop data");
     clear_qs();
-    at_slot_avail = 1'b0;
+    // The tracker claims an operand slot for every atomic past L4 and stops
+    // at eight claims, so the ALU always has a slot for the one that waits.
+    // The bench offers it at once, as the ALU with one claim does.
+    at_slot_avail = 1'b1;
     sf_tab[line(26)] = '{16'h0024, 1'b1, 4'd5};
     req(`MHN_OP_ATOMIC_LOAD, line(26), 2, 12'h1a1, 0, 0, -1, 8'h0, 6'h28, 3'd3);
     t0 = last_trk;
+    operand(t0, 2, 1);
+    check(!took, "operand before DBIDResp refused");
     idle(6);
     check(
         snp_q.size() == 1 && snp_q[0].op == `MHN_SNP_UNIQUE && snp_q[0].tg == 16'h0024 &&
           !snp_q[0].fwd,
         "SnpUnique to owner and requester");
     check(!sf_tab.exists(line(26)), "line removed from the filter at L4");
-    check(ata_q.size() == 0, "no slot while none is free");
-    check(rsp_find(`MHN_RSP_DBID_RESP, 12'h1a1) < 0, "no DBIDResp before the slot is held");
-    operand(t0, 2, 1);
-    check(!took, "operand before DBIDResp refused");
-    at_slot_avail = 1'b1;
-    idle(4);
     check(ata_q.size() == 1, "operand slot taken once");
     if (ata_q.size() == 1) begin
       check(
