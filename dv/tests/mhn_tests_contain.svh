@@ -19,6 +19,10 @@ function void configure_test(string name);
     cfg.n_cache = 8;
     cfg.untrusted = 32'h0000_000C;
   end
+  if (name == "sweep_entry_room") begin
+    cfg.n_cache = 16;
+    cfg.n_io = 0;
+  end
 endfunction
 
 // HELPERS
@@ -1231,9 +1235,90 @@ task test_quar_presence();
   drain();
 endtask
 
+// RELEASE SWEEP SHORT OF TRACKER ENTRIES
+// Slot 2 owns 40 dirty lines in distinct sets and is quarantined and reset.
+// Slow reads from six nodes fill most of the tracker, and the poisoned
+// writes of the sweep get their B only after 600 cycles, so the sweep takes
+// the last free entries and its next line waits for two. Meanwhile six
+// nodes send ReadShareds to fresh lines, which are retried while the
+// tracker is full and come back credited. A line that waits for entries
+// holds no lookup, so the slice goes on, the release ends, every request
+// completes and every life, from its REQ flit, is held to 4,096 cycles.
+task test_sweep_entry_room();
+  laddr_t owned[$];
+  mhn_txn fill[$];
+  mhn_txn probes[$];
+  line_t v;
+  bit [31:0] w;
+  int n = 0;
+  int worst = 0;
+  int retried = 0;
+  int open_count = 0;
+  bring_up();
+  apb_write(`MHN_REG_QUAR_THRESHOLD, 1);
+  for (int i = 0; i < 40; i++) begin
+    laddr_t l = fresh_line();
+    own_dirty(2, l, v);
+    owned.push_back(l);
+  end
+  env.leave_checks(env.agents[2]);
+  env.agents[2].faults_total++;
+  send_rsp_now(2, `MHN_RSP_COMP_ACK, 12'hF40);
+  step(100);
+  expect_quarantined(2, 1, "one fault at threshold 1");
+  env.agents[2].reset();
+  env.agents[2].silent = 1;
+  foreach (owned[i]) env.golden.make_unknown(owned[i], 1);
+
+  // slow reads hold most entries
+  cfg.rd_lat = 900;
+  cfg.wr_lat = 600;
+  for (int k = 0; k < 110; k++) begin
+    fill.push_back(env.agents[10 + k % 6].issue(`MHN_OP_READ_ONCE, pa_of(fresh_line())));
+    if (k % 2 == 1) step(1);
+  end
+  foreach (fill[i]) while (fill[i].sent_cycle < 0) step(1);
+  step(20);
+  cfg.rd_lat = 40;
+
+  // the sweep runs while new reads keep coming
+  apb_write(`MHN_REG_QUAR_RELEASE, 2);
+  for (int k = 0; k < 60; k++) begin
+    probes.push_back(env.agents[4 + k % 6].issue(`MHN_OP_READ_SHARED, pa_of(fresh_line())));
+    step(10);
+  end
+  do begin
+    step(200);
+    n += 200;
+    apb_read(`MHN_REG_QUAR_STATUS, w);
+  end while (w[2] && n < 60000);
+  check(!w[2], $sformatf("release done (%0d cycles after the probes)", n));
+  foreach (probes[i]) wait_done(probes[i], 20000);
+  foreach (fill[i]) wait_done(fill[i], 20000);
+  cfg.wr_lat = 40;
+
+  begin
+    mhn_txn all[$] = {fill, probes};
+    foreach (all[i]) begin
+      if (!all[i].done) open_count++;
+      else if (all[i].done_cycle - all[i].sent_cycle > worst) worst = all[i].done_cycle - all[i].sent_cycle;
+      if (all[i].retries != 0) retried++;
+    end
+  end
+  $display("sweep_entry_room 40 swept lines, %0d fill reads, %0d probes, retried %0d, longest life %0d cycles (bound 4096)",
+           fill.size(), probes.size(), retried, worst);
+  check(open_count == 0, $sformatf("every request completed (%0d open)", open_count));
+  check(retried > 0, "requests were retried while the sweep held entries, and came back credited");
+  check(worst <= 4096, $sformatf("every entry retired within 4,096 cycles of its REQ (%0d)", worst));
+  check_lives();
+  drain();
+  check_memory();
+endtask
+
 // DISPATCH
 task run_test(string name);
   case (name)
+    "sweep_entry_room": test_sweep_entry_room();
     "contain_write_burst": test_contain_write_burst();
     "contain_beats_disagree": test_contain_beats_disagree();
     "contain_snp_queue_full": test_contain_snp_queue_full();
