@@ -232,6 +232,9 @@
       return;
     end
     t = by_key[k];
+    // A request retried at L1 may have taken the snoops of a
+    // back-invalidation of its line as its own decision.
+    if (t.planned && !t.credited && t.st == TS_ACCEPT && convert_to_bi(t)) t.st = TS_PEND;
     if (t.st != TS_PEND || t.planned) begin
       fail("RETRY", $sformatf("RetryAck for %s, which is %s", tname(t),
                               t.credited ? "credited" : (t.planned ? "already served" : "not retryable")));
@@ -249,8 +252,8 @@
     if (ahead < `MHN_CHAIN_CAP && total + RETRY_SLACK < `MHN_TRK_N - `MHN_TRK_BI_RESERVE - `MHN_PCRD_MAX &&
         !t.pin_full && !(rm_op_atomic(t.r.op) && slot_claims_bound(t) >= SLOT_PLAIN) &&
         !(op_writes_data(t.r.op) && held_bound(t) >= HELD_PLAIN))
-      fail("RETRY", $sformatf("RetryAck for %s with %0d older requests to the line, at most %0d trackers in use and fewer than %0d other lines of its set held:%s",
-                              tname(t), ahead, total, PIN_LIMIT, why));
+      fail("RETRY", $sformatf("RetryAck for %s with %0d older requests to the line, at most %0d trackers in use, at most %0d operand slot claims and %0d data responses held, and fewer than %0d other lines of its set held:%s",
+                              tname(t), ahead, total, slot_claims_bound(t), held_bound(t), PIN_LIMIT, why));
     t.st = TS_RETRIED;
     n_retry++;
     drop_from_chain(t);
