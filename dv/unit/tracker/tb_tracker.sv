@@ -714,6 +714,12 @@ module tb_tracker;
     repeat (n) @(posedge clk);
   endtask
 
+  // Held DBIDResps leave oldest first through the pacing order queue, which
+  // takes a cycle, so data waits for its DBIDResp rather than a fixed time.
+  task automatic wait_dbid(input logic [11:0] txn, input int limit);
+    for (int w = 0; w < limit && rsp_find(`MHN_RSP_DBID_RESP, txn) < 0; w++) idle(1);
+  endtask
+
   function automatic bit entry_free(int t);
     return !u_tracker.valid_reg[t];
   endfunction
@@ -1443,6 +1449,7 @@ module tb_tracker;
     wdata(t0, 20, `MHN_DAT_NON_COPY_BACK_WR_DATA, `MHN_ST_I, 0, 32'hffff_ffff);
     wdata(t0, 20, `MHN_DAT_NON_COPY_BACK_WR_DATA, `MHN_ST_I, 1, 32'hffff_ffff);
     idle(10);
+    wait_dbid(12'h0d6, 8);
     wdata(t1, 21, `MHN_DAT_NON_COPY_BACK_WR_DATA, `MHN_ST_I, 0, 32'h0000_00f0);
     wdata(t1, 21, `MHN_DAT_NON_COPY_BACK_WR_DATA, `MHN_ST_I, 1, 32'h0000_0000);
     idle(6);
@@ -1469,6 +1476,7 @@ module tb_tracker;
     wdata(t0, 20, `MHN_DAT_NON_COPY_BACK_WR_DATA, `MHN_ST_I, 0, 32'h0000_000f);
     wdata(t0, 20, `MHN_DAT_NON_COPY_BACK_WR_DATA, `MHN_ST_I, 1, 32'h0000_0000);
     idle(10);
+    wait_dbid(12'h0d9, 8);
     wdata(t1, 21, `MHN_DAT_NON_COPY_BACK_WR_DATA, `MHN_ST_I, 0, 32'hffff_ffff);
     wdata(t1, 21, `MHN_DAT_NON_COPY_BACK_WR_DATA, `MHN_ST_I, 1, 32'hffff_ffff);
     idle(6);
@@ -1499,6 +1507,7 @@ module tb_tracker;
     req(`MHN_OP_ATOMIC_LOAD, line(90), 21, 12'h0dc, 0, 0, -1, 8'h0, 6'h10, 3'd3);
     t1 = last_trk;
     idle(6);
+    wait_dbid(12'h0dc, 8);
     operand(t1, 21, 0, 32'h0000_0001);
     idle(8);
     check(cp_q.size() == 1 && cp_q[0].src == 7'(t0) && cp_q[0].dst == 7'(t1),
@@ -2206,6 +2215,7 @@ module tb_tracker;
     req(`MHN_OP_WRITE_UNIQUE_PTL, line(22), 20, 12'h161, 0);
     t0 = last_trk;
     idle(6);
+    wait_dbid(12'h161, 4);
     check(snp_q.size() == 1 && snp_q[0].op == `MHN_SNP_CLEAN_INVALID && snp_q[0].tg == 16'h0010,
           "SnpCleanInvalid to the holder");
     check(rsp_find(`MHN_RSP_DBID_RESP, 12'h161) >= 0, "DBIDResp");
