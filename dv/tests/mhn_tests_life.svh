@@ -442,11 +442,17 @@ task pacing_round(int W, int cycles, string what);
   index_ports();
   $display("%s: %0d late writes (%0d retried), %0d prompt writes, %0d beats placed, %0d sent late, %0d not at their planned cycle, last beat %0d cycles before its deadline at the latest",
            what, ts.size(), retried, good.size(), placed_beats, placed_slips, off_plan, late_margin_worst);
+  // The hold R = 2 x (W + 2) of the derivation, with O and the lookup
+  // pipeline ahead of L4, as in pace_hold_order
   begin
     int wl = 0;
+    int bound = 2 * (W + 2) + 48;
+    int wg = dbid_wait_worst.exists(good_slot) ? dbid_wait_worst[good_slot] : -1;
     foreach (writers[i]) if (dbid_wait_worst.exists(writers[i]) && dbid_wait_worst[writers[i]] > wl) wl = dbid_wait_worst[writers[i]];
-    $display("%s: longest wait from REQ to DBIDResp %0d cycles for the late writers, %0d for the prompt node (the derivation allows O = 32)",
-             what, wl, dbid_wait_worst.exists(good_slot) ? dbid_wait_worst[good_slot] : -1);
+    $display("%s: longest wait from REQ to DBIDResp %0d cycles for the late writers, %0d for the prompt node (bound %0d)",
+             what, wl, wg, bound);
+    check(wl <= bound && wg <= bound, $sformatf("%s: every DBIDResp within %0d cycles of its REQ flit (%0d, %0d)", what,
+                                                bound, wl, wg));
   end
   // DBIDResps that left after one of a write whose REQ came later
   begin

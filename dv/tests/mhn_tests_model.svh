@@ -611,6 +611,16 @@ task test_bi_entry_retry();
 
   foreach (misses[i]) if (misses[i].retries != 0) retried++;
   begin
+    int first_fill_done = 0;
+    foreach (fill[i]) if (first_fill_done == 0 || fill[i].done_cycle < first_fill_done) first_fill_done = fill[i].done_cycle;
+    $display("bi_entry_retry last fill REQ at %0d, first fill done at %0d", fill[fill.size()-1].sent_cycle,
+             first_fill_done);
+  end
+  foreach (heads[i])
+    $display("bi_entry_retry head %0d REQ at %0d done at %0d, miss REQ at %0d done at %0d, retries %0d", i,
+             heads[i].sent_cycle, heads[i].done_cycle, misses[i].first_sent_cycle, misses[i].done_cycle,
+             misses[i].retries);
+  begin
     mhn_txn all[$] = {fill, heads, misses};
     foreach (all[i]) begin
       if (!all[i].done) open_count++;
