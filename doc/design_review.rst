@@ -318,7 +318,13 @@ M = 64, O = 32, H\ :sub:`max` = 384, 384 cycles spare).
        entry, a credited request is accepted whenever two entries are free,
        and a lookup with AllowRetry 1 that finds no entry for its victim is
        retried (``mhn_tracker_reserve``). The row of credited waits has left
-       the derivation.
+       the derivation. The reserve of R33 (one entry for the next grant) and
+       this one are now a single reserve: two entries for each grant, two
+       for the next grant while a slot is owed, and one for each credited
+       request before its lookup. Requests with AllowRetry 1, their
+       back-invalidations and sweep lines stay outside it, and the entries
+       owed to grants are asserted free in every cycle
+       (``a_reserve_kept``).
      - bi_entry_retry
    * - R28
      - An atomic waits after L4 for one of eight operand slots, and that
@@ -387,13 +393,24 @@ M = 64, O = 32, H\ :sub:`max` = 384, 384 cycles spare).
        of the sweep over the line's set, at most two in one life (360
        cycles).
 
-       Not made. The RTL has both holds: ``mhn_sf_release`` holds lookups
-       of the set being swept and, after 31 cycles of waiting, every lookup
-       of its bank, and ``mhn_sf_handoff`` holds every lookup once a swept
-       line has waited 31 cycles for ``trk_pz_ready``. The sweep's lines
-       now stay out of the credited reserve, but nothing keeps entries for
-       them. The derivation assumes that no sweep runs during the life.
-     - not yet
+       Made in part, with a different fix. Reading the RTL showed worse
+       than the row: ``mhn_sf_handoff`` held every lookup once a swept
+       line had waited 31 cycles, also when it waited for entries. With the
+       tracker holding only entries that wait for their lookups and
+       credited entries, the entries could never free, and the slice
+       would hang (found by reading, not shown by a run).
+       The hand-off now counts and holds only while two entries outside the
+       credited reserve are free (``trk_pz_room``), so a held lookup waits
+       at most for L4 to drain, and a line short of entries holds nothing.
+       While a line waits, back-invalidations of requests with AllowRetry 1
+       leave its entries free. The derivation now has the sweep as terms:
+       78 cycles once for the chain's set and K = 36 for each of the six
+       lookups, 3,812 cycles in all. It still assumes that the released
+       node owns no line in the chain's set or the set before it, since the
+       hand-off of such a line waits for entries, a wait that is not derived
+       (see the known issues). No entries are kept for the sweep.
+     - the sweep tests with ``a_sweep_room_taken``; no test builds a swept
+       line short of entries
    * - R31
      - Nothing clears a slot's owed count or unused credits when its node is
        quarantined, and nothing keeps the grant pick from choosing a
@@ -483,9 +500,8 @@ again once the rows are rewritten.
 
 With R27 to R29 made, the interface specification derives the bound again
 with every wait as a term (Timeouts and tracker life): 5 x 437 + 6 x 128 +
-437 + 128 = 3,518 cycles, with no release sweep during the life. The sweep
-(R30) would add up to the review's 360 cycles, 3,878 in all, once its waits
-are bounded.
+437 + 128 = 3,518 cycles with no release sweep during the life, and 3,812
+with the sweep's holds of R30 (78 + 6 x 36 cycles).
 
 These cases follow from the stated rules:
 

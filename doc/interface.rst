@@ -1803,9 +1803,8 @@ When a request is retried
 A request with AllowRetry 1 that passes the checks gets RetryAck (TxnID =
 its TxnID, PCrdType 0) and takes no resource when, at the ingress:
 
-* the free entries, less the four kept for back-invalidations, less one
-  for every grant whose credited request has not arrived, and less one more
-  while any slot is owed a credit, are none;
+* the free entries, less the four kept for back-invalidations and less the
+  credited reserve (see Credits), are none;
 * its line already has four or more non-posted entries (active or waiting).
 
 A back-invalidation is one of these entries from the cycle it enters the
@@ -1917,18 +1916,21 @@ Credits
   back-invalidation reserve and the entries already reserved for grants.
   Each grant reserves one entry and moves one credit from the owed count to
   the slot's unused count.
-* While any slot is owed a credit, one more entry is kept from requests with
-  AllowRetry 1 (see When a request is retried). A stream of new requests
-  therefore never takes the entry that the next grant waits for.
+* The tracker keeps a reserve of entries for credited requests. A grant is
+  owed two entries, one for its request and one for the back-invalidation of
+  that request's victim, from the grant until the request is accepted, and
+  then one until the request's lookup is done. While any slot is owed a
+  credit, the reserve holds two more entries for the next grant.
+* A request with AllowRetry 1 is admitted only while more than four entries
+  beyond the reserve are free (see When a request is retried). Its victim's
+  back-invalidation takes an entry only while more than the reserve is
+  free, and a line of the release sweep only while two more are free. A
+  stream of new requests therefore never takes the entries that the next
+  grant will need, and the entries owed to grants are free in every cycle.
 * A request with AllowRetry 0 spends the oldest unused credit of its slot
-  and takes the reserved entry.
-* Each grant also reserves an entry for the back-invalidation of its
-  request's victim, from the grant until that request's lookup is done.
-  The back-invalidation of a request with AllowRetry 1, and a line of the
-  release sweep, never takes a reserved entry, and a request with
-  AllowRetry 1 is admitted only beyond the four kept entries and the
-  reserved request entries. A credited request therefore never waits at the
-  ingress for an entry, and its lookup always finds one for its victim.
+  and takes an owed entry. It is accepted whenever two entries are free,
+  and its lookup always finds an entry for its victim, so a credited
+  request never waits for an entry.
   A request with AllowRetry 0 from a slot with no unused credit is rejected
   (NO_CREDIT).
 * A grant counts against the limit of two from the PCrdGrant until its
@@ -1983,8 +1985,10 @@ The bound follows from these rules:
   releases its line (within 4,096 cycles of its REQ flit). Only two counts
   exist, so from any cycle one is free within O + CREDIT_TIMEOUT + 4,096.
 * A free entry. While the slot is owed, requests with AllowRetry 1 leave
-  one entry free for the grant, and credited requests take only entries
-  reserved for them. Only a back-invalidation can take that entry. Every
+  the reserve and four more entries free, which is more than the grant
+  needs, and credited requests take only entries owed to them. Only a
+  back-invalidation or a sweep line can take an entry that the grant
+  needs. Every
   entry in the tracker retires within 4,096 cycles of its REQ flit, and a
   back-invalidation that its lookup starts ends within S + O + T, so from
   any cycle an entry is free for the grant within 4,096 + S + O + T.
@@ -1993,8 +1997,9 @@ The bound follows from these rules:
 
 The bound assumes the rules of the worst case below (M, O and the entry
 life) and no release sweep in progress. A sweep takes tracker entries for
-its poisoned writes while two are free, so it can hold the entry a grant
-needs for as long as the node's owned lines last (see the known issues).
+its poisoned writes while two beyond the reserve are free, so it can hold
+the entries a grant needs for as long as the node's owned lines last (see
+the known issues).
 
 Errors and containment
 ----------------------
@@ -2335,24 +2340,26 @@ of the fault that caused it. While a node is quarantined:
   quarantined, which is all that the lookups use.
 
 Release. Software resets the node, so that it holds no line, then writes
-QUAR_RELEASE with the slot and GO set. The slice sweeps the whole filter, one set at a time, in filter
-bank cycles that lookups and queued updates leave free, so the sweep takes
-no lookup slot. A lookup to the set being swept, or of a line waiting to be
-written poisoned, waits for it. For every line the node still owns the
-sweep posts the line poisoned and logs OWNER_LOST against the node, and it
-clears the owner and the node's presence bit everywhere. A set that has
-waited 31 cycles for a free cycle of its bank holds lookups to that bank
-until it is written, and a swept line that has waited 31 cycles to be
-handed to a poisoned write holds every lookup until it is, so the sweep
-always progresses. With every lookup reading the bank of the set being
-swept, a set takes at most 45 cycles, or 78 when the sweep changes it, so a
-sweep takes at most 319,488 cycles for the 4,096 sets. A set that neither
-lookups, queued updates nor earlier swept lines hold up takes two cycles, or
-three when the sweep changes it. Each line the node owns adds up to 34
-cycles and its wait for two free tracker entries outside those reserved for
-credited requests, which free as the poisoned writes get their B responses.
-At the end the slot leaves
-quarantine, its NODE_FAULTS count is cleared, QUAR_RELEASE.DONE sets and
+QUAR_RELEASE with the slot and GO set. The slice sweeps the whole filter,
+one set at a time, in filter bank cycles that lookups and queued updates
+leave free, so the sweep takes no lookup slot. A lookup to the set being
+swept, or of a line waiting to be written poisoned, waits for it. For every
+line the node still owns the sweep posts the line poisoned and logs
+OWNER_LOST against the node, and it clears the owner and the node's presence
+bit everywhere. A set that has waited 31 cycles for a free cycle of its bank
+holds lookups to that bank until it is written, and a swept line that has
+been refused for 31 cycles while two tracker entries outside the credited
+reserve were free holds every lookup until it is handed to a poisoned write,
+so the sweep always progresses. Cycles without those entries are not counted
+and hold no lookup, so the entries that lookups free can retire. With every
+lookup reading the bank of the set being swept, a set takes at most 45
+cycles, or 78 when the sweep changes it, so a sweep takes at most 319,488
+cycles for the 4,096 sets. A set that neither lookups, queued updates nor
+earlier swept lines hold up takes two cycles, or three when the sweep
+changes it. Each line the node owns adds up to 34 cycles and its wait for
+two free tracker entries outside those reserved for credited requests, which
+free as the poisoned writes get their B responses. At the end the slot
+leaves quarantine, its NODE_FAULTS count is cleared, QUAR_RELEASE.DONE sets and
 IRQ_STATUS.RELEASE_DONE sets. The node stays quarantined until then. One
 sweep runs at a time. A release write for a slot that is not quarantined,
 or whose release is already waiting or running, is ignored. Other release
@@ -2517,8 +2524,12 @@ Assumptions
 * No AXI error responses. Each error on a line's write adds at most M to the
   life of every later entry of that line, because the poisoned rewrite goes
   first.
-* No release sweep runs during the life. The sweep's hold on lookups is not
-  part of O (see the known issues).
+* A node being released owns no line in the set of E's line or in the set
+  swept before it. The sweep holds a set, and the set after it, until the
+  owned lines of the set have been handed to poisoned writes, and each
+  hand-off waits for two free entries outside the credited reserve, a wait
+  that is not derived here (see the known issues). Every other hold of the
+  sweep on lookups is a term below.
 
 Waits
 ~~~~~
@@ -2578,6 +2589,39 @@ AllowRetry 1 is retried and a credited request has one reserved.
    * - DBIDResp held by write data pacing
      - R = 2 x (W + 2) = 132
      - oldest first, at most six waiting (Write data pacing)
+   * - lookup of the set being swept
+     - 78
+     - once in a life (Release sweep holds)
+   * - lookup held by the sweep in another set
+     - K = 2 x 14 + 2 x 4 = 36
+     - per lookup (Release sweep holds)
+
+Release sweep holds
+~~~~~~~~~~~~~~~~~~~
+
+A release sweep holds lookups in three ways (see Release):
+
+* A lookup of the set being swept, or of the set after it, waits until the
+  sweep has written the set, at most 78 cycles when it owns no line of the
+  node. A sweep takes at least two cycles a set, so it passes a set once in
+  8,192 cycles, and one life meets the sweep of its own set at most once.
+  Every entry of a chain reads the same set, so the hold counts once for
+  the whole chain.
+* A sweep access that has waited 31 cycles for its bank holds the lookups
+  of every set in that bank until it is done, at most 14 cycles (the
+  lookups in L2 to L4 and the queued rows of the bank). The next access
+  can hold the bank again only after 31 more cycles of waiting, so a lookup
+  meets at most two such holds within O.
+* A swept line that has been refused for 31 cycles while two entries
+  outside the credited reserve were free holds every lookup until the
+  tracker takes it, which it does once L4 is empty, within 4 cycles. A
+  swept line that is refused for want of entries holds nothing, and neither
+  does the count of its refused cycles, so the lookups that free entries go
+  on. Each hold is followed by at least 31 cycles of lookups, and a lookup
+  meets at most two holds within O.
+
+A lookup is therefore held at most K = 2 x 14 + 2 x 4 = 36 cycles in sets
+other than the one being swept.
 
 The RTL collapses only onto a whole newer line, so a run of partial writes
 to one line can queue more than two posted writes (see the known issues).
@@ -2672,13 +2716,20 @@ tracker entry, a way or an operand slot beyond Q. Therefore:
    * - E's tail
      - T
      - 128
+   * - sweep of the chain's set
+     - 78
+     - 78
+   * - sweep holds at the six lookups
+     - 6 x K
+     - 216
    * - total
      -
-     - 3,518
+     - 3,812
 
-The bound is 3,518 cycles, within 4,096 with 578 cycles to spare. Every
-added cycle of M adds at most 20 cycles to it (three M in each of six
-activations, and two in the tail), so it holds up to M = 92. A memory
+The bound is 3,812 cycles, within 4,096 with 284 cycles to spare, and
+3,518 while no sweep runs. Every added cycle of M adds at most 20 cycles to
+it (three M in each of six activations, and two in the tail), so it holds
+up to M = 78. A memory
 slower than that, or AXI errors, can stretch a life past 4,096 cycles, and
 the fault tests run with memory inside M.
 
@@ -2703,7 +2754,7 @@ by others:
   line or takes a way at once. Its entry, its victim's back-invalidation
   entry and its operand slot are reserved, so it waits for none of them,
   and its DBIDResp waits at most R,
-  and it retires within the same 3,518 cycles.
+  and it retires within the same bound.
 * No lookup waits for a way or an entry, so no term of the total grows with
   the number of requests that meet a short resource.
 

@@ -146,49 +146,38 @@ Failing tests and missed targets
        driven. Yosys gives only warnings for both. A bench or proof that
        builds the chain at such a size checks a broken chain, which is why
        the chain proof runs at 32 entries.
-   * - tracker life with pinned sets
-     - The pinned-way limit, the grant count up to the release and the
-       credit rules of design review rows R31 to R34 are in this version,
-       so the specification derives 3,712 cycles for every entry and a bound
-       for every PCrdGrant. Rows R27 to R30 (waits for a back-invalidation
-       entry, an operand slot, a held DBIDResp and a release sweep) are not
-       fixed in this version. A design that retries requests short of those
-       resources was made, but beside the credit rules two of its assertions
-       failed in most random tests, so it was held back. In the last run of
-       this version (``make test`` on the merged RTL) lint, elab, every unit
-       bench, ``make formal`` and the top-level list passed, except
-       ``credit_queue_full`` and ``life_credit_hog`` (listed in
-       ``dv/tests/known_fail.txt``). ``tb_tracker`` passes after its test
-       15j took its release count at the start of the test instead of at
-       time zero. ``pinned_set_life`` was not run on the RTL before the
-       limit, so it is not shown to fail there.
-       ``life_pinned_chain`` holds one set with pulled StashOnceSepUniques
-       and slow ReadUniques while a thirteenth line's chain stays at the
-       cap. On the RTL before the pinned-way limit its longest life was 2,148 cycles, with twelve
-       or more pinning transactions open in 9,969 of 10,000 cycles. With an
-       earlier form of the limit, in one run, the longest was 708 cycles, with 88 RetryAcks and ten
-       or more pinning transactions open in 3,312 cycles (``make test``).
+   * - tracker life
+     - The specification derives 3,518 cycles for every entry, credited
+       ones included, and 3,812 with the holds of a release sweep, from the
+       waits of Timeouts and tracker life. Requests with AllowRetry 1 are
+       retried instead of waiting for a victim's entry, an operand slot or
+       a held DBIDResp (design review rows R27 to R29), and credited ones
+       have them reserved. The sweep's hold on every lookup now ends within
+       four cycles, and a swept line short of entries holds nothing (R30).
+       The bound assumes that the released node owns no line in the set of
+       the entry's line or the set before it (see Weaknesses). The results
+       of the tests listed in the known failures are given there.
+       ``pinned_set_life`` (longest life 419 cycles, 81 RetryAcks),
+       ``life_pinned_chain`` (654), ``atomic_slot_retry`` (18 of 24
+       atomics retried, DBIDResp within 11 cycles), ``pace_hold_order`` (33
+       of 41 writes retried, DBIDResp within 115 cycles), ``tput_overload``
+       (561), ``chain_credit``, ``atomic_hold_bound``, ``atomics``,
+       ``contain_write_burst``, ``retry_credit`` and the sweep tests passed
+       on this version (``make test`` lists). ``pinned_set_life`` was not
+       run on the RTL before the pinned-way limit, so it is not shown to
+       fail there.
    * - ``life_wdata_pacing``
-     - Every entry must retire within 4,096 cycles, and the specification
-       derives 3,712 assuming that a DBIDResp held by write data pacing
-       leaves within O (32 cycles). Six nodes keep the tracker full of
-       WriteUniqueFulls whose last beat comes one cycle before
-       WDATA_TIMEOUT. At the reset value (64), on the RTL before the pinned-way limit, in the 40,000-cycle round of
-       the top-level list, a write waited up to 5,199 cycles from its REQ
-       flit to its DBIDResp, and 206 of 2,616 entries lived longer than
-       4,096 cycles, the longest 5,312 (``make test``). A seventh node that
-       sends its data as early as the link allows had a write live 4,967
-       cycles. Held DBIDResps do not leave in the order of their REQ
-       flits: 1,908 writes got theirs after a write whose REQ came later,
-       one of them after 205 such writes. A 16,000-cycle round gave 3,859
-       cycles at the longest, so the longest life grows with the length of
-       the stream. At WDATA_TIMEOUT 16 the longest life was 695 cycles. With the
-       pinned-way limit and the credit rules of this version, which retry
-       some of the writes, the 40,000-cycle round passes (longest life 3,130
-       cycles, ``make test``), but a write still waited 3,017 cycles for its
-       DBIDResp, and 1,458 writes got theirs after a later write. The wait
-       is not derived, so the life bound is not guaranteed under this
-       stream.
+     - Six nodes keep the tracker full of WriteUniqueFulls whose last beat
+       comes one cycle before WDATA_TIMEOUT. Before held DBIDResps left
+       oldest first, in the 40,000-cycle round at WDATA_TIMEOUT 64 a write
+       waited 3,017 cycles for its DBIDResp, 1,458 writes got theirs after
+       a later write, and the longest life was 3,130 cycles. On this
+       version, with 608 of 2,516 late writes retried, the longest wait
+       from REQ to DBIDResp was 122 cycles (118 for the prompt node), no
+       write got its DBIDResp after a later one, and the longest life was
+       237 cycles. At WDATA_TIMEOUT 16 the longest wait was 60 cycles and
+       the longest life 545. The test now checks every wait against the
+       hold bound 2 x (W + 2) plus 48 cycles of pipeline and O.
    * - CI wall time
      - The requirement aims at half an hour. This version's run of ``bash
        .ci/run`` took 2,901 s (lint 59 s, elab 192 s, sim-build 294 s and
@@ -571,15 +560,33 @@ Weaknesses
   does not follow from the specification (design review rows R26 to R34).
   R26 (the definition of a pin) and R31 to R34 (the credits of a quarantined
   node, grants that expire unused, grants starved by new requests, and the
-  saturating owed count) are fixed, each with a test. R27 to R30 (waits for
-  a back-invalidation entry, waits for an atomic operand slot, DBIDResps
-  held by write data pacing, and lookups held by a release sweep) have no
-  fix or test yet and have not been shown by a run.
+  saturating owed count) are fixed, each with a test. R27 to R29 (waits for
+  a back-invalidation entry, waits for an atomic operand slot and DBIDResps
+  held by write data pacing) are fixed by retrying requests with AllowRetry
+  1 and reserving for credited ones. R30 (lookups held by a release sweep)
+  is fixed in part, as the next items say.
+* The sweep holds a set, and the set after it, until the owned lines of
+  the set have been handed to poisoned writes, and a hand-off waits for two
+  free entries outside the credited reserve. Entries free as the tracker's
+  entries retire and as the sweep's own poisoned writes get their B, and
+  while a line waits nothing but a credited request or a new grant's
+  reserve takes the last entries. That wait is not derived, so the
+  tracker-life bound assumes that the released node owns no line in the
+  set of the entry's line or the set before it. No test measures a life in
+  such a set.
+* Before this version the hand-off held every lookup once a swept line had
+  waited 31 cycles, also for entries, so a tracker holding only entries
+  that wait for their lookups and credited entries could never free one,
+  and the slice would hang. This was found by reading the RTL and was not
+  shown by a run.
+  ``sweep_entry_room`` runs a sweep that is short of entries under
+  credited traffic, but it was not run on the RTL before the change, so it
+  is not shown to fail there.
 * The grant bound assumes that no release sweep runs. The sweep takes a
-  tracker entry for each poisoned write while two entries are free, below
-  the back-invalidation reserve and the entries kept for grants, so while a
-  node that owns many lines is swept a grant can wait for the whole sweep
-  (design review row R30). No test covers a grant during a sweep.
+  tracker entry for each poisoned write while two entries beyond the
+  credited reserve are free, which can be entries that a grant needs, so
+  while a node that owns many lines is swept a grant can wait for the whole
+  sweep. No test measures a grant during a sweep.
 * A source with more than 8,191 requests retried at once loses the credits
   beyond that count, and no fault is logged for it. A source that keeps one
   TxnID per retried request has at most 4,096. ``credit_owed_wide`` retries
@@ -594,9 +601,19 @@ Weaknesses
   nodes were quarantined and their requests rejected. The test now keeps the
   reset value (512). Nothing in the slice holds grants back while the REQ
   link is loaded, as write data pacing does for write data.
-* While any slot is owed a credit, the tracker keeps one more entry from
-  requests with AllowRetry 1, so an overloaded slice retries a little more
-  often than before.
+* The credited reserve is up to ten entries (two for each of two grants or
+  their requests, two for the next grant, and the lookups of credited
+  requests), and requests with AllowRetry 1 are admitted only with four
+  more free. While credits flow an overloaded slice therefore retries more
+  often than before, when it kept one entry for each grant and one for the
+  next.
+* Three rules retry requests with AllowRetry 1 that were not retried
+  before: an atomic at six claimed operand slots, a write, copy-back or
+  atomic behind four held DBIDResps, and a lookup whose victim finds no
+  entry outside the credited reserve. Under bursts of atomics or of slow
+  writers this moves waiting from the tracker to the wait for a grant, and
+  it caps the atomics in flight with AllowRetry 1 at six. The throughput of
+  such bursts was not measured.
 * The credit pick and the owed counters now read the quarantine view,
   which comes from the snoop timers through ``quarantine_view_now``, where
   they read QUAR_STATUS before. The path from the snoop timers into the

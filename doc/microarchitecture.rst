@@ -37,7 +37,9 @@ mhn_req_ingress         REQ queue and link credits, field checks, node
                         lookup, rejections, retry and protocol credits
 mhn_tracker             128 entries, address CAM, hazard chain, timers,
                         lookup launch, schedulers, RSP output arbiter
-mhn_proto_engine        request table at L4, completion table after snoops
+mhn_proto_engine        request table at L4, retry causes, completion
+                        record per entry
+mhn_proto_actions       completion table, used at L4 and after snoops
 mhn_stash_unit          stash targets, stash snoops, DataPull, StashDone
 mhn_snoop_filter        L1 to L4 lookup pipeline, eight banks, write queue,
                         replacement, init and release sweeps
@@ -68,7 +70,8 @@ module                  job
 ======================  =====================================================
 mhn_tracker_front       free entry and chain check in L1, lookup launch and
                         replays, L2 to L4, hand-off to the protocol engine
-                        and the stash unit, pinned ways, buffer line clears
+                        and the stash unit, pinned ways
+mhn_tracker_clear_pick  buffer line clears and credit release reports
 mhn_tracker_cam         line address compares across the entries
 mhn_tracker_chain       entry flags, hazard chain and lookup state
 mhn_tracker_record      request record, opcode attributes and the record
@@ -154,22 +157,43 @@ by L4 (a pin that frees in between), never too low. No request waits for a
 way, so there is no queue per set and no mask on the replay pick.
 
 Two more shortages retry a request with AllowRetry 1 at L4 by the same
-path. ``mhn_tracker_reserve`` keeps the credited reserve: two entries for
-every grant whose request has not been accepted (the request and its
-victim's back-invalidation, with a credited request in the ingress register
-counted as not accepted) and one for every credited entry whose lookup is
-not done. At most two credited requests count, so the entry count needs
-only the first and second set bit of the credited-before-lookup vector,
-found with a prefix OR. ``bi_room`` is high while the registered free count
-exceeds the reserve. The engine retries a request with AllowRetry 1 whose
-lookup needs a back-invalidation without ``bi_room`` (``trk_pe_bi_free`` is
-``bi_room`` for such a request, and any free entry for a credited one), and
-the front end does the same for a stash offer whose victim finds no room.
-The release sweep's hand-off (``trk_pz_ready``) needs one entry more than
-the reserve. The invariant that the free count never drops below the
-reserve follows from the admission rules: a request with AllowRetry 1 needs
-more than four entries beyond the ungranted credits, and a grant more than
-five, and the reserve is at most four.
+path. ``mhn_tracker_reserve`` keeps one credited reserve for both the grants
+and the entries they need. ``credit_owed`` counts two entries for every
+grant whose request has not been accepted (the request and its victim's
+back-invalidation, with a credited request at the tracker's port counted
+as not accepted) and one for every credited entry whose lookup is not done.
+``credit_reserve`` adds two for the next grant while ``ing_pcrd_next`` (the
+credit unit's candidate) is valid. The grants are ``ing_pcrd_reserve`` less
+``ing_pcrd_next``. At most two credited requests count, so the entry count
+needs only the first and second set bit of the credited-before-lookup
+vector, found with a prefix OR. Every consumer of entries that is not a
+credited request tests the registered free count against the reserve:
+
+=====================  ==================================================
+consumer               needs more free entries than
+=====================  ==================================================
+request, AllowRetry 1  ``credit_reserve`` + 4 (``plain_room``)
+its back-invalidation  ``credit_reserve``, + 2 while a sweep line waits
+                       (``bi_room``)
+sweep line             ``credit_reserve`` + 1 (``sweep_room``)
+=====================  ==================================================
+
+The engine retries a request with AllowRetry 1 whose lookup needs a
+back-invalidation without ``bi_room`` (``trk_pe_bi_free`` is ``bi_room``
+for such a request, and any free entry for a credited one), and the front
+end does the same for a stash offer whose victim finds no room.
+
+The owed entries are free in every cycle (``a_reserve_kept``). A credited
+accept or back-invalidation takes one entry and lowers ``credit_owed`` by
+one. The consumers above leave the whole reserve free, with their margins
+covering a second consumer in the same cycle. A grant turns the candidate's
+two entries into owed ones, and the credit unit grants only while more
+than 4 + G entries are free and fewer than two grants count against the
+limit. Then G plus the credited requests at the port or before their
+lookup is at most one, so the owed count after the grant is at most four,
+below the 5 + G free entries. A new candidate can raise ``credit_reserve``
+above the free count, but not ``credit_owed``, and the consumers above
+then wait until entries free.
 
 The same module counts operand slot claims (``slot_claims_reg``). An atomic
 claims at L4 and gives the claim back with the ALU's ``at_done_valid``,
@@ -355,28 +379,6 @@ cancel_allowed      WriteNoSnpPtl, WriteUniquePtl and
 
 Back-invalidation and sweep entries have none of them set.
 
-port          index                        user      fields used
-============  ===========================  ========  ===========================
-replay        replay pick                  front     address
-l3            ``l3_trk_reg``               front     address, opcodes, slots
-l4            ``l4_trk_reg``               front,    stash slot and LPID, data
-                                           out       target
-snoop         ``trk_snp_trk``              out       address, opcode, TxnID
-check         ``check_pick_index``         out       address
-memory_read   ``trk_mr_trk``               out       address, data target
-memory_write  ``trk_mw_trk``               out       address
-data_send     ``trk_ds_trk``               out       data target
-response      response pick                out       requester, data target,
-                                                     stash group
-atomic        ``trk_at_alloc_trk``         out       opcode, offset, size
-compack       CompAck TxnID                in        address, opcode, TxnID,
-                                                     data target
-write_data    write data TxnID             in        requester, offset
-fault         fault pick                   fault     address, opcode,
-                                                     requester, data target
-write_error   ``write_error_trk_reg``      tracker   address
-============  ===========================  ========  ===========================
-=======
 The record is stored as one word per entry in the layout of the read port
 word (``mhn_tracker_record.vh``), except that the stored word keeps the
 stashee node and the TxnID of a pull's answer where the port word has the
@@ -578,15 +580,21 @@ bank, because only those keep the row from draining. The unit test checks
 that lookups spread over all banks are never held that way.
 
 The tracker takes a line from the hand-off buffer only in a cycle without a
-lookup in L4 and with two free entries. A line it has refused for 31 cycles
-therefore holds every lookup in L1 until it is taken. The lookups in L2 to
-L4 leave within three cycles, and the line then waits only for two free
-entries.
+lookup in L4 and with two free entries outside the credited reserve
+(``trk_pz_room``). The buffer counts only the refused cycles with that
+room, and a line refused for 31 of them holds every lookup in L1 while the
+room lasts. The lookups in L2 to L4 leave within three cycles, and the
+line is taken in the next (``a_sweep_room_taken`` allows 35 refused cycles
+in a row). Without room the line holds no lookup, because the entries it
+waits for free only as entries finish their lookups. While it waits,
+back-invalidations of requests with AllowRetry 1 leave its two entries
+free.
 
 Every wait of the sweep thus ends. An urgent access waits only for the
 lookups already in L2 to L4 and for the rows its bank already has in the
 queue, because no new lookup reads that bank. A refused line waits only for
-the lookups in L2 to L4 and for two free tracker entries.
+the lookups in L2 to L4 and for two free tracker entries, and holds no
+lookup while it waits for the entries.
 
 We add these waits up, from the RTL and not from a run, for a lookup stream
 that reads only the bank of the set being swept, in every cycle it may. A
@@ -659,9 +667,10 @@ NDERR, its RetryAck and its PCrdGrant flits through ``ing_rsp_valid`` /
 ``trk_ing_rsp_ready`` into the RSP output arbiter.
 
 ``ing_pcrd_reserve`` counts granted credits whose request has not arrived,
-so the tracker holds that many entries back, and as many again for their
-back-invalidations. A credited request is accepted whenever two entries are
-free, which the reserve guarantees. ``trk_free_count`` is the
+plus one while any slot is owed a credit, and ``ing_pcrd_next`` is that
+one, so the tracker can tell the grants from the next one (see Tracker
+modules for the reserve). A credited request is accepted whenever two
+entries are free, which the reserve guarantees. ``trk_free_count`` is the
 registered number of free entries. ``trk_pcrd_release`` pulses when the
 entry of a credited request releases its line, which ends that grant's
 count against the limit of two, so at most two credited entries are in the
@@ -1407,11 +1416,11 @@ free count, the candidate still eligible, and more free entries than the
 back-invalidation reserve plus the grants reserved. While the candidate is
 valid, ``ing_pcrd_reserve`` carries one entry more than the grants
 reserved. The tracker admits a request with AllowRetry 1 only while its
-free count is above the back-invalidation reserve plus
-``ing_pcrd_reserve``, so in the cycle an entry frees for a grant no such
-request can take it, and a grant and an accept in one cycle still leave
-every reservation covered. The grant therefore needs no margin of its own.
-``a_plain_beyond_reserve`` asserts the tracker's side of this.
+free count is above the back-invalidation reserve plus the credited reserve,
+which is at least ``ing_pcrd_reserve``, so in the cycle an entry frees for
+a grant no such request can take it, and a grant and an accept in one cycle
+still leave every reservation covered. The grant therefore needs no margin
+of its own. ``a_plain_beyond_reserve`` asserts the tracker's side of this.
 
 A slot that is invalid or in ``quarantine_view`` (``slot_off``) has its
 owed count cleared and is never eligible. A waiting grant slot whose
