@@ -206,6 +206,23 @@ Failing tests and missed targets
        requests past it with none. After the fixes that form quarantined two
        well-behaved nodes whose resends waited in the interconnect past 16
        cycles (see Weaknesses).
+   * - ``bi_entry_retry``
+     - The test keeps 114 slow reads in the tracker, then five
+       WriteUniqueFull heads and a ReadShared behind each, so that five
+       victims' back-invalidations meet four free entries and the fifth
+       miss is retried. In its runs on this version every miss completed
+       within 21 cycles of its head's Comp and none was retried, so its
+       victim found an entry. The cause is not traced, so the retry of a
+       lookup whose victim finds no entry has no top-level test that
+       reaches it. ``a_reserve_kept`` and the engine's retry checks hold in
+       every test.
+   * - ``life_owner_chain``
+     - It passed before the resource retries were merged. Now AtomicLoads
+       with AllowRetry 1 get RetryAck at their lookup from cycle 611, when
+       the reference model counts at most five other operand slot claims
+       and one held data response, and the slice retries at six claims or
+       four held responses. The model refuses those RetryAcks. Whether the
+       slice's claim count or the model's bound is wrong is not traced.
    * - message model
      - The message model is checked exhaustively at three requesters and
        one line, family by family. At two lines no family finishes within
