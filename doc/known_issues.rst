@@ -163,9 +163,14 @@ Failing tests and missed targets
        of 41 writes retried, DBIDResp within 115 cycles), ``tput_overload``
        (561), ``chain_credit``, ``atomic_hold_bound``, ``atomics``,
        ``contain_write_burst``, ``retry_credit`` and the sweep tests passed
-       on this version (``make test`` lists). ``pinned_set_life`` was not
-       run on the RTL before the pinned-way limit, so it is not shown to
-       fail there.
+       on this version. In one run of the whole top-level list 139 of 145
+       tests passed. ``bi_entry_retry``, ``life_owner_chain``,
+       ``life_credit_hog`` and ``credit_queue_full`` failed as listed in
+       ``dv/tests/known_fail.txt``, and ``cover_operand_slots`` failed
+       because it expected nine atomics with AllowRetry 1 to take slots
+       without a retry. It now expects the three beyond six claims to be
+       retried. ``pinned_set_life`` was not run on the RTL before the
+       pinned-way limit, so it is not shown to fail there.
    * - ``life_wdata_pacing``
      - Six nodes keep the tracker full of WriteUniqueFulls whose last beat
        comes one cycle before WDATA_TIMEOUT. Before held DBIDResps left

@@ -116,8 +116,10 @@ endtask
 // EVERY ATOMIC OPERAND SLOT TAKEN
 // Nine AtomicStores from six nodes whose operand data is held back. A slot
 // is taken before the DBIDResp and holds the operand, so no more than eight
-// may have their DBIDResp while no data has been sent. The data is let go
-// well inside WDATA_TIMEOUT of the first DBIDResp.
+// may have their DBIDResp while no data has been sent. Atomics with
+// AllowRetry 1 claim at most six slots, so three are retried and the
+// credited resends take the last two slots. The data is let go well inside
+// WDATA_TIMEOUT of the first DBIDResp.
 task test_cover_operand_slots();
   mhn_txn atomics[$];
   laddr_t lines[$];
@@ -158,7 +160,11 @@ task test_cover_operand_slots();
   foreach (atomics[i]) begin
     check(atomics[i].done && atomics[i].got_dbid && atomics[i].comp_err == `MHN_ERR_OK,
           $sformatf("atomic %0d completes OK", i));
-    check(atomics[i].retries == 0, $sformatf("atomic %0d is not retried", i));
+  end
+  begin
+    int retried = 0;
+    foreach (atomics[i]) if (atomics[i].retries != 0) retried++;
+    check(retried == 3, $sformatf("three atomics beyond six claimed slots are retried (%0d)", retried));
   end
   mem_settle();
   foreach (lines[i]) begin
