@@ -410,8 +410,10 @@ M = 64, O = 32, H\ :sub:`max` = 384, 384 cycles spare).
        node owns no line in the chain's set or the set before it, since the
        hand-off of such a line waits for entries, a wait that is not derived
        (see the known issues). No entries are kept for the sweep.
-     - the sweep tests with ``a_sweep_room_taken``; no test builds a swept
-       line short of entries
+     - sweep_entry_room (a sweep of 40 owned lines while slow reads fill
+       the tracker and retried reads come back credited) and the other
+       sweep tests, with ``a_sweep_room_taken`` in every test; no test
+       measures a life in a set whose lines wait for a hand-off
    * - R31
      - Nothing clears a slot's owed count or unused credits when its node is
        quarantined, and nothing keeps the grant pick from choosing a
