@@ -169,8 +169,14 @@ Failing tests and missed targets
        ``dv/tests/known_fail.txt``, and ``cover_operand_slots`` failed
        because it expected nine atomics with AllowRetry 1 to take slots
        without a retry. It now expects the three beyond six claims to be
-       retried. ``pinned_set_life`` was not run on the RTL before the
-       pinned-way limit, so it is not shown to fail there.
+       retried. ``make unit-tracker`` passes (471 checks): test 26 now
+       offers the operand slot at once, since the slice never lets an
+       atomic wait for one, and tests 13c to 13e and 22 send their write
+       data once the DBIDResp is out, which the order queue delays by a
+       cycle. ``make unit-snoop_filter``, ``make lint``, ``make elab`` and
+       the chain, filter owner and credit proofs with their covers (``make
+       formal``, six runs) pass. ``pinned_set_life`` was not run on the RTL
+       before the pinned-way limit, so it is not shown to fail there.
    * - ``life_wdata_pacing``
      - Six nodes keep the tracker full of WriteUniqueFulls whose last beat
        comes one cycle before WDATA_TIMEOUT. Before held DBIDResps left
