@@ -169,7 +169,8 @@ Failing tests and missed targets
        ``dv/tests/known_fail.txt``, and ``cover_operand_slots`` failed
        because it expected nine atomics with AllowRetry 1 to take slots
        without a retry. It now expects the three beyond six claims to be
-       retried. ``make unit-tracker`` passes (471 checks): test 26 now
+       retried, and it and ``life_wdata_pacing`` with its new check passed
+       when run again after that change. ``make unit-tracker`` passes (471 checks): test 26 now
        offers the operand slot at once, since the slice never lets an
        atomic wait for one, and tests 13c to 13e and 22 send their write
        data once the DBIDResp is out, which the order queue delays by a
