@@ -37,7 +37,9 @@ mhn_req_ingress         REQ queue and link credits, field checks, node
                         lookup, rejections, retry and protocol credits
 mhn_tracker             128 entries, address CAM, hazard chain, timers,
                         lookup launch, schedulers, RSP output arbiter
-mhn_proto_engine        request table at L4, completion table after snoops
+mhn_proto_engine        request table at L4, retry causes, completion
+                        record per entry
+mhn_proto_actions       completion table, used at L4 and after snoops
 mhn_stash_unit          stash targets, stash snoops, DataPull, StashDone
 mhn_snoop_filter        L1 to L4 lookup pipeline, eight banks, write queue,
                         replacement, init and release sweeps
@@ -68,7 +70,8 @@ module                  job
 ======================  =====================================================
 mhn_tracker_front       free entry and chain check in L1, lookup launch and
                         replays, L2 to L4, hand-off to the protocol engine
-                        and the stash unit, pinned ways, buffer line clears
+                        and the stash unit, pinned ways
+mhn_tracker_clear_pick  buffer line clears and credit release reports
 mhn_tracker_cam         line address compares across the entries
 mhn_tracker_chain       entry flags, hazard chain and lookup state
 mhn_tracker_record      request record, opcode attributes and the record
@@ -88,6 +91,8 @@ mhn_tracker_out         snoop jobs, posted-write check, memory reads and
                         writes, data sends, RSP flits and atomics requests
 mhn_tracker_rsp_arb     RSP output arbiter and its link credits
 mhn_tracker_pace        write data pacing of DBIDResp and CompDBIDResp
+mhn_tracker_reserve     entries reserved for credited requests and their
+                        back-invalidations, operand slot claims
 ======================  =====================================================
 
 A released head hands its chain to its successor through a decoded
@@ -148,10 +153,57 @@ same cycle, and the counter adds both and saturates.
 
 Pins are added only at L4 of a lookup of their set, and lookups of one set
 are serialized from L1 to L4, so the count seen in L2 can only be too high
-by L4 (a pin that frees in between), never too low. The only lookup made
-again is one that takes a victim and finds no entry for its
-back-invalidation. No request waits for a way, so there is no queue per
-set and no mask on the replay pick.
+by L4 (a pin that frees in between), never too low. No request waits for a
+way, so there is no queue per set and no mask on the replay pick.
+
+Two more shortages retry a request with AllowRetry 1 at L4 by the same
+path. ``mhn_tracker_reserve`` keeps one credited reserve for both the grants
+and the entries they need. ``credit_owed`` counts two entries for every
+grant whose request has not been accepted (the request and its victim's
+back-invalidation, with a credited request at the tracker's port counted
+as not accepted) and one for every credited entry whose lookup is not done.
+``credit_reserve`` adds two for the next grant while ``ing_pcrd_next`` (the
+credit unit's candidate) is valid. The grants are ``ing_pcrd_reserve`` less
+``ing_pcrd_next``. At most two credited requests count, so the entry count
+needs only the first and second set bit of the credited-before-lookup
+vector, found with a prefix OR. Every consumer of entries that is not a
+credited request tests the registered free count against the reserve:
+
+=====================  ==================================================
+consumer               needs more free entries than
+=====================  ==================================================
+request, AllowRetry 1  ``credit_reserve`` + 4 (``plain_room``)
+its back-invalidation  ``credit_reserve``, + 2 while a sweep line waits
+                       (``bi_room``)
+sweep line             ``credit_reserve`` + 1 (``sweep_room``)
+=====================  ==================================================
+
+The engine retries a request with AllowRetry 1 whose lookup needs a
+back-invalidation without ``bi_room`` (``trk_pe_bi_free`` is ``bi_room``
+for such a request, and any free entry for a credited one), and the front
+end does the same for a stash offer whose victim finds no room.
+
+The owed entries are free in every cycle (``a_reserve_kept``). A credited
+accept or back-invalidation takes one entry and lowers ``credit_owed`` by
+one. The consumers above leave the whole reserve free, with their margins
+covering a second consumer in the same cycle. A grant turns the candidate's
+two entries into owed ones, and the credit unit grants only while more
+than 4 + G entries are free and fewer than two grants count against the
+limit. Then G plus the credited requests at the port or before their
+lookup is at most one, so the owed count after the grant is at most four,
+below the 5 + G free entries. A new candidate can raise ``credit_reserve``
+above the free count, but not ``credit_owed``, and the consumers above
+then wait until entries free.
+
+The same module counts operand slot claims (``slot_claims_reg``). An atomic
+claims at L4 and gives the claim back with the ALU's ``at_done_valid``,
+one cycle after its slot frees, so the count is never below the slots in
+use plus the atomics waiting for one. An atomic with AllowRetry 1 is
+retried at L4 when six or more are claimed (``MHN_ALU_SLOT_PLAIN``), which
+keeps two claims for the credited requests. Since claims never pass eight,
+a slot is free whenever an atomic waits for one, and the slot pick takes a
+waiting atomic in every cycle. The opcode is read from ``is_atomic_reg``,
+decoded at allocation and registered from L3 to L4.
 
 A pulled WriteUnique*Stash makes its line whole before its second lookup.
 Once R's data and every snoop answer are in, a line that is not whole gets
@@ -291,6 +343,27 @@ A DBIDResp whose entry no longer expects write data (its requester was
 quarantined after the response was queued) owes nothing and is not held.
 ``a_owed_within_budget`` asserts that the registered sum never exceeds the
 budget.
+
+Held responses leave oldest first through an order queue of 16 tracker
+indices. A response that opens a write data wait is pushed in the cycle
+after it is queued, found as a rising bit of the queued vector. At most two
+rise in one cycle (one at L4 and one at an atomic's slot), and the lowest
+and highest rising bits are found with prefix ORs as in the front end's
+free-entry pick, the lower one pushed first. Only the head may enter the
+response pick, and only with room for its beats. The head is popped when
+the RSP arbiter takes it, or when its entry no longer has such a response
+queued. ``data_held`` is the queue count plus the pushes of the cycle, so a
+lookup at L4 sees every response queued before it. ``mhn_tracker_reserve``
+adds the atomics that hold a claim but no slot yet (``slot_waiting_reg``)
+and raises ``trk_pe_pace_short`` at four, and the engine then retries a
+write, copy-back or atomic with AllowRetry 1. With two credited requests
+at most six responses wait (``a_order_bound``).
+
+Serving only the head costs nothing while no response is held, because the
+head is popped in the cycle it is taken and the next one may go in the
+following cycle. It does cost a held response's followers their place,
+which is the point: a newer write with room can no longer pass an older one
+that needs two beats.
 
 Write beat opcodes
 ~~~~~~~~~~~~~~~~~~
@@ -565,15 +638,21 @@ bank, because only those keep the row from draining. The unit test checks
 that lookups spread over all banks are never held that way.
 
 The tracker takes a line from the hand-off buffer only in a cycle without a
-lookup in L4 and with two free entries. A line it has refused for 31 cycles
-therefore holds every lookup in L1 until it is taken. The lookups in L2 to
-L4 leave within three cycles, and the line then waits only for two free
-entries.
+lookup in L4 and with two free entries outside the credited reserve
+(``trk_pz_room``). The buffer counts only the refused cycles with that
+room, and a line refused for 31 of them holds every lookup in L1 while the
+room lasts. The lookups in L2 to L4 leave within three cycles, and the
+line is taken in the next (``a_sweep_room_taken`` allows 35 refused cycles
+in a row). Without room the line holds no lookup, because the entries it
+waits for free only as entries finish their lookups. While it waits,
+back-invalidations of requests with AllowRetry 1 leave its two entries
+free.
 
 Every wait of the sweep thus ends. An urgent access waits only for the
 lookups already in L2 to L4 and for the rows its bank already has in the
 queue, because no new lookup reads that bank. A refused line waits only for
-the lookups in L2 to L4 and for two free tracker entries.
+the lookups in L2 to L4 and for two free tracker entries, and holds no
+lookup while it waits for the entries.
 
 We add these waits up, from the RTL and not from a run, for a lookup stream
 that reads only the bank of the set being swept, in every cycle it may. A
@@ -646,8 +725,10 @@ NDERR, its RetryAck and its PCrdGrant flits through ``ing_rsp_valid`` /
 ``trk_ing_rsp_ready`` into the RSP output arbiter.
 
 ``ing_pcrd_reserve`` counts granted credits whose request has not arrived,
-plus one while any slot is owed a credit, so the tracker holds that many
-entries back from requests with AllowRetry 1. ``trk_free_count`` is the
+plus one while any slot is owed a credit, and ``ing_pcrd_next`` is that
+one, so the tracker can tell the grants from the next one (see Tracker
+modules for the reserve). A credited request is accepted whenever two
+entries are free, which the reserve guarantees. ``trk_free_count`` is the
 registered number of free entries. ``trk_pcrd_release`` pulses when the
 entry of a credited request releases its line, which ends that grant's
 count against the limit of two, so at most two credited entries are in the
@@ -704,8 +785,8 @@ is in the filter it holds the line's way, also after a WriteUnique*Stash
 takes the line out. When the line is absent, the first lookup takes
 ``sf_res_way`` as a read would. A valid victim there gets its
 back-invalidation entry, and the tracker frees the way with an update whose
-``trk_upd_line_valid`` is low. With no entry for the victim the lookup is
-made again, as ``pe_redo`` does for a read. ``trk_held_valid`` and
+``trk_upd_line_valid`` is low. With no entry for the victim an offer with
+AllowRetry 1 is retried, as ``pe_retry`` does for a read. ``trk_held_valid`` and
 ``trk_held_way`` answer with ``trk_pin_ways`` for the pull's second lookup,
 and the filter gives that way to a miss instead of a replacement pick. The
 held way is invalid then, so the pull never takes a victim or a second way.
@@ -1220,7 +1301,9 @@ Atomics
 ~~~~~~~
 
 ``at_slot_avail`` says an operand slot is free. ``trk_at_alloc_valid``
-takes one for an entry, and only then is DBIDResp sent. Operand beats reach
+takes one for an entry, and only then is DBIDResp sent. The claim count
+at L4 (see Tracker modules) keeps ``at_slot_avail`` high whenever an atomic
+waits, so the wait is the round-robin pick alone. Operand beats reach
 the slot from the DAT input bus. An atomic that returns the old line
 (AtomicLoad, AtomicSwap, AtomicCompare) first asks the ALU to check it:
 ``trk_at_check_valid`` / ``trk_at_check_trk`` pulses once the whole old line
@@ -1412,11 +1495,11 @@ free count, the candidate still eligible, and more free entries than the
 back-invalidation reserve plus the grants reserved. While the candidate is
 valid, ``ing_pcrd_reserve`` carries one entry more than the grants
 reserved. The tracker admits a request with AllowRetry 1 only while its
-free count is above the back-invalidation reserve plus
-``ing_pcrd_reserve``, so in the cycle an entry frees for a grant no such
-request can take it, and a grant and an accept in one cycle still leave
-every reservation covered. The grant therefore needs no margin of its own.
-``a_plain_beyond_reserve`` asserts the tracker's side of this.
+free count is above the back-invalidation reserve plus the credited reserve,
+which is at least ``ing_pcrd_reserve``, so in the cycle an entry frees for
+a grant no such request can take it, and a grant and an accept in one cycle
+still leave every reservation covered. The grant therefore needs no margin
+of its own. ``a_plain_beyond_reserve`` asserts the tracker's side of this.
 
 A slot that is invalid or in ``quarantine_view`` (``slot_off``) has its
 owed count cleared and is never eligible. A waiting grant slot whose

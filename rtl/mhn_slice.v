@@ -159,6 +159,7 @@ module mhn_slice (
   wire                              ing_req_valid;
   wire [`MHN_RQ_W-1:0]              ing_req;
   wire [1:0]                        ing_pcrd_reserve;
+  wire                              ing_pcrd_next;
   wire                              trk_req_accept;
   wire                              trk_req_retry;
   wire [`MHN_TRK_W:0]               trk_free_count;
@@ -204,6 +205,7 @@ module mhn_slice (
   wire                              sf_pz_valid;
   wire [`MHN_LINE_W-1:0]            sf_pz_addr;
   wire                              trk_pz_ready;
+  wire                              trk_pz_room;
   wire                              sf_rel_busy;
   wire                              sf_rel_done;
 
@@ -378,6 +380,9 @@ module mhn_slice (
   wire                              trk_pe_bi_valid;
   wire [`MHN_TRK_W-1:0]             trk_pe_bi_trk;
   wire                              trk_pe_retry_ok;
+  wire                              trk_pe_plain;
+  wire                              trk_pe_slot_short;
+  wire                              trk_pe_pace_short;
   wire                              pe_redo;
   wire                              pe_retry;
   wire                              pe_upd_valid;
@@ -459,6 +464,7 @@ module mhn_slice (
       .ing_req_valid    (ing_req_valid),
       .ing_req          (ing_req),
       .ing_pcrd_reserve (ing_pcrd_reserve),
+      .ing_pcrd_next    (ing_pcrd_next),
       .trk_req_accept   (trk_req_accept),
       .trk_req_retry    (trk_req_retry),
       .trk_free_count   (trk_free_count),
@@ -491,6 +497,7 @@ module mhn_slice (
       .ing_req_valid            (ing_req_valid),
       .ing_req                  (ing_req),
       .ing_pcrd_reserve         (ing_pcrd_reserve),
+      .ing_pcrd_next            (ing_pcrd_next),
       .trk_req_accept           (trk_req_accept),
       .trk_req_retry            (trk_req_retry),
       .trk_free_count           (trk_free_count),
@@ -534,6 +541,7 @@ module mhn_slice (
       .sf_pz_valid              (sf_pz_valid),
       .sf_pz_addr               (sf_pz_addr),
       .trk_pz_ready             (trk_pz_ready),
+      .trk_pz_room              (trk_pz_room),
       .trk_snp_valid            (trk_snp_valid),
       .trk_snp_trk              (trk_snp_trk),
       .trk_snp_opcode           (trk_snp_opcode),
@@ -657,6 +665,9 @@ module mhn_slice (
       .trk_pe_bi_valid(trk_pe_bi_valid),
       .trk_pe_bi_trk(trk_pe_bi_trk),
       .trk_pe_retry_ok(trk_pe_retry_ok),
+      .trk_pe_plain(trk_pe_plain),
+      .trk_pe_slot_short(trk_pe_slot_short),
+      .trk_pe_pace_short(trk_pe_pace_short),
       .pe_redo(pe_redo),
       .pe_retry(pe_retry),
       .pe_upd_valid(pe_upd_valid),
@@ -748,6 +759,9 @@ module mhn_slice (
       .trk_pe_bi_valid(trk_pe_bi_valid),
       .trk_pe_bi_trk(trk_pe_bi_trk),
       .trk_pe_retry_ok(trk_pe_retry_ok),
+      .trk_pe_plain(trk_pe_plain),
+      .trk_pe_slot_short(trk_pe_slot_short),
+      .trk_pe_pace_short(trk_pe_pace_short),
       .pe_redo(pe_redo),
       .pe_retry(pe_retry),
       .pe_upd_valid(pe_upd_valid),
@@ -871,6 +885,7 @@ module mhn_slice (
       .sf_pz_valid              (sf_pz_valid),
       .sf_pz_addr               (sf_pz_addr),
       .trk_pz_ready             (trk_pz_ready),
+      .trk_pz_room              (trk_pz_room),
       .sf_flt_valid             (sf_flt_valid),
       .sf_flt                   (sf_flt)
   );

@@ -7,6 +7,7 @@ module mhn_tracker_sva (
     input logic                              clk,
     input logic                              rst_n,
     input logic                              ing_req_valid,
+    input logic [               `MHN_RQ_W-1:0] ing_req,
     input logic                              response_take,
     input logic                              response_retry,
     input logic                              trk_owe_valid,
@@ -53,6 +54,7 @@ module mhn_tracker_sva (
     input logic                              trk_flt_valid,
     input logic [            `MHN_FLT_W-1:0] trk_flt,
     input logic                              trk_pz_ready,
+    input logic                              trk_pz_room,
     input logic                              sf_pz_valid,
     input logic [            `MHN_TRK_N-1:0] valid_reg,
     input logic [            `MHN_TRK_N-1:0] active_reg,
@@ -107,7 +109,24 @@ module mhn_tracker_sva (
     input logic                              write_error_valid_reg,
     input logic [            `MHN_TRK_W-1:0] write_error_trk_reg,
     input logic [            `MHN_TRK_W-1:0] alloc_index,
-    input logic [            `MHN_TRK_W-1:0] spare_index
+    input logic [            `MHN_TRK_W-1:0] spare_index,
+    input logic [                       3:0] credit_owed,
+    input logic [                       3:0] credit_reserve,
+    input logic [                       3:0] slot_claims_reg,
+    input logic                              trk_pe_valid,
+    input logic                              trk_pe_plain,
+    input logic                              trk_pe_pull,
+    input logic                              l4,
+    input logic                              l4_redo,
+    input logic                              l4_requester_quarantined,
+    input logic                              l4_engine_go,
+    input logic                              victim_alloc,
+    input logic                              sweep_alloc,
+    input logic                              pe_retry,
+    input logic                              trk_pe_retry_ok,
+    input logic                              trk_pe_bi_free,
+    input logic                              trk_pe_slot_short,
+    input logic                              trk_pe_pace_short
 );
 
   localparam int N = `MHN_TRK_N;
@@ -328,6 +347,52 @@ module mhn_tracker_sva (
   a_owe_only_for_retry :
   assert property (@(posedge clk) disable iff (!rst_n) trk_owe_valid |-> $past(response_take && response_retry));
 
+  // CREDITED RESERVE
+  // The entries owed to granted requests and their back-invalidations are
+  // free in every cycle, so a credited lookup never waits for an entry.
+  // Requests with AllowRetry 1, their back-invalidations and sweep lines
+  // also leave free the two entries of the next grant.
+  wire l4_credited = trk_pe_valid && !trk_pe_plain && !trk_pe_pull;
+  a_reserve_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) {1'b0, credit_owed} <= trk_free_count);
+  a_plain_accept_outside_reserve :
+  assert property (@(posedge clk) disable iff (!rst_n) trk_req_accept && !ing_req[`MHN_RQ_CREDITED] |->
+                   trk_free_count > {4'd0, credit_reserve} + `MHN_TRK_BI_RESERVE);
+  a_plain_victim_outside_reserve :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   victim_alloc && !l4_credited |-> trk_free_count > {4'd0, credit_reserve});
+  a_sweep_outside_reserve :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   sweep_alloc |-> trk_free_count > {4'd0, credit_reserve} + 1);
+  // SWEEP HAND-OFF
+  // A swept line with its entries free is refused only while L4 holds a
+  // lookup. After 31 such cycles the filter holds every lookup, and L4 is
+  // empty once the lookups in L2 and L3 have passed it.
+  localparam int HANDOFF_MAX = 31 + 4;
+  int handoff_refused;
+  always_ff @(posedge clk) begin
+    if (!rst_n || !(sf_pz_valid && trk_pz_room && !trk_pz_ready)) handoff_refused <= 0;
+    else handoff_refused <= handoff_refused + 1;
+  end
+  a_sweep_room_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) handoff_refused <= HANDOFF_MAX);
+  a_engine_retry_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) pe_retry |-> trk_pe_retry_ok ||
+                   (trk_pe_plain && (!trk_pe_bi_free || trk_pe_slot_short || trk_pe_pace_short)));
+  a_credited_no_redo :
+  assert property (@(posedge clk) disable iff (!rst_n) l4 && l4_credited |-> !l4_redo);
+
+  // OPERAND SLOT CLAIMS
+  // Claims never pass the eight slots, so an atomic that waits for a slot
+  // always finds one free.
+  a_claims_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_claims_reg <= 4'd8);
+  a_claim_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   l4_engine_go && is_atomic_reg[l4_trk_reg] |-> slot_claims_reg < 4'd8);
+  a_slot_free_for_waiter :
+  assert property (@(posedge clk) disable iff (!rst_n) |(atomic_slot_wanted_reg & valid_reg) |-> at_slot_avail);
+
 endmodule
 
 module mhn_tracker_rsp_arb_sva (
@@ -403,6 +468,8 @@ module mhn_tracker_front_sva (
     input logic                                l4_redo,
     input logic                                sf_res_alloc_ok,
     input logic                                trk_pe_valid,
+    input logic                                trk_pe_bi_free,
+    input logic                                pe_retry,
     input logic                                trk_st_valid
 );
 
@@ -448,9 +515,13 @@ module mhn_tracker_front_sva (
   a_plain_pins_within_limit :
   assert property (l2_valid_reg |-> $countones(plain_pins) <= 32'(`MHN_SF_PIN_LIMIT));
 
+  // A retry at L4 is for a request with AllowRetry 1. The front end retries
+  // a stash at the pinned-way limit or when its victim finds no entry, and
+  // the engine decides the other shortages.
   a_retry_conditions :
-  assert property (l4_retry |-> l4 && l4_pin_full_reg && !l4_credited_reg && !l4_pull_reg &&
-      !l4_requester_quarantined);
+  assert property (l4_retry |-> l4 && !l4_credited_reg && !l4_pull_reg && !l4_requester_quarantined);
+  a_stash_retry_conditions :
+  assert property (l4_retry && !pe_retry |-> l4_pin_full_reg || !trk_pe_bi_free);
   a_retry_ends_lookup :
   assert property (l4_retry |-> !l4_redo && !trk_st_valid);
   a_credited_finds_way :

@@ -31,6 +31,7 @@ module tb_tracker;
   logic ing_req_valid = 1'b0;
   logic [`MHN_RQ_W-1:0] ing_req = '0;
   logic [1:0] ing_pcrd_reserve = '0;
+  logic ing_pcrd_next = 1'b0;
   logic trk_req_accept, trk_req_retry, trk_pcrd_release, trk_owe_valid;
   logic [`MHN_SLOT_W-1:0] trk_owe_slot;
   logic [`MHN_TRK_W:0] trk_free_count;
@@ -68,6 +69,7 @@ module tb_tracker;
   logic sf_pz_valid = 1'b0;
   logic [`MHN_LINE_W-1:0] sf_pz_addr = '0;
   logic trk_pz_ready;
+  logic trk_pz_room;
   logic trk_snp_valid, trk_snp_fwd, trk_snp_ret_to_src, trk_snp_dngtsd, trk_snp_dndp;
   logic [`MHN_TRK_W-1:0] trk_snp_trk;
   logic [`MHN_SNP_OP_W-1:0] trk_snp_opcode;
@@ -178,7 +180,7 @@ module tb_tracker;
   logic [`MHN_TRK_W-1:0] trk_pe_trk, trk_pe_bi_trk;
   logic [`MHN_REQ_OP_W-1:0] trk_pe_opcode;
   logic [  `MHN_SLOT_W-1:0] trk_pe_slot;
-  logic trk_pe_retry_ok, pe_retry;
+  logic trk_pe_retry_ok, trk_pe_plain, trk_pe_slot_short, trk_pe_pace_short, pe_retry;
   logic pe_redo, pe_upd_valid, pe_upd_line_valid, pe_upd_owner_valid, pe_bi_valid;
   logic [`MHN_CSLOT_N-1:0] pe_upd_presence, pe_snp_targets;
   logic [`MHN_CSLOT_W-1:0] pe_upd_owner;
@@ -711,6 +713,12 @@ module tb_tracker;
 
   task automatic idle(input int n);
     repeat (n) @(posedge clk);
+  endtask
+
+  // Held DBIDResps leave oldest first through the pacing order queue, which
+  // takes a cycle, so data waits for its DBIDResp rather than a fixed time.
+  task automatic wait_dbid(input logic [11:0] txn, input int limit);
+    for (int w = 0; w < limit && rsp_find(`MHN_RSP_DBID_RESP, txn) < 0; w++) idle(1);
   endtask
 
   function automatic bit entry_free(int t);
@@ -1442,6 +1450,7 @@ module tb_tracker;
     wdata(t0, 20, `MHN_DAT_NON_COPY_BACK_WR_DATA, `MHN_ST_I, 0, 32'hffff_ffff);
     wdata(t0, 20, `MHN_DAT_NON_COPY_BACK_WR_DATA, `MHN_ST_I, 1, 32'hffff_ffff);
     idle(10);
+    wait_dbid(12'h0d6, 8);
     wdata(t1, 21, `MHN_DAT_NON_COPY_BACK_WR_DATA, `MHN_ST_I, 0, 32'h0000_00f0);
     wdata(t1, 21, `MHN_DAT_NON_COPY_BACK_WR_DATA, `MHN_ST_I, 1, 32'h0000_0000);
     idle(6);
@@ -1468,6 +1477,7 @@ module tb_tracker;
     wdata(t0, 20, `MHN_DAT_NON_COPY_BACK_WR_DATA, `MHN_ST_I, 0, 32'h0000_000f);
     wdata(t0, 20, `MHN_DAT_NON_COPY_BACK_WR_DATA, `MHN_ST_I, 1, 32'h0000_0000);
     idle(10);
+    wait_dbid(12'h0d9, 8);
     wdata(t1, 21, `MHN_DAT_NON_COPY_BACK_WR_DATA, `MHN_ST_I, 0, 32'hffff_ffff);
     wdata(t1, 21, `MHN_DAT_NON_COPY_BACK_WR_DATA, `MHN_ST_I, 1, 32'hffff_ffff);
     idle(6);
@@ -1498,6 +1508,7 @@ module tb_tracker;
     req(`MHN_OP_ATOMIC_LOAD, line(90), 21, 12'h0dc, 0, 0, -1, 8'h0, 6'h10, 3'd3);
     t1 = last_trk;
     idle(6);
+    wait_dbid(12'h0dc, 8);
     operand(t1, 21, 0, 32'h0000_0001);
     idle(8);
     check(cp_q.size() == 1 && cp_q[0].src == 7'(t0) && cp_q[0].dst == 7'(t1),
@@ -2205,6 +2216,7 @@ module tb_tracker;
     req(`MHN_OP_WRITE_UNIQUE_PTL, line(22), 20, 12'h161, 0);
     t0 = last_trk;
     idle(6);
+    wait_dbid(12'h161, 4);
     check(snp_q.size() == 1 && snp_q[0].op == `MHN_SNP_CLEAN_INVALID && snp_q[0].tg == 16'h0010,
           "SnpCleanInvalid to the holder");
     check(rsp_find(`MHN_RSP_DBID_RESP, 12'h161) >= 0, "DBIDResp");
@@ -2494,22 +2506,21 @@ module tb_tracker;
     // 26. AtomicLoad over a dirty owner: SnpUnique to every holder, requester included
     $display("test 26: AtomicLoad with dirty snoop data");
     clear_qs();
-    at_slot_avail = 1'b0;
+    // The tracker claims an operand slot for every atomic past L4 and stops
+    // at eight claims, so the ALU always has a slot for the one that waits.
+    // The bench offers it at once, as the ALU with one claim does.
+    at_slot_avail = 1'b1;
     sf_tab[line(26)] = '{16'h0024, 1'b1, 4'd5};
     req(`MHN_OP_ATOMIC_LOAD, line(26), 2, 12'h1a1, 0, 0, -1, 8'h0, 6'h28, 3'd3);
     t0 = last_trk;
+    operand(t0, 2, 1);
+    check(!took, "operand before DBIDResp refused");
     idle(6);
     check(
         snp_q.size() == 1 && snp_q[0].op == `MHN_SNP_UNIQUE && snp_q[0].tg == 16'h0024 &&
           !snp_q[0].fwd,
         "SnpUnique to owner and requester");
     check(!sf_tab.exists(line(26)), "line removed from the filter at L4");
-    check(ata_q.size() == 0, "no slot while none is free");
-    check(rsp_find(`MHN_RSP_DBID_RESP, 12'h1a1) < 0, "no DBIDResp before the slot is held");
-    operand(t0, 2, 1);
-    check(!took, "operand before DBIDResp refused");
-    at_slot_avail = 1'b1;
-    idle(4);
     check(ata_q.size() == 1, "operand slot taken once");
     if (ata_q.size() == 1) begin
       check(
