@@ -182,7 +182,16 @@ Failing tests and missed targets
        because it expected nine atomics with AllowRetry 1 to take slots
        without a retry. It now expects the three beyond six claims to be
        retried, and it and ``life_wdata_pacing`` with its new check passed
-       when run again after that change. ``make unit-tracker`` passes (471 checks): test 26 now
+       when run again after that change. ``life_owner_chain`` failed
+       because the reference model stopped counting an atomic's operand
+       slot claim once the atomic retired at the ports, while the slice
+       holds the claim until the operation ends, up to 137 cycles after the
+       last CompData. With the model counting such claims it passed, as did
+       ``atomic_slot_retry``, ``atomic_hold_bound``, ``atomics``,
+       ``cover_operand_slots``, ``pace_hold_order``, ``life_wdata_pacing``,
+       ``rand_coh`` (seeds 1 and 2), ``rand_conflict`` (seeds 1 to 3) and
+       ``smoke``, with ``a_claims_held`` checking the claim count against
+       the atomics that hold a claim. ``make unit-tracker`` passes (471 checks): test 26 now
        offers the operand slot at once, since the slice never lets an
        atomic wait for one, and tests 13c to 13e and 22 send their write
        data once the DBIDResp is out, which the order queue delays by a
@@ -264,13 +273,6 @@ Failing tests and missed targets
        lookup whose victim finds no entry has no top-level test that
        reaches it. ``a_reserve_kept`` and the engine's retry checks hold in
        every test.
-   * - ``life_owner_chain``
-     - It passed before the resource retries were merged. Now AtomicLoads
-       with AllowRetry 1 get RetryAck at their lookup from cycle 611, when
-       the reference model counts at most five other operand slot claims
-       and one held data response, and the slice retries at six claims or
-       four held responses. The model refuses those RetryAcks. Whether the
-       slice's claim count or the model's bound is wrong is not traced.
    * - message model
      - The message model is checked exhaustively at three requesters and
        one line, family by family. At two lines no family finishes within

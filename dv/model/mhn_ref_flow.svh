@@ -682,6 +682,9 @@ endfunction
 function automatic void retire(rm_txn t);
   bit [22:0] k = {t.r.src, t.r.txn};
   if (!t.released) release_line(t);
+  // An atomic gives its operand slot claim back when its operation ends,
+  // which is after its last CompData, so the claim may outlast the port.
+  if (rm_op_atomic(t.r.op) && t.planned && t.ck == CK_DBID_COMPDATA) slot_rel_until.push_back(cyc + SLOT_KEEP);
   t.st = TS_DONE;
   if (!t.bi && !t.pull) n_done++;
   if (t.pull) begin
