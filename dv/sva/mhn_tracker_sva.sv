@@ -392,6 +392,11 @@ module mhn_tracker_sva (
                    l4_engine_go && is_atomic_reg[l4_trk_reg] |-> slot_claims_reg < 4'd8);
   a_slot_free_for_waiter :
   assert property (@(posedge clk) disable iff (!rst_n) |(atomic_slot_wanted_reg & valid_reg) |-> at_slot_avail);
+  // The claim count follows the atomics from their lookup to their done
+  // pulse.
+  a_claims_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   32'(slot_claims_reg) == $countones(valid_reg & (atomic_exec_wanted_reg | atomic_running_reg)));
 
 endmodule
 
