@@ -159,6 +159,7 @@ module mhn_slice (
   wire                              ing_req_valid;
   wire [`MHN_RQ_W-1:0]              ing_req;
   wire [1:0]                        ing_pcrd_reserve;
+  wire                              ing_pcrd_next;
   wire                              trk_req_accept;
   wire                              trk_req_retry;
   wire [`MHN_TRK_W:0]               trk_free_count;
@@ -204,6 +205,7 @@ module mhn_slice (
   wire                              sf_pz_valid;
   wire [`MHN_LINE_W-1:0]            sf_pz_addr;
   wire                              trk_pz_ready;
+  wire                              trk_pz_room;
   wire                              sf_rel_busy;
   wire                              sf_rel_done;
 
@@ -382,6 +384,9 @@ module mhn_slice (
   wire                              trk_pe_bi_valid;
   wire [`MHN_TRK_W-1:0]             trk_pe_bi_trk;
   wire                              trk_pe_retry_ok;
+  wire                              trk_pe_plain;
+  wire                              trk_pe_slot_short;
+  wire                              trk_pe_pace_short;
   wire                              pe_redo;
   wire                              pe_retry;
   wire                              pe_upd_valid;
@@ -463,6 +468,7 @@ module mhn_slice (
       .ing_req_valid    (ing_req_valid),
       .ing_req          (ing_req),
       .ing_pcrd_reserve (ing_pcrd_reserve),
+      .ing_pcrd_next    (ing_pcrd_next),
       .trk_req_accept   (trk_req_accept),
       .trk_req_retry    (trk_req_retry),
       .trk_free_count   (trk_free_count),
@@ -495,6 +501,7 @@ module mhn_slice (
       .ing_req_valid            (ing_req_valid),
       .ing_req                  (ing_req),
       .ing_pcrd_reserve         (ing_pcrd_reserve),
+      .ing_pcrd_next            (ing_pcrd_next),
       .trk_req_accept           (trk_req_accept),
       .trk_req_retry            (trk_req_retry),
       .trk_free_count           (trk_free_count),
@@ -538,6 +545,7 @@ module mhn_slice (
       .sf_pz_valid              (sf_pz_valid),
       .sf_pz_addr               (sf_pz_addr),
       .trk_pz_ready             (trk_pz_ready),
+      .trk_pz_room              (trk_pz_room),
       .trk_snp_valid            (trk_snp_valid),
       .trk_snp_trk              (trk_snp_trk),
       .trk_snp_opcode           (trk_snp_opcode),
@@ -662,6 +670,9 @@ module mhn_slice (
       .trk_pe_bi_valid(trk_pe_bi_valid),
       .trk_pe_bi_trk(trk_pe_bi_trk),
       .trk_pe_retry_ok(trk_pe_retry_ok),
+      .trk_pe_plain(trk_pe_plain),
+      .trk_pe_slot_short(trk_pe_slot_short),
+      .trk_pe_pace_short(trk_pe_pace_short),
       .pe_redo(pe_redo),
       .pe_retry(pe_retry),
       .pe_upd_valid(pe_upd_valid),
@@ -753,6 +764,9 @@ module mhn_slice (
       .trk_pe_bi_valid(trk_pe_bi_valid),
       .trk_pe_bi_trk(trk_pe_bi_trk),
       .trk_pe_retry_ok(trk_pe_retry_ok),
+      .trk_pe_plain(trk_pe_plain),
+      .trk_pe_slot_short(trk_pe_slot_short),
+      .trk_pe_pace_short(trk_pe_pace_short),
       .pe_redo(pe_redo),
       .pe_retry(pe_retry),
       .pe_upd_valid(pe_upd_valid),
@@ -876,6 +890,7 @@ module mhn_slice (
       .sf_pz_valid              (sf_pz_valid),
       .sf_pz_addr               (sf_pz_addr),
       .trk_pz_ready             (trk_pz_ready),
+      .trk_pz_room              (trk_pz_room),
       .sf_flt_valid             (sf_flt_valid),
       .sf_flt                   (sf_flt)
   );

@@ -20,6 +20,7 @@ module mhn_tracker (
     input  wire                              ing_req_valid,
     input  wire [             `MHN_RQ_W-1:0] ing_req,
     input  wire [                       1:0] ing_pcrd_reserve,
+    input  wire                              ing_pcrd_next,
     output wire                              trk_req_accept,
     output wire                              trk_req_retry,
     output wire [              `MHN_TRK_W:0] trk_free_count,
@@ -64,6 +65,7 @@ module mhn_tracker (
     input  wire                              sf_pz_valid,
     input  wire [           `MHN_LINE_W-1:0] sf_pz_addr,
     output wire                              trk_pz_ready,
+    output wire                              trk_pz_room,
     // snoop jobs
     output wire                              trk_snp_valid,
     output wire [            `MHN_TRK_W-1:0] trk_snp_trk,
@@ -193,6 +195,9 @@ module mhn_tracker (
     output wire                              trk_pe_bi_valid,
     output wire [            `MHN_TRK_W-1:0] trk_pe_bi_trk,
     output wire                              trk_pe_retry_ok,
+    output wire                              trk_pe_plain,
+    output wire                              trk_pe_slot_short,
+    output wire                              trk_pe_pace_short,
     input  wire                              pe_redo,
     input  wire                              pe_retry,
     input  wire                              pe_upd_valid,
@@ -417,6 +422,15 @@ module mhn_tracker (
   wire [              `MHN_TRK_N-1:0] atomic_line_loaded_reg;
   wire [              `MHN_TRK_W-1:0] l4_trk_reg;
   wire                                l4_valid_reg;
+  wire                                plain_room;
+  wire                                bi_room;
+  wire [                         4:0] data_held;
+  wire                                sweep_room;
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
+  wire [                         3:0] slot_claims_reg;
+  wire [                         3:0] credit_owed;
+  wire [                         3:0] credit_reserve;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire                                lookup_fire;
   wire [              `MHN_TRK_N-1:0] lookup_busy_reg;
   wire [              `MHN_TRK_N-1:0] lookup_done_reg;
@@ -634,7 +648,7 @@ module mhn_tracker (
       .er_quarantined          (quarantine_view),
       .ing_req_valid           (ing_req_valid),
       .ing_req                 (ing_req),
-      .ing_pcrd_reserve        (ing_pcrd_reserve),
+      .plain_room              (plain_room),
       .trk_req_accept          (trk_req_accept),
       .trk_req_retry           (trk_req_retry),
       .trk_free_count          (trk_free_count),
@@ -656,6 +670,8 @@ module mhn_tracker (
       .sf_pz_valid             (sf_pz_valid),
       .sf_pz_addr              (sf_pz_addr),
       .trk_pz_ready            (trk_pz_ready),
+      .bi_room                 (bi_room),
+      .sweep_room              (sweep_room),
       .trk_pe_valid            (trk_pe_valid),
       .trk_pe_trk              (trk_pe_trk),
       .trk_pe_opcode           (trk_pe_opcode),
@@ -667,6 +683,7 @@ module mhn_tracker (
       .trk_pe_bi_valid         (trk_pe_bi_valid),
       .trk_pe_bi_trk           (trk_pe_bi_trk),
       .trk_pe_retry_ok         (trk_pe_retry_ok),
+      .trk_pe_plain            (trk_pe_plain),
       .pe_redo                 (pe_redo),
       .pe_retry                (pe_retry),
       .pe_bi_valid             (pe_bi_valid),
@@ -747,6 +764,38 @@ module mhn_tracker (
       .line_clear_grant        (line_clear_grant),
       .credit_release_fire     (credit_release_fire),
       .credit_release_grant    (credit_release_grant)
+  );
+
+  assign trk_pz_room = sweep_room;
+
+  // CREDITED RESERVE AND OPERAND SLOT CLAIMS
+  mhn_tracker_reserve u_reserve (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .valid_reg       (valid_reg),
+      .credited_reg    (credited_reg),
+      .lookup_done_reg (lookup_done_reg),
+      .pull_reg        (pull_reg),
+      .is_atomic_reg   (is_atomic_reg),
+      .ing_req_valid   (ing_req_valid),
+      .ing_req_credited(ing_req[`MHN_RQ_CREDITED]),
+      .ing_pcrd_reserve(ing_pcrd_reserve),
+      .ing_pcrd_next   (ing_pcrd_next),
+      .sweep_waiting   (sf_pz_valid),
+      .free_count      (trk_free_count),
+      .l3_trk_reg      (l3_trk_reg),
+      .l4_engine_go    (l4_engine_go),
+      .at_done_valid   (at_done_valid),
+      .atomic_slot_fire(atomic_slot_fire),
+      .data_held       (data_held),
+      .plain_room      (plain_room),
+      .bi_room         (bi_room),
+      .sweep_room      (sweep_room),
+      .slot_short      (trk_pe_slot_short),
+      .pace_short      (trk_pe_pace_short),
+      .slot_claims_reg (slot_claims_reg),
+      .credit_owed     (credit_owed),
+      .credit_reserve  (credit_reserve)
   );
 
   mhn_tracker_chain u_chain (
@@ -1356,7 +1405,8 @@ module mhn_tracker (
       .response_opcode_flat   (response_opcode_flat),
       .response_take          (response_take),
       .response_index         (response_index),
-      .response_paced         (response_paced)
+      .response_paced         (response_paced),
+      .data_held              (data_held)
   );
 
   mhn_tracker_out u_out (
