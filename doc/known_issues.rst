@@ -276,8 +276,17 @@ Failing tests and missed targets
        above that, so the 4,096-cycle life holds up to M = 80 and no bound
        is given beyond. M takes in the waits for one of the 64 read IDs and
        for the R channel. The test therefore runs its stream on the 40-cycle
-       bench memory, and ``+MEMLAT=200`` gives the earlier form. This form
-       has not been run yet.
+       bench memory, and ``+MEMLAT=200`` gives the earlier form, which the
+       top-level list runs as seed 2. Seed 1 on the 40-cycle memory passes
+       (90,487 requests, 1,766 PCrdGrants, the longest 58,746 cycles after
+       its RetryAck against a bound of 148,544, ``make test``). Seed 2 on
+       the 200-cycle memory has no model error and no entry past its life
+       bound (56,929 requests, 1,266 PCrdGrants, the longest wait 93,388
+       cycles), but it fails because 27 ReadNoSnps of the I/O nodes, the
+       oldest sent about 55,000 cycles before the end, are still open when
+       its 40,000-cycle drain ends. Whether they wait for PCrdGrants, which
+       should come at once in a drained slice, or inside the slice has not
+       been traced.
        In the last run of the earlier form (``make test`` on the version
        before this one, seed 1) ReadNoSnp entries passed 4,096 cycles from
        cycle 10,060 until the run stopped at its error limit at cycle
