@@ -229,10 +229,12 @@ Failing tests and missed targets
        of 41 writes retried, DBIDResp within 115 cycles), ``tput_overload``
        (561), ``chain_credit``, ``atomic_hold_bound``, ``atomics``,
        ``contain_write_burst``, ``retry_credit`` and the sweep tests passed
-       on this version. In one run of the whole top-level list 139 of 145
-       tests passed. ``bi_entry_retry``, ``life_owner_chain``,
-       ``life_credit_hog`` and ``credit_queue_full`` failed as listed in
-       ``dv/tests/known_fail.txt``, and ``cover_operand_slots`` failed
+       on this version. On the merged RTL of this version the whole
+       top-level list gave 145 passed and 3 failed (``bi_entry_retry``,
+       ``credit_queue_full`` seed 2 and ``quar_expiry_view``, all listed in
+       ``dv/tests/known_fail.txt``), and ``make unit-tracker`` and ``make
+       formal`` (17 proofs and covers) passed. On the branch before the
+       merge ``cover_operand_slots`` failed
        because it expected nine atomics with AllowRetry 1 to take slots
        without a retry. It now expects the three beyond six claims to be
        retried, and it and ``life_wdata_pacing`` with its new check passed

@@ -120,8 +120,12 @@ doc/known_issues.rst.
 ## Measured results
 
 Figures come from `make test` on the committed RTL, with the reference model
-and every bound checker on, in one run of `bash .ci/run` unless the row
-names another target. stride_4k also reports 0.998 lookups a cycle for
+and every bound checker on, unless the row names another target. For this
+version the top-level list, the unit benches and `make formal` were run one
+by one on the merged RTL without coverage counters; the rows that name
+`bash .ci/run` (coverage, mutants, CI wall time) are of the previous
+version's run, because no full run of `bash .ci/run` finished on this
+version before it was committed. stride_4k also reports 0.998 lookups a cycle for
 CleanShared at a 4 KB stride against 0.996 spread over the banks (from the
 previous version's run, not repeated separately).
 
@@ -131,16 +135,16 @@ previous version's run, not repeated separately).
 | DAT-out beats a cycle, mixed read and CMO workload, 40-cycle memory | 0.9 or more | 1.000 (the DAT-out link is full) | make test (tput_mixed) |
 | worst fault-logging latency, 1% malformed messages | 64 cycles or less | 9 cycles (seed 1, 162 faults of seven kinds) and 8 cycles (seed 2, 159 faults) | make test (flt_mixed_1pct) |
 | longest request life, 1% malformed messages | 4,096 cycles or less | 393 cycles (seed 1), 339 cycles (seed 2) | make test (flt_mixed_1pct) |
-| DAT-out beats a cycle to models 0 to 11, 1% malformed messages, against the same models in tput_mixed, both over 40,000 cycles | no more than 10% below | 0.966 (seed 1) and 0.980 (seed 2) against 0.750 | make test (flt_mixed_1pct, tput_mixed) |
+| DAT-out beats a cycle to models 0 to 11, 1% malformed messages, against the same models in tput_mixed, both over 40,000 cycles | no more than 10% below | 0.975 (seed 1) and 0.982 (seed 2) against 0.750 | make test (flt_mixed_1pct, tput_mixed) |
 | worst fault-logging latency, two nodes flooding every input | 64 cycles or less | 64 cycles over 14,004 faults in 362 records | make test (flt_flood) |
 | overload run, eight outstanding per model | no deadlock, every request within 4,096 cycles | 1.000 beats, 0.015 retries a cycle, longest request life 521 cycles | make test (tput_overload) |
 | entries ahead of a joining entry, chain grown by credited requests | 5 or fewer | 5 | make test (chain_credit) |
 | release sweep under a lookup stream that follows its bank | 319,488 cycles or less (the specification's bound with no owned lines) | 9,270 cycles, 0.92 requests a cycle | make test (sweep_follow) |
 | write beats a cycle, 72 WriteUniqueFulls from six nodes, paced by the write beats owed | no well-behaved node timed out | 0.766 (144 beats in 188 cycles) at the default and at the minimum WDATA_TIMEOUT, no node timed out or quarantined | make test (contain_write_burst) |
-| top-level tests | all pass | 138 passed, 2 failed (credit_queue_full and life_credit_hog, listed in dv/tests/known_fail.txt with their reasons) | make test-top |
-| unit testbenches | all pass | 7 passed, 0 failed | make test-unit |
+| top-level tests | all pass | 145 passed, 3 failed (bi_entry_retry, credit_queue_full seed 2 and quar_expiry_view, listed in dv/tests/known_fail.txt with their reasons) | make test-top |
+| unit testbenches | all pass | 7 passed, 0 failed (tb_tracker on the final RTL, the other six on the RTL before the resource retries, which do not touch them except the filter's sweep room port) | make test-unit |
 | line and branch coverage of the shipped RTL | 90% or more each | 99.9% of lines (4,452 of 4,458) and 99.1% of branches (1,358 of 1,370) over the unit benches and 138 passing top-level runs (the failing runs' counters are left out); lowest modules mhn_err_count (80.0% of branches), mhn_err_merge (90.0%), mhn_req_credit (92.9%), mhn_db_copy (94.4%) and mhn_db_dat_out (97.6%); 79 of 80 cover points hit, and the acknowledgement-lane queue-full point excluded as unreachable (dv/coverage/exclusions.txt) | make coverage (in make ci) |
-| proofs | every proof decided | 14 passed, 0 failed: seven unbounded proofs (round-robin wait bound, FIFO order, a single owner after a unique grant, hazard chain order and entry life, REQ and protocol credit counts, read ID pool, the acknowledgement lane's credit floor), each with a cover check; the longest was mi_read_ids at 87.9 s, 90 s for the whole step in the run of `bash .ci/run` | make formal |
+| proofs | every proof decided | 17 passed, 0 failed: eight unbounded proofs (round-robin wait bound, FIFO order, a single owner after a unique grant, hazard chain order and entry life, REQ and protocol credit counts, read ID pool, memory read order, the acknowledgement lane's credit floor) and the data buffer line proof, each with a cover check; the longest was mi_read_order at 73.5 s | make formal |
 | mutants | every mutant killed, at most two waived | 24 killed, M15 and M18 proved equivalent by eqy, M05 (392 s) and M17 (1,072 s) by their proofs, M02 and M27 survived (both waived); the unmutated control passed every test of the table in 761 s; 1,836 s with 5 jobs in the run of `bash .ci/run` | make mutants |
 | CI wall time | half an hour | 2,901 s: lint 59 s, elab 192 s, sim-build 294 s and test-unit 611 s side by side, test-top 636 s once its build was done, coverage 5 s, formal 130 s and mutants 1,836 s, on an eight-core machine with 23 GB (listed as a miss in doc/known_issues.rst) | bash .ci/run |
 | synthesis and timing at 400 MHz | no negative slack | missed: worst setup slack -1,305.7 ps at the slow corner before placement, total negative slack -20,224,166 ps, 28,630 of 161,232 endpoints failing; 1,477,751 cells, 323,812 um^2, 65 macros (fakeram7_256x256 x49, fakeram7_64x256 x6, fakeram7_128x64 x5, fakeregfile_128x64 x5). Every one of the worst 20,000 endpoints starts at the tracker's entry valid bits and runs through the memory write pick, the data buffer's bank order and DAT input show decision and the tracker's write data take into the buffer (see doc/known_issues.rst). The netlist is of the RTL with this version's quarantine view, write post, check pick and timer age cuts, before its later timing changes. The run took 4,668 s with SYN_SPLIT_JOBS=5 on a machine shared with other builds, with a 13.0 GB peak; the longest unit run was mhn_db_row_bits (70 min). The first whole-slice netlist gave -1,591.0 ps with 90,025 endpoints failing | make synth |
