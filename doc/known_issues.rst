@@ -490,8 +490,9 @@ Weaknesses
   keeps its prefetched active bit while its waiting bits are clear. The
   snoop engine unit bench (``make unit-snoop_engine``) stopped on the same
   assertion at 87 ns. The assertion now compares the active and waiting
-  bits together, and the runs, flt_mixed_1pct 1 and 2 and the unit bench
-  have not been run since. ``make lint``, ``make elab``, the M17 proof of ``make
+  bits together. With that form, the merged RTL of this version passed
+  the snoop engine unit bench and every top-level test except the three
+  listed as known failures. ``make lint``, ``make elab``, the M17 proof of ``make
   mutant-proofs`` and a one-off Yosys SAT comparison of the new class
   decode and check with the opcode-based check they replace (equal over
   all inputs) passed.
@@ -643,9 +644,13 @@ Weaknesses
   in the slice it lies in front of the whole bank order untimed.
 * The bank order change (line clears and line marks taken at the edge or
   in the row bits, hold rows from flops, bounds of 11 and 17 cycles) passed
-  lint, elaboration and ``make formal``, but neither ``make
-  unit-data_buffer`` with its new clear tests nor any top-level test was
-  run on it yet.
+  lint, elaboration and ``make formal``. On the merged RTL ``make
+  unit-data_buffer`` first stopped on ``a_landing_follows``, which expected
+  a landing row after every release start, also when the line was cleared
+  in that cycle, where the RTL drops the release with the line. The
+  assertion now exempts a release started in its line's clear cycle, and
+  the bench and every top-level test except the three known failures
+  pass.
 * The DAT input's show decision (``db_din_valid``) ends the bank order and
   goes to the tracker, whose take (``trk_din_take`` and
   ``trk_din_first_beat``) comes back in the same cycle to form the DAT
