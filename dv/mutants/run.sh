@@ -265,9 +265,11 @@ while read -r id; do
     *:equivalent) equivalent=$((equivalent + 1)) ;;
     *:survived)
       survived=$((survived + 1))
-      if ! grep -qE "^$id\b" "$known" 2>/dev/null; then
+      # Only a waived row excuses a survivor. A row recorded as equivalent
+      # by proof does not, because its proof has just failed.
+      if ! grep -qE "^$id waived:" "$known" 2>/dev/null; then
         unexpected=$((unexpected + 1))
-        echo "survivor not in $known: $id"
+        echo "survivor not waived in $known: $id"
       fi
       ;;
     *)

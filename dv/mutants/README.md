@@ -54,8 +54,10 @@ of the generated C++ files (three of 141 for M04).
 Before any kill counts, an unmutated control copy runs every test of the
 selected rows; if the product fails one of them, the run fails.
 
-A survivor fails the run unless `known_survivors.txt` lists it with its
-reason. At most two survivors may be waived there. A row that its `proof`
+A survivor fails the run unless `known_survivors.txt` waives it with its
+reason. At most two survivors may be waived there. A row listed there as
+equivalent by proof does not excuse a survivor, so a proof that stops
+holding after an RTL change fails the run. A row that its `proof`
 group proves equivalent reads "equivalent" with the way it was proved, and
 any other entry reads "not yet killed" and stands in the known-issues list. M15 and M18 write one
 place past the end of a vector or array, which Verilog drops; `equiv.sh`
@@ -180,3 +182,13 @@ times its cores. For M27 `equiv.sh`
 leaves one of 120 partitions unproved, the register `less_signed_reg`
 itself. With that register left unmatched and a depth of 4, the partition
 of `new_value`, which then holds it, is left unproved instead.
+
+The retry rules later gave `mhn_tracker_front` the output `trk_pe_plain`,
+which is formed from `l4_pull_reg` and which the protocol engine reads only
+with `trk_pe_valid`. The M05 miter still compared it as an output, so its
+proof failed (`make mutants` on that version reported M05 as a survivor,
+and the run passed only because `run.sh` took its equivalent row in
+`known_survivors.txt` as an excuse). The miter now lists `trk_pe_plain` as
+internal beside `trk_pe_pull`, and `dv/formal/mutant_proof.py M05` proves
+it again (44 s, the run without exceptions failing as it must). `run.sh`
+now excuses only a waived survivor.
