@@ -2233,7 +2233,8 @@ The slice acts on an expired wait in its expiry cycle, which is cycle
 *s* + T + 1 or later. An expiry waits while a flit valid at the port by
 *s* + T is still at the head of the input queue that could end the wait,
 and expired snoops are settled one a cycle, each when the snoop engine has
-room for its fault record. Every input refuses the node's flits from the
+room for its fault record. A snoop wait that none of these holds back
+expires in cycle *s* + T + 1. Every input refuses the node's flits from the
 cycle after the expiry cycle. An input judges a flit in the cycle it shows
 it, at the earliest the cycle after the flit was valid at the port, so:
 
