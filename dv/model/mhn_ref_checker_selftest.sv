@@ -776,6 +776,46 @@ module mhn_ref_checker_selftest;
       end_case();
     endtask
 
+    // A's ReadShared and a CompAck of no transaction are valid at the ports
+    // in the cycle A's snoop expires, with nothing to hold the expiry back.
+    // Both are refused and merge into one QUARANTINED record. With taken
+    // set the played slice logs the CompAck as taken instead.
+    task automatic quiet_expiry_flits(bit taken);
+      bit [47:0] a = line_addr(57 + taken);
+      int c_snp;
+      if (taken) begin_case("CompAck valid in a quiet snoop expiry cycle logged as UNEXP_RSP", "LOG");
+      else begin_case("ReadShared and CompAck valid in a quiet snoop expiry cycle: one QUARANTINED record");
+      read_miss(NA, 12'h1, `MHN_OP_READ_UNIQUE, a, 7'd1, 6'd1, pattern(71), `MHN_ST_UC);
+      req(NB, 12'h2, `MHN_OP_READ_SHARED, a, 1);
+      tick(2);
+      c_snp = t_cyc;
+      snp_out(NA, 7'd2, `MHN_SNP_SHARED_FWD, a, NB, 12'h2);
+      while (t_cyc < c_snp + 97) tick();
+      v.s_req_flitv = 1;
+      v.s_req_flit = req_flit(NA, 12'h9, `MHN_OP_READ_SHARED, a, 1);
+      rsp_in(NA, 12'hE41, `MHN_RSP_COMP_ACK);
+      tick(1);
+      axw(6'd3, a, '0, '1, 8'hFF);
+      cdata(NB, 12'h2, 7'd2, `MHN_ST_SC, pattern(99), 8'hFF);
+      rsp_in(NB, 12'd2, `MHN_RSP_COMP_ACK);
+      rsp_out(NA, 12'h9, `MHN_RSP_COMP, `MHN_ST_I, 0, `MHN_ERR_NDERR);
+      tick(2);
+      bresp_in(6'd3);
+      tick(2);
+      if (taken) begin
+        apb_rd(`MHN_REG_LOG_W0, {10'd0, 2'd0, `MHN_RSP_COMP_ACK, 7'd0, 1'b0, 2'd0, `MHN_FC_UNEXP_RSP});
+        apb_rd(`MHN_REG_LOG_W1, {8'd0, 1'b1, NA, 12'hE41});
+        apb_rd(`MHN_REG_LOG_W2, 0);
+      end else begin
+        apb_rd(`MHN_REG_LOG_W0, {a[47:38], `MHN_OP_READ_SHARED, 7'd0, 1'b0, 2'd0, `MHN_FC_QUARANTINED});
+        apb_rd(`MHN_REG_LOG_W1, {8'd1, 1'b1, NA, 12'h9});
+        apb_rd(`MHN_REG_LOG_W2, a[37:6]);
+      end
+      apb_rd(`MHN_REG_LOG_W3, c_snp + 97 + 4);
+      apb_wr(`MHN_REG_LOG_POP, 0);
+      end_case();
+    endtask
+
     // X's CleanShared arrives just before A's quarantine and its lookup
     // finds A quarantined: one poisoned write, A's owner record cleared
     task automatic case_owner_quarantined_before_lookup();
@@ -1718,6 +1758,8 @@ module mhn_ref_checker_selftest;
       case_retry_maybe_bi();
       case_reject_log();
       case_snoop_timeout();
+      quiet_expiry_flits(0);
+      quiet_expiry_flits(1);
       case_owner_quarantined_before_lookup();
       case_romi_discard();
       case_dirty_claim_copyback();

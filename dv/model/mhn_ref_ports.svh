@@ -489,6 +489,20 @@
       fail("NOT_OUTSTANDING", $sformatf("RSP opcode %0h for retried %s", r.op, tname(t)));
       return;
     end
+    // A rejection the slice may make as the quarantine lands. A request
+    // taken at the ingress and ended at L4 gets the same Comp, with no
+    // record, so the fault is optional and DBID is not checked.
+    if (!t.planned && t.maybe_rej && r.op == `MHN_RSP_COMP && r.resperr == `MHN_ERR_NDERR) begin
+      rm_fault f;
+      if (r.resp != `MHN_ST_I) fail("REJECT", $sformatf("Comp NDERR for %s with Resp %0d", tname(t), r.resp));
+      drop_from_chain(t);
+      t.rej_fc = t.maybe_fc;
+      f = req_fault(t, t.maybe_fc, 0, "rejection as the quarantine lands");
+      f.optional = 1;
+      t.st = TS_DONE;
+      forget(t);
+      return;
+    end
     // an accepted request of a quarantined node that reached L4 after the
     // quarantine: one Comp NDERR and nothing else
     if (!t.planned && t.slot >= 0 && quar[t.slot] && r.op == `MHN_RSP_COMP && r.resperr == `MHN_ERR_NDERR &&
@@ -497,17 +511,6 @@
       drop_from_chain(t);
       t.st = TS_DONE;
       forget(t);
-      return;
-    end
-    // a rejection the slice may make as the quarantine or credit reclaim lands
-    if (!t.planned && t.maybe_rej && r.op == `MHN_RSP_COMP && r.resperr == `MHN_ERR_NDERR) begin
-      drop_from_chain(t);
-      t.rej_fc = t.maybe_fc;
-      begin
-        rm_fault f = req_fault(t, t.maybe_fc, 0, "rejection as the quarantine lands");
-        f.optional = 1;
-      end
-      out_reject_comp(t, r);
       return;
     end
     if (r.op inside {`MHN_RSP_COMP, `MHN_RSP_COMP_DBID_RESP, `MHN_RSP_DBID_RESP} && t.trk >= 0 && r.dbid != t.trk &&
@@ -1322,11 +1325,10 @@
       return;
     end
     if (quar[s] && !(r.op != `MHN_RSP_COMP_ACK && answers_open_fwd(r.txn, s))) begin
-      in_fault(`MHN_FC_QUARANTINED, 0, r.src, r.txn, 0, "RSP from a quarantined node");
-      if (!quar_fuzzy(s)) return;
-      // the quarantine may not have landed yet: taken as accepted, and a
-      // fault of the accepted flit may be logged as QUARANTINED instead
-      faults[$].optional = 1;
+      if (!quar_fuzzy(s)) begin
+        in_fault(`MHN_FC_QUARANTINED, 0, r.src, r.txn, 0, "RSP from a quarantined node");
+        return;
+      end
       n_before = faults.size();
     end
     case (r.op)
@@ -1335,9 +1337,24 @@
       `MHN_RSP_SNP_RESP_FWDED: void'(in_snpresp(r.src, s, r.txn, AK_FWDED, r.resp, r.fwdstate, 0, r.dbid));
       default: in_fault(`MHN_FC_UNEXP_RSP, 0, r.src, r.txn, 0, $sformatf("RSP opcode %0h from a requester", r.op));
     endcase
-    if (n_before >= 0)
-      for (int i = n_before; i < faults.size(); i++)
-        if (faults[i].nid == r.src && faults[i].fc != `MHN_FC_QUARANTINE) faults[i].alt[`MHN_FC_QUARANTINED] = 1;
+    if (n_before >= 0) refused_instead(n_before, r.src, r.txn, "RSP from a quarantined node");
+  endfunction
+
+  // A flit whose node's quarantine may not have landed is taken as
+  // accepted, and the slice may refuse it instead. A fault of the taken
+  // flit may then be logged as QUARANTINED, and a flit that gives no fault
+  // when taken may still give one QUARANTINED record.
+  function automatic void refused_instead(int n_before, rm_nid_t src, rm_txn_t txn, string why);
+    bit any = 0;
+    for (int i = n_before; i < faults.size(); i++)
+      if (faults[i].nid == src && faults[i].fc != `MHN_FC_QUARANTINE) begin
+        faults[i].alt[`MHN_FC_QUARANTINED] = 1;
+        any = 1;
+      end
+    if (!any) begin
+      in_fault(`MHN_FC_QUARANTINED, 0, src, txn, 0, why);
+      faults[$].optional = 1;
+    end
   endfunction
 
   // write data beat
@@ -1390,6 +1407,7 @@
 
   function automatic void in_dat(rm_dat_s d);
     int s = slot_of(d.src);
+    int n_before = -1;
     cur_chan = 3;
     cur_op = d.op;
     if (s < 0) begin
@@ -1398,16 +1416,18 @@
     end
     if (quar[s] && !(d.op inside {`MHN_DAT_SNP_RESP_DATA, `MHN_DAT_SNP_RESP_DATA_PTL, `MHN_DAT_SNP_RESP_DATA_FWDED} &&
                      answers_open_fwd(d.txn, s))) begin
-      in_fault(`MHN_FC_QUARANTINED, 0, d.src, d.txn, 0, "DAT from a quarantined node");
-      if (!quar_fuzzy(s)) return;
-      // the quarantine may not have landed yet: taken as accepted
-      faults[$].optional = 1;
+      if (!quar_fuzzy(s)) begin
+        in_fault(`MHN_FC_QUARANTINED, 0, d.src, d.txn, 0, "DAT from a quarantined node");
+        return;
+      end
+      n_before = faults.size();
     end
     case (d.op)
       `MHN_DAT_COPY_BACK_WR_DATA, `MHN_DAT_NON_COPY_BACK_WR_DATA, `MHN_DAT_WRITE_DATA_CANCEL: in_wdata(d, s);
       `MHN_DAT_SNP_RESP_DATA, `MHN_DAT_SNP_RESP_DATA_PTL, `MHN_DAT_SNP_RESP_DATA_FWDED: in_snpdata(d, s);
       default: in_fault(`MHN_FC_UNEXP_DAT, 0, d.src, d.txn, 0, $sformatf("DAT opcode %0h from a requester", d.op));
     endcase
+    if (n_before >= 0) refused_instead(n_before, d.src, d.txn, "DAT from a quarantined node");
   endfunction
 
   // One beat of a snoop answer with data

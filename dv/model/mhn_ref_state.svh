@@ -37,6 +37,8 @@ bit releasing[32];
 int unsigned c_quar[32];
 int c_quar_shown[32];  // QUAR_STATUS first showed the quarantine, -1 before
 int c_snp_quar[32];  // cycle of a quarantine by snoop timeout, -1 before
+bit snp_quar_exact[32];  // that snoop expired at its deadline plus one for certain
+bit snp_expiry_quiet;  // nothing could hold back a snoop expiry of this cycle
 int node_fault_n[32];
 int class_n[32];
 
@@ -165,15 +167,16 @@ endfunction
 // release may have ended. A sweep visits every set once, one at a time, so
 // no release ends within MHN_SF_SETS cycles of its request.
 //
-// The slice's inputs see a snoop timeout from the cycle after the snoop
-// engine's expiry cycle, which can come after the deadline while answers
-// that met theirs are still taken. A flit of the node valid at the port in
-// the model's quarantine cycle can then be shown in the expiry cycle and
+// A snoop expiry comes after the deadline while an answer that met its
+// deadline waits at an input head, an older expired snoop is settled, or the
+// snoop engine has no room for the fault record. The ports do not show all
+// of these, so unless the expiry was quiet a flit of the node valid at the
+// port in the model's quarantine cycle may be shown in the expiry cycle and
 // taken.
 function automatic bit quar_fuzzy(int s);
   return s >= 0 && quar[s] && ((quar_fz[s] && cyc <= c_quar[s] + LOG_WINDOW) ||
                                (releasing[s] && cyc >= c_rel_ask[s] + `MHN_SF_SETS) ||
-                               (c_snp_quar[s] == int'(cyc) && c_quar[s] == cyc));
+                               (c_snp_quar[s] == int'(cyc) && c_quar[s] == cyc && !snp_quar_exact[s]));
 endfunction
 
 // Quarantined for certain: the quarantine has landed; a release sweep may
@@ -363,7 +366,10 @@ function automatic void drop_credits(int s);
 endfunction
 
 function automatic void snoop_quarantine(int s, string why);
-  if (!quar[s]) c_snp_quar[s] = int'(cyc);
+  if (!quar[s]) begin
+    c_snp_quar[s] = int'(cyc);
+    snp_quar_exact[s] = snp_expiry_quiet;
+  end
   quarantine(s, 0, why);
 endfunction
 
@@ -408,6 +414,7 @@ function automatic void model_reset();
     quar_fz[s] = 0;
     c_quar_shown[s] = -1;
     c_snp_quar[s] = -1;
+    snp_quar_exact[s] = 0;
     releasing[s] = 0;
     node_fault_n[s] = 0;
     class_n[s] = 0;

@@ -104,10 +104,45 @@
     end
   endfunction
 
+  // QUIET SNOOP EXPIRY
+  // The expiry is at the deadline plus one when nothing named by the
+  // timeout rules holds it back. The model takes that as certain only when
+  // the snoop-response and DAT input slots are all free (every credit is
+  // back with the partner), every fault it knows of is past its log window,
+  // and every snoop expiring in this cycle targets the one node.
+  function automatic bit inputs_empty();
+    if (crd_in[IN_SNPRSP] != IN_SLOTS[IN_SNPRSP] || crd_in[IN_DAT] != IN_SLOTS[IN_DAT]) return 0;
+    return !first_in[IN_RSP] || crd_in[IN_RSP] == IN_SLOTS[IN_RSP];
+  endfunction
+
+  function automatic bit faults_written();
+    foreach (faults[i]) if (faults[i].c_fault + faults[i].window >= cyc) return 0;
+    return 1;
+  endfunction
+
+  function automatic bit snoop_expiry_quiet();
+    int target = -1;
+    foreach (active[i]) begin
+      rm_txn t = active[i];
+      if (t.st != TS_ACCEPT || !t.planned) continue;
+      for (int s = 0; s < 16; s++)
+        if (t.sent[s] && !(t.ans[s] && t.sbeats[s] == 2'b11) && cyc > t.c_snp[s] + to_snp) begin
+          if (target >= 0 && target != s) return 0;
+          target = s;
+        end
+      if (t.st_sent && !t.st_ans && cyc > t.c_st + to_snp) begin
+        if (target >= 0 && target != t.stash_slot) return 0;
+        target = t.stash_slot;
+      end
+    end
+    return target >= 0 && inputs_empty() && faults_written();
+  endfunction
+
   function automatic void timers();
     rm_txn list[$];
     pin_watch();
     foreach (active[i]) list.push_back(active[i]);
+    snp_expiry_quiet = snoop_expiry_quiet();
     foreach (list[i]) begin
       rm_txn t = list[i];
       if (t.st == TS_ACCEPT && t.planned) begin
