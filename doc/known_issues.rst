@@ -510,11 +510,20 @@ Weaknesses
   taken, or older expired snoops are settled one a cycle), and a flit of
   the node that reaches an input before that is taken. The quarantine view
   is now registered, so a flit shown in the expiry cycle itself is taken
-  too. The reference model accepts either outcome only for a flit valid at
-  the port in the cycle after the deadline, and refuses every later one.
-  ``flt_mixed_1pct`` seed 2 has a CompAck in that cycle, which the slice
-  took because its snoop expired a cycle later than the earliest, and the
-  test failed before the model took the either-way rule.
+  too. The reference model cannot see every cause of a late snoop expiry.
+  It takes the expiry as certain in the cycle after the deadline when the
+  snoop-response and DAT input slots were all free (every credit back with
+  the partner), every fault it knew of was past its log window and no
+  snoop to another node expired in the same cycle. It then expects every
+  flit of the node valid at a port in that cycle to be logged QUARANTINED,
+  and its self-test (``make model-selftest``) plays such a cycle both ways.
+  Otherwise it accepts either outcome for such a flit. In both cases it
+  refuses every later flit, although a held-back expiry may come more
+  than one cycle late, so the model can flag a flit two or more cycles
+  after the deadline that the slice was right to take.
+  ``flt_mixed_1pct`` seed 2 has a CompAck in the cycle after the deadline,
+  which the slice took because its snoop expired a cycle later than the
+  earliest, and the test failed before the model took the either-way rule.
 * A stashee can send its CompAck early during a pulled WriteUnique*Stash,
   while the requester's write data is still timed. A CompAck taken in the
   exact cycle the write-data wait expires delays that expiry, and the DAT
@@ -813,19 +822,17 @@ Weaknesses
 * The specification gives the expiry cycle of a wait as *s* + T + 1 or
   later and names what delays it (a flit at the head of the input queue
   that could end the wait, expired snoops settled one a cycle, room in the
-  snoop engine for the fault record). It does not say that the expiry
-  happens at *s* + T + 1 when none of these holds. ``quar_expiry_view``
-  takes that reading: in a quiet slice a sharer's snoop expires at
-  *s* + T + 1, so the node's flits valid at that cycle and the next are
-  logged QUARANTINED on every input and those valid one cycle earlier are
-  taken. The slice meets every check of the test (``make test``, seed 1),
-  but the reference model disagrees at the expiry cycle, so the test is
-  listed as failing. The specification decides for the slice (a flit valid
-  at the port in the expiry cycle is logged QUARANTINED). The model takes
-  the node's CompAck and write data of that cycle as UNEXP_RSP and
-  UNEXP_DAT, predicts no fault for its REQ, and cannot match the one
-  QUARANTINED record that the slice merges from the four flits. The model
-  has not been fixed.
+  snoop engine for the fault record). It states that a snoop wait that
+  none of these holds back expires at *s* + T + 1, but it says nothing of
+  the kind for the write data, CompAck, pull and credit waits. The
+  reference model takes those at *s* + T + 1 with no either-way rule.
+  ``quar_expiry_view`` checks the snoop rule in a quiet slice: the node's
+  flits valid at the expiry cycle and the next are logged QUARANTINED on
+  every input, and those valid one cycle earlier are taken. Before the
+  model had the rule it took the CompAck and write data of the expiry
+  cycle as UNEXP_RSP and UNEXP_DAT, predicted no fault for the REQ, and
+  could not match the one QUARANTINED record that the slice merges from
+  the four flits.
 * The chains of ``life_owner_chain`` (eight nodes' ReadUniques and two
   nodes' AtomicLoads on one line, owners answering five cycles before
   SNP_TIMEOUT without data, CompAcks five cycles before COMPACK_TIMEOUT,
