@@ -141,7 +141,7 @@ previous version's run, not repeated separately).
 | entries ahead of a joining entry, chain grown by credited requests | 5 or fewer | 5 | make test (chain_credit) |
 | release sweep under a lookup stream that follows its bank | 319,488 cycles or less (the specification's bound with no owned lines) | 9,270 cycles, 0.92 requests a cycle | make test (sweep_follow) |
 | write beats a cycle, 72 WriteUniqueFulls from six nodes, paced by the write beats owed | no well-behaved node timed out | 0.766 (144 beats in 188 cycles) at the default and at the minimum WDATA_TIMEOUT, no node timed out or quarantined | make test (contain_write_burst) |
-| top-level tests | all pass | 145 passed, 3 failed (bi_entry_retry, credit_queue_full seed 2 and quar_expiry_view, listed in dv/tests/known_fail.txt with their reasons) | make test-top |
+| top-level tests | all pass | 146 passed, 2 failed (bi_entry_retry and credit_queue_full seed 2, listed in dv/tests/known_fail.txt with their reasons) | make test-top |
 | unit testbenches | all pass | 7 passed, 0 failed (tb_tracker, tb_snoop_filter and tb_snoop_engine on the final RTL; tb_mem_if, tb_data_buffer, tb_tracker_fault and tb_err_regs on the RTL before the resource retries, which change none of their units) | make test-unit |
 | line and branch coverage of the shipped RTL | 90% or more each | 99.9% of lines (4,452 of 4,458) and 99.1% of branches (1,358 of 1,370) over the unit benches and 138 passing top-level runs (the failing runs' counters are left out); lowest modules mhn_err_count (80.0% of branches), mhn_err_merge (90.0%), mhn_req_credit (92.9%), mhn_db_copy (94.4%) and mhn_db_dat_out (97.6%); 79 of 80 cover points hit, and the acknowledgement-lane queue-full point excluded as unreachable (dv/coverage/exclusions.txt) | make coverage (in make ci) |
 | proofs | every proof decided | 17 passed, 0 failed: eight unbounded proofs (round-robin wait bound, FIFO order, a single owner after a unique grant, hazard chain order and entry life, REQ and protocol credit counts, read ID pool, memory read order, the acknowledgement lane's credit floor) and the data buffer line proof, each with a cover check; the longest was mi_read_order at 73.5 s | make formal |
