@@ -561,6 +561,12 @@ endtask
 // entries, and the fifth ReadShared must get RetryAck at its lookup rather
 // than wait, then come back credited and complete. Every life, from its
 // REQ flit, is held to 4,096 cycles.
+//
+// Lookups of one set run one at a time, four cycles apart, and a ReadShared
+// served from the posted write gets its data within a few cycles of its
+// lookup. The ReadShareds' CompAcks are therefore held until every one has
+// its data or a RetryAck, because the first miss would otherwise retire
+// before the fifth lookup and leave its entry to the fifth victim.
 task test_bi_entry_retry();
   laddr_t lines[$];
   mhn_txn fill[$];
@@ -596,6 +602,7 @@ task test_bi_entry_retry();
     step(2);
   end
   for (int i = 0; i < 5; i++) begin
+    env.agents[5+i].hold_compack = 1;
     misses.push_back(env.agents[5+i].issue(`MHN_OP_READ_SHARED, pa_of(lines[12+i])));
     step(2);
   end
@@ -603,13 +610,24 @@ task test_bi_entry_retry();
   for (int i = 0; i < 5; i++) env.agents[i].hold_wdata = 0;
   cfg.rd_lat = 40;
 
+  // misses keep their entries until all five lookups are past
+  begin
+    int give_up = mhn_log::cycle + 4096;
+    foreach (misses[i])
+      while (misses[i].beats != 2'b11 && !misses[i].waiting_credit && misses[i].retries == 0 &&
+             mhn_log::cycle < give_up)
+        step(1);
+  end
+  for (int i = 0; i < 5; i++) env.agents[5+i].hold_compack = 0;
+
   foreach (heads[i]) wait_done(heads[i], 20000);
   foreach (misses[i]) wait_done(misses[i], 20000);
   foreach (fill[i]) wait_done(fill[i], 20000);
   cfg.wr_lat = 40;
   env.agents[8].my_snoop_delay = -1;
 
-  foreach (misses[i]) if (misses[i].retries != 0) retried++;
+  // a RetryAck after the head's Comp can only come from the lookup
+  foreach (misses[i]) if (misses[i].retries != 0 && misses[i].retry_cycle > heads[i].done_cycle) retried++;
   begin
     int first_fill_done = 0;
     foreach (fill[i]) if (first_fill_done == 0 || fill[i].done_cycle < first_fill_done) first_fill_done = fill[i].done_cycle;
@@ -617,9 +635,9 @@ task test_bi_entry_retry();
              first_fill_done);
   end
   foreach (heads[i])
-    $display("bi_entry_retry head %0d REQ at %0d done at %0d, miss REQ at %0d done at %0d, retries %0d", i,
-             heads[i].sent_cycle, heads[i].done_cycle, misses[i].first_sent_cycle, misses[i].done_cycle,
-             misses[i].retries);
+    $display("bi_entry_retry head %0d REQ at %0d done at %0d, miss REQ at %0d done at %0d, retries %0d (RetryAck at %0d)",
+             i, heads[i].sent_cycle, heads[i].done_cycle, misses[i].first_sent_cycle, misses[i].done_cycle,
+             misses[i].retries, misses[i].retries != 0 ? misses[i].retry_cycle : -1);
   begin
     mhn_txn all[$] = {fill, heads, misses};
     foreach (all[i]) begin
