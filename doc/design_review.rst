@@ -325,8 +325,8 @@ M = 64, O = 32, H\ :sub:`max` = 384, 384 cycles spare).
        back-invalidations and sweep lines stay outside it, and the entries
        owed to grants are asserted free in every cycle
        (``a_reserve_kept``).
-     - bi_entry_retry, which does not yet build its case (see the known
-       issues); ``a_reserve_kept`` and ``a_retry_at_limit`` in every test
+     - bi_entry_retry; ``a_reserve_kept`` and ``a_retry_at_limit`` in
+       every test
    * - R28
      - An atomic waits after L4 for one of eight operand slots, and that
        wait is in no H. A slot is held from before the DBIDResp until the

@@ -318,16 +318,6 @@ Failing tests and missed targets
        AXI reads of its line, the memory's view of them and the other
        requests open to the line, and ``+POOL_LINES`` changes the number of
        lines, which tells the two readings of the period apart.
-   * - ``bi_entry_retry``
-     - The test keeps 114 slow reads in the tracker, then five
-       WriteUniqueFull heads and a ReadShared behind each, so that five
-       victims' back-invalidations meet four free entries and the fifth
-       miss is retried. In its runs on this version every miss completed
-       within 21 cycles of its head's Comp and none was retried, so its
-       victim found an entry. The cause is not traced, so the retry of a
-       lookup whose victim finds no entry has no top-level test that
-       reaches it. ``a_reserve_kept`` and the engine's retry checks hold in
-       every test.
    * - message model
      - The message model is checked exhaustively at three requesters and
        one line, family by family. At two lines no family finishes within
