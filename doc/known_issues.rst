@@ -292,12 +292,26 @@ Failing tests and missed targets
        (90,487 requests, 1,766 PCrdGrants, the longest 58,746 cycles after
        its RetryAck against a bound of 148,544, ``make test``). Seed 2 on
        the 200-cycle memory has no model error and no entry past its life
-       bound (56,929 requests, 1,266 PCrdGrants, the longest wait 93,388
-       cycles), but it fails because 27 ReadNoSnps of the I/O nodes, the
-       oldest sent about 55,000 cycles before the end, are still open when
-       its 40,000-cycle drain ends. Whether they wait for PCrdGrants, which
-       should come at once in a drained slice, or inside the slice has not
-       been traced.
+       bound (56,929 requests, 1,276 PCrdGrants, the longest wait 88,374
+       cycles, the longest life 773 cycles), but it fails because 29
+       ReadNoSnps of the I/O nodes are still open when its 40,000-cycle
+       drain ends at cycle 220,526.
+       None of them is held by the slice. Two are credited resends sent 142
+       and 150 cycles before the end. The other 27 were sent between cycles
+       170,769 and 180,513, in the last 10,000 cycles of the stream, and
+       they wait at their nodes for a PCrdGrant. A node checks every request
+       that is not waiting for a credit against the 4,096-cycle life, and
+       it reported none, and ``a_tracker_life`` held.
+       The slice was still granting when the drain ended, as the two
+       resends show. It grants at most two credits at a time, and each
+       counts until its credited request releases its line (see Credits in
+       the specification), so grants come no faster than two per life of a
+       credited read, not at once. A node can have up to 40 requests
+       waiting for a credit at the end of the stream, and n waiting
+       requests may take up to n grant turns (see Wait for a grant).
+       The fixed 40,000-cycle drain of the test is therefore too short on
+       the 200-cycle memory, and the slice does not hang. The drain has not
+       been changed yet.
        In the last run of the earlier form (``make test`` on the version
        before this one, seed 1) ReadNoSnp entries passed 4,096 cycles from
        cycle 10,060 until the run stopped at its error limit at cycle
