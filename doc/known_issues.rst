@@ -557,11 +557,20 @@ Weaknesses
   flops only, on its way to the protocol engine. That path is not among the
   worst 20,000 endpoints of the first whole-slice netlist (all below
   -786 ps, ``make synth``), and its own slack there was not read.
-* The posted-write check arbiter moves on at every pick. A read check that
-  loses its check cycle to an L4 memory read therefore goes to the back of
-  the round-robin order, where it kept its grant before the check had a
-  pick stage. How long a check can wait under a stream of L4 reads is not
-  bounded or measured.
+* A read check that loses its check cycle to an L4 memory read now keeps
+  its stage and goes first in the next cycle, and the L4 read of that cycle
+  is queued for a check of its own. An entry that keeps wanting its check is
+  decided within 256 cycles (see the posted-write check in the
+  microarchitecture), which ``a_check_wait_bound`` asserts in every
+  top-level and unit test. The life derivation of the specification does
+  not count this wait. Its O of 32 cycles covers output arbitration, but a
+  read that needs a check can wait for up to 127 other checks, and the
+  cycles that an L4 read spends queued for its check after yielding are not
+  counted either. The longest wait seen is short. With ``+CHECK_WAIT``,
+  which prints the held checks and the longest wait of a run, seed 1 of
+  ``rand_coh``, ``rand_conflict`` and ``rand_reorder`` held 453, 327 and
+  181 checks, and no entry waited more than 7 cycles (top-level runs
+  through ``dv/tests/run_tests.sh``). The unit bench holds no check.
 * The snoop timer's own decision (the head compare, the job-table read of
   the head's job and the settle conditions) still runs in one cycle into
   the job table and the fault queues inside the snoop engine. The first

@@ -1257,10 +1257,26 @@ and reads its line address and data target (``check_pick_index``), and all
 three are registered.
 In the next cycle the address is compared with every entry and the read,
 forward, copy or persist decision is made from that cycle's state only. An
-entry that no longer wants its check is dropped, and one that loses the
-cycle to an L4 memory read is picked again. The staged entry is kept out of
-the pick, so a check decides one cycle after its pick and an entry that
-waits alone is checked every other cycle.
+entry that no longer wants its check is dropped. The staged entry is kept
+out of the pick, so a check decides one cycle after its pick and an entry
+that waits alone is checked every other cycle.
+
+A read check and an L4 memory read share the read output. When both come in
+one cycle the L4 read goes out, and the check keeps its stage while the
+arbiter takes no new pick. In the next cycle the held check goes first, and
+an L4 read of that cycle is not sent but queued for a check of its own, as a
+read blocked at L3 is. So we have:
+
+* a check decides one or two cycles after its pick, and two picks are at
+  most two cycles apart;
+* the arbiter grants a waiting entry within N - 1 = 127 other picks
+  (``rr_arbiter_wait``);
+* an entry that keeps wanting its check is therefore decided within
+  2 x 128 = 256 cycles of the cycle it starts to want it.
+
+``a_check_wait_bound`` checks the 256 cycles per entry, and
+``a_held_check_wins`` checks that no L4 read is sent in the cycle of a held
+check.
 
 Memory reads and writes
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -335,11 +335,16 @@ module mhn_tracker_out (
   // arbiter and the record read end in flops and the address compare, the
   // source pick and the action run in the next cycle. The check itself uses
   // only that cycle's state, so an entry that stopped wanting its check in
-  // between is dropped, and one that lost its cycle to an L4 read is picked
-  // again later. The staged entry is kept out of the next pick.
+  // between is dropped. The staged entry is kept out of the next pick.
+  // A read check that loses its cycle to an L4 read stays staged and wins
+  // the next cycle, when the L4 read is queued for a check of its own
+  // instead. A check therefore decides at most two cycles after its pick.
   wire check_pick_valid;
+  wire check_pick_take;
+  wire check_lost;
   wire [N-1:0] check_pick_grant;
   reg check_staged_reg;
+  reg check_lost_reg;  // staged read check lost its cycle, held for the next
   reg [TW-1:0] check_index_reg;
   reg [N-1:0] check_grant_reg;
   reg [`MHN_LINE_W-1:0] check_addr_reg;
@@ -354,22 +359,25 @@ module mhn_tracker_out (
       .clk        (clk),
       .rst_n      (rst_n),
       .request    ((read_check_wanted | b_check_wanted) & ~check_staged),
-      .take       (check_pick_valid),
+      .take       (check_pick_take),
       .grant_valid(check_pick_valid),
       .grant      (check_pick_grant),
       .grant_index(check_pick_index)
   );
+  assign check_pick_take = check_pick_valid & ~check_lost;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       check_staged_reg <= 1'b0;
+      check_lost_reg   <= 1'b0;
     end else begin
-      check_staged_reg <= check_pick_valid;
+      check_staged_reg <= check_pick_take | check_lost;
+      check_lost_reg   <= check_lost;
     end
   end
 
   always @(posedge clk) begin
-    if (check_pick_valid) begin
+    if (check_pick_take) begin
       check_index_reg <= check_pick_index;
       check_grant_reg <= check_pick_grant;
       check_addr_reg  <= check_record_addr;
@@ -390,6 +398,7 @@ module mhn_tracker_out (
   assign check_clear = ~|(check_match & (check_poison ? write_in_flight : read_blocker)) & ~check_sweep_line;
   assign check_is_read = read_check_wanted[check_index];
   assign check_fire = check_wanted & (~check_is_read | ~l4_memory_read);
+  assign check_lost = check_wanted & check_is_read & l4_memory_read;
   wire check_memory_read = check_fire & check_is_read & check_clear;
 
   // FORWARDING FROM A POSTED LINE
@@ -466,7 +475,8 @@ module mhn_tracker_out (
   // A pulled WriteUnique*Stash whose line is already whole reads nothing.
   wire l4_read_wanted = pe_l4_valid & pe_l4_rd & ~pe_l4_pz & ~l4_read_blocked_reg & ~l4_owner_quarantined &
       ~(pulled_write_reg[l4_trk_reg] & (line_whole[l4_trk_reg] | pull_filled_reg[l4_trk_reg]));
-  assign l4_memory_read = l4_go & l4_read_wanted;
+  // The L4 read yields to a held check and is queued like a blocked read.
+  assign l4_memory_read = l4_go & l4_read_wanted & ~check_lost_reg;
   wire [TW-1:0] memory_read_index = l4_memory_read ? l4_trk_reg : check_index;
   wire memory_read_poison = ~l4_memory_read & poison_write_queued_reg[check_index];
   assign trk_mr_valid = l4_memory_read | check_memory_read;

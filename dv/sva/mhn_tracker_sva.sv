@@ -768,9 +768,70 @@ module mhn_tracker_record_sva (
 
 endmodule
 
+// Posted-write check pick: a held check wins its next cycle, and an entry
+// that keeps wanting its check is decided within two cycles per entry.
+module mhn_tracker_out_sva (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic [`MHN_TRK_N-1:0] read_check_wanted,
+    input logic [`MHN_TRK_N-1:0] b_check_wanted,
+    input logic                  check_fire,
+    input logic [`MHN_TRK_N-1:0] check_grant,
+    input logic                  check_lost_reg,
+    input logic                  l4_memory_read
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  localparam int N = `MHN_TRK_N;
+  localparam int CHECK_WAIT_MAX = 2 * N;
+
+  a_held_check_wins :
+  assert property (check_lost_reg |-> !l4_memory_read);
+
+  int check_wait[N];
+  int check_wait_now;
+  logic check_late;
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < N; i++) begin
+      if (!rst_n || !(read_check_wanted[i] || b_check_wanted[i]) || (check_fire && check_grant[i]))
+        check_wait[i] <= 0;
+      else check_wait[i] <= check_wait[i] + 1;
+    end
+  end
+  always_comb begin
+    check_wait_now = 0;
+    for (int i = 0; i < N; i++) if (check_wait[i] > check_wait_now) check_wait_now = check_wait[i];
+    check_late = check_wait_now > CHECK_WAIT_MAX;
+  end
+  a_check_wait_bound :
+  assert property (!check_late);
+
+  // +CHECK_WAIT prints the held checks and the longest wait of the run
+  int held_checks;
+  int longest_check_wait;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_checks <= 0;
+      longest_check_wait <= 0;
+    end else begin
+      if (check_lost_reg) held_checks <= held_checks + 1;
+      if (check_wait_now > longest_check_wait) longest_check_wait <= check_wait_now;
+    end
+  end
+  final
+    if ($test$plusargs("CHECK_WAIT"))
+      $display("posted-write check: %0d held checks, longest wait %0d cycles, bound %0d", held_checks,
+               longest_check_wait, CHECK_WAIT_MAX);
+
+endmodule
+
 bind mhn_tracker mhn_tracker_sva u_sva (.*);
 bind mhn_tracker_record mhn_tracker_record_sva u_record_sva (.*);
 bind mhn_tracker_in mhn_tracker_in_sva u_in_sva (.*);
 bind mhn_tracker_fault mhn_tracker_fault_sva u_fault_sva (.*);
 bind mhn_tracker_front mhn_tracker_front_sva u_sva (.*);
 bind mhn_tracker_rsp_arb mhn_tracker_rsp_arb_sva u_sva (.*);
+bind mhn_tracker_out mhn_tracker_out_sva u_out_sva (.*);
