@@ -478,8 +478,8 @@ M = 64, O = 32, H\ :sub:`max` = 384, 384 cycles spare).
        entry, which a back-invalidation can take, and the pick latency:
        32 x (max(O + CREDIT_TIMEOUT, S + O + T) + 4,096 + 2), 164,928 cycles
        at the register maxima, and k times that for a slot owed k credits.
-     - credit_queue_full, which still fails on entry lives with a slow
-       memory (see the known issues); every top-level test checks each
+     - credit_queue_full on the 40-cycle and the 200-cycle memory (see
+       the known issues); every top-level test checks each
        PCrdGrant against the bound; ``req_credit_count``
    * - R34
      - A slot's owed count saturates at 255, and a RetryAck beyond that owes

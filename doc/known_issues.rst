@@ -289,29 +289,31 @@ Failing tests and missed targets
        for the R channel. The test therefore runs its stream on the 40-cycle
        bench memory, and ``+MEMLAT=200`` gives the earlier form, which the
        top-level list runs as seed 2. Seed 1 on the 40-cycle memory passes
-       (90,487 requests, 1,766 PCrdGrants, the longest 58,746 cycles after
-       its RetryAck against a bound of 148,544, ``make test``). Seed 2 on
-       the 200-cycle memory has no model error and no entry past its life
-       bound (56,929 requests, 1,276 PCrdGrants, the longest wait 88,374
-       cycles, the longest life 773 cycles), but it fails because 29
-       ReadNoSnps of the I/O nodes are still open when its 40,000-cycle
-       drain ends at cycle 220,526.
-       None of them is held by the slice. Two are credited resends sent 142
-       and 150 cycles before the end. The other 27 were sent between cycles
-       170,769 and 180,513, in the last 10,000 cycles of the stream, and
-       they wait at their nodes for a PCrdGrant. A node checks every request
-       that is not waiting for a credit against the 4,096-cycle life, and
-       it reported none, and ``a_tracker_life`` held.
-       The slice was still granting when the drain ended, as the two
-       resends show. It grants at most two credits at a time, and each
-       counts until its credited request releases its line (see Credits in
-       the specification), so grants come no faster than two per life of a
-       credited read, not at once. A node can have up to 40 requests
-       waiting for a credit at the end of the stream, and n waiting
-       requests may take up to n grant turns (see Wait for a grant).
-       The fixed 40,000-cycle drain of the test is therefore too short on
-       the 200-cycle memory, and the slice does not hang. The drain has not
-       been changed yet.
+       (90,487 requests, 1,798 PCrdGrants, the longest 59,194 cycles after
+       its RetryAck against a bound of 148,544, top-level run through
+       ``dv/tests/run_tests.sh``). Seed 2 on
+       the 200-cycle memory now passes as well (56,929 requests, 1,276
+       PCrdGrants, the longest wait 88,374 cycles, the longest life 773
+       cycles). It used to fail because the test drained for a fixed 40,000
+       cycles, and 29 ReadNoSnps were still open at the end.
+       None of them was held by the slice. Two were credited resends, and
+       the other 27 had been sent in the last 10,000 cycles of the stream
+       and waited at their nodes for a PCrdGrant. A node checks every
+       request that is not waiting for a credit against the 4,096-cycle
+       life, and it reported none, and ``a_tracker_life`` held.
+       The slice grants at most two credits at a time, and each counts
+       until its credited request releases its line (see Credits in the
+       specification), so in a drained slice grants come no faster than two
+       per life of a credited read, and n waiting requests may take up to n
+       grant turns (see Wait for a grant). The test now waits for the
+       credit waits before the rest of the drain, for up to one grant turn
+       per waiting request, and fails when no PCrdGrant comes for one grant
+       turn (4,642 cycles at CREDIT_TIMEOUT 512) while a request waits.
+       Seed 2 ends its stream with 391 requests waiting (52 of one node)
+       and grants them all in 42,900 cycles, with at most 388 cycles
+       between grants. Seed 1 grants its 391 in 11,488 cycles, with at
+       most 118 between grants (top-level runs through
+       ``dv/tests/run_tests.sh``).
        In the last run of the earlier form (``make test`` on the version
        before this one, seed 1) ReadNoSnp entries passed 4,096 cycles from
        cycle 10,060 until the run stopped at its error limit at cycle

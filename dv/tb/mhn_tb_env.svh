@@ -33,6 +33,8 @@ class mhn_env;
   int grants_checked;  // PCrdGrants measured against the grant bound
   int max_grant_wait;
   int grant_late;  // PCrdGrants later than the bound
+  int grants_sent;
+  int last_grant_cycle;  // port cycle of the newest PCrdGrant
   longint req_in;
   int last_req_port_cycle;
   int snp_count[int];
@@ -191,13 +193,16 @@ class mhn_env;
   // entry life) and the wait for a free entry (one entry life and a
   // back-invalidation behind it). A request with k of its source's requests
   // waiting, itself included, is granted within k such bounds.
-  function longint grant_bound(int rank);
+  function int grant_turn();
     int o = 32;
     int life = 4096;
     int turn_count = o + credit_timeout;
     int turn_entry = snp_timeout + o + 128;
-    int turn = ((turn_count > turn_entry) ? turn_count : turn_entry) + life + 2;
-    return longint'(rank < 1 ? 1 : rank) * 32 * turn;
+    return ((turn_count > turn_entry) ? turn_count : turn_entry) + life + 2;
+  endfunction
+
+  function longint grant_bound(int rank);
+    return longint'(rank < 1 ? 1 : rank) * 32 * grant_turn();
   endfunction
 
   // A node whose answers the slice may drop leaves the coherence checks
@@ -310,6 +315,8 @@ class mhn_env;
       rsp_t r = unpack_rsp(rsp_flit_t'(f.bits));
       if (r.opcode == `MHN_RSP_RETRY_ACK) retry_count++;
       if (r.opcode == `MHN_RSP_PCRD_GRANT) begin
+        grants_sent++;
+        last_grant_cycle = f.born;
         grants_out++;
         if (grants_out > max_grants_out) max_grants_out = grants_out;
       end

@@ -121,8 +121,11 @@ task wait_quiet(int limit = 20000, int settle = 64);
                              env.outstanding()));
     foreach (env.agents[i])
       foreach (env.agents[i].out[k])
-        mhn_log::info($sformatf("  slot %0d open: %s sent@%0d", i, env.agents[i].out[k].describe(),
-                                env.agents[i].out[k].sent_cycle));
+        mhn_log::info($sformatf("  slot %0d open: %s sent@%0d%s", i, env.agents[i].out[k].describe(),
+                                env.agents[i].out[k].sent_cycle,
+                                env.agents[i].out[k].waiting_credit ?
+                                $sformatf(", waiting for a PCrdGrant since its RetryAck at %0d",
+                                          env.agents[i].out[k].retry_cycle) : ""));
   end
 endtask
 

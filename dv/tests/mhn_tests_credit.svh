@@ -88,6 +88,54 @@ function void show_stuck(int life);
     end
 endfunction
 
+// DRAIN OF THE CREDIT WAITS
+// Two grants count at a time, each until its credited request releases its
+// line, so n requests waiting for a credit take n grant turns or less, not a
+// fixed time. While any request waits, the next PCrdGrant must come within
+// one grant turn (see Wait for a grant).
+function int credit_waiting(output int deepest);
+  int n = 0;
+  deepest = 0;
+  foreach (env.agents[i])
+    if (!env.agents[i].dead) begin
+      n += env.agents[i].credit_wait.size();
+      if (env.agents[i].credit_wait.size() > deepest) deepest = env.agents[i].credit_wait.size();
+    end
+  return n;
+endfunction
+
+task drain_credit_waits(output int waiting, output int deepest, output int longest_gap, output int cycles);
+  int turn = env.grant_turn();
+  int now_waiting;
+  int now_deepest;
+  int mark;
+  int gap;
+  bit reported = 0;
+  longint limit;
+  env.traffic_on = 0;
+  waiting = credit_waiting(deepest);
+  limit = longint'(waiting + 1) * turn;
+  longest_gap = 0;
+  cycles = 0;
+  mark = mhn_log::cycle;
+  now_waiting = waiting;
+  while (now_waiting != 0 && cycles < limit) begin
+    step(1);
+    cycles++;
+    now_waiting = credit_waiting(now_deepest);
+    if (env.last_grant_cycle > mark) mark = env.last_grant_cycle;
+    gap = (now_waiting == 0) ? 0 : mhn_log::cycle - mark;
+    if (gap > longest_gap) longest_gap = gap;
+    if (gap > turn && !reported) begin
+      mhn_log::error($sformatf("no PCrdGrant for %0d cycles while %0d requests wait for a credit (one grant turn is %0d)",
+                               gap, now_waiting, turn));
+      reported = 1;
+    end
+  end
+  check(now_waiting == 0, $sformatf("every request waiting for a credit granted within %0d cycles (%0d left)",
+                                    limit, now_waiting));
+endtask
+
 // R33: AllowRetry 1 requests keep the REQ queue full while the tracker is full
 // Eight I/O nodes keep 24 reads each open, so the tracker stays full and a
 // new request waits at the head of the REQ queue in nearly every cycle. Each
@@ -145,7 +193,17 @@ task test_credit_queue_full();
   end
   $display("credit_queue_full memory latency %0d, most reads at memory %0d, most reads due and waiting for R %0d, cycles with 12 or more waiting %0d",
            cfg.rd_lat, mem_reads_max, r_queue_max, r_queue_long);
-  drain(40000);
+  begin
+    int waiting;
+    int deepest;
+    int gap;
+    int cycles;
+    drain_credit_waits(waiting, deepest, gap, cycles);
+    $display("credit_queue_full drain: %0d requests waiting for a PCrdGrant at the end of the stream (at most %0d of one node), all granted in %0d cycles, longest wait for the next grant %0d, bound %0d",
+             waiting, deepest, cycles, gap, env.grant_turn());
+  end
+  wait_quiet(40000);
+  flush_caches(40000);
   foreach (env.agents[i]) begin
     retries += env.agents[i].n_retry;
     done += env.agents[i].n_done;
