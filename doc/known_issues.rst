@@ -289,15 +289,31 @@ Failing tests and missed targets
        for the R channel. The test therefore runs its stream on the 40-cycle
        bench memory, and ``+MEMLAT=200`` gives the earlier form, which the
        top-level list runs as seed 2. Seed 1 on the 40-cycle memory passes
-       (90,487 requests, 1,766 PCrdGrants, the longest 58,746 cycles after
-       its RetryAck against a bound of 148,544, ``make test``). Seed 2 on
-       the 200-cycle memory has no model error and no entry past its life
-       bound (56,929 requests, 1,266 PCrdGrants, the longest wait 93,388
-       cycles), but it fails because 27 ReadNoSnps of the I/O nodes, the
-       oldest sent about 55,000 cycles before the end, are still open when
-       its 40,000-cycle drain ends. Whether they wait for PCrdGrants, which
-       should come at once in a drained slice, or inside the slice has not
-       been traced.
+       (90,487 requests, 1,798 PCrdGrants, the longest 59,194 cycles after
+       its RetryAck against a bound of 148,544, top-level run through
+       ``dv/tests/run_tests.sh``). Seed 2 on
+       the 200-cycle memory now passes as well (56,929 requests, 1,276
+       PCrdGrants, the longest wait 88,374 cycles, the longest life 773
+       cycles). It used to fail because the test drained for a fixed 40,000
+       cycles, and 29 ReadNoSnps were still open at the end.
+       None of them was held by the slice. Two were credited resends, and
+       the other 27 had been sent in the last 10,000 cycles of the stream
+       and waited at their nodes for a PCrdGrant. A node checks every
+       request that is not waiting for a credit against the 4,096-cycle
+       life, and it reported none, and ``a_tracker_life`` held.
+       The slice grants at most two credits at a time, and each counts
+       until its credited request releases its line (see Credits in the
+       specification), so in a drained slice grants come no faster than two
+       per life of a credited read, and n waiting requests may take up to n
+       grant turns (see Wait for a grant). The test now waits for the
+       credit waits before the rest of the drain, for up to one grant turn
+       per waiting request, and fails when no PCrdGrant comes for one grant
+       turn (4,642 cycles at CREDIT_TIMEOUT 512) while a request waits.
+       Seed 2 ends its stream with 391 requests waiting (52 of one node)
+       and grants them all in 42,900 cycles, with at most 388 cycles
+       between grants. Seed 1 grants its 391 in 11,488 cycles, with at
+       most 118 between grants (top-level runs through
+       ``dv/tests/run_tests.sh``).
        In the last run of the earlier form (``make test`` on the version
        before this one, seed 1) ReadNoSnp entries passed 4,096 cycles from
        cycle 10,060 until the run stopped at its error limit at cycle
@@ -542,11 +558,20 @@ Weaknesses
   flops only, on its way to the protocol engine. That path is not among the
   worst 20,000 endpoints of the first whole-slice netlist (all below
   -786 ps, ``make synth``), and its own slack there was not read.
-* The posted-write check arbiter moves on at every pick. A read check that
-  loses its check cycle to an L4 memory read therefore goes to the back of
-  the round-robin order, where it kept its grant before the check had a
-  pick stage. How long a check can wait under a stream of L4 reads is not
-  bounded or measured.
+* A read check that loses its check cycle to an L4 memory read now keeps
+  its stage and goes first in the next cycle, and the L4 read of that cycle
+  is queued for a check of its own. An entry that keeps wanting its check is
+  decided within 256 cycles (see the posted-write check in the
+  microarchitecture), which ``a_check_wait_bound`` asserts in every
+  top-level and unit test. The life derivation of the specification does
+  not count this wait. Its O of 32 cycles covers output arbitration, but a
+  read that needs a check can wait for up to 127 other checks, and the
+  cycles that an L4 read spends queued for its check after yielding are not
+  counted either. The longest wait seen is short. With ``+CHECK_WAIT``,
+  which prints the held checks and the longest wait of a run, seed 1 of
+  ``rand_coh``, ``rand_conflict`` and ``rand_reorder`` held 453, 327 and
+  181 checks, and no entry waited more than 7 cycles (top-level runs
+  through ``dv/tests/run_tests.sh``). The unit bench holds no check.
 * The snoop timer's own decision (the head compare, the job-table read of
   the head's job and the settle conditions) still runs in one cycle into
   the job table and the fault queues inside the snoop engine. The first
