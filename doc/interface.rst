@@ -1753,9 +1753,9 @@ Meeting points
      - order is free; a line the sweep poisons is poisoned before any later
        lookup of it returns data
    * - a register write and traffic
-     - timeout changes apply at once, also to running timers; TRUSTED
-       changes apply from the next L4 decision; NID and VALID may be changed
-       only while the slot is invalid or quarantined
+     - timeout changes apply at once, also to running timers (see
+       Timeouts); TRUSTED changes apply from the next L4 decision; NID and
+       VALID may be changed only while the slot is invalid or quarantined
    * - messages of one transaction
      - as listed under Message sequences (DBIDResp before Comp, Comp before
        Persist and StashDone); across transactions the order on each
@@ -2245,6 +2245,13 @@ it, at the earliest the cycle after the flit was valid at the port, so:
 * a flit valid at the port before the expiry cycle is refused when it waits
   in an input queue past that cycle, except an answer to the expired snoop
   itself, which is judged by its port cycle as above.
+
+A timeout written while waits of its register run applies to them. In the
+first cycle that a new WDATA_TIMEOUT value holds, no write data wait
+expires. In the first cycle that a new COMPACK_TIMEOUT or PULL_TIMEOUT
+value holds, no CompAck or pull wait expires and no CompAck is refused as
+late. An expiry on a lowered value can therefore come one cycle after the
+cycle the new value gives, which is still *s* + T + 1 or later.
 
 Write data timeout:
 

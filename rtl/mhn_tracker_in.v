@@ -310,21 +310,86 @@ module mhn_tracker_in (
   wire [N-1:0] ack_timed = compack_wait_running & ~write_data_timed;
   wire [N-1:0] compack_entry = {{(N - 1) {1'b0}}, 1'b1} << compack_index;
   // CompAck and pull deadlines
-  // Each entry forms timer - T before the lane wait w is known, and
-  // timer >= T + w follows from its sign, its upper bits and a compare of
-  // its low bits with w, so the lane wait meets only that last compare.
+  // Each entry registers timer - T for the next cycle, from its timer's
+  // next value (the wait unit's rule: saturate while running, else zero)
+  // and this cycle's T, and keeps its sign, whether it reaches past the
+  // lane wait's range and its low bits. Then timer >= T + w takes one
+  // compare of those low bits with w. In the cycle after a register write
+  // changes a timeout, or after the entry's pull flag changes, the excess
+  // is stale, so the entry neither expires nor finds a CompAck late. Its
+  // expiry then comes one cycle later than the new value gives, which is
+  // still s + T + 1 or later.
   localparam integer WAIT_W = `MHN_ACK_WAIT_W;
-  reg [N-1:0] ack_reached;  // timer >= T + w
-  reg [N-1:0] ack_passed;  // timer > T + w
+  localparam integer EXCESS_W = `MHN_TO_W + 1;
+
+  function automatic [WAIT_W+1:0] excess_fields;  // sign, large, low bits
+    input [`MHN_TO_W-1:0] timer;
+    input [`MHN_TO_W-1:0] timeout;
+    reg [EXCESS_W-1:0] excess;
+    begin
+      excess = {1'b0, timer} - {1'b0, timeout};
+      excess_fields = {excess[EXCESS_W-1], ~excess[EXCESS_W-1] & (|excess[EXCESS_W-2:WAIT_W]),
+                       excess[WAIT_W-1:0]};
+    end
+  endfunction
+
+  wire [WAIT_W+1:0] idle_compack_fields = excess_fields({`MHN_TO_W{1'b0}}, er_to_compack);
+  wire [WAIT_W+1:0] idle_pull_fields = excess_fields({`MHN_TO_W{1'b0}}, er_to_pull);
+  reg [N-1:0] excess_negative_next;
+  reg [N-1:0] excess_large_next;
+  reg [N*WAIT_W-1:0] excess_low_next;
   always @(*) begin : comb_excess
     integer ie;
-    reg [`MHN_TO_W:0] excess;
-    reg excess_large;
+    reg [`MHN_TO_W-1:0] timer_step;
     for (ie = 0; ie < N; ie = ie + 1) begin
-      excess = {1'b0, timer_of[ie]} - {1'b0, (pull_reg[ie] ? er_to_pull : er_to_compack)};
-      excess_large = ~excess[`MHN_TO_W] & (|excess[`MHN_TO_W-1:WAIT_W]);
-      ack_reached[ie] = ~excess[`MHN_TO_W] & (excess_large | (excess[WAIT_W-1:0] >= ack_rin_wait));
-      ack_passed[ie] = ~excess[`MHN_TO_W] & (excess_large | (excess[WAIT_W-1:0] > ack_rin_wait));
+      timer_step = (&timer_of[ie]) ? timer_of[ie] : timer_of[ie] + 1'b1;
+      if (timer_run[ie]) begin
+        {excess_negative_next[ie], excess_large_next[ie], excess_low_next[ie*WAIT_W+:WAIT_W]} =
+            excess_fields(timer_step, pull_reg[ie] ? er_to_pull : er_to_compack);
+      end else begin
+        {excess_negative_next[ie], excess_large_next[ie], excess_low_next[ie*WAIT_W+:WAIT_W]} =
+            pull_reg[ie] ? idle_pull_fields : idle_compack_fields;
+      end
+    end
+  end
+
+  reg [N-1:0] excess_negative_reg;
+  reg [N-1:0] excess_large_reg;
+  reg [N*WAIT_W-1:0] excess_low_reg;
+  reg [N-1:0] excess_pull_reg;  // pull flag the excess was formed with
+  reg [`MHN_TO_W-1:0] compack_timeout_reg;
+  reg [`MHN_TO_W-1:0] pull_timeout_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      excess_negative_reg <= {N{1'b1}};
+      excess_large_reg    <= {N{1'b0}};
+      excess_low_reg      <= {(N * WAIT_W) {1'b0}};
+      excess_pull_reg     <= {N{1'b0}};
+      compack_timeout_reg <= `MHN_TO_COMPACK_DEFAULT;
+      pull_timeout_reg    <= `MHN_TO_PULL_DEFAULT;
+    end else begin
+      excess_negative_reg <= excess_negative_next;
+      excess_large_reg    <= excess_large_next;
+      excess_low_reg      <= excess_low_next;
+      excess_pull_reg     <= pull_reg;
+      compack_timeout_reg <= er_to_compack;
+      pull_timeout_reg    <= er_to_pull;
+    end
+  end
+
+  wire ack_timeout_changed = (er_to_compack != compack_timeout_reg) | (er_to_pull != pull_timeout_reg);
+  wire [N-1:0] excess_fresh = ~({N{ack_timeout_changed}} | (pull_reg ^ excess_pull_reg));
+  reg [N-1:0] ack_reached;  // timer >= T + w
+  reg [N-1:0] ack_passed;  // timer > T + w
+  always @(*) begin : comb_reached
+    integer ir;
+    reg [WAIT_W-1:0] low;
+    for (ir = 0; ir < N; ir = ir + 1) begin
+      low = excess_low_reg[ir*WAIT_W+:WAIT_W];
+      ack_reached[ir] = excess_fresh[ir] & ~excess_negative_reg[ir] &
+          (excess_large_reg[ir] | (low >= ack_rin_wait));
+      ack_passed[ir] = excess_fresh[ir] & ~excess_negative_reg[ir] &
+          (excess_large_reg[ir] | (low > ack_rin_wait));
     end
   end
   always @(*) begin : comb_late

@@ -642,8 +642,11 @@ endmodule
 // Write data expiry: the flags judged a cycle ahead give exactly the
 // expiries of the compare made in the cycle itself, except in the cycle
 // after WDATA_TIMEOUT changes, when no write data wait expires and the DAT
-// queue is held. The CompAck's lateness and its conversion, formed per entry
-// ahead of the select, equal the compare of the selected timer.
+// queue is held. The CompAck and pull expiries, the CompAck's lateness and
+// its conversion, formed from the excess registered a cycle ahead, equal the
+// compare of the timer in the cycle itself, except in the cycle after
+// COMPACK_TIMEOUT, PULL_TIMEOUT or the entry's pull flag changes, when none
+// of them is set.
 module mhn_tracker_in_sva (
     input logic                            clk,
     input logic                            rst_n,
@@ -664,6 +667,8 @@ module mhn_tracker_in_sva (
     input logic [          `MHN_TRK_W-1:0] compack_index,
     input logic [          `MHN_TRK_N-1:0] pull_reg,
     input logic [          `MHN_TRK_N-1:0] ack_timed,
+    input logic [          `MHN_TRK_N-1:0] ack_expiry,
+    input logic                            ack_timeout_changed,
     input logic [          `MHN_TRK_N-1:0] compack_timeout_pending,
     input logic [          `MHN_TRK_N-1:0] pull_timeout_pending,
     input logic                            compack_refused,
@@ -710,6 +715,37 @@ module mhn_tracker_in_sva (
   a_hold_on_timeout_change :
   assert property (write_data_timeout_changed && db_din_head |-> trk_din_hold);
 
+  // COMPACK AND PULL EXPIRY
+  logic [`MHN_TO_W-1:0] compack_timeout_last;
+  logic [`MHN_TO_W-1:0] pull_timeout_last;
+  logic [N-1:0]         pull_last;
+  always_ff @(posedge clk) begin
+    compack_timeout_last <= er_to_compack;
+    pull_timeout_last    <= er_to_pull;
+    pull_last            <= pull_reg;
+  end
+
+  logic         ack_changed;
+  logic [N-1:0] ack_fresh;
+  logic [N-1:0] ack_expiry_in_cycle;
+  always_comb begin
+    int deadline;
+    ack_changed = (er_to_compack != compack_timeout_last) || (er_to_pull != pull_timeout_last);
+    for (int i = 0; i < N; i++) begin
+      ack_fresh[i] = !ack_changed && (pull_reg[i] == pull_last[i]);
+      deadline = int'(pull_reg[i] ? er_to_pull : er_to_compack) + int'(ack_rin_wait);
+      ack_expiry_in_cycle[i] = ack_fresh[i] & timer_run[i] &
+          ~(write_data_expected_reg[i] & ~response_queued_reg[i] & ~atomic_slot_wanted_reg[i]) &
+          (int'(timer_flat[i*`MHN_TO_W+:`MHN_TO_W]) >= deadline);
+    end
+  end
+
+  a_ack_change_only :
+  assert property (past_reset |-> ack_timeout_changed == ack_changed);
+
+  a_ack_expiry_matches_compare :
+  assert property (past_reset |-> ack_expiry == ack_expiry_in_cycle);
+
   // COMPACK OF THE SELECTED ENTRY
   int ack_deadline;
   int ack_timer;
@@ -717,13 +753,14 @@ module mhn_tracker_in_sva (
   always_comb begin
     ack_deadline = int'(pull_reg[compack_index] ? er_to_pull : er_to_compack) + int'(ack_rin_wait);
     ack_timer = int'(timer_flat[compack_index*`MHN_TO_W+:`MHN_TO_W]);
-    ack_expiring = timer_run[compack_index] & ~(write_data_expected_reg[compack_index] &
+    ack_expiring = ack_fresh[compack_index] & timer_run[compack_index] & ~(write_data_expected_reg[compack_index] &
         ~response_queued_reg[compack_index] & ~atomic_slot_wanted_reg[compack_index]) &
         (ack_timer >= ack_deadline);
   end
 
   a_compack_late_matches :
-  assert property (compack_late == (ack_timed[compack_index] && ack_timer > ack_deadline));
+  assert property (past_reset |-> compack_late == (ack_fresh[compack_index] && ack_timed[compack_index] &&
+      ack_timer > ack_deadline));
 
   a_late_ack_convert_matches :
   assert property (late_ack_convert == (compack_refused && compack_in_range && compack_source_ok &&

@@ -1364,6 +1364,43 @@ module tb_tracker;
       er_to_compack = 12'd40;
     end
 
+    // 10c. A COMPACK_TIMEOUT write applies to a running wait. Raised in the
+    // cycle the old value would expire, the wait goes on. Lowered below the
+    // timer, the wait expires a cycle or more later.
+    $display("test 10c: CompAck timeout written during the wait");
+    begin
+      int d;
+      er_to_compack = 12'd16;
+      clear_qs();
+      req(`MHN_OP_READ_SHARED, line(76), 5, 12'h0a5, 1);
+      t0 = last_trk;
+      while (!ds_done_cyc.exists(t0) && !mr_done_cyc.exists(t0)) @(posedge clk);
+      d = ds_done_cyc.exists(t0) ? ds_done_cyc[t0] : mr_done_cyc[t0];
+      @(negedge clk);
+      while (cyc < d + 17) @(negedge clk);
+      er_to_compack = 12'd40;
+      compack_lane(t0, 5, d + 18, d + 30, 0, 0);
+      check(ack_took, "CompAck after the old deadline taken once the timeout was raised");
+      idle(4);
+      check(flt_find(`MHN_FC_COMPACK_TIMEOUT) < 0, "no timeout on the old value");
+      check(entry_free(t0), "entry released");
+
+      clear_qs();
+      req(`MHN_OP_READ_SHARED, line(77), 6, 12'h0a6, 1);
+      t0 = last_trk;
+      while (!ds_done_cyc.exists(t0) && !mr_done_cyc.exists(t0)) @(posedge clk);
+      d = ds_done_cyc.exists(t0) ? ds_done_cyc[t0] : mr_done_cyc[t0];
+      @(negedge clk);
+      while (cyc < d + 20) @(negedge clk);
+      check(flt_find(`MHN_FC_COMPACK_TIMEOUT) < 0, "no timeout before the write");
+      er_to_compack = 12'd16;
+      idle(8);
+      k = flt_find(`MHN_FC_COMPACK_TIMEOUT);
+      check(k >= 0 && flt_q[k][`MHN_FLT_NID] == nid_of(6), "timeout logged on the lowered value");
+      check(entry_free(t0), "entry released after the timeout");
+      er_to_compack = 12'd40;
+    end
+
     // 11. WriteNoSnp: DBIDResp, data, posted write, then Comp
     $display("test 11: WriteNoSnpFull");
     clear_qs();
