@@ -24,7 +24,7 @@ module mhn_se_job_read (
     input  wire [`MHN_TRK_N*`MHN_CSLOT_N*`MHN_SE_TARGET_W-1:0] target_table,
     // RSP port
     input  wire [                              `MHN_TRK_W-1:0] rsp_trk,
-    input  wire [                            `MHN_CSLOT_W-1:0] rsp_slot,
+    input  wire [                            `MHN_CSLOT_N-1:0] rsp_slot_bit,
     output wire                                                rsp_active,
     output wire                                                rsp_fwd_job,
     output wire                                                rsp_sent,
@@ -40,7 +40,7 @@ module mhn_se_job_read (
     output wire [                             `MHN_LINE_W-1:0] rsp_addr,
     // DAT port
     input  wire [                              `MHN_TRK_W-1:0] dat_trk,
-    input  wire [                            `MHN_CSLOT_W-1:0] dat_slot,
+    input  wire [                            `MHN_CSLOT_N-1:0] dat_slot_bit,
     input  wire                                                dat_first_ok,
     input  wire [                           `MHN_DAT_OP_W-1:0] dat_opcode,
     input  wire [                               `MHN_ST_W-1:0] dat_resp,
@@ -215,14 +215,20 @@ module mhn_se_job_read (
   // A job may carry one stash target beside its other targets. That target
   // gets the stash class and DoNotDataPull 0. Under ReadOnceMakeInvalid the
   // owner was sent SnpUnique. The check picks the class from these compares.
+  // The source comes one-hot from its lookup and is the late input, so the
+  // owner and stash slots read from the record are decoded instead and every
+  // compare and row select is an AND-OR with the source.
+  wire [CS_N-1:0] one = {{(CS_N - 1) {1'b0}}, 1'b1};
+
   wire [CS_N-1:0] rsp_sent_row = rsp_row[TARGET_SENT*CS_N+:CS_N];
   wire [CS_N-1:0] rsp_waiting_row = rsp_row[TARGET_WAITING*CS_N+:CS_N];
   wire [CS_N-1:0] rsp_half_row = rsp_row[TARGET_HALF*CS_N+:CS_N];
   wire [CS_N-1:0] rsp_in_presence_row = rsp_row[TARGET_PRESENCE*CS_N+:CS_N];
 
-  wire [CS_W-1:0] rsp_owner = rsp_record[ANSWER_OWNER+:CS_W];
-  wire rsp_stash = rsp_record[ANSWER_STASH] && (rsp_record[ANSWER_STASH_SLOT+:CS_W] == rsp_slot);
-  wire rsp_owner_here = (rsp_owner == rsp_slot);
+  wire [CS_N-1:0] rsp_owner_bit = one << rsp_record[ANSWER_OWNER+:CS_W];
+  wire [CS_N-1:0] rsp_stash_bit = one << rsp_record[ANSWER_STASH_SLOT+:CS_W];
+  wire rsp_stash = rsp_record[ANSWER_STASH] && |(rsp_stash_bit & rsp_slot_bit);
+  wire rsp_owner_here = |(rsp_owner_bit & rsp_slot_bit);
   wire rsp_unique = rsp_record[ANSWER_UNIQUE] && rsp_owner_here;
 
   wire [CS_N-1:0] dat_sent_row = dat_row[TARGET_SENT*CS_N+:CS_N];
@@ -230,18 +236,19 @@ module mhn_se_job_read (
   wire [CS_N-1:0] dat_half_row = dat_row[TARGET_HALF*CS_N+:CS_N];
   wire [CS_N-1:0] dat_in_presence_row = dat_row[TARGET_PRESENCE*CS_N+:CS_N];
 
-  wire [CS_W-1:0] dat_owner = dat_record[ANSWER_OWNER+:CS_W];
-  wire dat_stash = dat_record[ANSWER_STASH] && (dat_record[ANSWER_STASH_SLOT+:CS_W] == dat_slot);
-  wire dat_owner_here = (dat_owner == dat_slot);
+  wire [CS_N-1:0] dat_owner_bit = one << dat_record[ANSWER_OWNER+:CS_W];
+  wire [CS_N-1:0] dat_stash_bit = one << dat_record[ANSWER_STASH_SLOT+:CS_W];
+  wire dat_stash = dat_record[ANSWER_STASH] && |(dat_stash_bit & dat_slot_bit);
+  wire dat_owner_here = |(dat_owner_bit & dat_slot_bit);
   wire dat_unique = dat_record[ANSWER_UNIQUE] && dat_owner_here;
 
   // READ PORTS
   assign rsp_active = |(active_flat & rsp_select);
   assign rsp_fwd_job = |(fwd_flat & rsp_select);
-  assign rsp_sent = rsp_sent_row[rsp_slot];
-  assign rsp_waiting = rsp_waiting_row[rsp_slot];
-  assign rsp_half = rsp_half_row[rsp_slot];
-  assign rsp_in_presence = rsp_in_presence_row[rsp_slot];
+  assign rsp_sent = |(rsp_sent_row & rsp_slot_bit);
+  assign rsp_waiting = |(rsp_waiting_row & rsp_slot_bit);
+  assign rsp_half = |(rsp_half_row & rsp_slot_bit);
+  assign rsp_in_presence = |(rsp_in_presence_row & rsp_slot_bit);
   assign rsp_is_owner = rsp_record[ANSWER_OWNER_VALID] && rsp_owner_here;
   assign rsp_dndp = rsp_record[ANSWER_DNDP] && !rsp_stash;
   assign rsp_plain_class = rsp_record[ANSWER_PLAIN-1-:SC_W];
@@ -252,10 +259,10 @@ module mhn_se_job_read (
 
   assign dat_active = |(active_flat & dat_select);
   assign dat_fwd_job = |(fwd_flat & dat_select);
-  assign dat_sent = dat_sent_row[dat_slot];
-  assign dat_waiting = dat_waiting_row[dat_slot];
-  assign dat_half = dat_half_row[dat_slot];
-  assign dat_in_presence = dat_in_presence_row[dat_slot];
+  assign dat_sent = |(dat_sent_row & dat_slot_bit);
+  assign dat_waiting = |(dat_waiting_row & dat_slot_bit);
+  assign dat_half = |(dat_half_row & dat_slot_bit);
+  assign dat_in_presence = |(dat_in_presence_row & dat_slot_bit);
   assign dat_is_owner = dat_record[ANSWER_OWNER_VALID] && dat_owner_here;
   assign dat_dndp = dat_record[ANSWER_DNDP] && !dat_stash;
   assign dat_accepted = |(accepted_flat & dat_select);

@@ -40,6 +40,7 @@ module mhn_se_jobs #(
     // RSP answer
     input  wire [   `MHN_TRK_W-1:0] rsp_trk,
     input  wire [ `MHN_CSLOT_W-1:0] rsp_slot,
+    input  wire [ `MHN_CSLOT_N-1:0] rsp_slot_bit,
     input  wire                     rsp_answer,
     input  wire                     rsp_accept,
     input  wire                     rsp_fwded,
@@ -63,6 +64,7 @@ module mhn_se_jobs #(
     // DAT answer
     input  wire [   `MHN_TRK_W-1:0] dat_trk,
     input  wire [ `MHN_CSLOT_W-1:0] dat_slot,
+    input  wire [ `MHN_CSLOT_N-1:0] dat_slot_bit,
     input  wire                     dat_first,
     input  wire                     dat_first_ok,
     input  wire [`MHN_DAT_OP_W-1:0] dat_opcode,
@@ -259,7 +261,7 @@ module mhn_se_jobs #(
       .accepted_flat       (accepted_reg),
       .target_table        (target_table),
       .rsp_trk             (rsp_trk),
-      .rsp_slot            (rsp_slot),
+      .rsp_slot_bit        (rsp_slot_bit),
       .rsp_active          (rsp_active),
       .rsp_fwd_job         (rsp_fwd_job),
       .rsp_sent            (rsp_sent),
@@ -274,7 +276,7 @@ module mhn_se_jobs #(
       .rsp_unique_here     (rsp_unique_here),
       .rsp_addr            (rsp_addr),
       .dat_trk             (dat_trk),
-      .dat_slot            (dat_slot),
+      .dat_slot_bit        (dat_slot_bit),
       .dat_first_ok        (dat_first_ok),
       .dat_opcode          (dat_opcode),
       .dat_resp            (dat_resp),
@@ -529,8 +531,6 @@ module mhn_se_jobs #(
   assign se_done_owner_lost = done_owner_lost_reg;
 
   // STATE UPDATE
-  wire [ CS_N-1:0] rsp_onehot = one << rsp_slot;
-  wire [ CS_N-1:0] dat_onehot = one << dat_slot;
   wire [ CS_N-1:0] timer_onehot = one << timer_slot;
   wire [ CS_N-1:0] issue_quar = trk_snp_targets & quarantined;
   wire [ CS_N-1:0] issue_owner = one << trk_snp_owner;
@@ -603,7 +603,7 @@ module mhn_se_jobs #(
 
         // RSP answer
         if (rsp_answer && rsp_select[idx3]) begin
-          clear = clear | rsp_onehot;
+          clear = clear | rsp_slot_bit;
           if (rsp_accept && rsp_fwded) begin
             out_fwded_next[idx3]                = 1'b1;
             out_fwd_state_next[idx3*ST_W+:ST_W] = rsp_fwd_state;
@@ -616,13 +616,13 @@ module mhn_se_jobs #(
 
         // DAT answer
         if (dat_first && dat_select[idx3]) begin
-          half_next[idx3*CS_N+:CS_N] = half_next[idx3*CS_N+:CS_N] | dat_onehot;
+          half_next[idx3*CS_N+:CS_N] = half_next[idx3*CS_N+:CS_N] | dat_slot_bit;
           if (dat_first_ok) begin
             accepted_next[idx3] = 1'b1;
           end
         end
         if (dat_finish && dat_select[idx3]) begin
-          clear = clear | dat_onehot;
+          clear = clear | dat_slot_bit;
           if (dat_second_ok) begin
             out_data_next[idx3]  = dat_second_data;
             out_dirty_next[idx3] = dat_first_dirty;

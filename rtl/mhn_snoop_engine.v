@@ -127,14 +127,17 @@ module mhn_snoop_engine (
   );
 
   // SOURCE LOOKUP
-  // The source is also used one-hot, so its quarantine checks are an AND-OR
-  // of the match and skip the encoder and the select by slot.
+  // The source is also used one-hot, so its quarantine checks and the job
+  // table's slot compares and row selects are an AND-OR of the match and
+  // skip the encoder and the select by slot.
   wire              rsp_src_hit;
-  wire [SLOT_W-1:0] rsp_src_slot;
   wire [SLOT_N-1:0] rsp_src_first;
   wire              dat_src_hit;
-  wire [SLOT_W-1:0] dat_src_slot;
   wire [SLOT_N-1:0] dat_src_first;
+  /* verilator lint_off UNUSEDSIGNAL */  // only the caching slot bits; caching itself is read one-hot
+  wire [SLOT_W-1:0] rsp_src_slot;
+  wire [SLOT_W-1:0] dat_src_slot;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   wire [ NID_W-1:0] rsp_src = rin_flit[`MHN_RSP_SRC];
   wire [ NID_W-1:0] dat_src = db_din_flit[`MHN_DAT_SRC];
@@ -202,7 +205,7 @@ module mhn_snoop_engine (
   wire [ST_W-1:0] rsp_fwd_field = rin_flit[`MHN_RSP_FWDSTATE];
   wire rsp_fwded_op = (rsp_opcode == `MHN_RSP_SNP_RESP_FWDED);
   wire rsp_is_snoop = (rsp_opcode == `MHN_RSP_SNP_RESP) || rsp_fwded_op;
-  wire rsp_caching = rsp_src_hit && !rsp_src_slot[SLOT_W-1];
+  wire rsp_caching = |rsp_src_first[CS_N-1:0];
   wire timer_fire;
   wire [TRK_W-1:0] timer_trk;
   wire [CS_W-1:0] timer_slot;
@@ -253,12 +256,12 @@ module mhn_snoop_engine (
   wire [2:0] dat_kind = (dat_opcode == `MHN_DAT_SNP_RESP_DATA_PTL) ? KIND_DATA_PTL :
       (dat_opcode == `MHN_DAT_SNP_RESP_DATA_FWDED) ? KIND_DATA_FWDED : KIND_DATA;
   wire dat_valid = db_din_valid && dat_is_snoop;
-  wire dat_caching = dat_src_hit && !dat_src_slot[SLOT_W-1];
+  // A caching source is one of the low CS_N slots, so the low bits of the
+  // one-hot source stand for dat_caching and dat_cslot.
+  wire dat_caching = |dat_src_first[CS_N-1:0];
   wire dat_job = dat_active && (dat_txn[TXN_W-1:TRK_W] == {(TXN_W - TRK_W) {1'b0}});
   wire dat_target = dat_job && dat_caching && dat_sent;
   wire dat_kept_open = dat_target && dat_waiting && dat_fwd_job;
-  // A caching source is one of the low CS_N slots, so the low bits of the
-  // one-hot source stand for dat_caching and dat_cslot.
   wire dat_quar = dat_src_hit && !dat_kept_open && (|(dat_src_first & quarantine_view) ||
       |(dat_src_first[CS_N-1:0] & quarantined));
   wire dat_allowed;
@@ -454,6 +457,7 @@ module mhn_snoop_engine (
       .send_go             (send_go),
       .rsp_trk             (rsp_trk),
       .rsp_slot            (rsp_cslot),
+      .rsp_slot_bit        (rsp_src_first[CS_N-1:0]),
       .rsp_answer          (rsp_answer),
       .rsp_accept          (rsp_accept),
       .rsp_fwded           (rsp_fwded_op),
@@ -476,6 +480,7 @@ module mhn_snoop_engine (
       .rsp_addr            (rsp_addr),
       .dat_trk             (dat_trk),
       .dat_slot            (dat_cslot),
+      .dat_slot_bit        (dat_src_first[CS_N-1:0]),
       .dat_first           (dat_first),
       .dat_first_ok        (dat_first_ok),
       .dat_opcode          (dat_opcode),
