@@ -85,17 +85,24 @@ Failing tests and missed targets
        (``ack_rin_wait`` to ``late_ack_convert``), by 121.2 ps on
        ``trk_din_hold`` and by up to 174.4 ps on the 128 ``timer_expired``
        outputs, all through the lane wait's adder and its fanout to 128
-       compares (132 failing end points, 50,885 cells). Each entry now
-       forms its timer less its timeout before the lane wait is known.
-       ``make synth-unit UNIT=mhn_tracker_in UNIT_ABC=quick`` then misses
-       by 178.5 ps (``er_to_compack`` to ``late_ack_convert``), by 16.9 ps
+       compares (132 failing end points, 50,885 cells). With each entry
+       forming its timer less its timeout before the lane wait is known,
+       ``make synth-unit UNIT=mhn_tracker_in UNIT_ABC=quick`` missed by
+       178.5 ps (``er_to_compack`` to ``late_ack_convert``), by 16.9 ps
        on ``trk_din_hold`` and by up to 41.8 ps on 11 ``timer_expired``
        outputs, all from the timeout registers through the per-entry
-       subtract (13 failing end points, 55,843 cells). The CompAck take
-       meets with 41.5 ps. The timeouts change only by a register write,
-       so the per-entry difference can be formed a cycle ahead as the
-       write data flags are. That is not done yet, and the full script was
-       not run on either form.
+       subtract (13 failing end points, 55,843 cells), and the CompAck
+       take met with 41.5 ps. Each entry now registers that difference for
+       the next cycle, as the write data flags are formed (see the CompAck
+       timeout item below), so only the compare of its low bits with the
+       lane wait follows the flops. ``make synth-unit UNIT=mhn_tracker_in
+       UNIT_ABC=quick`` then meets, with 52.1 ps on ``late_ack_convert``
+       (from ``ack_rin_wait``), 152.4 ps on ``trk_din_hold`` and at least
+       205.5 ps on every ``timer_expired`` output (no failing end point,
+       63,159 cells). With the full script, ``make synth-unit
+       UNIT=mhn_tracker_in`` meets with 7.6 ps on ``late_ack_convert``
+       (from ``ack_rin_wait``) and 104.3 ps on ``trk_din_hold`` (no
+       failing end point, 66,714 cells).
        Earlier trials, before the hold came from flops, are kept for
        reference. Forming each entry's expiry as the sign of one sum of
        timer, timeout and age gave -166.9 ps (full script) and -102.3 ps
@@ -133,10 +140,21 @@ Failing tests and missed targets
        source lookup: the NID compares and the first-match pick give the
        encoded slot at about 1,450 ps, and the compares of that slot with
        the job's owner and stash slot and the per-target bit selects follow.
-       The job table's record read is no longer on it. ``se_din_take`` meets
-       with 21.6 ps. Using the one-hot source for those compares and
-       selects, as the quarantine checks already do, would take the encoder
-       off the path, and has not been done. In the same netlist every path
+       The job table's record read was no longer on it, and ``se_din_take``
+       met with 21.6 ps. Those compares and selects now take the one-hot
+       source, as the quarantine checks do, and the record's owner and
+       stash slots are decoded while the lookup runs. ``make synth-unit
+       UNIT=mhn_snoop_engine UNIT_ABC=quick`` then still misses by 69.6 ps
+       (``db_din_flit[22]``, a TxnID bit, to ``se_din_write``, the only
+       failing end point, 215,149 cells). The path now starts with the
+       buffer tree that fans the TxnID out to the job table's reads (about
+       560 ps), then reads the first beat's header and compares it with the
+       second beat. A trial that compared every entry's first beat with the
+       shown beat ahead of the select took that compare off the path, but
+       the path then went through the fanout of the first beat's accept
+       and missed by 108.4 ps (214,525 cells), so it was not kept. The full
+       script was not run on the snoop engine. In the netlist of the
+       223.3 ps figure every path
        from the snoop timer meets with at least 900.8 ps (into the head's
        prefetched job bits) and every path from those bits with at least
        1,212.1 ps, timed with OpenSTA on the unit's netlist under the
@@ -461,6 +479,22 @@ Weaknesses
   later). The tests write WDATA_TIMEOUT only while no write waits, so that
   cycle has not been seen with a running wait. The three flags cost 384
   flops and 384 compares of 13 bits.
+* Every tracker entry also registers its timer less its CompAck or pull
+  timeout for the next cycle, kept as its sign, whether it is 8 or more,
+  and the three low bits that meet the lane wait. In the cycle after a
+  register write changes COMPACK_TIMEOUT or PULL_TIMEOUT, or after the
+  entry's pull flag changes, no CompAck or pull wait expires and no
+  CompAck is refused as late, so an expiry on a lowered value comes one
+  cycle later than the value gives (see Timeouts in the interface
+  specification). The unit bench raises COMPACK_TIMEOUT in the cycle the
+  old value would expire and lowers it below a running timer (test 10c),
+  and the tracker checkers compare every entry's expiry with the timer
+  compare of its own cycle. A copy of the RTL that uses the stale
+  difference in that cycle fails both checks of the raised case. The
+  unit bench never writes PULL_TIMEOUT during a wait, and whether a
+  top-level test writes either register while a wait runs was not
+  checked. The difference and the pull flag it was formed with cost 768
+  flops.
 * ``mhn_tracker_record`` keeps the request record in flops with 9
   combinational read ports, because their indices are picked in the cycle
   they are read or are the TxnIDs of flits at the inputs. Each gives only
@@ -535,10 +569,9 @@ Weaknesses
   change (``make synth-unit UNIT=mhn_snoop_engine
   UNIT_BLACKBOXES=mhn_se_jobs``). The hold also delays write data, and how
   long it gets is not measured. The tracker holds the DAT input the same
-  way in the cycle a write-data wait expires, from the registered
-  ``db_din_age`` and quarantine view through its deadline adder and timer
-  compares, and misses its unit budget (see unit timing misses). No
-  directed test shows a late beat at the queue head in that cycle.
+  way in the cycle a write-data wait expires, from flags compared a cycle
+  ahead, and meets its unit budget (see unit timing misses). No directed
+  test shows a late beat at the queue head in that cycle.
 * The filter masks its L4 result with the quarantine view, now built from
   flops only, on its way to the protocol engine. That path is not among the
   worst 20,000 endpoints of the first whole-slice netlist (all below
