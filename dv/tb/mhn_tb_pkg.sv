@@ -23,6 +23,7 @@ package mhn_tb_pkg;
   `include "mhn_tests_life.svh"
   `include "mhn_tests_credit.svh"
   `include "mhn_tests_quar.svh"
-  typedef mhn_tests_quar mhn_test_library;
+  `include "mhn_tests_sweep.svh"
+  typedef mhn_tests_sweep mhn_test_library;
 
 endpackage
