@@ -881,8 +881,19 @@ Weaknesses
   while a line waits nothing but a credited request or a new grant's
   reserve takes the last entries. That wait is not derived, so the
   tracker-life bound assumes that the released node owns no line in the
-  set of the entry's line or the set before it. No test measures a life in
-  such a set.
+  set of the entry's line or the set before it. ``sweep_set_life`` measures
+  lives in such sets: node 1 owns every way of four sets, and 22 nodes read
+  and write lines of those sets and the sets after them, at most eight
+  requests open each, while it is released. It checks every entry against
+  the 4,096 cycles of Timeouts and tracker life and prints how many passed
+  the derived 3,812. At seeds 1 to 3 the tracker held 108 to 113 entries
+  on average while the sweep was on an owned set or the set after it, 214
+  to 239 entries of those sets were open then (0 to 2 of them credited),
+  and 146 to 155 requests were retried and sent again with a credit. The
+  longest life was 857 to 1,052 cycles, none passed 3,812, and the sweep
+  took 8,557 to 8,582 cycles (``make test``). The sweep left each owned
+  set, with its twelve hand-offs, within 36 cycles, so the hand-offs did
+  not wait long for entries, and no test drives one to a long wait.
 * Before this version the hand-off held every lookup once a swept line had
   waited 31 cycles, also for entries, so a tracker holding only entries
   that wait for their lookups and credited entries could never free one,
@@ -895,7 +906,22 @@ Weaknesses
   tracker entry for each poisoned write while two entries beyond the
   credited reserve are free, which can be entries that a grant needs, so
   while a node that owns many lines is swept a grant can wait for the whole
-  sweep. No test measures a grant during a sweep.
+  sweep. The specification gives no bound for that case.
+  ``sweep_grant_wait`` releases node 1 with twelve owned lines in each of
+  16 sets under the load of ``sweep_set_life``, which keeps RetryAcks
+  outstanding for every load node from 8,000 cycles before the release. It
+  checks that every RetryAck is followed by a PCrdGrant to its node and
+  that no node is granted more than it is owed, and prints the waits from
+  RetryAck to grant at the ports. At seeds 1 to 3 the sweep took 8,798 to
+  8,804 cycles, the tracker held 115 to 117 entries on average while the
+  sweep was on an owned set, and the longest wait of a RetryAck still owed
+  in such a window was 14,480 to 15,162 cycles (6 or 7 owed), against 6,885
+  to 7,599 cycles (3 owed) before the release (``make test``). Both are
+  far inside k x G, which is 891,264 cycles for 6 owed, but k x G is not
+  promised during a sweep. The waits are long before the release too,
+  because the two grants in flight are each held until a credited read
+  behind a chain of slow snoops releases its line, so these runs do not
+  show how much of a wait the sweep adds.
 * A source with more than 8,191 requests retried at once loses the credits
   beyond that count, and no fault is logged for it. A source that keeps one
   TxnID per retried request has at most 4,096. ``credit_owed_wide`` retries
@@ -927,3 +953,17 @@ Weaknesses
   which comes from the snoop timers through ``quarantine_view_now``, where
   they read QUAR_STATUS before. The path from the snoop timers into the
   registered pick has not been synthesized or timed.
+* ``measure_lives`` in the life tests still checks the 3,712 cycles of an
+  earlier derivation. Timeouts and tracker life now derives 3,518 cycles
+  while no sweep runs and 3,812 with one, so for a test without a sweep
+  the check is looser than the derivation by 194 cycles. The 4,096-cycle
+  check beside it is unchanged.
+* An earlier form of ``sweep_grant_wait``, with four lines of each set
+  after an owned set read and a 3,000-cycle warm-up, failed once (seed 2)
+  on a reference-model RETRY error during the sweep: a ReadOnce was
+  retried with no older request to its line while the model counted at
+  most 97 entries in use. The retry check of the model allows 24 entries
+  it cannot see, and the poisoned writes of the sweep take entries that
+  the ports do not show until their AW, so the model is the likely side
+  to be wrong, but this was not traced. The committed form did not show it
+  at seeds 1 to 3.
