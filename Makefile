@@ -320,14 +320,16 @@ pnr-report:
 
 # GATE-LEVEL CHECKS
 # The routed netlist of the request ingress leaves reset in Icarus with every
-# control output known (dv/gate/run_gate.sh), and stands in for its RTL in
-# the top-level testbench under Verilator for the tests of
+# control output known (dv/gate/run_gate.sh). In make pnr-gate-top a routed
+# unit (the ingress unless PNR_GL_UNIT and PNR_GL_RTL name another) stands in
+# for its RTL in the top-level testbench under Verilator for the tests of
 # dv/gate/top_tests.txt. The unit's own checkers look at its inner signals,
 # so their binds are left out of that build.
-PNR_GL_UNIT    := mhn_req_ingress
-PNR_GL_RTL     := rtl/mhn_req_ingress.v rtl/mhn_req_decode.v rtl/mhn_req_credit.v
+PNR_GL_UNIT    ?= mhn_req_ingress
+PNR_GL_RTL     ?= rtl/mhn_req_ingress.v rtl/mhn_req_decode.v rtl/mhn_req_credit.v
+PNR_GL_MODULES  = $(basename $(notdir $(PNR_GL_RTL)))
 PNR_GL_NETLIST  = $(PNR_DIR)/$(PNR_GL_UNIT)/results/asap7/$(PNR_GL_UNIT)/base/6_final.v
-PNR_GATE_TOP   := $(PNR_DIR)/gate_top
+PNR_GATE_TOP    = $(PNR_DIR)/gate_top/$(PNR_GL_UNIT)
 ASAP7_MODELS    = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
 	$(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 
@@ -341,7 +343,8 @@ pnr-gate-top:
 	@test -s $(PNR_GL_NETLIST) || { echo "no netlist $(PNR_GL_NETLIST)" >&2; exit 1; }
 	mkdir -p $(PNR_GATE_TOP)/sva
 	for file in $(SIM_SVA_SRCS); do \
-		sed '/^bind mhn_req_\(ingress\|credit\) /d' $$file > $(PNR_GATE_TOP)/sva/$$(basename $$file); \
+		sed $(foreach module,$(PNR_GL_MODULES),-e '/^bind $(module) /d') $$file \
+			> $(PNR_GATE_TOP)/sva/$$(basename $$file); \
 	done
 	grep -v -x -F $(addprefix -e ,$(PNR_GL_RTL)) $(SIM_RTL_F) > $(PNR_GATE_TOP)/rtl.f
 	verilator $(SIM_VFLAGS) -Wno-SPECIFYIGN -j $(SIM_BUILD_JOBS) --top-module mhn_tb_top \
