@@ -337,18 +337,55 @@ Failing tests and missed targets
      - The slice is not laid out whole. Its netlist from ``make synth`` has
        over 1.4 million cells and 65 RAM macros, far past what a layout
        on this machine can take, so ``make pnr`` lays out units without
-       RAM macros one at a time. Only ``mhn_req_ingress`` has been laid out
-       (``make pnr-unit-mhn_req_ingress``: every net routed, no router DRC
-       violation, setup +160.5 ps at WC, hold +15.6 ps at BC). It was placed
-       and routed while the SDC gave unit ports half the cycle, and it is
-       timed with the committed SDC. ``mhn_ack_lane``, ``mhn_stash_unit``
-       and ``mhn_proto_engine`` are in ``PNR_UNITS`` but have not been run,
-       nor has the ingress with the committed budget. ``mhn_atomic_alu`` is
-       left out for machine time, and the units with RAM macros, the
-       tracker and ``mhn_err_regs`` are too large.
+       RAM macros one at a time. Three units have been laid out with the
+       committed SDC, and each has every net routed, no router DRC
+       violation and no negative slack (``make pnr-report``).
+       ``mhn_proto_engine`` is in ``PNR_UNITS`` but has not been laid out.
+       ``mhn_atomic_alu`` is left out for machine time, and the units with
+       RAM macros, the tracker and ``mhn_err_regs`` are too large.
+
+       .. list-table::
+          :header-rows: 1
+
+          * - unit
+            - nets routed
+            - DRC
+            - setup WC, BC
+            - hold WC, BC
+            - cells
+            - area
+          * - ``mhn_ack_lane``
+            - 4,210 of 4,210
+            - 0
+            - +883.7, +956.3 ps
+            - +33.4, +8.9 ps
+            - 4,069
+            - 540.0 um\ :sup:`2`
+          * - ``mhn_stash_unit``
+            - 2,648 of 2,648
+            - 0
+            - +300.7, +673.2 ps
+            - +0.1, +0.1 ps
+            - 2,617
+            - 352.5 um\ :sup:`2`
+          * - ``mhn_req_ingress``
+            - 14,680 of 14,680
+            - 0
+            - +11.7, +545.7 ps
+            - +51.8, +14.1 ps
+            - 14,101
+            - 1,740.7 um\ :sup:`2`
+
+       Each row is from ``make pnr-unit-<unit>``. The ingress has only
+       11.7 ps of setup margin at WC, on a path straight through it
+       (``er_node_valid`` to ``ing_req``). The stash unit's hold slack is
+       that of a port-to-port wire (``se_done_pull`` to
+       ``st_cmp_fu_cond``), which the zero minimum on both sides leaves at
+       the wire's own delay.
    * - gate-level slice netlist
      - The reset check from X runs on the routed ingress netlist, not on
-       the slice. ``make pnr-gate-slice PNR_SLICE_GB=8`` ran out of memory
+       the slice, and the top-level tests run on one routed unit at a
+       time. ``make pnr-gate-slice PNR_SLICE_GB=8`` ran out of memory
        after 77 s in Icarus's compiler on a slice netlist of 1,477,751
        cells, and a larger limit was not tried on the shared machine.
    * - port budget of a unit

@@ -2149,8 +2149,8 @@ net, a router DRC violation or a negative slack.
 
 We lay out units because the slice does not fit. The netlist of ``make
 synth`` has over 1.4 million cells and 65 RAM macros, while the ingress
-layout of 14,718 cells below already peaked at 4.9 GB in one step and
-took 55 minutes, on a machine with 23 GB shared with other builds. The
+layout of 14,101 cells below already peaked at 4.4 GB in one step and
+took 49 minutes, on a machine with 23 GB shared with other builds. The
 units chosen for layout are the units of the slice with no RAM macro (so
 no macro placement is needed) and a generic cell count under 10,000 in
 ``make synth-count``. They are run smallest first.
@@ -2164,16 +2164,16 @@ no macro placement is needed) and a generic cell count under 10,000 in
      - laid out
    * - ``mhn_ack_lane``
      - 1,438
-     - in ``PNR_UNITS``, not yet run
+     - yes
    * - ``mhn_stash_unit``
      - 1,966
-     - in ``PNR_UNITS``, not yet run
+     - yes
    * - ``mhn_proto_engine``
      - 6,061
      - in ``PNR_UNITS``, not yet run
    * - ``mhn_req_ingress``
      - 8,807
-     - yes, and its routed netlist is the one of the gate-level checks
+     - yes, and its routed netlist is the one of ``make pnr-gate``
    * - ``mhn_atomic_alu``
      - 16,474
      - no, left for a later run because of machine time
@@ -2188,38 +2188,80 @@ no macro placement is needed) and a generic cell count under 10,000 in
      - 557,469
      - no, past what a layout here can take
 
-The request ingress was laid out first. ``make pnr-unit-mhn_req_ingress``
-gave these figures, with the slack at each corner from the extracted
-parasitics of the routed design.
+Every unit below was placed, routed and timed with the committed SDC
+(unit ports at 30% of the cycle at most and 0 at least). The figures are
+from ``make pnr-unit-<unit>`` and the summary of ``make pnr-report``, with
+the slack at each corner from the extracted parasitics of the routed
+design.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 60
+   :widths: 28 24 24 24
 
    * - figure
+     - ``mhn_ack_lane``
+     - ``mhn_stash_unit``
      - ``mhn_req_ingress``
    * - signal nets, routed
-     - 15,308 of 15,308
+     - 4,210 of 4,210
+     - 2,648 of 2,648
+     - 14,680 of 14,680
    * - router DRC violations
      - 0
-   * - worst setup slack, WC and BC
-     - +160.5 ps and +616.4 ps
-   * - worst hold slack, WC and BC
-     - +56.6 ps and +15.6 ps
+     - 0
+     - 0
+   * - worst setup slack, WC
+     - +883.7 ps
+     - +300.7 ps
+     - +11.7 ps
+   * - worst setup slack, BC
+     - +956.3 ps
+     - +673.2 ps
+     - +545.7 ps
+   * - worst hold slack, WC
+     - +33.4 ps
+     - +0.1 ps
+     - +51.8 ps
+   * - worst hold slack, BC
+     - +8.9 ps
+     - +0.1 ps
+     - +14.1 ps
    * - cells (without taps and fillers)
-     - 14,718 (11,524 after synthesis)
+     - 4,069 (3,465 after synthesis)
+     - 2,617 (2,715 after synthesis)
+     - 14,101 (11,552 after synthesis)
    * - cell area
-     - 1,787.5 um\ :sup:`2`
+     - 540.0 um\ :sup:`2`
+     - 352.5 um\ :sup:`2`
+     - 1,740.7 um\ :sup:`2`
    * - flow wall time, largest step memory
-     - 3,307 s, 4.9 GB (with a load average between 17 and 27)
+     - 685 s, 2.0 GB
+     - 721 s, 2.0 GB
+     - 2,921 s, 4.4 GB
 
-That layout was placed and routed while the SDC still gave unit ports half
-the cycle on each side, and ``syn/pnr_sta.tcl`` timed it with the committed
-SDC (30%, minimum 0). A new ``make pnr`` lays it out again with the
-committed budget. At BC, OpenSTA warns 28 times (STA-1111) that an arc of
-an XOR, XNOR or half-adder cell in the fast Liberty has no match in the
+The runs shared the machine with other builds at a load average between
+13 and 40, so the times are long. Some of the worst paths are worth
+knowing:
+
+* The ingress setup margin at WC is small. Its worst path runs from
+  ``er_node_valid`` to ``ing_req``, straight through the unit in the 40%
+  of the cycle that the two port budgets leave.
+* The stash unit's hold slack of +0.1 ps is the wire from ``se_done_pull``
+  to ``st_cmp_fu_cond``. With a minimum delay of 0 on both sides, a
+  port-to-port wire can only meet hold by its own delay.
+* The acknowledgement lane's worst setup path at WC is the queue read
+  pointer to ``ack_rin_flit``.
+
+An earlier ingress layout, placed and routed while the SDC gave unit ports
+half the cycle and timed with the committed SDC, had +160.5 ps of setup
+slack at WC. The ingress figures above replace it.
+
+At BC, OpenSTA warns 28 times (STA-1111) in each of these runs that an arc
+of an XOR, XNOR or half-adder cell in the fast Liberty has no match in the
 slow one, so the BC slack of paths through those cells rests on how
-OpenSTA pairs the two libraries. We have not checked it further.
+OpenSTA pairs the two libraries. We have not checked it further. The SDC
+has no timing exception, and every data port of a unit has its own minimum
+and maximum delay.
 
 The full-size synthesis and timing of ``make synth`` stay the figures of
 the shipped design. A unit layout shows that the unit closes on its own
@@ -2271,19 +2313,28 @@ slots must be known. The same testbench runs on the RTL with the same seed,
 and the two runs must count the same handshakes. A third run without reset
 must see unknown outputs, which shows that the check can fail.
 
-On the routed ingress netlist the check passes. The control outputs are
-known in all 2,000 cycles, the netlist and the RTL both count 981 flits,
+On the routed ingress netlist of the committed SDC the check passes. The
+control outputs are known in all 2,000 cycles, the netlist and the RTL both count 981 flits,
 390 requests, 995 responses and 704 faults, and without reset the outputs
-are unknown from the first cycle (``make pnr-gate``, 17 s).
+are unknown from the first cycle (``make pnr-gate``, 9 s).
 
-``make pnr-gate-top SIM_COVERAGE=0`` builds the top-level testbench with the
-same routed netlist in place of the ingress RTL (the ingress checkers, which
-look at its inner signals, are left out) and runs the tests of
+``make pnr-gate-top SIM_COVERAGE=0`` builds the top-level testbench with a
+routed netlist in place of a unit's RTL and runs the tests of
 ``dv/gate/top_tests.txt`` under Verilator, whose flops start random rather
-than unknown. On the routed ingress netlist ``smoke``, ``read_miss`` and
-``writebacks`` pass with every other checker and the reference model on
-(3 passed, 0 failed, the build 722 s). They pass as well on the ingress
-netlist after synthesis (``PNR_GL_NETLIST`` set to its ``1_2_yosys.v``).
+than unknown. The unit is the ingress unless ``PNR_GL_UNIT`` and
+``PNR_GL_RTL`` name another and its RTL files. The binds of the checkers of
+the modules in ``PNR_GL_RTL``, which look at their inner signals, are left
+out, and every other checker and the reference model stay on.
+
+* With the routed acknowledgement lane (``PNR_GL_UNIT=mhn_ack_lane
+  PNR_GL_RTL=rtl/mhn_ack_lane.v``) ``smoke``, ``read_miss`` and
+  ``writebacks`` pass (3 passed, 0 failed, the build 1,691 s on a loaded
+  machine).
+* With the ingress netlist of its earlier layout, placed with half the
+  cycle on unit ports, the same tests passed (3 passed, 0 failed, the
+  build 722 s), and also with that netlist after synthesis
+  (``PNR_GL_NETLIST`` set to its ``1_2_yosys.v``). The ingress netlist of
+  the committed SDC has not been run in the testbench.
 
 ``make pnr-gate-slice`` compiles the netlist of the whole slice from ``make
 synth`` in Icarus under a memory limit and reports time and peak memory. On
