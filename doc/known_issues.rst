@@ -337,10 +337,9 @@ Failing tests and missed targets
      - The slice is not laid out whole. Its netlist from ``make synth`` has
        over 1.4 million cells and 65 RAM macros, far past what a layout
        on this machine can take, so ``make pnr`` lays out units without
-       RAM macros one at a time. Three units have been laid out with the
-       committed SDC, and each has every net routed, no router DRC
-       violation and no negative slack (``make pnr-report``).
-       ``mhn_proto_engine`` is in ``PNR_UNITS`` but has not been laid out.
+       RAM macros one at a time. The four units of ``PNR_UNITS`` have been
+       laid out with the committed SDC, and each has every net routed, no
+       router DRC violation and no negative slack (``make pnr-report``).
        ``mhn_atomic_alu`` is left out for machine time, and the units with
        RAM macros, the tracker and ``mhn_err_regs`` are too large.
 
@@ -368,6 +367,13 @@ Failing tests and missed targets
             - +0.1, +0.1 ps
             - 2,617
             - 352.5 um\ :sup:`2`
+          * - ``mhn_proto_engine``
+            - 7,978 of 7,978
+            - 0
+            - +5.8, +513.3 ps
+            - +58.9, +21.0 ps
+            - 7,941
+            - 1,118.0 um\ :sup:`2`
           * - ``mhn_req_ingress``
             - 14,680 of 14,680
             - 0
@@ -376,9 +382,11 @@ Failing tests and missed targets
             - 14,101
             - 1,740.7 um\ :sup:`2`
 
-       Each row is from ``make pnr-unit-<unit>``. The ingress has only
-       11.7 ps of setup margin at WC, on a path straight through it
-       (``er_node_valid`` to ``ing_req``). The stash unit's hold slack is
+       Each row is from ``make pnr-unit-<unit>``. The protocol engine
+       and the ingress have only 5.8 ps and 11.7 ps of setup margin at WC,
+       each on a path straight through the unit (``se_done_trk`` to
+       ``pe_cmp_grant``, ``er_node_valid`` to ``ing_req``), so a small
+       change to either could miss. The stash unit's hold slack is
        that of a port-to-port wire (``se_done_pull`` to
        ``st_cmp_fu_cond``), which the zero minimum on both sides leaves at
        the wire's own delay.

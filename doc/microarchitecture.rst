@@ -2170,7 +2170,7 @@ no macro placement is needed) and a generic cell count under 10,000 in
      - yes
    * - ``mhn_proto_engine``
      - 6,061
-     - in ``PNR_UNITS``, not yet run
+     - yes
    * - ``mhn_req_ingress``
      - 8,807
      - yes, and its routed netlist is the one of ``make pnr-gate``
@@ -2196,56 +2196,69 @@ design.
 
 .. list-table::
    :header-rows: 1
-   :widths: 28 24 24 24
+   :widths: 24 19 19 19 19
 
    * - figure
      - ``mhn_ack_lane``
      - ``mhn_stash_unit``
+     - ``mhn_proto_engine``
      - ``mhn_req_ingress``
    * - signal nets, routed
      - 4,210 of 4,210
      - 2,648 of 2,648
+     - 7,978 of 7,978
      - 14,680 of 14,680
    * - router DRC violations
+     - 0
      - 0
      - 0
      - 0
    * - worst setup slack, WC
      - +883.7 ps
      - +300.7 ps
+     - +5.8 ps
      - +11.7 ps
    * - worst setup slack, BC
      - +956.3 ps
      - +673.2 ps
+     - +513.3 ps
      - +545.7 ps
    * - worst hold slack, WC
      - +33.4 ps
      - +0.1 ps
+     - +58.9 ps
      - +51.8 ps
    * - worst hold slack, BC
      - +8.9 ps
      - +0.1 ps
+     - +21.0 ps
      - +14.1 ps
    * - cells (without taps and fillers)
      - 4,069 (3,465 after synthesis)
      - 2,617 (2,715 after synthesis)
+     - 7,941 (9,203 after synthesis)
      - 14,101 (11,552 after synthesis)
    * - cell area
      - 540.0 um\ :sup:`2`
      - 352.5 um\ :sup:`2`
+     - 1,118.0 um\ :sup:`2`
      - 1,740.7 um\ :sup:`2`
    * - flow wall time, largest step memory
      - 685 s, 2.0 GB
      - 721 s, 2.0 GB
+     - 1,388 s, 3.9 GB
      - 2,921 s, 4.4 GB
 
 The runs shared the machine with other builds at a load average between
 13 and 40, so the times are long. Some of the worst paths are worth
 knowing:
 
-* The ingress setup margin at WC is small. Its worst path runs from
-  ``er_node_valid`` to ``ing_req``, straight through the unit in the 40%
-  of the cycle that the two port budgets leave.
+* The setup margins of the ingress and the protocol engine at WC are
+  small, and both worst paths run straight through the unit in the 40% of
+  the cycle that the two port budgets leave. In the ingress it runs from
+  ``er_node_valid`` to ``ing_req``. In the protocol engine it runs from
+  ``se_done_trk`` through the completion table's 128-entry select to
+  ``pe_cmp_grant``.
 * The stash unit's hold slack of +0.1 ps is the wire from ``se_done_pull``
   to ``st_cmp_fu_cond``. With a minimum delay of 0 on both sides, a
   port-to-port wire can only meet hold by its own delay.
@@ -2330,6 +2343,9 @@ out, and every other checker and the reference model stay on.
   PNR_GL_RTL=rtl/mhn_ack_lane.v``) ``smoke``, ``read_miss`` and
   ``writebacks`` pass (3 passed, 0 failed, the build 1,691 s on a loaded
   machine).
+* With the routed stash unit (``PNR_GL_UNIT=mhn_stash_unit
+  PNR_GL_RTL=rtl/mhn_stash_unit.v``) the same tests pass (3 passed, 0
+  failed, the build 340 s).
 * With the ingress netlist of its earlier layout, placed with half the
   cycle on unit ports, the same tests passed (3 passed, 0 failed, the
   build 722 s), and also with that netlist after synthesis
