@@ -2339,6 +2339,9 @@ than unknown. The unit is the ingress unless ``PNR_GL_UNIT`` and
 the modules in ``PNR_GL_RTL``, which look at their inner signals, are left
 out, and every other checker and the reference model stay on.
 
+* With the routed ingress netlist of the committed SDC (the default)
+  ``smoke``, ``read_miss`` and ``writebacks`` pass (3 passed, 0 failed, the
+  build 591 s).
 * With the routed acknowledgement lane (``PNR_GL_UNIT=mhn_ack_lane
   PNR_GL_RTL=rtl/mhn_ack_lane.v``) ``smoke``, ``read_miss`` and
   ``writebacks`` pass (3 passed, 0 failed, the build 1,691 s on a loaded
@@ -2349,8 +2352,9 @@ out, and every other checker and the reference model stay on.
 * With the ingress netlist of its earlier layout, placed with half the
   cycle on unit ports, the same tests passed (3 passed, 0 failed, the
   build 722 s), and also with that netlist after synthesis
-  (``PNR_GL_NETLIST`` set to its ``1_2_yosys.v``). The ingress netlist of
-  the committed SDC has not been run in the testbench.
+  (``PNR_GL_NETLIST`` set to its ``1_2_yosys.v``).
+
+The routed protocol engine has not been run in the testbench.
 
 ``make pnr-gate-slice`` compiles the netlist of the whole slice from ``make
 synth`` in Icarus under a memory limit and reports time and peak memory. On
