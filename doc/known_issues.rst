@@ -404,7 +404,7 @@ Failing tests and missed targets
        Only ``make synth`` times such a path whole, and it misses (see
        timing at 400 MHz).
    * - BC arcs of some cells
-     - At BC, OpenSTA warns 28 times (STA-1111) when it times the ingress
+     - At BC, OpenSTA warns 28 times (STA-1111) when it times each unit
        layout that an arc of an XOR, XNOR or half-adder cell in the fast
        asap7 Liberty has no match in the slow one. The BC slack of paths
        through those cells rests on how OpenSTA pairs the two libraries,
