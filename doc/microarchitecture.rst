@@ -2349,12 +2349,13 @@ out, and every other checker and the reference model stay on.
 * With the routed stash unit (``PNR_GL_UNIT=mhn_stash_unit
   PNR_GL_RTL=rtl/mhn_stash_unit.v``) the same tests pass (3 passed, 0
   failed, the build 340 s).
+* With the routed protocol engine (``PNR_GL_UNIT=mhn_proto_engine
+  PNR_GL_RTL="rtl/mhn_proto_engine.v rtl/mhn_proto_actions.v"``) the same
+  tests pass (3 passed, 0 failed).
 * With the ingress netlist of its earlier layout, placed with half the
   cycle on unit ports, the same tests passed (3 passed, 0 failed, the
   build 722 s), and also with that netlist after synthesis
   (``PNR_GL_NETLIST`` set to its ``1_2_yosys.v``).
-
-The routed protocol engine has not been run in the testbench.
 
 ``make pnr-gate-slice`` compiles the netlist of the whole slice from ``make
 synth`` in Icarus under a memory limit and reports time and peak memory. On

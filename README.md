@@ -153,7 +153,7 @@ previous version's run, not repeated separately).
 | layout at 400 MHz, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | met in the four units laid out with the committed SDC (30% maximum and 0 minimum on unit ports): mhn_ack_lane 4,210 of 4,210 nets routed, 0 violations, setup +883.7 ps (WC) and +956.3 ps (BC), hold +33.4 ps (WC) and +8.9 ps (BC), 4,069 cells, 540.0 um^2; mhn_stash_unit 2,648 of 2,648, 0 violations, setup +300.7 ps and +673.2 ps, hold +0.1 ps and +0.1 ps (a port-to-port wire), 2,617 cells, 352.5 um^2; mhn_proto_engine 7,978 of 7,978, 0 violations, setup +5.8 ps and +513.3 ps, hold +58.9 ps and +21.0 ps, 7,941 cells, 1,118.0 um^2; mhn_req_ingress 14,680 of 14,680, 0 violations, setup +11.7 ps and +545.7 ps, hold +51.8 ps and +14.1 ps, 14,101 cells, 1,740.7 um^2. The slice goes unit by unit because its more than 1.4 million cells are far past what a layout here can take (doc/known_issues.rst) | make pnr-unit-mhn_ack_lane, make pnr-unit-mhn_stash_unit, make pnr-unit-mhn_proto_engine, make pnr-unit-mhn_req_ingress, make pnr-report |
 | gate-level netlist from X, control outputs after reset | known in every cycle | routed mhn_req_ingress netlist (laid out with the committed SDC) in Icarus: known in all 2,000 cycles after a 16-cycle reset, with the same counts as its RTL (981 flits, 390 requests, 995 responses and 704 faults shown); unknown from the first cycle without reset | make pnr-gate |
 | whole slice netlist in Icarus | loads, or its size measured | a make synth netlist of 1,477,751 cells ran out of an 8 GB limit after 77 s in Icarus's compiler | make pnr-gate-slice PNR_SLICE_GB=8 |
-| top-level tests on a gate-level netlist | pass | smoke, read_miss and writebacks pass with the routed mhn_req_ingress netlist in place of its RTL (3 passed, 0 failed, make pnr-gate-top SIM_COVERAGE=0), with the routed mhn_ack_lane netlist in place of its RTL (3 passed, 0 failed, make pnr-gate-top SIM_COVERAGE=0 PNR_GL_UNIT=mhn_ack_lane PNR_GL_RTL=rtl/mhn_ack_lane.v) and with the routed mhn_stash_unit netlist in place of its RTL (3 passed, 0 failed). They passed as well with the mhn_req_ingress netlist of its earlier layout (half the cycle on unit ports) and with its netlist after synthesis. The mhn_proto_engine netlist has not been run in the testbench | make pnr-gate-top SIM_COVERAGE=0 |
+| top-level tests on a gate-level netlist | pass | smoke, read_miss and writebacks pass with the routed mhn_req_ingress netlist in place of its RTL (3 passed, 0 failed, make pnr-gate-top SIM_COVERAGE=0), with the routed mhn_ack_lane netlist in place of its RTL (3 passed, 0 failed, make pnr-gate-top SIM_COVERAGE=0 PNR_GL_UNIT=mhn_ack_lane PNR_GL_RTL=rtl/mhn_ack_lane.v) and with the routed mhn_stash_unit and mhn_proto_engine netlists, each in place of its RTL (3 passed, 0 failed each). They passed as well with the mhn_req_ingress netlist of its earlier layout (half the cycle on unit ports) and with its netlist after synthesis. | make pnr-gate-top SIM_COVERAGE=0 |
 
 The Murphi message model and the pipeline model are run by `make model`,
 outside CI; doc/models.rst gives their sizes, run times and results.
