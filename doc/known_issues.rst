@@ -239,19 +239,19 @@ Failing tests and missed targets
        have them reserved. The sweep's hold on every lookup now ends within
        four cycles, and a swept line short of entries holds nothing (R30).
        The bound assumes that the released node owns no line in the set of
-       the entry's line or the set before it (see Weaknesses). The results
-       of the tests listed in the known failures are given there.
+       the entry's line or the set before it (see Weaknesses).
        ``pinned_set_life`` (longest life 419 cycles, 81 RetryAcks),
        ``life_pinned_chain`` (654), ``atomic_slot_retry`` (18 of 24
        atomics retried, DBIDResp within 11 cycles), ``pace_hold_order`` (33
        of 41 writes retried, DBIDResp within 115 cycles), ``tput_overload``
        (561), ``chain_credit``, ``atomic_hold_bound``, ``atomics``,
        ``contain_write_burst``, ``retry_credit`` and the sweep tests passed
-       on this version. On the merged RTL of this version the whole
-       top-level list gave 145 passed and 3 failed (``bi_entry_retry``,
-       ``credit_queue_full`` seed 2 and ``quar_expiry_view``, all listed in
-       ``dv/tests/known_fail.txt``), and ``make unit-tracker`` and ``make
-       formal`` (17 proofs and covers) passed. On the branch before the
+       on the version that brought the retries. On its merged RTL the
+       whole top-level list gave 145 passed and 3 failed (``bi_entry_retry``,
+       ``credit_queue_full`` seed 2 and ``quar_expiry_view``), and ``make
+       unit-tracker`` and ``make formal`` (17 proofs and covers) passed. On
+       this version all three pass, and the whole list gives 150 passed
+       and 0 failed (``bash .ci/run``). On the branch before the
        merge ``cover_operand_slots`` failed
        because it expected nine atomics with AllowRetry 1 to take slots
        without a retry. It now expects the three beyond six claims to be
@@ -875,10 +875,15 @@ Weaknesses
   forbids.
 * Write data pacing holds DBIDResp and CompDBIDResp while more than eight
   write beats would be owed. ``contain_write_burst`` (72 WriteUniqueFulls
-  from six nodes) moves 144 write beats in 188 cycles (0.766 beats a
+  from six nodes) now moves 144 write beats in 769 cycles (0.187 beats a
   cycle) at the default and at the minimum WDATA_TIMEOUT with no node
-  blamed. The test was not run on the RTL before pacing, so it is not shown
-  to fail there. Snoop data is not paced, and how long a held DBIDResp
+  blamed (``make test`` in ``bash .ci/run``). When pacing was first built
+  it moved them in 188 cycles (0.766 beats a cycle), and the version before
+  this one already gave 769 cycles. Which later change slowed the burst
+  (the retry of writes that would queue behind four held DBIDResps is the
+  likely one) has not been traced, and no throughput is specified for such
+  a burst. The test was not run on the RTL before pacing, so it is not
+  shown to fail there. Snoop data is not paced, and how long a held DBIDResp
   waits is not part of the tracker-life derivation.
 * A node that never spends its credits holds one of the two grants that
   count against the limit until its first grant expires, and the expiry
