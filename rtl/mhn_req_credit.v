@@ -11,6 +11,7 @@ module mhn_req_credit (
     input  wire [           `MHN_SLOT_N-1:0] quarantine_view,
     input  wire [             `MHN_TO_W-1:0] er_to_credit,
     input  wire [              `MHN_TRK_W:0] trk_free_count,
+    input  wire                              trk_grant_room,
     input  wire                              trk_pcrd_release,
     // credited request at the REQ port, which stops its grant's timer
     input  wire                              arrive_valid,
@@ -186,9 +187,10 @@ module mhn_req_credit (
   // While any slot is owed a credit the reserve holds one entry more, for the next grant, so the
   // tracker accepts a request with AllowRetry 1 only while that entry stays free. A grant therefore
   // never loses its entry to such a request, even in the cycle of the accept, and needs no margin.
+  // While a release sweep runs, the tracker also asks a grant to leave the sweep's entries free.
   wire cand_ok = cand_valid_reg && eligible[cand_slot_reg];
   wire room = ({1'b0, busy_count} + {1'b0, arrived_reg}) < GRANT_LIMIT;
-  wire entries_ok = trk_free_count > BI_KEPT + {{(`MHN_TRK_W - 1) {1'b0}}, reserve_count};
+  wire entries_ok = trk_free_count > BI_KEPT + {{(`MHN_TRK_W - 1) {1'b0}}, reserve_count} && trk_grant_room;
 
   assign pcrd_reserve = reserve_count + {1'b0, cand_valid_reg};
   assign pcrd_next    = cand_valid_reg;

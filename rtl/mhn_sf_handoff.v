@@ -101,13 +101,13 @@ module mhn_sf_handoff (
     end
   end
 
-  // A line the tracker has refused for 31 cycles with entries free for it
-  // holds every lookup, since the tracker takes it only in a cycle without a
-  // lookup in L4. Cycles without those entries are not counted and hold
-  // nothing, so lookups go on and the entries they hold can retire.
+  // Once the set's lines have been refused for 31 cycles with entries free
+  // for them, every lookup is held until the last line is taken, since the
+  // tracker takes a line only in a cycle without a lookup in L4. Cycles
+  // without those entries are not counted and hold nothing.
   reg [4:0] wait_reg;
   wire urgent = &wait_reg;
-  assign lk_hold = ((|tag_match) && set_reg == lk_set) || (urgent && trk_pz_room);
+  assign lk_hold = ((|tag_match) && set_reg == lk_set) || (urgent && !empty && trk_pz_room);
 
   // OWNER_LOST RECORD
   reg                  flt_valid_reg;
@@ -140,7 +140,7 @@ module mhn_sf_handoff (
       tags_reg      <= tags_next;
       slot_reg      <= slot_next;
       flt_valid_reg <= take;
-      if (empty || take) begin
+      if (empty) begin
         wait_reg <= 5'd0;
       end else if (!urgent && trk_pz_room) begin
         wait_reg <= wait_reg + 5'd1;

@@ -36,6 +36,7 @@ module mhn_sf_release (
     output wire [`MHN_SF_RAM_W-1:0] write_row,
     // hand-off buffer
     input  wire                     handoff_empty,
+    input  wire                     batch_room,
     output wire                     handoff_load,
     output wire [ `MHN_SF_WAYS-1:0] handoff_owned
 );
@@ -82,6 +83,7 @@ module mhn_sf_release (
   wire                    advance;
   wire [        SetW-1:0] following_set;
   wire [       Banks-1:0] following_bank;
+  wire                    set_ready;
 
   // SET STEP
   mhn_sf_sweep_row u_sweep_row (
@@ -109,9 +111,12 @@ module mhn_sf_release (
   // lookups to its bank are held and the queue yields the write bus, so it
   // progresses under any lookup stream. A cycle in which a queued row of
   // its set waits while L1 reads its bank counts as well, because that row
-  // can drain only in a cycle in which L1 leaves the bank.
+  // can drain only in a cycle in which L1 leaves the bank. A set is read
+  // only once the hand-off buffer is empty and the tracker keeps an entry
+  // for every line the set can hand off.
+  assign set_ready = handoff_empty && batch_room;
   assign bank_free = init_done && !(|(lk_read & bank_reg));
-  assign read_want = state_reg == SweepRead && clear_reg && handoff_empty;
+  assign read_want = state_reg == SweepRead && clear_reg && set_ready;
   assign read_ok = read_want && !(|(cand_banks & bank_reg));
   assign sweep_read = read_ok && bank_free;
   assign sweep_yield = state_reg == SweepWrite && (sweep_urgent || queue_slack);
@@ -122,8 +127,9 @@ module mhn_sf_release (
       (state_reg == SweepWrite && !sweep_write);
 
   // A set is held from the first cycle the sweep could read it, so a set
-  // waiting for the hand-off buffer to empty does not hold up lookups.
-  assign sweep_hold   = (state_reg == SweepRead && handoff_empty) || state_reg == SweepData ||
+  // waiting for the hand-off buffer or for tracker entries does not hold up
+  // lookups.
+  assign sweep_hold   = (state_reg == SweepRead && set_ready) || state_reg == SweepData ||
       state_reg == SweepWrite;
   assign ahead_hold = sweep_hold && !last_set;
   assign ahead_set = ahead_reg;

@@ -163,6 +163,7 @@ module mhn_slice (
   wire                              trk_req_accept;
   wire                              trk_req_retry;
   wire [`MHN_TRK_W:0]               trk_free_count;
+  wire                              trk_grant_room;
   wire                              trk_pcrd_release;
   wire                              trk_owe_valid;
   wire [`MHN_SLOT_W-1:0]            trk_owe_slot;
@@ -206,6 +207,7 @@ module mhn_slice (
   wire [`MHN_LINE_W-1:0]            sf_pz_addr;
   wire                              trk_pz_ready;
   wire                              trk_pz_room;
+  wire                              trk_pz_batch_room;
   wire                              sf_rel_busy;
   wire                              sf_rel_done;
 
@@ -472,6 +474,7 @@ module mhn_slice (
       .trk_req_accept   (trk_req_accept),
       .trk_req_retry    (trk_req_retry),
       .trk_free_count   (trk_free_count),
+      .trk_grant_room   (trk_grant_room),
       .trk_pcrd_release (trk_pcrd_release),
       .trk_owe_valid    (trk_owe_valid),
       .trk_owe_slot     (trk_owe_slot),
@@ -505,6 +508,7 @@ module mhn_slice (
       .trk_req_accept           (trk_req_accept),
       .trk_req_retry            (trk_req_retry),
       .trk_free_count           (trk_free_count),
+      .trk_grant_room           (trk_grant_room),
       .trk_pcrd_release         (trk_pcrd_release),
       .trk_owe_valid            (trk_owe_valid),
       .trk_owe_slot             (trk_owe_slot),
@@ -542,10 +546,12 @@ module mhn_slice (
       .trk_upd_presence         (trk_upd_presence),
       .trk_upd_owner_valid      (trk_upd_owner_valid),
       .trk_upd_owner            (trk_upd_owner),
+      .sf_rel_busy              (sf_rel_busy),
       .sf_pz_valid              (sf_pz_valid),
       .sf_pz_addr               (sf_pz_addr),
       .trk_pz_ready             (trk_pz_ready),
       .trk_pz_room              (trk_pz_room),
+      .trk_pz_batch_room        (trk_pz_batch_room),
       .trk_snp_valid            (trk_snp_valid),
       .trk_snp_trk              (trk_snp_trk),
       .trk_snp_opcode           (trk_snp_opcode),
@@ -891,6 +897,7 @@ module mhn_slice (
       .sf_pz_addr               (sf_pz_addr),
       .trk_pz_ready             (trk_pz_ready),
       .trk_pz_room              (trk_pz_room),
+      .trk_pz_batch_room        (trk_pz_batch_room),
       .sf_flt_valid             (sf_flt_valid),
       .sf_flt                   (sf_flt)
   );

@@ -52,6 +52,7 @@ module mhn_snoop_filter (
     output wire [           `MHN_LINE_W-1:0] sf_pz_addr,
     input  wire                              trk_pz_ready,
     input  wire                              trk_pz_room,
+    input  wire                              trk_pz_batch_room,
     // fault port
     output wire                              sf_flt_valid,
     output wire [            `MHN_FLT_W-1:0] sf_flt
@@ -394,6 +395,7 @@ module mhn_snoop_filter (
       .read_row     (sweep_read_row),
       .write_row    (sweep_write_row),
       .handoff_empty(handoff_empty),
+      .batch_room   (trk_pz_batch_room),
       .handoff_load (handoff_load),
       .handoff_owned(handoff_owned)
   );

@@ -24,6 +24,7 @@ module mhn_tracker (
     output wire                              trk_req_accept,
     output wire                              trk_req_retry,
     output wire [              `MHN_TRK_W:0] trk_free_count,
+    output wire                              trk_grant_room,
     output wire                              trk_pcrd_release,
     output wire                              trk_owe_valid,
     output wire [           `MHN_SLOT_W-1:0] trk_owe_slot,
@@ -62,10 +63,12 @@ module mhn_tracker (
     output wire [          `MHN_CSLOT_N-1:0] trk_upd_presence,
     output wire                              trk_upd_owner_valid,
     output wire [          `MHN_CSLOT_W-1:0] trk_upd_owner,
+    input  wire                              sf_rel_busy,
     input  wire                              sf_pz_valid,
     input  wire [           `MHN_LINE_W-1:0] sf_pz_addr,
     output wire                              trk_pz_ready,
     output wire                              trk_pz_room,
+    output wire                              trk_pz_batch_room,
     // snoop jobs
     output wire                              trk_snp_valid,
     output wire [            `MHN_TRK_W-1:0] trk_snp_trk,
@@ -426,6 +429,9 @@ module mhn_tracker (
   wire                                bi_room;
   wire [                         4:0] data_held;
   wire                                sweep_room;
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker only
+  wire [                  `MHN_TRK_W:0] sweep_count_reg;
+  /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
   wire [                         3:0] slot_claims_reg;
   wire [                         3:0] credit_owed;
@@ -781,8 +787,10 @@ module mhn_tracker (
       .ing_req_credited(ing_req[`MHN_RQ_CREDITED]),
       .ing_pcrd_reserve(ing_pcrd_reserve),
       .ing_pcrd_next   (ing_pcrd_next),
-      .sweep_waiting   (sf_pz_valid),
       .free_count      (trk_free_count),
+      .sweep_busy      (sf_rel_busy),
+      .sweep_alloc     (sweep_alloc),
+      .spare_index     (spare_index),
       .l3_trk_reg      (l3_trk_reg),
       .l4_engine_go    (l4_engine_go),
       .at_done_valid   (at_done_valid),
@@ -791,6 +799,9 @@ module mhn_tracker (
       .plain_room      (plain_room),
       .bi_room         (bi_room),
       .sweep_room      (sweep_room),
+      .batch_room      (trk_pz_batch_room),
+      .grant_room      (trk_grant_room),
+      .sweep_count_reg (sweep_count_reg),
       .slot_short      (trk_pe_slot_short),
       .pace_short      (trk_pe_pace_short),
       .slot_claims_reg (slot_claims_reg),

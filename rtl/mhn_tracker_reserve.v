@@ -1,4 +1,4 @@
-// Tracker reservations for credited requests: back-invalidation entries and atomic operand slots.
+// Tracker reservations for credited requests and the release sweep, and atomic operand slots.
 
 `include "mhn_defs.vh"
 
@@ -17,7 +17,10 @@ module mhn_tracker_reserve (
     input  wire [           1:0] ing_pcrd_reserve,
     input  wire                  ing_pcrd_next,
     input  wire [  `MHN_TRK_W:0] free_count,
-    input  wire                  sweep_waiting,
+    // release sweep
+    input  wire                  sweep_busy,
+    input  wire                  sweep_alloc,
+    input  wire [`MHN_TRK_W-1:0] spare_index,
     // lookup pipeline
     input  wire [`MHN_TRK_W-1:0] l3_trk_reg,
     input  wire                  l4_engine_go,
@@ -28,6 +31,9 @@ module mhn_tracker_reserve (
     output wire                  plain_room,
     output wire                  bi_room,
     output wire                  sweep_room,
+    output wire                  batch_room,
+    output wire                  grant_room,
+    output reg  [  `MHN_TRK_W:0] sweep_count_reg,
     output wire                  slot_short,
     output wire                  pace_short,
     output reg  [           3:0] slot_claims_reg,
@@ -73,10 +79,73 @@ module mhn_tracker_reserve (
   assign credit_reserve = credit_owed + {1'b0, ing_pcrd_next, 1'b0};
 
   wire [TW:0] reserve_wide = {{(TW - 3) {1'b0}}, credit_reserve};
-  assign plain_room = free_count > reserve_wide + `MHN_TRK_BI_RESERVE;
-  // While a sweep line waits, back-invalidations of requests with
-  // AllowRetry 1 also leave its two entries free.
-  assign bi_room    = free_count > reserve_wide + {{(TW - 1) {1'b0}}, sweep_waiting, 1'b0};
+
+  // SWEEP ENTRIES
+  // Counted like the free entries, from the registered valid bits plus this
+  // cycle's allocation, so the sum of the two moves only with other entries.
+  reg [N-1:0] sweep_entry_reg;
+  reg [TW:0] sweep_total;
+
+  always @(*) begin : count_sweep
+    integer count_index;
+    sweep_total = {(TW + 1) {1'b0}};
+    for (count_index = 0; count_index < N; count_index = count_index + 1) begin
+      sweep_total = sweep_total + {{TW{1'b0}}, valid_reg[count_index] & sweep_entry_reg[count_index]};
+    end
+  end
+
+  always @(posedge clk) begin : mark_sweep
+    integer index;
+    if (!rst_n) begin
+      sweep_entry_reg <= {N{1'b0}};
+      sweep_count_reg <= {(TW + 1) {1'b0}};
+    end else begin
+      for (index = 0; index < N; index = index + 1) begin
+        if (sweep_alloc && spare_index == index[TW-1:0]) begin
+          sweep_entry_reg[index] <= 1'b1;
+        end else if (!valid_reg[index]) begin
+          sweep_entry_reg[index] <= 1'b0;
+        end
+      end
+      sweep_count_reg <= sweep_total + {{TW{1'b0}}, sweep_alloc};
+    end
+  end
+
+  // SWEEP KEEP
+  // While a release sweep runs, every consumer other than the sweep and the
+  // credited requests leaves free, beyond the owed entries, the next grant's
+  // two, one spare and an entry for every line of a set that the sweep does
+  // not yet hold. The sweep reads a set only once it holds no entry and the
+  // keep is in place, so every owned line of the set finds an entry. A
+  // credited request at the port counts twice in the owed entries, by its
+  // grant and as waiting, so the keep adds two for it.
+  localparam [TW+1:0] KeepBase = 5 + `MHN_SF_WAYS;
+  localparam [TW+1:0] PlainMargin = 4;
+  localparam [TW+1:0] GrantMargin = 2;
+  wire [TW+1:0] sweep_free = {1'b0, free_count} + {1'b0, sweep_count_reg};
+  wire [TW+1:0] sweep_keep = {{(TW - 2) {1'b0}}, credit_owed} + KeepBase;
+  wire          keep_plain = !sweep_busy || sweep_free > sweep_keep + PlainMargin;
+  wire          keep_bi = !sweep_busy || sweep_free > sweep_keep;
+
+  // A grant adds two owed entries, and a back-invalidation may take one in
+  // the same cycle.
+  assign grant_room = !sweep_busy || sweep_free > sweep_keep + GrantMargin;
+
+  // The set read is registered off the filter's bank enables. A line taken
+  // in this cycle clears it at once, before the count shows the line.
+  wire batch_free = sweep_count_reg == {(TW + 1) {1'b0}} && {1'b0, free_count} >= sweep_keep;
+  reg  batch_room_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      batch_room_reg <= 1'b0;
+    end else begin
+      batch_room_reg <= batch_free && !sweep_alloc && sweep_busy;
+    end
+  end
+  assign batch_room = batch_room_reg;
+
+  assign plain_room = free_count > reserve_wide + `MHN_TRK_BI_RESERVE && keep_plain;
+  assign bi_room    = free_count > reserve_wide && keep_bi;
   assign sweep_room = free_count > reserve_wide + 1'b1;
 
   // OPERAND SLOT CLAIMS

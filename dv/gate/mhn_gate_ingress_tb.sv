@@ -25,6 +25,7 @@ module mhn_gate_ingress_tb;
   reg                               trk_req_accept;
   reg                               trk_req_retry;
   reg  [              `MHN_TRK_W:0] trk_free_count;
+  reg                               trk_grant_room;
   reg                               trk_pcrd_release;
   reg                               trk_owe_valid;
   reg  [           `MHN_SLOT_W-1:0] trk_owe_slot;
@@ -57,6 +58,7 @@ module mhn_gate_ingress_tb;
       .trk_req_accept   (trk_req_accept),
       .trk_req_retry    (trk_req_retry),
       .trk_free_count   (trk_free_count),
+      .trk_grant_room   (trk_grant_room),
       .trk_pcrd_release (trk_pcrd_release),
       .trk_owe_valid    (trk_owe_valid),
       .trk_owe_slot     (trk_owe_slot),
@@ -160,6 +162,7 @@ module mhn_gate_ingress_tb;
     er_quarantined  = `MHN_SLOT_N'd1 << 31;
     quarantine_view = er_quarantined;
     trk_free_count  = 0;
+    trk_grant_room  = 1'b1;
     for (slot = 0; slot < `MHN_SLOT_N; slot = slot + 1) begin
       er_node_nid[slot*`MHN_NID_W+:`MHN_NID_W] = slot + 2;
     end
@@ -201,6 +204,7 @@ module mhn_gate_ingress_tb;
       drive_idle;
       sf_init_done   = cycle >= 4;
       trk_free_count = $urandom_range(64, 0);
+      trk_grant_room = $urandom_range(3, 0) != 0;
       if (credits > 0 && $urandom_range(1, 0)) begin
         s_req_flitv = 1'b1;
         s_req_flit  = random_flit(0);

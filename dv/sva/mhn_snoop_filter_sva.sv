@@ -312,6 +312,7 @@ module mhn_sf_release_sva (
     input logic                     sweep_write,
     input logic                     handoff_load,
     input logic                     handoff_empty,
+    input logic                     set_ready,
     input logic                     er_rel_valid
 );
 
@@ -333,13 +334,14 @@ module mhn_sf_release_sva (
       set_reg == '0);
 
   // PROGRESS
-  // A set that is not waiting for the hand-off buffer is done within a bound
-  // set by the urgency wait, the same-set wait and queued rows of its bank.
+  // A set that is not waiting for the hand-off buffer or for the tracker's
+  // kept entries is done within a bound set by the urgency wait, the
+  // same-set wait and queued rows of its bank.
   int unsigned on_set;
   always_ff @(posedge clk) begin
     if (!rst_n || state_reg == 3'd0 || set_reg != $past(
             set_reg
-        ) || (state_reg == 3'd1 && !handoff_empty))
+        ) || (state_reg == 3'd1 && !set_ready))
       on_set <= 0;
     else on_set <= on_set + 1;
   end

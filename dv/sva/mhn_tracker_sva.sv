@@ -132,7 +132,11 @@ module mhn_tracker_sva (
     input logic                              trk_pe_retry_ok,
     input logic                              trk_pe_bi_free,
     input logic                              trk_pe_slot_short,
-    input logic                              trk_pe_pace_short
+    input logic                              trk_pe_pace_short,
+    input logic                              sf_rel_busy,
+    input logic [              `MHN_TRK_W:0] sweep_count_reg,
+    input logic                              trk_pz_batch_room,
+    input logic                              trk_grant_room
 );
 
   localparam int N = `MHN_TRK_N;
@@ -401,6 +405,34 @@ module mhn_tracker_sva (
   end
   a_sweep_room_taken :
   assert property (@(posedge clk) disable iff (!rst_n) handoff_refused <= HANDOFF_MAX);
+
+  // SWEEP KEEP
+  // Once a sweep has found its entries free, the entries that are neither
+  // free nor the sweep's own leave room for the owed entries, the next grant,
+  // a spare and a whole set of owned lines. The owed count is up to two high
+  // while a credited request waits at the port. Every waiting line then has
+  // its entries, and a set's lines are all taken within 31 counted cycles,
+  // the three cycles that empty L2 to L4, one spare cycle and one cycle a
+  // line.
+  localparam int KEEP_LINES = `MHN_SF_WAYS;
+  localparam int HANDOFF_SET_MAX = 31 + 4 + KEEP_LINES;
+  logic sweep_kept_reg;
+  int   handoff_run;
+  always_ff @(posedge clk) begin
+    if (!rst_n || !sf_rel_busy) sweep_kept_reg <= 1'b0;
+    else if (trk_pz_batch_room && $past(sf_rel_busy)) sweep_kept_reg <= 1'b1;
+    if (!rst_n || !sf_pz_valid) handoff_run <= 0;
+    else handoff_run <= handoff_run + 1;
+  end
+  a_sweep_count_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) sweep_count_reg <= KEEP_LINES);
+  a_sweep_keep :
+  assert property (@(posedge clk) disable iff (!rst_n) sweep_kept_reg |->
+                   int'(trk_free_count) + int'(sweep_count_reg) >= int'(credit_owed) + 3 + KEEP_LINES);
+  a_sweep_line_room :
+  assert property (@(posedge clk) disable iff (!rst_n) sf_pz_valid |-> trk_pz_room);
+  a_handoff_set_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) handoff_run < HANDOFF_SET_MAX);
   a_engine_retry_cause :
   assert property (@(posedge clk) disable iff (!rst_n) pe_retry |-> trk_pe_retry_ok ||
                    (trk_pe_plain && (!trk_pe_bi_free || trk_pe_slot_short || trk_pe_pace_short)));

@@ -584,18 +584,20 @@ task test_sweep_follow_owned();
       end
       step(1);
     end
-    // time on each set, from the cycle the sweep starts to hold it
+    // time on each set, from the cycle the sweep starts to hold it, less
+    // the cycles in which it waits for tracker entries and holds no set
     begin
       int cur = -1;
       int since = -1;
+      int unheld = 0;
       while (!watch_stop) begin
         step(1);
+        if (!perf_sweep_held) unheld++;
         if (perf_sweep_held && perf_sweep_set != cur) begin
           if (since >= 0) begin
             int k = owned_in_set.exists(cur) ? 1 : 0;
-            int d = mhn_log::cycle - since;
+            int d = mhn_log::cycle - since - unheld;
             if (d < set_best[k]) set_best[k] = d;
-            if (owned_in_set.exists(cur)) d -= 34 * owned_in_set[cur];
             if (d > set_worst[k]) begin
               set_worst[k] = d;
               set_worst_at[k] = cur;
@@ -604,6 +606,7 @@ task test_sweep_follow_owned();
           end
           cur = perf_sweep_set;
           since = mhn_log::cycle;
+          unheld = 0;
         end
       end
     end
@@ -618,14 +621,14 @@ task test_sweep_follow_owned();
   step(2);
   $display("sweep_follow_owned release sweep %0d cycles (%0.1f a set, bound %0d), %0d requests, %0.3f a cycle (make test)",
            n, real'(n) / 4096, bound, sweep_stream_sent, real'(sweep_stream_sent) / n);
-  $display("sweep_follow_owned longest set %0d cycles unchanged (set %0d), %0d changed less 34 a line (set %0d), %0d sets timed",
+  $display("sweep_follow_owned longest set %0d cycles unchanged (set %0d), %0d changed (set %0d), %0d sets timed",
            set_worst[0], set_worst_at[0], set_worst[1], set_worst_at[1], set_count);
   $display("sweep_follow_owned quickest set %0d cycles unchanged, %0d changed", set_best[0], set_best[1]);
   check(!w[1], $sformatf("the sweep ended (%0d cycles)", n));
   check(n <= bound + 20, $sformatf("sweep of %0d cycles within the bound %0d and the 20-cycle poll", n, bound));
   check(set_count >= 4000, $sformatf("the sweep's sets were timed (%0d)", set_count));
   check(set_worst[0] <= 45, $sformatf("every unchanged set within 45 cycles (%0d)", set_worst[0]));
-  check(set_worst[1] <= 78, $sformatf("every changed set within 78 cycles and 34 a line (%0d)", set_worst[1]));
+  check(set_worst[1] <= 78, $sformatf("every changed set within 78 cycles (%0d)", set_worst[1]));
   // most sets run ahead of the stream and meet nothing in their way
   check(set_best[0] == 2, $sformatf("the quickest unchanged set took 2 cycles (%0d)", set_best[0]));
   check(set_best[1] == 3, $sformatf("the quickest changed set took 3 cycles (%0d)", set_best[1]));

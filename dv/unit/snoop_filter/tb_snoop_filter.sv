@@ -59,6 +59,7 @@ module tb_snoop_filter;
   wire  [          `MHN_CSLOT_W-1:0] sf_pz_slot = dut.sf_pz_slot;
   logic                              trk_pz_ready = 1'b0;
   logic                              trk_pz_room = 1'b1;
+  logic                              trk_pz_batch_room = 1'b1;
   logic                              sf_flt_valid;
   logic [            `MHN_FLT_W-1:0] sf_flt;
 
@@ -108,6 +109,7 @@ module tb_snoop_filter;
       .sf_pz_addr               (sf_pz_addr),
       .trk_pz_ready             (trk_pz_ready),
       .trk_pz_room              (trk_pz_room),
+      .trk_pz_batch_room        (trk_pz_batch_room),
       .sf_flt_valid             (sf_flt_valid),
       .sf_flt                   (sf_flt)
   );
@@ -371,6 +373,8 @@ module tb_snoop_filter;
   bit                  pz_like_tracker = 0;  // ready only in a cycle without a result in L4
   int                  refuse_run = 0;
   int                  refuse_max = 0;
+  int                  handoff_run = 0;  // cycles in a row with a line waiting
+  int                  handoff_run_max = 0;
   int                  accept_near_full = 0;
   int                  accept_three_in_flight = 0;
   int                  probe_before = 0;
@@ -618,6 +622,9 @@ module tb_snoop_filter;
     if (sf_pz_valid && !trk_pz_ready) refuse_run++;
     else refuse_run = 0;
     if (refuse_run > refuse_max) refuse_max = refuse_run;
+    if (sf_pz_valid) handoff_run++;
+    else handoff_run = 0;
+    if (handoff_run > handoff_run_max) handoff_run_max = handoff_run;
     if (sf_pz_valid) check(rel_running, "poison hand-off outside a release sweep");
     if (sf_pz_valid) check(sf_pz_slot == rel_slot, "hand-off slot is the released slot");
     flt_due  = sf_pz_valid && trk_pz_ready;
@@ -674,7 +681,7 @@ module tb_snoop_filter;
       handoff = probe &&
           ((pz_expected.exists(line) && pz_expected[line] > 0) || (flt_due && flt_line == line));
       urgent = dut.sweep_urgent && dut.sweep_bank[bank_of(set_of(line))];
-      hurgent = dut.u_handoff.urgent;
+      hurgent = dut.u_handoff.urgent && !dut.u_handoff.empty;
 
       if (sf_lk_ready) begin
         check(!hurgent, "lookup accepted while a refused hand-off holds lookups");
@@ -1092,6 +1099,7 @@ module tb_snoop_filter;
       p_lookup = 100;
       pz_like_tracker = 1;
       refuse_max = 0;
+      handoff_run_max = 0;
       hurgent0 = stall_handoff_urgent;
       check_stalls = 1;
       run_release(4'(dense_slot), 0);
@@ -1099,9 +1107,10 @@ module tb_snoop_filter;
       pz_like_tracker = 0;
       p_lookup = 70;
       uniform = 0;
-      $display("hand-off behind L4 lookups: %0d lookups held, longest refusal %0d cycles",
-               stall_handoff_urgent - hurgent0, refuse_max);
+      $display("hand-off behind L4 lookups: %0d lookups held, longest refusal %0d cycles, longest set %0d cycles",
+               stall_handoff_urgent - hurgent0, refuse_max, handoff_run_max);
       check(pz_taken > 0 && refuse_max <= 36, "a refused hand-off waits at most 36 cycles");
+      check(handoff_run_max <= 31 + 4 + Ways, "a set's lines all leave within 47 cycles of the load");
       check_swept_lines();
     end
 

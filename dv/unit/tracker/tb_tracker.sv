@@ -66,10 +66,13 @@ module tb_tracker;
   logic trk_upd_valid, trk_upd_line_valid, trk_upd_owner_valid;
   logic [`MHN_CSLOT_N-1:0] trk_upd_presence;
   logic [`MHN_CSLOT_W-1:0] trk_upd_owner;
+  logic sf_rel_busy = 1'b0;
   logic sf_pz_valid = 1'b0;
   logic [`MHN_LINE_W-1:0] sf_pz_addr = '0;
   logic trk_pz_ready;
   logic trk_pz_room;
+  logic trk_pz_batch_room;
+  logic trk_grant_room;
   logic trk_snp_valid, trk_snp_fwd, trk_snp_ret_to_src, trk_snp_dngtsd, trk_snp_dndp;
   logic [`MHN_TRK_W-1:0] trk_snp_trk;
   logic [`MHN_SNP_OP_W-1:0] trk_snp_opcode;
@@ -2796,22 +2799,29 @@ module tb_tracker;
     clear_qs();
     mw_hold = 1;
     @(negedge clk);
+    sf_rel_busy = 1'b1;
+    @(negedge clk);
+    check(trk_pz_batch_room && trk_grant_room, "idle tracker has room for a swept set");
     sf_pz_valid = 1'b1;
     sf_pz_addr  = line(37);
     @(posedge clk);
     while (!trk_pz_ready) @(posedge clk);
     @(negedge clk);
     sf_pz_valid = 1'b0;
+    check(!trk_pz_batch_room, "no next set while a poisoned write of the sweep is open");
     req(`MHN_OP_READ_NO_SNP, line(37), 20, 12'h241, 0);
     t1 = last_trk;
     idle(10);
     check(mw_q.size() == 1 && mw_q[0].pz && mr_q.size() == 1 && !mr_q[0].ct,
           "sweep line read and written poisoned");
     check(mr_q.size() == 1, "read of the line held");
+    check(!trk_pz_batch_room, "next set still waits for the poisoned B");
     mw_hold = 0;
     idle(10);
     check(mr_q.size() == 2 && mr_q[1].trk == t1 && mr_q[1].ct, "read after the poisoned B");
     check(entry_free(t1) && u_tracker.valid_reg == '0, "sweep entry and read retired");
+    check(trk_pz_batch_room, "next set may be read once the sweep holds no entry");
+    sf_rel_busy = 1'b0;
 
         // 38. Two faults of one entry while refused CompAcks arrive every cycle:
     // a pulled WriteUniqueFullStash whose requester sends no data and whose
