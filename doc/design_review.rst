@@ -409,7 +409,8 @@ M = 64, O = 32, H\ :sub:`max` = 384, 384 cycles spare).
        lookups, 3,812 cycles in all. It still assumes that the released
        node owns no line in the chain's set or the set before it, since the
        hand-off of such a line waits for entries, a wait that is not derived
-       (see the known issues). No entries are kept for the sweep.
+       (see the known issues). No entries are kept for the sweep. R35
+       has since removed the assumption.
      - sweep_entry_room (a sweep of 40 owned lines while slow reads fill
        the tracker and retried reads come back credited) and the other
        sweep tests, with ``a_sweep_room_taken`` in every test; no test
@@ -497,6 +498,49 @@ M = 64, O = 32, H\ :sub:`max` = 384, 384 cycles spare).
        that with no record (see the known issues).
      - credit_owed_wide
 
+   * - R35
+     - Found by reading the RTL after R30, not by a run. A node that owns
+       all 12 lines of set s is released while the tracker is full of slow
+       reads. The sweep loads the 12 lines, and each waits for two free
+       entries outside the credited reserve. An entry that frees can be
+       taken first by a grant, which needs only 4 + G free entries and adds
+       two owed ones, so the lines wait until entry lives end. With room,
+       every line that is taken starts the 31-cycle count again, so the
+       last line still waits 12 x 35 = 420 cycles under a lookup stream. A
+       ReadShared E to that line waits at its lookup for all of it, and 420
+       cycles alone are more than the 284 cycles spare. A grant during the
+       sweep can also wait as long as the node has owned lines, because
+       every poisoned write may take an entry the grant needs.
+     - high
+     - Keep, while a sweep runs, an entry for each line of a set beyond the
+       owed entries and the next grant, and read a set only when the sweep
+       holds no entry and the keep is free. Count the sweep's entries as
+       free for everyone else, so grants, requests with AllowRetry 1 and
+       their back-invalidations see only the other entries. Count the
+       hand-off's 31 cycles per set, so one hold takes all lines.
+
+       Made. ``mhn_tracker_reserve`` counts the sweep's entries and keeps
+       ``credit_owed`` + 17 while ``sf_rel_busy`` is set. Requests with
+       AllowRetry 1, their back-invalidations and grants
+       (``trk_grant_room``) stay above it, and the filter reads a set only
+       with ``trk_pz_batch_room``. ``mhn_sf_handoff`` counts from the load
+       and holds every lookup until the set's last line is taken. A line is
+       then taken within 47 cycles of its load, a lookup of such a
+       line waits at most 45 + 47 = 92 cycles, and a hold of every lookup
+       lasts at most 16 cycles (K = 60). The life bound is 3,970 cycles
+       with no assumption about the released node. A grant sees the sweep's
+       entries as free, so the grant bound holds during a sweep. The cost
+       is fewer admitted requests during a sweep, a longer sweep (each set
+       with owned lines waits for their B responses before the next read),
+       and M = 70 as the largest memory bound for the life bound while a
+       sweep runs.
+     - ``a_sweep_keep``, ``a_sweep_line_room`` and
+       ``a_handoff_set_bound`` in every test, with sweep_entry_room and the
+       other sweep tests; the tracker unit bench checks
+       ``trk_pz_batch_room`` around a poisoned write; no test yet measures
+       a life in a set whose lines wait for a hand-off, or a grant during a
+       sweep
+
 With the fixes of R27 to R30 the total would be, by our estimate, 5 x 429 +
 6 x 128 + 429 + 128 + 360 = 3,830 cycles, inside 4,096. It must be derived
 again once the rows are rewritten.
@@ -504,7 +548,9 @@ again once the rows are rewritten.
 With R27 to R29 made, the interface specification derives the bound again
 with every wait as a term (Timeouts and tracker life): 5 x 437 + 6 x 128 +
 437 + 128 = 3,518 cycles with no release sweep during the life, and 3,812
-with the sweep's holds of R30 (78 + 6 x 36 cycles).
+with the sweep's holds of R30 (78 + 6 x 36 cycles). With R35 it is 3,970
+cycles (92 + 6 x 60 for the sweep), with no assumption about the released
+node.
 
 These cases follow from the stated rules:
 
@@ -566,7 +612,8 @@ requester sees.
 Rows R26 and R31 to R34 have since been fixed as each row says. The
 interface specification now gives the grant bound and its derivation
 (Wait for a grant) in place of the sentence above, and the testbench agents
-check every PCrdGrant of every top-level test against it. The bound assumes
-that no release sweep runs, which is R30. The tests report the longest wait
+check every PCrdGrant of every top-level test against it. The bound held
+only while no release sweep ran (R30) until R35 kept the sweep's entries
+apart from the ones a grant needs. The tests report the longest wait
 from a RetryAck to its PCrdGrant, but not yet the time from a request's
 first REQ flit to its completion.

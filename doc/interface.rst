@@ -1804,7 +1804,8 @@ A request with AllowRetry 1 that passes the checks gets RetryAck (TxnID =
 its TxnID, PCrdType 0) and takes no resource when, at the ingress:
 
 * the free entries, less the four kept for back-invalidations and less the
-  credited reserve (see Credits), are none;
+  credited reserve (see Credits), are none, or a release sweep runs and the
+  entries kept for it leave none;
 * its line already has four or more non-posted entries (active or waiting).
 
 A back-invalidation is one of these entries from the cycle it enters the
@@ -1850,8 +1851,8 @@ with the same RetryAck, when:
 
 * it would pin an eleventh way of its set (see Pinned ways);
 * it takes a victim, and no entry is free for the victim's
-  back-invalidation beyond those reserved for credited requests (see
-  Credits);
+  back-invalidation beyond those reserved for credited requests and those
+  kept for a release sweep (see Credits);
 * it is an atomic and six operand slots are already claimed;
 * it is a write, copy-back or atomic and four DBIDResps or CompDBIDResps
   are waiting to be sent (see Write data pacing).
@@ -1927,6 +1928,19 @@ Credits
   free, and a line of the release sweep only while two more are free. A
   stream of new requests therefore never takes the entries that the next
   grant will need, and the entries owed to grants are free in every cycle.
+* While a release sweep runs, the tracker also keeps entries for it. Let F
+  be the free entries plus the entries that hold the sweep's poisoned
+  writes, and C the entries owed to grants and credited lookups (the
+  reserve less the next grant's two). A request with AllowRetry 1 is then
+  admitted only while F > C + 21, its victim's back-invalidation takes an
+  entry only while F > C + 17, and a grant is sent only while F > C + 19.
+  The sweep reads a set only while it holds no entry and more than C + 16
+  entries are free. From that point F >= C + 17 in every cycle of the
+  sweep, which leaves an entry for each of the 12 lines a set can hand off,
+  the next grant's two, one more, and two for a credited request waiting
+  at the tracker's port, which C counts both with its grant and as
+  waiting. The sweep's own entries count in F, so they never hold an entry
+  that a grant needs.
 * A request with AllowRetry 0 spends the oldest unused credit of its slot
   and takes an owed entry. It is accepted whenever two entries are free,
   and its lookup always finds an entry for its victim, so a credited
@@ -1986,8 +2000,9 @@ The bound follows from these rules:
   exist, so from any cycle one is free within O + CREDIT_TIMEOUT + 4,096.
 * A free entry. While the slot is owed, requests with AllowRetry 1 leave
   the reserve and four more entries free, which is more than the grant
-  needs, and credited requests take only entries owed to them. Only a
-  back-invalidation or a sweep line can take an entry that the grant
+  needs, and credited requests take only entries owed to them. During a
+  release sweep the same holds for F (see Credits), and the sweep's entries
+  are outside it. Only a back-invalidation can take an entry that the grant
   needs. Every
   entry in the tracker retires within 4,096 cycles of its REQ flit, and a
   back-invalidation that its lookup starts ends within S + O + T, so from
@@ -1996,10 +2011,8 @@ The bound follows from these rules:
   grant, which adds 2 cycles a turn.
 
 The bound assumes the rules of the worst case below (M, O and the entry
-life) and no release sweep in progress. A sweep takes tracker entries for
-its poisoned writes while two beyond the reserve are free, so it can hold
-the entries a grant needs for as long as the node's owned lines last (see
-the known issues).
+life). It holds also while a release sweep runs, because the sweep's entries
+are kept apart from the ones a grant needs.
 
 Errors and containment
 ----------------------
@@ -2346,19 +2359,26 @@ leave free, so the sweep takes no lookup slot. A lookup to the set being
 swept, or of a line waiting to be written poisoned, waits for it. For every
 line the node still owns the sweep posts the line poisoned and logs
 OWNER_LOST against the node, and it clears the owner and the node's presence
-bit everywhere. A set that has waited 31 cycles for a free cycle of its bank
-holds lookups to that bank until it is written, and a swept line that has
-been refused for 31 cycles while two tracker entries outside the credited
-reserve were free holds every lookup until it is handed to a poisoned write,
-so the sweep always progresses. Cycles without those entries are not counted
-and hold no lookup, so the entries that lookups free can retire. With every
-lookup reading the bank of the set being swept, a set takes at most 45
-cycles, or 78 when the sweep changes it, so a sweep takes at most 319,488
-cycles for the 4,096 sets. A set that neither lookups, queued updates nor
-earlier swept lines hold up takes two cycles, or three when the sweep
-changes it. Each line the node owns adds up to 34 cycles and its wait for
-two free tracker entries outside those reserved for credited requests, which
-free as the poisoned writes get their B responses. At the end the slot
+bit everywhere.
+
+While a sweep runs, the tracker keeps entries for it (see Credits), and the
+sweep reads a set only when it has no poisoned write open and the kept
+entries are free, so every owned line of the set finds an entry. A set
+waiting for that holds no lookup. A set that has waited 31 cycles for a free
+cycle of its bank holds lookups to that bank until it is written. Once the
+owned lines of a set have waited 31 cycles, every lookup is held until the
+tracker has taken the last of them, one a cycle, so every line is handed to
+a poisoned write within 47 cycles of its load into the hand-off buffer,
+which ends the read of its set, and the sweep always progresses.
+
+With every lookup reading the bank of the set being swept, a set takes at
+most 45 cycles, or 78 when the sweep changes it, so the reads and writes of
+a sweep take at most 319,488 cycles for the 4,096 sets. A set that neither
+lookups, queued updates nor earlier swept lines hold up takes two cycles, or
+three when the sweep changes it. A set with owned lines adds up to 47
+cycles for their hand-off, and the next set then waits until the poisoned
+writes have their B responses. The first set waits until the tracker's
+entries outside the kept ones have freed enough of them. At the end the slot
 leaves quarantine, its NODE_FAULTS count is cleared, QUAR_RELEASE.DONE sets and
 IRQ_STATUS.RELEASE_DONE sets. The node stays quarantined until then. One
 sweep runs at a time. A release write for a slot that is not quarantined,
@@ -2529,12 +2549,6 @@ Assumptions
 * No AXI error responses. Each error on a line's write adds at most M to the
   life of every later entry of that line, because the poisoned rewrite goes
   first.
-* A node being released owns no line in the set of E's line or in the set
-  swept before it. The sweep holds a set, and the set after it, until the
-  owned lines of the set have been handed to poisoned writes, and each
-  hand-off waits for two free entries outside the credited reserve, a wait
-  that is not derived here (see the known issues). Every other hold of the
-  sweep on lookups is a term below.
 
 Waits
 ~~~~~
@@ -2594,11 +2608,11 @@ AllowRetry 1 is retried and a credited request has one reserved.
    * - DBIDResp held by write data pacing
      - R = 2 x (W + 2) = 132
      - oldest first, at most six waiting (Write data pacing)
-   * - lookup of the set being swept
-     - 78
+   * - lookup of the set being swept, or of a line waiting for its hand-off
+     - 92
      - once in a life (Release sweep holds)
    * - lookup held by the sweep in another set
-     - K = 2 x 14 + 2 x 4 = 36
+     - K = 2 x 14 + 2 x 16 = 60
      - per lookup (Release sweep holds)
 
 Release sweep holds
@@ -2607,26 +2621,33 @@ Release sweep holds
 A release sweep holds lookups in three ways (see Release):
 
 * A lookup of the set being swept, or of the set after it, waits until the
-  sweep has written the set, at most 78 cycles when it owns no line of the
-  node. A sweep takes at least two cycles a set, so it passes a set once in
-  8,192 cycles, and one life meets the sweep of its own set at most once.
-  Every entry of a chain reads the same set, so the hold counts once for
-  the whole chain.
+  sweep has written the set, at most 78 cycles. The set is read and its
+  owned lines loaded into the hand-off buffer within 45 of them, and each
+  of those lines is handed to a poisoned write within 47 cycles of the load
+  (see Release), so a lookup of such a line waits at most 45 + 47 = 92
+  cycles. A set waiting for the
+  sweep's entries is not held. A sweep takes at least two cycles a set, so
+  it passes a set once in 8,192 cycles, and one life meets the sweep of its
+  own set at most once. Every entry of a chain reads the same line, so the
+  hold counts once for the whole chain.
 * A sweep access that has waited 31 cycles for its bank holds the lookups
   of every set in that bank until it is done, at most 14 cycles (the
   lookups in L2 to L4 and the queued rows of the bank). The next access
   can hold the bank again only after 31 more cycles of waiting, so a lookup
   meets at most two such holds within O.
-* A swept line that has been refused for 31 cycles while two entries
-  outside the credited reserve were free holds every lookup until the
-  tracker takes it, which it does once L4 is empty, within 4 cycles. A
-  swept line that is refused for want of entries holds nothing, and neither
-  does the count of its refused cycles, so the lookups that free entries go
-  on. Each hold is followed by at least 31 cycles of lookups, and a lookup
-  meets at most two holds within O.
+* The owned lines of a set that have waited 31 cycles hold every lookup
+  until the tracker has taken the last of them. The tracker takes a line
+  in every cycle without a lookup in L4, and an entry is kept for every
+  line (see Credits), so L4 is empty within 4 cycles and the hold lasts at
+  most 4 + 12 = 16 cycles. The next set's lines are read only after the
+  buffer is empty and hold lookups only after 31 more cycles, so a lookup
+  meets at most two such holds within O.
 
-A lookup is therefore held at most K = 2 x 14 + 2 x 4 = 36 cycles in sets
+A lookup is therefore held at most K = 2 x 14 + 2 x 16 = 60 cycles in sets
 other than the one being swept.
+
+A line handed to a poisoned write is a posted write of the line, and a
+later read of it waits for its B like for any posted write (D).
 
 The RTL collapses only onto a whole newer line, so a run of partial writes
 to one line can queue more than two posted writes (see the known issues).
@@ -2721,20 +2742,20 @@ tracker entry, a way or an operand slot beyond Q. Therefore:
    * - E's tail
      - T
      - 128
-   * - sweep of the chain's set
-     - 78
-     - 78
+   * - sweep of the chain's set and hand-off of its line
+     - 45 + 47
+     - 92
    * - sweep holds at the six lookups
      - 6 x K
-     - 216
+     - 360
    * - total
      -
-     - 3,812
+     - 3,970
 
-The bound is 3,812 cycles, within 4,096 with 284 cycles to spare, and
+The bound is 3,970 cycles, within 4,096 with 126 cycles to spare, and
 3,518 while no sweep runs. Every added cycle of M adds at most 20 cycles to
 it (three M in each of six activations, and two in the tail), so it holds
-up to M = 78. A memory
+up to M = 70, and up to M = 92 while no sweep runs. A memory
 slower than that, or AXI errors, can stretch a life past 4,096 cycles, and
 the fault tests run with memory inside M.
 

@@ -214,14 +214,15 @@ Failing tests and missed targets
        the chain proof runs at 32 entries.
    * - tracker life
      - The specification derives 3,518 cycles for every entry, credited
-       ones included, and 3,812 with the holds of a release sweep, from the
+       ones included, and 3,970 with the holds of a release sweep, from the
        waits of Timeouts and tracker life. Requests with AllowRetry 1 are
        retried instead of waiting for a victim's entry, an operand slot or
        a held DBIDResp (design review rows R27 to R29), and credited ones
-       have them reserved. The sweep's hold on every lookup now ends within
-       four cycles, and a swept line short of entries holds nothing (R30).
-       The bound assumes that the released node owns no line in the set of
-       the entry's line or the set before it (see Weaknesses). The results
+       have them reserved. While a sweep runs the tracker keeps an entry for
+       every line of a set, so a line waits for its hand-off at most 47
+       cycles after its load and a hold of every lookup ends within
+       16 cycles (R30, R35). The figures that follow are from the RTL
+       before R35. The results
        of the tests listed in the known failures are given there.
        ``pinned_set_life`` (longest life 419 cycles, 81 RetryAcks),
        ``life_pinned_chain`` (654), ``atomic_slot_retry`` (18 of 24
@@ -442,10 +443,12 @@ Weaknesses
   DECERR.
 * ``sweep_follow_owned`` times each set of the release sweep from the
   sweep's set register and hold, which the testbench top reads inside the
-  filter. Under its stream the longest set the sweep does not change took 21
-  cycles at seed 1, and no changed set took more than 3 cycles beyond its 34
-  cycles a line, so the checks against 45 and 78 cycles would not see a
-  sweep one cycle slower a set. The test also checks that the quickest sets
+  filter, less the cycles in which no set is held (the hand-off, which
+  ``a_handoff_set_bound`` bounds, and the wait for the tracker's kept
+  entries). Under its stream the longest set the sweep does not
+  change took 37 cycles at seed 1 and the longest changed set 5 cycles, so
+  the checks against 45 and 78 cycles would not see a sweep one cycle
+  slower a set. The test also checks that the quickest sets
   take the two cycles (three when changed) of a set that nothing holds up.
   A copy of the RTL whose sweep spends one more cycle on every set before
   it moves on fails only those two checks (3 and 4 cycles), with its longest
@@ -873,16 +876,21 @@ Weaknesses
   a back-invalidation entry, waits for an atomic operand slot and DBIDResps
   held by write data pacing) are fixed by retrying requests with AllowRetry
   1 and reserving for credited ones. R30 (lookups held by a release sweep)
-  is fixed in part, as the next items say.
-* The sweep holds a set, and the set after it, until the owned lines of
-  the set have been handed to poisoned writes, and a hand-off waits for two
-  free entries outside the credited reserve. Entries free as the tracker's
-  entries retire and as the sweep's own poisoned writes get their B, and
-  while a line waits nothing but a credited request or a new grant's
-  reserve takes the last entries. That wait is not derived, so the
-  tracker-life bound assumes that the released node owns no line in the
-  set of the entry's line or the set before it. No test measures a life in
-  such a set.
+  was fixed in part, and R35 completes it, as the next items say.
+* While a release sweep runs, the tracker keeps 17 entries beyond the owed
+  ones free of requests with AllowRetry 1, their back-invalidations and
+  grants, and the sweep reads a set only when it holds no entry (R35). The
+  life bound then needs no assumption about the released node, and the
+  grant bound holds during a sweep. The costs are that more requests with
+  AllowRetry 1 are retried during a sweep, that each set with owned lines
+  delays the next read until the poisoned writes have their B responses,
+  and that the first set waits until the kept entries are free. The life
+  bound while a sweep runs holds up to M = 70, not 78 as before, because a
+  hold of every lookup for a set's lines now lasts up to 16 cycles.
+* No top-level test yet measures a life in a set whose lines wait for a
+  hand-off, or a grant during a sweep. ``a_sweep_keep``,
+  ``a_sweep_line_room`` and ``a_handoff_set_bound`` check the keep and the
+  47-cycle hand-off in every test that runs a sweep.
 * Before this version the hand-off held every lookup once a swept line had
   waited 31 cycles, also for entries, so a tracker holding only entries
   that wait for their lookups and credited entries could never free one,
@@ -891,11 +899,6 @@ Weaknesses
   ``sweep_entry_room`` runs a sweep that is short of entries under
   credited traffic, but it was not run on the RTL before the change, so it
   is not shown to fail there.
-* The grant bound assumes that no release sweep runs. The sweep takes a
-  tracker entry for each poisoned write while two entries beyond the
-  credited reserve are free, which can be entries that a grant needs, so
-  while a node that owns many lines is swept a grant can wait for the whole
-  sweep. No test measures a grant during a sweep.
 * A source with more than 8,191 requests retried at once loses the credits
   beyond that count, and no fault is logged for it. A source that keeps one
   TxnID per retried request has at most 4,096. ``credit_owed_wide`` retries

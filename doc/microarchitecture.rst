@@ -173,10 +173,27 @@ credited request tests the registered free count against the reserve:
 consumer               needs more free entries than
 =====================  ==================================================
 request, AllowRetry 1  ``credit_reserve`` + 4 (``plain_room``)
-its back-invalidation  ``credit_reserve``, + 2 while a sweep line waits
-                       (``bi_room``)
+its back-invalidation  ``credit_reserve`` (``bi_room``)
 sweep line             ``credit_reserve`` + 1 (``sweep_room``)
 =====================  ==================================================
+
+While a release sweep runs (``sf_rel_busy``) the module also keeps entries
+for the sweep. ``sweep_count_reg`` counts the sweep's entries the way the
+free count counts free ones, from the registered valid bits and the
+cycle's allocation, so the sum of the two (``sweep_free``) moves only with
+the other entries. The keep is ``credit_owed`` + 17: a set's 12 lines, the
+next grant's two, the sweep line's spare, and two because a credited
+request at the port counts in ``credit_owed`` both with its grant and as
+waiting. Requests with AllowRetry 1
+need ``sweep_free`` above the keep + 4, their back-invalidations above the
+keep, and grants above the keep + 2 (``trk_grant_room``, since a grant adds
+two owed entries and a back-invalidation may take one in the same cycle).
+The filter reads a set only with ``trk_pz_batch_room``, which asks for no
+sweep entry and a free count of at least the keep. From the first such
+cycle ``sweep_free`` stays at or above the keep until the sweep ends
+(``a_sweep_keep``), so every line of the set finds ``sweep_room``
+(``a_sweep_line_room``). A grant sees the sweep's entries as free, so the
+sweep never holds one that a grant needs.
 
 The engine retries a request with AllowRetry 1 whose lookup needs a
 back-invalidation without ``bi_room`` (``trk_pe_bi_free`` is ``bi_room``
@@ -627,7 +644,8 @@ leave free:
   rows beyond every lookup in flight, so that delaying one drain cannot
   stall the next lookup;
 * a set with owned lines loads them into the hand-off buffer, and the
-  sweep reads its next set only once that buffer is empty.
+  sweep reads its next set only once that buffer is empty and the tracker
+  keeps an entry for every line of a set (``trk_pz_batch_room``).
 
 Holding the next set lets its same-set check finish while the current set
 is processed. An access that waits 31 cycles for its bank or the write bus
@@ -639,20 +657,21 @@ that lookups spread over all banks are never held that way.
 
 The tracker takes a line from the hand-off buffer only in a cycle without a
 lookup in L4 and with two free entries outside the credited reserve
-(``trk_pz_room``). The buffer counts only the refused cycles with that
-room, and a line refused for 31 of them holds every lookup in L1 while the
-room lasts. The lookups in L2 to L4 leave within three cycles, and the
-line is taken in the next (``a_sweep_room_taken`` allows 35 refused cycles
-in a row). Without room the line holds no lookup, because the entries it
-waits for free only as entries finish their lookups. While it waits,
-back-invalidations of requests with AllowRetry 1 leave its two entries
-free.
+(``trk_pz_room``). The sweep reads a set only while the tracker keeps an
+entry for each of its lines (``trk_pz_batch_room``), so that room is there
+for every line. The buffer counts the cycles with room from its load, and
+once it has counted 31 it holds every lookup in L1 until its last line is
+taken. The lookups in L2 to L4 leave within three cycles, and then a line
+is taken in every cycle, so a set's lines all leave within 31 + 4 + 12 =
+47 cycles of the load (``a_handoff_set_bound``, with ``a_sweep_room_taken``
+still allowing 35 refused cycles in a row). Without room the buffer counts
+nothing and holds no lookup. A set waiting for the tracker's entries is not
+held either.
 
 Every wait of the sweep thus ends. An urgent access waits only for the
 lookups already in L2 to L4 and for the rows its bank already has in the
 queue, because no new lookup reads that bank. A refused line waits only for
-the lookups in L2 to L4 and for two free tracker entries, and holds no
-lookup while it waits for the entries.
+the lookups in L2 to L4, because its entries are kept.
 
 We add these waits up, from the RTL and not from a run, for a lookup stream
 that reads only the bank of the set being swept, in every cycle it may. A
@@ -662,12 +681,11 @@ at most eight rows, and one drains in every cycle while lookups to the bank
 are held), and two cycles to be read. A changed set waits another 31 cycles
 before its write turns urgent and two cycles to be written. That is up to
 45 cycles for a set that does not change and 78 for one that does, so
-184,320 to 319,488 cycles for the 4,096 sets. Each owned
-line adds up to 34 cycles before the tracker must take it, plus its wait
-for two free tracker entries. Those entries free only as the poisoned writes
-get their B responses, and each poisoned write takes two W beats, so once
-the tracker is full a node with L owned lines adds at least 2L cycles. The
-specification states this derived bound. The 31-cycle guards make it finite.
+184,320 to 319,488 cycles for the 4,096 sets. A set with owned lines adds
+up to 47 cycles before the tracker has taken them, and the next set then
+waits for the B responses of their poisoned writes, since it is read only
+once the sweep holds no entry. The first set waits until the tracker has
+freed the kept entries. The specification states this derived bound. The 31-cycle guards make it finite.
 Without owned lines a shorter bound would need the sweep's bank within a
 cycle or two of asking, which a stream of lookups to that bank does not
 leave unless the sweep takes lookup slots.
@@ -679,23 +697,26 @@ leave unless the sweep takes lookup slots.
    * - traffic during the sweep (``make unit-snoop_filter``, seed 1)
      - sweep length in cycles
    * - lookups in 70% of cycles, mostly to 24 sets
-     - 9,180 to 9,770
+     - 9,379 to 9,770
    * - a lookup in every cycle over all sets
-     - 11,860
+     - 11,904
    * - a lookup in every cycle to one bank
-     - 28,650
+     - 28,484
    * - a lookup in every cycle to one bank, one in ten updating
-     - 33,503
+     - 33,019
    * - a lookup in every cycle to the bank of the set being swept, one in
        ten updating
-     - 144,388
-   * - a lookup offered in every cycle over all sets, 682 owned lines, a
+     - 144,771
+   * - a lookup offered in every cycle over all sets, 693 owned lines, a
        tracker that takes a line only without a lookup in L4
-     - 27,841
+     - 26,868
 
 Every case is inside the derived bound. The stream that follows the sweep's
-bank gives 35 cycles a set, because few of its sets change. There the
-longest wait of a line for the tracker was 34 cycles.
+bank gives 35 cycles a set, because few of its sets change. In the last
+case the longest refusal of a line was 34 cycles, and the longest time a
+set's lines waited in the hand-off buffer was 46 cycles, one below the
+checked 47. The bench's tracker always has entries for the sweep, so these
+figures leave out the wait for the kept entries.
 
 The sweep moves its set register on as soon as it has written a set, but
 holds the next set only once the hand-off buffer is empty. The wait for the
