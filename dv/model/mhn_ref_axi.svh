@@ -33,7 +33,7 @@ endfunction
 // slice may take them from memory, since every chunk is poisoned anyway
 function automatic bit fill_read(rm_line L);
   foreach (L.wq[i]) if (L.wq[i].any_data && !L.wq[i].covered && !L.wq[i].rewrite) return 1;
-  if (L.own_v && quar[L.own]) return 1;
+  if (L.own_v && quar[L.own] && !L.own_unsure) return 1;
   return 0;
 endfunction
 
@@ -100,6 +100,8 @@ function automatic void axi_ar(int id, bit [47:0] addr, bit [7:0] len, bit [2:0]
   // the model cannot tell which write is which. A read that fills such a
   // write's bytes is accepted while that poisoned line is the newest.
   if (t == null && L.wq.size() != 0 && L.wq[$].any_data && !L.wq[$].rewrite) return;
+  // a kept record of a lost owner, found by a lookup that needs no data
+  if (t == null && L.own_v && quar[L.own]) return;
   if (t == null) begin
     fail("UNCLASSIFIED", {
          what,
@@ -115,6 +117,7 @@ function automatic void axi_ar(int id, bit [47:0] addr, bit [7:0] len, bit [2:0]
     fail("MEMORY_ORDER", {what, ": a posted write of the line has no B response yet"});
   if (!t.need_data)
     fail("MEMORY", $sformatf("%s for %s, which needs no memory data", what, tname(t)));
+  else if (t.ar_seen && t.reread_ok) t.reread_ok = 0;
   else if (t.ar_seen) fail("DUPLICATE", $sformatf("%s: second memory read for %s", what, tname(t)));
   else if (t.fwded)
     fail("MEMORY", $sformatf("%s for %s after the owner forwarded the data", what, tname(t)));
@@ -339,6 +342,16 @@ function automatic void match_write(rm_axw w);
       start_service(head, what);
       if (head.q_reject) requalify(head);
       best = owed_version(L, w, full);
+    end else if (head != null && !head.planned && !head.bi && !head.pull && head.c_req < cyc) begin
+      // A request that arrived just before the quarantine may have looked
+      // the line up before it landed. Its owner snoop was then dropped
+      // unsent, and this write shows that loss.
+      int s = L.own;
+      start_service(head, what);
+      if (head.q_reject) requalify(head);
+      if (head.planned && head.tgt[s] && !head.sent[s] && !head.ans[s] && head.q_ambig[s])
+        settle_lost(head, s, 0);
+      best = owed_version(L, w, full);
     end
   end
   // The line's entry in service may have taken a back-invalidation's
@@ -391,6 +404,7 @@ function automatic void match_write(rm_axw w);
       lose_line(L, "release sweep");
       L.pres[L.own] = 0;
       L.own_v = 0;
+      L.own_unsure = 0;
     end else begin
       // eviction of a line owned by a quarantined node: no snoop shows it
       rm_fault f = predict(
@@ -406,6 +420,7 @@ function automatic void match_write(rm_axw w);
       if (take_early_victim(L.line, nt_nid[L.own])) f.matched = 1;
       lose_line(L, "quarantined owner evicted");
       L.own_v = 0;
+      L.own_unsure = 0;
       L.pres  = '0;
     end
     best = L.wq[$];

@@ -816,14 +816,18 @@ module mhn_ref_checker_selftest;
       end_case();
     endtask
 
-    // X's CleanShared arrives just before A's quarantine and its lookup
-    // finds A quarantined: one poisoned write, A's owner record cleared
-    task automatic case_owner_quarantined_before_lookup();
+    // X's CleanShared arrives just before A's quarantine. Its lookup finds A
+    // quarantined and clears A's owner record, or it comes just before the
+    // quarantine lands and A's snoop is dropped unsent, which keeps the
+    // record (kept set). Either way line b is posted poisoned once.
+    task automatic case_owner_quarantined_before_lookup(bit kept);
       bit [47:0] a = line_addr(55);
       bit [47:0] b = line_addr(56);
       int c_snp;
       int c_lost;
-      begin_case("CleanShared arrives as its owner is quarantined: one OWNER_LOST, owner cleared");
+      if (kept)
+        begin_case("CleanShared looked up as its owner is quarantined, record kept: the next lookup finds the owner");
+      else begin_case("CleanShared arrives as its owner is quarantined: one OWNER_LOST, owner cleared");
       read_miss(NA, 12'h1, `MHN_OP_READ_UNIQUE, a, 7'd1, 6'd1, pattern(551), `MHN_ST_UC);
       read_miss(NA, 12'h2, `MHN_OP_READ_UNIQUE, b, 7'd2, 6'd2, pattern(561), `MHN_ST_UC);
       req(NB, 12'h3, `MHN_OP_READ_SHARED, a, 1);
@@ -839,10 +843,12 @@ module mhn_ref_checker_selftest;
       cdata(NB, 12'h3, 7'd3, `MHN_ST_SC, pattern(99), 8'hFF);
       rsp_in(NB, 12'd3, `MHN_RSP_COMP_ACK);
 
-      // X's lookup finds A quarantined and posts line b poisoned
+      // X's lookup loses A's copy of line b and posts it poisoned. The kept
+      // case posts it ahead of X's Comp.
       c_lost = t_cyc;
+      if (kept) axw(6'd4, b, '0, '1, 8'hFF);
       rsp_out(NX, 12'h4, `MHN_RSP_COMP, `MHN_ST_I, 7'd4);
-      axw(6'd4, b, '0, '1, 8'hFF);
+      if (!kept) axw(6'd4, b, '0, '1, 8'hFF);
       tick(2);
       bresp_in(6'd3);
       bresp_in(6'd4);
@@ -871,9 +877,40 @@ module mhn_ref_checker_selftest;
       apb_wr(`MHN_REG_LOG_POP, 0);
       apb_rd(`MHN_REG_LOG_STATUS, 0);
 
-      // B reads line b from memory with no snoop, write or further record
-      read_miss(NB, 12'h5, `MHN_OP_READ_SHARED, b, 7'd5, 6'd5, '0, `MHN_ST_UC, 1, 8'hFF);
+      if (!kept) begin
+        // B reads line b from memory with no snoop, write or further record
+        read_miss(NB, 12'h5, `MHN_OP_READ_SHARED, b, 7'd5, 6'd5, '0, `MHN_ST_UC, 1, 8'hFF);
+        tick(4);
+        apb_rd(`MHN_REG_LOG_STATUS, 0);
+        end_case();
+        return;
+      end
+
+      // B's lookup finds A again: b is read, posted poisoned once more and
+      // read back for B after its B response
+      req(NB, 12'h5, `MHN_OP_READ_SHARED, b, 1);
+      tick(3);
+      c_lost = t_cyc;
+      ar(6'd5, b);
       tick(4);
+      rdat(6'd5, '0, 8'hFF);
+      tick(1);
+      axw(6'd6, b, '0, '1, 8'hFF);
+      tick(2);
+      bresp_in(6'd6);
+      tick(1);
+      ar(6'd5, b);
+      tick(4);
+      rdat(6'd5, '0, 8'hFF);
+      cdata(NB, 12'h5, 7'd5, `MHN_ST_UC, '0, 8'hFF);
+      tick(2);
+      rsp_in(NB, {5'd0, 7'd5}, `MHN_RSP_COMP_ACK);
+      tick(4);
+      apb_rd(`MHN_REG_LOG_W0, {b[47:38], `MHN_OP_READ_SHARED, 7'd5, 1'b1, 2'd0, `MHN_FC_OWNER_LOST});
+      apb_rd(`MHN_REG_LOG_W1, {8'd0, 1'b1, NA, 12'h5});
+      apb_rd(`MHN_REG_LOG_W2, b[37:6]);
+      apb_rd(`MHN_REG_LOG_W3, c_lost);
+      apb_wr(`MHN_REG_LOG_POP, 0);
       apb_rd(`MHN_REG_LOG_STATUS, 0);
       end_case();
     endtask
@@ -1760,7 +1797,8 @@ module mhn_ref_checker_selftest;
       case_snoop_timeout();
       quiet_expiry_flits(0);
       quiet_expiry_flits(1);
-      case_owner_quarantined_before_lookup();
+      case_owner_quarantined_before_lookup(0);
+      case_owner_quarantined_before_lookup(1);
       case_romi_discard();
       case_dirty_claim_copyback();
       case_wu_full_stash_pull();

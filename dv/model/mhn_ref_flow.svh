@@ -260,6 +260,7 @@ function automatic void plan_commit(rm_txn t, rm_line L);
   t.pre_own_v = L.own_v;
   t.pre_own   = L.own;
   if (t.q_reject) return;
+  L.own_unsure = 0;
   // The filter write keeps no presence bit of a quarantined slot. A slot
   // whose quarantine may have landed after this lookup keeps its bit.
   for (int s = 0; s < 16; s++) if (quar_sure(s) && !q_unseen[s]) L.pres[s] = 0;
@@ -331,7 +332,26 @@ function automatic void plan(rm_txn t);
   end
   // a quarantined owner found by the lookup loses the line; for a node
   // waiting for its release the fault was predicted when it was asked
-  if (L.own_v && quar_at_l4(L.own)) begin
+  if (L.own_v && quar_at_l4(L.own) && L.own_unsure) begin
+    // The lookup that lost the line may have cleared the owner record or
+    // kept it (see quarantined_owner_found). A kept record is found here:
+    // OWNER_LOST, the line posted poisoned once more and read back after
+    // that write. The line already holds that poisoned value, so only the
+    // record, the write and the extra read are left open. The first loss
+    // may have taken the fault predicted at a release ask, so this one is
+    // predicted whether the owner waits for its release or not.
+    begin
+      rm_fault f = entry_fault(`MHN_FC_OWNER_LOST, nt_nid[L.own], 1, t, "lookup may find a kept quarantined owner");
+      f.optional = 1;
+      if (!t.bi && t.c_req < cyc) begin
+        f.window = cyc - t.c_req + LOG_WINDOW;
+        f.c_fault = t.c_req;
+      end
+    end
+    t.reread_ok = 1;
+    L.own_v = 0;
+    L.own_unsure = 0;
+  end else if (L.own_v && quar_at_l4(L.own)) begin
     if (!releasing[L.own]) begin
       rm_fault f = entry_fault(`MHN_FC_OWNER_LOST, nt_nid[L.own], 1, t, "lookup found a quarantined owner");
       // the lookup ran at some cycle since the request arrived
@@ -577,21 +597,29 @@ function automatic void settle_lost(rm_txn t, int s, bit timed_out);
 endfunction
 
 // An owner snoop planned for a lookup that may have missed the owner's
-// quarantine and never sent shows that the lookup came after it. That
-// lookup found the quarantined owner, so the line is lost once and the
-// owner record is cleared. For a node waiting for its release the loss was
-// predicted when the release was asked.
+// quarantine and was never sent. Either the lookup came after the
+// quarantine, found the owner and cleared its record, or it came just
+// before and the snoop was dropped as the quarantine landed, which keeps
+// the record. The line is lost once with one OWNER_LOST either way, and
+// the record stays unsure until the next lookup or the release sweep. For
+// a node waiting for its release one loss was predicted when the release
+// was asked, and a kept record can log a second one.
 function automatic void quarantined_owner_found(rm_txn t, rm_line L, int s);
-  if (!releasing[s]) begin
-    rm_fault f = entry_fault(`MHN_FC_OWNER_LOST, nt_nid[s], 1, t, "lookup after the quarantine found the owner");
-    if (t.c_req < cyc) begin
-      f.window = cyc - t.c_req + LOG_WINDOW;
-      f.c_fault = t.c_req;
-    end
+  rm_fault f = entry_fault(`MHN_FC_OWNER_LOST, nt_nid[s], 1, t, "lookup after the quarantine found the owner");
+  if (t.c_req < cyc) begin
+    f.window = cyc - t.c_req + LOG_WINDOW;
+    f.c_fault = t.c_req;
+  end
+  if (releasing[s]) begin
+    f.optional = 1;
+    foreach (faults[i])
+      if (faults[i].at_release && !faults[i].matched && faults[i].nid == nt_nid[s] &&
+          faults[i].addr[47:6] == L.line)
+        faults[i].optional = 1;
   end
   lose_line(L, "quarantined owner");
   t.lost_data = 1;
-  if (L.own_v && L.own == s) L.own_v = 0;
+  if (L.own_v && L.own == s) L.own_unsure = 1;
 endfunction
 
 // A forwarding snoop already sent to slot s. It stays open when s is

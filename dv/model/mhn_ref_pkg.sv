@@ -656,6 +656,7 @@ package mhn_ref_pkg;
     bit [15:0] pres;
     bit own_v;
     bit [3:0] own;
+    bit own_unsure;  // the slice may already have cleared the quarantined owner
     rm_cst_e cst[16];
     rm_data_t val;  // newest value the model has seen
     rm_mask_t vk;
@@ -841,6 +842,7 @@ package mhn_ref_pkg;
     bit                 served_anyway;  // reached L4 just before its source's quarantine
     bit                 plain_stash;  // no way held: served without the stash
     bit          [15:0] q_ambig;  // holders whose quarantine the lookup may not have seen
+    bit                 reread_ok;  // may read again after posting an unsure owner's line
     bit                 refused;  // pull whose second lookup found the stashee quarantined
     bit                 g_alt_v;  // grant if the lookup saw those quarantines
     bit          [ 2:0] g_alt;

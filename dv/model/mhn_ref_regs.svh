@@ -80,6 +80,7 @@ function automatic void release_slot(int s);
       f.line_known = 1;
       f.window = 16 * RELEASE_MAX + LOG_WINDOW;
       f.at_release = 1;
+      f.optional = L.own_unsure;
       // a waiting request of the line may have looked it up before the ask
       foreach (L.q[i])
         if (!(L.q[i].st inside {TS_DONE, TS_RETRIED, TS_REJECT}) && !L.q[i].bi && L.q[i].c_req < f.c_fault) begin
@@ -97,7 +98,12 @@ function automatic void release_done(int s);
   if (s < 16)
     foreach (lines[l]) begin
       rm_line L = lines[l];
-      if (L.own_v && L.own == s) begin
+      if (L.own_v && L.own == s && L.own_unsure) begin
+        // a kept record was written poisoned by the sweep, if at all, as a
+        // second write of the line's newest poisoned value
+        L.own_v = 0;
+        L.own_unsure = 0;
+      end else if (L.own_v && L.own == s) begin
         // A request whose lookup came before the sweep and whose memory
         // read has already gone out gets the line from before the poisoning.
         foreach (L.q[i])

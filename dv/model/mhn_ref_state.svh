@@ -382,6 +382,7 @@ function automatic void model_reset();
     L.q.delete();
     L.pres  = '0;
     L.own_v = 0;
+    L.own_unsure = 0;
     foreach (L.cst[i]) L.cst[i] = RM_I;
     L.val = L.mem;
     L.vk = L.memk;
