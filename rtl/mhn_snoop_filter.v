@@ -505,8 +505,9 @@ module mhn_snoop_filter (
 
   // RESULTS
   // A node quarantined after the L3 read is masked again at L4, so that the
-  // lookup that sends no snoop to a quarantined owner is the one that finds
-  // it, posts its line poisoned and clears it.
+  // lookup that finds a quarantined owner posts its line poisoned and clears
+  // it. A node quarantined after L4 but before its snoop is sent keeps its
+  // record, and the next lookup of the line finds it again.
   wire                    res_owner_now_quar = res_owner_valid_reg && er_quarantined[res_owner_reg];
 
   assign sf_res_valid              = l4_valid_reg;
