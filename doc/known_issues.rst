@@ -288,9 +288,10 @@ Failing tests and missed targets
        hold bound 2 x (W + 2) plus 48 cycles of pipeline and O.
    * - CI wall time
      - The requirement aims at half an hour. This version's run of ``bash
-       .ci/run`` took 2,901 s (lint 59 s, elab 192 s, sim-build 294 s and
-       test-unit 611 s side by side, test-top 636 s, coverage 5 s, formal
-       130 s, mutants 1,836 s). Earlier runs took 3,053 s and 4,405 s, and
+       .ci/run`` took 1,932 s (lint 34 s, elab 144 s, sim-build 248 s and
+       test-unit 481 s side by side, test-top 565 s, coverage 2 s, formal
+       54 s, mutants 1,063 s). Earlier runs took 2,226 s, 2,901 s, 3,053 s
+       and 4,405 s, and
        one failed after 6,714 s when every top-level mutant build ran out of
        its hour. The mutant step now shares one compiler
        cache among its copies, builds every copy with the same grouping of
