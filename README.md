@@ -124,7 +124,7 @@ and every bound checker on, unless the row names another target. For this
 version the rows of `make test`, `make test-top`, `make test-unit`, `make
 coverage`, `make formal` and `make mutants` come from one run of `bash
 .ci/run` on the committed RTL with an empty HOME, on an eight-core machine
-with 23 GB that one other simulation shared. stride_4k also reports 0.998 lookups a cycle for
+with 23 GB. stride_4k also reports 0.998 lookups a cycle for
 CleanShared at a 4 KB stride against 0.996 spread over the banks (from the
 previous version's run, not repeated separately).
 
