@@ -24,6 +24,9 @@ package mhn_tb_pkg;
   `include "mhn_tests_credit.svh"
   `include "mhn_tests_quar.svh"
   `include "mhn_tests_sweep.svh"
-  typedef mhn_tests_sweep mhn_test_library;
+  `include "mhn_tests_poison.svh"
+  `include "mhn_tests_report.svh"
+  `include "mhn_tests_checkers.svh"
+  typedef mhn_tests_checkers mhn_test_library;
 
 endpackage
