@@ -311,7 +311,7 @@ APB4 slave
    * - ``s_apb_pready``
      - out
      - 1
-     - high whenever ``rst_n`` is high (no wait states)
+     - high from cycle 1 until the next reset (no wait states)
    * - ``s_apb_prdata``
      - out
      - 32
@@ -1037,8 +1037,7 @@ other data, and both carry the same Resp. RespErr is per beat.
      - DBIDResp, then Comp
      - NonCopyBackWrData x1 after DBIDResp
    * - AtomicLoad, AtomicSwap, AtomicCompare
-     - DBIDResp, then CompData x2 (old line), which may come before or
-       after R's operand
+     - DBIDResp, then CompData x2 (old line) once R's operand is in
      - NonCopyBackWrData x1 after DBIDResp
    * - any, when rejected
      - Comp (RespErr NDERR)
@@ -1133,7 +1132,10 @@ Two rules apply before the table:
 * When the recorded owner is quarantined, the slice first posts a write of
   the whole line with every poison bit set and clears the owner (fault
   OWNER_LOST). The request then proceeds with Ow none and sees that poisoned
-  line as its memory data.
+  line as its memory data. The exception is a StashOnce whose stash is not
+  pulled. It writes nothing and leaves the owner recorded, and the next
+  lookup of the line, or the release sweep, posts the line and logs
+  OWNER_LOST.
 * When ReadClean, ReadNotSharedDirty, ReadShared, ReadUnique or
   ReadPreferUnique finds the owner equal to R, the owner is cleared and R's
   presence is kept. R's copy is taken as dropped clean. MakeReadUnique keeps
@@ -1399,8 +1401,9 @@ records P = {S} and owner S, and sends S CompData UC_PD. Nothing is written
 to memory. R gets its Comp when the CompData to S is sent. A declined or
 timed-out offer posts the line as the plain WriteUnique would. When R
 cancels its data, a pull gets the current line. When the memory read that
-makes the line whole fails, S still gets the line, with RespErr DERR and
-every chunk that needed memory bytes poisoned.
+makes the line whole fails, S still gets the line, with RespErr DERR, or
+NDERR when either beat got DECERR, and every chunk that needed memory bytes
+poisoned.
 
 Quarantined stashee. S may be quarantined after its DataPull and before the
 pull's second lookup reaches L4. That lookup then ends the pull the way L4
@@ -1658,7 +1661,9 @@ timeout (see Completion after snoops). A stashee's bad answer counts as a
 decline.
 
 A second answer from the same node to the same snoop is DUP_SNPRESP while the
-tracker is still waiting for answers, and is dropped.
+tracker is still waiting for answers, and is dropped. A second data answer
+is a DUP_SNPRESP fault for each of its beats (two records, or one with
+REPEAT 1).
 
 A node with a copy-back (WriteBack*, WriteCleanFull, WriteEvict*) outstanding
 for the line still answers snoops from the state it holds. Its later
@@ -2256,6 +2261,8 @@ it, at the earliest the cycle after the flit was valid at the port, so:
   Quarantine);
 * a flit that an input shows in the expiry cycle or earlier is not refused
   for this timeout;
+* a flit valid at the port after *s* + T of the value that holds in its
+  port cycle is late, even when an input shows it in the expiry cycle;
 * a flit valid at the port before the expiry cycle is refused when it waits
   in an input queue past that cycle, except an answer to the expired snoop
   itself, which is judged by its port cycle as above.
@@ -2328,10 +2335,10 @@ its deadline.
 Quarantine
 ~~~~~~~~~~
 
-A node is quarantined when its NODE_FAULTS count reaches QUAR_THRESHOLD (a
-threshold of 0 turns this off), or at once when a timeout blames it, an
-expired protocol credit included. The
-QUARANTINE fault is logged and QUAR_STATUS shows the slot within 64 cycles
+A node is quarantined when a counted fault leaves its NODE_FAULTS count at
+or above QUAR_THRESHOLD (a threshold of 0 turns this off), or at once when a
+timeout blames it, an expired protocol credit included. The QUARANTINE fault
+is logged and QUAR_STATUS shows the slot within 64 cycles
 of the fault that caused it. While a node is quarantined:
 
 * its requests are rejected and its RSP and DAT flits dropped (QUARANTINED);
@@ -2339,9 +2346,10 @@ of the fault that caused it. While a node is quarantined:
   (see Credits);
 * its presence bits are masked out of every lookup, so it is never snooped,
   never forwarded to and never a stash target;
-* every wait on it ends at once with no further fault record: a pending
-  snoop counts as Resp I without data (poisoning the line if it was the
-  owner), awaited write data as a write data timeout, an awaited CompAck as
+* every wait on it ends at once with no further record of the wait itself:
+  a pending snoop counts as Resp I without data (poisoning the line and
+  logging OWNER_LOST if it was the owner), awaited write data as a write
+  data timeout, an awaited CompAck as
   received;
 * the one exception is a forwarding snoop that was already sent to it. The
   node may have sent R its data already, so that snoop stays open until its
@@ -2353,7 +2361,9 @@ of the fault that caused it. While a node is quarantined:
   NDERR and no other effect, and so does a pull whose second lookup finds it
   quarantined (see Stash requests);
 * the first lookup that finds it as a line's owner posts that line with
-  every poison bit set and clears the owner (OWNER_LOST);
+  every poison bit set and clears the owner (OWNER_LOST). A StashOnce whose
+  stash is not pulled is the exception. It writes nothing and leaves the
+  owner recorded for the next lookup of the line or the release sweep;
 * its copies are no longer tracked. Every filter write at L4 keeps no
   presence bit of any quarantined slot, whichever node's request made it,
   so a lookup of a line that a quarantined node still holds may drop that
@@ -2361,7 +2371,8 @@ of the fault that caused it. While a node is quarantined:
   quarantined, which is all that the lookups use.
 
 Release. Software resets the node, so that it holds no line, then writes
-QUAR_RELEASE with the slot and GO set. The slice sweeps the whole filter,
+QUAR_RELEASE with PSTRB[0] set and the slot in SLOT, which releases that
+slot. The slice sweeps the whole filter,
 one set at a time, in filter bank cycles that lookups and queued updates
 leave free, so the sweep takes no lookup slot. A lookup to the set being
 swept, or of a line waiting to be written poisoned, waits for it. For every
@@ -2387,8 +2398,9 @@ three when the sweep changes it. A set with owned lines adds up to 47
 cycles for their hand-off, and the next set then waits until the poisoned
 writes have their B responses. The first set waits until the tracker's
 entries outside the kept ones have freed enough of them. At the end the slot
-leaves quarantine, its NODE_FAULTS count is cleared, QUAR_RELEASE.DONE sets and
-IRQ_STATUS.RELEASE_DONE sets. The node stays quarantined until then. One
+leaves quarantine, its NODE_FAULTS count is cleared and
+IRQ_STATUS.RELEASE_DONE sets. STATUS.RELEASE_BUSY clears when no other
+release waits. The node stays quarantined until then. One
 sweep runs at a time. A release write for a slot that is not quarantined,
 or whose release is already waiting or running, is ignored. Other release
 writes wait, and the waiting releases are swept in round-robin slot order,
@@ -2534,7 +2546,9 @@ Settings
      - part of the grant bound only (see Wait for a grant)
 
 A register write is clamped to [minimum, maximum], and a read returns the
-clamped value, so no setting can break the bound below. The reset values
+clamped value, so no setting can break the bound below. The clamp takes the
+whole 32-bit value after the byte strobes, reserved bits included, so a
+write of 0x1014 to SNP_TIMEOUT reads 96. The reset values
 (register map) of the four waits equal their maxima, the largest settings the
 bound allows.
 
@@ -2823,8 +2837,9 @@ memory, which the persist rule relies on.
   beat, a write takes a free write ID until its B. No ID is reused while
   outstanding, so the slice never relies on same-ID ordering. R beats of
   different IDs may interleave. Reads are sent on AR in the order the
-  slice decides them, so a read waits for an ID only behind earlier reads. ``m_axi_rready`` and ``m_axi_bready`` stay
-  high outside reset.
+  slice decides them, so a read waits for an ID only behind earlier reads.
+  ``m_axi_rready`` and ``m_axi_bready`` are high from cycle 1 until the
+  next reset.
 * One line, one access. At most one AXI transaction (read or write) per
   line is outstanding at any time. Between lines the order is free.
 * W channel. The W beats of a write are sent only after its AW has been
@@ -2876,7 +2891,8 @@ listed, or not word aligned, completes with PSLVERR, reads 0 and changes
 nothing. Writes honour PSTRB per byte, except where a register says "any
 write". PPROT is ignored. Reserved bits read 0 and ignore writes. Access
 types: RO read only, RW read and write, W1C write 1 to clear, WO write only
-(reads 0).
+(reads 0). An IRQ_STATUS bit that sets in the cycle of its clearing write
+stays set.
 
 Register map
 ~~~~~~~~~~~~
@@ -3180,7 +3196,7 @@ Syndrome log record
    * -
      - 22:12
      - SRC_NID
-     - the source node of the fault
+     - the source node of the fault, no meaning when SRC_VALID is 0
    * -
      - 23
      - SRC_VALID
@@ -3199,13 +3215,14 @@ Syndrome log record
      - CYCLE
      - CYCLE register value when the record was written
 
-The address is the line of the flit for REQ faults, and the line of the
-entry when TRK_VALID is 1. It is 0 when neither applies.
+The address is the line of the flit for REQ faults, the line of the entry
+when TRK_VALID is 1, and the swept line for the OWNER_LOST of a release
+sweep, which names no entry. It is 0 when none of these applies.
 
 A record names a tracker entry (TRK_VALID 1) in these cases.
 
-* Timeouts, OWNER_LOST and the faults the tracker finds on an entry's own
-  state name that entry.
+* Timeouts, the OWNER_LOST of a lookup and the faults the tracker finds on
+  an entry's own state name that entry.
 * A CompAck fault names the entry its TxnID gives, when that entry is
   active.
 * A fault of a snoop answer (RSP lane or snoop data) names the entry whose
@@ -3215,6 +3232,8 @@ A record names a tracker entry (TRK_VALID 1) in these cases.
 * AXI faults name the entry of the access.
 * REQ faults and faults of write data beats name no entry. A write beat's
   TxnID is the entry's DBID, so the record's TXNID already gives it.
+* WRONG_LANE, UNKNOWN_SRC and QUARANTINED records of RSP and DAT flits may
+  or may not name the entry their TxnID gives.
 
 Performance measurement
 -----------------------
