@@ -1,3 +1,5 @@
+typedef class mhn_axi_rd_rec;
+
 class mhn_axi_burst;
   static int next_seq;
   int seq;
@@ -13,6 +15,7 @@ class mhn_axi_burst;
   int accept_cycle;
   int first_valid_cycle;
   int done_cycle;
+  mhn_axi_rd_rec rd_rec;  // read record, for the RLAST cycle
   // write data collected in order
   line_t wdata;
   bemask_t wstrb;
@@ -27,6 +30,7 @@ endclass
 class mhn_axi_wr_rec;
   int cycle;  // all data in
   int b_cycle = -1;  // B handshake
+  int aw_cycle;  // AW handshake
   bit [5:0] id;
   bit [47:0] addr;
   line_t data;
@@ -38,6 +42,7 @@ endclass
 class mhn_axi_rd_rec;
   int valid_cycle;  // ARVALID first seen
   int accept_cycle;
+  int last_cycle = -1;  // RLAST handshake
   bit [5:0] id;
   bit [47:0] addr;
   bit [1:0] resp;
@@ -244,6 +249,7 @@ class mhn_axi_mem;
       r.id = p.arid;
       r.addr = p.araddr;
       r.resp = b.resp;
+      b.rd_rec = r;
       rd_log.push_back(r);
       if (rd_log.size() > 20000) rd_log.delete(0);
       n_reads++;
@@ -305,6 +311,7 @@ class mhn_axi_mem;
       r_cur.beat++;
       if (r_cur.beat > r_cur.len && r_cur.resp != 0) rd_err_cycles.push_back(cyc);
       if (r_cur.beat > r_cur.len) begin
+        r_cur.rd_rec.last_cycle = cyc;
         foreach (rq[i])
           if (rq[i] == r_cur) begin
             rq.delete(i);
@@ -357,6 +364,7 @@ class mhn_axi_mem;
       b.ready = cyc + env.cfg.wr_lat + rng.range(0, env.cfg.lat_jitter);
       bq.push_back(b);
       rec.cycle = cyc;
+      rec.aw_cycle = b.accept_cycle;
       rec.id = b.id;
       rec.addr = b.addr;
       rec.data = b.wdata;
