@@ -9,9 +9,200 @@ function void configure_test(string name);
   super.configure_test(name);
 endfunction
 
+// HELPERS
+// AXI writes of a line whose data came in from a cycle on, in W order
+function void line_writes(laddr_t l, int since, ref mhn_axi_wr_rec found[$]);
+  found.delete();
+  foreach (env.mem.wr_log[i])
+    if (env.mem.wr_log[i].addr[47:6] == l && env.mem.wr_log[i].aw_cycle >= since)
+      found.push_back(env.mem.wr_log[i]);
+endfunction
+
+// Pairs of AXI accesses of a line outstanding together, from a cycle on. A
+// read is outstanding from its AR handshake to its RLAST handshake and a
+// write from its AW handshake to its B. An access that ends in the cycle
+// another starts is not counted.
+function int line_overlaps(laddr_t l, int since, string what);
+  int start[$];
+  int stop[$];
+  string kind[$];
+  int n = 0;
+  int never = 32'h7FFF_FFFF;
+  foreach (env.mem.rd_log[i]) begin
+    mhn_axi_rd_rec r = env.mem.rd_log[i];
+    if (r.addr[47:6] != l || r.accept_cycle < since) continue;
+    start.push_back(r.accept_cycle);
+    stop.push_back(r.last_cycle < 0 ? never : r.last_cycle);
+    kind.push_back("read");
+  end
+  foreach (env.mem.wr_log[i]) begin
+    mhn_axi_wr_rec w = env.mem.wr_log[i];
+    if (w.addr[47:6] != l || w.aw_cycle < since) continue;
+    start.push_back(w.aw_cycle);
+    stop.push_back(w.b_cycle < 0 ? never : w.b_cycle);
+    kind.push_back("write");
+  end
+  foreach (start[i])
+    for (int j = i + 1; j < start.size(); j++)
+      if (start[i] < stop[j] && start[j] < stop[i]) begin
+        n++;
+        mhn_log::info($sformatf("%s: %s %0d-%0d and %s %0d-%0d of line %011h outstanding together", what,
+                                kind[i], spec_cycle(start[i]), spec_cycle(stop[i]), kind[j],
+                                spec_cycle(start[j]), spec_cycle(stop[j]), l));
+      end
+  return n;
+endfunction
+
+function poison_t full_chunks(bemask_t be);
+  poison_t c = 0;
+  for (int i = 0; i < 8; i++) c[i] = be[i*8+:8] == 8'hFF;
+  return c;
+endfunction
+
+function poison_t touched_chunks(bemask_t be);
+  poison_t c = 0;
+  for (int i = 0; i < 8; i++) c[i] = be[i*8+:8] != 0;
+  return c;
+endfunction
+
+function bit same_bytes(line_t a, line_t b, bemask_t be);
+  for (int i = 0; i < 64; i++) if (be[i] && a[i*8+:8] != b[i*8+:8]) return 0;
+  return 1;
+endfunction
+
+// Checks a record that names the entry of a request
+function void check_entry_record(log_rec_t r, mhn_txn t, int opcode, int txn, string what);
+  check(r.trk_valid, $sformatf("%s: record names a tracker entry", what));
+  check(r.trk == int'(t.dbid[6:0]), $sformatf("%s: record TRK %0d, the entry's DBID %0d", what, r.trk,
+                                              t.dbid[6:0]));
+  check(r.opcode == opcode, $sformatf("%s: record OPCODE %02h (expected %02h)", what, r.opcode, opcode));
+  check(r.txn == txn_t'(txn), $sformatf("%s: record TXNID %03h (expected %03h)", what, r.txn, txn));
+  check(r.addr == pa_of(t.line), $sformatf("%s: record address %012h (expected %012h)", what, r.addr,
+                                           pa_of(t.line)));
+  check(r.src_valid, $sformatf("%s: record has a source", what));
+endfunction
+
+// LOST OWNER, THEN A WRITEUNIQUE
+// The line of a lost owner is posted poisoned, and R's write follows it to
+// memory, so memory ends with R's bytes and the poison its chunks merge to.
+// A lookup that finds a quarantined owner, an owner snoop timeout and an
+// owner answer outside its set each lose the owner's data.
+task check_write_after_loss(mhn_txn tw, line_t v, bemask_t be, int since, string what);
+  mhn_axi_wr_rec w[$];
+  mhn_txn t;
+  laddr_t l = tw.line;
+  poison_t pz;
+  poison_t expect_pz = ~full_chunks(be);
+  poison_t user_need = touched_chunks(be) & ~full_chunks(be);
+  line_t m;
+
+  wait_done(tw, 6000);
+  check(tw.done && !tw.rejected, $sformatf("%s: the write completes", what));
+  check(tw.comp_err == `MHN_ERR_OK, $sformatf("%s: Comp RespErr %0d", what, tw.comp_err));
+  env.golden.make_unknown(l, 1);
+  mem_settle();
+
+  // order and content of the writes at the AXI port
+  line_writes(l, since, w);
+  foreach (w[i])
+    mhn_log::info($sformatf("%s: AXI write %0d of line %011h AW %0d B %0d WSTRB %016h WUSER %02h", what, i, l,
+                            spec_cycle(w[i].aw_cycle), spec_cycle(w[i].b_cycle), w[i].strb, w[i].user));
+  check(w.size() == 2, $sformatf("%s: two AXI writes of the line, the poisoned line and R's (%0d)", what, w.size()));
+  if (w.size() >= 1)
+    check(w[0].strb == '1 && w[0].user == '1,
+          $sformatf("%s: the first write is the poisoned line, WSTRB %016h WUSER %02h (expected all set)", what,
+                    w[0].strb, w[0].user));
+  if (w.size() >= 2) begin
+    check((w[1].strb & be) == be, $sformatf("%s: the second write strobes R's bytes (WSTRB %016h, R's %016h)", what,
+                                            w[1].strb, be));
+    check(same_bytes(w[1].data, v, be), $sformatf("%s: the second write carries R's bytes", what));
+    check((w[1].user & full_chunks(be)) == 0,
+          $sformatf("%s: the second write has WUSER clear on the chunks R wrote whole (WUSER %02h, chunks %02h)",
+                    what, w[1].user, full_chunks(be)));
+    check((w[1].user & user_need & touched_chunks(w[1].strb)) == (user_need & touched_chunks(w[1].strb)),
+          $sformatf("%s: the second write has WUSER set on the chunks R wrote in part (WUSER %02h, chunks %02h)",
+                    what, w[1].user, user_need));
+    check(w[0].b_cycle >= 0 && w[0].b_cycle <= w[1].aw_cycle,
+          $sformatf("%s: R's write starts after the B of the poisoned line (AW %0d, B %0d)", what,
+                    spec_cycle(w[1].aw_cycle), spec_cycle(w[0].b_cycle)));
+  end
+  check(line_overlaps(l, since, what) == 0, $sformatf("%s: no two AXI accesses of the line outstanding together",
+                                                      what));
+
+  // memory and a later read
+  m = mem_line(l);
+  pz = env.mem.read_poison(l);
+  check(same_bytes(m, v, be), $sformatf("%s: memory holds R's bytes", what));
+  check(pz == expect_pz, $sformatf("%s: memory poison %02h (expected %02h)", what, pz, expect_pz));
+  req(16, `MHN_OP_READ_ONCE, l, t);
+  check(t.done && t.rresperr == `MHN_ERR_OK, $sformatf("%s: ReadOnce completes OK", what));
+  check(same_bytes(t.rdata, v, be), $sformatf("%s: ReadOnce returns R's bytes", what));
+  check(t.rpoison == expect_pz, $sformatf("%s: ReadOnce poison %02h (expected %02h)", what, t.rpoison, expect_pz));
+endtask
+
+// Issues R's write of the line from slot 1 with the given enables
+task write_after_loss(bit [6:0] op, laddr_t l, bemask_t be, output mhn_txn tw, output line_t v);
+  mhn_req_opts o = opts();
+  v = env.rng.line();
+  o.has_data = 1;
+  o.data = v;
+  o.be = be;
+  tw = env.agents[1].issue(op, pa_of(l), o);
+endtask
+
+// The owner found quarantined by R's lookup
+task lost_owner_quarantine_case(int owner, bit [6:0] op, bemask_t be, string what);
+  mhn_txn t;
+  mhn_txn tw;
+  mhn_req_opts o;
+  log_rec_t found[$];
+  laddr_t l = fresh_line();
+  line_t v;
+  int since;
+
+  // the owner holds the line, then is quarantined by one fault
+  req(owner, `MHN_OP_READ_UNIQUE, l, t);
+  check(t.done && t.rresp == `MHN_ST_UC, $sformatf("%s: slot %0d granted UC", what, owner));
+  apb_write(`MHN_REG_QUAR_THRESHOLD, 1);
+  env.leave_checks(env.agents[owner]);
+  env.agents[owner].faults_total++;
+  o = opts();
+  o.expect_reject = 1;
+  o.fault_class = `MHN_FC_BAD_OPCODE;
+  req(owner, 7'h0B, fresh_line(), t, o);
+  check(t.rejected, $sformatf("%s: the reserved opcode is rejected", what));
+  step(100);
+  expect_quarantined(owner, 1, what);
+  apb_write(`MHN_REG_QUAR_THRESHOLD, 0);
+  env.agents[owner].reset();
+  drain_log();
+
+  since = mhn_log::cycle;
+  write_after_loss(op, l, be, tw, v);
+  check_write_after_loss(tw, v, be, since, what);
+  step(100);
+  drain_log();
+  void'(records_of(`MHN_FC_OWNER_LOST, cfg.slot_nid[owner], found));
+  check(found.size() == 1, $sformatf("%s: one OWNER_LOST record against slot %0d (%0d)", what, owner, found.size()));
+  if (found.size() != 0) begin
+    check_entry_record(found[0], tw, op, tw.txnid, {what, ": OWNER_LOST"});
+    check(found[0].cyc >= spec_cycle(tw.sent_cycle), $sformatf("%s: OWNER_LOST logged after R's request", what));
+  end
+endtask
+
+task test_lost_owner_write_quarantine();
+  bemask_t ptl = byte_range_mask(0, 8) | byte_range_mask(20, 6) | byte_range_mask(40, 16) | byte_range_mask(63, 1);
+  bring_up();
+  lost_owner_quarantine_case(2, `MHN_OP_WRITE_UNIQUE_FULL, '1, "quarantined owner, WriteUniqueFull");
+  lost_owner_quarantine_case(3, `MHN_OP_WRITE_UNIQUE_PTL, ptl, "quarantined owner, WriteUniquePtl");
+  drain();
+  check_memory();
+endtask
+
 // DISPATCH
 task run_test(string name);
   case (name)
+    "lost_owner_write_quarantine": test_lost_owner_write_quarantine();
     default: super.run_test(name);
   endcase
 endtask
