@@ -199,10 +199,55 @@ task test_lost_owner_write_quarantine();
   check_memory();
 endtask
 
+// The owner never answers R's snoop
+task lost_owner_timeout_case(int owner, bit [6:0] op, bemask_t be, int T, string what);
+  mhn_txn tw;
+  log_rec_t found[$];
+  laddr_t l = fresh_line();
+  line_t v;
+  line_t old;
+  int since;
+  int s;
+  int snp = (op == `MHN_OP_WRITE_UNIQUE_FULL) ? `MHN_SNP_MAKE_INVALID : `MHN_SNP_CLEAN_INVALID;
+
+  own_dirty(owner, l, old);
+  drain_log();
+  log_recs.delete();
+  env.agents[owner].silent_next_snoop = 1;
+  since = mhn_log::cycle;
+  write_after_loss(op, l, be, tw, v);
+  while (snoops_seen(owner, snp, l, since) == 0 && mhn_log::cycle < since + 300) step(1);
+  s = port_cycle_of(0, CH_SNP, cfg.slot_nid[owner], snp, -1, since);
+  check(s >= 0, $sformatf("%s: the owner got %s", what, snp_op_name(5'(snp))));
+  check_write_after_loss(tw, v, be, since, what);
+  step(100);
+  drain_log();
+  expect_record(`MHN_FC_SNP_TIMEOUT, cfg.slot_nid[owner], s + T + 1, what);
+  expect_record(`MHN_FC_OWNER_LOST, cfg.slot_nid[owner], s + T + 1, what);
+  void'(records_of(`MHN_FC_OWNER_LOST, cfg.slot_nid[owner], found));
+  if (found.size() != 0) check_entry_record(found[0], tw, op, tw.txnid, {what, ": OWNER_LOST"});
+  expect_quarantined(owner, 1, what);
+  env.agents[owner].reset();
+endtask
+
+task test_lost_owner_write_timeout();
+  int T = 64;
+  bring_up();
+  env.keep_port_log = 1;
+  apb_write(`MHN_REG_QUAR_THRESHOLD, 0);
+  apb_write(`MHN_REG_SNP_TIMEOUT, T);
+  env.snp_timeout = T;
+  lost_owner_timeout_case(2, `MHN_OP_WRITE_UNIQUE_PTL, '1, T, "owner timeout, WriteUniquePtl with every byte enabled");
+  lost_owner_timeout_case(3, `MHN_OP_WRITE_UNIQUE_FULL, '1, T, "owner timeout, WriteUniqueFull");
+  drain();
+  check_memory();
+endtask
+
 // DISPATCH
 task run_test(string name);
   case (name)
     "lost_owner_write_quarantine": test_lost_owner_write_quarantine();
+    "lost_owner_write_timeout": test_lost_owner_write_timeout();
     default: super.run_test(name);
   endcase
 endtask
