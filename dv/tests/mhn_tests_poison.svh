@@ -243,11 +243,58 @@ task test_lost_owner_write_timeout();
   check_memory();
 endtask
 
+// The owner answers R's SnpMakeInvalid with dirty data (DIRTY_CLAIM)
+task test_lost_owner_write_claim();
+  mhn_txn tw;
+  log_rec_t found[$];
+  rx_rec_t snoop;
+  laddr_t l;
+  line_t v;
+  line_t old;
+  int since;
+  int ans;
+  bit got = 0;
+  string what = "owner claim, WriteUniqueFull";
+  bring_up();
+  env.keep_port_log = 1;
+  apb_write(`MHN_REG_QUAR_THRESHOLD, 0);
+  l = fresh_line();
+  own_dirty(2, l, old);
+  drain_log();
+  log_recs.delete();
+  force_ans(2, l, ST_I, 1, 1);
+  env.leave_checks(env.agents[2]);
+  env.agents[2].faults_total++;
+  since = mhn_log::cycle;
+  write_after_loss(`MHN_OP_WRITE_UNIQUE_FULL, l, '1, tw, v);
+  while (snoops_seen(2, `MHN_SNP_MAKE_INVALID, l, since) == 0 && mhn_log::cycle < since + 300) step(1);
+  foreach (env.agents[2].rx[i])
+    if (!got && env.agents[2].rx[i].ch == CH_SNP && env.agents[2].rx[i].line == l && env.agents[2].rx[i].cycle >= since) begin
+      snoop = env.agents[2].rx[i];
+      got = 1;
+    end
+  check(got && snoop.opcode == `MHN_SNP_MAKE_INVALID, $sformatf("%s: the owner got SnpMakeInvalid", what));
+  check_write_after_loss(tw, v, '1, since, what);
+  ans = port_cycle_of(1, CH_DAT, cfg.slot_nid[2], `MHN_DAT_SNP_RESP_DATA, -1, since);
+  check(ans >= 0, $sformatf("%s: the owner answered SnpRespData", what));
+  step(100);
+  drain_log();
+  expect_record(`MHN_FC_DIRTY_CLAIM, cfg.slot_nid[2], ans, what);
+  void'(records_of(`MHN_FC_DIRTY_CLAIM, cfg.slot_nid[2], found));
+  if (found.size() != 0) check_entry_record(found[0], tw, `MHN_DAT_SNP_RESP_DATA, snoop.txn, {what, ": DIRTY_CLAIM"});
+  expect_record(`MHN_FC_OWNER_LOST, cfg.slot_nid[2], ans, what);
+  void'(records_of(`MHN_FC_OWNER_LOST, cfg.slot_nid[2], found));
+  if (found.size() != 0) check_entry_record(found[0], tw, `MHN_OP_WRITE_UNIQUE_FULL, tw.txnid, {what, ": OWNER_LOST"});
+  drain();
+  check_memory();
+endtask
+
 // DISPATCH
 task run_test(string name);
   case (name)
     "lost_owner_write_quarantine": test_lost_owner_write_quarantine();
     "lost_owner_write_timeout": test_lost_owner_write_timeout();
+    "lost_owner_write_claim": test_lost_owner_write_claim();
     default: super.run_test(name);
   endcase
 endtask
