@@ -1079,13 +1079,18 @@ function void mhn_agent::pull_data(txn_t key, dat_t d);
   ns = d.resp == `MHN_ST_UC_PD ? ST_UD : d.resp == `MHN_ST_UC ? ST_UC : ST_SC;
   if (state(p.line) != ST_I) bad($sformatf("DataPull data while the line is %s",
                                            st_name(state(p.line))));
-  if (d.resperr == `MHN_ERR_OK) begin
-    string why = env.golden.check_read(p.line, p.golden_lo, p.data, '1, p.poison, 0);
-    if (why != "") bad($sformatf("DataPull data for %011h: %s", p.line, why));
+  // Data with an error is not kept unless it carries the dirty line
+  if (d.resperr == `MHN_ERR_OK || d.resp == `MHN_ST_UC_PD) begin
+    if (d.resperr == `MHN_ERR_OK) begin
+      string why = env.golden.check_read(p.line, p.golden_lo, p.data, '1, p.poison, 0);
+      if (why != "") bad($sformatf("DataPull data for %011h: %s", p.line, why));
+    end
     line(p.line).data = p.data;
     line(p.line).poison = p.poison;
     if (st_unique(ns)) env.golden.holder_value(p.line, p.data, '1, p.poison != 0 || dead);
     set_state(p.line, ns);
+    // bytes of a failed fill read are not the line's
+    if (d.resperr != `MHN_ERR_OK) env.golden.make_unknown(p.line, 1);
   end
   line(p.line).pull_pending = 0;
   r.opcode = `MHN_RSP_COMP_ACK;
