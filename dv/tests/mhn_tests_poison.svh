@@ -82,6 +82,26 @@ function void check_entry_record(log_rec_t r, mhn_txn t, int opcode, int txn, st
   check(r.src_valid, $sformatf("%s: record has a source", what));
 endfunction
 
+// The two beats of the CompData a slot received for a line from a cycle on
+function int comp_data_of(int slot, laddr_t l, int since, ref rx_rec_t found[$]);
+  found.delete();
+  foreach (env.agents[slot].rx[i]) begin
+    rx_rec_t r = env.agents[slot].rx[i];
+    if (r.ch == CH_DAT && r.opcode == `MHN_DAT_COMP_DATA && r.line == l && r.cycle >= since)
+      found.push_back(r);
+  end
+  return found.size();
+endfunction
+
+// The stash snoop a slot received for a line, and whether it pulled
+function bit pulled(int slot, laddr_t l, int opcode, int since);
+  foreach (env.agents[slot].rx[i]) begin
+    rx_rec_t r = env.agents[slot].rx[i];
+    if (r.ch == CH_SNP && r.opcode == opcode && r.line == l && r.cycle >= since) return r.ans.pull;
+  end
+  return 0;
+endfunction
+
 // LOST OWNER, THEN A WRITEUNIQUE
 // The line of a lost owner is posted poisoned, and R's write follows it to
 // memory, so memory ends with R's bytes and the poison its chunks merge to.
@@ -289,12 +309,88 @@ task test_lost_owner_write_claim();
   check_memory();
 endtask
 
+// WRITEUNIQUEFULLSTASH THAT DISCARDED AN OWNER'S COPY
+// Every enable is set but byte b. The owner's dirty copy is discarded, so
+// chunk b/8 is poisoned, in the line the stashee pulls and in memory for
+// the plain WriteUniqueFull.
+task stash_discard_case(int b, bit stash);
+  mhn_txn tw;
+  mhn_txn t;
+  mhn_req_opts o;
+  rx_rec_t cd[$];
+  laddr_t l = fresh_line();
+  line_t old;
+  line_t w = env.rng.line();
+  bemask_t be = ~(64'd1 << b);
+  poison_t expect_pz = 8'd1 << (b / 8);
+  poison_t pz;
+  int since;
+  int n = 0;
+  string what = $sformatf("%s, byte %0d clear", stash ? "WriteUniqueFullStash" : "WriteUniqueFull", b);
+
+  own_dirty(0, l, old);
+  env.golden.make_unknown(l, 1);
+  env.agents[1].pull_policy = 1;
+  env.agents[16].hold_wdata = 1;
+  o = opts();
+  o.has_data = 1;
+  o.data = w;
+  if (stash) o.stash_slot = 1;
+  since = mhn_log::cycle;
+  tw = env.agents[16].issue(stash ? `MHN_OP_WRITE_UNIQUE_FULL_STASH : `MHN_OP_WRITE_UNIQUE_FULL, pa_of(l), o);
+  wait_dbid(tw);
+  take_held(16, tw);
+  env.agents[16].hold_wdata = 0;
+  tw.wbe = be;
+  env.agents[16].send_wdata(tw);
+  wait_done(tw);
+  check(tw.done && tw.comp_err == `MHN_ERR_OK, $sformatf("%s: the write completes OK", what));
+  expect_snoops(0, `MHN_SNP_MAKE_INVALID, l, since, 1, what);
+  expect_state(0, l, ST_I, {what, ": owner's copy discarded"});
+  if (stash) begin
+    while (env.agents[1].state(l) == ST_I && n < 2000) begin
+      step(1);
+      n++;
+    end
+    check(pulled(1, l, `MHN_SNP_MAKE_INVALID_STASH, since), $sformatf("%s: the stashee pulled the line", what));
+    check(comp_data_of(1, l, since, cd) == 2, $sformatf("%s: the stashee got two CompData beats", what));
+    foreach (cd[i])
+      check(cd[i].resp == `MHN_ST_UC_PD && cd[i].resperr == `MHN_ERR_OK,
+            $sformatf("%s: CompData %s RespErr %0d (expected UC_PD OK)", what, resp_name(cd[i].resp), cd[i].resperr));
+    expect_state(1, l, ST_UD, what);
+    pz = env.agents[1].line(l).poison;
+    check(pz == expect_pz, $sformatf("%s: the stashee's line has poison %02h (expected %02h)", what, pz, expect_pz));
+    check(same_bytes(env.agents[1].line(l).data, w, be), $sformatf("%s: the stashee holds R's bytes", what));
+    step(50);
+    check(env.mem.writes_to(l) == 0, $sformatf("%s: the pulled line is not written to memory", what));
+    req(1, `MHN_OP_WRITE_BACK_FULL, l, t);
+    check(t.done, $sformatf("%s: the stashee writes the line back", what));
+  end
+  env.golden.make_unknown(l, 1);
+  mem_settle();
+  pz = env.mem.read_poison(l);
+  check(pz == expect_pz, $sformatf("%s: memory poison %02h (expected %02h)", what, pz, expect_pz));
+  check(same_bytes(mem_line(l), w, be), $sformatf("%s: memory holds R's bytes", what));
+endtask
+
+task test_stash_full_discard_poison();
+  int bytes[4] = '{5, 30, 33, 60};
+  bring_up();
+  foreach (bytes[i]) begin
+    stash_discard_case(bytes[i], 1);
+    stash_discard_case(bytes[i], 0);
+  end
+  drain();
+  check_memory();
+endtask
+
 // DISPATCH
 task run_test(string name);
   case (name)
     "lost_owner_write_quarantine": test_lost_owner_write_quarantine();
     "lost_owner_write_timeout": test_lost_owner_write_timeout();
     "lost_owner_write_claim": test_lost_owner_write_claim();
+    "stash_full_discard_poison": test_stash_full_discard_poison();
     default: super.run_test(name);
   endcase
 endtask
