@@ -384,6 +384,88 @@ task test_stash_full_discard_poison();
   check_memory();
 endtask
 
+// PULLED WRITEUNIQUEPTLSTASH WHOSE FILL READ FAILS
+// Chunks 0, 2 and 3 are written whole, chunks 1 and 4 in part and 5 to 7
+// not at all, so the pulled line has poison f2. The stashee's writeback
+// keeps that poison in memory.
+task stash_fill_error_case(bit [1:0] rresp, bit [1:0] beats);
+  mhn_txn tw;
+  mhn_txn t;
+  mhn_req_opts o;
+  rx_rec_t cd[$];
+  laddr_t l = fresh_line();
+  line_t w = env.rng.line();
+  bemask_t be = byte_range_mask(0, 8) | byte_range_mask(8, 4) | byte_range_mask(16, 16) | byte_range_mask(36, 2);
+  poison_t expect_pz = 8'hF2;
+  bit [1:0] expect_err = (rresp == 2'b11) ? `MHN_ERR_NDERR : `MHN_ERR_DERR;
+  poison_t pz;
+  int since;
+  int reads = 0;
+  int n = 0;
+  int errs0 = axi_faults_logged(`MHN_FC_AXI_RD_ERR);
+  string what = $sformatf("%s on beats %b", rresp == 2'b11 ? "DECERR" : "SLVERR", beats);
+
+  env.mem.rd_err_once[l] = rresp;
+  env.mem.rd_err_beats_once[l] = beats;
+  env.agents[3].pull_policy = 1;
+  o = opts();
+  o.stash_slot = 3;
+  o.has_data = 1;
+  o.data = w;
+  o.be = be;
+  since = mhn_log::cycle;
+  req(16, `MHN_OP_WRITE_UNIQUE_PTL_STASH, l, tw, o);
+  while (env.agents[3].state(l) == ST_I && n < 2000) begin
+    step(1);
+    n++;
+  end
+  step(50);
+  env.golden.make_unknown(l, 1);
+
+  check(pulled(3, l, `MHN_SNP_UNIQUE_STASH, since), $sformatf("%s: the stashee pulled the line", what));
+  foreach (env.mem.rd_log[i])
+    if (env.mem.rd_log[i].addr[47:6] == l && env.mem.rd_log[i].accept_cycle >= since) begin
+      reads++;
+      check(env.mem.rd_log[i].resp == rresp, $sformatf("%s: the fill read got RRESP %b", what, env.mem.rd_log[i].resp));
+    end
+  check(reads == 1, $sformatf("%s: one memory read fills the line (%0d)", what, reads));
+  check(!env.mem.rd_err_once.exists(l), $sformatf("%s: the error was given", what));
+  check(comp_data_of(3, l, since, cd) == 2, $sformatf("%s: the stashee got two CompData beats", what));
+  foreach (cd[i])
+    check(cd[i].resp == `MHN_ST_UC_PD && cd[i].resperr == expect_err,
+          $sformatf("%s: CompData %s RespErr %0d (expected UC_PD %0d)", what, resp_name(cd[i].resp), cd[i].resperr,
+                    expect_err));
+  expect_state(3, l, ST_UD, what);
+  pz = env.agents[3].line(l).poison;
+  check(pz == expect_pz, $sformatf("%s: the stashee's line has poison %02h (expected %02h)", what, pz, expect_pz));
+  check(same_bytes(env.agents[3].line(l).data, w, be), $sformatf("%s: the stashee holds R's bytes", what));
+  check(env.mem.writes_to(l) == 0, $sformatf("%s: the pulled line is not written to memory", what));
+  check(tw.done && !tw.rejected, $sformatf("%s: the write completes", what));
+
+  // the stashee's writeback
+  req(3, `MHN_OP_WRITE_BACK_FULL, l, t);
+  check(t.done, $sformatf("%s: the stashee writes the line back", what));
+  mem_settle();
+  pz = env.mem.read_poison(l);
+  check(env.mem.writes_to(l) == 1, $sformatf("%s: one memory write, the writeback", what));
+  check(pz == expect_pz, $sformatf("%s: memory poison %02h after the writeback (expected %02h)", what, pz, expect_pz));
+  check(same_bytes(mem_line(l), w, be), $sformatf("%s: memory holds R's bytes", what));
+  step(100);
+  drain_log();
+  check(axi_faults_logged(`MHN_FC_AXI_RD_ERR) == errs0 + 1, $sformatf("%s: one AXI_RD_ERR logged", what));
+endtask
+
+task test_stash_fill_error_poison();
+  bring_up();
+  stash_fill_error_case(2'b10, 2'b01);
+  stash_fill_error_case(2'b10, 2'b10);
+  stash_fill_error_case(2'b10, 2'b11);
+  stash_fill_error_case(2'b11, 2'b11);
+  stash_fill_error_case(2'b11, 2'b10);
+  drain();
+  check_memory();
+endtask
+
 // DISPATCH
 task run_test(string name);
   case (name)
@@ -391,6 +473,7 @@ task run_test(string name);
     "lost_owner_write_timeout": test_lost_owner_write_timeout();
     "lost_owner_write_claim": test_lost_owner_write_claim();
     "stash_full_discard_poison": test_stash_full_discard_poison();
+    "stash_fill_error_poison": test_stash_fill_error_poison();
     default: super.run_test(name);
   endcase
 endtask
