@@ -127,25 +127,34 @@ task check_write_after_loss(mhn_txn tw, line_t v, bemask_t be, int since, string
   foreach (w[i])
     mhn_log::info($sformatf("%s: AXI write %0d of line %011h AW %0d B %0d WSTRB %016h WUSER %02h", what, i, l,
                             spec_cycle(w[i].aw_cycle), spec_cycle(w[i].b_cycle), w[i].strb, w[i].user));
-  check(w.size() == 2, $sformatf("%s: two AXI writes of the line, the poisoned line and R's (%0d)", what, w.size()));
-  if (w.size() >= 1)
+  // The poisoned line goes first. Collapse may cancel it into R's write,
+  // which then strobes the whole line with the merged poison.
+  check(w.size() == 1 || w.size() == 2,
+        $sformatf("%s: one or two AXI writes of the line (%0d)", what, w.size()));
+  if (w.size() == 2)
     check(w[0].strb == '1 && w[0].user == '1,
           $sformatf("%s: the first write is the poisoned line, WSTRB %016h WUSER %02h (expected all set)", what,
                     w[0].strb, w[0].user));
-  if (w.size() >= 2) begin
-    check((w[1].strb & be) == be, $sformatf("%s: the second write strobes R's bytes (WSTRB %016h, R's %016h)", what,
-                                            w[1].strb, be));
-    check(same_bytes(w[1].data, v, be), $sformatf("%s: the second write carries R's bytes", what));
-    check((w[1].user & full_chunks(be)) == 0,
-          $sformatf("%s: the second write has WUSER clear on the chunks R wrote whole (WUSER %02h, chunks %02h)",
-                    what, w[1].user, full_chunks(be)));
-    check((w[1].user & user_need & touched_chunks(w[1].strb)) == (user_need & touched_chunks(w[1].strb)),
-          $sformatf("%s: the second write has WUSER set on the chunks R wrote in part (WUSER %02h, chunks %02h)",
-                    what, w[1].user, user_need));
+  if (w.size() == 1)
+    check(w[0].strb == '1 && w[0].user == expect_pz,
+          $sformatf("%s: the one write is R's line over the poisoned one, WSTRB %016h WUSER %02h (expected all set, %02h)",
+                    what, w[0].strb, w[0].user, expect_pz));
+  if (w.size() != 0) begin
+    mhn_axi_wr_rec last = w[w.size()-1];
+    check((last.strb & be) == be, $sformatf("%s: the last write strobes R's bytes (WSTRB %016h, R's %016h)", what,
+                                            last.strb, be));
+    check(same_bytes(last.data, v, be), $sformatf("%s: the last write carries R's bytes", what));
+    check((last.user & full_chunks(be)) == 0,
+          $sformatf("%s: the last write has WUSER clear on the chunks R wrote whole (WUSER %02h, chunks %02h)",
+                    what, last.user, full_chunks(be)));
+    check((last.user & user_need & touched_chunks(last.strb)) == (user_need & touched_chunks(last.strb)),
+          $sformatf("%s: the last write has WUSER set on the chunks R wrote in part (WUSER %02h, chunks %02h)",
+                    what, last.user, user_need));
+  end
+  if (w.size() == 2)
     check(w[0].b_cycle >= 0 && w[0].b_cycle <= w[1].aw_cycle,
           $sformatf("%s: R's write starts after the B of the poisoned line (AW %0d, B %0d)", what,
                     spec_cycle(w[1].aw_cycle), spec_cycle(w[0].b_cycle)));
-  end
   check(line_overlaps(l, since, what) == 0, $sformatf("%s: no two AXI accesses of the line outstanding together",
                                                       what));
 
