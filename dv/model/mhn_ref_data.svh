@@ -116,6 +116,7 @@ function automatic void apply_wu(rm_txn t, rm_line L);
   rm_mask_t k;
   rm_pois_t p;
   rm_mask_t need;
+  rm_mask_t lost = '0;
   bit full = t.r.op == `MHN_OP_WRITE_UNIQUE_FULL || t.r.op == `MHN_OP_WRITE_UNIQUE_FULL_STASH;
   rm_mask_t be = t.wd_cancel ? '0 : t.wbe;
   line_data(t, L, d, k, p);
@@ -127,18 +128,23 @@ function automatic void apply_wu(rm_txn t, rm_line L);
     for (int c = 0; c < 8; c++)
     if (be[c*8+:8] != 8'hFF) begin
       rm_set_pois(p, c);
-      k[c*8+:8] = '0;
+      lost[c*8+:8] = ~be[c*8+:8];
       need[c*8+:8] = 8'hFF;
     end
   end
   if (t.stash_slot >= 0) begin
-    // hold the line for the offer; memory fills what is still unknown
+    // hold the line for the offer; memory fills what is still unknown. A
+    // pulled line keeps R's bytes of a lost chunk, and its other bytes are
+    // not checked.
     t.wu_d = d;
-    t.wu_k = k;
+    t.wu_k = k & ~lost;
     t.wu_p = p;
     t.wu_need = need;
+    t.wu_own = be;
+    if (t.got_sdata) t.wu_own |= t.sdk;
+    t.wu_lost = lost;
     L.val = d;
-    L.vk = k;
+    L.vk = t.wu_k;
     L.vp = p;
     L.newer = 0;
     t.wu_ready = 1;
@@ -146,9 +152,18 @@ function automatic void apply_wu(rm_txn t, rm_line L);
     wu_stash_step(t);
     return;
   end
+  for (int c = 0; c < 8; c++) if (lost[c*8+:8] != 0) k[c*8+:8] = '0;
   void'(post_line(t, L, d, k, p, need, 1));
   L.newer = 0;
   t.w_applied = 1;
+endfunction
+
+// A posted offer is checked as the plain WriteUnique: a lost chunk is
+// unknown as a whole
+function automatic rm_mask_t wu_post_known(rm_txn t);
+  rm_mask_t k = t.wu_k;
+  for (int c = 0; c < 8; c++) if (t.wu_lost[c*8+:8] != 0) k[c*8+:8] = '0;
+  return k;
 endfunction
 
 // Offer of a WriteUnique*Stash: post on decline, pull once whole
@@ -156,7 +171,7 @@ function automatic void wu_stash_step(rm_txn t);
   rm_line L = get_line(t.line);
   if (!t.wu_ready || t.wu_posted) return;
   if (t.declined) begin
-    void'(post_line(t, L, t.wu_d, t.wu_k, t.wu_p, t.wu_need, 1));
+    void'(post_line(t, L, t.wu_d, wu_post_known(t), t.wu_p, t.wu_need, 1));
     t.wu_posted = 1;
     return;
   end
@@ -170,15 +185,17 @@ function automatic void wu_stash_step(rm_txn t);
       // the second lookup finds the stashee quarantined: declined offer
       refuse_pull(t);
       t.declined = 1;
-      void'(post_line(t, L, t.wu_d, t.wu_k, t.wu_p, t.wu_need, 1));
+      void'(post_line(t, L, t.wu_d, wu_post_known(t), t.wu_p, t.wu_need, 1));
       t.wu_posted = 1;
       return;
     end
     if (t.mem_err) begin
-      // chunks that needed memory bytes are poisoned
-      for (int c = 0; c < 8; c++) if (t.wu_k[c*8+:8] != 8'hFF) rm_set_pois(t.wu_p, c);
-      t.wu_err = `MHN_ERR_DERR;
+      // every chunk that needed memory bytes is poisoned, whichever beat
+      // failed, and DECERR on either beat gives NDERR
+      for (int c = 0; c < 8; c++) if ((t.wu_own[c*8+:8] | t.wu_lost[c*8+:8]) != 8'hFF) rm_set_pois(t.wu_p, c);
+      t.wu_err = t.mem_err_code;
     end
+    t.wu_k &= ~t.wu_lost;
     L.val = t.wu_d;
     L.vk  = t.wu_k;
     L.vp  = t.wu_p;

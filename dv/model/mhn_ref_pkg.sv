@@ -808,6 +808,8 @@ package mhn_ref_pkg;
     rm_data_t           wu_d;
     rm_mask_t           wu_k;
     rm_pois_t           wu_p;
+    rm_mask_t           wu_own;  // bytes of the offer from R or snoop data
+    rm_mask_t           wu_lost;  // bytes of discarded chunks R did not write
     rm_data_t           old_d;  // atomic: line before the operation
     rm_mask_t           old_k;
     rm_pois_t           old_p;
