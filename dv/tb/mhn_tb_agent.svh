@@ -813,17 +813,17 @@ function void mhn_agent::recv_comp_data(mhn_txn t, dat_t d);
     bad($sformatf("CompData beat %0d twice for %s", d.dataid, t.describe()));
     return;
   end
+  // RespErr is per beat, so only the other fields must agree
   if (!first) begin
-    if (d.resp != t.rresp || d.resperr != t.rresperr || d.src != t.rsrc || d.dbid != t.rdbid ||
-        d.homenid != t.home)
-      bad($sformatf("CompData beats of %s disagree in Resp, RespErr, SrcID, DBID or HomeNID",
-                    t.describe()));
+    if (d.resp != t.rresp || d.src != t.rsrc || d.dbid != t.rdbid || d.homenid != t.home)
+      bad($sformatf("CompData beats of %s disagree in Resp, SrcID, DBID or HomeNID", t.describe()));
   end
   if (t.expect_reject && first) bad($sformatf("malformed %s answered with CompData", t.describe()));
   t.any_response = 1;
   t.beats[d.dataid] = 1;
   t.rresp = d.resp;
-  t.rresperr = d.resperr;
+  if (first || d.resperr != `MHN_ERR_OK) t.rresperr = d.resperr;
+  t.rresperr_beat[d.dataid] = d.resperr;
   t.rsrc = d.src;
   t.rdbid = d.dbid;
   t.home = (d.src == env.cfg.home_nid) ? d.src : d.homenid;

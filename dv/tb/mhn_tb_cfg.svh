@@ -149,7 +149,8 @@ class mhn_txn;
   bemask_t rbe;
   poison_t rpoison;
   bit [2:0] rresp;
-  bit [1:0] rresperr;
+  bit [1:0] rresperr;  // an error of either beat, else OK
+  bit [1:0] rresperr_beat[2];
   nid_t rsrc;
   txn_t rdbid;
   bit [2:0] comp_resp;
