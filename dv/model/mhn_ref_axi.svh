@@ -187,6 +187,18 @@ function automatic void learn_mem(rm_line L, bit beat, bit [255:0] data, bit [3:
   end
 endfunction
 
+// An AXI fault names the entry of the access with its request's opcode and
+// TxnID. An entry with no request (a back-invalidation) shows 0 in both.
+function automatic void axi_fault_entry(rm_fault f, rm_txn t);
+  fault_entry(f, t, 0);
+  if (t.bi) begin
+    f.op = 0;
+    f.txn = 0;
+    f.op_known = 1;
+    f.txn_known = 1;
+  end
+endfunction
+
 function automatic void axi_r(int id, bit [255:0] data, bit [1:0] resp, bit last, bit [3:0] user);
   rm_axr a;
   rm_line L;
@@ -213,6 +225,7 @@ function automatic void axi_r(int id, bit [255:0] data, bit [1:0] resp, bit last
   if (a.err) begin
     rm_fault f = predict(`MHN_FC_AXI_RD_ERR, 0, 0, 0, what);
     f.nid_known = 1;
+    if (a.t != null) axi_fault_entry(f, a.t);
   end
   if (a.t != null) begin
     a.t.ar_done = 1;
@@ -574,6 +587,7 @@ function automatic void write_error(rm_line L, rm_axw w, string what);
     return;
   end
   f = predict(`MHN_FC_AXI_WR_ERR, 0, 0, 0, what);
+  if (w.vers.size() != 0 && w.vers[0].owner != null) axi_fault_entry(f, w.vers[0].owner);
   L.err_v = 1;
   L.err_c = cyc;
   L.err_seq = L.wseq;

@@ -18,6 +18,7 @@ function automatic rm_wver post_line(rm_txn t, rm_line L, rm_data_t d, rm_mask_t
   v = post_version(L, d, k, p, need, coherent_too);
   v.c_req = t.c_req;
   v.owner_id = t.id;
+  v.owner = t;
   t.n_ver++;
   return v;
 endfunction

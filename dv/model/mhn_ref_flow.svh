@@ -525,6 +525,7 @@ function automatic bit convert_to_bi(rm_txn t);
   if (t.got_sdata && t.spd && !t.posted_pd) begin
     rm_wver v = post_version(L, t.sdata, t.sdk, t.sdp, t.sneed, 1);
     v.owner_id = b.id;
+    v.owner = b;
     b.posted_pd = 1;
   end
   foreach (faults[i]) if (faults[i].tx == t) faults[i].tx = b;

@@ -646,6 +646,7 @@ package mhn_ref_pkg;
     int unsigned       c_req;  // REQ of the request that posted it
     bit                rewrite;  // poisoned rewrite after a write error
     int                owner_id;  // request that posted it
+    rm_txn             owner;  // entry whose AXI write it is, when known
     bit          [1:0] b_code;
     int unsigned       c_b;  // cycle of its B response
   endclass

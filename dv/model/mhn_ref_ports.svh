@@ -1038,6 +1038,7 @@
         rm_wver v = post_version(L, d, k, p, need, 1);
         // a back-invalidation counts toward the chain cap until its write is posted
         if (t.bi) v.owner_id = t.id;
+        v.owner = t;
         t.posted_pd = 1;
       end else if (t.discard) begin
         // sent to R at most, never written: memory keeps its value
