@@ -1,3 +1,5 @@
+typedef class mhn_axi_rd_rec;
+
 class mhn_axi_burst;
   static int next_seq;
   int seq;
@@ -10,6 +12,9 @@ class mhn_axi_burst;
   int ready;
   bit [1:0] resp;
   bit [1:0] resp_beats = 2'b11;  // beats in burst order that carry resp
+  bit [3:0] resp_pair;  // RRESP of beat 0 in bits 1:0, of beat 1 in bits 3:2
+  bit pair_v;
+  mhn_axi_rd_rec rec;
   int accept_cycle;
   int first_valid_cycle;
   int done_cycle;
@@ -41,6 +46,7 @@ class mhn_axi_rd_rec;
   bit [5:0] id;
   bit [47:0] addr;
   bit [1:0] resp;
+  int beat_cycle[2] = '{-1, -1};  // R handshake of each beat, in burst order
 endclass
 
 typedef struct {
@@ -75,6 +81,7 @@ class mhn_axi_mem;
   // only in the beats of rd_err_beats_once when the line is listed there
   bit [1:0] rd_err_once[laddr_t];
   bit [1:0] rd_err_beats_once[laddr_t];
+  bit [3:0] rd_pair_once[laddr_t];  // RRESP of each beat of the next read
   bit [1:0] wr_err_once[laddr_t];
   bit wr_err_keeps_data = 0;
   // writes to these lines do not issue B while set
@@ -235,9 +242,15 @@ class mhn_axi_mem;
           b.resp_beats = rd_err_beats_once[p.araddr[47:6]];
           rd_err_beats_once.delete(p.araddr[47:6]);
         end
+      end else if (rd_pair_once.exists(p.araddr[47:6])) begin
+        b.resp_pair = rd_pair_once[p.araddr[47:6]];
+        b.pair_v = 1;
+        b.resp = b.resp_pair[1:0] | b.resp_pair[3:2];
+        rd_pair_once.delete(p.araddr[47:6]);
       end else if (env.cfg.rd_err_pm != 0 && rng.permille(env.cfg.rd_err_pm)) begin
         b.resp = rng.pct(50) ? 2'b10 : 2'b11;
       end
+      b.rec = r;
       rq.push_back(b);
       r.valid_cycle = ar_valid_since;
       r.accept_cycle = cyc;
@@ -302,6 +315,7 @@ class mhn_axi_mem;
     // R handshake
     if (p.rvalid && p.rready) begin
       n_rbeats++;
+      if (r_cur.beat < 2) r_cur.rec.beat_cycle[r_cur.beat] = cyc;
       r_cur.beat++;
       if (r_cur.beat > r_cur.len && r_cur.resp != 0) rd_err_cycles.push_back(cyc);
       if (r_cur.beat > r_cur.len) begin
@@ -395,7 +409,8 @@ class mhn_axi_mem;
         bit [47:0] a = {r_cur.addr[47:6], 6'd0} + 48'(((int'(r_cur.addr[5]) + r_cur.beat) % 2) * 32);
         p.rvalid = 1;
         p.rid = r_cur.id;
-        p.rresp = r_cur.resp_beats[r_cur.beat] ? r_cur.resp : 2'b00;
+        p.rresp = r_cur.pair_v ? r_cur.resp_pair[2*(r_cur.beat%2)+:2] :
+            r_cur.resp_beats[r_cur.beat] ? r_cur.resp : 2'b00;
         p.rlast = r_cur.beat == r_cur.len;
         for (int k = 0; k < 4; k++) begin
           bit [44:0] w = a[47:3] + 45'(k);
