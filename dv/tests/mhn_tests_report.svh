@@ -7,6 +7,7 @@ class mhn_tests_report extends mhn_tests_poison;
 // KNOBS PER TEST
 function void configure_test(string name);
   super.configure_test(name);
+  if (name == "compack_before_grant") cfg.untrusted = 32'h0000_0002;
   if (name == "axi_record_fields") cfg.n_io = 4;
 endfunction
 
@@ -43,12 +44,256 @@ function int answer_port(nid_t node, int txn, int since);
   return (r < d) ? r : d;
 endfunction
 
+// First AXI read of a line accepted from a cycle on
+function mhn_axi_rd_rec read_of(laddr_t l, int since);
+  foreach (env.mem.rd_log[k])
+    if (env.mem.rd_log[k].addr[47:6] == l && env.mem.rd_log[k].accept_cycle >= since) return env.mem.rd_log[k];
+  return null;
+endfunction
+
 // The records of a class from a node popped since index first
 function void records_from(int first, int cls, nid_t src, ref log_rec_t found[$]);
   found.delete();
   for (int i = first; i < log_recs.size(); i++)
     if (log_recs[i].cls == cls && log_recs[i].src_valid && log_recs[i].src == src) found.push_back(log_recs[i]);
 endfunction
+
+// COMPACK BEFORE THE GRANT
+// Slot 2 is R in every case. Each case finds the entry index i from the
+// first SNP (its TxnID) or from the DBIDResp, sends CompAck i on the
+// acknowledgement lane in the phase named, and then lets R go on as a
+// well-behaved requester, which sends its real CompAck after the grant.
+typedef enum int {
+  EARLY_OWNER = 0,  // the owner's non-forwarding snoop is unanswered
+  EARLY_SHARERS = 1,  // snoops to sharers are unanswered
+  EARLY_MEMORY = 2,  // every answer and the AXI read are out, the R beats are not
+  EARLY_ANSWERS = 5,  // every answer is in, three cycles before the CompAck
+  EARLY_WDATA = 3,  // a write waits for its data
+  EARLY_FWD = 4  // a trusted owner forwarded, its SnpRespFwded is not in
+} early_e;
+
+int early_faults;  // UNEXP_RSP faults of slot 2 so far
+
+task early_ack(string what, early_e phase, mhn_txn t, int snooped[$]);
+  nid_t r_nid = cfg.slot_nid[2];
+  int since = mhn_log::cycle;
+  int first = log_recs.size();
+  int s = -1;
+  int i = -1;
+  int ack;
+  int grant;
+  int acks;
+  log_rec_t found[$];
+  laddr_t l = t.line;
+
+  // the entry index
+  if (phase == EARLY_WDATA) begin
+    wait_dbid(t);
+    i = t.dbid;
+    s = port_cycle_of(0, CH_RSP, r_nid, `MHN_RSP_DBID_RESP, t.txnid, since);
+  end else if (phase != EARLY_FWD) wait_snoop(cfg.slot_nid[snooped[0]], l, since, s, i);
+  check(phase == EARLY_FWD || i >= 0 && i < `MHN_TRK_N,
+        $sformatf("%s: entry index %0d seen at the port in cycle %0d", what, i, s));
+
+  // the early CompAck
+  if (phase == EARLY_MEMORY || phase == EARLY_ANSWERS) begin
+    int n = 0;
+    bit all_in;
+    do begin
+      step(1);
+      n++;
+      all_in = 1;
+      foreach (snooped[k]) if (answer_port(cfg.slot_nid[snooped[k]], i, since) < 0) all_in = 0;
+      if (phase == EARLY_MEMORY && read_of(l, since) == null) all_in = 0;
+    end while (!all_in && n < 400);
+    if (phase == EARLY_MEMORY) step(4);
+  end
+  if (phase != EARLY_FWD && i >= 0) begin
+    send_rsp_now(2, `MHN_RSP_COMP_ACK, txn_t'(i));
+    step(4);
+    if (phase == EARLY_WDATA) env.agents[2].hold_wdata = 0;
+  end
+  wait_done(t, 3000);
+  if (!t.done) give_up(2, t);
+  step(100);
+  drain_log();
+
+  // the phase in which the CompAck arrived
+  if (phase == EARLY_FWD) begin
+    int fwded;
+    i = t.rdbid;
+    ack = port_cycle_of(1, CH_RSP, r_nid, `MHN_RSP_COMP_ACK, i, since);
+    fwded = port_cycle_of(1, CH_RSP, cfg.slot_nid[snooped[0]], `MHN_RSP_SNP_RESP_FWDED, i, since);
+    check(t.done && t.rsrc == cfg.slot_nid[snooped[0]], $sformatf("%s: the owner forwarded CompData to R", what));
+    check(ack >= 0 && fwded > ack, $sformatf("%s: CompAck in cycle %0d, before SnpRespFwded in cycle %0d", what, ack,
+                                             fwded));
+  end else begin
+    ack = port_cycle_of(1, CH_RSP, r_nid, `MHN_RSP_COMP_ACK, i, since);
+    check(ack > s, $sformatf("%s: early CompAck %0d in cycle %0d, after its entry showed in cycle %0d", what, i, ack,
+                             s));
+    if (phase == EARLY_WDATA) grant = port_cycle_of(1, CH_DAT, r_nid, -1, i, since);
+    else if (op_is_read(t.op)) grant = port_cycle_of(0, CH_DAT, r_nid, `MHN_DAT_COMP_DATA, t.txnid, since);
+    else grant = port_cycle_of(0, CH_RSP, r_nid, `MHN_RSP_COMP, t.txnid, since);
+    check(grant < 0 || grant > ack, $sformatf("%s: CompAck in cycle %0d, before the %s in cycle %0d", what, ack,
+                                             phase == EARLY_WDATA ? "write data" : "grant", grant));
+    foreach (snooped[k]) begin
+      int a = answer_port(cfg.slot_nid[snooped[k]], i, since);
+      if (phase == EARLY_MEMORY || phase == EARLY_ANSWERS)
+        check(a >= 0 && a < ack, $sformatf("%s: slot %0d answered in cycle %0d, before the CompAck", what, snooped[k],
+                                          a));
+      else
+        check(a > ack, $sformatf("%s: slot %0d answered in cycle %0d, after the CompAck", what, snooped[k], a));
+    end
+    if (phase == EARLY_MEMORY) begin
+      mhn_axi_rd_rec rd = read_of(l, since);
+      check(rd != null && rd.accept_cycle < ack && rd.beat_cycle[0] > ack,
+            $sformatf("%s: the memory read went out before the CompAck, its data came after", what));
+    end
+  end
+
+  // R is served and acknowledges
+  check(t.done && !t.rejected, $sformatf("%s: %s completes", what, t.describe()));
+  if (phase == EARLY_WDATA)
+    check(t.got_comp && t.comp_err == `MHN_ERR_OK, $sformatf("%s: the write gets Comp OK", what));
+  else if (op_is_read(t.op))
+    check(t.beats == 2'b11 && t.rresperr == `MHN_ERR_OK, $sformatf("%s: R gets its CompData", what));
+  else check(t.got_comp && t.comp_resp == `MHN_ST_UC, $sformatf("%s: R gets Comp UC", what));
+  acks = count_port(1, CH_RSP, r_nid, `MHN_RSP_COMP_ACK, i, since);
+  check(acks == (phase == EARLY_FWD || phase == EARLY_WDATA ? 1 : 2),
+        $sformatf("%s: %0d CompAcks %0d at the port", what, acks, i));
+
+  // the record
+  records_from(first, `MHN_FC_UNEXP_RSP, r_nid, found);
+  if (phase == EARLY_FWD) begin
+    check(found.size() == 0, $sformatf("%s: the CompAck is taken with no record (%0d UNEXP_RSP)", what, found.size()));
+  end else begin
+    early_faults++;
+    check(found.size() == 1, $sformatf("%s: one UNEXP_RSP record for the early CompAck (%0d)", what, found.size()));
+    foreach (found[k]) begin
+      check(found[k].trk_valid && found[k].trk == i,
+            $sformatf("%s: UNEXP_RSP names entry %0d (valid %0d, entry %0d)", what, i, found[k].trk_valid,
+                      found[k].trk));
+      check(found[k].opcode == `MHN_RSP_COMP_ACK && found[k].txn == i,
+            $sformatf("%s: UNEXP_RSP shows the CompAck's opcode and TxnID (%02h, %03h)", what, found[k].opcode,
+                      found[k].txn));
+      check(found[k].addr == pa_of(l), $sformatf("%s: UNEXP_RSP shows the entry's line (%012h)", what,
+                                                 found[k].addr));
+      check(found[k].repeats == 0 && found[k].chan == 0, $sformatf("%s: UNEXP_RSP REPEAT %0d, reserved bits %0d", what,
+                                                                   found[k].repeats, found[k].chan));
+      check(found[k].cyc >= spec_cycle(ack) && found[k].cyc <= spec_cycle(ack) + 64,
+            $sformatf("%s: UNEXP_RSP written %0d cycles after the CompAck", what, found[k].cyc - spec_cycle(ack)));
+    end
+  end
+  records_from(first, `MHN_FC_DUP_COMPACK, r_nid, found);
+  check(found.size() == 0, $sformatf("%s: no DUP_COMPACK for R's real CompAck", what));
+  records_from(first, `MHN_FC_COMPACK_TIMEOUT, r_nid, found);
+  check(found.size() == 0, $sformatf("%s: no COMPACK_TIMEOUT, R acknowledged its grant", what));
+  expect_class_count(`MHN_FC_UNEXP_RSP, early_faults, what);
+  expect_node_faults(2, early_faults, what);
+  expect_quarantined(2, 0, what);
+
+  // the line was released
+  begin
+    mhn_txn t2;
+    req(16, `MHN_OP_READ_ONCE, l, t2, null, 2000);
+    check(t2.done && !t2.rejected, $sformatf("%s: a later ReadOnce of the line is served", what));
+    if (!t2.done) give_up(16, t2);
+  end
+endtask
+
+// Each case starts from reset, so that a CompAck taken in the wrong phase
+// leaves nothing behind for the next case.
+task early_setup();
+  bring_up();
+  env.keep_port_log = 1;
+  apb_write(`MHN_REG_QUAR_THRESHOLD, 0);
+  early_faults = 0;
+  for (int s = 0; s < 4; s++) begin
+    env.agents[s].my_snoop_delay = -1;
+    env.agents[s].answer_rsp_delay = 0;
+  end
+endtask
+
+task test_compack_before_grant();
+  mhn_txn t;
+  laddr_t l;
+  line_t v;
+  int none[$];
+
+  // the untrusted owner gets SnpShared and answers 30 cycles later
+  early_setup();
+  cfg.rd_lat = 150;
+  l = fresh_line();
+  make_state(1, l, ST_UC);
+  env.agents[1].my_snoop_delay = 30;
+  t = env.agents[2].issue(`MHN_OP_READ_SHARED, pa_of(l));
+  early_ack("ReadShared, owner snoop open", EARLY_OWNER, t, '{1});
+  check(snoops_seen(1, `MHN_SNP_SHARED, l, t.issue_cycle) == 1, "the untrusted owner got SnpShared");
+
+  // ReadUnique, SnpUnique to two sharers
+  early_setup();
+  cfg.rd_lat = 40;
+  l = fresh_line();
+  make_state(1, l, ST_SC);
+  make_state(0, l, ST_SC);
+  env.agents[0].my_snoop_delay = 30;
+  env.agents[1].my_snoop_delay = 30;
+  t = env.agents[2].issue(`MHN_OP_READ_UNIQUE, pa_of(l));
+  early_ack("ReadUnique, sharer snoops open", EARLY_SHARERS, t, '{1, 0});
+
+  // CleanUnique and MakeUnique, one sharer snooped
+  early_setup();
+  l = fresh_line();
+  make_state(1, l, ST_SC);
+  make_state(2, l, ST_SC);
+  expect_state(2, l, ST_SC, "CleanUnique setup");
+  env.agents[1].my_snoop_delay = 30;
+  t = env.agents[2].issue(`MHN_OP_CLEAN_UNIQUE, pa_of(l));
+  early_ack("CleanUnique, sharer snoop open", EARLY_SHARERS, t, '{1});
+  early_setup();
+  l = fresh_line();
+  make_state(1, l, ST_SC);
+  env.agents[1].my_snoop_delay = 30;
+  t = env.agents[2].issue(`MHN_OP_MAKE_UNIQUE, pa_of(l));
+  early_ack("MakeUnique, sharer snoop open", EARLY_SHARERS, t, '{1});
+
+  // every answer in, the memory read outstanding
+  early_setup();
+  cfg.rd_lat = 150;
+  l = fresh_line();
+  make_state(1, l, ST_SC);
+  make_state(0, l, ST_SC);
+  t = env.agents[2].issue(`MHN_OP_READ_UNIQUE, pa_of(l));
+  early_ack("ReadUnique, memory read open", EARLY_MEMORY, t, '{1, 0});
+
+  // every answer just in, nothing sent yet
+  early_setup();
+  l = fresh_line();
+  make_state(1, l, ST_SC);
+  make_state(0, l, ST_SC);
+  t = env.agents[2].issue(`MHN_OP_READ_UNIQUE, pa_of(l));
+  early_ack("ReadUnique, answers just in", EARLY_ANSWERS, t, '{1, 0});
+  cfg.rd_lat = 40;
+
+  // a write waiting for its data
+  early_setup();
+  env.agents[2].hold_wdata = 1;
+  t = env.agents[2].issue(`MHN_OP_WRITE_UNIQUE_FULL, pa_of(fresh_line()));
+  early_ack("WriteUniqueFull, data open", EARLY_WDATA, t, none);
+
+  // allowed: a trusted owner forwarded and its SnpRespFwded comes late
+  early_setup();
+  l = fresh_line();
+  own_dirty(3, l, v);
+  force_ans(3, l, ST_SD, 0, 0, 1, `MHN_ST_SC);
+  env.agents[3].answer_rsp_delay = 30;
+  t = env.agents[2].issue(`MHN_OP_READ_SHARED, pa_of(l));
+  early_ack("ReadShared, SnpRespFwded open", EARLY_FWD, t, '{3});
+  env.agents[3].answer_rsp_delay = 0;
+  check(snoops_seen(3, `MHN_SNP_SHARED_FWD, l, t.issue_cycle) == 1, "the trusted owner got SnpSharedFwd");
+  drain();
+  check_memory();
+endtask
 
 // AXI FAULT RECORD FIELDS
 // Every field of one AXI fault record: no source, the entry of the access
@@ -202,6 +447,7 @@ endtask
 // DISPATCH
 task run_test(string name);
   case (name)
+    "compack_before_grant": test_compack_before_grant();
     "axi_record_fields": test_axi_record_fields();
     default: super.run_test(name);
   endcase
