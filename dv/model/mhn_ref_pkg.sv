@@ -907,6 +907,10 @@ package mhn_ref_pkg;
     bit                 optional;  // the slice may or may not log it
     bit                 addr_known;
     bit                 at_release;  // OWNER_LOST predicted at a release ask
+    bit                 rel_edge;  // flit fault near its node's release end
+    bit                 edge_rel_v;
+    int unsigned        c_edge_rel;  // end of that release, as the model saw it
+    int                 matched_fc;  // class of the record that took it
     string              why;
   endclass
 

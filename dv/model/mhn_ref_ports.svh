@@ -1312,6 +1312,8 @@
   function automatic void in_rsp(rm_rsp_s r, int lane);
     int s = slot_of(r.src);
     int n_before = -1;
+    bit at_edge = 0;
+    bit lately = 0;
     cur_chan = 2;
     cur_op = r.op;
     // the lane check comes before the source checks
@@ -1331,6 +1333,11 @@
         return;
       end
       n_before = faults.size();
+      at_edge = releasing[s];
+    end else if (released_lately(s)) begin
+      n_before = faults.size();
+      at_edge = 1;
+      lately = 1;
     end
     case (r.op)
       `MHN_RSP_COMP_ACK: in_compack(r, s);
@@ -1338,24 +1345,37 @@
       `MHN_RSP_SNP_RESP_FWDED: void'(in_snpresp(r.src, s, r.txn, AK_FWDED, r.resp, r.fwdstate, 0, r.dbid));
       default: in_fault(`MHN_FC_UNEXP_RSP, 0, r.src, r.txn, 0, $sformatf("RSP opcode %0h from a requester", r.op));
     endcase
-    if (n_before >= 0) refused_instead(n_before, r.src, r.txn, "RSP from a quarantined node");
+    if (n_before >= 0) refused_instead(n_before, r.src, r.txn, "RSP from a quarantined node", at_edge);
+    if (lately) edge_after(n_before, r.src, c_rel_done[s]);
   endfunction
 
   // A flit whose node's quarantine may not have landed is taken as
   // accepted, and the slice may refuse it instead. A fault of the taken
   // flit may then be logged as QUARANTINED, and a flit that gives no fault
   // when taken may still give one QUARANTINED record.
-  function automatic void refused_instead(int n_before, rm_nid_t src, rm_txn_t txn, string why);
+  function automatic void refused_instead(int n_before, rm_nid_t src, rm_txn_t txn, string why, bit at_edge = 0);
     bit any = 0;
     for (int i = n_before; i < faults.size(); i++)
       if (faults[i].nid == src && faults[i].fc != `MHN_FC_QUARANTINE) begin
         faults[i].alt[`MHN_FC_QUARANTINED] = 1;
+        faults[i].rel_edge = at_edge;
         any = 1;
       end
     if (!any) begin
       in_fault(`MHN_FC_QUARANTINED, 0, src, txn, 0, why);
       faults[$].optional = 1;
+      faults[$].rel_edge = at_edge;
     end
+  endfunction
+
+  // The faults of a flit taken just after a release end belong to that
+  // release, which the flit itself may quarantine the node again after
+  function automatic void edge_after(int n_before, rm_nid_t src, int unsigned c_rel);
+    for (int i = n_before; i < faults.size(); i++)
+      if (faults[i].rel_edge && faults[i].nid == src) begin
+        faults[i].edge_rel_v = 1;
+        faults[i].c_edge_rel = c_rel;
+      end
   endfunction
 
   // write data beat
@@ -1409,6 +1429,8 @@
   function automatic void in_dat(rm_dat_s d);
     int s = slot_of(d.src);
     int n_before = -1;
+    bit at_edge = 0;
+    bit lately = 0;
     cur_chan = 3;
     cur_op = d.op;
     if (s < 0) begin
@@ -1422,13 +1444,19 @@
         return;
       end
       n_before = faults.size();
+      at_edge = releasing[s];
+    end else if (released_lately(s)) begin
+      n_before = faults.size();
+      at_edge = 1;
+      lately = 1;
     end
     case (d.op)
       `MHN_DAT_COPY_BACK_WR_DATA, `MHN_DAT_NON_COPY_BACK_WR_DATA, `MHN_DAT_WRITE_DATA_CANCEL: in_wdata(d, s);
       `MHN_DAT_SNP_RESP_DATA, `MHN_DAT_SNP_RESP_DATA_PTL, `MHN_DAT_SNP_RESP_DATA_FWDED: in_snpdata(d, s);
       default: in_fault(`MHN_FC_UNEXP_DAT, 0, d.src, d.txn, 0, $sformatf("DAT opcode %0h from a requester", d.op));
     endcase
-    if (n_before >= 0) refused_instead(n_before, d.src, d.txn, "DAT from a quarantined node");
+    if (n_before >= 0) refused_instead(n_before, d.src, d.txn, "DAT from a quarantined node", at_edge);
+    if (lately) edge_after(n_before, d.src, c_rel_done[s]);
   endfunction
 
   // One beat of a snoop answer with data

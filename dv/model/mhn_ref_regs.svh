@@ -7,6 +7,9 @@ int unsigned n_log_unread_pop;
 int unsigned overflow_seen;
 int unsigned c_class_clear[32];
 int unsigned c_node_clear[32];
+int unsigned c_node_wclear[32];  // NODE_FAULTS writes only
+int unsigned c_rel_done[32];
+bit rel_done_v[32];
 bit [5:0] irq_en;
 int unsigned c_irq_en;
 int unsigned c_fault_clear;
@@ -24,6 +27,8 @@ function automatic void apb_reset();
   for (int i = 0; i < 32; i++) begin
     c_class_clear[i] = 0;
     c_node_clear[i]  = 0;
+    c_node_wclear[i] = 0;
+    rel_done_v[i] = 0;
   end
 endfunction
 
@@ -119,6 +124,46 @@ function automatic void release_done(int s);
   releasing[s] = 0;
   node_fault_n[s] = 0;
   c_node_clear[s] = cyc;
+  c_rel_done[s] = cyc;
+  rel_done_v[s] = 1;
+  release_edge_before(s);
+  foreach (faults[i])
+    if (faults[i].rel_edge && !faults[i].edge_rel_v && faults[i].src_valid && faults[i].nid == nt_nid[s]) begin
+      faults[i].edge_rel_v = 1;
+      faults[i].c_edge_rel = cyc;
+    end
+endfunction
+
+// RELEASE EDGE
+// An input judges a flit some cycles after its port cycle, and the ports
+// do not show when a release takes effect (a caching slot's sweep end is
+// seen only at a register read). A flit of the node valid at the port
+// within LOG_WINDOW cycles of the release end may therefore fall on either
+// side: refused as QUARANTINED, which the release clears from NODE_FAULTS,
+// or taken under its own class, which counts after the release.
+
+// A flit refused just before the end may have been taken after it instead
+function automatic void release_edge_before(int s);
+  foreach (faults[i]) begin
+    rm_fault f = faults[i];
+    if (f.matched || f.fc != `MHN_FC_QUARANTINED || !f.src_valid || f.nid != nt_nid[s]) continue;
+    if (f.chan < 2 || f.c_fault + LOG_WINDOW < cyc) continue;
+    f.rel_edge = 1;
+    if (f.chan == 3 && f.op inside {`MHN_DAT_COPY_BACK_WR_DATA, `MHN_DAT_NON_COPY_BACK_WR_DATA,
+                                    `MHN_DAT_WRITE_DATA_CANCEL})
+      f.alt[`MHN_FC_UNEXP_DAT] = 1;
+    else begin
+      // a late snoop answer taken after the end is dropped with no fault
+      f.alt |= (32'd1 << `MHN_FC_UNEXP_RSP) | (32'd1 << `MHN_FC_DUP_COMPACK) | (32'd1 << `MHN_FC_UNEXP_DAT) |
+          (32'd1 << `MHN_FC_DUP_SNPRESP);
+      f.optional = 1;
+    end
+  end
+endfunction
+
+// A flit taken just after the end may have been refused before it
+function automatic bit released_lately(int s);
+  return s >= 0 && !quar[s] && rel_done_v[s] && cyc <= c_rel_done[s] + LOG_WINDOW;
 endfunction
 
 function automatic void apb_write(bit [11:0] a, bit [31:0] wd, bit [3:0] strb);
@@ -145,6 +190,7 @@ function automatic void apb_write(bit [11:0] a, bit [31:0] wd, bit [3:0] strb);
     s = (a - `MHN_REG_NODE_FAULTS) >> 2;
     node_fault_n[s] = 0;
     c_node_clear[s] = cyc;
+    c_node_wclear[s] = cyc;
     return;
   end
   case (a)
@@ -190,6 +236,12 @@ function automatic void count_bounds(bit by_class, int idx, output int lo, outpu
       if (f.c_fault < c_class_clear[idx]) continue;
       mine  = f.fc == idx && f.alt == 0;
       maybe = f.fc == idx || f.alt[idx];
+    end else if (f.rel_edge) begin
+      // cleared by a NODE_FAULTS write after it, or by a later release
+      if (f.c_fault < c_node_wclear[idx] || !f.src_valid || slot_of(f.nid) != idx) continue;
+      if (f.edge_rel_v && c_node_clear[idx] > f.c_edge_rel) continue;
+      mine  = f.matched && f.matched_fc != `MHN_FC_QUARANTINED && fc_counts(f.matched_fc);
+      maybe = mine || !f.matched;
     end else begin
       if (f.c_fault < c_node_clear[idx] || !fc_counts(
               f.fc
@@ -398,6 +450,7 @@ function automatic void log_pop();
     if (faults[i].matched) continue;
     if (rec_match(faults[i], cls, chan, trkv, trk_i, op, line, txn, nid, srcv, rc, d)) begin
       faults[i].matched = 1;
+      faults[i].matched_fc = cls;
       take_repeats(repeat_n, cls, nid, srcv, rc);
       return;
     end
@@ -463,6 +516,7 @@ function automatic void take_repeats(int repeat_n, int cls, rm_nid_t nid, bit sr
       if (got >= want) break;
       if (f.optional != pass || !merge_fits(f, cls, nid, srcv, rc)) continue;
       f.matched = 1;
+      f.matched_fc = cls;
       f.merged = 1;
       f.merged_rc = rc;
       got++;
@@ -495,9 +549,11 @@ function automatic bit swap_merged(int cls, int chan, bit trkv, int trk_i, bit [
         rm_fault g = faults[j];
         if (j == i || !merge_fits(g, cls, nid, srcv, f.merged_rc)) continue;
         g.matched = 1;
+        g.matched_fc = cls;
         g.merged = 1;
         g.merged_rc = f.merged_rc;
         f.matched = 1;
+        f.matched_fc = cls;
         f.merged = 0;
         return 1;
       end

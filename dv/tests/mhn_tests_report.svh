@@ -8,7 +8,7 @@ class mhn_tests_report extends mhn_tests_poison;
 function void configure_test(string name);
   super.configure_test(name);
   if (name == "compack_before_grant") cfg.untrusted = 32'h0000_0002;
-  if (name == "axi_record_fields") cfg.n_io = 4;
+  if (name == "axi_record_fields" || name == "fault_at_release") cfg.n_io = 4;
 endfunction
 
 // HELPERS
@@ -444,11 +444,188 @@ task test_axi_record_fields();
   check_memory();
 endtask
 
+// A FAULT AT A RELEASE
+// A node quarantined by one UNEXP_DAT sends a DAT flit to no write, valid
+// at s_dat in cycle p, while its release write has its access phase in
+// cycle a. The flit falls on one side of the release end: refused as
+// QUARANTINED, which the release clears from NODE_FAULTS, or taken after it
+// as UNEXP_DAT and counted. The end shows as irq, with only
+// IRQ_STATUS.RELEASE_DONE enabled.
+int rel_sides[2];  // cases whose flit came before, after the end
+
+function void send_stray_dat(int slot, txn_t txn);
+  dat_t d = '{default: 0};
+  d.opcode = `MHN_DAT_NON_COPY_BACK_WR_DATA;
+  d.txn = txn;
+  d.be = '1;
+  env.agents[slot].send_dat(d, 1);
+endfunction
+
+task quarantine_by_dat(int slot, txn_t txn);
+  apb_write(`MHN_REG_QUAR_THRESHOLD, 1);
+  send_stray_dat(slot, txn);
+  wait_quarantined(slot);
+  step(80);
+endtask
+
+// Queues the release write and the flit for their cycles and runs until
+// the release has ended
+task release_race(int slot, int a, int p, txn_t txn, output int access, output int irq_at);
+  mhn_apb_req r = new;
+  bit apb_sent = 0;
+  bit flit_sent = p < 0;
+  int n = 0;
+  r.write = 1;
+  r.addr = `MHN_REG_QUAR_RELEASE;
+  r.wdata = slot;
+  access = -1;
+  irq_at = -1;
+  while (!(apb_sent && flit_sent && r.done && irq_at >= 0) && n < 400000) begin
+    if (!apb_sent && mhn_log::cycle >= a - 3) begin
+      apb_queue.push_back(r);
+      apb_sent = 1;
+    end
+    if (!flit_sent && mhn_log::cycle >= p - 2) begin
+      send_stray_dat(slot, txn);
+      flit_sent = 1;
+    end
+    step(1);
+    n++;
+    if (r.done && access < 0) access = mhn_log::cycle;
+    if (env.p.irq && irq_at < 0) irq_at = mhn_log::cycle;
+  end
+endtask
+
+task release_case(int slot, int off, int thr, int sweep, string what);
+  nid_t node = cfg.slot_nid[slot];
+  txn_t txn = txn_t'(12'hE80 + slot);
+  int first;
+  int a;
+  int p;
+  int access;
+  int irq_at;
+  int port;
+  int qd;
+  int ud;
+  bit [31:0] w;
+  log_rec_t found[$];
+  quarantine_by_dat(slot, txn_t'(12'hE70 + slot));
+  drain_log();
+  apb_write(`MHN_REG_QUAR_THRESHOLD, thr);
+  apb_write(`MHN_REG_CLASS_COUNT + 12'(4 * `MHN_FC_UNEXP_DAT), 0);
+  apb_write(`MHN_REG_CLASS_COUNT + 12'(4 * `MHN_FC_QUARANTINED), 0);
+  apb_write(`MHN_REG_CLASS_COUNT + 12'(4 * `MHN_FC_QUARANTINE), 0);
+  apb_write(`MHN_REG_IRQ_STATUS, 32'h3F);
+  step(4);
+  first = log_recs.size();
+  a = mhn_log::cycle + 20;
+  p = a + sweep + off;
+  release_race(slot, a, p, txn, access, irq_at);
+  step(100);
+  drain_log();
+
+  // the case
+  port = port_cycle_of(1, CH_DAT, node, `MHN_DAT_NON_COPY_BACK_WR_DATA, txn, a - 40);
+  check(access == a, $sformatf("%s: release write access phase in cycle %0d (%0d)", what, a, access));
+  check(port == p, $sformatf("%s: flit valid at s_dat in cycle %0d (%0d)", what, p, port));
+  check(irq_at >= 0, $sformatf("%s: IRQ_STATUS.RELEASE_DONE raised irq", what));
+  mhn_log::info($sformatf("%s: flit %0d cycles after the release write, %0d after irq shows the end", what, port - access,
+                          port - irq_at));
+
+  // one record for the flit, on one side of the end
+  records_from(first, `MHN_FC_QUARANTINED, node, found);
+  qd = found.size();
+  foreach (found[k]) qd += found[k].repeats;
+  records_from(first, `MHN_FC_UNEXP_DAT, node, found);
+  ud = found.size();
+  foreach (found[k]) ud += found[k].repeats;
+  check(qd + ud == 1, $sformatf("%s: the flit is logged once (QUARANTINED %0d, UNEXP_DAT %0d)", what, qd, ud));
+  if (port > irq_at && irq_at >= 0)
+    check(ud == 1, $sformatf("%s: a flit after the release end is taken as UNEXP_DAT", what));
+  if (qd + ud == 1) rel_sides[ud]++;
+  for (int k = first; k < log_recs.size(); k++) begin
+    log_rec_t r = log_recs[k];
+    if (!r.src_valid || r.src != node || !(r.cls inside {`MHN_FC_QUARANTINED, `MHN_FC_UNEXP_DAT})) continue;
+    check(!r.trk_valid && r.addr == 0 && r.opcode == `MHN_DAT_NON_COPY_BACK_WR_DATA && r.txn == txn,
+          $sformatf("%s: %s record shows the beat and names no entry", what, fault_name(r.cls)));
+    check(r.cyc >= spec_cycle(port) && r.cyc <= spec_cycle(port) + 64,
+          $sformatf("%s: %s written %0d cycles after the flit", what, fault_name(r.cls), r.cyc - spec_cycle(port)));
+  end
+
+  // the release stands, and the counters agree with the record
+  records_from(first, `MHN_FC_QUARANTINE, node, found);
+  if (thr == 1 && ud == 1) begin
+    check(found.size() == 1, $sformatf("%s: UNEXP_DAT after the release reaches threshold 1 and quarantines", what));
+    expect_quarantined(slot, 1, what);
+  end else begin
+    check(found.size() == 0, $sformatf("%s: no QUARANTINE record follows the release (%0d)", what, found.size()));
+    expect_quarantined(slot, 0, what);
+  end
+  apb_read(`MHN_REG_STATUS, w);
+  check(!w[1], $sformatf("%s: STATUS.RELEASE_BUSY clear", what));
+  expect_node_faults(slot, ud, what);
+  expect_class_count(`MHN_FC_QUARANTINED, qd, what);
+  expect_class_count(`MHN_FC_UNEXP_DAT, ud, what);
+  if (thr == 1 && ud == 1) begin
+    int ignored;
+    apb_write(`MHN_REG_IRQ_STATUS, 32'h3F);
+    step(4);
+    release_race(slot, mhn_log::cycle + 10, -1, 0, ignored, irq_at);
+    step(10);
+    expect_quarantined(slot, 0, {what, ", released again"});
+  end
+  apb_write(`MHN_REG_IRQ_STATUS, 32'h3F);
+  step(10);
+endtask
+
+task test_fault_at_release();
+  int io = 19;
+  int caching = 3;
+  int access;
+  int irq_at;
+  int sweep;
+  bring_up();
+  env.keep_port_log = 1;
+  env.agents[io].faults_total++;
+  env.agents[caching].faults_total++;
+  apb_write(`MHN_REG_IRQ_ENABLE, 1 << `MHN_IRQ_RELEASE_DONE);
+  rel_sides = '{0, 0};
+
+  // the reported case, at threshold 1
+  release_case(io, -3, 1, 0, "I/O slot 19, flit 3 cycles before its release, threshold 1");
+
+  // the I/O release completes at once: around the release write
+  for (int off = -8; off <= 4; off++)
+    release_case(io, off, 2, 0, $sformatf("I/O slot 19, flit at release write %0d", off));
+  check(rel_sides[0] != 0 && rel_sides[1] != 0,
+        $sformatf("I/O flits fell on both sides of the release (%0d before, %0d after)", rel_sides[0], rel_sides[1]));
+
+  // the caching sweep: its length at the registers, then around its end
+  quarantine_by_dat(caching, 12'hE70);
+  drain_log();
+  apb_write(`MHN_REG_IRQ_STATUS, 32'h3F);
+  step(4);
+  release_race(caching, mhn_log::cycle + 20, -1, 0, access, irq_at);
+  sweep = irq_at - access;
+  check(access >= 0 && irq_at > access, $sformatf("caching slot release sweep takes %0d cycles", sweep));
+  expect_quarantined(caching, 0, "caching slot released");
+  apb_write(`MHN_REG_IRQ_STATUS, 32'h3F);
+  step(10);
+  rel_sides = '{0, 0};
+  for (int off = -8; off <= 4; off++)
+    release_case(caching, off, 2, sweep, $sformatf("caching slot 3, flit at sweep end %0d", off));
+  check(rel_sides[0] != 0 && rel_sides[1] != 0,
+        $sformatf("caching flits fell on both sides of the sweep end (%0d before, %0d after)", rel_sides[0],
+                  rel_sides[1]));
+  drain();
+endtask
+
 // DISPATCH
 task run_test(string name);
   case (name)
     "compack_before_grant": test_compack_before_grant();
     "axi_record_fields": test_axi_record_fields();
+    "fault_at_release": test_fault_at_release();
     default: super.run_test(name);
   endcase
 endtask
