@@ -779,9 +779,11 @@
       t.exp_k = L.msk;
       t.exp_p = L.msp;
     end
-    // A line merged over partial snoop data holds memory bytes too, so a
-    // failed fill read gives its RespErr as a read of memory alone would.
-    if (t.mem_err && (!t.got_sdata || t.ptl_fill)) t.exp_err = t.mem_err_code;
+    // A line read from memory alone takes RespErr beat by beat (see
+    // out_compdata). A line merged over partial snoop data holds memory
+    // bytes too, so a failed fill read gives both beats the RespErr of the
+    // whole read, and so do an atomic's and a pull's reads.
+    if (t.mem_err && (t.ptl_fill || !t.got_sdata && (t.pull || rm_op_atomic(t.r.op)))) t.exp_err = t.mem_err_code;
   endfunction
 
   // A read that arrived before a write error's B may have been forwarded

@@ -8,7 +8,7 @@ class mhn_tests_report extends mhn_tests_poison;
 function void configure_test(string name);
   super.configure_test(name);
   if (name == "compack_before_grant") cfg.untrusted = 32'h0000_0002;
-  if (name == "axi_record_fields" || name == "fault_at_release") cfg.n_io = 4;
+  if (name == "axi_record_fields" || name == "fault_at_release" || name == "buffered_beat_resp_err") cfg.n_io = 4;
 endfunction
 
 // HELPERS
@@ -620,12 +620,128 @@ task test_fault_at_release();
   drain();
 endtask
 
+// RESPERR OF BUFFERED BEATS
+// Six reads at a time, each with its own RRESP on each beat, R beats of
+// different IDs interleaved with gaps, and DAT out short of credits, so
+// that some beats wait in the buffer. A beat is counted as buffered when it
+// leaves m_dat later after its R beat than the unloaded cut-through read.
+function bit [1:0] resperr_of(bit [1:0] rresp);
+  return (rresp == 2'b10) ? `MHN_ERR_DERR : (rresp == 2'b11) ? `MHN_ERR_NDERR : `MHN_ERR_OK;
+endfunction
+
+// CompData beat of a request at m_dat, by DataID
+function int compdata_port(mhn_txn t, int dataid);
+  foreach (env.port_log[k]) begin
+    port_rec_t r = env.port_log[k];
+    if (r.to_home || r.ch != CH_DAT || r.tgt != cfg.slot_nid[t.slot] || r.txn != t.txnid) continue;
+    if (r.cycle < t.sent_cycle || r.opcode != `MHN_DAT_COMP_DATA) continue;
+    if (unpack_dat(r.bits).dataid == dataid[0]) return r.cycle;
+  end
+  return -1;
+endfunction
+
+int beats_buffered;
+int error_beats_buffered;
+
+task beat_err_batch(bit [6:0] op, int slots[$], bit [3:0] pairs[$], int cut);
+  mhn_txn ts[$];
+  laddr_t ls[$];
+  foreach (pairs[k]) begin
+    laddr_t l = (op == `MHN_OP_READ_NO_SNP) ? fresh_nosnp_line() : fresh_line();
+    env.mem.rd_pair_once[l] = pairs[k];
+    ls.push_back(l);
+    ts.push_back(env.agents[slots[k%slots.size()]].issue(op, pa_of(l)));
+  end
+  foreach (ts[k]) wait_done(ts[k], 4000);
+  foreach (ts[k]) begin
+    mhn_txn t = ts[k];
+    mhn_axi_rd_rec rd = read_of(ls[k], t.sent_cycle);
+    string what = $sformatf("%s with RRESP %0d/%0d", t.describe(), pairs[k][1:0], pairs[k][3:2]);
+    check(t.done && !t.rejected && t.beats == 2'b11, $sformatf("%s: both CompData beats", what));
+    check(rd != null, $sformatf("%s: one memory read", what));
+    for (int b = 0; b < 2; b++) begin
+      bit [1:0] want = resperr_of(pairs[k][2*b+:2]);
+      int out = compdata_port(t, b);
+      check(t.rresperr_beat[b] == want, $sformatf("%s: CompData beat %0d RespErr %0d, its R beat gives %0d", what, b,
+                                               t.rresperr_beat[b], want));
+      if (rd != null && out >= 0 && rd.beat_cycle[b] >= 0 && out - rd.beat_cycle[b] > cut) begin
+        beats_buffered++;
+        if (pairs[k] != 0) error_beats_buffered++;
+      end
+    end
+  end
+  step(50);
+  drain_log();
+endtask
+
+task test_buffered_beat_resp_err();
+  bit [6:0] ops[3] = '{`MHN_OP_READ_NO_SNP, `MHN_OP_READ_ONCE, `MHN_OP_READ_SHARED};
+  bit [1:0] codes[3] = '{2'b00, 2'b10, 2'b11};
+  bit [3:0] pairs[$];
+  int cut = 1 << 20;
+  mhn_txn t;
+  mhn_axi_rd_rec rd;
+  bring_up();
+  env.keep_port_log = 1;
+  beats_buffered = 0;
+  error_beats_buffered = 0;
+
+  // cut-through latency of an unloaded read
+  begin
+    laddr_t l = fresh_nosnp_line();
+    req(16, `MHN_OP_READ_NO_SNP, l, t);
+    rd = read_of(l, t.sent_cycle);
+    check(rd != null, "unloaded ReadNoSnp reads memory");
+    if (rd != null)
+      for (int b = 0; b < 2; b++) begin
+        int lat = compdata_port(t, b) - rd.beat_cycle[b];
+        if (lat < cut) cut = lat;
+      end
+    mhn_log::info($sformatf("cut-through from R beat to m_dat takes %0d cycles", cut));
+  end
+
+  // interleaved R beats with gaps, scarce DAT out credits
+  cfg.mem_interleave = 1;
+  cfg.rgap_pct = 30;
+  cfg.out_slots[CH_DAT] = 2;
+  cfg.bp_pct[CH_DAT] = 50;
+
+  // every pair of RRESP, twice, in a shuffled order
+  for (int r = 0; r < 2; r++)
+    foreach (codes[i]) foreach (codes[j]) pairs.push_back({codes[j], codes[i]});
+  foreach (ops[o]) begin
+    int slots[$];
+    bit [3:0] order[$] = pairs;
+    for (int k = order.size() - 1; k > 0; k--) begin
+      int j = env.rng.range(0, k);
+      bit [3:0] x = order[k];
+      order[k] = order[j];
+      order[j] = x;
+    end
+    if (ops[o] == `MHN_OP_READ_SHARED) slots = '{0, 1, 2, 3};
+    else slots = '{16, 17, 18, 19};
+    for (int k = 0; k < order.size(); k += 6) begin
+      bit [3:0] batch[$];
+      for (int j = k; j < k + 6 && j < order.size(); j++) batch.push_back(order[j]);
+      beat_err_batch(ops[o], slots, batch, cut);
+    end
+  end
+  mhn_log::info($sformatf("%0d CompData beats left from the buffer, %0d of them of reads with an error", beats_buffered,
+                          error_beats_buffered));
+  check(error_beats_buffered != 0, $sformatf("beats of failing reads were sent from the buffer (%0d)",
+                                             error_beats_buffered));
+  cfg.out_slots[CH_DAT] = 15;
+  cfg.bp_pct[CH_DAT] = 0;
+  drain();
+endtask
+
 // DISPATCH
 task run_test(string name);
   case (name)
     "compack_before_grant": test_compack_before_grant();
     "axi_record_fields": test_axi_record_fields();
     "fault_at_release": test_fault_at_release();
+    "buffered_beat_resp_err": test_buffered_beat_resp_err();
     default: super.run_test(name);
   endcase
 endtask
