@@ -779,9 +779,11 @@
       t.exp_k = L.msk;
       t.exp_p = L.msp;
     end
-    // A line merged over partial snoop data holds memory bytes too, so a
-    // failed fill read gives its RespErr as a read of memory alone would.
-    if (t.mem_err && (!t.got_sdata || t.ptl_fill)) t.exp_err = t.mem_err_code;
+    // A line read from memory alone takes RespErr beat by beat (see
+    // out_compdata). A line merged over partial snoop data holds memory
+    // bytes too, so a failed fill read gives both beats the RespErr of the
+    // whole read, and so do an atomic's and a pull's reads.
+    if (t.mem_err && (t.ptl_fill || !t.got_sdata && (t.pull || rm_op_atomic(t.r.op)))) t.exp_err = t.mem_err_code;
   endfunction
 
   // A read that arrived before a write error's B may have been forwarded
@@ -1038,6 +1040,7 @@
         rm_wver v = post_version(L, d, k, p, need, 1);
         // a back-invalidation counts toward the chain cap until its write is posted
         if (t.bi) v.owner_id = t.id;
+        v.owner = t;
         t.posted_pd = 1;
       end else if (t.discard) begin
         // sent to R at most, never written: memory keeps its value
@@ -1311,6 +1314,8 @@
   function automatic void in_rsp(rm_rsp_s r, int lane);
     int s = slot_of(r.src);
     int n_before = -1;
+    bit at_edge = 0;
+    bit lately = 0;
     cur_chan = 2;
     cur_op = r.op;
     // the lane check comes before the source checks
@@ -1330,6 +1335,11 @@
         return;
       end
       n_before = faults.size();
+      at_edge = releasing[s];
+    end else if (released_lately(s)) begin
+      n_before = faults.size();
+      at_edge = 1;
+      lately = 1;
     end
     case (r.op)
       `MHN_RSP_COMP_ACK: in_compack(r, s);
@@ -1337,24 +1347,37 @@
       `MHN_RSP_SNP_RESP_FWDED: void'(in_snpresp(r.src, s, r.txn, AK_FWDED, r.resp, r.fwdstate, 0, r.dbid));
       default: in_fault(`MHN_FC_UNEXP_RSP, 0, r.src, r.txn, 0, $sformatf("RSP opcode %0h from a requester", r.op));
     endcase
-    if (n_before >= 0) refused_instead(n_before, r.src, r.txn, "RSP from a quarantined node");
+    if (n_before >= 0) refused_instead(n_before, r.src, r.txn, "RSP from a quarantined node", at_edge);
+    if (lately) edge_after(n_before, r.src, c_rel_done[s]);
   endfunction
 
   // A flit whose node's quarantine may not have landed is taken as
   // accepted, and the slice may refuse it instead. A fault of the taken
   // flit may then be logged as QUARANTINED, and a flit that gives no fault
   // when taken may still give one QUARANTINED record.
-  function automatic void refused_instead(int n_before, rm_nid_t src, rm_txn_t txn, string why);
+  function automatic void refused_instead(int n_before, rm_nid_t src, rm_txn_t txn, string why, bit at_edge = 0);
     bit any = 0;
     for (int i = n_before; i < faults.size(); i++)
       if (faults[i].nid == src && faults[i].fc != `MHN_FC_QUARANTINE) begin
         faults[i].alt[`MHN_FC_QUARANTINED] = 1;
+        faults[i].rel_edge = at_edge;
         any = 1;
       end
     if (!any) begin
       in_fault(`MHN_FC_QUARANTINED, 0, src, txn, 0, why);
       faults[$].optional = 1;
+      faults[$].rel_edge = at_edge;
     end
+  endfunction
+
+  // The faults of a flit taken just after a release end belong to that
+  // release, which the flit itself may quarantine the node again after
+  function automatic void edge_after(int n_before, rm_nid_t src, int unsigned c_rel);
+    for (int i = n_before; i < faults.size(); i++)
+      if (faults[i].rel_edge && faults[i].nid == src) begin
+        faults[i].edge_rel_v = 1;
+        faults[i].c_edge_rel = c_rel;
+      end
   endfunction
 
   // write data beat
@@ -1408,6 +1431,8 @@
   function automatic void in_dat(rm_dat_s d);
     int s = slot_of(d.src);
     int n_before = -1;
+    bit at_edge = 0;
+    bit lately = 0;
     cur_chan = 3;
     cur_op = d.op;
     if (s < 0) begin
@@ -1421,13 +1446,19 @@
         return;
       end
       n_before = faults.size();
+      at_edge = releasing[s];
+    end else if (released_lately(s)) begin
+      n_before = faults.size();
+      at_edge = 1;
+      lately = 1;
     end
     case (d.op)
       `MHN_DAT_COPY_BACK_WR_DATA, `MHN_DAT_NON_COPY_BACK_WR_DATA, `MHN_DAT_WRITE_DATA_CANCEL: in_wdata(d, s);
       `MHN_DAT_SNP_RESP_DATA, `MHN_DAT_SNP_RESP_DATA_PTL, `MHN_DAT_SNP_RESP_DATA_FWDED: in_snpdata(d, s);
       default: in_fault(`MHN_FC_UNEXP_DAT, 0, d.src, d.txn, 0, $sformatf("DAT opcode %0h from a requester", d.op));
     endcase
-    if (n_before >= 0) refused_instead(n_before, d.src, d.txn, "DAT from a quarantined node");
+    if (n_before >= 0) refused_instead(n_before, d.src, d.txn, "DAT from a quarantined node", at_edge);
+    if (lately) edge_after(n_before, d.src, c_rel_done[s]);
   endfunction
 
   // One beat of a snoop answer with data
