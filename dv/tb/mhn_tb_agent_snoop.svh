@@ -229,10 +229,17 @@ function void mhn_agent::take_snoop(snp_t s);
   // faults of the fault workload
   begin
     int kind;
-    int mask = (1 << F_SILENT) | (!a.data && !a.fwd ? (1 << F_BAD_DATAPULL) : 0) |
+    int mask = (!a.data && !a.fwd ? (1 << F_BAD_DATAPULL) : 0) |
         ((st == ST_SC && !line(l).was_owner) ? (1 << F_DIRTY_CLAIM) : 0);
     bit hit;
     hit = msg_fault(mask, kind);
+    // Silence is drawn apart and far less often, because it keeps the node
+    // out until its release sweep has ended.
+    if (!hit && env.cfg.faulty[slot] && env.cfg.msg_silent_per_10k != 0 && !awaiting_release &&
+        rng.range(0, 9999) < env.cfg.msg_silent_per_10k) begin
+      hit = 1;
+      kind = F_SILENT;
+    end
     if (silent_next_snoop && !awaiting_release) begin
       silent_next_snoop = 0;
       hit = 1;

@@ -344,8 +344,8 @@ endfunction
 
 // A faulty model breaks a message with probability msg_fault_pct. The kind
 // is drawn evenly from those that fit the message: a request can carry a
-// bad attribute or bad stash bits, a snoop answer a dirty claim, a DataPull
-// or silence, a CompAck a duplicate or a stray response.
+// bad attribute or bad stash bits, a snoop answer a dirty claim or a
+// DataPull, a CompAck a duplicate or a stray response.
 function bit mhn_agent::msg_fault(int kind_mask, ref int kind);
   int kinds[$];
   if (!env.cfg.faulty[slot] || env.cfg.msg_fault_pct == 0 || awaiting_release) return 0;

@@ -61,6 +61,7 @@ class mhn_cfg;
   int snoop_delay = 0;  // cycles from a snoop to its answer
   int compack_delay = 0;  // cycles from the last data beat to CompAck
   int msg_fault_pct = 0;  // faulty models: chance a message is malformed
+  int msg_silent_per_10k = 0;  // faulty models: silences per 10,000 snoops
   bit icn_round_robin = 0;  // REQ toward the slice round robin over sources
 
   // TIMING
