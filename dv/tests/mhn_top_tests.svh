@@ -23,7 +23,8 @@ function void configure_test(string name);
     if (name == "flt_mixed_1pct") begin
       cfg.untrusted = 32'h0000_F000;
       cfg.faulty = 32'h0000_F000;
-      cfg.msg_fault_pct = 4;
+      cfg.msg_fault_pct = 7;
+      cfg.msg_silent_per_10k = 1;
       cfg.tput_max_out = 6;
     end
   end
@@ -2025,13 +2026,39 @@ function longint tput_reference(string key);
   return found;
 endfunction
 
+// Flits valid at the four inputs and malformed messages in the window
+longint flt_flits[4];
+int flt_malformed[32];
+int flt_malformed_total;
+
+// A malformed message counts once, at the port cycle of its last flit or
+// at its timer's expiry, and only when it is of a kind of the workload. A
+// flit refused as QUARANTINED is counted as a flit and not as malformed,
+// because that class logs the state of its source, not the message.
+function void count_malformed(int from, int to, int kinds[7]);
+  flt_malformed_total = 0;
+  foreach (flt_malformed[c]) flt_malformed[c] = 0;
+  foreach (env.faults[i]) begin
+    mhn_fault_rec f = env.faults[i];
+    if (f.port_cycle <= from || f.port_cycle > to) continue;
+    flt_malformed[f.fclass % 32]++;
+    foreach (kinds[k]) if (f.fclass == kinds[k]) flt_malformed_total++;
+  end
+endfunction
+
 task test_flt_mixed_1pct();
   int window = 40000;
   int w0;
+  int w1;
   int forced = -1;
   longint good0;
   longint good;
   longint ref_beats;
+  longint flits0[4];
+  longint flits = 0;
+  string lane[4] = '{"req_in", "rsp_ack_in", "rsp_snp_in", "dat_in"};
+  int link[4] = '{CH_REQ, mhn_icn::LANE_ACK, mhn_icn::LANE_SNPRSP, CH_DAT};
+  real share;
   int kinds[7] = '{`MHN_FC_BAD_ATTR, `MHN_FC_BAD_STASH, `MHN_FC_UNEXP_RSP, `MHN_FC_DUP_COMPACK,
                    `MHN_FC_DIRTY_CLAIM, `MHN_FC_BAD_DATAPULL, `MHN_FC_SNP_TIMEOUT};
   bring_up();
@@ -2043,6 +2070,7 @@ task test_flt_mixed_1pct();
   // WINDOW
   good0 = env.dat_out_good;
   w0 = mhn_log::cycle;
+  foreach (link[i]) flits0[i] = env.icn.n_in[link[i]];
   // a model that is not waiting for its release goes silent early in the window
   while (forced < 0 && mhn_log::cycle - w0 < window / 4) begin
     for (int s = 12; s < 16 && forced < 0; s++)
@@ -2052,13 +2080,16 @@ task test_flt_mixed_1pct();
   check(forced >= 0, "a faulty model free to go silent in the first quarter of the window");
   if (forced >= 0) env.agents[forced].silent_next_snoop = 1;
   step(window - (mhn_log::cycle - w0));
+  w1 = mhn_log::cycle;
   good = env.dat_out_good - good0;
+  foreach (link[i]) begin
+    flt_flits[i] = env.icn.n_in[link[i]] - flits0[i];
+    flits += flt_flits[i];
+  end
   $display("flt_mixed_1pct good_models_dat_out_beats=%0d", good);
-  $display("flt_mixed_1pct models 0 to 11: %0.3f DAT-out beats a cycle over %0d cycles (make test)",
-           real'(good) / window, window);
   begin
     int n = 0;
-    foreach (release_done_cycle[i]) if (release_done_cycle[i] > w0 && release_done_cycle[i] <= w0 + window) n++;
+    foreach (release_done_cycle[i]) if (release_done_cycle[i] > w0 && release_done_cycle[i] <= w1) n++;
     $display("flt_mixed_1pct releases completed in the window %0d, in all %0d", n, releases_done);
     check(n > 0, "a release sweep ran and completed inside the window");
   end
@@ -2069,15 +2100,43 @@ task test_flt_mixed_1pct();
   step(200);
   stop_log_popper();
   drain_log();
+
+  // malformed share of the window, counted once every timer has expired
+  count_malformed(w0, w1, kinds);
+  share = (flits == 0) ? 0.0 : real'(flt_malformed_total) / real'(flits);
+  $display("flt_mixed_1pct window flits: %s %0d %s %0d %s %0d %s %0d, in all %0d", lane[0],
+           flt_flits[0], lane[1], flt_flits[1], lane[2], flt_flits[2], lane[3], flt_flits[3], flits);
+  foreach (flt_malformed[c])
+    if (flt_malformed[c] != 0)
+      $display("flt_mixed_1pct window malformed %s %0d", fault_name(c), flt_malformed[c]);
+  $display("flt_mixed_1pct malformed share %0.2f%% (%0d malformed messages of %0d flits in %0d cycles) (make test)",
+           100.0 * share, flt_malformed_total, flits, w1 - w0);
+  $display("flt_mixed_1pct models 0 to 11: %0.3f DAT-out beats a cycle over %0d cycles at a %0.2f%% malformed share (make test)",
+           real'(good) / (w1 - w0), w1 - w0, 100.0 * share);
+  check(flits > 0, "flits counted at the inputs in the window");
+  check(flt_malformed_total * 100 >= flits,
+        $sformatf("at least 1%% of the window's flits malformed (%0d of %0d)", flt_malformed_total, flits));
+
   match_faults("flt_mixed_1pct");
-  foreach (kinds[k])
+  begin
+    int worst = 0;
+    foreach (kind_worst[c]) if (kind_worst[c] > worst) worst = kind_worst[c];
+    $display("flt_mixed_1pct worst fault-logging latency %0d cycles over the run's %0d faults (make test)",
+             worst, env.faults.size());
+  end
+  foreach (kinds[k]) begin
     check(kind_injected[kinds[k]] > 0, $sformatf("fault kind %s injected", fault_name(kinds[k])));
+    check(flt_malformed[kinds[k]] > 0, $sformatf("fault kind %s in the window", fault_name(kinds[k])));
+  end
   check_lives();
   ref_beats = tput_reference("tput_mixed good_models_dat_out_beats");
   check(ref_beats > 0, "tput_mixed figure for the good models available");
-  if (ref_beats > 0)
+  if (ref_beats > 0) begin
+    $display("flt_mixed_1pct models 0 to 11 keep %0.1f%% of their tput_mixed DAT-out beats (%0d of %0d, target 90%%) (make test)",
+             100.0 * good / ref_beats, good, ref_beats);
     check(good * 10 >= ref_beats * 9,
           $sformatf("good models keep %0d of %0d DAT-out beats (at least 90%%)", good, ref_beats));
+  end
 endtask
 
 // FLOODS
