@@ -3286,13 +3286,34 @@ Fault workload
 
 The containment targets use the same workload with four of the models
 (slots 12 to 15) untrusted and faulty (test flt_mixed_1pct under ``make
-test``). Each message they send is malformed with probability 4%, so 1% of
-all messages are malformed. The faults are drawn evenly from: a bad
-attribute combination, reserved stash valid bits, a response to a
-transaction not outstanding, a duplicate CompAck, a dirty claim the filter
-contradicts, a DataPull in an answer to a non-stash snoop, and silence on a
-snoop. QUAR_THRESHOLD is 0, so a faulty model is quarantined only when it
-goes silent. The test then resets it and releases it over APB. The test
-checks that every fault is logged within 64 cycles, that every entry's life
-is within 4,096 cycles, and that the DAT-out beats to models 0 to 11 are at
-least 90% of what the same models get in tput_mixed.
+test``). Models 0 to 11 keep the workload of tput_mixed. Each request,
+CompAck and snoop answer that a faulty model sends is malformed with
+probability 7%, with the kind drawn evenly from those that fit the message:
+
+* a request carries a bad attribute combination or reserved stash valid
+  bits;
+* a CompAck is sent twice, or a response to a transaction not outstanding
+  is sent beside it;
+* a snoop answer makes a dirty claim the filter contradicts, or sets
+  DataPull in an answer to a non-stash snoop.
+
+A dirty claim fits only an answer from a node that holds the line in SC and
+cannot be its owner, and a DataPull only an answer without data, so a snoop
+answer with data is never malformed. Silence on a snoop is drawn apart, for
+one snoop in 10,000, because a silent model is quarantined and sends nothing
+until its release sweep has ended. The test also makes one model go silent
+early in the window, so that a release sweep runs inside it. QUAR_THRESHOLD
+is 0, so a faulty model is quarantined only when it goes silent. The test
+then resets it and releases it over APB, and it reads the log while the
+traffic runs, as software would.
+
+The malformed share is measured over the window. Every flit valid at REQ
+in, at both RSP lanes and at DAT in counts. Every malformed message counts
+once, in the cycle its last flit is valid at the port or its snoop timer
+expires. A flit refused as QUARANTINED counts as a flit but not as
+malformed, because that class records the state of its source and not a
+fault of the message. The test fails when fewer than 1% of the flits are
+malformed. It also checks that every fault is logged within 64 cycles,
+that every entry's life is within 4,096 cycles, and that the DAT-out beats
+to models 0 to 11 are at least 90% of what the same models get in
+tput_mixed.
