@@ -221,6 +221,17 @@
     return n;
   endfunction
 
+  // Entries in use from which a request with AllowRetry 1 may be retried
+  // for entries. While a release sweep may run the tracker keeps entries
+  // for it and admits only while F > C + 21, with C up to two entries for
+  // each grant. The ports show only the release write and its end, so the
+  // sweep's rule holds from the write until the end is seen.
+  function automatic int retry_entry_limit();
+    for (int s = 0; s < 16; s++)
+      if (releasing[s]) return `MHN_TRK_N - SWEEP_ADMIT - 2 * `MHN_PCRD_MAX;
+    return `MHN_TRK_N - `MHN_TRK_BI_RESERVE - `MHN_PCRD_MAX;
+  endfunction
+
   function automatic void out_retry(rm_rsp_s r);
     bit [22:0] k = {r.tgt, r.txn};
     rm_txn t;
@@ -249,7 +260,7 @@
     // slot while six are claimed.
     total = occupancy_bound();
     ahead = chain_ahead(t, why);
-    if (ahead < `MHN_CHAIN_CAP && total + RETRY_SLACK < `MHN_TRK_N - `MHN_TRK_BI_RESERVE - `MHN_PCRD_MAX &&
+    if (ahead < `MHN_CHAIN_CAP && total + RETRY_SLACK < retry_entry_limit() &&
         !t.pin_full && !(rm_op_atomic(t.r.op) && slot_claims_bound(t) >= SLOT_PLAIN) &&
         !(op_writes_data(t.r.op) && held_bound(t) >= HELD_PLAIN))
       fail("RETRY", $sformatf("RetryAck for %s with %0d older requests to the line, at most %0d trackers in use, at most %0d operand slot claims and %0d data responses held, and fewer than %0d other lines of its set held:%s",

@@ -2,6 +2,7 @@
 localparam int LOG_WINDOW = 64;
 localparam int LIFE_MAX = 4096;
 localparam int RETRY_SLACK = 24;  // entries the model cannot see: fresh back-invalidations, release lag
+localparam int SWEEP_ADMIT = 21;  // F above C by more than this admits a request while a sweep runs
 localparam int RELEASE_LAG = 16;
 localparam int WD_BUDGET = 8;  // write beats owed at most, those of a new DBIDResp included
 localparam int ATOMIC_LAG = 137;  // cycles from an atomic's last CompData beat to the end of its operation
