@@ -1236,6 +1236,23 @@ module mhn_ref_checker_selftest;
       end_case();
     endtask
 
+    // With 81 requests open a RetryAck for entries is allowed while a
+    // release sweep may run, and flagged without one
+    task automatic retry_entries_sweep(bit sweep);
+      if (sweep) begin_case("RetryAck for entries with 81 requests open while a release sweep may run");
+      else begin_case("RetryAck for entries with 81 requests open and no release sweep", "RETRY");
+      if (sweep) begin
+        apb_wr(`MHN_REG_QUAR_THRESHOLD, 1);
+        rsp_in(NA, 12'hE41, `MHN_RSP_COMP_ACK);
+        tick(8);
+        apb_wr(`MHN_REG_QUAR_RELEASE, 0);
+      end
+      for (int i = 0; i < 81; i++) req(NX, 12'(16 + i), `MHN_OP_READ_ONCE, line_addr(100 + i), 0);
+      tick(2);
+      rsp_out(NX, 12'd96, `MHN_RSP_RETRY_ACK);
+      end_case(0);
+    endtask
+
     task automatic bad_atomic_result();
       bit [47:0] a = line_addr(36);
       bit [511:0] d1 = pattern(361);
@@ -1827,6 +1844,8 @@ module mhn_ref_checker_selftest;
       bad_progress();
       bad_retry();
       bad_retry_after_release();
+      retry_entries_sweep(1);
+      retry_entries_sweep(0);
       bad_atomic_result();
       bad_link();
       bad_romi_data();
