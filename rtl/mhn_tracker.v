@@ -448,6 +448,7 @@ module mhn_tracker (
   wire [              `MHN_TRK_N-1:0] memory_write_grant;
   wire                                memory_write_fire;
   wire [              `MHN_TRK_N-1:0] memory_write_outstanding_reg;
+  wire [              `MHN_TRK_N-1:0] memory_write_held_reg;
   wire [              `MHN_TRK_N-1:0] memory_write_queued_reg;
   wire [              `MHN_TRK_N-1:0] memory_write_poisoned_reg;
   wire [   `MHN_TRK_N*`MHN_TRK_W-1:0] successor_flat;
@@ -1171,6 +1172,7 @@ module mhn_tracker (
       .memory_write_queued_reg     (memory_write_queued_reg),
       .memory_write_poisoned_reg   (memory_write_poisoned_reg),
       .memory_write_outstanding_reg(memory_write_outstanding_reg),
+      .memory_write_held_reg       (memory_write_held_reg),
       .granted_state_flat          (granted_state_flat),
       .atomic_slot_wanted_reg      (atomic_slot_wanted_reg),
       .atomic_compdata_wanted_reg  (atomic_compdata_wanted_reg),
@@ -1574,6 +1576,7 @@ module mhn_tracker (
       .memory_write_queued_reg     (memory_write_queued_reg),
       .memory_write_poisoned_reg   (memory_write_poisoned_reg),
       .memory_write_outstanding_reg(memory_write_outstanding_reg),
+      .memory_write_held_reg       (memory_write_held_reg),
       .granted_state_flat          (granted_state_flat),
       .response_error_flat         (response_error_flat),
       .response_queued_reg         (response_queued_reg),

@@ -115,6 +115,7 @@ module mhn_tracker_action (
     output reg  [              `MHN_TRK_N-1:0] memory_write_queued_reg,
     output reg  [              `MHN_TRK_N-1:0] memory_write_poisoned_reg,
     output reg  [              `MHN_TRK_N-1:0] memory_write_outstanding_reg,
+    output reg  [              `MHN_TRK_N-1:0] memory_write_held_reg,
     output wire [    `MHN_TRK_N*`MHN_ST_W-1:0] granted_state_flat,
     output reg  [              `MHN_TRK_N-1:0] atomic_slot_wanted_reg,
     output reg  [              `MHN_TRK_N-1:0] atomic_compdata_wanted_reg,
@@ -149,6 +150,9 @@ module mhn_tracker_action (
   reg [N-1:0] memory_write_queued_next;
   reg [N-1:0] memory_write_poisoned_next;
   reg [N-1:0] memory_write_outstanding_next;  // until B
+  reg [N-1:0] memory_write_held_next;  // post waits for the read of a poisoned line
+  reg [N-1:0] memory_write_behind_reg;  // R's write waits for its poisoned line's B
+  reg [N-1:0] memory_write_behind_next;
   reg [`MHN_ST_W-1:0] granted_state_reg[0:N-1];
   reg [`MHN_ST_W-1:0] granted_state_next[0:N-1];
   reg [N-1:0] atomic_slot_wanted_next;
@@ -202,6 +206,10 @@ module mhn_tracker_action (
   reg action_memory_write;
   reg action_poison;
   reg [`MHN_ST_W-1:0] action_granted_state;
+  reg own_write;
+  reg own_write_poisoned;
+  reg poison_line_waiting;
+  reg poison_line_posted;
 
   // NEXT STATE
   always @(*) begin : comb_1
@@ -217,6 +225,7 @@ module mhn_tracker_action (
     memory_write_queued_next      = memory_write_queued_reg;
     memory_write_poisoned_next    = memory_write_poisoned_reg;
     memory_write_outstanding_next = memory_write_outstanding_reg;
+    memory_write_behind_next      = memory_write_behind_reg;
     atomic_slot_wanted_next       = atomic_slot_wanted_reg;
     atomic_compdata_wanted_next   = atomic_compdata_wanted_reg;
     atomic_check_wanted_next      = atomic_check_wanted_reg;
@@ -236,6 +245,10 @@ module mhn_tracker_action (
     action_memory_write           = 1'b0;
     action_poison                 = 1'b0;
     action_granted_state          = `MHN_ST_I;
+    own_write                     = 1'b0;
+    own_write_poisoned            = 1'b0;
+    poison_line_waiting           = 1'b0;
+    poison_line_posted            = 1'b0;
 
     for (i = 0; i < N; i = i + 1) begin
       data_send_beats_next[i] = data_send_beats_reg[i];
@@ -253,6 +266,7 @@ module mhn_tracker_action (
         memory_write_queued_next[i]      = 1'b0;
         memory_write_poisoned_next[i]    = 1'b0;
         memory_write_outstanding_next[i] = 1'b0;
+        memory_write_behind_next[i]      = 1'b0;
         pull_fill_next[i]                = 1'b0;
         pull_filled_next[i]              = 1'b0;
         atomic_slot_wanted_next[i]       = 1'b0;
@@ -340,10 +354,12 @@ module mhn_tracker_action (
       // Without R's data the line is still posted when it holds dirty snoop
       // data, or written whole and poisoned in place of an owner's discarded
       // copy, because R's data counts as cancelled.
+      own_write = 1'b0;
+      own_write_poisoned = 1'b0;
       if (write_waits_snoop_reg[i] && !snoop_outstanding_reg[i] &&
           (!write_without_data_reg[i] || dirty_snoop_data_reg[i] || owner_discarded_reg[i])) begin
-        memory_write_queued_next[i] = 1'b1;
-        memory_write_poisoned_next[i] = write_without_data_reg[i] & ~dirty_snoop_data_reg[i] &
+        own_write = 1'b1;
+        own_write_poisoned = write_without_data_reg[i] & ~dirty_snoop_data_reg[i] &
             owner_discarded_reg[i];
       end
 
@@ -351,8 +367,27 @@ module mhn_tracker_action (
       if (write_data_take && (write_data_index == i[TW-1:0]) && write_data_last) begin
         if (write_data_write && !snoop_outstanding_reg[i] &&
             !(l4_snoop && (l4_trk == i[TW-1:0])) && !pulled_write_reg[i]) begin
+          own_write = 1'b1;
+          own_write_poisoned = 1'b0;
+        end
+      end
+
+      // R's own write follows a lost owner's poisoned line to memory. It
+      // waits aside until that line is posted, then queued until its B. A
+      // poisoned write of R's own adds nothing to that line.
+      poison_line_waiting = poison_write_queued_reg[i] |
+          (memory_read_outstanding_reg[i] & memory_read_for_poison_reg[i]) |
+          (memory_write_queued_reg[i] & memory_write_poisoned_reg[i] & ~memory_write_outstanding_reg[i]);
+      poison_line_posted = memory_write_outstanding_reg[i] & memory_write_poisoned_reg[i];
+      if (own_write && !(own_write_poisoned && (poison_line_waiting || poison_line_posted))) begin
+        if (poison_line_waiting) begin
+          memory_write_behind_next[i] = 1'b1;
+        end else if (poison_line_posted) begin
+          memory_write_queued_next[i] = 1'b1;
+          memory_write_behind_next[i] = 1'b1;
+        end else begin
           memory_write_queued_next[i]   = 1'b1;
-          memory_write_poisoned_next[i] = 1'b0;
+          memory_write_poisoned_next[i] = own_write_poisoned;
         end
       end
 
@@ -401,6 +436,9 @@ module mhn_tracker_action (
         if (memory_read_for_poison_reg[i]) begin
           memory_write_queued_next[i]   = 1'b1;
           memory_write_poisoned_next[i] = 1'b1;
+          if (memory_write_queued_reg[i] && !memory_write_poisoned_reg[i]) begin
+            memory_write_behind_next[i] = 1'b1;
+          end
         end else if (is_atomic_reg[i]) begin
           atomic_line_loaded_next[i] = 1'b1;
         end else if (pull_fill_reg[i]) begin
@@ -481,7 +519,7 @@ module mhn_tracker_action (
 
       // memory write; the newest post of an address hides the older ones
       if (memory_write_fire && memory_write_grant[i]) begin
-        memory_write_queued_next[i]      = 1'b0;
+        memory_write_queued_next[i]      = memory_write_behind_next[i];
         memory_write_outstanding_next[i] = 1'b1;
         newest_post_next[i]              = 1'b1;
       end else if (memory_write_fire && post_match[i]) begin
@@ -489,6 +527,10 @@ module mhn_tracker_action (
       end
       if (mi_mw_done_valid && (mi_mw_done_trk == i[TW-1:0])) begin
         memory_write_outstanding_next[i] = 1'b0;
+        if (memory_write_behind_next[i]) begin
+          memory_write_poisoned_next[i] = 1'b0;
+          memory_write_behind_next[i]   = 1'b0;
+        end
       end
 
       // write data timeout
@@ -549,6 +591,22 @@ module mhn_tracker_action (
       newest_post_reg              <= newest_post_next;
       forward_source_busy_reg      <= forward_source_busy_next;
       send_other_line_reg          <= send_other_line_next;
+    end
+  end
+
+  // POSTS HELD FOR THE READ OF A POISONED LINE
+  // Registered from the next state, so the write pick reads one flop.
+  always @(*) begin : comb_held
+    memory_write_held_next = poison_write_queued_next | (memory_read_outstanding_next & memory_read_for_poison_next);
+  end
+
+  always @(posedge clk) begin : seq_held
+    if (!rst_n) begin
+      memory_write_held_reg   <= {N{1'b0}};
+      memory_write_behind_reg <= {N{1'b0}};
+    end else begin
+      memory_write_held_reg   <= memory_write_held_next;
+      memory_write_behind_reg <= memory_write_behind_next;
     end
   end
 

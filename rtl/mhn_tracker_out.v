@@ -170,6 +170,7 @@ module mhn_tracker_out (
     input  wire [              `MHN_TRK_N-1:0] memory_write_queued_reg,
     input  wire [              `MHN_TRK_N-1:0] memory_write_poisoned_reg,
     input  wire [              `MHN_TRK_N-1:0] memory_write_outstanding_reg,
+    input  wire [              `MHN_TRK_N-1:0] memory_write_held_reg,
     input  wire [    `MHN_TRK_N*`MHN_ST_W-1:0] granted_state_flat,
     input  wire [            `MHN_TRK_N*2-1:0] response_error_flat,
     input  wire [              `MHN_TRK_N-1:0] response_queued_reg,
@@ -326,8 +327,8 @@ module mhn_tracker_out (
       followup_on_b[i1] = followup_waiting_reg[i1] & (followup_condition_of[i1] == `MHN_FU_B);
     end
   end
-  wire [N-1:0] read_check_wanted = valid_reg & ~line_clear_queued_reg & ~memory_read_outstanding_reg & ~memory_write_outstanding_reg & ~memory_write_queued_reg &
-      (poison_write_queued_reg | memory_read_queued_reg);
+  wire [N-1:0] read_check_wanted = valid_reg & ~line_clear_queued_reg & ~memory_read_outstanding_reg & ~memory_write_outstanding_reg &
+      ~(memory_write_queued_reg & ~poison_write_queued_reg) & (poison_write_queued_reg | memory_read_queued_reg);
   wire [N-1:0] b_check_wanted = valid_reg & followup_on_b & ~response_queued_reg & writes_settled & ~posted_writes_clear_reg;
 
   // CHECK PICK STAGE
@@ -388,14 +389,15 @@ module mhn_tracker_out (
 
   // POSTED-WRITE CHECK OF THE STAGED ENTRY
   // A poison rewrite waits only for issued writes, a read also for queued
-  // poison rewrites.
+  // poison rewrites. The entry's own write held behind its poison rewrite
+  // does not count.
   assign check_index = check_index_reg;
   assign check_grant = check_grant_reg;
   assign check_addr  = check_addr_reg;
   wire check_wanted = check_staged_reg & (read_check_wanted[check_index] | b_check_wanted[check_index]);
   wire check_poison = poison_write_queued_reg[check_index];
   wire check_sweep_line = sweep_alloc & (check_addr == sf_pz_addr);
-  assign check_clear = ~|(check_match & (check_poison ? write_in_flight : read_blocker)) & ~check_sweep_line;
+  assign check_clear = ~|(check_match & (check_poison ? (write_in_flight & ~check_grant) : read_blocker)) & ~check_sweep_line;
   assign check_is_read = read_check_wanted[check_index];
   assign check_fire = check_wanted & (~check_is_read | ~l4_memory_read);
   assign check_lost = check_wanted & check_is_read & l4_memory_read;
@@ -491,7 +493,7 @@ module mhn_tracker_out (
   assign trk_mr_resp = l4_memory_read ? pe_l4_grant : granted_state_of[memory_read_index];
 
   // MEMORY WRITE OUTPUT
-  wire [N-1:0] memory_write_request = valid_reg & memory_write_queued_reg & ~memory_write_outstanding_reg;
+  wire [N-1:0] memory_write_request = valid_reg & memory_write_queued_reg & ~memory_write_outstanding_reg & ~memory_write_held_reg;
   mhn_rr_arbiter #(
       .N(N),
       .W(TW)
