@@ -113,6 +113,7 @@ module mhn_tracker_sva (
     input logic                              mi_mr_done_valid,
     input logic [            `MHN_TRK_W-1:0] mi_mr_done_trk,
     input logic [            `MHN_TRK_N-1:0] memory_read_for_poison_reg,
+    input logic [            `MHN_TRK_N-1:0] poison_write_queued_reg,
     input logic                              se_done_data,
     input logic                              se_done_owner_lost,
     input logic                              at_check_poison,
@@ -375,6 +376,13 @@ module mhn_tracker_sva (
   end
   a_lost_owner_line_poisoned :
   assert property (at_check_valid && lost_line_reg[at_check_trk] |-> at_check_poison);
+
+  // POST OF A LOST OWNER'S LINE
+  // An entry posts nothing while the read for its poisoned line is queued or
+  // out, so its own write never reaches memory ahead of that line.
+  a_no_post_before_poison_fill :
+  assert property (trk_mw_valid |-> !poison_write_queued_reg[trk_mw_trk] &&
+                   !(memory_read_outstanding_reg[trk_mw_trk] && memory_read_for_poison_reg[trk_mw_trk]));
 
   // CREDITED RESERVE
   // The entries owed to granted requests and their back-invalidations are
