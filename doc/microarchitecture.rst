@@ -1334,6 +1334,27 @@ atomic's old line, a copy-filled line and a beat sent from the line
 therefore carry the poison and never memory's stale bytes as good data
 (``a_lost_owner_line_poisoned`` checks the atomic case).
 
+A write request whose owner is lost (a WriteUnique or WriteNoSnp that
+finds the owner quarantined at L4, or a WriteUnique whose owner snoop times
+out or is answered outside its set) owes memory two writes from one buffer
+line: the poisoned line, then R's data. R's write is kept aside in
+``memory_write_behind`` while the read for the poisoned line is queued or
+out and while the poisoned post is still queued. The poisoned post then
+leaves with ``trk_mw_poison_all``, and R's write is queued behind it and goes
+after its B. ``memory_write_held`` is the registered form of the read
+condition and keeps any post of the entry back meanwhile, including an R
+write queued in the cycle the loss is found. The entry's own held write does
+not hold back its read for the poisoned line, and
+``a_no_post_before_poison_fill`` checks that no post passes that read.
+
+The fill writes only invalid bytes and poisons each chunk it touches, and
+R's data replaces the poison of every chunk it writes whole. Whichever comes
+first, R's post therefore strobes every byte and carries WUSER set exactly
+for the chunks R did not fully write, which is the in-order result of the
+two writes. The poisoned post carries the bytes the line holds when it is
+read, so it can carry R's bytes under every poison bit when R's data came
+in first.
+
 ``trk_mw_valid`` pulses a posted write of the entry's line. The memory
 interface reads the line through ``mi_brd_*`` and uses the byte valid bits
 as WSTRB and the poison bits as WUSER (all set with ``trk_mw_poison_all``).
