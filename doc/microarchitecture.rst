@@ -1341,10 +1341,11 @@ line: the poisoned line, then R's data. R's write is kept aside in
 ``memory_write_behind`` while the read for the poisoned line is queued or
 out and while the poisoned post is still queued. The poisoned post then
 leaves with ``trk_mw_poison_all``, and R's write is queued behind it and goes
-after its B. ``memory_write_held`` is the registered form of the read
-condition and keeps any post of the entry back meanwhile, including an R
-write queued in the cycle the loss is found. The entry's own held write does
-not hold back its read for the poisoned line, and
+after its B. When R writes nothing, or a stashee pulls R's line, only the
+poisoned line is posted. ``memory_write_held`` is the registered form of
+the read condition and keeps any post of the entry back meanwhile,
+including an R write queued in the cycle the loss is found. The entry's own
+held write does not hold back its read for the poisoned line, and
 ``a_no_post_before_poison_fill`` checks that no post passes that read.
 
 The fill writes only invalid bytes and poisons each chunk it touches, and
