@@ -7,6 +7,7 @@ class mhn_tests_poison extends mhn_tests_sweep;
 // KNOBS PER TEST
 function void configure_test(string name);
   super.configure_test(name);
+  if (name == "lost_owner_write_late") cfg.n_cache = 16;
 endfunction
 
 // HELPERS
@@ -289,12 +290,81 @@ task test_lost_owner_write_claim();
   check_memory();
 endtask
 
+// LOST OWNER, THEN A WRITEUNIQUE WHOSE DATA COMES LATE
+// With a short memory latency, R's data comes a set number of cycles after
+// its DBIDResp, within WDATA_TIMEOUT, so across the sweep it lands before
+// the read for the poisoned line is back, while the poisoned line waits for
+// its post, while that write waits for its B, and after the B. The poisoned
+// line reaches memory first in every case. A cancelled WriteUniquePtl
+// writes nothing, so only the poisoned line is written.
+task test_lost_owner_write_late();
+  int delays[10] = '{0, 6, 12, 18, 24, 30, 36, 42, 50, 58};
+  bring_up();
+  cfg.rd_lat = 12;
+  cfg.wr_lat = 12;
+  foreach (delays[i]) begin
+    bit [6:0] op = (i % 2 == 0) ? `MHN_OP_WRITE_UNIQUE_FULL : `MHN_OP_WRITE_UNIQUE_PTL;
+    bemask_t be = (i % 2 == 0) ? '1 : byte_range_mask(8, 16) | byte_range_mask(44, 3);
+    env.agents[1].wdata_delay = delays[i];
+    lost_owner_quarantine_case(2 + i, op, be, $sformatf("quarantined owner, %s, data %0d cycles after DBIDResp",
+                                                         (i % 2 == 0) ? "WriteUniqueFull" : "WriteUniquePtl",
+                                                         delays[i]));
+  end
+  env.agents[1].wdata_delay = 0;
+
+  // cancelled data: the poisoned line alone
+  begin
+    mhn_txn t;
+    mhn_txn tw;
+    mhn_req_opts o;
+    mhn_axi_wr_rec w[$];
+    laddr_t l = fresh_line();
+    int since;
+    string what = "quarantined owner, cancelled WriteUniquePtl";
+    req(12, `MHN_OP_READ_UNIQUE, l, t);
+    apb_write(`MHN_REG_QUAR_THRESHOLD, 1);
+    env.leave_checks(env.agents[12]);
+    env.agents[12].faults_total++;
+    o = opts();
+    o.expect_reject = 1;
+    o.fault_class = `MHN_FC_BAD_OPCODE;
+    req(12, 7'h0B, fresh_line(), t, o);
+    step(100);
+    expect_quarantined(12, 1, what);
+    apb_write(`MHN_REG_QUAR_THRESHOLD, 0);
+    env.agents[12].reset();
+    drain_log();
+    since = mhn_log::cycle;
+    o = opts();
+    o.has_data = 1;
+    o.data = env.rng.line();
+    o.cancel = 1;
+    req(1, `MHN_OP_WRITE_UNIQUE_PTL, l, tw, o, 6000);
+    check(tw.done && tw.comp_err == `MHN_ERR_OK, $sformatf("%s: the write completes OK", what));
+    env.golden.make_unknown(l, 1);
+    mem_settle();
+    line_writes(l, since, w);
+    check(w.size() == 1, $sformatf("%s: one AXI write of the line (%0d)", what, w.size()));
+    if (w.size() >= 1)
+      check(w[0].strb == '1 && w[0].user == '1, $sformatf("%s: it is the poisoned line (WSTRB %016h WUSER %02h)",
+                                                         what, w[0].strb, w[0].user));
+    check(line_overlaps(l, since, what) == 0, $sformatf("%s: no two AXI accesses of the line outstanding together",
+                                                        what));
+    check(env.mem.read_poison(l) == 8'hFF, $sformatf("%s: memory poison %02h", what, env.mem.read_poison(l)));
+    req(16, `MHN_OP_READ_ONCE, l, t);
+    check(t.done && t.rpoison == 8'hFF, $sformatf("%s: ReadOnce poison %02h", what, t.rpoison));
+  end
+  drain();
+  check_memory();
+endtask
+
 // DISPATCH
 task run_test(string name);
   case (name)
     "lost_owner_write_quarantine": test_lost_owner_write_quarantine();
     "lost_owner_write_timeout": test_lost_owner_write_timeout();
     "lost_owner_write_claim": test_lost_owner_write_claim();
+    "lost_owner_write_late": test_lost_owner_write_late();
     default: super.run_test(name);
   endcase
 endtask
