@@ -83,6 +83,26 @@ function void check_entry_record(log_rec_t r, mhn_txn t, int opcode, int txn, st
   check(r.src_valid, $sformatf("%s: record has a source", what));
 endfunction
 
+// The two beats of the CompData a slot received for a line from a cycle on
+function int comp_data_of(int slot, laddr_t l, int since, ref rx_rec_t found[$]);
+  found.delete();
+  foreach (env.agents[slot].rx[i]) begin
+    rx_rec_t r = env.agents[slot].rx[i];
+    if (r.ch == CH_DAT && r.opcode == `MHN_DAT_COMP_DATA && r.line == l && r.cycle >= since)
+      found.push_back(r);
+  end
+  return found.size();
+endfunction
+
+// The stash snoop a slot received for a line, and whether it pulled
+function bit pulled(int slot, laddr_t l, int opcode, int since);
+  foreach (env.agents[slot].rx[i]) begin
+    rx_rec_t r = env.agents[slot].rx[i];
+    if (r.ch == CH_SNP && r.opcode == opcode && r.line == l && r.cycle >= since) return r.ans.pull;
+  end
+  return 0;
+endfunction
+
 // LOST OWNER, THEN A WRITEUNIQUE
 // The line of a lost owner is posted poisoned, and R's write follows it to
 // memory, so memory ends with R's bytes and the poison its chunks merge to.
@@ -108,25 +128,34 @@ task check_write_after_loss(mhn_txn tw, line_t v, bemask_t be, int since, string
   foreach (w[i])
     mhn_log::info($sformatf("%s: AXI write %0d of line %011h AW %0d B %0d WSTRB %016h WUSER %02h", what, i, l,
                             spec_cycle(w[i].aw_cycle), spec_cycle(w[i].b_cycle), w[i].strb, w[i].user));
-  check(w.size() == 2, $sformatf("%s: two AXI writes of the line, the poisoned line and R's (%0d)", what, w.size()));
-  if (w.size() >= 1)
+  // The poisoned line goes first. Collapse may cancel it into R's write,
+  // which then strobes the whole line with the merged poison.
+  check(w.size() == 1 || w.size() == 2,
+        $sformatf("%s: one or two AXI writes of the line (%0d)", what, w.size()));
+  if (w.size() == 2)
     check(w[0].strb == '1 && w[0].user == '1,
           $sformatf("%s: the first write is the poisoned line, WSTRB %016h WUSER %02h (expected all set)", what,
                     w[0].strb, w[0].user));
-  if (w.size() >= 2) begin
-    check((w[1].strb & be) == be, $sformatf("%s: the second write strobes R's bytes (WSTRB %016h, R's %016h)", what,
-                                            w[1].strb, be));
-    check(same_bytes(w[1].data, v, be), $sformatf("%s: the second write carries R's bytes", what));
-    check((w[1].user & full_chunks(be)) == 0,
-          $sformatf("%s: the second write has WUSER clear on the chunks R wrote whole (WUSER %02h, chunks %02h)",
-                    what, w[1].user, full_chunks(be)));
-    check((w[1].user & user_need & touched_chunks(w[1].strb)) == (user_need & touched_chunks(w[1].strb)),
-          $sformatf("%s: the second write has WUSER set on the chunks R wrote in part (WUSER %02h, chunks %02h)",
-                    what, w[1].user, user_need));
+  if (w.size() == 1)
+    check(w[0].strb == '1 && w[0].user == expect_pz,
+          $sformatf("%s: the one write is R's line over the poisoned one, WSTRB %016h WUSER %02h (expected all set, %02h)",
+                    what, w[0].strb, w[0].user, expect_pz));
+  if (w.size() != 0) begin
+    mhn_axi_wr_rec last = w[w.size()-1];
+    check((last.strb & be) == be, $sformatf("%s: the last write strobes R's bytes (WSTRB %016h, R's %016h)", what,
+                                            last.strb, be));
+    check(same_bytes(last.data, v, be), $sformatf("%s: the last write carries R's bytes", what));
+    check((last.user & full_chunks(be)) == 0,
+          $sformatf("%s: the last write has WUSER clear on the chunks R wrote whole (WUSER %02h, chunks %02h)",
+                    what, last.user, full_chunks(be)));
+    check((last.user & user_need & touched_chunks(last.strb)) == (user_need & touched_chunks(last.strb)),
+          $sformatf("%s: the last write has WUSER set on the chunks R wrote in part (WUSER %02h, chunks %02h)",
+                    what, last.user, user_need));
+  end
+  if (w.size() == 2)
     check(w[0].b_cycle >= 0 && w[0].b_cycle <= w[1].aw_cycle,
           $sformatf("%s: R's write starts after the B of the poisoned line (AW %0d, B %0d)", what,
                     spec_cycle(w[1].aw_cycle), spec_cycle(w[0].b_cycle)));
-  end
   check(line_overlaps(l, since, what) == 0, $sformatf("%s: no two AXI accesses of the line outstanding together",
                                                       what));
 
@@ -290,6 +319,163 @@ task test_lost_owner_write_claim();
   check_memory();
 endtask
 
+// WRITEUNIQUEFULLSTASH THAT DISCARDED AN OWNER'S COPY
+// Every enable is set but byte b. The owner's dirty copy is discarded, so
+// chunk b/8 is poisoned, in the line the stashee pulls and in memory for
+// the plain WriteUniqueFull.
+task stash_discard_case(int b, bit stash);
+  mhn_txn tw;
+  mhn_txn t;
+  mhn_req_opts o;
+  rx_rec_t cd[$];
+  laddr_t l = fresh_line();
+  line_t old;
+  line_t w = env.rng.line();
+  bemask_t be = ~(64'd1 << b);
+  poison_t expect_pz = 8'd1 << (b / 8);
+  poison_t pz;
+  int since;
+  int n = 0;
+  string what = $sformatf("%s, byte %0d clear", stash ? "WriteUniqueFullStash" : "WriteUniqueFull", b);
+
+  own_dirty(0, l, old);
+  env.golden.make_unknown(l, 1);
+  env.agents[1].pull_policy = 1;
+  env.agents[16].hold_wdata = 1;
+  o = opts();
+  o.has_data = 1;
+  o.data = w;
+  if (stash) o.stash_slot = 1;
+  since = mhn_log::cycle;
+  tw = env.agents[16].issue(stash ? `MHN_OP_WRITE_UNIQUE_FULL_STASH : `MHN_OP_WRITE_UNIQUE_FULL, pa_of(l), o);
+  wait_dbid(tw);
+  take_held(16, tw);
+  env.agents[16].hold_wdata = 0;
+  tw.wbe = be;
+  env.agents[16].send_wdata(tw);
+  wait_done(tw);
+  check(tw.done && tw.comp_err == `MHN_ERR_OK, $sformatf("%s: the write completes OK", what));
+  expect_snoops(0, `MHN_SNP_MAKE_INVALID, l, since, 1, what);
+  expect_state(0, l, ST_I, {what, ": owner's copy discarded"});
+  if (stash) begin
+    while (env.agents[1].state(l) == ST_I && n < 2000) begin
+      step(1);
+      n++;
+    end
+    check(pulled(1, l, `MHN_SNP_MAKE_INVALID_STASH, since), $sformatf("%s: the stashee pulled the line", what));
+    check(comp_data_of(1, l, since, cd) == 2, $sformatf("%s: the stashee got two CompData beats", what));
+    foreach (cd[i])
+      check(cd[i].resp == `MHN_ST_UC_PD && cd[i].resperr == `MHN_ERR_OK,
+            $sformatf("%s: CompData %s RespErr %0d (expected UC_PD OK)", what, resp_name(cd[i].resp), cd[i].resperr));
+    expect_state(1, l, ST_UD, what);
+    pz = env.agents[1].line(l).poison;
+    check(pz == expect_pz, $sformatf("%s: the stashee's line has poison %02h (expected %02h)", what, pz, expect_pz));
+    check(same_bytes(env.agents[1].line(l).data, w, be), $sformatf("%s: the stashee holds R's bytes", what));
+    step(50);
+    check(env.mem.writes_to(l) == 0, $sformatf("%s: the pulled line is not written to memory", what));
+    req(1, `MHN_OP_WRITE_BACK_FULL, l, t);
+    check(t.done, $sformatf("%s: the stashee writes the line back", what));
+  end
+  env.golden.make_unknown(l, 1);
+  mem_settle();
+  pz = env.mem.read_poison(l);
+  check(pz == expect_pz, $sformatf("%s: memory poison %02h (expected %02h)", what, pz, expect_pz));
+  check(same_bytes(mem_line(l), w, be), $sformatf("%s: memory holds R's bytes", what));
+endtask
+
+task test_stash_full_discard_poison();
+  int bytes[4] = '{5, 30, 33, 60};
+  bring_up();
+  foreach (bytes[i]) begin
+    stash_discard_case(bytes[i], 1);
+    stash_discard_case(bytes[i], 0);
+  end
+  drain();
+  check_memory();
+endtask
+
+// PULLED WRITEUNIQUEPTLSTASH WHOSE FILL READ FAILS
+// Chunks 0, 2 and 3 are written whole, chunks 1 and 4 in part and 5 to 7
+// not at all, so the pulled line has poison f2. The stashee's writeback
+// keeps that poison in memory.
+task stash_fill_error_case(bit [1:0] rresp, bit [1:0] beats);
+  mhn_txn tw;
+  mhn_txn t;
+  mhn_req_opts o;
+  rx_rec_t cd[$];
+  laddr_t l = fresh_line();
+  line_t w = env.rng.line();
+  bemask_t be = byte_range_mask(0, 8) | byte_range_mask(8, 4) | byte_range_mask(16, 16) | byte_range_mask(36, 2);
+  poison_t expect_pz = 8'hF2;
+  bit [1:0] expect_err = (rresp == 2'b11) ? `MHN_ERR_NDERR : `MHN_ERR_DERR;
+  poison_t pz;
+  int since;
+  int reads = 0;
+  int n = 0;
+  int errs0 = axi_faults_logged(`MHN_FC_AXI_RD_ERR);
+  string what = $sformatf("%s on beats %b", rresp == 2'b11 ? "DECERR" : "SLVERR", beats);
+
+  env.mem.rd_err_once[l] = rresp;
+  env.mem.rd_err_beats_once[l] = beats;
+  env.agents[3].pull_policy = 1;
+  o = opts();
+  o.stash_slot = 3;
+  o.has_data = 1;
+  o.data = w;
+  o.be = be;
+  since = mhn_log::cycle;
+  req(16, `MHN_OP_WRITE_UNIQUE_PTL_STASH, l, tw, o);
+  while (env.agents[3].state(l) == ST_I && n < 2000) begin
+    step(1);
+    n++;
+  end
+  step(50);
+  env.golden.make_unknown(l, 1);
+
+  check(pulled(3, l, `MHN_SNP_UNIQUE_STASH, since), $sformatf("%s: the stashee pulled the line", what));
+  foreach (env.mem.rd_log[i])
+    if (env.mem.rd_log[i].addr[47:6] == l && env.mem.rd_log[i].accept_cycle >= since) begin
+      reads++;
+      check(env.mem.rd_log[i].resp == rresp, $sformatf("%s: the fill read got RRESP %b", what, env.mem.rd_log[i].resp));
+    end
+  check(reads == 1, $sformatf("%s: one memory read fills the line (%0d)", what, reads));
+  check(!env.mem.rd_err_once.exists(l), $sformatf("%s: the error was given", what));
+  check(comp_data_of(3, l, since, cd) == 2, $sformatf("%s: the stashee got two CompData beats", what));
+  foreach (cd[i])
+    check(cd[i].resp == `MHN_ST_UC_PD && cd[i].resperr == expect_err,
+          $sformatf("%s: CompData %s RespErr %0d (expected UC_PD %0d)", what, resp_name(cd[i].resp), cd[i].resperr,
+                    expect_err));
+  expect_state(3, l, ST_UD, what);
+  pz = env.agents[3].line(l).poison;
+  check(pz == expect_pz, $sformatf("%s: the stashee's line has poison %02h (expected %02h)", what, pz, expect_pz));
+  check(same_bytes(env.agents[3].line(l).data, w, be), $sformatf("%s: the stashee holds R's bytes", what));
+  check(env.mem.writes_to(l) == 0, $sformatf("%s: the pulled line is not written to memory", what));
+  check(tw.done && !tw.rejected, $sformatf("%s: the write completes", what));
+
+  // the stashee's writeback
+  req(3, `MHN_OP_WRITE_BACK_FULL, l, t);
+  check(t.done, $sformatf("%s: the stashee writes the line back", what));
+  mem_settle();
+  pz = env.mem.read_poison(l);
+  check(env.mem.writes_to(l) == 1, $sformatf("%s: one memory write, the writeback", what));
+  check(pz == expect_pz, $sformatf("%s: memory poison %02h after the writeback (expected %02h)", what, pz, expect_pz));
+  check(same_bytes(mem_line(l), w, be), $sformatf("%s: memory holds R's bytes", what));
+  step(100);
+  drain_log();
+  check(axi_faults_logged(`MHN_FC_AXI_RD_ERR) == errs0 + 1, $sformatf("%s: one AXI_RD_ERR logged", what));
+endtask
+
+task test_stash_fill_error_poison();
+  bring_up();
+  stash_fill_error_case(2'b10, 2'b01);
+  stash_fill_error_case(2'b10, 2'b10);
+  stash_fill_error_case(2'b10, 2'b11);
+  stash_fill_error_case(2'b11, 2'b11);
+  stash_fill_error_case(2'b11, 2'b10);
+  drain();
+  check_memory();
+endtask
+
 // LOST OWNER, THEN A WRITEUNIQUE WHOSE DATA COMES LATE
 // With a short memory latency, R's data comes a set number of cycles after
 // its DBIDResp, within WDATA_TIMEOUT, so across the sweep it lands before
@@ -364,6 +550,8 @@ task run_test(string name);
     "lost_owner_write_quarantine": test_lost_owner_write_quarantine();
     "lost_owner_write_timeout": test_lost_owner_write_timeout();
     "lost_owner_write_claim": test_lost_owner_write_claim();
+    "stash_full_discard_poison": test_stash_full_discard_poison();
+    "stash_fill_error_poison": test_stash_fill_error_poison();
     "lost_owner_write_late": test_lost_owner_write_late();
     default: super.run_test(name);
   endcase
