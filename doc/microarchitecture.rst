@@ -225,7 +225,12 @@ decoded at allocation and registered from L3 to L4.
 A pulled WriteUnique*Stash makes its line whole before its second lookup.
 Once R's data and every snoop answer are in, a line that is not whole gets
 its memory read, or its copy from the newest whole posted line, with no
-data send (``pull_fill``). The second lookup starts when the line is whole,
+data send (``pull_fill``). A pulled WriteUniqueFullStash whose
+SnpMakeInvalid discarded an owner's copy reads nothing. In that cycle
+``trk_pu_lines`` marks its line instead (see Buffer lines and data sends),
+which makes the line whole. A fill first would give the chunks R did not
+write whole memory's stale bytes, and the mark would then find nothing to
+poison. The second lookup starts when the line is whole,
 and its L4 sends the line to the stashee at once. The stashee's quarantine
 is therefore judged at a lookup that the CompData follows directly.
 
@@ -1098,7 +1103,8 @@ keeps the 128-line decode of ``trk_clear_trk`` and ``trk_alloc_trk`` off the
 path into the bank order and the read port readies.
 
 ``trk_pu_lines`` marks lines of WriteUniqueFull entries whose SnpMakeInvalid
-reached an owner, in the cycle the line is posted or its pull lookup starts.
+reached an owner, in the cycle the line is posted or, for a pull, in the
+cycle its fill would start.
 Every 64-bit chunk of such a line that is not fully valid becomes valid and
 poisoned, so memory or the stashee gets it poisoned whole. Its data bytes are
 left as they are. When R's data of such a write is cancelled or times out,

@@ -371,6 +371,7 @@ module mhn_tracker (
   wire                                check_copy;
   wire                                l4_owner_discarded;
   wire [              `MHN_TRK_N-1:0] owner_discarded_reg;
+  wire [              `MHN_TRK_N-1:0] pull_discard_mark;
   wire [              `MHN_TRK_W-1:0] forward_source;
   wire [              `MHN_TRK_N-1:0] post_match;
   wire [              `MHN_TRK_N-1:0] newest_post_reg;
@@ -603,10 +604,10 @@ module mhn_tracker (
 
   // DISCARDED OWNER DATA
   // A WriteUniqueFull that discarded an owner's dirty copy has every chunk R
-  // did not fully write poisoned in its line as the line is posted or pulled.
-  assign trk_pu_lines = owner_discarded_reg & ~line_whole &
-      ((memory_write_fire ? memory_write_grant : {`MHN_TRK_N{1'b0}}) |
-       (pull_lookup_fire ? pull_lookup_grant : {`MHN_TRK_N{1'b0}}));
+  // did not fully write poisoned in its line as the line is posted, or when
+  // a pull would start to make it whole.
+  assign trk_pu_lines = (owner_discarded_reg & ~line_whole &
+      (memory_write_fire ? memory_write_grant : {`MHN_TRK_N{1'b0}})) | pull_discard_mark;
 
   // A quarantined end or a retry writes nothing and holds no way.
   assign l4_requester_end   = l4_requester_quarantined | l4_retry;
@@ -1180,6 +1181,7 @@ module mhn_tracker (
       .atomic_running_reg          (atomic_running_reg),
       .atomic_line_loaded_reg      (atomic_line_loaded_reg),
       .owner_discarded_reg         (owner_discarded_reg),
+      .pull_discard_mark           (pull_discard_mark),
       .newest_post_reg             (newest_post_reg),
       .forward_source_busy_reg     (forward_source_busy_reg),
       .send_other_line_reg         (send_other_line_reg),

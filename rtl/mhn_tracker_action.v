@@ -124,6 +124,7 @@ module mhn_tracker_action (
     output reg  [              `MHN_TRK_N-1:0] atomic_running_reg,
     output reg  [              `MHN_TRK_N-1:0] atomic_line_loaded_reg,
     output reg  [              `MHN_TRK_N-1:0] owner_discarded_reg,
+    output wire [              `MHN_TRK_N-1:0] pull_discard_mark,
     // forwarding from posted lines
     output reg  [              `MHN_TRK_N-1:0] newest_post_reg,
     output reg  [              `MHN_TRK_N-1:0] forward_source_busy_reg,
@@ -182,6 +183,14 @@ module mhn_tracker_action (
       assign send_line_index_flat[g*TW+:TW] = send_line_index_reg[g];
     end
   endgenerate
+
+  // PULL FILL START
+  // A pulled write that discarded an owner's copy reads nothing. The line
+  // mark poisons every chunk R did not fully write and so makes it whole,
+  // and a fill ahead of the mark would hide those chunks from it.
+  wire [N-1:0] pull_fill_start = pull_lookup_wanted_reg & ~write_data_expected_reg & ~snoop_outstanding_reg &
+      ~write_waits_snoop_reg & ~line_whole & ~pull_fill_reg & ~pull_filled_reg;
+  assign pull_discard_mark = pull_fill_start & owner_discarded_reg;
 
   // A finished send from another entry's line frees that line.
   wire send_done_other = db_ds_done_valid & send_other_line_reg[db_ds_done_trk];
@@ -414,8 +423,9 @@ module mhn_tracker_action (
 
       // A pulled write's line is made whole before the second lookup, so
       // the stashee is checked at a lookup that sends the line at once.
-      if (pull_lookup_wanted_reg[i] && !write_data_expected_reg[i] && !snoop_outstanding_reg[i] &&
-          !write_waits_snoop_reg[i] && !line_whole[i] && !pull_fill_reg[i] && !pull_filled_reg[i]) begin
+      if (pull_discard_mark[i]) begin
+        pull_filled_next[i] = 1'b1;
+      end else if (pull_fill_start[i]) begin
         memory_read_queued_next[i] = 1'b1;
         pull_fill_next[i]          = 1'b1;
       end
