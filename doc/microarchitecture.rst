@@ -1323,6 +1323,10 @@ cycle. Their rows always differ, because an entry has one memory read at a
 time. Every R
 beat is written into the entry's line through ``mi_fill_*`` (always taken,
 fills invalid bytes only), except the beats of an atomic's failed read.
+The fill of a pulled write (``mi_fill_pull``, the tracker's pulled bit of
+the line) keeps both beats of a failed read and poisons every chunk they
+fill, because the stashee takes the only copy of the line (see Atomics for
+how the first beat waits for the last).
 ``mi_fill_err`` is high on a first beat that failed and on a last beat when
 either beat failed, and the last beat carries the first beat's RUSER in
 ``mi_fill_first_poison``. With ``trk_mr_ct`` set, each beat is also offered
@@ -1458,10 +1462,18 @@ bit of the line) as follows:
   own fill stage cycle, and the row is merged into its bank like any
   parked row.
 
+A pulled write's fill parks its first beat in the same way, but neither
+beat is dropped. When either beat failed, the last beat's fill and the
+first beat's poison merge both carry every poison bit, so each chunk that
+still needed memory bytes ends poisoned.
+
 The ALU's read and the CompData wait for that merge as for any parked
-row. A parked row takes no DAT input, ALU or copy write, and an atomic's
-line takes no held beat, so the poison update never meets another write of
-its row (``a_first_poison_alone``).
+row. A parked row takes no DAT input, ALU or copy write. An atomic's line
+takes no held beat, but R's held beat of a pulled write can still be on
+its way when the fill starts. When its release lands on the parked row in
+the cycle the first beat's poison is kept, the row bits merge the release
+over that poison, as if the poison had come a cycle earlier. No other
+write meets the poison update of its row (``a_first_poison_alone``).
 
 The ALU runs one check or operation at a time. A slot waits for one of
 them at a time, because the execution of an atomic follows its CompData and

@@ -62,6 +62,7 @@ module mhn_data_buffer (
     input  wire [         `MHN_POISON_W-1:0] mi_fill_poison,
     input  wire                              mi_fill_err,
     input  wire                              mi_fill_atomic,
+    input  wire                              mi_fill_pull,
     input  wire [         `MHN_POISON_W-1:0] mi_fill_first_poison,
     // memory interface read port
     input  wire                              mi_brd_valid,
@@ -291,6 +292,7 @@ module mhn_data_buffer (
       .mi_fill_poison      (mi_fill_poison),
       .mi_fill_err         (mi_fill_err),
       .mi_fill_atomic      (mi_fill_atomic),
+      .mi_fill_pull        (mi_fill_pull),
       .mi_fill_first_poison(mi_fill_first_poison),
       .fs_old              (fs_old),
       .store_pick_old      (store_pick_old),

@@ -14,6 +14,7 @@ module mhn_db_fill (
     input  wire [`MHN_POISON_W-1:0] mi_fill_poison,
     input  wire                     mi_fill_err,
     input  wire                     mi_fill_atomic,
+    input  wire                     mi_fill_pull,
     input  wire [`MHN_POISON_W-1:0] mi_fill_first_poison,
     // row state and bank use
     input  wire [    `MHN_BE_W-1:0] fs_old,
@@ -61,19 +62,24 @@ module mhn_db_fill (
   reg [`MHN_POISON_W-1:0] fs_poison_reg;
   reg fs_err_reg;
   reg fs_atomic_reg;
+  reg fs_pull_reg;
   reg [`MHN_POISON_W-1:0] fs_first_poison_reg;
   reg [ROW_N-1:0] parked_reg;
 
   assign fs_row  = {fs_line_reg, fs_beat_reg};
   assign fs_bank = {fs_line_reg[0], fs_beat_reg};
 
-  // ATOMIC READS
+  // ATOMIC AND PULL READS
   // An atomic whose read fails must keep none of memory's bytes, so a failed
   // beat of its line is dropped and its first beat is always parked, without
   // its poison, until the last beat tells whether the read failed. The last
   // beat then drops the parked first beat or lets it merge with its poison.
+  // A pulled write's fill parks its first beat in the same way, but after a
+  // failed read both beats are kept and every chunk they fill is poisoned.
+  wire fs_hold_first = fs_atomic_reg || fs_pull_reg;
   wire fs_drop = fs_atomic_reg && fs_err_reg;
-  wire fs_first = fs_atomic_reg && !fs_beat_reg;
+  wire fs_first = fs_hold_first && !fs_beat_reg;
+  wire [`MHN_POISON_W-1:0] fs_fail_poison = {`MHN_POISON_W{fs_pull_reg && fs_err_reg}};
   reg [`MHN_TRK_N-1:0] first_wait_reg;
   wire [ROW_N-1:0] first_waiting;
 
@@ -99,10 +105,10 @@ module mhn_db_fill (
   assign fill_to_store = fill_use && !fill_to_bank;
   assign fill_first = fs_first;
 
-  wire first_resolve = fs_live && fs_atomic_reg && fs_beat_reg;
-  assign first_keep   = first_resolve && !fs_err_reg && parked_reg[first_row];
+  wire first_resolve = fs_live && fs_hold_first && fs_beat_reg;
+  assign first_keep   = first_resolve && !fs_drop && parked_reg[first_row];
   assign first_row    = {fs_line_reg, 1'b0};
-  assign first_poison = fs_first_poison_reg;
+  assign first_poison = fs_first_poison_reg | fs_fail_poison;
 
   // PARKED ROW MERGE
   wire store_pick_valid;
@@ -146,7 +152,7 @@ module mhn_db_fill (
       for (p = 0; p < ROW_N; p = p + 1) begin
         if (line_clear[p[ROW_W-1:1]]) begin
           parked_reg[p] <= 1'b0;
-        end else if (first_resolve && fs_err_reg && (first_row == p[ROW_W-1:0])) begin
+        end else if (first_resolve && fs_drop && (first_row == p[ROW_W-1:0])) begin
           parked_reg[p] <= 1'b0;
         end else if (fill_to_store && (fs_row == p[ROW_W-1:0])) begin
           parked_reg[p] <= 1'b1;
@@ -182,6 +188,7 @@ module mhn_db_fill (
       fs_poison_reg       <= mi_fill_poison;
       fs_err_reg          <= mi_fill_err;
       fs_atomic_reg       <= mi_fill_atomic;
+      fs_pull_reg         <= mi_fill_pull;
       fs_first_poison_reg <= mi_fill_first_poison;
     end
   end
@@ -199,7 +206,7 @@ module mhn_db_fill (
 
   assign fs_valid  = fs_valid_reg;
   assign fs_data   = fs_data_reg;
-  assign fs_poison = fs_poison_reg;
+  assign fs_poison = fs_poison_reg | fs_fail_poison;
   assign parked    = parked_reg;
 
 endmodule

@@ -206,7 +206,10 @@ module mhn_db_row_bits (
 
   // A line marked in the cycle of a port write is marked first, so the
   // write need not wait for the mark. A parked row merge keeps the poison.
+  // A held beat's release can land on a parked first beat in the cycle that
+  // beat's poison is kept, so the release merges over that poison.
   wire [BANK_N-1:0] port_marked;
+  wire [BANK_N-1:0] port_first;
   wire [`MHN_BE_W-1:0] port_valid_next[0:BANK_N-1];
   wire [`MHN_POISON_W-1:0] port_poison_next[0:BANK_N-1];
   wire [`MHN_POISON_W-1:0] bank_poison[0:BANK_N-1][0:ROW_N/BANK_N-1];
@@ -217,7 +220,9 @@ module mhn_db_row_bits (
       for (row = 0; row < ROW_N / BANK_N; row = row + 1) begin : g_bank_row
         assign bank_poison[g][row] = poison_reg[row*BANK_N+g];
       end
-      wire [`MHN_POISON_W-1:0] old_poison = bank_poison[g][port_row[g][ROW_W-1:BANK_W]];
+      assign port_first[g] = first_keep && (first_row == port_row[g]);
+      wire [`MHN_POISON_W-1:0] old_poison = port_first[g] ? first_poison_next :
+          bank_poison[g][port_row[g][ROW_W-1:BANK_W]];
       assign port_marked[g] = trk_pu_lines[port_row[g][ROW_W-1:1]];
       wire [`MHN_POISON_W-1:0] marked_poison = old_poison | (port_marked[g] ? unwritten_of(
           port_old[g]
@@ -256,13 +261,13 @@ module mhn_db_row_bits (
         end else if (fill_here) begin
           valid_reg[row]  <= fill_valid_next;
           poison_reg[row] <= fill_poison_next;
-        end else if (first_here) begin
-          poison_reg[row] <= first_poison_next;
         end else if (port_here) begin
           valid_reg[row] <= port_valid_next[BANK];
-          if (port_poison_we[BANK] || port_marked[BANK]) begin
+          if (port_poison_we[BANK] || port_marked[BANK] || port_first[BANK]) begin
             poison_reg[row] <= port_poison_next[BANK];
           end
+        end else if (first_here) begin
+          poison_reg[row] <= first_poison_next;
         end else if (pu_here || stale_here) begin
           if (pu_here) begin
             valid_reg[row] <= {`MHN_BE_W{1'b1}};

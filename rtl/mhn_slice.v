@@ -330,6 +330,8 @@ module mhn_slice (
   wire                              mi_fill_atomic = trk_atomic_lines[mi_fill_line];
   wire [`MHN_TRK_N-1:0]             trk_poison_read_lines;
   wire                              mi_fill_for_poison = trk_poison_read_lines[mi_fill_line];
+  wire [`MHN_TRK_N-1:0]             trk_pull_lines;
+  wire                              mi_fill_pull = trk_pull_lines[mi_fill_line];
   wire [`MHN_POISON_W-1:0]          db_fill_poison = mi_fill_poison | {`MHN_POISON_W{mi_fill_for_poison}};
   wire [`MHN_POISON_W-1:0]          db_fill_first_poison = mi_fill_first_poison | {`MHN_POISON_W{mi_fill_for_poison}};
   wire                              mi_brd_valid;
@@ -656,6 +658,7 @@ module mhn_slice (
       .trk_at_exec_skip         (trk_at_exec_skip),
       .trk_atomic_lines         (trk_atomic_lines),
       .trk_poison_read_lines    (trk_poison_read_lines),
+      .trk_pull_lines           (trk_pull_lines),
       .trk_at_check_valid       (trk_at_check_valid),
       .trk_at_check_trk         (trk_at_check_trk),
       .at_check_valid           (at_check_valid),
@@ -1033,6 +1036,7 @@ module mhn_slice (
       .mi_fill_poison   (db_fill_poison),
       .mi_fill_err      (mi_fill_err),
       .mi_fill_atomic   (mi_fill_atomic),
+      .mi_fill_pull     (mi_fill_pull),
       .mi_fill_first_poison(db_fill_first_poison),
       .mi_brd_valid     (mi_brd_valid),
       .db_brd_ready     (db_brd_ready),

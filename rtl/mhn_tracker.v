@@ -177,6 +177,7 @@ module mhn_tracker (
     output wire                              trk_at_exec_skip,
     output wire [              `MHN_TRK_N-1:0] trk_atomic_lines,
     output wire [              `MHN_TRK_N-1:0] trk_poison_read_lines,
+    output wire [              `MHN_TRK_N-1:0] trk_pull_lines,
     output wire                              trk_at_check_valid,
     output wire [            `MHN_TRK_W-1:0] trk_at_check_trk,
     input  wire                              at_check_valid,
@@ -641,6 +642,7 @@ module mhn_tracker (
   // A stash that takes a victim's way frees it; the engine writes nothing then.
   assign trk_atomic_lines     = is_atomic_reg;
   assign trk_poison_read_lines = memory_read_for_poison_reg;
+  assign trk_pull_lines       = pulled_write_reg;
   assign trk_upd_valid        = pe_upd_valid | stash_victim_clear;
   assign trk_upd_line_valid   = pe_upd_valid & pe_upd_line_valid;
   assign trk_upd_presence     = pe_upd_valid ? pe_upd_presence : {`MHN_CSLOT_N{1'b0}};

@@ -107,12 +107,13 @@ module mhn_data_buffer_sva (
       !(ds_go && parked[ds_row]) && !(mi_go && parked[mi_row]) &&
       !(at_go && parked[at_row]));
 
-  // An atomic's parked first beat sets its poison alone, because the row bits
-  // take one write a row a cycle.
+  // A parked first beat sets its poison alone, because the row bits take one
+  // write a row a cycle. Only a held beat's release, which the row bits merge
+  // over that poison, may land on the row in the same cycle.
   a_first_poison_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
-      first_keep |-> !(release_wr && release_row == first_row) && !(din_wr && dh_row == first_row) &&
-      !(bwr_wr && bwr_row == first_row) && !(store_merge && store_pick_row == first_row));
+      first_keep |-> !(din_wr && dh_row == first_row) && !(bwr_wr && bwr_row == first_row) &&
+      !(store_merge && store_pick_row == first_row));
 
   // HELD FIRST BEATS
   // A held beat and a WriteDataCancel beat write nothing into the line.
@@ -383,9 +384,9 @@ module mhn_db_fill_sva (
       fs_valid_reg && fs_live_reg && !fs_drop && fill_mask != '0 |->
       fill_to_bank || fill_to_store);
 
-  // ATOMIC READS
-  // An atomic's first beat is parked and stays out of the merge until its
-  // last beat, which drops it when either beat failed.
+  // ATOMIC AND PULL READS
+  // An atomic's or a pull's first beat is parked and stays out of the merge
+  // until its last beat. An atomic's is dropped when either beat failed.
   a_first_parked :
   assert property (@(posedge clk) disable iff (!rst_n) !(fs_first && fill_to_bank));
 
@@ -397,13 +398,16 @@ module mhn_db_fill_sva (
 
   a_first_dropped :
   assert property (@(posedge clk) disable iff (!rst_n)
-      first_resolve && fs_err_reg |=> !parked_reg[$past(first_row)]);
+      first_resolve && fs_drop |=> !parked_reg[$past(first_row)]);
 
   c_first_kept :
   cover property (@(posedge clk) disable iff (!rst_n) first_keep);
 
   c_first_dropped :
-  cover property (@(posedge clk) disable iff (!rst_n) first_resolve && fs_err_reg && parked_reg[first_row]);
+  cover property (@(posedge clk) disable iff (!rst_n) first_resolve && fs_drop && parked_reg[first_row]);
+
+  c_first_kept_failed :
+  cover property (@(posedge clk) disable iff (!rst_n) first_keep && fs_err_reg);
 
   a_fill_one_place :
   assert property (@(posedge clk) disable iff (!rst_n) !(fill_to_bank && fill_to_store));

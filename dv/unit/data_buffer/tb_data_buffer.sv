@@ -49,6 +49,7 @@ module tb_data_buffer;
   logic [         `MHN_POISON_W-1:0] mi_fill_poison = 0;
   logic                              mi_fill_err = 0;
   logic                              mi_fill_atomic = 0;
+  logic                              mi_fill_pull = 0;
   logic [         `MHN_POISON_W-1:0] mi_fill_first_poison = 0;
   logic                              mi_brd_valid = 0;
   logic                              db_brd_ready;
@@ -116,6 +117,7 @@ module tb_data_buffer;
       .mi_fill_poison    (mi_fill_poison),
       .mi_fill_err       (mi_fill_err),
       .mi_fill_atomic    (mi_fill_atomic),
+      .mi_fill_pull      (mi_fill_pull),
       .mi_fill_first_poison(mi_fill_first_poison),
       .mi_brd_valid      (mi_brd_valid),
       .db_brd_ready      (db_brd_ready),
@@ -232,6 +234,24 @@ module tb_data_buffer;
     mi_fill_valid  = 0;
     mi_fill_err    = 0;
     mi_fill_atomic = 0;
+  endtask
+
+  // One R beat of a pulled write's fill, flagged as the atomic's above
+  task automatic pull_beat(input int line, input int beat, input logic [255:0] data,
+                           input logic [3:0] poison, input bit err, input logic [3:0] first_poison);
+    @(negedge clk);
+    mi_fill_valid        = 1;
+    mi_fill_line         = 7'(line);
+    mi_fill_beat         = 1'(beat);
+    mi_fill_data         = data;
+    mi_fill_poison       = poison;
+    mi_fill_err          = err;
+    mi_fill_pull         = 1;
+    mi_fill_first_poison = first_poison;
+    @(negedge clk);
+    mi_fill_valid = 0;
+    mi_fill_err   = 0;
+    mi_fill_pull  = 0;
   endtask
 
   // One buffer read held valid until ready. The wait counts the cycles refused.
@@ -408,6 +428,58 @@ module tb_data_buffer;
     end
   endtask
 
+  // A PULLED WRITE'S MEMORY READ
+  // R writes bytes 8 to 19 of both beats, the first beat held. The pull's
+  // first R beat arrives before R's last beat and its last R beat some
+  // cycles after it, failing in the beats of fail. Both beats end whole with
+  // R's bytes over memory's. After a failure every chunk that took memory
+  // bytes is poisoned, otherwise each chunk takes RUSER's poison merged as a
+  // fill's would. The delays move R's release over the cycle in which the
+  // parked first beat's poison is kept.
+  int release_on_first = 0;
+  always @(posedge clk) begin
+    if (rst_n && u_data_buffer.release_wr && (u_data_buffer.u_row_bits.port_first != '0)) begin
+      release_on_first++;
+    end
+  end
+
+  task automatic t_pull_read(input int line, input int delay, input bit [1:0] fail);
+    localparam logic [31:0] OWN_BE = 32'h000F_FF00;
+    logic [255:0] own[2], mem[2], d;
+    logic [31:0] be;
+    logic [3:0] pois, want;
+    int w;
+    string what = $sformatf("pull read, last R beat %0d cycles after R's last beat, fail %02b", delay, fail);
+    own[0] = rand256();
+    own[1] = rand256();
+    mem[0] = rand256();
+    mem[1] = rand256();
+    alloc(line);
+    take_mode[line] = TAKE_HOLD;
+    dat_in(line, 0, own[0], OWN_BE);
+    tick(4);
+    take_mode[line] = TAKE_TRK;
+    pull_beat(line, 0, mem[0], 4'b0100, fail[0], 4'b0000);
+    fork
+      dat_in(line, 1, own[1], OWN_BE);
+      begin
+        @(negedge clk);
+        while (!(db_din_valid && int'(din_txn) == line)) @(negedge clk);
+        repeat (delay) @(negedge clk);
+        pull_beat(line, 1, mem[1], 4'b0000, fail != 2'b00, 4'b0100);
+      end
+    join
+    tick(8);
+    for (int b = 0; b < 2; b++) begin
+      brd(line, b, d, be, w);
+      pois = db_brd_poison;
+      want = (fail != 2'b00) ? 4'b1101 : (b == 0 ? 4'b0100 : 4'b0000);
+      check(be == '1, $sformatf("%s: beat %0d whole (%08h)", what, b, be));
+      check(d == bytes_over(mem[b], own[b], OWN_BE), $sformatf("%s: beat %0d holds R's bytes over memory", what, b));
+      check(pois == want, $sformatf("%s: beat %0d poison %04b, expected %04b", what, b, pois, want));
+    end
+  endtask
+
   // LINE CLEARS AGAINST A RELEASE AND A FILL
   // A line is allocated again in a cycle around its held beat's release or
   // its fill stage, where the beat may still go to its bank. Both rows must
@@ -507,6 +579,10 @@ module tb_data_buffer;
       t_atomic_read(40 + 2 * f, 0, 2'(f));
       t_atomic_read(41 + 2 * f, 1, 2'(f));
     end
+    for (int delay = 0; delay < 6; delay++) begin
+      for (int f = 0; f < 4; f++) t_pull_read(delay < 4 ? 80 + 4 * delay + f : 18 + 4 * (delay - 4) + f, delay, 2'(f));
+    end
+    check(release_on_first > 0, "a release landed on a parked first beat as its poison was kept");
     for (int delay = 0; delay < 5; delay++) t_clear_meets_release(110 + 2 * delay, delay);
     for (int delay = 0; delay < 3; delay++) begin
       t_clear_meets_fill(120 + 2 * delay, delay, 1'b0);

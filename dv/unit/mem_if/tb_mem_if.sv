@@ -291,6 +291,7 @@ module tb_mem_if;
       .mi_fill_poison(mi_fill_poison),
       .mi_fill_err(mi_fill_err),
       .mi_fill_atomic(1'b0),
+      .mi_fill_pull(1'b0),
       .mi_fill_first_poison(mi_fill_first_poison),
       .mi_brd_valid(mi_brd_valid),
       .db_brd_ready(db_brd_ready),

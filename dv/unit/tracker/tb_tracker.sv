@@ -164,6 +164,7 @@ module tb_tracker;
   logic [`MHN_TRK_N-1:0] trk_pu_lines;
   logic [`MHN_TRK_N-1:0] trk_atomic_lines;  // not checked by this bench
   logic [`MHN_TRK_N-1:0] trk_poison_read_lines;  // not checked by this bench
+  logic [`MHN_TRK_N-1:0] trk_pull_lines;  // not checked by this bench
   logic trk_at_exec_skip;  // not checked by this bench
   logic trk_cp_valid;
   logic [`MHN_TRK_W-1:0] trk_cp_src, trk_cp_dst;
