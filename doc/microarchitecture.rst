@@ -243,6 +243,13 @@ leaves the pulled state at that lookup and waits for nothing, so its line is
 posted like a cancelled or written WriteUnique (``write_written`` keeps
 whether R's last beat carried data), and R's Comp follows the post.
 
+A pulled write keeps one RespErr for two messages. The CompData to the
+stashee carries the error of the pull's fill read, and a line marked whole
+without a read carries none. When R's Comp is queued, after that CompData
+has left or after a refused pull's post, the RespErr is set again from
+``requester_nderr``. That bit records that R's own write data wait ended by
+a timeout or a quarantine, so R gets NDERR then and OK otherwise.
+
 The CompAck wait of an entry starts in the cycle the last beat of its
 CompData is valid at ``m_dat`` (a buffered send done, or a memory read
 whose beats all went out as cut-through), the cycle its dataless grant is

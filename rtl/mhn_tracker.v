@@ -1262,6 +1262,7 @@ module mhn_tracker (
       .followup_ready            (followup_ready),
       .timer_expired             (timer_expired),
       .timer_write_data          (timer_write_data),
+      .pull_discard_mark         (pull_discard_mark),
       .is_atomic_reg             (is_atomic_reg),
       .atomic_data_reg           (atomic_data_reg),
       .write_data_expected_reg   (write_data_expected_reg),

@@ -78,6 +78,7 @@ module mhn_tracker_reply (
     input  wire [              `MHN_TRK_N-1:0] followup_ready,
     input  wire [              `MHN_TRK_N-1:0] timer_expired,
     input  wire [              `MHN_TRK_N-1:0] timer_write_data,
+    input  wire [              `MHN_TRK_N-1:0] pull_discard_mark,
     // entry record, wait and action state
     input  wire [              `MHN_TRK_N-1:0] is_atomic_reg,
     input  wire [              `MHN_TRK_N-1:0] atomic_data_reg,
@@ -129,6 +130,8 @@ module mhn_tracker_reply (
   reg [1:0] followup_condition_reg[0:N-1];
   reg [1:0] followup_condition_next[0:N-1];
   reg [N-1:0] posted_writes_clear_next;
+  reg [N-1:0] requester_nderr_reg;  // R's write data timed out or ended by quarantine
+  reg [N-1:0] requester_nderr_next;
 
   // ENTRY FIELDS
   wire [1:0] write_mode_of[0:N-1];
@@ -166,6 +169,7 @@ module mhn_tracker_reply (
     response_stashee_next     = response_stashee_reg;
     followup_waiting_next     = followup_waiting_reg;
     posted_writes_clear_next  = posted_writes_clear_reg;
+    requester_nderr_next      = requester_nderr_reg;
     action_from_l4            = 1'b0;
     action_valid              = 1'b0;
     action_response_valid     = 1'b0;
@@ -190,6 +194,7 @@ module mhn_tracker_reply (
         response_stashee_next[i]    = 1'b0;
         followup_waiting_next[i]    = 1'b0;
         posted_writes_clear_next[i] = 1'b0;
+        requester_nderr_next[i]     = 1'b0;
         response_error_next[i]      = `MHN_ERR_OK;
         write_error_next[i]         = `MHN_ERR_OK;
       end
@@ -218,6 +223,7 @@ module mhn_tracker_reply (
             followup_opcode_next[i]     = `MHN_RSP_COMP;
             followup_condition_next[i]  = `MHN_FU_POSTED;
             posted_writes_clear_next[i] = 1'b0;
+            response_error_next[i]      = requester_nderr_reg[i] ? `MHN_ERR_NDERR : `MHN_ERR_OK;
           end
         end else if (!l4_redo) begin
           if (pe_rsp_valid || st_rsp_valid) begin
@@ -298,7 +304,8 @@ module mhn_tracker_reply (
       // waits on a quarantined node
       if (quarantine_wait_end[i] && write_data_expected_reg[i] && !atomic_slot_wanted_reg[i]) begin
         if (write_mode_of[i] != `MHN_WD_COPYBACK) begin
-          response_error_next[i] = `MHN_ERR_NDERR;
+          response_error_next[i]  = `MHN_ERR_NDERR;
+          requester_nderr_next[i] = 1'b1;
         end
       end
 
@@ -311,6 +318,12 @@ module mhn_tracker_reply (
         end
       end
 
+      // A pull marked whole in place of its fill reads nothing, so its line
+      // carries no error of R's wait.
+      if (pull_discard_mark[i]) begin
+        response_error_next[i] = `MHN_ERR_OK;
+      end
+
       // posted-write check
       if (check_fire && check_grant[i] && !check_is_read) begin
         posted_writes_clear_next[i] = check_clear;
@@ -321,12 +334,14 @@ module mhn_tracker_reply (
         response_error_next[i] = `MHN_ERR_OK;
       end
 
-      // R's Comp follows the CompData to the stashee
+      // R's Comp follows the CompData to the stashee. The CompData carried
+      // the error of the pull's fill, and R's Comp only that of R's own wait.
       if (db_ds_done_valid && (db_ds_done_trk == i[TW-1:0]) && pulled_write_reg[i]) begin
         followup_waiting_next[i]    = 1'b1;
         followup_opcode_next[i]     = `MHN_RSP_COMP;
         followup_condition_next[i]  = `MHN_FU_NOW;
         posted_writes_clear_next[i] = 1'b0;
+        response_error_next[i]      = requester_nderr_reg[i] ? `MHN_ERR_NDERR : `MHN_ERR_OK;
       end
 
       // first failing B of a posted write of the line, own or older, for a
@@ -356,7 +371,8 @@ module mhn_tracker_reply (
 
       // write data timeout
       if (timer_expired[i] && timer_write_data[i]) begin
-        response_error_next[i] = `MHN_ERR_NDERR;
+        response_error_next[i]  = `MHN_ERR_NDERR;
+        requester_nderr_next[i] = 1'b1;
       end
     end
   end
@@ -366,11 +382,13 @@ module mhn_tracker_reply (
     if (!rst_n) begin
       response_queued_reg     <= {N{1'b0}};
       response_stashee_reg    <= {N{1'b0}};
+      requester_nderr_reg     <= {N{1'b0}};
       followup_waiting_reg    <= {N{1'b0}};
       posted_writes_clear_reg <= {N{1'b0}};
     end else begin
       response_queued_reg     <= response_queued_next;
       response_stashee_reg    <= response_stashee_next;
+      requester_nderr_reg     <= requester_nderr_next;
       followup_waiting_reg    <= followup_waiting_next;
       posted_writes_clear_reg <= posted_writes_clear_next;
     end
