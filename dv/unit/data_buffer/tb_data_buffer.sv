@@ -438,7 +438,8 @@ module tb_data_buffer;
   // parked first beat's poison is kept.
   int release_on_first = 0;
   always @(posedge clk) begin
-    if (rst_n && u_data_buffer.release_wr && (u_data_buffer.u_row_bits.port_first != '0)) begin
+    if (rst_n && u_data_buffer.release_wr && u_data_buffer.first_keep &&
+        (u_data_buffer.release_row == u_data_buffer.first_row)) begin
       release_on_first++;
     end
   end
