@@ -225,7 +225,12 @@ decoded at allocation and registered from L3 to L4.
 A pulled WriteUnique*Stash makes its line whole before its second lookup.
 Once R's data and every snoop answer are in, a line that is not whole gets
 its memory read, or its copy from the newest whole posted line, with no
-data send (``pull_fill``). The second lookup starts when the line is whole,
+data send (``pull_fill``). A pulled WriteUniqueFullStash whose
+SnpMakeInvalid discarded an owner's copy reads nothing. In that cycle
+``trk_pu_lines`` marks its line instead (see Buffer lines and data sends),
+which makes the line whole. A fill first would give the chunks R did not
+write whole memory's stale bytes, and the mark would then find nothing to
+poison. The second lookup starts when the line is whole,
 and its L4 sends the line to the stashee at once. The stashee's quarantine
 is therefore judged at a lookup that the CompData follows directly.
 
@@ -237,6 +242,13 @@ target, which is the stashee with the TxnID of its answer. A pulled write
 leaves the pulled state at that lookup and waits for nothing, so its line is
 posted like a cancelled or written WriteUnique (``write_written`` keeps
 whether R's last beat carried data), and R's Comp follows the post.
+
+A pulled write keeps one RespErr for two messages. The CompData to the
+stashee carries the error of the pull's fill read, and a line marked whole
+without a read carries none. When R's Comp is queued, after that CompData
+has left or after a refused pull's post, the RespErr is set again from
+``requester_nderr``. That bit records that R's own write data wait ended by
+a timeout or a quarantine, so R gets NDERR then and OK otherwise.
 
 The CompAck wait of an entry starts in the cycle the last beat of its
 CompData is valid at ``m_dat`` (a buffered send done, or a memory read
@@ -1098,7 +1110,8 @@ keeps the 128-line decode of ``trk_clear_trk`` and ``trk_alloc_trk`` off the
 path into the bank order and the read port readies.
 
 ``trk_pu_lines`` marks lines of WriteUniqueFull entries whose SnpMakeInvalid
-reached an owner, in the cycle the line is posted or its pull lookup starts.
+reached an owner, in the cycle the line is posted or, for a pull, in the
+cycle its fill would start.
 Every 64-bit chunk of such a line that is not fully valid becomes valid and
 poisoned, so memory or the stashee gets it poisoned whole. Its data bytes are
 left as they are. When R's data of such a write is cancelled or times out,
@@ -1317,6 +1330,10 @@ cycle. Their rows always differ, because an entry has one memory read at a
 time. Every R
 beat is written into the entry's line through ``mi_fill_*`` (always taken,
 fills invalid bytes only), except the beats of an atomic's failed read.
+The fill of a pulled write (``mi_fill_pull``, the tracker's pulled bit of
+the line) keeps both beats of a failed read and poisons every chunk they
+fill, because the stashee takes the only copy of the line (see Atomics for
+how the first beat waits for the last).
 ``mi_fill_err`` is high on a first beat that failed and on a last beat when
 either beat failed, and the last beat carries the first beat's RUSER in
 ``mi_fill_first_poison``. With ``trk_mr_ct`` set, each beat is also offered
@@ -1474,10 +1491,18 @@ bit of the line) as follows:
   own fill stage cycle, and the row is merged into its bank like any
   parked row.
 
+A pulled write's fill parks its first beat in the same way, but neither
+beat is dropped. When either beat failed, the last beat's fill and the
+first beat's poison merge both carry every poison bit, so each chunk that
+still needed memory bytes ends poisoned.
+
 The ALU's read and the CompData wait for that merge as for any parked
-row. A parked row takes no DAT input, ALU or copy write, and an atomic's
-line takes no held beat, so the poison update never meets another write of
-its row (``a_first_poison_alone``).
+row. A parked row takes no DAT input, ALU or copy write. An atomic's line
+takes no held beat, but R's held beat of a pulled write can still be on
+its way when the fill starts. When its release lands on the parked row in
+the cycle the first beat's poison is kept, the row bits merge the release
+over that poison, as if the poison had come a cycle earlier. No other
+write meets the poison update of its row (``a_first_poison_alone``).
 
 The ALU runs one check or operation at a time. A slot waits for one of
 them at a time, because the execution of an atomic follows its CompData and

@@ -177,6 +177,7 @@ module mhn_tracker (
     output wire                              trk_at_exec_skip,
     output wire [              `MHN_TRK_N-1:0] trk_atomic_lines,
     output wire [              `MHN_TRK_N-1:0] trk_poison_read_lines,
+    output wire [              `MHN_TRK_N-1:0] trk_pull_lines,
     output wire                              trk_at_check_valid,
     output wire [            `MHN_TRK_W-1:0] trk_at_check_trk,
     input  wire                              at_check_valid,
@@ -371,6 +372,7 @@ module mhn_tracker (
   wire                                check_copy;
   wire                                l4_owner_discarded;
   wire [              `MHN_TRK_N-1:0] owner_discarded_reg;
+  wire [              `MHN_TRK_N-1:0] pull_discard_mark;
   wire [              `MHN_TRK_W-1:0] forward_source;
   wire [              `MHN_TRK_N-1:0] post_match;
   wire [              `MHN_TRK_N-1:0] newest_post_reg;
@@ -604,10 +606,10 @@ module mhn_tracker (
 
   // DISCARDED OWNER DATA
   // A WriteUniqueFull that discarded an owner's dirty copy has every chunk R
-  // did not fully write poisoned in its line as the line is posted or pulled.
-  assign trk_pu_lines = owner_discarded_reg & ~line_whole &
-      ((memory_write_fire ? memory_write_grant : {`MHN_TRK_N{1'b0}}) |
-       (pull_lookup_fire ? pull_lookup_grant : {`MHN_TRK_N{1'b0}}));
+  // did not fully write poisoned in its line as the line is posted, or when
+  // a pull would start to make it whole.
+  assign trk_pu_lines = (owner_discarded_reg & ~line_whole &
+      (memory_write_fire ? memory_write_grant : {`MHN_TRK_N{1'b0}})) | pull_discard_mark;
 
   // A quarantined end or a retry writes nothing and holds no way.
   assign l4_requester_end   = l4_requester_quarantined | l4_retry;
@@ -641,6 +643,7 @@ module mhn_tracker (
   // A stash that takes a victim's way frees it; the engine writes nothing then.
   assign trk_atomic_lines     = is_atomic_reg;
   assign trk_poison_read_lines = memory_read_for_poison_reg;
+  assign trk_pull_lines       = pulled_write_reg;
   assign trk_upd_valid        = pe_upd_valid | stash_victim_clear;
   assign trk_upd_line_valid   = pe_upd_valid & pe_upd_line_valid;
   assign trk_upd_presence     = pe_upd_valid ? pe_upd_presence : {`MHN_CSLOT_N{1'b0}};
@@ -1182,6 +1185,7 @@ module mhn_tracker (
       .atomic_running_reg          (atomic_running_reg),
       .atomic_line_loaded_reg      (atomic_line_loaded_reg),
       .owner_discarded_reg         (owner_discarded_reg),
+      .pull_discard_mark           (pull_discard_mark),
       .newest_post_reg             (newest_post_reg),
       .forward_source_busy_reg     (forward_source_busy_reg),
       .send_other_line_reg         (send_other_line_reg),
@@ -1260,6 +1264,7 @@ module mhn_tracker (
       .followup_ready            (followup_ready),
       .timer_expired             (timer_expired),
       .timer_write_data          (timer_write_data),
+      .pull_discard_mark         (pull_discard_mark),
       .is_atomic_reg             (is_atomic_reg),
       .atomic_data_reg           (atomic_data_reg),
       .write_data_expected_reg   (write_data_expected_reg),
