@@ -583,6 +583,8 @@ module mhn_slice (
       .se_done_pull_txn         (se_done_pull_txn),
       .se_done_timeout          (se_done_timeout),
       .se_done_owner_lost       (se_done_owner_lost),
+      .snp_out_valid            (m_snp_flitv),
+      .snp_out_flit             (m_snp_flit),
       .ack_rin_valid            (ack_rin_valid),
       .ack_rin_flit             (ack_rin_flit),
       .ack_rin_wait             (ack_rin_wait),

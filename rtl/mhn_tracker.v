@@ -101,6 +101,8 @@ module mhn_tracker (
     input  wire [            `MHN_TXN_W-1:0] se_done_pull_txn,
     input  wire                              se_done_timeout,
     input  wire                              se_done_owner_lost,
+    input  wire                              snp_out_valid,
+    input  wire [            `MHN_SNP_W-1:0] snp_out_flit,
     input  wire                              ack_rin_valid,
     input  wire [       `MHN_ACK_WAIT_W-1:0] ack_rin_wait,
     input  wire [            `MHN_RSP_W-1:0] ack_rin_flit,
@@ -323,6 +325,7 @@ module mhn_tracker (
   wire [              `MHN_TRK_N-1:0] compack_expected_reg;
   wire [              `MHN_TRK_N-1:0] compack_received_reg;
   wire [              `MHN_TRK_N-1:0] compack_timer_started_reg;
+  wire [              `MHN_TRK_N-1:0] compack_open_reg;
   wire [              `MHN_TRK_N-1:0] active_reg;
   wire [  `MHN_TRK_N*`MHN_LINE_W-1:0] addr_flat;
   wire [              `MHN_TRK_W-1:0] alloc_index;
@@ -1016,6 +1019,8 @@ module mhn_tracker (
       .line_clear_grant              (line_clear_grant),
       .compack_take                  (compack_take),
       .compack_index                 (compack_index),
+      .snp_out_valid                 (snp_out_valid),
+      .snp_out_flit                  (snp_out_flit),
       .db_ds_done_valid              (db_ds_done_valid),
       .db_ds_done_trk                (db_ds_done_trk),
       .mi_mr_done_valid              (mi_mr_done_valid),
@@ -1041,6 +1046,7 @@ module mhn_tracker (
       .compack_expected_reg          (compack_expected_reg),
       .compack_received_reg          (compack_received_reg),
       .compack_timer_started_reg     (compack_timer_started_reg),
+      .compack_open_reg              (compack_open_reg),
       .snoop_outstanding_reg         (snoop_outstanding_reg),
       .back_invalidation_queued_reg  (back_invalidation_queued_reg),
       .line_clear_queued_reg         (line_clear_queued_reg),
@@ -1324,6 +1330,7 @@ module mhn_tracker (
       .compack_expected_reg          (compack_expected_reg),
       .compack_received_reg          (compack_received_reg),
       .compack_timer_started_reg     (compack_timer_started_reg),
+      .compack_open_reg              (compack_open_reg),
       .snoop_outstanding_reg         (snoop_outstanding_reg),
       .write_data_expected_reg       (write_data_expected_reg),
       .write_beats_flat              (write_beats_flat),

@@ -56,6 +56,7 @@ module mhn_tracker_in (
     input  wire [              `MHN_TRK_N-1:0] compack_expected_reg,
     input  wire [              `MHN_TRK_N-1:0] compack_received_reg,
     input  wire [              `MHN_TRK_N-1:0] compack_timer_started_reg,
+    input  wire [              `MHN_TRK_N-1:0] compack_open_reg,
     input  wire [              `MHN_TRK_N-1:0] snoop_outstanding_reg,
     input  wire [              `MHN_TRK_N-1:0] write_data_expected_reg,
     input  wire [            `MHN_TRK_N*2-1:0] write_beats_flat,
@@ -157,10 +158,11 @@ module mhn_tracker_in (
   wire [`MHN_SLOT_N-1:0] quarantined;
   wire compack_source_quarantined = |(compack_source_slot & quarantined);
   // The CompAck met its wait when it was valid at the port no later than
-  // the deadline (see TIMERS).
+  // the deadline (see TIMERS). An entry takes its CompAck only once its
+  // grant has left or while a forwarding snoop of it is open.
   wire compack_late;
   assign compack_take = compack_valid & compack_in_range & compack_source_ok &
-      compack_expected_reg[compack_index] & compack_source_known & ~compack_source_quarantined &
+      compack_open_reg[compack_index] & compack_source_known & ~compack_source_quarantined &
       ~compack_late;
   wire compack_duplicate = compack_in_range & compack_source_ok & compack_received_reg[compack_index];
   wire compack_refused = compack_valid & ~compack_take;

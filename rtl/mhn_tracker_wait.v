@@ -57,6 +57,10 @@ module mhn_tracker_wait (
     input  wire [             `MHN_TRK_N-1:0] line_clear_grant,
     input  wire                               compack_take,
     input  wire [             `MHN_TRK_W-1:0] compack_index,
+    input  wire                               snp_out_valid,
+    /* verilator lint_off UNUSEDSIGNAL */  // only opcode and TxnID of a snoop are used
+    input  wire [             `MHN_SNP_W-1:0] snp_out_flit,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire                               db_ds_done_valid,
     input  wire [             `MHN_TRK_W-1:0] db_ds_done_trk,
     input  wire                               mi_mr_done_valid,
@@ -84,6 +88,7 @@ module mhn_tracker_wait (
     output reg  [             `MHN_TRK_N-1:0] compack_expected_reg,
     output reg  [             `MHN_TRK_N-1:0] compack_received_reg,
     output reg  [             `MHN_TRK_N-1:0] compack_timer_started_reg,
+    output reg  [             `MHN_TRK_N-1:0] compack_open_reg,
     output reg  [             `MHN_TRK_N-1:0] snoop_outstanding_reg,
     output reg  [             `MHN_TRK_N-1:0] back_invalidation_queued_reg,
     output reg  [             `MHN_TRK_N-1:0] line_clear_queued_reg,
@@ -114,6 +119,9 @@ module mhn_tracker_wait (
   reg [N-1:0] compack_expected_next;
   reg [N-1:0] compack_received_next;
   reg [N-1:0] compack_timer_started_next;
+  reg [N-1:0] compack_open_next;
+  reg [N-1:0] forward_open_reg;  // forwarding snoop sent, its answer not yet in
+  reg [N-1:0] forward_open_next;
   reg [N-1:0] snoop_outstanding_next;
   reg [N-1:0] back_invalidation_queued_next;
   reg [N-1:0] line_clear_queued_next;
@@ -192,6 +200,18 @@ module mhn_tracker_wait (
     end
   end
 
+  // FORWARDING SNOOP AT M_SNP
+  wire [`MHN_SNP_OP_W-1:0] snp_out_opcode = snp_out_flit[`MHN_SNP_OPCODE];
+  /* verilator lint_off UNUSEDSIGNAL */  // a snoop's TxnID is its entry index
+  wire [`MHN_TXN_W-1:0] snp_out_txn = snp_out_flit[`MHN_SNP_TXN];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [TW-1:0] snp_out_index = snp_out_txn[TW-1:0];
+  wire snp_out_forward;
+  assign snp_out_forward = snp_out_valid & ((snp_out_opcode == `MHN_SNP_SHARED_FWD) |
+      (snp_out_opcode == `MHN_SNP_CLEAN_FWD) | (snp_out_opcode == `MHN_SNP_ONCE_FWD) |
+      (snp_out_opcode == `MHN_SNP_NOT_SHARED_DIRTY_FWD) |
+      (snp_out_opcode == `MHN_SNP_PREFER_UNIQUE_FWD) | (snp_out_opcode == `MHN_SNP_UNIQUE_FWD));
+
   // POISON ACTION OF THE REQUEST OR COMPLETION TABLE
   wire action_l4 = l4_go & pe_l4_valid;
   reg  action_from_l4;
@@ -203,6 +223,7 @@ module mhn_tracker_wait (
     compack_expected_next         = compack_expected_reg;
     compack_received_next         = compack_received_reg;
     compack_timer_started_next    = compack_timer_started_reg;
+    forward_open_next             = forward_open_reg;
     snoop_outstanding_next        = snoop_outstanding_reg;
     back_invalidation_queued_next = back_invalidation_queued_reg;
     line_clear_queued_next        = line_clear_queued_reg;
@@ -241,6 +262,7 @@ module mhn_tracker_wait (
         compack_expected_next[i]         = 1'b0;
         compack_received_next[i]         = 1'b0;
         compack_timer_started_next[i]    = 1'b0;
+        forward_open_next[i]             = 1'b0;
         snoop_outstanding_next[i]        = 1'b0;
         back_invalidation_queued_next[i] = 1'b0;
         line_clear_queued_next[i]        = 1'b0;
@@ -304,8 +326,12 @@ module mhn_tracker_wait (
       end
 
       // snoop outcome
+      if (snp_out_forward && (snp_out_index == i[TW-1:0])) begin
+        forward_open_next[i] = 1'b1;
+      end
       if (se_done_valid && (se_done_trk == i[TW-1:0])) begin
         snoop_outstanding_next[i] = 1'b0;
+        forward_open_next[i]      = 1'b0;
         dirty_snoop_data_next[i]  = se_done_dirty & ~se_done_owner_lost;
         if (se_done_data && !se_done_owner_lost) begin
           snoop_line_whole_next[i] = 1'b1;
@@ -436,6 +462,13 @@ module mhn_tracker_wait (
         write_waits_snoop_next[i]  = 1'b0;
         write_without_data_next[i] = 1'b0;
       end
+
+      // A CompAck is taken once the grant has left, or while a forwarding
+      // snoop is open, because the owner may have sent CompData to the data
+      // target already. The flag is formed a cycle ahead, so the CompAck
+      // take reads one flop per entry.
+      compack_open_next[i] = compack_expected_next[i] &
+          (compack_timer_started_next[i] | forward_open_next[i]);
     end
   end
 
@@ -446,6 +479,8 @@ module mhn_tracker_wait (
       compack_expected_reg         <= {N{1'b0}};
       compack_received_reg         <= {N{1'b0}};
       compack_timer_started_reg    <= {N{1'b0}};
+      compack_open_reg             <= {N{1'b0}};
+      forward_open_reg             <= {N{1'b0}};
       snoop_outstanding_reg        <= {N{1'b0}};
       back_invalidation_queued_reg <= {N{1'b0}};
       line_clear_queued_reg        <= {N{1'b0}};
@@ -470,6 +505,8 @@ module mhn_tracker_wait (
       compack_expected_reg         <= compack_expected_next;
       compack_received_reg         <= compack_received_next;
       compack_timer_started_reg    <= compack_timer_started_next;
+      compack_open_reg             <= compack_open_next;
+      forward_open_reg             <= forward_open_next;
       snoop_outstanding_reg        <= snoop_outstanding_next;
       back_invalidation_queued_reg <= back_invalidation_queued_next;
       line_clear_queued_reg        <= line_clear_queued_next;

@@ -897,9 +897,87 @@ module mhn_tracker_out_sva (
 
 endmodule
 
+// CompAck phase: the take flag formed a cycle ahead equals its rule, an
+// entry takes a CompAck only after its grant left or while a forwarding
+// snoop of it is unanswered, and a completion finds R's CompAck in only
+// after such a snoop.
+module mhn_tracker_wait_sva (
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  req_accept,
+    input logic [`MHN_TRK_W-1:0] alloc_index,
+    input logic                  victim_alloc,
+    input logic                  sweep_alloc,
+    input logic [`MHN_TRK_W-1:0] spare_index,
+    input logic                  snp_out_valid,
+    input logic [`MHN_SNP_W-1:0] snp_out_flit,
+    input logic                  se_done_valid,
+    input logic [`MHN_TRK_W-1:0] se_done_trk,
+    input logic                  pe_cmp_valid,
+    input logic [`MHN_TRK_W-1:0] pe_cmp_trk,
+    input logic                  compack_take,
+    input logic [`MHN_TRK_W-1:0] compack_index,
+    input logic [`MHN_TRK_N-1:0] compack_expected_reg,
+    input logic [`MHN_TRK_N-1:0] compack_received_reg,
+    input logic [`MHN_TRK_N-1:0] compack_timer_started_reg,
+    input logic [`MHN_TRK_N-1:0] compack_open_reg,
+    input logic [`MHN_TRK_N-1:0] forward_open_reg
+);
+
+  localparam int N = `MHN_TRK_N;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  logic past_reset;
+  always_ff @(posedge clk) past_reset <= rst_n;
+
+  a_compack_open_matches :
+  assert property (past_reset |->
+      compack_open_reg == (compack_expected_reg & (compack_timer_started_reg | forward_open_reg)));
+
+  // forwarding snoops seen at m_snp, since the entry's allocation and
+  // until its answer
+  logic [`MHN_SNP_OP_W-1:0] out_opcode;
+  logic [  `MHN_TXN_W-1:0] out_txn;
+  logic                    out_forward;
+  assign out_opcode  = snp_out_flit[`MHN_SNP_OPCODE];
+  assign out_txn     = snp_out_flit[`MHN_SNP_TXN];
+  assign out_forward = snp_out_valid && out_opcode inside {`MHN_SNP_SHARED_FWD, `MHN_SNP_CLEAN_FWD,
+      `MHN_SNP_ONCE_FWD, `MHN_SNP_NOT_SHARED_DIRTY_FWD, `MHN_SNP_PREFER_UNIQUE_FWD, `MHN_SNP_UNIQUE_FWD};
+
+  logic [N-1:0] forwarded;
+  logic [N-1:0] forward_unanswered;
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < N; i++) begin
+      if (!rst_n || (req_accept && alloc_index == i) || ((victim_alloc || sweep_alloc) && spare_index == i)) begin
+        forwarded[i] <= 1'b0;
+        forward_unanswered[i] <= 1'b0;
+      end else begin
+        if (out_forward && out_txn == i) begin
+          forwarded[i] <= 1'b1;
+          forward_unanswered[i] <= 1'b1;
+        end
+        if (se_done_valid && se_done_trk == i) forward_unanswered[i] <= 1'b0;
+      end
+    end
+  end
+
+  a_compack_take_in_phase :
+  assert property (compack_take |-> compack_expected_reg[compack_index] &&
+      (compack_timer_started_reg[compack_index] || forward_unanswered[compack_index]));
+
+  a_completion_after_ack_forwarded :
+  assert property (pe_cmp_valid && (compack_received_reg[pe_cmp_trk] || (compack_take && compack_index == pe_cmp_trk))
+      |-> forwarded[pe_cmp_trk]);
+
+endmodule
+
 bind mhn_tracker mhn_tracker_sva u_sva (.*);
 bind mhn_tracker_record mhn_tracker_record_sva u_record_sva (.*);
 bind mhn_tracker_in mhn_tracker_in_sva u_in_sva (.*);
+bind mhn_tracker_wait mhn_tracker_wait_sva u_wait_sva (.*);
 bind mhn_tracker_fault mhn_tracker_fault_sva u_fault_sva (.*);
 bind mhn_tracker_front mhn_tracker_front_sva u_sva (.*);
 bind mhn_tracker_rsp_arb mhn_tracker_rsp_arb_sva u_sva (.*);

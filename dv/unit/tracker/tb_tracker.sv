@@ -233,6 +233,16 @@ module tb_tracker;
 
   // The slice gives every unit the tracker's pending timeouts with QUAR_STATUS.
   wire [`MHN_SLOT_N-1:0] trk_timed_out;
+  // SNP output: a job's flit is valid at m_snp in the cycle after the job
+  logic snp_out_valid = 1'b0;
+  logic [`MHN_SNP_W-1:0] snp_out_flit = '0;
+  always @(posedge clk) begin
+    snp_out_valid <= trk_snp_valid;
+    snp_out_flit  <= '0;
+    snp_out_flit[`MHN_SNP_OPCODE] <= trk_snp_opcode;
+    snp_out_flit[`MHN_SNP_TXN] <= `MHN_TXN_W'(trk_snp_trk);
+  end
+
   mhn_tracker u_tracker (
       .*,
       .er_quarantined (er_quarantined | timeout_quar),
@@ -1107,6 +1117,14 @@ module tb_tracker;
     end
     check(sf_tab[line(3)].pres == 16'h0002 && sf_tab[line(3)].own == 4'd1, "filter P={R}, O=R");
     check(mr_q.size() == 0, "no memory read before snoops");
+    // a CompAck before the grant is out of phase: refused, logged, and the
+    // entry still waits for its CompAck after the data
+    compack(t0, 1);
+    check(!ack_took, "CompAck before the grant refused");
+    idle(2);
+    k = flt_find(`MHN_FC_UNEXP_RSP);
+    check(k >= 0 && flt_q[k][`MHN_FLT_TRKV] && flt_q[k][`MHN_FLT_TRK] == t0,
+          "CompAck before the grant logged UNEXP_RSP on its entry");
     snoop_done(t0, 1, 1, 0);
     idle(4);
     check(
@@ -2482,6 +2500,7 @@ module tb_tracker;
     mw_hold = 0;
     idle(8);
     check(mr_q.size() == 1 && mr_q[0].trk == t0, "memory read fills the rest of the line");
+    data_out(t0);
     compack(t0, 2);
     idle(4);
     check(entry_free(t0), "retired");
