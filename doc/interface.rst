@@ -1568,6 +1568,36 @@ is accepted then. The line stays held until the owner's data is posted. An
 entry that posted a write stays in the address CAM as *posted* until its B
 response, and then retires. Every other entry retires when it releases.
 
+CompAck phases
+~~~~~~~~~~~~~~
+
+A transaction that awaits a CompAck (ExpCompAck set, or a pull awaiting the
+stashee's CompAck) accepts one from its data target in these phases, judged
+by the cycle the CompAck is valid at ``s_rsp_ack``:
+
+* from the cycle its CompAck or pull wait starts (see Timeouts), which is
+  the cycle the last beat of the CompData or the dataless grant leaves the
+  slice, or the owner's SnpRespFwded or SnpRespDataFwded arrives;
+* from the cycle a forwarding snoop of the transaction is valid at
+  ``m_snp`` until the owner's answer is in, because the owner may already
+  have sent the data target its CompData.
+
+Every other CompAck to the transaction is UNEXP_RSP and is dropped. This
+covers a CompAck that arrives while a read waits for a non-forwarding snoop
+(an untrusted owner, or sharers), for memory or for a posted line, while a
+dataless request waits for its snoops, and a stashee's CompAck before its
+CompData. The transaction goes on as if the CompAck had not been sent. Its
+grant is sent, its wait starts when the grant leaves, and it ends with the
+real CompAck or with COMPACK_TIMEOUT (PULL_TIMEOUT for a stashee). A
+request without ExpCompAck accepts no CompAck.
+
+After a CompAck accepted while a forwarding snoop is open, the slice sends
+the data target nothing more, also when the owner then answers without
+forwarding or times out. The slice takes a snoop answer a few cycles after
+it is valid at its port (after the last beat for an answer with data), and
+a CompAck valid at ``s_rsp_ack`` in those cycles is still accepted as one
+that came before the answer.
+
 Snoop answers
 -------------
 

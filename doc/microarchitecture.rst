@@ -259,6 +259,17 @@ record. The checker
 ``mhn_tracker_in_sva`` compares both with the compare of the selected timer
 in every cycle.
 
+An entry takes a CompAck only in its CompAck phase. The phase opens when
+the CompAck wait starts, or while a forwarding snoop of the entry is open,
+from the cycle the tracker sees its flit at ``m_snp`` (``snp_out_valid``,
+``snp_out_flit``) until the snoop job completes (``forward_open``). Any other
+CompAck is refused and logged as UNEXP_RSP, and the entry keeps waiting. The
+wait unit registers the phase of every entry a cycle ahead
+(``compack_open``), so the CompAck take reads one flop through the select
+by TxnID. The checker
+``mhn_tracker_wait_sva`` compares the flag with its rule and checks every
+take against the port events.
+
 The write data wait starts in the cycle the DBIDResp or CompDBIDResp is
 valid at ``m_rsp``, and is judged by the port cycle of the DAT input queue
 head, which ``db_din_head`` and ``db_din_age`` give back. With no head
