@@ -47,7 +47,7 @@ module mhn_data_buffer (
     input  wire [            `MHN_TXN_W-1:0] trk_ds_txn,
     input  wire [         `MHN_DAT_OP_W-1:0] trk_ds_opcode,
     input  wire [             `MHN_ST_W-1:0] trk_ds_resp,
-    input  wire [                       1:0] trk_ds_resp_err,
+    input  wire [                       3:0] trk_ds_resp_err,
     output wire                              db_ds_done_valid,
     output wire [            `MHN_TRK_W-1:0] db_ds_done_trk,
     // cut-through

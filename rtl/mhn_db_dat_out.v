@@ -15,7 +15,7 @@ module mhn_db_dat_out (
     input  wire [   `MHN_TXN_W-1:0] trk_ds_txn,
     input  wire [`MHN_DAT_OP_W-1:0] trk_ds_opcode,
     input  wire [    `MHN_ST_W-1:0] trk_ds_resp,
-    input  wire [              1:0] trk_ds_resp_err,
+    input  wire [              3:0] trk_ds_resp_err,
     output wire                     db_ds_done_valid,
     output wire [   `MHN_TRK_W-1:0] db_ds_done_trk,
     // buffer reads for sends
@@ -37,7 +37,7 @@ module mhn_db_dat_out (
 );
 
   localparam integer SEND_W = `MHN_TRK_W + 2 + `MHN_NID_W + `MHN_TXN_W + `MHN_DAT_OP_W +
-      `MHN_ST_W + 2;
+      `MHN_ST_W + 4;
   localparam integer HDR_W = SEND_W - `MHN_TRK_W - 2;
   localparam integer TABLE_W = 64;
   localparam integer SQ_N = `MHN_TRK_N;
@@ -49,7 +49,7 @@ module mhn_db_dat_out (
   localparam [`MHN_CRD_W-1:0] CRD_MAX = `MHN_OUT_CRD_MAX;
 
   // SEND RECORD
-  // {line, beats, tgt, txn, opcode, resp, resp_err}
+  // {line, beats, tgt, txn, opcode, resp, resp_err of beat 1 and beat 0}
   wire [SEND_W-1:0] ds_record = {
     trk_ds_line, trk_ds_beats, trk_ds_tgt, trk_ds_txn, trk_ds_opcode, trk_ds_resp, trk_ds_resp_err
   };
@@ -198,10 +198,10 @@ module mhn_db_dat_out (
 
   // landed beat as a DAT flit
   wire [   `MHN_NID_W-1:0] fl_tgt = fl_rec_reg[HDR_W-1-:`MHN_NID_W];
-  wire [   `MHN_TXN_W-1:0] fl_txn = fl_rec_reg[`MHN_DAT_OP_W+`MHN_ST_W+2+:`MHN_TXN_W];
-  wire [`MHN_DAT_OP_W-1:0] fl_opcode = fl_rec_reg[`MHN_ST_W+2+:`MHN_DAT_OP_W];
-  wire [    `MHN_ST_W-1:0] fl_resp = fl_rec_reg[2+:`MHN_ST_W];
-  wire [              1:0] fl_resp_err = fl_rec_reg[1:0];
+  wire [   `MHN_TXN_W-1:0] fl_txn = fl_rec_reg[`MHN_DAT_OP_W+`MHN_ST_W+4+:`MHN_TXN_W];
+  wire [`MHN_DAT_OP_W-1:0] fl_opcode = fl_rec_reg[`MHN_ST_W+4+:`MHN_DAT_OP_W];
+  wire [    `MHN_ST_W-1:0] fl_resp = fl_rec_reg[4+:`MHN_ST_W];
+  wire [              1:0] fl_resp_err = fl_beat_reg ? fl_rec_reg[3:2] : fl_rec_reg[1:0];
   reg  [   `MHN_DAT_W-1:0] land_flit;
 
   always @(*) begin
