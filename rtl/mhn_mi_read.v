@@ -14,9 +14,13 @@ module mhn_mi_read (
     input  wire [   `MHN_NID_W-1:0] trk_mr_tgt,
     input  wire [   `MHN_TXN_W-1:0] trk_mr_txn,
     input  wire [    `MHN_ST_W-1:0] trk_mr_resp,
+    input  wire [`MHN_REQ_OP_W-1:0] trk_mr_opcode,
+    input  wire [   `MHN_TXN_W-1:0] trk_mr_req_txn,
     output wire                     mi_mr_done_valid,
     output wire [   `MHN_TRK_W-1:0] mi_mr_done_trk,
     output wire [              1:0] mi_mr_done_err,
+    output wire [              3:0] mi_mr_done_beat_err,
+    output wire                     mi_mr_done_ct,
     output wire [              1:0] mi_mr_done_sent,
     // cut-through and fills
     output wire                     mi_ct_valid,
@@ -49,7 +53,9 @@ module mhn_mi_read (
   localparam integer ID_W = `MHN_AXI_ID_W;
   localparam integer READ_QUEUE_N = `MHN_TRK_N;
   localparam integer READ_QUEUE_W = `MHN_TRK_W;
-  localparam integer PARAMS_W = `MHN_LINE_W + 1 + `MHN_NID_W + `MHN_TXN_W + `MHN_ST_W;
+  localparam integer PARAMS_W = `MHN_LINE_W + 1 + `MHN_NID_W + `MHN_TXN_W + `MHN_ST_W +
+      `MHN_REQ_OP_W + `MHN_TXN_W;
+  localparam integer REQUEST_W = `MHN_REQ_OP_W + `MHN_TXN_W;
   localparam integer TABLE_HALF_W = 64;
   localparam integer TABLE_W = 2 * TABLE_HALF_W;
   localparam integer HEAD_N = 8;
@@ -72,8 +78,10 @@ module mhn_mi_read (
   endfunction
 
   // READ PARAMETERS
-  // {addr, ct, tgt, txn, resp}
-  wire [PARAMS_W-1:0] read_params = {trk_mr_addr, trk_mr_ct, trk_mr_tgt, trk_mr_txn, trk_mr_resp};
+  // {addr, ct, tgt, txn, resp, opcode, requester txn}
+  wire [PARAMS_W-1:0] read_params = {
+    trk_mr_addr, trk_mr_ct, trk_mr_tgt, trk_mr_txn, trk_mr_resp, trk_mr_opcode, trk_mr_req_txn
+  };
 
   // READ QUEUE
   // Reads that find the head queue full keep their parameters in a table indexed by
@@ -258,25 +266,27 @@ module mhn_mi_read (
   assign m_axi_araddr  = {ar_line_reg, 6'b000000};
 
   // ID TABLE
-  reg [ READ_QUEUE_W-1:0] id_trk_reg   [0:ID_N-1];
-  reg                     id_ct_reg    [0:ID_N-1];
-  reg [   `MHN_NID_W-1:0] id_tgt_reg   [0:ID_N-1];
-  reg [   `MHN_TXN_W-1:0] id_txn_reg   [0:ID_N-1];
-  reg [    `MHN_ST_W-1:0] id_resp_reg  [0:ID_N-1];
-  reg [  `MHN_LINE_W-1:0] id_line_reg  [0:ID_N-1];
+  reg [ READ_QUEUE_W-1:0] id_trk_reg    [0:ID_N-1];
+  reg                     id_ct_reg     [0:ID_N-1];
+  reg [   `MHN_NID_W-1:0] id_tgt_reg    [0:ID_N-1];
+  reg [   `MHN_TXN_W-1:0] id_txn_reg    [0:ID_N-1];
+  reg [    `MHN_ST_W-1:0] id_resp_reg   [0:ID_N-1];
+  reg [  `MHN_LINE_W-1:0] id_line_reg   [0:ID_N-1];
   reg [         ID_N-1:0] id_beat_reg;
   reg [         ID_N-1:0] id_sent_reg;
-  reg [              1:0] id_err_reg   [0:ID_N-1];
-  reg [`MHN_POISON_W-1:0] id_poison_reg[0:ID_N-1];  // RUSER of the first beat
+  reg [              1:0] id_err_reg    [0:ID_N-1];
+  reg [`MHN_POISON_W-1:0] id_poison_reg [0:ID_N-1];  // RUSER of the first beat
+  reg [    REQUEST_W-1:0] id_request_reg[0:ID_N-1];  // request opcode and TxnID
 
   always @(posedge clk) begin
     if (ar_load) begin
-      id_trk_reg[id_pick]  <= load_trk;
-      id_line_reg[id_pick] <= load_params[PARAMS_W-1-:`MHN_LINE_W];
-      id_ct_reg[id_pick]   <= load_params[`MHN_NID_W+`MHN_TXN_W+`MHN_ST_W];
-      id_tgt_reg[id_pick]  <= load_params[`MHN_TXN_W+`MHN_ST_W+:`MHN_NID_W];
-      id_txn_reg[id_pick]  <= load_params[`MHN_ST_W+:`MHN_TXN_W];
-      id_resp_reg[id_pick] <= load_params[`MHN_ST_W-1:0];
+      id_trk_reg[id_pick]     <= load_trk;
+      id_line_reg[id_pick]    <= load_params[PARAMS_W-1-:`MHN_LINE_W];
+      id_ct_reg[id_pick]      <= load_params[`MHN_NID_W+`MHN_TXN_W+`MHN_ST_W+REQUEST_W];
+      id_tgt_reg[id_pick]     <= load_params[`MHN_TXN_W+`MHN_ST_W+REQUEST_W+:`MHN_NID_W];
+      id_txn_reg[id_pick]     <= load_params[`MHN_ST_W+REQUEST_W+:`MHN_TXN_W];
+      id_resp_reg[id_pick]    <= load_params[REQUEST_W+:`MHN_ST_W];
+      id_request_reg[id_pick] <= load_params[REQUEST_W-1:0];
     end
   end
 
@@ -387,6 +397,8 @@ module mhn_mi_read (
   reg                    done_valid_reg;
   reg [READ_QUEUE_W-1:0] done_trk_reg;
   reg [             1:0] done_err_reg;
+  reg [             3:0] done_beat_err_reg;
+  reg                    done_ct_reg;
   reg [             1:0] done_sent_reg;
   reg                    fault_valid_reg;
   reg [  `MHN_FLT_W-1:0] fault_record_reg;
@@ -404,9 +416,11 @@ module mhn_mi_read (
 
   always @(posedge clk) begin
     if (r_done) begin
-      done_trk_reg  <= r_trk;
-      done_err_reg  <= r_error_line;
-      done_sent_reg <= {r_sent, id_sent_reg[r_id_reg]};
+      done_trk_reg      <= r_trk;
+      done_err_reg      <= r_error_line;
+      done_beat_err_reg <= {r_error, r_error_first};
+      done_ct_reg       <= r_ct;
+      done_sent_reg     <= {r_sent, id_sent_reg[r_id_reg]};
     end
     if (r_fault) begin
       fault_record_reg <= fault_record;
@@ -414,20 +428,23 @@ module mhn_mi_read (
   end
 
   always @(*) begin
-    fault_record                 = {`MHN_FLT_W{1'b0}};
-    fault_record[`MHN_FLT_CLASS] = `MHN_FC_AXI_RD_ERR;
-    fault_record[`MHN_FLT_NID]   = id_tgt_reg[r_id_reg];
-    fault_record[`MHN_FLT_TXN]   = id_txn_reg[r_id_reg];
-    fault_record[`MHN_FLT_ADDR]  = {id_line_reg[r_id_reg], 6'b000000};
-    fault_record[`MHN_FLT_TRK]   = r_trk;
-    fault_record[`MHN_FLT_TRKV]  = 1'b1;
+    fault_record                  = {`MHN_FLT_W{1'b0}};
+    fault_record[`MHN_FLT_CLASS]  = `MHN_FC_AXI_RD_ERR;
+    fault_record[`MHN_FLT_NID]    = id_tgt_reg[r_id_reg];
+    fault_record[`MHN_FLT_TXN]    = id_request_reg[r_id_reg][`MHN_TXN_W-1:0];
+    fault_record[`MHN_FLT_OPCODE] = id_request_reg[r_id_reg][REQUEST_W-1-:`MHN_REQ_OP_W];
+    fault_record[`MHN_FLT_ADDR]   = {id_line_reg[r_id_reg], 6'b000000};
+    fault_record[`MHN_FLT_TRK]    = r_trk;
+    fault_record[`MHN_FLT_TRKV]   = 1'b1;
   end
 
-  assign mi_mr_done_valid = done_valid_reg;
-  assign mi_mr_done_trk   = done_trk_reg;
-  assign mi_mr_done_err   = done_err_reg;
-  assign mi_mr_done_sent  = done_sent_reg;
-  assign rd_flt_valid     = fault_valid_reg;
-  assign rd_flt           = fault_record_reg;
+  assign mi_mr_done_valid    = done_valid_reg;
+  assign mi_mr_done_trk      = done_trk_reg;
+  assign mi_mr_done_err      = done_err_reg;
+  assign mi_mr_done_beat_err = done_beat_err_reg;
+  assign mi_mr_done_ct       = done_ct_reg;
+  assign mi_mr_done_sent     = done_sent_reg;
+  assign rd_flt_valid        = fault_valid_reg;
+  assign rd_flt              = fault_record_reg;
 
 endmodule

@@ -12,6 +12,8 @@ module mhn_mi_write (
     input  wire                     trk_mw_poison_all,
     input  wire                     trk_mw_owes_resp,
     input  wire [   `MHN_TRK_N-1:0] trk_mw_match,
+    input  wire [`MHN_REQ_OP_W-1:0] trk_mw_opcode,         // a cycle after trk_mw_valid
+    input  wire [   `MHN_TXN_W-1:0] trk_mw_txn,            // a cycle after trk_mw_valid
     output wire                     mi_mw_done_valid,
     output wire [   `MHN_TRK_W-1:0] mi_mw_done_trk,
     output wire [              1:0] mi_mw_done_err,
@@ -58,6 +60,7 @@ module mhn_mi_write (
   localparam integer W_QUEUE_N = 4;  // W beats, two lines
   localparam integer W_QUEUE_W = 2;
   localparam integer W_BEAT_W = `MHN_DATA_W + `MHN_BE_W + `MHN_POISON_W + 1;
+  localparam integer REQUEST_W = `MHN_REQ_OP_W + `MHN_TXN_W;
   localparam [1:0] AXI_SLVERR = 2'b10;
   localparam [1:0] AXI_DECERR = 2'b11;
 
@@ -150,8 +153,9 @@ module mhn_mi_write (
 
   // WRITE ID POOL
   reg [       ID_N-1:0] id_busy_reg;
-  reg [      TRK_W-1:0] id_trk_reg  [0:ID_N-1];
-  reg [`MHN_LINE_W-1:0] id_line_reg [0:ID_N-1];
+  reg [      TRK_W-1:0] id_trk_reg    [0:ID_N-1];
+  reg [`MHN_LINE_W-1:0] id_line_reg   [0:ID_N-1];
+  reg [  REQUEST_W-1:0] id_request_reg[0:ID_N-1];  // request opcode and TxnID
 
   reg [       ID_W-1:0] id_pick;
   reg                   id_avail;
@@ -264,11 +268,13 @@ module mhn_mi_write (
   // Written on post and read on grant, so a grant waits in a cycle with a post.
   wire                   address_read = grant_go;
   wire [`MHN_LINE_W-1:0] address_rdata;
+  wire [  REQUEST_W-1:0] request_rdata;
   reg                    address_return_reg;
   reg  [`MHN_LINE_W-1:0] read_line_reg;
+  reg  [  REQUEST_W-1:0] read_request_reg;
 
-  // The 42-bit line address sits in the low bits of a 128x64 macro.
-  localparam integer ADDRESS_PAD_W = 64 - `MHN_LINE_W;
+  // The 42-bit line address and the request's opcode and TxnID share a 128x64 macro.
+  localparam integer ADDRESS_PAD_W = 64 - `MHN_LINE_W - REQUEST_W;
 
   /* verilator lint_off UNUSEDSIGNAL */  // the pad bits read back as written zeros
   wire [63:0] address_word;
@@ -279,11 +285,12 @@ module mhn_mi_write (
       .en   (post_valid_reg || address_read),
       .we   (post_valid_reg),
       .addr (post_valid_reg ? post_trk_reg : grant_index),
-      .wdata({{ADDRESS_PAD_W{1'b0}}, post_addr_reg}),
+      .wdata({{ADDRESS_PAD_W{1'b0}}, trk_mw_opcode, trk_mw_txn, post_addr_reg}),
       .rdata(address_word)
   );
 
   assign address_rdata = address_word[`MHN_LINE_W-1:0];
+  assign request_rdata = address_word[`MHN_LINE_W+:REQUEST_W];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -295,7 +302,8 @@ module mhn_mi_write (
 
   always @(posedge clk) begin
     if (address_return_reg) begin
-      read_line_reg <= address_rdata;
+      read_line_reg    <= address_rdata;
+      read_request_reg <= request_rdata;
     end
   end
 
@@ -526,7 +534,8 @@ module mhn_mi_write (
       id_trk_reg[id_pick] <= grant_index;
     end
     if (push_go) begin
-      id_line_reg[read_id_reg] <= read_line_reg;
+      id_line_reg[read_id_reg]    <= read_line_reg;
+      id_request_reg[read_id_reg] <= read_request_reg;
     end
   end
 
@@ -630,12 +639,16 @@ module mhn_mi_write (
   end
 
   // The ID is free at its B; the fault leaves as a record of its own.
+  wire [REQUEST_W-1:0] b_request = id_request_reg[m_axi_bid];
+
   always @(*) begin
-    fault_record                 = {`MHN_FLT_W{1'b0}};
-    fault_record[`MHN_FLT_CLASS] = b_rewrite ? `MHN_FC_AXI_WR_ERR : `MHN_FC_AXI_WR_LOST;
-    fault_record[`MHN_FLT_ADDR]  = {id_line_reg[m_axi_bid], 6'b000000};
-    fault_record[`MHN_FLT_TRK]   = b_trk;
-    fault_record[`MHN_FLT_TRKV]  = 1'b1;
+    fault_record                  = {`MHN_FLT_W{1'b0}};
+    fault_record[`MHN_FLT_CLASS]  = b_rewrite ? `MHN_FC_AXI_WR_ERR : `MHN_FC_AXI_WR_LOST;
+    fault_record[`MHN_FLT_TXN]    = b_request[`MHN_TXN_W-1:0];
+    fault_record[`MHN_FLT_OPCODE] = b_request[REQUEST_W-1-:`MHN_REQ_OP_W];
+    fault_record[`MHN_FLT_ADDR]   = {id_line_reg[m_axi_bid], 6'b000000};
+    fault_record[`MHN_FLT_TRK]    = b_trk;
+    fault_record[`MHN_FLT_TRKV]   = 1'b1;
   end
 
   always @(posedge clk) begin

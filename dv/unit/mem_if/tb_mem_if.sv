@@ -33,9 +33,13 @@ module tb_mem_if;
   logic [   `MHN_NID_W-1:0] trk_mr_tgt = 0;
   logic [   `MHN_TXN_W-1:0] trk_mr_txn = 0;
   logic [    `MHN_ST_W-1:0] trk_mr_resp = 0;
+  logic [`MHN_REQ_OP_W-1:0] trk_mr_opcode = 0;
+  logic [   `MHN_TXN_W-1:0] trk_mr_req_txn = 0;
   logic                     mi_mr_done_valid;
   logic [   `MHN_TRK_W-1:0] mi_mr_done_trk;
   logic [              1:0] mi_mr_done_err;
+  logic [              3:0] mi_mr_done_beat_err;
+  logic                     mi_mr_done_ct;
   logic [              1:0] mi_mr_done_sent;
   logic                     trk_mw_valid = 0;
   logic [   `MHN_TRK_W-1:0] trk_mw_trk = 0;
@@ -43,6 +47,8 @@ module tb_mem_if;
   logic                     trk_mw_poison_all = 0;
   logic                     trk_mw_owes_resp = 0;
   logic [   `MHN_TRK_N-1:0] trk_mw_match = 0;
+  logic [`MHN_REQ_OP_W-1:0] trk_mw_opcode = 0;
+  logic [   `MHN_TXN_W-1:0] trk_mw_txn = 0;
   logic                     mi_mw_done_valid;
   logic [   `MHN_TRK_W-1:0] mi_mw_done_trk;
   logic [              1:0] mi_mw_done_err;
@@ -111,7 +117,7 @@ module tb_mem_if;
   logic [   `MHN_TXN_W-1:0] trk_ds_txn = 0;
   logic [`MHN_DAT_OP_W-1:0] trk_ds_opcode = 0;
   logic [    `MHN_ST_W-1:0] trk_ds_resp = 0;
-  logic [              1:0] trk_ds_resp_err = 0;
+  logic [              3:0] trk_ds_resp_err = 0;
   logic                     db_ds_done_valid;
   logic [   `MHN_TRK_W-1:0] db_ds_done_trk;
   logic db_at_brd_ready, db_at_brd_rvalid, db_at_bwr_ready;
@@ -165,9 +171,13 @@ module tb_mem_if;
       .trk_mr_tgt(trk_mr_tgt),
       .trk_mr_txn(trk_mr_txn),
       .trk_mr_resp(trk_mr_resp),
+      .trk_mr_opcode(trk_mr_opcode),
+      .trk_mr_req_txn(trk_mr_req_txn),
       .mi_mr_done_valid(mi_mr_done_valid),
       .mi_mr_done_trk(mi_mr_done_trk),
       .mi_mr_done_err(mi_mr_done_err),
+      .mi_mr_done_beat_err(mi_mr_done_beat_err),
+      .mi_mr_done_ct(mi_mr_done_ct),
       .mi_mr_done_sent(mi_mr_done_sent),
       .trk_mw_valid(trk_mw_valid),
       .trk_mw_trk(trk_mw_trk),
@@ -175,6 +185,8 @@ module tb_mem_if;
       .trk_mw_poison_all(trk_mw_poison_all),
       .trk_mw_owes_resp(trk_mw_owes_resp),
       .trk_mw_match(trk_mw_match),
+      .trk_mw_opcode(trk_mw_opcode),
+      .trk_mw_txn(trk_mw_txn),
       .mi_mw_done_valid(mi_mw_done_valid),
       .mi_mw_done_trk(mi_mw_done_trk),
       .mi_mw_done_err(mi_mw_done_err),
@@ -598,6 +610,8 @@ module tb_mem_if;
     int trk;
     int err;
     int sent;
+    int beat_err;
+    bit ct;
   } mrd_t;
   typedef struct {
     int trk;
@@ -611,7 +625,9 @@ module tb_mem_if;
   int ar_cycle;
   always @(posedge clk) begin
     if (rst_n) begin
-      if (mi_mr_done_valid) mr_done_q.push_back('{mi_mr_done_trk, mi_mr_done_err, mi_mr_done_sent});
+      if (mi_mr_done_valid)
+        mr_done_q.push_back('{mi_mr_done_trk, mi_mr_done_err, mi_mr_done_sent, mi_mr_done_beat_err,
+                              mi_mr_done_ct});
       if (mi_mw_done_valid) begin
         mw_done_q.push_back('{mi_mw_done_trk, mi_mw_done_err, mi_mw_done_cancelled});
         entry_line.delete(int'(mi_mw_done_trk));
@@ -646,6 +662,8 @@ module tb_mem_if;
     trk_mr_tgt = 11'h021;
     trk_mr_txn = 12'(txn);
     trk_mr_resp = `MHN_ST_SC;
+    trk_mr_opcode = `MHN_OP_READ_SHARED;
+    trk_mr_req_txn = 12'(txn + 12'h400);
     mr_cycle = cycle;
     @(negedge clk);
     trk_mr_valid = 0;
@@ -669,9 +687,13 @@ module tb_mem_if;
     @(negedge clk);
     trk_mw_valid = 0;
     trk_mw_match = '0;
+    // the tracker's record read gives these a cycle after the post
+    trk_mw_opcode = `MHN_OP_WRITE_BACK_FULL;
+    trk_mw_txn = 12'(12'h300 + trk);
   endtask
 
-  task automatic ds(input int trk, input int line, input logic [1:0] beats, input int txn);
+  task automatic ds(input int trk, input int line, input logic [1:0] beats, input int txn,
+                    input logic [3:0] resp_err = {`MHN_ERR_OK, `MHN_ERR_OK});
     @(negedge clk);
     trk_ds_valid = 1;
     trk_ds_trk = 7'(trk);
@@ -681,7 +703,7 @@ module tb_mem_if;
     trk_ds_txn = 12'(txn);
     trk_ds_opcode = `MHN_DAT_COMP_DATA;
     trk_ds_resp = `MHN_ST_UC;
-    trk_ds_resp_err = `MHN_ERR_OK;
+    trk_ds_resp_err = resp_err;
     @(negedge clk);
     trk_ds_valid = 0;
   endtask
@@ -929,6 +951,10 @@ module tb_mem_if;
         flt_q.size() == 1 && flt_q[0][`MHN_FLT_CLASS] == `MHN_FC_AXI_WR_ERR &&
           flt_q[0][`MHN_FLT_ADDR] == {line, 6'd0} && flt_q[0][`MHN_FLT_TRK] == 14,
         "AXI_WR_ERR logged");
+    check(
+        flt_q.size() == 1 && flt_q[0][`MHN_FLT_OPCODE] == `MHN_OP_WRITE_BACK_FULL &&
+          flt_q[0][`MHN_FLT_TXN] == 12'h30e,
+        "AXI_WR_ERR carries the request opcode and TxnID");
     flt_q.delete();
     // second failure
     alloc(15);
@@ -957,18 +983,30 @@ module tb_mem_if;
     end
     wait (mr_done_q.size() != 0);
     check(mr_done_q[0].err == `MHN_ERR_DERR, "read done carries DERR");
+    check(mr_done_q[0].beat_err == {`MHN_ERR_DERR, `MHN_ERR_DERR} && mr_done_q[0].ct,
+          "read done carries DERR for each beat of a cut-through read");
     mr_done_q.delete();
     rd_err1[line+3] = 2'b11;
     alloc(17);
     mr(17, line + 3, 0, 12'h017);
     wait (mr_done_q.size() != 0);
     check(mr_done_q[0].err == `MHN_ERR_NDERR, "DECERR on the second beat gives NDERR");
+    check(mr_done_q[0].beat_err == {`MHN_ERR_NDERR, `MHN_ERR_OK} && !mr_done_q[0].ct,
+          "DECERR on the second beat only: NDERR on beat 1, OK on beat 0");
     mr_done_q.delete();
+    ds(17, 17, 2'b11, 12'h017, {`MHN_ERR_NDERR, `MHN_ERR_DERR});
+    get_flits(2, fl, "send with a RespErr per beat");
+    foreach (fl[i]) begin
+      check(fl[i][`MHN_DAT_RESPERR] == (fl[i][`MHN_DAT_DATAID] ? `MHN_ERR_NDERR : `MHN_ERR_DERR),
+            $sformatf("sent beat %0d carries its own RespErr", fl[i][`MHN_DAT_DATAID]));
+    end
+    tick(2);
+    ds_done_q.delete();
     tick(4);
     check(
         flt_q.size() == 2 && flt_q[0][`MHN_FLT_CLASS] == `MHN_FC_AXI_RD_ERR &&
-          flt_q[0][`MHN_FLT_TXN] == 12'h016,
-        "AXI_RD_ERR logged");
+          flt_q[0][`MHN_FLT_TXN] == 12'h416 && flt_q[0][`MHN_FLT_OPCODE] == `MHN_OP_READ_SHARED,
+        "AXI_RD_ERR logged with the request opcode and the requester's TxnID");
     flt_q.delete();
   endtask
 
