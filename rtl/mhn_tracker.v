@@ -127,7 +127,7 @@ module mhn_tracker (
     output wire [            `MHN_TXN_W-1:0] trk_ds_txn,
     output wire [         `MHN_DAT_OP_W-1:0] trk_ds_opcode,
     output wire [             `MHN_ST_W-1:0] trk_ds_resp,
-    output wire [                       1:0] trk_ds_resp_err,
+    output wire [                       3:0] trk_ds_resp_err,
     input  wire                              db_ds_done_valid,
     input  wire [            `MHN_TRK_W-1:0] db_ds_done_trk,
     output wire [            `MHN_TRK_N-1:0] trk_pu_lines,
@@ -147,9 +147,13 @@ module mhn_tracker (
     output wire [            `MHN_NID_W-1:0] trk_mr_tgt,
     output wire [            `MHN_TXN_W-1:0] trk_mr_txn,
     output wire [             `MHN_ST_W-1:0] trk_mr_resp,
+    output wire [         `MHN_REQ_OP_W-1:0] trk_mr_opcode,
+    output wire [            `MHN_TXN_W-1:0] trk_mr_req_txn,
     input  wire                              mi_mr_done_valid,
     input  wire [            `MHN_TRK_W-1:0] mi_mr_done_trk,
     input  wire [                       1:0] mi_mr_done_err,
+    input  wire [                       3:0] mi_mr_done_beat_err,
+    input  wire                              mi_mr_done_ct,
     input  wire [                       1:0] mi_mr_done_sent,
     output wire                              trk_mw_valid,
     output wire [            `MHN_TRK_W-1:0] trk_mw_trk,
@@ -157,6 +161,8 @@ module mhn_tracker (
     output wire                              trk_mw_poison_all,
     output wire                              trk_mw_owes_resp,
     output wire [            `MHN_TRK_N-1:0] trk_mw_match,
+    output wire [         `MHN_REQ_OP_W-1:0] trk_mw_opcode,
+    output wire [            `MHN_TXN_W-1:0] trk_mw_txn,
     input  wire                              mi_mw_done_valid,
     input  wire [            `MHN_TRK_W-1:0] mi_mw_done_trk,
     input  wire [                       1:0] mi_mw_done_err,
@@ -295,6 +301,8 @@ module mhn_tracker (
   wire [             `MHN_LINE_W-1:0] check_record_addr;
   wire [              `MHN_NID_W-1:0] check_record_target_nid;
   wire [              `MHN_TXN_W-1:0] check_record_target_txn;
+  wire [           `MHN_REQ_OP_W-1:0] check_record_opcode;
+  wire [              `MHN_TXN_W-1:0] check_record_txn;
   wire [             `MHN_LINE_W-1:0] memory_write_record_addr;
   wire [              `MHN_NID_W-1:0] data_send_record_target_nid;
   wire [              `MHN_TXN_W-1:0] data_send_record_target_txn;
@@ -311,7 +319,6 @@ module mhn_tracker (
   wire [           `MHN_REQ_OP_W-1:0] compack_record_opcode;
   wire [              `MHN_TXN_W-1:0] compack_record_txn;
   wire [              `MHN_NID_W-1:0] compack_record_target_nid;
-  wire [              `MHN_TXN_W-1:0] compack_record_target_txn;
   wire [              `MHN_NID_W-1:0] write_data_record_nid;
   wire                                write_data_record_atomic_beat;
   wire [             `MHN_LINE_W-1:0] fault_record_addr;
@@ -319,7 +326,6 @@ module mhn_tracker (
   wire [              `MHN_NID_W-1:0] fault_record_nid;
   wire [              `MHN_TXN_W-1:0] fault_record_txn;
   wire [              `MHN_NID_W-1:0] fault_record_target_nid;
-  wire [              `MHN_TXN_W-1:0] fault_record_target_txn;
   wire [              `MHN_TRK_N-1:0] compack_expected_reg;
   wire [              `MHN_TRK_N-1:0] compack_received_reg;
   wire [              `MHN_TRK_N-1:0] compack_timer_started_reg;
@@ -386,6 +392,7 @@ module mhn_tracker (
   wire [              `MHN_TRK_N-1:0] data_send_outstanding_reg;
   wire [              `MHN_TRK_N-1:0] data_send_queued_reg;
   wire [            `MHN_TRK_N*2-1:0] response_error_flat;
+  wire [            `MHN_TRK_N*4-1:0] beat_error_limit_flat;
   wire [              `MHN_TRK_N-1:0] expect_compack_reg;
   wire [              `MHN_TRK_N-1:0] dirty_claim_set;
   wire [              `MHN_TRK_N-1:0] write_data_timeout_set;
@@ -570,6 +577,18 @@ module mhn_tracker (
   );
 
   assign trk_mw_match = post_match;
+
+  // POSTED WRITE REQUEST FIELDS
+  // The opcode and TxnID of a post follow it a cycle later, read at the
+  // registered index, so the memory write pick drives no record multiplexer
+  // for them.
+  reg [`MHN_TRK_W-1:0] memory_write_post_reg;
+
+  always @(posedge clk) begin
+    if (trk_mw_valid) begin
+      memory_write_post_reg <= trk_mw_trk;
+    end
+  end
 
   // POSTED LINES
   // A poison rewrite counts as a write from its read on. Reads also wait for
@@ -929,8 +948,13 @@ module mhn_tracker (
       .check_record_addr          (check_record_addr),
       .check_record_target_nid    (check_record_target_nid),
       .check_record_target_txn    (check_record_target_txn),
+      .check_record_opcode        (check_record_opcode),
+      .check_record_txn           (check_record_txn),
       .memory_write_index         (trk_mw_trk),
       .memory_write_record_addr   (memory_write_record_addr),
+      .post_index                 (memory_write_post_reg),
+      .post_record_opcode         (trk_mw_opcode),
+      .post_record_txn            (trk_mw_txn),
       .data_send_index            (trk_ds_trk),
       .data_send_record_target_nid(data_send_record_target_nid),
       .data_send_record_target_txn(data_send_record_target_txn),
@@ -950,7 +974,6 @@ module mhn_tracker (
       .compack_record_opcode      (compack_record_opcode),
       .compack_record_txn         (compack_record_txn),
       .compack_record_target_nid  (compack_record_target_nid),
-      .compack_record_target_txn  (compack_record_target_txn),
       .write_data_index           (write_data_index),
       .write_data_record_nid      (write_data_record_nid),
       .write_data_record_atomic_beat(write_data_record_atomic_beat),
@@ -960,7 +983,6 @@ module mhn_tracker (
       .fault_record_nid           (fault_record_nid),
       .fault_record_txn           (fault_record_txn),
       .fault_record_target_nid    (fault_record_target_nid),
-      .fault_record_target_txn    (fault_record_target_txn),
       .write_error_read_index     (write_error_read_index),
       .write_error_addr           (write_error_addr)
   );
@@ -1242,6 +1264,8 @@ module mhn_tracker (
       .mi_mr_done_valid          (mi_mr_done_valid),
       .mi_mr_done_trk            (mi_mr_done_trk),
       .mi_mr_done_err            (mi_mr_done_err),
+      .mi_mr_done_beat_err       (mi_mr_done_beat_err),
+      .mi_mr_done_ct             (mi_mr_done_ct),
       .check_fire                (check_fire),
       .check_grant               (check_grant),
       .check_is_read             (check_is_read),
@@ -1269,6 +1293,7 @@ module mhn_tracker (
       .memory_read_for_poison_reg(memory_read_for_poison_reg),
       .atomic_slot_wanted_reg    (atomic_slot_wanted_reg),
       .response_error_flat       (response_error_flat),
+      .beat_error_limit_flat     (beat_error_limit_flat),
       .response_queued_reg       (response_queued_reg),
       .response_stashee_reg      (response_stashee_reg),
       .response_opcode_flat      (response_opcode_flat),
@@ -1387,13 +1412,11 @@ module mhn_tracker (
       .entry_record_nid       (fault_record_nid),
       .entry_record_txn       (fault_record_txn),
       .entry_record_target_nid(fault_record_target_nid),
-      .entry_record_target_txn(fault_record_target_txn),
       .recorded_owner_flat    (recorded_owner_flat),
       .compack_record_addr    (compack_record_addr),
       .compack_record_opcode  (compack_record_opcode),
       .compack_record_txn     (compack_record_txn),
       .compack_record_target_nid(compack_record_target_nid),
-      .compack_record_target_txn(compack_record_target_txn),
       .late_ack_record        (late_ack_record),
       .fault_pending          (fault_pending),
       .compack_timeout_pending(compack_timeout_pending),
@@ -1483,6 +1506,8 @@ module mhn_tracker (
       .trk_mr_tgt                  (trk_mr_tgt),
       .trk_mr_txn                  (trk_mr_txn),
       .trk_mr_resp                 (trk_mr_resp),
+      .trk_mr_opcode               (trk_mr_opcode),
+      .trk_mr_req_txn              (trk_mr_req_txn),
       .trk_mw_valid                (trk_mw_valid),
       .trk_mw_trk                  (trk_mw_trk),
       .trk_mw_addr                 (trk_mw_addr),
@@ -1546,6 +1571,8 @@ module mhn_tracker (
       .check_record_addr           (check_record_addr),
       .check_record_target_nid     (check_record_target_nid),
       .check_record_target_txn     (check_record_target_txn),
+      .check_record_opcode         (check_record_opcode),
+      .check_record_txn            (check_record_txn),
       .memory_write_record_addr    (memory_write_record_addr),
       .data_send_record_target_nid (data_send_record_target_nid),
       .data_send_record_target_txn (data_send_record_target_txn),
@@ -1576,6 +1603,7 @@ module mhn_tracker (
       .memory_write_outstanding_reg(memory_write_outstanding_reg),
       .granted_state_flat          (granted_state_flat),
       .response_error_flat         (response_error_flat),
+      .beat_error_limit_flat       (beat_error_limit_flat),
       .response_queued_reg         (response_queued_reg),
       .response_paced              (response_paced),
       .response_stashee_reg        (response_stashee_reg),

@@ -29,14 +29,12 @@ module mhn_tracker_fault (
     input  wire [             `MHN_NID_W-1:0] entry_record_nid,
     input  wire [             `MHN_TXN_W-1:0] entry_record_txn,
     input  wire [             `MHN_NID_W-1:0] entry_record_target_nid,
-    input  wire [             `MHN_TXN_W-1:0] entry_record_target_txn,
     input  wire [`MHN_TRK_N*`MHN_CSLOT_W-1:0] recorded_owner_flat,
     // the record read at compack_index and the late CompAck's record
     input  wire [            `MHN_LINE_W-1:0] compack_record_addr,
     input  wire [          `MHN_REQ_OP_W-1:0] compack_record_opcode,
     input  wire [             `MHN_TXN_W-1:0] compack_record_txn,
     input  wire [             `MHN_NID_W-1:0] compack_record_target_nid,
-    input  wire [             `MHN_TXN_W-1:0] compack_record_target_txn,
     output wire [             `MHN_FLT_W-1:0] late_ack_record,
     // pending faults and the fault port
     output wire [             `MHN_TRK_N-1:0] fault_pending,
@@ -216,9 +214,9 @@ module mhn_tracker_fault (
 
   // RECORD
   // One builder serves the entry pick and the late CompAck. Write data faults name the requester
-  // even after a pull made the stashee the entry's data target, and a pull timeout names the
-  // stashee but the stash request's TxnID. OWNER_LOST names the owner recorded at L4, and a late
-  // CompAck is logged as it would have been on arrival.
+  // even after a pull made the stashee the entry's data target, and every class carries the
+  // requester's TxnID, also when it names the stashee. OWNER_LOST names the owner recorded at L4,
+  // and a late CompAck is logged as it would have been on arrival.
   function automatic [`MHN_FLT_W-1:0] entry_fault;
     input [`MHN_FC_W-1:0] fault_class;
     input [`MHN_LINE_W-1:0] addr;
@@ -226,7 +224,6 @@ module mhn_tracker_fault (
     input [`MHN_NID_W-1:0] nid;
     input [`MHN_TXN_W-1:0] txn;
     input [`MHN_NID_W-1:0] target_nid;
-    input [`MHN_TXN_W-1:0] target_txn;
     input [TW-1:0] index;
     reg requester;
     begin
@@ -238,7 +235,7 @@ module mhn_tracker_fault (
       entry_fault[`MHN_FLT_TRK] = index;
       entry_fault[`MHN_FLT_TRKV] = 1'b1;
       entry_fault[`MHN_FLT_NID] = requester ? nid : target_nid;
-      entry_fault[`MHN_FLT_TXN] = (requester || (fault_class == `MHN_FC_PULL_TIMEOUT)) ? txn : target_txn;
+      entry_fault[`MHN_FLT_TXN] = txn;
     end
   endfunction
 
@@ -266,7 +263,6 @@ module mhn_tracker_fault (
       entry_record_nid,
       entry_record_txn,
       entry_record_target_nid,
-      entry_record_target_txn,
       fault_index
     );
     fault_record[`MHN_FLT_REPEAT] = take_count - 1'b1;
@@ -289,7 +285,6 @@ module mhn_tracker_fault (
       {`MHN_NID_W{1'b0}},
       compack_record_txn,
       compack_record_target_nid,
-      compack_record_target_txn,
       compack_index
   );
 

@@ -61,7 +61,7 @@ module mhn_tracker_out (
     output wire [              `MHN_TXN_W-1:0] trk_ds_txn,
     output wire [           `MHN_DAT_OP_W-1:0] trk_ds_opcode,
     output wire [               `MHN_ST_W-1:0] trk_ds_resp,
-    output wire [                         1:0] trk_ds_resp_err,
+    output wire [                         3:0] trk_ds_resp_err,
     // memory interface
     output wire                                trk_mr_valid,
     output wire [              `MHN_TRK_W-1:0] trk_mr_trk,
@@ -70,6 +70,8 @@ module mhn_tracker_out (
     output wire [              `MHN_NID_W-1:0] trk_mr_tgt,
     output wire [              `MHN_TXN_W-1:0] trk_mr_txn,
     output wire [               `MHN_ST_W-1:0] trk_mr_resp,
+    output wire [           `MHN_REQ_OP_W-1:0] trk_mr_opcode,
+    output wire [              `MHN_TXN_W-1:0] trk_mr_req_txn,
     output wire                                trk_mw_valid,
     output wire [              `MHN_TRK_W-1:0] trk_mw_trk,
     output wire [             `MHN_LINE_W-1:0] trk_mw_addr,
@@ -143,6 +145,8 @@ module mhn_tracker_out (
     input  wire [             `MHN_LINE_W-1:0] check_record_addr,
     input  wire [              `MHN_NID_W-1:0] check_record_target_nid,
     input  wire [              `MHN_TXN_W-1:0] check_record_target_txn,
+    input  wire [           `MHN_REQ_OP_W-1:0] check_record_opcode,
+    input  wire [              `MHN_TXN_W-1:0] check_record_txn,
     input  wire [             `MHN_LINE_W-1:0] memory_write_record_addr,
     input  wire [              `MHN_NID_W-1:0] data_send_record_target_nid,
     input  wire [              `MHN_TXN_W-1:0] data_send_record_target_txn,
@@ -172,6 +176,7 @@ module mhn_tracker_out (
     input  wire [              `MHN_TRK_N-1:0] memory_write_outstanding_reg,
     input  wire [    `MHN_TRK_N*`MHN_ST_W-1:0] granted_state_flat,
     input  wire [            `MHN_TRK_N*2-1:0] response_error_flat,
+    input  wire [            `MHN_TRK_N*4-1:0] beat_error_limit_flat,
     input  wire [              `MHN_TRK_N-1:0] response_queued_reg,
     input  wire [              `MHN_TRK_N-1:0] response_paced,
     input  wire [              `MHN_TRK_N-1:0] response_stashee_reg,
@@ -231,6 +236,7 @@ module mhn_tracker_out (
   wire [2-1:0] data_send_beats_of[0:N-1];
   wire [`MHN_ST_W-1:0] granted_state_of[0:N-1];
   wire [2-1:0] response_error_of[0:N-1];
+  wire [4-1:0] beat_error_limit_of[0:N-1];
   wire [`MHN_RSP_OP_W-1:0] response_opcode_of[0:N-1];
   wire [`MHN_ST_W-1:0] response_state_of[0:N-1];
   wire [2-1:0] followup_condition_of[0:N-1];
@@ -243,6 +249,7 @@ module mhn_tracker_out (
       assign data_send_beats_of[g] = data_send_beats_flat[g*2+:2];
       assign granted_state_of[g] = granted_state_flat[g*`MHN_ST_W+:`MHN_ST_W];
       assign response_error_of[g] = response_error_flat[g*2+:2];
+      assign beat_error_limit_of[g] = beat_error_limit_flat[g*4+:4];
       assign response_opcode_of[g] = response_opcode_flat[g*`MHN_RSP_OP_W+:`MHN_RSP_OP_W];
       assign response_state_of[g] = response_state_flat[g*`MHN_ST_W+:`MHN_ST_W];
       assign followup_condition_of[g] = followup_condition_flat[g*2+:2];
@@ -350,6 +357,8 @@ module mhn_tracker_out (
   reg [`MHN_LINE_W-1:0] check_addr_reg;
   reg [`MHN_NID_W-1:0] check_target_nid_reg;  // data target, used only when the read cuts through
   reg [`MHN_TXN_W-1:0] check_target_txn_reg;
+  reg [`MHN_REQ_OP_W-1:0] check_opcode_reg;  // request fields, for the memory read's fault record
+  reg [`MHN_TXN_W-1:0] check_txn_reg;
   wire [N-1:0] check_staged = check_staged_reg ? check_grant_reg : {N{1'b0}};
 
   mhn_rr_arbiter #(
@@ -383,6 +392,8 @@ module mhn_tracker_out (
       check_addr_reg  <= check_record_addr;
       check_target_nid_reg <= check_record_target_nid;
       check_target_txn_reg <= check_record_target_txn;
+      check_opcode_reg <= check_record_opcode;
+      check_txn_reg <= check_record_txn;
     end
   end
 
@@ -489,6 +500,8 @@ module mhn_tracker_out (
   assign trk_mr_tgt = l4_memory_read ? l4_record[`MHN_TR_TARGET_NID] : check_target_nid_reg;
   assign trk_mr_txn = l4_memory_read ? l4_record[`MHN_TR_TARGET_TXN] : check_target_txn_reg;
   assign trk_mr_resp = l4_memory_read ? pe_l4_grant : granted_state_of[memory_read_index];
+  assign trk_mr_opcode = l4_memory_read ? l4_record[`MHN_TR_OPCODE] : check_opcode_reg;
+  assign trk_mr_req_txn = l4_memory_read ? l4_record[`MHN_TR_TXN] : check_txn_reg;
 
   // MEMORY WRITE OUTPUT
   wire [N-1:0] memory_write_request = valid_reg & memory_write_queued_reg & ~memory_write_outstanding_reg;
@@ -532,7 +545,13 @@ module mhn_tracker_out (
   assign trk_ds_txn = data_send_record_target_txn;
   assign trk_ds_opcode = `MHN_DAT_COMP_DATA;
   assign trk_ds_resp = granted_state_of[data_send_index];
-  assign trk_ds_resp_err = response_error_of[data_send_index];
+  // Each beat carries the entry's RespErr, capped by the beat's own limit.
+  wire [1:0] data_send_error = response_error_of[data_send_index];
+  wire [3:0] data_send_limit = beat_error_limit_of[data_send_index];
+  wire data_send_cap_high = data_send_error > data_send_limit[3:2];
+  wire data_send_cap_low = data_send_error > data_send_limit[1:0];
+  assign trk_ds_resp_err[3:2] = data_send_cap_high ? data_send_limit[3:2] : data_send_error;
+  assign trk_ds_resp_err[1:0] = data_send_cap_low ? data_send_limit[1:0] : data_send_error;
 
   // RSP OUTPUT
   wire [N-1:0] response_request = valid_reg & response_queued_reg & ~response_paced;

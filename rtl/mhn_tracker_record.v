@@ -59,8 +59,13 @@ module mhn_tracker_record (
     output wire [            `MHN_LINE_W-1:0] check_record_addr,
     output wire [             `MHN_NID_W-1:0] check_record_target_nid,
     output wire [             `MHN_TXN_W-1:0] check_record_target_txn,
+    output wire [          `MHN_REQ_OP_W-1:0] check_record_opcode,
+    output wire [             `MHN_TXN_W-1:0] check_record_txn,
     input  wire [             `MHN_TRK_W-1:0] memory_write_index,
     output wire [            `MHN_LINE_W-1:0] memory_write_record_addr,
+    input  wire [             `MHN_TRK_W-1:0] post_index,                     // a cycle after
+    output wire [          `MHN_REQ_OP_W-1:0] post_record_opcode,
+    output wire [             `MHN_TXN_W-1:0] post_record_txn,
     input  wire [             `MHN_TRK_W-1:0] data_send_index,
     output wire [             `MHN_NID_W-1:0] data_send_record_target_nid,
     output wire [             `MHN_TXN_W-1:0] data_send_record_target_txn,
@@ -80,7 +85,6 @@ module mhn_tracker_record (
     output wire [          `MHN_REQ_OP_W-1:0] compack_record_opcode,
     output wire [             `MHN_TXN_W-1:0] compack_record_txn,
     output wire [             `MHN_NID_W-1:0] compack_record_target_nid,
-    output wire [             `MHN_TXN_W-1:0] compack_record_target_txn,
     input  wire [             `MHN_TRK_W-1:0] write_data_index,
     output wire [             `MHN_NID_W-1:0] write_data_record_nid,
     output wire                               write_data_record_atomic_beat,
@@ -90,7 +94,6 @@ module mhn_tracker_record (
     output wire [             `MHN_NID_W-1:0] fault_record_nid,
     output wire [             `MHN_TXN_W-1:0] fault_record_txn,
     output wire [             `MHN_NID_W-1:0] fault_record_target_nid,
-    output wire [             `MHN_TXN_W-1:0] fault_record_target_txn,
     input  wire [             `MHN_TRK_W-1:0] write_error_read_index,         // a cycle ahead
     output wire [            `MHN_LINE_W-1:0] write_error_addr
 );
@@ -328,6 +331,7 @@ module mhn_tracker_record (
   wire [`MHN_TR_W-1:0] snoop_word = entry_word[snoop_index];
   wire [`MHN_TR_W-1:0] check_word = entry_word[check_index];
   wire [`MHN_TR_W-1:0] memory_write_word = entry_word[memory_write_index];
+  wire [`MHN_TR_W-1:0] post_word = record_reg[post_index];
   wire [`MHN_TR_W-1:0] data_send_word = entry_word[data_send_index];
   wire [`MHN_TR_W-1:0] response_word = entry_word[response_index];
   wire [`MHN_TR_W-1:0] atomic_word = entry_word[atomic_index];
@@ -341,7 +345,11 @@ module mhn_tracker_record (
   assign check_record_addr = check_word[`MHN_TR_ADDR];
   assign check_record_target_nid = check_word[`MHN_TR_TARGET_NID];
   assign check_record_target_txn = check_word[`MHN_TR_TARGET_TXN];
+  assign check_record_opcode = check_word[`MHN_TR_OPCODE];
+  assign check_record_txn = check_word[`MHN_TR_TXN];
   assign memory_write_record_addr = memory_write_word[`MHN_TR_ADDR];
+  assign post_record_opcode = post_word[`MHN_TR_OPCODE];
+  assign post_record_txn = post_word[`MHN_TR_TXN];
   assign data_send_record_target_nid = data_send_word[`MHN_TR_TARGET_NID];
   assign data_send_record_target_txn = data_send_word[`MHN_TR_TARGET_TXN];
   assign response_record_nid = response_word[`MHN_TR_NID];
@@ -357,7 +365,6 @@ module mhn_tracker_record (
   assign compack_record_opcode = compack_word[`MHN_TR_OPCODE];
   assign compack_record_txn = compack_word[`MHN_TR_TXN];
   assign compack_record_target_nid = compack_word[`MHN_TR_TARGET_NID];
-  assign compack_record_target_txn = compack_word[`MHN_TR_TARGET_TXN];
   assign write_data_record_nid = write_data_word[`MHN_TR_NID];
   assign write_data_record_atomic_beat = write_data_word[`MHN_TR_ATOMIC_BEAT];
   assign fault_record_addr = fault_word[`MHN_TR_ADDR];
@@ -365,6 +372,5 @@ module mhn_tracker_record (
   assign fault_record_nid = fault_word[`MHN_TR_NID];
   assign fault_record_txn = fault_word[`MHN_TR_TXN];
   assign fault_record_target_nid = fault_word[`MHN_TR_TARGET_NID];
-  assign fault_record_target_txn = fault_word[`MHN_TR_TARGET_TXN];
 
 endmodule

@@ -62,6 +62,8 @@ module mhn_tracker_reply (
     input  wire                                mi_mr_done_valid,
     input  wire [              `MHN_TRK_W-1:0] mi_mr_done_trk,
     input  wire [                         1:0] mi_mr_done_err,
+    input  wire [                         3:0] mi_mr_done_beat_err,
+    input  wire                                mi_mr_done_ct,
     input  wire                                check_fire,
     input  wire [              `MHN_TRK_N-1:0] check_grant,
     input  wire                                check_is_read,
@@ -91,6 +93,7 @@ module mhn_tracker_reply (
     input  wire [              `MHN_TRK_N-1:0] atomic_slot_wanted_reg,
     // reply state
     output wire [            `MHN_TRK_N*2-1:0] response_error_flat,
+    output wire [            `MHN_TRK_N*4-1:0] beat_error_limit_flat,
     output reg  [              `MHN_TRK_N-1:0] response_queued_reg,
     output reg  [              `MHN_TRK_N-1:0] response_stashee_reg,
     output wire [`MHN_TRK_N*`MHN_RSP_OP_W-1:0] response_opcode_flat,
@@ -117,6 +120,8 @@ module mhn_tracker_reply (
   reg [1:0] response_error_next[0:N-1];
   reg [1:0] write_error_reg[0:N-1];  // worst first B of the line's posted writes
   reg [1:0] write_error_next[0:N-1];
+  reg [3:0] beat_error_limit_reg[0:N-1];  // highest RespErr of each beat of a data send
+  reg [3:0] beat_error_limit_next[0:N-1];
   reg [N-1:0] response_queued_next;
   reg [N-1:0] response_stashee_next;  // the queued Comp goes to a quarantined stashee
   reg [`MHN_RSP_OP_W-1:0] response_opcode_reg[0:N-1];
@@ -139,6 +144,7 @@ module mhn_tracker_reply (
     for (g = 0; g < N; g = g + 1) begin : g_flat
       assign write_mode_of[g] = write_mode_flat[g*2+:2];
       assign response_error_flat[g*2+:2] = response_error_reg[g];
+      assign beat_error_limit_flat[g*4+:4] = beat_error_limit_reg[g];
       assign response_opcode_flat[g*`MHN_RSP_OP_W+:`MHN_RSP_OP_W] = response_opcode_reg[g];
       assign response_state_flat[g*`MHN_ST_W+:`MHN_ST_W] = response_state_reg[g];
       assign followup_condition_flat[g*2+:2] = followup_condition_reg[g];
@@ -178,6 +184,7 @@ module mhn_tracker_reply (
     for (i = 0; i < N; i = i + 1) begin
       response_error_next[i] = response_error_reg[i];
       write_error_next[i] = write_error_reg[i];
+      beat_error_limit_next[i] = beat_error_limit_reg[i];
       response_opcode_next[i] = response_opcode_reg[i];
       response_state_next[i] = response_state_reg[i];
       followup_opcode_next[i] = followup_opcode_reg[i];
@@ -192,6 +199,7 @@ module mhn_tracker_reply (
         posted_writes_clear_next[i] = 1'b0;
         response_error_next[i]      = `MHN_ERR_OK;
         write_error_next[i]         = `MHN_ERR_OK;
+        beat_error_limit_next[i]    = {`MHN_ERR_NDERR, `MHN_ERR_NDERR};
       end
 
       // L4 outcome
@@ -303,12 +311,17 @@ module mhn_tracker_reply (
       end
 
       // memory read done
+      // Beats of a read that could cut through keep the RespErr of their own
+      // R beat when they are sent from the buffer. Any other line carries the
+      // entry's RespErr on both beats.
       if (mi_mr_done_valid && (mi_mr_done_trk == i[TW-1:0]) && !memory_read_for_poison_reg[i]) begin
         if (is_atomic_reg[i]) begin
           response_error_next[i] = err_max(response_error_reg[i], mi_mr_done_err);
         end else begin
           response_error_next[i] = mi_mr_done_err;
         end
+        beat_error_limit_next[i] = mi_mr_done_ct ? mi_mr_done_beat_err :
+            {`MHN_ERR_NDERR, `MHN_ERR_NDERR};
       end
 
       // posted-write check
@@ -382,6 +395,7 @@ module mhn_tracker_reply (
     for (i3 = 0; i3 < N; i3 = i3 + 1) begin
       response_error_reg[i3]     <= response_error_next[i3];
       write_error_reg[i3]        <= write_error_next[i3];
+      beat_error_limit_reg[i3]   <= beat_error_limit_next[i3];
       response_opcode_reg[i3]    <= response_opcode_next[i3];
       response_state_reg[i3]     <= response_state_next[i3];
       followup_opcode_reg[i3]    <= followup_opcode_next[i3];

@@ -118,7 +118,7 @@ module tb_tracker;
   logic [`MHN_TXN_W-1:0] trk_ds_txn;
   logic [`MHN_DAT_OP_W-1:0] trk_ds_opcode;
   logic [`MHN_ST_W-1:0] trk_ds_resp;
-  logic [1:0] trk_ds_resp_err;
+  logic [3:0] trk_ds_resp_err;
   logic db_ds_done_valid = 1'b0;
   logic [`MHN_TRK_W-1:0] db_ds_done_trk = '0;
   logic trk_mr_valid, trk_mr_ct;
@@ -127,9 +127,13 @@ module tb_tracker;
   logic [`MHN_NID_W-1:0] trk_mr_tgt;
   logic [`MHN_TXN_W-1:0] trk_mr_txn;
   logic [`MHN_ST_W-1:0] trk_mr_resp;
+  logic [`MHN_REQ_OP_W-1:0] trk_mr_opcode;  // not checked by this bench
+  logic [`MHN_TXN_W-1:0] trk_mr_req_txn;  // not checked by this bench
   logic mi_mr_done_valid = 1'b0;
   logic [`MHN_TRK_W-1:0] mi_mr_done_trk = '0;
   logic [1:0] mi_mr_done_err = '0, mi_mr_done_sent = '0;
+  logic [3:0] mi_mr_done_beat_err = '0;
+  logic mi_mr_done_ct = 1'b0;
   logic trk_mw_valid, trk_mw_poison_all, trk_mw_owes_resp;
   logic [`MHN_TRK_W-1:0] trk_mw_trk;
   logic [`MHN_LINE_W-1:0] trk_mw_addr;
@@ -138,6 +142,8 @@ module tb_tracker;
   logic [1:0] mi_mw_done_err = '0;
   logic mi_mw_done_cancelled = 1'b0;
   logic [`MHN_TRK_N-1:0] trk_mw_match;
+  logic [`MHN_REQ_OP_W-1:0] trk_mw_opcode;  // not checked by this bench
+  logic [`MHN_TXN_W-1:0] trk_mw_txn;  // not checked by this bench
   logic [`MHN_TRK_N-1:0] mi_mw_rewrite = '0;
   logic mi_mw_error_valid = 1'b0;
   logic [`MHN_TRK_W-1:0] mi_mw_error_trk = '0;
@@ -455,7 +461,7 @@ module tb_tracker;
     end
     if (trk_ds_valid)
       ds_q.push_back('{cyc, trk_ds_trk, trk_ds_beats, trk_ds_tgt, trk_ds_txn, trk_ds_resp,
-                     trk_ds_resp_err, trk_ds_line});
+                     trk_ds_resp_err[1:0], trk_ds_line});
     if (m_rsp_flitv) rsp_q.push_back(m_rsp_flit);
         if (rsp_hold) begin
       if (m_rsp_flitv) rsp_owed++;
@@ -498,9 +504,13 @@ module tb_tracker;
           mi_mr_done_trk   = t;
           mi_mr_done_sent  = c ? 2'b11 : 2'b00;
           mi_mr_done_err   = mr_err;
+          mi_mr_done_beat_err = {mr_err, mr_err};
+          mi_mr_done_ct    = c;
           @(negedge clk);
           mi_mr_done_valid = 1'b0;
           mi_mr_done_err   = 2'b00;
+          mi_mr_done_beat_err = 4'b0000;
+          mi_mr_done_ct    = 1'b0;
         end
       join_none
     end

@@ -44,7 +44,6 @@ module tb_tracker_fault;
   logic [N*`MHN_NID_W-1:0] nid_flat;
   logic [N*`MHN_TXN_W-1:0] txn_flat;
   logic [N*`MHN_NID_W-1:0] data_target_nid_flat;
-  logic [N*`MHN_TXN_W-1:0] data_target_txn_flat;
   logic [N*`MHN_CSLOT_W-1:0] recorded_owner_flat;
   logic [TW-1:0] fault_index;
   logic [`MHN_LINE_W-1:0] entry_record_addr;
@@ -52,12 +51,10 @@ module tb_tracker_fault;
   logic [`MHN_NID_W-1:0] entry_record_nid;
   logic [`MHN_TXN_W-1:0] entry_record_txn;
   logic [`MHN_NID_W-1:0] entry_record_target_nid;
-  logic [`MHN_TXN_W-1:0] entry_record_target_txn;
   logic [`MHN_LINE_W-1:0] compack_record_addr;
   logic [`MHN_REQ_OP_W-1:0] compack_record_opcode;
   logic [`MHN_TXN_W-1:0] compack_record_txn;
   logic [`MHN_NID_W-1:0] compack_record_target_nid;
-  logic [`MHN_TXN_W-1:0] compack_record_target_txn;
   logic [`MHN_FLT_W-1:0] late_ack_record;
   logic [N-1:0] fault_pending;
   logic [N-1:0] compack_timeout_pending;
@@ -73,13 +70,11 @@ module tb_tracker_fault;
   assign entry_record_nid = nid_flat[fault_index*`MHN_NID_W+:`MHN_NID_W];
   assign entry_record_txn = txn_flat[fault_index*`MHN_TXN_W+:`MHN_TXN_W];
   assign entry_record_target_nid = data_target_nid_flat[fault_index*`MHN_NID_W+:`MHN_NID_W];
-  assign entry_record_target_txn = data_target_txn_flat[fault_index*`MHN_TXN_W+:`MHN_TXN_W];
 
   assign compack_record_addr = addr_flat[compack_index*`MHN_LINE_W+:`MHN_LINE_W];
   assign compack_record_opcode = opcode_flat[compack_index*`MHN_REQ_OP_W+:`MHN_REQ_OP_W];
   assign compack_record_txn = txn_flat[compack_index*`MHN_TXN_W+:`MHN_TXN_W];
   assign compack_record_target_nid = data_target_nid_flat[compack_index*`MHN_NID_W+:`MHN_NID_W];
-  assign compack_record_target_txn = data_target_txn_flat[compack_index*`MHN_TXN_W+:`MHN_TXN_W];
 
   // ENTRY RECORDS
   initial begin
@@ -91,7 +86,6 @@ module tb_tracker_fault;
       nid_flat[i*`MHN_NID_W+:`MHN_NID_W] = 11'($urandom);
       txn_flat[i*`MHN_TXN_W+:`MHN_TXN_W] = 12'($urandom);
       data_target_nid_flat[i*`MHN_NID_W+:`MHN_NID_W] = 11'($urandom);
-      data_target_txn_flat[i*`MHN_TXN_W+:`MHN_TXN_W] = 12'($urandom);
       recorded_owner_flat[i*`MHN_CSLOT_W+:`MHN_CSLOT_W] = 4'($urandom);
       pull_reg[i] = 1'($urandom);
     end
@@ -131,8 +125,8 @@ module tb_tracker_fault;
   endfunction
 
   // Fields of a record from the entry record, by the rules of the fault table: write data faults
-  // name the requester, OWNER_LOST the recorded owner, the others the data target. A pull
-  // timeout names the stashee with the stash request's TxnID.
+  // name the requester, OWNER_LOST the recorded owner, the others the data target. Every class
+  // but the late CompAck carries the requester's TxnID.
   function automatic void check_record(logic [`MHN_FLT_W-1:0] r);
     int e;
     int k;
@@ -151,7 +145,7 @@ module tb_tracker_fault;
       txn_exp = txn_flat[e*`MHN_TXN_W+:`MHN_TXN_W];
     end else if (k == OwnerLost) begin
       nid_exp = 11'h200 + 11'(recorded_owner_flat[e*`MHN_CSLOT_W+:`MHN_CSLOT_W]);
-      txn_exp = data_target_txn_flat[e*`MHN_TXN_W+:`MHN_TXN_W];
+      txn_exp = txn_flat[e*`MHN_TXN_W+:`MHN_TXN_W];
     end else if (k == Pull) begin
       nid_exp = data_target_nid_flat[e*`MHN_NID_W+:`MHN_NID_W];
       txn_exp = txn_flat[e*`MHN_TXN_W+:`MHN_TXN_W];
@@ -161,7 +155,7 @@ module tb_tracker_fault;
       op_exp  = {2'b00, `MHN_RSP_COMP_ACK};
     end else begin
       nid_exp = data_target_nid_flat[e*`MHN_NID_W+:`MHN_NID_W];
-      txn_exp = data_target_txn_flat[e*`MHN_TXN_W+:`MHN_TXN_W];
+      txn_exp = txn_flat[e*`MHN_TXN_W+:`MHN_TXN_W];
     end
     check(r[`MHN_FLT_NID] == nid_exp, $sformatf(
           "entry %0d class %0d: NID %h, expected %h", e, k, r[`MHN_FLT_NID], nid_exp));
@@ -186,8 +180,7 @@ module tb_tracker_fault;
     check(r[`MHN_FLT_ADDR] == {addr_flat[e*`MHN_LINE_W+:`MHN_LINE_W], 6'd0}, "late CompAck: address");
     check(r[`MHN_FLT_OPCODE] == opcode_flat[e*`MHN_REQ_OP_W+:`MHN_REQ_OP_W], "late CompAck: opcode");
     check(r[`MHN_FLT_NID] == data_target_nid_flat[e*`MHN_NID_W+:`MHN_NID_W], "late CompAck: NID");
-    check(r[`MHN_FLT_TXN] == (pull ? txn_flat[e*`MHN_TXN_W+:`MHN_TXN_W] :
-                              data_target_txn_flat[e*`MHN_TXN_W+:`MHN_TXN_W]), "late CompAck: TXN");
+    check(r[`MHN_FLT_TXN] == txn_flat[e*`MHN_TXN_W+:`MHN_TXN_W], "late CompAck: TXN");
     check(r[`MHN_FLT_REPEAT] == '0, "late CompAck: REPEAT");
     late_records++;
   endfunction
