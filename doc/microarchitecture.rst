@@ -479,20 +479,23 @@ l4            ``l4_trk_reg``               yes    front,    stash slot and LPID,
                                                   out       of a forwarding snoop
 snoop         L4 index or back-            no     out       address, opcode, TxnID
               invalidation grant
-check         ``check_pick_index``         no     out       address and data target, kept in
-                                                            flops for the check a cycle later
-memory read   L4 index or staged check     no     out       address, data target
+check         ``check_pick_index``         no     out       address, data target, opcode and
+                                                            TxnID, kept in flops for the
+                                                            check a cycle later
+memory read   L4 index or staged check     no     out       address, data target, opcode,
+                                                            TxnID
 memory write  memory write grant           no     out       address
+post          ``memory_write_post_reg``    no     out       opcode and TxnID of a post
 data send     data send grant              no     out       data target
 response      response grant               no     out       requester, data target,
                                                             stash group
 atomic        atomic slot grant            no     out       opcode, offset, size
 compack       TxnID of the CompAck         no     in,       address, opcode, TxnID,
-                                                  fault     data target node and TxnID
+                                                  fault     data target node
 write data    TxnID of the DAT flit        no     in        requester, atomic beat
 fault         fault grant                  no     fault     address, opcode, requester
                                                             node and TxnID, data target
-                                                            node and TxnID
+                                                            node
 write error   ``write_error_trk_reg``      yes    tracker   address for the CAM
 ============  ===========================  =====  ========  =================================
 
@@ -522,15 +525,19 @@ follows:
   (``a_check_addr_held``, ``a_check_target_held``).
 * The write error address is read a cycle ahead, at the memory interface's
   error index while its error is valid, into a 42-bit register.
+* The post port reads the opcode and TxnID of a posted write a cycle after
+  its pick, at the grant index held in ``memory_write_post_reg``, so the
+  memory write pick drives no multiplexer for them. The memory interface
+  enters the post in its table in that cycle.
 * Every combinational read gives only the fields its user takes. The
   snoop, check, memory write, data send, response and atomic reads serve
-  ``mhn_tracker_out`` (16 to 65 bits instead of 133), the CompAck read 84
-  bits to ``mhn_tracker_in`` and ``mhn_tracker_fault``, the write data read
-  12 bits (requester and the atomic operand beat) and the fault read 95
-  bits. The split flow maps the record alone, where an unused output bit
+  ``mhn_tracker_out`` (16 to 84 bits instead of 133), the post read 19
+  bits to the memory interface, the CompAck read 72 bits to
+  ``mhn_tracker_in`` and ``mhn_tracker_fault``, the write data read 12 bits
+  (requester and the atomic operand beat) and the fault read 83 bits. The split flow maps the record alone, where an unused output bit
   still costs its 128-to-1 multiplexer.
 
-This leaves 9 combinational ports, none of them the whole word, and four
+This leaves 10 combinational ports, none of them the whole word, and four
 registered reads (replay, L3, L4 and write error). The remaining ports stay
 combinational for these reasons:
 
@@ -1111,6 +1118,15 @@ R's is written.
 byte enable set). At most one send per tracker index is outstanding, and
 ``db_ds_done_valid`` pulses when its last beat has left.
 
+``trk_ds_resp_err`` holds one RespErr for each beat. The tracker keeps a
+limit for each beat of an entry. A read that could cut through sets the
+limits to the RespErr of each beat's own R beat, so a beat sent from the
+buffer carries what it would have carried cut through. Every other memory
+read and every new entry set both limits to NDERR. A send then carries the
+entry's RespErr on each beat, capped by that beat's limit, so an atomic's
+old line, a line merged over partial snoop data, a stash line made whole
+and a forward from a posted line carry the entry's RespErr on both beats.
+
 Buffer banks
 ~~~~~~~~~~~~
 
@@ -1322,7 +1338,9 @@ either beat failed, and the last beat carries the first beat's RUSER in
 ``mi_fill_first_poison``. With ``trk_mr_ct`` set, each beat is also offered
 as CompData cut-through; a beat the arbiter does not take stays in the line.
 ``mi_mr_done_valid`` pulses when both beats are in, with the beats that went
-out (``mi_mr_done_sent``) and the mapped RespErr.
+out (``mi_mr_done_sent``), the mapped RespErr of the line and of each beat
+(``mi_mr_done_beat_err``), and whether the read could cut through
+(``mi_mr_done_ct``).
 
 A read made for a poisoned write (an owner lost at L4 or in its snoop, or a
 copy-back whose data never came) fills the entry's line with every poison
@@ -1404,7 +1422,13 @@ B. A B in the cycle of the persist's allocation is not counted, which the
 persist rule allows.
 
 The memory interface frees a read ID at its last R beat and a write ID at
-its B, whatever the response, so logging never holds an ID. Its fault port
+its B, whatever the response, so logging never holds an ID. The AXI records
+carry the opcode and requester's TxnID of the entry, which are 0 for a
+back-invalidation or sweep entry. A read takes them with its other
+parameters into its ID's table entry. A post gets them from the tracker's
+post port a cycle after the pick, keeps them in the address macro beside the
+line address and moves them to its write ID when the AW and W beats are
+queued. A write record takes them from its ID's entry at the B. Its fault port
 sends one record a cycle. A read error and a write error can show in one
 cycle, so each of its three classes (AXI_RD_ERR, AXI_WR_ERR, AXI_WR_LOST)
 keeps its first waiting record and a count. A fault of a class that is

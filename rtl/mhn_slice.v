@@ -276,7 +276,7 @@ module mhn_slice (
   wire [`MHN_TXN_W-1:0]             trk_ds_txn;
   wire [`MHN_DAT_OP_W-1:0]          trk_ds_opcode;
   wire [`MHN_ST_W-1:0]              trk_ds_resp;
-  wire [1:0]                        trk_ds_resp_err;
+  wire [3:0]                        trk_ds_resp_err;
   wire                              db_ds_done_valid;
   wire [`MHN_TRK_W-1:0]             db_ds_done_trk;
   wire [`MHN_TRK_N-1:0]             trk_pu_lines;
@@ -297,9 +297,13 @@ module mhn_slice (
   wire [`MHN_NID_W-1:0]             trk_mr_tgt;
   wire [`MHN_TXN_W-1:0]             trk_mr_txn;
   wire [`MHN_ST_W-1:0]              trk_mr_resp;
+  wire [`MHN_REQ_OP_W-1:0]          trk_mr_opcode;
+  wire [`MHN_TXN_W-1:0]             trk_mr_req_txn;
   wire                              mi_mr_done_valid;
   wire [`MHN_TRK_W-1:0]             mi_mr_done_trk;
   wire [1:0]                        mi_mr_done_err;
+  wire [3:0]                        mi_mr_done_beat_err;
+  wire                              mi_mr_done_ct;
   wire [1:0]                        mi_mr_done_sent;
   wire                              trk_mw_valid;
   wire [`MHN_TRK_W-1:0]             trk_mw_trk;
@@ -307,6 +311,8 @@ module mhn_slice (
   wire                              trk_mw_poison_all;
   wire                              trk_mw_owes_resp;
   wire [`MHN_TRK_N-1:0]             trk_mw_match;
+  wire [`MHN_REQ_OP_W-1:0]          trk_mw_opcode;
+  wire [`MHN_TXN_W-1:0]             trk_mw_txn;
   wire                              mi_mw_done_valid;
   wire [`MHN_TRK_W-1:0]             mi_mw_done_trk;
   wire [1:0]                        mi_mw_done_err;
@@ -627,9 +633,13 @@ module mhn_slice (
       .trk_mr_tgt               (trk_mr_tgt),
       .trk_mr_txn               (trk_mr_txn),
       .trk_mr_resp              (trk_mr_resp),
+      .trk_mr_opcode            (trk_mr_opcode),
+      .trk_mr_req_txn           (trk_mr_req_txn),
       .mi_mr_done_valid         (mi_mr_done_valid),
       .mi_mr_done_trk           (mi_mr_done_trk),
       .mi_mr_done_err           (mi_mr_done_err),
+      .mi_mr_done_beat_err      (mi_mr_done_beat_err),
+      .mi_mr_done_ct            (mi_mr_done_ct),
       .mi_mr_done_sent          (mi_mr_done_sent),
       .trk_mw_valid             (trk_mw_valid),
       .trk_mw_trk               (trk_mw_trk),
@@ -637,6 +647,8 @@ module mhn_slice (
       .trk_mw_poison_all        (trk_mw_poison_all),
       .trk_mw_owes_resp         (trk_mw_owes_resp),
       .trk_mw_match             (trk_mw_match),
+      .trk_mw_opcode            (trk_mw_opcode),
+      .trk_mw_txn               (trk_mw_txn),
       .mi_mw_done_valid         (mi_mw_done_valid),
       .mi_mw_done_trk           (mi_mw_done_trk),
       .mi_mw_done_err           (mi_mw_done_err),
@@ -1081,9 +1093,13 @@ module mhn_slice (
       .trk_mr_tgt          (trk_mr_tgt),
       .trk_mr_txn          (trk_mr_txn),
       .trk_mr_resp         (trk_mr_resp),
+      .trk_mr_opcode       (trk_mr_opcode),
+      .trk_mr_req_txn      (trk_mr_req_txn),
       .mi_mr_done_valid    (mi_mr_done_valid),
       .mi_mr_done_trk      (mi_mr_done_trk),
       .mi_mr_done_err      (mi_mr_done_err),
+      .mi_mr_done_beat_err (mi_mr_done_beat_err),
+      .mi_mr_done_ct       (mi_mr_done_ct),
       .mi_mr_done_sent     (mi_mr_done_sent),
       .trk_mw_valid        (trk_mw_valid),
       .trk_mw_trk          (trk_mw_trk),
@@ -1091,6 +1107,8 @@ module mhn_slice (
       .trk_mw_poison_all   (trk_mw_poison_all),
       .trk_mw_owes_resp    (trk_mw_owes_resp),
       .trk_mw_match        (trk_mw_match),
+      .trk_mw_opcode       (trk_mw_opcode),
+      .trk_mw_txn          (trk_mw_txn),
       .mi_mw_done_valid    (mi_mw_done_valid),
       .mi_mw_done_trk      (mi_mw_done_trk),
       .mi_mw_done_err      (mi_mw_done_err),
