@@ -44,6 +44,7 @@ module tb_tracker_fault;
   logic [N*`MHN_NID_W-1:0] nid_flat;
   logic [N*`MHN_TXN_W-1:0] txn_flat;
   logic [N*`MHN_NID_W-1:0] data_target_nid_flat;
+  logic [N*`MHN_TXN_W-1:0] data_target_txn_flat;  // not read by the DUT, drawn to keep the stream
   logic [N*`MHN_CSLOT_W-1:0] recorded_owner_flat;
   logic [TW-1:0] fault_index;
   logic [`MHN_LINE_W-1:0] entry_record_addr;
@@ -86,6 +87,7 @@ module tb_tracker_fault;
       nid_flat[i*`MHN_NID_W+:`MHN_NID_W] = 11'($urandom);
       txn_flat[i*`MHN_TXN_W+:`MHN_TXN_W] = 12'($urandom);
       data_target_nid_flat[i*`MHN_NID_W+:`MHN_NID_W] = 11'($urandom);
+      data_target_txn_flat[i*`MHN_TXN_W+:`MHN_TXN_W] = 12'($urandom);
       recorded_owner_flat[i*`MHN_CSLOT_W+:`MHN_CSLOT_W] = 4'($urandom);
       pull_reg[i] = 1'($urandom);
     end
