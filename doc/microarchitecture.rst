@@ -1585,6 +1585,16 @@ new slot count with QUAR_THRESHOLD. A quarantine therefore shows in
 QUAR_STATUS three cycles after the fault port, and its QUARANTINE record
 joins the sources in the next cycle, one slot a cycle.
 
+A completed release clears the slot count, but records that were judged
+before it may still be on their way. Every fault port is registered, so a
+record shown up to the cycle after the release was judged by then, and the
+count drops every add of the slot for the three cycles such a record takes
+to reach it. A QUARANTINED record that reaches a released slot later, out of
+the tracker's fault pick or a snoop engine fault queue, was judged while the
+slot was still quarantined. It adds to CLASS_COUNT only, until the slot is
+quarantined again. A record of another class that waits in those queues
+past a release still counts (see doc/known_issues.rst).
+
 The waiting records hold at most one record per class and node, because a
 fault whose key has a waiting record always merges. Their number,
 ``MHN_FLT_WAIT_N`` = 45, covers the flood of the design review, in which two

@@ -16,6 +16,7 @@ module mhn_err_count #(
     input  wire [                       7:0] quar_threshold,
     input  wire [               CLASS_N-1:0] class_clear,
     input  wire [           `MHN_SLOT_N-1:0] node_clear,
+    input  wire [           `MHN_SLOT_N-1:0] node_release,    // releases that complete now
     output wire [            CLASS_N*32-1:0] class_count,
     output wire [        `MHN_SLOT_N*16-1:0] node_count,
     output reg  [           `MHN_SLOT_N-1:0] quarantine,      // slots that reach quarantine now
@@ -30,6 +31,7 @@ module mhn_err_count #(
   localparam [NODE_CNT_W-1:0] NODE_CNT_MAX = {NODE_CNT_W{1'b1}};
 
   localparam integer FAULT_W = `MHN_FLT_REPEAT_W + 1;  // faults of one source
+  localparam integer RECENT_N = 3;  // adds still dropped after a release
 
   integer k;
   integer c;
@@ -61,6 +63,7 @@ module mhn_err_count #(
   reg [CLASS_N-1:0] class_take[0:SRC_N-1];
   reg [ADD_W-1:0] faults[0:SRC_N-1];
   reg [SRC_N-1:0] timeout;
+  reg [SRC_N-1:0] judged_quarantined;
 
   always @(*) begin : source_decode
     integer s;
@@ -83,6 +86,7 @@ module mhn_err_count #(
           class_code == `MHN_FC_BAD_TGT;
       timeout[s] = (class_code >= `MHN_FC_SNP_TIMEOUT && class_code <= `MHN_FC_PULL_TIMEOUT) ||
           class_code == `MHN_FC_CREDIT_UNUSED;
+      judged_quarantined[s] = class_code == `MHN_FC_QUARANTINED;
       for (n = 0; n < `MHN_SLOT_N; n = n + 1) begin
         slot_match[n] = node_valid[n] && node_nid[n*`MHN_NID_W+:`MHN_NID_W] == record[`MHN_FLT_NID];
       end
@@ -95,6 +99,21 @@ module mhn_err_count #(
       for (m = 1; m < CLASS_N; m = m + 1) begin
         class_take[s][m] = in_valid[s] && class_code == m[`MHN_FC_W-1:0];
       end
+    end
+  end
+
+  // RELEASE STATE
+  // A record reaches this unit some cycles after its input judged it, so a release also drops the
+  // adds still on their way. Every fault port is registered, so a record shown up to the cycle
+  // after the release was judged by then and is dropped with the count. A later QUARANTINED
+  // record of a released slot was judged before the release, until the slot is quarantined again.
+  reg [RECENT_N-1:0] recent_reg[0:`MHN_SLOT_N-1];
+  reg [`MHN_SLOT_N-1:0] released_reg;
+  reg [`MHN_SLOT_N-1:0] node_drop;
+
+  always @(*) begin
+    for (k = 0; k < `MHN_SLOT_N; k = k + 1) begin
+      node_drop[k] = node_clear[k] || recent_reg[k] != {RECENT_N{1'b0}};
     end
   end
 
@@ -112,8 +131,9 @@ module mhn_err_count #(
     for (n = 0; n < `MHN_SLOT_N; n = n + 1) begin
       node_timeout_next[n] = 1'b0;
       for (s = 0; s < SRC_N; s = s + 1) begin
-        terms[s*ADD_W+:ADD_W] = faults[s] & {ADD_W{node_take[s][n]}};
-        node_timeout_next[n]  = node_timeout_next[n] || (node_take[s][n] && timeout[s]);
+        terms[s*ADD_W+:ADD_W] = faults[s] &
+            {ADD_W{node_take[s][n] && !(judged_quarantined[s] && released_reg[n])}};
+        node_timeout_next[n] = node_timeout_next[n] || (node_take[s][n] && timeout[s]);
       end
       node_add_next[n] = tree_sum(terms);
     end
@@ -147,11 +167,26 @@ module mhn_err_count #(
       threshold_hit = quar_threshold != 8'd0 &&
           node_cnt_next[k] >= {{(NODE_CNT_W - 8) {1'b0}}, quar_threshold};
       quarantine[k] = node_add_reg[k] != {ADD_W{1'b0}} && (node_timeout_reg[k] || threshold_hit) &&
-          !quarantined[k];
+          !quarantined[k] && !node_drop[k];
     end
     for (c = 0; c < CLASS_N; c = c + 1) begin
       class_sum = {1'b0, class_cnt_reg[c]} + {{(CLASS_CNT_W + 1 - ADD_W) {1'b0}}, class_add_reg[c]};
       class_cnt_next[c] = class_sum[CLASS_CNT_W] ? CLASS_CNT_MAX : class_sum[CLASS_CNT_W-1:0];
+    end
+  end
+
+  // RELEASE WINDOW
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (k = 0; k < `MHN_SLOT_N; k = k + 1) begin
+        recent_reg[k] <= {RECENT_N{1'b0}};
+      end
+      released_reg <= {`MHN_SLOT_N{1'b0}};
+    end else begin
+      for (k = 0; k < `MHN_SLOT_N; k = k + 1) begin
+        recent_reg[k] <= {recent_reg[k][RECENT_N-2:0], node_release[k]};
+      end
+      released_reg <= (released_reg | node_release) & ~quarantine;
     end
   end
 
@@ -170,7 +205,7 @@ module mhn_err_count #(
     end else begin
       for (k = 0; k < `MHN_SLOT_N; k = k + 1) begin
         node_add_reg[k] <= node_add_next[k];
-        node_cnt_reg[k] <= node_clear[k] ? {NODE_CNT_W{1'b0}} : node_cnt_next[k];
+        node_cnt_reg[k] <= node_drop[k] ? {NODE_CNT_W{1'b0}} : node_cnt_next[k];
       end
       for (c = 0; c < CLASS_N; c = c + 1) begin
         class_add_reg[c] <= class_add_next[c];

@@ -128,6 +128,7 @@ module mhn_err_regs (
   // COUNTERS AND QUARANTINE DECISION
   wire [                CLASS_N-1:0] class_clear;
   wire [            `MHN_SLOT_N-1:0] node_clear;
+  wire [            `MHN_SLOT_N-1:0] node_release;
   wire [    CLASS_N*CLASS_CNT_W-1:0] class_count;
   wire [ `MHN_SLOT_N*NODE_CNT_W-1:0] node_count;
   wire [            `MHN_SLOT_N-1:0] quarantine;
@@ -148,6 +149,7 @@ module mhn_err_regs (
       .quar_threshold(quar_thr_reg),
       .class_clear   (class_clear),
       .node_clear    (node_clear),
+      .node_release  (node_release),
       .class_count   (class_count),
       .node_count    (node_count),
       .quarantine    (quarantine),
@@ -415,8 +417,9 @@ module mhn_err_regs (
     end
   end
 
-  assign class_clear = class_clear_mask;
-  assign node_clear  = node_clear_mask;
+  assign class_clear  = class_clear_mask;
+  assign node_clear   = node_clear_mask;
+  assign node_release = release_mask;
 
   // OVERFLOW COUNT
   // A record the full log refuses counts every fault merged into it. A fault that found no free

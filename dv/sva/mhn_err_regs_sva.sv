@@ -291,7 +291,22 @@ module mhn_err_log_sva (
 
 endmodule
 
+module mhn_err_count_sva (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic [`MHN_SLOT_N-1:0] quarantined,
+    input logic [`MHN_SLOT_N-1:0] released_reg
+);
+
+  // RELEASE STATE
+  // A slot quarantined again counts its QUARANTINED records from then on.
+  a_released_not_quarantined :
+  assert property (@(posedge clk) disable iff (!rst_n) (released_reg & quarantined) == '0);
+
+endmodule
+
 bind mhn_err_regs mhn_err_regs_sva u_sva (.*);
+bind mhn_err_count mhn_err_count_sva u_sva (.*);
 bind mhn_err_merge mhn_err_merge_sva #(
     .SRC_N   (SRC_N),
     .ENTRY_N (ENTRY_N),
