@@ -438,9 +438,11 @@ module mhn_db_banks_sva (
 
   // READ-MODIFY-WRITE
   // The row read of a merge is followed by its merged write to the same bank in the next
-  // cycle, and a merge write never comes without that read.
+  // cycle, and a merge write never comes without that read. A read issued in a reset cycle is
+  // dropped by the reset, so the first cycle after reset has no merge write.
   a_merge_follows_read :
-  assert property (@(posedge clk) disable iff (!rst_n) mw_valid_reg == $past(rmw_issue));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mw_valid_reg == ($past(rst_n) ? $past(rmw_issue) : 4'b0000));
 
   a_merge_writes :
   assert property (@(posedge clk) disable iff (!rst_n) (ram_en & ram_we & mw_valid_reg) == mw_valid_reg);
@@ -503,11 +505,11 @@ module mhn_db_hold_sva (
       release_start && !line_clear[head_line] |=> landing_valid_reg);
 
   // Bound derived in the microarchitecture notes (bank order and wait
-  // bounds). A release whose line is cleared in this cycle may still go,
-  // and is dropped otherwise.
+  // bounds). A release whose line is cleared while it waits may still go
+  // in the clear cycle, and is dropped otherwise.
   a_release_progress :
   assert property (@(posedge clk) disable iff (!rst_n)
-      release_valid && !release_cleared |-> ##[0:11] release_go);
+      release_valid && !release_cleared |-> ##[0:11] release_valid && (release_go || release_cleared));
 
   c_hold :
   cover property (@(posedge clk) disable iff (!rst_n) hold);

@@ -87,9 +87,11 @@ module mhn_err_regs_sva (
       rel_active_reg
   ));
 
-  // A quarantine bit clears only by a release.
+  // A quarantine bit clears only by a release or a reset.
   a_quar_clear_by_release :
-  assert property (@(posedge clk) disable iff (!rst_n) ($past(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && ($past(
       er_quarantined
   ) & ~er_quarantined) != '0 |-> $past(
       rel_finish || rel_io_now

@@ -228,9 +228,11 @@ module mhn_snoop_filter_sva (
 
   // OWNER_LOST RECORD FOR EVERY HAND-OFF
   a_flt_after_take :
-  assert property (@(posedge clk) disable iff (!rst_n) sf_flt_valid == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) sf_flt_valid == ($past(
+      rst_n
+  ) && $past(
       sf_pz_valid && trk_pz_ready
-  ));
+  )));
   a_flt_record :
   assert property (@(posedge clk) disable iff (!rst_n)
       sf_flt_valid |-> sf_flt[`MHN_FLT_CLASS] == `MHN_FC_OWNER_LOST &&
@@ -364,7 +366,9 @@ module mhn_sf_handoff_sva (
   a_load_empty :
   assert property (@(posedge clk) disable iff (!rst_n) load_valid |-> empty);
   a_take_one :
-  assert property (@(posedge clk) disable iff (!rst_n) !$past(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && !$past(
       load_valid
   ) && !$past(
       take
