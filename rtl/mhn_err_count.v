@@ -109,11 +109,13 @@ module mhn_err_count #(
   // record of a released slot was judged before the release, until the slot is quarantined again.
   reg [RECENT_N-1:0] recent_reg[0:`MHN_SLOT_N-1];
   reg [`MHN_SLOT_N-1:0] released_reg;
+  reg [`MHN_SLOT_N-1:0] node_recent;
   reg [`MHN_SLOT_N-1:0] node_drop;
 
   always @(*) begin
     for (k = 0; k < `MHN_SLOT_N; k = k + 1) begin
-      node_drop[k] = node_clear[k] || recent_reg[k] != {RECENT_N{1'b0}};
+      node_recent[k] = recent_reg[k] != {RECENT_N{1'b0}};
+      node_drop[k]   = node_clear[k] || node_recent[k];
     end
   end
 
@@ -167,7 +169,7 @@ module mhn_err_count #(
       threshold_hit = quar_threshold != 8'd0 &&
           node_cnt_next[k] >= {{(NODE_CNT_W - 8) {1'b0}}, quar_threshold};
       quarantine[k] = node_add_reg[k] != {ADD_W{1'b0}} && (node_timeout_reg[k] || threshold_hit) &&
-          !quarantined[k] && !node_drop[k];
+          !quarantined[k] && !node_recent[k];
     end
     for (c = 0; c < CLASS_N; c = c + 1) begin
       class_sum = {1'b0, class_cnt_reg[c]} + {{(CLASS_CNT_W + 1 - ADD_W) {1'b0}}, class_add_reg[c]};
