@@ -110,6 +110,7 @@ class mhn_agent;
   snp_ans_t forced[laddr_t][$];
   int pull_policy;  // 0 random, 1 always pull, 2 never pull
   bit hold_compack;  // CompAcks wait until released by the test
+  bit keep_be_on_i;  // CopyBackWrData with Resp I sets every byte enable, which the home ignores
   bit hold_pull_ack;  // a stashee's CompAck waits for the test to send it
   rsp_t held_pull_acks[$];
   mhn_txn held_acks[$];
@@ -952,7 +953,7 @@ function void mhn_agent::send_wdata(mhn_txn t);
       resp = (s == ST_UD) ? `MHN_ST_UC_PD : (s == ST_SD) ? `MHN_ST_SD_PD : `MHN_ST_I;
       default: resp = (s == ST_UC) ? `MHN_ST_UC : `MHN_ST_I;
     endcase
-    if (resp == `MHN_ST_I) be = '0;
+    if (resp == `MHN_ST_I) be = keep_be_on_i ? '1 : '0;
     t.wresp = resp;
     t.wdata = v;
     t.wbe = be;

@@ -354,6 +354,27 @@ module mhn_tb_top;
     end
   end
 
+  // CHECKER CASES
+  // Cases of the bound checkers that the tests of mhn_tests_checkers.svh must reach
+  logic release_waited;
+  always @(posedge clk) begin
+    if (env_ready) begin
+      if (u_dut.u_data_buffer.u_banks.rmw_issue != '0) begin
+        if (rst_n) lib.chk_merge_reads++;
+        else lib.chk_reset_merge_reads++;
+      end
+      if (rst_n && release_waited && u_dut.u_data_buffer.u_hold.release_valid &&
+          u_dut.u_data_buffer.u_hold.release_cleared && !u_dut.u_data_buffer.u_hold.release_go)
+        lib.chk_release_drops++;
+      if (rst_n && u_dut.u_data_buffer.u_hold.release_valid && !u_dut.u_data_buffer.u_hold.release_go)
+        lib.chk_release_waits++;
+      if (rst_n && u_dut.u_data_buffer.u_hold.release_valid && u_dut.u_data_buffer.u_hold.release_cleared)
+        lib.chk_release_clears++;
+    end
+    release_waited <= rst_n && u_dut.u_data_buffer.u_hold.release_valid &&
+        !u_dut.u_data_buffer.u_hold.release_cleared && !u_dut.u_data_buffer.u_hold.release_go;
+  end
+
   // FILTER COVERS THE HOLDERS
   // Every line that a node model holds has its presence bit in the entry a
   // lookup reads, unless the node is quarantined in the lookup's L3 or L4
