@@ -1403,7 +1403,8 @@ timed-out offer posts the line as the plain WriteUnique would. When R
 cancels its data, a pull gets the current line. When the memory read that
 makes the line whole fails, S still gets the line, with RespErr DERR, or
 NDERR when either beat got DECERR, and every chunk that needed memory bytes
-poisoned.
+poisoned. R's Comp carries no error from that read. It is OK, or NDERR
+after a write data timeout.
 
 Quarantined stashee. S may be quarantined after its DataPull and before the
 pull's second lookup reaches L4. That lookup then ends the pull the way L4
@@ -1431,7 +1432,7 @@ Writes
    * - WriteNoSnpFull, WriteNoSnpPtl
      - none
      - DBIDResp at L4, Comp once the write is posted
-     - no change (no lookup result used)
+     - no change
      - R's enabled bytes written
    * - WriteUniqueFull
      - SnpMakeInvalid to Oth
@@ -1466,6 +1467,14 @@ A WriteUniqueFull whose SnpMakeInvalid reached an owner has discarded that
 owner's data. When R's data then leaves bytes unwritten (enables clear, or
 a write-data timeout), every 64-bit chunk that is not fully written is
 written to memory poisoned.
+
+The rule for a quarantined owner applies to WriteNoSnpFull and WriteNoSnpPtl
+as well. When a write request finds its owner's data lost (a quarantined
+owner at L4, an owner snoop timeout or an owner answer outside its set), the
+poisoned line is written first and R's write is issued after that write's
+B. R's write then strobes every byte, and every chunk that R does not fully
+write stays poisoned. The data bytes of the poisoned write carry no meaning
+and may include R's bytes.
 
 Atomics
 ~~~~~~~
