@@ -367,7 +367,10 @@ Failing tests and missed targets
        laid out with the committed SDC, and each has every net routed, no
        router DRC violation and no negative slack (``make pnr-report``).
        ``mhn_atomic_alu`` is left out for machine time, and the units with
-       RAM macros, the tracker and ``mhn_err_regs`` are too large.
+       RAM macros, the tracker and ``mhn_err_regs`` are too large. The
+       tracker, the data buffer, the memory interface and the error unit
+       have changed since their last synthesis, and none of them is laid
+       out.
 
        .. list-table::
           :header-rows: 1
@@ -401,15 +404,15 @@ Failing tests and missed targets
             - 7,941
             - 1,118.0 um\ :sup:`2`
           * - ``mhn_req_ingress``
-            - 14,680 of 14,680
+            - 14,853 of 14,853
             - 0
-            - +11.7, +545.7 ps
-            - +51.8, +14.1 ps
-            - 14,101
-            - 1,740.7 um\ :sup:`2`
+            - +13.7, +552.0 ps
+            - +49.8, +16.0 ps
+            - 14,265
+            - 1,752.7 um\ :sup:`2`
 
        Each row is from ``make pnr-unit-<unit>``. The protocol engine
-       and the ingress have only 5.8 ps and 11.7 ps of setup margin at WC,
+       and the ingress have only 5.8 ps and 13.7 ps of setup margin at WC,
        each on a path straight through the unit (``se_done_trk`` to
        ``pe_cmp_grant``, ``er_node_valid`` to ``ing_req``), so a small
        change to either could miss. The stash unit's hold slack is
@@ -1088,7 +1091,10 @@ Weaknesses
   it cannot see, and the poisoned writes of the sweep take entries that
   the ports do not show until their AW, so the model is the likely side
   to be wrong, but this was not traced. The committed form did not show it
-  at seeds 1 to 3.
+  at seeds 1 to 3. The model has since learnt the Credits rule that admits
+  a request with AllowRetry 1 during a sweep only while F > C + 21, which
+  it ignored before and which may have been the cause. The earlier form
+  was not run again.
 * With the kept entries of R35 merged, ``flt_mixed_1pct`` seed 1 failed on
   two reference-model errors: an OWNER_LOST record it did not predict and a
   second memory read for one ReadShared. The slice was right. A node
@@ -1106,3 +1112,66 @@ Weaknesses
 * Since the check pick holds a read check that lost its cycle, the check
   arbiter's advance depends on that cycle's L4 read decision. That path
   has not been synthesized or timed.
+* A write request whose owner's data is lost posts the poisoned line from
+  its own buffer line. When R's data is already there, the poisoned write
+  carries R's bytes under every poison bit, just ahead of R's own write, and
+  memory ends with R's write over it. R's Comp and the release of the line
+  wait for the poisoned write's B. WriteNoSnp with a quarantined owner and
+  a pulled stash behind a lost owner are not tested, because the testbench
+  sends WriteNoSnp only to lines that are never snooped.
+* In the chunk that a pulled WriteUniqueFullStash leaves unwritten after an
+  owner's discard, the bytes R did not write are what the buffer line held
+  before, under the poison bit, as in the plain WriteUniqueFull post.
+* A pull refused at its second lookup (a quarantined stashee) after a failed
+  make-whole read posts the line with every strobe set, so its poisoned
+  chunks replace memory's bytes where a plain WriteUniquePtl would leave
+  them. A write data timeout together with an owner's discard gives the
+  stashee NDERR, which the specification does not state. Neither case is
+  tested, and the first-beat release onto a parked fill beat is covered
+  only by the data buffer's unit bench.
+* A CompAck valid shortly after a non-forwarded answer of a forwarding snoop
+  can still be taken, because the slice takes an answer a few cycles after
+  its port cycle. The CompAck wait after a forwarded answer starts when the
+  answer's job completes, not at its port cycle.
+* The reference model gives a StashOnce pull's memory read the RespErr of
+  the whole line on both beats, while the slice sends it beat by beat as an
+  implicit read. No test has an error on one beat of such a read.
+  AXI_RD_ERR records put the data target in SRC_NID, which has no meaning
+  with SRC_VALID 0.
+* A fault record of a class other than QUARANTINED that waits in the
+  tracker's fault pick or a snoop engine's fault queue past a release is
+  still counted after it, and can quarantine a slot released at once again
+  (an I/O slot). A QUARANTINED record that reaches the counter after its
+  slot was quarantined again adds to NODE_FAULTS, and a software clear of
+  CLASS_COUNT or NODE_FAULTS does not drop faults still on their way.
+* The reference model learns that a caching release has ended only from a
+  STATUS or QUAR_STATUS read, and it accepts a flit fault within 64 cycles
+  of a release end under either class. The AXI_WR_ERR entry is inferred from
+  the newest posted version of the line, and AXI_WR_LOST fields are not
+  predicted.
+* ``checker_reset_write_heavy`` lands a reset after a merge read by chance
+  (3 to 33 resets in the seeds run, capped at 60). The golden memory of the
+  testbench drops a line's oldest version after 4,096 versions without
+  moving the start version of reads in flight, so long store-heavy runs on
+  a few hot lines report false read errors. ``tb_tracker_fault`` depends on
+  its random stream: another stream lost two OWNER_LOST faults of a hot
+  entry, which was not traced.
+* In ``flt_mixed_1pct`` the good models get more DAT-out beats than in
+  ``tput_mixed``, because the faulty models' rejected requests and their
+  quarantine free the DAT-out link, which is full in ``tput_mixed``. A cost
+  of absorbing malformed traffic shows only where it exceeds that share.
+  Its life check counts at the agents, from the issue to the completion,
+  and leaves out the faulty models after their first DataPull fault, so
+  their entries are covered by ``a_tracker_life`` alone. Natural silences
+  are rare (one in 10,000 snoops), so a release sweep under load runs only
+  once or twice a run. The model's check of a stash served plainly still
+  ignores the sweep's F > C + 17 rule.
+* The directed tests of the lost-owner write order assume no AXI write
+  error, check the overlap of a line's accesses only for accesses that
+  start and end in different cycles, and check the lookup's OWNER_LOST only
+  to come after R's REQ. Their seed changes nothing.
+* The timing of the tracker changes for the write order (the memory write
+  pick and the check stage), the per-beat RespErr limit in the data send
+  pick, the release window in ``mhn_err_count`` and the row-bit merge of a
+  parked fill beat has not been synthesized. The new per-entry request
+  tables of ``mhn_mi_read`` and ``mhn_mi_write`` add about 1,200 flops each.
