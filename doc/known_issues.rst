@@ -354,6 +354,14 @@ Failing tests and missed targets
        AXI reads of its line, the memory's view of them and the other
        requests open to the line, and ``+POOL_LINES`` changes the number of
        lines, which tells the two readings of the period apart.
+   * - ``checker_writeback_drop``
+     - The test does not reach its case. In 240 rounds of WriteBackFull whose
+       CopyBackWrData says I (sent with its byte enables set), no held first
+       beat's release waited for its bank or was cleared while valid, so
+       the dropped release that ``a_release_progress`` now allows within its
+       11-cycle window is not exercised by any test. The checker's other
+       half still fired on a planted starvation of releases (in a copy of
+       the RTL) in ``rand_io`` seed 1.
    * - message model
      - The message model is checked exhaustively at three requesters and
        one line, family by family. At two lines no family finishes within
