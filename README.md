@@ -83,7 +83,8 @@ thousand cycles of a loaded slice), so a run is best cut short with
   grants counting, and unused grants reclaimed and logged.
 * 128 trackers with an address CAM, a same-line hazard chain served in
   arrival order, a chain cap of four for new requests, release on CompAck
-  for every request that expects one, per-wait timers judged at the
+  for every request that expects one, a CompAck taken only once its grant
+  has left or while a forwarding snoop is open, per-wait timers judged at the
   ports, and DBIDResps paced so that no more than eight write beats are
   owed on the shared DAT input link.
 * A 49,152-entry, 12-way filter in eight banks, each on six 256x256 RAM
@@ -148,11 +149,11 @@ previous version's run, not repeated separately).
 | CI wall time | half an hour | 1,932 s: lint 34 s, elab 144 s, sim-build 248 s and test-unit 481 s side by side, test-top 565 s once its build was done, coverage 2 s, formal 54 s and mutants 1,063 s, on an eight-core machine with 23 GB (listed as a miss in doc/known_issues.rst) | bash .ci/run |
 | synthesis and timing at 400 MHz | no negative slack | missed: worst setup slack -1,305.7 ps at the slow corner before placement, total negative slack -20,224,166 ps, 28,630 of 161,232 endpoints failing; 1,477,751 cells, 323,812 um^2, 65 macros (fakeram7_256x256 x49, fakeram7_64x256 x6, fakeram7_128x64 x5, fakeregfile_128x64 x5). Every one of the worst 20,000 endpoints starts at the tracker's entry valid bits and runs through the memory write pick, the data buffer's bank order and DAT input show decision and the tracker's write data take into the buffer (see doc/known_issues.rst). The netlist is of an earlier version's RTL, with the quarantine view, write post, check pick and timer age cuts and before the later timing changes, and the whole slice has not been synthesized since. The run took 4,668 s with SYN_SPLIT_JOBS=5 on a machine shared with other builds, with a 13.0 GB peak; the longest unit run was mhn_db_row_bits (70 min). The first whole-slice netlist gave -1,591.0 ps with 90,025 endpoints failing | make synth |
 | unit timing at 400 MHz, slow corner | no negative slack | on the previous version, with the flow's own mapping of the split run: met in mhn_tracker_chain (+1270.0 ps, 48,776 cells, 6,536 um^2), mhn_err_merge (+809.4 ps, 51,199 cells, 7,050 um^2) and mhn_tracker_wait (+568.1 ps, 31,891 cells, 4,394 um^2); missed in mhn_se_jobs (-156.1 ps, 207,887 cells, 26,169 um^2, active_reg to send_slot), timed before its send pick was changed and not again after it | make synth-split-unit |
-| unit timing at 400 MHz, slow corner, per-unit map | no negative slack | on this version: met in mhn_tracker_in (+7.6 ps with the full script, 66,714 cells, and +52.1 ps quick; it missed by 178.5 ps quick before the CompAck and pull differences were formed a cycle ahead), mhn_data_buffer with mhn_db_row_bits as a black box (+99.2 ps, 67,066 cells; it missed by 426.7 ps before the registered clears) and mhn_mi_write (+53.7 ps quick, after the write post stage); missed in mhn_snoop_engine with its job table (-69.6 ps quick, a TxnID bit of db_din_flit to se_din_write, 215,149 cells, from -223.3 ps before the one-hot source compares and -258.9 ps before the answer classes); the full script was not run on the snoop engine. Earlier figures, on the RTL before the previous version's restructuring: mhn_se_timer (+611.6 ps), mhn_se_check (+703.1 ps), mhn_db_row_bits (+354.1 ps, quick), mhn_db_banks (+1265.1 ps), mhn_db_fill (+404.1 ps), mhn_db_hold (+505.7 ps), mhn_db_dat_out (+1334.7 ps), mhn_rr_arbiter (128), mhn_tracker_cam, mhn_snoop_filter, mhn_sf_wq, mhn_sf_resolve, mhn_tracker_front (+103.2 ps, before the pinned-way limit) and mhn_tracker_fault (+216.7 ps) | make synth-unit |
-| layout at 400 MHz, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | met in the four units laid out with the committed SDC (30% maximum and 0 minimum on unit ports): mhn_ack_lane 4,210 of 4,210 nets routed, 0 violations, setup +883.7 ps (WC) and +956.3 ps (BC), hold +33.4 ps (WC) and +8.9 ps (BC), 4,069 cells, 540.0 um^2; mhn_stash_unit 2,648 of 2,648, 0 violations, setup +300.7 ps and +673.2 ps, hold +0.1 ps and +0.1 ps (a port-to-port wire), 2,617 cells, 352.5 um^2; mhn_proto_engine 7,978 of 7,978, 0 violations, setup +5.8 ps and +513.3 ps, hold +58.9 ps and +21.0 ps, 7,941 cells, 1,118.0 um^2; mhn_req_ingress 14,680 of 14,680, 0 violations, setup +11.7 ps and +545.7 ps, hold +51.8 ps and +14.1 ps, 14,101 cells, 1,740.7 um^2. The slice goes unit by unit because its more than 1.4 million cells are far past what a layout here can take (doc/known_issues.rst) | make pnr-unit-mhn_ack_lane, make pnr-unit-mhn_stash_unit, make pnr-unit-mhn_proto_engine, make pnr-unit-mhn_req_ingress, make pnr-report |
-| gate-level netlist from X, control outputs after reset | known in every cycle | routed mhn_req_ingress netlist (laid out with the committed SDC) in Icarus: known in all 2,000 cycles after a 16-cycle reset, with the same counts as its RTL (981 flits, 390 requests, 995 responses and 704 faults shown); unknown from the first cycle without reset | make pnr-gate |
+| unit timing at 400 MHz, slow corner, per-unit map | no negative slack | on this version, quick script: met in mhn_tracker_in (+39.0 ps, 63,400 cells, with the CompAck phase flag), mhn_mi_write (+73.5 ps, 63,240 cells, with the request fields of the AXI records), mhn_mi_read (+959.9 ps, 49,733 cells) and mhn_tracker_record (+445.4 ps, 254,097 cells). On the previous version: met in mhn_tracker_in (+7.6 ps with the full script, 66,714 cells, and +52.1 ps quick; it missed by 178.5 ps quick before the CompAck and pull differences were formed a cycle ahead) and mhn_data_buffer with mhn_db_row_bits as a black box (+99.2 ps, 67,066 cells; it missed by 426.7 ps before the registered clears), not timed again after this version's data buffer changes; missed in mhn_snoop_engine with its job table (-69.6 ps quick, a TxnID bit of db_din_flit to se_din_write, 215,149 cells, from -223.3 ps before the one-hot source compares and -258.9 ps before the answer classes); the full script was not run on the snoop engine. Earlier figures, on the RTL before the previous version's restructuring: mhn_se_timer (+611.6 ps), mhn_se_check (+703.1 ps), mhn_db_row_bits (+354.1 ps, quick), mhn_db_banks (+1265.1 ps), mhn_db_fill (+404.1 ps), mhn_db_hold (+505.7 ps), mhn_db_dat_out (+1334.7 ps), mhn_rr_arbiter (128), mhn_tracker_cam, mhn_snoop_filter, mhn_sf_wq, mhn_sf_resolve, mhn_tracker_front (+103.2 ps, before the pinned-way limit) and mhn_tracker_fault (+216.7 ps) | make synth-unit |
+| layout at 400 MHz, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | met in the four units laid out with the committed SDC (30% maximum and 0 minimum on unit ports): mhn_ack_lane 4,210 of 4,210 nets routed, 0 violations, setup +883.7 ps (WC) and +956.3 ps (BC), hold +33.4 ps (WC) and +8.9 ps (BC), 4,069 cells, 540.0 um^2; mhn_stash_unit 2,648 of 2,648, 0 violations, setup +300.7 ps and +673.2 ps, hold +0.1 ps and +0.1 ps (a port-to-port wire), 2,617 cells, 352.5 um^2; mhn_proto_engine 7,978 of 7,978, 0 violations, setup +5.8 ps and +513.3 ps, hold +58.9 ps and +21.0 ps, 7,941 cells, 1,118.0 um^2; mhn_req_ingress 14,853 of 14,853, 0 violations, setup +13.7 ps and +552.0 ps, hold +49.8 ps and +16.0 ps, 14,265 cells, 1,752.7 um^2 (laid out again on the RTL with trk_grant_room; the first three were laid out on an earlier RTL and none of them has changed since). The tracker, data buffer, memory interface and error unit, which changed in this version, are not laid out. The slice goes unit by unit because its more than 1.4 million cells are far past what a layout here can take (doc/known_issues.rst) | make pnr-unit-mhn_ack_lane, make pnr-unit-mhn_stash_unit, make pnr-unit-mhn_proto_engine, make pnr-unit-mhn_req_ingress, make pnr-report |
+| gate-level netlist from X, control outputs after reset | known in every cycle | routed mhn_req_ingress netlist of this version (laid out with the committed SDC) in Icarus: known in all 2,000 cycles after a 16-cycle reset, with the same counts as its RTL (998 flits, 406 requests, 999 responses and 710 faults shown); unknown from the first cycle without reset | make pnr-gate |
 | whole slice netlist in Icarus | loads, or its size measured | a make synth netlist of 1,477,751 cells ran out of an 8 GB limit after 77 s in Icarus's compiler | make pnr-gate-slice PNR_SLICE_GB=8 |
-| top-level tests on a gate-level netlist | pass | smoke, read_miss and writebacks pass with the routed mhn_req_ingress netlist in place of its RTL (3 passed, 0 failed, make pnr-gate-top SIM_COVERAGE=0), with the routed mhn_ack_lane netlist in place of its RTL (3 passed, 0 failed, make pnr-gate-top SIM_COVERAGE=0 PNR_GL_UNIT=mhn_ack_lane PNR_GL_RTL=rtl/mhn_ack_lane.v) and with the routed mhn_stash_unit and mhn_proto_engine netlists, each in place of its RTL (3 passed, 0 failed each). They passed as well with the mhn_req_ingress netlist of its earlier layout (half the cycle on unit ports) and with its netlist after synthesis. | make pnr-gate-top SIM_COVERAGE=0 |
+| top-level tests on a gate-level netlist | pass | smoke, read_miss and writebacks pass with the routed mhn_req_ingress netlist of this version in place of its RTL (3 passed, 0 failed, make pnr-gate-top SIM_COVERAGE=0, on this version's testbench). On the previous version's testbench they passed with the routed mhn_ack_lane netlist in place of its RTL (3 passed, 0 failed, make pnr-gate-top SIM_COVERAGE=0 PNR_GL_UNIT=mhn_ack_lane PNR_GL_RTL=rtl/mhn_ack_lane.v) and with the routed mhn_stash_unit and mhn_proto_engine netlists, each in place of its RTL (3 passed, 0 failed each). They passed as well with the mhn_req_ingress netlist of its earlier layout (half the cycle on unit ports) and with its netlist after synthesis. | make pnr-gate-top SIM_COVERAGE=0 |
 
 The Murphi message model and the pipeline model are run by `make model`,
 outside CI; doc/models.rst gives their sizes, run times and results.
