@@ -103,6 +103,9 @@ Failing tests and missed targets
        UNIT=mhn_tracker_in`` meets with 7.6 ps on ``late_ack_convert``
        (from ``ack_rin_wait``) and 104.3 ps on ``trk_din_hold`` (no
        failing end point, 66,714 cells).
+       With the CompAck phase flag of this version the quick script meets
+       with 39.0 ps on the same ``late_ack_convert`` path and 233.6 ps on
+       the CompAck take (63,400 cells). The full script was not run again.
        Earlier trials, before the hold came from flops, are kept for
        reference. Forming each entry's expiry as the sign of one sum of
        timer, timeout and age gave -166.9 ps (full script) and -102.3 ps
