@@ -1593,10 +1593,13 @@ request without ExpCompAck accepts no CompAck.
 
 After a CompAck accepted while a forwarding snoop is open, the slice sends
 the data target nothing more, also when the owner then answers without
-forwarding or times out. The slice takes a snoop answer a few cycles after
-it is valid at its port (after the last beat for an answer with data), and
-a CompAck valid at ``s_rsp_ack`` in those cycles is still accepted as one
-that came before the answer.
+forwarding or times out. For a snoop that times out, the phase ends in its
+expiry cycle (see Timeouts), so a CompAck valid in that cycle or later is
+UNEXP_RSP. A CompAck valid in the cycle the owner's answer without
+forwarding is in or later, and before the first beat of the grant leaves
+the slice, may go either way. It is accepted as one that came before the
+answer, and the slice then sends the data target nothing more, or it is
+UNEXP_RSP and the grant follows as above.
 
 Snoop answers
 -------------
