@@ -391,14 +391,34 @@ function automatic void plan(rm_txn t);
   if (quar_sure(t.slot)) waive(t, t.slot);
 endfunction
 
+// A CompAck that came after the owner's plain answer and before any grant
+// beat was taken as one before the answer: no record, and R gets nothing
+// more. A later message of the line, a reuse of R's TxnID or the end of
+// the test shows this.
+function automatic void ack_window_taken(rm_txn t, string why);
+  t.ack_maybe = 0;
+  if (t.ack_maybe_f.matched)
+    fail("COMPLETION", $sformatf("%s: its CompAck was logged as UNEXP_RSP, yet %s without a grant", tname(t), why));
+  t.ack_maybe_f.matched = 1;
+  t.ack_got = 1;
+  t.fwd_nomore = 1;
+  progress(t);
+endfunction
+
 // SERVICE ORDER
 
 // First message of a request: it must be the oldest unreleased request
 // to its line, apart from pending ones that the slice may have retried.
 function automatic void start_service(rm_txn t, string what);
   rm_line L;
+  rm_txn held[$];
   if (t.planned) return;
   L = get_line(t.line);
+  foreach (L.q[i]) begin
+    if (L.q[i] == t) break;
+    if (L.q[i].ack_maybe) held.push_back(L.q[i]);
+  end
+  foreach (held[i]) ack_window_taken(held[i], $sformatf("%s for %s followed", what, tname(t)));
   // The younger request may have taken a back-invalidation's snoops as
   // its own decision; those snoops then move to a back-invalidation entry.
   if (t.skipped)

@@ -629,6 +629,7 @@ package mhn_ref_pkg;
   // RECORDS
 
   typedef class rm_txn;
+  typedef class rm_fault;
 
   // A line value the slice owes memory, newest last
   class rm_wver;
@@ -741,7 +742,9 @@ package mhn_ref_pkg;
     bit                 fwd;
     int                 fwd_slot;
     int                 err_pick;  // data after a write error: 1 as expected, 2 from before its B
-    bit                 fwd_nomore;  // forward timed out after R's CompAck: R gets nothing more
+    bit                 fwd_nomore;  // CompAck taken while the forward was open: R gets nothing more
+    bit                 ack_maybe;  // CompAck after a plain owner answer, taken or refused
+    rm_fault            ack_maybe_f;  // its UNEXP_RSP, owed only if the grant follows
     bit          [ 2:0] g_state;  // grant state, before a PD upgrade
     bit                 g_pd_ok;  // grant becomes UC_PD when dirty data passes
     bit                 coherent;  // data is the coherent value, not memory side

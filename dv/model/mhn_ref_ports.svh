@@ -73,6 +73,8 @@
     t.trusted = s >= 0 && nt_trusted[s];
     t.unloaded = active.num() == 0 && axi_idle() && n_ver_open == 0 && cyc >= c_busy + 100;
     n_req++;
+    if (by_key.exists(k) && by_key[k].ack_maybe && by_key[k].st == TS_ACCEPT)
+      ack_window_taken(by_key[k], "R reused its TxnID");
     if (by_key.exists(k) && by_key[k].st != TS_DONE)
       fail("STIMULUS", $sformatf("source %0h reused TxnID %0h while %s is outstanding", r.src, r.txn,
                                  tname(by_key[k])));
@@ -820,12 +822,17 @@
       return;
     end
     if (t.fwd_nomore) begin
-      fail("DUPLICATE", {what, ": the forwarding snoop timed out after R's CompAck, so R gets nothing more"});
+      fail("DUPLICATE", {what, ": R's CompAck was taken while the forwarding snoop was open, so R gets nothing more"});
       return;
     end
     if (t.cd_beats[d.dataid]) begin
       fail("DUPLICATE", {what, ": beat sent twice"});
       return;
+    end
+    // the grant shows that a CompAck after the owner's answer was refused
+    if (t.ack_maybe) begin
+      t.ack_maybe = 0;
+      t.ack_maybe_f.optional = 0;
     end
     if (!snp_settled(t, 1)) fail("ORDER", {what, " before every snoop was answered"});
     if (t.ck == CK_DBID_COMPDATA && !t.dbid_sent) fail("ORDER", {what, " before DBIDResp"});
@@ -1282,12 +1289,55 @@
       in_fault_t(`MHN_FC_DUP_COMPACK, t, r.src, r.txn, "second CompAck");
       return;
     end
-    if (!(t.cd_done || t.comp_sent || (t.fwd && t.sent[t.fwd_slot]))) begin
-      in_fault_t(`MHN_FC_UNEXP_RSP, t, r.src, r.txn, "CompAck before the grant");
+
+    // a second CompAck while the first one's outcome is open
+    if (t.ack_maybe && !(t.cd_done || t.comp_sent)) begin
+      rm_fault f = flit_fault(`MHN_FC_UNEXP_RSP, cur_chan, r.src, r.txn, cur_op, "second CompAck before the grant");
+      f.alt = 32'd1 << `MHN_FC_DUP_COMPACK;
+      fault_entry(f, t, 1);
       return;
     end
-    t.ack_got = 1;
-    progress(t);
+
+    // grant sent, or the owner forwarded
+    if (t.cd_done || t.comp_sent || t.ack_armed) begin
+      t.ack_got = 1;
+      progress(t);
+      return;
+    end
+
+    // forwarding snoop open
+    if (fwd_open(t)) begin
+      t.ack_got = 1;
+      t.fwd_nomore = 1;
+      progress(t);
+      return;
+    end
+
+    // The owner's plain answer is in, but the slice may not have taken it
+    // yet. The CompAck is taken as one before the answer, or refused.
+    if (fwd_answered(t) && t.cd_beats == 0) begin
+      rm_fault f = flit_fault(`MHN_FC_UNEXP_RSP, cur_chan, r.src, r.txn, cur_op,
+                              "CompAck after the owner's plain answer, before the grant");
+      fault_entry(f, t, 1);
+      f.optional = 1;
+      t.ack_maybe = 1;
+      t.ack_maybe_f = f;
+      return;
+    end
+    in_fault_t(`MHN_FC_UNEXP_RSP, t, r.src, r.txn, "CompAck before the grant");
+  endfunction
+
+  function automatic bit fwd_open(rm_txn t);
+    int s = t.fwd_slot;
+    if (s < 0 || !fwd_sent(t, s)) return 0;
+    return !(t.ans[s] && t.sbeats[s] == 2'b11);
+  endfunction
+
+  // answered in full, without forwarding and not by a timeout
+  function automatic bit fwd_answered(rm_txn t);
+    int s = t.fwd_slot;
+    if (s < 0 || !fwd_sent(t, s)) return 0;
+    return t.ans[s] && t.sbeats[s] == 2'b11 && !t.lost[s] && !t.fwded;
   endfunction
 
   // An answer to a forwarding snoop sent before its target's quarantine is
