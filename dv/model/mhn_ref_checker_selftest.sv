@@ -1783,6 +1783,161 @@ module mhn_ref_checker_selftest;
       end_case();
     endtask
 
+    // COMPACK PHASES
+
+    // A owns the line, B's ReadShared forwarded from A
+    task automatic fwd_to_owner(bit [47:0] a, bit [511:0] d);
+      read_miss(NA, 12'h1, `MHN_OP_READ_UNIQUE, a, 7'd1, 6'd1, d, `MHN_ST_UC);
+      req(NB, 12'h2, `MHN_OP_READ_SHARED, a, 1);
+      tick(2);
+      snp_out(NA, 7'd2, `MHN_SNP_SHARED_FWD, a, NB, 12'h2);
+    endtask
+
+    task automatic unexp_compack_record(bit [47:0] a, int c);
+      apb_rd(`MHN_REG_LOG_W0, {a[47:38], 7'(`MHN_RSP_COMP_ACK), 7'd2, 1'b1, 2'd0, `MHN_FC_UNEXP_RSP});
+      apb_rd(`MHN_REG_LOG_W1, {8'd0, 1'b1, NB, 12'h2});
+      apb_rd(`MHN_REG_LOG_W2, a[37:6]);
+      apb_rd(`MHN_REG_LOG_W3, c + 4);
+      apb_wr(`MHN_REG_LOG_POP, 0);
+    endtask
+
+    task automatic case_compack_before_fwded();
+      bit [47:0] a = line_addr(60);
+      begin_case("CompAck before a trusted owner's SnpRespFwded: taken, no record");
+      fwd_to_owner(a, pattern(601));
+      tick(3);
+      rsp_in(NB, 12'd2, `MHN_RSP_COMP_ACK);
+      tick(3);
+      rsp_in(NA, 12'd2, `MHN_RSP_SNP_RESP_FWDED, `MHN_ST_SC, `MHN_ST_SC);
+      tick(6);
+      apb_rd(`MHN_REG_LOG_STATUS, 0);
+      end_case();
+    endtask
+
+    // The CompAck comes after A's plain answer and before the grant. The
+    // played slice refuses it (refused set) or takes it, and logs the
+    // record or not (logged set).
+    task automatic compack_after_plain_answer(bit refused, bit logged);
+      bit [47:0] a = line_addr(61 + refused);
+      bit [511:0] d = pattern(611);
+      int c;
+      if (refused && logged) begin_case("CompAck after the owner's plain answer refused: UNEXP_RSP, then the grant");
+      else if (refused) begin_case("CompAck after the owner's plain answer refused without a record", "LOG_MISSING");
+      else if (logged) begin_case("CompAck after the owner's plain answer taken, yet logged", "COMPLETION");
+      else begin_case("CompAck after the owner's plain answer taken: no record, R gets nothing more");
+      fwd_to_owner(a, d);
+      tick(2);
+      rsp_in(NA, 12'd2, `MHN_RSP_SNP_RESP, `MHN_ST_SC);
+      tick(4);
+      c = t_cyc;
+      rsp_in(NB, 12'd2, `MHN_RSP_COMP_ACK);
+      tick(2);
+      if (refused) begin
+        ar(6'd2, a);
+        tick(3);
+        rdat(6'd2, d);
+        cdata(NB, 12'h2, 7'd2, `MHN_ST_SC, d);
+        tick(2);
+        rsp_in(NB, 12'd2, `MHN_RSP_COMP_ACK);
+      end
+      tick(80);
+      if (logged) unexp_compack_record(a, c);
+      apb_rd(`MHN_REG_LOG_STATUS, 0);
+      if (refused != logged) mdl.end_checks();
+      end_case();
+    endtask
+
+    // The first beat of the grant has left, so the CompAck is UNEXP_RSP
+    task automatic case_compack_between_beats();
+      bit [47:0] a = line_addr(63);
+      bit [511:0] d = pattern(631);
+      int c;
+      begin_case("CompAck between the grant's beats after the owner's plain answer: UNEXP_RSP");
+      fwd_to_owner(a, d);
+      tick(2);
+      rsp_in(NA, 12'd2, `MHN_RSP_SNP_RESP, `MHN_ST_SC);
+      ar(6'd2, a);
+      tick(3);
+      rdat(6'd2, d);
+      v.m_dat_flitv = 1;
+      v.m_dat_flit = dat_flit(NB, HOME, 12'h2, `MHN_DAT_COMP_DATA, 1'b0, d, `MHN_ST_SC, 7'd2, '1, 0, 0, 0, HOME);
+      c = t_cyc;
+      rsp_in(NB, 12'd2, `MHN_RSP_COMP_ACK);
+      v.m_dat_flitv = 1;
+      v.m_dat_flit = dat_flit(NB, HOME, 12'h2, `MHN_DAT_COMP_DATA, 1'b1, d, `MHN_ST_SC, 7'd2, '1, 0, 0, 0, HOME);
+      tick();
+      tick(2);
+      rsp_in(NB, 12'd2, `MHN_RSP_COMP_ACK);
+      tick(4);
+      unexp_compack_record(a, c);
+      apb_rd(`MHN_REG_LOG_STATUS, 0);
+      end_case();
+    endtask
+
+    // A never answers. B's CompAck after the expiry is refused, and B gets
+    // the poisoned line and sends its CompAck again.
+    task automatic compack_after_fwd_timeout(bit logged);
+      bit [47:0] a = line_addr(64 + logged);
+      int c_snp;
+      int c;
+      if (logged) begin_case("CompAck after the forwarding snoop's timeout: UNEXP_RSP, then the grant");
+      else begin_case("CompAck after the forwarding snoop's timeout taken without a record", "LOG_MISSING");
+      read_miss(NA, 12'h1, `MHN_OP_READ_UNIQUE, a, 7'd1, 6'd1, pattern(641), `MHN_ST_UC);
+      req(NB, 12'h2, `MHN_OP_READ_SHARED, a, 1);
+      tick(2);
+      c_snp = t_cyc;
+      snp_out(NA, 7'd2, `MHN_SNP_SHARED_FWD, a, NB, 12'h2);
+      while (t_cyc < c_snp + 98) tick();
+      c = t_cyc;
+      rsp_in(NB, 12'd2, `MHN_RSP_COMP_ACK);
+      axw(6'd3, a, '0, '1, 8'hFF);
+      cdata(NB, 12'h2, 7'd2, `MHN_ST_SC, pattern(99), 8'hFF);
+      rsp_in(NB, 12'd2, `MHN_RSP_COMP_ACK);
+      tick(2);
+      bresp_in(6'd3);
+      tick(2);
+      apb_rd(`MHN_REG_LOG_W0, {a[47:38], `MHN_OP_READ_SHARED, 7'd2, 1'b1, 2'd0, `MHN_FC_SNP_TIMEOUT});
+      apb_rd(`MHN_REG_LOG_W1, {8'd0, 1'b1, NA, 12'h2});
+      apb_rd(`MHN_REG_LOG_W2, a[37:6]);
+      apb_rd(`MHN_REG_LOG_W3, c_snp + 97 + 2);
+      apb_wr(`MHN_REG_LOG_POP, 0);
+      apb_rd(`MHN_REG_LOG_W0, {a[47:38], `MHN_OP_READ_SHARED, 7'd2, 1'b1, 2'd0, `MHN_FC_OWNER_LOST});
+      apb_rd(`MHN_REG_LOG_W1, {8'd0, 1'b1, NA, 12'h2});
+      apb_rd(`MHN_REG_LOG_W2, a[37:6]);
+      apb_rd(`MHN_REG_LOG_W3, c_snp + 97 + 3);
+      apb_wr(`MHN_REG_LOG_POP, 0);
+      apb_rd(`MHN_REG_LOG_W0, {10'd0, 7'd0, 7'd0, 1'b0, 2'd0, `MHN_FC_QUARANTINE});
+      apb_rd(`MHN_REG_LOG_W1, {8'd0, 1'b1, NA, 12'h0});
+      apb_rd(`MHN_REG_LOG_W2, 0);
+      apb_rd(`MHN_REG_LOG_W3, c_snp + 97 + 3);
+      apb_wr(`MHN_REG_LOG_POP, 0);
+      if (logged) unexp_compack_record(a, c);
+      tick(80);
+      apb_rd(`MHN_REG_LOG_STATUS, 0);
+      if (!logged) mdl.end_checks();
+      end_case();
+    endtask
+
+    // B's CompAck is taken while the snoop is open and A then answers
+    // without forwarding. With granted set the played slice still sends B
+    // CompData.
+    task automatic compack_open_then_plain(bit granted);
+      bit [47:0] a = line_addr(66 + granted);
+      bit [511:0] d = pattern(661);
+      if (granted) begin_case("CompData after a CompAck taken while the forward was open", "NOT_OUTSTANDING");
+      else begin_case("CompAck taken while the forward is open, then a plain answer: R gets nothing more");
+      fwd_to_owner(a, d);
+      tick(2);
+      rsp_in(NB, 12'd2, `MHN_RSP_COMP_ACK);
+      tick(2);
+      rsp_in(NA, 12'd2, `MHN_RSP_SNP_RESP, `MHN_ST_SC);
+      tick(2);
+      if (granted) cdata(NB, 12'h2, 7'd2, `MHN_ST_SC, d);
+      tick(4);
+      apb_rd(`MHN_REG_LOG_STATUS, 0);
+      end_case();
+    endtask
+
     // RUN
     task automatic run();
       v.rst_n = 0;
@@ -1853,6 +2008,16 @@ module mhn_ref_checker_selftest;
       bad_merged_repeat();
       bad_merged_missing();
       bad_wrong_lane_answer();
+      case_compack_before_fwded();
+      compack_after_plain_answer(1, 1);
+      compack_after_plain_answer(1, 0);
+      compack_after_plain_answer(0, 1);
+      compack_after_plain_answer(0, 0);
+      case_compack_between_beats();
+      compack_after_fwd_timeout(1);
+      compack_after_fwd_timeout(0);
+      compack_open_then_plain(0);
+      compack_open_then_plain(1);
       void'(mdl.report());
       v.rst_n = 0;
       tick(3);
