@@ -1595,11 +1595,15 @@ After a CompAck accepted while a forwarding snoop is open, the slice sends
 the data target nothing more, also when the owner then answers without
 forwarding or times out. For a snoop that times out, the phase ends in its
 expiry cycle (see Timeouts), so a CompAck valid in that cycle or later is
-UNEXP_RSP. A CompAck valid in the cycle the owner's answer without
-forwarding is in or later, and before the first beat of the grant leaves
-the slice, may go either way. It is accepted as one that came before the
-answer, and the slice then sends the data target nothing more, or it is
-UNEXP_RSP and the grant follows as above.
+UNEXP_RSP. The slice takes an answer some cycles after it is in, and the
+memory read for a plain answer from the owner is made only after the answer
+is taken (see Filter state and terms). A CompAck valid in the cycle the
+owner's answer without forwarding is in or later may therefore go either
+way until the cycle the memory read of the line is accepted on AR or the
+first beat of the grant leaves the slice, whichever comes first. It is
+accepted as one that came before the answer, and the slice then sends the
+data target nothing more, or it is UNEXP_RSP and the grant follows as
+above. From that cycle on, a CompAck before the grant is UNEXP_RSP.
 
 Snoop answers
 -------------

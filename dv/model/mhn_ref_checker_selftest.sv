@@ -1847,6 +1847,31 @@ module mhn_ref_checker_selftest;
       end_case();
     endtask
 
+    // The memory read shows that the slice took A's answer
+    task automatic compack_after_read(bit logged);
+      bit [47:0] a = line_addr(68 + logged);
+      bit [511:0] d = pattern(681);
+      int c;
+      if (logged) begin_case("CompAck after the owner's plain answer and the memory read: UNEXP_RSP, then the grant");
+      else begin_case("CompAck after the owner's plain answer and the memory read taken", "LOG_MISSING");
+      fwd_to_owner(a, d);
+      tick(2);
+      rsp_in(NA, 12'd2, `MHN_RSP_SNP_RESP, `MHN_ST_SC);
+      ar(6'd2, a);
+      c = t_cyc;
+      rsp_in(NB, 12'd2, `MHN_RSP_COMP_ACK);
+      tick(3);
+      rdat(6'd2, d);
+      cdata(NB, 12'h2, 7'd2, `MHN_ST_SC, d);
+      tick(2);
+      rsp_in(NB, 12'd2, `MHN_RSP_COMP_ACK);
+      tick(80);
+      if (logged) unexp_compack_record(a, c);
+      apb_rd(`MHN_REG_LOG_STATUS, 0);
+      if (!logged) mdl.end_checks();
+      end_case();
+    endtask
+
     // The first beat of the grant has left, so the CompAck is UNEXP_RSP
     task automatic case_compack_between_beats();
       bit [47:0] a = line_addr(63);
@@ -2013,6 +2038,8 @@ module mhn_ref_checker_selftest;
       compack_after_plain_answer(1, 0);
       compack_after_plain_answer(0, 1);
       compack_after_plain_answer(0, 0);
+      compack_after_read(1);
+      compack_after_read(0);
       case_compack_between_beats();
       compack_after_fwd_timeout(1);
       compack_after_fwd_timeout(0);

@@ -1313,9 +1313,10 @@
       return;
     end
 
-    // The owner's plain answer is in, but the slice may not have taken it
-    // yet. The CompAck is taken as one before the answer, or refused.
-    if (fwd_answered(t) && t.cd_beats == 0) begin
+    // The owner's plain answer is in, but until the memory read or a grant
+    // beat shows that the slice took it, the CompAck is taken as one
+    // before the answer, or refused.
+    if (fwd_answered(t) && t.cd_beats == 0 && !t.ar_seen) begin
       rm_fault f = flit_fault(`MHN_FC_UNEXP_RSP, cur_chan, r.src, r.txn, cur_op,
                               "CompAck after the owner's plain answer, before the grant");
       fault_entry(f, t, 1);
