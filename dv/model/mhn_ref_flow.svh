@@ -391,10 +391,10 @@ function automatic void plan(rm_txn t);
   if (quar_sure(t.slot)) waive(t, t.slot);
 endfunction
 
-// A CompAck that came after the owner's plain answer and before any grant
-// beat was taken as one before the answer: no record, and R gets nothing
-// more. A later message of the line, a reuse of R's TxnID or the end of
-// the test shows this.
+// A CompAck that came after the owner's plain answer, before the memory
+// read and any grant beat, was taken as one before the answer: no record,
+// and R gets nothing more. A later request's first message on the line, a
+// reuse of R's TxnID or the end of the test shows this.
 function automatic void ack_window_taken(rm_txn t, string why);
   t.ack_maybe = 0;
   if (t.ack_maybe_f.matched)

@@ -295,6 +295,120 @@ task test_compack_before_grant();
   check_memory();
 endtask
 
+// COMPACK DURING A FORWARD
+// Slot 3 is trusted and owns the line clean, so R's ReadShared sends it
+// SnpSharedFwd. Slot 3 answers SnpResp SC without forwarding. R (slot 2)
+// sends CompAck with the entry index of the snoop.
+laddr_t l_fwd_plain;
+
+task fwd_plain_setup(output laddr_t l);
+  early_setup();
+  l = fresh_line();
+  make_state(3, l, ST_UC);
+  force_ans(3, l, ST_SC, 0, 0);
+endtask
+
+// The entry ended: no CompAck wait is left, and the line serves another read
+task fwd_plain_end(string what, int first);
+  log_rec_t found[$];
+  mhn_txn t2;
+  records_from(first, `MHN_FC_COMPACK_TIMEOUT, cfg.slot_nid[2], found);
+  check(found.size() == 0, $sformatf("%s: no COMPACK_TIMEOUT (%0d)", what, found.size()));
+  records_from(first, `MHN_FC_DUP_COMPACK, cfg.slot_nid[2], found);
+  check(found.size() == 0, $sformatf("%s: no DUP_COMPACK (%0d)", what, found.size()));
+  expect_quarantined(2, 0, what);
+  req(16, `MHN_OP_READ_ONCE, l_fwd_plain, t2, null, 2000);
+  check(t2.done && !t2.rejected, $sformatf("%s: a later ReadOnce of the line is served", what));
+  if (!t2.done) give_up(16, t2);
+endtask
+
+
+task test_compack_forward_window();
+  nid_t r_nid = cfg.slot_nid[2];
+  nid_t o_nid = cfg.slot_nid[3];
+  mhn_txn t;
+  mhn_axi_rd_rec rd;
+  log_rec_t found[$];
+  string what;
+  int since;
+  int first;
+  int s;
+  int i;
+  int ack;
+  int ans;
+  int grant;
+  int n;
+
+  // CompAck 40 cycles before the owner's answer: taken, R gets nothing more
+  what = "CompAck before a plain owner answer";
+  fwd_plain_setup(l_fwd_plain);
+  env.agents[3].my_snoop_delay = 40;
+  drain_log();
+  first = log_recs.size();
+  since = mhn_log::cycle;
+  t = env.agents[2].issue(`MHN_OP_READ_SHARED, pa_of(l_fwd_plain));
+  wait_snoop(o_nid, l_fwd_plain, since, s, i);
+  if (i >= 0) send_rsp_now(2, `MHN_RSP_COMP_ACK, txn_t'(i));
+  step(400);
+  drain_log();
+  check(i >= 0 && snoops_seen(3, `MHN_SNP_SHARED_FWD, l_fwd_plain, since) == 1,
+        $sformatf("%s: the trusted owner got SnpSharedFwd (entry %0d)", what, i));
+  ack = port_cycle_of(1, CH_RSP, r_nid, `MHN_RSP_COMP_ACK, i, since);
+  ans = answer_port(o_nid, i, since);
+  check(ack >= 0 && ans >= ack + 20, $sformatf("%s: CompAck in cycle %0d, the answer in cycle %0d", what, ack, ans));
+  check(port_cycle_of(1, CH_RSP, o_nid, `MHN_RSP_SNP_RESP, i, since) == ans,
+        $sformatf("%s: the owner answered SnpResp without forwarding", what));
+  check(count_port(0, CH_DAT, r_nid, -1, t.txnid, since) == 0 && !t.done,
+        $sformatf("%s: R gets no CompData", what));
+  check(count_port(0, CH_RSP, r_nid, -1, t.txnid, since) == 0, $sformatf("%s: R gets no response", what));
+  records_from(first, `MHN_FC_UNEXP_RSP, r_nid, found);
+  check(found.size() == 0, $sformatf("%s: no UNEXP_RSP (%0d)", what, found.size()));
+  give_up(2, t);
+  fwd_plain_end(what, first);
+  env.agents[3].my_snoop_delay = -1;
+
+  // CompAck 20 cycles after the owner's answer, memory slow to answer
+  what = "CompAck after a plain owner answer";
+  fwd_plain_setup(l_fwd_plain);
+  cfg.rd_lat = 400;
+  drain_log();
+  first = log_recs.size();
+  since = mhn_log::cycle;
+  t = env.agents[2].issue(`MHN_OP_READ_SHARED, pa_of(l_fwd_plain));
+  wait_snoop(o_nid, l_fwd_plain, since, s, i);
+  check(i >= 0, $sformatf("%s: the owner got its snoop (entry %0d)", what, i));
+  n = 0;
+  while (answer_port(o_nid, i, since) < 0 && n < 400) begin
+    step(1);
+    n++;
+  end
+  step(20);
+  if (i >= 0) send_rsp_now(2, `MHN_RSP_COMP_ACK, txn_t'(i));
+  wait_done(t, 3000);
+  if (!t.done) give_up(2, t);
+  step(100);
+  drain_log();
+  cfg.rd_lat = 40;
+  ack = port_cycle_of(1, CH_RSP, r_nid, `MHN_RSP_COMP_ACK, i, since);
+  ans = answer_port(o_nid, i, since);
+  grant = port_cycle_of(0, CH_DAT, r_nid, `MHN_DAT_COMP_DATA, t.txnid, since);
+  rd = read_of(l_fwd_plain, since);
+  check(ans >= 0 && ack >= ans + 20 && grant > ack,
+        $sformatf("%s: answer in cycle %0d, CompAck in cycle %0d, grant in cycle %0d", what, ans, ack, grant));
+  check(rd != null && rd.accept_cycle < ack, $sformatf("%s: the memory read was accepted before the CompAck", what));
+  records_from(first, `MHN_FC_UNEXP_RSP, r_nid, found);
+  check(found.size() == 1, $sformatf("%s: one UNEXP_RSP for the CompAck (%0d)", what, found.size()));
+  foreach (found[k])
+    check(found[k].trk_valid && found[k].trk == i && found[k].opcode == `MHN_RSP_COMP_ACK && found[k].txn == i,
+          $sformatf("%s: UNEXP_RSP names entry %0d and the CompAck", what, i));
+  check(t.done && t.beats == 2'b11 && t.rresperr == `MHN_ERR_OK, $sformatf("%s: R then gets its CompData", what));
+  check(count_port(1, CH_RSP, r_nid, `MHN_RSP_COMP_ACK, i, since) == 2,
+        $sformatf("%s: R acknowledges the grant with a second CompAck", what));
+  fwd_plain_end(what, first);
+  drain();
+  check_memory();
+endtask
+
 // AXI FAULT RECORD FIELDS
 // Every field of one AXI fault record: no source, the entry of the access
 // with its request's opcode and TxnID, the line, REPEAT 0, and a CYCLE
@@ -448,6 +562,7 @@ endtask
 task run_test(string name);
   case (name)
     "compack_before_grant": test_compack_before_grant();
+    "compack_forward_window": test_compack_forward_window();
     "axi_record_fields": test_axi_record_fields();
     default: super.run_test(name);
   endcase
