@@ -1847,6 +1847,35 @@ module mhn_ref_checker_selftest;
       end_case();
     endtask
 
+    // The slice took B's CompAck after A's plain answer. D's snoops show
+    // that B's entry has ended.
+    task automatic case_compack_taken_then_snooped();
+      bit [47:0] a = line_addr(70);
+      bit [511:0] d = pattern(701);
+      begin_case("CompAck after the owner's plain answer taken, a later ReadUnique snoops the line");
+      fwd_to_owner(a, d);
+      tick(2);
+      rsp_in(NA, 12'd2, `MHN_RSP_SNP_RESP, `MHN_ST_SC);
+      rsp_in(NB, 12'd2, `MHN_RSP_COMP_ACK);
+      tick(6);
+      req(ND, 12'h3, `MHN_OP_READ_UNIQUE, a, 1);
+      tick(3);
+      snp_out(NA, 7'd3, `MHN_SNP_UNIQUE, a);
+      snp_out(NB, 7'd3, `MHN_SNP_UNIQUE, a);
+      tick(2);
+      rsp_in(NA, 12'd3, `MHN_RSP_SNP_RESP, `MHN_ST_I);
+      rsp_in(NB, 12'd3, `MHN_RSP_SNP_RESP, `MHN_ST_I);
+      ar(6'd3, a);
+      tick(3);
+      rdat(6'd3, d);
+      cdata(ND, 12'h3, 7'd3, `MHN_ST_UC, d);
+      tick(2);
+      rsp_in(ND, 12'd3, `MHN_RSP_COMP_ACK);
+      tick(80);
+      apb_rd(`MHN_REG_LOG_STATUS, 0);
+      end_case();
+    endtask
+
     // The memory read shows that the slice took A's answer
     task automatic compack_after_read(bit logged);
       bit [47:0] a = line_addr(68 + logged);
@@ -2038,6 +2067,7 @@ module mhn_ref_checker_selftest;
       compack_after_plain_answer(1, 0);
       compack_after_plain_answer(0, 1);
       compack_after_plain_answer(0, 0);
+      case_compack_taken_then_snooped();
       compack_after_read(1);
       compack_after_read(0);
       case_compack_between_beats();

@@ -393,8 +393,9 @@ endfunction
 
 // A CompAck that came after the owner's plain answer, before the memory
 // read and any grant beat, was taken as one before the answer: no record,
-// and R gets nothing more. A later request's first message on the line, a
-// reuse of R's TxnID or the end of the test shows this.
+// and R gets nothing more. A later snoop or second read of the line, a
+// later request's first message, a reuse of R's TxnID or the end of the
+// test shows this.
 function automatic void ack_window_taken(rm_txn t, string why);
   t.ack_maybe = 0;
   if (t.ack_maybe_f.matched)
@@ -458,7 +459,17 @@ endfunction
 function automatic rm_txn line_candidate(rm_line L, bit is_snoop, bit [4:0] sop, int ts,
                                          output bit matched);
   rm_txn first = null;
+  rm_txn held = null;
   matched = 0;
+
+  // an entry whose CompAck race is open sends no more snoops and one read
+  foreach (L.q[i])
+    if (!(L.q[i].st inside {TS_DONE, TS_RETRIED, TS_REJECT})) begin
+      if (L.q[i].planned && L.q[i].ack_maybe && (is_snoop || L.q[i].ar_seen)) held = L.q[i];
+      break;
+    end
+  if (held != null) ack_window_taken(held, is_snoop ? "the line was snooped again" : "the line was read again");
+
   foreach (L.q[i]) begin
     rm_txn c = L.q[i];
     if (c.st == TS_DONE || c.st == TS_RETRIED || c.st == TS_REJECT) continue;
