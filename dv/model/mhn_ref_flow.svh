@@ -583,6 +583,8 @@ function automatic bit bind_trk(rm_txn t, int idx, string what);
     return 0;
   end
   if (t.trk < 0) begin
+    if (trk[idx] != null && trk[idx] != t && trk[idx].st == TS_ACCEPT && trk[idx].ack_maybe)
+      ack_window_taken(trk[idx], $sformatf("%s reused its tracker", tname(t)));
     // the holder may have taken a back-invalidation's snoops as its own
     if (trk[idx] != null && trk[idx] != t && trk[idx].st != TS_DONE && !trk[idx].bi && trk[idx].trk == idx)
       void'(convert_to_bi(trk[idx]));

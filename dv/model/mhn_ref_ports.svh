@@ -654,6 +654,9 @@
       fail("TRACKER", {what, ": TxnID is not a tracker index"});
       return;
     end
+    // an entry whose CompAck race is open sends no more snoops
+    if (trk[s.txn] != null && trk[s.txn].st == TS_ACCEPT && trk[s.txn].ack_maybe)
+      ack_window_taken(trk[s.txn], "its tracker sent another snoop");
     if (trk[s.txn] != null && trk[s.txn].st == TS_ACCEPT && trk[s.txn].line == s.line) begin
       t = trk[s.txn];
       if (t.child != null && t.child.st == TS_ACCEPT && !snp_is_stash(s.op)) t = t.child;

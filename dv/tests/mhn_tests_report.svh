@@ -405,6 +405,52 @@ task test_compack_forward_window();
   check(count_port(1, CH_RSP, r_nid, `MHN_RSP_COMP_ACK, i, since) == 2,
         $sformatf("%s: R acknowledges the grant with a second CompAck", what));
   fwd_plain_end(what, first);
+
+  // CompAck as soon as the answer shows: either outcome, each whole
+  what = "CompAck just after a plain owner answer";
+  fwd_plain_setup(l_fwd_plain);
+  cfg.rd_lat = 400;
+  drain_log();
+  first = log_recs.size();
+  since = mhn_log::cycle;
+  t = env.agents[2].issue(`MHN_OP_READ_SHARED, pa_of(l_fwd_plain));
+  wait_snoop(o_nid, l_fwd_plain, since, s, i);
+  check(i >= 0, $sformatf("%s: the owner got its snoop (entry %0d)", what, i));
+  n = 0;
+  while (answer_port(o_nid, i, since) < 0 && n < 400) begin
+    step(1);
+    n++;
+  end
+  if (i >= 0) send_rsp_now(2, `MHN_RSP_COMP_ACK, txn_t'(i));
+  n = 0;
+  while (!t.done && n < 1000) begin
+    step(1);
+    n++;
+  end
+  if (!t.done) give_up(2, t);
+  step(100);
+  drain_log();
+  cfg.rd_lat = 40;
+  ack = port_cycle_of(1, CH_RSP, r_nid, `MHN_RSP_COMP_ACK, i, since);
+  ans = answer_port(o_nid, i, since);
+  grant = port_cycle_of(0, CH_DAT, r_nid, `MHN_DAT_COMP_DATA, t.txnid, since);
+  rd = read_of(l_fwd_plain, since);
+  records_from(first, `MHN_FC_UNEXP_RSP, r_nid, found);
+  check(ans >= 0 && ack >= ans, $sformatf("%s: answer in cycle %0d, CompAck in cycle %0d", what, ans, ack));
+  if (found.size() != 0) begin
+    mhn_log::info($sformatf("%s: refused, memory read accepted in cycle %0d", what, rd == null ? -1 : rd.accept_cycle));
+    check(found.size() == 1, $sformatf("%s: one UNEXP_RSP (%0d)", what, found.size()));
+    check(t.done && t.beats == 2'b11 && grant > ack, $sformatf("%s: refused, R then gets its CompData", what));
+    check(count_port(1, CH_RSP, r_nid, `MHN_RSP_COMP_ACK, i, since) == 2,
+          $sformatf("%s: refused, R acknowledges the grant", what));
+  end else begin
+    mhn_log::info($sformatf("%s: taken", what));
+    check(rd == null || rd.accept_cycle > ack,
+          $sformatf("%s: taken, so no memory read was accepted before it", what));
+    check(count_port(0, CH_DAT, r_nid, -1, t.txnid, since) == 0 && !t.done,
+          $sformatf("%s: taken, R gets no CompData", what));
+  end
+  fwd_plain_end(what, first);
   drain();
   check_memory();
 endtask
