@@ -1140,10 +1140,18 @@ Weaknesses
   stashee NDERR, which the specification does not state. Neither case is
   tested, and the first-beat release onto a parked fill beat is covered
   only by the data buffer's unit bench.
-* A CompAck valid shortly after a non-forwarded answer of a forwarding snoop
-  can still be taken, because the slice takes an answer a few cycles after
-  its port cycle. The CompAck wait after a forwarded answer starts when the
-  answer's job completes, not at its port cycle.
+* A CompAck valid after an owner's plain answer to a forwarding snoop may
+  be taken or refused until the line's memory read is accepted or the
+  grant leaves, because the slice takes an answer some cycles after it is
+  in. The reference model allows both there and settles the outcome from
+  later traffic of the line, the tracker or the TxnID, so a younger
+  request's memory read that comes first is taken for the older entry's.
+  The model's expiry of a forwarding snoop is always the port cycle plus
+  SNP_TIMEOUT plus one, and a CompAck still queued on the acknowledgement
+  lane when the answer is taken is expected as accepted. The refused path
+  of ``compack_forward_window`` case (c) did not run at seed 1. The CompAck
+  wait after a forwarded answer starts when the answer's job completes,
+  not at its port cycle.
 * The reference model gives a StashOnce pull's memory read the RespErr of
   the whole line on both beats, while the slice sends it beat by beat as an
   implicit read. No test has an error on one beat of such a read.
