@@ -2393,7 +2393,14 @@ of the fault that caused it. While a node is quarantined:
 * the first lookup that finds it as a line's owner posts that line with
   every poison bit set and clears the owner (OWNER_LOST). A StashOnce whose
   stash is not pulled is the exception. It writes nothing and leaves the
-  owner recorded for the next lookup of the line or the release sweep;
+  owner recorded for the next lookup of the line or the release sweep. A
+  lookup whose L4 came before the quarantine wrote the filter as if the node
+  were not quarantined. When its snoop to the owner is then dropped unsent,
+  the line is posted poisoned with OWNER_LOST as for any pending snoop, and
+  the owner record it left stays until the next lookup of the line or the
+  release sweep finds that owner again. That next lookup follows the
+  release of the entry that lost the line (see Hazard chain), so it always
+  sees the quarantine;
 * its copies are no longer tracked. Every filter write at L4 keeps no
   presence bit of any quarantined slot, whichever node's request made it,
   so a lookup of a line that a quarantined node still holds may drop that

@@ -915,6 +915,80 @@ module mhn_ref_checker_selftest;
       end_case();
     endtask
 
+    // X's CleanShared and then D's ReadOnce of line b arrive just before
+    // A's quarantine. X's lookup finds A quarantined and clears the record,
+    // which the model holds as unsure. D's lookup follows X's release, so it
+    // sees the quarantine and sends A no snoop, and D reads b from memory
+    // once the poisoned write has its B response. With chased set, the
+    // slice sends A a SnpOnceFwd for D first, which is flagged.
+    task automatic case_owner_quarantined_chain(bit chased);
+      bit [47:0] a = line_addr(57);
+      bit [47:0] b = line_addr(58);
+      int c_snp;
+      int c_lost;
+      if (chased)
+        begin_case("ReadOnce behind a lookup that found its owner quarantined snoops that owner", "SNOOP_TARGET");
+      else begin_case("ReadOnce behind a lookup that found its owner quarantined reads memory");
+      read_miss(NA, 12'h1, `MHN_OP_READ_UNIQUE, a, 7'd1, 6'd1, pattern(571), `MHN_ST_UC);
+      read_miss(NA, 12'h2, `MHN_OP_READ_UNIQUE, b, 7'd2, 6'd2, pattern(581), `MHN_ST_UC);
+      req(NB, 12'h3, `MHN_OP_READ_SHARED, a, 1);
+      tick(2);
+      c_snp = t_cyc;
+      snp_out(NA, 7'd3, `MHN_SNP_SHARED_FWD, a, NB, 12'h3);
+      while (t_cyc < c_snp + 95) tick();
+      req(NX, 12'h4, `MHN_OP_CLEAN_SHARED, b, 0);
+      req(ND, 12'h5, `MHN_OP_READ_ONCE, b, 0);
+
+      // A's timeout on line a
+      axw(6'd3, a, '0, '1, 8'hFF);
+      cdata(NB, 12'h3, 7'd3, `MHN_ST_SC, pattern(99), 8'hFF);
+      rsp_in(NB, 12'd3, `MHN_RSP_COMP_ACK);
+
+      // X's lookup loses A's copy of line b and posts it poisoned
+      c_lost = t_cyc;
+      rsp_out(NX, 12'h4, `MHN_RSP_COMP, `MHN_ST_I, 7'd4);
+      axw(6'd4, b, '0, '1, 8'hFF);
+      tick(2);
+      bresp_in(6'd3);
+      bresp_in(6'd4);
+      tick(2);
+
+      // D's lookup: memory read with no owner snoop
+      if (chased) begin
+        snp_out(NA, 7'd5, `MHN_SNP_ONCE_FWD, b, ND, 12'h5);
+        tick(2);
+      end
+      ar(6'd5, b);
+      tick(4);
+      rdat(6'd5, '0, 8'hFF);
+      cdata(ND, 12'h5, 7'd5, `MHN_ST_I, '0, 8'hFF);
+      tick(4);
+
+      // records: snoop timeout, owner lost, quarantine, owner lost
+      apb_rd(`MHN_REG_LOG_W0, {a[47:38], `MHN_OP_READ_SHARED, 7'd3, 1'b1, 2'd0, `MHN_FC_SNP_TIMEOUT});
+      apb_rd(`MHN_REG_LOG_W1, {8'd0, 1'b1, NA, 12'h3});
+      apb_rd(`MHN_REG_LOG_W2, a[37:6]);
+      apb_rd(`MHN_REG_LOG_W3, c_snp + 97 + 2);
+      apb_wr(`MHN_REG_LOG_POP, 0);
+      apb_rd(`MHN_REG_LOG_W0, {a[47:38], `MHN_OP_READ_SHARED, 7'd3, 1'b1, 2'd0, `MHN_FC_OWNER_LOST});
+      apb_rd(`MHN_REG_LOG_W1, {8'd0, 1'b1, NA, 12'h3});
+      apb_rd(`MHN_REG_LOG_W2, a[37:6]);
+      apb_rd(`MHN_REG_LOG_W3, c_snp + 97 + 3);
+      apb_wr(`MHN_REG_LOG_POP, 0);
+      apb_rd(`MHN_REG_LOG_W0, {10'd0, 7'd0, 7'd0, 1'b0, 2'd0, `MHN_FC_QUARANTINE});
+      apb_rd(`MHN_REG_LOG_W1, {8'd0, 1'b1, NA, 12'h0});
+      apb_rd(`MHN_REG_LOG_W2, 0);
+      apb_rd(`MHN_REG_LOG_W3, c_snp + 97 + 3);
+      apb_wr(`MHN_REG_LOG_POP, 0);
+      apb_rd(`MHN_REG_LOG_W0, {b[47:38], `MHN_OP_CLEAN_SHARED, 7'd4, 1'b1, 2'd0, `MHN_FC_OWNER_LOST});
+      apb_rd(`MHN_REG_LOG_W1, {8'd0, 1'b1, NA, 12'h4});
+      apb_rd(`MHN_REG_LOG_W2, b[37:6]);
+      apb_rd(`MHN_REG_LOG_W3, c_lost);
+      apb_wr(`MHN_REG_LOG_POP, 0);
+      apb_rd(`MHN_REG_LOG_STATUS, 0);
+      end_case();
+    endtask
+
     task automatic case_romi_discard();
       bit [47:0] a = line_addr(7);
       bit [511:0] d1 = pattern(71);
@@ -1816,6 +1890,8 @@ module mhn_ref_checker_selftest;
       quiet_expiry_flits(1);
       case_owner_quarantined_before_lookup(0);
       case_owner_quarantined_before_lookup(1);
+      case_owner_quarantined_chain(0);
+      case_owner_quarantined_chain(1);
       case_romi_discard();
       case_dirty_claim_copyback();
       case_wu_full_stash_pull();

@@ -322,8 +322,12 @@ function automatic void plan(rm_txn t);
   // The ports do not show when the lookup ran, only that it came after the
   // REQ. A holder quarantined since then may still have been seen: the
   // decision is made as if it was, and the grant of the other case is
-  // accepted too.
-  for (int s = 0; s < 16; s++) unseen[s] = quar[s] && c_quar[s] > t.c_req && L.pres[s] && !t.bi;
+  // accepted too. An unsure owner record was left by an earlier lookup of
+  // the line that ended with the owner's quarantine in force, and this
+  // lookup follows that entry's release, so it sees the quarantine.
+  for (int s = 0; s < 16; s++)
+    unseen[s] = quar[s] && c_quar[s] > t.c_req && L.pres[s] && !t.bi &&
+        !(L.own_v && L.own == s && L.own_unsure);
   if (unseen != 0) begin
     plan_compute(t, L);
     t.g_alt = t.g_state;
