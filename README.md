@@ -133,18 +133,18 @@ previous version's run, not repeated separately).
 |---|---|---|---|
 | unloaded REQ-to-ARVALID latency | 6 cycles or less | 5 cycles | make test (lat_unloaded) |
 | DAT-out beats a cycle, mixed read and CMO workload, 40-cycle memory | 0.9 or more | 1.000 (the DAT-out link is full) | make test (tput_mixed) |
-| worst fault-logging latency, 1% malformed messages | 64 cycles or less | 6 cycles (seed 1, 125 faults of seven kinds) and 6 cycles (seed 2, 209 faults) | make test (flt_mixed_1pct) |
-| longest request life, 1% malformed messages | 4,096 cycles or less | 393 cycles (seed 1), 339 cycles (seed 2), from the previous version's run, because this run's logs do not print it; every entry of this run stayed within the bound, which a_tracker_life checks | make test (flt_mixed_1pct) |
-| DAT-out beats a cycle to models 0 to 11, 1% malformed messages, against the same models in tput_mixed, both over 40,000 cycles | no more than 10% below | 0.979 (seed 1) and 0.970 (seed 2) against 0.749 | make test (flt_mixed_1pct, tput_mixed) |
-| worst fault-logging latency, two nodes flooding every input | 64 cycles or less | 64 cycles over 14,004 faults in 362 records | make test (flt_flood) |
+| worst fault-logging latency, 1% malformed messages | 64 cycles or less | 8 cycles (seed 1, 1.20% of the window's 83,308 input flits malformed, 2,357 faults of seven kinds in the run) and 7 cycles (seed 2, 1.58% of 84,484 flits, 2,699 faults) | make test (flt_mixed_1pct) |
+| longest request life, 1% malformed messages | 4,096 cycles or less | 426 cycles (seed 1) and 396 cycles (seed 2), measured at the agents for the models still in the checks; a_tracker_life checks every entry | make test (flt_mixed_1pct) |
+| DAT-out beats a cycle to models 0 to 11, 1% malformed messages, against the same models in tput_mixed, both over 40,000 cycles | no more than 10% below | 0.820 (seed 1, 1.20% malformed) and 0.775 (seed 2, 1.58%) against 0.749 | make test (flt_mixed_1pct, tput_mixed) |
+| worst fault-logging latency, two nodes flooding every input | 64 cycles or less | 64 cycles over 14,014 faults in 363 records | make test (flt_flood) |
 | overload run, eight outstanding per model | no deadlock, every request within 4,096 cycles | 1.000 beats, 0.015 retries a cycle, longest request life 385 cycles | make test (tput_overload) |
 | entries ahead of a joining entry, chain grown by credited requests | 5 or fewer | 5 | make test (chain_credit) |
 | release sweep under a lookup stream that follows its bank | 319,488 cycles or less (the specification's bound with no owned lines) | 9,373 cycles, 0.93 requests a cycle | make test (sweep_follow) |
 | write beats a cycle, 72 WriteUniqueFulls from six nodes, paced by the write beats owed | no well-behaved node timed out | 0.187 (144 beats in 769 cycles) at the default and at the minimum WDATA_TIMEOUT, no node timed out or quarantined; an earlier version gave 0.766, and which change lowered it has not been traced (doc/known_issues.rst) | make test (contain_write_burst) |
-| top-level tests | all pass | 150 passed, 0 failed | make test-top |
+| top-level tests | all pass | 164 passed, 1 failed (checker_writeback_drop, which does not reach its case, listed in doc/known_issues.rst) | make test-top |
 | unit testbenches | all pass | 7 passed, 0 failed | make test-unit |
-| line and branch coverage of the shipped RTL | 90% or more each | 99.9% of lines (4,614 of 4,620) and 99.0% of branches (1,425 of 1,440) over the unit benches and the 150 top-level runs; lowest modules mhn_err_count (80.0% of branches), mhn_err_merge (90.0%), mhn_req_credit (92.9%), mhn_db_copy (94.4%) and mhn_tracker_in (95.0%); 79 of 80 cover points hit, and the acknowledgement-lane queue-full point excluded as unreachable (dv/coverage/exclusions.txt) | make coverage (in make ci) |
-| proofs | every proof decided | 17 passed, 0 failed: eight unbounded proofs (round-robin wait bound, FIFO order, a single owner after a unique grant, hazard chain order and entry life, REQ and protocol credit counts, read ID pool, memory read order, the acknowledgement lane's credit floor) and the data buffer line proof, each with a cover check; the longest was mi_read_order at 40.8 s | make formal |
+| line and branch coverage of the shipped RTL | 90% or more each | 99.9% of lines (4,708 of 4,715) and 98.8% of branches (1,455 of 1,472) over the unit benches and the 164 passing top-level runs; lowest modules mhn_err_count (83.3% of branches), mhn_err_merge (90.0%), mhn_req_credit (92.9%), mhn_db_copy (94.4%), mhn_tracker_in and mhn_tracker_fault (95.0%); 79 of 80 cover points hit, and the acknowledgement-lane queue-full point excluded as unreachable (dv/coverage/exclusions.txt) | make coverage (in make ci) |
+| proofs | every proof decided | 17 passed, 0 failed: eight unbounded proofs (round-robin wait bound, FIFO order, a single owner after a unique grant, hazard chain order and entry life, REQ and protocol credit counts, read ID pool, memory read order, the acknowledgement lane's credit floor) and the data buffer line proof, each with a cover check; the longest was tracker_chain_order at 52.1 s | make formal |
 | mutants | every mutant killed, at most two waived | 24 killed, M15 and M18 proved equivalent by eqy, M05 (194 s) and M17 (621 s) by their proofs, M02 and M27 survived (both waived); the unmutated control passed every test of the table in 439 s; 1,063 s with 5 jobs in the run of `bash .ci/run` | make mutants |
 | CI wall time | half an hour | 1,932 s: lint 34 s, elab 144 s, sim-build 248 s and test-unit 481 s side by side, test-top 565 s once its build was done, coverage 2 s, formal 54 s and mutants 1,063 s, on an eight-core machine with 23 GB (listed as a miss in doc/known_issues.rst) | bash .ci/run |
 | synthesis and timing at 400 MHz | no negative slack | missed: worst setup slack -1,305.7 ps at the slow corner before placement, total negative slack -20,224,166 ps, 28,630 of 161,232 endpoints failing; 1,477,751 cells, 323,812 um^2, 65 macros (fakeram7_256x256 x49, fakeram7_64x256 x6, fakeram7_128x64 x5, fakeregfile_128x64 x5). Every one of the worst 20,000 endpoints starts at the tracker's entry valid bits and runs through the memory write pick, the data buffer's bank order and DAT input show decision and the tracker's write data take into the buffer (see doc/known_issues.rst). The netlist is of an earlier version's RTL, with the quarantine view, write post, check pick and timer age cuts and before the later timing changes, and the whole slice has not been synthesized since. The run took 4,668 s with SYN_SPLIT_JOBS=5 on a machine shared with other builds, with a 13.0 GB peak; the longest unit run was mhn_db_row_bits (70 min). The first whole-slice netlist gave -1,591.0 ps with 90,025 endpoints failing | make synth |
