@@ -291,19 +291,13 @@ Failing tests and missed targets
        hold bound 2 x (W + 2) plus 48 cycles of pipeline and O.
    * - CI wall time
      - The requirement aims at half an hour. This version's run of ``bash
-       .ci/run`` took 1,932 s (lint 34 s, elab 144 s, sim-build 248 s and
-       test-unit 481 s side by side, test-top 565 s, coverage 2 s, formal
-       54 s, mutants 1,063 s). Earlier runs took 2,226 s, 2,901 s, 3,053 s
-       and 4,405 s, and
-       one failed after 6,714 s when every top-level mutant build ran out of
-       its hour. The mutant step now shares one compiler
-       cache among its copies, builds every copy with the same grouping of
-       the generated C++ (Verilator's ``-j`` also sets the grouping, so
-       copies built with different counts never shared a cached file), runs
-       the control first and alone with its tests side by side (761 s), and
-       runs no more than one top-level build per 6 GB of memory at a time.
-       The longest rows are the two mutant proofs (M17 1,072 s, M05 392 s),
-       which start first. The step is still the largest part of the run.
+       .ci/run`` took 1,719 s on an eight-core machine with 23 GB (lint
+       27 s, elab 115 s, sim-build 195 s and test-unit 378 s side by side,
+       test-top 489 s, coverage 3 s, formal 64 s, mutants 968 s), within
+       the aim. Earlier runs took 1,932 s, 2,226 s, 2,901 s, 3,053 s and
+       4,405 s. The steps run side by side as far as the cores allow, so a
+       machine with fewer cores takes longer, which has not been measured.
+       The mutant step is still the largest part of the run.
    * - credit_queue_full
      - The life derivation gives its 3,712 cycles for a memory service
        bound M of 64 cycles and adds at most 24 cycles for every cycle of M
