@@ -217,10 +217,12 @@ module tb_data_buffer;
     mi_fill_valid = 0;
   endtask
 
-  // One R beat of an atomic's read, with the error flag the memory
-  // interface gives it (a last beat carries the error of either beat)
-  task automatic atomic_beat(input int line, input int beat, input logic [255:0] data,
-                             input logic [3:0] poison, input bit err, input logic [3:0] first_poison);
+  // One R beat of an atomic's read or a pulled write's fill, with the error
+  // flag the memory interface gives it (a last beat carries the error of
+  // either beat)
+  task automatic held_fill_beat(input bit pull, input int line, input int beat,
+                                input logic [255:0] data, input logic [3:0] poison, input bit err,
+                                input logic [3:0] first_poison);
     @(negedge clk);
     mi_fill_valid        = 1;
     mi_fill_line         = 7'(line);
@@ -228,30 +230,14 @@ module tb_data_buffer;
     mi_fill_data         = data;
     mi_fill_poison       = poison;
     mi_fill_err          = err;
-    mi_fill_atomic       = 1;
+    mi_fill_atomic       = !pull;
+    mi_fill_pull         = pull;
     mi_fill_first_poison = first_poison;
     @(negedge clk);
     mi_fill_valid  = 0;
     mi_fill_err    = 0;
     mi_fill_atomic = 0;
-  endtask
-
-  // One R beat of a pulled write's fill, flagged as the atomic's above
-  task automatic pull_beat(input int line, input int beat, input logic [255:0] data,
-                           input logic [3:0] poison, input bit err, input logic [3:0] first_poison);
-    @(negedge clk);
-    mi_fill_valid        = 1;
-    mi_fill_line         = 7'(line);
-    mi_fill_beat         = 1'(beat);
-    mi_fill_data         = data;
-    mi_fill_poison       = poison;
-    mi_fill_err          = err;
-    mi_fill_pull         = 1;
-    mi_fill_first_poison = first_poison;
-    @(negedge clk);
-    mi_fill_valid = 0;
-    mi_fill_err   = 0;
-    mi_fill_pull  = 0;
+    mi_fill_pull   = 0;
   endtask
 
   // One buffer read held valid until ready. The wait counts the cycles refused.
@@ -407,9 +393,9 @@ module tb_data_buffer;
     alloc(line);
     dat_in(line, own_beat, own, OWN_BE);
     tick(8);
-    atomic_beat(line, 0, mem[0], 4'b0010, fail[0], 4'b0000);
+    held_fill_beat(0, line, 0, mem[0], 4'b0010, fail[0], 4'b0000);
     tick(6);
-    atomic_beat(line, 1, mem[1], 4'b0000, fail != 2'b00, 4'b0010);
+    held_fill_beat(0, line, 1, mem[1], 4'b0000, fail != 2'b00, 4'b0010);
     tick(8);
     for (int b = 0; b < 2; b++) begin
       brd(line, b, d, be, w);
@@ -460,14 +446,14 @@ module tb_data_buffer;
     dat_in(line, 0, own[0], OWN_BE);
     tick(4);
     take_mode[line] = TAKE_TRK;
-    pull_beat(line, 0, mem[0], 4'b0100, fail[0], 4'b0000);
+    held_fill_beat(1, line, 0, mem[0], 4'b0100, fail[0], 4'b0000);
     fork
       dat_in(line, 1, own[1], OWN_BE);
       begin
         @(negedge clk);
         while (!(db_din_valid && int'(din_txn) == line)) @(negedge clk);
         repeat (delay) @(negedge clk);
-        pull_beat(line, 1, mem[1], 4'b0000, fail != 2'b00, 4'b0100);
+        held_fill_beat(1, line, 1, mem[1], 4'b0000, fail != 2'b00, 4'b0100);
       end
     join
     tick(8);
