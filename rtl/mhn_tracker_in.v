@@ -121,9 +121,9 @@ module mhn_tracker_in (
   // ENTRY FIELDS
   wire [`MHN_SLOT_W-1:0] slot_of[0:N-1];
   wire [`MHN_CSLOT_W-1:0] stash_slot_of[0:N-1];
-  wire [2-1:0] write_beats_of[0:N-1];
-  wire [2-1:0] write_mode_of[0:N-1];
-  wire [2-1:0] followup_condition_of[0:N-1];
+  wire [1:0] write_beats_of[0:N-1];
+  wire [1:0] write_mode_of[0:N-1];
+  wire [1:0] followup_condition_of[0:N-1];
   wire [`MHN_TO_W-1:0] timer_of[0:N-1];
   genvar g;
   generate

@@ -234,13 +234,13 @@ module mhn_tracker_out (
   // ENTRY FIELDS
   wire [`MHN_CSLOT_N-1:0] victim_presence_of[0:N-1];
   wire [`MHN_CSLOT_W-1:0] victim_owner_of[0:N-1];
-  wire [2-1:0] data_send_beats_of[0:N-1];
+  wire [1:0] data_send_beats_of[0:N-1];
   wire [`MHN_ST_W-1:0] granted_state_of[0:N-1];
-  wire [2-1:0] response_error_of[0:N-1];
-  wire [4-1:0] beat_error_limit_of[0:N-1];
+  wire [1:0] response_error_of[0:N-1];
+  wire [3:0] beat_error_limit_of[0:N-1];
   wire [`MHN_RSP_OP_W-1:0] response_opcode_of[0:N-1];
   wire [`MHN_ST_W-1:0] response_state_of[0:N-1];
-  wire [2-1:0] followup_condition_of[0:N-1];
+  wire [1:0] followup_condition_of[0:N-1];
   wire [TW-1:0] send_line_index_of[0:N-1];
   genvar g;
   generate
