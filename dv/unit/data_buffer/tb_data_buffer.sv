@@ -59,6 +59,12 @@ module tb_data_buffer;
   logic [           `MHN_DATA_W-1:0] db_brd_data;
   logic [             `MHN_BE_W-1:0] db_brd_be;
   logic [         `MHN_POISON_W-1:0] db_brd_poison;
+  logic                              at_bwr_valid = 0;
+  logic                              db_at_bwr_ready;
+  logic [            `MHN_TRK_W-1:0] at_bwr_line = 0;
+  logic                              at_bwr_beat = 0;
+  logic [           `MHN_DATA_W-1:0] at_bwr_data = 0;
+  logic [             `MHN_BE_W-1:0] at_bwr_be = 0;
 
   initial begin
     er_node_nid[0+:`MHN_NID_W] = WRITER;
@@ -135,12 +141,12 @@ module tb_data_buffer;
       .db_at_brd_rvalid  (),
       .db_at_brd_data    (),
       .db_at_brd_poison  (),
-      .at_bwr_valid      (1'b0),
-      .db_at_bwr_ready   (),
-      .at_bwr_line       ('0),
-      .at_bwr_beat       (1'b0),
-      .at_bwr_data       ('0),
-      .at_bwr_be         ('0),
+      .at_bwr_valid      (at_bwr_valid),
+      .db_at_bwr_ready   (db_at_bwr_ready),
+      .at_bwr_line       (at_bwr_line),
+      .at_bwr_beat       (at_bwr_beat),
+      .at_bwr_data       (at_bwr_data),
+      .at_bwr_be         (at_bwr_be),
       .trk_cp_valid      (1'b0),
       .trk_cp_src        ('0),
       .trk_cp_dst        ('0),
@@ -259,6 +265,26 @@ module tb_data_buffer;
     data = db_brd_data;
     be   = db_brd_be;
     check(db_brd_rvalid, "read data returns in the next cycle");
+  endtask
+
+  // One ALU write held valid until ready. The wait counts the cycles refused.
+  task automatic alu_write(input int line, input int beat, input logic [255:0] data,
+                           input logic [31:0] be, output int wait_cycles);
+    @(negedge clk);
+    at_bwr_valid = 1;
+    at_bwr_line  = 7'(line);
+    at_bwr_beat  = 1'(beat);
+    at_bwr_data  = data;
+    at_bwr_be    = be;
+    wait_cycles  = 0;
+    #0.5;
+    while (!db_at_bwr_ready) begin
+      @(negedge clk);
+      wait_cycles++;
+      #0.5;
+    end
+    @(negedge clk);
+    at_bwr_valid = 0;
   endtask
 
   function automatic logic [255:0] rand256();
@@ -551,6 +577,107 @@ module tb_data_buffer;
     check(d == next && be == '1, $sformatf("%s: next owner's fill read back", what));
   endtask
 
+  // LINE CLEAR AGAINST A WAITING RELEASE
+  // Releases refused their bank in a cycle before their line's clear and
+  // dropped by that clear, counted per bank.
+  int release_dropped[4];
+  bit release_waited = 0;
+  wire [1:0] release_bank = {
+    u_data_buffer.u_hold.release_line[0], u_data_buffer.u_hold.release_beat
+  };
+  always @(posedge clk) begin
+    if (!rst_n || !u_data_buffer.u_hold.release_valid) begin
+      release_waited <= 0;
+    end else if (u_data_buffer.u_hold.release_cleared) begin
+      if (release_waited && !u_data_buffer.u_hold.release_go) begin
+        release_dropped[release_bank]++;
+      end
+    end else if (!u_data_buffer.u_hold.release_go) begin
+      release_waited <= 1;
+    end
+  end
+
+  // The held beat's release is valid from two cycles after the last beat
+  // shows. A fill of another row takes the release's bank in the cycle
+  // before and refuses an ALU write, whose hold refuses the release in its
+  // first cycle. The ALU write merges over a whole row, so its merge write
+  // refuses the release in the second. A buffer read refused by both holds
+  // the bank in the third, and the release goes in the fourth. The line is
+  // allocated again delay cycles after its last beat shows.
+  task automatic t_clear_meets_waiting_release(input int held_beat, input int delay);
+    localparam int LINE = 26, ALU_LINE = 28, FILL_LINE = 30, READ_LINE = 60;
+    localparam logic [31:0] ALU_BE = 32'h00FF_F000;
+    logic [255:0] held, last, alu, whole[3], next[2], read, d;
+    logic [31:0] be, read_be;
+    int w, alu_wait, read_wait;
+    string what = $sformatf(
+        "held beat %0d, clear %0d cycles after the last beat shows", held_beat, delay
+    );
+    held = rand256();
+    last = rand256();
+    alu  = rand256();
+    foreach (whole[i]) whole[i] = rand256();
+    foreach (next[i]) next[i] = rand256();
+    alloc(LINE);
+    alloc(ALU_LINE);
+    alloc(FILL_LINE);
+    alloc(READ_LINE);
+    fill_burst('{ALU_LINE, READ_LINE}, held_beat, '{whole[0], whole[2]});
+    take_mode[LINE] = TAKE_HOLD;
+    dat_in(LINE, held_beat, held, '1);
+    tick(4);
+    take_mode[LINE] = TAKE_TRK;
+    fork
+      dat_in(LINE, 1 - held_beat, last, '1);
+      begin
+        @(negedge clk);
+        while (!(db_din_valid && int'(din_txn) == LINE)) @(negedge clk);
+        mi_fill_valid = 1;
+        mi_fill_line  = 7'(FILL_LINE);
+        mi_fill_beat  = 1'(held_beat);
+        mi_fill_data  = whole[1];
+        fork
+          alu_write(ALU_LINE, held_beat, alu, ALU_BE, alu_wait);
+          begin
+            tick(1);
+            brd(READ_LINE, held_beat, read, read_be, read_wait);
+          end
+          begin
+            repeat (delay) @(negedge clk);
+            trk_alloc_valid = 1;
+            trk_alloc_trk   = 7'(LINE);
+            @(negedge clk);
+            trk_alloc_valid = 0;
+          end
+        join_none
+        @(negedge clk);
+        mi_fill_valid = 0;
+        wait fork;
+      end
+    join
+    tick(6);
+    check(alu_wait > 0 && read_wait > 0, $sformatf(
+          "%s: ALU write and buffer read refused (%0d, %0d cycles)", what, alu_wait, read_wait));
+    check(read == whole[2] && read_be == '1, $sformatf("%s: buffer read data", what));
+    brd(FILL_LINE, held_beat, d, be, w);
+    check(d == whole[1] && be == '1, $sformatf("%s: fill of another row read back", what));
+    brd(ALU_LINE, held_beat, d, be, w);
+    check(d == bytes_over(whole[0], alu, ALU_BE) && be == '1, $sformatf(
+          "%s: ALU write merged over its row", what));
+    for (int b = 0; b < 2; b++) begin
+      brd(LINE, b, d, be, w);
+      check(be == '0, $sformatf("%s: beat %0d empty (%08h)", what, b, be));
+    end
+    fill_burst('{LINE}, 0, '{next[0]});
+    fill_burst('{LINE}, 1, '{next[1]});
+    tick(4);
+    for (int b = 0; b < 2; b++) begin
+      brd(LINE, b, d, be, w);
+      check(d == next[b] && be == '1, $sformatf(
+            "%s: next owner's fill of beat %0d read back", what, b));
+    end
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -575,6 +702,13 @@ module tb_data_buffer;
       t_clear_meets_fill(120 + 2 * delay, delay, 1'b0);
       t_clear_meets_fill(121 + 2 * delay, delay, 1'b1);
     end
+    for (int held_beat = 0; held_beat < 2; held_beat++) begin
+      for (int delay = 1; delay < 6; delay++) t_clear_meets_waiting_release(held_beat, delay);
+    end
+    check(release_dropped[0] > 0 && release_dropped[1] > 0,
+          "a release refused its bank was dropped by a clear in both banks");
+    $display("releases dropped after a refusal: bank 0 %0d, bank 1 %0d", release_dropped[0],
+             release_dropped[1]);
     tick(10);
     if (failed == 0) $display("PASS");
     else $display("FAIL");
