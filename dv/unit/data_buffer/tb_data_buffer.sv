@@ -604,48 +604,51 @@ module tb_data_buffer;
   // refuses the release in the second. A buffer read refused by both holds
   // the bank in the third, and the release goes in the fourth. The line is
   // allocated again delay cycles after its last beat shows.
-  task automatic t_clear_meets_waiting_release(input int held_beat, input int delay);
-    localparam int LINE = 26, ALU_LINE = 28, FILL_LINE = 30, READ_LINE = 60;
+  task automatic t_clear_meets_waiting_release(input int parity, input int held_beat,
+                                                input int delay);
     localparam logic [31:0] ALU_BE = 32'h00FF_F000;
+    int line = 26 + parity, alu_line = 28 + parity, fill_line = 30 + parity,
+        read_line = 60 + parity;
     logic [255:0] held, last, alu, whole[3], next[2], read, d;
     logic [31:0] be, read_be;
     int w, alu_wait, read_wait;
     string what = $sformatf(
-        "held beat %0d, clear %0d cycles after the last beat shows", held_beat, delay
+        "line %0d, held beat %0d, clear %0d cycles after the last beat shows", line, held_beat,
+        delay
     );
     held = rand256();
     last = rand256();
     alu  = rand256();
     foreach (whole[i]) whole[i] = rand256();
     foreach (next[i]) next[i] = rand256();
-    alloc(LINE);
-    alloc(ALU_LINE);
-    alloc(FILL_LINE);
-    alloc(READ_LINE);
-    fill_burst('{ALU_LINE, READ_LINE}, held_beat, '{whole[0], whole[2]});
-    take_mode[LINE] = TAKE_HOLD;
-    dat_in(LINE, held_beat, held, '1);
+    alloc(line);
+    alloc(alu_line);
+    alloc(fill_line);
+    alloc(read_line);
+    fill_burst('{alu_line, read_line}, held_beat, '{whole[0], whole[2]});
+    take_mode[line] = TAKE_HOLD;
+    dat_in(line, held_beat, held, '1);
     tick(4);
-    take_mode[LINE] = TAKE_TRK;
+    take_mode[line] = TAKE_TRK;
     fork
-      dat_in(LINE, 1 - held_beat, last, '1);
+      dat_in(line, 1 - held_beat, last, '1);
       begin
         @(negedge clk);
-        while (!(db_din_valid && int'(din_txn) == LINE)) @(negedge clk);
+        while (!(db_din_valid && int'(din_txn) == line)) @(negedge clk);
         mi_fill_valid = 1;
-        mi_fill_line  = 7'(FILL_LINE);
+        mi_fill_line  = 7'(fill_line);
         mi_fill_beat  = 1'(held_beat);
         mi_fill_data  = whole[1];
         fork
-          alu_write(ALU_LINE, held_beat, alu, ALU_BE, alu_wait);
+          alu_write(alu_line, held_beat, alu, ALU_BE, alu_wait);
           begin
             tick(1);
-            brd(READ_LINE, held_beat, read, read_be, read_wait);
+            brd(read_line, held_beat, read, read_be, read_wait);
           end
           begin
             repeat (delay) @(negedge clk);
             trk_alloc_valid = 1;
-            trk_alloc_trk   = 7'(LINE);
+            trk_alloc_trk   = 7'(line);
             @(negedge clk);
             trk_alloc_valid = 0;
           end
@@ -659,20 +662,20 @@ module tb_data_buffer;
     check(alu_wait > 0 && read_wait > 0, $sformatf(
           "%s: ALU write and buffer read refused (%0d, %0d cycles)", what, alu_wait, read_wait));
     check(read == whole[2] && read_be == '1, $sformatf("%s: buffer read data", what));
-    brd(FILL_LINE, held_beat, d, be, w);
+    brd(fill_line, held_beat, d, be, w);
     check(d == whole[1] && be == '1, $sformatf("%s: fill of another row read back", what));
-    brd(ALU_LINE, held_beat, d, be, w);
+    brd(alu_line, held_beat, d, be, w);
     check(d == bytes_over(whole[0], alu, ALU_BE) && be == '1, $sformatf(
           "%s: ALU write merged over its row", what));
     for (int b = 0; b < 2; b++) begin
-      brd(LINE, b, d, be, w);
+      brd(line, b, d, be, w);
       check(be == '0, $sformatf("%s: beat %0d empty (%08h)", what, b, be));
     end
-    fill_burst('{LINE}, 0, '{next[0]});
-    fill_burst('{LINE}, 1, '{next[1]});
+    fill_burst('{line}, 0, '{next[0]});
+    fill_burst('{line}, 1, '{next[1]});
     tick(4);
     for (int b = 0; b < 2; b++) begin
-      brd(LINE, b, d, be, w);
+      brd(line, b, d, be, w);
       check(d == next[b] && be == '1, $sformatf(
             "%s: next owner's fill of beat %0d read back", what, b));
     end
@@ -702,13 +705,16 @@ module tb_data_buffer;
       t_clear_meets_fill(120 + 2 * delay, delay, 1'b0);
       t_clear_meets_fill(121 + 2 * delay, delay, 1'b1);
     end
-    for (int held_beat = 0; held_beat < 2; held_beat++) begin
-      for (int delay = 1; delay < 6; delay++) t_clear_meets_waiting_release(held_beat, delay);
+    for (int parity = 0; parity < 2; parity++) begin
+      for (int held_beat = 0; held_beat < 2; held_beat++) begin
+        for (int delay = 1; delay < 6; delay++)
+          t_clear_meets_waiting_release(parity, held_beat, delay);
+      end
     end
-    check(release_dropped[0] > 0 && release_dropped[1] > 0,
-          "a release refused its bank was dropped by a clear in both banks");
-    $display("releases dropped after a refusal: bank 0 %0d, bank 1 %0d", release_dropped[0],
-             release_dropped[1]);
+    check(release_dropped[0] > 0 && release_dropped[1] > 0 && release_dropped[2] > 0 &&
+          release_dropped[3] > 0, "a release refused its bank was dropped by a clear in every bank");
+    $display("releases dropped after a refusal: bank 0 %0d, bank 1 %0d, bank 2 %0d, bank 3 %0d",
+             release_dropped[0], release_dropped[1], release_dropped[2], release_dropped[3]);
     tick(10);
     if (failed == 0) $display("PASS");
     else $display("FAIL");
