@@ -1003,7 +1003,10 @@ task test_life_credit_hog();
     if (grants[impatient] == acks[impatient] && expiry >= 0 && mhn_log::cycle > expiry + 200) break;
     step(100);
   end
-  for (int n = 0; n < 200 && env.agents[impatient].pcrd[0] > 0; n++) step(1);
+  // a grant seen at the port still crosses the interconnect to node 5
+  for (int n = 0; n < 200 && (impatient_spent < grants[impatient] || env.agents[impatient].pcrd[0] > 0);
+       n++)
+    step(1);
   spender_on = 0;
   while (spender_running) step(1);
   foreach (ts[i]) wait_done(ts[i], 20000);
