@@ -364,8 +364,10 @@ module mhn_tb_top;
         else lib.chk_reset_merge_reads++;
       end
       if (rst_n && release_waited && u_dut.u_data_buffer.u_hold.release_valid &&
-          u_dut.u_data_buffer.u_hold.release_cleared && !u_dut.u_data_buffer.u_hold.release_go)
+          u_dut.u_data_buffer.u_hold.release_cleared && !u_dut.u_data_buffer.u_hold.release_go) begin
         lib.chk_release_drops++;
+        lib.chk_release_drop_line = int'(u_dut.u_data_buffer.u_hold.release_line);
+      end
       if (rst_n && u_dut.u_data_buffer.u_hold.release_valid && !u_dut.u_data_buffer.u_hold.release_go)
         lib.chk_release_waits++;
       if (rst_n && u_dut.u_data_buffer.u_hold.release_valid && u_dut.u_data_buffer.u_hold.release_cleared)

@@ -10,6 +10,7 @@ int chk_reset_merge_reads;  // reset cycles with a merge read issued to a bank
 int chk_release_drops;  // held-beat releases cleared after waiting for their bank
 int chk_release_waits;  // cycles a held-beat release waits for its bank
 int chk_release_clears;  // held-beat releases cleared while valid
+int chk_release_drop_line;  // line of the last such dropped release
 
 // KNOBS PER TEST
 function void configure_test(string name);
@@ -28,7 +29,8 @@ function void configure_test(string name);
   if (name == "checker_writeback_drop") begin
     cfg.n_cache = 4;
     cfg.n_io = 12;
-    cfg.set_all_delays(1, 2);
+    cfg.set_all_delays(1, 1);
+    cfg.rd_lat = 20;
   end
 endfunction
 
@@ -78,28 +80,46 @@ task test_checker_reset_write_heavy();
 endtask
 
 // COPY-BACK DATA DROPPED WHILE ITS RELEASE WAITS
-// A WriteBackFull whose CopyBackWrData says I, as in wb_cross_snoop, sent
-// with its byte enables set, so the held beat's release needs its bank. Eight
-// atomics on lines of both parities and both beats are issued off cycles
-// after the snoop is let go, so their ALU writes and merges fall on every
-// bank, and a stream of ReadNoSnps takes every tracker entry as it frees.
-// Rounds step off until a held beat's release has waited for its bank and
-// then been dropped with its line.
+// A WriteBackFull crosses a ReadUnique's snoop, as in wb_cross_snoop, so its
+// CopyBackWrData says I, and the writer sends it with every byte enable set.
+// Requests are placed so that the WriteBackFull takes entry 0 and an atomic
+// and a WriteNoSnpFull take entries 2 and 4, all three holding their data
+// until the test lets it go. The WriteNoSnpFull's first beat follows the
+// copy-back beats and takes bank 0 in the cycle before the held beat's
+// release wants it, which refuses the ALU write there. The ALU write hold and
+// then the ALU write's merge keep bank 0 from the release, and a ReadNoSnp
+// accepted as entry 0 frees takes the entry and clears the line under the
+// waiting release. Rounds sweep the ALU lead and the ReadNoSnp's issue cycle.
 laddr_t atomic_lines[8];
-laddr_t stream_lines[8];
+laddr_t stream_lines[4];
+int writeback_drops;  // rounds whose WriteBackFull release was dropped after waiting
+int writeback_placed;  // rounds with the three writes on entries of one parity
 
-task writeback_drop_round(int off);
+task writeback_drop_round(int alu_lead, int req_off);
+  mhn_txn tf;
   mhn_txn tb;
   mhn_txn tw;
-  mhn_txn ta[$];
+  mhn_txn ta;
+  mhn_txn tx;
+  mhn_txn tp;
+  mhn_txn tr;
   laddr_t l;
   line_t v;
   nid_t a_nid = cfg.slot_nid[0];
+  int drops = chk_release_drops;
   int n = 0;
-  bit stop = 0;
+  mhn_req_opts o = opts();
   l = fresh_line();
   own_dirty(0, l, v);
+  step(8);  // the ReadUnique's entry frees with its CompAck
   env.agents[0].keep_be_on_i = 1;
+  env.agents[0].hold_wdata = 1;
+  env.agents[18].hold_wdata = 1;
+  env.agents[20].hold_wdata = 1;
+
+  // entry 0 busy while the ReadUnique takes entry 1
+  tf = env.agents[16].issue(`MHN_OP_READ_NO_SNP, pa_of(stream_lines[0]));
+  step(1);
   env.icn.hold_node[a_nid] = 1;
   env.icn.hold_node_ch[a_nid] = 1 << CH_SNP;
   tb = env.agents[1].issue(`MHN_OP_READ_UNIQUE, pa_of(l));
@@ -107,52 +127,62 @@ task writeback_drop_round(int off);
     step(1);
     n++;
   end
+  wait_done(tf);
+
+  // WriteBackFull on entry 0, atomic on 2, WriteNoSnpFull on 4
   tw = env.agents[0].issue(`MHN_OP_WRITE_BACK_FULL, pa_of(l));
-  step(20);
-  fork
-    begin
-      step(off);
-      for (int i = 0; i < 8; i++) begin
-        mhn_req_opts o = opts();
-        o.atomic_bytes = 8;
-        o.operand = 128'h5A + i;
-        ta.push_back(env.agents[16 + i % 4].issue(`MHN_OP_ATOMIC_STORE + `MHN_AOP_EOR,
-                                                  pa_of(atomic_lines[i]) + 48'(i[1] ? 32 : 0), o));
-      end
-    end
-    begin
-      while (!stop) begin
-        for (int i = 4; i < cfg.n_io; i++)
-          if (env.agents[16 + i].out.num() < 8)
-            void'(env.agents[16 + i].issue(`MHN_OP_READ_NO_SNP,
-                                           pa_of(stream_lines[env.rng.range(0, 7)])));
-        step(1);
-      end
-    end
-    begin
-      env.icn.hold_node[a_nid] = 0;
-      wait_done(tb);
-      wait_done(tw);
-      step(40);
-      stop = 1;
-    end
-  join
-  foreach (ta[i]) wait_done(ta[i]);
+  step(4);
+  o.atomic_bytes = 8;
+  o.operand = 128'(env.rng.u32());
+  ta = env.agents[18].issue(`MHN_OP_ATOMIC_STORE + `MHN_AOP_EOR,
+                            pa_of(atomic_lines[env.rng.range(0, 7)]) + 48'(8 * env.rng.range(0, 3)), o);
+  tx = env.agents[19].issue(`MHN_OP_READ_NO_SNP, pa_of(stream_lines[1]));
+  tp = env.agents[20].issue(`MHN_OP_WRITE_NO_SNP_FULL, pa_of(stream_lines[2]));
+  step(12);
+  env.icn.hold_node[a_nid] = 0;
+  wait_done(tb);
+  n = 0;
+  while (!(tw.got_dbid && ta.got_dbid && tp.got_dbid) && n < 500) begin
+    step(1);
+    n++;
+  end
+  if (tw.dbid[0] == ta.dbid[0] && tw.dbid[0] == tp.dbid[0]) writeback_placed++;
+
+  // atomic once its line is filled, then the copy-back and WriteNoSnpFull data
+  while (mhn_log::cycle < ta.issue_cycle + cfg.rd_lat + 24) step(1);
+  env.agents[18].hold_wdata = 0;
+  step(alu_lead);
+  env.agents[0].hold_wdata = 0;
+  env.agents[20].hold_wdata = 0;
+  step(req_off);
+  tr = env.agents[21].issue(`MHN_OP_READ_NO_SNP, pa_of(stream_lines[3]));
+  wait_done(tw);
+  wait_done(ta);
+  wait_done(tx);
+  wait_done(tp);
+  wait_done(tr);
   check(tw.wresp == `MHN_ST_I, "CopyBackWrData after the snoop says I");
+  expect_data(tb, v, "reader gets the writer's dirty data");
+  if (chk_release_drops > drops && chk_release_drop_line == int'(tw.dbid)) writeback_drops++;
+  wait_quiet(2000, 8);
 endtask
 
 task test_checker_writeback_drop();
   int rounds = 0;
   bring_up();
   for (int i = 0; i < 8; i++) atomic_lines[i] = fresh_line();
-  for (int i = 0; i < 8; i++) stream_lines[i] = fresh_nosnp_line();
-  while (rounds < 240 && chk_release_drops == 0) begin
-    writeback_drop_round(rounds % 80);
-    rounds++;
+  for (int i = 0; i < 4; i++) stream_lines[i] = fresh_nosnp_line();
+  for (int alu_lead = 0; alu_lead < 12; alu_lead++) begin
+    for (int req_off = 2; req_off < 7; req_off++) begin
+      writeback_drop_round(alu_lead, req_off);
+      rounds++;
+    end
   end
-  $display("checker_writeback_drop rounds=%0d waiting_releases_dropped=%0d release_wait_cycles=%0d releases_cleared=%0d merge_reads=%0d",
-           rounds, chk_release_drops, chk_release_waits, chk_release_clears, chk_merge_reads);
+  $display("checker_writeback_drop rounds=%0d placed=%0d writeback_releases_dropped=%0d waiting_releases_dropped=%0d release_wait_cycles=%0d releases_cleared=%0d merge_reads=%0d",
+           rounds, writeback_placed, writeback_drops, chk_release_drops, chk_release_waits, chk_release_clears,
+           chk_merge_reads);
   check(chk_release_drops > 0, "a waiting release was dropped with its line");
+  check(writeback_drops > 0, "a WriteBackFull's waiting release was dropped with its line");
   drain();
   check_memory();
 endtask
