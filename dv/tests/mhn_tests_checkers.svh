@@ -82,18 +82,20 @@ endtask
 // COPY-BACK DATA DROPPED WHILE ITS RELEASE WAITS
 // A WriteBackFull crosses a ReadUnique's snoop, as in wb_cross_snoop, so its
 // CopyBackWrData says I, and the writer sends it with every byte enable set.
-// Requests are placed so that the WriteBackFull takes entry 0 and an atomic
-// and a WriteNoSnpFull take entries 2 and 4, all three holding their data
-// until the test lets it go. The WriteNoSnpFull's first beat follows the
-// copy-back beats and takes bank 0 in the cycle before the held beat's
-// release wants it, which refuses the ALU write there. The ALU write hold and
+// Requests are placed so that the WriteBackFull takes entry 0 and two
+// atomics take entries 2 and 4, all three holding their data until the test
+// lets it go. The second atomic's operand beat follows the copy-back beats
+// and takes bank 0 in the cycle before the held beat's release wants it,
+// which refuses the first atomic's ALU write there. The ALU write hold and
 // then the ALU write's merge keep bank 0 from the release, and a ReadNoSnp
 // accepted as entry 0 frees takes the entry and clears the line under the
-// waiting release. Rounds sweep the ALU lead and the ReadNoSnp's issue cycle.
+// waiting release. No other held beat is released nearby, so a checker that
+// asks every waiting release to go would fail. Rounds sweep the ALU lead and
+// the ReadNoSnp's issue cycle.
 laddr_t atomic_lines[8];
-laddr_t stream_lines[4];
+laddr_t stream_lines[3];
 int writeback_drops;  // rounds whose WriteBackFull release was dropped after waiting
-int writeback_placed;  // rounds with the three writes on entries of one parity
+int writeback_placed;  // rounds with the copy-back and both atomics on entries of one parity
 
 task writeback_drop_round(int alu_lead, int req_off);
   mhn_txn tf;
@@ -101,13 +103,14 @@ task writeback_drop_round(int alu_lead, int req_off);
   mhn_txn tw;
   mhn_txn ta;
   mhn_txn tx;
-  mhn_txn tp;
+  mhn_txn tc;
   mhn_txn tr;
   laddr_t l;
   line_t v;
   nid_t a_nid = cfg.slot_nid[0];
   int drops = chk_release_drops;
   int n = 0;
+  int k;
   mhn_req_opts o = opts();
   l = fresh_line();
   own_dirty(0, l, v);
@@ -116,6 +119,7 @@ task writeback_drop_round(int alu_lead, int req_off);
   env.agents[0].hold_wdata = 1;
   env.agents[18].hold_wdata = 1;
   env.agents[20].hold_wdata = 1;
+  k = env.rng.range(0, 7);
 
   // entry 0 busy while the ReadUnique takes entry 1
   tf = env.agents[16].issue(`MHN_OP_READ_NO_SNP, pa_of(stream_lines[0]));
@@ -129,37 +133,38 @@ task writeback_drop_round(int alu_lead, int req_off);
   end
   wait_done(tf);
 
-  // WriteBackFull on entry 0, atomic on 2, WriteNoSnpFull on 4
+  // WriteBackFull on entry 0, atomics on 2 and 4
   tw = env.agents[0].issue(`MHN_OP_WRITE_BACK_FULL, pa_of(l));
   step(4);
   o.atomic_bytes = 8;
   o.operand = 128'(env.rng.u32());
   ta = env.agents[18].issue(`MHN_OP_ATOMIC_STORE + `MHN_AOP_EOR,
-                            pa_of(atomic_lines[env.rng.range(0, 7)]) + 48'(8 * env.rng.range(0, 3)), o);
+                            pa_of(atomic_lines[k]) + 48'(8 * env.rng.range(0, 3)), o);
   tx = env.agents[19].issue(`MHN_OP_READ_NO_SNP, pa_of(stream_lines[1]));
-  tp = env.agents[20].issue(`MHN_OP_WRITE_NO_SNP_FULL, pa_of(stream_lines[2]));
+  tc = env.agents[20].issue(`MHN_OP_ATOMIC_STORE + `MHN_AOP_ADD,
+                            pa_of(atomic_lines[(k + 4) % 8]) + 48'(8 * env.rng.range(0, 3)), o);
   step(12);
   env.icn.hold_node[a_nid] = 0;
   wait_done(tb);
   n = 0;
-  while (!(tw.got_dbid && ta.got_dbid && tp.got_dbid) && n < 500) begin
+  while (!(tw.got_dbid && ta.got_dbid && tc.got_dbid) && n < 500) begin
     step(1);
     n++;
   end
-  if (tw.dbid[0] == ta.dbid[0] && tw.dbid[0] == tp.dbid[0]) writeback_placed++;
+  if (tw.dbid[0] == ta.dbid[0] && tw.dbid[0] == tc.dbid[0]) writeback_placed++;
 
-  // atomic once its line is filled, then the copy-back and WriteNoSnpFull data
+  // first atomic once the lines are filled, then the copy-back and second atomic
   while (mhn_log::cycle < ta.issue_cycle + cfg.rd_lat + 24) step(1);
   env.agents[18].hold_wdata = 0;
   step(alu_lead);
   env.agents[0].hold_wdata = 0;
   env.agents[20].hold_wdata = 0;
   step(req_off);
-  tr = env.agents[21].issue(`MHN_OP_READ_NO_SNP, pa_of(stream_lines[3]));
+  tr = env.agents[21].issue(`MHN_OP_READ_NO_SNP, pa_of(stream_lines[2]));
   wait_done(tw);
   wait_done(ta);
   wait_done(tx);
-  wait_done(tp);
+  wait_done(tc);
   wait_done(tr);
   check(tw.wresp == `MHN_ST_I, "CopyBackWrData after the snoop says I");
   expect_data(tb, v, "reader gets the writer's dirty data");
@@ -171,7 +176,7 @@ task test_checker_writeback_drop();
   int rounds = 0;
   bring_up();
   for (int i = 0; i < 8; i++) atomic_lines[i] = fresh_line();
-  for (int i = 0; i < 4; i++) stream_lines[i] = fresh_nosnp_line();
+  for (int i = 0; i < 3; i++) stream_lines[i] = fresh_nosnp_line();
   for (int alu_lead = 0; alu_lead < 12; alu_lead++) begin
     for (int req_off = 2; req_off < 7; req_off++) begin
       writeback_drop_round(alu_lead, req_off);
