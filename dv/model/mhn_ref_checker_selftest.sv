@@ -816,45 +816,46 @@ module mhn_ref_checker_selftest;
       end_case();
     endtask
 
-    // X's CleanShared arrives just before A's quarantine. Its lookup finds A
-    // quarantined and clears A's owner record, or it comes just before the
-    // quarantine lands and A's snoop is dropped unsent, which keeps the
-    // record (kept set). Either way line b is posted poisoned once.
-    task automatic case_owner_quarantined_before_lookup(bit kept);
-      bit [47:0] a = line_addr(55);
-      bit [47:0] b = line_addr(56);
-      int c_snp;
-      int c_lost;
-      if (kept)
-        begin_case("CleanShared looked up as its owner is quarantined, record kept: the next lookup finds the owner");
-      else begin_case("CleanShared arrives as its owner is quarantined: one OWNER_LOST, owner cleared");
-      read_miss(NA, 12'h1, `MHN_OP_READ_UNIQUE, a, 7'd1, 6'd1, pattern(551), `MHN_ST_UC);
-      read_miss(NA, 12'h2, `MHN_OP_READ_UNIQUE, b, 7'd2, 6'd2, pattern(561), `MHN_ST_UC);
+    // QUARANTINED OWNER SET-UP
+    // A owns lines a = line_addr(n) and b = line_addr(n + 1). B's ReadShared
+    // of a sends A a SnpSharedFwd that A never answers, and X's CleanShared
+    // of b arrives x_at cycles after that snoop. The next cycle carries D's
+    // ReadOnce of b (read_once set) or nothing. A's snoop timeout posts line
+    // a poisoned, and X's lookup then loses A's copy of b and posts it
+    // poisoned, ahead of X's Comp when post_first is set.
+    task automatic quarantined_owner_setup(int n, int x_at, bit read_once, bit post_first, output bit [47:0] a,
+                                           output bit [47:0] b, output int c_snp, output int c_lost);
+      a = line_addr(n);
+      b = line_addr(n + 1);
+      read_miss(NA, 12'h1, `MHN_OP_READ_UNIQUE, a, 7'd1, 6'd1, pattern(n * 10 + 1), `MHN_ST_UC);
+      read_miss(NA, 12'h2, `MHN_OP_READ_UNIQUE, b, 7'd2, 6'd2, pattern(n * 10 + 11), `MHN_ST_UC);
       req(NB, 12'h3, `MHN_OP_READ_SHARED, a, 1);
       tick(2);
       c_snp = t_cyc;
       snp_out(NA, 7'd3, `MHN_SNP_SHARED_FWD, a, NB, 12'h3);
-      while (t_cyc < c_snp + 96) tick();
+      while (t_cyc < c_snp + x_at) tick();
       req(NX, 12'h4, `MHN_OP_CLEAN_SHARED, b, 0);
-      tick(1);
+      if (read_once) req(ND, 12'h5, `MHN_OP_READ_ONCE, b, 0);
+      else tick(1);
 
       // A's timeout on line a
       axw(6'd3, a, '0, '1, 8'hFF);
       cdata(NB, 12'h3, 7'd3, `MHN_ST_SC, pattern(99), 8'hFF);
       rsp_in(NB, 12'd3, `MHN_RSP_COMP_ACK);
 
-      // X's lookup loses A's copy of line b and posts it poisoned. The kept
-      // case posts it ahead of X's Comp.
+      // X's lookup loses A's copy of line b
       c_lost = t_cyc;
-      if (kept) axw(6'd4, b, '0, '1, 8'hFF);
+      if (post_first) axw(6'd4, b, '0, '1, 8'hFF);
       rsp_out(NX, 12'h4, `MHN_RSP_COMP, `MHN_ST_I, 7'd4);
-      if (!kept) axw(6'd4, b, '0, '1, 8'hFF);
+      if (!post_first) axw(6'd4, b, '0, '1, 8'hFF);
       tick(2);
       bresp_in(6'd3);
       bresp_in(6'd4);
       tick(2);
+    endtask
 
-      // records: snoop timeout, owner lost, quarantine, owner lost
+    // Records of the set-up: snoop timeout, owner lost, quarantine, owner lost
+    task automatic quarantined_owner_records(bit [47:0] a, bit [47:0] b, int c_snp, int c_lost);
       apb_rd(`MHN_REG_LOG_W0, {a[47:38], `MHN_OP_READ_SHARED, 7'd3, 1'b1, 2'd0, `MHN_FC_SNP_TIMEOUT});
       apb_rd(`MHN_REG_LOG_W1, {8'd0, 1'b1, NA, 12'h3});
       apb_rd(`MHN_REG_LOG_W2, a[37:6]);
@@ -876,6 +877,23 @@ module mhn_ref_checker_selftest;
       apb_rd(`MHN_REG_LOG_W3, c_lost);
       apb_wr(`MHN_REG_LOG_POP, 0);
       apb_rd(`MHN_REG_LOG_STATUS, 0);
+    endtask
+
+    // X's CleanShared arrives just before A's quarantine. Its lookup finds A
+    // quarantined and clears A's owner record, or it comes just before the
+    // quarantine lands and A's snoop is dropped unsent, which keeps the
+    // record (kept set). Either way line b is posted poisoned once, and the
+    // kept case posts it ahead of X's Comp.
+    task automatic case_owner_quarantined_before_lookup(bit kept);
+      bit [47:0] a;
+      bit [47:0] b;
+      int c_snp;
+      int c_lost;
+      if (kept)
+        begin_case("CleanShared looked up as its owner is quarantined, record kept: the next lookup finds the owner");
+      else begin_case("CleanShared arrives as its owner is quarantined: one OWNER_LOST, owner cleared");
+      quarantined_owner_setup(55, 96, 0, kept, a, b, c_snp, c_lost);
+      quarantined_owner_records(a, b, c_snp, c_lost);
 
       if (!kept) begin
         // B reads line b from memory with no snoop, write or further record
@@ -922,36 +940,14 @@ module mhn_ref_checker_selftest;
     // once the poisoned write has its B response. With chased set, the
     // slice sends A a SnpOnceFwd for D first, which is flagged.
     task automatic case_owner_quarantined_chain(bit chased);
-      bit [47:0] a = line_addr(57);
-      bit [47:0] b = line_addr(58);
+      bit [47:0] a;
+      bit [47:0] b;
       int c_snp;
       int c_lost;
       if (chased)
         begin_case("ReadOnce behind a lookup that found its owner quarantined snoops that owner", "SNOOP_TARGET");
       else begin_case("ReadOnce behind a lookup that found its owner quarantined reads memory");
-      read_miss(NA, 12'h1, `MHN_OP_READ_UNIQUE, a, 7'd1, 6'd1, pattern(571), `MHN_ST_UC);
-      read_miss(NA, 12'h2, `MHN_OP_READ_UNIQUE, b, 7'd2, 6'd2, pattern(581), `MHN_ST_UC);
-      req(NB, 12'h3, `MHN_OP_READ_SHARED, a, 1);
-      tick(2);
-      c_snp = t_cyc;
-      snp_out(NA, 7'd3, `MHN_SNP_SHARED_FWD, a, NB, 12'h3);
-      while (t_cyc < c_snp + 95) tick();
-      req(NX, 12'h4, `MHN_OP_CLEAN_SHARED, b, 0);
-      req(ND, 12'h5, `MHN_OP_READ_ONCE, b, 0);
-
-      // A's timeout on line a
-      axw(6'd3, a, '0, '1, 8'hFF);
-      cdata(NB, 12'h3, 7'd3, `MHN_ST_SC, pattern(99), 8'hFF);
-      rsp_in(NB, 12'd3, `MHN_RSP_COMP_ACK);
-
-      // X's lookup loses A's copy of line b and posts it poisoned
-      c_lost = t_cyc;
-      rsp_out(NX, 12'h4, `MHN_RSP_COMP, `MHN_ST_I, 7'd4);
-      axw(6'd4, b, '0, '1, 8'hFF);
-      tick(2);
-      bresp_in(6'd3);
-      bresp_in(6'd4);
-      tick(2);
+      quarantined_owner_setup(57, 95, 1, 0, a, b, c_snp, c_lost);
 
       // D's lookup: memory read with no owner snoop
       if (chased) begin
@@ -963,29 +959,7 @@ module mhn_ref_checker_selftest;
       rdat(6'd5, '0, 8'hFF);
       cdata(ND, 12'h5, 7'd5, `MHN_ST_I, '0, 8'hFF);
       tick(4);
-
-      // records: snoop timeout, owner lost, quarantine, owner lost
-      apb_rd(`MHN_REG_LOG_W0, {a[47:38], `MHN_OP_READ_SHARED, 7'd3, 1'b1, 2'd0, `MHN_FC_SNP_TIMEOUT});
-      apb_rd(`MHN_REG_LOG_W1, {8'd0, 1'b1, NA, 12'h3});
-      apb_rd(`MHN_REG_LOG_W2, a[37:6]);
-      apb_rd(`MHN_REG_LOG_W3, c_snp + 97 + 2);
-      apb_wr(`MHN_REG_LOG_POP, 0);
-      apb_rd(`MHN_REG_LOG_W0, {a[47:38], `MHN_OP_READ_SHARED, 7'd3, 1'b1, 2'd0, `MHN_FC_OWNER_LOST});
-      apb_rd(`MHN_REG_LOG_W1, {8'd0, 1'b1, NA, 12'h3});
-      apb_rd(`MHN_REG_LOG_W2, a[37:6]);
-      apb_rd(`MHN_REG_LOG_W3, c_snp + 97 + 3);
-      apb_wr(`MHN_REG_LOG_POP, 0);
-      apb_rd(`MHN_REG_LOG_W0, {10'd0, 7'd0, 7'd0, 1'b0, 2'd0, `MHN_FC_QUARANTINE});
-      apb_rd(`MHN_REG_LOG_W1, {8'd0, 1'b1, NA, 12'h0});
-      apb_rd(`MHN_REG_LOG_W2, 0);
-      apb_rd(`MHN_REG_LOG_W3, c_snp + 97 + 3);
-      apb_wr(`MHN_REG_LOG_POP, 0);
-      apb_rd(`MHN_REG_LOG_W0, {b[47:38], `MHN_OP_CLEAN_SHARED, 7'd4, 1'b1, 2'd0, `MHN_FC_OWNER_LOST});
-      apb_rd(`MHN_REG_LOG_W1, {8'd0, 1'b1, NA, 12'h4});
-      apb_rd(`MHN_REG_LOG_W2, b[37:6]);
-      apb_rd(`MHN_REG_LOG_W3, c_lost);
-      apb_wr(`MHN_REG_LOG_POP, 0);
-      apb_rd(`MHN_REG_LOG_STATUS, 0);
+      quarantined_owner_records(a, b, c_snp, c_lost);
       end_case();
     endtask
 
