@@ -283,12 +283,13 @@ module mhn_ref_checker_selftest;
       tick();
     endtask
 
-    // slice CompData, both beats
+    // slice CompData, both beats (err1 >= 0 gives beat 1 its own RespErr)
     task automatic cdata(bit [10:0] tgt, bit [11:0] txn, bit [6:0] trk, bit [2:0] resp, bit [511:0] line,
-                         bit [7:0] pois = 0, bit [1:0] err = 0);
+                         bit [7:0] pois = 0, bit [1:0] err = 0, int err1 = -1);
       for (int b = 0; b < 2; b++) begin
+        bit [1:0] e = (b == 1 && err1 >= 0) ? 2'(err1) : err;
         v.m_dat_flitv = 1;
-        v.m_dat_flit = dat_flit(tgt, HOME, txn, `MHN_DAT_COMP_DATA, b[0], line, resp, trk, '1, pois, err, 0, HOME);
+        v.m_dat_flit = dat_flit(tgt, HOME, txn, `MHN_DAT_COMP_DATA, b[0], line, resp, trk, '1, pois, e, 0, HOME);
         tick();
       end
     endtask
@@ -311,13 +312,14 @@ module mhn_ref_checker_selftest;
       tick();
     endtask
 
-    task automatic rdat(bit [5:0] id, bit [511:0] line, bit [7:0] pois = 0, bit [1:0] resp = 0);
+    // R beats of a line (resp1 >= 0 gives beat 1 its own RRESP)
+    task automatic rdat(bit [5:0] id, bit [511:0] line, bit [7:0] pois = 0, bit [1:0] resp = 0, int resp1 = -1);
       for (int b = 0; b < 2; b++) begin
         v.rvalid = 1;
         v.rid = id;
         v.rdata = line[b*256+:256];
         v.ruser = pois[b*4+:4];
-        v.rresp = resp;
+        v.rresp = (b == 1 && resp1 >= 0) ? 2'(resp1) : resp;
         v.rlast = b == 1;
         tick();
       end
@@ -635,6 +637,42 @@ module mhn_ref_checker_selftest;
       tick(2);
       rsp_in(NB, 12'd9, `MHN_RSP_SNP_RESP_FWDED, `MHN_ST_SC, `MHN_ST_SC);
       rsp_in(NA, 12'd9, `MHN_RSP_COMP_ACK);
+      end_case();
+    endtask
+
+    // X's StashOnceUnique is pulled by B, and the pull's read gets SLVERR on
+    // beat 0 alone. The pull is an implicit ReadUnique, so CompData beat 0
+    // carries DERR and beat 1 carries memory's data with OK. With whole set
+    // the slice gives beat 1 DERR as well, which is flagged.
+    task automatic stash_once_beat_err(bit whole);
+      bit [47:0] a = line_addr(64);
+      bit [511:0] d1 = pattern(641);
+      bit [511:0] junk = pattern(649);
+      bit [511:0] r_line = {d1[511:256], junk[255:0]};
+      int c_err;
+      if (whole) begin_case("StashOnceUnique pull with SLVERR on beat 0 gives beat 1 DERR as well", "RESPERR");
+      else begin_case("StashOnceUnique pull with SLVERR on beat 0: DERR on beat 0, beat 1 OK");
+      req(NX, 12'h1, `MHN_OP_STASH_ONCE_UNIQUE, a, 0, 1, 6, MA_SNP, 1, NB, 1);
+      tick(2);
+      rsp_out(NX, 12'h1, `MHN_RSP_COMP, `MHN_ST_I, 7'd6);
+      snp_out(NB, 7'd6, `MHN_SNP_STASH_UNIQUE, a);
+      tick(2);
+      rsp_in(NB, 12'd6, `MHN_RSP_SNP_RESP, `MHN_ST_I, 3'b001, 12'h45);
+      tick(2);
+      ar(6'd1, a);
+      tick(3);
+      c_err = t_cyc + 1;
+      rdat(6'd1, r_line, 0, 2'b10, 2'b00);
+      cdata(NB, 12'h45, 7'd6, `MHN_ST_UC, r_line, 0, `MHN_ERR_DERR, whole ? `MHN_ERR_DERR : `MHN_ERR_OK);
+      rsp_in(NB, 12'd6, `MHN_RSP_COMP_ACK);
+      tick(4);
+      // AXI_RD_ERR names the stash's entry with X's opcode and TxnID
+      apb_rd(`MHN_REG_LOG_W0, {a[47:38], `MHN_OP_STASH_ONCE_UNIQUE, 7'd6, 1'b1, 2'd0, `MHN_FC_AXI_RD_ERR});
+      apb_rd(`MHN_REG_LOG_W1, {8'd0, 1'b0, 11'd0, 12'h1});
+      apb_rd(`MHN_REG_LOG_W2, a[37:6]);
+      apb_rd(`MHN_REG_LOG_W3, c_err + 2);
+      apb_wr(`MHN_REG_LOG_POP, 0);
+      apb_rd(`MHN_REG_LOG_STATUS, 0);
       end_case();
     endtask
 
@@ -2065,6 +2103,8 @@ module mhn_ref_checker_selftest;
       case_posted_forward();
       case_persist_and_clean();
       case_stash_pull();
+      stash_once_beat_err(0);
+      stash_once_beat_err(1);
       case_retry_credit();
       case_retry_maybe_bi();
       case_reject_log();

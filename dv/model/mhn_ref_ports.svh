@@ -796,10 +796,12 @@
       t.exp_p = L.msp;
     end
     // A line read from memory alone takes RespErr beat by beat (see
-    // out_compdata). A line merged over partial snoop data holds memory
-    // bytes too, so a failed fill read gives both beats the RespErr of the
-    // whole read, and so do an atomic's and a pull's reads.
-    if (t.mem_err && (t.ptl_fill || !t.got_sdata && (t.pull || rm_op_atomic(t.r.op)))) t.exp_err = t.mem_err_code;
+    // out_compdata), and so does a StashOnce pull, whose read is an implicit
+    // ReadShared or ReadUnique. A line merged over partial snoop data holds
+    // memory bytes too, so a failed fill read gives both beats the RespErr
+    // of the whole read, and so does an atomic's read. A WriteUnique*Stash
+    // pull takes its RespErr from the make-whole read (wu_stash_step).
+    if (t.mem_err && (t.ptl_fill || !t.got_sdata && rm_op_atomic(t.r.op))) t.exp_err = t.mem_err_code;
   endfunction
 
   // A read that arrived before a write error's B may have been forwarded
