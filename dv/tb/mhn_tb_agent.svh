@@ -73,6 +73,7 @@ class mhn_pull;
   int cycle;
   int golden_lo;
   bit [1:0] beats;
+  bit [1:0] resperr;  // an error of either beat, else OK
   line_t data;
   poison_t poison;
 endclass
@@ -1065,6 +1066,7 @@ function void mhn_agent::pull_data(txn_t key, dat_t d);
     return;
   end
   p.beats[d.dataid] = 1;
+  if (d.resperr != `MHN_ERR_OK) p.resperr = d.resperr;
   p.data[d.dataid*256+:256] = d.data;
   p.poison[d.dataid*4+:4] = d.poison;
   if (p.beats != 2'b11) return;
@@ -1081,8 +1083,8 @@ function void mhn_agent::pull_data(txn_t key, dat_t d);
   if (state(p.line) != ST_I) bad($sformatf("DataPull data while the line is %s",
                                            st_name(state(p.line))));
   // Data with an error is not kept unless it carries the dirty line
-  if (d.resperr == `MHN_ERR_OK || d.resp == `MHN_ST_UC_PD) begin
-    if (d.resperr == `MHN_ERR_OK) begin
+  if (p.resperr == `MHN_ERR_OK || d.resp == `MHN_ST_UC_PD) begin
+    if (p.resperr == `MHN_ERR_OK) begin
       string why = env.golden.check_read(p.line, p.golden_lo, p.data, '1, p.poison, 0);
       if (why != "") bad($sformatf("DataPull data for %011h: %s", p.line, why));
     end
@@ -1091,7 +1093,7 @@ function void mhn_agent::pull_data(txn_t key, dat_t d);
     if (st_unique(ns)) env.golden.holder_value(p.line, p.data, '1, p.poison != 0 || dead);
     set_state(p.line, ns);
     // bytes of a failed fill read are not the line's
-    if (d.resperr != `MHN_ERR_OK) env.golden.make_unknown(p.line, 1);
+    if (p.resperr != `MHN_ERR_OK) env.golden.make_unknown(p.line, 1);
   end
   line(p.line).pull_pending = 0;
   r.opcode = `MHN_RSP_COMP_ACK;

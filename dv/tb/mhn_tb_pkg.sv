@@ -27,6 +27,7 @@ package mhn_tb_pkg;
   `include "mhn_tests_poison.svh"
   `include "mhn_tests_report.svh"
   `include "mhn_tests_checkers.svh"
-  typedef mhn_tests_checkers mhn_test_library;
+  `include "mhn_tests_errors.svh"
+  typedef mhn_tests_errors mhn_test_library;
 
 endpackage
