@@ -283,12 +283,13 @@ module mhn_ref_checker_selftest;
       tick();
     endtask
 
-    // slice CompData, both beats
+    // slice CompData, both beats (err1 >= 0 gives beat 1 its own RespErr)
     task automatic cdata(bit [10:0] tgt, bit [11:0] txn, bit [6:0] trk, bit [2:0] resp, bit [511:0] line,
-                         bit [7:0] pois = 0, bit [1:0] err = 0);
+                         bit [7:0] pois = 0, bit [1:0] err = 0, int err1 = -1);
       for (int b = 0; b < 2; b++) begin
+        bit [1:0] e = (b == 1 && err1 >= 0) ? 2'(err1) : err;
         v.m_dat_flitv = 1;
-        v.m_dat_flit = dat_flit(tgt, HOME, txn, `MHN_DAT_COMP_DATA, b[0], line, resp, trk, '1, pois, err, 0, HOME);
+        v.m_dat_flit = dat_flit(tgt, HOME, txn, `MHN_DAT_COMP_DATA, b[0], line, resp, trk, '1, pois, e, 0, HOME);
         tick();
       end
     endtask
@@ -311,13 +312,14 @@ module mhn_ref_checker_selftest;
       tick();
     endtask
 
-    task automatic rdat(bit [5:0] id, bit [511:0] line, bit [7:0] pois = 0, bit [1:0] resp = 0);
+    // R beats of a line (resp1 >= 0 gives beat 1 its own RRESP)
+    task automatic rdat(bit [5:0] id, bit [511:0] line, bit [7:0] pois = 0, bit [1:0] resp = 0, int resp1 = -1);
       for (int b = 0; b < 2; b++) begin
         v.rvalid = 1;
         v.rid = id;
         v.rdata = line[b*256+:256];
         v.ruser = pois[b*4+:4];
-        v.rresp = resp;
+        v.rresp = (b == 1 && resp1 >= 0) ? 2'(resp1) : resp;
         v.rlast = b == 1;
         tick();
       end
@@ -638,6 +640,42 @@ module mhn_ref_checker_selftest;
       end_case();
     endtask
 
+    // X's StashOnceUnique is pulled by B, and the pull's read gets SLVERR on
+    // beat 0 alone. The pull is an implicit ReadUnique, so CompData beat 0
+    // carries DERR and beat 1 carries memory's data with OK. With whole set
+    // the slice gives beat 1 DERR as well, which is flagged.
+    task automatic stash_once_beat_err(bit whole);
+      bit [47:0] a = line_addr(64);
+      bit [511:0] d1 = pattern(641);
+      bit [511:0] junk = pattern(649);
+      bit [511:0] r_line = {d1[511:256], junk[255:0]};
+      int c_err;
+      if (whole) begin_case("StashOnceUnique pull with SLVERR on beat 0 gives beat 1 DERR as well", "RESPERR");
+      else begin_case("StashOnceUnique pull with SLVERR on beat 0: DERR on beat 0, beat 1 OK");
+      req(NX, 12'h1, `MHN_OP_STASH_ONCE_UNIQUE, a, 0, 1, 6, MA_SNP, 1, NB, 1);
+      tick(2);
+      rsp_out(NX, 12'h1, `MHN_RSP_COMP, `MHN_ST_I, 7'd6);
+      snp_out(NB, 7'd6, `MHN_SNP_STASH_UNIQUE, a);
+      tick(2);
+      rsp_in(NB, 12'd6, `MHN_RSP_SNP_RESP, `MHN_ST_I, 3'b001, 12'h45);
+      tick(2);
+      ar(6'd1, a);
+      tick(3);
+      c_err = t_cyc + 1;
+      rdat(6'd1, r_line, 0, 2'b10, 2'b00);
+      cdata(NB, 12'h45, 7'd6, `MHN_ST_UC, r_line, 0, `MHN_ERR_DERR, whole ? `MHN_ERR_DERR : `MHN_ERR_OK);
+      rsp_in(NB, 12'd6, `MHN_RSP_COMP_ACK);
+      tick(4);
+      // AXI_RD_ERR names the stash's entry with X's opcode and TxnID
+      apb_rd(`MHN_REG_LOG_W0, {a[47:38], `MHN_OP_STASH_ONCE_UNIQUE, 7'd6, 1'b1, 2'd0, `MHN_FC_AXI_RD_ERR});
+      apb_rd(`MHN_REG_LOG_W1, {8'd0, 1'b0, 11'd0, 12'h1});
+      apb_rd(`MHN_REG_LOG_W2, a[37:6]);
+      apb_rd(`MHN_REG_LOG_W3, c_err + 2);
+      apb_wr(`MHN_REG_LOG_POP, 0);
+      apb_rd(`MHN_REG_LOG_STATUS, 0);
+      end_case();
+    endtask
+
     task automatic case_retry_credit();
       bit [47:0] a = line_addr(4);
       bit [511:0] d1 = pattern(41);
@@ -816,45 +854,46 @@ module mhn_ref_checker_selftest;
       end_case();
     endtask
 
-    // X's CleanShared arrives just before A's quarantine. Its lookup finds A
-    // quarantined and clears A's owner record, or it comes just before the
-    // quarantine lands and A's snoop is dropped unsent, which keeps the
-    // record (kept set). Either way line b is posted poisoned once.
-    task automatic case_owner_quarantined_before_lookup(bit kept);
-      bit [47:0] a = line_addr(55);
-      bit [47:0] b = line_addr(56);
-      int c_snp;
-      int c_lost;
-      if (kept)
-        begin_case("CleanShared looked up as its owner is quarantined, record kept: the next lookup finds the owner");
-      else begin_case("CleanShared arrives as its owner is quarantined: one OWNER_LOST, owner cleared");
-      read_miss(NA, 12'h1, `MHN_OP_READ_UNIQUE, a, 7'd1, 6'd1, pattern(551), `MHN_ST_UC);
-      read_miss(NA, 12'h2, `MHN_OP_READ_UNIQUE, b, 7'd2, 6'd2, pattern(561), `MHN_ST_UC);
+    // QUARANTINED OWNER SET-UP
+    // A owns lines a = line_addr(n) and b = line_addr(n + 1). B's ReadShared
+    // of a sends A a SnpSharedFwd that A never answers, and X's CleanShared
+    // of b arrives x_at cycles after that snoop. The next cycle carries D's
+    // ReadOnce of b (read_once set) or nothing. A's snoop timeout posts line
+    // a poisoned, and X's lookup then loses A's copy of b and posts it
+    // poisoned, ahead of X's Comp when post_first is set.
+    task automatic quarantined_owner_setup(int n, int x_at, bit read_once, bit post_first, output bit [47:0] a,
+                                           output bit [47:0] b, output int c_snp, output int c_lost);
+      a = line_addr(n);
+      b = line_addr(n + 1);
+      read_miss(NA, 12'h1, `MHN_OP_READ_UNIQUE, a, 7'd1, 6'd1, pattern(n * 10 + 1), `MHN_ST_UC);
+      read_miss(NA, 12'h2, `MHN_OP_READ_UNIQUE, b, 7'd2, 6'd2, pattern(n * 10 + 11), `MHN_ST_UC);
       req(NB, 12'h3, `MHN_OP_READ_SHARED, a, 1);
       tick(2);
       c_snp = t_cyc;
       snp_out(NA, 7'd3, `MHN_SNP_SHARED_FWD, a, NB, 12'h3);
-      while (t_cyc < c_snp + 96) tick();
+      while (t_cyc < c_snp + x_at) tick();
       req(NX, 12'h4, `MHN_OP_CLEAN_SHARED, b, 0);
-      tick(1);
+      if (read_once) req(ND, 12'h5, `MHN_OP_READ_ONCE, b, 0);
+      else tick(1);
 
       // A's timeout on line a
       axw(6'd3, a, '0, '1, 8'hFF);
       cdata(NB, 12'h3, 7'd3, `MHN_ST_SC, pattern(99), 8'hFF);
       rsp_in(NB, 12'd3, `MHN_RSP_COMP_ACK);
 
-      // X's lookup loses A's copy of line b and posts it poisoned. The kept
-      // case posts it ahead of X's Comp.
+      // X's lookup loses A's copy of line b
       c_lost = t_cyc;
-      if (kept) axw(6'd4, b, '0, '1, 8'hFF);
+      if (post_first) axw(6'd4, b, '0, '1, 8'hFF);
       rsp_out(NX, 12'h4, `MHN_RSP_COMP, `MHN_ST_I, 7'd4);
-      if (!kept) axw(6'd4, b, '0, '1, 8'hFF);
+      if (!post_first) axw(6'd4, b, '0, '1, 8'hFF);
       tick(2);
       bresp_in(6'd3);
       bresp_in(6'd4);
       tick(2);
+    endtask
 
-      // records: snoop timeout, owner lost, quarantine, owner lost
+    // Records of the set-up: snoop timeout, owner lost, quarantine, owner lost
+    task automatic quarantined_owner_records(bit [47:0] a, bit [47:0] b, int c_snp, int c_lost);
       apb_rd(`MHN_REG_LOG_W0, {a[47:38], `MHN_OP_READ_SHARED, 7'd3, 1'b1, 2'd0, `MHN_FC_SNP_TIMEOUT});
       apb_rd(`MHN_REG_LOG_W1, {8'd0, 1'b1, NA, 12'h3});
       apb_rd(`MHN_REG_LOG_W2, a[37:6]);
@@ -876,6 +915,23 @@ module mhn_ref_checker_selftest;
       apb_rd(`MHN_REG_LOG_W3, c_lost);
       apb_wr(`MHN_REG_LOG_POP, 0);
       apb_rd(`MHN_REG_LOG_STATUS, 0);
+    endtask
+
+    // X's CleanShared arrives just before A's quarantine. Its lookup finds A
+    // quarantined and clears A's owner record, or it comes just before the
+    // quarantine lands and A's snoop is dropped unsent, which keeps the
+    // record (kept set). Either way line b is posted poisoned once, and the
+    // kept case posts it ahead of X's Comp.
+    task automatic case_owner_quarantined_before_lookup(bit kept);
+      bit [47:0] a;
+      bit [47:0] b;
+      int c_snp;
+      int c_lost;
+      if (kept)
+        begin_case("CleanShared looked up as its owner is quarantined, record kept: the next lookup finds the owner");
+      else begin_case("CleanShared arrives as its owner is quarantined: one OWNER_LOST, owner cleared");
+      quarantined_owner_setup(55, 96, 0, kept, a, b, c_snp, c_lost);
+      quarantined_owner_records(a, b, c_snp, c_lost);
 
       if (!kept) begin
         // B reads line b from memory with no snoop, write or further record
@@ -922,36 +978,14 @@ module mhn_ref_checker_selftest;
     // once the poisoned write has its B response. With chased set, the
     // slice sends A a SnpOnceFwd for D first, which is flagged.
     task automatic case_owner_quarantined_chain(bit chased);
-      bit [47:0] a = line_addr(57);
-      bit [47:0] b = line_addr(58);
+      bit [47:0] a;
+      bit [47:0] b;
       int c_snp;
       int c_lost;
       if (chased)
         begin_case("ReadOnce behind a lookup that found its owner quarantined snoops that owner", "SNOOP_TARGET");
       else begin_case("ReadOnce behind a lookup that found its owner quarantined reads memory");
-      read_miss(NA, 12'h1, `MHN_OP_READ_UNIQUE, a, 7'd1, 6'd1, pattern(571), `MHN_ST_UC);
-      read_miss(NA, 12'h2, `MHN_OP_READ_UNIQUE, b, 7'd2, 6'd2, pattern(581), `MHN_ST_UC);
-      req(NB, 12'h3, `MHN_OP_READ_SHARED, a, 1);
-      tick(2);
-      c_snp = t_cyc;
-      snp_out(NA, 7'd3, `MHN_SNP_SHARED_FWD, a, NB, 12'h3);
-      while (t_cyc < c_snp + 95) tick();
-      req(NX, 12'h4, `MHN_OP_CLEAN_SHARED, b, 0);
-      req(ND, 12'h5, `MHN_OP_READ_ONCE, b, 0);
-
-      // A's timeout on line a
-      axw(6'd3, a, '0, '1, 8'hFF);
-      cdata(NB, 12'h3, 7'd3, `MHN_ST_SC, pattern(99), 8'hFF);
-      rsp_in(NB, 12'd3, `MHN_RSP_COMP_ACK);
-
-      // X's lookup loses A's copy of line b and posts it poisoned
-      c_lost = t_cyc;
-      rsp_out(NX, 12'h4, `MHN_RSP_COMP, `MHN_ST_I, 7'd4);
-      axw(6'd4, b, '0, '1, 8'hFF);
-      tick(2);
-      bresp_in(6'd3);
-      bresp_in(6'd4);
-      tick(2);
+      quarantined_owner_setup(57, 95, 1, 0, a, b, c_snp, c_lost);
 
       // D's lookup: memory read with no owner snoop
       if (chased) begin
@@ -963,29 +997,7 @@ module mhn_ref_checker_selftest;
       rdat(6'd5, '0, 8'hFF);
       cdata(ND, 12'h5, 7'd5, `MHN_ST_I, '0, 8'hFF);
       tick(4);
-
-      // records: snoop timeout, owner lost, quarantine, owner lost
-      apb_rd(`MHN_REG_LOG_W0, {a[47:38], `MHN_OP_READ_SHARED, 7'd3, 1'b1, 2'd0, `MHN_FC_SNP_TIMEOUT});
-      apb_rd(`MHN_REG_LOG_W1, {8'd0, 1'b1, NA, 12'h3});
-      apb_rd(`MHN_REG_LOG_W2, a[37:6]);
-      apb_rd(`MHN_REG_LOG_W3, c_snp + 97 + 2);
-      apb_wr(`MHN_REG_LOG_POP, 0);
-      apb_rd(`MHN_REG_LOG_W0, {a[47:38], `MHN_OP_READ_SHARED, 7'd3, 1'b1, 2'd0, `MHN_FC_OWNER_LOST});
-      apb_rd(`MHN_REG_LOG_W1, {8'd0, 1'b1, NA, 12'h3});
-      apb_rd(`MHN_REG_LOG_W2, a[37:6]);
-      apb_rd(`MHN_REG_LOG_W3, c_snp + 97 + 3);
-      apb_wr(`MHN_REG_LOG_POP, 0);
-      apb_rd(`MHN_REG_LOG_W0, {10'd0, 7'd0, 7'd0, 1'b0, 2'd0, `MHN_FC_QUARANTINE});
-      apb_rd(`MHN_REG_LOG_W1, {8'd0, 1'b1, NA, 12'h0});
-      apb_rd(`MHN_REG_LOG_W2, 0);
-      apb_rd(`MHN_REG_LOG_W3, c_snp + 97 + 3);
-      apb_wr(`MHN_REG_LOG_POP, 0);
-      apb_rd(`MHN_REG_LOG_W0, {b[47:38], `MHN_OP_CLEAN_SHARED, 7'd4, 1'b1, 2'd0, `MHN_FC_OWNER_LOST});
-      apb_rd(`MHN_REG_LOG_W1, {8'd0, 1'b1, NA, 12'h4});
-      apb_rd(`MHN_REG_LOG_W2, b[37:6]);
-      apb_rd(`MHN_REG_LOG_W3, c_lost);
-      apb_wr(`MHN_REG_LOG_POP, 0);
-      apb_rd(`MHN_REG_LOG_STATUS, 0);
+      quarantined_owner_records(a, b, c_snp, c_lost);
       end_case();
     endtask
 
@@ -2091,6 +2103,8 @@ module mhn_ref_checker_selftest;
       case_posted_forward();
       case_persist_and_clean();
       case_stash_pull();
+      stash_once_beat_err(0);
+      stash_once_beat_err(1);
       case_retry_credit();
       case_retry_maybe_bi();
       case_reject_log();
