@@ -10,12 +10,12 @@ export TMPDIR ?= /tmp
 	synth synth-single synth-split synth-split-unit synth-unit synth-count synth-generic clean
 
 # CONTINUOUS INTEGRATION
-# Lint, elaboration, the unit benches and the top-level build run side by
-# side, and the top-level tests start as soon as their build is done. Both
-# test steps run on the coverage build, so make coverage then merges their
-# counters without running them again. The proofs run after the tests,
-# alone, because each has a time limit. Each step prints its wall time, and
-# build/ci/times.txt keeps them.
+# Lint, elaboration, the unit benches, the model and testbench self-tests
+# and the top-level build run side by side, and the top-level tests start as
+# soon as their build is done. Both test steps run on the coverage build,
+# so make coverage then merges their counters without running them again.
+# The proofs run after the tests, alone, because each has a time limit.
+# Each step prints its wall time, and build/ci/times.txt keeps them.
 CI_DIR := $(BUILD)/ci
 
 ci:
@@ -26,10 +26,11 @@ ci:
 		return $$rc; }; \
 	total=$$(date +%s); \
 	run lint & lint_pid=$$!; run elab & elab_pid=$$!; run sim-build & build_pid=$$!; \
-	run test-unit & unit_pid=$$!; \
+	run test-unit & unit_pid=$$!; run model-selftest & model_pid=$$!; run test-tb & tb_pid=$$!; \
 	status=0; top=0; \
 	if wait $$build_pid; then top=1; run test-top || status=1; else status=1; fi; \
 	wait $$lint_pid || status=1; wait $$elab_pid || status=1; wait $$unit_pid || status=1; \
+	wait $$model_pid || status=1; wait $$tb_pid || status=1; \
 	if [ $$top -eq 1 ]; then run coverage COVERAGE_TESTS= || status=1; \
 	else status=1; echo "ci: coverage not run, because the top-level build failed" | tee -a $(CI_DIR)/times.txt; fi; \
 	run formal || status=1; \
@@ -56,6 +57,7 @@ elab:
 # SIMULATION
 include dv/sim.mk
 include dv/unit/unit.mk
+include dv/model/model.mk
 
 test: test-unit test-top
 

@@ -51,7 +51,9 @@ missing and runs `make ci`.
 | `make formal` | the SymbiYosys proofs of dv/formal at small sizes, one line each; an undecided or timed-out proof fails |
 | `make mutants` | the mutation table of dv/mutants, each deliberate test bug on its own copy |
 | `make mutant-proofs` | the sequential equivalence proofs (SymbiYosys) of the mutants recorded as equivalent by proof; `make mutants` runs them too |
-| `make ci` | lint, elab, test, coverage (on the counters of those test runs), formal and mutants, with each step's wall time; this is the test command |
+| `make model-selftest` | the reference model's self-test: legal and illegal port sequences played into the model, each case judged |
+| `make test-tb` | the testbench self-test (agents, memory and interconnect models) |
+| `make ci` | lint, elab, test, the two self-tests, coverage (on the counters of those test runs), formal and mutants, with each step's wall time; this is the test command |
 | `make model` | the Murphi models (outside CI) |
 | `make synth` | the OpenROAD flow on asap7 to synthesis through `make synth-split`, then static timing at the slow corner and `syn/report.sh` (outside CI; needs FLOW_HOME) |
 | `make synth-split [SYN_SPLIT_JOBS=n]` | the flow's synthesis of each large unit alone and of the slice with those units as black boxes, joined into one netlist and timed; results in build/syn_split (outside CI; needs FLOW_HOME) |
