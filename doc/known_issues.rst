@@ -181,7 +181,25 @@ Failing tests and missed targets
        worst paths run from the fill path's parked and waiting bits to
        ``db_at_bwr_ready``, ``db_at_brd_ready`` (100.5 ps) and
        ``db_brd_ready`` (137.4 ps). With ``UNIT_ABC=quick`` the same RTL
-       meets with 78.5 ps (65,624 cells). The paths
+       met with 78.5 ps (65,624 cells). On this version ``make synth-unit
+       UNIT=mhn_data_buffer UNIT_BLACKBOXES=mhn_db_row_bits UNIT_ABC=quick``
+       meets with only 2.8 ps (66,778 cells, ``u_fill.parked_reg`` to
+       ``db_at_bwr_ready``), and the full script was not run again.
+       ``make synth-unit UNIT=mhn_tracker_out UNIT_ABC=quick`` misses by
+       581.8 ps with 254 failing end points, all of them output ports
+       (39,069 cells). The worst path runs from ``valid_reg`` through the
+       data send pick to ``trk_ds_line``. Each output pick forms its
+       requests from the entry state in the same cycle, its 128-entry grant
+       is ready at about 1,870 ps, after the 1,750 ps at which the unit's
+       outputs are required, and the 128-to-1 selects of the entry fields
+       follow it. Every path into a flop of the unit meets, with at least
+       169.6 ps. Timed again on that netlist with the inputs that come from
+       flops of the other tracker units arriving at the clock edge (an
+       OpenSTA query, not a make target), 22 end points still fail, by up
+       to 516.3 ps (``response_paced`` to ``response_retry``), and the data
+       send, memory write and snoop outputs meet. A cut would register each
+       pick's grant, as the check pick does, and select the entry fields
+       from that grant in the next cycle. The paths
        across units are timed only in the whole-slice netlist (see timing
        at 400 MHz).
    * - cover point excluded
@@ -351,14 +369,6 @@ Failing tests and missed targets
        AXI reads of its line, the memory's view of them and the other
        requests open to the line, and ``+POOL_LINES`` changes the number of
        lines, which tells the two readings of the period apart.
-   * - ``checker_writeback_drop``
-     - The test does not reach its case. In 240 rounds of WriteBackFull whose
-       CopyBackWrData says I (sent with its byte enables set), no held first
-       beat's release waited for its bank or was cleared while valid, so
-       the dropped release that ``a_release_progress`` now allows within its
-       11-cycle window is not exercised by any test. The checker's other
-       half still fired on a planted starvation of releases (in a copy of
-       the RTL) in ``rand_io`` seed 1.
    * - message model
      - The message model is checked exhaustively at three requesters and
        one line, family by family. At two lines no family finishes within
@@ -1115,15 +1125,23 @@ Weaknesses
   sweep's poisoned write for the loss of the request that waits on the
   line. The new self-test case of the kept record has no release in it.
 * Since the check pick holds a read check that lost its cycle, the check
-  arbiter's advance depends on that cycle's L4 read decision. That path
-  has not been synthesized or timed.
+  arbiter's advance depends on that cycle's L4 read decision. In the
+  netlist of ``make synth-unit UNIT=mhn_tracker_out UNIT_ABC=quick`` that
+  path meets, with 580.8 ps from ``l4_trk_reg`` and 930.8 ps from
+  ``l4_go`` into the arbiter's mask, but the L4 inputs arrive there at 30%
+  of the period and the path across units has not been timed.
 * A write request whose owner's data is lost posts the poisoned line from
   its own buffer line. When R's data is already there, the poisoned write
   carries R's bytes under every poison bit, just ahead of R's own write, and
   memory ends with R's write over it. R's Comp and the release of the line
-  wait for the poisoned write's B. WriteNoSnp with a quarantined owner and
-  a pulled stash behind a lost owner are not tested, because the testbench
-  sends WriteNoSnp only to lines that are never snooped.
+  wait for the poisoned write's B. ``lost_owner_nosnp``,
+  ``lost_owner_nosnp_late`` and ``lost_owner_stash_pull`` test WriteNoSnp
+  and pulled WriteUnique*Stash offers behind a quarantined owner, with no
+  other traffic. A write data timeout there, a declined offer there and
+  StashOnce pulls behind a lost owner are not tested. Whether R's Comp may
+  leave before the poisoned write's B is not stated (the slice sends it
+  after), and the Stash table's "never written if pulled" is read as R's
+  line, not the poisoned line, which the slice writes.
 * In the chunk that a pulled WriteUniqueFullStash leaves unwritten after an
   owner's discard, the bytes R did not write are what the buffer line held
   before, under the poison bit, as in the plain WriteUniqueFull post.
@@ -1146,10 +1164,11 @@ Weaknesses
   of ``compack_forward_window`` case (c) did not run at seed 1. The CompAck
   wait after a forwarded answer starts when the answer's job completes,
   not at its port cycle.
-* The reference model gives a StashOnce pull's memory read the RespErr of
-  the whole line on both beats, while the slice sends it beat by beat as an
-  implicit read. No test has an error on one beat of such a read.
-  AXI_RD_ERR records put the data target in SRC_NID, which has no meaning
+* ``stashonce_pull_beat_err`` gives no EXOKAY beat, because the testbench
+  memory drives junk data on any RRESP other than OKAY. The OPCODE and
+  TXNID of a pull's AXI_RD_ERR follow the StashOnce request (R's opcode and
+  TxnID), which the specification does not set against the implicit read
+  with S as its requester. AXI_RD_ERR records put the data target in SRC_NID, which has no meaning
   with SRC_VALID 0.
 * A fault record of a class other than QUARANTINED that waits in the
   tracker's fault pick or a snoop engine's fault queue past a release is
@@ -1183,8 +1202,28 @@ Weaknesses
   error, check the overlap of a line's accesses only for accesses that
   start and end in different cycles, and check the lookup's OWNER_LOST only
   to come after R's REQ. Their seed changes nothing.
-* The timing of the tracker changes for the write order (the memory write
-  pick and the check stage), the per-beat RespErr limit in the data send
-  pick, the release window in ``mhn_err_count`` and the row-bit merge of a
-  parked fill beat has not been synthesized. The new per-entry request
-  tables of ``mhn_mi_read`` and ``mhn_mi_write`` add about 1,200 flops each.
+* The tracker's write order, the per-beat RespErr limit, the release window
+  of ``mhn_err_count`` and the row-bit merge of a parked fill beat were
+  timed unit by unit with ``make synth-unit`` (quick script except
+  ``mhn_err_count``). ``mhn_tracker_action`` meets with 825.8 ps (34,243
+  cells) and its write order flags with at least 1,178.3 ps.
+  ``mhn_err_count`` meets with 347.4 ps (25,439 cells) and the release
+  window's paths with at least 1,073.1 ps. ``mhn_db_row_bits`` meets with
+  189.4 ps (191,242 cells, ``dh_row`` to ``dh_owned``) and the merge over a
+  parked first beat's poison with at least 828.3 ps. ``mhn_tracker_wait``
+  meets with 540.7 ps and ``mhn_mi_read`` with 959.9 ps. In the
+  ``mhn_tracker_out`` netlist, which misses (see unit timing misses), the
+  per-beat RespErr limit adds about 19 ps to ``trk_ds_resp_err``. The paths
+  between the tracker's units (the memory write grant into
+  ``mhn_tracker_action``, ``check_pick_index`` through the record read) are
+  timed only in a whole-slice netlist, which has not been built with these
+  changes. The new per-entry request tables of ``mhn_mi_read`` and
+  ``mhn_mi_write`` add about 1,200 flops each.
+* ``checker_writeback_drop`` reaches the dropped release of
+  ``a_release_progress`` at one point of its grid (the ALU lead 6, the
+  request offset 4) on bank 0 only, with fixed delays, so both seeds give
+  the same counts and a pipeline change of a cycle may move the case out of
+  the sweep. The test then fails its reach check. The data buffer's unit
+  bench reaches the case on all four banks (two clear cycles each). The
+  buffer read hold and a queued clear (back-invalidation or sweep) are not
+  among the refusals and clears reached.
