@@ -182,12 +182,17 @@ module tb_data_buffer;
     repeat (n) @(negedge clk);
   endtask
 
-  task automatic alloc(input int line);
-    @(negedge clk);
+  // allocation pulse after delay more cycles
+  task automatic alloc_after(input int line, input int delay);
+    repeat (delay) @(negedge clk);
     trk_alloc_valid = 1;
     trk_alloc_trk   = 7'(line);
     @(negedge clk);
     trk_alloc_valid = 0;
+  endtask
+
+  task automatic alloc(input int line);
+    alloc_after(line, 1);
   endtask
 
   task automatic dat_in(input int line, input int beat, input logic [255:0] data,
@@ -520,11 +525,7 @@ module tb_data_buffer;
       begin
         @(negedge clk);
         while (!(db_din_valid && int'(din_txn) == line)) @(negedge clk);
-        repeat (delay) @(negedge clk);
-        trk_alloc_valid = 1;
-        trk_alloc_trk   = 7'(line);
-        @(negedge clk);
-        trk_alloc_valid = 0;
+        alloc_after(line, delay);
       end
     join
     tick(6);
@@ -561,11 +562,7 @@ module tb_data_buffer;
           @(negedge clk);
           #0.1;
         end
-        repeat (delay) @(negedge clk);
-        trk_alloc_valid = 1;
-        trk_alloc_trk   = 7'(line);
-        @(negedge clk);
-        trk_alloc_valid = 0;
+        alloc_after(line, delay);
       end
     join
     tick(6);
@@ -646,11 +643,7 @@ module tb_data_buffer;
             brd(read_line, held_beat, read, read_be, read_wait);
           end
           begin
-            repeat (delay) @(negedge clk);
-            trk_alloc_valid = 1;
-            trk_alloc_trk   = 7'(line);
-            @(negedge clk);
-            trk_alloc_valid = 0;
+            alloc_after(line, delay);
           end
         join_none
         @(negedge clk);
