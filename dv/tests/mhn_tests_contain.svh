@@ -36,15 +36,27 @@ function int fault_total(int cls, nid_t src);
   return n;
 endfunction
 
-task expect_class_count(int cls, int n, string what);
+task class_count_of(int cls, output int n);
   bit [31:0] w;
   apb_read(`MHN_REG_CLASS_COUNT + 12'(4 * cls), w);
+  n = w;
+endtask
+
+task node_faults_of(int slot, output int n);
+  bit [31:0] w;
+  apb_read(`MHN_REG_NODE_FAULTS + 12'(4 * slot), w);
+  n = w;
+endtask
+
+task expect_class_count(int cls, int n, string what);
+  int w;
+  class_count_of(cls, w);
   check(w == n, $sformatf("%s: CLASS_COUNT of %s is %0d (%0d)", what, fault_name(cls), n, w));
 endtask
 
 task expect_node_faults(int slot, int n, string what);
-  bit [31:0] w;
-  apb_read(`MHN_REG_NODE_FAULTS + 12'(4 * slot), w);
+  int w;
+  node_faults_of(slot, w);
   check(w == n, $sformatf("%s: NODE_FAULTS of slot %0d is %0d (%0d)", what, slot, n, w));
 endtask
 

@@ -49,7 +49,7 @@ task stash_beat_err_case(bit [6:0] op, bit held, bit [3:0] rresp);
   bit [1:0] beats = 0;
   int n = 0;
   bit got_snoop = 0;
-  bit [31:0] class_count;
+  int class_count;
   string row = "absent";
   string what;
 
@@ -66,7 +66,7 @@ task stash_beat_err_case(bit [6:0] op, bit held, bit [3:0] rresp);
   end
   drain_log();
   first = log_recs.size();
-  apb_read(`MHN_REG_CLASS_COUNT + 12'(4 * `MHN_FC_AXI_RD_ERR), class_count);
+  class_count_of(`MHN_FC_AXI_RD_ERR, class_count);
 
   env.mem.rd_pair_once[l] = rresp;
   env.agents[1].pull_policy = 1;

@@ -591,18 +591,6 @@ function void first_write_of(laddr_t l, int since, output int aw, output int b);
     end
 endfunction
 
-task class_count_of(int cls, output int n);
-  bit [31:0] w;
-  apb_read(`MHN_REG_CLASS_COUNT + 12'(4 * cls), w);
-  n = w;
-endtask
-
-task node_faults_of(int slot, output int n);
-  bit [31:0] w;
-  apb_read(`MHN_REG_NODE_FAULTS + 12'(4 * slot), w);
-  n = w;
-endtask
-
 // The one OWNER_LOST record of the owner names R's entry. Its lookup comes
 // after R's REQ and no later than the DBIDResp.
 task check_lost_record(int owner, mhn_txn tw, int req_port, int dbid_port, int lost0, int faults0, string what);
