@@ -1219,6 +1219,16 @@ Weaknesses
   timed only in a whole-slice netlist, which has not been built with these
   changes. The new per-entry request tables of ``mhn_mi_read`` and
   ``mhn_mi_write`` add about 1,200 flops each.
+* A failing top-level run ends with exit 0, because ``finish_test`` calls
+  ``$finish`` after its FAIL line. ``dv/tests/run_tests.sh``, the mutant
+  runner and the coverage merge each require the PASS line as well, so no
+  failure passes there, but a harness that read the exit code alone would
+  miss it.
+* ``mhn_err_count``, ``mhn_err_merge``, ``mhn_tracker_fault`` and a few
+  other units share a module-level loop integer among several always
+  blocks. Yosys warns of conflicting drivers on it in ``make synth-unit``.
+  No effect on function or timing was seen, but each block should own its
+  index.
 * ``checker_writeback_drop`` reaches the dropped release of
   ``a_release_progress`` at one point of its grid (the ALU lead 6, the
   request offset 4) on bank 0 only, with fixed delays, so both seeds give
