@@ -21,6 +21,15 @@ function void line_writes(laddr_t l, int since, ref mhn_axi_wr_rec found[$]);
       found.push_back(env.mem.wr_log[i]);
 endfunction
 
+// the same, each write put in the log
+function void logged_line_writes(laddr_t l, int since, ref mhn_axi_wr_rec found[$], input string what);
+  line_writes(l, since, found);
+  foreach (found[i])
+    mhn_log::info($sformatf("%s: AXI write %0d of line %011h AW %0d B %0d WSTRB %016h WUSER %02h", what, i, l,
+                            spec_cycle(found[i].aw_cycle), spec_cycle(found[i].b_cycle), found[i].strb,
+                            found[i].user));
+endfunction
+
 // Pairs of AXI accesses of a line outstanding together, from a cycle on. A
 // read is outstanding from its AR handshake to its RLAST handshake and a
 // write from its AW handshake to its B. An access that ends in the cycle
@@ -126,10 +135,7 @@ task check_write_after_loss(mhn_txn tw, line_t v, bemask_t be, int since, string
   mem_settle();
 
   // order and content of the writes at the AXI port
-  line_writes(l, since, w);
-  foreach (w[i])
-    mhn_log::info($sformatf("%s: AXI write %0d of line %011h AW %0d B %0d WSTRB %016h WUSER %02h", what, i, l,
-                            spec_cycle(w[i].aw_cycle), spec_cycle(w[i].b_cycle), w[i].strb, w[i].user));
+  logged_line_writes(l, since, w, what);
   // The poisoned line goes first. Collapse may cancel it into R's write,
   // which then strobes the whole line with the merged poison.
   check(w.size() == 1 || w.size() == 2,
@@ -591,6 +597,16 @@ function void first_write_of(laddr_t l, int since, output int aw, output int b);
     end
 endfunction
 
+// steps until the first write of the line has its AW, or its B with
+// want_b, or until last_cycle
+task wait_first_write(laddr_t l, int since, bit want_b, int last_cycle, output int aw, output int b);
+  first_write_of(l, since, aw, b);
+  while ((want_b ? b : aw) < 0 && mhn_log::cycle < last_cycle) begin
+    step(1);
+    first_write_of(l, since, aw, b);
+  end
+endtask
+
 // The one OWNER_LOST record of the owner names R's entry. Its lookup comes
 // after R's REQ and no later than the DBIDResp.
 task check_lost_record(int owner, mhn_txn tw, int req_port, int dbid_port, int lost0, int faults0, string what);
@@ -700,11 +716,7 @@ task lost_owner_nosnp_case(int owner, bit dirty, bit [6:0] op, bemask_t be, nosn
       env.mem.hold_aw = 0;
     end
     HOLD_B: begin
-      first_write_of(l, since, aw, b);
-      while (aw < 0 && mhn_log::cycle < tw.dbid_cycle + 48) begin
-        step(1);
-        first_write_of(l, since, aw, b);
-      end
+      wait_first_write(l, since, 0, tw.dbid_cycle + 48, aw, b);
       env.agents[16].hold_wdata = 0;
       while (count_port(1, CH_DAT, rn, `MHN_DAT_NON_COPY_BACK_WR_DATA, tw.dbid, since) < 2 && n < 100) begin
         step(1);
@@ -713,11 +725,7 @@ task lost_owner_nosnp_case(int owner, bit dirty, bit [6:0] op, bemask_t be, nosn
       env.mem.hold_b.delete(l);
     end
     HOLD_DATA: begin
-      first_write_of(l, since, aw, b);
-      while (b < 0 && mhn_log::cycle < tw.dbid_cycle + 48) begin
-        step(1);
-        first_write_of(l, since, aw, b);
-      end
+      wait_first_write(l, since, 1, tw.dbid_cycle + 48, aw, b);
       env.agents[16].hold_wdata = 0;
     end
     default: ;
@@ -731,10 +739,7 @@ task lost_owner_nosnp_case(int owner, bit dirty, bit [6:0] op, bemask_t be, nosn
   check_write_responses(tw, since, req_port, dbid_port, comp_port, data_first, data_last, what);
 
   // the poisoned line, then R's write after its B
-  line_writes(l, since, w);
-  foreach (w[i])
-    mhn_log::info($sformatf("%s: AXI write %0d of line %011h AW %0d B %0d WSTRB %016h WUSER %02h", what, i, l,
-                            spec_cycle(w[i].aw_cycle), spec_cycle(w[i].b_cycle), w[i].strb, w[i].user));
+  logged_line_writes(l, since, w, what);
   check(w.size() == 2, $sformatf("%s: two AXI writes of the line (%0d)", what, w.size()));
   if (w.size() >= 1)
     check(w[0].strb == '1 && w[0].user == '1,
@@ -944,11 +949,7 @@ task lost_owner_stash_case(int owner, bit dirty, bit [6:0] op, bemask_t be, bit 
   tw.wbe = be;
   wait_dbid(tw);
   if (late) begin
-    first_write_of(l, since, aw, b);
-    while (b < 0 && mhn_log::cycle < tw.dbid_cycle + 48) begin
-      step(1);
-      first_write_of(l, since, aw, b);
-    end
+    wait_first_write(l, since, 1, tw.dbid_cycle + 48, aw, b);
     check(b >= 0, $sformatf("%s: the poisoned write has its B before R's data is sent", what));
     env.agents[16].hold_wdata = 0;
   end
@@ -984,10 +985,7 @@ task lost_owner_stash_case(int owner, bit dirty, bit [6:0] op, bemask_t be, bit 
   // only the poisoned line reaches memory
   env.golden.make_unknown(l, 1);
   mem_settle();
-  line_writes(l, since, w);
-  foreach (w[i])
-    mhn_log::info($sformatf("%s: AXI write %0d of line %011h AW %0d B %0d WSTRB %016h WUSER %02h", what, i, l,
-                            spec_cycle(w[i].aw_cycle), spec_cycle(w[i].b_cycle), w[i].strb, w[i].user));
+  logged_line_writes(l, since, w, what);
   check(w.size() == 1, $sformatf("%s: one AXI write of the line before the writeback (%0d)", what, w.size()));
   if (w.size() >= 1)
     check(w[0].strb == '1 && w[0].user == '1,
