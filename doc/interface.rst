@@ -1589,33 +1589,35 @@ by the cycle the CompAck is valid at ``s_rsp_ack``:
 
 * from the cycle its CompAck or pull wait starts (see Timeouts), which is
   the cycle the last beat of the CompData or the dataless grant leaves the
-  slice, or the owner's SnpRespFwded or SnpRespDataFwded arrives;
+  slice, or the owner's SnpRespFwded or SnpRespDataFwded is in;
 * from the cycle a forwarding snoop of the transaction is valid at
-  ``m_snp`` until the owner's answer is in, because the owner may already
-  have sent the data target its CompData.
+  ``m_snp`` to the cycle the owner's answer is in, both included, because
+  the owner may already have sent the data target its CompData.
+
+An answer is in in the cycle its RSP flit is valid at ``s_rsp_snp``, or its
+last data beat is valid at ``s_dat``, whatever the slice then does with it.
+The owner's answer is the first answer of the node that was sent the
+forwarding snoop. For a forwarding snoop that times out, the second phase
+ends in the cycle before its expiry cycle (see Timeouts).
 
 Every other CompAck to the transaction is UNEXP_RSP and is dropped. This
-covers a CompAck that arrives while a read waits for a non-forwarding snoop
-(an untrusted owner, or sharers), for memory or for a posted line, while a
-dataless request waits for its snoops, and a stashee's CompAck before its
-CompData. The transaction goes on as if the CompAck had not been sent. Its
-grant is sent, its wait starts when the grant leaves, and it ends with the
-real CompAck or with COMPACK_TIMEOUT (PULL_TIMEOUT for a stashee). A
-request without ExpCompAck accepts no CompAck.
+covers a CompAck valid after the cycle in which the owner's answer without
+forwarding is in, one that arrives while a read waits for a non-forwarding
+snoop (an untrusted owner, or sharers), for memory or for a posted line,
+while a dataless request waits for its snoops, and a stashee's CompAck
+before its CompData. The transaction goes on as if the CompAck had not been
+sent. Its grant is sent, its wait starts when the grant leaves, and it ends
+with the real CompAck or with COMPACK_TIMEOUT (PULL_TIMEOUT for a stashee).
+A request without ExpCompAck accepts no CompAck.
 
 After a CompAck accepted while a forwarding snoop is open, the slice sends
-the data target nothing more, also when the owner then answers without
-forwarding or times out. For a snoop that times out, the phase ends in its
-expiry cycle (see Timeouts), so a CompAck valid in that cycle or later is
-UNEXP_RSP. The slice takes an answer some cycles after it is in, and the
-memory read for a plain answer from the owner is made only after the answer
-is taken (see Filter state and terms). A CompAck valid in the cycle the
-owner's answer without forwarding is in or later may therefore go either
-way until the cycle the memory read of the line is accepted on AR or the
-first beat of the grant leaves the slice, whichever comes first. It is
-accepted as one that came before the answer, and the slice then sends the
-data target nothing more, or it is UNEXP_RSP and the grant follows as
-above. From that cycle on, a CompAck before the grant is UNEXP_RSP.
+the data target nothing more, whatever the owner answers. When the owner's
+answer is then within its set but without forwarding, the data target has
+acknowledged data that the owner did not send. The slice logs UNEXP_RSP for
+that CompAck when it has checked the answer, with SRC_NID the data target,
+TXNID and TRK the entry's index and OPCODE CompAck. An owner's answer
+outside its set or a snoop timeout is logged as DIRTY_CLAIM or SNP_TIMEOUT
+as usual, with no UNEXP_RSP.
 
 Snoop answers
 -------------
@@ -2280,7 +2282,7 @@ T cycles that starts in cycle *s* is met by a flit valid at the port in cycle
      - the last write beat (or WriteDataCancel beat) is in
    * - COMPACK_TIMEOUT
      - the last beat of the CompData (or the dataless grant) leaves the
-       slice, or the owner's SnpRespFwded or SnpRespDataFwded arrives
+       slice, or the owner's SnpRespFwded or SnpRespDataFwded is in
      - the CompAck is in
    * - PULL_TIMEOUT
      - the last beat of the CompData to the stashee leaves the slice
