@@ -1555,7 +1555,9 @@ merged outcome decides the rest:
      - line data from the newest whole posted line or memory
    * - the owner timed out, or its answer was outside its set
      - the line is posted with every poison bit set (OWNER_LOST), and that
-       poisoned line is the line data
+       poisoned line is the line data, except for MakeUnique and
+       MakeInvalid, which discard the owner's data: nothing is posted and
+       no OWNER_LOST is logged
    * - a non-owner timed out, or its answer was outside its set
      - taken as I without data
    * - the stashee asked for data
@@ -2488,7 +2490,10 @@ it completes with OK.
   owner snoop timeout, an owner answer outside its set, a quarantined owner
   found by a lookup or by the release sweep, and a write data timeout on a
   copy-back from the owner. The poisoned line is posted to memory and is the
-  line data of the transaction that found the loss.
+  line data of the transaction that found the loss. The owner snoop timeout
+  and the owner answer outside its set are the exception for MakeUnique and
+  MakeInvalid, which discard the owner's data: nothing is posted and no
+  OWNER_LOST is logged.
 * A WriteUniqueFull that discarded an owner's data and then gets an
   incomplete line poisons the chunks not fully written. A stash pull whose
   make-whole read fails poisons the chunks that needed memory bytes.
