@@ -28,12 +28,12 @@ ci:
 	run lint & lint_pid=$$!; run elab & elab_pid=$$!; run sim-build & build_pid=$$!; \
 	run test-unit & unit_pid=$$!; run model-selftest & model_pid=$$!; run test-tb & tb_pid=$$!; \
 	status=0; top=0; \
-	if wait $$build_pid; then top=1; run test-top || status=1; else status=1; fi; \
+	if wait $$build_pid; then top=1; run formal & formal_pid=$$!; run test-top || status=1; \
+	else status=1; run formal & formal_pid=$$!; fi; \
 	wait $$lint_pid || status=1; wait $$elab_pid || status=1; wait $$unit_pid || status=1; \
-	wait $$model_pid || status=1; wait $$tb_pid || status=1; \
+	wait $$model_pid || status=1; wait $$tb_pid || status=1; wait $$formal_pid || status=1; \
 	if [ $$top -eq 1 ]; then run coverage COVERAGE_TESTS= || status=1; \
 	else status=1; echo "ci: coverage not run, because the top-level build failed" | tee -a $(CI_DIR)/times.txt; fi; \
-	run formal || status=1; \
 	checks=$$status; \
 	if [ $$checks -eq 0 ]; then run mutants || status=1; \
 	else echo "ci: mutants not run, because lint, elab, a test or a proof failed" | tee -a $(CI_DIR)/times.txt; fi; \
