@@ -1237,3 +1237,17 @@ Weaknesses
   bench reaches the case on all four banks (two clear cycles each). The
   buffer read hold and a queued clear (back-invalidation or sweep) are not
   among the refusals and clears reached.
+* ``rand_faults`` seed 13 failed on the reference model. A ReadShared
+  whose lookup found the line's owner quarantined (by a credit timeout some
+  150 cycles earlier) read the line from memory for its OWNER_LOST write,
+  and the test popped the OWNER_LOST record 48 cycles before that write
+  reached AW. The model takes such a read as a fill read and plans the
+  request only at the write, so it held the record as a
+  back-invalidation's, which no victim write then met, and the lookup's own
+  fault found no record. The slice was right, since the specification
+  bounds the record only by the 64 cycles of Logging and does not order it
+  with the write. The lookup's fault now takes a held record that names its
+  line, opcode and TxnID. A held record with REPEAT above 0 may stand for a
+  victim or a lookup of any line of its node, so which write met which
+  merged fault is not checked. A model reset now drops held records, as it
+  drops predicted faults. ``make model-selftest`` has a case for each rule.

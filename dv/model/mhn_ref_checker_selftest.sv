@@ -1001,6 +1001,101 @@ module mhn_ref_checker_selftest;
       end_case();
     endtask
 
+    // A owns lines a and b and is quarantined by its snoop timeout on a. B's
+    // ReadShared of b then finds A quarantined, and the slice reads b from
+    // memory for the poisoned write. The OWNER_LOST record of B's lookup,
+    // naming TxnID rec_txn, is read from the log before that write shows.
+    task automatic lookup_record_setup(bit [11:0] rec_txn, output bit [47:0] b, output bit [511:0] mem_b);
+      bit [47:0] a = line_addr(74);
+      int c_snp;
+      int c_lost;
+      b = line_addr(75);
+      mem_b = pattern(751);
+      read_miss(NA, 12'h1, `MHN_OP_READ_UNIQUE, a, 7'd1, 6'd1, pattern(741), `MHN_ST_UC);
+      read_miss(NA, 12'h2, `MHN_OP_READ_UNIQUE, b, 7'd2, 6'd2, mem_b, `MHN_ST_UC);
+
+      // A never answers its snoop of line a
+      req(NB, 12'h3, `MHN_OP_READ_SHARED, a, 1);
+      tick(2);
+      c_snp = t_cyc;
+      snp_out(NA, 7'd3, `MHN_SNP_SHARED_FWD, a, NB, 12'h3);
+      while (t_cyc < c_snp + 96 + 3) tick();
+      axw(6'd3, a, '0, '1, 8'hFF);
+      cdata(NB, 12'h3, 7'd3, `MHN_ST_SC, pattern(99), 8'hFF);
+      rsp_in(NB, 12'd3, `MHN_RSP_COMP_ACK);
+      tick(2);
+      bresp_in(6'd3);
+      tick(2);
+      apb_rd(`MHN_REG_LOG_W0, {a[47:38], `MHN_OP_READ_SHARED, 7'd3, 1'b1, 2'd0, `MHN_FC_SNP_TIMEOUT});
+      apb_rd(`MHN_REG_LOG_W1, {8'd0, 1'b1, NA, 12'h3});
+      apb_rd(`MHN_REG_LOG_W2, a[37:6]);
+      apb_rd(`MHN_REG_LOG_W3, c_snp + 97 + 2);
+      apb_wr(`MHN_REG_LOG_POP, 0);
+      apb_rd(`MHN_REG_LOG_W0, {a[47:38], `MHN_OP_READ_SHARED, 7'd3, 1'b1, 2'd0, `MHN_FC_OWNER_LOST});
+      apb_rd(`MHN_REG_LOG_W1, {8'd0, 1'b1, NA, 12'h3});
+      apb_rd(`MHN_REG_LOG_W2, a[37:6]);
+      apb_rd(`MHN_REG_LOG_W3, c_snp + 97 + 3);
+      apb_wr(`MHN_REG_LOG_POP, 0);
+      apb_rd(`MHN_REG_LOG_W0, {10'd0, 7'd0, 7'd0, 1'b0, 2'd0, `MHN_FC_QUARANTINE});
+      apb_rd(`MHN_REG_LOG_W1, {8'd0, 1'b1, NA, 12'h0});
+      apb_rd(`MHN_REG_LOG_W2, 0);
+      apb_rd(`MHN_REG_LOG_W3, c_snp + 97 + 3);
+      apb_wr(`MHN_REG_LOG_POP, 0);
+      apb_rd(`MHN_REG_LOG_STATUS, 0);
+
+      // B's lookup of b: the read for the poisoned write, then its record
+      req(NB, 12'h4, `MHN_OP_READ_SHARED, b, 1);
+      c_lost = t_cyc + 3;
+      tick(2);
+      ar(6'd4, b);
+      tick(6);
+      apb_rd(`MHN_REG_LOG_W0, {b[47:38], `MHN_OP_READ_SHARED, 7'd4, 1'b1, 2'd0, `MHN_FC_OWNER_LOST});
+      apb_rd(`MHN_REG_LOG_W1, {8'd0, 1'b1, NA, rec_txn});
+      apb_rd(`MHN_REG_LOG_W2, b[37:6]);
+      apb_rd(`MHN_REG_LOG_W3, c_lost);
+      apb_wr(`MHN_REG_LOG_POP, 0);
+      apb_rd(`MHN_REG_LOG_STATUS, 0);
+    endtask
+
+    // The set-up above, then the poisoned write of b and B's CompData. With
+    // wrong_txn set the record names a TxnID that B's request does not have,
+    // so neither the lookup nor a victim write accounts for it, which the end
+    // checks flag.
+    task automatic lookup_record_before_write(bit wrong_txn);
+      bit [47:0] b;
+      bit [511:0] mem_b;
+      if (wrong_txn) begin_case("OWNER_LOST read before the poisoned write names another TxnID", "LOG");
+      else begin_case("OWNER_LOST of a lookup read from the log before its poisoned write");
+      lookup_record_setup(wrong_txn ? 12'h9 : 12'h4, b, mem_b);
+      tick(10);
+      rdat(6'd4, mem_b);
+      tick(2);
+      axw(6'd5, b, mem_b, '1, 8'hFF);
+      tick(3);
+      bresp_in(6'd5);
+      tick(1);
+      cdata(NB, 12'h4, 7'd4, `MHN_ST_UC, mem_b, 8'hFF);
+      tick(2);
+      rsp_in(NB, {5'd0, 7'd4}, `MHN_RSP_COMP_ACK);
+      tick(4);
+      apb_rd(`MHN_REG_LOG_STATUS, 0);
+      if (wrong_txn) chk.end_checks();
+      end_case();
+    endtask
+
+    // A reset in place of the poisoned write: the held record goes with the
+    // slice state, and a read after the reset finds nothing owed
+    task automatic case_lookup_record_reset();
+      bit [47:0] b;
+      bit [511:0] mem_b;
+      begin_case("OWNER_LOST read before its poisoned write, then a reset");
+      lookup_record_setup(12'h4, b, mem_b);
+      tick(10);
+      reset_slice();
+      read_miss(NB, 12'h5, `MHN_OP_READ_SHARED, b, 7'd5, 6'd5, mem_b, `MHN_ST_UC);
+      end_case();
+    endtask
+
     task automatic case_romi_discard();
       bit [47:0] a = line_addr(7);
       bit [511:0] d1 = pattern(71);
@@ -2115,6 +2210,9 @@ module mhn_ref_checker_selftest;
       case_owner_quarantined_before_lookup(1);
       case_owner_quarantined_chain(0);
       case_owner_quarantined_chain(1);
+      lookup_record_before_write(0);
+      lookup_record_before_write(1);
+      case_lookup_record_reset();
       case_romi_discard();
       case_dirty_claim_copyback();
       case_wu_full_stash_pull();

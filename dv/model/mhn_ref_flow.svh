@@ -351,6 +351,7 @@ function automatic void plan(rm_txn t);
         f.window = cyc - t.c_req + LOG_WINDOW;
         f.c_fault = t.c_req;
       end
+      if (!t.bi) void'(take_early_lookup(f));
     end
     t.reread_ok = 1;
     L.own_v = 0;
@@ -358,11 +359,13 @@ function automatic void plan(rm_txn t);
   end else if (L.own_v && quar_at_l4(L.own)) begin
     if (!releasing[L.own]) begin
       rm_fault f = entry_fault(`MHN_FC_OWNER_LOST, nt_nid[L.own], 1, t, "lookup found a quarantined owner");
-      // the lookup ran at some cycle since the request arrived
+      // the lookup ran at some cycle since the request arrived, and its
+      // record may already have been read
       if (!t.bi && t.c_req < cyc) begin
         f.window = cyc - t.c_req + LOG_WINDOW;
         f.c_fault = t.c_req;
       end
+      if (!t.bi) void'(take_early_lookup(f));
     end
     lose_line(L, "quarantined owner");
     if (t.bi) L.wq[$].owner_id = t.id;

@@ -926,6 +926,9 @@ package mhn_ref_pkg;
     rm_nid_t     nid;
     int unsigned rc;
     int          left;  // faults of the record still to be shown
+    int          trk;  // entry, opcode and TxnID the record names
+    bit [6:0]    op;
+    rm_txn_t     txn;
   endclass
 
   // THE MODEL

@@ -466,7 +466,7 @@ function automatic void log_pop();
     take_repeats(repeat_n, cls, nid, srcv, rc);
     return;
   end
-  if (early_victim(cls, chan, trkv, line, nid, srcv, rc, repeat_n)) return;
+  if (early_victim(cls, chan, trkv, trk_i, op, line, txn, nid, srcv, rc, repeat_n)) return;
   log_unpredicted++;
   fail("LOG", $sformatf(
        "record %s channel %0d src %0h/%0d TxnID %0h opcode %0h trk %0d/%0d line %h cycle %0d matches no predicted fault%s",
@@ -571,6 +571,12 @@ endfunction
 // each fault it stands for must then be met by such a write within
 // LIFE_MAX cycles of the record, since the back-invalidation retires
 // within LIFE_MAX of its lookup.
+//
+// A request whose lookup finds the owner quarantined can leave the same
+// trace. The slice may read the line from memory for the poisoned write,
+// which the model takes as a fill read, so the model plans the request
+// only at that write, and the record can be read first. The lookup's own
+// fault then takes the held record when its fields match.
 
 function automatic bit owns_quarantined(rm_nid_t nid);
   int s = slot_of(nid);
@@ -579,8 +585,8 @@ function automatic bit owns_quarantined(rm_nid_t nid);
   return 0;
 endfunction
 
-function automatic bit early_victim(int cls, int chan, bit trkv, rm_line_t line, rm_nid_t nid, bit srcv,
-                                    int unsigned rc, int repeat_n);
+function automatic bit early_victim(int cls, int chan, bit trkv, int trk_i, bit [6:0] op, rm_line_t line,
+                                    rm_txn_t txn, rm_nid_t nid, bit srcv, int unsigned rc, int repeat_n);
   rm_early_lost e;
   rm_line L;
   if (cls != `MHN_FC_OWNER_LOST || chan != 0 || !trkv || !srcv || !lines.exists(line)) return 0;
@@ -592,6 +598,9 @@ function automatic bit early_victim(int cls, int chan, bit trkv, rm_line_t line,
   e.nid = nid;
   e.rc = rc;
   e.left = repeat_n + 1;
+  e.trk = trk_i;
+  e.op = op;
+  e.txn = txn;
   early_lost.push_back(e);
   if (trace) $display("mhn_ref %0d holds OWNER_LOST record of %0h for line %h (CYCLE %0d, REPEAT %0d)", cyc, nid,
                       line, rc, repeat_n);
@@ -615,6 +624,33 @@ function automatic bit take_early_victim(rm_line_t line, rm_nid_t nid);
   if (early_lost[pick].line_open && early_lost[pick].line == line) early_lost[pick].line_open = 0;
   early_lost[pick].left--;
   if (early_lost[pick].left == 0) early_lost.delete(pick);
+  return 1;
+endfunction
+
+// Takes the held record that the OWNER_LOST fault f of a lookup stands for:
+// the record of its own line first, else one with faults merged into it
+function automatic bit take_early_lookup(rm_fault f);
+  int pick = -1;
+  bit named = 0;
+  foreach (early_lost[i]) begin
+    rm_early_lost e = early_lost[i];
+    string d;
+    if (e.nid != f.nid) continue;
+    if (e.line_open && rec_match(f, `MHN_FC_OWNER_LOST, 0, 1, e.trk, e.op, e.line, e.txn, e.nid, 1, e.rc, d)) begin
+      pick = i;
+      named = 1;
+      break;
+    end
+    if (pick < 0 && e.left > int'(e.line_open) && e.rc >= f.c_fault && e.rc <= f.c_fault + f.window) pick = i;
+  end
+  if (pick < 0) return 0;
+  if (trace) $display("mhn_ref %0d OWNER_LOST of %0h for line %h takes the record held since CYCLE %0d", cyc, f.nid,
+                      f.addr[47:6], early_lost[pick].rc);
+  if (named) early_lost[pick].line_open = 0;
+  early_lost[pick].left--;
+  if (early_lost[pick].left == 0) early_lost.delete(pick);
+  f.matched = 1;
+  f.matched_fc = `MHN_FC_OWNER_LOST;
   return 1;
 endfunction
 

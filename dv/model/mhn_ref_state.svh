@@ -406,8 +406,10 @@ function automatic void model_reset();
   pin_rel_line.delete();
   pin_rel_until.delete();
   slot_rel_until.delete();
-  // the log and its counters are slice state
+  // the log and its counters are slice state, and so are the writes a
+  // record read early still waits for
   faults.delete();
+  early_lost.delete();
   for (int s = 0; s < 32; s++) begin
     nt_nid[s] = '0;
     nt_valid[s] = 0;
