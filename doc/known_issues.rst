@@ -1251,3 +1251,14 @@ Weaknesses
   victim or a lookup of any line of its node, so which write met which
   merged fault is not checked. A model reset now drops held records, as it
   drops predicted faults. ``make model-selftest`` has a case for each rule.
+* ``life_credit_hog`` seed 6 failed because the test waited a fixed 20,000
+  cycles after its stream for the grants owed to node 5. At that seed 123 of
+  node 5's 128 RetryAcks were still without a grant at cycle 9,438, after
+  the stream. Its credited ReadOnces share one line, and each snoops the line's
+  recorded owner (whose answers the test delays by 91 cycles) and reads
+  memory, so the slice granted one every 152 cycles, and the last grant
+  came 21,461 cycles after node 5's last RetryAck, within the bound of
+  Wait for a grant. The test now waits until every RetryAck has its grant
+  and fails when no grant comes for G cycles while one is owed. The wait
+  has no limit of its own beyond that, so a slice that grants just within G
+  each time would hold the run until the cycle watchdog.

@@ -838,6 +838,23 @@ function void give_up(int slot, mhn_txn t);
   if (a.caching && a.lines.exists(t.line) && a.lines[t.line].busy == t) a.lines[t.line].busy = null;
 endfunction
 
+// RetryAcks without their grant yet, summed over every slot but one, and
+// the grants sent to those slots, from a cycle on
+function int owed_grants(int except, int since, output int granted);
+  int owed = 0;
+  granted = 0;
+  foreach (env.port_log[i]) begin
+    port_rec_t r = env.port_log[i];
+    if (r.cycle < since || r.to_home || r.ch != CH_RSP || r.tgt == cfg.slot_nid[except]) continue;
+    if (r.opcode == `MHN_RSP_RETRY_ACK) owed++;
+    if (r.opcode == `MHN_RSP_PCRD_GRANT) begin
+      owed--;
+      granted++;
+    end
+  end
+  return owed;
+endfunction
+
 // RetryAcks of a slot without the grant owed to them within the bound
 // A RetryAck that leaves its slot owed k credits is followed by the slot's
 // k-th grant within k x G. Grants answer RetryAcks in order, so the j-th
@@ -996,12 +1013,33 @@ task test_life_credit_hog();
     impatient_retried++;
   end
 
-  // node 5's owed grants arrive
-  for (int n = 0; n < 20000; n += 100) begin
+  // owed grants arrive
+  // Node 5's credited ReadOnces meet on one line, so the slice grants them
+  // about one per life of such a read, and the grants owed at the end of
+  // the stream can take longer than any fixed drain. The wait ends when
+  // every RetryAck of every node but node 4 has its grant, and fails when
+  // no grant comes for G cycles while one is owed.
+  begin
+    longint bound = env.grant_bound(1);
+    int granted;
+    int owed = owed_grants(hog, start, granted);
+    int seen = granted;
+    int mark = mhn_log::cycle;
+    while (owed != 0 || (expiry >= 0 && mhn_log::cycle <= expiry + 200)) begin
+      if (mhn_log::cycle - mark > bound) begin
+        mhn_log::error($sformatf("no PCrdGrant for %0d cycles while %0d grants are owed (G %0d)",
+                                 mhn_log::cycle - mark, owed, bound));
+        break;
+      end
+      step(100);
+      owed = owed_grants(hog, start, granted);
+      if (granted != seen) begin
+        seen = granted;
+        mark = mhn_log::cycle;
+      end
+    end
     grants[impatient] = count_port(0, CH_RSP, cfg.slot_nid[impatient], `MHN_RSP_PCRD_GRANT, -1, start);
     acks[impatient] = count_port(0, CH_RSP, cfg.slot_nid[impatient], `MHN_RSP_RETRY_ACK, -1, start);
-    if (grants[impatient] == acks[impatient] && expiry >= 0 && mhn_log::cycle > expiry + 200) break;
-    step(100);
   end
   // a grant seen at the port still crosses the interconnect to node 5
   for (int n = 0; n < 200 && (impatient_spent < grants[impatient] || env.agents[impatient].pcrd[0] > 0);
