@@ -315,11 +315,20 @@ function automatic void axi_w(bit [255:0] data, bit [31:0] strb, bit last, bit [
 endfunction
 
 // Newest version not yet written that an AXI write carries
+// Bytes a write that carries version i may strobe: its own, and those of
+// the older versions not yet written, which collapse may merge into it
+function automatic rm_mask_t strb_bound(rm_line L, int i);
+  rm_mask_t m = L.wq[i].strb_max;
+  for (int j = 0; j < i; j++) if (!L.wq[j].covered) m |= L.wq[j].strb_max;
+  return m;
+endfunction
+
 function automatic rm_wver owed_version(rm_line L, rm_axw w, rm_chunk_t full);
   for (int i = L.wq.size() - 1; i >= 0; i--) begin
     rm_wver v = L.wq[i];
     if (v.covered) continue;
     if ((w.strb & v.need) != v.need) continue;
+    if ((w.strb & ~strb_bound(L, i)) != 0) continue;
     if (!v.any_data && rm_diff(w.d, v.d, w.strb & v.k) != 0) continue;
     if (((w.p ^ v.p[7:0]) & full & v.p[15:8]) != 0) continue;
     if (v.rewrite && w.strb != '1) continue;

@@ -1090,6 +1090,42 @@ module mhn_ref_checker_selftest;
       end_case();
     endtask
 
+    // D pulls X's WriteUniquePtlStash of bytes 0 to 7 and 16 to 31, and a
+    // stray CompAck quarantines D while the make-whole read is out. The read
+    // fails on beat 0 and the pull's second lookup refuses the pull, so the
+    // line is posted as the plain WriteUniquePtl, with X's bytes strobed. With
+    // whole set the slice writes the whole line instead, every chunk X did
+    // not write poisoned, which is flagged.
+    task automatic pull_refused_post(bit whole);
+      bit [47:0] a = line_addr(72);
+      bit [511:0] d1 = pattern(721);
+      bit [511:0] junk = pattern(729);
+      bit [63:0] be = 64'h0000_0000_FFFF_00FF;
+      bit [511:0] merged;
+      for (int i = 0; i < 64; i++) merged[i*8+:8] = be[i] ? d1[i*8+:8] : junk[i*8+:8];
+      if (whole) begin_case("refused pull after a failed make-whole read writes the whole line", "MEMORY_WRITE");
+      else begin_case("refused pull after a failed make-whole read posts X's bytes as the plain WriteUniquePtl");
+      apb_wr(`MHN_REG_QUAR_THRESHOLD, 1);
+      req(NX, 12'h1, `MHN_OP_WRITE_UNIQUE_PTL_STASH, a, 0, 1, 6, MA_SNP, 1, ND, 1);
+      tick(2);
+      rsp_out(NX, 12'h1, `MHN_RSP_DBID_RESP, 0, 7'd4);
+      snp_out(ND, 7'd4, `MHN_SNP_UNIQUE_STASH, a);
+      rsp_in(ND, 12'd4, `MHN_RSP_SNP_RESP, `MHN_ST_I, 3'b001, 12'h44);
+      dat_in(NX, 7'd4, `MHN_DAT_NON_COPY_BACK_WR_DATA, d1, 0, be);
+      ar(6'd1, a);
+      rsp_in(ND, 12'hF30, `MHN_RSP_COMP_ACK);
+      tick(70);
+      rdat(6'd1, junk, 0, 2'b10, 2'b00);
+      tick(3);
+      rsp_out(NX, 12'h1, `MHN_RSP_COMP, `MHN_ST_I, 7'd4);
+      rsp_out(ND, 12'h44, `MHN_RSP_COMP, `MHN_ST_I, 7'd4, `MHN_ERR_NDERR);
+      if (whole) axw(6'd0, a, merged, '1, 8'hF2);
+      else axw(6'd0, a, d1, be);
+      tick(3);
+      bresp_in(6'd0);
+      end_case();
+    endtask
+
     task automatic case_write_data_timeout();
       bit [47:0] a = line_addr(10);
       int c;
@@ -2119,6 +2155,8 @@ module mhn_ref_checker_selftest;
       case_dirty_claim_copyback();
       case_wu_full_stash_pull();
       case_pull_quarantine_race();
+      pull_refused_post(0);
+      pull_refused_post(1);
       case_write_data_timeout();
       case_back_invalidation();
       case_bi_before_cmo();

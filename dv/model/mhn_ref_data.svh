@@ -167,13 +167,21 @@ function automatic rm_mask_t wu_post_known(rm_txn t);
   return k;
 endfunction
 
+// A declined or refused offer is posted as the plain WriteUnique, so its
+// write strobes only R's bytes, snoop data and lost chunks. Memory bytes
+// that a make-whole read brought are never written.
+function automatic void post_offer(rm_txn t, rm_line L);
+  rm_wver v = post_line(t, L, t.wu_d, wu_post_known(t), t.wu_p, t.wu_need, 1);
+  if (v != null) v.strb_max = t.wu_own | t.wu_need;
+  t.wu_posted = 1;
+endfunction
+
 // Offer of a WriteUnique*Stash: post on decline, pull once whole
 function automatic void wu_stash_step(rm_txn t);
   rm_line L = get_line(t.line);
   if (!t.wu_ready || t.wu_posted) return;
   if (t.declined) begin
-    void'(post_line(t, L, t.wu_d, wu_post_known(t), t.wu_p, t.wu_need, 1));
-    t.wu_posted = 1;
+    post_offer(t, L);
     return;
   end
   if (t.pulled && t.child == null) begin
@@ -186,8 +194,7 @@ function automatic void wu_stash_step(rm_txn t);
       // the second lookup finds the stashee quarantined: declined offer
       refuse_pull(t);
       t.declined = 1;
-      void'(post_line(t, L, t.wu_d, wu_post_known(t), t.wu_p, t.wu_need, 1));
-      t.wu_posted = 1;
+      post_offer(t, L);
       return;
     end
     if (t.mem_err) begin

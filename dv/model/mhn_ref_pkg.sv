@@ -638,6 +638,7 @@ package mhn_ref_pkg;
     rm_mask_t          k;  // bytes whose value is known
     rm_pois_t          p;
     rm_mask_t          need;  // bytes this version must write
+    rm_mask_t          strb_max = '1;  // bytes its AXI write may strobe
     bit                any_data;  // poison rewrite, data bytes free
     bit                covered;  // an AXI write carried it
     bit                b_done;  // that write has its B response
