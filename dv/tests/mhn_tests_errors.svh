@@ -9,6 +9,8 @@ function void configure_test(string name);
   super.configure_test(name);
   // slot 2 is untrusted, so its ReadShared leaves the line SC with no owner
   if (name == "stashonce_pull_beat_err") cfg.untrusted = 32'h0000_0004;
+  // each case quarantines a stashee of its own
+  if (name == "pull_refused_after_failed_read") cfg.n_cache = 16;
 endfunction
 
 function string rresp_name(bit [1:0] rresp);
@@ -185,10 +187,216 @@ task test_stashonce_pull_beat_err();
   check_memory();
 endtask
 
+// PULL REFUSED AT ITS SECOND LOOKUP
+// Slot 16 offers a line absent from the filter to a stashee, which pulls
+// it, and R's data follows at once. The make-whole read answers 150 cycles
+// after its AR, with SLVERR on beat err_beat (none when -1), and one stray
+// CompAck quarantines the stashee while that read is out. The pull's second
+// lookup then finds the stashee quarantined, so the offer is posted as the
+// plain WriteUniquePtl would post it. Memory holds its own bytes and
+// poison, chunks 1, 3, 4 and 6 poisoned, so the test sees whether they
+// survive where R enabled nothing.
+function mhn_axi_rd_rec first_read_of(laddr_t l, int since);
+  foreach (env.mem.rd_log[i])
+    if (env.mem.rd_log[i].addr[47:6] == l && env.mem.rd_log[i].accept_cycle >= since) return env.mem.rd_log[i];
+  return null;
+endfunction
+
+task pull_refused_case(int stashee, bemask_t be, int err_beat, string what);
+  poison_t mem_poison = 8'b0101_1010;
+  mhn_txn tw;
+  mhn_txn t;
+  mhn_req_opts o;
+  mhn_axi_wr_rec w[$];
+  mhn_axi_rd_rec rd;
+  log_rec_t axi_recs[$];
+  rsp_t comps[$];
+  laddr_t l = fresh_line();
+  line_t old = env.rng.line();
+  line_t v = env.rng.line();
+  line_t expect_line = merge_bytes(old, v, be);
+  poison_t expect_pz = mem_poison & ~full_chunks(be);
+  nid_t sn = cfg.slot_nid[stashee];
+  txn_t stray = 12'hF30;
+  bit [31:0] threshold;
+  int saved_lat = cfg.rd_lat;
+  int since;
+  int first;
+  int pull;
+  int ack_port;
+  int req_port;
+  int dbid_port;
+  int comp_port;
+  int data_first;
+  int data_last;
+  int pull_comp;
+  int reads = 0;
+  int others = 0;
+  int rd_errs0;
+  int unexp0;
+  int n = 0;
+
+  // memory's own line
+  env.mem.write_line(l, old, '1, mem_poison);
+  check(mem_line(l) == old && env.mem.read_poison(l) == mem_poison,
+        $sformatf("stimulus: %s: memory seeded with poison %02h", what, mem_poison));
+  drain_log();
+  first = log_recs.size();
+  class_count_of(`MHN_FC_AXI_RD_ERR, rd_errs0);
+  class_count_of(`MHN_FC_UNEXP_RSP, unexp0);
+  apb_read(`MHN_REG_QUAR_THRESHOLD, threshold);
+  apb_write(`MHN_REG_QUAR_THRESHOLD, 1);
+
+  // the offer, its DataPull, R's data and the make-whole read
+  if (err_beat >= 0) begin
+    env.mem.rd_err_once[l] = 2'b10;
+    env.mem.rd_err_beats_once[l] = 2'b01 << err_beat;
+  end
+  cfg.rd_lat = 150;
+  env.agents[stashee].pull_policy = 1;
+  o = opts();
+  o.stash_slot = stashee;
+  o.has_data = 1;
+  o.data = v;
+  o.be = be;
+  since = mhn_log::cycle;
+  tw = env.agents[16].issue(`MHN_OP_WRITE_UNIQUE_PTL_STASH, pa_of(l), o);
+  while ((pull_txn_of(stashee, l) < 0 || !tw.data_sent || first_read_of(l, since) == null) && n < 2000) begin
+    step(1);
+    n++;
+  end
+  cfg.rd_lat = saved_lat;
+  pull = pull_txn_of(stashee, l);
+  rd = first_read_of(l, since);
+  check(pull >= 0, $sformatf("%s: the stashee pulled the line", what));
+  check(tw.data_sent, $sformatf("stimulus: %s: R sent its data", what));
+  check(rd != null, $sformatf("%s: the make-whole read is on AXI", what));
+  if (rd == null) return;
+
+  // one stray CompAck quarantines the stashee while the read is out
+  env.leave_checks(env.agents[stashee]);
+  env.agents[stashee].faults_total++;
+  send_rsp_now(stashee, `MHN_RSP_COMP_ACK, stray);
+  wait_quarantined(stashee);
+  check(rd.last_cycle < 0 && rd.beat_cycle[0] < 0,
+        $sformatf("stimulus: %s: the stashee shows in QUAR_STATUS before the make-whole read returns", what));
+  apb_write(`MHN_REG_QUAR_THRESHOLD, threshold);
+  wait_done(tw, 3000);
+  mem_settle();
+  ack_port = port_cycle_of(1, CH_RSP, sn, `MHN_RSP_COMP_ACK, stray, since);
+
+  // the stash snoop and the one memory read
+  expect_snoops(stashee, `MHN_SNP_UNIQUE_STASH, l, since, 1, what);
+  check(any_snoops(l, since) == 1, $sformatf("%s: the stash snoop is the only snoop of the line (%0d)", what,
+                                             any_snoops(l, since)));
+  foreach (env.mem.rd_log[i]) if (env.mem.rd_log[i].addr[47:6] == l && env.mem.rd_log[i].accept_cycle >= since) reads++;
+  check(reads == 1, $sformatf("%s: one memory read of the line (%0d)", what, reads));
+  check(rd.resp == (err_beat >= 0 ? 2'b10 : 2'b00), $sformatf("stimulus: %s: the read got RRESP %b", what, rd.resp));
+
+  // the stashee gets one Comp NDERR with the DBID of its answer
+  check(rsp_to_node(sn, `MHN_RSP_COMP, pull, since, comps) == 1,
+        $sformatf("%s: one Comp to the stashee for its pull (%0d)", what, comps.size()));
+  foreach (comps[i])
+    check(comps[i].resperr == `MHN_ERR_NDERR, $sformatf("%s: the stashee's Comp RespErr %0d (expected NDERR)", what,
+                                                        comps[i].resperr));
+  check(count_port(0, CH_RSP, sn, -1, -1, since) == 1 && count_port(0, CH_DAT, sn, -1, -1, since) == 0 &&
+        count_port(0, CH_SNP, sn, -1, -1, since) == 1,
+        $sformatf("%s: the stashee gets its stash snoop and the Comp only (RSP %0d, DAT %0d, SNP %0d)", what,
+                  count_port(0, CH_RSP, sn, -1, -1, since), count_port(0, CH_DAT, sn, -1, -1, since),
+                  count_port(0, CH_SNP, sn, -1, -1, since)));
+  pull_comp = port_cycle_of(0, CH_RSP, sn, `MHN_RSP_COMP, pull, since);
+  check(pull_comp > rd.last_cycle, $sformatf("%s: the stashee's Comp in cycle %0d after the read's RLAST in %0d", what,
+                                             spec_cycle(pull_comp), spec_cycle(rd.last_cycle)));
+
+  // R's responses carry nothing of the read, and its Comp follows the post
+  check_write_responses(tw, since, req_port, dbid_port, comp_port, data_first, data_last, what);
+  check(comp_port > rd.last_cycle, $sformatf("%s: R's Comp in cycle %0d after the read's RLAST in %0d", what,
+                                             spec_cycle(comp_port), spec_cycle(rd.last_cycle)));
+
+  // the post of the plain WriteUniquePtl: R's enables, R's poison
+  logged_line_writes(l, since, w, what);
+  check(w.size() == 1, $sformatf("%s: one AXI write of the line (%0d)", what, w.size()));
+  foreach (w[i])
+    for (int b = 0; b < 2; b++) begin
+      bit [3:0] whole = full_chunks(be) >> (4 * b);
+      check(w[i].strb[32*b+:32] == be[32*b+:32],
+            $sformatf("%s: beat %0d WSTRB %08h (R's enables %08h)", what, b, w[i].strb[32*b+:32], be[32*b+:32]));
+      check((w[i].user[4*b+:4] & whole) == 0,
+            $sformatf("%s: beat %0d WUSER %h, clear on the chunks R wrote whole (%h)", what, b, w[i].user[4*b+:4],
+                      whole));
+    end
+  if (w.size() != 0) check(same_bytes(w[0].data, v, be), $sformatf("%s: the write carries R's bytes", what));
+  check(line_overlaps(l, since, what) == 0, $sformatf("%s: no two AXI accesses of the line outstanding together",
+                                                      what));
+
+  // memory and a later read: memory's bytes and poison where R wrote none
+  check(mem_line(l) == expect_line, $sformatf("%s: memory holds R's bytes over its own", what));
+  check(env.mem.read_poison(l) == expect_pz, $sformatf("%s: memory poison %02h (expected %02h)", what,
+                                                       env.mem.read_poison(l), expect_pz));
+  // The golden line keeps one poison flag per version, so a partial write
+  // over memory's poisoned chunks is legal poison here, checked exactly below.
+  t = env.agents[17].issue(`MHN_OP_READ_ONCE, pa_of(l));
+  t.poison_expected = 1;
+  wait_done(t);
+  check(t.done && t.rresperr == `MHN_ERR_OK && t.rsrc == cfg.home_nid,
+        $sformatf("%s: ReadOnce gets CompData OK from the home (RespErr %0d)", what, t.rresperr));
+  check(t.rdata == expect_line, $sformatf("%s: ReadOnce returns memory's bytes and R's", what));
+  check(t.rpoison == expect_pz, $sformatf("%s: ReadOnce poison %02h (expected %02h)", what, t.rpoison, expect_pz));
+
+  // records: the stray CompAck, the quarantine, and the read's error
+  step(100);
+  drain_log();
+  expect_record(`MHN_FC_UNEXP_RSP, sn, ack_port, what);
+  expect_entry_records(`MHN_FC_UNEXP_RSP, sn, 0, `MHN_RSP_COMP_ACK, stray, l, ack_port, 0, what);
+  expect_record(`MHN_FC_QUARANTINE, sn, ack_port, what);
+  for (int k = first; k < log_recs.size(); k++)
+    if (log_recs[k].cls == `MHN_FC_AXI_RD_ERR) axi_recs.push_back(log_recs[k]);
+    else if (!(log_recs[k].cls inside {`MHN_FC_UNEXP_RSP, `MHN_FC_QUARANTINE})) begin
+      others++;
+      mhn_log::info($sformatf("%s: unexpected %s record", what, fault_name(log_recs[k].cls)));
+    end
+  check(others == 0, $sformatf("%s: no record of another class (%0d)", what, others));
+  check(axi_recs.size() == (err_beat >= 0), $sformatf("%s: %0d AXI_RD_ERR records (expected %0d)", what,
+                                                      axi_recs.size(), err_beat >= 0));
+  foreach (axi_recs[k])
+    check_axi_record({what, ": AXI_RD_ERR"}, axi_recs[k], `MHN_FC_AXI_RD_ERR, int'(tw.dbid),
+                     `MHN_OP_WRITE_UNIQUE_PTL_STASH, tw.txnid, l, rd.beat_cycle[0], rd.last_cycle);
+  expect_class_count(`MHN_FC_AXI_RD_ERR, rd_errs0 + (err_beat >= 0), what);
+  expect_class_count(`MHN_FC_UNEXP_RSP, unexp0 + 1, what);
+  expect_node_faults(stashee, 1, what);
+  env.agents[stashee].reset();
+  env.golden.make_unknown(l, 1);
+endtask
+
+// The enables 0x00000000FFFF00FF shifted by 0 to 3 bytes leave chunks
+// unwritten on both beats. The partial pattern writes chunks 1, 2 and 6 in
+// part, over poisoned and clean memory chunks.
+task test_pull_refused_after_failed_read();
+  bemask_t base = 64'h0000_0000_FFFF_00FF;
+  bemask_t ptl = byte_range_mask(0, 8) | byte_range_mask(12, 2) | byte_range_mask(20, 2) | byte_range_mask(32, 8) |
+      byte_range_mask(50, 3);
+  int stashee = 3;
+  bring_up();
+  env.keep_port_log = 1;
+  for (int k = 0; k < 4; k++)
+    for (int b = 0; b < 2; b++) begin
+      bemask_t be = base << (8 * k);
+      pull_refused_case(stashee, be, b, $sformatf("enables %016h, SLVERR on beat %0d", be, b));
+      stashee++;
+    end
+  pull_refused_case(stashee, base, -1, $sformatf("enables %016h, good read", base));
+  pull_refused_case(stashee + 1, ptl, -1, $sformatf("enables %016h, good read", ptl));
+  pull_refused_case(stashee + 2, ptl, 0, $sformatf("enables %016h, SLVERR on beat 0", ptl));
+  pull_refused_case(stashee + 3, ptl, 1, $sformatf("enables %016h, SLVERR on beat 1", ptl));
+  drain();
+  check_memory();
+endtask
+
 // DISPATCH
 task run_test(string name);
   case (name)
     "stashonce_pull_beat_err": test_stashonce_pull_beat_err();
+    "pull_refused_after_failed_read": test_pull_refused_after_failed_read();
     default: super.run_test(name);
   endcase
 endtask

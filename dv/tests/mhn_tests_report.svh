@@ -464,21 +464,23 @@ function void expect_axi_record(string what, int first, int cls, int trk, int op
   log_rec_t found[$];
   for (int k = first; k < log_recs.size(); k++) found.push_back(log_recs[k]);
   check(found.size() == 1, $sformatf("%s: one record (%0d)", what, found.size()));
-  foreach (found[k]) begin
-    log_rec_t r = found[k];
-    check(r.cls == cls, $sformatf("%s: CLASS %s (%s)", what, fault_name(cls), fault_name(r.cls)));
-    check(!r.src_valid, $sformatf("%s: SRC_VALID 0 for an AXI fault (%0d)", what, r.src_valid));
-    check(r.chan == 0, $sformatf("%s: reserved bits 6:5 read 0 (%0d)", what, r.chan));
-    check(r.trk_valid && r.trk == trk, $sformatf("%s: TRK_VALID 1 and TRK %0d (%0d, %0d)", what, trk, r.trk_valid,
-                                                 r.trk));
-    check(r.opcode == opcode, $sformatf("%s: OPCODE %02h (%02h)", what, opcode, r.opcode));
-    check(r.txn == txn, $sformatf("%s: TXNID %03h (%03h)", what, txn, r.txn));
-    check(r.addr == pa_of(l), $sformatf("%s: LINE %012h (%012h)", what, pa_of(l), r.addr));
-    check(r.repeats == 0, $sformatf("%s: REPEAT 0 (%0d)", what, r.repeats));
-    check(r.cyc >= spec_cycle(from) && r.cyc <= spec_cycle(to) + 64,
-          $sformatf("%s: CYCLE %0d within 64 cycles of the response in cycles %0d to %0d", what, r.cyc,
-                    spec_cycle(from), spec_cycle(to)));
-  end
+  foreach (found[k]) check_axi_record(what, found[k], cls, trk, opcode, txn, l, from, to);
+endfunction
+
+function void check_axi_record(string what, log_rec_t r, int cls, int trk, int opcode, int txn, laddr_t l, int from,
+                               int to);
+  check(r.cls == cls, $sformatf("%s: CLASS %s (%s)", what, fault_name(cls), fault_name(r.cls)));
+  check(!r.src_valid, $sformatf("%s: SRC_VALID 0 for an AXI fault (%0d)", what, r.src_valid));
+  check(r.chan == 0, $sformatf("%s: reserved bits 6:5 read 0 (%0d)", what, r.chan));
+  check(r.trk_valid && r.trk == trk, $sformatf("%s: TRK_VALID 1 and TRK %0d (%0d, %0d)", what, trk, r.trk_valid,
+                                               r.trk));
+  check(r.opcode == opcode, $sformatf("%s: OPCODE %02h (%02h)", what, opcode, r.opcode));
+  check(r.txn == txn, $sformatf("%s: TXNID %03h (%03h)", what, txn, r.txn));
+  check(r.addr == pa_of(l), $sformatf("%s: LINE %012h (%012h)", what, pa_of(l), r.addr));
+  check(r.repeats == 0, $sformatf("%s: REPEAT 0 (%0d)", what, r.repeats));
+  check(r.cyc >= spec_cycle(from) && r.cyc <= spec_cycle(to) + 64,
+        $sformatf("%s: CYCLE %0d within 64 cycles of the response in cycles %0d to %0d", what, r.cyc,
+                  spec_cycle(from), spec_cycle(to)));
 endfunction
 
 task axi_read_case(int slot, bit [6:0] op, int txn);
