@@ -665,7 +665,8 @@ module mhn_tracker (
   // A stash that takes a victim's way frees it; the engine writes nothing then.
   assign trk_atomic_lines     = is_atomic_reg;
   assign trk_poison_read_lines = memory_read_for_poison_reg;
-  assign trk_pull_lines       = pulled_write_reg;
+  // the read or copy that makes a pulled write's line whole for its stashee
+  assign trk_pull_lines       = pulled_write_reg & ~pull_filled_reg & ~memory_read_for_poison_reg;
   assign trk_upd_valid        = pe_upd_valid | stash_victim_clear;
   assign trk_upd_line_valid   = pe_upd_valid & pe_upd_line_valid;
   assign trk_upd_presence     = pe_upd_valid ? pe_upd_presence : {`MHN_CSLOT_N{1'b0}};
