@@ -38,6 +38,7 @@ module mhn_data_buffer (
     input  wire [            `MHN_TRK_W-1:0] trk_clear_trk,
     input  wire [            `MHN_TRK_N-1:0] trk_pu_lines,
     input  wire [            `MHN_TRK_N-1:0] trk_cp_stale_lines,
+    input  wire [            `MHN_TRK_N-1:0] trk_pull_lines,
     // data sends
     input  wire                              trk_ds_valid,
     input  wire [            `MHN_TRK_W-1:0] trk_ds_trk,
@@ -252,6 +253,7 @@ module mhn_data_buffer (
   wire [BANK_W-1:0] fs_bank;
   wire [`MHN_DATA_W-1:0] fs_data;
   wire [`MHN_POISON_W-1:0] fs_poison;
+  wire fs_pull;
   wire [`MHN_BE_W-1:0] fs_old;
   wire [`MHN_BE_W-1:0] fill_mask;
   wire fill_use;
@@ -305,6 +307,7 @@ module mhn_data_buffer (
       .fs_bank             (fs_bank),
       .fs_data             (fs_data),
       .fs_poison           (fs_poison),
+      .fs_pull             (fs_pull),
       .fill_mask           (fill_mask),
       .fill_use            (fill_use),
       .fill_to_bank        (fill_to_bank),
@@ -524,11 +527,13 @@ module mhn_data_buffer (
       .line_clear        (line_clear),
       .trk_pu_lines      (trk_pu_lines),
       .trk_cp_stale_lines(trk_cp_stale_lines),
+      .trk_pull_lines    (trk_pull_lines),
       .fill_use          (fill_use),
       .fill_to_store     (fill_to_store),
       .fs_row            (fs_row),
       .fill_mask         (fill_mask),
       .fs_poison         (fs_poison),
+      .fs_pull           (fs_pull),
       .fill_first        (fill_first),
       .first_keep        (first_keep),
       .first_row         (first_row),

@@ -29,6 +29,7 @@ module mhn_db_fill (
     output wire [              1:0] fs_bank,
     output wire [  `MHN_DATA_W-1:0] fs_data,
     output wire [`MHN_POISON_W-1:0] fs_poison,
+    output wire                     fs_pull,
     output wire [    `MHN_BE_W-1:0] fill_mask,
     output wire                     fill_use,
     output wire                     fill_to_bank,
@@ -207,6 +208,7 @@ module mhn_db_fill (
   assign fs_valid  = fs_valid_reg;
   assign fs_data   = fs_data_reg;
   assign fs_poison = fs_poison_reg | fs_fail_poison;
+  assign fs_pull   = fs_pull_reg;
   assign parked    = parked_reg;
 
 endmodule

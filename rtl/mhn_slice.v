@@ -1079,6 +1079,7 @@ module mhn_slice (
       .trk_cp_src       (trk_cp_src),
       .trk_cp_dst       (trk_cp_dst),
       .trk_cp_stale_lines(trk_cp_stale_lines),
+      .trk_pull_lines   (trk_pull_lines),
       .db_cp_ready      (db_cp_ready),
       .db_cp_done_valid (db_cp_done_valid),
       .db_cp_done_trk   (db_cp_done_trk),

@@ -234,6 +234,18 @@ module mhn_data_buffer_sva (
   a_send_has_beats :
   assert property (@(posedge clk) disable iff (!rst_n) trk_ds_valid |-> trk_ds_beats != 2'b00);
 
+  // PULL FILLS
+  // A row marked as holding a parked pull fill is parked, and a row that a
+  // pull fill made whole is never parked again.
+  wire [255:0] pull_parked = u_row_bits.pull_parked_reg;
+  wire [255:0] pull_whole = u_row_bits.pull_whole_reg;
+
+  a_pull_parked_in_store :
+  assert property (@(posedge clk) disable iff (!rst_n) (pull_parked & ~parked) == '0);
+
+  a_pull_whole_not_parked :
+  assert property (@(posedge clk) disable iff (!rst_n) (pull_whole & parked) == '0);
+
 endmodule
 
 module mhn_db_din_queue_sva (
@@ -533,10 +545,21 @@ module mhn_db_row_bits_sva (
     input logic                     clk,
     input logic                     rst_n,
     input logic [   `MHN_TRK_N-1:0] line_clear,
-    input logic [    `MHN_BE_W-1:0] valid_reg     [0:2*`MHN_TRK_N-1],
-    input logic [`MHN_POISON_W-1:0] poison_reg    [0:2*`MHN_TRK_N-1],
-    input logic [`MHN_POISON_W-1:0] own_chunks_reg[0:2*`MHN_TRK_N-1],
-    input logic [ 2*`MHN_TRK_N-1:0] owned_reg
+    input logic                     fill_use,
+    input logic [     `MHN_TRK_W:0] fs_row,
+    input logic                     fs_pull,
+    input logic                     store_merge,
+    input logic                     store_pick_pull,
+    input logic [              3:0] port_valid,
+    input logic [              3:0] port_copy,
+    input logic [              3:0] port_pull,
+    input logic [    `MHN_BE_W-1:0] valid_reg      [0:2*`MHN_TRK_N-1],
+    input logic [`MHN_POISON_W-1:0] poison_reg     [0:2*`MHN_TRK_N-1],
+    input logic [`MHN_POISON_W-1:0] post_poison_reg[0:2*`MHN_TRK_N-1],
+    input logic [`MHN_POISON_W-1:0] own_chunks_reg [0:2*`MHN_TRK_N-1],
+    input logic [ 2*`MHN_TRK_N-1:0] owned_reg,
+    input logic [ 2*`MHN_TRK_N-1:0] pull_whole_reg,
+    input logic [ 2*`MHN_TRK_N-1:0] pull_parked_reg
 );
 
   // LINE CLEARS
@@ -553,7 +576,8 @@ module mhn_db_row_bits_sva (
     cleared_left = 1'b0;
     for (int r = 0; r < 2 * `MHN_TRK_N; r++) begin
       if (cleared_reg[r/2] && (valid_reg[r] != '0 || poison_reg[r] != '0 || owned_reg[r] ||
-                               own_chunks_reg[r] != '1)) begin
+                               own_chunks_reg[r] != '1 || post_poison_reg[r] != '0 ||
+                               pull_whole_reg[r] || pull_parked_reg[r])) begin
         cleared_left = 1'b1;
       end
     end
@@ -561,6 +585,52 @@ module mhn_db_row_bits_sva (
 
   a_clear_wins :
   assert property (@(posedge clk) disable iff (!rst_n) !cleared_left);
+
+  // PULL FILLS
+  // A row no pull fill has written posts the poison it sends.
+  logic post_split;
+
+  always_comb begin
+    post_split = 1'b0;
+    for (int r = 0; r < 2 * `MHN_TRK_N; r++) begin
+      if (!pull_whole_reg[r] && !pull_parked_reg[r] && post_poison_reg[r] != poison_reg[r]) begin
+        post_split = 1'b1;
+      end
+    end
+  end
+
+  a_post_poison_mirrors :
+  assert property (@(posedge clk) disable iff (!rst_n) !post_split);
+
+  // A pull fill in its stage leaves the written bytes and the posted poison
+  // of its row as they were.
+  logic                     pull_fill_prev;
+  logic [     `MHN_TRK_W:0] pull_row_prev;
+  logic [    `MHN_BE_W-1:0] pull_valid_prev;
+  logic [`MHN_POISON_W-1:0] pull_post_prev;
+
+  always_ff @(posedge clk) begin
+    pull_fill_prev  <= rst_n && fill_use && fs_pull && !line_clear[fs_row[`MHN_TRK_W:1]];
+    pull_row_prev   <= fs_row;
+    pull_valid_prev <= valid_reg[fs_row];
+    pull_post_prev  <= post_poison_reg[fs_row];
+  end
+
+  a_pull_fill_keeps_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pull_fill_prev |-> valid_reg[pull_row_prev] == pull_valid_prev &&
+      post_poison_reg[pull_row_prev] == pull_post_prev);
+
+  // A merge or copy that marks a row whole is a merge of a parked pull fill or a pull copy.
+  a_pull_port_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (port_valid & port_pull & ~port_copy) == '0 || (store_merge && store_pick_pull));
+
+  c_pull_merge :
+  cover property (@(posedge clk) disable iff (!rst_n) store_merge && store_pick_pull);
+
+  c_pull_copy :
+  cover property (@(posedge clk) disable iff (!rst_n) (port_valid & port_pull & port_copy) != '0);
 
 endmodule
 

@@ -65,6 +65,20 @@ module tb_data_buffer;
   logic                              at_bwr_beat = 0;
   logic [           `MHN_DATA_W-1:0] at_bwr_data = 0;
   logic [             `MHN_BE_W-1:0] at_bwr_be = 0;
+  logic                              m_dat_lcrdv = 0;
+  logic [            `MHN_TRK_N-1:0] trk_pu_lines = '0;
+  logic [            `MHN_TRK_N-1:0] trk_cp_stale_lines = '0;
+  logic [            `MHN_TRK_N-1:0] trk_pull_lines = '0;
+  logic                              trk_ds_valid = 0;
+  logic [            `MHN_TRK_W-1:0] trk_ds_line = 0;
+  logic                              db_ds_done_valid;
+  logic [            `MHN_TRK_W-1:0] db_ds_done_trk;
+  logic                              trk_cp_valid = 0;
+  logic [            `MHN_TRK_W-1:0] trk_cp_src = 0;
+  logic [            `MHN_TRK_W-1:0] trk_cp_dst = 0;
+  logic                              db_cp_ready;
+  logic                              db_cp_done_valid;
+  logic [            `MHN_TRK_W-1:0] db_cp_done_trk;
 
   initial begin
     er_node_nid[0+:`MHN_NID_W] = WRITER;
@@ -84,7 +98,7 @@ module tb_data_buffer;
       .s_dat_lcrdv       (s_dat_lcrdv),
       .m_dat_flitv       (m_dat_flitv),
       .m_dat_flit        (m_dat_flit),
-      .m_dat_lcrdv       (1'b0),
+      .m_dat_lcrdv       (m_dat_lcrdv),
       .db_din_head       (),
       .db_din_valid      (db_din_valid),
       .db_din_flit       (db_din_flit),
@@ -100,19 +114,20 @@ module tb_data_buffer;
       .trk_alloc_trk     (trk_alloc_trk),
       .trk_clear_valid   (1'b0),
       .trk_clear_trk     ('0),
-      .trk_pu_lines      ('0),
-      .trk_cp_stale_lines('0),
-      .trk_ds_valid      (1'b0),
-      .trk_ds_trk        ('0),
-      .trk_ds_line       ('0),
-      .trk_ds_beats      ('0),
-      .trk_ds_tgt        ('0),
-      .trk_ds_txn        ('0),
-      .trk_ds_opcode     ('0),
+      .trk_pu_lines      (trk_pu_lines),
+      .trk_cp_stale_lines(trk_cp_stale_lines),
+      .trk_pull_lines    (trk_pull_lines),
+      .trk_ds_valid      (trk_ds_valid),
+      .trk_ds_trk        (trk_ds_line),
+      .trk_ds_line       (trk_ds_line),
+      .trk_ds_beats      (2'b11),
+      .trk_ds_tgt        (WRITER),
+      .trk_ds_txn        (12'(trk_ds_line)),
+      .trk_ds_opcode     (`MHN_DAT_COMP_DATA),
       .trk_ds_resp       ('0),
       .trk_ds_resp_err   ('0),
-      .db_ds_done_valid  (),
-      .db_ds_done_trk    (),
+      .db_ds_done_valid  (db_ds_done_valid),
+      .db_ds_done_trk    (db_ds_done_trk),
       .mi_ct_valid       (1'b0),
       .mi_ct_flit        ('0),
       .db_ct_ready       (),
@@ -147,12 +162,12 @@ module tb_data_buffer;
       .at_bwr_beat       (at_bwr_beat),
       .at_bwr_data       (at_bwr_data),
       .at_bwr_be         (at_bwr_be),
-      .trk_cp_valid      (1'b0),
-      .trk_cp_src        ('0),
-      .trk_cp_dst        ('0),
-      .db_cp_ready       (),
-      .db_cp_done_valid  (),
-      .db_cp_done_trk    (),
+      .trk_cp_valid      (trk_cp_valid),
+      .trk_cp_src        (trk_cp_src),
+      .trk_cp_dst        (trk_cp_dst),
+      .db_cp_ready       (db_cp_ready),
+      .db_cp_done_valid  (db_cp_done_valid),
+      .db_cp_done_trk    (db_cp_done_trk),
       .db_cp_done_src    (),
       .db_flt_valid      (),
       .db_flt            ()
@@ -177,6 +192,28 @@ module tb_data_buffer;
   int dat_in_credits = 0;
   always @(posedge clk) if (s_dat_lcrdv) dat_in_credits++;
 
+  // DAT OUT RECEIVER
+  // Gives every credit after reset and one back for each flit, and keeps each beat sent by
+  // line (the TxnID) and DataID.
+  int out_credits_owed = `MHN_OUT_CRD_MAX;
+  logic [255:0] sent_data[int];
+  logic [3:0] sent_poison[int];
+  always @(posedge clk) begin
+    if (rst_n && m_dat_flitv) begin
+      sent_data[2*int'(m_dat_flit[`MHN_DAT_TXN])+int'(m_dat_flit[`MHN_DAT_DATAID])] =
+          m_dat_flit[`MHN_DAT_DATA];
+      sent_poison[2*int'(m_dat_flit[`MHN_DAT_TXN])+int'(m_dat_flit[`MHN_DAT_DATAID])] =
+          m_dat_flit[`MHN_DAT_POISON];
+      out_credits_owed++;
+    end
+    if (rst_n && sf_init_done && out_credits_owed > 0) begin
+      m_dat_lcrdv <= 1'b1;
+      out_credits_owed--;
+    end else begin
+      m_dat_lcrdv <= 1'b0;
+    end
+  end
+
   // DRIVER TASKS
   task automatic tick(input int n = 1);
     repeat (n) @(negedge clk);
@@ -196,7 +233,7 @@ module tb_data_buffer;
   endtask
 
   task automatic dat_in(input int line, input int beat, input logic [255:0] data,
-                        input logic [31:0] be);
+                        input logic [31:0] be, input logic [3:0] poison = 4'b0000);
     logic [`MHN_DAT_W-1:0] f;
     f = '0;
     f[`MHN_DAT_TGT] = HOME;
@@ -206,6 +243,7 @@ module tb_data_buffer;
     f[`MHN_DAT_DATAID] = 1'(beat);
     f[`MHN_DAT_BE] = be;
     f[`MHN_DAT_DATA] = data;
+    f[`MHN_DAT_POISON] = poison;
     while (dat_in_credits == 0) @(negedge clk);
     @(negedge clk);
     dat_in_credits--;
@@ -272,6 +310,35 @@ module tb_data_buffer;
     check(db_brd_rvalid, "read data returns in the next cycle");
   endtask
 
+  // Both beats of a line sent from the buffer, as to a stashee
+  task automatic send_line(input int line, output logic [255:0] data[2], output logic [3:0] poison[2]);
+    for (int b = 0; b < 2; b++) sent_data.delete(2 * line + b);
+    @(negedge clk);
+    trk_ds_valid = 1;
+    trk_ds_line  = 7'(line);
+    @(negedge clk);
+    trk_ds_valid = 0;
+    while (!(db_ds_done_valid && int'(db_ds_done_trk) == line)) @(negedge clk);
+    tick(1);
+    for (int b = 0; b < 2; b++) begin
+      check(sent_data.exists(2 * line + b), $sformatf("line %0d: beat %0d sent", line, b));
+      data[b]   = sent_data.exists(2 * line + b) ? sent_data[2*line+b] : 'x;
+      poison[b] = sent_data.exists(2 * line + b) ? sent_poison[2*line+b] : 'x;
+    end
+  endtask
+
+  // A copy of a posted line into another line, waiting for its done pulse
+  task automatic copy_line(input int src, input int dst);
+    @(negedge clk);
+    while (!db_cp_ready) @(negedge clk);
+    trk_cp_valid = 1;
+    trk_cp_src   = 7'(src);
+    trk_cp_dst   = 7'(dst);
+    @(negedge clk);
+    trk_cp_valid = 0;
+    while (!(db_cp_done_valid && int'(db_cp_done_trk) == dst)) @(negedge clk);
+  endtask
+
   // One ALU write held valid until ready. The wait counts the cycles refused.
   task automatic alu_write(input int line, input int beat, input logic [255:0] data,
                            input logic [31:0] be, output int wait_cycles);
@@ -296,6 +363,28 @@ module tb_data_buffer;
     logic [255:0] v;
     for (int i = 0; i < 8; i++) v[32*i+:32] = $urandom;
     return v;
+  endfunction
+
+  // Poison of each chunk of a line that R wrote with be and rp under other data with op: R's bit
+  // where R wrote the whole chunk, otherwise both merged.
+  function automatic logic [3:0] merged_poison(input logic [31:0] be, input logic [3:0] rp,
+                                                input logic [3:0] op);
+    logic [3:0] p;
+    for (int c = 0; c < 4; c++) p[c] = (&be[8*c+:8]) ? rp[c] : ((|be[8*c+:8] && rp[c]) || op[c]);
+    return p;
+  endfunction
+
+  // Poison of the chunks R wrote, as a write of R's bytes alone carries it
+  function automatic logic [3:0] written_poison(input logic [31:0] be, input logic [3:0] rp);
+    logic [3:0] p;
+    for (int c = 0; c < 4; c++) p[c] = |be[8*c+:8] && rp[c];
+    return p;
+  endfunction
+
+  // R's byte enables of beat b: the case's pattern 0x00000000FFFF00FF moved up by shift bytes
+  function automatic logic [31:0] pattern_be(input int shift, input int b);
+    logic [63:0] be64 = 64'h0000_0000_FFFF_00FF << shift;
+    return be64[32*b+:32];
   endfunction
 
   function automatic logic [255:0] bytes_over(input logic [255:0] old, input logic [255:0] nw,
@@ -446,12 +535,14 @@ module tb_data_buffer;
   endtask
 
   // A PULLED WRITE'S MEMORY READ
-  // R writes bytes 8 to 19 of both beats, the first beat held. The pull's
-  // first R beat arrives before R's last beat and its last R beat some
-  // cycles after it, failing in the beats of fail. Both beats end whole with
-  // R's bytes over memory's. After a failure every chunk that took memory
-  // bytes is poisoned, otherwise each chunk takes RUSER's poison merged as a
-  // fill's would. The delays move R's release over the cycle in which the
+  // R writes one enable pattern with some chunks poisoned, its first beat
+  // held. The pull's first R beat arrives before R's last beat and its last
+  // R beat some cycles after it, failing in the beats of fail. The line sent
+  // to the stashee holds R's bytes over memory's. After a failure every chunk
+  // that took memory bytes is poisoned, otherwise each chunk takes RUSER's
+  // poison merged as a fill's would. A refused pull posts the line as the
+  // plain write, so the memory interface's read must give R's strobes and
+  // R's poison alone. The delays move R's release over the cycle in which the
   // parked first beat's poison is kept.
   int release_on_first = 0;
   always @(posedge clk) begin
@@ -461,40 +552,206 @@ module tb_data_buffer;
     end
   end
 
-  task automatic t_pull_read(input int line, input int delay, input bit [1:0] fail);
-    localparam logic [31:0] OWN_BE = 32'h000F_FF00;
-    logic [255:0] own[2], mem[2], d;
-    logic [31:0] be;
-    logic [3:0] pois, want;
+  task automatic t_pull_read(input int line, input int shift, input int delay, input bit [1:0] fail);
+    logic [255:0] own[2], mem[2], d, sent[2];
+    logic [31:0] be, own_be[2];
+    logic [3:0] pois, sent_pois[2], own_pois[2], mem_pois[2], want;
     int w;
-    string what = $sformatf("pull read, last R beat %0d cycles after R's last beat, fail %02b", delay, fail);
-    own[0] = rand256();
-    own[1] = rand256();
-    mem[0] = rand256();
-    mem[1] = rand256();
+    string what = $sformatf("pull read, enables moved %0d, last R beat %0d cycles after R's last beat, fail %02b",
+                            shift, delay, fail);
+    for (int b = 0; b < 2; b++) begin
+      own[b] = rand256();
+      mem[b] = rand256();
+      own_be[b] = pattern_be(shift, b);
+      own_pois[b] = 4'($urandom);
+    end
+    mem_pois[0] = 4'b0100;
+    mem_pois[1] = 4'b0000;
     alloc(line);
     take_mode[line] = TAKE_HOLD;
-    dat_in(line, 0, own[0], OWN_BE);
+    dat_in(line, 0, own[0], own_be[0], own_pois[0]);
     tick(4);
     take_mode[line] = TAKE_TRK;
-    held_fill_beat(1, line, 0, mem[0], 4'b0100, fail[0], 4'b0000);
+    held_fill_beat(1, line, 0, mem[0], mem_pois[0], fail[0], 4'b0000);
     fork
-      dat_in(line, 1, own[1], OWN_BE);
+      dat_in(line, 1, own[1], own_be[1], own_pois[1]);
       begin
         @(negedge clk);
         while (!(db_din_valid && int'(din_txn) == line)) @(negedge clk);
         repeat (delay) @(negedge clk);
-        held_fill_beat(1, line, 1, mem[1], 4'b0000, fail != 2'b00, 4'b0100);
+        held_fill_beat(1, line, 1, mem[1], mem_pois[1], fail != 2'b00, mem_pois[0]);
       end
     join
     tick(8);
+    send_line(line, sent, sent_pois);
+    for (int b = 0; b < 2; b++) begin
+      want = merged_poison(own_be[b], own_pois[b], (fail != 2'b00) ? 4'b1111 : mem_pois[b]);
+      check(sent[b] == bytes_over(mem[b], own[b], own_be[b]), $sformatf(
+            "%s: beat %0d sent with R's bytes over memory", what, b));
+      check(sent_pois[b] == want, $sformatf("%s: beat %0d sent with poison %04b, expected %04b", what,
+                                             b, sent_pois[b], want));
+    end
     for (int b = 0; b < 2; b++) begin
       brd(line, b, d, be, w);
       pois = db_brd_poison;
-      want = (fail != 2'b00) ? 4'b1101 : (b == 0 ? 4'b0100 : 4'b0000);
-      check(be == '1, $sformatf("%s: beat %0d whole (%08h)", what, b, be));
-      check(d == bytes_over(mem[b], own[b], OWN_BE), $sformatf("%s: beat %0d holds R's bytes over memory", what, b));
-      check(pois == want, $sformatf("%s: beat %0d poison %04b, expected %04b", what, b, pois, want));
+      want = written_poison(own_be[b], own_pois[b]);
+      check(be == own_be[b], $sformatf("%s: beat %0d posted with R's strobes %08h, got %08h", what, b,
+                                       own_be[b], be));
+      check(bytes_over(d, own[b], own_be[b]) == d, $sformatf("%s: beat %0d posts R's bytes", what, b));
+      check(pois == want, $sformatf("%s: beat %0d posted with poison %04b, expected %04b", what, b, pois,
+                                    want));
+    end
+  endtask
+
+  // R's beats after a pull fill made their rows whole: the pull's read
+  // lands while R's first beat (beat 1) is held, so row 1 is filled whole in
+  // its bank, and R's last beat waits for the merge of the pull's parked
+  // first beat. R's release and last beat then write rows already marked
+  // whole, and still reach the post.
+  task automatic t_pull_late_writes(input int line, input int shift, input bit [1:0] fail);
+    logic [255:0] own[2], mem[2], d, sent[2];
+    logic [31:0] be, own_be[2];
+    logic [3:0] own_pois[2], mem_pois[2], sent_pois[2], want;
+    int w;
+    string what = $sformatf("R's beats after the pull fill, enables moved %0d, fail %02b", shift, fail);
+    for (int b = 0; b < 2; b++) begin
+      own[b] = rand256();
+      mem[b] = rand256();
+      own_be[b] = pattern_be(shift, b) | 32'h0000_0100;
+      own_pois[b] = 4'($urandom);
+    end
+    mem_pois[0] = 4'b0010;
+    mem_pois[1] = 4'b1000;
+    alloc(line);
+    take_mode[line] = TAKE_HOLD;
+    dat_in(line, 1, own[1], own_be[1], own_pois[1]);
+    tick(4);
+    take_mode[line] = TAKE_TRK;
+    held_fill_beat(1, line, 0, mem[0], mem_pois[0], fail[0], 4'b0000);
+    held_fill_beat(1, line, 1, mem[1], mem_pois[1], fail != 2'b00, mem_pois[0]);
+    dat_in(line, 0, own[0], own_be[0], own_pois[0]);
+    tick(8);
+    send_line(line, sent, sent_pois);
+    for (int b = 0; b < 2; b++) begin
+      want = merged_poison(own_be[b], own_pois[b], (fail != 2'b00) ? 4'b1111 : mem_pois[b]);
+      check(sent[b] == bytes_over(mem[b], own[b], own_be[b]), $sformatf(
+            "%s: beat %0d sent with R's bytes over memory", what, b));
+      check(sent_pois[b] == want, $sformatf("%s: beat %0d sent with poison %04b, expected %04b", what,
+                                             b, sent_pois[b], want));
+      brd(line, b, d, be, w);
+      want = written_poison(own_be[b], own_pois[b]);
+      check(be == own_be[b], $sformatf("%s: beat %0d posted with R's strobes %08h, got %08h", what, b,
+                                       own_be[b], be));
+      check(bytes_over(d, own[b], own_be[b]) == d, $sformatf("%s: beat %0d posts R's bytes", what, b));
+      check(db_brd_poison == want, $sformatf("%s: beat %0d posted with poison %04b, expected %04b",
+                                             what, b, db_brd_poison, want));
+    end
+  endtask
+
+  // Writes counted on rows a pull fill has made whole
+  int write_on_pull_whole = 0;
+  always @(posedge clk) begin
+    if (rst_n && ((u_data_buffer.release_wr && u_data_buffer.u_row_bits.pull_whole_reg[u_data_buffer.release_row]) ||
+                  (u_data_buffer.din_wr && u_data_buffer.u_row_bits.pull_whole_reg[u_data_buffer.dh_row]))) begin
+      write_on_pull_whole++;
+    end
+  end
+
+  // A PULLED WRITE'S COPY
+  // R writes one enable pattern into dst, and src, a whole line, is copied
+  // under it. A pull's copy is sent to the stashee with src's bytes and
+  // poison merged in, and the post still carries R's strobes and poison
+  // alone. Any other copy is posted with the copied bytes. When a write of
+  // the line fails (stale 1 before the copy, 2 after it) every chunk R did
+  // not write whole is poisoned, both in the send and in the post.
+  task automatic t_pull_copy(input int src, input int dst, input int shift, input bit pull,
+                             input int stale);
+    logic [255:0] whole[2], own[2], sent[2], d;
+    logic [31:0] be, own_be[2];
+    logic [3:0] whole_pois[2], own_pois[2], sent_pois[2], pois, stale_pois, want;
+    int w;
+    string what = $sformatf("%s copy, enables moved %0d, stale %0d", pull ? "pull" : "plain", shift,
+                            stale);
+    alloc(src);
+    alloc(dst);
+    for (int b = 0; b < 2; b++) begin
+      whole[b] = rand256();
+      whole_pois[b] = 4'($urandom);
+      own[b] = rand256();
+      own_be[b] = pattern_be(shift, b);
+      own_pois[b] = 4'($urandom);
+      dat_in(src, b, whole[b], '1, whole_pois[b]);
+      dat_in(dst, b, own[b], own_be[b], own_pois[b]);
+    end
+    tick(4);
+    if (stale == 1) mark_stale(dst);
+    trk_pull_lines[dst] = pull;
+    copy_line(src, dst);
+    trk_pull_lines[dst] = 1'b0;
+    if (stale == 2) mark_stale(dst);
+    tick(2);
+    send_line(dst, sent, sent_pois);
+    for (int b = 0; b < 2; b++) begin
+      stale_pois = (stale != 0) ? merged_poison(own_be[b], 4'b0000, 4'b1111) : 4'b0000;
+      want = merged_poison(own_be[b], own_pois[b], whole_pois[b]) | stale_pois;
+      check(sent[b] == bytes_over(whole[b], own[b], own_be[b]), $sformatf(
+            "%s: beat %0d sent with R's bytes over the copy", what, b));
+      check(sent_pois[b] == want, $sformatf("%s: beat %0d sent with poison %04b, expected %04b", what,
+                                             b, sent_pois[b], want));
+      brd(dst, b, d, be, w);
+      pois = db_brd_poison;
+      if (!pull) begin
+        check(be == '1 && d == sent[b], $sformatf("%s: beat %0d posted whole (%08h)", what, b, be));
+      end else begin
+        want = written_poison(own_be[b], own_pois[b]) | stale_pois;
+        check(be == own_be[b], $sformatf("%s: beat %0d posted with R's strobes %08h, got %08h", what,
+                                         b, own_be[b], be));
+        check(bytes_over(d, own[b], own_be[b]) == d, $sformatf("%s: beat %0d posts R's bytes", what,
+                                                                b));
+      end
+      check(pois == want, $sformatf("%s: beat %0d posted with poison %04b, expected %04b", what, b,
+                                    pois, want));
+    end
+  endtask
+
+  task automatic mark_stale(input int line);
+    @(negedge clk);
+    trk_cp_stale_lines[line] = 1'b1;
+    @(negedge clk);
+    trk_cp_stale_lines[line] = 1'b0;
+  endtask
+
+  // A LINE MARKED FOR A DISCARDED OWNER
+  // Every chunk R did not write whole becomes valid and poisoned, in the
+  // send and in the post alike.
+  task automatic t_discard_mark(input int line, input int shift);
+    logic [255:0] own[2], sent[2], d;
+    logic [31:0] be, own_be[2];
+    logic [3:0] own_pois[2], sent_pois[2], want;
+    int w;
+    string what = $sformatf("discard mark, enables moved %0d", shift);
+    alloc(line);
+    for (int b = 0; b < 2; b++) begin
+      own[b] = rand256();
+      own_be[b] = pattern_be(shift, b);
+      own_pois[b] = 4'($urandom);
+      dat_in(line, b, own[b], own_be[b], own_pois[b]);
+    end
+    tick(4);
+    @(negedge clk);
+    trk_pu_lines[line] = 1'b1;
+    @(negedge clk);
+    trk_pu_lines[line] = 1'b0;
+    send_line(line, sent, sent_pois);
+    for (int b = 0; b < 2; b++) begin
+      want = merged_poison(own_be[b], own_pois[b], 4'b1111);
+      check(sent_pois[b] == want, $sformatf("%s: beat %0d sent with poison %04b, expected %04b", what,
+                                             b, sent_pois[b], want));
+      brd(line, b, d, be, w);
+      check(be == '1 && bytes_over(d, own[b], own_be[b]) == d, $sformatf(
+            "%s: beat %0d posted whole with R's bytes (%08h)", what, b, be));
+      check(db_brd_poison == want, $sformatf("%s: beat %0d posted with poison %04b, expected %04b",
+                                             what, b, db_brd_poison, want));
     end
   endtask
 
@@ -689,10 +946,24 @@ module tb_data_buffer;
       t_atomic_read(40 + 2 * f, 0, 2'(f));
       t_atomic_read(41 + 2 * f, 1, 2'(f));
     end
-    for (int delay = 0; delay < 6; delay++) begin
-      for (int f = 0; f < 4; f++) t_pull_read(delay < 4 ? 80 + 4 * delay + f : 18 + 4 * (delay - 4) + f, delay, 2'(f));
+    for (int shift = 0; shift < 4; shift++) begin
+      for (int delay = 0; delay < 6; delay++) begin
+        for (int f = 0; f < 4; f++)
+          t_pull_read(delay < 4 ? 80 + 4 * delay + f : 18 + 4 * (delay - 4) + f, shift, delay, 2'(f));
+      end
     end
     check(release_on_first > 0, "a release landed on a parked first beat as its poison was kept");
+    for (int shift = 0; shift < 4; shift++) begin
+      for (int stale = 0; stale < 3; stale++) begin
+        t_pull_copy(12, 13 + 2 * shift, shift, 1'b1, stale);
+        t_pull_copy(14, 21 + 2 * shift, shift, 1'b0, stale);
+      end
+      t_discard_mark(44 + shift, shift);
+    end
+    for (int shift = 0; shift < 4; shift++) begin
+      for (int f = 0; f < 4; f++) t_pull_late_writes(48 + 4 * shift + f, shift, 2'(f));
+    end
+    check(write_on_pull_whole > 0, "R's data written on a row a pull fill made whole");
     for (int delay = 0; delay < 5; delay++) t_clear_meets_release(110 + 2 * delay, delay);
     for (int delay = 0; delay < 3; delay++) begin
       t_clear_meets_fill(120 + 2 * delay, delay, 1'b0);

@@ -282,6 +282,7 @@ module tb_mem_if;
       .trk_clear_trk(trk_clear_trk),
       .trk_pu_lines(trk_pu_lines),
       .trk_cp_stale_lines(trk_cp_stale_lines),
+      .trk_pull_lines('0),
       .trk_ds_valid(trk_ds_valid),
       .trk_ds_trk(trk_ds_trk),
       .trk_ds_line(trk_ds_line),
