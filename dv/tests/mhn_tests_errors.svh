@@ -195,14 +195,14 @@ endtask
 // lookup then finds the stashee quarantined, so the offer is posted as the
 // plain WriteUniquePtl would post it. Memory holds its own bytes and
 // poison, chunks 1, 3, 4 and 6 poisoned, so the test sees whether they
-// survive where R enabled nothing.
+// survive where R enabled nothing. R's data carries the poison r_poison.
 function mhn_axi_rd_rec first_read_of(laddr_t l, int since);
   foreach (env.mem.rd_log[i])
     if (env.mem.rd_log[i].addr[47:6] == l && env.mem.rd_log[i].accept_cycle >= since) return env.mem.rd_log[i];
   return null;
 endfunction
 
-task pull_refused_case(int stashee, bemask_t be, int err_beat, string what);
+task pull_refused_case(int stashee, bemask_t be, poison_t r_poison, int err_beat, string what);
   poison_t mem_poison = 8'b0101_1010;
   mhn_txn tw;
   mhn_txn t;
@@ -215,7 +215,8 @@ task pull_refused_case(int stashee, bemask_t be, int err_beat, string what);
   line_t old = env.rng.line();
   line_t v = env.rng.line();
   line_t expect_line = merge_bytes(old, v, be);
-  poison_t expect_pz = mem_poison & ~full_chunks(be);
+  poison_t posted_pz = r_poison & touched_chunks(be);
+  poison_t expect_pz = (mem_poison & ~full_chunks(be)) | posted_pz;
   nid_t sn = cfg.slot_nid[stashee];
   txn_t stray = 12'hF30;
   bit [31:0] threshold;
@@ -259,6 +260,7 @@ task pull_refused_case(int stashee, bemask_t be, int err_beat, string what);
   o.has_data = 1;
   o.data = v;
   o.be = be;
+  o.poison = r_poison;
   since = mhn_log::cycle;
   tw = env.agents[16].issue(`MHN_OP_WRITE_UNIQUE_PTL_STASH, pa_of(l), o);
   while ((pull_txn_of(stashee, l) < 0 || !tw.data_sent || first_read_of(l, since) == null) && n < 2000) begin
@@ -313,17 +315,20 @@ task pull_refused_case(int stashee, bemask_t be, int err_beat, string what);
   check(comp_port > rd.last_cycle, $sformatf("%s: R's Comp in cycle %0d after the read's RLAST in %0d", what,
                                              spec_cycle(comp_port), spec_cycle(rd.last_cycle)));
 
-  // the post of the plain WriteUniquePtl: R's enables, R's poison
+  // The post of the plain WriteUniquePtl: R's enables, and on every chunk
+  // R wrote R's own poison, since no other source has bytes in that line.
+  // WUSER of a chunk with no strobe is not looked at.
   logged_line_writes(l, since, w, what);
   check(w.size() == 1, $sformatf("%s: one AXI write of the line (%0d)", what, w.size()));
   foreach (w[i])
     for (int b = 0; b < 2; b++) begin
-      bit [3:0] whole = full_chunks(be) >> (4 * b);
+      bit [3:0] written = touched_chunks(be) >> (4 * b);
+      bit [3:0] want = posted_pz >> (4 * b);
       check(w[i].strb[32*b+:32] == be[32*b+:32],
             $sformatf("%s: beat %0d WSTRB %08h (R's enables %08h)", what, b, w[i].strb[32*b+:32], be[32*b+:32]));
-      check((w[i].user[4*b+:4] & whole) == 0,
-            $sformatf("%s: beat %0d WUSER %h, clear on the chunks R wrote whole (%h)", what, b, w[i].user[4*b+:4],
-                      whole));
+      check((w[i].user[4*b+:4] & written) == want,
+            $sformatf("%s: beat %0d WUSER %h on the chunks R wrote (%h), R's poison %h", what, b, w[i].user[4*b+:4],
+                      written, want));
     end
   if (w.size() != 0) check(same_bytes(w[0].data, v, be), $sformatf("%s: the write carries R's bytes", what));
   check(line_overlaps(l, since, what) == 0, $sformatf("%s: no two AXI accesses of the line outstanding together",
@@ -370,7 +375,8 @@ endtask
 
 // The enables 0x00000000FFFF00FF shifted by 0 to 3 bytes leave chunks
 // unwritten on both beats. The partial pattern writes chunks 1, 2 and 6 in
-// part, over poisoned and clean memory chunks.
+// part, over poisoned and clean memory chunks, and R poisons its whole
+// chunk 0 and its part of chunk 2.
 task test_pull_refused_after_failed_read();
   bemask_t base = 64'h0000_0000_FFFF_00FF;
   bemask_t ptl = byte_range_mask(0, 8) | byte_range_mask(12, 2) | byte_range_mask(20, 2) | byte_range_mask(32, 8) |
@@ -381,13 +387,13 @@ task test_pull_refused_after_failed_read();
   for (int k = 0; k < 4; k++)
     for (int b = 0; b < 2; b++) begin
       bemask_t be = base << (8 * k);
-      pull_refused_case(stashee, be, b, $sformatf("enables %016h, SLVERR on beat %0d", be, b));
+      pull_refused_case(stashee, be, 0, b, $sformatf("enables %016h, SLVERR on beat %0d", be, b));
       stashee++;
     end
-  pull_refused_case(stashee, base, -1, $sformatf("enables %016h, good read", base));
-  pull_refused_case(stashee + 1, ptl, -1, $sformatf("enables %016h, good read", ptl));
-  pull_refused_case(stashee + 2, ptl, 0, $sformatf("enables %016h, SLVERR on beat 0", ptl));
-  pull_refused_case(stashee + 3, ptl, 1, $sformatf("enables %016h, SLVERR on beat 1", ptl));
+  pull_refused_case(stashee, base, 0, -1, $sformatf("enables %016h, good read", base));
+  pull_refused_case(stashee + 1, ptl, 8'h05, -1, $sformatf("enables %016h, R's poison 05, good read", ptl));
+  pull_refused_case(stashee + 2, ptl, 8'h05, 0, $sformatf("enables %016h, R's poison 05, SLVERR on beat 0", ptl));
+  pull_refused_case(stashee + 3, ptl, 8'h05, 1, $sformatf("enables %016h, R's poison 05, SLVERR on beat 1", ptl));
   drain();
   check_memory();
 endtask
