@@ -1237,3 +1237,26 @@ Weaknesses
   bench reaches the case on all four banks (two clear cycles each). The
   buffer read hold and a queued clear (back-invalidation or sweep) are not
   among the refusals and clears reached.
+* ``pull_refused_after_failed_read`` quarantines the stashee while the
+  make-whole read is out, so the pull's second lookup refuses the pull
+  after that read returns. The specification makes the second lookup wait
+  until the line is whole, so a refusal with the read still out cannot be
+  placed at the ports and is not tested. On the RTL before the make-whole
+  fill was kept out of the post, every case of the test failed. The
+  refused line was written with every strobe set and, after a SLVERR, with
+  every chunk that R did not write whole poisoned (WUSER f2, e5, cb and 97
+  for the enables 0x00000000FFFF00FF shifted by 0 to 3 bytes), so memory's
+  own bytes were replaced by the failed read's bytes under poison. After a
+  good read the whole line was strobed as well, which left memory right.
+  ``stash_pull_quarantined`` checks only memory's bytes and did not see
+  either.
+* The reference model bounds the strobes of an AXI write only for the post
+  of a declined or refused stash offer (R's bytes, snoop data and lost
+  chunks, widened by older writes of the line still open for collapse).
+  Any other posted write may strobe a superset of the bytes it must write,
+  and WUSER is compared only on fully strobed chunks.
+* The golden line history keeps one poison flag per version, so it cannot
+  check a partial write over memory's poisoned chunks.
+  ``pull_refused_after_failed_read`` marks its ReadOnce as expecting
+  poison, checks the exact poison itself, and then leaves the line unknown
+  to the golden history.

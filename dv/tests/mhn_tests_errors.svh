@@ -291,7 +291,8 @@ task pull_refused_case(int stashee, bemask_t be, poison_t r_poison, int err_beat
   expect_snoops(stashee, `MHN_SNP_UNIQUE_STASH, l, since, 1, what);
   check(any_snoops(l, since) == 1, $sformatf("%s: the stash snoop is the only snoop of the line (%0d)", what,
                                              any_snoops(l, since)));
-  foreach (env.mem.rd_log[i]) if (env.mem.rd_log[i].addr[47:6] == l && env.mem.rd_log[i].accept_cycle >= since) reads++;
+  foreach (env.mem.rd_log[i])
+    if (env.mem.rd_log[i].addr[47:6] == l && env.mem.rd_log[i].accept_cycle >= since) reads++;
   check(reads == 1, $sformatf("%s: one memory read of the line (%0d)", what, reads));
   check(rd.resp == (err_beat >= 0 ? 2'b10 : 2'b00), $sformatf("stimulus: %s: the read got RRESP %b", what, rd.resp));
 
