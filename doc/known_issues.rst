@@ -1237,28 +1237,25 @@ Weaknesses
   bench reaches the case on all four banks (two clear cycles each). The
   buffer read hold and a queued clear (back-invalidation or sweep) are not
   among the refusals and clears reached.
-* ``rand_faults`` seed 13 failed on the reference model. A ReadShared
-  whose lookup found the line's owner quarantined (by a credit timeout some
-  150 cycles earlier) read the line from memory for its OWNER_LOST write,
-  and the test popped the OWNER_LOST record 48 cycles before that write
-  reached AW. The model takes such a read as a fill read and plans the
-  request only at the write, so it held the record as a
-  back-invalidation's, which no victim write then met, and the lookup's own
-  fault found no record. The slice was right, since the specification
-  bounds the record only by the 64 cycles of Logging and does not order it
-  with the write. The lookup's fault now takes a held record that names its
-  line, opcode and TxnID. A held record with REPEAT above 0 may stand for a
-  victim or a lookup of any line of its node, so which write met which
-  merged fault is not checked. A model reset now drops held records, as it
-  drops predicted faults. ``make model-selftest`` has a case for each rule.
-* ``life_credit_hog`` seed 6 failed because the test waited a fixed 20,000
-  cycles after its stream for the grants owed to node 5. At that seed 123 of
-  node 5's 128 RetryAcks were still without a grant at cycle 9,438, after
-  the stream. Its credited ReadOnces share one line, and each snoops the line's
-  recorded owner (whose answers the test delays by 91 cycles) and reads
-  memory, so the slice granted one every 152 cycles, and the last grant
-  came 21,461 cycles after node 5's last RetryAck, within the bound of
-  Wait for a grant. The test now waits until every RetryAck has its grant
-  and fails when no grant comes for G cycles while one is owed. The wait
-  has no limit of its own beyond that, so a slice that grants just within G
-  each time would hold the run until the cycle watchdog.
+* In the reference model a held OWNER_LOST record with REPEAT above 0 may
+  stand for a victim write or a lookup of any line of its node, so which
+  write met which merged fault is not checked.
+* ``life_credit_hog`` waits until every RetryAck has its grant and fails
+  when no grant comes for G cycles while one is owed. The wait has no limit
+  of its own beyond that, so a slice that grants just within G each time
+  would hold the run until the cycle watchdog.
+* ``pull_refused_after_failed_read`` quarantines the stashee while the
+  make-whole read is out, so the pull's second lookup refuses the pull
+  after that read returns. The specification makes the second lookup wait
+  until the line is whole, so a refusal with the read still out cannot be
+  placed at the ports and is not tested.
+* The reference model bounds the strobes of an AXI write only for the post
+  of a declined or refused stash offer (R's bytes, snoop data and lost
+  chunks, widened by older writes of the line still open for collapse).
+  Any other posted write may strobe a superset of the bytes it must write,
+  and WUSER is compared only on fully strobed chunks.
+* The golden line history keeps one poison flag per version, so it cannot
+  check a partial write over memory's poisoned chunks.
+  ``pull_refused_after_failed_read`` marks its ReadOnce as expecting
+  poison, checks the exact poison itself, and then leaves the line unknown
+  to the golden history.
