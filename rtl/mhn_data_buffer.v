@@ -434,7 +434,8 @@ module mhn_data_buffer (
   wire at_go = at_brd_valid && db_at_brd_ready;
   wire [3:0] taken_d = taken_c | (at_go ? onehot4(at_bank) : 4'b0000);
 
-  assign db_at_bwr_ready = !taken_d[bwr_bank] && !bwr_row_busy;
+  // The ALU never reads and writes in one cycle, so its write looks past its own read.
+  assign db_at_bwr_ready = !taken_c[bwr_bank] && !bwr_row_busy;
   wire bwr_go = at_bwr_valid && db_at_bwr_ready;
   wire [3:0] taken_e = taken_d | (bwr_go ? onehot4(bwr_bank) : 4'b0000);
 

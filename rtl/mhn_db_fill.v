@@ -65,6 +65,7 @@ module mhn_db_fill (
   reg fs_atomic_reg;
   reg fs_pull_reg;
   reg [`MHN_POISON_W-1:0] fs_first_poison_reg;
+  reg fs_parked_reg;
   reg [ROW_N-1:0] parked_reg;
 
   assign fs_row  = {fs_line_reg, fs_beat_reg};
@@ -96,10 +97,9 @@ module mhn_db_fill (
   // bank order never waits for the clear decode. The beat then writes its
   // bank or the store, and the clear resets its valid bits, poison and
   // parked bit in the same edge.
-  wire fs_parked = parked_reg[fs_row];
-  assign fill_mask = fs_parked ? {`MHN_BE_W{1'b0}} : ~fs_old;
+  assign fill_mask = fs_parked_reg ? {`MHN_BE_W{1'b0}} : ~fs_old;
   wire fs_live = fs_valid_reg && fs_live_reg;
-  assign fill_use = fs_live && !fs_drop && (fill_mask != {`MHN_BE_W{1'b0}});
+  assign fill_use = fs_live && !fs_drop && !fs_parked_reg && (fs_old != {`MHN_BE_W{1'b1}});
 
   assign fill_to_bank = fill_use && !fs_first && (fs_old == {`MHN_BE_W{1'b0}}) &&
       !fill_bank_busy[fs_bank];
@@ -180,9 +180,20 @@ module mhn_db_fill (
     end
   end
 
+  // PARKED BIT OF THE NEXT STAGED ROW
+  // The staged row's parked bit leads the bank order, so it is formed a cycle
+  // ahead, with the same priority as the parked row update above, and the
+  // order starts from a flop rather than a 256-way select.
+  wire [ROW_W-1:0] in_row = {mi_fill_line, mi_fill_beat};
+  wire in_parked_next = !line_clear[mi_fill_line] &&
+      !(first_resolve && fs_drop && (first_row == in_row)) &&
+      ((fill_to_store && (fs_row == in_row)) ||
+       (parked_reg[in_row] && !(store_merge && (store_pick_row == in_row))));
+
   // FILL STAGE UPDATE
   always @(posedge clk) begin
     if (mi_fill_valid) begin
+      fs_parked_reg       <= in_parked_next;
       fs_line_reg         <= mi_fill_line;
       fs_beat_reg         <= mi_fill_beat;
       fs_data_reg         <= mi_fill_data;

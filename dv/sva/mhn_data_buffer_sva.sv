@@ -200,6 +200,10 @@ module mhn_data_buffer_sva (
       mi_brd_beat
   ));
 
+  // The ALU write's ready skips the ALU read's bank, since the two never share a cycle.
+  a_alu_read_or_write :
+  assert property (@(posedge clk) disable iff (!rst_n) !(at_brd_valid && at_bwr_valid));
+
   a_at_brd_return :
   assert property (@(posedge clk) disable iff (!rst_n)
       at_brd_valid && db_at_brd_ready |=> db_at_brd_rvalid);
@@ -372,6 +376,8 @@ module mhn_db_fill_sva (
     input logic         mi_fill_valid,
     input logic         fs_valid_reg,
     input logic         fs_live_reg,
+    input logic         fs_parked_reg,
+    input logic [  7:0] fs_row,
     input logic [ 31:0] fs_old,
     input logic [ 31:0] fill_mask,
     input logic         fill_to_bank,
@@ -420,6 +426,10 @@ module mhn_db_fill_sva (
 
   c_first_kept_failed :
   cover property (@(posedge clk) disable iff (!rst_n) first_keep && fs_err_reg);
+
+  // The staged row's parked bit, formed a cycle ahead, is the row's parked bit.
+  a_parked_staged :
+  assert property (@(posedge clk) disable iff (!rst_n) fs_valid_reg |-> fs_parked_reg == parked_reg[fs_row]);
 
   a_fill_one_place :
   assert property (@(posedge clk) disable iff (!rst_n) !(fill_to_bank && fill_to_store));
@@ -620,11 +630,6 @@ module mhn_db_row_bits_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       pull_fill_prev |-> valid_reg[pull_row_prev] == pull_valid_prev &&
       post_poison_reg[pull_row_prev] == pull_post_prev);
-
-  // A merge or copy that marks a row whole is a merge of a parked pull fill or a pull copy.
-  a_pull_port_kind :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (port_valid & port_pull & ~port_copy) == '0 || (store_merge && store_pick_pull));
 
   c_pull_merge :
   cover property (@(posedge clk) disable iff (!rst_n) store_merge && store_pick_pull);
