@@ -183,8 +183,12 @@ Failing tests and missed targets
        ``db_brd_ready`` (137.4 ps). With ``UNIT_ABC=quick`` the same RTL
        met with 78.5 ps (65,624 cells). On this version ``make synth-unit
        UNIT=mhn_data_buffer UNIT_BLACKBOXES=mhn_db_row_bits UNIT_ABC=quick``
-       meets with only 2.8 ps (66,778 cells, ``u_fill.parked_reg`` to
-       ``db_at_bwr_ready``), and the full script was not run again.
+       meets with 20.9 ps (69,026 cells, ``mi_brd_line`` to
+       ``db_at_bwr_ready``) once the staged fill's parked bit is
+       registered. RTL that differed from it in a few ports or gates gave
+       -51.6 to +6.2 ps on the same readies, so their margin is not much
+       larger than the spread of the quick mapping. The full script was
+       not run again.
        ``make synth-unit UNIT=mhn_tracker_out UNIT_ABC=quick`` misses by
        581.8 ps with 254 failing end points, all of them output ports
        (39,069 cells). The worst path runs from ``valid_reg`` through the
@@ -1145,13 +1149,12 @@ Weaknesses
 * In the chunk that a pulled WriteUniqueFullStash leaves unwritten after an
   owner's discard, the bytes R did not write are what the buffer line held
   before, under the poison bit, as in the plain WriteUniqueFull post.
-* A pull refused at its second lookup (a quarantined stashee) after a failed
-  make-whole read posts the line with every strobe set, so its poisoned
-  chunks replace memory's bytes where a plain WriteUniquePtl would leave
-  them. A write data timeout together with an owner's discard gives the
-  stashee NDERR, which the specification does not state. Neither case is
-  tested, and the first-beat release onto a parked fill beat is covered
-  only by the data buffer's unit bench.
+* A write data timeout together with an owner's discard gives the stashee
+  of a pulled WriteUniqueFullStash NDERR, which the specification does not
+  state, and no test covers it. The first-beat release onto a parked fill
+  beat, R's beats written over a row that the pull fill has already made
+  whole, and the post of a refused pull whose line was filled by a copy are
+  covered only by the data buffer's unit bench.
 * A CompAck valid after an owner's plain answer to a forwarding snoop may
   be taken or refused until the line's memory read is accepted or the
   grant leaves, because the slice takes an answer some cycles after it is
@@ -1209,8 +1212,10 @@ Weaknesses
   cells) and its write order flags with at least 1,178.3 ps.
   ``mhn_err_count`` meets with 347.4 ps (25,439 cells) and the release
   window's paths with at least 1,073.1 ps. ``mhn_db_row_bits`` meets with
-  189.4 ps (191,242 cells, ``dh_row`` to ``dh_owned``) and the merge over a
-  parked first beat's poison with at least 828.3 ps. ``mhn_tracker_wait``
+  213.1 ps (220,835 cells, ``dh_row`` to ``dh_owned``) with the pull fill
+  and posted poison bits. The merge over a parked first beat's poison met
+  with at least 828.3 ps before those bits were added, and its paths were
+  not looked up again. ``mhn_tracker_wait``
   meets with 540.7 ps and ``mhn_mi_read`` with 959.9 ps. In the
   ``mhn_tracker_out`` netlist, which misses (see unit timing misses), the
   per-beat RespErr limit adds about 19 ps to ``trk_ds_resp_err``. The paths

@@ -243,6 +243,15 @@ leaves the pulled state at that lookup and waits for nothing, so its line is
 posted like a cancelled or written WriteUnique (``write_written`` keeps
 whether R's last beat carried data), and R's Comp follows the post.
 
+The fill that made the line whole is for the stashee alone. The tracker
+flags its read or copy in ``trk_pull_lines`` (a pulled entry whose line is
+not yet filled and whose read is not the read of a lost owner's poisoned
+line), and the data buffer keeps it out of the byte valid bits and out of
+the poison a post reads (see Buffer lines and data sends). The refused
+pull's post therefore strobes R's bytes and any snoop data with their own
+poison, exactly as the plain WriteUnique would, whether the fill read
+succeeded, failed or came from a posted line.
+
 A pulled write keeps one RespErr for two messages. The CompData to the
 stashee carries the error of the pull's fill read, and a line marked whole
 without a read carries none. When R's Comp is queued, after that CompData
@@ -1136,6 +1145,21 @@ left as they are. When R's data of such a write is cancelled or times out,
 the line is posted with ``trk_mw_poison_all`` instead, because nothing of
 R's is written.
 
+A pull fill writes the bank but sets no byte valid bit. The row bits mark
+the row whole instead (``pull_whole_reg``), when the beat goes to its bank
+or when its parked beat merges (``pull_parked_reg`` tags the parked row), or
+when a copy writes a line flagged in ``trk_pull_lines``. Every decision of
+the buffer reads a whole row's bytes as all valid. The fill's poison,
+including every chunk of a failed read, merges into the poison that sends,
+copies and the ALU read, while ``post_poison_reg`` keeps the poison of the
+other writes of the row for ``mi_brd_*``. R's held beat can land on a row
+already marked whole, and it sets its valid bits and merges its poison into
+both sets. A stale copy mark poisons the same chunks in both sets.
+``a_post_poison_mirrors`` checks that both poison sets agree on every row
+no pull fill has written, and ``a_pull_fill_keeps_written`` that a pull
+fill's stage changes neither the valid bits nor the posted poison of its
+row.
+
 ``trk_ds_valid`` pulses to send beats
 ``trk_ds_beats`` of line ``trk_ds_line`` as DAT flits with the given header
 (HomeNID is ``home_nid``, DBID is ``trk_ds_trk``, DataID is the beat, every
@@ -1197,6 +1221,12 @@ Every cycle each bank goes to the first of these users that wants it:
 #. DAT input and data sends, alternating when both starve;
 #. the memory interface read (``mi_brd_*``), the ALU read, the ALU write
    and the copy, in this order.
+
+The fill stage's parked bit leads this order, so it is registered with the
+staged beat (``fs_parked_reg``), formed from the next parked state of the
+incoming row. The ALU never reads and writes in the same cycle, so the ALU
+write's ready ignores the ALU read. ``a_parked_staged`` and
+``a_alu_read_or_write`` check both.
 
 An ALU write that is refused its bank holds that bank in the next cycle.
 A memory interface read or an ALU read that is refused its bank holds it in
@@ -1357,10 +1387,11 @@ cycle. Their rows always differ, because an entry has one memory read at a
 time. Every R
 beat is written into the entry's line through ``mi_fill_*`` (always taken,
 fills invalid bytes only), except the beats of an atomic's failed read.
-The fill of a pulled write (``mi_fill_pull``, the tracker's pulled bit of
-the line) keeps both beats of a failed read and poisons every chunk they
-fill, because the stashee takes the only copy of the line (see Atomics for
-how the first beat waits for the last).
+The fill of a pulled write (``mi_fill_pull``, the line's bit of
+``trk_pull_lines``) keeps both beats of a failed read and poisons every
+chunk they fill, because the stashee takes the only copy of the line (see
+Atomics for how the first beat waits for the last). That poison and the
+filled bytes reach the stashee only, never a post.
 ``mi_fill_err`` is high on a first beat that failed and on a last beat when
 either beat failed, and the last beat carries the first beat's RUSER in
 ``mi_fill_first_poison``. With ``trk_mr_ct`` set, each beat is also offered
@@ -1404,7 +1435,8 @@ in first.
 
 ``trk_mw_valid`` pulses a posted write of the entry's line. The memory
 interface reads the line through ``mi_brd_*`` and uses the byte valid bits
-as WSTRB and the poison bits as WUSER (all set with ``trk_mw_poison_all``).
+as WSTRB and the posted poison bits as WUSER (all set with
+``trk_mw_poison_all``).
 ``trk_mw_match`` is the tracker CAM's compare of ``trk_mw_addr`` against
 every entry, in the cycle of the post. A posted entry stays in the CAM until
 its ``mi_mw_done_valid``, so the memory interface finds the newest posted
@@ -1529,7 +1561,7 @@ bit of the line) as follows:
 A pulled write's fill parks its first beat in the same way, but neither
 beat is dropped. When either beat failed, the last beat's fill and the
 first beat's poison merge both carry every poison bit, so each chunk that
-still needed memory bytes ends poisoned.
+still needed memory bytes ends poisoned in the line the stashee gets.
 
 The ALU's read and the CompData wait for that merge as for any parked
 row. A parked row takes no DAT input, ALU or copy write. An atomic's line
@@ -1817,7 +1849,7 @@ returns unknown data for a read of the row written in that cycle.
      - one ``fakeram7_128x64``
      - a push and a fetch never share a cycle
    * - byte valid and poison bits
-     - 9,216
+     - 10,752
      - up to six reads, writes and two line clears
      - flops
      - read at several rows every cycle
@@ -2234,13 +2266,13 @@ cells of the unit's own map, and the slack is the worst of the unit.
      - 211,637
      - -223.3
      - ``db_din_flit`` to ``se_din_write``
-   * - ``make synth-unit UNIT=mhn_data_buffer UNIT_BLACKBOXES=mhn_db_row_bits``
-     - 67,372
-     - -426.7
-     - ``trk_clear_trk`` to ``db_brd_ready``
+   * - ``make synth-unit UNIT=mhn_data_buffer UNIT_ABC=quick UNIT_BLACKBOXES=mhn_db_row_bits``
+     - 69,026
+     - +20.9
+     - ``mi_brd_line`` to ``db_at_bwr_ready``
    * - ``make synth-unit UNIT=mhn_db_row_bits UNIT_ABC=quick``
-     - 178,615
-     - +237.1
+     - 220,835
+     - +213.1
      - ``dh_row`` to ``dh_owned``
 
 The ``mhn_se_jobs`` row and the black-box ``mhn_snoop_engine`` row were
