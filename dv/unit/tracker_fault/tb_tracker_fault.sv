@@ -233,7 +233,9 @@ module tb_tracker_fault;
     raised[e][LateAck] += 1;
   endtask
 
+  // The inputs set at the last falling edge are held for a clock edge first.
   task automatic drain();
+    @(negedge clk);
     clear_inputs();
     repeat (DrainCycles) @(negedge clk);
   endtask
