@@ -96,6 +96,7 @@ module mhn_se_jobs #(
     input  wire [ `MHN_CSLOT_W-1:0] timer_next_slot,
     input  wire [        SEQ_W-1:0] timer_next_seq,
     input  wire                     timer_fire,
+    input  wire [   `MHN_TRK_N-1:0] done_hold,
     output wire                     timer_active,
     output wire                     timer_fwd_job,
     output wire                     timer_waiting,
@@ -438,7 +439,8 @@ module mhn_se_jobs #(
 
   always @* begin
     for (idx4 = 0; idx4 < TRK_N; idx4 = idx4 + 1) begin
-      done_request[idx4] = active_reg[idx4] && (waiting_reg[idx4*CS_N+:CS_N] == {CS_N{1'b0}});
+      done_request[idx4] = active_reg[idx4] && (waiting_reg[idx4*CS_N+:CS_N] == {CS_N{1'b0}}) &&
+          !done_hold[idx4];
     end
   end
 

@@ -63,6 +63,7 @@ rtl/mhn_tracker_rsp_arb.v
 rtl/mhn_tracker_action.v
 rtl/mhn_tracker_reply.v
 rtl/mhn_tracker_wait.v
+rtl/mhn_tracker_phase.v
 rtl/mhn_tracker_fault.v
 rtl/mhn_tracker_pace.v
 rtl/mhn_tracker_reserve.v

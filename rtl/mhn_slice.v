@@ -238,6 +238,9 @@ module mhn_slice (
   wire [`MHN_TXN_W-1:0]             se_done_pull_txn;
   wire                              se_done_timeout;
   wire                              se_done_owner_lost;
+  wire                              se_fwd_expiry_valid;
+  wire [`MHN_TRK_W-1:0]             se_fwd_expiry_trk;
+  wire [`MHN_TRK_N-1:0]             trk_done_hold;
   wire                              trk_snp_stash;
   wire [`MHN_CSLOT_W-1:0]           trk_snp_stash_slot;
   wire [`MHN_SNP_OP_W-1:0]          trk_snp_stash_opcode;
@@ -593,6 +596,13 @@ module mhn_slice (
       .se_done_owner_lost       (se_done_owner_lost),
       .snp_out_valid            (m_snp_flitv),
       .snp_out_flit             (m_snp_flit),
+      .se_fwd_expiry_valid      (se_fwd_expiry_valid),
+      .se_fwd_expiry_trk        (se_fwd_expiry_trk),
+      .trk_done_hold            (trk_done_hold),
+      .s_rsp_snp_flitv          (s_rsp_snp_flitv),
+      .s_rsp_snp_flit           (s_rsp_snp_flit),
+      .s_dat_flitv              (s_dat_flitv),
+      .s_dat_flit               (s_dat_flit),
       .ack_rin_valid            (ack_rin_valid),
       .ack_rin_flit             (ack_rin_flit),
       .ack_rin_wait             (ack_rin_wait),
@@ -986,6 +996,9 @@ module mhn_slice (
       .se_done_pull_txn   (se_done_pull_txn),
       .se_done_timeout    (se_done_timeout),
       .se_done_owner_lost (se_done_owner_lost),
+      .se_fwd_expiry_valid(se_fwd_expiry_valid),
+      .se_fwd_expiry_trk  (se_fwd_expiry_trk),
+      .trk_done_hold      (trk_done_hold),
       .db_din_head        (db_din_head),
       .db_din_valid       (db_din_valid),
       .db_din_flit        (db_din_flit),

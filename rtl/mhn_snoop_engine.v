@@ -53,6 +53,9 @@ module mhn_snoop_engine (
     output wire [            `MHN_TXN_W-1:0] se_done_pull_txn,
     output wire                              se_done_timeout,
     output wire                              se_done_owner_lost,
+    output wire                              se_fwd_expiry_valid,
+    output wire [            `MHN_TRK_W-1:0] se_fwd_expiry_trk,
+    input  wire [            `MHN_TRK_N-1:0] trk_done_hold,
     input  wire                              db_din_head,
     input  wire                              db_din_valid,
     /* verilator lint_off UNUSEDSIGNAL */  // port cycles are kept modulo 2**MHN_TO_W, as the timer keeps them
@@ -408,6 +411,27 @@ module mhn_snoop_engine (
 
   assign se_timed_out = timed_out_reg;
 
+  // FORWARDING SNOOP EXPIRY
+  // The tracker ends the snoop's CompAck phase from this register, a cycle
+  // after the expiry cycle. Its completion hold covers the job only from the
+  // cycle after that, so the job is held here in that cycle.
+  reg             fwd_expiry_valid_reg;
+  reg [TRK_W-1:0] fwd_expiry_trk_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fwd_expiry_valid_reg <= 1'b0;
+    end else begin
+      fwd_expiry_valid_reg <= timer_fire && timer_fwd_job;
+    end
+  end
+  always @(posedge clk) begin
+    fwd_expiry_trk_reg <= timer_trk;
+  end
+  assign se_fwd_expiry_valid = fwd_expiry_valid_reg;
+  assign se_fwd_expiry_trk   = fwd_expiry_trk_reg;
+  wire [`MHN_TRK_N-1:0] done_hold = trk_done_hold |
+      ({`MHN_TRK_N{fwd_expiry_valid_reg}} & ({{(`MHN_TRK_N - 1) {1'b0}}, 1'b1} << fwd_expiry_trk_reg));
+
   // JOB TABLE
   wire send_any;
   wire [TRK_W-1:0] send_trk;
@@ -511,6 +535,7 @@ module mhn_snoop_engine (
       .timer_next_slot     (timer_next_slot),
       .timer_next_seq      (timer_next_head_seq),
       .timer_fire          (timer_fire),
+      .done_hold           (done_hold),
       .timer_active        (timer_active),
       .timer_fwd_job       (timer_fwd_job),
       .timer_waiting       (timer_waiting),

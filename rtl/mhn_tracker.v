@@ -103,6 +103,13 @@ module mhn_tracker (
     input  wire                              se_done_owner_lost,
     input  wire                              snp_out_valid,
     input  wire [            `MHN_SNP_W-1:0] snp_out_flit,
+    input  wire                              se_fwd_expiry_valid,
+    input  wire [            `MHN_TRK_W-1:0] se_fwd_expiry_trk,
+    output wire [            `MHN_TRK_N-1:0] trk_done_hold,
+    input  wire                              s_rsp_snp_flitv,
+    input  wire [            `MHN_RSP_W-1:0] s_rsp_snp_flit,
+    input  wire                              s_dat_flitv,
+    input  wire [            `MHN_DAT_W-1:0] s_dat_flit,
     input  wire                              ack_rin_valid,
     input  wire [       `MHN_ACK_WAIT_W-1:0] ack_rin_wait,
     input  wire [            `MHN_RSP_W-1:0] ack_rin_flit,
@@ -333,6 +340,18 @@ module mhn_tracker (
   wire [              `MHN_TRK_N-1:0] compack_received_reg;
   wire [              `MHN_TRK_N-1:0] compack_timer_started_reg;
   wire [              `MHN_TRK_N-1:0] compack_open_reg;
+  wire [              `MHN_TRK_N-1:0] forward_open_reg;
+  wire [              `MHN_TRK_N-1:0] forward_close;
+  wire [              `MHN_TRK_N-1:0] forward_answer_fwded;
+  wire [              `MHN_TRK_N-1:0] timer_head_start;
+  wire [              `MHN_TRK_N-1:0] unexpected_ack_set;
+  wire                                compack_in_phase;
+  wire                                forward_send;
+  wire [              `MHN_TRK_W-1:0] forward_send_index;
+  wire                                grant_start;
+  wire [              `MHN_TRK_W-1:0] grant_start_index;
+  wire                                send_start;
+  wire                                read_start;
   wire [              `MHN_TRK_N-1:0] active_reg;
   wire [  `MHN_TRK_N*`MHN_LINE_W-1:0] addr_flat;
   wire [              `MHN_TRK_W-1:0] alloc_index;
@@ -1037,6 +1056,7 @@ module mhn_tracker (
       .se_done_owner_lost            (se_done_owner_lost),
       .se_done_pull                  (se_done_pull),
       .se_done_fwded                 (se_done_fwded),
+      .se_done_timeout               (se_done_timeout),
       .pull_lookup_fire              (pull_lookup_fire),
       .pull_lookup_grant             (pull_lookup_grant),
       .back_invalidation_fire        (back_invalidation_fire),
@@ -1066,6 +1086,8 @@ module mhn_tracker (
       .timer_expired                 (timer_expired),
       .timer_write_data              (timer_write_data),
       .timer_pull                    (timer_pull),
+      .forward_close                 (forward_close),
+      .forward_answer_fwded          (forward_answer_fwded),
       .is_atomic_reg                 (is_atomic_reg),
       .pull_reg                      (pull_reg),
       .atomic_slot_wanted_reg        (atomic_slot_wanted_reg),
@@ -1073,6 +1095,14 @@ module mhn_tracker (
       .compack_received_reg          (compack_received_reg),
       .compack_timer_started_reg     (compack_timer_started_reg),
       .compack_open_reg              (compack_open_reg),
+      .forward_open_reg              (forward_open_reg),
+      .timer_head_start              (timer_head_start),
+      .forward_send                  (forward_send),
+      .forward_send_index            (forward_send_index),
+      .grant_start                   (grant_start),
+      .grant_start_index             (grant_start_index),
+      .send_start                    (send_start),
+      .read_start                    (read_start),
       .snoop_outstanding_reg         (snoop_outstanding_reg),
       .back_invalidation_queued_reg  (back_invalidation_queued_reg),
       .line_clear_queued_reg         (line_clear_queued_reg),
@@ -1092,8 +1122,40 @@ module mhn_tracker (
       .write_data_timeout_set        (write_data_timeout_set),
       .compack_timeout_set           (compack_timeout_set),
       .pull_timeout_set              (pull_timeout_set),
+      .unexpected_ack_set            (unexpected_ack_set),
       .owner_lost_add_flat           (owner_lost_add_flat),
       .recorded_owner_flat           (recorded_owner_flat)
+  );
+
+  mhn_tracker_phase u_phase (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .er_node_nid         (er_node_nid),
+      .er_node_valid       (er_node_valid),
+      .s_rsp_snp_flitv     (s_rsp_snp_flitv),
+      .s_rsp_snp_flit      (s_rsp_snp_flit),
+      .s_dat_flitv         (s_dat_flitv),
+      .s_dat_flit          (s_dat_flit),
+      .forward_send        (forward_send),
+      .forward_send_index  (forward_send_index),
+      .grant_start         (grant_start),
+      .grant_start_index   (grant_start_index),
+      .send_start          (send_start),
+      .send_start_index    (db_ds_done_trk),
+      .read_start          (read_start),
+      .read_start_index    (mi_mr_done_trk),
+      .se_fwd_expiry_valid (se_fwd_expiry_valid),
+      .se_fwd_expiry_trk   (se_fwd_expiry_trk),
+      .forward_open_reg    (forward_open_reg),
+      .recorded_owner_flat (recorded_owner_flat),
+      .compack_expected_reg(compack_expected_reg),
+      .compack_open_reg    (compack_open_reg),
+      .ack_rin_wait        (ack_rin_wait),
+      .ack_rin_flit        (ack_rin_flit),
+      .compack_in_phase    (compack_in_phase),
+      .forward_close       (forward_close),
+      .forward_answer_fwded(forward_answer_fwded),
+      .trk_done_hold       (trk_done_hold)
   );
 
   mhn_tracker_action u_action (
@@ -1362,7 +1424,7 @@ module mhn_tracker (
       .compack_expected_reg          (compack_expected_reg),
       .compack_received_reg          (compack_received_reg),
       .compack_timer_started_reg     (compack_timer_started_reg),
-      .compack_open_reg              (compack_open_reg),
+      .compack_in_phase              (compack_in_phase),
       .snoop_outstanding_reg         (snoop_outstanding_reg),
       .write_data_expected_reg       (write_data_expected_reg),
       .write_beats_flat              (write_beats_flat),
@@ -1382,6 +1444,7 @@ module mhn_tracker (
       .compack_timeout_pending       (compack_timeout_pending),
       .pull_timeout_pending          (pull_timeout_pending),
       .atomic_slot_wanted_reg        (atomic_slot_wanted_reg),
+      .timer_head_start              (timer_head_start),
       .compack_take                  (compack_take),
       .compack_index                 (compack_index),
       .write_data_take               (write_data_take),
@@ -1415,6 +1478,7 @@ module mhn_tracker (
       .write_data_timeout_set (write_data_timeout_set),
       .compack_timeout_set    (compack_timeout_set),
       .pull_timeout_set       (pull_timeout_set),
+      .unexpected_ack_set     (unexpected_ack_set),
       .owner_lost_add_flat    (owner_lost_add_flat),
       .late_ack_convert       (late_ack_convert),
       .compack_index          (compack_index),
@@ -1672,7 +1736,7 @@ module mhn_tracker (
   wire unused_init = &{1'b0, sf_init_done};
   /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_off UNUSEDSIGNAL */  // the protocol engine decodes the rest of the snoop outcome
-  wire unused_snoop_outcome = &{1'b0, se_done_fwd_state, se_done_timeout};
+  wire unused_snoop_outcome = &{1'b0, se_done_fwd_state};
   /* verilator lint_on UNUSEDSIGNAL */
   /* verilator lint_off UNUSEDSIGNAL */  // the memory interface handles write errors and cancels
   wire unused_write_done = &{1'b0, mi_mw_done_err, mi_mw_done_cancelled};

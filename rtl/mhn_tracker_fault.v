@@ -17,6 +17,7 @@ module mhn_tracker_fault (
     input  wire [             `MHN_TRK_N-1:0] write_data_timeout_set,
     input  wire [             `MHN_TRK_N-1:0] compack_timeout_set,
     input  wire [             `MHN_TRK_N-1:0] pull_timeout_set,
+    input  wire [             `MHN_TRK_N-1:0] unexpected_ack_set,
     input  wire [           `MHN_TRK_N*2-1:0] owner_lost_add_flat,
     input  wire                               late_ack_convert,
     input  wire [             `MHN_TRK_W-1:0] compack_index,
@@ -50,14 +51,17 @@ module mhn_tracker_fault (
   localparam [COUNT_W-1:0] COUNT_MAX = {COUNT_W{1'b1}};
 
   // FAULT CLASSES OF AN ENTRY
-  // Listed in the order the pick logs them.
-  localparam integer CLASS_N = 6;
+  // Listed in the order the pick logs them. The last class is raised at most
+  // once in an entry's life, so it keeps a flag instead of a count.
+  localparam integer CLASS_N = 7;
+  localparam integer COUNTED_N = 6;
   localparam integer K_DIRTY_CLAIM = 0;
   localparam integer K_WRITE_DATA = 1;
   localparam integer K_COMPACK = 2;
   localparam integer K_PULL = 3;
   localparam integer K_OWNER_LOST = 4;
   localparam integer K_LATE_ACK = 5;  // a late CompAck, logged as QUARANTINED
+  localparam integer K_UNEXP_ACK = 6;  // R's CompAck taken before a plain answer of the owner
 
   // ENTRY FIELDS
   wire [`MHN_CSLOT_W-1:0] recorded_owner_of[0:N-1];
@@ -75,9 +79,11 @@ module mhn_tracker_fault (
   // An entry raises at most four faults of one class in its life (OWNER_LOST, the most, at its
   // two lookups, at its snoop completion and for R's copy-back), so the count never reaches its
   // maximum. The bound checker holds it to that.
-  reg [COUNT_W-1:0] count_reg[0:N-1][0:CLASS_N-1];
-  reg [COUNT_W-1:0] count_next[0:N-1][0:CLASS_N-1];
-  reg [COUNT_W-1:0] count_add[0:CLASS_N-1];
+  reg [COUNT_W-1:0] count_reg[0:N-1][0:COUNTED_N-1];
+  reg [COUNT_W-1:0] count_next[0:N-1][0:COUNTED_N-1];
+  reg [COUNT_W-1:0] count_add[0:COUNTED_N-1];
+  reg [N-1:0] unexpected_ack_reg;
+  reg [N-1:0] unexpected_ack_next;
   reg [COUNT_W:0] count_sum;
   reg entry_new;
   reg [N-1:0] pending[0:CLASS_N-1];
@@ -90,12 +96,13 @@ module mhn_tracker_fault (
       pending[k] = {N{1'b0}};
     end
     for (i = 0; i < N; i = i + 1) begin
-      for (k = 0; k < CLASS_N; k = k + 1) begin
+      for (k = 0; k < COUNTED_N; k = k + 1) begin
         pending[k][i] = count_reg[i][k] != {COUNT_W{1'b0}};
       end
+      pending[K_UNEXP_ACK][i] = unexpected_ack_reg[i];
       any_pending[i] = pending[K_DIRTY_CLAIM][i] | pending[K_WRITE_DATA][i] |
           pending[K_COMPACK][i] | pending[K_PULL][i] | pending[K_OWNER_LOST][i] |
-          pending[K_LATE_ACK][i];
+          pending[K_LATE_ACK][i] | pending[K_UNEXP_ACK][i];
     end
   end
 
@@ -134,7 +141,11 @@ module mhn_tracker_fault (
     for (i = 0; i < N; i = i + 1) begin
       first_class[i] = {CLASS_N{1'b0}};
       first_count[i] = {COUNT_W{1'b0}};
-      for (k = CLASS_N - 1; k >= 0; k = k - 1) begin
+      if (pending[K_UNEXP_ACK][i]) begin
+        first_class[i][K_UNEXP_ACK] = 1'b1;
+        first_count[i] = {{(COUNT_W - 1) {1'b0}}, 1'b1};
+      end
+      for (k = COUNTED_N - 1; k >= 0; k = k - 1) begin
         if (pending[k][i]) begin
           first_class[i] = {CLASS_N{1'b0}};
           first_class[i][k] = 1'b1;
@@ -177,7 +188,11 @@ module mhn_tracker_fault (
       // a new entry starts with nothing pending
       entry_new = (req_accept && (alloc_index == i[TW-1:0])) ||
           ((victim_alloc || sweep_alloc) && (spare_index == i[TW-1:0]));
-      for (k = 0; k < CLASS_N; k = k + 1) begin
+      unexpected_ack_next[i] = unexpected_ack_reg[i] | unexpected_ack_set[i];
+      if (entry_new || (fault_fire && fault_grant[i] && first_class[i][K_UNEXP_ACK])) begin
+        unexpected_ack_next[i] = unexpected_ack_set[i];
+      end
+      for (k = 0; k < COUNTED_N; k = k + 1) begin
         count_sum = {1'b0, count_reg[i][k]} + {1'b0, count_add[k]};
         if (entry_new || (fault_fire && fault_grant[i] && first_class[i][k])) begin
           count_sum = {1'b0, count_add[k]};
@@ -198,14 +213,16 @@ module mhn_tracker_fault (
     integer i;
     integer k;
     if (!rst_n) begin
+      unexpected_ack_reg <= {N{1'b0}};
       for (i = 0; i < N; i = i + 1) begin
-        for (k = 0; k < CLASS_N; k = k + 1) begin
+        for (k = 0; k < COUNTED_N; k = k + 1) begin
           count_reg[i][k] <= {COUNT_W{1'b0}};
         end
       end
     end else begin
+      unexpected_ack_reg <= unexpected_ack_next;
       for (i = 0; i < N; i = i + 1) begin
-        for (k = 0; k < CLASS_N; k = k + 1) begin
+        for (k = 0; k < COUNTED_N; k = k + 1) begin
           count_reg[i][k] <= count_next[i][k];
         end
       end
@@ -253,6 +270,8 @@ module mhn_tracker_fault (
       take_fault_class = `MHN_FC_PULL_TIMEOUT;
     end else if (take_class[K_OWNER_LOST]) begin
       take_fault_class = `MHN_FC_OWNER_LOST;
+    end else if (take_class[K_UNEXP_ACK]) begin
+      take_fault_class = `MHN_FC_UNEXP_RSP;
     end else begin
       take_fault_class = `MHN_FC_QUARANTINED;
     end
@@ -270,7 +289,7 @@ module mhn_tracker_fault (
       fault_record[`MHN_FLT_NID] =
           er_node_nid[{1'b0, recorded_owner_of[fault_index]}*`MHN_NID_W+:`MHN_NID_W];
     end
-    if (take_fault_class == `MHN_FC_QUARANTINED) begin
+    if (take_class[K_LATE_ACK] || take_class[K_UNEXP_ACK]) begin
       fault_record[`MHN_FLT_TXN]    = {{(`MHN_TXN_W - TW) {1'b0}}, fault_index};
       fault_record[`MHN_FLT_OPCODE] = {2'b00, `MHN_RSP_COMP_ACK};
     end

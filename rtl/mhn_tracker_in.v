@@ -56,7 +56,7 @@ module mhn_tracker_in (
     input  wire [              `MHN_TRK_N-1:0] compack_expected_reg,
     input  wire [              `MHN_TRK_N-1:0] compack_received_reg,
     input  wire [              `MHN_TRK_N-1:0] compack_timer_started_reg,
-    input  wire [              `MHN_TRK_N-1:0] compack_open_reg,
+    input  wire                                compack_in_phase,
     input  wire [              `MHN_TRK_N-1:0] snoop_outstanding_reg,
     input  wire [              `MHN_TRK_N-1:0] write_data_expected_reg,
     input  wire [            `MHN_TRK_N*2-1:0] write_beats_flat,
@@ -76,6 +76,7 @@ module mhn_tracker_in (
     input  wire [              `MHN_TRK_N-1:0] compack_timeout_pending,
     input  wire [              `MHN_TRK_N-1:0] pull_timeout_pending,
     input  wire [              `MHN_TRK_N-1:0] atomic_slot_wanted_reg,
+    input  wire [              `MHN_TRK_N-1:0] timer_head_start,
     // events for the entry state
     output wire                                compack_take,
     output wire [              `MHN_TRK_W-1:0] compack_index,
@@ -158,12 +159,11 @@ module mhn_tracker_in (
   wire [`MHN_SLOT_N-1:0] quarantined;
   wire compack_source_quarantined = |(compack_source_slot & quarantined);
   // The CompAck met its wait when it was valid at the port no later than
-  // the deadline (see TIMERS). An entry takes its CompAck only once its
-  // grant has left or while a forwarding snoop of it is open.
+  // the deadline (see TIMERS). An entry takes its CompAck only in its
+  // CompAck phase at the CompAck's port cycle (mhn_tracker_phase).
   wire compack_late;
-  assign compack_take = compack_valid & compack_in_range & compack_source_ok &
-      compack_open_reg[compack_index] & compack_source_known & ~compack_source_quarantined &
-      ~compack_late;
+  assign compack_take = compack_valid & compack_in_range & compack_source_ok & compack_in_phase &
+      compack_source_known & ~compack_source_quarantined & ~compack_late;
   wire compack_duplicate = compack_in_range & compack_source_ok & compack_received_reg[compack_index];
   wire compack_refused = compack_valid & ~compack_take;
   assign trk_rin_take = compack_take;
@@ -313,7 +313,8 @@ module mhn_tracker_in (
   wire [N-1:0] compack_entry = {{(N - 1) {1'b0}}, 1'b1} << compack_index;
   // CompAck and pull deadlines
   // Each entry registers timer - T for the next cycle, from its timer's
-  // next value (the wait unit's rule: saturate while running, else zero)
+  // next value (the wait unit's rule: saturate while running, else zero, or
+  // one when a forwarded answer started the wait in the cycle before)
   // and this cycle's T, and keeps its sign, whether it reaches past the
   // lane wait's range and its low bits. Then timer >= T + w takes one
   // compare of those low bits with w. In the cycle after a register write
@@ -337,6 +338,8 @@ module mhn_tracker_in (
 
   wire [WAIT_W+1:0] idle_compack_fields = excess_fields({`MHN_TO_W{1'b0}}, er_to_compack);
   wire [WAIT_W+1:0] idle_pull_fields = excess_fields({`MHN_TO_W{1'b0}}, er_to_pull);
+  wire [WAIT_W+1:0] first_compack_fields = excess_fields({{(`MHN_TO_W - 1) {1'b0}}, 1'b1}, er_to_compack);
+  wire [WAIT_W+1:0] first_pull_fields = excess_fields({{(`MHN_TO_W - 1) {1'b0}}, 1'b1}, er_to_pull);
   reg [N-1:0] excess_negative_next;
   reg [N-1:0] excess_large_next;
   reg [N*WAIT_W-1:0] excess_low_next;
@@ -348,6 +351,9 @@ module mhn_tracker_in (
       if (timer_run[ie]) begin
         {excess_negative_next[ie], excess_large_next[ie], excess_low_next[ie*WAIT_W+:WAIT_W]} =
             excess_fields(timer_step, pull_reg[ie] ? er_to_pull : er_to_compack);
+      end else if (timer_head_start[ie]) begin
+        {excess_negative_next[ie], excess_large_next[ie], excess_low_next[ie*WAIT_W+:WAIT_W]} =
+            pull_reg[ie] ? first_pull_fields : first_compack_fields;
       end else begin
         {excess_negative_next[ie], excess_large_next[ie], excess_low_next[ie*WAIT_W+:WAIT_W]} =
             pull_reg[ie] ? idle_pull_fields : idle_compack_fields;

@@ -48,6 +48,7 @@ module mhn_tracker_wait (
     input  wire                               se_done_owner_lost,
     input  wire                               se_done_pull,
     input  wire                               se_done_fwded,
+    input  wire                               se_done_timeout,
     input  wire                               pull_lookup_fire,
     input  wire [             `MHN_TRK_N-1:0] pull_lookup_grant,
     // scheduler and input events
@@ -80,6 +81,9 @@ module mhn_tracker_wait (
     input  wire [             `MHN_TRK_N-1:0] timer_expired,
     input  wire [             `MHN_TRK_N-1:0] timer_write_data,
     input  wire [             `MHN_TRK_N-1:0] timer_pull,
+    // owner's answer and expiry of a forwarding snoop, judged at the ports
+    input  wire [             `MHN_TRK_N-1:0] forward_close,
+    input  wire [             `MHN_TRK_N-1:0] forward_answer_fwded,
     // entry record and action state
     input  wire [             `MHN_TRK_N-1:0] is_atomic_reg,
     input  wire [             `MHN_TRK_N-1:0] pull_reg,
@@ -89,6 +93,15 @@ module mhn_tracker_wait (
     output reg  [             `MHN_TRK_N-1:0] compack_received_reg,
     output reg  [             `MHN_TRK_N-1:0] compack_timer_started_reg,
     output reg  [             `MHN_TRK_N-1:0] compack_open_reg,
+    output reg  [             `MHN_TRK_N-1:0] forward_open_reg,
+    output wire [             `MHN_TRK_N-1:0] timer_head_start,
+    // CompAck phase events in the cycle they move the flag
+    output wire                               forward_send,
+    output wire [             `MHN_TRK_W-1:0] forward_send_index,
+    output wire                               grant_start,
+    output wire [             `MHN_TRK_W-1:0] grant_start_index,
+    output wire                               send_start,
+    output wire                               read_start,
     output reg  [             `MHN_TRK_N-1:0] snoop_outstanding_reg,
     output reg  [             `MHN_TRK_N-1:0] back_invalidation_queued_reg,
     output reg  [             `MHN_TRK_N-1:0] line_clear_queued_reg,
@@ -108,6 +121,7 @@ module mhn_tracker_wait (
     output reg  [             `MHN_TRK_N-1:0] write_data_timeout_set,
     output reg  [             `MHN_TRK_N-1:0] compack_timeout_set,
     output reg  [             `MHN_TRK_N-1:0] pull_timeout_set,
+    output reg  [             `MHN_TRK_N-1:0] unexpected_ack_set,
     output wire [           `MHN_TRK_N*2-1:0] owner_lost_add_flat,
     output wire [`MHN_TRK_N*`MHN_CSLOT_W-1:0] recorded_owner_flat
 );
@@ -120,8 +134,7 @@ module mhn_tracker_wait (
   reg [N-1:0] compack_received_next;
   reg [N-1:0] compack_timer_started_next;
   reg [N-1:0] compack_open_next;
-  reg [N-1:0] forward_open_reg;  // forwarding snoop sent, its answer not yet in
-  reg [N-1:0] forward_open_next;
+  reg [N-1:0] forward_open_next;  // forwarding snoop sent, its answer not yet in
   reg [N-1:0] snoop_outstanding_next;
   reg [N-1:0] back_invalidation_queued_next;
   reg [N-1:0] line_clear_queued_next;
@@ -207,10 +220,34 @@ module mhn_tracker_wait (
   /* verilator lint_on UNUSEDSIGNAL */
   wire [TW-1:0] snp_out_index = snp_out_txn[TW-1:0];
   wire snp_out_forward;
+  assign forward_send = snp_out_forward;
+  assign forward_send_index = snp_out_index;
   assign snp_out_forward = snp_out_valid & ((snp_out_opcode == `MHN_SNP_SHARED_FWD) |
       (snp_out_opcode == `MHN_SNP_CLEAN_FWD) | (snp_out_opcode == `MHN_SNP_ONCE_FWD) |
       (snp_out_opcode == `MHN_SNP_NOT_SHARED_DIRTY_FWD) |
       (snp_out_opcode == `MHN_SNP_PREFER_UNIQUE_FWD) | (snp_out_opcode == `MHN_SNP_UNIQUE_FWD));
+
+  // WAIT STARTS
+  // Only a start of a CompAck wait that was not running moves the phase.
+  wire [N-1:0] wait_idle = compack_expected_reg & ~compack_timer_started_reg;
+  reg  [N-1:0] grant_start_entry;
+  reg  [N-1:0] send_start_entry;
+  reg  [N-1:0] read_start_entry;
+  always @(*) begin : comb_starts
+    integer is;
+    for (is = 0; is < N; is = is + 1) begin
+      grant_start_entry[is] = grant_left_valid_reg && (grant_left_index_reg == is[TW-1:0]) && !pull_reg[is];
+      send_start_entry[is] = db_ds_done_valid && (db_ds_done_trk == is[TW-1:0]);
+      read_start_entry[is] = mi_mr_done_valid && (mi_mr_done_trk == is[TW-1:0]) && (mi_mr_done_sent == 2'b11);
+    end
+  end
+  assign grant_start       = |(grant_start_entry & wait_idle);
+  assign grant_start_index = grant_left_index_reg;
+  assign send_start        = |(send_start_entry & wait_idle);
+  assign read_start        = |(read_start_entry & wait_idle);
+  // The owner's forwarded answer starts the wait in its port cycle, which
+  // was the cycle before, so the timer starts at one.
+  assign timer_head_start  = forward_answer_fwded & wait_idle;
 
   // POISON ACTION OF THE REQUEST OR COMPLETION TABLE
   wire action_l4 = l4_go & pe_l4_valid;
@@ -242,6 +279,7 @@ module mhn_tracker_wait (
     write_data_timeout_set        = {N{1'b0}};
     compack_timeout_set           = {N{1'b0}};
     pull_timeout_set              = {N{1'b0}};
+    unexpected_ack_set            = {N{1'b0}};
     recorded_owner_valid_next     = recorded_owner_valid_reg;
     action_from_l4                = 1'b0;
     action_poison                 = 1'b0;
@@ -254,7 +292,7 @@ module mhn_tracker_wait (
       recorded_owner_next[i] = recorded_owner_reg[i];
       owner_lost_add[i] = 2'd0;
       timer_next[i] = timer_run[i] ? ((&timer_reg[i]) ? timer_reg[i] : timer_reg[i] + 1'b1) :
-          {`MHN_TO_W{1'b0}};
+          {{(`MHN_TO_W - 1) {1'b0}}, timer_head_start[i]};
 
       // a new entry starts with nothing outstanding
       if ((req_accept && (alloc_index == i[TW-1:0])) ||
@@ -329,10 +367,16 @@ module mhn_tracker_wait (
       if (snp_out_forward && (snp_out_index == i[TW-1:0])) begin
         forward_open_next[i] = 1'b1;
       end
+      if (forward_close[i]) begin
+        forward_open_next[i] = 1'b0;
+      end
       if (se_done_valid && (se_done_trk == i[TW-1:0])) begin
         snoop_outstanding_next[i] = 1'b0;
-        forward_open_next[i]      = 1'b0;
-        dirty_snoop_data_next[i]  = se_done_dirty & ~se_done_owner_lost;
+        dirty_snoop_data_next[i] = se_done_dirty & ~se_done_owner_lost;
+        // R's CompAck came while the forwarding snoop was open, and the
+        // owner answered within its set without forwarding.
+        unexpected_ack_set[i]     = compack_received_reg[i] & ~se_done_fwded & ~se_done_owner_lost &
+            ~se_done_timeout;
         if (se_done_data && !se_done_owner_lost) begin
           snoop_line_whole_next[i] = 1'b1;
         end
@@ -377,15 +421,13 @@ module mhn_tracker_wait (
 
       // The CompAck wait starts when the last beat of the data sent to the
       // data target has left, when the dataless grant has left, or when the
-      // owner's forwarded answer is in. Each of the first two is seen in the
-      // cycle the flit is valid at its port. A pull's data target is the
-      // stashee, which always gets CompData; the RSP flits of a pulled entry
-      // (Comp, StashDone) go to the requester and start no wait.
-      if (compack_expected_reg[i] &&
-          ((db_ds_done_valid && (db_ds_done_trk == i[TW-1:0])) ||
-           (mi_mr_done_valid && (mi_mr_done_trk == i[TW-1:0]) && (mi_mr_done_sent == 2'b11)) ||
-           (grant_left_valid_reg && (grant_left_index_reg == i[TW-1:0]) && !pull_reg[i]) ||
-           (se_done_valid && se_done_fwded && (se_done_trk == i[TW-1:0])))) begin
+      // owner's forwarded answer is in. The first two are seen in the cycle
+      // the flit is valid at its port, the answer in the cycle after. A
+      // pull's data target is the stashee, which always gets CompData; the
+      // RSP flits of a pulled entry (Comp, StashDone) go to the requester and
+      // start no wait.
+      if (compack_expected_reg[i] && (send_start_entry[i] || read_start_entry[i] ||
+                                      grant_start_entry[i] || forward_answer_fwded[i])) begin
         compack_timer_started_next[i] = 1'b1;
       end
 

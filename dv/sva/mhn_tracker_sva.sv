@@ -612,6 +612,8 @@ module mhn_tracker_fault_sva #(
     input logic [  `MHN_TRK_N-1:0] write_data_timeout_set,
     input logic [  `MHN_TRK_N-1:0] compack_timeout_set,
     input logic [  `MHN_TRK_N-1:0] pull_timeout_set,
+    input logic [  `MHN_TRK_N-1:0] unexpected_ack_set,
+    input logic [  `MHN_TRK_N-1:0] unexpected_ack_reg,
     input logic [`MHN_TRK_N*2-1:0] owner_lost_add_flat,
     input logic                    late_ack_convert,
     input logic [  `MHN_TRK_N-1:0] valid_reg,
@@ -638,7 +640,8 @@ module mhn_tracker_fault_sva #(
   always_comb begin
     raised_now = longint'($countones(dirty_claim_set)) +
         longint'($countones(write_data_timeout_set)) + longint'($countones(compack_timeout_set)) +
-        longint'($countones(pull_timeout_set)) + longint'(late_ack_convert);
+        longint'($countones(pull_timeout_set)) + longint'($countones(unexpected_ack_set)) +
+        longint'(late_ack_convert);
     for (int i = 0; i < N; i++) begin
       raised_now += longint'(owner_lost_add_flat[i*2+:2]);
     end
@@ -646,7 +649,7 @@ module mhn_tracker_fault_sva #(
     if (trk_flt_valid) begin
       logged_now += longint'(trk_flt[`MHN_FLT_REPEAT]) + 1;
     end
-    waiting = 0;
+    waiting = longint'($countones(unexpected_ack_reg));
     count_full = 1'b0;
     for (int i = 0; i < N; i++) begin
       for (int k = 0; k < CLASS_N; k++) begin
@@ -905,10 +908,9 @@ module mhn_tracker_out_sva (
 
 endmodule
 
-// CompAck phase: the take flag formed a cycle ahead equals its rule, an
-// entry takes a CompAck only after its grant left or while a forwarding
-// snoop of it is unanswered, and a completion finds R's CompAck in only
-// after such a snoop.
+// CompAck phase flag: the flag formed a cycle ahead equals its rule, and a
+// completion finds R's CompAck in only after a forwarding snoop. The takes
+// themselves are judged at their port cycles by mhn_tracker_phase_sva.
 module mhn_tracker_wait_sva (
     input logic                  clk,
     input logic                  rst_n,
@@ -919,8 +921,6 @@ module mhn_tracker_wait_sva (
     input logic [`MHN_TRK_W-1:0] spare_index,
     input logic                  snp_out_valid,
     input logic [`MHN_SNP_W-1:0] snp_out_flit,
-    input logic                  se_done_valid,
-    input logic [`MHN_TRK_W-1:0] se_done_trk,
     input logic                  pe_cmp_valid,
     input logic [`MHN_TRK_W-1:0] pe_cmp_trk,
     input logic                  compack_take,
@@ -945,8 +945,7 @@ module mhn_tracker_wait_sva (
   assert property (past_reset |->
       compack_open_reg == (compack_expected_reg & (compack_timer_started_reg | forward_open_reg)));
 
-  // forwarding snoops seen at m_snp, since the entry's allocation and
-  // until its answer
+  // forwarding snoops seen at m_snp since the entry's allocation
   logic [`MHN_SNP_OP_W-1:0] out_opcode;
   logic [  `MHN_TXN_W-1:0] out_txn;
   logic                    out_forward;
@@ -956,25 +955,15 @@ module mhn_tracker_wait_sva (
       `MHN_SNP_ONCE_FWD, `MHN_SNP_NOT_SHARED_DIRTY_FWD, `MHN_SNP_PREFER_UNIQUE_FWD, `MHN_SNP_UNIQUE_FWD};
 
   logic [N-1:0] forwarded;
-  logic [N-1:0] forward_unanswered;
   always_ff @(posedge clk) begin
     for (int i = 0; i < N; i++) begin
       if (!rst_n || (req_accept && alloc_index == i) || ((victim_alloc || sweep_alloc) && spare_index == i)) begin
         forwarded[i] <= 1'b0;
-        forward_unanswered[i] <= 1'b0;
-      end else begin
-        if (out_forward && out_txn == i) begin
-          forwarded[i] <= 1'b1;
-          forward_unanswered[i] <= 1'b1;
-        end
-        if (se_done_valid && se_done_trk == i) forward_unanswered[i] <= 1'b0;
+      end else if (out_forward && out_txn == i) begin
+        forwarded[i] <= 1'b1;
       end
     end
   end
-
-  a_compack_take_in_phase :
-  assert property (compack_take |-> compack_expected_reg[compack_index] &&
-      (compack_timer_started_reg[compack_index] || forward_unanswered[compack_index]));
 
   a_completion_after_ack_forwarded :
   assert property (pe_cmp_valid && (compack_received_reg[pe_cmp_trk] || (compack_take && compack_index == pe_cmp_trk))

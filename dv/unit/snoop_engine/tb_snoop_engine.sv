@@ -69,6 +69,9 @@ module tb_snoop_engine;
   logic [            `MHN_TXN_W-1:0] se_done_pull_txn;
   logic                              se_done_timeout;
   logic                              se_done_owner_lost;
+  logic                              se_fwd_expiry_valid;
+  logic [            `MHN_TRK_W-1:0] se_fwd_expiry_trk;
+  logic [            `MHN_TRK_N-1:0] trk_done_hold = '0;
   logic                              db_din_head = 1'b0;
   logic                              db_din_valid;
   logic [            `MHN_DAT_W-1:0] db_din_flit = '0;
@@ -155,6 +158,8 @@ module tb_snoop_engine;
   dat_item_t dat_q[$];
   dat_item_t dat_now;
   int port_cycle[int];  // tag -> cycle the flit was valid at the port
+  int fwd_expiry_cycles[$];  // cycles the forwarding-snoop expiry is shown to the tracker
+  int fwd_expiry_trks[$];
   int next_tag = 1;
 
   always @(posedge clk) begin
@@ -173,6 +178,10 @@ module tb_snoop_engine;
                         se_done_fwd_state, se_done_pull, se_done_timeout, se_done_owner_lost, cyc,
                         se_done_pull_txn});
       if (s_rsp_snp_lcrdv) rsp_credits++;
+      if (se_fwd_expiry_valid) begin
+        fwd_expiry_cycles.push_back(cyc);
+        fwd_expiry_trks.push_back(int'(se_fwd_expiry_trk));
+      end
       if (db_din_valid) begin
         check(se_din_take == dat_now.take && se_din_write == dat_now.write, $sformatf(
               "DAT beat tag %0d: take %0b write %0b, spec wants %0b %0b",
@@ -932,14 +941,38 @@ module tb_snoop_engine;
     er_quarantined = 32'h0000_0010;
     tick(ToSnp - 20);
     check(dones.size() == 0, "silent forwarding snoop open while its target is quarantined");
+    fwd_expiry_cycles.delete();
+    fwd_expiry_trks.delete();
     expect_fault(`MHN_FC_SNP_TIMEOUT, nid(4), ReqTxnBase + 55, "forwarding snoop timeout", 1, 55);
     expect_done(55, 0, 0, 0, 0, 0, 1, 1, "forwarding snoop timeout");
+    // the tracker sees the expiry in the cycle after it, and the job waits a
+    // cycle more for the tracker's own hold
+    check(fwd_expiry_cycles.size() == 1 && fwd_expiry_trks[0] == 55,
+          "one forwarding expiry shown for the timed-out job");
+    if (fwd_expiry_cycles.size() == 1)
+      check(last_done.t >= fwd_expiry_cycles[0] + 2, $sformatf(
+            "forwarding timeout completes after the expiry's hold: expiry shown %0d, done %0d",
+            fwd_expiry_cycles[0], last_done.t));
     // its late answer is then dropped
     send_rsp(4, 55, `MHN_RSP_SNP_RESP_FWDED, `MHN_ST_I, `MHN_ST_UC);
     expect_fault(`MHN_FC_QUARANTINED, nid(4), 55, "answer after the forwarding timeout");
     expect_no_fault("forwarding snoop timeout");
     er_quarantined = '0;
     tick(4);
+
+    // The tracker's completion hold keeps an answered job from completing.
+    fwd_expiry_cycles.delete();
+    issue(56, `MHN_SNP_SHARED_FWD, 16'h0010, 16'h0010, 1, 4, 1);
+    snoop_cycle(t0);
+    trk_done_hold[56] = 1'b1;
+    send_rsp(4, 56, `MHN_RSP_SNP_RESP, `MHN_ST_I);
+    tick(6);
+    check(dones.size() == 0, "held job does not complete");
+    @(negedge clk);
+    trk_done_hold[56] = 1'b0;
+    expect_done(56, 0, 0, 0, 0, 0, 0, 0, "job completes once its hold drops");
+    expect_no_fault("completion hold");
+    check(fwd_expiry_cycles.size() == 0, "no forwarding expiry for an answered snoop");
 
     // A target quarantined in the cycle its snoop would be picked gets no
     // snoop, and the other target still gets its own.

@@ -94,6 +94,14 @@ module tb_tracker;
   logic [`MHN_ST_W-1:0] se_done_fwd_state = '0;
   logic se_done_pull = 1'b0, se_done_timeout = 1'b0, se_done_owner_lost = 1'b0;
   logic [`MHN_TXN_W-1:0] se_done_pull_txn = '0;
+  // snoop answers at the ports and the snoop engine's forwarding expiry
+  logic s_rsp_snp_flitv = 1'b0;
+  logic [`MHN_RSP_W-1:0] s_rsp_snp_flit = '0;
+  logic s_dat_flitv = 1'b0;
+  logic [`MHN_DAT_W-1:0] s_dat_flit = '0;
+  logic se_fwd_expiry_valid = 1'b0;
+  logic [`MHN_TRK_W-1:0] se_fwd_expiry_trk = '0;
+  logic [`MHN_TRK_N-1:0] trk_done_hold;
   logic ack_rin_valid = 1'b0;
   logic [`MHN_RSP_W-1:0] ack_rin_flit = '0;
   logic [`MHN_ACK_WAIT_W-1:0] ack_rin_wait = '0;
@@ -240,14 +248,18 @@ module tb_tracker;
 
   // The slice gives every unit the tracker's pending timeouts with QUAR_STATUS.
   wire [`MHN_SLOT_N-1:0] trk_timed_out;
-  // SNP output: a job's flit is valid at m_snp in the cycle after the job
+  // SNP output: a job's flit is valid at m_snp in the cycle after the job,
+  // and a forwarding snoop goes to the owner
   logic snp_out_valid = 1'b0;
   logic [`MHN_SNP_W-1:0] snp_out_flit = '0;
+  int fwd_owner[N];
   always @(posedge clk) begin
     snp_out_valid <= trk_snp_valid;
     snp_out_flit  <= '0;
     snp_out_flit[`MHN_SNP_OPCODE] <= trk_snp_opcode;
     snp_out_flit[`MHN_SNP_TXN] <= `MHN_TXN_W'(trk_snp_trk);
+    snp_out_flit[`MHN_SNP_TGT] <= trk_snp_fwd ? nid_of(int'(trk_snp_owner)) : '0;
+    if (trk_snp_valid && trk_snp_fwd) fwd_owner[trk_snp_trk] = int'(trk_snp_owner);
   end
 
   mhn_tracker u_tracker (
@@ -443,6 +455,9 @@ module tb_tracker;
   ds_t ds_q[$];
   logic [`MHN_RSP_W-1:0] rsp_q[$];
   logic [`MHN_FLT_W-1:0] flt_q[$];
+  logic [`MHN_FLT_W-1:0] entry_flt_q[$];  // the entry records only, not the refused CompAcks
+  int snp_out_cyc[logic [6:0]];  // cycle the entry's snoop was valid at m_snp
+  logic done_hold_seen = 1'b0;
   int pcrd_releases = 0;
   int owe_slots[$];
     logic rsp_credit_return = 1'b0;
@@ -488,6 +503,9 @@ module tb_tracker;
     // a refused CompAck's record leaves on the acknowledgement lane's port
     if (trk_ack_flt_valid) flt_q.push_back(trk_ack_flt);
     if (trk_flt_valid) flt_q.push_back(trk_flt);
+    if (trk_flt_valid) entry_flt_q.push_back(trk_flt);
+    if (snp_out_valid) snp_out_cyc[7'(snp_out_flit[`MHN_SNP_TXN])] = cyc;
+    if (trk_done_hold != '0) done_hold_seen = 1'b1;
     if (trk_pcrd_release) pcrd_releases++;
     if (trk_owe_valid) owe_slots.push_back(int'(trk_owe_slot));
     if (trk_at_alloc_valid)
@@ -708,9 +726,17 @@ module tb_tracker;
     db_din_valid = 1'b0;
   endtask
 
+  // A forwarding snoop still open is first answered by its owner at the
+  // port, as the snoop engine completes a job only after its answer is in.
+  // The job completes once the tracker's completion hold allows it.
   task automatic snoop_done(input int trk, input bit data, input bit dirty, input bit fwded,
                             input bit pull = 0, input logic [11:0] pull_txn = 12'h000);
     @(negedge clk);
+    if (u_tracker.forward_open_reg[trk]) begin
+      owner_answer(trk, fwded);
+      idle(2);
+    end
+    done_slot(trk);
     se_done_valid    = 1'b1;
     se_done_trk      = 7'(trk);
     se_done_data     = data;
@@ -721,6 +747,107 @@ module tb_tracker;
     @(negedge clk);
     se_done_valid    = 1'b0;
     se_done_pull_txn = 12'h000;
+  endtask
+
+  // A ReadShared of slot 3 over slot 5 as trusted owner, which sends
+  // SnpSharedFwd to slot 5. Returns once the snoop was valid at m_snp.
+  task automatic forward_read(input int ln, input logic [11:0] txn, output int trk);
+    sf_tab[line(ln)] = '{16'h0020, 1'b1, 4'd5};
+    req(`MHN_OP_READ_SHARED, line(ln), 3, txn, 1);
+    trk = last_trk;
+    for (int w = 0; w < 20 && !snp_out_cyc.exists(7'(trk)); w++) @(posedge clk);
+    check(snp_out_cyc.exists(7'(trk)) && snp_q.size() == 1 && snp_q[0].op == `MHN_SNP_SHARED_FWD,
+          "SnpSharedFwd valid at m_snp");
+  endtask
+
+  // A forwarding snoop whose owner timed out completes with the line lost.
+  task automatic snoop_timeout(input int trk);
+    done_slot(trk);
+    se_done_valid      = 1'b1;
+    se_done_trk        = 7'(trk);
+    se_done_data       = 1'b0;
+    se_done_dirty      = 1'b0;
+    se_done_fwded      = 1'b0;
+    se_done_pull       = 1'b0;
+    se_done_timeout    = 1'b1;
+    se_done_owner_lost = 1'b1;
+    @(negedge clk);
+    se_done_valid      = 1'b0;
+    se_done_timeout    = 1'b0;
+    se_done_owner_lost = 1'b0;
+  endtask
+
+  // the entry record of UNEXP_RSP for R's CompAck on entry t, if any
+  function automatic int unexpected_ack_record(int t);
+    foreach (entry_flt_q[j]) begin
+      if (entry_flt_q[j][`MHN_FLT_CLASS] == `MHN_FC_UNEXP_RSP && entry_flt_q[j][`MHN_FLT_TRK] == 7'(t))
+        return j;
+    end
+    return -1;
+  endfunction
+
+  function automatic bit unexpected_ack_fields(int k, int t, int slot);
+    return k >= 0 && entry_flt_q[k][`MHN_FLT_TRKV] && entry_flt_q[k][`MHN_FLT_NID] == nid_of(slot) &&
+        entry_flt_q[k][`MHN_FLT_TXN] == 12'(t) &&
+        entry_flt_q[k][`MHN_FLT_OPCODE] == {2'b00, `MHN_RSP_COMP_ACK};
+  endfunction
+
+  function automatic bit data_to(int slot);
+    foreach (ds_q[j]) if (ds_q[j].tgt == nid_of(slot)) return 1;
+    foreach (mr_q[j]) if (mr_q[j].ct && mr_q[j].tgt == nid_of(slot)) return 1;
+    return 0;
+  endfunction
+
+  // The snoop engine picks a done in a cycle without the tracker's hold and
+  // shows it in the next. Returns at the falling edge of that next cycle.
+  task automatic done_slot(input int trk);
+    @(negedge clk);
+    while (trk_done_hold[trk]) @(negedge clk);
+    @(negedge clk);
+  endtask
+
+  // The owner's answer to a forwarding snoop at the port: SnpResp I, or
+  // SnpRespFwded I/SC, or a data answer of two beats.
+  int answer_cycle;  // port cycle of the last answer, its last beat for data
+  task automatic owner_answer(input int trk, input bit fwded, input bit data = 0);
+    if (data) begin
+      for (int b = 0; b < 2; b++) begin
+        @(negedge clk);
+        s_dat_flit = '0;
+        s_dat_flit[`MHN_DAT_OPCODE] = fwded ? `MHN_DAT_SNP_RESP_DATA_FWDED : `MHN_DAT_SNP_RESP_DATA;
+        s_dat_flit[`MHN_DAT_SRC] = nid_of(fwd_owner[trk]);
+        s_dat_flit[`MHN_DAT_TXN] = 12'(trk);
+        s_dat_flit[`MHN_DAT_DATAID] = b[0];
+        s_dat_flitv = 1'b1;
+        answer_cycle = cyc;
+      end
+      @(negedge clk);
+      s_dat_flitv = 1'b0;
+    end else begin
+      @(negedge clk);
+      s_rsp_snp_flit = '0;
+      s_rsp_snp_flit[`MHN_RSP_OPCODE] = fwded ? `MHN_RSP_SNP_RESP_FWDED : `MHN_RSP_SNP_RESP;
+      s_rsp_snp_flit[`MHN_RSP_SRC] = nid_of(fwd_owner[trk]);
+      s_rsp_snp_flit[`MHN_RSP_TGT] = HOME;
+      s_rsp_snp_flit[`MHN_RSP_TXN] = 12'(trk);
+      s_rsp_snp_flit[`MHN_RSP_FWDSTATE] = fwded ? `MHN_ST_SC : `MHN_ST_I;
+      s_rsp_snp_flitv = 1'b1;
+      answer_cycle = cyc;
+      @(negedge clk);
+      s_rsp_snp_flitv = 1'b0;
+    end
+  endtask
+
+  // The snoop engine shows the expiry of a forwarding snoop a cycle after
+  // its expiry cycle.
+  int expiry_cycle;
+  task automatic fwd_expiry(input int trk);
+    @(negedge clk);
+    se_fwd_expiry_valid = 1'b1;
+    se_fwd_expiry_trk = 7'(trk);
+    expiry_cycle = cyc - 1;
+    @(negedge clk);
+    se_fwd_expiry_valid = 1'b0;
   endtask
 
     // RetryAcks from the ingress use up the RSP credits while they are held
@@ -781,6 +908,9 @@ module tb_tracker;
     ds_q.delete();
     rsp_q.delete();
     flt_q.delete();
+    entry_flt_q.delete();
+    snp_out_cyc.delete();
+    done_hold_seen = 1'b0;
     ata_q.delete();
     atx_q.delete();
     atc_q.delete();
@@ -941,14 +1071,33 @@ module tb_tracker;
     end
   end
 
+  // the hold of the cycle before, when the snoop engine would have picked
+  logic [N-1:0] done_hold_q = '0;
+  always @(posedge clk) done_hold_q <= trk_done_hold;
+
   // one driver per input channel
   always @(negedge clk) begin
     if (rnd_on) begin
       se_done_valid = 1'b0;
       ack_rin_valid  = 1'b0;
       db_din_valid  = 1'b0;
+      s_rsp_snp_flitv = 1'b0;
+      // a forwarding snoop's owner answers at the port first, and a job
+      // completes once the completion hold allows it
       foreach (sd_pend[k]) begin
-        if (sd_pend[k].at <= cyc) begin
+        if (sd_pend[k].at <= cyc && u_tracker.forward_open_reg[sd_pend[k].trk]) begin
+          s_rsp_snp_flit = '0;
+          s_rsp_snp_flit[`MHN_RSP_OPCODE] = sd_pend[k].fwded ? `MHN_RSP_SNP_RESP_FWDED : `MHN_RSP_SNP_RESP;
+          s_rsp_snp_flit[`MHN_RSP_SRC] = nid_of(fwd_owner[sd_pend[k].trk]);
+          s_rsp_snp_flit[`MHN_RSP_TXN] = 12'(sd_pend[k].trk);
+          s_rsp_snp_flitv = 1'b1;
+          sd_pend[k].at = cyc + 3;
+          break;
+        end
+      end
+      foreach (sd_pend[k]) begin
+        if (sd_pend[k].at <= cyc && !done_hold_q[sd_pend[k].trk] &&
+            !u_tracker.forward_open_reg[sd_pend[k].trk]) begin
           se_done_valid = 1'b1;
           se_done_trk = sd_pend[k].trk;
           se_done_data = sd_pend[k].data;
@@ -1042,6 +1191,7 @@ module tb_tracker;
     rnd_on = 0;
     @(negedge clk);
     se_done_valid = 0;
+    s_rsp_snp_flitv = 0;
     ack_rin_valid  = 0;
     db_din_valid  = 0;
     $display("random: %0d accepted, %0d retried, %0d retired", rnd_issued, rnd_retried, rnd_done);
@@ -1186,7 +1336,8 @@ module tb_tracker;
     compack(t0, 3);
     check(ack_took, "R's CompAck taken while the snoop is open");
     idle(3);
-    @(negedge clk);
+    fwd_expiry(t0);
+    done_slot(t0);
     se_done_valid      = 1'b1;
     se_done_trk        = 7'(t0);
     se_done_data       = 1'b0;
@@ -1209,7 +1360,167 @@ module tb_tracker;
     check(rsp_find(`MHN_RSP_COMP, 12'h045) < 0, "no response to R");
     check(mw_q.size() == 1 && mw_q[0].trk == t0 && mw_q[0].pz, "line posted poisoned");
     check(flt_find(`MHN_FC_OWNER_LOST) >= 0, "OWNER_LOST logged");
+    check(flt_find(`MHN_FC_UNEXP_RSP) < 0, "no UNEXP_RSP after a timed-out forwarding snoop");
     check(entry_free(t0), "entry released");
+
+    // 4c. The forwarding phase ends in the cycle the owner's plain answer is
+    // in. A CompAck valid up to that cycle is taken however long it waits in
+    // the lane, the data target gets nothing more and the CompAck is logged
+    // UNEXP_RSP once the answer is checked. A CompAck valid later is refused
+    // and R gets its CompData.
+    $display("test 4c: CompAck around the owner's plain answer");
+    for (int d = -2; d <= 2; d++) begin
+      clear_qs();
+      forward_read(100 + d + 2, 12'h0c0 + 12'(d + 2), t0);
+      idle(2);
+      owner_answer(t0, 0);
+      compack_lane(t0, 3, 0, answer_cycle + d + 1 + 4, 4, 4);
+      if (d <= 0) begin
+        check(ack_took, $sformatf("CompAck valid %0d cycles from the plain answer taken", d));
+        snoop_done(t0, 0, 0, 0);
+        idle(6);
+        k = unexpected_ack_record(t0);
+        check(unexpected_ack_fields(k, t0, 3),
+              $sformatf("CompAck %0d cycles from the plain answer logged UNEXP_RSP at the check", d));
+        check(!data_to(3) && rsp_find(`MHN_RSP_COMP, 12'h0c0 + 12'(d + 2)) < 0,
+              "the data target gets nothing more");
+        check(entry_free(t0), "entry retires");
+      end else begin
+        check(!ack_took, $sformatf("CompAck valid %0d cycles after the plain answer refused", d));
+        idle(2);
+        k = flt_find(`MHN_FC_UNEXP_RSP);
+        check(k >= 0 && flt_q[k][`MHN_FLT_TRK] == 7'(t0) && flt_q[k][`MHN_FLT_NID] == nid_of(3),
+              "refused CompAck logged UNEXP_RSP");
+        snoop_done(t0, 0, 0, 0);
+        data_out(t0);
+        check(data_to(3), "R gets its CompData after the refused CompAck");
+        compack(t0, 3);
+        check(ack_took, "R's CompAck after its CompData taken");
+        idle(3);
+        check(entry_free(t0), "entry retires");
+        check(unexpected_ack_record(t0) < 0, "no UNEXP_RSP at the check after a refused CompAck");
+      end
+    end
+
+    // 4d. The phase opens in the cycle the forwarding snoop is valid at m_snp.
+    $display("test 4d: CompAck around the forwarding snoop at m_snp");
+    clear_qs();
+    forward_read(105, 12'h0c5, t0);
+    t1 = snp_out_cyc[7'(t0)];
+    compack_lane(t0, 3, 0, t1 + 6, 6, 6);
+    check(!ack_took, "CompAck valid the cycle before the forwarding snoop refused");
+    compack_lane(t0, 3, 0, t1 + 7, 6, 6);
+    check(ack_took, "CompAck valid with the forwarding snoop taken");
+    snoop_done(t0, 0, 0, 1);
+    idle(4);
+    check(entry_free(t0), "forwarded read retires");
+    check(flt_find(`MHN_FC_UNEXP_RSP) >= 0 && unexpected_ack_record(t0) < 0,
+          "only the early CompAck logged");
+
+    // 4e. The CompAck wait opens with the last CompData beat.
+    $display("test 4e: CompAck around the last CompData beat");
+    clear_qs();
+    sf_tab[line(106)] = '{16'h0300, 1'b1, 4'd9};
+    req(`MHN_OP_READ_UNIQUE, line(106), 1, 12'h0c6, 1);
+    t0 = last_trk;
+    idle(6);
+    snoop_done(t0, 1, 1, 0);
+    for (int w = 0; w < 40 && !ds_done_cyc.exists(7'(t0)); w++) @(posedge clk);
+    t1 = ds_done_cyc[7'(t0)];
+    compack_lane(t0, 1, 0, t1 + 5, 5, 5);
+    check(!ack_took, "CompAck valid the cycle before the last CompData beat refused");
+    compack_lane(t0, 1, 0, t1 + 6, 5, 5);
+    check(ack_took, "CompAck valid with the last CompData beat taken");
+    idle(3);
+    check(entry_free(t0), "released");
+
+    // 4f. For a forwarding snoop that times out, the phase ends in the cycle
+    // before its expiry cycle. The snoop engine shows the expiry in the cycle
+    // after, so a CompAck shown then with lane wait 1 was valid in the last
+    // cycle of the phase, and one with no wait in the expiry cycle.
+    $display("test 4f: CompAck around a forwarding snoop's expiry");
+    for (int v = 0; v < 2; v++) begin
+      clear_qs();
+      forward_read(107 + v, 12'h0c7 + 12'(v), t0);
+      idle(4);
+      fork
+        fwd_expiry(t0);
+        compack_lane(t0, 3, 0, 0, 0, 1 - v);
+      join
+      if (v == 0) begin
+        check(ack_took, "CompAck valid the cycle before the expiry cycle taken");
+        snoop_timeout(t0);
+        idle(30);
+        check(!data_to(3), "no data to R after the timeout");
+        check(flt_find(`MHN_FC_UNEXP_RSP) < 0, "no UNEXP_RSP after a timeout");
+        check(entry_free(t0), "entry released");
+      end else begin
+        check(!ack_took, "CompAck valid in the expiry cycle refused");
+        idle(2);
+        check(flt_find(`MHN_FC_UNEXP_RSP) >= 0, "CompAck in the expiry cycle logged UNEXP_RSP");
+        snoop_timeout(t0);
+        data_out(t0);
+        check(data_to(3), "R gets the lost line after its refused CompAck");
+        compack(t0, 3);
+        check(ack_took, "R's CompAck after its data taken");
+        idle(30);
+        check(entry_free(t0), "entry released");
+      end
+    end
+
+    // 4g. The CompAck wait after a forwarded answer runs from the answer's
+    // port cycle.
+    $display("test 4g: CompAck wait from the forwarded answer");
+    er_to_compack = 12'd16;
+    for (int v = 0; v < 2; v++) begin
+      clear_qs();
+      forward_read(109 + v, 12'h0c9 + 12'(v), t0);
+      idle(2);
+      owner_answer(t0, 1);
+      compack_lane(t0, 3, 0, answer_cycle + 16 + v + 1 + 3, 3, 3);
+      if (v == 0) begin
+        check(ack_took, "CompAck valid at the deadline from the forwarded answer taken");
+        snoop_done(t0, 0, 0, 1);
+        idle(4);
+        check(flt_find(`MHN_FC_COMPACK_TIMEOUT) < 0, "no CompAck timeout");
+      end else begin
+        check(!ack_took, "CompAck valid a cycle after that deadline refused");
+        idle(4);
+        k = flt_find(`MHN_FC_COMPACK_TIMEOUT);
+        check(k >= 0 && flt_q[k][`MHN_FLT_NID] == nid_of(3), "CompAck timeout of the forwarded read");
+        snoop_done(t0, 0, 0, 1);
+        idle(4);
+      end
+      check(entry_free(t0), "entry released");
+    end
+    er_to_compack = 12'd40;
+
+    // 4h. A job that ends the phase completes only after the lane has shown
+    // every CompAck of the phase: here R's CompAck, valid with the plain
+    // answer, waits six cycles in the lane.
+    $display("test 4h: completion waits for the CompAcks of the phase");
+    clear_qs();
+    forward_read(111, 12'h0cb, t0);
+    idle(2);
+    @(negedge clk);
+    t1 = cyc + 1;
+    fork
+      owner_answer(t0, 0);
+      compack_lane(t0, 3, 0, t1 + 7, 6, 6);
+      begin
+        idle(3);
+        snoop_done(t0, 0, 0, 0);
+        t2 = cyc - 1;  // the cycle se_done was valid
+      end
+    join
+    check(answer_cycle == t1, $sformatf("answer valid in the planned cycle %0d, was %0d", t1, answer_cycle));
+    check(ack_took, "CompAck valid with the plain answer taken after its lane wait");
+    check(done_hold_seen, "completion held");
+    check(t2 >= t1 + 8, $sformatf("job completed in cycle %0d, after the CompAck was shown in %0d", t2, t1 + 7));
+    idle(6);
+    check(unexpected_ack_fields(unexpected_ack_record(t0), t0, 3), "UNEXP_RSP at the check");
+    check(!data_to(3), "the data target gets nothing more");
+    check(entry_free(t0), "entry retires");
 
     // 5. WriteBackFull from the owner
     $display("test 5: WriteBackFull");

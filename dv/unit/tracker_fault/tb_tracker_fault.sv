@@ -8,7 +8,7 @@ module tb_tracker_fault;
 
   localparam int N = `MHN_TRK_N;
   localparam int TW = `MHN_TRK_W;
-  localparam int ClassN = 6;
+  localparam int ClassN = 7;
   localparam int DrainCycles = 8 * N;
 
   // class order of the testbench, the order the tracker logs them
@@ -18,6 +18,7 @@ module tb_tracker_fault;
   localparam int Pull = 3;
   localparam int OwnerLost = 4;
   localparam int LateAck = 5;
+  localparam int UnexpAck = 6;  // raised at most once in an entry's life
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -34,6 +35,7 @@ module tb_tracker_fault;
   logic [N-1:0] write_data_timeout_set = '0;
   logic [N-1:0] compack_timeout_set = '0;
   logic [N-1:0] pull_timeout_set = '0;
+  logic [N-1:0] unexpected_ack_set = '0;
   logic [N*2-1:0] owner_lost_add_flat = '0;
   logic late_ack_convert = 1'b0;
   logic [TW-1:0] compack_index = '0;
@@ -117,6 +119,7 @@ module tb_tracker_fault;
       Compack: return `MHN_FC_COMPACK_TIMEOUT;
       Pull: return `MHN_FC_PULL_TIMEOUT;
       OwnerLost: return `MHN_FC_OWNER_LOST;
+      UnexpAck: return `MHN_FC_UNEXP_RSP;
       default: return `MHN_FC_QUARANTINED;
     endcase
   endfunction
@@ -128,7 +131,7 @@ module tb_tracker_fault;
 
   // Fields of a record from the entry record, by the rules of the fault table: write data faults
   // name the requester, OWNER_LOST the recorded owner, the others the data target. Every class
-  // but the late CompAck carries the requester's TxnID.
+  // but the late and the unexpected CompAck carries the requester's TxnID.
   function automatic void check_record(logic [`MHN_FLT_W-1:0] r);
     int e;
     int k;
@@ -151,7 +154,7 @@ module tb_tracker_fault;
     end else if (k == Pull) begin
       nid_exp = data_target_nid_flat[e*`MHN_NID_W+:`MHN_NID_W];
       txn_exp = txn_flat[e*`MHN_TXN_W+:`MHN_TXN_W];
-    end else if (k == LateAck) begin
+    end else if (k == LateAck || k == UnexpAck) begin
       nid_exp = data_target_nid_flat[e*`MHN_NID_W+:`MHN_NID_W];
       txn_exp = `MHN_TXN_W'(e);
       op_exp  = {2'b00, `MHN_RSP_COMP_ACK};
@@ -203,6 +206,7 @@ module tb_tracker_fault;
     write_data_timeout_set = '0;
     compack_timeout_set = '0;
     pull_timeout_set = '0;
+    unexpected_ack_set = '0;
     owner_lost_add_flat = '0;
     late_ack_convert = 1'b0;
   endtask
@@ -214,6 +218,7 @@ module tb_tracker_fault;
       Compack: compack_timeout_set[e] = 1'b1;
       Pull: pull_timeout_set[e] = 1'b1;
       OwnerLost: owner_lost_add_flat[e*2+:2] = 2'(n);
+      UnexpAck: unexpected_ack_set[e] = 1'b1;
       default: ;
     endcase
     raised[e][k] += n;
@@ -345,6 +350,19 @@ module tb_tracker_fault;
     drain();
     check_totals("test 4");
 
+    // 4b. Unexpected CompAcks of two entries meet a DIRTY_CLAIM of one of them and a timeout of
+    // the other in one cycle, and each is logged as UNEXP_RSP after the entry's other class.
+    $display("test 4b: unexpected CompAcks with other faults");
+    @(negedge clk);
+    raise(30, UnexpAck);
+    raise(30, DirtyClaim);
+    raise(31, UnexpAck);
+    raise(31, Compack);
+    @(negedge clk);
+    clear_inputs();
+    drain();
+    check_totals("test 4b");
+
     // 5. Every entry times out in one cycle.
     $display("test 5: every entry at once");
     @(negedge clk);
@@ -363,6 +381,10 @@ module tb_tracker_fault;
         e = $urandom_range(99) < 50 ? $urandom_range(7) : $urandom_range(N - 1);
         k = $urandom_range(OwnerLost);
         raise(e, k, k == OwnerLost ? $urandom_range(1, 2) : 1);
+      end
+      if ($urandom_range(99) < 2) begin
+        e = $urandom_range(N - 1);
+        if (raised[e][UnexpAck] == 0) raise(e, UnexpAck);
       end
       if ($urandom_range(99) < 5) late_ack($urandom_range(N - 1));
     end
