@@ -395,35 +395,14 @@ function automatic void plan(rm_txn t);
   if (quar_sure(t.slot)) waive(t, t.slot);
 endfunction
 
-// A CompAck that came after the owner's plain answer, before the memory
-// read and any grant beat, was taken as one before the answer: no record,
-// and R gets nothing more. A later snoop or second read of the line, a
-// later request's first message, a reuse of R's TxnID or the end of the
-// test shows this.
-function automatic void ack_window_taken(rm_txn t, string why);
-  t.ack_maybe = 0;
-  if (t.ack_maybe_f.matched)
-    fail("COMPLETION", $sformatf("%s: its CompAck was logged as UNEXP_RSP, yet %s without a grant", tname(t), why));
-  t.ack_maybe_f.matched = 1;
-  t.ack_got = 1;
-  t.fwd_nomore = 1;
-  progress(t);
-endfunction
-
 // SERVICE ORDER
 
 // First message of a request: it must be the oldest unreleased request
 // to its line, apart from pending ones that the slice may have retried.
 function automatic void start_service(rm_txn t, string what);
   rm_line L;
-  rm_txn held[$];
   if (t.planned) return;
   L = get_line(t.line);
-  foreach (L.q[i]) begin
-    if (L.q[i] == t) break;
-    if (L.q[i].ack_maybe) held.push_back(L.q[i]);
-  end
-  foreach (held[i]) ack_window_taken(held[i], $sformatf("%s for %s followed", what, tname(t)));
   // The younger request may have taken a back-invalidation's snoops as
   // its own decision; those snoops then move to a back-invalidation entry.
   if (t.skipped)
@@ -463,17 +442,7 @@ endfunction
 function automatic rm_txn line_candidate(rm_line L, bit is_snoop, bit [4:0] sop, int ts,
                                          output bit matched);
   rm_txn first = null;
-  rm_txn held = null;
   matched = 0;
-
-  // an entry whose CompAck race is open sends no more snoops and one read
-  foreach (L.q[i])
-    if (!(L.q[i].st inside {TS_DONE, TS_RETRIED, TS_REJECT})) begin
-      if (L.q[i].planned && L.q[i].ack_maybe && (is_snoop || L.q[i].ar_seen)) held = L.q[i];
-      break;
-    end
-  if (held != null) ack_window_taken(held, is_snoop ? "the line was snooped again" : "the line was read again");
-
   foreach (L.q[i]) begin
     rm_txn c = L.q[i];
     if (c.st == TS_DONE || c.st == TS_RETRIED || c.st == TS_REJECT) continue;
@@ -587,8 +556,6 @@ function automatic bit bind_trk(rm_txn t, int idx, string what);
     return 0;
   end
   if (t.trk < 0) begin
-    if (trk[idx] != null && trk[idx] != t && trk[idx].st == TS_ACCEPT && trk[idx].ack_maybe)
-      ack_window_taken(trk[idx], $sformatf("%s reused its tracker", tname(t)));
     // the holder may have taken a back-invalidation's snoops as its own
     if (trk[idx] != null && trk[idx] != t && trk[idx].st != TS_DONE && !trk[idx].bi && trk[idx].trk == idx)
       void'(convert_to_bi(trk[idx]));
@@ -630,7 +597,6 @@ function automatic void settle_lost(rm_txn t, int s, bit timed_out);
     if (!timed_out && !t.sent[s] && t.q_ambig[s]) quarantined_owner_found(t, L, s);
     else owner_lost(t, s, timed_out ? "owner snoop timeout" : "owner quarantined");
   end
-  if (timed_out && fwd_sent(t, s) && t.ack_got && t.cd_beats == 0) t.fwd_nomore = 1;
   if (timed_out) snoop_quarantine(s, "snoop timeout");
 endfunction
 

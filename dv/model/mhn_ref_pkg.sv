@@ -743,8 +743,8 @@ package mhn_ref_pkg;
     int                 fwd_slot;
     int                 err_pick;  // data after a write error: 1 as expected, 2 from before its B
     bit                 fwd_nomore;  // CompAck taken while the forward was open: R gets nothing more
-    bit                 ack_maybe;  // CompAck after a plain owner answer, taken or refused
-    rm_fault            ack_maybe_f;  // its UNEXP_RSP, owed only if the grant follows
+    bit                 fwd_ans_in;  // the forwarding snoop's target has answered in full
+    int unsigned        c_fwd_ans;  // port cycle of that answer
     bit          [ 2:0] g_state;  // grant state, before a PD upgrade
     bit                 g_pd_ok;  // grant becomes UC_PD when dirty data passes
     bit                 coherent;  // data is the coherent value, not memory side

@@ -73,8 +73,6 @@
     t.trusted = s >= 0 && nt_trusted[s];
     t.unloaded = active.num() == 0 && axi_idle() && n_ver_open == 0 && cyc >= c_busy + 100;
     n_req++;
-    if (by_key.exists(k) && by_key[k].ack_maybe && by_key[k].st == TS_ACCEPT)
-      ack_window_taken(by_key[k], "R reused its TxnID");
     if (by_key.exists(k) && by_key[k].st != TS_DONE)
       fail("STIMULUS", $sformatf("source %0h reused TxnID %0h while %s is outstanding", r.src, r.txn,
                                  tname(by_key[k])));
@@ -665,9 +663,6 @@
       fail("TRACKER", {what, ": TxnID is not a tracker index"});
       return;
     end
-    // an entry whose CompAck race is open sends no more snoops
-    if (trk[s.txn] != null && trk[s.txn].st == TS_ACCEPT && trk[s.txn].ack_maybe)
-      ack_window_taken(trk[s.txn], "its tracker sent another snoop");
     if (trk[s.txn] != null && trk[s.txn].st == TS_ACCEPT && trk[s.txn].line == s.line) begin
       t = trk[s.txn];
       if (t.child != null && t.child.st == TS_ACCEPT && !snp_is_stash(s.op)) t = t.child;
@@ -846,11 +841,6 @@
     if (t.cd_beats[d.dataid]) begin
       fail("DUPLICATE", {what, ": beat sent twice"});
       return;
-    end
-    // the grant shows that a CompAck after the owner's answer was refused
-    if (t.ack_maybe) begin
-      t.ack_maybe = 0;
-      t.ack_maybe_f.optional = 0;
     end
     if (!snp_settled(t, 1)) fail("ORDER", {what, " before every snoop was answered"});
     if (t.ck == CK_DBID_COMPDATA && !t.dbid_sent) fail("ORDER", {what, " before DBIDResp"});
@@ -1100,6 +1090,7 @@
       end
       if (t.caching) L.cst[t.slot] = rm_resp_cst(f);
     end
+    if (t.fwd_nomore && fwd_answered(t) && s == t.fwd_slot) ack_unbacked(t);
     if (owner && t.discard && !data) begin
       // the owner's copy is discarded: memory holds the line again
       L.val = L.ms;
@@ -1256,17 +1247,15 @@
     if (pull) begin
       in_fault_t(`MHN_FC_BAD_DATAPULL, t, src, txn, "DataPull in the answer to a snoop that is not a stash snoop");
     end
-    if (kind == AK_DATAFWDED && !t.ack_armed) begin
-      t.ack_armed = 1;
-      t.c_ack_start = cyc;
-    end
     if (!answer_ok(t, s, kind, x, f)) begin
       bad_answer(t, s, $sformatf("answer kind %0d Resp %s FwdState %s is not in the set", kind, rm_st_name(x),
                                  rm_st_name(f)), src, txn, is_dat);
+      if (!is_dat) fwd_answer_in(t, s);
       progress(t);
       return is_dat ? t : null;
     end
     if (!is_dat) begin
+      fwd_answer_in(t, s);
       take_answer(t, s, kind, x, f);
       progress(t);
       return null;
@@ -1308,39 +1297,19 @@
       return;
     end
 
-    // a second CompAck while the first one's outcome is open
-    if (t.ack_maybe && !(t.cd_done || t.comp_sent)) begin
-      rm_fault f = flit_fault(`MHN_FC_UNEXP_RSP, cur_chan, r.src, r.txn, cur_op, "second CompAck before the grant");
-      f.alt = 32'd1 << `MHN_FC_DUP_COMPACK;
-      fault_entry(f, t, 1);
-      return;
-    end
-
-    // grant sent, or the owner forwarded
+    // grant sent, or the owner's forwarded answer in
     if (t.cd_done || t.comp_sent || t.ack_armed) begin
       t.ack_got = 1;
       progress(t);
       return;
     end
 
-    // forwarding snoop open
-    if (fwd_open(t)) begin
+    // forwarding snoop open, up to the cycle its answer is in
+    if (fwd_phase(t)) begin
       t.ack_got = 1;
       t.fwd_nomore = 1;
+      if (fwd_answered(t)) ack_unbacked(t);
       progress(t);
-      return;
-    end
-
-    // The owner's plain answer is in, but until the memory read or a grant
-    // beat shows that the slice took it, the CompAck is taken as one
-    // before the answer, or refused.
-    if (fwd_answered(t) && t.cd_beats == 0 && !t.ar_seen) begin
-      rm_fault f = flit_fault(`MHN_FC_UNEXP_RSP, cur_chan, r.src, r.txn, cur_op,
-                              "CompAck after the owner's plain answer, before the grant");
-      fault_entry(f, t, 1);
-      f.optional = 1;
-      t.ack_maybe = 1;
-      t.ack_maybe_f = f;
       return;
     end
     in_fault_t(`MHN_FC_UNEXP_RSP, t, r.src, r.txn, "CompAck before the grant");
@@ -1352,11 +1321,34 @@
     return !(t.ans[s] && t.sbeats[s] == 2'b11);
   endfunction
 
-  // answered in full, without forwarding and not by a timeout
+  // The CompAck phase of a forwarding snoop ends in the cycle its answer is
+  // in, or in the cycle before its expiry
+  function automatic bit fwd_phase(rm_txn t);
+    if (t.fwd_slot < 0 || !fwd_sent(t, t.fwd_slot)) return 0;
+    return fwd_open(t) || (t.fwd_ans_in && t.c_fwd_ans == cyc);
+  endfunction
+
+  // answered in full, within its set and without forwarding
   function automatic bit fwd_answered(rm_txn t);
     int s = t.fwd_slot;
     if (s < 0 || !fwd_sent(t, s)) return 0;
-    return t.ans[s] && t.sbeats[s] == 2'b11 && !t.lost[s] && !t.fwded;
+    return t.fwd_ans_in && !t.bad_ans[s] && !t.fwded;
+  endfunction
+
+  // The first answer of the forwarding snoop's target is in
+  function automatic void fwd_answer_in(rm_txn t, int s);
+    if (!fwd_sent(t, s) || t.fwd_ans_in) return;
+    t.fwd_ans_in = 1;
+    t.c_fwd_ans = cyc;
+  endfunction
+
+  // A CompAck taken while the forward was open acknowledged data that the
+  // owner then did not send
+  function automatic void ack_unbacked(rm_txn t);
+    rm_fault f = flit_fault(`MHN_FC_UNEXP_RSP, 2, t.r.src, rm_txn_t'(t.trk), `MHN_RSP_COMP_ACK,
+                            $sformatf("CompAck of %s taken while the forward was open, owner answered without it",
+                                      tname(t)));
+    fault_entry(f, t, 1);
   endfunction
 
   // An answer to a forwarding snoop sent before its target's quarantine is
@@ -1559,6 +1551,7 @@
       if (!t.bad_ans[s] && (kind != t.sb_kind[s] || d.resp != t.sb_resp[s] || f != t.sb_f[s])) begin
         bad_answer(t, s, "the two data beats disagree", d.src, d.txn, 1);
         t.sbeats[s] = 2'b11;
+        fwd_answer_in(t, s);
         progress(t);
         return;
       end
@@ -1575,6 +1568,7 @@
     t.sbe[s] |= d.dataid ? {d.be, 32'h0} : {32'h0, d.be};
     t.spois[s][d.dataid*4+:4] = d.poison;
     if (t.sbeats[s] != 2'b11) return;
+    fwd_answer_in(t, s);
     if (!t.bad_ans[s]) begin
       rm_line L = get_line(t.line);
       rm_data_t full = t.sbuf[s];

@@ -437,9 +437,6 @@
   // End-of-test checks: nothing outstanding, every owed write in memory
   function automatic void end_checks();
     int shown = 0;
-    rm_txn held[$];
-    foreach (active[i]) if (active[i].ack_maybe && active[i].st == TS_ACCEPT) held.push_back(active[i]);
-    foreach (held[i]) ack_window_taken(held[i], "the test ended");
     foreach (active[i]) begin
       rm_txn t = active[i];
       if (t.st == TS_DONE || t.st == TS_RETRIED) continue;
