@@ -307,6 +307,17 @@ Failing tests and missed targets
        237 cycles. At WDATA_TIMEOUT 16 the longest wait was 60 cycles and
        the longest life 545. The test now checks every wait against the
        hold bound 2 x (W + 2) plus 48 cycles of pipeline and O.
+   * - ``compack_owner_answer_sweep``, ``compack_forward_window``
+     - The slice takes a CompAck valid up to two cycles after the owner's
+       answer without forwarding is in, with no record and no grant, where
+       the CompAck phases make it UNEXP_RSP followed by the grant. A
+       CompAck it takes while the forwarding snoop is open, or in the
+       answer's cycle, is not logged as UNEXP_RSP once the answer is
+       checked. In the sweep at seeds 1 to 4, 24 of 57 rounds fail on
+       each seed (SnpRespData I and SnpResp I with the CompAck at d from
+       -9 to 2), and the forwarded rounds and the plain rounds from d 3
+       pass. ``compack_forward_window`` fails its CompAck 40 cycles before
+       the answer and its CompAck just after it.
    * - CI wall time
      - The requirement aims at half an hour. This version's run of ``bash
        .ci/run`` took 1,719 s on an eight-core machine with 23 GB (lint
@@ -1155,15 +1166,9 @@ Weaknesses
 * A CompAck valid after an owner's plain answer to a forwarding snoop may
   be taken or refused until the line's memory read is accepted or the
   grant leaves, because the slice takes an answer some cycles after it is
-  in. The reference model allows both there and settles the outcome from
-  later traffic of the line, the tracker or the TxnID, so a younger
-  request's memory read that comes first is taken for the older entry's.
-  The model's expiry of a forwarding snoop is always the port cycle plus
-  SNP_TIMEOUT plus one, and a CompAck still queued on the acknowledgement
-  lane when the answer is taken is expected as accepted. The refused path
-  of ``compack_forward_window`` case (c) did not run at seed 1. The CompAck
-  wait after a forwarded answer starts when the answer's job completes,
-  not at its port cycle.
+  in. The model's expiry of a forwarding snoop is always the port cycle
+  plus SNP_TIMEOUT plus one. The CompAck wait after a forwarded answer
+  starts when the answer's job completes, not at its port cycle.
 * ``stashonce_pull_beat_err`` gives no EXOKAY beat, because the testbench
   memory drives junk data on any RRESP other than OKAY. The OPCODE and
   TXNID of a pull's AXI_RD_ERR follow the StashOnce request (R's opcode and
