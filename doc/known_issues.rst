@@ -307,17 +307,6 @@ Failing tests and missed targets
        237 cycles. At WDATA_TIMEOUT 16 the longest wait was 60 cycles and
        the longest life 545. The test now checks every wait against the
        hold bound 2 x (W + 2) plus 48 cycles of pipeline and O.
-   * - ``compack_owner_answer_sweep``, ``compack_forward_window``
-     - The slice takes a CompAck valid up to two cycles after the owner's
-       answer without forwarding is in, with no record and no grant, where
-       the CompAck phases make it UNEXP_RSP followed by the grant. A
-       CompAck it takes while the forwarding snoop is open, or in the
-       answer's cycle, is not logged as UNEXP_RSP once the answer is
-       checked. In the sweep at seeds 1 to 4, 24 of 57 rounds fail on
-       each seed (SnpRespData I and SnpResp I with the CompAck at d from
-       -9 to 2), and the forwarded rounds and the plain rounds from d 3
-       pass. ``compack_forward_window`` fails its CompAck 40 cycles before
-       the answer and its CompAck just after it.
    * - CI wall time
      - The requirement aims at half an hour. This version's run of ``bash
        .ci/run`` took 1,719 s on an eight-core machine with 23 GB (lint
