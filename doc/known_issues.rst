@@ -1158,15 +1158,9 @@ Weaknesses
 * A CompAck valid after an owner's plain answer to a forwarding snoop may
   be taken or refused until the line's memory read is accepted or the
   grant leaves, because the slice takes an answer some cycles after it is
-  in. The reference model allows both there and settles the outcome from
-  later traffic of the line, the tracker or the TxnID, so a younger
-  request's memory read that comes first is taken for the older entry's.
-  The model's expiry of a forwarding snoop is always the port cycle plus
-  SNP_TIMEOUT plus one, and a CompAck still queued on the acknowledgement
-  lane when the answer is taken is expected as accepted. The refused path
-  of ``compack_forward_window`` case (c) did not run at seed 1. The CompAck
-  wait after a forwarded answer starts when the answer's job completes,
-  not at its port cycle.
+  in. The model's expiry of a forwarding snoop is always the port cycle
+  plus SNP_TIMEOUT plus one. The CompAck wait after a forwarded answer
+  starts when the answer's job completes, not at its port cycle.
 * ``stashonce_pull_beat_err`` gives no EXOKAY beat, because the testbench
   memory drives junk data on any RRESP other than OKAY. The OPCODE and
   TXNID of a pull's AXI_RD_ERR follow the StashOnce request (R's opcode and
