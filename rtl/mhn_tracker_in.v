@@ -540,12 +540,17 @@ module mhn_tracker_in (
   // and entry right is converted when its entry has a timeout pending or
   // expiring. It is refused either by the entry (no CompAck expected, or
   // late) or by its source (unknown or quarantined), so both parts are formed
-  // per entry ahead of the select.
-  wire [N-1:0] ack_timeout_due = compack_timeout_pending | pull_timeout_pending | ack_expiry;
-  wire [N-1:0] ack_refused_by_entry = ack_timeout_due & (~compack_expected_reg | ack_late);
+  // per entry ahead of the select. The expiry's quarantine term is selected
+  // on its own, because it comes through the entry's choice of waited slot
+  // and would otherwise lead every other term into the select.
+  wire [N-1:0] ack_timeout_pending = compack_timeout_pending | pull_timeout_pending;
+  wire [N-1:0] ack_expiry_open = valid_reg & compack_wait_running & ~write_data_timed & ack_reached;
+  wire [N-1:0] ack_refused_by_entry = ~compack_expected_reg | ack_late;
+  wire ack_timeout_due = ack_timeout_pending[compack_index] |
+      (ack_expiry_open[compack_index] & ~quarantine_wait_end[compack_index]);
   wire compack_source_refused = ~compack_source_known | compack_source_quarantined;
-  assign late_ack_convert = compack_valid & compack_in_range & compack_source_ok &
-      (ack_refused_by_entry[compack_index] | (ack_timeout_due[compack_index] & compack_source_refused));
+  assign late_ack_convert = compack_valid & compack_in_range & compack_source_ok & ack_timeout_due &
+      (ack_refused_by_entry[compack_index] | compack_source_refused);
 
   // CompAck record
   reg [`MHN_FLT_W-1:0] ack_record;
