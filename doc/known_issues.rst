@@ -103,9 +103,28 @@ Failing tests and missed targets
        UNIT=mhn_tracker_in`` meets with 7.6 ps on ``late_ack_convert``
        (from ``ack_rin_wait``) and 104.3 ps on ``trk_din_hold`` (no
        failing end point, 66,714 cells).
-       With the CompAck phase flag of this version the quick script meets
-       with 39.0 ps on the same ``late_ack_convert`` path and 233.6 ps on
-       the CompAck take (63,400 cells). The full script was not run again.
+       With the CompAck phase flag the quick script met with 39.0 ps on
+       the same ``late_ack_convert`` path and 233.6 ps on the CompAck take
+       (63,400 cells). With the phase judged at the CompAck's port cycle
+       in ``mhn_tracker_phase`` it first missed by 7.0 ps, from
+       ``pull_reg`` through the entry's quarantined-wait end into
+       ``late_ack_convert``. That term is now selected on its own, and
+       ``make synth-unit UNIT=mhn_tracker_in UNIT_ABC=quick`` meets with
+       78.6 ps on ``late_ack_convert`` (from ``ack_rin_wait``), 125.5 ps on
+       ``trk_din_hold`` and 321.9 ps on the CompAck take (64,094 cells).
+       ``make synth-unit UNIT=mhn_tracker_phase UNIT_ABC=quick`` meets with
+       270.0 ps (``er_node_nid`` to ``forward_answer_fwded``) and 317.4 ps
+       on ``compack_in_phase`` (8,750 cells), and ``make synth-unit
+       UNIT=mhn_tracker_wait UNIT_ABC=quick`` with 521.8 ps (33,972 cells).
+       The take now crosses two units (the lane's wait and TxnID into
+       ``mhn_tracker_phase``, its ``compack_in_phase`` into
+       ``mhn_tracker_in`` and on to ``trk_din_hold``), and that chain has
+       not been timed as one path. The full script was not run.
+       ``make synth-unit UNIT=mhn_tracker_fault UNIT_ABC=quick`` misses by
+       48.6 ps (``valid_reg`` to ``fault_index``, the fault pick's encoded
+       grant, 31,284 cells). The RTL before the unit's UNEXP_RSP flag missed
+       by 111.9 ps on the same path (30,747 cells), so the miss is older
+       and was not fixed.
        Earlier trials, before the hold came from flops, are kept for
        reference. Forming each entry's expiry as the sign of one sum of
        timer, timeout and age gave -166.9 ps (full script) and -102.3 ps
@@ -307,17 +326,6 @@ Failing tests and missed targets
        237 cycles. At WDATA_TIMEOUT 16 the longest wait was 60 cycles and
        the longest life 545. The test now checks every wait against the
        hold bound 2 x (W + 2) plus 48 cycles of pipeline and O.
-   * - ``compack_owner_answer_sweep``, ``compack_forward_window``
-     - The slice takes a CompAck valid up to two cycles after the owner's
-       answer without forwarding is in, with no record and no grant, where
-       the CompAck phases make it UNEXP_RSP followed by the grant. A
-       CompAck it takes while the forwarding snoop is open, or in the
-       answer's cycle, is not logged as UNEXP_RSP once the answer is
-       checked. In the sweep at seeds 1 to 4, 24 of 57 rounds fail on
-       each seed (SnpRespData I and SnpResp I with the CompAck at d from
-       -9 to 2), and the forwarded rounds and the plain rounds from d 3
-       pass. ``compack_forward_window`` fails its CompAck 40 cycles before
-       the answer and its CompAck just after it.
    * - CI wall time
      - The requirement aims at half an hour. This version's run of ``bash
        .ci/run`` took 1,719 s on an eight-core machine with 23 GB (lint
@@ -1163,12 +1171,33 @@ Weaknesses
   stashee NDERR, which the specification does not state. Neither case is
   tested, and the first-beat release onto a parked fill beat is covered
   only by the data buffer's unit bench.
-* A CompAck valid after an owner's plain answer to a forwarding snoop may
-  be taken or refused until the line's memory read is accepted or the
-  grant leaves, because the slice takes an answer some cycles after it is
-  in. The model's expiry of a forwarding snoop is always the port cycle
-  plus SNP_TIMEOUT plus one. The CompAck wait after a forwarded answer
-  starts when the answer's job completes, not at its port cycle.
+* The reference model's expiry of a forwarding snoop is always its port
+  cycle plus SNP_TIMEOUT plus one, so the model ends the CompAck phase in
+  the snoop's deadline cycle. The slice's expiry can come later when an
+  input holds it back, and the slice then takes a CompAck valid between
+  the deadline and the cycle before its expiry, as the specification
+  allows, where the model expects UNEXP_RSP. No test covers it.
+* The tracker judges the owner's answer to a forwarding snoop at the ports
+  by opcode, source and TxnID only. An owner's SnpRespFwded or
+  SnpRespDataFwded outside its set therefore starts R's CompAck wait, and
+  a CompAck after it is taken, while the answer counts as Resp I without
+  data and R later gets the poisoned line unless its CompAck is in. The
+  reference model starts the wait only for a forwarded answer within its
+  set and expects UNEXP_RSP for that CompAck. Neither is tested. The
+  specification's Timeouts table says only that the wait starts when the
+  owner's forwarded answer is in.
+* An owner's answer that is valid at the port after the snoop's deadline
+  but before its expiry cycle ends the CompAck phase in its port cycle, and
+  a forwarded one starts the CompAck wait, although the snoop then times
+  out. An answer that arrives without a link credit, which the lane drops,
+  still ends the phase. When the owner's RSP flit and the first beat of its
+  data answer are valid in the same cycle, the tracker takes the RSP flit
+  as the answer, while the snoop engine, which shows the two lanes at their
+  own pace, may take either. None of these is tested.
+* A snoop job that ends a CompAck phase completes up to six cycles later
+  while the acknowledgement lane holds a backlog (``trk_done_hold``), also
+  when the owner forwarded or the request has no CompAck, because the hold
+  does not look at either.
 * ``stashonce_pull_beat_err`` gives no EXOKAY beat, because the testbench
   memory drives junk data on any RRESP other than OKAY. The OPCODE and
   TXNID of a pull's AXI_RD_ERR follow the StashOnce request (R's opcode and
@@ -1190,9 +1219,7 @@ Weaknesses
   (3 to 33 resets in the seeds run, capped at 60). The golden memory of the
   testbench drops a line's oldest version after 4,096 versions without
   moving the start version of reads in flight, so long store-heavy runs on
-  a few hot lines report false read errors. ``tb_tracker_fault`` depends on
-  its random stream: another stream lost two OWNER_LOST faults of a hot
-  entry, which was not traced.
+  a few hot lines report false read errors.
 * In ``flt_mixed_1pct`` the good models get more DAT-out beats than in
   ``tput_mixed``, because the faulty models' rejected requests and their
   quarantine free the DAT-out link, which is full in ``tput_mixed``. A cost

@@ -80,6 +80,9 @@ mhn_tracker_wait        waits on other nodes (snoop jobs, CompAck, write
                         data, stash offers), timers and the faults they
                         raise
 mhn_tracker_fault       pending entry faults by class and the fault port
+mhn_tracker_phase       CompAck phase at the CompAck's port cycle: owner
+                        answers at the ports, phase event history and the
+                        completion hold
 mhn_tracker_action      memory reads and writes, data sends, atomics and
                         forwarding from posted lines
 mhn_tracker_reply       queued responses, follow-ups and the RespErr of
@@ -104,7 +107,9 @@ once (``tail_release``).
 
 Each entry keeps a pending count per fault class it can raise
 (DIRTY_CLAIM, WDATA_TIMEOUT, COMPACK_TIMEOUT, PULL_TIMEOUT and OWNER_LOST,
-and QUARANTINED for a late CompAck). A fault adds one to its count, so a
+and QUARANTINED for a late CompAck), and a pending flag for the UNEXP_RSP
+of a CompAck taken before the owner's plain answer, which an entry raises
+at most once. A fault adds one to its count, so a
 second fault of an entry is neither lost nor taken for the first. The
 tracker's fault port carries one entry record a cycle, the first pending
 class of the picked entry, and the record's REPEAT field
@@ -253,8 +258,10 @@ a timeout or a quarantine, so R gets NDERR then and OK otherwise.
 The CompAck wait of an entry starts in the cycle the last beat of its
 CompData is valid at ``m_dat`` (a buffered send done, or a memory read
 whose beats all went out as cut-through), the cycle its dataless grant is
-valid at ``m_rsp`` (one cycle after the RSP output arbiter took it), or
-when the owner's forwarded answer completes the snoop job. It then runs until
+valid at ``m_rsp`` (one cycle after the RSP output arbiter took it), or the
+port cycle of the owner's forwarded answer. The tracker sees that answer a
+cycle later (see below), so its timer starts at one (``timer_head_start``).
+The wait then runs until
 the CompAck is in, whatever else the entry still waits for. The CompAck and
 pull waits are judged by the port cycle of the CompAck, which
 ``ack_rin_wait`` gives back: a wait of T cycles is met when the entry's
@@ -271,16 +278,60 @@ record. The checker
 ``mhn_tracker_in_sva`` compares both with the compare of the selected timer
 in every cycle.
 
-An entry takes a CompAck only in its CompAck phase. The phase opens when
-the CompAck wait starts, or while a forwarding snoop of the entry is open,
-from the cycle the tracker sees its flit at ``m_snp`` (``snp_out_valid``,
-``snp_out_flit``) until the snoop job completes (``forward_open``). Any other
-CompAck is refused and logged as UNEXP_RSP, and the entry keeps waiting. The
-wait unit registers the phase of every entry a cycle ahead
-(``compack_open``), so the CompAck take reads one flop through the select
-by TxnID. The checker
-``mhn_tracker_wait_sva`` compares the flag with its rule and checks every
-take against the port events.
+An entry takes a CompAck only in its CompAck phase at the CompAck's own
+port cycle. The wait unit keeps the phase of every entry as a flag
+(``compack_open``), formed a cycle ahead from its rule: the CompAck is
+expected, and its wait has started or a forwarding snoop is open
+(``forward_open``). The forwarding flag is set in the cycle the snoop is
+valid at ``m_snp`` (``snp_out_valid``, ``snp_out_flit``).
+
+``mhn_tracker_phase`` registers the snoop answers at ``s_rsp_snp`` and
+``s_dat`` (opcode, source and TxnID) and judges them in the next cycle. The
+owner's answer is the first answer of the entry's recorded owner while
+its flag is set: an RSP flit, or the second beat of a data answer, which a
+per-entry bit counts (``beat_seen``). A data beat that comes first makes
+the data answer the owner's, and a later RSP flit a second answer. The
+flag is cleared in the cycle the answer is judged, which is the first
+cycle after its port cycle, and also when the snoop
+engine shows the forwarding snoop's expiry (``se_fwd_expiry_valid``), one
+cycle after the expiry cycle. An answer in the cycle the expiry is shown
+came in the expiry cycle and does not count.
+
+The flag gives the phase of the cycle before. A CompAck shown with lane
+wait w was valid at the port w + 1 cycles before, so the events of its
+entry in the last w cycles decide instead. The module keeps the phase
+events of the last seven cycles (the lane's longest wait), each as a kind
+and an entry index: the forwarding snoop at ``m_snp``, the start of a
+CompAck wait that was not running (grant, last CompData beat or cut-through
+read), the owner's answer on either lane, and the expiry. The earliest event of
+the CompAck's entry later than its port cycle gives the phase: closed
+before a snoop or a wait start, open (if the CompAck is still expected)
+before an answer or an expiry. The expiry reaches the flag a cycle late, so
+a CompAck with no lane wait also finds the expiry shown in its own cycle.
+The take (``compack_in_phase``) needs 49 compares of 7 bits with the
+CompAck's TxnID and the select of the flag, and no per-entry counter. Any
+CompAck outside its phase is refused and logged as UNEXP_RSP, and the
+entry keeps waiting.
+
+A CompAck of the phase may still wait in the lane when the owner's answer
+is in. So that the completion sees it before it decides what R gets, the
+module holds the snoop engine's done pick of the entry (``trk_done_hold``)
+while the lane wait exceeds the age of the entry's answer or expiry event,
+that is while the lane may still hold a CompAck valid up to the phase's
+last cycle. The hold is formed a cycle ahead from the current lane wait,
+which the next head never exceeds, and lasts at most six cycles. The
+engine itself holds the job in the cycle after its expiry, before the
+tracker's hold covers it. A CompAck taken in the forwarding phase whose
+job then completes with an answer within its set, without forwarding and
+without a timeout, raises the entry's UNEXP_RSP (``unexpected_ack_set``),
+which names the data target and the entry and carries the CompAck's
+opcode and TxnID. The completion sends that data target nothing more.
+
+The checker ``mhn_tracker_wait_sva`` compares the flag with its rule, and
+``mhn_tracker_phase_sva`` builds the phase of every entry from the port
+events (the snoop's TgtID at ``m_snp``, the answers at the ports and the
+expiry) and checks every CompAck shown against it, as well as the flag,
+the timer at the wait's start, the completion hold and the UNEXP_RSP.
 
 The write data wait starts in the cycle the DBIDResp or CompDBIDResp is
 valid at ``m_rsp``, and is judged by the port cycle of the DAT input queue
@@ -968,6 +1019,11 @@ the queue, and a late beat is shown only after its own snoop has timed out.
 A quarantined target counts as answered I at once, except the target of a
 forwarding snoop that was already sent. That snoop stays open until its
 answer, which is taken like any other, or its timeout.
+
+The engine shows the expiry of a forwarding snoop to the tracker a cycle
+after its expiry cycle (``se_fwd_expiry_valid``, ``se_fwd_expiry_trk``),
+and leaves out of the done pick every job in ``trk_done_hold`` and the
+job of that expiry in that cycle (see Tracker modules).
 
 The send pick reads the unsent targets of each job, which already leave out
 the targets quarantined a cycle before, so the pick does not wait for the
