@@ -1616,8 +1616,9 @@ After a CompAck accepted while a forwarding snoop is open, the slice sends
 the data target nothing more, whatever the owner answers. When the owner's
 answer is then within its set but without forwarding, the data target has
 acknowledged data that the owner did not send. The slice logs UNEXP_RSP for
-that CompAck when it has checked the answer, with SRC_NID the data target,
-TXNID and TRK the entry's index and OPCODE CompAck. An owner's answer
+that CompAck when it has checked the answer, within 64 cycles of the cycle
+the answer is in, with SRC_NID the data target, TXNID and TRK the entry's
+index and OPCODE CompAck. An owner's answer
 outside its set or a snoop timeout is logged as DIRTY_CLAIM or SNP_TIMEOUT
 as usual, with no UNEXP_RSP.
 
