@@ -1599,8 +1599,12 @@ by the cycle the CompAck is valid at ``s_rsp_ack``:
 An answer is in in the cycle its RSP flit is valid at ``s_rsp_snp``, or its
 last data beat is valid at ``s_dat``, whatever the slice then does with it.
 The owner's answer is the first answer of the node that was sent the
-forwarding snoop. For a forwarding snoop that times out, the second phase
-ends in the cycle before its expiry cycle (see Timeouts).
+forwarding snoop, as its opcode, source and TxnID show at the port. It
+counts also when it is late, outside its set or sent without a link credit.
+A SnpRespFwded or SnpRespDataFwded then starts the CompAck wait, and any
+other answer ends the second phase. For a forwarding snoop that times out
+with no answer, the second phase ends in the cycle before its expiry cycle
+(see Timeouts).
 
 Every other CompAck to the transaction is UNEXP_RSP and is dropped. This
 covers a CompAck valid after the cycle in which the owner's answer without
