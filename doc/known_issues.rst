@@ -1181,22 +1181,17 @@ Weaknesses
   the deadline and the cycle before its expiry, as the specification
   allows, where the model expects UNEXP_RSP. No test covers it.
 * The tracker judges the owner's answer to a forwarding snoop at the ports
-  by opcode, source and TxnID only. An owner's SnpRespFwded or
-  SnpRespDataFwded outside its set therefore starts R's CompAck wait, and
-  a CompAck after it is taken, while the answer counts as Resp I without
-  data and R later gets the poisoned line unless its CompAck is in. The
-  reference model starts the wait only for a forwarded answer within its
-  set and expects UNEXP_RSP for that CompAck. Neither is tested. The
-  specification's Timeouts table says only that the wait starts when the
-  owner's forwarded answer is in.
-* An owner's answer that is valid at the port after the snoop's deadline
-  but before its expiry cycle ends the CompAck phase in its port cycle, and
-  a forwarded one starts the CompAck wait, although the snoop then times
-  out. An answer that arrives without a link credit, which the lane drops,
-  still ends the phase. When the owner's RSP flit and the first beat of its
-  data answer are valid in the same cycle, the tracker takes the RSP flit
-  as the answer, while the snoop engine, which shows the two lanes at their
-  own pace, may take either. None of these is tested.
+  by opcode, source and TxnID, as the specification gives, so an owner's
+  SnpRespFwded or SnpRespDataFwded outside its set starts R's CompAck wait.
+  The reference model starts the wait only for a forwarded answer within
+  its set and expects UNEXP_RSP for a CompAck after the other kind, which
+  disagrees with the specification (CompAck phases). Late owner answers,
+  answers without a link credit and answers outside their set are not
+  tested at the CompAck phase's boundaries.
+* When the owner's RSP flit and the first beat of its data answer are valid
+  in the same cycle, the tracker takes the RSP flit as the answer, while
+  the snoop engine, which shows the two lanes at their own pace, may take
+  either. This is not tested.
 * A snoop job that ends a CompAck phase completes up to six cycles later
   while the acknowledgement lane holds a backlog (``trk_done_hold``), also
   when the owner forwarded or the request has no CompAck, because the hold
