@@ -116,6 +116,8 @@ module mhn_ref_checker_selftest;
     bit [10:0] req_tgt = HOME;
     int out_ret[3];
     bit give_out_credits = 1;
+    int snp_lane_credits = 8;  // granted after the init sweep
+    bit drop_snp = 0;  // the flit on the snoop-response lane had no credit
     int t_cyc;  // cycles since reset, as the checker counts them
 
     task automatic tick(int n = 1);
@@ -126,7 +128,7 @@ module mhn_ref_checker_selftest;
         if (v.s_rsp_flitv) in_ret[1]++;
         if (v.s_dat_flitv) in_ret[2]++;
         if (v.s_rsp_ack_flitv) in_ret[3]++;
-        if (v.s_rsp_snp_flitv) in_ret[4]++;
+        if (v.s_rsp_snp_flitv && !drop_snp) in_ret[4]++;
         if (v.m_rsp_flitv) out_ret[0]++;
         if (v.m_snp_flitv) out_ret[1]++;
         if (v.m_dat_flitv) out_ret[2]++;
@@ -400,6 +402,7 @@ module mhn_ref_checker_selftest;
     int kind0;
     string case_name;
     string case_kind;
+    bit only_kind = 0;  // the case's kind is the one error the checker may flag
 
     task automatic reset_slice();
       v.rst_n = 0;
@@ -416,7 +419,7 @@ module mhn_ref_checker_selftest;
       apb_wr(`MHN_REG_NODE + 64, {14'd0, 1'b1, 1'b1, 5'd0, NX});
       // input credits after the init sweep
       while (t_cyc < 511) tick();
-      in_ret = lanes ? '{4, 0, 8, 8, 8} : '{4, 8, 8, 0, 0};
+      in_ret = lanes ? '{4, 0, 8, 8, snp_lane_credits} : '{4, 8, 8, 0, 0};
       tick(12);
     endtask
 
@@ -441,11 +444,18 @@ module mhn_ref_checker_selftest;
           $display("selftest: FAIL %s: legal sequence flagged %0d times", case_name, mdl.n_err - err0);
         end else $display("selftest: pass %s", case_name);
       end else begin
+        if (run_end_checks && only_kind) chk.end_checks();
         if (mdl.errors_of(case_kind) <= kind0) begin
           n_bad++;
           $display("selftest: FAIL %s: %s not flagged", case_name, case_kind);
+        end else if (only_kind && mdl.n_err - err0 != mdl.errors_of(case_kind) - kind0) begin
+          n_bad++;
+          $display("selftest: FAIL %s: %0d errors other than %s", case_name,
+                   mdl.n_err - err0 - (mdl.errors_of(case_kind) - kind0), case_kind);
         end else $display("selftest: pass %s (%s flagged)", case_name, case_kind);
       end
+      only_kind = 0;
+      snp_lane_credits = 8;
     endtask
 
     // FLOWS

@@ -583,6 +583,11 @@ endfunction
 // Settle one snoop without an answer: timed out or quarantined target
 function automatic void settle_lost(rm_txn t, int s, bit timed_out);
   rm_line L = get_line(t.line);
+  // A data beat of the forward's target valid at the deadline still waits
+  // at the input head in the cycle after it, which holds the slice's expiry
+  // back a cycle at least, so the CompAck phase runs through this cycle.
+  if (fwd_sent(t, s))
+    t.c_fwd_end = int'(cyc) - ((t.ans[s] && t.c_fwd_beat + 1 == cyc) ? 0 : 1);
   t.ans[s] = 1;
   t.sbeats[s] = 2'b11;
   t.lost[s] = 1;

@@ -746,6 +746,9 @@ package mhn_ref_pkg;
     bit                 fwd_nomore;  // CompAck taken while the forward was open: R gets nothing more
     bit                 fwd_ans_in;  // the forwarding snoop's target has answered in full
     int unsigned        c_fwd_ans;  // port cycle of that answer
+    int unsigned        c_fwd_beat;  // port cycle of the target's first data beat
+    int                 c_fwd_end;  // last cycle of the phase of a timed-out forward
+    bit          [ 1:0] fwd_nc_beats;  // target's data beats dropped for want of a link credit
     bit          [ 2:0] g_state;  // grant state, before a PD upgrade
     bit                 g_pd_ok;  // grant becomes UC_PD when dirty data passes
     bit                 coherent;  // data is the coherent value, not memory side

@@ -1234,7 +1234,10 @@
     end
     t = snp_owner(txn, s, stash, dup, late);
     if (t == null) begin
-      if (late) return null;  // settled by timeout or quarantine, dropped
+      if (late) begin
+        late_fwd_answer(txn, s, kind);
+        return null;  // settled by timeout or quarantine, dropped
+      end
       if (pull && !is_dat) in_fault_none(`MHN_FC_BAD_DATAPULL, 0, src, txn, "DataPull with no stash snoop to answer");
       else if (dup) in_fault(`MHN_FC_DUP_SNPRESP, 0, src, txn, 0, "second answer to one snoop");
       else in_fault_none(ufc, 0, src, txn, "answer to no outstanding snoop");
@@ -1250,18 +1253,20 @@
     if (!answer_ok(t, s, kind, x, f)) begin
       bad_answer(t, s, $sformatf("answer kind %0d Resp %s FwdState %s is not in the set", kind, rm_st_name(x),
                                  rm_st_name(f)), src, txn, is_dat);
-      if (!is_dat) fwd_answer_in(t, s);
+      if (is_dat) t.c_fwd_beat = cyc;
+      else fwd_answer_in(t, s, kind == AK_FWDED);
       progress(t);
       return is_dat ? t : null;
     end
     if (!is_dat) begin
-      fwd_answer_in(t, s);
+      fwd_answer_in(t, s, kind == AK_FWDED);
       take_answer(t, s, kind, x, f);
       progress(t);
       return null;
     end
     t.ans[s] = 1;
     t.sbeats[s] = 2'b00;
+    t.c_fwd_beat = cyc;
     return t;
   endfunction
 
@@ -1297,9 +1302,12 @@
       return;
     end
 
-    // grant sent, or the owner's forwarded answer in
+    // grant sent, or the owner's forwarded answer in. A forwarded answer
+    // outside its set, late or dropped for want of a link credit starts the
+    // wait too, and R then gets nothing more once its CompAck is in.
     if (t.cd_done || t.comp_sent || t.ack_armed) begin
       t.ack_got = 1;
+      if (!t.cd_done && !t.comp_sent && !t.fwded && t.cd_beats == 2'b00) t.fwd_nomore = 1;
       progress(t);
       return;
     end
@@ -1325,21 +1333,85 @@
   // in, or in the cycle before its expiry
   function automatic bit fwd_phase(rm_txn t);
     if (t.fwd_slot < 0 || !fwd_sent(t, t.fwd_slot)) return 0;
-    return fwd_open(t) || (t.fwd_ans_in && t.c_fwd_ans == cyc);
+    if (t.fwd_ans_in) return t.c_fwd_ans == cyc;
+    if (t.lost[t.fwd_slot]) return int'(cyc) <= t.c_fwd_end;
+    return fwd_open(t);
   endfunction
 
-  // answered in full, within its set and without forwarding
+  // answered in full, within its set and without forwarding, and taken
   function automatic bit fwd_answered(rm_txn t);
     int s = t.fwd_slot;
     if (s < 0 || !fwd_sent(t, s)) return 0;
-    return t.fwd_ans_in && !t.bad_ans[s] && !t.fwded;
+    return t.fwd_ans_in && t.ans[s] && t.sbeats[s] == 2'b11 && !t.lost[s] && !t.bad_ans[s] && !t.fwded;
   endfunction
 
-  // The first answer of the forwarding snoop's target is in
-  function automatic void fwd_answer_in(rm_txn t, int s);
+  // The first answer of the forwarding snoop's target is in. Whether it is
+  // late, outside its set or without a link credit, it ends the phase, and
+  // a forwarded one starts the CompAck wait.
+  function automatic void fwd_answer_in(rm_txn t, int s, bit forwarded);
     if (!fwd_sent(t, s) || t.fwd_ans_in) return;
     t.fwd_ans_in = 1;
     t.c_fwd_ans = cyc;
+    if (forwarded && t.exp_ack && !t.ack_armed) begin
+      t.ack_armed = 1;
+      t.c_ack_start = cyc;
+    end
+  endfunction
+
+  // The forward of entry idx to slot s that timed out with its phase still
+  // running: a data answer whose other beat was valid at the deadline
+  function automatic rm_txn late_fwd(rm_txn_t idx, int s);
+    rm_txn c[2];
+    if (s < 0 || s >= 16 || idx >= `MHN_TRK_N || trk[idx] == null) return null;
+    c[0] = trk[idx].child;
+    c[1] = trk[idx];
+    foreach (c[i])
+      if (c[i] != null && c[i].st == TS_ACCEPT && fwd_sent(c[i], s) && c[i].lost[s] && !c[i].fwd_ans_in &&
+          int'(cyc) <= c[i].c_fwd_end)
+        return c[i];
+    return null;
+  endfunction
+
+  function automatic void late_fwd_answer(rm_txn_t idx, int s, int kind);
+    rm_txn t = late_fwd(idx, s);
+    if (t != null) fwd_answer_in(t, s, kind == AK_FWDED || kind == AK_DATAFWDED);
+  endfunction
+
+  // The open forward of entry idx to slot s, whose answer is not in yet
+  function automatic rm_txn open_fwd(rm_txn_t idx, int s);
+    rm_txn c[2];
+    if (s < 0 || s >= 16 || idx >= `MHN_TRK_N || trk[idx] == null) return null;
+    c[0] = trk[idx].child;
+    c[1] = trk[idx];
+    foreach (c[i])
+      if (c[i] != null && c[i].st == TS_ACCEPT && fwd_sent(c[i], s) && !c[i].fwd_ans_in &&
+          !(c[i].ans[s] && c[i].sbeats[s] == 2'b11))
+        return c[i];
+    return null;
+  endfunction
+
+  // SNOOP ANSWERS WITHOUT A LINK CREDIT
+  // The slice drops the flit, so the snoop stays open until its timeout,
+  // but the owner's answer is in all the same.
+  function automatic void uncredited_rsp(rm_rsp_s r);
+    int s = slot_of(r.src);
+    rm_txn t;
+    if (!(r.op inside {`MHN_RSP_SNP_RESP, `MHN_RSP_SNP_RESP_FWDED})) return;
+    t = open_fwd(r.txn, s);
+    if (t == null) t = late_fwd(r.txn, s);
+    if (t != null) fwd_answer_in(t, s, r.op == `MHN_RSP_SNP_RESP_FWDED);
+  endfunction
+
+  function automatic void uncredited_dat(rm_dat_s d);
+    int s = slot_of(d.src);
+    rm_txn t;
+    if (!(d.op inside {`MHN_DAT_SNP_RESP_DATA, `MHN_DAT_SNP_RESP_DATA_PTL, `MHN_DAT_SNP_RESP_DATA_FWDED})) return;
+    t = open_fwd(d.txn, s);
+    if (t == null) t = late_fwd(d.txn, s);
+    if (t == null) return;
+    t.fwd_nc_beats[d.dataid] = 1;
+    if (((t.ans[s] ? t.sbeats[s] : 2'b00) | t.fwd_nc_beats) == 2'b11)
+      fwd_answer_in(t, s, d.op == `MHN_DAT_SNP_RESP_DATA_FWDED);
   endfunction
 
   // A CompAck taken while the forward was open acknowledged data that the
@@ -1361,7 +1433,8 @@
     foreach (c[i])
       if (c[i] != null && c[i].st == TS_ACCEPT && fwd_sent(c[i], s) && !(c[i].ans[s] && c[i].sbeats[s] == 2'b11))
         return 1;
-    return 0;
+    // valid before an expiry that the answer's own beat holds back
+    return late_fwd(txn, s) != null;
   endfunction
 
   // Opcodes each RSP lane carries; the single RSP link carries both sets
@@ -1551,7 +1624,7 @@
       if (!t.bad_ans[s] && (kind != t.sb_kind[s] || d.resp != t.sb_resp[s] || f != t.sb_f[s])) begin
         bad_answer(t, s, "the two data beats disagree", d.src, d.txn, 1);
         t.sbeats[s] = 2'b11;
-        fwd_answer_in(t, s);
+        fwd_answer_in(t, s, kind == AK_DATAFWDED);
         progress(t);
         return;
       end
@@ -1567,8 +1640,9 @@
     t.sbuf[s] = rm_merge(t.sbuf[s], d.dataid ? {d.data, 256'h0} : {256'h0, d.data}, bm);
     t.sbe[s] |= d.dataid ? {d.be, 32'h0} : {32'h0, d.be};
     t.spois[s][d.dataid*4+:4] = d.poison;
+    if (fwd_sent(t, s) && (t.sbeats[s] | t.fwd_nc_beats) == 2'b11) fwd_answer_in(t, s, kind == AK_DATAFWDED);
     if (t.sbeats[s] != 2'b11) return;
-    fwd_answer_in(t, s);
+    fwd_answer_in(t, s, kind == AK_DATAFWDED);
     if (!t.bad_ans[s]) begin
       rm_line L = get_line(t.line);
       rm_data_t full = t.sbuf[s];

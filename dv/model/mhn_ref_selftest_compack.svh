@@ -263,6 +263,134 @@
       end_case();
     endtask
 
+    // DIRTY_CLAIM of A's answer, then OWNER_LOST
+    task automatic bad_owner_records(bit [47:0] a, bit [6:0] op, int c);
+      apb_rd(`MHN_REG_LOG_W0, {a[47:38], op, 7'd2, 1'b1, 2'd0, `MHN_FC_DIRTY_CLAIM});
+      apb_rd(`MHN_REG_LOG_W1, {8'd0, 1'b1, NA, 12'h2});
+      apb_rd(`MHN_REG_LOG_W2, a[37:6]);
+      apb_rd(`MHN_REG_LOG_W3, c + 2);
+      apb_wr(`MHN_REG_LOG_POP, 0);
+      owner_record(a, `MHN_FC_OWNER_LOST, c + 3);
+    endtask
+
+    // SNP_TIMEOUT, OWNER_LOST and QUARANTINE of A for a snoop expiring in
+    // cycle e
+    task automatic timeout_records(bit [47:0] a, int e);
+      owner_record(a, `MHN_FC_SNP_TIMEOUT, e + 2);
+      owner_record(a, `MHN_FC_OWNER_LOST, e + 3);
+      apb_rd(`MHN_REG_LOG_W0, {10'd0, 7'd0, 7'd0, 1'b0, 2'd0, `MHN_FC_QUARANTINE});
+      apb_rd(`MHN_REG_LOG_W1, {8'd0, 1'b1, NA, 12'h0});
+      apb_rd(`MHN_REG_LOG_W2, 0);
+      apb_rd(`MHN_REG_LOG_W3, e + 3);
+      apb_wr(`MHN_REG_LOG_POP, 0);
+    endtask
+
+    // A forwards with FwdState UC, which SnpSharedFwd does not allow:
+    // DIRTY_CLAIM and OWNER_LOST, and the line is posted poisoned. The
+    // answer still starts the CompAck wait, so B's CompAck a cycle later is
+    // taken with no record and B gets nothing more. With logged set the
+    // played slice logs UNEXP_RSP for it.
+    task automatic compack_after_bad_fwded(bit data, bit logged = 0);
+      bit [47:0] a = line_addr(compack_line++);
+      string what = data ? "SnpRespDataFwded I_PD/UC" : "SnpRespFwded I/UC";
+      int c_snp;
+      int c_ans;
+      int c_ack;
+      if (logged) begin_case({"CompAck after ", what, " outside its set logged as UNEXP_RSP"}, "LOG");
+      else begin_case({"CompAck after ", what, " outside its set: taken, DIRTY_CLAIM only"});
+      fwd_to_owner(a, pattern(791), c_snp);
+      tick(3);
+      if (data)
+        answer_and_ack(1, `MHN_DAT_SNP_RESP_DATA_FWDED, `MHN_ST_I_PD, `MHN_ST_UC, pattern(792), 1, c_ans, c_ack);
+      else answer_and_ack(0, `MHN_RSP_SNP_RESP_FWDED, `MHN_ST_I, `MHN_ST_UC, '0, 1, c_ans, c_ack);
+      axw(6'd3, a, '0, '1, 8'hFF);
+      tick(2);
+      bresp_in(6'd3);
+      tick(2);
+      if (data) bad_owner_records(a, {3'd0, `MHN_DAT_SNP_RESP_DATA_FWDED}, c_ans - 1);
+      else bad_owner_records(a, 7'(`MHN_RSP_SNP_RESP_FWDED), c_ans);
+      if (logged) unexp_compack_record(a, c_ack);
+      log_empty_after_window(logged);
+      end_case();
+    endtask
+
+    // A's data answer has its first beat at the deadline (c_snp + 96) and
+    // its last a cycle late. The first beat waits at the DAT input head in
+    // c_snp + 97, so the played slice's expiry is c_snp + 98. The snoop
+    // times out, yet the answer is in with its last beat: a plain one ends
+    // the phase in c_snp + 97, and a forwarded one starts the CompAck wait.
+    // B's CompAck valid in c_snp + at is taken with no UNEXP_RSP, and B gets
+    // nothing more. With logged set the played slice logs UNEXP_RSP.
+    task automatic compack_late_answer(bit fwd, int at, bit logged = 0);
+      bit [47:0] a = line_addr(compack_line++);
+      bit [3:0] op = fwd ? `MHN_DAT_SNP_RESP_DATA_FWDED : `MHN_DAT_SNP_RESP_DATA;
+      bit [2:0] resp = fwd ? `MHN_ST_I_PD : `MHN_ST_I;
+      bit [2:0] fwd_state = fwd ? `MHN_ST_SC : `MHN_ST_I;
+      string what = fwd ? "SnpRespDataFwded I_PD/SC" : "SnpRespData I";
+      int c_snp;
+      if (logged) begin_case($sformatf("CompAck %0d cycles after the snoop, late %s, logged", at, what), "LOG");
+      else begin_case($sformatf("CompAck %0d cycles after the snoop, with a late %s: taken", at, what));
+      fwd_to_owner(a, pattern(801), c_snp);
+      while (t_cyc < c_snp + 96) tick();
+      while (t_cyc <= c_snp + 97 || t_cyc <= c_snp + at) begin
+        if (t_cyc <= c_snp + 97) begin
+          v.s_dat_flitv = 1;
+          v.s_dat_flit  = dat_flit(HOME, NA, 12'd2, op, t_cyc == c_snp + 97, pattern(802), resp, 0, '1, 0, 0,
+                                   fwd_state);
+        end
+        if (t_cyc == c_snp + at) begin
+          v.s_rsp_ack_flitv = 1;
+          v.s_rsp_ack_flit  = rsp_flit(HOME, NB, 12'd2, `MHN_RSP_COMP_ACK);
+        end
+        tick();
+      end
+      axw(6'd3, a, '0, '1, 8'hFF);
+      tick(2);
+      bresp_in(6'd3);
+      tick(2);
+      timeout_records(a, c_snp + 98);
+      if (logged) unexp_compack_record(a, c_snp + at);
+      log_empty_after_window(logged);
+      end_case();
+    endtask
+
+    // A's answer goes on the snoop-response lane without a link credit, so
+    // the played slice drops it and the snoop expires in c_snp + 97. The
+    // answer is in all the same. After SnpResp SC in c_snp + 10, B's
+    // CompAck a cycle later is UNEXP_RSP, and B gets the poisoned line.
+    // After SnpRespFwded SC/SC in c_snp + 60 the CompAck wait runs, so B's
+    // CompAck in c_snp + 97 is taken and B gets nothing more. The checker
+    // must flag the missing credit and nothing else.
+    task automatic compack_uncredited_answer(bit fwd);
+      bit [47:0] a = line_addr(compack_line++);
+      int c_ans;
+      int c_ack;
+      int c_snp;
+      snp_lane_credits = 0;
+      only_kind = 1;
+      if (fwd) begin_case("CompAck after SnpRespFwded without a link credit: taken, nothing more", "STIMULUS");
+      else begin_case("CompAck after SnpResp without a link credit: UNEXP_RSP, then the poisoned line", "STIMULUS");
+      fwd_to_owner(a, pattern(811), c_snp);
+      while (t_cyc < c_snp + (fwd ? 60 : 10)) tick();
+      drop_snp = 1;
+      if (fwd) answer_and_ack(0, `MHN_RSP_SNP_RESP_FWDED, `MHN_ST_SC, `MHN_ST_SC, '0, 37, c_ans, c_ack);
+      else answer_and_ack(0, `MHN_RSP_SNP_RESP, `MHN_ST_SC, 0, '0, 1, c_ans, c_ack);
+      drop_snp = 0;
+      while (t_cyc < c_snp + 99) tick();
+      axw(6'd3, a, '0, '1, 8'hFF);
+      if (!fwd) begin
+        cdata(NB, 12'h2, 7'd2, `MHN_ST_SC, '0, 8'hFF);
+        rsp_in(NB, 12'd2, `MHN_RSP_COMP_ACK);
+      end
+      tick(2);
+      bresp_in(6'd3);
+      tick(2);
+      if (!fwd) unexp_compack_record(a, c_ack);
+      timeout_records(a, c_snp + 97);
+      log_empty_after_window(1);
+      end_case();
+    endtask
+
     // The first beat of the grant has left, so the CompAck is UNEXP_RSP
     task automatic case_compack_between_beats();
       bit [47:0] a = line_addr(63);
@@ -314,6 +442,14 @@
       compack_fwd_timeout(97);
       compack_fwd_timeout(96, 1);
       compack_fwd_timeout(97, 1);
+      compack_after_bad_fwded(0);
+      compack_after_bad_fwded(1);
+      compack_after_bad_fwded(0, 1);
+      compack_late_answer(0, 97);
+      compack_late_answer(1, 98);
+      compack_late_answer(0, 97, 1);
+      compack_uncredited_answer(0);
+      compack_uncredited_answer(1);
       compack_wait_after_datafwded(64);
       compack_wait_after_datafwded(65);
       case_compack_between_beats();

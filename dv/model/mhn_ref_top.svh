@@ -379,13 +379,17 @@
 
     // slice inputs
     if (link_in(IN_REQ, p.s_req_flitv, p.s_req_lcrdv, "REQ") && p.s_req_flitv) in_req(rm_dec_req(p.s_req_flit));
-    if (link_in(IN_RSP, p.s_rsp_flitv, p.s_rsp_lcrdv, "RSP") && p.s_rsp_flitv)
-      in_rsp(rm_dec_rsp(p.s_rsp_flit), IN_RSP);
-    if (link_in(IN_SNPRSP, p.s_rsp_snp_flitv, p.s_rsp_snp_lcrdv, "snoop-response lane") && p.s_rsp_snp_flitv)
-      in_rsp(rm_dec_rsp(p.s_rsp_snp_flit), IN_SNPRSP);
+    if (link_in(IN_RSP, p.s_rsp_flitv, p.s_rsp_lcrdv, "RSP")) begin
+      if (p.s_rsp_flitv) in_rsp(rm_dec_rsp(p.s_rsp_flit), IN_RSP);
+    end else uncredited_rsp(rm_dec_rsp(p.s_rsp_flit));
+    if (link_in(IN_SNPRSP, p.s_rsp_snp_flitv, p.s_rsp_snp_lcrdv, "snoop-response lane")) begin
+      if (p.s_rsp_snp_flitv) in_rsp(rm_dec_rsp(p.s_rsp_snp_flit), IN_SNPRSP);
+    end else uncredited_rsp(rm_dec_rsp(p.s_rsp_snp_flit));
     if (link_in(IN_ACK, p.s_rsp_ack_flitv, p.s_rsp_ack_lcrdv, "acknowledgement lane") && p.s_rsp_ack_flitv)
       in_rsp(rm_dec_rsp(p.s_rsp_ack_flit), IN_ACK);
-    if (link_in(IN_DAT, p.s_dat_flitv, p.s_dat_lcrdv, "DAT") && p.s_dat_flitv) in_dat(rm_dec_dat(p.s_dat_flit));
+    if (link_in(IN_DAT, p.s_dat_flitv, p.s_dat_lcrdv, "DAT")) begin
+      if (p.s_dat_flitv) in_dat(rm_dec_dat(p.s_dat_flit));
+    end else uncredited_dat(rm_dec_dat(p.s_dat_flit));
     if (p.m_axi_bvalid && p.m_axi_bready) axi_b(p.m_axi_bid, p.m_axi_bresp);
 
     // statistics
