@@ -476,6 +476,16 @@ Failing tests and missed targets
        asap7 Liberty has no match in the slow one. The BC slack of paths
        through those cells rests on how OpenSTA pairs the two libraries,
        which we have not checked further.
+   * - ``compack_answer_kinds``
+     - The owner answers SnpSharedFwd with SnpRespData I whose first beat
+       is valid at the deadline and whose last beat is valid in the cycle
+       after it. The slice logs that last beat as QUARANTINED, one record
+       after SNP_TIMEOUT, in every late round of seeds 1 and 2. By the
+       Timeouts rules the first beat still waits at the DAT input head in
+       the cycle after the deadline, so the expiry comes later and the late
+       beat, valid before it, must not be refused. The CompAck phase, the
+       records of the timeout and what R gets agree with the
+       specification.
 
 Features not yet built
 ----------------------
@@ -1174,20 +1184,32 @@ Weaknesses
   beat, R's beats written over a row that the pull fill has already made
   whole, and the post of a refused pull whose line was filled by a copy are
   covered only by the data buffer's unit bench.
-* The reference model's expiry of a forwarding snoop is always its port
-  cycle plus SNP_TIMEOUT plus one, so the model ends the CompAck phase in
-  the snoop's deadline cycle. The slice's expiry can come later when an
+* The reference model's expiry of a forwarding snoop is its port cycle
+  plus SNP_TIMEOUT plus one, except that a data beat of the owner valid at
+  the deadline holds it back a cycle, so the model then ends the CompAck
+  phase a cycle later. The slice's expiry can also come later when another
   input holds it back, and the slice then takes a CompAck valid between
   the deadline and the cycle before its expiry, as the specification
-  allows, where the model expects UNEXP_RSP. No test covers it.
-* The tracker judges the owner's answer to a forwarding snoop at the ports
-  by opcode, source and TxnID, as the specification gives, so an owner's
-  SnpRespFwded or SnpRespDataFwded outside its set starts R's CompAck wait.
-  The reference model starts the wait only for a forwarded answer within
-  its set and expects UNEXP_RSP for a CompAck after the other kind, which
-  disagrees with the specification (CompAck phases). Late owner answers,
-  answers without a link credit and answers outside their set are not
-  tested at the CompAck phase's boundaries.
+  allows, where the model expects UNEXP_RSP. No test covers that case.
+* The model takes the owner's first answer to a forwarding snoop at the
+  ports, also when it is late, outside its set or sent without a link
+  credit, and a forwarded one starts R's CompAck wait. Its self-test has a
+  case for each kind. ``compack_answer_kinds`` tests an owner's
+  SnpRespFwded with FwdState UC (CompAck 5 cycles before it, in its cycle
+  and a cycle after it) and a late SnpRespData I (CompAck a cycle before
+  its last beat, with it and a cycle after it). A late or outside-set
+  SnpRespDataFwded and any answer without a link credit are tested only
+  by the model's self-test, because the testbench interconnect never
+  sends a flit without a credit and the model flags such a flit as a
+  stimulus error, which a top-level test cannot expect.
+* The specification does not say whether R gets the poisoned line when
+  its CompAck is taken in a CompAck wait that an outside-set, late or
+  uncredited forwarded answer started, before the slice has sent R a
+  grant. The model expects nothing more for R once such a CompAck is
+  valid at the port before the grant's first beat. The top-level rounds
+  send the CompAck at most one cycle after the answer and see no grant,
+  so a CompAck that comes after the slice has chosen to send the grant is
+  not tested, and neither is the COMPACK_TIMEOUT of such a wait.
 * When the owner's RSP flit and the first beat of its data answer are valid
   in the same cycle, the tracker takes the RSP flit as the answer, while
   the snoop engine, which shows the two lanes at their own pace, may take

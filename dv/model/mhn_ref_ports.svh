@@ -1366,8 +1366,8 @@
     c[0] = trk[idx].child;
     c[1] = trk[idx];
     foreach (c[i])
-      if (c[i] != null && c[i].st == TS_ACCEPT && fwd_sent(c[i], s) && c[i].lost[s] && !c[i].fwd_ans_in &&
-          int'(cyc) <= c[i].c_fwd_end)
+      if (c[i] != null && c[i].st inside {TS_ACCEPT, TS_DONE} && fwd_sent(c[i], s) && c[i].lost[s] &&
+          !c[i].fwd_ans_in && int'(cyc) <= c[i].c_fwd_end)
         return c[i];
     return null;
   endfunction
@@ -1433,8 +1433,7 @@
     foreach (c[i])
       if (c[i] != null && c[i].st == TS_ACCEPT && fwd_sent(c[i], s) && !(c[i].ans[s] && c[i].sbeats[s] == 2'b11))
         return 1;
-    // valid before an expiry that the answer's own beat holds back
-    return late_fwd(txn, s) != null;
+    return 0;
   endfunction
 
   // Opcodes each RSP lane carries; the single RSP link carries both sets
@@ -1569,6 +1568,14 @@
     cur_op = d.op;
     if (s < 0) begin
       in_fault(`MHN_FC_UNKNOWN_SRC, 0, d.src, d.txn, 0, "DAT from an unknown source");
+      return;
+    end
+    // The last beat of a late answer to a forward, valid before an expiry
+    // that its first beat held back: neither refused nor merged, but the
+    // answer is in. The entry may have retired already.
+    if (d.op inside {`MHN_DAT_SNP_RESP_DATA, `MHN_DAT_SNP_RESP_DATA_PTL, `MHN_DAT_SNP_RESP_DATA_FWDED} &&
+        late_fwd(d.txn, s) != null) begin
+      late_fwd_answer(d.txn, s, d.op == `MHN_DAT_SNP_RESP_DATA_FWDED ? AK_DATAFWDED : AK_DATA);
       return;
     end
     if (quar[s] && !(d.op inside {`MHN_DAT_SNP_RESP_DATA, `MHN_DAT_SNP_RESP_DATA_PTL, `MHN_DAT_SNP_RESP_DATA_FWDED} &&

@@ -8,13 +8,15 @@ class mhn_tests_compack extends mhn_tests_errors;
 typedef enum int {
   ANS_DATA = 0,  // SnpRespData I, two beats on DAT
   ANS_RESP = 1,  // SnpResp on the snoop-response lane
-  ANS_FWDED = 2  // SnpRespFwded I/SC after CompData to R
+  ANS_FWDED = 2,  // SnpRespFwded I/SC after CompData to R
+  ANS_BAD_FWDED = 3  // SnpRespFwded I/UC after CompData UC to R, outside the set of SnpSharedFwd
 } owner_ans_e;
 
 function string ans_name(owner_ans_e kind);
   case (kind)
     ANS_DATA: return "SnpRespData I";
     ANS_RESP: return "SnpResp";
+    ANS_BAD_FWDED: return "SnpRespFwded I/UC";
     default: return "SnpRespFwded I/SC";
   endcase
 endfunction
@@ -39,26 +41,12 @@ task judge_compack(string what, owner_ans_e kind, int owner, mhn_txn t, int i, i
   int from = early ? a : ack;
   int records = log_recs.size() - first;
   int acks = count_port(1, CH_RSP, r_nid, `MHN_RSP_COMP_ACK, i, since);
-  log_rec_t found[$];
 
   // the fault log
   if (!(early || refused)) check(records == 0, $sformatf("%s: no fault record (%0d)", what, records));
   else begin
-    records_from(first, `MHN_FC_UNEXP_RSP, r_nid, found);
-    check(found.size() == 1 && records == 1,
-          $sformatf("%s: one record, UNEXP_RSP of R (%0d UNEXP_RSP of %0d)", what, found.size(), records));
-    foreach (found[k]) begin
-      log_rec_t r = found[k];
-      check(r.trk_valid && r.trk == i && r.txn == i,
-            $sformatf("%s: TRK_VALID 1, TRK and TXNID the entry %0d (%0d, %0d, %03h)", what, i, r.trk_valid, r.trk,
-                      r.txn));
-      check(r.opcode == `MHN_RSP_COMP_ACK && r.addr == t.addr && r.repeats == 0,
-            $sformatf("%s: OPCODE CompAck, the line, REPEAT 0 (%02h, %012h, %0d)", what, r.opcode, r.addr,
-                      r.repeats));
-      check(r.cyc >= spec_cycle(from) && r.cyc <= spec_cycle(from) + 64,
-            $sformatf("%s: CYCLE %0d within 64 cycles of the %s in cycle %0d", what, r.cyc,
-                      early ? "answer" : "CompAck", spec_cycle(from)));
-    end
+    unexp_compack_record(what, t, i, from, early ? "answer" : "CompAck", first);
+    check(records == 1, $sformatf("%s: UNEXP_RSP of R is the one record (%0d)", what, records));
   end
 
   // what R gets
@@ -88,6 +76,73 @@ task judge_compack(string what, owner_ans_e kind, int owner, mhn_txn t, int i, i
   expect_quarantined(owner, 0, what);
 endtask
 
+// One UNEXP_RSP of R among the records popped since index first, for
+// CompAck i, within 64 cycles of port cycle from
+task unexp_compack_record(string what, mhn_txn t, int i, int from, string from_what, int first);
+  log_rec_t found[$];
+  records_from(first, `MHN_FC_UNEXP_RSP, cfg.slot_nid[2], found);
+  check(found.size() == 1, $sformatf("%s: one UNEXP_RSP of R (%0d)", what, found.size()));
+  foreach (found[k]) begin
+    log_rec_t r = found[k];
+    check(r.trk_valid && r.trk == i && r.txn == i,
+          $sformatf("%s: TRK_VALID 1, TRK and TXNID the entry %0d (%0d, %0d, %03h)", what, i, r.trk_valid, r.trk,
+                    r.txn));
+    check(r.opcode == `MHN_RSP_COMP_ACK && r.addr == t.addr && r.repeats == 0,
+          $sformatf("%s: OPCODE CompAck, the line, REPEAT 0 (%02h, %012h, %0d)", what, r.opcode, r.addr,
+                    r.repeats));
+    check(r.cyc >= spec_cycle(from) && r.cyc <= spec_cycle(from) + 64,
+          $sformatf("%s: CYCLE %0d within 64 cycles of the %s in cycle %0d", what, r.cyc, from_what,
+                    spec_cycle(from)));
+  end
+endtask
+
+// One entry fault of the owner among the records popped since index first:
+// its class, entry i, the line and OPCODE, within 64 cycles of port cycle
+// from
+task owner_fault_record(string what, int cls, int owner, mhn_txn t, int i, int opcode, int from, int first);
+  log_rec_t found[$];
+  records_from(first, cls, cfg.slot_nid[owner], found);
+  check(found.size() == 1, $sformatf("%s: one %s of the owner (%0d)", what, fault_name(cls), found.size()));
+  foreach (found[k]) begin
+    log_rec_t r = found[k];
+    check(r.trk_valid && r.trk == i && r.addr == t.addr && r.opcode == opcode,
+          $sformatf("%s: %s names entry %0d, the line and OPCODE %02h (%0d, %0d, %012h, %02h)", what,
+                    fault_name(cls), i, opcode, r.trk_valid, r.trk, r.addr, r.opcode));
+    check(r.cyc >= spec_cycle(from) && r.cyc <= spec_cycle(from) + 64,
+          $sformatf("%s: %s CYCLE %0d within 64 cycles of cycle %0d", what, fault_name(cls), r.cyc,
+                    spec_cycle(from)));
+  end
+endtask
+
+// The owner's SnpRespFwded carries FwdState UC, which SnpSharedFwd does not
+// allow. It is DIRTY_CLAIM and counts as Resp I without data, so the
+// owner's data is lost (OWNER_LOST). It still starts R's CompAck wait, so
+// R's CompAck is taken before or after it with no UNEXP_RSP, and R, which
+// has acknowledged the owner's CompData, gets nothing from the slice.
+task judge_bad_fwded(string what, int owner, mhn_txn t, int i, int a, int ack, int since, int first);
+  nid_t r_nid = cfg.slot_nid[2];
+  int records = log_recs.size() - first;
+  int acks = count_port(1, CH_RSP, r_nid, `MHN_RSP_COMP_ACK, i, since);
+  owner_fault_record(what, `MHN_FC_DIRTY_CLAIM, owner, t, i, `MHN_RSP_SNP_RESP_FWDED, a, first);
+  owner_fault_record(what, `MHN_FC_OWNER_LOST, owner, t, i, `MHN_OP_READ_SHARED, a, first);
+  check(records == 2, $sformatf("%s: DIRTY_CLAIM and OWNER_LOST are the only records (%0d)", what, records));
+  check(t.done && t.rsrc == cfg.slot_nid[owner] && t.rresp == `MHN_ST_UC,
+        $sformatf("%s: R has the owner's CompData UC", what));
+  check(count_port(0, CH_DAT, r_nid, -1, t.txnid, since) == 0 && count_port(0, CH_RSP, r_nid, -1, t.txnid, since) == 0,
+        $sformatf("%s: R gets nothing from the slice", what));
+  check(acks == 1, $sformatf("%s: R's one CompAck is taken (%0d sent)", what, acks));
+  expect_quarantined(2, 0, what);
+  expect_quarantined(owner, 0, what);
+endtask
+
+task show_records(string what, int first);
+  for (int k = first; k < log_recs.size(); k++)
+    mhn_log::info($sformatf("%s: record %s chan %0d src %03h/%0d trk %0d/%0d opcode %02h txn %03h cycle %0d", what,
+                            fault_name(log_recs[k].cls), log_recs[k].chan, log_recs[k].src, log_recs[k].src_valid,
+                            log_recs[k].trk, log_recs[k].trk_valid, log_recs[k].opcode, log_recs[k].txn,
+                            log_recs[k].cyc));
+endtask
+
 // R's own CompAck is held until the grant shows whether it is owed. A
 // grant whose last beat left by the cycle of the CompAck the test sent
 // took that CompAck as its acknowledgement.
@@ -96,7 +151,7 @@ task settle_round(owner_ans_e kind, mhn_txn t, int a, int ack, int since);
   int limit = (kind == ANS_RESP) ? 3000 : 1500;
   int n = 0;
   int g_last;
-  if (kind == ANS_FWDED) wait_done(t, limit);
+  if (kind >= ANS_FWDED) wait_done(t, limit);
   else if (ack > a)
     while (t.beats != 2'b11 && n < limit) begin
       step(1);
@@ -104,7 +159,7 @@ task settle_round(owner_ans_e kind, mhn_txn t, int a, int ack, int since);
     end
   else step(300);
   g_last = last_port_cycle_of(0, CH_DAT, cfg.slot_nid[2], `MHN_DAT_COMP_DATA, t.txnid, since);
-  if (kind != ANS_FWDED && t.beats == 2'b11 && g_last <= ack) begin
+  if (kind < ANS_FWDED && t.beats == 2'b11 && g_last <= ack) begin
     r.held_acks.delete();
     t.compack_sent = 1;
     r.finish(t);
@@ -123,9 +178,12 @@ task restart_if_quarantined();
   if (w != 0) early_setup();
 endtask
 
-// The line serves a unique read from slot 0 and then R again
-task line_after(string what, laddr_t l);
+// The line serves a unique read from slot 0 and then R again. When the
+// owner at slot lost_owner was quarantined, the read's lookup still finds
+// it as the owner and logs its one OWNER_LOST.
+task line_after(string what, laddr_t l, int lost_owner = -1);
   int first = log_recs.size();
+  int expected = lost_owner >= 0 ? 1 : 0;
   mhn_txn t;
   req(0, `MHN_OP_READ_UNIQUE, l, t, null, 2000);
   check(t.done && !t.rejected && st_unique(env.agents[0].state(l)),
@@ -136,8 +194,15 @@ task line_after(string what, laddr_t l);
   if (!t.done) give_up(2, t);
   step(100);
   drain_log();
-  check(log_recs.size() == first, $sformatf("%s: the later requests log nothing (%0d records)", what,
-                                            log_recs.size() - first));
+  check(log_recs.size() == first + expected, $sformatf("%s: the later requests log %0d records, expected %0d", what,
+                                                       log_recs.size() - first, expected));
+  if (lost_owner >= 0) begin
+    log_rec_t found[$];
+    records_from(first, `MHN_FC_OWNER_LOST, cfg.slot_nid[lost_owner], found);
+    check(found.size() == 1 && found[0].opcode == `MHN_OP_READ_UNIQUE,
+          $sformatf("%s: the later ReadUnique logs OWNER_LOST of the quarantined owner (%0d)", what, found.size()));
+  end
+  if (log_recs.size() != first + expected) show_records(what, first);
 endtask
 
 // OWNER ANSWER SWEEP
@@ -172,8 +237,11 @@ task owner_answer_round(owner_ans_e kind, int d);
   case (kind)
     ANS_DATA: force_ans(1, l, ST_I, 1, 0);
     ANS_RESP: force_ans(1, l, ST_I, 0, 0);
+    ANS_BAD_FWDED: force_ans(1, l, ST_I, 0, 0, 1, `MHN_ST_UC);
     default: force_ans(1, l, ST_I, 0, 0, 1, `MHN_ST_SC);
   endcase
+  // the owner's data is lost and the line posted poisoned
+  if (kind == ANS_BAD_FWDED) env.golden.make_unknown(l, 1);
   drain_log();
   first = log_recs.size();
   since = mhn_log::cycle;
@@ -182,9 +250,9 @@ task owner_answer_round(owner_ans_e kind, int d);
   env.icn.hold_home[link] = 1;
   env.icn.hold_home[AckLane] = 1;
   t = env.agents[2].issue(`MHN_OP_READ_SHARED, pa_of(l));
-  env.agents[2].hold_compack = kind != ANS_FWDED;
+  env.agents[2].hold_compack = kind < ANS_FWDED;
   wait_snoop(o_nid, l, since, s, i, 200);
-  if (kind != ANS_FWDED && i >= 0) send_rsp_now(2, `MHN_RSP_COMP_ACK, txn_t'(i));
+  if (kind < ANS_FWDED && i >= 0) send_rsp_now(2, `MHN_RSP_COMP_ACK, txn_t'(i));
   while ((env.icn.home_q[link].size() < flits || env.icn.home_q[AckLane].size() < 1) && n < 200) begin
     step(1);
     n++;
@@ -201,7 +269,7 @@ task owner_answer_round(owner_ans_e kind, int d);
 
   // the port cycles
   a = (kind == ANS_DATA) ? last_port_cycle_of(1, CH_DAT, o_nid, -1, i, since) :
-      port_cycle_of(1, CH_RSP, o_nid, kind == ANS_FWDED ? `MHN_RSP_SNP_RESP_FWDED : `MHN_RSP_SNP_RESP, i, since);
+      port_cycle_of(1, CH_RSP, o_nid, kind >= ANS_FWDED ? `MHN_RSP_SNP_RESP_FWDED : `MHN_RSP_SNP_RESP, i, since);
   ack = port_cycle_of(1, CH_RSP, r_nid, `MHN_RSP_COMP_ACK, i, since);
   check(a >= 0 && ack >= 0 && ack - a == d,
         $sformatf("%s: answer in cycle %0d, CompAck in cycle %0d, SnpSharedFwd in cycle %0d", what, a, ack, s));
@@ -210,7 +278,14 @@ task owner_answer_round(owner_ans_e kind, int d);
   settle_round(kind, t, a, ack, since);
   check(i >= 0 && snoops_seen(1, `MHN_SNP_SHARED_FWD, l, since) == 1,
         $sformatf("%s: the owner got SnpSharedFwd (entry %0d)", what, i));
-  judge_compack(what, kind, 1, t, i, a, ack, since, first);
+  if (kind == ANS_BAD_FWDED) begin
+    judge_bad_fwded(what, 1, t, i, a, ack, since, first);
+    // R believed the owner's UC, which the filter does not record. It drops
+    // the clean line silently, as a requester may, so that later snoops
+    // find it in a state the filter allows.
+    env.agents[2].set_state(l, ST_I);
+    env.golden.make_unknown(l, 1);
+  end else judge_compack(what, kind, 1, t, i, a, ack, since, first);
   line_after(what, l);
   env.agents[1].my_snoop_delay = -1;
 endtask
@@ -230,6 +305,115 @@ task test_compack_owner_answer_sweep();
   foreach (rounds[k]) begin
     owner_answer_round(owner_ans_e'(rounds[k] / 100), rounds[k] % 100 - 50);
     restart_if_quarantined();
+  end
+  cfg.rd_lat = 40;
+  drain();
+  check_memory();
+  step(100);
+  drain_log();
+endtask
+
+// LATE OWNER ANSWER
+// Slot 1 owns the line in UC and answers R's SnpSharedFwd with SnpRespData
+// I, its first beat at the deadline (the snoop's port cycle s plus T) and
+// its last in s + T + 1. The first beat waits at the DAT input head in
+// s + T + 1, which holds the expiry back, so the late answer is in with
+// its last beat, ends the CompAck phase there, and the snoop times out.
+// R's CompAck is valid d cycles after the last beat. Up to that cycle it is
+// taken, R gets nothing more and no UNEXP_RSP is logged. After it the
+// CompAck is UNEXP_RSP, R gets the poisoned line and acknowledges it.
+task late_answer_round(int d);
+  nid_t r_nid = cfg.slot_nid[2];
+  nid_t o_nid = cfg.slot_nid[1];
+  int T = env.snp_timeout;
+  bit taken = d <= 0;
+  string what = $sformatf("SnpRespData I a cycle late, CompAck at d %0d", d);
+  mhn_txn t;
+  laddr_t l;
+  int since;
+  int first;
+  int s;
+  int i;
+  int b0;
+  int a;
+  int ack;
+  int acks;
+  int records;
+
+  l = fresh_line();
+  make_state(1, l, ST_UC);
+  force_ans(1, l, ST_I, 1, 0);
+  env.golden.make_unknown(l, 1);
+  drain_log();
+  first = log_recs.size();
+  since = mhn_log::cycle;
+  env.leave_checks(env.agents[1]);
+  env.agents[1].my_snoop_delay = T - 3;
+  env.agents[2].hold_compack = 1;
+  t = env.agents[2].issue(`MHN_OP_READ_SHARED, pa_of(l));
+  wait_snoop(o_nid, l, since, s, i, 200);
+  if (s >= 0 && i >= 0) begin
+    wait_cycle(s + T + 1 + d - 2);
+    send_rsp_now(2, `MHN_RSP_COMP_ACK, txn_t'(i));
+  end
+  step(8);
+  b0 = port_cycle_of(1, CH_DAT, o_nid, `MHN_DAT_SNP_RESP_DATA, i, since);
+  a = last_port_cycle_of(1, CH_DAT, o_nid, `MHN_DAT_SNP_RESP_DATA, i, since);
+  ack = port_cycle_of(1, CH_RSP, r_nid, `MHN_RSP_COMP_ACK, i, since);
+  check(s >= 0 && b0 == s + T && a == s + T + 1 && ack == a + d,
+        $sformatf("%s: SnpSharedFwd in cycle %0d, data beats in %0d and %0d, CompAck in %0d", what, s, b0, a, ack));
+  mhn_log::info($sformatf("%s: SnpSharedFwd in CYCLE %0d, data beats in %0d and %0d, CompAck in %0d", what,
+                          spec_cycle(s), spec_cycle(b0), spec_cycle(a), spec_cycle(ack)));
+  settle_round(ANS_DATA, t, a, ack, since);
+  env.agents[1].my_snoop_delay = -1;
+
+  // the owner's timeout, and UNEXP_RSP only for a CompAck after the answer
+  records = log_recs.size() - first;
+  owner_fault_record(what, `MHN_FC_SNP_TIMEOUT, 1, t, i, `MHN_OP_READ_SHARED, s + T + 1, first);
+  owner_fault_record(what, `MHN_FC_OWNER_LOST, 1, t, i, `MHN_OP_READ_SHARED, s + T + 1, first);
+  begin
+    log_rec_t found[$];
+    records_from(first, `MHN_FC_QUARANTINE, o_nid, found);
+    check(found.size() == 1, $sformatf("%s: one QUARANTINE of the owner (%0d)", what, found.size()));
+  end
+  if (!taken) unexp_compack_record(what, t, i, ack, "CompAck", first);
+  check(records == (taken ? 3 : 4), $sformatf("%s: %0d records, expected %0d", what, records, taken ? 3 : 4));
+  if (records != (taken ? 3 : 4)) show_records(what, first);
+
+  // what R gets
+  acks = count_port(1, CH_RSP, r_nid, `MHN_RSP_COMP_ACK, i, since);
+  if (taken) begin
+    check(!t.done && count_port(0, CH_DAT, r_nid, -1, t.txnid, since) == 0 &&
+          count_port(0, CH_RSP, r_nid, -1, t.txnid, since) == 0,
+          $sformatf("%s: taken, so R gets nothing more", what));
+    check(acks == 1, $sformatf("%s: R sends one CompAck (%0d)", what, acks));
+    give_up(2, t);
+  end else begin
+    check(t.done && t.rsrc == cfg.home_nid && t.rresp == `MHN_ST_SC && t.rpoison == 8'hFF,
+          $sformatf("%s: R gets the poisoned line from the slice (Resp %0d, poison %02h)", what, t.rresp,
+                    t.rpoison));
+    check(acks == 2, $sformatf("%s: R acknowledges the grant (%0d CompAcks)", what, acks));
+    if (!t.done) give_up(2, t);
+  end
+  expect_quarantined(2, 0, what);
+  expect_quarantined(1, 1, what);
+  env.golden.make_unknown(l, 1);
+  line_after(what, l, 1);
+endtask
+
+int bad_fwded_gaps[$] = '{-5, 0, 1};
+
+task test_compack_answer_kinds();
+  early_setup();
+  check(env.agents[1].trusted && env.agents[1].caching && env.agents[2].trusted,
+        "slots 1 and 2 are trusted caching nodes");
+  foreach (bad_fwded_gaps[k]) begin
+    owner_answer_round(ANS_BAD_FWDED, bad_fwded_gaps[k]);
+    restart_if_quarantined();
+  end
+  for (int d = -1; d <= 1; d++) begin
+    late_answer_round(d);
+    early_setup();
   end
   cfg.rd_lat = 40;
   drain();
@@ -312,6 +496,7 @@ task run_test(string name);
   case (name)
     "compack_owner_answer_sweep": test_compack_owner_answer_sweep();
     "compack_forward_window": test_compack_forward_window();
+    "compack_answer_kinds": test_compack_answer_kinds();
     default: super.run_test(name);
   endcase
 endtask
