@@ -100,8 +100,13 @@ module mhn_snoop_filter_sva (
   ) && sf_res_addr == $past(
       trk_lk_addr, 3
   ));
+  // A reset drops the lookups in flight, so no result comes in the three
+  // cycles after it.
+  logic [2:0] rst_history;
+  always_ff @(posedge clk) rst_history <= {rst_history[1:0], rst_n};
+
   a_res_has_lookup :
-  assert property (@(posedge clk) disable iff (!rst_n) sf_res_valid |-> $past(
+  assert property (@(posedge clk) disable iff (!rst_n) sf_res_valid |-> &rst_history && $past(
       trk_lk_valid && sf_lk_ready, 3
   ));
 
@@ -208,12 +213,19 @@ module mhn_snoop_filter_sva (
   assert property (@(posedge clk) disable iff (!rst_n) er_rel_valid |-> !sf_rel_busy);
   a_rel_starts :
   assert property (@(posedge clk) disable iff (!rst_n) er_rel_valid |=> sf_rel_busy);
+  // A reset ends a sweep with no done pulse.
   a_rel_done_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) sf_rel_done |-> !sf_rel_busy && $past(
+      rst_n
+  ) && $past(
       sf_rel_busy
   ));
   a_rel_done_at_end :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(sf_rel_busy) |-> sf_rel_done);
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $fell(
+      sf_rel_busy
+  ) |-> sf_rel_done);
   a_pz_busy :
   assert property (@(posedge clk) disable iff (!rst_n) sf_pz_valid |-> sf_rel_busy);
   a_pz_hold :
@@ -324,7 +336,9 @@ module mhn_sf_release_sva (
 
   // EVERY SET IS VISITED IN ORDER
   a_set_step :
-  assert property (@(posedge clk) disable iff (!rst_n) state_reg != 3'd0 && $past(
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && state_reg != 3'd0 && $past(
       state_reg
   ) != 3'd0 && set_reg != $past(
       set_reg
@@ -377,6 +391,8 @@ module mhn_sf_handoff_sva (
   ));
   a_take_removes :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && $past(
       take
   ) |-> $countones(
       mask_reg
