@@ -356,7 +356,8 @@ module mhn_tracker_sva (
   a_owe_follows_retry :
   assert property (@(posedge clk) disable iff (!rst_n) response_take && response_retry |=> trk_owe_valid);
   a_owe_only_for_retry :
-  assert property (@(posedge clk) disable iff (!rst_n) trk_owe_valid |-> $past(response_take && response_retry));
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   trk_owe_valid |-> $past(rst_n) && $past(response_take && response_retry));
 
   // OLD LINE OF A LOST OWNER
   // An atomic whose line was read for an OWNER_LOST write, and that got no
