@@ -38,7 +38,8 @@ module mhn_ack_lane_sva (
   a_credit_not_in_reset :
   assert property (@(posedge clk) !rst_n |=> !s_rsp_ack_lcrdv);
   a_credit_after_init :
-  assert property (@(posedge clk) disable iff (!rst_n) s_rsp_ack_lcrdv |-> $past(sf_init_done));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_rsp_ack_lcrdv |-> $past(rst_n) && $past(sf_init_done));
   a_flit_with_credit :
   assert property (@(posedge clk) disable iff (!rst_n) s_rsp_ack_flitv |-> held > 0);
   // The slice's count leads the port pulse by the one cycle of the credit
@@ -87,7 +88,7 @@ module mhn_ack_lane_sva (
   a_wrong_lane_logged :
   assert property (@(posedge clk) disable iff (!rst_n) wrong_lane |=> flt_valid_reg);
   a_fault_from_lane :
-  assert property (@(posedge clk) disable iff (!rst_n) flt_valid_reg |-> $past(wrong_lane));
+  assert property (@(posedge clk) disable iff (!rst_n) flt_valid_reg |-> $past(rst_n) && $past(wrong_lane));
   a_fault_class :
   assert property (@(posedge clk) disable iff (!rst_n)
       flt_valid_reg |-> ack_flt[`MHN_FLT_CLASS] == `MHN_FC_WRONG_LANE &&
@@ -95,7 +96,8 @@ module mhn_ack_lane_sva (
   // A record of the tracker follows a CompAck shown here, so it never meets
   // a wrong-lane record.
   a_tracker_record_after_compack :
-  assert property (@(posedge clk) disable iff (!rst_n) trk_ack_flt_valid |-> $past(ack_rin_valid));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      trk_ack_flt_valid |-> $past(rst_n) && $past(ack_rin_valid));
   a_port_records_exclusive :
   assert property (@(posedge clk) disable iff (!rst_n) !(trk_ack_flt_valid && flt_valid_reg));
   a_port_carries_both :

@@ -260,7 +260,7 @@ module mhn_db_din_queue_sva (
   assert property (@(posedge clk) !rst_n |=> !s_dat_lcrdv);
 
   a_no_credit_before_init :
-  assert property (@(posedge clk) disable iff (!rst_n) s_dat_lcrdv |-> $past(sf_init_done));
+  assert property (@(posedge clk) disable iff (!rst_n) s_dat_lcrdv |-> $past(rst_n) && $past(sf_init_done));
 
   a_slots_conserved :
   assert property (@(posedge clk) disable iff (!rst_n) int'(din_crd_owed_reg) + int'(dinq_count) <= SLOTS);

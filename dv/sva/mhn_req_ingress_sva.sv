@@ -38,7 +38,7 @@ module mhn_req_ingress_sva (
   assert property (@(posedge clk) !rst_n |-> !s_req_lcrdv);
 
   a_no_credit_before_init :
-  assert property (@(posedge clk) disable iff (!rst_n) s_req_lcrdv |-> $past(sf_init_done));
+  assert property (@(posedge clk) disable iff (!rst_n) s_req_lcrdv |-> $past(rst_n) && $past(sf_init_done));
 
   a_held_bound :
   assert property (@(posedge clk) disable iff (!rst_n) crd_held_reg <= SLOTS);

@@ -117,7 +117,8 @@ module mhn_snoop_engine_sva (
 
   // RSP INPUT CREDITS AND QUEUE
   a_rsp_credit_after_init :
-  assert property (@(posedge clk) disable iff (!rst_n) s_rsp_snp_lcrdv |-> $past(sf_init_done));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_rsp_snp_lcrdv |-> $past(rst_n) && $past(sf_init_done));
   a_rsp_credit_not_in_reset :
   assert property (@(posedge clk) !rst_n |=> !s_rsp_snp_lcrdv);
   a_rsp_flit_with_credit :
@@ -129,7 +130,13 @@ module mhn_snoop_engine_sva (
 
   // JOBS
   reg [`MHN_TRK_N-1:0] active_past;
-  always @(posedge clk) active_past <= active_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      active_past <= '0;
+    end else begin
+      active_past <= active_reg;
+    end
+  end
 
   a_job_free_on_issue :
   assert property (@(posedge clk) disable iff (!rst_n) trk_snp_valid |-> !active_reg[trk_snp_trk]);
