@@ -435,7 +435,7 @@ function mhn_txn mhn_agent::issue(bit [6:0] op, bit [47:0] addr, mhn_req_opts o 
       env.golden.writer_start(l, t.id, t.wdata, t.wbe, 1);
       t.golden_writer = 1;
     end else if (op == `MHN_OP_MAKE_INVALID || op == `MHN_OP_READ_ONCE_MAKE_INV) begin
-      env.golden.make_unknown(l, 0);
+      env.golden.make_unknown(l, env.golden.poison_kept(l, '0));
     end
   end
   n_issued++;
@@ -1042,7 +1042,7 @@ function void mhn_agent::finish(mhn_txn t);
     else env.golden.writer_done(t.line, t.id, applied, t.wdata);
   end
   if (!t.rejected && (t.op == `MHN_OP_MAKE_INVALID || t.op == `MHN_OP_READ_ONCE_MAKE_INV))
-    env.golden.make_unknown(t.line, 0);
+    env.golden.make_unknown(t.line, env.golden.poison_kept(t.line, '0));
   if (keep_finished) finished.push_back(t);
   if (finished.size() > 4000) finished.delete(0);
   mhn_log::debug($sformatf("slot %0d done %s%s comp_err %0d be %016h", slot, t.describe(),

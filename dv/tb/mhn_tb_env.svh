@@ -263,9 +263,9 @@ class mhn_env;
     nv = atomic_result(t.op, off, t.atomic_bytes, old_line, t.wdata);
     begin
       bemask_t tb = atomic_target(t.op, off, t.atomic_bytes);
-      if (race) golden.push(t.line, golden.last_value(t.line), golden.last_known(t.line) & ~tb, 0);
-      else golden.push(t.line, merge_bytes(golden.last_value(t.line), nv, tb),
-                       golden.last_known(t.line), 0);
+      bit poison = golden.poison_kept(t.line, tb);
+      if (race) golden.push(t.line, golden.last_value(t.line), golden.last_known(t.line) & ~tb, poison);
+      else golden.push(t.line, merge_bytes(golden.last_value(t.line), nv, tb), golden.last_known(t.line), poison);
     end
   endfunction
 

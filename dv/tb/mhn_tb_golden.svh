@@ -104,6 +104,15 @@ class mhn_golden;
     return m;
   endfunction
 
+  // Poison stays possible after a write of be when the line could hold it
+  // before and a chunk is not written whole
+  function bit poison_kept(laddr_t l, bemask_t be);
+    mhn_line_hist x = get(l);
+    if (!x.poison_ok[x.poison_ok.size()-1]) return 0;
+    for (int c = 0; c < 8; c++) if (be[c*8+:8] != 8'hFF) return 1;
+    return 0;
+  endfunction
+
   // Write or atomic from outside the caches, keyed by a global transaction id
   function void writer_start(laddr_t l, int key, line_t data, bemask_t be, bit unknown_value);
     mhn_line_hist x = get(l);
@@ -132,7 +141,7 @@ class mhn_golden;
     if (!applied) return;
     nv = merge_bytes(last_value(l), data, be);
     nk = race ? (last_known(l) & ~be) : (last_known(l) | be);
-    push(l, nv, nk, 0);
+    push(l, nv, nk, poison_kept(l, be));
   endfunction
 
   // The value may have gone back to an older memory value or be lost
