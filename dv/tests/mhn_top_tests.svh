@@ -28,25 +28,7 @@ function void configure_test(string name);
       cfg.tput_max_out = 6;
     end
   end
-  if (name.substr(0, 4) == "rand_") begin
-    cfg.n_cache = 6;
-    cfg.n_io = 3;
-    cfg.set_all_delays(1, 6);
-    cfg.set_backpressure(20);
-    cfg.bp_stall_pct = 1;
-    cfg.bp_stall_max = 20;
-    cfg.arready_pct = 80;
-    cfg.awready_pct = 80;
-    cfg.wready_pct = 80;
-    cfg.rgap_pct = 10;
-    cfg.bgap_pct = 10;
-    cfg.lat_jitter = 10;
-    cfg.mem_interleave = 1;
-    cfg.untrusted = 32'h0000_0024;
-    cfg.issue_pct = 30;
-    cfg.max_out = 4;
-    cfg.silent_drop_pct = 5;
-  end
+  if (name.substr(0, 4) == "rand_") rand_knobs();
   if (name == "tput_overload") begin
     cfg.n_cache = 16;
     cfg.n_io = 0;
@@ -62,6 +44,37 @@ function void configure_test(string name);
     cfg.arready_pct = 90;
     cfg.lat_jitter = 8;
   end
+endfunction
+
+// Random traffic over slow links and a slow AXI slave, with two untrusted
+// caching slots
+function void rand_knobs();
+  cfg.n_cache = 6;
+  cfg.n_io = 3;
+  cfg.set_all_delays(1, 6);
+  cfg.set_backpressure(20);
+  cfg.bp_stall_pct = 1;
+  cfg.bp_stall_max = 20;
+  cfg.arready_pct = 80;
+  cfg.awready_pct = 80;
+  cfg.wready_pct = 80;
+  cfg.rgap_pct = 10;
+  cfg.bgap_pct = 10;
+  cfg.lat_jitter = 10;
+  cfg.mem_interleave = 1;
+  cfg.untrusted = 32'h0000_0024;
+  cfg.issue_pct = 30;
+  cfg.max_out = 4;
+  cfg.silent_drop_pct = 5;
+endfunction
+
+// Malformed messages from caching slot 3 and I/O slot 17, which are
+// untrusted, of every kind but silence
+function void fault_knobs();
+  cfg.faulty = 32'h0002_0008;
+  cfg.untrusted = cfg.untrusted | cfg.faulty;
+  cfg.fault_pm = 10;
+  cfg.fault_kinds = 16'hFFFF & ~(16'(1) << F_SILENT);
 endfunction
 
 // DIRECTED HELPERS
@@ -1742,10 +1755,7 @@ endtask
 // Random traffic with faulty nodes: every fault logged within 64 cycles,
 // every request done within the life bound
 task test_rand_faults();
-  cfg.faulty = 32'h0002_0008;  // caching slot 3 and I/O slot 17
-  cfg.untrusted = cfg.untrusted | cfg.faulty;
-  cfg.fault_pm = 10;
-  cfg.fault_kinds = 16'hFFFF & ~(16'(1) << F_SILENT);
+  fault_knobs();
   env.configure_agents();
   bring_up();
   apb_write(`MHN_REG_QUAR_THRESHOLD, 0);
