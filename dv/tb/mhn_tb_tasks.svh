@@ -26,19 +26,23 @@ endtask
 
 
 // APB4
-task apb_access(bit write, bit [11:0] addr, bit [31:0] wdata, output bit [31:0] rdata,
-                output bit slverr);
-  mhn_apb_req r = new;
+task apb_wait(mhn_apb_req r);
   int n = 0;
-  r.write = write;
-  r.addr = addr;
-  r.wdata = wdata;
-  apb_queue.push_back(r);
   while (!r.done && n < 200) begin
     step(1);
     n++;
   end
-  if (!r.done) mhn_log::error($sformatf("APB access to %03h never completed", addr));
+  if (!r.done) mhn_log::error($sformatf("APB access to %03h never completed", r.addr));
+endtask
+
+task apb_access(bit write, bit [11:0] addr, bit [31:0] wdata, output bit [31:0] rdata,
+                output bit slverr);
+  mhn_apb_req r = new;
+  r.write = write;
+  r.addr = addr;
+  r.wdata = wdata;
+  apb_queue.push_back(r);
+  apb_wait(r);
   rdata = r.rdata;
   slverr = r.slverr;
 endtask
@@ -58,8 +62,11 @@ task apb_read(bit [11:0] addr, output bit [31:0] data);
 endtask
 
 // RESET AND BRING-UP
-task do_reset(int n = 8);
+// rst_n is low for n rising edges. An APB transfer given as first is held
+// until the reset ends, so its setup phase is the first cycle after it.
+task do_reset(int n = 8, mhn_apb_req first = null);
   reset_request = n;
+  if (first != null) apb_queue.push_back(first);
   while (reset_request != 0) step(1);
   step(1);
   env.credit_timeout = `MHN_TO_CREDIT_DEFAULT;

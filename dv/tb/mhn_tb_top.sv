@@ -377,6 +377,26 @@ module mhn_tb_top;
         !u_dut.u_data_buffer.u_hold.release_cleared && !u_dut.u_data_buffer.u_hold.release_go;
   end
 
+  // Units busy in the first cycle of each reset after power-on, the hand-off
+  // buffer of the release sweep, and APB transfers whose setup phase is the
+  // first cycle after a reset
+  bit rst_n_last = 1'b0;
+  always @(posedge clk) begin
+    if (env_ready) begin
+      lib.chk_handoff_lines = $countones(u_dut.u_snoop_filter.u_handoff.mask_reg);
+      if (!rst_n && rst_n_last)
+        lib.note_reset_cycle(int'(cycle) - 1, u_dut.u_err_regs.rel_active_reg || |u_dut.u_err_regs.rel_pend_reg ||
+                             u_dut.sf_rel_busy, u_dut.u_snoop_filter.u_handoff.take && lib.chk_handoff_lines >= 2,
+                             u_dut.u_tracker.valid_reg != 0, u_dut.u_snoop_engine.u_jobs.active_reg != 0,
+                             u_dut.u_mem_if.u_read.id_busy_reg != 0, u_dut.u_mem_if.u_write.id_busy_reg != 0,
+                             u_dut.u_atomic_alu.state_reg != 0,
+                             u_dut.u_err_regs.u_merge.valid_reg != 0 || u_dut.u_err_regs.u_log.count_reg != 0,
+                             u_dut.u_data_buffer.u_din_queue.dinq_count != 0);
+      if (rst_n && !rst_n_last && s_apb_psel && !s_apb_penable) lib.chk_cycle0_access++;
+    end
+    rst_n_last <= rst_n;
+  end
+
   // FILTER COVERS THE HOLDERS
   // Every line that a node model holds has its presence bit in the entry a
   // lookup reads, unless the node is quarantined in the lookup's L3 or L4

@@ -11,6 +11,23 @@ int chk_release_drops;  // held-beat releases cleared after waiting for their ba
 int chk_release_waits;  // cycles a held-beat release waits for its bank
 int chk_release_clears;  // held-beat releases cleared while valid
 int chk_release_drop_line;  // line of the last such dropped release
+int chk_handoff_lines;  // lines in the release sweep's hand-off buffer
+int chk_cycle0_access;  // APB transfers set up in the first cycle after a reset
+int chk_resets;  // resets after power-on
+int chk_last_reset_cycle;  // the first cycle with rst_n low of the last one
+int chk_reset_met[9];  // resets whose first cycle met each kind of work in reset_kind
+string reset_kind[9] = '{"release", "hand-off take", "tracker entries", "snoop jobs", "AXI reads", "AXI writes",
+                         "atomic operation", "fault records", "DAT-in beats"};
+
+// The release is pending or its sweep runs. A hand-off take counts when the
+// buffer holds another line. Fault records wait to merge or sit in the log.
+function void note_reset_cycle(int at, bit releasing, bit take, bit entries, bit snoops, bit reads, bit writes,
+                               bit atomic, bit records, bit beats);
+  bit met[9] = '{releasing, take, entries, snoops, reads, writes, atomic, records, beats};
+  chk_resets++;
+  chk_last_reset_cycle = at;
+  foreach (met[k]) if (met[k]) chk_reset_met[k]++;
+endfunction
 
 // KNOBS PER TEST
 function void configure_test(string name);
@@ -34,17 +51,114 @@ function void configure_test(string name);
   end
 endfunction
 
+// RESET STATE
+// Reset values from the register map of the specification, read after a
+// reset and before software writes anything. INIT_DONE still reads 0, so
+// STATUS goes first.
+task expect_reg(bit [11:0] addr, bit [31:0] value, string what);
+  bit [31:0] w;
+  apb_read(addr, w);
+  check(w == value, $sformatf("%s: register %03h reads %08h after the reset (reset value %08h)", what, addr, w,
+                              value));
+endtask
+
+task check_reset_registers(string what);
+  bit [31:0] w;
+  int at;
+  expect_reg(`MHN_REG_STATUS, 0, what);
+  expect_reg(`MHN_REG_IRQ_STATUS, 0, what);
+  expect_reg(`MHN_REG_IRQ_ENABLE, 0, what);
+  check(!env.p.irq, $sformatf("%s: irq low after the reset", what));
+  expect_reg(`MHN_REG_SNP_TIMEOUT, 96, what);
+  expect_reg(`MHN_REG_WDATA_TIMEOUT, 64, what);
+  expect_reg(`MHN_REG_COMPACK_TIMEOUT, 64, what);
+  expect_reg(`MHN_REG_PULL_TIMEOUT, 64, what);
+  expect_reg(`MHN_REG_CREDIT_TIMEOUT, 512, what);
+  expect_reg(`MHN_REG_QUAR_THRESHOLD, 8, what);
+  expect_reg(`MHN_REG_QUAR_STATUS, 0, what);
+  expect_reg(`MHN_REG_QUAR_RELEASE, 0, what);
+  expect_reg(`MHN_REG_LOG_STATUS, 0, what);
+  for (int k = 0; k < 4; k++) expect_reg(`MHN_REG_LOG_W0 + 12'(4 * k), 0, what);
+  apb_read(`MHN_REG_CYCLE, w);
+  at = spec_cycle(mhn_log::cycle);
+  check(w <= at && int'(w) + 4 >= at, $sformatf("%s: CYCLE counts from the reset (%0d in cycle %0d)", what, w, at));
+  for (int s = 0; s < 32; s++) expect_reg(`MHN_REG_NODE + 12'(4 * s), 0, what);
+endtask
+
+task check_reset_counters(string what);
+  for (int c = 0; c < 32; c++) expect_reg(`MHN_REG_CLASS_COUNT + 12'(4 * c), 0, what);
+  for (int s = 0; s < 32; s++) expect_reg(`MHN_REG_NODE_FAULTS + 12'(4 * s), 0, what);
+endtask
+
+// RESET IN MID-TRAFFIC
+// Traffic stops and rst_n is low for the given number of rising edges. The
+// requesters, the interconnect and the memory model reset with the slice.
+// ID is read from the first cycle after the reset, and every register is
+// checked against its reset value before the node table is written again.
+// A ReadShared queued before the first REQ credit goes in the cycle after
+// it. The caller resumes traffic.
+task reset_and_check(int cycles, string what);
+  mhn_apb_req r = new;
+  mhn_txn t;
+  laddr_t fresh;
+  int seen = chk_cycle0_access;
+  int first;
+  bit [31:0] w;
+  env.traffic_on = 0;
+  r.addr = `MHN_REG_ID;
+  do_reset(cycles, r);
+  apb_wait(r);
+  check(chk_cycle0_access == seen + 1, $sformatf("%s: APB setup phase in the first cycle after the reset", what));
+  check(r.rdata == 32'h4D484E01 && !r.slverr, $sformatf("%s: ID readable right after the reset", what));
+  check_reset_registers(what);
+  program_nodes();
+
+  fresh = fresh_line();
+  t = env.agents[0].issue(`MHN_OP_READ_SHARED, pa_of(fresh));
+  check_reset_counters(what);
+  wait_done(t, 3000);
+  first = env.icn.first_credit_cycle[CH_REQ];
+  check(spec_cycle(first) >= 512 && spec_cycle(first) <= 520,
+        $sformatf("%s: first REQ credit in cycle %0d, within 512 to 520", what, spec_cycle(first)));
+  check(t.first_sent_cycle == first + 1,
+        $sformatf("%s: request sent in cycle %0d, the cycle after the first credit (%0d)", what,
+                  spec_cycle(t.first_sent_cycle), spec_cycle(first)));
+  expect_grant(t, `MHN_ST_UC, -1, {what, ": first request after the reset"});
+  expect_data(t, mem_line(fresh), {what, ": first request after the reset"});
+  apb_read(`MHN_REG_STATUS, w);
+  check(w[0], $sformatf("%s: INIT_DONE set after the sweep", what));
+  for (int c = CH_REQ; c <= CH_DAT; c++)
+    if (c != CH_SNP)
+      check(env.icn.first_credit_cycle[c] >= 0, $sformatf("%s: input channel %0d has credits", what, c));
+endtask
+
+task test_reset_mid_traffic();
+  cfg.issue_pct = 40;
+  cfg.max_out = 6;
+  cfg.set_all_delays(1, 4);
+  bring_up();
+  apb_write(`MHN_REG_SNP_TIMEOUT, 32);
+  env.add_lines(16, 0);
+  env.add_lines(2, 1);
+  env.traffic_on = 1;
+  step(1500 + env.rng.range(0, 400));
+  check(env.outstanding() > 0, "traffic in flight at the reset");
+  reset_and_check(3, "reset in mid-traffic");
+  env.traffic_on = 1;
+  step(2000);
+  drain();
+  check_memory();
+endtask
+
 // RESETS IN WRITE-HEAVY TRAFFIC
 // Stores, partial writes, copy-backs and atomics on eight lines, and rst_n
 // low for one cycle while they run, again and again. A reset is placed just
 // after a merge read, since merges come in runs, until one reset cycle has a
-// merge read issued. The first APB access follows each reset at once, and
-// traffic resumes once the node table is written again.
+// merge read issued.
 task test_checker_reset_write_heavy();
   int rounds = 0;
   int seen;
   int n;
-  bit [31:0] w;
   bring_up();
   env.add_lines(6, 0);
   env.add_lines(2, 1);
@@ -60,13 +174,7 @@ task test_checker_reset_write_heavy();
       n++;
     end
     check(env.outstanding() > 0, "traffic in flight at the reset");
-    env.traffic_on = 0;
-    do_reset(1);
-    step(1);
-    apb_read(`MHN_REG_ID, w);
-    check(w == `MHN_ID_VALUE, "ID readable right after reset");
-    program_nodes();
-    wait_credits();
+    reset_and_check(1, $sformatf("one-cycle reset %0d", rounds));
     env.traffic_on = 1;
     rounds++;
   end
@@ -195,6 +303,7 @@ endtask
 // DISPATCH
 task run_test(string name);
   case (name)
+    "reset_mid_traffic": test_reset_mid_traffic();
     "checker_reset_write_heavy": test_checker_reset_write_heavy();
     "checker_writeback_drop": test_checker_writeback_drop();
     default: super.run_test(name);

@@ -1084,62 +1084,6 @@ task test_reject_logged();
   check_memory();
 endtask
 
-// RESET IN MID-TRAFFIC
-// Random traffic, a reset while it runs, then an access in the first cycle
-// the slice accepts one. The requesters, the interconnect and the memory
-// model reset with the slice.
-task test_reset_mid_traffic();
-  mhn_txn t;
-  laddr_t fresh;
-  bit [31:0] w;
-  int first;
-  cfg.issue_pct = 40;
-  cfg.max_out = 6;
-  cfg.set_all_delays(1, 4);
-  bring_up();
-  apb_write(`MHN_REG_SNP_TIMEOUT, 32);
-  env.add_lines(16, 0);
-  env.add_lines(2, 1);
-  env.traffic_on = 1;
-  step(1500 + env.rng.range(0, 400));
-  check(env.outstanding() > 0, "traffic in flight at the reset");
-  env.traffic_on = 0;
-  do_reset(3);
-  step(1);
-
-  // APB works from cycle 0 and shows the reset values
-  apb_read(`MHN_REG_ID, w);
-  check(w == `MHN_ID_VALUE, "ID readable right after reset");
-  apb_read(`MHN_REG_SNP_TIMEOUT, w);
-  check(w == 96, $sformatf("SNP_TIMEOUT back to its reset value (%0d)", w));
-  apb_read(`MHN_REG_STATUS, w);
-  check(!w[0], "INIT_DONE clear during the sweep");
-  program_nodes();
-
-  // queued before the first credit, so it goes in the cycle after it
-  fresh = fresh_line();
-  t = env.agents[0].issue(`MHN_OP_READ_SHARED, pa_of(fresh));
-  wait_done(t, 3000);
-  first = env.icn.first_credit_cycle[CH_REQ];
-  check(spec_cycle(first) >= 512 && spec_cycle(first) <= 520,
-        $sformatf("first REQ credit in cycle %0d, within 512 to 520", spec_cycle(first)));
-  check(t.first_sent_cycle == first + 1,
-        $sformatf("request sent in cycle %0d, the cycle after the first credit (%0d)",
-                  spec_cycle(t.first_sent_cycle), spec_cycle(first)));
-  expect_grant(t, `MHN_ST_UC, -1, "first request after reset");
-  expect_data(t, mem_line(fresh), "first request after reset");
-  apb_read(`MHN_REG_STATUS, w);
-  check(w[0], "INIT_DONE set after the sweep");
-  for (int c = CH_REQ; c <= CH_DAT; c++)
-    if (c != CH_SNP) check(env.icn.first_credit_cycle[c] >= 0, "every input channel has credits");
-
-  // the slice serves traffic again
-  env.traffic_on = 1;
-  step(2000);
-  drain();
-  check_memory();
-endtask
-
 // UNLOADED LATENCY
 task lat_case(bit [6:0] op, laddr_t l, output int lat);
   mhn_txn t;
@@ -3191,7 +3135,6 @@ task run_test(string name);
     "stash": test_stash();
     "atomics": test_atomics();
     "reject_logged": test_reject_logged();
-    "reset_mid_traffic": test_reset_mid_traffic();
     "lat_unloaded": test_lat_unloaded();
     "corner_romi_dirty": test_corner_romi_dirty();
     "corner_backinv_wb": test_corner_backinv_wb();
