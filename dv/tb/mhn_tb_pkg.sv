@@ -28,6 +28,7 @@ package mhn_tb_pkg;
   `include "mhn_tests_report.svh"
   `include "mhn_tests_checkers.svh"
   `include "mhn_tests_errors.svh"
-  typedef mhn_tests_errors mhn_test_library;
+  `include "mhn_tests_reset.svh"
+  typedef mhn_tests_reset mhn_test_library;
 
 endpackage
