@@ -40,6 +40,7 @@ class mhn_env;
   int snp_count[int];
   int in_reset_cycles;
   bit was_in_reset;
+  bit quiet_from_first_reset_cycle;  // outputs are checked from the first cycle with rst_n low
   int filter_cover_checks;  // lookups the testbench top checked against the node models
 
   // port record of every flit, for directed timing checks
@@ -384,7 +385,7 @@ class mhn_env;
   // leaves in p the inputs for the next cycle.
   function void tick(bit rst_n);
     if (!rst_n) begin
-      if (was_in_reset) check_reset_quiet();
+      if (was_in_reset || quiet_from_first_reset_cycle) check_reset_quiet();
       was_in_reset = 1;
       in_reset_cycles++;
       reset_models();

@@ -300,7 +300,7 @@ module mhn_tb_top;
       p.arqos = m_axi_arqos;
       p.rready = m_axi_rready;
       p.irq = irq;
-      if (!rst_n && env.was_in_reset &&
+      if (!rst_n && (env.was_in_reset || env.quiet_from_first_reset_cycle) &&
           (s_apb_pready || m_axi_rready || m_axi_bready || irq))
         mhn_log::error($sformatf("high during reset: PREADY %0d RREADY %0d BREADY %0d IRQ %0d",
                                  s_apb_pready, m_axi_rready, m_axi_bready, irq));

@@ -12,6 +12,11 @@ function void configure_test(string name);
     cfg.max_out = 4;
     cfg.set_all_delays(1, 3);
   end
+  if (name == "reset_cycle_outputs") begin
+    cfg.issue_pct = 40;
+    cfg.max_out = 6;
+    cfg.set_all_delays(1, 4);
+  end
   if (name == "reset_one_cycle_sweep") begin
     rand_knobs();
     fault_knobs();
@@ -149,11 +154,34 @@ task test_reset_one_cycle_sweep();
   check_lives();
 endtask
 
+// OUTPUTS IN THE CYCLE OF A ONE-CYCLE RESET
+// The ports must be quiet in every cycle with rst_n low, which for a reset
+// of one rising edge is that edge's cycle alone. The testbench checks the
+// outputs from the second cycle of a reset otherwise, so here every reset
+// of random traffic is checked from its first.
+task test_reset_cycle_outputs();
+  bring_up();
+  env.add_lines(16, 0);
+  env.add_lines(2, 1);
+  env.quiet_from_first_reset_cycle = 1;
+  env.traffic_on = 1;
+  for (int i = 0; i < 6; i++) begin
+    step(env.rng.range(200, 600));
+    check(env.outstanding() > 0, "traffic in flight at the reset");
+    reset_and_check(1, $sformatf("one-cycle reset %0d", i));
+    env.traffic_on = 1;
+  end
+  step(1000);
+  drain();
+  check_memory();
+endtask
+
 // DISPATCH
 task run_test(string name);
   case (name)
     "reset_release_sweep": test_reset_release_sweep();
     "reset_one_cycle_sweep": test_reset_one_cycle_sweep();
+    "reset_cycle_outputs": test_reset_cycle_outputs();
     default: super.run_test(name);
   endcase
 endtask
