@@ -1251,3 +1251,30 @@ Weaknesses
   bench reaches the case on all four banks (two clear cycles each). The
   buffer read hold and a queued clear (back-invalidation or sweep) are not
   among the refusals and clears reached.
+* A property written ``a |=> b`` checks nothing in the first cycle after a
+  reset, because Verilator disables the attempt that started in the reset
+  cycle. A pulse left over from before a reset in that cycle, such as a
+  buffer read return for ``a_brd_no_spurious``, is seen only by the
+  checkers that name the reset cycle themselves.
+* Random traffic with malformed messages in which a quarantined caching
+  node owns lines gives reference-model errors within a few thousand
+  cycles, with no reset in the run. These runs were a variant of
+  ``reset_one_cycle_sweep`` without its resets, on the knobs of
+  ``rand_faults`` with QUAR_THRESHOLD 0 and the log service of
+  ``flt_mixed_1pct``, which resets a quarantined caching node and releases
+  it. At seed 2 an AXI read came for a WriteUniquePtl that needs no memory
+  data, and then a poisoned write that matched no owed version. With slot
+  3 also leaving one snoop unanswered, seeds 1 and 2 gave a snoop to a node
+  the model held for no sharer, CompData that differed from the model's
+  line, a memory read before the owner's answer and a second memory read
+  for one ReadUnique. A mix with six caching and four I/O nodes, only the
+  faulty slots untrusted, gave a forwarding snoop to a node the model held
+  for a sharer 700 cycles into seed 2. None of these was traced to the
+  model or the RTL. ``reset_one_cycle_sweep`` therefore quarantines a node
+  that holds no line, so its release sweep hands off nothing, and only
+  ``reset_release_sweep`` puts a reset on the hand-off of owned lines.
+* The golden memory of the testbench keeps one poison flag per version of
+  a line. A write, an atomic or a MakeInvalid over a line that may hold
+  poison leaves poison legal in the whole line when any chunk is not
+  written whole, so poison left in a chunk the write did fill is not
+  caught there.

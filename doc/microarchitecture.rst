@@ -2521,6 +2521,19 @@ neighbouring unit is asserted there as well, so the tests check the rules
 the proofs rest on. The acknowledgement lane's credit floor is asserted in its own
 checker, ``dv/sva/mhn_ack_lane_sva.sv`` (``a_partner_keeps_credit``).
 
+Every bound checker disables its properties while ``rst_n`` is low, and a
+reset of a single cycle may come at any point. Verilator drops an attempt
+that a reset cycle falls into, but ``$past`` still samples the reset cycle.
+A property that looks back in its antecedent (``$past``, ``$fell``,
+``$rose``, ``$stable``) therefore skips the cycle after a reset with a
+``$past(rst_n)`` guard. A property that names an earlier cause in its
+consequent asks that the cause came after the reset, with a small history
+flop where the cause lies more than a cycle back. A checker register that
+copies a signal without a reset is read only under a condition that the
+reset holds low until the copy is fresh, or that only follows an update of
+the copy. The proof wrappers leave ``rst_n`` free after the first cycle,
+so every proof also covers a reset at any point.
+
 .. list-table::
    :header-rows: 1
    :widths: 30 18 20 10 10 12
