@@ -392,6 +392,20 @@ Failing tests and missed targets
        AXI reads of its line, the memory's view of them and the other
        requests open to the line, and ``+POOL_LINES`` changes the number of
        lines, which tells the two readings of the period apart.
+   * - ``reset_cycle_outputs``
+     - The Reset section asks for every output valid, every input credit
+       pulse, ``m_axi_rready``, ``m_axi_bready``, ``s_apb_pready`` and
+       ``irq`` low while ``rst_n`` is low. The slice resets on the rising
+       edge that samples ``rst_n`` low, so in the cycle before that edge its
+       registered outputs still show the state before the reset, and only
+       ``s_req_lcrdv`` is gated with ``rst_n``. For a reset of one rising
+       edge that cycle is the only one with ``rst_n`` low. At seed 1 six
+       such resets in random traffic each showed ``s_apb_pready``,
+       ``m_axi_rready`` and ``m_axi_bready`` high, five a flit on an
+       output, four an AXI valid and two an input credit pulse. Every
+       partner resets on the same edge, so nothing is taken, but the rule is
+       not met. The other tests check the outputs from the second cycle of
+       a reset.
    * - message model
      - The message model is checked exhaustively at three requesters and
        one line, family by family. At two lines no family finishes within
@@ -1291,3 +1305,30 @@ Weaknesses
   ``pull_refused_after_failed_read`` marks its ReadOnce as expecting
   poison, checks the exact poison itself, and then leaves the line unknown
   to the golden history.
+* A property written ``a |=> b`` checks nothing in the first cycle after a
+  reset, because Verilator disables the attempt that started in the reset
+  cycle. A pulse left over from before a reset in that cycle, such as a
+  buffer read return for ``a_brd_no_spurious``, is seen only by the
+  checkers that name the reset cycle themselves.
+* Random traffic with malformed messages in which a quarantined caching
+  node owns lines gives reference-model errors within a few thousand
+  cycles, with no reset in the run. These runs were a variant of
+  ``reset_one_cycle_sweep`` without its resets, on the knobs of
+  ``rand_faults`` with QUAR_THRESHOLD 0 and the log service of
+  ``flt_mixed_1pct``, which resets a quarantined caching node and releases
+  it. At seed 2 an AXI read came for a WriteUniquePtl that needs no memory
+  data, and then a poisoned write that matched no owed version. With slot
+  3 also leaving one snoop unanswered, seeds 1 and 2 gave a snoop to a node
+  the model held for no sharer, CompData that differed from the model's
+  line, a memory read before the owner's answer and a second memory read
+  for one ReadUnique. A mix with six caching and four I/O nodes, only the
+  faulty slots untrusted, gave a forwarding snoop to a node the model held
+  for a sharer 700 cycles into seed 2. None of these was traced to the
+  model or the RTL. ``reset_one_cycle_sweep`` therefore quarantines a node
+  that holds no line, so its release sweep hands off nothing, and only
+  ``reset_release_sweep`` puts a reset on the hand-off of owned lines.
+* The golden memory of the testbench keeps one poison flag per version of
+  a line. A write, an atomic or a MakeInvalid over a line that may hold
+  poison leaves poison legal in the whole line when any chunk is not
+  written whole, so poison left in a chunk the write did fill is not
+  caught there.

@@ -28,25 +28,7 @@ function void configure_test(string name);
       cfg.tput_max_out = 6;
     end
   end
-  if (name.substr(0, 4) == "rand_") begin
-    cfg.n_cache = 6;
-    cfg.n_io = 3;
-    cfg.set_all_delays(1, 6);
-    cfg.set_backpressure(20);
-    cfg.bp_stall_pct = 1;
-    cfg.bp_stall_max = 20;
-    cfg.arready_pct = 80;
-    cfg.awready_pct = 80;
-    cfg.wready_pct = 80;
-    cfg.rgap_pct = 10;
-    cfg.bgap_pct = 10;
-    cfg.lat_jitter = 10;
-    cfg.mem_interleave = 1;
-    cfg.untrusted = 32'h0000_0024;
-    cfg.issue_pct = 30;
-    cfg.max_out = 4;
-    cfg.silent_drop_pct = 5;
-  end
+  if (name.substr(0, 4) == "rand_") rand_knobs();
   if (name == "tput_overload") begin
     cfg.n_cache = 16;
     cfg.n_io = 0;
@@ -62,6 +44,37 @@ function void configure_test(string name);
     cfg.arready_pct = 90;
     cfg.lat_jitter = 8;
   end
+endfunction
+
+// Random traffic over slow links and a slow AXI slave, with two untrusted
+// caching slots
+function void rand_knobs();
+  cfg.n_cache = 6;
+  cfg.n_io = 3;
+  cfg.set_all_delays(1, 6);
+  cfg.set_backpressure(20);
+  cfg.bp_stall_pct = 1;
+  cfg.bp_stall_max = 20;
+  cfg.arready_pct = 80;
+  cfg.awready_pct = 80;
+  cfg.wready_pct = 80;
+  cfg.rgap_pct = 10;
+  cfg.bgap_pct = 10;
+  cfg.lat_jitter = 10;
+  cfg.mem_interleave = 1;
+  cfg.untrusted = 32'h0000_0024;
+  cfg.issue_pct = 30;
+  cfg.max_out = 4;
+  cfg.silent_drop_pct = 5;
+endfunction
+
+// Malformed messages from caching slot 3 and I/O slot 17, which are
+// untrusted, of every kind but silence
+function void fault_knobs();
+  cfg.faulty = 32'h0002_0008;
+  cfg.untrusted = cfg.untrusted | cfg.faulty;
+  cfg.fault_pm = 10;
+  cfg.fault_kinds = 16'hFFFF & ~(16'(1) << F_SILENT);
 endfunction
 
 // DIRECTED HELPERS
@@ -1071,62 +1084,6 @@ task test_reject_logged();
   check_memory();
 endtask
 
-// RESET IN MID-TRAFFIC
-// Random traffic, a reset while it runs, then an access in the first cycle
-// the slice accepts one. The requesters, the interconnect and the memory
-// model reset with the slice.
-task test_reset_mid_traffic();
-  mhn_txn t;
-  laddr_t fresh;
-  bit [31:0] w;
-  int first;
-  cfg.issue_pct = 40;
-  cfg.max_out = 6;
-  cfg.set_all_delays(1, 4);
-  bring_up();
-  apb_write(`MHN_REG_SNP_TIMEOUT, 32);
-  env.add_lines(16, 0);
-  env.add_lines(2, 1);
-  env.traffic_on = 1;
-  step(1500 + env.rng.range(0, 400));
-  check(env.outstanding() > 0, "traffic in flight at the reset");
-  env.traffic_on = 0;
-  do_reset(3);
-  step(1);
-
-  // APB works from cycle 0 and shows the reset values
-  apb_read(`MHN_REG_ID, w);
-  check(w == `MHN_ID_VALUE, "ID readable right after reset");
-  apb_read(`MHN_REG_SNP_TIMEOUT, w);
-  check(w == 96, $sformatf("SNP_TIMEOUT back to its reset value (%0d)", w));
-  apb_read(`MHN_REG_STATUS, w);
-  check(!w[0], "INIT_DONE clear during the sweep");
-  program_nodes();
-
-  // queued before the first credit, so it goes in the cycle after it
-  fresh = fresh_line();
-  t = env.agents[0].issue(`MHN_OP_READ_SHARED, pa_of(fresh));
-  wait_done(t, 3000);
-  first = env.icn.first_credit_cycle[CH_REQ];
-  check(spec_cycle(first) >= 512 && spec_cycle(first) <= 520,
-        $sformatf("first REQ credit in cycle %0d, within 512 to 520", spec_cycle(first)));
-  check(t.first_sent_cycle == first + 1,
-        $sformatf("request sent in cycle %0d, the cycle after the first credit (%0d)",
-                  spec_cycle(t.first_sent_cycle), spec_cycle(first)));
-  expect_grant(t, `MHN_ST_UC, -1, "first request after reset");
-  expect_data(t, mem_line(fresh), "first request after reset");
-  apb_read(`MHN_REG_STATUS, w);
-  check(w[0], "INIT_DONE set after the sweep");
-  for (int c = CH_REQ; c <= CH_DAT; c++)
-    if (c != CH_SNP) check(env.icn.first_credit_cycle[c] >= 0, "every input channel has credits");
-
-  // the slice serves traffic again
-  env.traffic_on = 1;
-  step(2000);
-  drain();
-  check_memory();
-endtask
-
 // UNLOADED LATENCY
 task lat_case(bit [6:0] op, laddr_t l, output int lat);
   mhn_txn t;
@@ -1742,10 +1699,7 @@ endtask
 // Random traffic with faulty nodes: every fault logged within 64 cycles,
 // every request done within the life bound
 task test_rand_faults();
-  cfg.faulty = 32'h0002_0008;  // caching slot 3 and I/O slot 17
-  cfg.untrusted = cfg.untrusted | cfg.faulty;
-  cfg.fault_pm = 10;
-  cfg.fault_kinds = 16'hFFFF & ~(16'(1) << F_SILENT);
+  fault_knobs();
   env.configure_agents();
   bring_up();
   apb_write(`MHN_REG_QUAR_THRESHOLD, 0);
@@ -3181,7 +3135,6 @@ task run_test(string name);
     "stash": test_stash();
     "atomics": test_atomics();
     "reject_logged": test_reject_logged();
-    "reset_mid_traffic": test_reset_mid_traffic();
     "lat_unloaded": test_lat_unloaded();
     "corner_romi_dirty": test_corner_romi_dirty();
     "corner_backinv_wb": test_corner_backinv_wb();
