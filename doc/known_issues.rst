@@ -331,14 +331,14 @@ Failing tests and missed targets
        the longest life 545. The test now checks every wait against the
        hold bound 2 x (W + 2) plus 48 cycles of pipeline and O.
    * - CI wall time
-     - The requirement aims at half an hour. This version's run of ``bash
-       .ci/run`` took 1,719 s on an eight-core machine with 23 GB (lint
-       27 s, elab 115 s, sim-build 195 s and test-unit 378 s side by side,
-       test-top 489 s, coverage 3 s, formal 64 s, mutants 968 s), within
-       the aim. Earlier runs took 1,932 s, 2,226 s, 2,901 s, 3,053 s and
-       4,405 s. The steps run side by side as far as the cores allow, so a
-       machine with fewer cores takes longer, which has not been measured.
-       The mutant step is still the largest part of the run.
+     - The requirement aims at half an hour, and this version misses it.
+       Its run of ``bash .ci/run`` took 2,504 s on an eight-core machine
+       with 23 GB (lint 57 s, elab 138 s, sim-build 244 s and test-unit
+       663 s side by side, test-top 784 s with formal 63 s beside it,
+       coverage 3 s, mutants 1,473 s). The mutant step, whose control runs
+       every test of the table before the mutants, is the largest part.
+       The steps run side by side as far as the cores allow, so a machine
+       with fewer cores takes longer, which has not been measured.
    * - credit_queue_full
      - The life derivation gives its 3,712 cycles for a memory service
        bound M of 64 cycles and adds at most 24 cycles for every cycle of M
