@@ -392,20 +392,6 @@ Failing tests and missed targets
        AXI reads of its line, the memory's view of them and the other
        requests open to the line, and ``+POOL_LINES`` changes the number of
        lines, which tells the two readings of the period apart.
-   * - ``reset_cycle_outputs``
-     - The Reset section asks for every output valid, every input credit
-       pulse, ``m_axi_rready``, ``m_axi_bready``, ``s_apb_pready`` and
-       ``irq`` low while ``rst_n`` is low. The slice resets on the rising
-       edge that samples ``rst_n`` low, so in the cycle before that edge its
-       registered outputs still show the state before the reset, and only
-       ``s_req_lcrdv`` is gated with ``rst_n``. For a reset of one rising
-       edge that cycle is the only one with ``rst_n`` low. At seed 1 six
-       such resets in random traffic each showed ``s_apb_pready``,
-       ``m_axi_rready`` and ``m_axi_bready`` high, five a flit on an
-       output, four an AXI valid and two an input credit pulse. Every
-       partner resets on the same edge, so nothing is taken, but the rule is
-       not met. The other tests check the outputs from the second cycle of
-       a reset.
    * - message model
      - The message model is checked exhaustively at three requesters and
        one line, family by family. At two lines no family finishes within

@@ -8,6 +8,12 @@ receiver keeps a per-entry table, so most internal interfaces need no
 backpressure. Each unit is one module (or a small group of modules) wired by
 name in ``mhn_slice``.
 
+Every unit resets on the clock edge that samples ``rst_n`` low, so in the
+only cycle of a one-cycle reset its registered outputs would still show the
+state before the reset. ``mhn_slice`` therefore gates every output valid,
+input credit, AXI ready, ``s_apb_pready`` and ``irq`` with ``rst_n``
+(``s_req_lcrdv`` is gated inside the request ingress).
+
 .. code-block:: text
 
         REQ in         RSP in, ack lane   RSP in, snoop lane      DAT in

@@ -91,6 +91,23 @@ module mhn_slice (
     output wire                        irq
 );
 
+  // PORTS QUIET IN RESET
+  // Registered outputs still show the state before a reset in its first cycle,
+  // so every valid, ready, credit and irq output is gated with rst_n.
+  wire m_rsp_flitv_unit;
+  wire s_rsp_ack_lcrdv_unit;
+  wire s_rsp_snp_lcrdv_unit;
+  wire m_snp_flitv_unit;
+  wire s_dat_lcrdv_unit;
+  wire m_dat_flitv_unit;
+  wire m_axi_awvalid_unit;
+  wire m_axi_wvalid_unit;
+  wire m_axi_bready_unit;
+  wire m_axi_arvalid_unit;
+  wire m_axi_rready_unit;
+  wire s_apb_pready_unit;
+  wire irq_unit;
+
   // NODE TABLE, TIMEOUTS AND STATUS (error unit)
   wire [`MHN_SLOT_N*`MHN_NID_W-1:0] er_node_nid;
   wire [`MHN_SLOT_N-1:0]            er_node_valid;
@@ -765,7 +782,7 @@ module mhn_slice (
       .st_cmp_pull_opcode(st_cmp_pull_opcode),
       .st_cmp_fu_valid(st_cmp_fu_valid),
       .st_cmp_fu_cond(st_cmp_fu_cond),
-      .m_rsp_flitv              (m_rsp_flitv),
+      .m_rsp_flitv              (m_rsp_flitv_unit),
       .m_rsp_flit               (m_rsp_flit),
       .m_rsp_lcrdv              (m_rsp_lcrdv),
       .trk_flt_valid            (trk_flt_valid),
@@ -936,7 +953,7 @@ module mhn_slice (
       .sf_init_done   (sf_init_done),
       .s_rsp_ack_flitv(s_rsp_ack_flitv),
       .s_rsp_ack_flit (s_rsp_ack_flit),
-      .s_rsp_ack_lcrdv(s_rsp_ack_lcrdv),
+      .s_rsp_ack_lcrdv(s_rsp_ack_lcrdv_unit),
       .ack_rin_valid  (ack_rin_valid),
       .ack_rin_flit   (ack_rin_flit),
       .ack_rin_wait   (ack_rin_wait),
@@ -961,8 +978,8 @@ module mhn_slice (
       .er_to_snp          (er_to_snp),
       .s_rsp_snp_flitv    (s_rsp_snp_flitv),
       .s_rsp_snp_flit     (s_rsp_snp_flit),
-      .s_rsp_snp_lcrdv    (s_rsp_snp_lcrdv),
-      .m_snp_flitv        (m_snp_flitv),
+      .s_rsp_snp_lcrdv    (s_rsp_snp_lcrdv_unit),
+      .m_snp_flitv        (m_snp_flitv_unit),
       .m_snp_flit         (m_snp_flit),
       .m_snp_lcrdv        (m_snp_lcrdv),
       .trk_snp_valid      (trk_snp_valid),
@@ -1023,8 +1040,8 @@ module mhn_slice (
       .quarantine_view  (quarantine_view),
       .s_dat_flitv      (s_dat_flitv),
       .s_dat_flit       (s_dat_flit),
-      .s_dat_lcrdv      (s_dat_lcrdv),
-      .m_dat_flitv      (m_dat_flitv),
+      .s_dat_lcrdv      (s_dat_lcrdv_unit),
+      .m_dat_flitv      (m_dat_flitv_unit),
       .m_dat_flit       (m_dat_flit),
       .m_dat_lcrdv      (m_dat_lcrdv),
       .db_din_head      (db_din_head),
@@ -1155,7 +1172,7 @@ module mhn_slice (
       .db_brd_data         (db_brd_data),
       .db_brd_be           (db_brd_be),
       .db_brd_poison       (db_brd_poison),
-      .m_axi_awvalid       (m_axi_awvalid),
+      .m_axi_awvalid       (m_axi_awvalid_unit),
       .m_axi_awready       (m_axi_awready),
       .m_axi_awid          (m_axi_awid),
       .m_axi_awaddr        (m_axi_awaddr),
@@ -1166,17 +1183,17 @@ module mhn_slice (
       .m_axi_awcache       (m_axi_awcache),
       .m_axi_awprot        (m_axi_awprot),
       .m_axi_awqos         (m_axi_awqos),
-      .m_axi_wvalid        (m_axi_wvalid),
+      .m_axi_wvalid        (m_axi_wvalid_unit),
       .m_axi_wready        (m_axi_wready),
       .m_axi_wdata         (m_axi_wdata),
       .m_axi_wstrb         (m_axi_wstrb),
       .m_axi_wlast         (m_axi_wlast),
       .m_axi_wuser         (m_axi_wuser),
       .m_axi_bvalid        (m_axi_bvalid),
-      .m_axi_bready        (m_axi_bready),
+      .m_axi_bready        (m_axi_bready_unit),
       .m_axi_bid           (m_axi_bid),
       .m_axi_bresp         (m_axi_bresp),
-      .m_axi_arvalid       (m_axi_arvalid),
+      .m_axi_arvalid       (m_axi_arvalid_unit),
       .m_axi_arready       (m_axi_arready),
       .m_axi_arid          (m_axi_arid),
       .m_axi_araddr        (m_axi_araddr),
@@ -1188,7 +1205,7 @@ module mhn_slice (
       .m_axi_arprot        (m_axi_arprot),
       .m_axi_arqos         (m_axi_arqos),
       .m_axi_rvalid        (m_axi_rvalid),
-      .m_axi_rready        (m_axi_rready),
+      .m_axi_rready        (m_axi_rready_unit),
       .m_axi_rid           (m_axi_rid),
       .m_axi_rdata         (m_axi_rdata),
       .m_axi_rresp         (m_axi_rresp),
@@ -1251,10 +1268,10 @@ module mhn_slice (
       .s_apb_pwdata   (s_apb_pwdata),
       .s_apb_pstrb    (s_apb_pstrb),
       .s_apb_pprot    (s_apb_pprot),
-      .s_apb_pready   (s_apb_pready),
+      .s_apb_pready   (s_apb_pready_unit),
       .s_apb_prdata   (s_apb_prdata),
       .s_apb_pslverr  (s_apb_pslverr),
-      .irq            (irq),
+      .irq            (irq_unit),
       .sf_init_done   (sf_init_done),
       .sf_rel_busy    (sf_rel_busy),
       .sf_rel_done    (sf_rel_done),
@@ -1272,5 +1289,20 @@ module mhn_slice (
       .er_rel_valid   (er_rel_valid),
       .er_rel_slot    (er_rel_slot)
   );
+
+  // GATED OUTPUTS
+  assign m_rsp_flitv     = m_rsp_flitv_unit & rst_n;
+  assign s_rsp_ack_lcrdv = s_rsp_ack_lcrdv_unit & rst_n;
+  assign s_rsp_snp_lcrdv = s_rsp_snp_lcrdv_unit & rst_n;
+  assign m_snp_flitv     = m_snp_flitv_unit & rst_n;
+  assign s_dat_lcrdv     = s_dat_lcrdv_unit & rst_n;
+  assign m_dat_flitv     = m_dat_flitv_unit & rst_n;
+  assign m_axi_awvalid   = m_axi_awvalid_unit & rst_n;
+  assign m_axi_wvalid    = m_axi_wvalid_unit & rst_n;
+  assign m_axi_bready    = m_axi_bready_unit & rst_n;
+  assign m_axi_arvalid   = m_axi_arvalid_unit & rst_n;
+  assign m_axi_rready    = m_axi_rready_unit & rst_n;
+  assign s_apb_pready    = s_apb_pready_unit & rst_n;
+  assign irq             = irq_unit & rst_n;
 
 endmodule
