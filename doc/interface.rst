@@ -2317,7 +2317,9 @@ it, at the earliest the cycle after the flit was valid at the port, so:
 * a flit that an input shows in the expiry cycle or earlier is not refused
   for this timeout;
 * a flit valid at the port after *s* + T of the value that holds in its
-  port cycle is late, even when an input shows it in the expiry cycle;
+  port cycle is late, even when an input shows it in the expiry cycle. A
+  late flit of a snoop answer is logged as QUARANTINED, also a late beat of
+  an answer whose earlier beat was in time;
 * a flit valid at the port before the expiry cycle is refused when it waits
   in an input queue past that cycle, except an answer to the expired snoop
   itself, which is judged by its port cycle as above.
