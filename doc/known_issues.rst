@@ -331,14 +331,14 @@ Failing tests and missed targets
        the longest life 545. The test now checks every wait against the
        hold bound 2 x (W + 2) plus 48 cycles of pipeline and O.
    * - CI wall time
-     - The requirement aims at half an hour. This version's run of ``bash
-       .ci/run`` took 1,719 s on an eight-core machine with 23 GB (lint
-       27 s, elab 115 s, sim-build 195 s and test-unit 378 s side by side,
-       test-top 489 s, coverage 3 s, formal 64 s, mutants 968 s), within
-       the aim. Earlier runs took 1,932 s, 2,226 s, 2,901 s, 3,053 s and
-       4,405 s. The steps run side by side as far as the cores allow, so a
-       machine with fewer cores takes longer, which has not been measured.
-       The mutant step is still the largest part of the run.
+     - The requirement aims at half an hour, and this version misses it.
+       Its run of ``bash .ci/run`` took 2,504 s on an eight-core machine
+       with 23 GB (lint 57 s, elab 138 s, sim-build 244 s and test-unit
+       663 s side by side, test-top 784 s with formal 63 s beside it,
+       coverage 3 s, mutants 1,473 s). The mutant step, whose control runs
+       every test of the table before the mutants, is the largest part.
+       The steps run side by side as far as the cores allow, so a machine
+       with fewer cores takes longer, which has not been measured.
    * - credit_queue_full
      - The life derivation gives its 3,712 cycles for a memory service
        bound M of 64 cycles and adds at most 24 cycles for every cycle of M
@@ -1313,3 +1313,30 @@ Weaknesses
   ``pull_refused_after_failed_read`` marks its ReadOnce as expecting
   poison, checks the exact poison itself, and then leaves the line unknown
   to the golden history.
+* A property written ``a |=> b`` checks nothing in the first cycle after a
+  reset, because Verilator disables the attempt that started in the reset
+  cycle. A pulse left over from before a reset in that cycle, such as a
+  buffer read return for ``a_brd_no_spurious``, is seen only by the
+  checkers that name the reset cycle themselves.
+* Random traffic with malformed messages in which a quarantined caching
+  node owns lines gives reference-model errors within a few thousand
+  cycles, with no reset in the run. These runs were a variant of
+  ``reset_one_cycle_sweep`` without its resets, on the knobs of
+  ``rand_faults`` with QUAR_THRESHOLD 0 and the log service of
+  ``flt_mixed_1pct``, which resets a quarantined caching node and releases
+  it. At seed 2 an AXI read came for a WriteUniquePtl that needs no memory
+  data, and then a poisoned write that matched no owed version. With slot
+  3 also leaving one snoop unanswered, seeds 1 and 2 gave a snoop to a node
+  the model held for no sharer, CompData that differed from the model's
+  line, a memory read before the owner's answer and a second memory read
+  for one ReadUnique. A mix with six caching and four I/O nodes, only the
+  faulty slots untrusted, gave a forwarding snoop to a node the model held
+  for a sharer 700 cycles into seed 2. None of these was traced to the
+  model or the RTL. ``reset_one_cycle_sweep`` therefore quarantines a node
+  that holds no line, so its release sweep hands off nothing, and only
+  ``reset_release_sweep`` puts a reset on the hand-off of owned lines.
+* The golden memory of the testbench keeps one poison flag per version of
+  a line. A write, an atomic or a MakeInvalid over a line that may hold
+  poison leaves poison legal in the whole line when any chunk is not
+  written whole, so poison left in a chunk the write did fill is not
+  caught there.

@@ -8,6 +8,12 @@ receiver keeps a per-entry table, so most internal interfaces need no
 backpressure. Each unit is one module (or a small group of modules) wired by
 name in ``mhn_slice``.
 
+Every unit resets on the clock edge that samples ``rst_n`` low, so in the
+only cycle of a one-cycle reset its registered outputs would still show the
+state before the reset. ``mhn_slice`` therefore gates every output valid,
+input credit, AXI ready, ``s_apb_pready`` and ``irq`` with ``rst_n``
+(``s_req_lcrdv`` is gated inside the request ingress).
+
 .. code-block:: text
 
         REQ in         RSP in, ack lane   RSP in, snoop lane      DAT in
@@ -2608,6 +2614,19 @@ the units and run with ``make test``. Every assumption a proof makes of a
 neighbouring unit is asserted there as well, so the tests check the rules
 the proofs rest on. The acknowledgement lane's credit floor is asserted in its own
 checker, ``dv/sva/mhn_ack_lane_sva.sv`` (``a_partner_keeps_credit``).
+
+Every bound checker disables its properties while ``rst_n`` is low, and a
+reset of a single cycle may come at any point. Verilator drops an attempt
+that a reset cycle falls into, but ``$past`` still samples the reset cycle.
+A property that looks back in its antecedent (``$past``, ``$fell``,
+``$rose``, ``$stable``) therefore skips the cycle after a reset with a
+``$past(rst_n)`` guard. A property that names an earlier cause in its
+consequent asks that the cause came after the reset, with a small history
+flop where the cause lies more than a cycle back. A checker register that
+copies a signal without a reset is read only under a condition that the
+reset holds low until the copy is fresh, or that only follows an update of
+the copy. The proof wrappers leave ``rst_n`` free after the first cycle,
+so every proof also covers a reset at any point.
 
 .. list-table::
    :header-rows: 1
