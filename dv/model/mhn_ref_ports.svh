@@ -1570,12 +1570,14 @@
       in_fault(`MHN_FC_UNKNOWN_SRC, 0, d.src, d.txn, 0, "DAT from an unknown source");
       return;
     end
-    // The last beat of a late answer to a forward, valid before an expiry
-    // that its first beat held back: neither refused nor merged, but the
-    // answer is in. The entry may have retired already.
+    // The last beat of an answer to a forward, valid after the deadline and
+    // before an expiry that its first beat held back. It is late, so it is
+    // logged as QUARANTINED and its data is dropped, but it still ends the
+    // CompAck phase. The entry may have retired already.
     if (d.op inside {`MHN_DAT_SNP_RESP_DATA, `MHN_DAT_SNP_RESP_DATA_PTL, `MHN_DAT_SNP_RESP_DATA_FWDED} &&
         late_fwd(d.txn, s) != null) begin
       late_fwd_answer(d.txn, s, d.op == `MHN_DAT_SNP_RESP_DATA_FWDED ? AK_DATAFWDED : AK_DATA);
+      in_fault(`MHN_FC_QUARANTINED, 0, d.src, d.txn, 0, "late beat of a snoop answer");
       return;
     end
     if (quar[s] && !(d.op inside {`MHN_DAT_SNP_RESP_DATA, `MHN_DAT_SNP_RESP_DATA_PTL, `MHN_DAT_SNP_RESP_DATA_FWDED} &&

@@ -314,14 +314,25 @@
       end_case();
     endtask
 
+    // QUARANTINED of A's late data beat valid in cycle c, naming no entry
+    task automatic late_beat_record(bit [3:0] op, int c);
+      apb_rd(`MHN_REG_LOG_W0, {10'd0, 7'(op), 7'd0, 1'b0, 2'd0, `MHN_FC_QUARANTINED});
+      apb_rd(`MHN_REG_LOG_W1, {8'd0, 1'b1, NA, 12'h2});
+      apb_rd(`MHN_REG_LOG_W2, 0);
+      apb_rd(`MHN_REG_LOG_W3, c + 5);
+      apb_wr(`MHN_REG_LOG_POP, 0);
+    endtask
+
     // A's data answer has its first beat at the deadline (c_snp + 96) and
     // its last a cycle late. The first beat waits at the DAT input head in
     // c_snp + 97, so the played slice's expiry is c_snp + 98. The snoop
-    // times out, yet the answer is in with its last beat: a plain one ends
-    // the phase in c_snp + 97, and a forwarded one starts the CompAck wait.
-    // B's CompAck valid in c_snp + at is taken with no UNEXP_RSP, and B gets
-    // nothing more. With logged set the played slice logs UNEXP_RSP.
-    task automatic compack_late_answer(bit fwd, int at, bit logged = 0);
+    // times out and the late beat is logged as QUARANTINED, yet the answer
+    // is in with it: a plain one ends the phase in c_snp + 97, and a
+    // forwarded one starts the CompAck wait. B's CompAck valid in
+    // c_snp + at is taken with no UNEXP_RSP, and B gets nothing more. With
+    // logged set the played slice logs UNEXP_RSP. With unlogged set it
+    // leaves the late beat's record out.
+    task automatic compack_late_answer(bit fwd, int at, bit logged = 0, bit unlogged = 0);
       bit [47:0] a = line_addr(compack_line++);
       bit [3:0] op = fwd ? `MHN_DAT_SNP_RESP_DATA_FWDED : `MHN_DAT_SNP_RESP_DATA;
       bit [2:0] resp = fwd ? `MHN_ST_I_PD : `MHN_ST_I;
@@ -329,6 +340,10 @@
       string what = fwd ? "SnpRespDataFwded I_PD/SC" : "SnpRespData I";
       int c_snp;
       if (logged) begin_case($sformatf("CompAck %0d cycles after the snoop, late %s, logged", at, what), "LOG");
+      else if (unlogged) begin
+        only_kind = 1;
+        begin_case($sformatf("Late last beat of %s not logged as QUARANTINED", what), "LOG_MISSING");
+      end
       else begin_case($sformatf("CompAck %0d cycles after the snoop, with a late %s: taken", at, what));
       fwd_to_owner(a, pattern(801), c_snp);
       while (t_cyc < c_snp + 96) tick();
@@ -349,8 +364,9 @@
       bresp_in(6'd3);
       tick(2);
       timeout_records(a, c_snp + 98);
+      if (!unlogged) late_beat_record(op, c_snp + 97);
       if (logged) unexp_compack_record(a, c_snp + at);
-      log_empty_after_window(logged);
+      log_empty_after_window(logged || unlogged);
       end_case();
     endtask
 
@@ -448,6 +464,8 @@
       compack_late_answer(0, 97);
       compack_late_answer(1, 98);
       compack_late_answer(0, 97, 1);
+      compack_late_answer(0, 97, 0, 1);
+      compack_late_answer(1, 98, 0, 1);
       compack_uncredited_answer(0);
       compack_uncredited_answer(1);
       compack_wait_after_datafwded(64);
