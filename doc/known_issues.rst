@@ -476,16 +476,6 @@ Failing tests and missed targets
        asap7 Liberty has no match in the slow one. The BC slack of paths
        through those cells rests on how OpenSTA pairs the two libraries,
        which we have not checked further.
-   * - ``compack_answer_kinds``
-     - The owner answers SnpSharedFwd with SnpRespData I whose first beat
-       is valid at the deadline and whose last beat is valid in the cycle
-       after it. The slice logs that last beat as QUARANTINED, one record
-       after SNP_TIMEOUT, in every late round of seeds 1 and 2. By the
-       Timeouts rules the first beat still waits at the DAT input head in
-       the cycle after the deadline, so the expiry comes later and the late
-       beat, valid before it, must not be refused. The CompAck phase, the
-       records of the timeout and what R gets agree with the
-       specification.
 
 Features not yet built
 ----------------------

@@ -313,15 +313,37 @@ task test_compack_owner_answer_sweep();
   drain_log();
 endtask
 
+// One QUARANTINED of the owner among the records popped since index first,
+// for the late data beat of entry i valid in port cycle from. It may name
+// the entry or no entry.
+task late_beat_record(string what, int owner, mhn_txn t, int i, int from, int first);
+  log_rec_t found[$];
+  records_from(first, `MHN_FC_QUARANTINED, cfg.slot_nid[owner], found);
+  check(found.size() == 1, $sformatf("%s: one QUARANTINED of the owner (%0d)", what, found.size()));
+  foreach (found[k]) begin
+    log_rec_t r = found[k];
+    check(r.opcode == `MHN_DAT_SNP_RESP_DATA && r.txn == i && r.repeats == 0,
+          $sformatf("%s: QUARANTINED OPCODE SnpRespData, TXNID %0d, REPEAT 0 (%02h, %03h, %0d)", what, i, r.opcode,
+                    r.txn, r.repeats));
+    check(r.trk_valid ? (r.trk == i && r.addr == t.addr) : (r.trk == 0 && r.addr == 0),
+          $sformatf("%s: QUARANTINED names entry %0d and its line, or no entry (%0d, %0d, %012h)", what, i,
+                    r.trk_valid, r.trk, r.addr));
+    check(r.cyc >= spec_cycle(from) && r.cyc <= spec_cycle(from) + 64,
+          $sformatf("%s: QUARANTINED CYCLE %0d within 64 cycles of the late beat in cycle %0d", what, r.cyc,
+                    spec_cycle(from)));
+  end
+endtask
+
 // LATE OWNER ANSWER
 // Slot 1 owns the line in UC and answers R's SnpSharedFwd with SnpRespData
 // I, its first beat at the deadline (the snoop's port cycle s plus T) and
-// its last in s + T + 1. The first beat waits at the DAT input head in
-// s + T + 1, which holds the expiry back, so the late answer is in with
-// its last beat, ends the CompAck phase there, and the snoop times out.
-// R's CompAck is valid d cycles after the last beat. Up to that cycle it is
-// taken, R gets nothing more and no UNEXP_RSP is logged. After it the
-// CompAck is UNEXP_RSP, R gets the poisoned line and acknowledges it.
+// its last in s + T + 1. The last beat is late and logged as QUARANTINED.
+// The first beat waits at the DAT input head in s + T + 1, which holds the
+// expiry back, so the answer still ends the CompAck phase with its last
+// beat, and the snoop times out. R's CompAck is valid d cycles after the
+// last beat. Up to that cycle it is taken, R gets nothing more and no
+// UNEXP_RSP is logged. After it the CompAck is UNEXP_RSP, R gets the
+// poisoned line and acknowledges it.
 task late_answer_round(int d);
   nid_t r_nid = cfg.slot_nid[2];
   nid_t o_nid = cfg.slot_nid[1];
@@ -367,7 +389,8 @@ task late_answer_round(int d);
   settle_round(ANS_DATA, t, a, ack, since);
   env.agents[1].my_snoop_delay = -1;
 
-  // the owner's timeout, and UNEXP_RSP only for a CompAck after the answer
+  // the owner's timeout, its late beat, and UNEXP_RSP only for a CompAck
+  // after the answer
   records = log_recs.size() - first;
   owner_fault_record(what, `MHN_FC_SNP_TIMEOUT, 1, t, i, `MHN_OP_READ_SHARED, s + T + 1, first);
   owner_fault_record(what, `MHN_FC_OWNER_LOST, 1, t, i, `MHN_OP_READ_SHARED, s + T + 1, first);
@@ -376,9 +399,10 @@ task late_answer_round(int d);
     records_from(first, `MHN_FC_QUARANTINE, o_nid, found);
     check(found.size() == 1, $sformatf("%s: one QUARANTINE of the owner (%0d)", what, found.size()));
   end
+  late_beat_record(what, 1, t, i, a, first);
   if (!taken) unexp_compack_record(what, t, i, ack, "CompAck", first);
-  check(records == (taken ? 3 : 4), $sformatf("%s: %0d records, expected %0d", what, records, taken ? 3 : 4));
-  if (records != (taken ? 3 : 4)) show_records(what, first);
+  check(records == (taken ? 4 : 5), $sformatf("%s: %0d records, expected %0d", what, records, taken ? 4 : 5));
+  if (records != (taken ? 4 : 5)) show_records(what, first);
 
   // what R gets
   acks = count_port(1, CH_RSP, r_nid, `MHN_RSP_COMP_ACK, i, since);
