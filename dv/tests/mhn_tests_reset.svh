@@ -17,7 +17,7 @@ function void configure_test(string name);
     cfg.max_out = 6;
     cfg.set_all_delays(1, 4);
   end
-  if (name == "reset_one_cycle_sweep") begin
+  if (name == "reset_one_cycle_sweep" || name == "rand_faults_quar_owner") begin
     rand_knobs();
     fault_knobs();
   end
@@ -116,22 +116,32 @@ function bit resets_met_all();
   return 1;
 endfunction
 
-task quarantine_and_release();
+task quarantine_slot_3();
   sweep_node = 3;
   owned_lines.delete();
   quarantine_sweep_node();
   apb_write(`MHN_REG_QUAR_THRESHOLD, 0);
+endtask
+
+task quarantine_and_release();
+  quarantine_slot_3();
   apb_write(`MHN_REG_QUAR_RELEASE, sweep_node);
 endtask
 
-task test_reset_one_cycle_sweep();
-  int rounds = 0;
+task start_sweep_traffic(bit with_release);
   bring_up();
   env.add_lines(30, 0);
   env.add_lines(4, 1);
   quarantine_and_release();
+  env.agents[sweep_node].awaiting_release = with_release;
+  env.agents[sweep_node].release_asked = with_release;
   env.traffic_on = 1;
-  start_log_popper(0);
+  start_log_popper(with_release);
+endtask
+
+task test_reset_one_cycle_sweep();
+  int rounds = 0;
+  start_sweep_traffic(0);
   while (rounds < 12 || (!resets_met_all() && rounds < 40)) begin
     step(env.rng.range(150, 1200));
     stop_log_popper();
@@ -152,6 +162,59 @@ task test_reset_one_cycle_sweep();
   drain_log();
   check_memory();
   check_lives();
+endtask
+
+// QUARANTINED OWNERS IN RANDOM FAULTY TRAFFIC
+// reset_one_cycle_sweep without its resets. Each round waits for slot 3's
+// release to end, lets it take lines, and quarantines it in mid-traffic by
+// one fault at QUAR_THRESHOLD 1. The log service of flt_mixed_1pct then
+// resets the node and releases it, so the sweep and the lookups find lines
+// it still owns. Faults of the other slots are held off while the
+// threshold is 1, so that none of them is quarantined by a count.
+int owner_rounds;  // rounds whose quarantine found slot 3 owning a line
+
+function int lines_owned(int slot);
+  int n = 0;
+  foreach (env.agents[slot].lines[l]) if (st_owner(env.agents[slot].lines[l].st)) n++;
+  return n;
+endfunction
+
+task wait_release(string what);
+  int n = 0;
+  while ((env.agents[sweep_node].awaiting_release || env.agents[sweep_node].release_asked) && n < 20000) begin
+    step(100);
+    n += 100;
+  end
+  check(!env.agents[sweep_node].awaiting_release, $sformatf("%s: slot 3 released", what));
+endtask
+
+task test_rand_faults_quar_owner();
+  int pm = cfg.fault_pm;
+  int n;
+  log_rec_t found[$];
+
+  start_sweep_traffic(1);
+  owner_rounds = 0;
+  for (int round = 0; round < 4; round++) begin
+    wait_release($sformatf("round %0d", round));
+    step(env.rng.range(1000, 3000));
+    stop_log_popper();
+    n = lines_owned(sweep_node);
+    if (n > 0) owner_rounds++;
+    mhn_log::info($sformatf("round %0d: slot 3 quarantined owning %0d lines", round, n));
+    cfg.fault_pm = 0;
+    quarantine_slot_3();
+    cfg.fault_pm = pm;
+    env.agents[sweep_node].awaiting_release = 1;
+    start_log_popper(1);
+  end
+  wait_release("after the rounds");
+  step(2000);
+  finish_fault_traffic("quarantined owners");
+  $display("rand_faults_quar_owner rounds with owned lines %0d of 4, OWNER_LOST records %0d, releases %0d",
+           owner_rounds, records_of(`MHN_FC_OWNER_LOST, cfg.slot_nid[sweep_node], found), releases_done);
+  check(owner_rounds > 0, "slot 3 owned a line when it was quarantined");
+  check(found.size() > 0, "an OWNER_LOST record against slot 3");
 endtask
 
 // OUTPUTS IN THE CYCLE OF A ONE-CYCLE RESET
@@ -182,6 +245,7 @@ task run_test(string name);
     "reset_release_sweep": test_reset_release_sweep();
     "reset_one_cycle_sweep": test_reset_one_cycle_sweep();
     "reset_cycle_outputs": test_reset_cycle_outputs();
+    "rand_faults_quar_owner": test_rand_faults_quar_owner();
     default: super.run_test(name);
   endcase
 endtask

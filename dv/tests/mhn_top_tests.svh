@@ -1708,11 +1708,15 @@ task test_rand_faults();
   env.traffic_on = 1;
   start_log_popper(0);
   step(20000);
+  finish_fault_traffic("random faults");
+endtask
+
+task finish_fault_traffic(string what);
   drain(40000);
   step(200);
   stop_log_popper();
   drain_log();
-  match_faults("random faults");
+  match_faults(what);
   check_lives();
   check_memory();
 endtask
