@@ -116,9 +116,10 @@ function automatic void axi_ar(int id, bit [47:0] addr, bit [7:0] len, bit [2:0]
   if (posted_open(L, t.id))
     fail("MEMORY_ORDER", {what, ": a posted write of the line has no B response yet"});
   if (!t.need_data)
-    fail("MEMORY", $sformatf("%s for %s, which needs no memory data", what, tname(t)));
+    fail("MEMORY", $sformatf("%s for %s, which needs no memory data; history:%s", what, tname(t), L.history()));
   else if (t.ar_seen && t.reread_ok) t.reread_ok = 0;
-  else if (t.ar_seen) fail("DUPLICATE", $sformatf("%s: second memory read for %s", what, tname(t)));
+  else if (t.ar_seen)
+    fail("DUPLICATE", $sformatf("%s: second memory read for %s; history:%s", what, tname(t), L.history()));
   else if (t.fwded)
     fail("MEMORY", $sformatf("%s for %s after the owner forwarded the data", what, tname(t)));
   else if (t.got_sdata && !t.ptl_fill)
@@ -128,7 +129,7 @@ function automatic void axi_ar(int id, bit [47:0] addr, bit [7:0] len, bit [2:0]
          "%s for %s, whose line data is the posted poisoned line", what, tname(t)));
   else if (t.gate_slot >= 0 && t.tgt[t.gate_slot] &&
              !(t.ans[t.gate_slot] && t.sbeats[t.gate_slot] == 2'b11))
-    fail("ORDER", $sformatf("%s for %s before the owner's answer", what, tname(t)));
+    fail("ORDER", $sformatf("%s for %s before the owner's answer; history:%s", what, tname(t), L.history()));
   t.ar_seen = 1;
   // request-to-ARVALID latency
   if (!t.pull) begin

@@ -1185,6 +1185,35 @@ module mhn_ref_checker_selftest;
       end_case();
     endtask
 
+    // X's WriteUniqueFullStash to D arrives while D's release runs, and the
+    // QUAR_STATUS read that shows the release done comes before the slice's
+    // first message. The lookup may have found D still quarantined, so the
+    // plain WriteUnique is legal. With late set the read comes before the
+    // request, and the plain service is flagged.
+    task automatic stash_target_release_edge(bit late);
+      bit [47:0] a = line_addr(53);
+      bit [511:0] d1 = pattern(531);
+      if (late) begin_case("WriteUniqueFullStash to D served plain after D's release was seen done", "STASH");
+      else begin_case("WriteUniqueFullStash to D served plain as D's release ends");
+      apb_wr(`MHN_REG_QUAR_THRESHOLD, 1);
+      rsp_in(ND, 12'hF30, `MHN_RSP_COMP_ACK);
+      tick(8);
+      apb_wr(`MHN_REG_QUAR_RELEASE, 3);
+      tick(4);
+      if (late) apb_rd(`MHN_REG_QUAR_STATUS, 0);
+      req(NX, 12'h1, `MHN_OP_WRITE_UNIQUE_FULL_STASH, a, 0, 1, 6, MA_SNP, 1, ND, 1);
+      if (!late) apb_rd(`MHN_REG_QUAR_STATUS, 0);
+      tick(2);
+      rsp_out(NX, 12'h1, `MHN_RSP_DBID_RESP, 0, 7'd4);
+      dat_in(NX, 7'd4, `MHN_DAT_NON_COPY_BACK_WR_DATA, d1);
+      tick(4);
+      rsp_out(NX, 12'h1, `MHN_RSP_COMP, `MHN_ST_I, 7'd4);
+      axw(6'd0, a, d1);
+      tick(3);
+      bresp_in(6'd0);
+      end_case();
+    endtask
+
     // D pulls X's WriteUniquePtlStash of bytes 0 to 7 and 16 to 31, and a
     // stray CompAck quarantines D while the make-whole read is out. The read
     // fails on beat 0 and the pull's second lookup refuses the pull, so the
@@ -2046,6 +2075,8 @@ module mhn_ref_checker_selftest;
       case_dirty_claim_copyback();
       case_wu_full_stash_pull();
       case_pull_quarantine_race();
+      stash_target_release_edge(0);
+      stash_target_release_edge(1);
       pull_refused_post(0);
       pull_refused_post(1);
       case_write_data_timeout();

@@ -601,9 +601,18 @@
   endfunction
 
   // A stash whose way could not be held is served as the plain request
+  // A release ends with its sweep, which the model sees only at the next
+  // register read. A lookup after the request and before that read may
+  // still have found the stash target quarantined.
+  function automatic bit target_released_since(rm_txn t);
+    int ss = t.r.stashnidv ? slot_of(t.r.stashnid) : -1;
+    return ss >= 0 && ss < 16 && rel_done_v[ss] && c_rel_done[ss] >= t.c_req;
+  endfunction
+
   function automatic void served_plain(rm_txn t);
-    if (!way_short(t) && !t.plain_stash)
-      fail("STASH", $sformatf("%s served without its stash although the set had a way to hold", tname(t)));
+    if (!way_short(t) && !t.plain_stash && !target_released_since(t))
+      fail("STASH", $sformatf("%s served without its stash to %0h although the set had a way to hold", tname(t),
+                              t.r.stashnid));
     t.plain_stash = 1;
     t.declined = 1;
     t.st_ans = 1;
