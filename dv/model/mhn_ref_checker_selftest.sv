@@ -1214,6 +1214,26 @@ module mhn_ref_checker_selftest;
       end_case();
     endtask
 
+    // A's StashOnceShared to D, served plain as D's release ends, and its
+    // tracker entry taken by X's ReadOnce four cycles after the Comp
+    task automatic stash_once_release_edge();
+      bit [47:0] a = line_addr(54);
+      bit [47:0] b = line_addr(55);
+      begin_case("StashOnceShared to D served plain as D's release ends, its entry taken again at once");
+      apb_wr(`MHN_REG_QUAR_THRESHOLD, 1);
+      rsp_in(ND, 12'hF30, `MHN_RSP_COMP_ACK);
+      tick(8);
+      apb_wr(`MHN_REG_QUAR_RELEASE, 3);
+      tick(4);
+      req(NA, 12'h1, `MHN_OP_STASH_ONCE_SHARED, a, 0, 1, 6, MA_SNP, 1, ND, 1);
+      apb_rd(`MHN_REG_QUAR_STATUS, 0);
+      tick(2);
+      rsp_out(NA, 12'h1, `MHN_RSP_COMP, `MHN_ST_I, 7'd4);
+      tick(4);
+      read_miss(NX, 12'h2, `MHN_OP_READ_ONCE, b, 7'd4, 6'd1, pattern(551), `MHN_ST_I, 0);
+      end_case();
+    endtask
+
     // D pulls X's WriteUniquePtlStash of bytes 0 to 7 and 16 to 31, and a
     // stray CompAck quarantines D while the make-whole read is out. The read
     // fails on beat 0 and the pull's second lookup refuses the pull, so the
@@ -2077,6 +2097,7 @@ module mhn_ref_checker_selftest;
       case_pull_quarantine_race();
       stash_target_release_edge(0);
       stash_target_release_edge(1);
+      stash_once_release_edge();
       pull_refused_post(0);
       pull_refused_post(1);
       case_write_data_timeout();

@@ -562,6 +562,13 @@ function automatic bit bind_trk(rm_txn t, int idx, string what);
     // the holder may have taken a back-invalidation's snoops as its own
     if (trk[idx] != null && trk[idx] != t && trk[idx].st != TS_DONE && !trk[idx].bi && trk[idx].trk == idx)
       void'(convert_to_bi(trk[idx]));
+    // A stash whose Comp is out and whose stash snoop has not come yet was
+    // served plain when its entry is taken again
+    if (trk[idx] != null && trk[idx] != t && trk[idx].ck == CK_STASH && trk[idx].comp_sent && !trk[idx].st_sent &&
+        !trk[idx].plain_stash) begin
+      served_plain(trk[idx]);
+      progress(trk[idx]);
+    end
     if (trk[idx] != null && trk[idx] != t && trk[idx].st != TS_DONE) begin
       fail("TRACKER", $sformatf(
            "%s for %s uses tracker %0d, still held by %s", what, tname(t), idx, tname(trk[idx])));
