@@ -57,6 +57,19 @@ endfunction
 function automatic rm_txn mem_reader(rm_line L, string what);
   rm_txn late = late_reader(L);
   if (late != null) return late;
+  // A threshold quarantine lands within the log window, and its landing
+  // ends the CompAck wait of the requester's own read. A second read of the
+  // line while that read waits shows the wait has ended.
+  foreach (L.q[i]) begin
+    rm_txn c = L.q[i];
+    if (c.st == TS_DONE || c.st == TS_RETRIED || c.st == TS_REJECT) continue;
+    if (c.planned && c.ar_seen && !c.reread_ok && c.slot >= 0 && quar[c.slot] && quar_fz[c.slot] &&
+        c.exp_ack && !c.ack_got) begin
+      waive(c, c.slot);
+      progress(c);
+    end
+    break;
+  end
   foreach (L.q[i]) begin
     rm_txn c = L.q[i];
     if (c.st == TS_DONE || c.st == TS_RETRIED || c.st == TS_REJECT) continue;

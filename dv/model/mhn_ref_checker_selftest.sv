@@ -1234,6 +1234,32 @@ module mhn_ref_checker_selftest;
       end_case();
     endtask
 
+    // C's ReadShared has its data when a stray CompAck quarantines C at
+    // threshold 1. The quarantine lands within the log window and ends the
+    // CompAck wait, so X's ReadOnce of the line may read memory before the
+    // model's window has passed.
+    task automatic compack_wait_ended_by_quarantine();
+      bit [47:0] a = line_addr(56);
+      bit [511:0] mem = pattern(561);
+      begin_case("ReadOnce reads the line while the requester of the read before it is being quarantined");
+      apb_wr(`MHN_REG_QUAR_THRESHOLD, 1);
+      req(NC, 12'h1, `MHN_OP_READ_SHARED, a, 1);
+      tick(3);
+      ar(6'd1, a);
+      tick(4);
+      rdat(6'd1, mem);
+      cdata(NC, 12'h1, 7'd4, `MHN_ST_SC, mem);
+      rsp_in(NC, 12'hF30, `MHN_RSP_COMP_ACK);
+      tick(8);
+      req(NX, 12'h2, `MHN_OP_READ_ONCE, a, 0);
+      tick(3);
+      ar(6'd2, a);
+      tick(4);
+      rdat(6'd2, mem);
+      cdata(NX, 12'h2, 7'd5, `MHN_ST_I, mem);
+      end_case(0);
+    endtask
+
     // D pulls X's WriteUniquePtlStash of bytes 0 to 7 and 16 to 31, and a
     // stray CompAck quarantines D while the make-whole read is out. The read
     // fails on beat 0 and the pull's second lookup refuses the pull, so the
@@ -2098,6 +2124,7 @@ module mhn_ref_checker_selftest;
       stash_target_release_edge(0);
       stash_target_release_edge(1);
       stash_once_release_edge();
+      compack_wait_ended_by_quarantine();
       pull_refused_post(0);
       pull_refused_post(1);
       case_write_data_timeout();
