@@ -406,6 +406,23 @@ Failing tests and missed targets
        partner resets on the same edge, so nothing is taken, but the rule is
        not met. The other tests check the outputs from the second cycle of
        a reset.
+   * - ``rand_faults_quar_owner``
+     - The test runs the traffic and faults of ``rand_faults`` and
+       quarantines caching slot 3 four times in mid-traffic, by one fault at
+       QUAR_THRESHOLD 1, while it owns lines. The log service of
+       ``flt_mixed_1pct`` resets the node and releases it. Slot 3 injects no
+       malformed message of its own. Both seeds fail with reference-model
+       errors. At seed 1 (cycle 22068) slot 3's WriteNoSnpFull gets Comp
+       with NDERR. Its write data arrives three cycles after the fault that
+       quarantines it, and a threshold quarantine may land any time within
+       the log window. When it lands first, the beats are dropped and the
+       wait ends as a write data timeout (Quarantine, Timeouts), so NDERR is
+       legal. The model takes the beats and expects RespErr 0, which is a
+       gap of the model not yet mended. At seed 2 (cycle 12343) an
+       AtomicStore of I/O node 100 looks up a line that slot 3 took unique
+       by MakeUnique as slot 3's quarantine lands, and the AXI write of the
+       line matches no version the model owes. This has not been traced to
+       the model or the RTL.
    * - message model
      - The message model is checked exhaustively at three requesters and
        one line, family by family. At two lines no family finishes within
@@ -1310,22 +1327,16 @@ Weaknesses
   cycle. A pulse left over from before a reset in that cycle, such as a
   buffer read return for ``a_brd_no_spurious``, is seen only by the
   checkers that name the reset cycle themselves.
-* Random traffic with malformed messages in which a quarantined caching
-  node owns lines gives reference-model errors within a few thousand
-  cycles, with no reset in the run. These runs were a variant of
-  ``reset_one_cycle_sweep`` without its resets, on the knobs of
-  ``rand_faults`` with QUAR_THRESHOLD 0 and the log service of
-  ``flt_mixed_1pct``, which resets a quarantined caching node and releases
-  it. At seed 2 an AXI read came for a WriteUniquePtl that needs no memory
-  data, and then a poisoned write that matched no owed version. With slot
-  3 also leaving one snoop unanswered, seeds 1 and 2 gave a snoop to a node
-  the model held for no sharer, CompData that differed from the model's
-  line, a memory read before the owner's answer and a second memory read
-  for one ReadUnique. A mix with six caching and four I/O nodes, only the
-  faulty slots untrusted, gave a forwarding snoop to a node the model held
-  for a sharer 700 cycles into seed 2. None of these was traced to the
-  model or the RTL. ``reset_one_cycle_sweep`` therefore quarantines a node
-  that holds no line, so its release sweep hands off nothing, and only
+* With slot 3 faulty as well, the traffic of ``rand_faults_quar_owner``
+  at seed 1 gave an AXI read for a WriteUniqueFull, which needs no memory
+  data, after a credit timeout quarantined slot 3 while it owned the line.
+  This was not traced. Two variants were not run again: slot 3 leaving one
+  snoop unanswered, and six caching and four I/O nodes with only the faulty
+  slots untrusted. Their errors (a snoop to a node the model held for no
+  sharer, CompData that differed from the model's line, a memory read
+  before the owner's answer, a second memory read for one ReadUnique, and a
+  forwarding snoop to a node the model held for a sharer) are not traced.
+  ``reset_one_cycle_sweep`` quarantines a node that holds no line, so only
   ``reset_release_sweep`` puts a reset on the hand-off of owned lines.
 * The golden memory of the testbench keeps one poison flag per version of
   a line. A write, an atomic or a MakeInvalid over a line that may hold

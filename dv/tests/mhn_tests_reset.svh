@@ -170,7 +170,10 @@ endtask
 // one fault at QUAR_THRESHOLD 1. The log service of flt_mixed_1pct then
 // resets the node and releases it, so the sweep and the lookups find lines
 // it still owns. Faults of the other slots are held off while the
-// threshold is 1, so that none of them is quarantined by a count.
+// threshold is 1, so that none of them is quarantined by a count. Slot 3
+// injects no malformed message of its own, because a model that has
+// injected one leaves the checks and stops issuing, and would own nothing.
+// Slot 17 stays faulty.
 int owner_rounds;  // rounds whose quarantine found slot 3 owning a line
 
 function int lines_owned(int slot);
@@ -193,6 +196,7 @@ task test_rand_faults_quar_owner();
   int n;
   log_rec_t found[$];
 
+  cfg.faulty[3] = 0;
   start_sweep_traffic(1);
   owner_rounds = 0;
   for (int round = 0; round < 4; round++) begin
