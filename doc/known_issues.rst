@@ -332,10 +332,10 @@ Failing tests and missed targets
        hold bound 2 x (W + 2) plus 48 cycles of pipeline and O.
    * - CI wall time
      - The requirement aims at half an hour, and this version misses it.
-       Its run of ``bash .ci/run`` took 2,504 s on an eight-core machine
-       with 23 GB (lint 57 s, elab 138 s, sim-build 244 s and test-unit
-       663 s side by side, test-top 784 s with formal 63 s beside it,
-       coverage 3 s, mutants 1,473 s). The mutant step, whose control runs
+       Its run of ``bash .ci/run`` took 2,758 s on an eight-core machine
+       with 23 GB (lint 80 s, elab 181 s, sim-build 342 s and test-unit
+       696 s side by side, test-top 765 s with formal 79 s beside it,
+       coverage 4 s, mutants 1,647 s). The mutant step, whose control runs
        every test of the table before the mutants, is the largest part.
        The steps run side by side as far as the cores allow, so a machine
        with fewer cores takes longer, which has not been measured.

@@ -143,13 +143,13 @@ previous version's run, not repeated separately).
 | entries ahead of a joining entry, chain grown by credited requests | 5 or fewer | 5 | make test (chain_credit) |
 | release sweep under a lookup stream that follows its bank | 319,488 cycles or less (the specification's bound with no owned lines) | 9,373 cycles, 0.93 requests a cycle | make test (sweep_follow) |
 | write beats a cycle, 72 WriteUniqueFulls from six nodes, paced by the write beats owed | no well-behaved node timed out | 0.187 (144 beats in 769 cycles) at the default and at the minimum WDATA_TIMEOUT, no node timed out or quarantined; an earlier version gave 0.766, and which change lowered it has not been traced (doc/known_issues.rst) | make test (contain_write_burst) |
-| top-level tests | all pass | 179 passed, 0 failed | make test-top |
+| top-level tests | all pass | 186 passed, 2 failed (rand_faults_quar_owner seeds 1 and 2, listed in doc/known_issues.rst) | make test-top |
 | unit testbenches | all pass | 7 passed, 0 failed | make test-unit |
-| reference model and testbench self-tests | all pass | model 102 cases, 0 failed; testbench 7 passed, 0 failed | make model-selftest, make test-tb |
-| line and branch coverage of the shipped RTL | 90% or more each | 99.9% of lines (4,903 of 4,910) and 98.8% of branches (1,506 of 1,524) over the unit benches and the 179 passing top-level runs; lowest modules mhn_err_count (83.3% of branches), mhn_err_merge (90.0%), mhn_req_credit (92.9%), mhn_db_copy (94.4%), mhn_tracker_in (95.0%) and mhn_tracker_fault (95.8%); 79 of 80 cover points hit, and the acknowledgement-lane queue-full point excluded as unreachable (dv/coverage/exclusions.txt) | make coverage (in make ci) |
-| proofs | every proof decided | 17 passed, 0 failed: eight unbounded proofs (round-robin wait bound, FIFO order, a single owner after a unique grant, hazard chain order and entry life, REQ and protocol credit counts, read ID pool, memory read order, the acknowledgement lane's credit floor) and the data buffer line proof, each with a cover check; the longest was tracker_chain_order at 45.2 s | make formal |
-| mutants | every mutant killed, at most two waived | 24 killed, M15 and M18 proved equivalent by eqy, M05 and M17 by their proofs, M02 and M27 survived (both waived); the unmutated control passed every test of the table in 575 s; 1,473 s with 5 jobs in the run of `bash .ci/run` | make mutants |
-| CI wall time | half an hour | missed: 2,504 s, with lint 57 s, elab 138 s, sim-build 244 s, test-unit 663 s, model-selftest 30 s and test-tb 51 s side by side, test-top 784 s and formal 63 s side by side once the build was done, coverage 3 s and mutants 1,473 s, on an eight-core machine with 23 GB; a smaller machine takes longer (doc/known_issues.rst) | bash .ci/run |
+| reference model and testbench self-tests | all pass | model 116 cases, 0 failed; testbench 7 passed, 0 failed | make model-selftest, make test-tb |
+| line and branch coverage of the shipped RTL | 90% or more each | 99.9% of lines (4,904 of 4,910) and 98.8% of branches (1,506 of 1,524) over the unit benches and the 186 passing top-level runs; lowest modules mhn_err_count (83.3% of branches), mhn_err_merge (90.0%), mhn_req_credit (92.9%), mhn_db_copy (94.4%), mhn_tracker_in (95.0%) and mhn_tracker_fault (95.8%); 79 of 80 cover points hit, and the acknowledgement-lane queue-full point excluded as unreachable (dv/coverage/exclusions.txt) | make coverage (in make ci) |
+| proofs | every proof decided | 17 passed, 0 failed: eight unbounded proofs (round-robin wait bound, FIFO order, a single owner after a unique grant, hazard chain order and entry life, REQ and protocol credit counts, read ID pool, memory read order, the acknowledgement lane's credit floor) and the data buffer line proof, each with a cover check; the longest was tracker_chain_order at 54.2 s | make formal |
+| mutants | every mutant killed, at most two waived | 24 killed, M15 and M18 proved equivalent by eqy, M05 and M17 by their proofs, M02 and M27 survived (both waived); the unmutated control passed every test of the table in 613 s; 1,647 s with 5 jobs in the run of `bash .ci/run` | make mutants |
+| CI wall time | half an hour | missed: 2,758 s, with lint 80 s, elab 181 s, sim-build 342 s, test-unit 696 s, model-selftest 59 s and test-tb 69 s side by side, test-top 765 s and formal 79 s side by side once the build was done, coverage 4 s and mutants 1,647 s, on an eight-core machine with 23 GB; a smaller machine takes longer (doc/known_issues.rst) | bash .ci/run |
 | synthesis and timing at 400 MHz | no negative slack | missed: worst setup slack -1,305.7 ps at the slow corner before placement, total negative slack -20,224,166 ps, 28,630 of 161,232 endpoints failing; 1,477,751 cells, 323,812 um^2, 65 macros (fakeram7_256x256 x49, fakeram7_64x256 x6, fakeram7_128x64 x5, fakeregfile_128x64 x5). Every one of the worst 20,000 endpoints starts at the tracker's entry valid bits and runs through the memory write pick, the data buffer's bank order and DAT input show decision and the tracker's write data take into the buffer (see doc/known_issues.rst). The netlist is of an earlier version's RTL, with the quarantine view, write post, check pick and timer age cuts and before the later timing changes, and the whole slice has not been synthesized since. The run took 4,668 s with SYN_SPLIT_JOBS=5 on a machine shared with other builds, with a 13.0 GB peak; the longest unit run was mhn_db_row_bits (70 min). The first whole-slice netlist gave -1,591.0 ps with 90,025 endpoints failing | make synth |
 | unit timing at 400 MHz, slow corner | no negative slack | on the previous version, with the flow's own mapping of the split run: met in mhn_tracker_chain (+1270.0 ps, 48,776 cells, 6,536 um^2), mhn_err_merge (+809.4 ps, 51,199 cells, 7,050 um^2) and mhn_tracker_wait (+568.1 ps, 31,891 cells, 4,394 um^2); missed in mhn_se_jobs (-156.1 ps, 207,887 cells, 26,169 um^2, active_reg to send_slot), timed before its send pick was changed and not again after it | make synth-split-unit |
 | unit timing at 400 MHz, slow corner, per-unit map | no negative slack | on this version, quick script: met in mhn_tracker_in (+78.6 ps, 64,094 cells, with the CompAck phase judged at the CompAck's port cycle), mhn_tracker_phase (+270.0 ps, 8,750 cells), mhn_mi_write (+73.5 ps, 63,240 cells, with the request fields of the AXI records), mhn_mi_read (+959.9 ps, 49,733 cells), mhn_tracker_record (+445.4 ps, 254,097 cells), mhn_tracker_action (+825.8 ps, 34,243 cells), mhn_tracker_wait (+521.8 ps, 33,972 cells), mhn_db_row_bits (+213.1 ps, 220,835 cells, with the posted poison and pull fill bits) and mhn_data_buffer with mhn_db_row_bits as a black box (+20.9 ps, 69,026 cells, with the staged parked bit registered; the four port readies at the end of the bank order move by some tens of picoseconds with small netlist changes); with the full script, met in mhn_err_count (+347.4 ps, 25,439 cells); missed in mhn_tracker_fault (-48.6 ps quick, valid_reg to fault_index, 31,284 cells, and -111.9 ps before its UNEXP_RSP flag) and mhn_tracker_out (-581.8 ps quick, 254 failing end points, all output ports, valid_reg through the data send pick to trk_ds_line, 39,069 cells). On the previous version: met in mhn_tracker_in (+7.6 ps with the full script, 66,714 cells, and +52.1 ps quick; it missed by 178.5 ps quick before the CompAck and pull differences were formed a cycle ahead) and mhn_data_buffer with mhn_db_row_bits as a black box (+99.2 ps full, 67,066 cells; it missed by 426.7 ps before the registered clears); missed in mhn_snoop_engine with its job table (-69.6 ps quick, a TxnID bit of db_din_flit to se_din_write, 215,149 cells, from -223.3 ps before the one-hot source compares and -258.9 ps before the answer classes); the full script was not run on the snoop engine. Earlier figures, on the RTL before the previous version's restructuring: mhn_se_timer (+611.6 ps), mhn_se_check (+703.1 ps), mhn_db_row_bits (+354.1 ps, quick), mhn_db_banks (+1265.1 ps), mhn_db_fill (+404.1 ps), mhn_db_hold (+505.7 ps), mhn_db_dat_out (+1334.7 ps), mhn_rr_arbiter (128), mhn_tracker_cam, mhn_snoop_filter, mhn_sf_wq, mhn_sf_resolve, mhn_tracker_front (+103.2 ps, before the pinned-way limit) and mhn_tracker_fault (+216.7 ps) | make synth-unit |
