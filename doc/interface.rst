@@ -2405,9 +2405,9 @@ of the fault that caused it. While a node is quarantined:
   never forwarded to and never a stash target;
 * every wait on it ends at once with no further record of the wait itself:
   a pending snoop counts as Resp I without data (poisoning the line and
-  logging OWNER_LOST if it was the owner), awaited write data as a write
-  data timeout, an awaited CompAck as
-  received;
+  logging OWNER_LOST if it was the owner, except for MakeUnique and
+  MakeInvalid, which discard the owner's data), awaited write data as a
+  write data timeout, an awaited CompAck as received;
 * the one exception is a forwarding snoop that was already sent to it. The
   node may have sent R its data already, so that snoop stays open until its
   answer or its SNP_TIMEOUT. The answer is checked and merged like any other
