@@ -30,6 +30,8 @@ package mhn_tb_pkg;
   `include "mhn_tests_errors.svh"
   `include "mhn_tests_compack.svh"
   `include "mhn_tests_reset.svh"
-  typedef mhn_tests_reset mhn_test_library;
+  `include "mhn_tests_quar_wait.svh"
+  `include "mhn_tests_quar_take.svh"
+  typedef mhn_tests_quar_take mhn_test_library;
 
 endpackage
