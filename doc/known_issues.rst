@@ -409,6 +409,26 @@ Failing tests and missed targets
        by MakeUnique as slot 3's quarantine lands, and the AXI write of the
        line matches no version the model owes. This has not been traced to
        the model or the RTL.
+   * - ``quar_write_data_sweep``
+     - The test places R's two write beats on exact port cycles around
+       R's quarantine for nine write kinds. The quarantine comes from R's
+       own snoop timeout at SNP_TIMEOUT 24, a fault at QUAR_THRESHOLD 1, a
+       write data timeout of an earlier write or a CompAck timeout. A round
+       passes when the write completes with every beat taken, or is
+       cancelled with a beat logged as QUARANTINED, as the Timeouts rules
+       give for its beat cycles. Every seed fails about 62 of its 149
+       rounds. With the snoop's deadline D, a beat valid at D + 1 is taken
+       by the DAT input whether or not a beat was valid at D, and so is a
+       beat at D + 2 after one at D, and the write is cancelled all the
+       same. R's Comp carries NDERR although its data is posted, or a
+       copy-back from the owner is written twice, first poisoned with
+       OWNER_LOST. Beats at D and D + 1, which must both be taken, give the
+       same mix. The other causes show it at their boundary too. The
+       reference model accepts either outcome at a snoop expiry once a
+       beat waits in the DAT input, so it misses the boundary cycle. In
+       the threshold rounds it expects RespErr 0 and R's data before the
+       Comp of a write whose wait the quarantine ended, and it predicts a
+       cancelled copy-back's OWNER_LOST only after the log window.
    * - message model
      - The message model is checked exhaustively at three requesters and
        one line, family by family. At two lines no family finishes within
