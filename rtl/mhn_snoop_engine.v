@@ -360,6 +360,9 @@ module mhn_snoop_engine (
   // head's send cycle is the head's age less the beat's age.
   wire [`MHN_TO_W-1:0] din_age = timer_age - db_din_age[`MHN_TO_W-1:0];
   wire din_late = db_din_head && (din_age > er_to_snp) && !din_age[`MHN_TO_W-1];
+  // Only a snoop answer is held in the expiry cycle. Write data at the head
+  // is shown in that cycle and taken, since its node is not yet quarantined.
+  wire din_late_answer = din_late && dat_is_snoop;
 
   // A forwarding snoop to a quarantined target still times out.
   wire timer_due = timer_expired && timer_active && timer_current && timer_waiting &&
@@ -370,7 +373,7 @@ module mhn_snoop_engine (
   wire timer_settled = !db_din_head || din_late;
   wire timer_pop = timer_expired && (!timer_due || (!rin_early && fault_room && timer_settled));
   assign rin_hold    = timer_expired && !rin_early;
-  assign se_din_hold = timer_expired && din_late;
+  assign se_din_hold = timer_expired && din_late_answer;
   assign timer_fire  = timer_pop && timer_due;
 
   mhn_se_timer #(

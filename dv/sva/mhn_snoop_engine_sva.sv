@@ -34,6 +34,7 @@ module mhn_snoop_engine_sva (
     input wire [  `MHN_FLT_W-1:0] se_flt2,
     input wire                    rin_head_valid,
     input wire                    rin_show,
+    input wire                    dat_is_snoop,
     input wire                    rin_hold,
     input wire                    fault_room,
     input wire                    dat_claim_pull,
@@ -200,10 +201,11 @@ module mhn_snoop_engine_sva (
   a_second_class :
   assert property (@(posedge clk) disable iff (!rst_n)
       se_flt2_valid |-> se_flt2[`MHN_FLT_CLASS] == `MHN_FC_BAD_DATAPULL);
-  // Both lanes are held in the cycle a snoop expires, so only the registered
-  // quarantine view decides whether their flits are from a quarantined node.
+  // Both lanes hold their answers in the cycle a snoop expires, so only the
+  // registered quarantine view decides whether an answer is from a
+  // quarantined node. Write data at the DAT head is shown.
   a_fire_shows_no_answer :
-  assert property (@(posedge clk) disable iff (!rst_n) timer_fire |-> !rin_show && !db_din_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) timer_fire |-> !rin_show && !(db_din_valid && dat_is_snoop));
   a_rsp_waits_for_room :
   assert property (@(posedge clk) disable iff (!rst_n) (rsp_fault || timer_fire) |-> fault_room);
   a_fault_class :
