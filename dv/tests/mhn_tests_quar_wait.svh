@@ -416,9 +416,11 @@ endtask
 // 100 cycles after it finds R quarantined, because QUAR_STATUS shows a
 // quarantine within 64 cycles of its fault. Between them the quarantine's
 // cycle is the slice's, so only an outcome that agrees with the beats
-// refused passes. The DAT input holds a write data expiry as for a snoop
-// (a beat at D, then one at D + 1, are both taken), but not a CompAck
-// expiry or a threshold quarantine.
+// refused passes. A write data expiry waits for a beat valid by D at the
+// DAT head, so beats valid by D are taken. A beat valid after D can be
+// held in the expiry cycle and then refused, as the specification allows
+// for a flit that waits in an input queue past that cycle, so it is judged
+// as between.
 task other_round(quar_cause_e cause, write_kind_e kind, int a, int b);
   nid_t r_nid = cfg.slot_nid[2];
   int first_id = env.rng.range(0, 1);
@@ -532,7 +534,7 @@ task other_round(quar_cause_e cause, write_kind_e kind, int a, int b);
   late[0] = a >= 100;
   late[1] = b >= 100;
   if (b < 0 && cause != QC_COMPACK || b <= -8) verdict = V_TAKEN;
-  else if (cause == QC_WDATA && !late_at_snoop_expiry(b, a)) verdict = V_TAKEN;
+  else if (cause == QC_WDATA && a <= 0 && b <= 0) verdict = V_TAKEN;
   else if (late[1]) verdict = V_REFUSED;
   else verdict = V_EITHER;
   judge_write(what, verdict, late, first, since);
