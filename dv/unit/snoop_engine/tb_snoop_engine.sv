@@ -988,6 +988,225 @@ module tb_snoop_engine;
     tick(2);
   endtask
 
+  // WAIT ENDS THAT MEET AN ANSWER
+  // A quarantine ends every wait on its node at once, and an answer taken in
+  // the same cycle must not also count. Each case places the quarantine at,
+  // or one cycle after, the cycle the answer is shown, and expects exactly
+  // one outcome: taken (no record and no OWNER_LOST) or refused
+  // (QUARANTINED, and OWNER_LOST for the owner).
+
+  // Queue a beat of any snoop data opcode, as dat_at does.
+  task automatic dat_op_at(int show, int port, int slot, int txn, logic [3:0] op,
+                           logic [2:0] resp, bit beat, bit take, bit write, logic [2:0] fs = 0);
+    while (cyc < port) tick();
+    void'(push_dat(dat_flit(nid(slot), txn, op, resp, beat, fs), take, write, port, show));
+  endtask
+
+  // Quarantine a slot from cycle at on, set before that cycle's clock edge.
+  task automatic quarantine_from(int slot, int at);
+    check(cyc < at, $sformatf("quarantine of slot %0d placed in the past", slot));
+    do @(negedge clk); while (cyc < at);
+    er_quarantined[slot] = 1'b1;
+  endtask
+
+  // Pulse QUAR_STATUS so that the engine's pending timeouts of a slot end.
+  task automatic release_slots(logic [31:0] slots);
+    er_quarantined = er_quarantined | slots;
+    tick(3);
+    er_quarantined = '0;
+    tick(2);
+  endtask
+
+  // The done of one tracker index, in whatever order the dones come.
+  task automatic expect_done_of(int trk, bit data, bit dirty, bit fwded, logic [2:0] fs, bit pull,
+                                bit to, bit lost, string msg);
+    int n = 0;
+    int at = -1;
+    while (at < 0 && n < 60) begin
+      foreach (dones[k]) if (at < 0 && dones[k].trk == trk) at = k;
+      if (at < 0) begin
+        tick();
+        n++;
+      end
+    end
+    if (at > 0) begin
+      done_t d = dones[at];
+      dones.delete(at);
+      dones.push_front(d);
+    end
+    expect_done(trk, data, dirty, fwded, fs, pull, to, lost, msg, 1);
+  endtask
+
+  // Owner's two data beats, quarantine from cycle t0 + quar_at.
+  task automatic owner_data_case(int trk, int slot, int quar_at, bit first_taken,
+                                 bit second_taken, string msg);
+    int t0;
+    issue(trk, `MHN_SNP_UNIQUE, 16'h0001 << slot, 16'h0001 << slot, 1, slot);
+    snoop_cycle(t0);
+    void'(push_dat(dat_flit(nid(slot), trk, `MHN_DAT_SNP_RESP_DATA, `MHN_ST_I_PD, 0), 1,
+                   first_taken, t0 + 3, t0 + 5));
+    void'(push_dat(dat_flit(nid(slot), trk, `MHN_DAT_SNP_RESP_DATA, `MHN_ST_I_PD, 1), 1,
+                   first_taken && second_taken, t0 + 7, t0 + 9));
+    quarantine_from(slot, t0 + quar_at);
+    dat_shown(t0 + 9);
+    if (first_taken && second_taken) begin
+      expect_done(trk, 1, 1, 0, 0, 0, 0, 0, msg);
+    end else begin
+      if (!first_taken) expect_fault(`MHN_FC_QUARANTINED, nid(slot), trk, {msg, ", first beat"});
+      expect_fault(`MHN_FC_QUARANTINED, nid(slot), trk, {msg, ", second beat"});
+      expect_done(trk, 0, 0, 0, 0, 0, 0, 1, msg);
+    end
+    expect_no_fault(msg);
+    check(dones.size() == 0, {msg, ": one done"});
+    er_quarantined = '0;
+    tick(2);
+  endtask
+
+  // Owner's SnpResp I, shown in the cycle after its port cycle, with the
+  // quarantine from that many cycles after the port cycle.
+  task automatic owner_rsp_case(int trk, int slot, int quar_after, bit taken, string msg);
+    int tag;
+    int port;
+    issue(trk, `MHN_SNP_CLEAN_INVALID, 16'h0001 << slot, 16'h0001 << slot, 1, slot);
+    drain_snps();
+    tick();
+    tag = push_rsp(rsp_flit(nid(slot), trk, `MHN_RSP_SNP_RESP, `MHN_ST_I));
+    @(negedge clk);
+    port = cyc;
+    quarantine_from(slot, port + quar_after);
+    tick(2);
+    check(port_cycle[tag] == port, $sformatf("%s: SnpResp at the port in cycle %0d, wanted %0d",
+                                             msg, port_cycle[tag], port));
+    if (taken) begin
+      expect_done(trk, 0, 0, 0, 0, 0, 0, 0, msg);
+    end else begin
+      expect_fault(`MHN_FC_QUARANTINED, nid(slot), trk, msg);
+      expect_done(trk, 0, 0, 0, 0, 0, 0, 1, msg);
+    end
+    expect_no_fault(msg);
+    check(dones.size() == 0, {msg, ": one done"});
+    er_quarantined = '0;
+    tick(2);
+  endtask
+
+  task automatic wait_overlap();
+    int t0;
+    int t1;
+    int checks_before = pass_n + fail_n;
+    int fails_before = fail_n;
+
+    // A quarantine from the fault count, against the owner's data beats.
+    // Shown in the first quarantined cycle, the second beat is refused.
+    owner_data_case(70, 2, 9, 1, 0, "second beat shown in the quarantine's first cycle");
+    owner_data_case(71, 2, 10, 1, 1, "quarantine in the cycle after the second beat");
+    // the first beat was taken, the second is refused: the answer is not in
+    owner_data_case(72, 2, 6, 1, 0, "quarantine between the two beats");
+    owner_data_case(73, 2, 5, 0, 0, "first beat shown in the quarantine's first cycle");
+
+    // The same for the owner's SnpResp, shown one cycle after its port cycle.
+    owner_rsp_case(74, 8, 1, 0, "SnpResp shown in the quarantine's first cycle");
+    owner_rsp_case(75, 8, 2, 1, "quarantine in the cycle after the SnpResp");
+
+    // A forwarding snoop already sent stays open, so its answer still counts
+    // when its target is quarantined in the cycle the last beat is shown.
+    issue(76, `MHN_SNP_SHARED_FWD, 16'h0200, 16'h0200, 1, 9, 1);
+    snoop_cycle(t0);
+    dat_op_at(t0 + 5, t0 + 3, 9, 76, `MHN_DAT_SNP_RESP_DATA_FWDED, `MHN_ST_SC_PD, 0, 1, 1,
+              `MHN_ST_SC);
+    dat_op_at(t0 + 9, t0 + 7, 9, 76, `MHN_DAT_SNP_RESP_DATA_FWDED, `MHN_ST_SC_PD, 1, 1, 1,
+              `MHN_ST_SC);
+    quarantine_from(9, t0 + 9);
+    dat_shown(t0 + 9);
+    expect_done(76, 1, 1, 1, `MHN_ST_SC, 0, 0, 0, "forwarded data, quarantine at the last beat");
+    expect_no_fault("forwarded data, quarantine at the last beat");
+    er_quarantined = '0;
+    tick(2);
+
+    // Another job's snoop timeout quarantines the owner. Its last beat at
+    // the port by that snoop's deadline is taken before the expiry, and
+    // one cycle later it is refused and the owner's data is lost.
+    issue(77, `MHN_SNP_CLEAN_INVALID, 16'h0040, 16'h0040, 0, 0);
+    snoop_cycle(t0);
+    issue(78, `MHN_SNP_UNIQUE, 16'h0040, 16'h0040, 1, 6);
+    snoop_cycle(t1);
+    dat_at(-1, t0 + ToSnp - 4, 6, 78, `MHN_ST_I_PD, 0, 1, 1);
+    dat_at(-1, t0 + ToSnp, 6, 78, `MHN_ST_I_PD, 1, 1, 1);
+    expect_fault(`MHN_FC_SNP_TIMEOUT, nid(6), ReqTxnBase + 77, "silent job beside the owner's data",
+                 1, 77);
+    expect_done_of(78, 1, 1, 0, 0, 0, 0, 0, "last beat by the other snoop's deadline");
+    expect_done_of(77, 0, 0, 0, 0, 0, 1, 0, "silent job beside the owner's data");
+    expect_no_fault("last beat by the other snoop's deadline");
+    release_slots(32'h0000_0040);
+
+    issue(79, `MHN_SNP_CLEAN_INVALID, 16'h0040, 16'h0040, 0, 0);
+    snoop_cycle(t0);
+    issue(80, `MHN_SNP_UNIQUE, 16'h0040, 16'h0040, 1, 6);
+    snoop_cycle(t1);
+    dat_at(-1, t0 + ToSnp - 4, 6, 80, `MHN_ST_I_PD, 0, 1, 1);
+    dat_at(-1, t0 + ToSnp + 1, 6, 80, `MHN_ST_I_PD, 1, 1, 0);
+    expect_fault(`MHN_FC_SNP_TIMEOUT, nid(6), ReqTxnBase + 79, "silent job, owner's last beat late",
+                 1, 79);
+    expect_fault(`MHN_FC_QUARANTINED, nid(6), 80, "last beat in the other snoop's expiry cycle");
+    expect_done_of(80, 0, 0, 0, 0, 0, 0, 1, "last beat in the other snoop's expiry cycle");
+    expect_done_of(79, 0, 0, 0, 0, 0, 1, 0, "silent job, owner's last beat late");
+    expect_no_fault("last beat in the other snoop's expiry cycle");
+    release_slots(32'h0000_0040);
+
+    // The same for the owner's SnpResp.
+    issue(81, `MHN_SNP_CLEAN_INVALID, 16'h0080, 16'h0080, 0, 0);
+    snoop_cycle(t0);
+    issue(82, `MHN_SNP_CLEAN_INVALID, 16'h0080, 16'h0080, 1, 7);
+    snoop_cycle(t1);
+    while (cyc < t0 + ToSnp - 1) tick();
+    void'(push_rsp(rsp_flit(nid(7), 82, `MHN_RSP_SNP_RESP, `MHN_ST_I)));
+    tick(2);
+    check(port_cycle[next_tag-1] == t0 + ToSnp, $sformatf(
+          "owner SnpResp at the other snoop's send + %0d", port_cycle[next_tag-1] - t0));
+    expect_fault(`MHN_FC_SNP_TIMEOUT, nid(7), ReqTxnBase + 81, "silent job beside the owner's SnpResp",
+                 1, 81);
+    expect_done_of(82, 0, 0, 0, 0, 0, 0, 0, "SnpResp by the other snoop's deadline");
+    expect_done_of(81, 0, 0, 0, 0, 0, 1, 0, "silent job beside the owner's SnpResp");
+    expect_no_fault("SnpResp by the other snoop's deadline");
+    release_slots(32'h0000_0080);
+
+    issue(83, `MHN_SNP_CLEAN_INVALID, 16'h0080, 16'h0080, 0, 0);
+    snoop_cycle(t0);
+    issue(84, `MHN_SNP_CLEAN_INVALID, 16'h0080, 16'h0080, 1, 7);
+    snoop_cycle(t1);
+    while (cyc < t0 + ToSnp) tick();
+    void'(push_rsp(rsp_flit(nid(7), 84, `MHN_RSP_SNP_RESP, `MHN_ST_I)));
+    tick(2);
+    check(port_cycle[next_tag-1] == t0 + ToSnp + 1, $sformatf(
+          "late owner SnpResp at the other snoop's send + %0d", port_cycle[next_tag-1] - t0));
+    expect_fault(`MHN_FC_SNP_TIMEOUT, nid(7), ReqTxnBase + 83, "silent job, owner's SnpResp late", 1,
+                 83);
+    expect_fault(`MHN_FC_QUARANTINED, nid(7), 84, "SnpResp in the other snoop's expiry cycle");
+    expect_done_of(84, 0, 0, 0, 0, 0, 0, 1, "SnpResp in the other snoop's expiry cycle");
+    expect_done_of(83, 0, 0, 0, 0, 0, 1, 0, "silent job, owner's SnpResp late");
+    expect_no_fault("SnpResp in the other snoop's expiry cycle");
+    release_slots(32'h0000_0080);
+
+    // A forwarding snoop sent before another job's timeout quarantined its
+    // target stays open, and its answer after that expiry still counts.
+    issue(85, `MHN_SNP_CLEAN_INVALID, 16'h0400, 16'h0400, 0, 0);
+    snoop_cycle(t0);
+    issue(86, `MHN_SNP_UNIQUE_FWD, 16'h0400, 16'h0400, 1, 10, 1);
+    snoop_cycle(t1);
+    while (cyc < t0 + ToSnp) tick();
+    void'(push_rsp(rsp_flit(nid(10), 86, `MHN_RSP_SNP_RESP_FWDED, `MHN_ST_I, `MHN_ST_UC)));
+    tick(2);
+    check(port_cycle[next_tag-1] == t0 + ToSnp + 1, $sformatf(
+          "forwarded answer at the other snoop's send + %0d", port_cycle[next_tag-1] - t0));
+    expect_fault(`MHN_FC_SNP_TIMEOUT, nid(10), ReqTxnBase + 85, "silent job beside a forward", 1,
+                 85);
+    expect_done_of(86, 0, 0, 1, `MHN_ST_UC, 0, 0, 0, "forwarded answer after the other expiry");
+    expect_done_of(85, 0, 0, 0, 0, 0, 1, 0, "silent job beside a forward");
+    expect_no_fault("forwarded answer after the other expiry");
+    release_slots(32'h0000_0400);
+    $display("wait overlap: %0d checks, %0d failed", pass_n + fail_n - checks_before,
+             fail_n - fails_before);
+  endtask
+
   // FAULT LATENCY
   // RSP faults every cycle the credits allow, unknown-source snoop data every
   // second cycle and snoop timeouts together. Every flit gets exactly one
@@ -1742,6 +1961,7 @@ module tb_snoop_engine;
     check(rsp_credits == `MHN_SNPRSP_IN_CRD, $sformatf("%0d RSP credits granted", rsp_credits));
     directed();
     containment();
+    wait_overlap();
     fault_latency();
     random_run(20000, 9000);
     $display("%0d passed, %0d failed", pass_n, fail_n);
