@@ -351,6 +351,15 @@ function automatic rm_wver owed_version(rm_line L, rm_axw w, rm_chunk_t full);
   return null;
 endfunction
 
+// A transaction in service whose lookup left the line in the filter pins
+// its way, and replacement never takes a pinned way
+function automatic bit line_pinned(rm_line L);
+  if (L.own_unsure) return 0;
+  foreach (L.q[i])
+    if (L.q[i].st == TS_ACCEPT && L.q[i].planned && !L.q[i].bi && !L.q[i].released && !L.q[i].q_reject) return 1;
+  return 0;
+endfunction
+
 // An AXI write must carry a version of the line the slice owes memory,
 // never older than a version already written
 function automatic void match_write(rm_axw w);
@@ -431,7 +440,7 @@ function automatic void match_write(rm_axw w);
       end
       return;
     end
-  if (best == null && L.own_v && quar[L.own] && w.strb == '1 && w.p == '1) begin
+  if (best == null && L.own_v && quar[L.own] && w.strb == '1 && w.p == '1 && !(line_pinned(L) && !releasing[L.own])) begin
     if (releasing[L.own]) begin
       // the release sweep reached the line; its fault was predicted when
       // the release was asked. A victim record read before the write was
