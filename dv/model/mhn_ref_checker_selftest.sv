@@ -2103,6 +2103,7 @@ module mhn_ref_checker_selftest;
     endtask
 
     `include "mhn_ref_selftest_compack.svh"
+    `include "mhn_ref_selftest_quar_take.svh"
 
     // RUN
     task automatic run();
@@ -2190,6 +2191,7 @@ module mhn_ref_checker_selftest;
       bad_merged_missing();
       bad_wrong_lane_answer();
       compack_phase_cases();
+      quar_take_cases();
       void'(mdl.report());
       v.rst_n = 0;
       tick(3);
