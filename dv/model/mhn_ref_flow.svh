@@ -598,6 +598,7 @@ function automatic void settle_lost(rm_txn t, int s, bit timed_out);
   t.ans[s] = 1;
   t.sbeats[s] = 2'b11;
   t.lost[s] = 1;
+  t.c_ended = int'(cyc);
   L.cst[s] = RM_I;
   if (timed_out)
     void'(entry_fault(

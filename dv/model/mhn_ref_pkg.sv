@@ -856,12 +856,14 @@ package mhn_ref_pkg;
     bit                 refused;  // pull whose second lookup found the stashee quarantined
     bit                 g_alt_v;  // grant if the lookup saw those quarantines
     bit          [ 2:0] g_alt;
+    int                 c_ended;  // a write data or snoop wait last ended without its answer
     function new();
       trk = -1;
       slot = -1;
       fwd_slot = -1;
       stash_slot = -1;
       persist_seq = -1;
+      c_ended = -1;
     endfunction
   endclass
 

@@ -1445,6 +1445,23 @@
     return 0;
   endfunction
 
+  // In a quarantine cycle the ports leave uncertain, the model has already
+  // ended the node's waits and follows the refused outcome for them. A flit
+  // that would have answered one of them is then refused as well, so its
+  // QUARANTINED record is owed and no other class stands for it.
+  function automatic bit answers_ended_wait(int s, rm_nid_t src, rm_txn_t txn, bit wdata);
+    rm_txn c[2];
+    if (txn >= `MHN_TRK_N || trk[txn] == null) return 0;
+    c[0] = trk[txn].child;
+    c[1] = trk[txn];
+    foreach (c[i]) begin
+      if (c[i] == null || c[i].c_ended != int'(cyc)) continue;
+      if (wdata && c[i].r.src == src && c[i].exp_wd && c[i].wd_timeout) return 1;
+      if (!wdata && s < 16 && c[i].sent[s] && c[i].lost[s] && !fwd_sent(c[i], s)) return 1;
+    end
+    return 0;
+  endfunction
+
   // Opcodes each RSP lane carries; the single RSP link carries both sets
   function automatic bit lane_carries(int lane, bit [4:0] op);
     if (lane == IN_ACK) return op == `MHN_RSP_COMP_ACK;
@@ -1470,7 +1487,7 @@
       return;
     end
     if (quar[s] && !(r.op != `MHN_RSP_COMP_ACK && answers_open_fwd(r.txn, s))) begin
-      if (!quar_fuzzy(s)) begin
+      if (!quar_fuzzy(s) || (r.op != `MHN_RSP_COMP_ACK && answers_ended_wait(s, r.src, r.txn, 0))) begin
         in_fault(`MHN_FC_QUARANTINED, 0, r.src, r.txn, 0, "RSP from a quarantined node");
         return;
       end
@@ -1591,7 +1608,8 @@
     end
     if (quar[s] && !(d.op inside {`MHN_DAT_SNP_RESP_DATA, `MHN_DAT_SNP_RESP_DATA_PTL, `MHN_DAT_SNP_RESP_DATA_FWDED} &&
                      answers_open_fwd(d.txn, s))) begin
-      if (!quar_fuzzy(s)) begin
+      if (!quar_fuzzy(s) || answers_ended_wait(s, d.src, d.txn, d.op inside {`MHN_DAT_COPY_BACK_WR_DATA,
+                                                  `MHN_DAT_NON_COPY_BACK_WR_DATA, `MHN_DAT_WRITE_DATA_CANCEL})) begin
         in_fault(`MHN_FC_QUARANTINED, 0, d.src, d.txn, 0, "DAT from a quarantined node");
         return;
       end

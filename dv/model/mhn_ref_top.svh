@@ -36,6 +36,7 @@
       if (t.exp_wd && !(t.wd_done || t.wd_cancel)) begin
         t.wd_cancel = 1;
         t.wd_timeout = 1;
+        t.c_ended = int'(cyc);
         if (!t.w_applied && rm_op_atomic(t.r.op)) t.exp_err = `MHN_ERR_NDERR;
       end
       if (t.exp_ack && !t.ack_got) begin
@@ -49,6 +50,7 @@
     void'(entry_fault(`MHN_FC_WDATA_TIMEOUT, t.r.src, 1, t, $sformatf("write data of %s", tname(t))));
     t.wd_cancel = 1;
     t.wd_timeout = 1;
+    t.c_ended = int'(cyc);
     if (t.slot >= 0) quarantine(t.slot, 0, "write data timeout");
     progress(t);
   endfunction
