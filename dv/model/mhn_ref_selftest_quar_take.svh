@@ -281,6 +281,50 @@
       end_case();
     endtask
 
+    // C's snoop expires with a DAT beat of B valid at the deadline, which may
+    // hold the expiry back, so the quarantine cycle c_q is uncertain. C's
+    // last WriteNoSnpFull beat valid in c_q finds its wait already ended by
+    // the model, which follows the refused outcome: Comp NDERR, nothing
+    // written, and the beat logged as QUARANTINED. With logged clear the
+    // played slice logs no record for it.
+    task automatic quar_uncertain_write_beat(bit logged);
+      bit [47:0] a = line_addr(quar_take_line++);
+      bit [47:0] b = line_addr(quar_take_line++);
+      bit [47:0] e = line_addr(quar_take_line++);
+      bit [511:0] d = pattern(2601);
+      int c_snp;
+      int c_q;
+      if (logged) begin_case("last write beat in an uncertain snoop expiry cycle: refused, QUARANTINED");
+      else begin_case("last write beat in an uncertain snoop expiry cycle with no record", "COUNTER");
+      read_miss(NC, 12'h1, `MHN_OP_READ_UNIQUE, a, 7'd1, 6'd1, pattern(2602), `MHN_ST_UC);
+      req(NA, 12'h3, `MHN_OP_READ_SHARED, a, 1);
+      tick(2);
+      c_snp = t_cyc;
+      c_q = c_snp + 96 + 1;
+      snp_out(NC, 7'd3, `MHN_SNP_SHARED, a);
+      req(NC, 12'hC1, `MHN_OP_WRITE_NO_SNP_FULL, b, 0, 1, 6, 4'b0000, 0);
+      req(NB, 12'h2, `MHN_OP_WRITE_NO_SNP_FULL, e, 0, 1, 6, 4'b0000, 0);
+      while (t_cyc < c_q - 40) tick();
+      rsp_out(NC, 12'hC1, `MHN_RSP_DBID_RESP, 0, 7'd61);
+      rsp_out(NB, 12'h2, `MHN_RSP_DBID_RESP, 0, 7'd2);
+      beat_at(c_q - 4, NC, 7'd61, `MHN_DAT_NON_COPY_BACK_WR_DATA, d, 0);
+      beat_at(c_q - 2, NB, 7'd2, `MHN_DAT_NON_COPY_BACK_WR_DATA, d, 0);
+      beat_at(c_q - 1, NB, 7'd2, `MHN_DAT_NON_COPY_BACK_WR_DATA, d, 1);
+      beat_at(c_q, NC, 7'd61, `MHN_DAT_NON_COPY_BACK_WR_DATA, d, 1);
+      axw(6'd2, e, d);
+      rsp_out(NB, 12'h2, `MHN_RSP_COMP, `MHN_ST_I, 7'd2);
+      axw(6'd3, a, '0, '1, 8'hFF);
+      cdata(NA, 12'h3, 7'd3, `MHN_ST_SC, pattern(99), 8'hFF);
+      rsp_in(NA, 12'd3, `MHN_RSP_COMP_ACK);
+      rsp_out(NC, 12'hC1, `MHN_RSP_COMP, `MHN_ST_I, 7'd61, `MHN_ERR_NDERR);
+      bresp_in(6'd2);
+      bresp_in(6'd3);
+      while (t_cyc < c_q + 70) tick();
+      apb_rd(`MHN_REG_CLASS_COUNT + 4 * `MHN_FC_UNEXP_DAT, 0);
+      apb_rd(`MHN_REG_CLASS_COUNT + 4 * `MHN_FC_QUARANTINED, logged ? 1 : 0);
+      end_case();
+    endtask
+
     task automatic quar_take_cases();
       quar_write_beat(-2);
       quar_write_beat(-1);
@@ -309,4 +353,6 @@
       quar_fwd_answer(0);
       quar_fwd_answer(1);
       quar_fwd_answer(1, 1);
+      quar_uncertain_write_beat(1);
+      quar_uncertain_write_beat(0);
     endtask
