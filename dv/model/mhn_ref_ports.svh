@@ -1126,6 +1126,15 @@
 
   function automatic void owner_lost(rm_txn t, int s, string why);
     rm_line L = get_line(t.line);
+    // MakeUnique and MakeInvalid discard the owner's data, so nothing is
+    // lost: memory holds the line again
+    if (t.r.op inside {`MHN_OP_MAKE_UNIQUE, `MHN_OP_MAKE_INVALID}) begin
+      L.val = L.ms;
+      L.vk  = L.msk;
+      L.vp  = L.msp;
+      L.newer = 0;
+      return;
+    end
     void'(entry_fault(`MHN_FC_OWNER_LOST, nt_nid[s], 1, t, why));
     // the filter keeps its owner record until a lookup or the release sweep
     lose_line(L, why);
