@@ -325,6 +325,42 @@
       end_case();
     endtask
 
+    // A owns the line and X's MakeInvalid (or B's MakeUnique) sends it
+    // SnpMakeInvalid. A's quarantine by another wait ends the pending snoop
+    // (timed_out clear), or A never answers (set). The owner's data is
+    // discarded either way: nothing is posted and no OWNER_LOST is logged.
+    // With posted set the played slice posts the line poisoned.
+    task automatic quar_make_snoop(bit make_unique, bit timed_out, bit posted = 0);
+      bit [47:0] b = line_addr(quar_take_line++);
+      bit [10:0] r = make_unique ? NB : NX;
+      string what = make_unique ? "MakeUnique's" : "MakeInvalid's";
+      string how = timed_out ? "timed out" : "ended by its quarantine";
+      int c_snp;
+      int c_q;
+      what = {what, " SnpMakeInvalid to the owner ", how};
+      if (posted) begin_case({what, ", line posted poisoned"}, "MEMORY_WRITE");
+      else begin_case({what, ": nothing posted, no OWNER_LOST"});
+      read_miss(NA, 12'h1, `MHN_OP_READ_UNIQUE, b, 7'd1, 6'd1, pattern(2701), `MHN_ST_UC);
+      if (!timed_out) quar_cause(NA, c_q);
+      req(r, 12'hC1, make_unique ? `MHN_OP_MAKE_UNIQUE : `MHN_OP_MAKE_INVALID, b, make_unique);
+      tick(2);
+      c_snp = t_cyc;
+      if (timed_out) c_q = c_snp + 96 + 1;
+      snp_out(NA, 7'd61, `MHN_SNP_MAKE_INVALID, b);
+      if (!timed_out) quar_cause_end(NA, c_q);
+      while (t_cyc <= c_q) tick();
+      if (posted) begin
+        axw(6'd3, b, '0, '1, 8'hFF);
+        tick(1);
+        bresp_in(6'd3);
+      end
+      rsp_out(r, 12'hC1, `MHN_RSP_COMP, make_unique ? `MHN_ST_UC : `MHN_ST_I, 7'd61);
+      if (make_unique) rsp_in(NB, 12'd61, `MHN_RSP_COMP_ACK);
+      while (t_cyc < c_q + 70) tick();
+      apb_rd(`MHN_REG_CLASS_COUNT + 4 * `MHN_FC_OWNER_LOST, 0);
+      end_case();
+    endtask
+
     task automatic quar_take_cases();
       quar_write_beat(-2);
       quar_write_beat(-1);
@@ -355,4 +391,9 @@
       quar_fwd_answer(1, 1);
       quar_uncertain_write_beat(1);
       quar_uncertain_write_beat(0);
+      quar_make_snoop(0, 0);
+      quar_make_snoop(0, 1);
+      quar_make_snoop(1, 0);
+      quar_make_snoop(1, 1);
+      quar_make_snoop(0, 0, 1);
     endtask
