@@ -207,6 +207,38 @@
       end_case();
     endtask
 
+    // X's StashOnceSepUnique is pulled by B, and B's CompAck of the pull is
+    // valid at c_q + off: taken, or refused with the pull wait ended as
+    // received. Either way X then gets its StashDone. With logged set the
+    // played slice logs a taken CompAck as QUARANTINED.
+    task automatic quar_pull_compack(int off, bit logged = 0);
+      bit [47:0] b = line_addr(quar_take_line++);
+      bit [511:0] d = pattern(2801);
+      bit taken = off < 0;
+      int c_q;
+      if (logged) begin_case($sformatf("pull CompAck at quarantine cycle %0d logged as QUARANTINED", off), "COUNTER");
+      else if (taken) begin_case($sformatf("pull CompAck at quarantine cycle %0d: taken", off));
+      else begin_case($sformatf("pull CompAck at quarantine cycle +%0d: refused, pull wait ended as received", off));
+      quar_cause(NB, c_q);
+      req(NX, 12'hC1, `MHN_OP_STASH_ONCE_SEP_UNIQUE, b, 0, 1, 6, MA_SNP, 1, NB, 1, 5'd3, 1, 8'h21);
+      tick(2);
+      rsp_out(NX, 12'hC1, `MHN_RSP_COMP, `MHN_ST_I, 7'd61);
+      snp_out(NB, 7'd61, `MHN_SNP_STASH_UNIQUE, b, 0, 0, 5'd3, 1);
+      tick(2);
+      rsp_in(NB, 12'd61, `MHN_RSP_SNP_RESP, `MHN_ST_I, 3'b001, 12'h77);
+      tick(2);
+      ar(6'd1, b);
+      tick(3);
+      rdat(6'd1, d);
+      cdata(NB, 12'h77, 7'd61, `MHN_ST_UC, d);
+      while (t_cyc < c_q + off) tick();
+      rsp_in(NB, 12'd61, `MHN_RSP_COMP_ACK);
+      quar_cause_end(NB, c_q);
+      rsp_out(NX, 12'hC1, `MHN_RSP_STASH_DONE, 0, 0, 0, 8'h21);
+      quar_counts(c_q, taken && !logged ? 0 : 1);
+      end_case();
+    endtask
+
     // C, untrusted, owns the line and B's ReadShared snoops it. C's answer
     // (SnpResp SC, or SnpRespData SC_PD with the last beat) is valid at
     // c_q + off. Taken: B gets the line (C's dirty data is posted). Refused:
@@ -380,6 +412,9 @@
       quar_compack(-1);
       quar_compack(0);
       quar_compack(-1, 1);
+      quar_pull_compack(-1);
+      quar_pull_compack(0);
+      quar_pull_compack(-1, 1);
       quar_snoop_answer(0, -1);
       quar_snoop_answer(0, 0);
       quar_snoop_answer(0, -1, 1);
