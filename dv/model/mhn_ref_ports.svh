@@ -1457,16 +1457,26 @@
   // In a quarantine cycle the ports leave uncertain, the model has already
   // ended the node's waits and follows the refused outcome for them. A flit
   // that would have answered one of them is then refused as well, so its
-  // QUARANTINED record is owed and no other class stands for it.
+  // QUARANTINED record is owed where taking it would have changed the
+  // outcome: write data other than a non-owner's copy-back, and an owner's
+  // snoop answer other than to MakeUnique or MakeInvalid. Elsewhere both
+  // outcomes agree and either record stands.
   function automatic bit answers_ended_wait(int s, rm_nid_t src, rm_txn_t txn, bit wdata);
     rm_txn c[2];
     if (txn >= `MHN_TRK_N || trk[txn] == null) return 0;
     c[0] = trk[txn].child;
     c[1] = trk[txn];
     foreach (c[i]) begin
+      bit owner;
       if (c[i] == null || c[i].c_ended != int'(cyc)) continue;
-      if (wdata && c[i].r.src == src && c[i].exp_wd && c[i].wd_timeout) return 1;
-      if (!wdata && s < 16 && c[i].sent[s] && c[i].lost[s] && !fwd_sent(c[i], s)) return 1;
+      owner = c[i].pre_own_v && c[i].pre_own == s;
+      if (wdata && c[i].r.src == src && c[i].exp_wd && c[i].wd_timeout &&
+          (c[i].ck != CK_COMPDBID || (owner && !(c[i].r.op inside {`MHN_OP_WRITE_EVICT_FULL,
+                                                                  `MHN_OP_WRITE_EVICT_OR_EVICT}))))
+        return 1;
+      if (!wdata && s < 16 && c[i].sent[s] && c[i].lost[s] && !fwd_sent(c[i], s) && owner &&
+          !(c[i].r.op inside {`MHN_OP_MAKE_UNIQUE, `MHN_OP_MAKE_INVALID}))
+        return 1;
     end
     return 0;
   endfunction
