@@ -664,13 +664,50 @@ Weaknesses
   snoop to another node expired in the same cycle. It then expects every
   flit of the node valid at a port in that cycle to be logged QUARANTINED,
   and its self-test (``make model-selftest``) plays such a cycle both ways.
-  Otherwise it accepts either outcome for such a flit. In both cases it
-  refuses every later flit, although a held-back expiry may come more
-  than one cycle late, so the model can flag a flit two or more cycles
-  after the deadline that the slice was right to take.
+  Otherwise it still ends the node's waits in that cycle and follows the
+  refused outcome for them. A flit of that cycle that would have answered
+  one of them is then owed its QUARANTINED record where taking it would
+  have ended the wait otherwise (write data other than a non-owner's
+  copy-back, and an owner's snoop answer other than to MakeUnique or
+  MakeInvalid). For any other flit of that cycle either record stands. A
+  slice that holds such an expiry back and takes a flit that changes the
+  outcome is therefore flagged, although the timeout rules allow it. In
+  both cases the model refuses every later flit, although a held-back
+  expiry may come more than one cycle late, so the model can flag a flit
+  two or more cycles after the deadline that the slice was right to take.
   ``flt_mixed_1pct`` seed 2 has a CompAck in the cycle after the deadline,
   which the slice took because its snoop expired a cycle later than the
   earliest, and the test failed before the model took the either-way rule.
+* The reference model takes a write data, CompAck, pull or credit expiry
+  as certain in the cycle after the deadline, whatever the input that could
+  end the wait holds. The timeout rules let a flit valid by the deadline at
+  the head of that input hold the expiry back, and the specification does
+  not say whether a flit valid at the deadline, which the input shows in
+  the next cycle, still holds it in that cycle. When it does, a flit of
+  the node valid in the cycle after the deadline is taken by the slice and
+  refused by the model. The model also takes every flit valid before the
+  expiry cycle it predicts, while the rules refuse one that waits in an
+  input queue past the expiry. The self-test cases of waits at the
+  quarantine cycle keep the inputs quiet at the deadline, so they do not
+  pin either reading.
+* The specification bounds a threshold quarantine only by its QUARANTINE
+  record and QUAR_STATUS, within 64 cycles of the fault. It does not say
+  from which cycle the inputs refuse the node's flits, nor when its waits
+  end. The reference model takes every flit of the node in those 64 cycles
+  and ends its waits in the cycle after them, and it accepts a QUARANTINED
+  record for a flit it took. It therefore accepts a refused record beside
+  the taken outcome, and flags a slice whose quarantine ends a wait earlier
+  (see ``rand_faults_quar_owner``).
+* The reference model writes nothing of a write whose first beat was taken
+  and whose second was refused as its node's quarantine landed, as if R had
+  sent WriteDataCancel, and a WriteUniqueFull that discarded an owner's
+  data then poisons every chunk. The specification does not say whether
+  the taken beat counts as written for the chunks that R did not write.
+* When a lookup made before an owner's quarantine has its owner snoop
+  dropped unsent, the specification posts the line poisoned "as for any
+  pending snoop". It does not say whether the exception for MakeUnique and
+  MakeInvalid, which discard the owner's data, applies there too. The
+  reference model posts the line poisoned with OWNER_LOST for them as well.
 * A stashee can send its CompAck early during a pulled WriteUnique*Stash,
   while the requester's write data is still timed. A CompAck taken in the
   exact cycle the write-data wait expires delays that expiry, and the DAT
