@@ -197,12 +197,23 @@ function automatic void apb_write(bit [11:0] a, bit [31:0] wd, bit [3:0] strb);
     `MHN_REG_SNP_TIMEOUT:
     if (strb[0] || strb[1]) to_snp = clamp_to(strb_merge(to_snp, wd, strb), `MHN_TO_SNP_MAX);
     `MHN_REG_WDATA_TIMEOUT:
-    if (strb[0] || strb[1]) to_wdata = clamp_to(strb_merge(to_wdata, wd, strb), `MHN_TO_WDATA_MAX);
+    if (strb[0] || strb[1]) begin
+      int v = clamp_to(strb_merge(to_wdata, wd, strb), `MHN_TO_WDATA_MAX);
+      if (v != to_wdata) c_wdata_set = int'(cyc);
+      to_wdata = v;
+    end
     `MHN_REG_COMPACK_TIMEOUT:
-    if (strb[0] || strb[1])
-      to_compack = clamp_to(strb_merge(to_compack, wd, strb), `MHN_TO_COMPACK_MAX);
+    if (strb[0] || strb[1]) begin
+      int v = clamp_to(strb_merge(to_compack, wd, strb), `MHN_TO_COMPACK_MAX);
+      if (v != to_compack) c_compack_set = int'(cyc);
+      to_compack = v;
+    end
     `MHN_REG_PULL_TIMEOUT:
-    if (strb[0] || strb[1]) to_pull = clamp_to(strb_merge(to_pull, wd, strb), `MHN_TO_PULL_MAX);
+    if (strb[0] || strb[1]) begin
+      int v = clamp_to(strb_merge(to_pull, wd, strb), `MHN_TO_PULL_MAX);
+      if (v != to_pull) c_pull_set = int'(cyc);
+      to_pull = v;
+    end
     `MHN_REG_CREDIT_TIMEOUT:
     if (strb[0] || strb[1])
       to_credit = clamp_to(strb_merge(to_credit, wd, strb), `MHN_TO_CREDIT_MAX);

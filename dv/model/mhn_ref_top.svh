@@ -154,9 +154,12 @@
             t.timed_out = 1;
           end
         if (t.st_sent && !t.st_ans && cyc > t.c_st + to_snp) stash_lost(t, 1);
-        if (t.exp_wd && (t.dbid_sent || t.cdbid_sent) && !(t.wd_done || t.wd_cancel) && cyc > t.c_dbid + to_wdata)
+        // no wait of a timeout expires in the first cycle its new value holds
+        if (t.exp_wd && (t.dbid_sent || t.cdbid_sent) && !(t.wd_done || t.wd_cancel) && cyc > t.c_dbid + to_wdata &&
+            int'(cyc) != c_wdata_set + 1)
           wdata_timeout(t);
-        if (t.exp_ack && !t.ack_got && t.ack_armed && cyc > t.c_ack_start + (t.pull ? to_pull : to_compack))
+        if (t.exp_ack && !t.ack_got && t.ack_armed && cyc > t.c_ack_start + (t.pull ? to_pull : to_compack) &&
+            int'(cyc) != (t.pull ? c_pull_set : c_compack_set) + 1)
           ack_timeout(t);
         // a stash snoop follows its Comp at once unless no way was held
         if (t.ck == CK_STASH && t.comp_sent && !t.st_sent && !t.plain_stash && cyc > t.c_last_out + STASH_WAIT)
