@@ -85,6 +85,38 @@
       end_case();
     endtask
 
+    // WDATA_TIMEOUT is lowered to 16 long after X's first write got its
+    // DBIDResp. No write data wait expires in the first cycle the new value
+    // holds, so the wait expires in the cycle after, c_q. X's second write
+    // has its last beat valid at c_q + off: taken before c_q, refused in it.
+    task automatic quar_lowered_timeout(int off);
+      bit [47:0] b = line_addr(quar_take_line++);
+      bit [511:0] d = pattern(2901);
+      bit taken = off < 0;
+      int c_q0;
+      int c_q;
+      if (taken) begin_case($sformatf("last write beat %0d cycle before a lowered WDATA_TIMEOUT's first expiry: taken", -off));
+      else begin_case("last write beat in a lowered WDATA_TIMEOUT's first expiry cycle: refused");
+      quar_cause(NX, c_q0);
+      req(NX, 12'hC1, `MHN_OP_WRITE_NO_SNP_FULL, b, 0, 1, 6, 4'b0000, 0);
+      while (t_cyc < c_q0 - 65 + 35) tick();
+      rsp_out(NX, 12'hC1, `MHN_RSP_DBID_RESP, 0, 7'd61);
+      beat_at(c_q0 - 65 + 37, NX, 7'd61, `MHN_DAT_NON_COPY_BACK_WR_DATA, d, 0);
+      while (t_cyc < c_q0 - 65 + 39) tick();
+      apb_wr(`MHN_REG_WDATA_TIMEOUT, 16);
+      c_q = t_cyc + 1;
+      beat_at(c_q + off, NX, 7'd61, `MHN_DAT_NON_COPY_BACK_WR_DATA, d, 1);
+      quar_cause_end(NX, c_q);
+      if (taken) axw(6'd1, b, d);
+      rsp_out(NX, 12'hC1, `MHN_RSP_COMP, `MHN_ST_I, 7'd61, taken ? `MHN_ERR_OK : `MHN_ERR_NDERR);
+      if (taken) begin
+        tick(2);
+        bresp_in(6'd1);
+      end
+      quar_counts(c_q, taken ? 0 : 1);
+      end_case();
+    endtask
+
     // A's WriteNoSnpFull with beat 0 valid at c_q - 1 and beat 1 at c_q,
     // while A's CompAck wait expires: beat 0 is taken and beat 1 refused,
     // so the write ends as a write data timeout and nothing of it is
@@ -403,6 +435,8 @@
       quar_write_beat(0, 1);
       quar_split_beats();
       quar_split_beats(1);
+      quar_lowered_timeout(-1);
+      quar_lowered_timeout(0);
       quar_copyback_beat(-1);
       quar_copyback_beat(0);
       quar_copyback_beat(-1, 1);
