@@ -698,6 +698,11 @@ Weaknesses
   record for a flit it took. It therefore accepts a refused record beside
   the taken outcome, and flags a slice whose quarantine ends a wait earlier
   (see ``rand_faults_quar_owner``).
+* The timeout rules keep a write data, CompAck or pull wait from expiring
+  in the first cycle that a new value of its timeout holds. The reference
+  model applies this only when the write changes the value, because the
+  specification speaks of a new value, and a slice that holds the expiry
+  back after any write of the register would be flagged.
 * The reference model writes nothing of a write whose first beat was taken
   and whose second was refused as its node's quarantine landed, as if R had
   sent WriteDataCancel, and a WriteUniqueFull that discarded an owner's

@@ -145,7 +145,7 @@ previous version's run, not repeated separately).
 | write beats a cycle, 72 WriteUniqueFulls from six nodes, paced by the write beats owed | no well-behaved node timed out | 0.187 (144 beats in 769 cycles) at the default and at the minimum WDATA_TIMEOUT, no node timed out or quarantined; an earlier version gave 0.766, and which change lowered it has not been traced (doc/known_issues.rst) | make test (contain_write_burst) |
 | top-level tests | all pass | 186 passed, 2 failed (rand_faults_quar_owner seeds 1 and 2, listed in doc/known_issues.rst) | make test-top |
 | unit testbenches | all pass | 7 passed, 0 failed | make test-unit |
-| reference model and testbench self-tests | all pass | model 153 cases, 0 failed; testbench 7 passed, 0 failed | make model-selftest, make test-tb |
+| reference model and testbench self-tests | all pass | model 155 cases, 0 failed; testbench 7 passed, 0 failed | make model-selftest, make test-tb |
 | line and branch coverage of the shipped RTL | 90% or more each | 99.9% of lines (4,904 of 4,910) and 98.8% of branches (1,506 of 1,524) over the unit benches and the 186 passing top-level runs; lowest modules mhn_err_count (83.3% of branches), mhn_err_merge (90.0%), mhn_req_credit (92.9%), mhn_db_copy (94.4%), mhn_tracker_in (95.0%) and mhn_tracker_fault (95.8%); 79 of 80 cover points hit, and the acknowledgement-lane queue-full point excluded as unreachable (dv/coverage/exclusions.txt) | make coverage (in make ci) |
 | proofs | every proof decided | 17 passed, 0 failed: eight unbounded proofs (round-robin wait bound, FIFO order, a single owner after a unique grant, hazard chain order and entry life, REQ and protocol credit counts, read ID pool, memory read order, the acknowledgement lane's credit floor) and the data buffer line proof, each with a cover check; the longest was tracker_chain_order at 54.2 s | make formal |
 | mutants | every mutant killed, at most two waived | 24 killed, M15 and M18 proved equivalent by eqy, M05 and M17 by their proofs, M02 and M27 survived (both waived); the unmutated control passed every test of the table in 613 s; 1,647 s with 5 jobs in the run of `bash .ci/run` | make mutants |
