@@ -1126,6 +1126,15 @@
 
   function automatic void owner_lost(rm_txn t, int s, string why);
     rm_line L = get_line(t.line);
+    // MakeUnique and MakeInvalid discard the owner's data, so nothing is
+    // lost: memory holds the line again
+    if (t.r.op inside {`MHN_OP_MAKE_UNIQUE, `MHN_OP_MAKE_INVALID}) begin
+      L.val = L.ms;
+      L.vk  = L.msk;
+      L.vp  = L.msp;
+      L.newer = 0;
+      return;
+    end
     void'(entry_fault(`MHN_FC_OWNER_LOST, nt_nid[s], 1, t, why));
     // the filter keeps its owner record until a lookup or the release sweep
     lose_line(L, why);
@@ -1445,6 +1454,33 @@
     return 0;
   endfunction
 
+  // In a quarantine cycle the ports leave uncertain, the model has already
+  // ended the node's waits and follows the refused outcome for them. A flit
+  // that would have answered one of them is then refused as well, so its
+  // QUARANTINED record is owed where taking it would have changed the
+  // outcome: write data other than a non-owner's copy-back, and an owner's
+  // snoop answer other than to MakeUnique or MakeInvalid. Elsewhere both
+  // outcomes agree and either record stands.
+  function automatic bit answers_ended_wait(int s, rm_nid_t src, rm_txn_t txn, bit wdata);
+    rm_txn c[2];
+    if (txn >= `MHN_TRK_N || trk[txn] == null) return 0;
+    c[0] = trk[txn].child;
+    c[1] = trk[txn];
+    foreach (c[i]) begin
+      bit owner;
+      if (c[i] == null || c[i].c_ended != int'(cyc)) continue;
+      owner = c[i].pre_own_v && c[i].pre_own == s;
+      if (wdata && c[i].r.src == src && c[i].exp_wd && c[i].wd_timeout &&
+          (c[i].ck != CK_COMPDBID || (owner && !(c[i].r.op inside {`MHN_OP_WRITE_EVICT_FULL,
+                                                                  `MHN_OP_WRITE_EVICT_OR_EVICT}))))
+        return 1;
+      if (!wdata && s < 16 && c[i].sent[s] && c[i].lost[s] && !fwd_sent(c[i], s) && owner &&
+          !(c[i].r.op inside {`MHN_OP_MAKE_UNIQUE, `MHN_OP_MAKE_INVALID}))
+        return 1;
+    end
+    return 0;
+  endfunction
+
   // Opcodes each RSP lane carries; the single RSP link carries both sets
   function automatic bit lane_carries(int lane, bit [4:0] op);
     if (lane == IN_ACK) return op == `MHN_RSP_COMP_ACK;
@@ -1470,7 +1506,7 @@
       return;
     end
     if (quar[s] && !(r.op != `MHN_RSP_COMP_ACK && answers_open_fwd(r.txn, s))) begin
-      if (!quar_fuzzy(s)) begin
+      if (!quar_fuzzy(s) || (r.op != `MHN_RSP_COMP_ACK && answers_ended_wait(s, r.src, r.txn, 0))) begin
         in_fault(`MHN_FC_QUARANTINED, 0, r.src, r.txn, 0, "RSP from a quarantined node");
         return;
       end
@@ -1591,7 +1627,8 @@
     end
     if (quar[s] && !(d.op inside {`MHN_DAT_SNP_RESP_DATA, `MHN_DAT_SNP_RESP_DATA_PTL, `MHN_DAT_SNP_RESP_DATA_FWDED} &&
                      answers_open_fwd(d.txn, s))) begin
-      if (!quar_fuzzy(s)) begin
+      if (!quar_fuzzy(s) || answers_ended_wait(s, d.src, d.txn, d.op inside {`MHN_DAT_COPY_BACK_WR_DATA,
+                                                  `MHN_DAT_NON_COPY_BACK_WR_DATA, `MHN_DAT_WRITE_DATA_CANCEL})) begin
         in_fault(`MHN_FC_QUARANTINED, 0, d.src, d.txn, 0, "DAT from a quarantined node");
         return;
       end
