@@ -437,6 +437,9 @@ function automatic void log_pop();
   rc = log_w[3];
   log_seen++;
   repeat_n = log_w[1][31:24];
+  if (trace)
+    $display("mhn_ref %0d LOG record %s src %0h/%0d TxnID %0h opcode %0h trk %0d/%0d line %h CYCLE %0d REPEAT %0d", cyc,
+             rm_fc_name(cls), nid, srcv, txn, op, trk_i, trkv, line, rc, repeat_n);
   if (!trkv && trk_i != 0)
     fail(
         "LOG", $sformatf(
