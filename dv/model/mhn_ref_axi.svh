@@ -390,6 +390,16 @@ function automatic void match_write(rm_axw w);
       best = owed_version(L, w, full);
     end
   end
+  // A write held until its Comp may reach memory first, which shows that
+  // its beats were taken
+  if (best == null)
+    foreach (L.q[i])
+      if (L.q[i].st == TS_ACCEPT && L.q[i].wd_fuzzy && !L.q[i].comp_sent) begin
+        settle_fuzzy_wdata(L.q[i], `MHN_ERR_OK);
+        progress(L.q[i]);
+        best = owed_version(L, w, full);
+        break;
+      end
   // The line's entry in service may have taken a back-invalidation's
   // snoops as its own; the dirty data they brought is then posted.
   if (best == null)

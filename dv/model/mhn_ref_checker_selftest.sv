@@ -1306,6 +1306,63 @@ module mhn_ref_checker_selftest;
       end_case();
     endtask
 
+    // D's WriteNoSnpFull has its DBIDResp when a stray CompAck quarantines D
+    // at threshold 1, and D's beats come two and three cycles later. The
+    // quarantine lands within the log window, so the slice may take both
+    // beats (Comp OK, line written) or refuse the last one (QUARANTINED,
+    // Comp NDERR, nothing written). Mode 0 reads the refusal and its record,
+    // mode 1 the taken beats. Mode 2 writes the line after Comp NDERR, and
+    // mode 3 logs the last beat as QUARANTINED after Comp OK, which are both
+    // flagged.
+    task automatic write_beats_as_quarantine_lands(int mode);
+      bit [47:0] a = line_addr(57);
+      bit [511:0] d1 = pattern(571);
+      int c;
+      int c_beat;
+      case (mode)
+        0: begin_case("WriteNoSnpFull beats as D's quarantine lands: last beat refused, Comp NDERR");
+        1: begin_case("WriteNoSnpFull beats as D's quarantine lands: beats taken, Comp OK");
+        2: begin_case("WriteNoSnpFull beats as D's quarantine lands: Comp NDERR, line written", "MEMORY_WRITE");
+        default: begin_case("WriteNoSnpFull beats as D's quarantine lands: Comp OK, last beat logged", "LOG");
+      endcase
+      apb_wr(`MHN_REG_QUAR_THRESHOLD, 1);
+      req(ND, 12'h1, `MHN_OP_WRITE_NO_SNP_FULL, a, 0, 1, 6, 4'b0000, 0);
+      tick(2);
+      rsp_out(ND, 12'h1, `MHN_RSP_DBID_RESP, 0, 7'd6);
+      rsp_in(ND, 12'hF30, `MHN_RSP_COMP_ACK);
+      c = t_cyc - 1;
+      tick();
+      dat_in(ND, 7'd6, `MHN_DAT_NON_COPY_BACK_WR_DATA, d1);
+      c_beat = t_cyc - 1;
+      tick(3);
+      if (mode == 0 || mode == 2) rsp_out(ND, 12'h1, `MHN_RSP_COMP, `MHN_ST_I, 7'd6, `MHN_ERR_NDERR);
+      else rsp_out(ND, 12'h1, `MHN_RSP_COMP, `MHN_ST_I, 7'd6);
+      if (mode != 0) begin
+        axw(6'd0, a, d1);
+        tick(3);
+        bresp_in(6'd0);
+      end
+      tick(20);
+      apb_rd(`MHN_REG_LOG_W0, {10'd0, 7'd2, 7'd0, 1'b0, 2'd0, `MHN_FC_UNEXP_RSP});
+      apb_rd(`MHN_REG_LOG_W1, {8'd0, 1'b1, ND, 12'hF30});
+      apb_rd(`MHN_REG_LOG_W2, 0);
+      apb_rd(`MHN_REG_LOG_W3, c + 3);
+      apb_wr(`MHN_REG_LOG_POP, 0);
+      apb_rd(`MHN_REG_LOG_W0, {10'd0, 7'd0, 7'd0, 1'b0, 2'd0, `MHN_FC_QUARANTINE});
+      apb_rd(`MHN_REG_LOG_W1, {8'd0, 1'b1, ND, 12'h0});
+      apb_rd(`MHN_REG_LOG_W2, 0);
+      apb_rd(`MHN_REG_LOG_W3, c + 5);
+      apb_wr(`MHN_REG_LOG_POP, 0);
+      if (mode == 0 || mode == 3) begin
+        apb_rd(`MHN_REG_LOG_W0, {10'd0, 7'(`MHN_DAT_NON_COPY_BACK_WR_DATA), 7'd0, 1'b0, 2'd0, `MHN_FC_QUARANTINED});
+        apb_rd(`MHN_REG_LOG_W1, {8'd0, 1'b1, ND, 12'd6});
+        apb_rd(`MHN_REG_LOG_W2, 0);
+        apb_rd(`MHN_REG_LOG_W3, c_beat + 5);
+        apb_wr(`MHN_REG_LOG_POP, 0);
+      end
+      end_case();
+    endtask
+
     task automatic case_write_data_timeout();
       bit [47:0] a = line_addr(10);
       int c;
@@ -2138,6 +2195,7 @@ module mhn_ref_checker_selftest;
       pull_refused_post(0);
       pull_refused_post(1);
       case_write_data_timeout();
+      for (int mode = 0; mode < 4; mode++) write_beats_as_quarantine_lands(mode);
       case_back_invalidation();
       case_bi_before_cmo();
       case_copyback_crosses_snoop();

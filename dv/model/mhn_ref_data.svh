@@ -262,7 +262,7 @@ endfunction
 
 function automatic void apply_write(rm_txn t);
   rm_line L = get_line(t.line);
-  if (t.w_applied || !t.planned || !t.exp_wd || t.q_reject) return;
+  if (t.w_applied || !t.planned || !t.exp_wd || t.q_reject || t.wd_fuzzy) return;
   if (!(t.wd_done || t.wd_cancel)) return;
   if (!snp_settled(t, 0)) return;
   if (t.ck == CK_COMPDBID) apply_copyback(t, L);

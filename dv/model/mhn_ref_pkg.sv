@@ -856,6 +856,8 @@ package mhn_ref_pkg;
     bit                 refused;  // pull whose second lookup found the stashee quarantined
     bit                 g_alt_v;  // grant if the lookup saw those quarantines
     bit          [ 2:0] g_alt;
+    bit                 wd_fuzzy;  // last write beat taken as its node's quarantine may have landed
+    rm_fault            wd_fz_rec[$];  // QUARANTINED records its beats give when refused
     function new();
       trk = -1;
       slot = -1;

@@ -407,6 +407,8 @@
       CK_DBID_COMP: begin
         if (t.stash_slot >= 0 && !t.st_sent) served_plain(t);
         if (!t.dbid_sent) fail("ORDER", {what, " before DBIDResp"});
+        if (t.wd_fuzzy) settle_fuzzy_wdata(t, r.resperr);
+        else if (landed_before_data(t, r.resperr)) waive(t, t.slot);
         if (!(t.wd_done || t.wd_cancel)) fail("ORDER", {what, " before the slice had the write data"});
         else if (!snp_settled(t, 1)) fail("ORDER", {what, " before every snoop was answered"});
         else if (!t.w_applied) apply_write(t);
@@ -923,6 +925,7 @@
   // Fault of the RSP or DAT flit being handled
   int          cur_chan;
   bit [6:0]    cur_op;
+  rm_txn       wd_fz_txn;  // write whose beat was taken while its node's quarantine may have landed
 
   function automatic void in_fault(int fc, bit [31:0] alt, rm_nid_t nid, rm_txn_t txn, bit [6:0] op, string why);
     rm_fault f = flit_fault(fc, cur_chan, nid, txn, cur_op, why);
@@ -1510,6 +1513,46 @@
     end
   endfunction
 
+  // WRITE DATA AS A THRESHOLD QUARANTINE LANDS
+  // The landing refuses the node's later beats and ends the write's wait
+  // as a write data timeout. A write with a Comp of its own shows the
+  // outcome there, so its data is held back until that Comp. Stash writes
+  // offer the line before R's Comp and are not held.
+  function automatic bit fuzzy_wdata_ok(rm_txn t, int s);
+    return s >= 0 && t.slot == s && quar[s] && quar_fz[s] && cyc <= c_quar[s] + LOG_WINDOW &&
+        t.ck == CK_DBID_COMP && !rm_op_wu_stash(t.r.op);
+  endfunction
+
+  // Comp of such a write. NDERR says the last beat was refused, which logs
+  // it as QUARANTINED, and RespErr OK says every beat was taken, which logs
+  // none of them. An atomic whose memory read ended with DECERR answers
+  // NDERR either way, and its records stay open.
+  function automatic void settle_fuzzy_wdata(rm_txn t, bit [1:0] resperr);
+    bit refused = resperr == `MHN_ERR_NDERR;
+    bit unsure = rm_op_atomic(t.r.op) && t.mem_err && t.mem_err_code == `MHN_ERR_NDERR;
+    t.wd_fuzzy = 0;
+    if (refused && !unsure) begin
+      t.wd_done = 0;
+      t.wd_cancel = 1;
+      t.wd_timeout = 1;
+      if (t.wd_fz_rec.size() != 0) t.wd_fz_rec[$].optional = 0;
+    end else if (!unsure)
+      foreach (t.wd_fz_rec[i]) begin
+        rm_fault f = t.wd_fz_rec[i];
+        if (f.matched && !f.merged)
+          fail("LOG", $sformatf("write beat of %s logged as QUARANTINED, but its Comp says the beats were taken",
+                                tname(t)));
+        f.matched = 1;
+      end
+    t.wd_fz_rec.delete();
+  endfunction
+
+  // A Comp NDERR before the last beat: the landing ended the wait
+  function automatic bit landed_before_data(rm_txn t, bit [1:0] resperr);
+    return resperr == `MHN_ERR_NDERR && !(t.wd_done || t.wd_cancel) && t.slot >= 0 && quar[t.slot] &&
+        quar_fz[t.slot] && cyc <= c_quar[t.slot] + LOG_WINDOW && t.ck == CK_DBID_COMP && !rm_op_wu_stash(t.r.op);
+  endfunction
+
   // The faults of a flit taken just after a release end belong to that
   // release, which the flit itself may quarantine the node again after
   function automatic void edge_after(int n_before, rm_nid_t src, int unsigned c_rel);
@@ -1561,9 +1604,11 @@
     t.wdata = rm_merge(t.wdata, dv, bm);
     t.wbe = (t.wbe & ~bm) | be;
     t.wpois[d.dataid*4+:4] = d.poison;
+    if (fuzzy_wdata_ok(t, s)) wd_fz_txn = t;
     if (atomic || t.wd_beats == 2'b11) begin
       if (d.op == `MHN_DAT_WRITE_DATA_CANCEL) t.wd_cancel = 1;
       else t.wd_done = 1;
+      if (wd_fz_txn == t) t.wd_fuzzy = 1;
     end
     progress(t);
   endfunction
@@ -1602,12 +1647,18 @@
       at_edge = 1;
       lately = 1;
     end
+    wd_fz_txn = null;
     case (d.op)
       `MHN_DAT_COPY_BACK_WR_DATA, `MHN_DAT_NON_COPY_BACK_WR_DATA, `MHN_DAT_WRITE_DATA_CANCEL: in_wdata(d, s);
       `MHN_DAT_SNP_RESP_DATA, `MHN_DAT_SNP_RESP_DATA_PTL, `MHN_DAT_SNP_RESP_DATA_FWDED: in_snpdata(d, s);
       default: in_fault(`MHN_FC_UNEXP_DAT, 0, d.src, d.txn, 0, $sformatf("DAT opcode %0h from a requester", d.op));
     endcase
     if (n_before >= 0) refused_instead(n_before, d.src, d.txn, "DAT from a quarantined node", at_edge);
+    if (n_before >= 0 && wd_fz_txn != null)
+      for (int i = n_before; i < faults.size(); i++)
+        if (faults[i].nid == d.src && faults[i].fc == `MHN_FC_QUARANTINED && faults[i].optional)
+          wd_fz_txn.wd_fz_rec.push_back(faults[i]);
+    wd_fz_txn = null;
     if (lately) edge_after(n_before, d.src, c_rel_done[s]);
   endfunction
 
