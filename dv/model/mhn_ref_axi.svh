@@ -400,6 +400,24 @@ function automatic void match_write(rm_axw w);
         best = owed_version(L, w, full);
         break;
       end
+  // The entry in service may have looked the line up before its owner's
+  // quarantine landed and removed the owner record at L4 (an atomic, a
+  // WriteUnique). Its owner snoop was then dropped unsent, and this
+  // poisoned write shows that loss.
+  if (best == null && w.strb == '1 && w.p == '1)
+    foreach (L.q[i]) begin
+      rm_txn c = L.q[i];
+      int s;
+      if (c.st inside {TS_DONE, TS_RETRIED, TS_REJECT}) continue;
+      s = c.pre_own;
+      if (c.planned && !c.bi && !c.released && c.pre_own_v && quar[s] && c.tgt[s] && !c.sent[s] && !c.ans[s] &&
+          c.q_ambig[s]) begin
+        settle_lost(c, s, 0);
+        progress(c);
+        best = owed_version(L, w, full);
+      end
+      break;
+    end
   // The line's entry in service may have taken a back-invalidation's
   // snoops as its own; the dirty data they brought is then posted.
   if (best == null)
