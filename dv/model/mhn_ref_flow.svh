@@ -425,6 +425,20 @@ function automatic void start_service(rm_txn t, string what);
       if (L.q[i] == t) break;
     end
   end
+  for (bit again = 1; again;) begin
+    again = 0;
+    foreach (L.q[i]) begin
+      rm_txn h = L.q[i];
+      if (h == t) break;
+      if (!h.planned || h.released) continue;
+      landing_seen(h);
+      // a released entry leaves the queue
+      if (h.released) begin
+        again = 1;
+        break;
+      end
+    end
+  end
   foreach (L.q[i]) begin
     if (L.q[i] == t) break;
     if (L.q[i].planned || L.q[i].credited) begin
@@ -552,6 +566,17 @@ function automatic bit convert_to_bi(rm_txn t);
 endfunction
 
 // TRACKER BINDING
+// A threshold quarantine lands within the log window and ends every wait
+// on its node at once. An entry the slice treats as ended while it still
+// waits on such a node shows that the landing has come.
+function automatic void landing_seen(rm_txn h);
+  for (int s = 0; s < 32; s++)
+    if (h.st == TS_ACCEPT && h.planned && quar[s] && quar_fz[s] && cyc <= c_quar[s] + LOG_WINDOW) begin
+      waive(h, s);
+      progress(h);
+    end
+endfunction
+
 function automatic bit bind_trk(rm_txn t, int idx, string what);
   if (idx >= `MHN_TRK_N) begin
     fail("TRACKER", $sformatf(
@@ -569,6 +594,7 @@ function automatic bit bind_trk(rm_txn t, int idx, string what);
       served_plain(trk[idx]);
       progress(trk[idx]);
     end
+    if (trk[idx] != null && trk[idx] != t && trk[idx].st != TS_DONE) landing_seen(trk[idx]);
     if (trk[idx] != null && trk[idx] != t && trk[idx].st != TS_DONE) begin
       fail("TRACKER", $sformatf(
            "%s for %s uses tracker %0d, still held by %s", what, tname(t), idx, tname(trk[idx])));
