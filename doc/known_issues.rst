@@ -398,17 +398,32 @@ Failing tests and missed targets
        QUAR_THRESHOLD 1, while it owns lines. The log service of
        ``flt_mixed_1pct`` resets the node and releases it. Slot 3 injects no
        malformed message of its own. Both seeds fail with reference-model
-       errors. At seed 1 (cycle 22068) slot 3's WriteNoSnpFull gets Comp
-       with NDERR. Its write data arrives three cycles after the fault that
-       quarantines it, and a threshold quarantine may land any time within
-       the log window. When it lands first, the beats are dropped and the
-       wait ends as a write data timeout (Quarantine, Timeouts), so NDERR is
-       legal. The model takes the beats and expects RespErr 0, which is a
-       gap of the model not yet mended. At seed 2 (cycle 12343) an
-       AtomicStore of I/O node 100 looks up a line that slot 3 took unique
-       by MakeUnique as slot 3's quarantine lands, and the AXI write of the
-       line matches no version the model owes. This has not been traced to
-       the model or the RTL.
+       errors. In both, a flit of slot 3 or a lookup meets the quarantine
+       within the log window of the fault that causes it, where the slice
+       may act on either side of the landing, and the model allows only one.
+       At seed 1 (cycle 22133) a ReadOnceCleanInvalid of I/O node 100 has
+       sent SnpCleanInvalid to slot 3, the owner. Slot 3's SnpResp is valid
+       at the port one cycle before the quarantine takes effect, and the
+       slice logs it as QUARANTINED, counts the snoop as lost and posts the
+       line poisoned with OWNER_LOST (Quarantine). The model takes the
+       answer and owes no poisoned line. At seed 2 (cycle 34211) a
+       StashOnceSepUnique that arrived before slot 3's quarantine sends its
+       stash snoop to slot 3. Its Comp and the snoop leave three and four
+       cycles after the fault, so its lookup may have come before the
+       landing, when slot 3 was a usable target. The model plans it as a
+       request with no usable target. Both are gaps of the model, not yet
+       mended.
+
+       The earlier stops at seed 1 (cycle 22068) and seed 2 (cycle 12343)
+       were gaps of the model as well, and are mended. At seed 1
+       the threshold quarantine took effect five cycles after its fault. Of
+       slot 3's two WriteNoSnpFull beats, the slice took the first and
+       refused the second (QUARANTINED), ended the wait as a write data
+       timeout with NDERR and wrote nothing, as the Quarantine section
+       gives. At seed 2 the AtomicStore's lookup found slot 3 as a
+       quarantined owner, posted the line with every chunk poisoned
+       (OWNER_LOST) and answered Comp DERR, since its target chunk was
+       poisoned (Poison).
    * - message model
      - The message model is checked exhaustively at three requesters and
        one line, family by family. At two lines no family finishes within
@@ -1336,6 +1351,20 @@ Weaknesses
   forwarding snoop to a node the model held for a sharer) are not traced.
   ``reset_one_cycle_sweep`` quarantines a node that holds no line, so only
   ``reset_release_sweep`` puts a reset on the hand-off of owned lines.
+* The reference model knows a threshold quarantine only as a window of 64
+  cycles after its fault, and the slice may act on either side of the
+  landing for a flit or lookup in that window. The model holds both sides
+  in a few places only. A write with a Comp of its own (WriteNoSnp*,
+  WriteUnique*, AtomicStore) whose last beat comes in the window is held
+  until that Comp, which shows whether the beat was taken. Copy-backs,
+  atomics answered with CompData and WriteUnique*Stash are not held, so a
+  beat of theirs that the slice refuses is reported. A WriteUniquePtl held
+  this way whose snoop data reaches memory before its Comp is taken as
+  having had its beats. A QUARANTINED record that took such a beat as a
+  REPEAT is not checked again once the beats are shown taken. An owner's
+  snoop answer in the window, and a stash target quarantined in the window
+  after the request, are taken one way only (see
+  ``rand_faults_quar_owner``).
 * The golden memory of the testbench keeps one poison flag per version of
   a line. A write, an atomic or a MakeInvalid over a line that may hold
   poison leaves poison legal in the whole line when any chunk is not
