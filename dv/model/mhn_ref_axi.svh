@@ -399,6 +399,34 @@ function automatic void match_write(rm_axw w);
       best = owed_version(L, w, full);
     end
   end
+  // A write held until its Comp may reach memory first, which shows that
+  // its beats were taken
+  if (best == null)
+    foreach (L.q[i])
+      if (L.q[i].st == TS_ACCEPT && L.q[i].wd_fuzzy && !L.q[i].comp_sent) begin
+        settle_fuzzy_wdata(L.q[i], `MHN_ERR_OK);
+        progress(L.q[i]);
+        best = owed_version(L, w, full);
+        break;
+      end
+  // The entry in service may have looked the line up before its owner's
+  // quarantine landed and removed the owner record at L4 (an atomic, a
+  // WriteUnique). Its owner snoop was then dropped unsent, and this
+  // poisoned write shows that loss.
+  if (best == null && w.strb == '1 && w.p == '1)
+    foreach (L.q[i]) begin
+      rm_txn c = L.q[i];
+      int s;
+      if (c.st inside {TS_DONE, TS_RETRIED, TS_REJECT}) continue;
+      s = c.pre_own;
+      if (c.planned && !c.bi && !c.released && c.pre_own_v && quar[s] && c.tgt[s] && !c.sent[s] && !c.ans[s] &&
+          c.q_ambig[s]) begin
+        settle_lost(c, s, 0);
+        progress(c);
+        best = owed_version(L, w, full);
+      end
+      break;
+    end
   // The line's entry in service may have taken a back-invalidation's
   // snoops as its own; the dirty data they brought is then posted.
   if (best == null)

@@ -857,6 +857,8 @@ package mhn_ref_pkg;
     bit                 g_alt_v;  // grant if the lookup saw those quarantines
     bit          [ 2:0] g_alt;
     int                 c_ended;  // a write data or snoop wait last ended without its answer
+    bit                 wd_fuzzy;  // last write beat taken as its node's quarantine may have landed
+    rm_fault            wd_fz_rec[$];  // QUARANTINED records its beats give when refused
     function new();
       trk = -1;
       slot = -1;
