@@ -937,6 +937,44 @@ module tb_tracker;
     db_din_valid = 1'b0;
   endtask
 
+  // A beat or CompAck shown in the first cycle the quarantine view holds its
+  // node, the cycle after the expiry cycle. Notes whether the entry's
+  // quarantined wait end is raised in that cycle.
+  logic quar_with_beat;
+  task automatic wdata_quarantined(input int trk, input int slot, input logic [3:0] op,
+                                   input logic [2:0] resp, input int beat,
+                                   input logic [31:0] be = 32'h0);
+    @(negedge clk);
+    db_din_flit = '0;
+    db_din_flit[`MHN_DAT_BE] = be;
+    db_din_flit[`MHN_DAT_OPCODE] = op;
+    db_din_flit[`MHN_DAT_SRC] = nid_of(slot);
+    db_din_flit[`MHN_DAT_TXN] = 12'(trk);
+    db_din_flit[`MHN_DAT_RESP] = resp;
+    db_din_flit[`MHN_DAT_DATAID] = beat[0];
+    db_din_valid = 1'b1;
+    er_quarantined[slot] = 1'b1;
+    #1 took = trk_din_take;
+    quar_with_beat = u_tracker.u_in.quarantine_wait_end[trk];
+    @(negedge clk);
+    db_din_valid = 1'b0;
+  endtask
+
+  task automatic compack_quarantined(input int trk, input int slot);
+    @(negedge clk);
+    ack_rin_flit = '0;
+    ack_rin_flit[`MHN_RSP_OPCODE] = `MHN_RSP_COMP_ACK;
+    ack_rin_flit[`MHN_RSP_SRC] = nid_of(slot);
+    ack_rin_flit[`MHN_RSP_TGT] = HOME;
+    ack_rin_flit[`MHN_RSP_TXN] = 12'(trk);
+    ack_rin_valid = 1'b1;
+    er_quarantined[slot] = 1'b1;
+    #1 ack_took = trk_rin_take;
+    quar_with_beat = u_tracker.u_in.quarantine_wait_end[trk];
+    @(negedge clk);
+    ack_rin_valid = 1'b0;
+  endtask
+
   // ALU MODEL OF THE POISON CHECK
   // Answers every check chk_lat cycles later; the target chunk is poisoned
   // when chk_poison is set.
@@ -3329,6 +3367,151 @@ module tb_tracker;
     idle(8);
     check(mw_q.size() == 1 && mw_q[0].trk == t0, "UC data of the owner written");
     check(flt_find(`MHN_FC_DIRTY_CLAIM) < 0, "no fault for the owner");
+
+    // 45. Flits shown in the first cycle the quarantine view holds their
+    // node. That cycle follows the expiry cycle, so the write beat, the
+    // cancel, the atomic's operand and the CompAck are refused, and the
+    // quarantine ends the wait: the write is cancelled with NDERR, the
+    // owner's copy-back is taken as Resp I and posted poisoned, the atomic
+    // gets NDERR, the CompAck counts as received. A beat shown a cycle
+    // earlier, in the expiry cycle, is taken.
+    $display("test 45: flits shown as their node's quarantine begins");
+    clear_qs();
+    req(`MHN_OP_WRITE_NO_SNP_FULL, line(45), 20, 12'h451, 0);
+    t0 = last_trk;
+    idle(8);
+    check(rsp_find(`MHN_RSP_DBID_RESP, 12'h451) >= 0, "45a DBIDResp");
+    wdata(t0, 20, `MHN_DAT_NON_COPY_BACK_WR_DATA, `MHN_ST_I, 1, 32'hffff_ffff);
+    check(took, "45a first beat taken before the quarantine");
+    wdata_quarantined(t0, 20, `MHN_DAT_NON_COPY_BACK_WR_DATA, `MHN_ST_I, 0, 32'hffff_ffff);
+    check(!took && quar_with_beat, "45a last beat refused as the quarantine ends the wait");
+    idle(8);
+    check(mw_q.size() == 0, "45a nothing written");
+    k = rsp_find(`MHN_RSP_COMP, 12'h451);
+    check(k >= 0 && rsp_q[k][`MHN_RSP_RESPERR] == `MHN_ERR_NDERR, "45a Comp NDERR");
+    check(flt_q.size() == 0, "45a no timeout record");
+    idle(3);
+    check(entry_free(t0), "45a retired");
+    er_quarantined[20] = 1'b0;
+
+    clear_qs();
+    sf_tab[line(46)] = '{16'h0040, 1'b1, 4'd6};
+    req(`MHN_OP_WRITE_BACK_FULL, line(46), 6, 12'h452, 0);
+    t0 = last_trk;
+    idle(8);
+    check(rsp_find(`MHN_RSP_COMP_DBID_RESP, 12'h452) >= 0, "45b CompDBIDResp");
+    wdata(t0, 6, `MHN_DAT_COPY_BACK_WR_DATA, `MHN_ST_UC_PD, 1, 32'hffff_ffff);
+    wdata_quarantined(t0, 6, `MHN_DAT_COPY_BACK_WR_DATA, `MHN_ST_UC_PD, 0, 32'hffff_ffff);
+    check(!took && quar_with_beat, "45b last copy-back beat refused as the quarantine ends the wait");
+    idle(16);
+    check(mw_q.size() == 1 && mw_q[0].trk == t0 && mw_q[0].pz, "45b line written once, with every poison bit");
+    k = flt_find(`MHN_FC_OWNER_LOST);
+    check(k >= 0 && flt_q[k][`MHN_FLT_NID] == nid_of(6), "45b OWNER_LOST names the owner");
+    idle(3);
+    check(entry_free(t0), "45b retired");
+    er_quarantined[6] = 1'b0;
+
+    clear_qs();
+    req(`MHN_OP_WRITE_NO_SNP_PTL, line(47), 21, 12'h453, 0);
+    t0 = last_trk;
+    idle(8);
+    wdata(t0, 21, `MHN_DAT_WRITE_DATA_CANCEL, `MHN_ST_I, 0);
+    wdata_quarantined(t0, 21, `MHN_DAT_WRITE_DATA_CANCEL, `MHN_ST_I, 1);
+    check(!took && quar_with_beat, "45c last WriteDataCancel beat refused as the quarantine ends the wait");
+    idle(8);
+    check(mw_q.size() == 0, "45c nothing written");
+    k = rsp_find(`MHN_RSP_COMP, 12'h453);
+    check(k >= 0 && rsp_q[k][`MHN_RSP_RESPERR] == `MHN_ERR_NDERR, "45c Comp NDERR");
+    idle(3);
+    check(entry_free(t0), "45c retired");
+    er_quarantined[21] = 1'b0;
+
+    // atomic operand
+    clear_qs();
+    at_slot_avail = 1'b1;
+    req(`MHN_OP_ATOMIC_LOAD, line(49), 21, 12'h455, 0, 0, -1, 8'h0, 6'h10, 3'd3);
+    t0 = last_trk;
+    idle(6);
+    wait_dbid(12'h455, 8);
+    check(rsp_find(`MHN_RSP_DBID_RESP, 12'h455) >= 0, "45d DBIDResp");
+    wdata_quarantined(t0, 21, `MHN_DAT_NON_COPY_BACK_WR_DATA, `MHN_ST_I, 0, 32'h0000_00ff);
+    check(!took && quar_with_beat, "45d operand refused as the quarantine ends the wait");
+    idle(30);
+    check(ds_q.size() == 1 && ds_q[0].trk == t0 && ds_q[0].err == `MHN_ERR_NDERR,
+          "45d CompData NDERR with the old line");
+    if (atx_q.size() == 1) alu_done(t0, 0);
+    idle(8);
+    check(mw_q.size() == 0, "45d operation not performed");
+    idle(6);
+    check(entry_free(t0), "45d retired");
+    at_slot_avail = 1'b0;
+    er_quarantined[21] = 1'b0;
+
+    // last beat shown in the expiry cycle, a cycle before the view
+    clear_qs();
+    sf_tab[line(50)] = '{16'h0040, 1'b1, 4'd6};
+    req(`MHN_OP_WRITE_BACK_FULL, line(50), 6, 12'h456, 0);
+    t0 = last_trk;
+    idle(8);
+    wdata(t0, 6, `MHN_DAT_COPY_BACK_WR_DATA, `MHN_ST_UC_PD, 0, 32'hffff_ffff);
+    wdata(t0, 6, `MHN_DAT_COPY_BACK_WR_DATA, `MHN_ST_UC_PD, 1, 32'hffff_ffff);
+    check(took, "45e last beat taken in the expiry cycle");
+    er_quarantined[6] = 1'b1;
+    idle(16);
+    check(mw_q.size() == 1 && mw_q[0].trk == t0 && !mw_q[0].pz, "45e R's line written once, unpoisoned");
+    check(flt_find(`MHN_FC_OWNER_LOST) < 0, "45e no OWNER_LOST");
+    idle(3);
+    check(entry_free(t0), "45e retired");
+    er_quarantined[6] = 1'b0;
+
+    // first beat taken in the expiry cycle, the last refused later
+    clear_qs();
+    sf_tab[line(51)] = '{16'h0040, 1'b1, 4'd6};
+    req(`MHN_OP_WRITE_BACK_FULL, line(51), 6, 12'h457, 0);
+    t0 = last_trk;
+    idle(8);
+    wdata(t0, 6, `MHN_DAT_COPY_BACK_WR_DATA, `MHN_ST_UC_PD, 0, 32'hffff_ffff);
+    check(took, "45f first beat taken in the expiry cycle");
+    er_quarantined[6] = 1'b1;
+    wdata(t0, 6, `MHN_DAT_COPY_BACK_WR_DATA, `MHN_ST_UC_PD, 1, 32'hffff_ffff);
+    check(!took, "45f last beat refused");
+    idle(16);
+    check(mw_q.size() == 1 && mw_q[0].trk == t0 && mw_q[0].pz, "45f line posted with every poison bit");
+    k = flt_find(`MHN_FC_OWNER_LOST);
+    check(k >= 0 && flt_q[k][`MHN_FLT_NID] == nid_of(6), "45f OWNER_LOST names the owner");
+    idle(3);
+    check(entry_free(t0), "45f retired");
+    er_quarantined[6] = 1'b0;
+
+    clear_qs();
+    req(`MHN_OP_READ_SHARED, line(52), 4, 12'h458, 1);
+    t0 = last_trk;
+    idle(6);
+    data_out(t0);
+    compack_quarantined(t0, 4);
+    check(!ack_took && quar_with_beat, "45g CompAck in the quarantine cycle refused");
+    idle(6);
+    check(entry_free(t0), "45g CompAck wait ended as received");
+    k = flt_find(`MHN_FC_QUARANTINED);
+    check(k >= 0 && flt_q[k][`MHN_FLT_NID] == nid_of(4), "45g CompAck logged as QUARANTINED");
+    check(flt_find(`MHN_FC_COMPACK_TIMEOUT) < 0, "45g no CompAck timeout");
+    er_quarantined[4] = 1'b0;
+
+    clear_qs();
+    req(`MHN_OP_STASH_ONCE_SEP_SHARED, line(53), 20, 12'h459, 0, 0, 4, 8'h45);
+    t0 = last_trk;
+    idle(8);
+    snoop_done(t0, 0, 0, 0, 1, 12'h3c9);
+    idle(8);
+    check(mr_q.size() == 1 && mr_q[0].tgt == nid_of(4) && mr_q[0].ct, "45h CompData to the stashee");
+    data_out(t0);
+    compack_quarantined(t0, 4);
+    check(!ack_took && quar_with_beat, "45h stashee's CompAck in the quarantine cycle refused");
+    idle(6);
+    check(rsp_find(`MHN_RSP_STASH_DONE, 12'h459) >= 0, "45h StashDone sent");
+    check(flt_find(`MHN_FC_PULL_TIMEOUT) < 0, "45h no pull timeout");
+    check(entry_free(t0), "45h pull wait ended as received");
+    er_quarantined[4] = 1'b0;
 
     // 37. Random traffic on four lines with self-driving requester models
     $display("test 37: random traffic");
