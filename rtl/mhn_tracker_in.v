@@ -181,9 +181,22 @@ module mhn_tracker_in (
   wire write_data_opcode_ok = copy_back_reg[write_data_index] ?
       (write_data_opcode == `MHN_DAT_COPY_BACK_WR_DATA) :
       ((write_data_opcode == `MHN_DAT_NON_COPY_BACK_WR_DATA) | (write_data_cancel & cancel_allowed_reg[write_data_index]));
+  // A beat shown once the quarantine view holds its node came after the
+  // expiry cycle, so it is refused as the CompAck is, and the data buffer
+  // logs it as QUARANTINED. Otherwise a last beat shown in the first cycle
+  // of the view would complete the write that the quarantine cancels.
+  reg [`MHN_SLOT_N-1:0] write_data_source_slot;
+  always @(*) begin : comb_data_source
+    integer s;
+    for (s = 0; s < `MHN_SLOT_N; s = s + 1) begin
+      write_data_source_slot[s] = er_node_valid[s] &
+          (er_node_nid[s*`MHN_NID_W+:`MHN_NID_W] == db_din_flit[`MHN_DAT_SRC]);
+    end
+  end
+  wire write_data_source_quarantined = |(write_data_source_slot & quarantined);
   wire write_data_atomic = is_atomic_reg[write_data_index];
   wire write_data_atomic_ok = (write_data_beat == write_data_record_atomic_beat);
-  assign write_data_take = db_din_valid & write_data_opcode_ok &
+  assign write_data_take = db_din_valid & write_data_opcode_ok & ~write_data_source_quarantined &
       (write_data_txn[`MHN_TXN_W-1:TW] == {(`MHN_TXN_W - TW) {1'b0}}) & valid_reg[write_data_index] &
       write_data_expected_reg[write_data_index] & ~response_queued_reg[write_data_index] & ~atomic_slot_wanted_reg[write_data_index] & (~write_data_atomic | write_data_atomic_ok) &
       ~|(write_beats_of[write_data_index] & write_data_beat_bit) & (db_din_flit[`MHN_DAT_SRC] == write_data_record_nid);
