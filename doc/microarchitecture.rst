@@ -362,6 +362,13 @@ all entries but the one the CompAck lane names, and gates that entry's
 expiry with the CompAck take last, because the take is the deepest input of
 the hold.
 
+The write data input refuses every beat whose source is in the quarantine
+view, as the CompAck input does. A beat of another wait of the node, held
+back by the snoop engine's expiry or shown in the first cycle of a
+quarantine, is then logged as QUARANTINED, and the quarantine alone ends
+that wait. A take in that cycle would otherwise complete a write that the
+quarantine cancels in the same cycle.
+
 The expiry compare is made a cycle ahead, so the hold is a select and an
 OR of 128 flops. Each entry keeps three flags, each the compare of its next
 timer value with the next cycle's deadline for one head the queue can show
