@@ -112,6 +112,11 @@ Failing tests and missed targets
        ``make synth-unit UNIT=mhn_tracker_in UNIT_ABC=quick`` meets with
        78.6 ps on ``late_ack_convert`` (from ``ack_rin_wait``), 125.5 ps on
        ``trk_din_hold`` and 321.9 ps on the CompAck take (64,094 cells).
+       With the write data input's check of the quarantine view it meets
+       with 14.3 ps on the same ``late_ack_convert`` path, 126.6 ps on
+       ``write_data_write`` and 130.6 ps on ``trk_din_hold`` (64,702
+       cells). The new source compare is not on the ``late_ack_convert``
+       path, and why that slack fell has not been traced.
        ``make synth-unit UNIT=mhn_tracker_phase UNIT_ABC=quick`` meets with
        270.0 ps (``er_node_nid`` to ``forward_answer_fwded``) and 317.4 ps
        on ``compack_in_phase`` (8,750 cells), and ``make synth-unit
