@@ -562,6 +562,14 @@
         else begin
           if (!t.comp_sent) fail("ORDER", $sformatf("StashDone before Comp for %s", tname(t)));
           if (t.stash_slot >= 0 && !t.st_sent) served_plain(t);
+          // A threshold quarantine of the stashee lands within the log
+          // window and ends the pull's CompAck wait, so a StashDone while
+          // only that CompAck is missing shows the wait has ended.
+          if (t.child != null && t.child.pull && t.child.st == TS_ACCEPT && t.child.cd_done && t.child.exp_ack &&
+              !t.child.ack_got && quar_fuzzy(t.child.slot) && quar_fz[t.child.slot]) begin
+            waive(t.child, t.child.slot);
+            progress(t.child);
+          end
           if (!stash_settled(t)) fail("ORDER", $sformatf("StashDone for %s before the stash ended", tname(t)));
           if (r.grp != t.r.grp)
             fail("FIELD", $sformatf("StashDone for %s carries group %0h, expected %0h", tname(t), r.grp, t.r.grp));
