@@ -409,6 +409,29 @@ Failing tests and missed targets
        by MakeUnique as slot 3's quarantine lands, and the AXI write of the
        line matches no version the model owes. This has not been traced to
        the model or the RTL.
+   * - ``quar_take_atomic``
+     - Slot 2's atomic waits for its operand while a snoop timeout
+       quarantines the node in a known expiry cycle E, and the operand beat
+       is placed from E - 4 to E + 4. For every atomic opcode, a beat valid
+       in E is neither logged nor counted as QUARANTINED (CLASS_COUNT stays
+       0), yet the atomic is not performed and is answered NDERR, which is
+       the outcome of a refused operand. The beats from E + 1 on are logged
+       and those up to E - 1 are taken, as the Timeouts rules require.
+   * - ``quar_take_threshold``
+     - The same flits are placed around a threshold fault of their node at
+       QUAR_THRESHOLD 1, whose landing the ports do not show, so each
+       verdict is taken from the log. The operand of an AtomicLoad five
+       cycles after the fault is not logged QUARANTINED, yet the atomic is
+       answered NDERR and writes nothing, the pair that the previous row
+       shows. The operand from six cycles on, and the owner's SnpRespData
+       from four cycles after a fault on the acknowledgement lane, are
+       logged QUARANTINED with the refusal outcome
+       (NDERR and nothing written, or the line written poisoned with
+       OWNER_LOST). The reference model rejects those outcomes, because in
+       the landing window it takes a DAT beat as received and allows only
+       the QUARANTINED record in place of the beat's own faults. This is
+       the model gap named for ``rand_faults_quar_owner`` and is not
+       mended.
    * - message model
      - The message model is checked exhaustively at three requesters and
        one line, family by family. At two lines no family finishes within
@@ -1336,6 +1359,17 @@ Weaknesses
   forwarding snoop to a node the model held for a sharer) are not traced.
   ``reset_one_cycle_sweep`` quarantines a node that holds no line, so only
   ``reset_release_sweep`` puts a reset on the hand-off of owned lines.
+* The ``quar_take_`` tests quarantine one node at a time in a quiet slice,
+  so no expiry is held back and no input queue holds a flit. They assume,
+  as ``quar_expiry_view`` does, that an idle input shows a flit in the
+  cycle after it is valid. When a threshold fault or a write data timeout
+  quarantines the node, the verdict on each flit is read from the log, so
+  a slice that logged nothing and always applied the received outcome
+  would pass those rounds. Only the snoop timeout rounds, whose verdicts
+  follow from the port cycles, would catch it. For a CompAck or a pull's
+  CompAck the two outcomes differ only in the QUARANTINED record and the
+  absent COMPACK_TIMEOUT or PULL_TIMEOUT, and the tests check that a later
+  request of the line is served, not how soon.
 * The golden memory of the testbench keeps one poison flag per version of
   a line. A write, an atomic or a MakeInvalid over a line that may hold
   poison leaves poison legal in the whole line when any chunk is not
