@@ -60,11 +60,11 @@ endtask
 
 // OTHER CAUSES
 // With QUAR_THRESHOLD 1, a SnpResp to no snoop from the node, valid in
-// cycle F, is UNEXP_RSP and quarantines it. It goes on the acknowledgement
-// lane as a CompAck of no transaction when the round holds the
-// snoop-response lane. A write data timeout of a
-// WriteNoSnpFull whose data never comes quarantines it in cycle
-// w + WDATA_TIMEOUT + 1 or later, w being the port cycle of its DBIDResp.
+// cycle F, is UNEXP_RSP and quarantines it. The snoop answer rounds, which
+// hold the snoop-response lane, send a CompAck of no transaction on the
+// acknowledgement lane instead. A write data timeout of a WriteNoSnpFull
+// whose data never comes quarantines the node in cycle w + WDATA_TIMEOUT + 1
+// or later, w being the port cycle of its DBIDResp.
 // The ports show neither quarantine cycle exactly, so for these causes the
 // rounds take the verdict on each flit from the log and check that the
 // outcome matches it, and a sweep checks that a flit is never taken after
