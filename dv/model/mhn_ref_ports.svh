@@ -1134,6 +1134,14 @@
 
   function automatic void owner_lost(rm_txn t, int s, string why);
     rm_line L = get_line(t.line);
+    // MakeUnique and MakeInvalid discard the owner's data, so its loss
+    // posts nothing and logs no OWNER_LOST
+    if (t.r.op inside {`MHN_OP_MAKE_UNIQUE, `MHN_OP_MAKE_INVALID}) begin
+      L.val = L.ms;
+      L.vk  = L.msk;
+      L.vp  = L.msp;
+      return;
+    end
     void'(entry_fault(`MHN_FC_OWNER_LOST, nt_nid[s], 1, t, why));
     // the filter keeps its owner record until a lookup or the release sweep
     lose_line(L, why);
