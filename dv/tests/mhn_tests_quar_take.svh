@@ -561,8 +561,9 @@ endtask
 //    sent to slot 3. A refused beat leaves the answer incomplete, so the
 //    snoop counts as Resp I without data, with the outcome above.
 //  * SnpResp I from untrusted owner slot 4 in UD to the SnpMakeInvalid of a
-//    MakeUnique, which discards the owner's data. Either way nothing is
-//    written and no OWNER_LOST is logged.
+//    MakeUnique of slot 3 or a MakeInvalid of I/O slot 16, which discard
+//    the owner's data. Either way nothing is written and no OWNER_LOST is
+//    logged.
 //  * SnpRespFwded I/SC and SnpRespDataFwded I_PD/SC from trusted owner
 //    slot 2 (SnpSharedFwd of a ReadShared). The forwarding snoop stays open,
 //    so its answer is taken in every cycle and is never QUARANTINED, and
@@ -572,8 +573,9 @@ typedef enum int {
   TAKE_OWNER_RESP = 1,
   TAKE_DATA = 2,
   TAKE_MAKE_UNIQUE = 3,
-  TAKE_FWDED = 4,
-  TAKE_DATA_FWDED = 5
+  TAKE_MAKE_INVALID = 4,
+  TAKE_FWDED = 5,
+  TAKE_DATA_FWDED = 6
 } take_ans_e;
 
 function string take_ans_name(take_ans_e k);
@@ -581,7 +583,8 @@ function string take_ans_name(take_ans_e k);
     TAKE_RESP: return "sharer SnpResp I";
     TAKE_OWNER_RESP: return "owner SnpResp I";
     TAKE_DATA: return "owner SnpRespData I_PD";
-    TAKE_MAKE_UNIQUE: return "owner SnpResp I to SnpMakeInvalid";
+    TAKE_MAKE_UNIQUE: return "owner SnpResp I to the SnpMakeInvalid of MakeUnique";
+    TAKE_MAKE_INVALID: return "owner SnpResp I to the SnpMakeInvalid of MakeInvalid";
     TAKE_FWDED: return "owner SnpRespFwded I/SC";
     default: return "owner SnpRespDataFwded I_PD/SC";
   endcase
@@ -601,7 +604,9 @@ task snoop_round(take_ans_e kind, int d);
       (fwd ? `MHN_RSP_SNP_RESP_FWDED : `MHN_RSP_SNP_RESP);
   int refused = (fwd || d < 0) ? 0 : (data && d == 0) ? 1 : flits;
   bit [6:0] op = kind == TAKE_RESP ? `MHN_OP_READ_UNIQUE : kind == TAKE_MAKE_UNIQUE ? `MHN_OP_MAKE_UNIQUE :
-      `MHN_OP_READ_SHARED;
+      kind == TAKE_MAKE_INVALID ? `MHN_OP_MAKE_INVALID : `MHN_OP_READ_SHARED;
+  bit dataless = kind == TAKE_MAKE_UNIQUE || kind == TAKE_MAKE_INVALID;
+  int r_slot = kind == TAKE_MAKE_INVALID ? 16 : 3;
   string what = $sformatf("%s at E%s, %s", take_ans_name(kind), offset_name(d), cause_name(take_cause));
   bit lost;
   mhn_axi_wr_rec w;
@@ -656,7 +661,7 @@ task snoop_round(take_ans_e kind, int d);
     end
   end
   env.icn.hold_home[link] = 1;
-  t = env.agents[3].issue(op, pa_of(l));
+  t = env.agents[r_slot].issue(op, pa_of(l));
   wait_snoop(n, l, mark, s, i, 100);
   n_wait = 0;
   while (env.icn.home_q[link].size() < flits && n_wait < 100) begin
@@ -689,15 +694,15 @@ task snoop_round(take_ans_e kind, int d);
   end
   lost = owner_lost && refused != 0;
 
-  // what slot 3 gets
-  if (kind == TAKE_MAKE_UNIQUE)
-    check(t.done && t.got_comp && t.comp_err == `MHN_ERR_OK, $sformatf("%s: slot 3 gets Comp UC", what));
+  // what the requester gets
+  if (dataless)
+    check(t.done && t.got_comp && t.comp_err == `MHN_ERR_OK, $sformatf("%s: the requester gets Comp OK", what));
   else check(t.done && !t.rejected && t.rresperr == `MHN_ERR_OK, $sformatf("%s: slot 3's read completes", what));
   if (fwd) check(t.rsrc == n && t.rresp == `MHN_ST_SC && t.rdata == v && t.rpoison == 0,
                  $sformatf("%s: slot 3 has the owner's CompData SC", what));
   else if (lost) check(t.rsrc == cfg.home_nid && t.rpoison == 8'hFF,
                        $sformatf("%s: refused, so slot 3 gets the line poisoned (poison %02h)", what, t.rpoison));
-  else if (kind != TAKE_MAKE_UNIQUE)
+  else if (!dataless)
     check(t.rsrc == cfg.home_nid && t.rdata == v && t.rpoison == 0,
           $sformatf("%s: slot 3 gets the %s line unpoisoned (poison %02h)", what, data ? "owner's" : "memory",
                     t.rpoison));
