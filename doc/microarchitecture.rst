@@ -364,8 +364,8 @@ the hold.
 
 The write data input refuses every beat whose source is in the quarantine
 view, as the CompAck input does. A beat of another wait of the node, held
-back by the snoop engine's expiry or shown in the first cycle of a
-quarantine, is then logged as QUARANTINED, and the quarantine alone ends
+back by a write data expiry or shown in the first cycle of a quarantine, is
+then logged as QUARANTINED, and the quarantine alone ends
 that wait. A take in that cycle would otherwise complete a write that the
 quarantine cancels in the same cycle.
 
@@ -1029,9 +1029,10 @@ then timed out, so its answer finds the node quarantined.
 Snoop data reaches the engine from the DAT input queue in the data buffer.
 ``db_din_head`` says the queue holds a flit, and ``db_din_age`` (the cycles
 since the head was valid at the port) gives back the head's port cycle. The engine raises
-``se_din_hold`` while the head arrived after the oldest entry's deadline and
-that entry has not been settled, and the data buffer then does not show the
-head. The timer keeps the age of its head entry in a flop, computed for both
+``se_din_hold`` while the head is a snoop answer that arrived after the
+oldest entry's deadline and that entry has not been settled, and the data
+buffer then does not show the head. Write data at the head is not held, so
+a beat valid before the expiry cycle is shown in that cycle and taken. The timer keeps the age of its head entry in a flop, computed for both
 head candidates before the pop is known, so the hold is one subtract (the
 head's age less the beat's) and a compare after the flops. An expired snoop is settled once the queue is empty or its head
 arrived after the deadline, since the queue keeps arrival order. A beat that
