@@ -1678,8 +1678,12 @@
       in_fault(`MHN_FC_QUARANTINED, 0, d.src, d.txn, 0, "late beat of a snoop answer");
       return;
     end
+    // write data of a node whose snoop expiry a DAT flit at the deadline
+    // held back is still taken (see snoop_quarantine)
     if (quar[s] && !(d.op inside {`MHN_DAT_SNP_RESP_DATA, `MHN_DAT_SNP_RESP_DATA_PTL, `MHN_DAT_SNP_RESP_DATA_FWDED} &&
-                     answers_open_fwd(d.txn, s))) begin
+                     answers_open_fwd(d.txn, s)) &&
+        !(d.op inside {`MHN_DAT_COPY_BACK_WR_DATA, `MHN_DAT_NON_COPY_BACK_WR_DATA, `MHN_DAT_WRITE_DATA_CANCEL} &&
+          c_snp_dat_held[s] == int'(cyc))) begin
       if (!quar_fuzzy(s) || answers_ended_wait(s, d.src, d.txn, d.op inside {`MHN_DAT_COPY_BACK_WR_DATA,
                                                   `MHN_DAT_NON_COPY_BACK_WR_DATA, `MHN_DAT_WRITE_DATA_CANCEL})) begin
         in_fault(`MHN_FC_QUARANTINED, 0, d.src, d.txn, 0, "DAT from a quarantined node");

@@ -345,12 +345,11 @@
       end_case();
     endtask
 
-    // C's snoop expires with a DAT beat of B valid at the deadline, which may
-    // hold the expiry back, so the quarantine cycle c_q is uncertain. C's
-    // last WriteNoSnpFull beat valid in c_q finds its wait already ended by
-    // the model, which follows the refused outcome: Comp NDERR, nothing
-    // written, and the beat logged as QUARANTINED. With logged clear the
-    // played slice logs no record for it.
+    // C's snoop expires with a DAT beat of B valid at the deadline, which is
+    // at the DAT head in the cycle after and holds the expiry back a cycle.
+    // C's last WriteNoSnpFull beat valid in that cycle is shown in the
+    // expiry cycle and taken: Comp OK, C's line written, no QUARANTINED
+    // record. With logged set the played slice logs the beat as QUARANTINED.
     task automatic quar_uncertain_write_beat(bit logged);
       bit [47:0] a = line_addr(quar_take_line++);
       bit [47:0] b = line_addr(quar_take_line++);
@@ -358,8 +357,8 @@
       bit [511:0] d = pattern(2601);
       int c_snp;
       int c_q;
-      if (logged) begin_case("last write beat in an uncertain snoop expiry cycle: refused, QUARANTINED");
-      else begin_case("last write beat in an uncertain snoop expiry cycle with no record", "COUNTER");
+      if (logged) begin_case("last write beat after a DAT beat at the snoop deadline logged QUARANTINED", "COUNTER");
+      else begin_case("last write beat after a DAT beat at the snoop deadline: taken");
       read_miss(NC, 12'h1, `MHN_OP_READ_UNIQUE, a, 7'd1, 6'd1, pattern(2602), `MHN_ST_UC);
       req(NA, 12'h3, `MHN_OP_READ_SHARED, a, 1);
       tick(2);
@@ -377,11 +376,13 @@
       beat_at(c_q, NC, 7'd61, `MHN_DAT_NON_COPY_BACK_WR_DATA, d, 1);
       axw(6'd2, e, d);
       rsp_out(NB, 12'h2, `MHN_RSP_COMP, `MHN_ST_I, 7'd2);
+      axw(6'd4, b, d);
+      rsp_out(NC, 12'hC1, `MHN_RSP_COMP, `MHN_ST_I, 7'd61);
       axw(6'd3, a, '0, '1, 8'hFF);
       cdata(NA, 12'h3, 7'd3, `MHN_ST_SC, pattern(99), 8'hFF);
       rsp_in(NA, 12'd3, `MHN_RSP_COMP_ACK);
-      rsp_out(NC, 12'hC1, `MHN_RSP_COMP, `MHN_ST_I, 7'd61, `MHN_ERR_NDERR);
       bresp_in(6'd2);
+      bresp_in(6'd4);
       bresp_in(6'd3);
       while (t_cyc < c_q + 70) tick();
       apb_rd(`MHN_REG_CLASS_COUNT + 4 * `MHN_FC_UNEXP_DAT, 0);

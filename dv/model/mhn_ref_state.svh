@@ -42,6 +42,8 @@ int unsigned c_quar[32];
 int c_quar_shown[32];  // QUAR_STATUS first showed the quarantine, -1 before
 int c_snp_quar[32];  // cycle of a quarantine by snoop timeout, -1 before
 bit snp_quar_exact[32];  // that snoop expired at its deadline plus one for certain
+int c_snp_dat_held[32];  // cycle of such a quarantine held back by a DAT flit at the deadline, -1 before
+int c_dat_in = -1;  // last cycle a credited flit was valid at s_dat
 bit snp_expiry_quiet;  // nothing could hold back a snoop expiry of this cycle
 int node_fault_n[32];
 int class_n[32];
@@ -373,6 +375,11 @@ function automatic void snoop_quarantine(int s, string why);
   if (!quar[s]) begin
     c_snp_quar[s] = int'(cyc);
     snp_quar_exact[s] = snp_expiry_quiet;
+    // A DAT flit valid at the deadline is at the DAT head in this cycle and
+    // holds the slice's expiry back to the next cycle at least. The slice
+    // shows write data in its expiry cycle, so write data valid now is taken
+    // and the node's write data waits end a cycle later.
+    c_snp_dat_held[s] = (c_dat_in == int'(cyc) - 1) ? int'(cyc) : -1;
   end
   quarantine(s, 0, why);
 endfunction
@@ -422,6 +429,7 @@ function automatic void model_reset();
     c_quar_shown[s] = -1;
     c_snp_quar[s] = -1;
     snp_quar_exact[s] = 0;
+    c_snp_dat_held[s] = -1;
     releasing[s] = 0;
     node_fault_n[s] = 0;
     class_n[s] = 0;

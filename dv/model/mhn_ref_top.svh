@@ -33,7 +33,9 @@
       if (t.st_sent && !t.st_ans && t.stash_slot == s) stash_lost(t, 0);
     end
     if (t.slot == s) begin
-      if (t.exp_wd && !(t.wd_done || t.wd_cancel)) begin
+      if (t.exp_wd && !(t.wd_done || t.wd_cancel) && c_snp_dat_held[s] == int'(cyc)) begin
+        wd_held.push_back(t);
+      end else if (t.exp_wd && !(t.wd_done || t.wd_cancel)) begin
         t.wd_cancel = 1;
         t.wd_timeout = 1;
         t.c_ended = int'(cyc);
@@ -43,6 +45,23 @@
         t.exp_ack = 0;
         t.ack_waived = 1;
       end
+    end
+  endfunction
+
+  // Write data waits whose end a DAT flit at a snoop's deadline held back
+  rm_txn wd_held[$];
+
+  function automatic void end_held_wdata();
+    rm_txn list[$] = wd_held;
+    wd_held.delete();
+    foreach (list[i]) begin
+      rm_txn t = list[i];
+      if (t.st != TS_ACCEPT || !t.exp_wd || t.wd_done || t.wd_cancel) continue;
+      t.wd_cancel = 1;
+      t.wd_timeout = 1;
+      t.c_ended = int'(cyc);
+      if (!t.w_applied && rm_op_atomic(t.r.op)) t.exp_err = `MHN_ERR_NDERR;
+      progress(t);
     end
   endfunction
 
@@ -145,6 +164,7 @@
     pin_watch();
     foreach (active[i]) list.push_back(active[i]);
     snp_expiry_quiet = snoop_expiry_quiet();
+    end_held_wdata();
     foreach (list[i]) begin
       rm_txn t = list[i];
       if (t.st == TS_ACCEPT && t.planned) begin
@@ -204,6 +224,8 @@
       crd_in[i] = 0;
       first_in[i] = 0;
     end
+    c_dat_in = -1;
+    wd_held.delete();
   endfunction
 
   function automatic void link_out(int ch, bit flitv, bit lcrdv, string name);
@@ -226,7 +248,10 @@
       if (crd_in[ch] == 0) begin
         fail("STIMULUS", $sformatf("partner sent a %s flit without a link credit", name));
         ok = 0;
-      end else crd_in[ch]--;
+      end else begin
+        crd_in[ch]--;
+        if (ch == IN_DAT) c_dat_in = int'(cyc);
+      end
     end
     if (lcrdv) begin
       if (!first_in[ch]) begin
