@@ -436,42 +436,27 @@ Failing tests and missed targets
        write data timeout of an earlier write or a CompAck timeout. A round
        passes when the write completes with every beat taken, or is
        cancelled with a beat logged as QUARANTINED, as the Timeouts rules
-       give for its beat cycles. Every seed fails about 62 of its 149
-       rounds. With the snoop's deadline D, a beat valid at D + 1 is taken
-       by the DAT input whether or not a beat was valid at D, and so is a
-       beat at D + 2 after one at D, and the write is cancelled all the
-       same. R's Comp carries NDERR although its data is posted, or a
-       copy-back from the owner is written twice, first poisoned with
-       OWNER_LOST. Beats at D and D + 1, which must both be taken, give the
-       same mix. The other causes show it at their boundary too. The
-       reference model accepts either outcome at a snoop expiry once a
-       beat waits in the DAT input, so it misses the boundary cycle. In
-       the threshold rounds it expects RespErr 0 and R's data before the
-       Comp of a write whose wait the quarantine ended, and it predicts a
-       cancelled copy-back's OWNER_LOST only after the log window.
-   * - ``quar_take_atomic``
-     - Slot 2's atomic waits for its operand while a snoop timeout
-       quarantines the node in a known expiry cycle E, and the operand beat
-       is placed from E - 4 to E + 4. For every atomic opcode, a beat valid
-       in E is neither logged nor counted as QUARANTINED (CLASS_COUNT stays
-       0), yet the atomic is not performed and is answered NDERR, which is
-       the outcome of a refused operand. The beats from E + 1 on are logged
-       and those up to E - 1 are taken, as the Timeouts rules require.
+       give for its beat cycles. The test's own checks pass in every round
+       at all four seeds. Seeds 1 and 4 fail on reference-model errors in
+       the threshold rounds of WriteBackFull and WriteUniqueFull. The model
+       does not hold a copy-back whose beats come in the landing window of
+       its requester's threshold quarantine (see the weakness below), so it
+       reports the slice's refused outcome, a poisoned post with
+       OWNER_LOST, as unowed, and an AXI read for it as one no request
+       needs. Seeds 2 and 3 pass.
    * - ``quar_take_threshold``
-     - The same flits are placed around a threshold fault of their node at
-       QUAR_THRESHOLD 1, whose landing the ports do not show, so each
-       verdict is taken from the log. The operand of an AtomicLoad five
-       cycles after the fault is not logged QUARANTINED, yet the atomic is
-       answered NDERR and writes nothing, the pair that the previous row
-       shows. The operand from six cycles on, and the owner's SnpRespData
-       from four cycles after a fault on the acknowledgement lane, are
-       logged QUARANTINED with the refusal outcome
-       (NDERR and nothing written, or the line written poisoned with
-       OWNER_LOST). The reference model rejects those outcomes, because in
-       the landing window it takes a DAT beat as received and allows only
-       the QUARANTINED record in place of the beat's own faults. This is
-       the model gap named for ``rand_faults_quar_owner`` and is not
-       mended.
+     - The flits of ``quar_take_atomic`` and ``quar_take_snoop`` are placed
+       around a threshold fault of their node at QUAR_THRESHOLD 1, whose
+       landing the ports do not show, so each verdict is taken from the log.
+       The test's own checks pass in every round. The operand from six
+       cycles after the fault on, and the owner's SnpRespData from four
+       cycles after a fault on the acknowledgement lane, are logged
+       QUARANTINED with the refusal outcome (NDERR and nothing written, or
+       the line written poisoned with OWNER_LOST). The reference model
+       rejects those outcomes, because in the landing window it takes a DAT
+       beat as received and allows only the QUARANTINED record in place of
+       the beat's own faults. This is the model gap named for
+       ``rand_faults_quar_owner`` and is not mended.
    * - message model
      - The message model is checked exhaustively at three requesters and
        one line, family by family. At two lines no family finishes within
@@ -728,7 +713,11 @@ Weaknesses
   flit of the node valid at a port in that cycle to be logged QUARANTINED,
   and its self-test (``make model-selftest``) plays such a cycle both ways.
   Otherwise it still ends the node's waits in that cycle and follows the
-  refused outcome for them. A flit of that cycle that would have answered
+  refused outcome for them, with one exception. When a DAT flit was valid
+  at the deadline, it is at the DAT head in the cycle after and holds the
+  expiry back, and the slice shows write data at the head in its expiry
+  cycle, so the model takes the node's write data valid in the cycle after
+  the deadline and ends its write data waits a cycle later. A flit of that cycle that would have answered
   one of them is then owed its QUARANTINED record where taking it would
   have ended the wait otherwise (write data other than a non-owner's
   copy-back, and an owner's snoop answer other than to MakeUnique or
