@@ -656,6 +656,8 @@ function automatic void quarantined_owner_found(rm_txn t, rm_line L, int s);
     f.window = cyc - t.c_req + LOG_WINDOW;
     f.c_fault = t.c_req;
   end
+  // the record may have been read before the snoop was settled
+  if (!t.bi) void'(take_early_lookup(f));
   if (releasing[s]) begin
     f.optional = 1;
     foreach (faults[i])
