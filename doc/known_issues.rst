@@ -429,6 +429,39 @@ Failing tests and missed targets
        quarantined owner, posted the line with every chunk poisoned
        (OWNER_LOST) and answered Comp DERR, since its target chunk was
        poisoned (Poison).
+   * - ``flt_mixed_1pct`` seed 101
+     - The check that at least 1% of the window's flits are malformed
+       fails at seed 101 with 0.95% (782 malformed messages of 82,716
+       flits). Seeds 1, 2 and 102 give 1.20%, 1.58% and 1.12%. At seed
+       101 three release sweeps end inside the window, against one or two
+       at the other seeds, and a faulty model waiting for its release sends
+       nothing malformed. The 7% chance per message of the Fault workload
+       section therefore leaves no margin over the 1% the test demands.
+       The slice and the reference model are not at fault here. A higher
+       chance, or a window count that leaves out the quarantined models,
+       needs a change of the specification's workload, which has not been
+       made.
+   * - ``flt_mixed_1pct`` seed 102
+     - A SnpCleanInvalid of a back-invalidation (TxnID 0x7A) is valid at
+       ``m_snp`` for slot 12 (NID 0x34) in cycle 40615. An earlier
+       SnpCleanInvalid to slot 12, valid in cycle 40516, went unanswered.
+       At SNP_TIMEOUT 96 it was due in cycle 40613, where an answer at the
+       RSP input head held it back, so its expiry cycle E was 40614, and
+       slot 12 was in the snoop engine's quarantine view in cycle 40615
+       (read from the engine's timer signals in a build with a print
+       added). The engine picks a target from those that were not
+       quarantined in the cycle before the pick, drops it in the build
+       stage when it was quarantined in the pick cycle, and shows the flit
+       two cycles after the pick. The snoop picked in cycle E - 1 therefore
+       went out in E + 1, after the quarantine took effect, and a pick in
+       E would go out in E + 2. The reference model takes the quarantine
+       as landed in cycle 40613, finds no holder of the line left for a
+       back-invalidation and reports the snoop as UNCLASSIFIED. The
+       Quarantine section says that a quarantined node is never snooped and
+       that a snoop left by an earlier lookup is dropped unsent, but gives
+       no cycle after which the SNP output must stop. Read literally, the
+       slice is wrong. The specification must give that cycle before the
+       slice or the model is changed.
    * - ``quar_write_data_sweep``
      - The test places R's two write beats on exact port cycles around
        R's quarantine for nine write kinds. The quarantine comes from R's
