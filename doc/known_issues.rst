@@ -179,8 +179,21 @@ Failing tests and missed targets
        second beat. A trial that compared every entry's first beat with the
        shown beat ahead of the select took that compare off the path, but
        the path then went through the fanout of the first beat's accept
-       and missed by 108.4 ps (214,525 cells), so it was not kept. The full
-       script was not run on the snoop engine. In the netlist of the
+       and missed by 108.4 ps (214,525 cells), so it was not kept. On the
+       version before the DAT hold was kept for snoop answers only, the
+       same target missed by 274.1 ps (``db_din_flit[22]`` to
+       ``se_din_write``, 212,370 cells), and on this version it misses by
+       211.4 ps (``db_din_flit[11]``, a SrcID bit, to ``se_din_write``, the
+       only failing end point, 215,067 cells), with ``se_din_hold`` met by
+       425.2 ps (430.9 ps before). The hold's opcode term is not on the
+       worst path, which ends in about 200 ps of buffers under a net that
+       drives 231 per-row gates, so the quick map of this path moves by
+       some tens of picoseconds with small netlist changes. The 69.6 ps
+       figure predates the forwarding-expiry register and the completion
+       hold, and the step to 274.1 ps has not been traced. Yosys also warns of
+       conflicting drivers on the loop integers ``idx1`` and ``idx2`` of
+       ``mhn_se_jobs``, which several always blocks share. The full script
+       was not run on the snoop engine. In the netlist of the
        223.3 ps figure every path
        from the snoop timer meets with at least 900.8 ps (into the head's
        prefetched job bits) and every path from those bits with at least
@@ -337,10 +350,11 @@ Failing tests and missed targets
        hold bound 2 x (W + 2) plus 48 cycles of pipeline and O.
    * - CI wall time
      - The requirement aims at half an hour, and this version misses it.
-       Its run of ``bash .ci/run`` took 2,758 s on an eight-core machine
-       with 23 GB (lint 80 s, elab 181 s, sim-build 342 s and test-unit
-       696 s side by side, test-top 765 s with formal 79 s beside it,
-       coverage 4 s, mutants 1,647 s). The mutant step, whose control runs
+       Its run of ``bash .ci/run`` took 2,251 s on an eight-core machine
+       with 23 GB (lint 68 s, elab 160 s, sim-build 289 s and test-unit
+       499 s side by side, test-top 714 s with formal 71 s beside it,
+       coverage 3 s, mutants 1,245 s). Two top-level simulations ran on
+       the same machine in its first minutes. The mutant step, whose control runs
        every test of the table before the mutants, is the largest part.
        The steps run side by side as far as the cores allow, so a machine
        with fewer cores takes longer, which has not been measured.

@@ -137,22 +137,22 @@ previous version's run, not repeated separately).
 | DAT-out beats a cycle, mixed read and CMO workload, 40-cycle memory | 0.9 or more | 1.000 (the DAT-out link is full) | make test (tput_mixed) |
 | worst fault-logging latency, 1% malformed messages | 64 cycles or less | 8 cycles (seed 1, 1.20% of the window's 83,308 input flits malformed, 2,357 faults of seven kinds in the run) and 7 cycles (seed 2, 1.58% of 84,484 flits, 2,699 faults) | make test (flt_mixed_1pct) |
 | longest request life, 1% malformed messages | 4,096 cycles or less | 426 cycles (seed 1) and 396 cycles (seed 2), measured at the agents for the models still in the checks; a_tracker_life checks every entry | make test (flt_mixed_1pct) |
-| DAT-out beats a cycle to models 0 to 11, 1% malformed messages, against the same models in tput_mixed, both over 40,000 cycles | no more than 10% below | 0.820 (seed 1, 1.20% malformed) and 0.775 (seed 2, 1.58%) against 0.749 | make test (flt_mixed_1pct, tput_mixed) |
+| DAT-out beats a cycle to models 0 to 11, 1% malformed messages, against the same models in tput_mixed, both over 40,000 cycles | no more than 10% below | 0.820 (seed 1, 1.20% malformed) and 0.775 (seed 2, 1.58%) against 0.749; seed 101 has only 0.95% malformed and fails the test's 1% check, and seed 102 fails on a reference-model error (doc/known_issues.rst) | make test (flt_mixed_1pct, tput_mixed) |
 | worst fault-logging latency, two nodes flooding every input | 64 cycles or less | 64 cycles over 14,014 faults in 363 records | make test (flt_flood) |
 | overload run, eight outstanding per model | no deadlock, every request within 4,096 cycles | 1.000 beats, 0.015 retries a cycle, longest request life 385 cycles | make test (tput_overload) |
 | entries ahead of a joining entry, chain grown by credited requests | 5 or fewer | 5 | make test (chain_credit) |
 | release sweep under a lookup stream that follows its bank | 319,488 cycles or less (the specification's bound with no owned lines) | 9,373 cycles, 0.93 requests a cycle | make test (sweep_follow) |
 | write beats a cycle, 72 WriteUniqueFulls from six nodes, paced by the write beats owed | no well-behaved node timed out | 0.187 (144 beats in 769 cycles) at the default and at the minimum WDATA_TIMEOUT, no node timed out or quarantined; an earlier version gave 0.766, and which change lowered it has not been traced (doc/known_issues.rst) | make test (contain_write_burst) |
-| top-level tests | all pass | 186 passed, 2 failed (rand_faults_quar_owner seeds 1 and 2, listed in doc/known_issues.rst) | make test-top |
+| top-level tests | all pass | 195 passed, 7 failed, all listed in doc/known_issues.rst (rand_faults_quar_owner seeds 1 and 2, quar_write_data_sweep seeds 1 and 4 and quar_take_threshold on reference-model gaps of a threshold quarantine's landing window, flt_mixed_1pct seeds 101 and 102) | make test-top |
 | unit testbenches | all pass | 7 passed, 0 failed | make test-unit |
-| reference model and testbench self-tests | all pass | model 155 cases, 0 failed; testbench 7 passed, 0 failed | make model-selftest, make test-tb |
-| line and branch coverage of the shipped RTL | 90% or more each | 99.9% of lines (4,904 of 4,910) and 98.8% of branches (1,506 of 1,524) over the unit benches and the 186 passing top-level runs; lowest modules mhn_err_count (83.3% of branches), mhn_err_merge (90.0%), mhn_req_credit (92.9%), mhn_db_copy (94.4%), mhn_tracker_in (95.0%) and mhn_tracker_fault (95.8%); 79 of 80 cover points hit, and the acknowledgement-lane queue-full point excluded as unreachable (dv/coverage/exclusions.txt) | make coverage (in make ci) |
-| proofs | every proof decided | 17 passed, 0 failed: eight unbounded proofs (round-robin wait bound, FIFO order, a single owner after a unique grant, hazard chain order and entry life, REQ and protocol credit counts, read ID pool, memory read order, the acknowledgement lane's credit floor) and the data buffer line proof, each with a cover check; the longest was tracker_chain_order at 54.2 s | make formal |
-| mutants | every mutant killed, at most two waived | 24 killed, M15 and M18 proved equivalent by eqy, M05 and M17 by their proofs, M02 and M27 survived (both waived); the unmutated control passed every test of the table in 613 s; 1,647 s with 5 jobs in the run of `bash .ci/run` | make mutants |
-| CI wall time | half an hour | missed: 2,758 s, with lint 80 s, elab 181 s, sim-build 342 s, test-unit 696 s, model-selftest 59 s and test-tb 69 s side by side, test-top 765 s and formal 79 s side by side once the build was done, coverage 4 s and mutants 1,647 s, on an eight-core machine with 23 GB; a smaller machine takes longer (doc/known_issues.rst) | bash .ci/run |
+| reference model and testbench self-tests | all pass | model 159 cases, 0 failed; testbench 7 passed, 0 failed | make model-selftest, make test-tb |
+| line and branch coverage of the shipped RTL | 90% or more each | 99.9% of lines (4,909 of 4,914) and 99.0% of branches (1,508 of 1,524) over the unit benches and the 195 passing top-level runs; lowest modules mhn_err_count (83.3% of branches), mhn_err_merge (90.0%), mhn_req_credit (92.9%), mhn_db_copy (94.4%), mhn_tracker_in (95.0%) and mhn_tracker_fault (95.8%); 79 of 80 cover points hit, and the acknowledgement-lane queue-full point excluded as unreachable (dv/coverage/exclusions.txt) | make coverage (in make ci) |
+| proofs | every proof decided | 17 passed, 0 failed: eight unbounded proofs (round-robin wait bound, FIFO order, a single owner after a unique grant, hazard chain order and entry life, REQ and protocol credit counts, read ID pool, memory read order, the acknowledgement lane's credit floor) and the data buffer line proof, each with a cover check; the longest was tracker_chain_order at 53.3 s | make formal |
+| mutants | every mutant killed, at most two waived | 24 killed, M15 and M18 proved equivalent by eqy, M05 and M17 by their proofs, M02 and M27 survived (both waived); the unmutated control passed every test of the table in 488 s; 1,245 s with 5 jobs in the run of `bash .ci/run` | make mutants |
+| CI wall time | half an hour | missed: 2,251 s, with lint 68 s, elab 160 s, sim-build 289 s, test-unit 499 s, model-selftest 35 s and test-tb 61 s side by side, test-top 714 s and formal 71 s side by side once the build was done, coverage 3 s and mutants 1,245 s, on an eight-core machine with 23 GB that also ran two top-level simulations in the run's first minutes; a smaller machine takes longer (doc/known_issues.rst) | bash .ci/run |
 | synthesis and timing at 400 MHz | no negative slack | missed: worst setup slack -1,305.7 ps at the slow corner before placement, total negative slack -20,224,166 ps, 28,630 of 161,232 endpoints failing; 1,477,751 cells, 323,812 um^2, 65 macros (fakeram7_256x256 x49, fakeram7_64x256 x6, fakeram7_128x64 x5, fakeregfile_128x64 x5). Every one of the worst 20,000 endpoints starts at the tracker's entry valid bits and runs through the memory write pick, the data buffer's bank order and DAT input show decision and the tracker's write data take into the buffer (see doc/known_issues.rst). The netlist is of an earlier version's RTL, with the quarantine view, write post, check pick and timer age cuts and before the later timing changes, and the whole slice has not been synthesized since. The run took 4,668 s with SYN_SPLIT_JOBS=5 on a machine shared with other builds, with a 13.0 GB peak; the longest unit run was mhn_db_row_bits (70 min). The first whole-slice netlist gave -1,591.0 ps with 90,025 endpoints failing | make synth |
 | unit timing at 400 MHz, slow corner | no negative slack | on the previous version, with the flow's own mapping of the split run: met in mhn_tracker_chain (+1270.0 ps, 48,776 cells, 6,536 um^2), mhn_err_merge (+809.4 ps, 51,199 cells, 7,050 um^2) and mhn_tracker_wait (+568.1 ps, 31,891 cells, 4,394 um^2); missed in mhn_se_jobs (-156.1 ps, 207,887 cells, 26,169 um^2, active_reg to send_slot), timed before its send pick was changed and not again after it | make synth-split-unit |
-| unit timing at 400 MHz, slow corner, per-unit map | no negative slack | on this version, quick script: met in mhn_tracker_in (+78.6 ps, 64,094 cells, with the CompAck phase judged at the CompAck's port cycle), mhn_tracker_phase (+270.0 ps, 8,750 cells), mhn_mi_write (+73.5 ps, 63,240 cells, with the request fields of the AXI records), mhn_mi_read (+959.9 ps, 49,733 cells), mhn_tracker_record (+445.4 ps, 254,097 cells), mhn_tracker_action (+825.8 ps, 34,243 cells), mhn_tracker_wait (+521.8 ps, 33,972 cells), mhn_db_row_bits (+213.1 ps, 220,835 cells, with the posted poison and pull fill bits) and mhn_data_buffer with mhn_db_row_bits as a black box (+20.9 ps, 69,026 cells, with the staged parked bit registered; the four port readies at the end of the bank order move by some tens of picoseconds with small netlist changes); with the full script, met in mhn_err_count (+347.4 ps, 25,439 cells); missed in mhn_tracker_fault (-48.6 ps quick, valid_reg to fault_index, 31,284 cells, and -111.9 ps before its UNEXP_RSP flag) and mhn_tracker_out (-581.8 ps quick, 254 failing end points, all output ports, valid_reg through the data send pick to trk_ds_line, 39,069 cells). On the previous version: met in mhn_tracker_in (+7.6 ps with the full script, 66,714 cells, and +52.1 ps quick; it missed by 178.5 ps quick before the CompAck and pull differences were formed a cycle ahead) and mhn_data_buffer with mhn_db_row_bits as a black box (+99.2 ps full, 67,066 cells; it missed by 426.7 ps before the registered clears); missed in mhn_snoop_engine with its job table (-69.6 ps quick, a TxnID bit of db_din_flit to se_din_write, 215,149 cells, from -223.3 ps before the one-hot source compares and -258.9 ps before the answer classes); the full script was not run on the snoop engine. Earlier figures, on the RTL before the previous version's restructuring: mhn_se_timer (+611.6 ps), mhn_se_check (+703.1 ps), mhn_db_row_bits (+354.1 ps, quick), mhn_db_banks (+1265.1 ps), mhn_db_fill (+404.1 ps), mhn_db_hold (+505.7 ps), mhn_db_dat_out (+1334.7 ps), mhn_rr_arbiter (128), mhn_tracker_cam, mhn_snoop_filter, mhn_sf_wq, mhn_sf_resolve, mhn_tracker_front (+103.2 ps, before the pinned-way limit) and mhn_tracker_fault (+216.7 ps) | make synth-unit |
+| unit timing at 400 MHz, slow corner, per-unit map | no negative slack | on this version, quick script: met in mhn_tracker_in (+14.3 ps, 64,702 cells, with the write data input's check of the quarantine view, and +32.3 ps, 68,676 cells, with the full script; +78.6 ps quick before that check), mhn_tracker_phase (+270.0 ps, 8,750 cells), mhn_mi_write (+73.5 ps, 63,240 cells, with the request fields of the AXI records), mhn_mi_read (+959.9 ps, 49,733 cells), mhn_tracker_record (+445.4 ps, 254,097 cells), mhn_tracker_action (+825.8 ps, 34,243 cells), mhn_tracker_wait (+521.8 ps, 33,972 cells), mhn_db_row_bits (+213.1 ps, 220,835 cells, with the posted poison and pull fill bits) and mhn_data_buffer with mhn_db_row_bits as a black box (+20.9 ps, 69,026 cells, with the staged parked bit registered; the four port readies at the end of the bank order move by some tens of picoseconds with small netlist changes); with the full script, met in mhn_err_count (+347.4 ps, 25,439 cells); missed in mhn_snoop_engine with its job table (-211.4 ps quick, a SrcID bit of db_din_flit to se_din_write, 215,067 cells, se_din_hold met by 425.2 ps; -274.1 ps before the DAT hold was kept for snoop answers only), mhn_tracker_fault (-48.6 ps quick, valid_reg to fault_index, 31,284 cells, and -111.9 ps before its UNEXP_RSP flag) and mhn_tracker_out (-581.8 ps quick, 254 failing end points, all output ports, valid_reg through the data send pick to trk_ds_line, 39,069 cells). On the previous version: met in mhn_tracker_in (+7.6 ps with the full script, 66,714 cells, and +52.1 ps quick; it missed by 178.5 ps quick before the CompAck and pull differences were formed a cycle ahead) and mhn_data_buffer with mhn_db_row_bits as a black box (+99.2 ps full, 67,066 cells; it missed by 426.7 ps before the registered clears); missed in mhn_snoop_engine with its job table (-69.6 ps quick, a TxnID bit of db_din_flit to se_din_write, 215,149 cells, from -223.3 ps before the one-hot source compares and -258.9 ps before the answer classes); the full script was not run on the snoop engine. Earlier figures, on the RTL before the previous version's restructuring: mhn_se_timer (+611.6 ps), mhn_se_check (+703.1 ps), mhn_db_row_bits (+354.1 ps, quick), mhn_db_banks (+1265.1 ps), mhn_db_fill (+404.1 ps), mhn_db_hold (+505.7 ps), mhn_db_dat_out (+1334.7 ps), mhn_rr_arbiter (128), mhn_tracker_cam, mhn_snoop_filter, mhn_sf_wq, mhn_sf_resolve, mhn_tracker_front (+103.2 ps, before the pinned-way limit) and mhn_tracker_fault (+216.7 ps) | make synth-unit |
 | layout at 400 MHz, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | met in the four units laid out with the committed SDC (30% maximum and 0 minimum on unit ports): mhn_ack_lane 4,210 of 4,210 nets routed, 0 violations, setup +883.7 ps (WC) and +956.3 ps (BC), hold +33.4 ps (WC) and +8.9 ps (BC), 4,069 cells, 540.0 um^2; mhn_stash_unit 2,648 of 2,648, 0 violations, setup +300.7 ps and +673.2 ps, hold +0.1 ps and +0.1 ps (a port-to-port wire), 2,617 cells, 352.5 um^2; mhn_proto_engine 7,978 of 7,978, 0 violations, setup +5.8 ps and +513.3 ps, hold +58.9 ps and +21.0 ps, 7,941 cells, 1,118.0 um^2; mhn_req_ingress 14,853 of 14,853, 0 violations, setup +13.7 ps and +552.0 ps, hold +49.8 ps and +16.0 ps, 14,265 cells, 1,752.7 um^2 (laid out again on the RTL with trk_grant_room; the first three were laid out on an earlier RTL, and none of the four has changed since). The tracker, snoop engine and data buffer, which changed in this version, are not laid out. The slice goes unit by unit because its more than 1.4 million cells are far past what a layout here can take (doc/known_issues.rst) | make pnr-unit-mhn_ack_lane, make pnr-unit-mhn_stash_unit, make pnr-unit-mhn_proto_engine, make pnr-unit-mhn_req_ingress, make pnr-report |
 | gate-level netlist from X, control outputs after reset | known in every cycle | routed mhn_req_ingress netlist (laid out with the committed SDC, on RTL that this version does not change) in Icarus, run on the previous version: known in all 2,000 cycles after a 16-cycle reset, with the same counts as its RTL (998 flits, 406 requests, 999 responses and 710 faults shown); unknown from the first cycle without reset | make pnr-gate |
 | whole slice netlist in Icarus | loads, or its size measured | a make synth netlist of 1,477,751 cells ran out of an 8 GB limit after 77 s in Icarus's compiler | make pnr-gate-slice PNR_SLICE_GB=8 |
