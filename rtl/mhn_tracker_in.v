@@ -119,6 +119,19 @@ module mhn_tracker_in (
     end
   endfunction
 
+  // slots of a source node (none for an unknown node)
+  function automatic [`MHN_SLOT_N-1:0] source_slot;
+    input [`MHN_SLOT_N-1:0] node_valid;
+    input [`MHN_SLOT_N*`MHN_NID_W-1:0] node_nid;
+    input [`MHN_NID_W-1:0] nid;
+    integer s;
+    begin
+      for (s = 0; s < `MHN_SLOT_N; s = s + 1) begin
+        source_slot[s] = node_valid[s] & (node_nid[s*`MHN_NID_W+:`MHN_NID_W] == nid);
+      end
+    end
+  endfunction
+
   // ENTRY FIELDS
   wire [`MHN_SLOT_W-1:0] slot_of[0:N-1];
   wire [`MHN_CSLOT_W-1:0] stash_slot_of[0:N-1];
@@ -146,14 +159,7 @@ module mhn_tracker_in (
   wire compack_source_ok = valid_reg[compack_index] & (ack_rin_flit[`MHN_RSP_SRC] == compack_record_target_nid);
   // A CompAck from a node of no valid slot, or of a quarantined slot, is
   // dropped and logged as such.
-  reg [`MHN_SLOT_N-1:0] compack_source_slot;
-  always @(*) begin : comb_source
-    integer s;
-    for (s = 0; s < `MHN_SLOT_N; s = s + 1) begin
-      compack_source_slot[s] = er_node_valid[s] &
-          (er_node_nid[s*`MHN_NID_W+:`MHN_NID_W] == ack_rin_flit[`MHN_RSP_SRC]);
-    end
-  end
+  wire [`MHN_SLOT_N-1:0] compack_source_slot = source_slot(er_node_valid, er_node_nid, ack_rin_flit[`MHN_RSP_SRC]);
   wire compack_source_known = |compack_source_slot;
   // A node is quarantined from the cycle one of our timers blames it.
   wire [`MHN_SLOT_N-1:0] quarantined;
@@ -185,14 +191,7 @@ module mhn_tracker_in (
   // expiry cycle, so it is refused as the CompAck is, and the data buffer
   // logs it as QUARANTINED. Otherwise a last beat shown in the first cycle
   // of the view would complete the write that the quarantine cancels.
-  reg [`MHN_SLOT_N-1:0] write_data_source_slot;
-  always @(*) begin : comb_data_source
-    integer s;
-    for (s = 0; s < `MHN_SLOT_N; s = s + 1) begin
-      write_data_source_slot[s] = er_node_valid[s] &
-          (er_node_nid[s*`MHN_NID_W+:`MHN_NID_W] == db_din_flit[`MHN_DAT_SRC]);
-    end
-  end
+  wire [`MHN_SLOT_N-1:0] write_data_source_slot = source_slot(er_node_valid, er_node_nid, db_din_flit[`MHN_DAT_SRC]);
   wire write_data_source_quarantined = |(write_data_source_slot & quarantined);
   wire write_data_atomic = is_atomic_reg[write_data_index];
   wire write_data_atomic_ok = (write_data_beat == write_data_record_atomic_beat);
