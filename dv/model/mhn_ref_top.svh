@@ -33,19 +33,23 @@
       if (t.st_sent && !t.st_ans && t.stash_slot == s) stash_lost(t, 0);
     end
     if (t.slot == s) begin
-      if (t.exp_wd && !(t.wd_done || t.wd_cancel) && c_snp_dat_held[s] == int'(cyc)) begin
-        wd_held.push_back(t);
-      end else if (t.exp_wd && !(t.wd_done || t.wd_cancel)) begin
-        t.wd_cancel = 1;
-        t.wd_timeout = 1;
-        t.c_ended = int'(cyc);
-        if (!t.w_applied && rm_op_atomic(t.r.op)) t.exp_err = `MHN_ERR_NDERR;
+      if (t.exp_wd && !(t.wd_done || t.wd_cancel)) begin
+        if (c_snp_dat_held[s] == int'(cyc)) wd_held.push_back(t);
+        else end_wdata_wait(t);
       end
       if (t.exp_ack && !t.ack_got) begin
         t.exp_ack = 0;
         t.ack_waived = 1;
       end
     end
+  endfunction
+
+  // A write data wait ended by its node's quarantine, as a write data timeout
+  function automatic void end_wdata_wait(rm_txn t);
+    t.wd_cancel = 1;
+    t.wd_timeout = 1;
+    t.c_ended = int'(cyc);
+    if (!t.w_applied && rm_op_atomic(t.r.op)) t.exp_err = `MHN_ERR_NDERR;
   endfunction
 
   // Write data waits whose end a DAT flit at a snoop's deadline held back
@@ -57,10 +61,7 @@
     foreach (list[i]) begin
       rm_txn t = list[i];
       if (t.st != TS_ACCEPT || !t.exp_wd || t.wd_done || t.wd_cancel) continue;
-      t.wd_cancel = 1;
-      t.wd_timeout = 1;
-      t.c_ended = int'(cyc);
-      if (!t.w_applied && rm_op_atomic(t.r.op)) t.exp_err = `MHN_ERR_NDERR;
+      end_wdata_wait(t);
       progress(t);
     end
   endfunction
